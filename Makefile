@@ -1,0 +1,65 @@
+# Grenaa-SIC build and test entry points.
+SHELL := /bin/bash
+export TMPDIR := /tmp
+PYTHON ?= python3
+BUILD ?= build
+JOBS ?= 2
+SEED ?= 1
+
+RTL_F := rtl/gsic.f
+UNITS := $(sort $(notdir $(wildcard dv/units/*)))
+TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt 2>/dev/null)
+VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	-Irtl --x-assign unique --x-initial unique -O2
+
+.PHONY: all lint elab test test-unit test-top test-model accuracy synth clean \
+	$(addprefix unit-,$(UNITS))
+
+all: lint elab test
+
+# Verilator -Wall and slang on the shipped build
+lint:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall -Irtl -f $(RTL_F) --top-module gsic_top
+	slang -q -f $(RTL_F) --top gsic_top
+
+# Yosys reads the whole design: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log syn/elab.ys
+
+# Unit testbenches: dv/units/NAME/{files.f,tb_NAME.sv[,gen.py]}
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	@if [ -f dv/units/$*/gen.py ]; then $(PYTHON) dv/units/$*/gen.py $(BUILD)/unit/$*; fi
+	@verilator $(VERILATOR_TB_FLAGS) -f dv/units/$*/files.f --top-module tb_$* \
+		-Mdir $(BUILD)/unit/$*/obj > $(BUILD)/unit/$*/build.log 2>&1 || \
+		{ tail -40 $(BUILD)/unit/$*/build.log; echo "FAIL tb_$*: build"; exit 1; }
+	$(BUILD)/unit/$*/obj/Vtb_$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+		+build=$(BUILD)/unit/$* > $(BUILD)/unit/$*/run.log 2>&1; \
+		status=$$?; tail -5 $(BUILD)/unit/$*/run.log; exit $$status
+
+# Top-level cases from dv/tests/top_tests.txt
+top-%:
+	dv/tb/run_top.sh $* $(SEED)
+
+test-model:
+	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider
+
+# Every unit, model and top-level test; known failures are listed in
+# dv/tests/known_failures.txt and reported without failing the run.
+test:
+	@$(PYTHON) dv/run_tests.py --build $(BUILD) --seed $(SEED) \
+		--units "$(UNITS)" --top "$(TOP_TESTS)"
+
+accuracy:
+	@mkdir -p $(BUILD)/accuracy
+	$(PYTHON) dv/model/accuracy.py
+
+synth:
+	@mkdir -p $(BUILD)/syn
+	yosys -q -l $(BUILD)/syn/synth.log syn/synth.ys
+	@cat $(BUILD)/syn/mul_wide.txt
+
+clean:
+	rm -rf $(BUILD)

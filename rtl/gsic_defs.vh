@@ -1,0 +1,183 @@
+// Grenaa-SIC shared widths, field encodings and register offsets.
+// Included inside each module body, so it holds localparams only and has no
+// include guard.
+
+// Bus widths
+localparam AXI_DATA_W = 1024;
+localparam AXI_STRB_W = AXI_DATA_W / 8;
+localparam AXI_BEAT_BYTES = AXI_DATA_W / 8;
+localparam AXI_BEAT_SHIFT = 7;
+localparam AXI_ID_W = 4;
+localparam AXI_LEN_W = 8;
+localparam AXI_SIZE_BEAT = 3'd7;
+localparam AXI_BURST_INCR = 2'b01;
+localparam AXI_CACHE_DEFAULT = 4'b0011;
+localparam AXI_PROT_DEFAULT = 3'b000;
+localparam AXI_BURST_MAX_BEATS = 4;
+localparam AXI_PAGE_SHIFT = 12;
+localparam RD_MAX_OUTSTANDING = 16;
+localparam WR_MAX_OUTSTANDING = 8;
+localparam AXIL_ADDR_W = 12;
+localparam AXIL_DATA_W = 32;
+
+localparam [1:0] RESP_OKAY = 2'b00;
+localparam [1:0] RESP_EXOKAY = 2'b01;
+localparam [1:0] RESP_SLVERR = 2'b10;
+localparam [1:0] RESP_DECERR = 2'b11;
+
+// Job limits
+localparam MAX_PRB = 273;
+localparam MAX_NSYM = 14;
+localparam RE_PER_PRB = 12;
+localparam GROUP_RES = 16;
+localparam RING_MAX = 256;
+localparam PRB_W = 9;
+localparam NSYM_W = 4;
+localparam LAYER_W = 5;
+localparam LAYER_IDX_W = 4;
+localparam SLOT_W = 4;
+localparam RE_W = 16;
+localparam RING_IDX_W = 8;
+localparam RING_SIZE_W = 9;
+localparam TAG_W = 32;
+localparam CYCLE_W = 32;
+localparam SAMPLE_W = 16;
+localparam CPX_SAMPLE_W = 2 * SAMPLE_W;
+
+// Descriptor, 64 bytes little-endian, bit offsets in the 512-bit image
+localparam DESC_W = 512;
+localparam DESC_BYTES = 64;
+localparam DESC_OP_LSB = 0;
+localparam DESC_OP_W = 4;
+localparam DESC_RSV0_LSB = 4;
+localparam DESC_RSV0_W = 4;
+localparam DESC_ANT_LSB = 8;
+localparam DESC_ANT_W = 8;
+localparam DESC_LAYERS_LSB = 16;
+localparam DESC_LAYERS_W = 8;
+localparam DESC_NSYM_LSB = 24;
+localparam DESC_NSYM_W = 8;
+localparam DESC_PRB_FIRST_LSB = 32;
+localparam DESC_RSV1_LSB = 41;
+localparam DESC_RSV1_W = 7;
+localparam DESC_PRB_COUNT_LSB = 48;
+localparam DESC_RSV2_LSB = 57;
+localparam DESC_RSV2_W = 7;
+localparam DESC_QAM_LSB = 64;
+localparam DESC_QAM_W = 32;
+localparam DESC_SIGMA2_LSB = 96;
+localparam DESC_SIGMA2_W = 32;
+localparam DESC_Y_LSB = 128;
+localparam DESC_Y_STRIDE_LSB = 192;
+localparam DESC_H_LSB = 224;
+localparam DESC_H_STRIDE_LSB = 288;
+localparam DESC_LLR_LSB = 320;
+localparam DESC_TAG_LSB = 384;
+localparam DESC_RSV3_LSB = 416;
+localparam DESC_RSV3_W = 96;
+localparam DESC_ADDR_FIELD_W = 64;
+localparam DESC_STRIDE_W = 32;
+localparam ADDR_ALIGN_SHIFT = 7;
+
+// Operation and modulation codes
+localparam [3:0] OP_SIC = 4'd0;
+localparam [3:0] OP_MMSE = 4'd1;
+localparam [1:0] QAM_QPSK = 2'd0;
+localparam [1:0] QAM_16 = 2'd1;
+localparam [1:0] QAM_64 = 2'd2;
+localparam [1:0] QAM_256 = 2'd3;
+localparam QAM_W = 2;
+
+// Antenna count code carried on cfg_ant
+localparam [1:0] ANT_16 = 2'd0;
+localparam [1:0] ANT_32 = 2'd1;
+localparam [1:0] ANT_64 = 2'd2;
+localparam ANT_CODE_W = 2;
+
+// Completion entry, 16 bytes
+localparam CPL_W = 128;
+localparam CPL_BYTES = 16;
+localparam CPL_TAG_LSB = 0;
+localparam CPL_STATUS_LSB = 32;
+localparam CPL_STATUS_W = 4;
+localparam CPL_INDEX_LSB = 40;
+localparam CPL_PHASE_LSB = 48;
+localparam CPL_RE_COUNT_LSB = 64;
+localparam CPL_FAIL_PRB_LSB = 80;
+localparam CPL_CYCLES_LSB = 96;
+
+// Completion status codes
+localparam [3:0] ST_OK = 4'd0;
+localparam [3:0] ST_ERR_DESC = 4'd1;
+localparam [3:0] ST_ERR_FETCH = 4'd2;
+localparam [3:0] ST_ERR_RD = 4'd3;
+localparam [3:0] ST_ERR_WR = 4'd4;
+localparam STATUS_W = 4;
+
+// Register offsets
+localparam [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
+localparam [AXIL_ADDR_W-1:0] REG_VERSION = 12'h004;
+localparam [AXIL_ADDR_W-1:0] REG_CTRL = 12'h008;
+localparam [AXIL_ADDR_W-1:0] REG_STATUS = 12'h00C;
+localparam [AXIL_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
+localparam [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
+localparam [AXIL_ADDR_W-1:0] REG_RD_LEAD = 12'h018;
+localparam [AXIL_ADDR_W-1:0] REG_DESC_BASE_LO = 12'h020;
+localparam [AXIL_ADDR_W-1:0] REG_DESC_BASE_HI = 12'h024;
+localparam [AXIL_ADDR_W-1:0] REG_DESC_SIZE = 12'h028;
+localparam [AXIL_ADDR_W-1:0] REG_DESC_TAIL = 12'h02C;
+localparam [AXIL_ADDR_W-1:0] REG_DESC_HEAD = 12'h030;
+localparam [AXIL_ADDR_W-1:0] REG_CPL_BASE_LO = 12'h040;
+localparam [AXIL_ADDR_W-1:0] REG_CPL_BASE_HI = 12'h044;
+localparam [AXIL_ADDR_W-1:0] REG_CPL_SIZE = 12'h048;
+localparam [AXIL_ADDR_W-1:0] REG_CPL_HEAD = 12'h04C;
+localparam [AXIL_ADDR_W-1:0] REG_CPL_TAIL = 12'h050;
+localparam [AXIL_ADDR_W-1:0] REG_FAULT_INFO = 12'h060;
+localparam [AXIL_ADDR_W-1:0] REG_FAULT_ADDR_LO = 12'h064;
+localparam [AXIL_ADDR_W-1:0] REG_FAULT_ADDR_HI = 12'h068;
+localparam [AXIL_ADDR_W-1:0] REG_JOB_COUNT = 12'h070;
+localparam [AXIL_ADDR_W-1:0] REG_BUSY_CYCLES = 12'h074;
+
+localparam [31:0] GSIC_ID = 32'h4753_4943;
+localparam [31:0] GSIC_VERSION = 32'h0001_0000;
+localparam [15:0] RD_LEAD_DEFAULT = 16'd160;
+
+// Register fields
+localparam CTRL_ENABLE_BIT = 0;
+localparam CTRL_QRESET_BIT = 1;
+localparam STATUS_BUSY_BIT = 0;
+localparam STATUS_IDLE_BIT = 1;
+localparam STATUS_HALTED_BIT = 2;
+localparam STATUS_FAULT_BIT = 3;
+localparam IRQ_CPL_BIT = 0;
+localparam IRQ_FAULT_BIT = 1;
+localparam IRQ_IDLE_BIT = 2;
+localparam IRQ_W = 3;
+localparam [3:0] FAULT_CPL_WRITE = 4'd1;
+
+// Numeric formats between units (values set by the numerics specification)
+localparam ACC_W = 40;
+localparam GRAM_W = 18;
+localparam Z_W = 20;
+localparam COEF_W = 18;
+localparam EST_W = 16;
+localparam SINR_W = 16;
+localparam SIGMA2_W = 32;
+localparam EXP_W = 6;
+localparam LLR_W = 8;
+localparam LLR_MAX_BYTES = 8;
+
+// Array operation kinds
+localparam [1:0] OPK_GRAM_LOAD = 2'd0;
+localparam [1:0] OPK_GRAM = 2'd1;
+localparam [1:0] OPK_GRAM_DIAG = 2'd2;
+localparam [1:0] OPK_Z = 2'd3;
+
+// Inverse engine command port and reciprocal sharing (values set by the
+// inverse engine design)
+localparam ENG_CMD_W = 64;
+localparam ENG_RSP_W = 64;
+localparam RECIP_USERS = 2;
+localparam RECIP_IN_W = 24;
+localparam RECIP_OUT_W = 18;
+localparam RECIP_EXP_W = 6;

@@ -1,0 +1,720 @@
+// Grenaa-SIC ordered MMSE-SIC detector: the block top.
+// Registers and the descriptor queue sit in gsic_regs, all memory traffic goes
+// through gsic_rd and gsic_wr on the one AXI4 master, and the compute units run
+// the PRB pipeline under gsic_sched. The AXI4 master's read and write channels
+// are owned by gsic_rd and gsic_wr respectively.
+module gsic_top #(
+    parameter NUM_ANT = 64,
+    parameter MAX_LAYERS = 16,
+    parameter AXI_ADDR_W = 40
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4-Lite register slave
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    output wire [ 1:0] s_axil_bresp,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+
+    // AXI4 memory master, read channels
+    output wire                  m_axi_arvalid,
+    input  wire                  m_axi_arready,
+    output wire [           3:0] m_axi_arid,
+    output wire [AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [           7:0] m_axi_arlen,
+    output wire [           2:0] m_axi_arsize,
+    output wire [           1:0] m_axi_arburst,
+    output wire [           3:0] m_axi_arcache,
+    output wire [           2:0] m_axi_arprot,
+    input  wire                  m_axi_rvalid,
+    output wire                  m_axi_rready,
+    input  wire [           3:0] m_axi_rid,
+    input  wire [        1023:0] m_axi_rdata,
+    input  wire [           1:0] m_axi_rresp,
+    input  wire                  m_axi_rlast,
+
+    // AXI4 memory master, write channels
+    output wire                  m_axi_awvalid,
+    input  wire                  m_axi_awready,
+    output wire [           3:0] m_axi_awid,
+    output wire [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [           7:0] m_axi_awlen,
+    output wire [           2:0] m_axi_awsize,
+    output wire [           1:0] m_axi_awburst,
+    output wire [           3:0] m_axi_awcache,
+    output wire [           2:0] m_axi_awprot,
+    output wire                  m_axi_wvalid,
+    input  wire                  m_axi_wready,
+    output wire [        1023:0] m_axi_wdata,
+    output wire [         127:0] m_axi_wstrb,
+    output wire                  m_axi_wlast,
+    input  wire                  m_axi_bvalid,
+    output wire                  m_axi_bready,
+    input  wire [           3:0] m_axi_bid,
+    input  wire [           1:0] m_axi_bresp,
+
+    output wire irq
+);
+
+  `include "gsic_defs.vh"
+
+  localparam LANE_DATA_W = NUM_ANT * CPX_SAMPLE_W;
+  localparam H_SEG_W = AXI_DATA_W;
+  localparam COEF_ROW_W = MAX_LAYERS * 2 * COEF_W;
+  localparam Z_VEC_W = MAX_LAYERS * 2 * Z_W;
+
+  // Current job configuration, stable from job_start to job_done
+  wire                              job_start;
+  wire                              flush;
+  wire [                       3:0] cfg_op;
+  wire [            ANT_CODE_W-1:0] cfg_ant;
+  wire [               LAYER_W-1:0] cfg_layers;
+  wire [                 PRB_W-1:0] cfg_prb_first;
+  wire [                 PRB_W-1:0] cfg_prb_count;
+  wire [                NSYM_W-1:0] cfg_nsym;
+  wire [            DESC_QAM_W-1:0] cfg_qam;
+  wire [              SIGMA2_W-1:0] cfg_sigma2;
+  wire [            AXI_ADDR_W-1:0] cfg_y_addr;
+  wire [         DESC_STRIDE_W-1:0] cfg_y_stride;
+  wire [            AXI_ADDR_W-1:0] cfg_h_addr;
+  wire [         DESC_STRIDE_W-1:0] cfg_h_stride;
+  wire [            AXI_ADDR_W-1:0] cfg_llr_addr;
+  wire [                      15:0] cfg_rd_lead;
+
+  // Job end
+  wire                              job_done;
+  wire [              STATUS_W-1:0] job_status;
+  wire [                  RE_W-1:0] job_re_count;
+  wire [                 PRB_W-1:0] job_fail_prb;
+
+  // Descriptor fetch
+  wire                              desc_req_valid;
+  wire                              desc_req_ready;
+  wire [            AXI_ADDR_W-1:0] desc_req_addr;
+  wire                              desc_rsp_valid;
+  wire                              desc_rsp_err;
+  wire [                DESC_W-1:0] desc_rsp_data;
+
+  // Completion write
+  wire                              cpl_req_valid;
+  wire                              cpl_req_ready;
+  wire [            AXI_ADDR_W-1:0] cpl_req_addr;
+  wire [                 CPL_W-1:0] cpl_req_data;
+  wire                              cpl_rsp_valid;
+  wire                              cpl_rsp_err;
+
+  // Bus idle for the queue-reset drain
+  wire                              rd_idle;
+  wire                              wr_idle;
+
+  // H fetch into the banks
+  wire [                       1:0] h_bank_free;
+  wire                              h_fill_start;
+  wire                              h_fill_bank;
+  wire                              h_wr_valid;
+  wire                              h_wr_bank;
+  wire [           LAYER_IDX_W-1:0] h_wr_col;
+  wire                              h_wr_seg;
+  wire [               H_SEG_W-1:0] h_wr_data;
+  wire                              h_land_valid;
+  wire                              h_land_bank;
+  wire                              h_land_err;
+
+  // y stream, one RE per transfer
+  wire                              y_valid;
+  wire                              y_ready;
+  wire [           LANE_DATA_W-1:0] y_data;
+
+  // Read error cut and read completion
+  wire                              rd_cut_valid;
+  wire [                  RE_W-1:0] rd_cut_re;
+  wire [                 PRB_W-1:0] rd_cut_prb;
+  wire                              rd_done;
+
+  // Array operations
+  wire                              arr_op_valid;
+  wire                              arr_op_ready;
+  wire [                       1:0] arr_op_kind;
+  wire                              arr_op_bank;
+  wire [           LAYER_IDX_W-1:0] arr_op_col;
+  wire [           LAYER_IDX_W-1:0] arr_op_i;
+  wire [           LAYER_IDX_W-1:0] arr_op_j;
+  wire                              arr_op_pop;
+  wire                              arr_op_par;
+  wire                              arr_op_last;
+  wire                              arr_gram_done;
+  wire                              arr_z_re_done;
+  wire [                SLOT_W-1:0] arr_z_re_slot;
+
+  // H bank reads by the array
+  wire                              hb_rd_en;
+  wire                              hb_rd_bank;
+  wire [           LAYER_IDX_W-1:0] hb_rd_col;
+  wire [           LANE_DATA_W-1:0] hb_rd_data;
+
+  // Gram store
+  wire                              gram_wr_en;
+  wire [           LAYER_IDX_W-1:0] gram_wr_row;
+  wire [           LAYER_IDX_W-1:0] gram_wr_col;
+  wire [              2*GRAM_W-1:0] gram_wr_data;
+  wire                              gram_rd_en;
+  wire [           LAYER_IDX_W-1:0] gram_rd_row;
+  wire [           LAYER_IDX_W-1:0] gram_rd_col;
+  wire [              2*GRAM_W-1:0] gram_rd_data;
+  wire [                GRAM_W-1:0] gram_sigma2;
+
+  // z fill group
+  wire                              zf_wr_en;
+  wire [                SLOT_W-1:0] zf_wr_slot;
+  wire [           LAYER_IDX_W-1:0] zf_wr_pos;
+  wire [                 2*Z_W-1:0] zf_wr_data;
+  wire                              zf_rd_en;
+  wire [                SLOT_W-1:0] zf_rd_slot;
+  wire [               Z_VEC_W-1:0] zf_rd_data;
+  wire                              zf_take_valid;
+  wire [                SLOT_W-1:0] zf_take_slot;
+
+  // Inverse engine
+  wire                              inv_start;
+  wire                              inv_set;
+  wire                              inv_done;
+
+  // Coefficient sets and stage scalars
+  wire                              coef_wr_en;
+  wire                              coef_wr_set;
+  wire [           LAYER_IDX_W-1:0] coef_wr_row;
+  wire [            COEF_ROW_W-1:0] coef_wr_data;
+  wire                              stage_wr_en;
+  wire                              stage_wr_set;
+  wire [           LAYER_IDX_W-1:0] stage_wr_stage;
+  wire [           LAYER_IDX_W-1:0] stage_wr_layer;
+  wire [                 QAM_W-1:0] stage_wr_qam;
+  wire [                SINR_W-1:0] stage_wr_sinr;
+  wire                              stage_wr_zero;
+  wire                              coef_rd_en;
+  wire                              coef_rd_set;
+  wire [           LAYER_IDX_W-1:0] coef_rd_row;
+  wire [            COEF_ROW_W-1:0] coef_rd_data;
+  wire                              stage_rd_set;
+  wire [MAX_LAYERS*LAYER_IDX_W-1:0] stage_rd_layer;
+  wire [      MAX_LAYERS*QAM_W-1:0] stage_rd_qam;
+  wire [     MAX_LAYERS*SINR_W-1:0] stage_rd_sinr;
+  wire [            MAX_LAYERS-1:0] stage_rd_zero;
+  wire                              perm_rd_set;
+  wire [MAX_LAYERS*LAYER_IDX_W-1:0] perm_rd_layer;
+
+  // Detection groups
+  wire                              grp_valid;
+  wire                              grp_ready;
+  wire [                  SLOT_W:0] grp_count;
+  wire                              grp_set;
+  wire                              grp_prb_last;
+  wire                              set_release;
+  wire                              set_release_set;
+
+  // Estimates to the demapper
+  wire                              est_valid;
+  wire                              est_ready;
+  wire [                 EST_W-1:0] est_re;
+  wire [                 EST_W-1:0] est_im;
+  wire [                 QAM_W-1:0] est_qam;
+  wire [                SINR_W-1:0] est_sinr;
+  wire                              est_zero;
+  wire                              est_last;
+
+  // LLR byte stream
+  wire                              llr_valid;
+  wire                              llr_ready;
+  wire [   LLR_MAX_BYTES*LLR_W-1:0] llr_data;
+  wire [                       3:0] llr_bytes;
+  wire                              llr_re_done;
+  wire                              llr_end;
+  wire                              wr_done;
+  wire                              wr_err;
+
+  // Inverse engine internals
+  wire                              eng_cmd_valid;
+  wire                              eng_cmd_ready;
+  wire [             ENG_CMD_W-1:0] eng_cmd;
+  wire                              eng_rsp_valid;
+  wire [             ENG_RSP_W-1:0] eng_rsp;
+  wire [           RECIP_USERS-1:0] recip_req_valid;
+  wire [           RECIP_USERS-1:0] recip_req_ready;
+  wire [RECIP_USERS*RECIP_IN_W-1:0] recip_req_data;
+  wire [           RECIP_USERS-1:0] recip_rsp_valid;
+  wire [           RECIP_OUT_W-1:0] recip_rsp_data;
+  wire [           RECIP_EXP_W-1:0] recip_rsp_exp;
+  wire                              recip_rsp_sat;
+
+  gsic_regs #(
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq),
+      .desc_req_valid(desc_req_valid),
+      .desc_req_ready(desc_req_ready),
+      .desc_req_addr (desc_req_addr),
+      .desc_rsp_valid(desc_rsp_valid),
+      .desc_rsp_err  (desc_rsp_err),
+      .desc_rsp_data (desc_rsp_data),
+      .job_start     (job_start),
+      .flush         (flush),
+      .cfg_op        (cfg_op),
+      .cfg_ant       (cfg_ant),
+      .cfg_layers    (cfg_layers),
+      .cfg_prb_first (cfg_prb_first),
+      .cfg_prb_count (cfg_prb_count),
+      .cfg_nsym      (cfg_nsym),
+      .cfg_qam       (cfg_qam),
+      .cfg_sigma2    (cfg_sigma2),
+      .cfg_y_addr    (cfg_y_addr),
+      .cfg_y_stride  (cfg_y_stride),
+      .cfg_h_addr    (cfg_h_addr),
+      .cfg_h_stride  (cfg_h_stride),
+      .cfg_llr_addr  (cfg_llr_addr),
+      .cfg_rd_lead   (cfg_rd_lead),
+      .job_done      (job_done),
+      .job_status    (job_status),
+      .job_re_count  (job_re_count),
+      .job_fail_prb  (job_fail_prb),
+      .cpl_req_valid (cpl_req_valid),
+      .cpl_req_ready (cpl_req_ready),
+      .cpl_req_addr  (cpl_req_addr),
+      .cpl_req_data  (cpl_req_data),
+      .cpl_rsp_valid (cpl_rsp_valid),
+      .cpl_rsp_err   (cpl_rsp_err),
+      .rd_idle       (rd_idle),
+      .wr_idle       (wr_idle)
+  );
+
+  gsic_rd #(
+      .NUM_ANT   (NUM_ANT),
+      .MAX_LAYERS(MAX_LAYERS),
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_rd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .flush         (flush),
+      .rd_idle       (rd_idle),
+      .desc_req_valid(desc_req_valid),
+      .desc_req_ready(desc_req_ready),
+      .desc_req_addr (desc_req_addr),
+      .desc_rsp_valid(desc_rsp_valid),
+      .desc_rsp_err  (desc_rsp_err),
+      .desc_rsp_data (desc_rsp_data),
+      .job_start     (job_start),
+      .cfg_ant       (cfg_ant),
+      .cfg_layers    (cfg_layers),
+      .cfg_prb_first (cfg_prb_first),
+      .cfg_prb_count (cfg_prb_count),
+      .cfg_nsym      (cfg_nsym),
+      .cfg_y_addr    (cfg_y_addr),
+      .cfg_y_stride  (cfg_y_stride),
+      .cfg_h_addr    (cfg_h_addr),
+      .cfg_h_stride  (cfg_h_stride),
+      .cfg_rd_lead   (cfg_rd_lead),
+      .h_bank_free   (h_bank_free),
+      .h_fill_start  (h_fill_start),
+      .h_fill_bank   (h_fill_bank),
+      .h_wr_valid    (h_wr_valid),
+      .h_wr_bank     (h_wr_bank),
+      .h_wr_col      (h_wr_col),
+      .h_wr_seg      (h_wr_seg),
+      .h_wr_data     (h_wr_data),
+      .h_land_valid  (h_land_valid),
+      .h_land_bank   (h_land_bank),
+      .h_land_err    (h_land_err),
+      .y_valid       (y_valid),
+      .y_ready       (y_ready),
+      .y_data        (y_data),
+      .rd_cut_valid  (rd_cut_valid),
+      .rd_cut_re     (rd_cut_re),
+      .rd_cut_prb    (rd_cut_prb),
+      .rd_done       (rd_done)
+  );
+
+  gsic_sched #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_sched (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .job_start      (job_start),
+      .cfg_op         (cfg_op),
+      .cfg_layers     (cfg_layers),
+      .cfg_prb_first  (cfg_prb_first),
+      .cfg_prb_count  (cfg_prb_count),
+      .cfg_nsym       (cfg_nsym),
+      .job_done       (job_done),
+      .job_status     (job_status),
+      .job_re_count   (job_re_count),
+      .job_fail_prb   (job_fail_prb),
+      .h_bank_free    (h_bank_free),
+      .h_fill_start   (h_fill_start),
+      .h_fill_bank    (h_fill_bank),
+      .h_land_valid   (h_land_valid),
+      .h_land_bank    (h_land_bank),
+      .h_land_err     (h_land_err),
+      .rd_cut_valid   (rd_cut_valid),
+      .rd_cut_re      (rd_cut_re),
+      .rd_cut_prb     (rd_cut_prb),
+      .rd_done        (rd_done),
+      .arr_op_valid   (arr_op_valid),
+      .arr_op_ready   (arr_op_ready),
+      .arr_op_kind    (arr_op_kind),
+      .arr_op_bank    (arr_op_bank),
+      .arr_op_col     (arr_op_col),
+      .arr_op_i       (arr_op_i),
+      .arr_op_j       (arr_op_j),
+      .arr_op_pop     (arr_op_pop),
+      .arr_op_par     (arr_op_par),
+      .arr_op_last    (arr_op_last),
+      .arr_gram_done  (arr_gram_done),
+      .arr_z_re_done  (arr_z_re_done),
+      .arr_z_re_slot  (arr_z_re_slot),
+      .perm_rd_set    (perm_rd_set),
+      .perm_rd_layer  (perm_rd_layer),
+      .inv_start      (inv_start),
+      .inv_set        (inv_set),
+      .inv_done       (inv_done),
+      .zf_take_valid  (zf_take_valid),
+      .zf_take_slot   (zf_take_slot),
+      .grp_valid      (grp_valid),
+      .grp_ready      (grp_ready),
+      .grp_count      (grp_count),
+      .grp_set        (grp_set),
+      .grp_prb_last   (grp_prb_last),
+      .set_release    (set_release),
+      .set_release_set(set_release_set),
+      .llr_re_done    (llr_re_done),
+      .llr_end        (llr_end),
+      .wr_done        (wr_done),
+      .wr_err         (wr_err)
+  );
+
+  gsic_buf #(
+      .NUM_ANT   (NUM_ANT),
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_buf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .h_wr_valid    (h_wr_valid),
+      .h_wr_bank     (h_wr_bank),
+      .h_wr_col      (h_wr_col),
+      .h_wr_seg      (h_wr_seg),
+      .h_wr_data     (h_wr_data),
+      .hb_rd_en      (hb_rd_en),
+      .hb_rd_bank    (hb_rd_bank),
+      .hb_rd_col     (hb_rd_col),
+      .hb_rd_data    (hb_rd_data),
+      .gram_wr_en    (gram_wr_en),
+      .gram_wr_row   (gram_wr_row),
+      .gram_wr_col   (gram_wr_col),
+      .gram_wr_data  (gram_wr_data),
+      .gram_rd_en    (gram_rd_en),
+      .gram_rd_row   (gram_rd_row),
+      .gram_rd_col   (gram_rd_col),
+      .gram_rd_data  (gram_rd_data),
+      .zf_wr_en      (zf_wr_en),
+      .zf_wr_slot    (zf_wr_slot),
+      .zf_wr_pos     (zf_wr_pos),
+      .zf_wr_data    (zf_wr_data),
+      .zf_rd_en      (zf_rd_en),
+      .zf_rd_slot    (zf_rd_slot),
+      .zf_rd_data    (zf_rd_data),
+      .coef_wr_en    (coef_wr_en),
+      .coef_wr_set   (coef_wr_set),
+      .coef_wr_row   (coef_wr_row),
+      .coef_wr_data  (coef_wr_data),
+      .stage_wr_en   (stage_wr_en),
+      .stage_wr_set  (stage_wr_set),
+      .stage_wr_stage(stage_wr_stage),
+      .stage_wr_layer(stage_wr_layer),
+      .stage_wr_qam  (stage_wr_qam),
+      .stage_wr_sinr (stage_wr_sinr),
+      .stage_wr_zero (stage_wr_zero),
+      .coef_rd_en    (coef_rd_en),
+      .coef_rd_set   (coef_rd_set),
+      .coef_rd_row   (coef_rd_row),
+      .coef_rd_data  (coef_rd_data),
+      .stage_rd_set  (stage_rd_set),
+      .stage_rd_layer(stage_rd_layer),
+      .stage_rd_qam  (stage_rd_qam),
+      .stage_rd_sinr (stage_rd_sinr),
+      .stage_rd_zero (stage_rd_zero),
+      .perm_rd_set   (perm_rd_set),
+      .perm_rd_layer (perm_rd_layer)
+  );
+
+  gsic_array #(
+      .NUM_ANT   (NUM_ANT),
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_array (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .cfg_ant     (cfg_ant),
+      .cfg_layers  (cfg_layers),
+      .cfg_sigma2  (cfg_sigma2),
+      .op_valid    (arr_op_valid),
+      .op_ready    (arr_op_ready),
+      .op_kind     (arr_op_kind),
+      .op_bank     (arr_op_bank),
+      .op_col      (arr_op_col),
+      .op_i        (arr_op_i),
+      .op_j        (arr_op_j),
+      .op_pop      (arr_op_pop),
+      .op_par      (arr_op_par),
+      .op_last     (arr_op_last),
+      .y_valid     (y_valid),
+      .y_ready     (y_ready),
+      .y_data      (y_data),
+      .hb_rd_en    (hb_rd_en),
+      .hb_rd_bank  (hb_rd_bank),
+      .hb_rd_col   (hb_rd_col),
+      .hb_rd_data  (hb_rd_data),
+      .gram_wr_en  (gram_wr_en),
+      .gram_wr_row (gram_wr_row),
+      .gram_wr_col (gram_wr_col),
+      .gram_wr_data(gram_wr_data),
+      .gram_sigma2 (gram_sigma2),
+      .gram_done   (arr_gram_done),
+      .zf_wr_en    (zf_wr_en),
+      .zf_wr_slot  (zf_wr_slot),
+      .zf_wr_pos   (zf_wr_pos),
+      .zf_wr_data  (zf_wr_data),
+      .z_re_done   (arr_z_re_done),
+      .z_re_slot   (arr_z_re_slot)
+  );
+
+  gsic_ldl #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_ldl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .inv_start      (inv_start),
+      .cfg_layers     (cfg_layers),
+      .gram_sigma2    (gram_sigma2),
+      .gram_rd_en     (gram_rd_en),
+      .gram_rd_row    (gram_rd_row),
+      .gram_rd_col    (gram_rd_col),
+      .gram_rd_data   (gram_rd_data),
+      .cmd_valid      (eng_cmd_valid),
+      .cmd_ready      (eng_cmd_ready),
+      .cmd            (eng_cmd),
+      .rsp_valid      (eng_rsp_valid),
+      .rsp            (eng_rsp),
+      .recip_req_valid(recip_req_valid[0]),
+      .recip_req_ready(recip_req_ready[0]),
+      .recip_req_data (recip_req_data[0+:RECIP_IN_W]),
+      .recip_rsp_valid(recip_rsp_valid[0]),
+      .recip_rsp_data (recip_rsp_data),
+      .recip_rsp_exp  (recip_rsp_exp),
+      .recip_rsp_sat  (recip_rsp_sat)
+  );
+
+  gsic_recip #(
+      .USERS(RECIP_USERS)
+  ) u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .req_valid(recip_req_valid),
+      .req_ready(recip_req_ready),
+      .req_data (recip_req_data),
+      .rsp_valid(recip_rsp_valid),
+      .rsp_data (recip_rsp_data),
+      .rsp_exp  (recip_rsp_exp),
+      .rsp_sat  (recip_rsp_sat)
+  );
+
+  gsic_order #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_order (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .cfg_op         (cfg_op),
+      .cfg_layers     (cfg_layers),
+      .cfg_qam        (cfg_qam),
+      .gram_sigma2    (gram_sigma2),
+      .inv_set        (inv_set),
+      .inv_done       (inv_done),
+      .cmd_valid      (eng_cmd_valid),
+      .cmd_ready      (eng_cmd_ready),
+      .cmd            (eng_cmd),
+      .rsp_valid      (eng_rsp_valid),
+      .rsp            (eng_rsp),
+      .recip_req_valid(recip_req_valid[1]),
+      .recip_req_ready(recip_req_ready[1]),
+      .recip_req_data (recip_req_data[RECIP_IN_W+:RECIP_IN_W]),
+      .recip_rsp_valid(recip_rsp_valid[1]),
+      .recip_rsp_data (recip_rsp_data),
+      .recip_rsp_exp  (recip_rsp_exp),
+      .recip_rsp_sat  (recip_rsp_sat),
+      .coef_wr_en     (coef_wr_en),
+      .coef_wr_set    (coef_wr_set),
+      .coef_wr_row    (coef_wr_row),
+      .coef_wr_data   (coef_wr_data),
+      .stage_wr_en    (stage_wr_en),
+      .stage_wr_set   (stage_wr_set),
+      .stage_wr_stage (stage_wr_stage),
+      .stage_wr_layer (stage_wr_layer),
+      .stage_wr_qam   (stage_wr_qam),
+      .stage_wr_sinr  (stage_wr_sinr),
+      .stage_wr_zero  (stage_wr_zero)
+  );
+
+  gsic_sic #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_sic (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .cfg_op         (cfg_op),
+      .cfg_layers     (cfg_layers),
+      .grp_valid      (grp_valid),
+      .grp_ready      (grp_ready),
+      .grp_count      (grp_count),
+      .grp_set        (grp_set),
+      .grp_prb_last   (grp_prb_last),
+      .zf_rd_en       (zf_rd_en),
+      .zf_rd_slot     (zf_rd_slot),
+      .zf_rd_data     (zf_rd_data),
+      .zf_take_valid  (zf_take_valid),
+      .zf_take_slot   (zf_take_slot),
+      .coef_rd_en     (coef_rd_en),
+      .coef_rd_set    (coef_rd_set),
+      .coef_rd_row    (coef_rd_row),
+      .coef_rd_data   (coef_rd_data),
+      .stage_rd_set   (stage_rd_set),
+      .stage_rd_layer (stage_rd_layer),
+      .stage_rd_qam   (stage_rd_qam),
+      .stage_rd_sinr  (stage_rd_sinr),
+      .stage_rd_zero  (stage_rd_zero),
+      .set_release    (set_release),
+      .set_release_set(set_release_set),
+      .est_valid      (est_valid),
+      .est_ready      (est_ready),
+      .est_re         (est_re),
+      .est_im         (est_im),
+      .est_qam        (est_qam),
+      .est_sinr       (est_sinr),
+      .est_zero       (est_zero),
+      .est_last       (est_last)
+  );
+
+  gsic_llr u_llr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .est_valid  (est_valid),
+      .est_ready  (est_ready),
+      .est_re     (est_re),
+      .est_im     (est_im),
+      .est_qam    (est_qam),
+      .est_sinr   (est_sinr),
+      .est_zero   (est_zero),
+      .est_last   (est_last),
+      .llr_valid  (llr_valid),
+      .llr_ready  (llr_ready),
+      .llr_data   (llr_data),
+      .llr_bytes  (llr_bytes),
+      .llr_re_done(llr_re_done)
+  );
+
+  gsic_wr #(
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_wr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .flush        (flush),
+      .wr_idle      (wr_idle),
+      .job_start    (job_start),
+      .cfg_llr_addr (cfg_llr_addr),
+      .llr_valid    (llr_valid),
+      .llr_ready    (llr_ready),
+      .llr_data     (llr_data),
+      .llr_bytes    (llr_bytes),
+      .llr_end      (llr_end),
+      .wr_done      (wr_done),
+      .wr_err       (wr_err),
+      .cpl_req_valid(cpl_req_valid),
+      .cpl_req_ready(cpl_req_ready),
+      .cpl_req_addr (cpl_req_addr),
+      .cpl_req_data (cpl_req_data),
+      .cpl_rsp_valid(cpl_rsp_valid),
+      .cpl_rsp_err  (cpl_rsp_err)
+  );
+
+endmodule
