@@ -157,15 +157,60 @@ localparam [3:0] FAULT_CPL_WRITE = 4'd1;
 
 // Numeric formats between units (values set by the numerics specification)
 localparam ACC_W = 40;
-localparam GRAM_W = 18;
-localparam Z_W = 20;
-localparam COEF_W = 18;
-localparam EST_W = 16;
-localparam SINR_W = 16;
+localparam RAW_FRAC = 30;
 localparam SIGMA2_W = 32;
 localparam EXP_W = 6;
+localparam GRAM_W = 18;
+localparam GRAM_FRAC = 16;
+localparam Z_W = 18;
+localparam Z_FRAC = 14;
+localparam COEF_W = 18;
+localparam W_FRAC = 15;
+localparam V_FRAC = 14;
+localparam P_FRAC = 16;
+localparam PEXP_W = 4;
+localparam WEXP_W = 4;
+localparam W_GRID_FRAC = 19;
+localparam P_GUARD = 4;
+localparam GCOL_FRAC = 17;
+localparam MU_W = 18;
+localparam MU_FRAC = 17;
+localparam EST_W = 12;
+localparam EST_FRAC = 5;
+localparam EST_SHIFT_W = 6;
+localparam EST_SHIFT_MAX = 63;
+localparam SINR_W = 16;
+localparam SINR_FRAC = 5;
+localparam LLR_SCALE_W = 18;
+localparam LLR_SCALE_FRAC = 8;
 localparam LLR_W = 8;
+localparam LLR_FRAC = 2;
 localparam LLR_MAX_BYTES = 8;
+localparam [LLR_W-1:0] LLR_SAT = 8'd127;
+
+// Reciprocal seed and mantissa
+localparam RECIP_NORM_W = 18;
+localparam RECIP_MANT_FRAC = 16;
+localparam RECIP_SEED_IDX_W = 5;
+localparam RECIP_SEED_W = 10;
+localparam RECIP_SEED_FRAC = 9;
+
+// Normalization constants, applied as CSD shift-add multipliers
+localparam SQRT_N_FRAC = 12;
+localparam [15:0] SQRT_N_QPSK = 16'd5793;
+localparam [15:0] SQRT_N_16QAM = 16'd12953;
+localparam [15:0] SQRT_N_64QAM = 16'd26545;
+localparam [15:0] SQRT_N_256QAM = 16'd53405;
+localparam ISQRT_N_FRAC = 16;
+localparam [15:0] ISQRT_N_QPSK = 16'd46341;
+localparam [15:0] ISQRT_N_16QAM = 16'd20724;
+localparam [15:0] ISQRT_N_64QAM = 16'd10112;
+localparam [15:0] ISQRT_N_256QAM = 16'd5026;
+localparam LLR_K_FRAC = 16;
+localparam [17:0] LLR_K_QPSK = 18'd131072;
+localparam [17:0] LLR_K_16QAM = 18'd26214;
+localparam [17:0] LLR_K_64QAM = 18'd6242;
+localparam [17:0] LLR_K_256QAM = 18'd1542;
 
 // Array operation kinds
 localparam [1:0] OPK_GRAM_LOAD = 2'd0;
@@ -175,9 +220,89 @@ localparam [1:0] OPK_Z = 2'd3;
 
 // Inverse engine command port and reciprocal sharing (values set by the
 // inverse engine design)
-localparam ENG_CMD_W = 64;
-localparam ENG_RSP_W = 64;
+localparam ENG_LANES = 16;
+localparam ENG_CMD_W = 112;
+localparam ENG_RSP_W = 580;
 localparam RECIP_USERS = 2;
-localparam RECIP_IN_W = 24;
-localparam RECIP_OUT_W = 18;
-localparam RECIP_EXP_W = 6;
+localparam RECIP_IN_W = 18;
+localparam RECIP_OUT_W = 17;
+localparam RECIP_EXP_W = 5;
+localparam ENG_PEXP_W = 5;
+
+// Engine command word
+localparam ENG_OP_LSB = 0;
+localparam ENG_OP_W = 4;
+localparam ENG_MEM_COL_BIT = 4;
+localparam ENG_MEM_IDX_LSB = 5;
+localparam ENG_AUX_IDX_LSB = 9;
+localparam ENG_LOAD_SV_BIT = 13;
+localparam ENG_YHI_EN_BIT = 14;
+localparam ENG_YHI_LSB = 15;
+localparam ENG_YONE_EN_BIT = 19;
+localparam ENG_YONE_LSB = 20;
+localparam ENG_XSEL_LSB = 24;
+localparam ENG_XCONJ_BIT = 26;
+localparam ENG_YSEL_LSB = 27;
+localparam ENG_YCONJ_BIT = 29;
+localparam ENG_SHIFT_LSB = 30;
+localparam ENG_SHIFT_W = 7;
+localparam ENG_SHLANE_LSB = 37;
+localparam ENG_MODE_LSB = 39;
+localparam ENG_MODE_W = 3;
+localparam ENG_FINAL_LSB = 42;
+localparam ENG_DEST_LSB = 44;
+localparam ENG_DEST_COL_BIT = 46;
+localparam ENG_DEST_IDX_LSB = 47;
+localparam ENG_DIAG_REAL_BIT = 51;
+localparam ENG_INS_EN_BIT = 52;
+localparam ENG_INS_LANE_LSB = 53;
+localparam ENG_INS_IMM_BIT = 57;
+localparam ENG_RSP_LSB = 58;
+localparam ENG_WMASK_LSB = 60;
+localparam ENG_IMM_LSB = 76;
+
+// Engine opcodes
+localparam [3:0] ENG_OP_NOP = 4'd0;
+localparam [3:0] ENG_OP_ACQUIRE = 4'd1;
+localparam [3:0] ENG_OP_RELEASE = 4'd2;
+localparam [3:0] ENG_OP_GRAM = 4'd3;
+localparam [3:0] ENG_OP_DIAG = 4'd4;
+localparam [3:0] ENG_OP_LOAD = 4'd5;
+localparam [3:0] ENG_OP_LANE = 4'd6;
+
+// Lane operation fields
+localparam [1:0] ENG_X_IMM = 2'd0;
+localparam [1:0] ENG_X_SV_AUX = 2'd1;
+localparam [1:0] ENG_X_SV_LANE = 2'd2;
+localparam [1:0] ENG_X_HV_LANE = 2'd3;
+localparam [1:0] ENG_Y_MEM = 2'd0;
+localparam [1:0] ENG_Y_HV = 2'd1;
+localparam [1:0] ENG_Y_STAGE = 2'd2;
+localparam [1:0] ENG_SH_NONE = 2'd0;
+localparam [1:0] ENG_SH_PLUS = 2'd1;
+localparam [1:0] ENG_SH_MINUS = 2'd2;
+localparam [2:0] ENG_MODE_PLAIN = 3'd0;
+localparam [2:0] ENG_MODE_SUB_MEM = 3'd1;
+localparam [2:0] ENG_MODE_SUB_DG = 3'd2;
+localparam [2:0] ENG_MODE_ACC_FIRST = 3'd3;
+localparam [2:0] ENG_MODE_ACC_NEXT = 3'd4;
+localparam [2:0] ENG_MODE_NEG = 3'd5;
+localparam [1:0] ENG_FINAL_NONE = 2'd0;
+localparam [1:0] ENG_FINAL_NEG15 = 2'd1;
+localparam [1:0] ENG_FINAL_GUARD = 2'd2;
+localparam [1:0] ENG_FINAL_TEXP = 2'd3;
+localparam [1:0] ENG_DEST_NONE = 2'd0;
+localparam [1:0] ENG_DEST_MEM = 2'd1;
+localparam [1:0] ENG_DEST_SV = 2'd2;
+localparam [1:0] ENG_DEST_DG = 2'd3;
+localparam [1:0] ENG_RSP_NONE = 2'd0;
+localparam [1:0] ENG_RSP_ROW = 2'd1;
+localparam [1:0] ENG_RSP_BITLEN = 2'd2;
+localparam [1:0] ENG_RSP_WIDE = 2'd3;
+
+// Engine response word
+localparam ENG_RSP_OP_LSB = 0;
+localparam ENG_RSP_DATA_LSB = 4;
+localparam ENG_RSP_S_LSB = 4 + ENG_LANES * COEF_W;
+localparam ENG_BITLEN_W = 6;
+localparam ENG_WIDE_W = 56;

@@ -206,6 +206,7 @@ module gsic_top #(
   wire [           LAYER_IDX_W-1:0] stage_wr_layer;
   wire [                 QAM_W-1:0] stage_wr_qam;
   wire [                SINR_W-1:0] stage_wr_sinr;
+  wire [           EST_SHIFT_W-1:0] stage_wr_shift;
   wire                              stage_wr_zero;
   wire                              coef_rd_en;
   wire                              coef_rd_set;
@@ -215,6 +216,7 @@ module gsic_top #(
   wire [MAX_LAYERS*LAYER_IDX_W-1:0] stage_rd_layer;
   wire [      MAX_LAYERS*QAM_W-1:0] stage_rd_qam;
   wire [     MAX_LAYERS*SINR_W-1:0] stage_rd_sinr;
+  wire [MAX_LAYERS*EST_SHIFT_W-1:0] stage_rd_shift;
   wire [            MAX_LAYERS-1:0] stage_rd_zero;
   wire                              perm_rd_set;
   wire [MAX_LAYERS*LAYER_IDX_W-1:0] perm_rd_layer;
@@ -483,6 +485,7 @@ module gsic_top #(
       .stage_wr_layer(stage_wr_layer),
       .stage_wr_qam  (stage_wr_qam),
       .stage_wr_sinr (stage_wr_sinr),
+      .stage_wr_shift(stage_wr_shift),
       .stage_wr_zero (stage_wr_zero),
       .coef_rd_en    (coef_rd_en),
       .coef_rd_set   (coef_rd_set),
@@ -492,6 +495,7 @@ module gsic_top #(
       .stage_rd_layer(stage_rd_layer),
       .stage_rd_qam  (stage_rd_qam),
       .stage_rd_sinr (stage_rd_sinr),
+      .stage_rd_shift(stage_rd_shift),
       .stage_rd_zero (stage_rd_zero),
       .perm_rd_set   (perm_rd_set),
       .perm_rd_layer (perm_rd_layer)
@@ -614,6 +618,7 @@ module gsic_top #(
       .stage_wr_layer (stage_wr_layer),
       .stage_wr_qam   (stage_wr_qam),
       .stage_wr_sinr  (stage_wr_sinr),
+      .stage_wr_shift (stage_wr_shift),
       .stage_wr_zero  (stage_wr_zero)
   );
 
@@ -643,6 +648,7 @@ module gsic_top #(
       .stage_rd_layer (stage_rd_layer),
       .stage_rd_qam   (stage_rd_qam),
       .stage_rd_sinr  (stage_rd_sinr),
+      .stage_rd_shift (stage_rd_shift),
       .stage_rd_zero  (stage_rd_zero),
       .set_release    (set_release),
       .set_release_set(set_release_set),

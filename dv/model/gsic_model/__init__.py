@@ -1,0 +1,1 @@
+"""Grenaa-SIC reference model."""
