@@ -1,0 +1,172 @@
+Grenaa-SIC design review
+========================
+
+The plan of the block was reviewed before design work by reviewers who
+had only the requirements and the plan, and later once more on the plan
+as fixed. Every finding below came with a concrete failing case, and the
+plan was changed for each one. The last column names the case of the case
+generator (``python3 -m gsic_model.cases --list``) or the run that would
+fail without the fix. Top-level cases run under ``make test``, the model
+self-checks under ``make test-model`` and the accuracy run under
+``make accuracy``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - 64x4 over 273 PRBs with one full/free flag for the whole z fill
+       group: the array idles 16 cycles per group while the sic empties
+       it, and 2,457 groups at 80 cycles take 196,560 cycles, over the
+       192,000-cycle budget. The reorder buffer has the same shape.
+     - high
+     - The z fill group and the reorder buffer are handed over slot by
+       slot, and a short FIFO decouples the array's output.
+     - sic_64x4_p273 and mmse_64x4_p273 with cycles_max 192,000, plus
+       rated_64x16_p51 and rated_64x8_p106 (``make test``)
+   * - DR-2
+     - SIC at L = 4 with P diagonals 0.30, 0.10, 0.20, 0.25: stage 0
+       picks layer 1, but row 0 of S in permuted coordinates needs the
+       order of layers 0, 2 and 3, which later downdates decide.
+     - high
+     - Each stage's filter row is parked in the zeroed row of the P
+       working matrix, and one placement pass writes S after the last
+       stage. The Gram store is released only after that pass.
+     - order_change_l4, order_change_l8: channels chosen so that a
+       downdate changes the order of the remaining layers (``make test``)
+   * - DR-3
+     - MMSE at L = 4: stage 3 needs positions 0 to 2 of its filter row,
+       and the strict lower triangle had no room for them, so every MMSE
+       job with two or more layers was wrong.
+     - high
+     - In MMSE the strict lower triangle holds the leading positions of
+       each filter row, so S is the full filter matrix.
+     - mmse_l2, mmse_64x4_p1, mmse_l16 (``make test``)
+   * - DR-4
+     - 64x16 16-QAM: the decision (3 + j)/sqrt(10) was taken as the odd
+       integer 3 + j and multiplied by the raw Gram column, so 3.16 times
+       the interference was subtracted and every SIC job failed on BER.
+     - high
+     - The sic works on the odd-integer grid. The filter row carries
+       sqrt(N)/mu and the Gram column 1/sqrt(N) of the stage's layer.
+     - ``make accuracy`` (BER against double precision), and the SIC
+       cases at every modulation: mod_mix_64x4, mod_mix_64x16,
+       mod_each_sic_64x2 (``make test``)
+   * - DR-5
+     - ant = 16 with y = 0x200000: PRB 5 of symbol 0 starts at 0x200F00
+       and a fixed 4-beat burst crosses 0x201000. The same happens to H
+       at layers = 3 with h_stride = 768 and to any y aligned to 128 but
+       not 512 bytes, and fixed bursts read past the end of a 6-beat
+       chunk.
+     - high
+     - Every chunk is cut into bursts of 1 to 4 beats that end at the
+       chunk's end and at each 4 KB boundary.
+     - dr5_ant16_y, dr5_layers3_h, with the memory model failing any
+       burst that crosses 4 KB or reads outside the declared regions
+       (``make test``)
+   * - DR-6
+     - Tags 7 (SIC), 8 (MMSE) and the ant = 48 descriptor: validated
+       during job 8, the rejected one completed at once, so completions
+       landed 7, 9, 8, and with one free slot it took job 8's slot.
+     - high
+     - A rejected descriptor becomes a job that completes when it is the
+       oldest, and every job reserves its completion slot when it starts.
+     - req_sequence (reduced to 4 and 6 PRBs) and req_sequence_full on a
+       two-slot completion ring (``make test``)
+   * - DR-7
+     - The completion head advanced and the interrupt rose before the
+       completion write's response, so a handler could read a slot that
+       had not landed.
+     - medium
+     - The head and the interrupt follow the completion write's OKAY. An
+       error response halts the queue and reports a fault.
+     - err_cpl_write (SLVERR, 400-cycle B latency, interrupt-driven
+       firmware), back_to_back (``make test``)
+   * - DR-8
+     - layers = 2 with identical channels and sigma2 of 1 LSB: with the
+       exponent taken from G alone, sigma2 shifted to zero, a pivot went
+       negative and the LLRs saturated. An all-zero channel at layers = 1
+       left the exponent undefined.
+     - high
+     - The exponent comes from the largest diagonal of G + sigma2 I, the
+       shifted sigma2 is at least one LSB, pivots are clamped to at least
+       it, mu is clamped to at least zero, and a flagged stage gets an LLR
+       scale of zero.
+     - ident_sigma_small, ident_sigma_typical, zero_ch_l1, zero_ch_l16
+       (``make test``), corner runs of ``make accuracy``
+   * - DR-9
+     - rst_n pulsed in mid-job with 64 read beats outstanding: the stale
+       beats came back after reset and were taken as the next descriptor,
+       and stale B responses were counted for the new job.
+     - high
+     - rst_n is the ARESETn of both AXI ports, so the memory side is reset
+       with the block. The queue reset drains all outstanding traffic
+       before it reports IDLE.
+     - reset_mid_job (doorbell in the first cycle after reset),
+       qreset_mid_job (``make test``)
+   * - DR-10
+     - gsic_llr read the modulation and SINR from the single-port S(p)
+       while the sic read its rows, and S(p) was freed while gsic_llr
+       still demapped the last group.
+     - medium
+     - The per-stage scalars are copied at each PRB start into a bank
+       indexed by layer, double-buffered with the reorder halves.
+     - mod_mix_64x4: four modulations over 20 PRB boundaries (``make
+       test``)
+   * - DR-11
+     - An SLVERR on H of PRB p+1 set the cut at PRB p+1, and a later
+       SLVERR on a y beat of PRB p was ignored, so LLRs were written from
+       bad data.
+     - medium
+     - The lowest cut so far wins, and data at or past it is dropped.
+     - err_rd_dr11 (``make test``), test_lowest_cut_wins_dr11
+       (``make test-model``)
+   * - R2-1
+     - Two QPSK layers with identical channels: after the downdate the
+       second layer's SINR assumes perfect cancellation, so its LLRs leave
+       at full confidence although about a quarter of them are wrong.
+     - high
+     - The SINR used for the LLRs of a layer whose diagonal a downdate cut
+       by more than half is capped at that stage's own SINR. Ordering and
+       filter rows do not change. The numerics specification gives the
+       exact rule.
+     - ident_sigma_typical, ident_sigma_small (``make test``), corner
+       runs of ``make accuracy``
+   * - R2-2
+     - The saturation flag erased the strongest layers: an overflowing
+       1/p_kk or SINR reciprocal zeroed the LLRs of a layer that was
+       simply very good.
+     - high
+     - c = 0 only when mu is zero or 1/mu overflows. An overflowing 1/p_kk
+       or SINR reciprocal keeps the largest SINR code and no flag.
+     - zero_user_l16 (``make test``), test_saturation_flag_keeps_strong_layers
+       (``make test-model``)
+   * - R2-3
+     - The queue reset left the ring indices, the phase and the waiting
+       jobs undefined, so the first completion after it could land in any
+       slot with any phase.
+     - high
+     - A queue reset discards the running, prefetched and waiting jobs,
+       zeroes every ring index and restores the initial phase. Firmware
+       zeroes the completion ring before the next doorbell.
+     - qreset_mid_job, err_cpl_write (``make test``),
+       test_completion_write_error_halts_until_queue_reset
+       (``make test-model``)
+
+The Gram's held-vector loads from the single-port H bank of the next PRB
+cost about L cycles per PRB. The review kept them and they are counted in
+the cycle budget, so they are covered by the DR-1 cases.
+
+Status of the runs
+------------------
+
+The transaction-model self-checks in ``dv/model/test_txn.py`` pass,
+including the DR-11 cut and the queue reset of R2-3, and the order_change
+cases are checked there to reorder the layers in the bit-accurate model.
+No top-level case has run against the RTL yet, so every ``make test``
+entry above is not yet run.

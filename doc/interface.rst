@@ -1,0 +1,835 @@
+Grenaa-SIC interface specification
+==================================
+
+Grenaa-SIC is driven entirely through memory. Firmware writes 64-byte job
+descriptors into a ring in shared SRAM and moves the ring's tail register
+(the doorbell). The block fetches each descriptor over its AXI4 master,
+reads the slot's samples and channel matrices, writes one byte per LLR
+back to memory and then writes a 16-byte completion entry into a second
+ring. Firmware learns about completions from the completion head register
+or from the interrupt. The registers sit behind an AXI4-Lite slave.
+
+Everything here is seen at the ports, in the registers or in memory, and
+the testbench and the transaction model are written from it. The word
+lengths and roundings behind each LLR value are in the numerics
+specification.
+
+Ports and parameters
+--------------------
+
+.. list-table:: Parameters of gsic_top
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - NUM_ANT
+     - 64
+     - Antenna lanes of the array. Reduced values serve layout only.
+   * - MAX_LAYERS
+     - 16
+     - Largest layer count. Reduced values serve layout only.
+   * - AXI_ADDR_W
+     - 40
+     - Width of the AXI4 master's addresses. Every byte address the block
+       forms wraps modulo 2\ :sup:`AXI_ADDR_W`.
+
+The rated build uses the defaults. A build with a smaller NUM_ANT or
+MAX_LAYERS rejects a descriptor whose ant or layers exceeds it, with
+ERR_DESC, in addition to the rules below.
+
+.. list-table:: Ports of gsic_top
+   :header-rows: 1
+   :widths: 24 8 14 54
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - clk
+     - in
+     - 1
+     - The only clock. Every port is synchronous to its rising edge.
+   * - rst_n
+     - in
+     - 1
+     - Synchronous active-low reset, and ARESETn of both AXI ports.
+   * - s_axil_aw*, s_axil_w*, s_axil_b*
+     - 
+     - 
+     - AXI4-Lite write channels: awvalid, awready, awaddr (12), awprot (3),
+       wvalid, wready, wdata (32), wstrb (4), bvalid, bready, bresp (2).
+   * - s_axil_ar*, s_axil_r*
+     - 
+     - 
+     - AXI4-Lite read channels: arvalid, arready, araddr (12), arprot (3),
+       rvalid, rready, rdata (32), rresp (2).
+   * - m_axi_ar*
+     - out
+     - 
+     - AXI4 read address: arvalid, arready (in), arid (4), araddr
+       (AXI_ADDR_W), arlen (8), arsize (3), arburst (2), arcache (4),
+       arprot (3).
+   * - m_axi_r*
+     - in
+     - 
+     - AXI4 read data: rvalid, rready (out), rid (4), rdata (1024),
+       rresp (2), rlast.
+   * - m_axi_aw*
+     - out
+     - 
+     - AXI4 write address: awvalid, awready (in), awid (4), awaddr
+       (AXI_ADDR_W), awlen (8), awsize (3), awburst (2), awcache (4),
+       awprot (3).
+   * - m_axi_w*
+     - out
+     - 
+     - AXI4 write data: wvalid, wready (in), wdata (1024), wstrb (128),
+       wlast.
+   * - m_axi_b*
+     - in
+     - 
+     - AXI4 write response: bvalid, bready (out), bid (4), bresp (2).
+   * - irq
+     - out
+     - 1
+     - Interrupt, active high, a level.
+
+The register slave ignores s_axil_awprot, s_axil_arprot and bits 1:0 of
+both addresses, and answers every access with OKAY. The master ignores
+m_axi_rid, m_axi_bid and m_axi_rlast, because it uses one ID and counts
+beats from its own ARLEN. An RRESP or BRESP of SLVERR or DECERR is an
+error, and OKAY and EXOKAY are both success.
+
+Clock and reset
+---------------
+
+The block has one clock and one reset. rst_n is sampled on the rising
+edge of clk and is the ARESETn of the AXI4-Lite slave and of the AXI4
+master, so the interconnect and the memory are reset together with the
+block. While rst_n is low every valid and ready output of both AXI ports
+is low, so no port accepts or starts a transfer, and irq is low. The
+register slave accepts an access in the first cycle after rst_n rises.
+
+A reset returns every register to the reset value in the register map,
+which leaves the queue disabled with both ring indices at 0 and the
+completion phase at 1. The rings in memory are not touched. Every
+outstanding AXI transaction is abandoned, and the block never accepts an R
+beat or B response of a transaction issued before the reset, which is why
+the memory side must be reset with the same signal. A job cut by the
+reset posts no completion and may have written any part of its LLR
+stream. Firmware restarts by programming the rings as after power-on,
+zeroing the completion ring and enabling the queue.
+
+Register map
+------------
+
+The registers are 32 bits wide in a 4 KB space. Unmapped offsets read 0
+and ignore writes. Byte strobes are honoured on RW registers, on the W1C
+bits of IRQ_STATUS and on CTRL.QRESET, so a byte whose strobe is low is
+not changed. Writes to RO registers are ignored. Reads have no side
+effects. The base and size registers may only be changed while
+CTRL.ENABLE is 0 and STATUS.IDLE is 1; otherwise the outcome is undefined
+and the block does not check it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 9 16 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x47534943
+     - "GSIC"
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Interface version 1.0
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - Queue enable and queue reset
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x2
+     - Busy, idle, halted and fault state
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Interrupt causes
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Interrupt enables, same bits as IRQ_STATUS
+   * - 0x018
+     - RD_LEAD
+     - RW
+     - 160
+     - Read lead in cycles, bits 15:0
+   * - 0x020
+     - DESC_BASE_LO
+     - RW
+     - 0
+     - Descriptor ring address bits 31:6, bits 5:0 read 0
+   * - 0x024
+     - DESC_BASE_HI
+     - RW
+     - 0
+     - Descriptor ring address bits AXI_ADDR_W-1:32, upper bits read 0
+   * - 0x028
+     - DESC_SIZE
+     - RW
+     - 256
+     - Descriptor ring entries, bits 8:0
+   * - 0x02C
+     - DESC_TAIL
+     - RW
+     - 0
+     - Doorbell, the producer index, bits 7:0
+   * - 0x030
+     - DESC_HEAD
+     - RO
+     - 0
+     - Next descriptor to start as a job, bits 7:0
+   * - 0x040
+     - CPL_BASE_LO
+     - RW
+     - 0
+     - Completion ring address bits 31:4, bits 3:0 read 0
+   * - 0x044
+     - CPL_BASE_HI
+     - RW
+     - 0
+     - Completion ring address bits AXI_ADDR_W-1:32
+   * - 0x048
+     - CPL_SIZE
+     - RW
+     - 256
+     - Completion ring entries, bits 8:0
+   * - 0x04C
+     - CPL_HEAD
+     - RO
+     - 0
+     - Next completion slot the block writes, bits 7:0
+   * - 0x050
+     - CPL_TAIL
+     - RW
+     - 0
+     - Firmware's consumer index, bits 7:0
+   * - 0x060
+     - FAULT_INFO
+     - RO
+     - 0
+     - Cause, slot and response of a failed completion write
+   * - 0x064
+     - FAULT_ADDR_LO
+     - RO
+     - 0
+     - Address bits 31:0 of the failed completion write
+   * - 0x068
+     - FAULT_ADDR_HI
+     - RO
+     - 0
+     - Address bits AXI_ADDR_W-1:32 of the failed completion write
+   * - 0x070
+     - JOB_COUNT
+     - RO
+     - 0
+     - Completions posted since reset or queue reset, wraps at 2\ :sup:`32`
+   * - 0x074
+     - BUSY_CYCLES
+     - RO
+     - 0
+     - Cycles with STATUS.BUSY set, saturates at 2\ :sup:`32` - 1,
+       cleared only by rst_n
+
+Unused bits of every register read 0.
+
+.. list-table:: Register fields
+   :header-rows: 1
+   :widths: 18 8 9 65
+
+   * - Field
+     - Bits
+     - Access
+     - Meaning
+   * - CTRL.ENABLE
+     - 0
+     - RW
+     - Jobs start and descriptors are fetched only while this bit is 1.
+   * - CTRL.QRESET
+     - 1
+     - W1S
+     - Writing 1 starts a queue reset. It reads 1 until the queue reset has
+       finished. Writing 0 has no effect.
+   * - STATUS.BUSY
+     - 0
+     - RO
+     - A job, a descriptor fetch or a completion write is in progress.
+   * - STATUS.IDLE
+     - 1
+     - RO
+     - BUSY is 0, no AXI transaction is outstanding, no queue reset is
+       running, and no job can start (ENABLE is 0, the queue is halted, no
+       descriptor is pending, or no completion slot is free).
+   * - STATUS.HALTED
+     - 2
+     - RO
+     - A completion write failed and the queue is halted until a queue
+       reset.
+   * - STATUS.FAULT
+     - 3
+     - RO
+     - FAULT_INFO and FAULT_ADDR hold a fault.
+   * - IRQ_STATUS.CPL
+     - 0
+     - W1C
+     - Set when a completion is posted.
+   * - IRQ_STATUS.FAULT
+     - 1
+     - W1C
+     - Set when a completion write fails and the queue halts.
+   * - IRQ_STATUS.IDLE
+     - 2
+     - W1C
+     - Set when a queue reset finishes.
+   * - FAULT_INFO.CAUSE
+     - 3:0
+     - RO
+     - 1 for a completion write error, 0 for no fault.
+   * - FAULT_INFO.SLOT
+     - 15:8
+     - RO
+     - The completion slot whose write failed.
+   * - FAULT_INFO.BRESP
+     - 17:16
+     - RO
+     - The BRESP of the failed write (2 SLVERR, 3 DECERR).
+
+A write of DESC_SIZE or CPL_SIZE whose bits 8:0 lie outside 2 to 256 is
+ignored and the register keeps its value, so a size is always valid. An
+index register written with a value at or above its ring's size gives an
+undefined result.
+
+irq is high while IRQ_STATUS & IRQ_ENABLE is nonzero. It rises at most
+one cycle after the status bit is set and falls at most one cycle after
+the write that clears the bit or its enable. When the block sets an
+IRQ_STATUS bit in the same cycle as a W1C write clears it, the set wins
+and the bit stays 1, so no event is lost.
+
+Rings and job flow
+------------------
+
+The descriptor ring holds DESC_SIZE entries of 64 bytes from the
+descriptor base, and entry i is at base + 64 i. Descriptors pending are
+(DESC_TAIL - DESC_HEAD) mod DESC_SIZE, so firmware can post at most
+DESC_SIZE - 1 at once. The completion ring holds CPL_SIZE entries of 16
+bytes from the completion base, with slot s at base + 16 s, and at most
+CPL_SIZE - 1 of them can be unread.
+
+While ENABLE is 1 the block fetches pending descriptors in ring order and
+validates each one as it arrives. It holds at most two, the current job
+and one prefetched, and never reads a descriptor at or past DESC_TAIL. A
+job starts only when ENABLE is 1, the queue is not halted, it is the
+oldest descriptor, and a completion slot is free, that is when
+
+    (CPL_HEAD + reserved + 1) mod CPL_SIZE != CPL_TAIL
+
+where reserved is 1 while a started job has not yet posted its
+completion and 0 otherwise. Starting a job reserves the slot and advances
+DESC_HEAD. Jobs run one at a time in ring order, and completions are
+posted in ring order whatever their status. A rejected descriptor or a
+failed fetch also waits for its turn and a free slot, and then completes
+at once.
+
+A valid job reads its channel matrices and samples, writes its LLR stream
+and ends when every read has returned and every LLR write has its
+response. The block then writes the completion entry into slot CPL_HEAD.
+Only after that write's OKAY response does CPL_HEAD advance, IRQ_STATUS.CPL
+get set and JOB_COUNT increase, so an entry that firmware can see is
+already in memory.
+
+The first pass through the completion ring writes phase 1, the next pass
+phase 0, and so on, because the phase flips each time CPL_HEAD wraps to 0.
+Firmware zeroes the ring before it enables the queue, so an entry whose
+phase is the expected one is new.
+
+A descriptor slot may be rewritten once DESC_HEAD has moved past it. An
+LLR buffer may be reused once its job's completion has been read.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes, little-endian. Bit n below is bit n of the
+512-bit number whose byte 0 is at the descriptor's address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Bits
+     - Field
+     - Rule (a violation gives ERR_DESC)
+   * - 3:0
+     - op
+     - 0 SIC, 1 MMSE.
+   * - 7:4
+     - reserved
+     - 0
+   * - 15:8
+     - ant
+     - 16, 32 or 64.
+   * - 23:16
+     - layers
+     - 1 to 16.
+   * - 31:24
+     - nsym
+     - 1 to 14 data symbols.
+   * - 40:32
+     - prb_first
+     - prb_first + prb_count at most 273.
+   * - 47:41
+     - reserved
+     - 0
+   * - 56:48
+     - prb_count
+     - 1 to 273.
+   * - 63:57
+     - reserved
+     - 0
+   * - 95:64
+     - qam
+     - Two bits per layer, layer l at bits 64+2l+1:64+2l (0 QPSK, 1 16-QAM,
+       2 64-QAM, 3 256-QAM). The codes of layers at or above layers must be
+       0.
+   * - 127:96
+     - sigma2
+     - Noise variance, unsigned, LSB 2\ :sup:`-30` (the squared units of a
+       Q1.15 sample). Must be nonzero.
+   * - 191:128
+     - y
+     - Byte address of the samples. A multiple of 128, with bits at and
+       above AXI_ADDR_W zero.
+   * - 223:192
+     - y_stride
+     - Bytes between data symbols. A multiple of 128.
+   * - 287:224
+     - h
+     - Byte address of the channel matrices, with the rule of y.
+   * - 319:288
+     - h_stride
+     - Bytes between the matrices of consecutive PRBs. A multiple of 128.
+   * - 383:320
+     - llr
+     - Byte address of the LLR stream, with the rule of y.
+   * - 415:384
+     - tag
+     - Any value. Copied into the completion entry.
+   * - 511:416
+     - reserved
+     - 0
+
+Every rule is checked and the order of the checks does not matter. A
+descriptor that breaks any of them completes with ERR_DESC, its tag, an RE
+count of 0 and no access to y, H or the LLR buffer. The block does not
+check that a buffer fits in memory or that buffers do not overlap. A
+stride of 0 is legal.
+
+Completion entry
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Contents
+   * - 31:0
+     - tag
+     - The descriptor's tag, 0 for ERR_FETCH.
+   * - 35:32
+     - status
+     - Status code below.
+   * - 39:36
+     - reserved
+     - 0
+   * - 47:40
+     - index
+     - Ring index of the descriptor.
+   * - 48
+     - phase
+     - 1 on the first pass through the ring, then alternating.
+   * - 63:49
+     - reserved
+     - 0
+   * - 79:64
+     - re_count
+     - REs whose LLRs were written: the full count for OK and ERR_WR, the
+       REs before the cut for ERR_RD, 0 for ERR_DESC and ERR_FETCH.
+   * - 88:80
+     - fail_prb
+     - The absolute PRB index of the cut for ERR_RD, otherwise 0.
+   * - 95:89
+     - reserved
+     - 0
+   * - 127:96
+     - cycles
+     - Cycles from the job's start to its last LLR write response,
+       saturating at 2\ :sup:`32` - 1. ERR_DESC and ERR_FETCH report 0.
+
+.. list-table:: Status codes
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - Every LLR of the job was written with OKAY responses.
+   * - 1
+     - ERR_DESC
+     - The descriptor broke a rule. Nothing was read or written.
+   * - 2
+     - ERR_FETCH
+     - The descriptor read returned SLVERR or DECERR. Nothing else was read
+       or written.
+   * - 3
+     - ERR_RD
+     - A y or H read returned an error. LLRs were written for exactly the
+       REs before the cut. Reported even when a write also failed.
+   * - 4
+     - ERR_WR
+     - At least one LLR write returned an error. The job ran to its end.
+
+Memory formats
+--------------
+
+Samples and channel entries are 32-bit words holding one complex Q1.15
+value, I in bits 15:0 and Q in bits 31:16, both two's complement. A word
+of 0x8000_4000 is 0.5 - 1.0j.
+
+The samples of RE (data symbol t, subcarrier k) are at
+
+    y + t * y_stride + k * ant * 4
+
+with k = 12 p + s for absolute PRB p and s = 0 to 11. The RE holds ant
+words, antenna a at byte offset 4a. At 64 antennas an RE is 256 bytes,
+two bus beats, and at 16 antennas a beat holds two REs. For example the
+RE of PRB 5, subcarrier 3 and data symbol 2 at 64 antennas is at
+y + 2 y_stride + 63 * 256.
+
+The channel matrix of absolute PRB p is at h + p * h_stride, column-major:
+layer l starts at byte offset l * ant * 4 and holds antenna a at 4a. Only
+the first layers columns are read, so a matrix stored with 16 columns can
+serve a job with fewer layers.
+
+A job's REs are numbered in job order, PRB ascending, then data symbol,
+then subcarrier:
+
+    r = ((p - prb_first) * nsym + t) * 12 + s
+
+and a full job has 12 * nsym * prb_count REs.
+
+The LLR stream is one contiguous run of bytes from llr. It takes the REs
+in job order, within an RE the layers in ascending index order (never the
+detection order), and within a layer the Qm bits of its symbol in 3GPP
+order, b0 first, with Qm of 2, 4, 6 or 8 for codes 0 to 3. A job that
+writes R REs writes exactly R * sum over layers of Qm bytes, and a full
+job writes 12 * nsym * prb_count times that sum. Each LLR is a signed
+byte saturated to plus or minus 127, so 0x80 never appears. Positive
+means bit 0 is more likely. The scale of an LLR code is given in the
+numerics specification, section Demapping (gsic_llr).
+
+Example: a 4-layer job with modulations 256-QAM, 64-QAM, 16-QAM and QPSK
+writes 8 + 6 + 4 + 2 = 20 bytes per RE. RE r starts at llr + 20 r, its
+layer 0 bits b0 to b7 take bytes 0 to 7, layer 1 bytes 8 to 13, layer 2
+bytes 14 to 17 and layer 3 bytes 18 and 19.
+
+The AXI4 master
+---------------
+
+All reads use ARID 0 and all writes AWID 0, so responses return in issue
+order. Every burst is INCR with a size of 128 bytes (ARSIZE and AWSIZE 7),
+1 to 4 beats long (ARLEN and AWLEN 0 to 3), with ARCACHE and AWCACHE 0011
+and ARPROT and AWPROT 000. No burst crosses a 4 KB boundary.
+
+Reads
+~~~~~
+
+A job reads chunks, each the H of one PRB (its first layers columns,
+rounded up to whole beats) or the y of one PRB in one data symbol (12 REs,
+12 * ant * 4 bytes). Every chunk starts on a beat. It is cut into bursts
+that each take min(4, the beats left in the chunk, the beats left before
+the next 4 KB boundary) beats, so the block reads exactly the beats of its
+chunks and nothing past a chunk's end. A descriptor fetch reads the one
+beat that contains the descriptor.
+
+At most 16 read bursts are outstanding, counted from the AR handshake to
+the last R beat. The H reads of a job's PRB i+1 are issued before any y
+read of PRB i+1. The y reads follow job order.
+
+RREADY is high whenever the block has room for the beat. It can be low
+only while the array stalls, and then for at most the read lead window
+below less the 24 beats of the block's y landing FIFO. The memory must
+hold those beats, and the block always takes them once the array moves
+again, so the order of reads cannot deadlock.
+
+Read lead
+~~~~~~~~~
+
+RD_LEAD sets how far ahead of the array the y reads run, in cycles of
+array work. With L layers and b beats per RE (ant / 32, so 0.5 at 16
+antennas), gsic_rd keeps at most
+
+    W = min(RD_LEAD * b / L, 64) beats
+
+of y requested but not yet consumed, and never less than one burst. With
+the default of 160 cycles at 64 antennas this is 64 beats at 4 layers, 40
+at 8 and 20 at 16. A lead of at least the memory's read latency plus its
+backpressure keeps the array fed. A larger lead lets more R beats wait
+when the array stalls. The value is taken when a job starts and holds for
+that job.
+
+Writes
+~~~~~~
+
+A job's LLR stream is written in address order in bursts of 1 to 4 beats
+that never cross 4 KB. Every beat of the stream is written exactly once.
+Each beat has all 128 strobes set except the job's last, whose strobes
+cover only the stream's bytes in it. At most 8 write bursts are
+outstanding, counted from the AW handshake to the B response.
+
+The completion entry is written only after every LLR write of the job has
+its B response, as a 1-beat burst whose AWADDR is the entry's own
+(16-byte aligned) address and whose WSTRB has exactly the entry's 16 byte
+lanes set. A memory must therefore take the written bytes from WSTRB.
+CPL_HEAD and IRQ_STATUS.CPL change only after this write's OKAY.
+
+The next job may start as soon as the previous job has ended, so its
+first reads can overlap the previous completion write. Descriptor fetches
+can overlap a running job.
+
+Errors
+------
+
+Read errors
+~~~~~~~~~~~
+
+A read beat answered with SLVERR or DECERR sets a cut, the index of the
+first RE whose LLRs will not be written:
+
+* an error on any beat of a PRB's H cuts at the first RE of that PRB;
+* an error on a y beat cuts at the first RE that the beat holds (the RE
+  itself at 64 antennas, where an RE takes two beats, and the lower of its
+  two REs at 16 antennas).
+
+The lowest cut so far wins. An H error on PRB p+1 is usually seen before
+the y reads of PRB p have finished, so a later y error in PRB p lowers
+the cut. The block issues no further read at or past the cut, drops any
+data at or past it, writes LLRs for exactly the REs before it and ends the job when
+every outstanding read has returned and every write has its response. The
+completion has ERR_RD, re_count equal to the cut and fail_prb the absolute
+PRB of the cut RE.
+
+Example: a 64-antenna job with prb_first 10 and nsym 12 gets an SLVERR on
+the H of PRB 13, which cuts at RE 432, and then an SLVERR on the second
+beat of subcarrier 7 in data symbol 9 of PRB 12. The cut falls to
+RE (2 * 12 + 9) * 12 + 7 = 403, the completion has ERR_RD, re_count 403
+and fail_prb 12, and the LLR bytes of REs 0 to 402 are written.
+
+Write errors
+~~~~~~~~~~~~
+
+An LLR write answered with an error does not stop the job. It runs to its
+end, writes every other beat and completes with ERR_WR and the full RE
+count, or with ERR_RD if it also had a read error. What lands in memory
+for a failed burst is up to the memory.
+
+Descriptor fetch errors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A descriptor fetch answered with an error becomes a job that completes at
+its turn in ring order with ERR_FETCH, tag 0 and RE count 0, and the ring
+advances past it.
+
+Completion write errors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A completion write answered with an error halts the queue. CPL_HEAD does
+not advance, STATUS.HALTED and STATUS.FAULT are set, FAULT_INFO receives
+cause 1, the slot and the BRESP, FAULT_ADDR receives the entry's address,
+and IRQ_STATUS.FAULT is set. No further job starts, and firmware must
+reset the queue.
+
+Queue reset
+-----------
+
+Writing 1 to CTRL.QRESET starts a queue reset. The block stops issuing new
+reads and writes at once, finishes the W data of write bursts it has
+already issued (with WSTRB all zero for data it has not produced), takes
+every outstanding R beat and B response and clears its pipeline. When
+nothing is left outstanding:
+
+* the running job, the prefetched descriptor and every waiting descriptor
+  are discarded without a completion;
+* DESC_HEAD, DESC_TAIL, CPL_HEAD and CPL_TAIL become 0 and the next entry
+  written has phase 1;
+* HALTED and FAULT clear, FAULT_INFO and FAULT_ADDR become 0 and JOB_COUNT
+  becomes 0;
+* CTRL.QRESET reads 0 and IRQ_STATUS.IDLE is set.
+
+Everything else keeps its value, CTRL.ENABLE, the bases and sizes,
+IRQ_ENABLE, RD_LEAD and BUSY_CYCLES included. A discarded job may have
+written part of its LLR stream, and a completion write that was
+outstanding when the reset began may have landed in memory although it
+was never posted. Firmware must therefore zero the completion ring after
+the queue reset and before the next doorbell.
+
+Requests that meet
+------------------
+
+The table gives the outcome wherever two requests meet on one register or
+resource. Where it says the order is free, either outcome may happen and
+firmware must not depend on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - A DESC_TAIL write in the cycle a descriptor fetch is issued
+     - The fetch uses the old tail. The new tail is seen the next cycle,
+       and no descriptor is lost.
+   * - A CPL_TAIL write in the cycle a completion is posted
+     - Both take effect. A slot freed by the write can be used by a job
+       start from the next cycle.
+   * - A register read in the cycle the register changes (for example
+       CPL_HEAD as a completion is posted)
+     - The order is free: the read returns the old or the new value. An
+       entry that CPL_HEAD shows is always in memory.
+   * - A W1C write to IRQ_STATUS in the cycle the block sets the same bit
+     - The set wins and the bit stays 1.
+   * - CTRL.ENABLE written 0 while a job runs
+     - The job runs to its end and posts its completion. No job starts and
+       no new fetch is issued while ENABLE is 0. A fetch already issued
+       completes and its descriptor waits, prefetched, until ENABLE is 1.
+   * - A rejected descriptor (or a failed fetch) behind a running job
+     - It waits as the prefetched descriptor and completes with ERR_DESC
+       (ERR_FETCH) right after the running job's completion, when a slot is
+       free, in ring order. It never overtakes the running job.
+   * - A job waiting for a completion slot while firmware reads entries
+     - It starts once a CPL_TAIL write frees a slot, counting the slot a
+       job in flight has reserved. No unread entry is ever overwritten.
+   * - CTRL.QRESET written while a completion write is outstanding
+     - The queue reset waits for the response. The entry is not posted and
+       a failing response does not halt the queue or set FAULT.
+   * - CTRL.QRESET written while a queue reset runs
+     - No effect.
+   * - Any register write during a queue reset
+     - Accepted, except DESC_TAIL and CPL_TAIL, which are ignored while
+       QRESET reads 1. An ENABLE of 1 takes effect when the reset finishes.
+   * - A DESC_TAIL write while the queue is halted
+     - Recorded, but nothing starts. The following queue reset zeroes it.
+   * - A read error and a write error in one job
+     - ERR_RD.
+   * - Read errors on H of PRB p+1 and on y of PRB p, in either order
+     - The lower cut wins, here the y error.
+   * - Base or size writes while ENABLE is 1 or IDLE is 0
+     - Undefined, and not checked.
+   * - rst_n asserted during any traffic
+     - Everything is abandoned, as in Clock and reset. The memory must be
+       reset with it.
+   * - Firmware rewrites a pending descriptor (between DESC_HEAD and
+       DESC_TAIL)
+     - The order is free: the block may already hold the old copy.
+
+Firmware sequence
+-----------------
+
+Bring-up zeroes the completion ring, programs both rings and enables the
+queue. The register header gsic_regs.h gives the names used here.
+
+.. code-block:: c
+
+   memset(cpl_ring, 0, 256 * GSIC_CPL_BYTES);
+   wr(GSIC_REG_DESC_BASE_LO, (uint32_t)desc_ring);
+   wr(GSIC_REG_DESC_BASE_HI, (uint32_t)(desc_ring >> 32));
+   wr(GSIC_REG_DESC_SIZE, 256);
+   wr(GSIC_REG_CPL_BASE_LO, (uint32_t)cpl_ring);
+   wr(GSIC_REG_CPL_BASE_HI, (uint32_t)(cpl_ring >> 32));
+   wr(GSIC_REG_CPL_SIZE, 256);
+   wr(GSIC_REG_IRQ_ENABLE, GSIC_IRQ_CPL | GSIC_IRQ_FAULT);
+   wr(GSIC_REG_CTRL, GSIC_CTRL_ENABLE);
+   tail = 0; head = 0; phase = 1;
+
+A submit fills the next descriptor, and the doorbell publishes every
+descriptor filled so far. A poll takes entries while their phase is the
+expected one and hands the slots back through CPL_TAIL.
+
+.. code-block:: c
+
+   void gsic_submit(const struct gsic_desc *d) {
+       desc_ring[tail] = *d;
+       tail = (tail + 1) % 256;
+   }
+
+   void gsic_doorbell(void) {
+       wr(GSIC_REG_DESC_TAIL, tail);
+   }
+
+   int gsic_poll(struct gsic_cpl *out) {
+       const volatile struct gsic_cpl *c = &cpl_ring[head];
+       if ((c->phase & GSIC_CPL_PHASE_MASK) != phase)
+           return 0;
+       *out = *c;
+       head = (head + 1) % 256;
+       if (head == 0)
+           phase ^= 1;
+       wr(GSIC_REG_CPL_TAIL, head);
+       return 1;
+   }
+
+The three calls of the requirements then look as follows, with the
+descriptor ring fetched in order and the completions posted in order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Submitted
+     - Completion
+   * - SIC, ant 64, layers 16, prb_first 0, prb_count 51, nsym 12, every
+       layer 16-QAM, sigma2 0.01 (code 10,737,418), y 0x200000,
+       h 0x600000, llr 0x800000, tag 7
+     - tag 7, OK, index 0, phase 1, re_count 7344; 470,016 LLR bytes from
+       0x800000
+   * - MMSE, ant 64, layers 4, prb_count 273, nsym 12, modulations 256-QAM,
+       256-QAM, 64-QAM, QPSK
+     - OK, index 1, re_count 39,312; 943,488 LLR bytes
+   * - SIC, ant 48
+     - ERR_DESC, index 2, re_count 0, no memory access
+
+The third descriptor is rejected when it is fetched, which may be while
+the second job runs, but its completion still comes after the second
+one's. With a completion ring of two slots (one unread entry at a time)
+the second job starts only after firmware has read the first entry, and
+the rejected one only after firmware has read the second.
+
+After a completion write error (IRQ_STATUS.FAULT), firmware reads
+FAULT_INFO and FAULT_ADDR, writes CTRL.QRESET, waits for IRQ_STATUS.IDLE
+or STATUS.IDLE, zeroes the completion ring, and posts the descriptors
+again from ring index 0.

@@ -1,0 +1,1169 @@
+"""Named top-level test cases: python3 -m gsic_model.cases NAME [--out DIR] | --list | --all."""
+
+import argparse
+import math
+import os
+import sys
+from dataclasses import dataclass
+
+import numpy as np
+from py3gpp import nrSymbolModulate
+from scipy.linalg import hadamard
+
+from gsic_model import txn
+from gsic_model.txn import (BEAT_BYTES, CPL_BYTES, DESC_BYTES, OP_MMSE, OP_SIC,
+                            QAM_16, QAM_64, QAM_256, QAM_BITS, QAM_QPSK, RE_PER_PRB,
+                            Block, Descriptor, ErrorWindow, Memory)
+
+FULL_SCALE = 1 << 15
+SIGMA2_ONE = 1 << 30
+Y_POWER = 0.0625
+POISON = 0x80
+
+DESC_RING = 0x0001_0000
+CPL_RING = 0x0002_0000
+DATA_BASE = 0x0100_0000
+PAGE = 4096
+
+REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+DEFAULT_ROOT = os.path.join(REPO, "dv", "tests", "cases")
+
+MOD_NAMES = {QAM_QPSK: "QPSK", QAM_16: "16QAM", QAM_64: "64QAM", QAM_256: "256QAM"}
+# post-detection SINR the default SNR aims at, per highest modulation of a job
+TARGET_SINR_DB = {QAM_QPSK: 2.0, QAM_16: 8.0, QAM_64: 14.0, QAM_256: 20.0}
+
+
+def round_up(value, step):
+    return (value + step - 1) // step * step
+
+
+def quantize(values):
+    """Complex array to int16 [..., 2] (I, Q) with saturation."""
+    iq = np.stack([values.real, values.imag], axis=-1) * FULL_SCALE
+    return np.clip(np.rint(iq), -FULL_SCALE, FULL_SCALE - 1).astype(np.int16)
+
+
+def dequantize(iq):
+    return (iq[..., 0].astype(np.float64) + 1j * iq[..., 1]) / FULL_SCALE
+
+
+@dataclass
+class Job:
+    """One job of a case: what to detect and where it sits in memory."""
+    op: int = OP_SIC
+    ant: int = 64
+    layers: int = 4
+    nsym: int = 12
+    prb_first: int = 0
+    prb_count: int = 1
+    qam: list = None
+    snr_db: float = None
+    noise_var: float = None
+    sigma2: int = None
+    channel: str = "rayleigh"
+    zero_layer: int = 0
+    tie_scale: list = None
+    tag: int = None
+    y: int = None
+    y_stride: int = None
+    h: int = None
+    h_stride: int = None
+    llr: int = None
+    gaps: bool = True
+
+    def __post_init__(self):
+        if self.qam is None:
+            self.qam = [QAM_QPSK] * self.layers
+        self.qam = list(self.qam)
+        assert len(self.qam) == self.layers
+
+
+# Channels
+
+def sic_order_float(a_matrix):
+    """Order of a double-precision SIC on A = G + sigma2 I, with the diagonals at each pick."""
+    p_matrix = np.linalg.inv(a_matrix)
+    remaining = list(range(a_matrix.shape[0]))
+    picks = []
+    while remaining:
+        diag = {i: p_matrix[i, i].real for i in remaining}
+        k = min(remaining, key=lambda i: (diag[i], i))
+        picks.append((k, diag))
+        remaining.remove(k)
+        column = p_matrix[:, k].copy()
+        p_matrix = p_matrix - np.outer(column, column.conj()) / p_matrix[k, k].real
+    return picks
+
+
+def order_changes(h_iq, sigma2_code, margin=0.9):
+    """True when a downdate clearly changes the order the first diagonals give."""
+    h = h_iq[..., 0].astype(np.float64) + 1j * h_iq[..., 1]
+    a_matrix = h.conj().T @ h + sigma2_code * np.eye(h.shape[1])
+    picks = sic_order_float(a_matrix)
+    first = picks[0][1]
+    for stage, (k, diag) in enumerate(picks[:-1]):
+        remaining = list(diag)
+        naive = min(remaining, key=lambda i: (first[i], i))
+        if naive != k:
+            return diag[k] < margin * diag[naive] and first[naive] < margin * first[k]
+    return False
+
+
+def make_channel(rng, job, s_h, sigma2_code):
+    ant, layers = job.ant, job.layers
+    if job.channel == "zero":
+        return np.zeros((ant, layers), complex)
+    if job.channel == "tie":
+        signs = hadamard(ant)[:, 1:layers + 1].astype(np.float64)
+        scale = job.tie_scale or [1] * layers
+        amplitude = round(s_h * FULL_SCALE) / FULL_SCALE
+        return signs * amplitude * np.asarray(scale, float)[None, :]
+    for _ in range(5000):
+        h = (rng.standard_normal((ant, layers)) + 1j * rng.standard_normal((ant, layers))) * s_h / math.sqrt(2)
+        if job.channel == "identical":
+            h[:, 1] = h[:, 0]
+        elif job.channel == "zero_user":
+            h[:, job.zero_layer] = 0
+        elif job.channel == "order_change":
+            common = (rng.standard_normal(ant) + 1j * rng.standard_normal(ant)) * s_h / math.sqrt(2)
+            h = 0.6 * h + 0.8 * common[:, None] * rng.uniform(0.3, 1.0, layers)[None, :]
+            if not order_changes(quantize(h), sigma2_code):
+                continue
+        return h
+    raise RuntimeError("no channel with a changed SIC order found")
+
+
+def modulate(rng, qam, count):
+    bits = rng.integers(0, 2, count * QAM_BITS[qam])
+    return np.asarray(nrSymbolModulate(bits, MOD_NAMES[qam]), complex)
+
+
+# The case builder
+
+class Case:
+    def __init__(self, name, seed, rd_latency=100, wr_latency=100, backpressure=20, irq=0):
+        self.name = name
+        self.seed = seed
+        self.rd_latency = rd_latency
+        self.wr_latency = wr_latency
+        self.backpressure = backpressure
+        self.irq = irq
+        self.init = Memory()
+        self.regions = []
+        self.rd_errors = []
+        self.wr_errors = []
+        self.fw = []
+        self.expect_cpl = []
+        self.cycles_max = {}
+        self.notes = []
+        self.block = None
+        self.alloc_ptr = DATA_BASE
+        self.job_count = 0
+        self.work_cycles = 0
+        self.delay_cycles = 0
+        self.desc_base = DESC_RING
+        self.desc_size = 256
+        self.cpl_base = CPL_RING
+        self.cpl_size = 256
+        self.next_index = 0
+
+    # Memory placement
+
+    def alloc(self, size, align=PAGE):
+        addr = round_up(self.alloc_ptr, align)
+        self.alloc_ptr = addr + round_up(size, align)
+        return addr
+
+    def region(self, base, size, mode):
+        base &= (1 << txn.ADDR_W) - 1
+        if base + size > 1 << txn.ADDR_W:
+            low = (1 << txn.ADDR_W) - base
+            self.region(base, low, mode)
+            self.region(0, size - low, mode)
+            return
+        self.regions.append((base, size, mode))
+        if mode == "rw" and self.block is not None:
+            self.block.mem.fill_range(base, size, POISON)
+
+    def rd_error(self, base, size, resp="slverr"):
+        self.rd_errors.append(ErrorWindow(base, size, resp))
+
+    def wr_error(self, base, size, resp="slverr"):
+        self.wr_errors.append(ErrorWindow(base, size, resp))
+
+    def poke(self, addr, data):
+        self.init.write(addr, data)
+        if self.block is not None:
+            self.block.mem.write(addr, data)
+
+    def add_job(self, job):
+        """Generate the job's y and H, place them, and return its descriptor."""
+        number = self.job_count
+        self.job_count += 1
+        rng = np.random.default_rng([self.seed, number])
+        ant, layers, pf, pc, nsym = job.ant, job.layers, job.prb_first, job.prb_count, job.nsym
+        re_size = ant * 4
+
+        # Powers. Channel entries are CN(0, s_h^2) and symbols have unit power, so
+        # the mean received power per antenna is L s_h^2 + noise_var, held at
+        # Y_POWER (-12 dBFS). snr_db is L s_h^2 / noise_var, the received SNR
+        # per antenna, and sigma2 is noise_var in units of 2^-30.
+        top = max(job.qam)
+        if job.noise_var is not None:
+            noise_var = job.noise_var
+        else:
+            snr_db = job.snr_db
+            if snr_db is None:
+                snr_db = TARGET_SINR_DB[top] - 10 * math.log10(ant / layers)
+            snr = 10 ** (snr_db / 10)
+            noise_var = Y_POWER / (1 + snr)
+        s_h = math.sqrt(max(Y_POWER - noise_var, Y_POWER / 100) / layers)
+        sigma2 = job.sigma2 if job.sigma2 is not None else max(1, round(noise_var * SIGMA2_ONE))
+
+        # placement
+        chunk = RE_PER_PRB * pc * re_size
+        y_stride = job.y_stride if job.y_stride is not None else (
+            round_up(RE_PER_PRB * (pf + pc) * re_size, BEAT_BYTES) + (2 * BEAT_BYTES if job.gaps else 0))
+        h_read = job.layers * re_size
+        h_stride = job.h_stride if job.h_stride is not None else (
+            round_up(h_read, BEAT_BYTES) + (BEAT_BYTES if job.gaps else 0))
+        y_base = job.y if job.y is not None else self.alloc(y_stride * nsym)
+        h_base = job.h if job.h is not None else self.alloc(h_stride * (pf + pc))
+        llr_size = round_up(RE_PER_PRB * nsym * pc * sum(QAM_BITS[q] for q in job.qam), BEAT_BYTES)
+        llr_base = job.llr if job.llr is not None else self.alloc(llr_size)
+
+        # data
+        n_re = nsym * RE_PER_PRB
+        y_all = np.zeros((nsym, RE_PER_PRB * pc, ant, 2), np.int16)
+        for index in range(pc):
+            prb = pf + index
+            h = make_channel(rng, job, s_h, sigma2)
+            h_iq = quantize(h)
+            h_used = dequantize(h_iq)
+            self.poke(txn.h_chunk(self._desc_stub(job, h_base, h_stride), prb)[0],
+                      np.ascontiguousarray(h_iq.transpose(1, 0, 2)).tobytes())
+            symbols = np.stack([modulate(rng, q, n_re) for q in job.qam], axis=1)
+            noise = (rng.standard_normal((n_re, ant)) + 1j * rng.standard_normal((n_re, ant))) * math.sqrt(noise_var / 2)
+            y = symbols @ h_used.T + noise
+            y_iq = quantize(y).reshape(nsym, RE_PER_PRB, ant, 2)
+            y_all[:, index * RE_PER_PRB:(index + 1) * RE_PER_PRB] = y_iq
+        for symbol in range(nsym):
+            addr = y_base + symbol * y_stride + RE_PER_PRB * pf * re_size
+            self.poke(addr, y_all[symbol].tobytes())
+            self.region(addr, chunk, "r")
+        for prb in range(pf, pf + pc):
+            self.region(h_base + prb * h_stride, round_up(h_read, BEAT_BYTES), "r")
+        self.region(llr_base, llr_size, "rw")
+
+        tag = job.tag if job.tag is not None else 0x100 + number
+        qam = job.qam + [0] * (16 - layers)
+        desc = Descriptor(op=job.op, ant=ant, layers=layers, nsym=nsym, prb_first=pf, prb_count=pc,
+                          qam=qam, sigma2=sigma2, y=y_base, y_stride=y_stride, h=h_base,
+                          h_stride=h_stride, llr=llr_base, tag=tag)
+        self.work_cycles += self.job_cycles(desc)
+        return desc
+
+    @staticmethod
+    def _desc_stub(job, h_base, h_stride):
+        return Descriptor(ant=job.ant, layers=job.layers, h=h_base, h_stride=h_stride)
+
+    @staticmethod
+    def job_cycles(desc):
+        per_re = max(desc.layers, 4, desc.ant // 16)
+        return 3000 + desc.prb_count * (600 + 12 * desc.layers * desc.layers) + desc.re_total() * per_re * 5 // 4
+
+    # Rings
+
+    def rings(self, desc_base=DESC_RING, desc_size=256, cpl_base=CPL_RING, cpl_size=256):
+        self.desc_base, self.desc_size = desc_base, desc_size
+        self.cpl_base, self.cpl_size = cpl_base, cpl_size
+
+    def put_desc(self, index, desc):
+        """Preload a descriptor (bytes, or a Descriptor) into the ring in memory.hex."""
+        data = desc if isinstance(desc, (bytes, bytearray)) else desc.pack()
+        self.poke(self.desc_base + index * DESC_BYTES, data)
+
+    def declare_rings(self):
+        self.region(self.desc_base & ~(BEAT_BYTES - 1),
+                    round_up(self.desc_base % BEAT_BYTES + self.desc_size * DESC_BYTES, BEAT_BYTES), "r")
+        self.cpl_region()
+
+    def cpl_region(self, base=None, size=None):
+        base = self.cpl_base if base is None else base
+        size = self.cpl_size if size is None else size
+        first = base & ~(BEAT_BYTES - 1)
+        self.region(first, round_up(base + size * CPL_BYTES - first, BEAT_BYTES), "rw")
+
+    # The model starts once memory.hex content is fixed
+
+    def start(self):
+        mem = self.init.copy()
+        for base, size, mode in self.regions:
+            if mode == "rw":
+                for beat in txn.beats_of(base, size):
+                    if beat in self.init.data:
+                        raise ValueError(f"rw region beat {beat:#x} has initial content")
+                mem.fill_range(base, size, POISON)
+        self.block = Block(mem, self.rd_errors, self.wr_errors)
+        if self.block.placeholder:
+            self.notes.append("PLACEHOLDER LLRs: numerics.detect_prb was not available")
+
+    # Firmware program
+
+    def write(self, offset, value):
+        self.fw.append(f"write {offset:03x} {value & 0xFFFFFFFF:x}")
+        self.block.write_reg(offset, value)
+
+    def read(self, offset, value=None, mask=None):
+        model_value, model_mask = self.block.read_reg(offset)
+        value = model_value if value is None else value
+        mask = model_mask if mask is None else mask
+        if (model_value & mask) != (value & mask) or mask & ~model_mask:
+            raise txn.ModelError(f"read {offset:#x}: case expects {value:#x}/{mask:#x}, model has {model_value:#x}/{model_mask:#x}")
+        self.fw.append(f"read {offset:03x} {value & mask:x} {mask:x}")
+
+    def doorbell(self, tail):
+        self.fw.append(f"doorbell {tail:x}")
+        self.block.doorbell(tail)
+
+    def submit(self, descs):
+        """Put descriptors at the next ring indices and ring the doorbell once."""
+        for desc in descs:
+            self.write_desc(self.next_index, desc)
+            self.next_index = (self.next_index + 1) % self.desc_size
+        self.doorbell(self.next_index)
+
+    def write_desc(self, index, desc):
+        data = desc if isinstance(desc, (bytes, bytearray)) else desc.pack()
+        addr = self.desc_base + index * DESC_BYTES
+        self.fw.append(f"write_desc {addr:x} {int.from_bytes(data, 'little'):0128x}")
+        self.block.fw_write(addr, data)
+
+    def wait_cpl(self, count, cycles_max=None):
+        self.fw.append(f"wait_cpl {count}")
+        for completion in self.block.take_completions(count):
+            self.expect_cpl.append(completion)
+            if cycles_max is not None:
+                self.cycles_max[id(completion)] = cycles_max
+
+    def wait_idle(self):
+        self.fw.append("wait_idle")
+        self.block.qreset_finish()
+        self.block.sync()
+
+    def delay(self, cycles):
+        self.fw.append(f"delay {cycles}")
+        self.delay_cycles += cycles
+
+    def reset(self, cycles):
+        self.fw.append(f"reset {cycles}")
+        self.delay_cycles += cycles
+        self.block.reset()
+
+    def qreset(self):
+        self.fw.append("qreset")
+        self.block.qreset_start()
+        self.block.qreset_finish()
+        self.block.sync()
+
+    def zero(self, base, size):
+        self.fw.append(f"zero {base:x} {size:x}")
+        self.block.fw_zero(base, size)
+
+    def comment(self, text):
+        self.fw.append(f"# {text}")
+
+    def setup(self, enable=True, rd_lead=None, check_id=True):
+        """Zero the completion ring, program both rings and enable the queue."""
+        if check_id:
+            self.read(txn.REG_ID)
+            self.read(txn.REG_VERSION)
+        self.zero(self.cpl_base, self.cpl_size * CPL_BYTES)
+        self.write(txn.REG_DESC_BASE_LO, self.desc_base & 0xFFFFFFFF)
+        self.write(txn.REG_DESC_BASE_HI, self.desc_base >> 32)
+        self.write(txn.REG_DESC_SIZE, self.desc_size)
+        self.write(txn.REG_CPL_BASE_LO, self.cpl_base & 0xFFFFFFFF)
+        self.write(txn.REG_CPL_BASE_HI, self.cpl_base >> 32)
+        self.write(txn.REG_CPL_SIZE, self.cpl_size)
+        if self.irq:
+            self.write(txn.REG_IRQ_ENABLE, txn.IRQ_CPL | txn.IRQ_FAULT)
+        if rd_lead is not None:
+            self.write(txn.REG_RD_LEAD, rd_lead)
+        if enable:
+            self.write(txn.REG_CTRL, txn.CTRL_ENABLE)
+
+    def settle_checks(self):
+        """Wait for IDLE and check the queue registers against the model."""
+        self.wait_idle()
+        for offset in (txn.REG_STATUS, txn.REG_DESC_HEAD, txn.REG_DESC_TAIL, txn.REG_CPL_HEAD,
+                       txn.REG_CPL_TAIL, txn.REG_JOB_COUNT):
+            self.read(offset)
+
+    def run(self, jobs, batch=None, cycles_max=None):
+        """Add jobs, submit them in batches and wait for each batch's completions."""
+        descs = [self.add_job(job) if isinstance(job, Job) else job for job in jobs]
+        batch = batch or len(descs)
+        for first in range(0, len(descs), batch):
+            group = descs[first:first + batch]
+            self.submit(group)
+            self.wait_cpl(len(group), cycles_max)
+        return descs
+
+    # Output
+
+    def watchdog(self):
+        return 200_000 + 4 * self.work_cycles + self.delay_cycles
+
+    def write_files(self, out):
+        os.makedirs(out, exist_ok=True)
+        with open(os.path.join(out, "memory.hex"), "w") as handle:
+            handle.write(f"# case {self.name}\n")
+            for beat in self.init.beats():
+                data = self.init.data[beat]
+                if any(data):
+                    handle.write(f"{beat:x} {bytes(data[::-1]).hex()}\n")
+
+        with open(os.path.join(out, "setup.txt"), "w") as handle:
+            handle.write(f"# case {self.name}\n")
+            for note in self.notes:
+                handle.write(f"# {note}\n")
+            handle.write(f"seed {self.seed}\n")
+            handle.write(f"rd_latency {self.rd_latency}\n")
+            handle.write(f"wr_latency {self.wr_latency}\n")
+            handle.write(f"backpressure {self.backpressure}\n")
+            handle.write(f"watchdog {self.watchdog()}\n")
+            handle.write(f"poison {POISON:02x}\n")
+            handle.write(f"irq {self.irq}\n")
+            for base, size, mode in merge_regions(self.regions):
+                handle.write(f"region {base:x} {size:x} {mode}\n")
+            for window in self.rd_errors:
+                handle.write(f"rd_error {window.base:x} {window.size:x} {window.resp}\n")
+            for window in self.wr_errors:
+                handle.write(f"wr_error {window.base:x} {window.size:x} {window.resp}\n")
+
+        with open(os.path.join(out, "fw.txt"), "w") as handle:
+            handle.write(f"# case {self.name}\n")
+            handle.write("\n".join(self.fw) + "\n")
+
+        with open(os.path.join(out, "expect.txt"), "w") as handle:
+            handle.write(f"# case {self.name}\n")
+            for note in self.notes:
+                handle.write(f"# {note}\n")
+            owners = []
+            for job in self.block.jobs:
+                text = self.job_text(job)
+                handle.write(f"# ran {text}\n")
+                if job.result is not None:
+                    owners.append((job.desc.llr, job.desc.llr_bytes_total(), text))
+            for completion in self.expect_cpl:
+                handle.write(f"cpl {completion.slot:x} {completion.to_int():032x}\n")
+                limit = self.cycles_max.get(id(completion))
+                if limit is not None:
+                    handle.write(f"cycles_max {completion.slot:x} {limit}\n")
+
+            # a '# job' line names the owner of the llr lines below it
+            mem = self.block.mem
+            owner = None
+            for base, size, mode in merge_regions(self.regions):
+                if mode != "rw":
+                    continue
+                for beat in txn.beats_of(base, size):
+                    text = "none"
+                    for llr, length, job_text in owners:
+                        if llr - BEAT_BYTES < beat < llr + length:
+                            text = job_text
+                    if text != owner:
+                        handle.write(f"# job {text}\n")
+                        owner = text
+                    data = mem.read(beat, BEAT_BYTES)
+                    known = mem.read_known(beat, BEAT_BYTES)
+                    mask = sum(1 << i for i in range(BEAT_BYTES) if known[i])
+                    data = bytes(b if k else 0 for b, k in zip(data, known))
+                    handle.write(f"llr {beat:x} {data[::-1].hex()} {mask:032x}\n")
+
+    @staticmethod
+    def job_text(job):
+        desc = job.desc
+        tag = desc.tag if desc is not None else 0
+        text = f"{job.seq} index {job.index} tag {tag:x} status {txn.STATUS_NAMES[job.status]}"
+        if job.result is not None:
+            text += (f" llr {desc.llr:x} re_bytes {desc.llr_bytes_per_re()} res {job.result.re_count}"
+                     f" of {desc.re_total()}")
+        if job.cut_by_reset:
+            text += " cut_by_reset"
+        return text
+
+
+def merge_regions(regions):
+    """Sort and merge touching regions of the same mode."""
+    merged = []
+    for base, size, mode in sorted(regions):
+        if merged and merged[-1][2] == mode and base <= merged[-1][0] + merged[-1][1]:
+            last = merged[-1]
+            merged[-1] = (last[0], max(last[1], base + size - last[0]), mode)
+        else:
+            merged.append((base, size, mode))
+    for (base, size, mode), (next_base, _, next_mode) in zip(merged, merged[1:]):
+        if base + size > next_base and mode != next_mode:
+            raise ValueError(f"regions {base:#x} ({mode}) and {next_base:#x} ({next_mode}) overlap")
+    return merged
+
+
+# Case catalogue
+
+CASES = {}
+
+
+def case(name, seed, summary, **options):
+    def register(function):
+        CASES[name] = (function, seed, summary, options)
+        return function
+    return register
+
+
+def simple(b, jobs, batch=None, cycles_max=None, rd_lead=None, **ring):
+    if ring:
+        b.rings(**ring)
+    b.declare_rings()
+    descs = [b.add_job(job) for job in jobs]
+    b.start()
+    b.setup(rd_lead=rd_lead)
+    b.run(descs, batch=batch, cycles_max=cycles_max)
+    b.settle_checks()
+    return descs
+
+
+RATED_CYCLES = 192_000
+
+# Basic SIC and MMSE at 64x4 QPSK, 12 data symbols
+for _op, _name in ((OP_SIC, "sic"), (OP_MMSE, "mmse")):
+    for _count, _seed in ((1, 11), (2, 12), (17, 13), (273, 14)):
+        def _build(b, op=_op, count=_count):
+            limit = RATED_CYCLES if count == 273 else None
+            simple(b, [Job(op=op, prb_count=count, prb_first=0 if count == 273 else 3)], cycles_max=limit)
+        case(f"{_name}_64x4_p{_count}", _seed + (0 if _op == OP_SIC else 100),
+             f"{_name.upper()} 64x4 QPSK, {_count} PRB, 12 symbols"
+             + (", cycle count checked against 192,000 (DR-1)" if _count == 273 else ""))(_build)
+    for _nsym, _seed in ((1, 21), (14, 22)):
+        def _build(b, op=_op, nsym=_nsym):
+            simple(b, [Job(op=op, prb_count=3, prb_first=40, nsym=nsym)])
+        case(f"{_name}_64x4_nsym{_nsym}", _seed + (0 if _op == OP_SIC else 100),
+             f"{_name.upper()} 64x4 QPSK, 3 PRB, {_nsym} symbol(s)")(_build)
+
+
+@case("rated_64x16_p51", 31, "rated mode 64x16 SIC 16-QAM, 51 PRB, cycle count checked against 192,000")
+def _rated_16(b):
+    simple(b, [Job(layers=16, qam=[QAM_16] * 16, prb_count=51)], cycles_max=RATED_CYCLES)
+
+
+@case("rated_64x8_p106", 32, "rated mode 64x8 SIC 64-QAM, 106 PRB, cycle count checked against 192,000")
+def _rated_8(b):
+    simple(b, [Job(layers=8, qam=[QAM_64] * 8, prb_count=106, prb_first=100)], cycles_max=RATED_CYCLES)
+
+
+# Antenna counts and layer counts
+@case("ant16_sic_l4", 41, "16 antennas, SIC, 4 layers 16-QAM, 4 PRB")
+def _ant16(b):
+    simple(b, [Job(ant=16, layers=4, qam=[QAM_16] * 4, prb_count=4, prb_first=7)])
+
+
+@case("ant16_mmse_l16", 42, "16 antennas, MMSE, 16 layers QPSK, 2 PRB")
+def _ant16_16(b):
+    simple(b, [Job(ant=16, layers=16, op=OP_MMSE, prb_count=2, snr_db=25)])
+
+
+@case("ant32_sic_l8", 43, "32 antennas, SIC, 8 layers 64-QAM, 3 PRB")
+def _ant32(b):
+    simple(b, [Job(ant=32, layers=8, qam=[QAM_64] * 8, prb_count=3, prb_first=250)])
+
+
+@case("ant32_mmse_l4", 44, "32 antennas, MMSE, 4 layers QPSK, 3 PRB, 14 symbols")
+def _ant32_mmse(b):
+    simple(b, [Job(ant=32, layers=4, op=OP_MMSE, prb_count=3, nsym=14)])
+
+
+@case("ant64_sic_l16", 45, "64 antennas, SIC, 16 layers QPSK, 2 PRB")
+def _ant64_16(b):
+    simple(b, [Job(layers=16, prb_count=2)])
+
+
+# Modulations
+@case("mod_mix_64x4", 51, "SIC 64x4 with 256/64/16-QAM and QPSK per layer over 20 PRB boundaries (DR-10)")
+def _mix4(b):
+    simple(b, [Job(layers=4, qam=[QAM_256, QAM_64, QAM_16, QAM_QPSK], prb_count=20, prb_first=17)])
+
+
+@case("mod_mix_64x16", 52, "SIC 64x16, every modulation on four layers each, 3 PRB")
+def _mix16(b):
+    simple(b, [Job(layers=16, qam=[layer % 4 for layer in range(16)], prb_count=3)])
+
+
+@case("mod_mix_mmse_64x8", 53, "MMSE 64x8, modulations mixed per layer, 4 PRB")
+def _mix8(b):
+    simple(b, [Job(op=OP_MMSE, layers=8, qam=[3, 0, 2, 1, 1, 2, 0, 3], prb_count=4)])
+
+
+@case("mod_each_sic_64x2", 54, "SIC 64x2, one job per modulation, back to back")
+def _each(b):
+    simple(b, [Job(layers=2, qam=[q, q], prb_count=2) for q in range(4)])
+
+
+# Numerical corners
+@case("ident_sigma_small", 61, "SIC 64x4 QPSK, layers 0 and 1 with identical channels, sigma2 of 1 LSB (DR-8)")
+def _ident_small(b):
+    simple(b, [Job(layers=4, channel="identical", sigma2=1, noise_var=1.0 / SIGMA2_ONE, prb_count=2)])
+
+
+@case("ident_sigma_typical", 62, "SIC 64x2 QPSK, identical channels, sigma2 = 0.01 (R2-1)")
+def _ident_typ(b):
+    simple(b, [Job(layers=2, channel="identical", noise_var=0.01, prb_count=2)])
+
+
+@case("ident_mmse", 63, "MMSE 64x4 16-QAM, layers 0 and 1 identical, typical sigma2")
+def _ident_mmse(b):
+    simple(b, [Job(op=OP_MMSE, layers=4, qam=[QAM_16] * 4, channel="identical", prb_count=2)])
+
+
+@case("zero_ch_l1", 64, "SIC 64x1, all-zero channel, noise only (DR-8)")
+def _zero1(b):
+    simple(b, [Job(layers=1, channel="zero", prb_count=2, qam=[QAM_16])])
+
+
+@case("zero_ch_l16", 65, "SIC 64x16, every channel all zero (DR-8)")
+def _zero16(b):
+    simple(b, [Job(layers=16, channel="zero", prb_count=1)])
+
+
+@case("zero_user_l16", 66, "SIC 64x16, layer 5 all zero beside good layers, sigma2 = 0.001 (R2-2)")
+def _zero_user(b):
+    simple(b, [Job(layers=16, channel="zero_user", zero_layer=5, noise_var=0.001, prb_count=2)])
+
+
+@case("sinr_tie_l4", 67, "SIC 64x4, orthogonal channels in two equal-power pairs: exact SINR ties")
+def _tie4(b):
+    simple(b, [Job(layers=4, channel="tie", tie_scale=[1, 2, 1, 2], prb_count=2, qam=[QAM_16] * 4)])
+
+
+@case("sinr_tie_l16", 68, "SIC 64x16, orthogonal equal-power channels: every stage a tie")
+def _tie16(b):
+    simple(b, [Job(layers=16, channel="tie", prb_count=1)])
+
+
+@case("layers1_sic", 69, "SIC 64x1 256-QAM, 4 PRB")
+def _l1_sic(b):
+    simple(b, [Job(layers=1, qam=[QAM_256], prb_count=4)])
+
+
+@case("layers1_mmse", 70, "MMSE 32x1 16-QAM, 3 PRB")
+def _l1_mmse(b):
+    simple(b, [Job(op=OP_MMSE, ant=32, layers=1, qam=[QAM_16], prb_count=3)])
+
+
+@case("order_change_l4", 71, "SIC 64x4 16-QAM, channels where a downdate reorders the remaining layers (DR-2)")
+def _order4(b):
+    simple(b, [Job(layers=4, qam=[QAM_16] * 4, channel="order_change", prb_count=3, snr_db=10.0)])
+
+
+@case("order_change_l8", 72, "SIC 64x8 QPSK, channels where a downdate reorders the remaining layers (DR-2)")
+def _order8(b):
+    simple(b, [Job(layers=8, channel="order_change", prb_count=2, snr_db=10.0)])
+
+
+@case("mmse_l2", 73, "MMSE 64x2 64-QAM, 2 PRB (DR-3)")
+def _mmse2(b):
+    simple(b, [Job(op=OP_MMSE, layers=2, qam=[QAM_64] * 2, prb_count=2)])
+
+
+@case("mmse_l16", 74, "MMSE 64x16 16-QAM, 2 PRB (DR-3)")
+def _mmse16(b):
+    simple(b, [Job(op=OP_MMSE, layers=16, qam=[QAM_16] * 16, prb_count=2)])
+
+
+@case("rayleigh_snr_low", 75, "SIC 64x8 QPSK on Rayleigh channels at -6 dB SNR")
+def _snr_low(b):
+    simple(b, [Job(layers=8, snr_db=-6.0, prb_count=3)])
+
+
+@case("rayleigh_snr_high", 76, "SIC 64x4 256-QAM on Rayleigh channels at 35 dB SNR")
+def _snr_high(b):
+    simple(b, [Job(layers=4, qam=[QAM_256] * 4, snr_db=35.0, prb_count=3)])
+
+
+# 4 KB boundary placements (DR-5)
+@case("dr5_ant16_y", 81, "ant=16, y=0x200000: PRB 5 of symbol 0 starts at 0x200F00 and crosses 4 KB (DR-5)")
+def _dr5_y(b):
+    b.declare_rings()
+    desc = b.add_job(Job(ant=16, layers=4, prb_count=8, nsym=3, y=0x200000, y_stride=0x2000,
+                         h=0x600F80, h_stride=256, llr=0x800F80, gaps=False))
+    b.start()
+    b.setup()
+    b.run([desc])
+    b.settle_checks()
+
+
+@case("dr5_layers3_h", 82, "layers=3, ant=64, h_stride=768 so H bursts meet 4 KB boundaries; y at 0x...080 (DR-5)")
+def _dr5_h(b):
+    b.declare_rings()
+    desc = b.add_job(Job(ant=64, layers=3, prb_count=12, nsym=2, y=0x200080, h=0x600000, h_stride=768,
+                         llr=0x800080, qam=[QAM_16, QAM_QPSK, QAM_64], gaps=True))
+    desc2 = b.add_job(Job(ant=16, layers=3, prb_count=10, nsym=2, h=0x700F80, h_stride=256, gaps=True))
+    b.start()
+    b.setup()
+    b.run([desc, desc2])
+    b.settle_checks()
+
+
+@case("addr_hi", 83, "rings, y, H and LLRs above 4 GB (address bits 39:32)")
+def _addr_hi(b):
+    b.rings(desc_base=0x12_0000_0040, cpl_base=0x12_0001_0010, desc_size=8, cpl_size=8)
+    b.alloc_ptr = 0x12_3456_0000
+    b.declare_rings()
+    jobs = [b.add_job(Job(layers=4, prb_count=2)), b.add_job(Job(op=OP_MMSE, ant=32, layers=2, prb_count=2))]
+    b.start()
+    b.setup()
+    b.run(jobs)
+    b.settle_checks()
+
+
+@case("addr_wrap", 84, "H matrices that wrap from the top of the 40-bit space to address 0")
+def _addr_wrap(b):
+    b.declare_rings()
+    desc = b.add_job(Job(layers=4, prb_count=4, h=(1 << 40) - 2048, h_stride=1024, gaps=False))
+    b.start()
+    b.setup()
+    b.run([desc])
+    b.settle_checks()
+
+
+# Read, write and fetch errors
+@case("err_rd_h_mid", 91, "SLVERR on the H of PRB 6 mid-job: ERR_RD, LLRs stop at the PRB boundary, next job clean")
+def _err_h(b):
+    b.declare_rings()
+    bad = b.add_job(Job(layers=4, prb_first=2, prb_count=8))
+    good = b.add_job(Job(layers=4, prb_first=0, prb_count=3))
+    addr, _ = txn.h_chunk(bad, 6)
+    b.rd_error(addr + BEAT_BYTES, BEAT_BYTES, "slverr")
+    b.start()
+    b.setup()
+    b.run([bad, good], batch=1)
+    b.settle_checks()
+
+
+@case("err_rd_dr11", 92, "SLVERR on H of PRB p+1, then SLVERR on a y beat in PRB p: the lower cut wins (DR-11)")
+def _err_dr11(b):
+    b.declare_rings()
+    bad = b.add_job(Job(layers=4, prb_first=10, prb_count=6))
+    good = b.add_job(Job(layers=4, prb_count=2))
+    p = 12
+    h_addr, _ = txn.h_chunk(bad, p + 1)
+    b.rd_error(h_addr, BEAT_BYTES, "slverr")
+    y_addr, _ = txn.y_chunk(bad, p, 9)
+    b.rd_error(y_addr + 7 * 256 + BEAT_BYTES, BEAT_BYTES, "slverr")   # second beat of RE 7
+    b.start()
+    b.setup()
+    b.run([bad, good])
+    b.settle_checks()
+
+
+@case("err_rd_y_beat", 93, "DECERR on a y beat holding REs 4 and 5 at ant=16: cut at RE 4")
+def _err_y(b):
+    b.declare_rings()
+    bad = b.add_job(Job(ant=16, layers=2, prb_first=0, prb_count=4, nsym=5, qam=[QAM_16, QAM_QPSK]))
+    good = b.add_job(Job(ant=16, layers=2, prb_count=1))
+    y_addr, _ = txn.y_chunk(bad, 1, 3)
+    b.rd_error(y_addr + 4 * 64, BEAT_BYTES, "decerr")
+    b.start()
+    b.setup()
+    b.run([bad, good], batch=1)
+    b.settle_checks()
+
+
+@case("err_rd_first_prb", 94, "SLVERR on the H of the first PRB: ERR_RD with RE count 0 and no LLR written")
+def _err_first(b):
+    b.declare_rings()
+    bad = b.add_job(Job(layers=4, prb_first=30, prb_count=3))
+    good = b.add_job(Job(layers=4, prb_count=1))
+    addr, _ = txn.h_chunk(bad, 30)
+    b.rd_error(addr, BEAT_BYTES, "slverr")
+    b.start()
+    b.setup()
+    b.run([bad, good])
+    b.settle_checks()
+
+
+@case("err_wr_llr", 95, "SLVERR on one LLR write beat: ERR_WR, the job runs to its end, that beat keeps the poison")
+def _err_wr(b):
+    b.declare_rings()
+    bad = b.add_job(Job(layers=4, prb_count=4))
+    good = b.add_job(Job(layers=4, prb_count=1))
+    b.wr_error(bad.llr + 5 * BEAT_BYTES, BEAT_BYTES, "slverr")
+    b.start()
+    b.setup()
+    b.run([bad, good], batch=1)
+    b.settle_checks()
+
+
+@case("err_rd_wr_both", 96, "a write error before a read cut: ERR_RD is reported")
+def _err_both(b):
+    b.declare_rings()
+    bad = b.add_job(Job(layers=4, prb_count=5))
+    b.wr_error(bad.llr + 2 * BEAT_BYTES, BEAT_BYTES, "decerr")
+    addr, _ = txn.y_chunk(bad, 3, 0)
+    b.rd_error(addr, BEAT_BYTES, "slverr")
+    good = b.add_job(Job(layers=4, prb_count=1))
+    b.start()
+    b.setup()
+    b.run([bad, good])
+    b.settle_checks()
+
+
+@case("err_fetch", 97, "DECERR on the descriptor beat of indices 2 and 3: two ERR_FETCH in ring order")
+def _err_fetch(b):
+    b.rings(desc_size=8, cpl_size=8)
+    b.declare_rings()
+    descs = [b.add_job(Job(layers=2, prb_count=1, nsym=2)) for _ in range(5)]
+    b.rd_error(b.desc_base + 2 * DESC_BYTES, BEAT_BYTES, "decerr")
+    b.start()
+    b.setup()
+    b.run(descs)
+    b.settle_checks()
+
+
+def rejected_descriptors(base):
+    """One descriptor per validation rule, each breaking only that rule."""
+    def variant(**changes):
+        desc = Descriptor(**{**base.__dict__, "qam": list(base.qam)})
+        for name, value in changes.items():
+            setattr(desc, name, value)
+        return desc
+
+    variants = [
+        ("op 2", "op", variant(op=2)),
+        ("op 15", "op", variant(op=15)),
+        ("reserved bits 7:4", "reserved", variant(rsv0=1)),
+        ("ant 48", "ant", variant(ant=48)),
+        ("ant 0", "ant", variant(ant=0)),
+        ("ant 128", "ant", variant(ant=128)),
+        ("layers 0", "layers", variant(layers=0, qam=[0] * 16)),
+        ("layers 17", "layers", variant(layers=17, qam=[0] * 16)),
+        ("nsym 0", "nsym", variant(nsym=0)),
+        ("nsym 15", "nsym", variant(nsym=15)),
+        ("prb_count 0", "prb_count", variant(prb_count=0)),
+        ("prb_count 274", "prb_count", variant(prb_first=0, prb_count=274)),
+        ("prb_first + prb_count 274", "prb_range", variant(prb_first=200, prb_count=74)),
+        ("prb_first 511", "prb_range", variant(prb_first=511, prb_count=1)),
+        ("reserved bits 47:41", "reserved", variant(rsv1=0x40)),
+        ("reserved bits 63:57", "reserved", variant(rsv2=1)),
+        ("qam code on an unused layer", "qam_unused",
+         variant(qam=list(base.qam[:base.layers]) + [1] + [0] * (15 - base.layers))),
+        ("sigma2 0", "sigma2", variant(sigma2=0)),
+        ("y not 128-aligned", "y_align", variant(y=base.y + 64)),
+        ("y above the address width", "y_range", variant(y=base.y | (1 << 40))),
+        ("y_stride not 128-aligned", "y_stride", variant(y_stride=base.y_stride + 4)),
+        ("h not 128-aligned", "h_align", variant(h=base.h + 4)),
+        ("h above the address width", "h_range", variant(h=base.h | (1 << 63))),
+        ("h_stride not 128-aligned", "h_stride", variant(h_stride=base.h_stride + 64)),
+        ("llr not 128-aligned", "llr_align", variant(llr=base.llr + 16)),
+        ("llr above the address width", "llr_range", variant(llr=base.llr | (1 << 45))),
+        ("reserved bits 511:416", "reserved", variant(rsv3=1 << 95)),
+    ]
+    out = []
+    for number, (rule, key, desc) in enumerate(variants):
+        desc.tag = 0xD000 + number
+        broken = txn.validate(desc)
+        # prb_count 274 also breaks the range rule; every other variant breaks one rule only
+        if key not in broken or len(broken) > (2 if key == "prb_count" else 1):
+            raise ValueError(f"variant '{rule}' breaks {broken}")
+        out.append((rule, desc))
+    return out
+
+
+@case("err_desc_rules", 98, "one rejected descriptor per validation rule between valid jobs: ERR_DESC in ring order")
+def _err_desc(b):
+    b.rings(desc_size=64, cpl_size=64)
+    b.declare_rings()
+    first = b.add_job(Job(layers=4, prb_count=6))
+    middle = b.add_job(Job(layers=3, prb_count=1, op=OP_MMSE))
+    last = b.add_job(Job(layers=2, prb_count=1))
+    rejected = rejected_descriptors(middle)
+    b.start()
+    b.setup()
+    sequence = [first] + [desc for _, desc in rejected[:13]] + [middle] + [desc for _, desc in rejected[13:]] + [last]
+    for number, (rule, _) in enumerate(rejected):
+        b.comment(f"tag {0xD000 + number:x}: {rule}")
+    b.run(sequence)
+    b.settle_checks()
+
+
+@case("err_cpl_write", 99, "completion write answered with SLVERR under 400-cycle B latency: queue halts, FAULT, "
+      "queue reset, clean job (DR-7)", wr_latency=400, irq=1)
+def _err_cpl(b):
+    b.rings(cpl_base=CPL_RING + 0x70, cpl_size=4)
+    b.declare_rings()
+    jobs = [b.add_job(Job(layers=4, prb_count=2)) for _ in range(3)]
+    # slot 0 sits in the ring's first beat, slots 1 to 3 in the next one
+    b.wr_error(CPL_RING + BEAT_BYTES, BEAT_BYTES, "slverr")
+    b.start()
+    b.setup()
+    b.run([jobs[0]])
+    b.submit([jobs[1]])
+    b.delay(40_000)
+    b.read(txn.REG_STATUS, txn.STATUS_HALTED | txn.STATUS_FAULT,
+           txn.STATUS_HALTED | txn.STATUS_FAULT)
+    b.block.sync()
+    b.read(txn.REG_IRQ_STATUS, txn.IRQ_FAULT, txn.IRQ_FAULT)
+    for offset in (txn.REG_FAULT_INFO, txn.REG_FAULT_ADDR_LO, txn.REG_FAULT_ADDR_HI,
+                   txn.REG_CPL_HEAD, txn.REG_JOB_COUNT, txn.REG_DESC_HEAD):
+        b.read(offset)
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_FAULT)
+    b.read(txn.REG_IRQ_STATUS, 0, txn.IRQ_FAULT)
+    b.qreset()
+    b.read(txn.REG_STATUS)
+    for offset in (txn.REG_DESC_HEAD, txn.REG_DESC_TAIL, txn.REG_CPL_HEAD, txn.REG_CPL_TAIL,
+                   txn.REG_JOB_COUNT, txn.REG_FAULT_INFO, txn.REG_CTRL):
+        b.read(offset)
+    b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    b.next_index = 0
+    b.run([jobs[2]])
+    b.settle_checks()
+
+
+# Queue sequences
+def requirements_sequence(b, first_prbs, second_prbs):
+    b.rings(cpl_size=2)
+    b.declare_rings()
+    first = b.add_job(Job(op=OP_SIC, ant=64, layers=16, prb_first=0, prb_count=first_prbs, nsym=12,
+                          qam=[QAM_16] * 16, noise_var=0.01, y=0x200000, h=0x600000, llr=0x800000,
+                          tag=7, gaps=False))
+    second = b.add_job(Job(op=OP_MMSE, ant=64, layers=4, prb_first=0, prb_count=second_prbs, nsym=12,
+                           qam=[QAM_256, QAM_256, QAM_64, QAM_QPSK], tag=8))
+    third = Descriptor(**{**second.__dict__, "qam": list(second.qam)})
+    third.op, third.ant, third.tag = OP_SIC, 48, 9
+    b.start()
+    b.setup()
+    b.submit([first, second, third])
+    b.wait_cpl(1, RATED_CYCLES if first_prbs == 51 else None)
+    # ring of two slots: the MMSE job posts, then the rejected one waits for a free slot
+    b.delay(40_000 + Case.job_cycles(second) * 2)
+    b.block.sync()
+    b.read(txn.REG_CPL_HEAD)
+    b.read(txn.REG_DESC_HEAD)
+    b.read(txn.REG_JOB_COUNT)
+    b.wait_cpl(1)
+    b.wait_cpl(1)
+    b.settle_checks()
+
+
+@case("req_sequence", 101, "the three-call sequence (SIC 64x16 tag 7 cut to 4 PRB, MMSE 64x4 tag 8 cut to 6 PRB, "
+      "ant=48 ERR_DESC) on a two-slot completion ring (DR-6)")
+def _req(b):
+    requirements_sequence(b, 4, 6)
+
+
+@case("req_sequence_full", 102, "the three-call sequence at full size (51 and 273 PRB) on a two-slot completion ring (DR-6)")
+def _req_full(b):
+    requirements_sequence(b, 51, 273)
+
+
+@case("reset_mid_job", 103, "rst_n in mid-job, a doorbell in the first cycle after reset, then a clean job (DR-9)")
+def _reset(b):
+    b.declare_rings()
+    long_job = b.add_job(Job(layers=4, prb_count=40))
+    clean = b.add_job(Job(layers=4, prb_count=2, prb_first=100))
+    b.start()
+    b.setup()
+    b.submit([long_job])
+    b.delay(8000)
+    b.reset(20)
+    b.doorbell(1)
+    b.read(txn.REG_DESC_TAIL)
+    for offset in (txn.REG_CTRL, txn.REG_DESC_HEAD, txn.REG_CPL_HEAD, txn.REG_JOB_COUNT,
+                   txn.REG_RD_LEAD, txn.REG_DESC_SIZE, txn.REG_DESC_BASE_LO):
+        b.read(offset)
+    b.write_desc(0, clean)
+    b.next_index = 1
+    b.setup(check_id=False)
+    b.wait_cpl(1)
+    b.settle_checks()
+
+
+@case("qreset_mid_job", 104, "queue reset in mid-job with a job waiting; DESC_TAIL ignored while it drains; "
+      "then a clean job (DR-9)")
+def _qreset(b):
+    b.declare_rings()
+    long_job = b.add_job(Job(layers=4, prb_count=40))
+    waiting = b.add_job(Job(layers=2, prb_count=2))
+    clean = b.add_job(Job(layers=4, prb_count=2, prb_first=200))
+    b.start()
+    b.setup()
+    b.submit([long_job, waiting])
+    b.delay(8000)
+    b.write(txn.REG_CTRL, txn.CTRL_ENABLE | txn.CTRL_QRESET)
+    b.doorbell(5)
+    b.write(txn.REG_RD_LEAD, 200)
+    b.wait_idle()
+    b.read(txn.REG_IRQ_STATUS, txn.IRQ_IDLE, txn.IRQ_IDLE)
+    for offset in (txn.REG_CTRL, txn.REG_STATUS, txn.REG_DESC_HEAD, txn.REG_DESC_TAIL,
+                   txn.REG_CPL_HEAD, txn.REG_CPL_TAIL, txn.REG_JOB_COUNT, txn.REG_RD_LEAD):
+        b.read(offset)
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_IDLE)
+    b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    b.next_index = 0
+    b.run([clean])
+    b.settle_checks()
+
+
+@case("back_to_back", 105, "six jobs of mixed shape in one doorbell, interrupt-driven firmware", irq=1)
+def _b2b(b):
+    simple(b, [Job(layers=4, prb_count=3),
+               Job(op=OP_MMSE, ant=32, layers=8, qam=[1] * 8, prb_count=2),
+               Job(ant=16, layers=2, qam=[3, 2], prb_count=5, nsym=1),
+               Job(layers=16, prb_count=1, nsym=14, qam=[2] * 16),
+               Job(op=OP_MMSE, layers=1, prb_count=2),
+               Job(layers=6, qam=[0, 1, 2, 3, 0, 1], prb_count=2)])
+
+
+@case("ring_wrap", 106, "four-entry descriptor ring and three-slot completion ring over nine jobs: wrap and phase")
+def _wrap(b):
+    b.rings(desc_size=4, cpl_size=3)
+    b.declare_rings()
+    descs = [b.add_job(Job(layers=2, prb_count=1, nsym=1, qam=[n % 4, 0], prb_first=n)) for n in range(9)]
+    b.start()
+    b.setup()
+    position = 0
+    while position < len(descs):
+        group = descs[position:position + 3]
+        b.submit(group)
+        # only two entries fit the ring unread, so the third job waits for CPL_TAIL
+        b.wait_cpl(min(2, len(group)))
+        if len(group) > 2:
+            b.wait_cpl(1)
+        position += len(group)
+        b.read(txn.REG_DESC_HEAD)
+    b.settle_checks()
+
+
+@case("enable_toggle", 107, "CTRL.ENABLE cleared during a job: the job finishes, the next one waits until set again")
+def _enable(b):
+    b.declare_rings()
+    first = b.add_job(Job(layers=4, prb_count=10))
+    second = b.add_job(Job(layers=2, prb_count=2))
+    b.start()
+    b.setup()
+    b.submit([first])
+    b.delay(4000)
+    b.write(txn.REG_CTRL, 0)
+    b.submit([second])
+    b.wait_cpl(1)
+    b.delay(5000)
+    b.read(txn.REG_DESC_HEAD)
+    b.read(txn.REG_CPL_HEAD)
+    b.read(txn.REG_JOB_COUNT)
+    b.write(txn.REG_CTRL, txn.CTRL_ENABLE)
+    b.wait_cpl(1)
+    b.settle_checks()
+
+
+@case("regs_access", 108, "register reset values, field masks, read-only and unmapped offsets, DESC_SIZE range, "
+      "W1C, an access in the first cycle after reset")
+def _regs(b):
+    b.declare_rings()
+    job = b.add_job(Job(layers=2, prb_count=1))
+    b.start()
+    for offset in (txn.REG_ID, txn.REG_VERSION, txn.REG_CTRL, txn.REG_STATUS, txn.REG_IRQ_STATUS,
+                   txn.REG_IRQ_ENABLE, txn.REG_RD_LEAD, txn.REG_DESC_BASE_LO, txn.REG_DESC_BASE_HI,
+                   txn.REG_DESC_SIZE, txn.REG_DESC_TAIL, txn.REG_DESC_HEAD, txn.REG_CPL_BASE_LO,
+                   txn.REG_CPL_BASE_HI, txn.REG_CPL_SIZE, txn.REG_CPL_HEAD, txn.REG_CPL_TAIL,
+                   txn.REG_FAULT_INFO, txn.REG_FAULT_ADDR_LO, txn.REG_FAULT_ADDR_HI, txn.REG_JOB_COUNT):
+        b.read(offset)
+    b.read(txn.REG_IRQ_STATUS, 0, txn.IRQ_MASK)
+    b.read(txn.REG_BUSY_CYCLES, 0, 0xFFFFFFFF)
+    for offset in (0x01C, 0x034, 0x054, 0x078, 0x07C, 0x100, 0xFFC):
+        b.read(offset, 0, 0xFFFFFFFF)
+    b.write(txn.REG_ID, 0x12345678)
+    b.read(txn.REG_ID)
+    b.write(txn.REG_DESC_HEAD, 0x55)
+    b.read(txn.REG_DESC_HEAD)
+    b.write(0x0FC, 0xFFFFFFFF)
+    b.read(0x0FC, 0, 0xFFFFFFFF)
+    for offset, value in ((txn.REG_DESC_BASE_LO, 0xFFFFFFFF), (txn.REG_DESC_BASE_HI, 0xFFFFFFFF),
+                          (txn.REG_CPL_BASE_LO, 0xFFFFFFFF), (txn.REG_CPL_BASE_HI, 0xFFFFFFFF),
+                          (txn.REG_IRQ_ENABLE, 0xFFFFFFFF), (txn.REG_RD_LEAD, 0xFFFFFFFF),
+                          (txn.REG_CPL_TAIL, 0x1FF)):
+        b.write(offset, value)
+        b.read(offset)
+    for value in (1, 0, 257, 0x1FF, 2, 256, 100):
+        b.write(txn.REG_DESC_SIZE, value)
+        b.read(txn.REG_DESC_SIZE)
+        b.write(txn.REG_CPL_SIZE, value)
+        b.read(txn.REG_CPL_SIZE)
+    b.write(txn.REG_IRQ_ENABLE, 0)
+    b.write(txn.REG_CPL_TAIL, 0)
+    b.qreset()
+    b.read(txn.REG_IRQ_STATUS, txn.IRQ_IDLE, txn.IRQ_MASK & ~txn.IRQ_CPL)
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_CPL)
+    b.read(txn.REG_IRQ_STATUS, txn.IRQ_IDLE, txn.IRQ_IDLE)
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_IDLE)
+    b.read(txn.REG_IRQ_STATUS, 0, txn.IRQ_IDLE)
+    b.reset(10)
+    b.write(txn.REG_RD_LEAD, 0x1234)
+    b.read(txn.REG_RD_LEAD)
+    for offset in (txn.REG_DESC_SIZE, txn.REG_CPL_SIZE, txn.REG_DESC_BASE_LO, txn.REG_IRQ_ENABLE):
+        b.read(offset)
+    b.setup(check_id=False)
+    b.run([job])
+    b.settle_checks()
+
+
+@case("stress_bp50", 109, "mixed jobs under 300-cycle latency and 50% backpressure, read lead 400",
+      rd_latency=300, wr_latency=300, backpressure=50)
+def _stress(b):
+    simple(b, [Job(layers=8, qam=[0, 1, 2, 3] * 2, prb_count=4),
+               Job(op=OP_MMSE, ant=16, layers=4, prb_count=6, nsym=7)], rd_lead=400)
+
+
+@case("small_smoke", 1, "one SIC 64x4 QPSK job on one PRB of two symbols")
+def _smoke(b):
+    simple(b, [Job(layers=4, prb_count=1, nsym=2)])
+
+
+def build(name, out):
+    function, seed, summary, options = CASES[name]
+    b = Case(name, seed, **options)
+    function(b)
+    b.write_files(out)
+    return b
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write Grenaa-SIC top-level test cases.")
+    parser.add_argument("name", nargs="?", help="case name")
+    parser.add_argument("--out", help="case folder (with --all: the folder that receives one folder per case)")
+    parser.add_argument("--list", action="store_true", help="list the cases")
+    parser.add_argument("--all", action="store_true", help="write every case")
+    args = parser.parse_args(argv)
+
+    if args.list:
+        for name, (_, seed, summary, _) in CASES.items():
+            print(f"{name:24s} seed {seed:4d}  {summary}")
+        return 0
+    if args.all:
+        root = args.out or DEFAULT_ROOT
+        for name in CASES:
+            b = build(name, os.path.join(root, name))
+            print(f"{name}: {len(b.block.jobs)} job(s), {len(b.expect_cpl)} completion(s)")
+        return 0
+    if not args.name:
+        parser.error("a case name, --list or --all is needed")
+    if args.name not in CASES:
+        print(f"unknown case {args.name}; see --list", file=sys.stderr)
+        return 2
+    out = args.out or os.path.join(DEFAULT_ROOT, args.name)
+    b = build(args.name, out)
+    placeholder = " (PLACEHOLDER LLRs)" if b.block.placeholder else ""
+    print(f"{args.name}: wrote {out}{placeholder}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
