@@ -12,8 +12,7 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt 2>/dev/null)
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint elab test test-unit test-top test-model accuracy synth clean \
-	$(addprefix unit-,$(UNITS))
+.PHONY: all lint elab test test-model accuracy synth mutants clean
 
 all: lint elab test
 

@@ -2,15 +2,32 @@
 rtl/gsic_ram_1r1w.v
 rtl/gsic_ram_sp.v
 rtl/gsic_fifo.v
-rtl/gsic_regs.v
-rtl/gsic_rd.v
-rtl/gsic_wr.v
-rtl/gsic_sched.v
-rtl/gsic_buf.v
 rtl/gsic_array.v
+rtl/gsic_array_lane.v
+rtl/gsic_array_norm.v
+rtl/gsic_array_tree.v
+rtl/gsic_buf.v
 rtl/gsic_ldl.v
-rtl/gsic_recip.v
-rtl/gsic_order.v
-rtl/gsic_sic.v
+rtl/gsic_ldl_lane.v
+rtl/gsic_ldl_mem.v
 rtl/gsic_llr.v
+rtl/gsic_llr_bit.v
+rtl/gsic_order.v
+rtl/gsic_order_csd.v
+rtl/gsic_order_filter.v
+rtl/gsic_order_tree.v
+rtl/gsic_rd.v
+rtl/gsic_rd_issue.v
+rtl/gsic_rd_land.v
+rtl/gsic_rd_ybuf.v
+rtl/gsic_recip.v
+rtl/gsic_regs.v
+rtl/gsic_regs_axil.v
+rtl/gsic_regs_desc.v
+rtl/gsic_sched.v
+rtl/gsic_sic.v
+rtl/gsic_sic_fetch.v
+rtl/gsic_sic_loop.v
+rtl/gsic_sic_reorder.v
+rtl/gsic_wr.v
 rtl/gsic_top.v

@@ -2,6 +2,9 @@
 // Included inside each module body, so it holds localparams only and has no
 // include guard.
 
+// Every module includes the whole header and uses only a few of its names.
+/* verilator lint_off UNUSEDPARAM */
+
 // Bus widths
 localparam AXI_DATA_W = 1024;
 localparam AXI_STRB_W = AXI_DATA_W / 8;
@@ -221,7 +224,7 @@ localparam [1:0] OPK_Z = 2'd3;
 // Inverse engine command port and reciprocal sharing (values set by the
 // inverse engine design)
 localparam ENG_LANES = 16;
-localparam ENG_CMD_W = 112;
+localparam ENG_CMD_W = 117;
 localparam ENG_RSP_W = 580;
 localparam RECIP_USERS = 2;
 localparam RECIP_IN_W = 18;
@@ -240,26 +243,28 @@ localparam ENG_YHI_EN_BIT = 14;
 localparam ENG_YHI_LSB = 15;
 localparam ENG_YONE_EN_BIT = 19;
 localparam ENG_YONE_LSB = 20;
-localparam ENG_XSEL_LSB = 24;
-localparam ENG_XCONJ_BIT = 26;
-localparam ENG_YSEL_LSB = 27;
-localparam ENG_YCONJ_BIT = 29;
-localparam ENG_SHIFT_LSB = 30;
+localparam ENG_YONE_SH_LSB = 24;
+localparam ENG_XSEL_LSB = 28;
+localparam ENG_XCONJ_BIT = 30;
+localparam ENG_YSEL_LSB = 31;
+localparam ENG_YCONJ_BIT = 33;
+localparam ENG_SHIFT_LSB = 34;
 localparam ENG_SHIFT_W = 7;
-localparam ENG_SHLANE_LSB = 37;
-localparam ENG_MODE_LSB = 39;
+localparam ENG_SHLANE_LSB = 41;
+localparam ENG_MODE_LSB = 43;
 localparam ENG_MODE_W = 3;
-localparam ENG_FINAL_LSB = 42;
-localparam ENG_DEST_LSB = 44;
-localparam ENG_DEST_COL_BIT = 46;
-localparam ENG_DEST_IDX_LSB = 47;
-localparam ENG_DIAG_REAL_BIT = 51;
-localparam ENG_INS_EN_BIT = 52;
-localparam ENG_INS_LANE_LSB = 53;
-localparam ENG_INS_IMM_BIT = 57;
-localparam ENG_RSP_LSB = 58;
-localparam ENG_WMASK_LSB = 60;
-localparam ENG_IMM_LSB = 76;
+localparam ENG_FINAL_LSB = 46;
+localparam ENG_FINAL_W = 3;
+localparam ENG_DEST_LSB = 49;
+localparam ENG_DEST_COL_BIT = 51;
+localparam ENG_DEST_IDX_LSB = 52;
+localparam ENG_DIAG_REAL_BIT = 56;
+localparam ENG_INS_EN_BIT = 57;
+localparam ENG_INS_LANE_LSB = 58;
+localparam ENG_INS_IMM_BIT = 62;
+localparam ENG_RSP_LSB = 63;
+localparam ENG_WMASK_LSB = 65;
+localparam ENG_IMM_LSB = 81;
 
 // Engine opcodes
 localparam [3:0] ENG_OP_NOP = 4'd0;
@@ -281,16 +286,19 @@ localparam [1:0] ENG_Y_STAGE = 2'd2;
 localparam [1:0] ENG_SH_NONE = 2'd0;
 localparam [1:0] ENG_SH_PLUS = 2'd1;
 localparam [1:0] ENG_SH_MINUS = 2'd2;
+localparam [1:0] ENG_SH_DYN = 2'd3;
 localparam [2:0] ENG_MODE_PLAIN = 3'd0;
 localparam [2:0] ENG_MODE_SUB_MEM = 3'd1;
 localparam [2:0] ENG_MODE_SUB_DG = 3'd2;
 localparam [2:0] ENG_MODE_ACC_FIRST = 3'd3;
 localparam [2:0] ENG_MODE_ACC_NEXT = 3'd4;
 localparam [2:0] ENG_MODE_NEG = 3'd5;
-localparam [1:0] ENG_FINAL_NONE = 2'd0;
-localparam [1:0] ENG_FINAL_NEG15 = 2'd1;
-localparam [1:0] ENG_FINAL_GUARD = 2'd2;
-localparam [1:0] ENG_FINAL_TEXP = 2'd3;
+localparam [2:0] ENG_MODE_SNAP_NEG = 3'd6;
+localparam [2:0] ENG_FINAL_NONE = 3'd0;
+localparam [2:0] ENG_FINAL_SNAP = 3'd1;
+localparam [2:0] ENG_FINAL_GUARD = 3'd2;
+localparam [2:0] ENG_FINAL_TEXP = 3'd3;
+localparam [2:0] ENG_FINAL_PROBE = 3'd4;
 localparam [1:0] ENG_DEST_NONE = 2'd0;
 localparam [1:0] ENG_DEST_MEM = 2'd1;
 localparam [1:0] ENG_DEST_SV = 2'd2;
@@ -306,3 +314,5 @@ localparam ENG_RSP_DATA_LSB = 4;
 localparam ENG_RSP_S_LSB = 4 + ENG_LANES * COEF_W;
 localparam ENG_BITLEN_W = 6;
 localparam ENG_WIDE_W = 56;
+
+/* verilator lint_on UNUSEDPARAM */

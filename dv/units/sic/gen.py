@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+"""Vectors for tb_sic from the bit-accurate model: usage gen.py BUILD_DIR.
+
+Every PRB is detected by gsic_model.numerics.detect_prb. The file holds, per
+PRB, the coefficient set and stage scalars as gsic_order leaves them, the
+permuted z of each RE as the array writes it, and the expected estimate
+stream in RE then layer order. Words the unit must not use (rows and
+stages past L, z and S positions past L) are filled with random bits.
+"""
+
+import math
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+
+from gsic_model import numerics  # noqa: E402
+from gsic_model.cases import (SIGMA2_ONE, Y_POWER, Job, make_channel,  # noqa: E402
+                              modulate, quantize)
+
+MAX_LAYERS = 16
+RE_PER_PRB = 12
+WORD_BITS = 18
+WORD_MASK = (1 << WORD_BITS) - 1
+OP_CODE = {"SIC": 0, "MMSE": 1}
+
+# op, layers, qam per layer ('mix' draws one per layer), nsym, PRBs, channel,
+# SNR in dB (None: noise_var given), mode (stall: random stalls and late
+# groups, fast: no stalls and early groups, flush: cut short by a queue reset)
+JOBS = [
+    ("SIC", 4, [0, 1, 2, 3], 12, 3, "rayleigh", 22.0, "stall"),
+    ("MMSE", 4, [3, 2, 1, 0], 1, 3, "rayleigh", 22.0, "stall"),
+    ("SIC", 16, "mix", 2, 2, "rayleigh", 20.0, "stall"),
+    ("MMSE", 16, "mix", 1, 2, "rayleigh", 20.0, "stall"),
+    ("SIC", 1, [3], 14, 2, "rayleigh", 30.0, "stall"),
+    ("MMSE", 1, [0], 1, 2, "rayleigh", 5.0, "stall"),
+    ("SIC", 8, [2] * 8, 2, 2, "order_change", 18.0, "stall"),
+    ("SIC", 2, [1, 1], 1, 1, "identical", None, "stall"),
+    ("SIC", 16, "mix", 1, 1, "zero_user", None, "stall"),
+    ("SIC", 3, [0, 3, 1], 2, 2, "rayleigh", 6.0, "stall"),
+    ("MMSE", 13, "mix", 2, 1, "rayleigh", 15.0, "stall"),
+    ("SIC", 16, "mix", 1, 1, "zero", None, "stall"),
+    ("SIC", 4, [0, 1, 2, 3], 12, 2, "rayleigh", 22.0, "fast"),
+    ("MMSE", 8, "mix", 4, 2, "rayleigh", 20.0, "fast"),
+    ("SIC", 16, "mix", 4, 2, "rayleigh", 20.0, "fast"),
+    ("SIC", 1, [2], 12, 2, "rayleigh", 25.0, "fast"),
+    ("SIC", 5, "mix", 12, 2, "rayleigh", 20.0, "flush"),
+    ("SIC", 6, "mix", 2, 2, "rayleigh", 20.0, "stall"),
+    ("SIC", 16, "mix", 2, 2, "synthetic", None, "stall"),
+    ("MMSE", 7, "mix", 2, 2, "synthetic", None, "stall"),
+    ("SIC", 4, "mix", 12, 2, "synthetic", None, "fast"),
+    ("SIC", 11, "mix", 1, 2, "synthetic", None, "stall"),
+]
+
+
+def word(re, im):
+    return ((int(im) & WORD_MASK) << WORD_BITS) | (int(re) & WORD_MASK)
+
+
+def make_synthetic(rng, op, layers, qam, n_re):
+    """Random coefficient set, scalars and z run through the model's stage loop.
+
+    Full-range S and z words, shifts from 0 to 63 and random zero flags reach
+    the saturations and the flagged-stage decision that channels rarely hit.
+    """
+    limit = (1 << (WORD_BITS - 1)) - 1
+    perm = rng.permutation(layers)
+    shifts = rng.integers(14, 34, layers)
+    shifts[rng.random(layers) < 0.1] = 0
+    shifts[rng.random(layers) < 0.1] = 63
+    scalars = {
+        "layer": perm.astype(np.int64),
+        "qam": np.array([qam[p] for p in perm], dtype=np.int64),
+        "sinr": rng.integers(0, 1 << 16, layers).astype(np.int64),
+        "zero": rng.random(layers) < 0.25,
+        "est_shift": shifts.astype(np.int64),
+    }
+    s = rng.integers(-limit, limit + 1, (layers, layers, 2)).astype(np.int64)
+    small = rng.random((layers, layers)) < 0.5
+    s[small] >>= 6
+    zp = rng.integers(-limit, limit + 1, (n_re, layers, 2)).astype(np.int64)
+    est = numerics.sic_detect(s, scalars, zp, op == "SIC", None)
+    return {"S": s, "scalars": scalars, "z": zp, "est": est}
+
+
+def make_prb(rng, op, layers, qam, nsym, channel, snr_db):
+    ant = 64
+    n_re = RE_PER_PRB * nsym
+    if channel == "synthetic":
+        return n_re, make_synthetic(rng, op, layers, qam, n_re)
+    job = Job(op=0, ant=ant, layers=layers, qam=qam, channel=channel, zero_layer=layers // 2)
+    if channel in ("identical", "zero_user", "zero"):
+        noise_var = 0.001
+    else:
+        snr = 10 ** (snr_db / 10)
+        noise_var = Y_POWER / (1 + snr)
+    s_h = math.sqrt(max(Y_POWER - noise_var, Y_POWER / 100) / layers)
+    sigma2 = max(1, round(noise_var * SIGMA2_ONE))
+    if channel == "identical":
+        sigma2 = 1
+    h = make_channel(rng, job, s_h, sigma2)
+    symbols = np.stack([modulate(rng, q, n_re) for q in qam], axis=1)
+    noise = (rng.standard_normal((n_re, ant)) + 1j * rng.standard_normal((n_re, ant))) * math.sqrt(noise_var / 2)
+    y = symbols @ h.T + noise
+    _, tr = numerics.detect_prb(quantize(h), quantize(y), sigma2, op, qam, trace=True)
+    return n_re, tr
+
+
+def main():
+    out_dir = sys.argv[1] if len(sys.argv) > 1 else "."
+    os.makedirs(out_dir, exist_ok=True)
+    rng = np.random.default_rng(20251)
+    lines = []
+    totals = {"jobs": 0, "prbs": 0, "res": 0, "estimates": 0, "zero_stages": 0}
+    for op, layers, qam, nsym, prbs, channel, snr_db, mode in JOBS:
+        if qam == "mix":
+            qam = [int(q) for q in rng.integers(0, 4, layers)]
+        lines.append(f"JOB {OP_CODE[op]} {layers} {prbs} {mode}")
+        totals["jobs"] += 1
+        for _ in range(prbs):
+            n_re, tr = make_prb(rng, op, layers, qam, nsym, channel, snr_db)
+            s = tr["S"]
+            sc = tr["scalars"]
+            perm = [int(v) for v in sc["layer"]]
+            lines.append(f"PRB {n_re}")
+            for row in range(MAX_LAYERS):
+                words = []
+                for pos in range(MAX_LAYERS):
+                    if row < layers and pos < layers:
+                        words.append(word(s[row, pos, 0], s[row, pos, 1]))
+                    else:
+                        words.append(int(rng.integers(0, 1 << 36)))
+                lines.append("ROW " + " ".join(f"{w:09x}" for w in words))
+            for stage in range(MAX_LAYERS):
+                if stage < layers:
+                    fields = (perm[stage], int(sc["qam"][stage]), int(sc["sinr"][stage]),
+                              int(sc["zero"][stage]), int(sc["est_shift"][stage]))
+                    totals["zero_stages"] += int(sc["zero"][stage])
+                else:
+                    fields = tuple(int(v) for v in rng.integers(0, [16, 4, 65536, 2, 64]))
+                lines.append("STAGE {:x} {:x} {:x} {:x} {:x}".format(*fields))
+            z = tr["z"]
+            for re_index in range(n_re):
+                words = []
+                for pos in range(MAX_LAYERS):
+                    if pos < layers:
+                        layer = perm[pos]
+                        words.append(word(z[re_index, layer, 0], z[re_index, layer, 1]))
+                    else:
+                        words.append(int(rng.integers(0, 1 << 36)))
+                lines.append("Z " + " ".join(f"{w:09x}" for w in words))
+            est = tr["est"]
+            stage_of = {perm[t]: t for t in range(layers)}
+            for re_index in range(n_re):
+                for layer in range(layers):
+                    t = stage_of[layer]
+                    lines.append("EST {:03x} {:03x} {:x} {:04x} {:x} {:x}".format(
+                        int(est[re_index, layer, 0]) & 0xFFF, int(est[re_index, layer, 1]) & 0xFFF,
+                        qam[layer], int(sc["sinr"][t]), int(sc["zero"][t]), int(layer == layers - 1)))
+            totals["prbs"] += 1
+            totals["res"] += n_re
+            totals["estimates"] += n_re * layers
+    lines.append("END")
+    path = os.path.join(out_dir, "sic_vectors.txt")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print("gen sic: {jobs} jobs, {prbs} PRBs, {res} REs, {estimates} estimates, "
+          "{zero_stages} flagged stages -> ".format(**totals) + path)
+
+
+if __name__ == "__main__":
+    main()
