@@ -1,0 +1,157 @@
+// Assertions on gsic_array: handshakes, the output FIFO credit, the
+// per-slot z write rule and the block exponent ordering.
+module gsic_array_checker #(
+    parameter int LANE_W = 2048
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic [4:0] cfg_layers,
+    input logic op_valid,
+    input logic op_ready,
+    input logic [1:0] op_kind,
+    input logic op_bank,
+    input logic [3:0] op_col,
+    input logic [3:0] op_i,
+    input logic [3:0] op_j,
+    input logic op_pop,
+    input logic op_par,
+    input logic op_last,
+    input logic y_valid,
+    input logic y_ready,
+    input logic [LANE_W-1:0] y_data,
+    input logic hb_rd_en,
+    input logic gram_wr_en,
+    input logic [3:0] gram_wr_row,
+    input logic [3:0] gram_wr_col,
+    input logic gram_done,
+    input logic zf_wr_en,
+    input logic [3:0] zf_wr_slot,
+    input logic z_re_done,
+    input logic [3:0] z_re_slot,
+    input logic zf_take_valid,
+    input logic [3:0] zf_take_slot,
+    input logic [4:0] credit_reg,
+    input logic fifo_in_valid,
+    input logic fifo_in_ready,
+    input logic gram_pop,
+    input logic z_pop,
+    input logic head_par,
+    input logic [1:0] exp_valid_reg,
+    input logic [3:0] diag_cnt_reg
+);
+
+  localparam int FIFO_DEPTH = 24;
+  localparam logic [1:0] OPK_GRAM_LOAD = 2'd0;
+  localparam logic [1:0] OPK_Z = 2'd3;
+
+  wire active = rst_n && !flush;
+
+  // Op handshake. A pending z pop may be withdrawn by gsic_sched when the
+  // read cut overtakes its RE, which this unit cannot see; gsic_sched's own
+  // checker holds that exception to the cut.
+  property op_held;
+    @(posedge clk) disable iff (!active)
+      op_valid && !op_ready && !((op_kind == OPK_Z) && op_pop) |=>
+        op_valid && $stable(
+        {op_kind, op_bank, op_col, op_i, op_j, op_pop, op_par, op_last}
+    );
+  endproperty
+  assert property (op_held)
+  else $error("gsic_array: op dropped or changed before it was accepted");
+
+  property y_held;
+    @(posedge clk) disable iff (!active) y_valid && !y_ready |=> y_valid && $stable(
+        y_data
+    );
+  endproperty
+  assert property (y_held)
+  else $error("gsic_array: y RE dropped or changed before it was accepted");
+
+  // Nothing accepted in reset or flush
+  assert property (@(posedge clk) !active |-> !op_ready && !y_ready)
+  else $error("gsic_array: ready while in reset or flush");
+
+  // A y RE moves only with a pop op, and every accepted op reads a column
+  assert property (@(posedge clk) disable iff (!active)
+                   (y_valid && y_ready) == (op_valid && op_ready && (op_kind == OPK_Z) && op_pop))
+  else $error("gsic_array: y transfer without its pop op");
+  assert property (@(posedge clk) disable iff (!active) hb_rd_en == (op_valid && op_ready))
+  else $error("gsic_array: H bank read without an accepted op");
+
+  // Output FIFO
+  assert property (@(posedge clk) disable iff (!active) credit_reg <= FIFO_DEPTH)
+  else $error("gsic_array: credit over the FIFO depth");
+  assert property (@(posedge clk) disable iff (!active) fifo_in_valid |-> fifo_in_ready)
+  else $error("gsic_array: output FIFO overflow");
+
+  // No Gram or z result leaves before the exponent of its PRB is fixed
+  assert property (@(posedge clk) disable iff (!active) (gram_pop || z_pop) |-> exp_valid_reg[head_par])
+  else $error("gsic_array: result normalized before its exponent was fixed");
+  assert property (@(posedge clk) disable iff (!active) diag_cnt_reg < cfg_layers)
+  else $error("gsic_array: more diagonal results held than layers");
+
+  // Done pulses ride on their writes
+  assert property (@(posedge clk) disable iff (!active) gram_done |-> gram_wr_en)
+  else $error("gsic_array: gram_done without a Gram write");
+  assert property (@(posedge clk) disable iff (!active) z_re_done |-> zf_wr_en && (z_re_slot == zf_wr_slot))
+  else $error("gsic_array: z_re_done without the last z write of its slot");
+  assert property (@(posedge clk) disable iff (!active) gram_wr_en |-> gram_wr_row <= gram_wr_col)
+  else $error("gsic_array: Gram write below the diagonal");
+
+  // Slot r is written only while the sic has taken its previous occupant:
+  // full from the RE's last write until the take
+  logic [15:0] held;
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      held <= '0;
+    end else begin
+      held <= (held | (16'(z_re_done) << z_re_slot)) & ~(16'(zf_take_valid) << zf_take_slot);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!active) zf_wr_en |-> !held[zf_wr_slot])
+  else $error("gsic_array: z write to slot %0d before the sic took it", zf_wr_slot);
+
+endmodule
+
+bind gsic_array gsic_array_checker #(
+    .LANE_W(LANE_DATA_W)
+) u_gsic_array_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .cfg_layers   (cfg_layers),
+    .op_valid     (op_valid),
+    .op_ready     (op_ready),
+    .op_kind      (op_kind),
+    .op_bank      (op_bank),
+    .op_col       (op_col),
+    .op_i         (op_i),
+    .op_j         (op_j),
+    .op_pop       (op_pop),
+    .op_par       (op_par),
+    .op_last      (op_last),
+    .y_valid      (y_valid),
+    .y_ready      (y_ready),
+    .y_data       (y_data),
+    .hb_rd_en     (hb_rd_en),
+    .gram_wr_en   (gram_wr_en),
+    .gram_wr_row  (gram_wr_row),
+    .gram_wr_col  (gram_wr_col),
+    .gram_done    (gram_done),
+    .zf_wr_en     (zf_wr_en),
+    .zf_wr_slot   (zf_wr_slot),
+    .z_re_done    (z_re_done),
+    .z_re_slot    (z_re_slot),
+    .zf_take_valid(zf_take_valid),
+    .zf_take_slot (zf_take_slot),
+    .credit_reg   (credit_reg),
+    .fifo_in_valid(tag_valid_reg[PIPE_LAT-1]),
+    .fifo_in_ready(fifo_in_ready),
+    .gram_pop     (gram_pop),
+    .z_pop        (z_pop),
+    .head_par     (head_par),
+    .exp_valid_reg(exp_valid_reg),
+    .diag_cnt_reg (diag_cnt_reg)
+);

@@ -1,0 +1,220 @@
+#!/usr/bin/env python3
+"""Vectors for tb_array: jobs of PRBs with Gram and z ops interleaved at random.
+
+Expected G', z' and sigma2' come from the reference model (gram_and_z and
+normalize in gsic_model.numerics). Usage: gen.py BUILD_DIR
+"""
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from gsic_model.numerics import GRAM_W, gram_and_z, normalize, rnd, sat  # noqa: E402
+
+NUM_ANT = 64
+GROUP_RES = 16
+ANT_CODE = {16: 0, 32: 1, 64: 2}
+OPK_GRAM_LOAD, OPK_GRAM, OPK_GRAM_DIAG, OPK_Z = 0, 1, 2, 3
+
+
+def word(i_part, q_part):
+    return ((int(q_part) & 0xFFFF) << 16) | (int(i_part) & 0xFFFF)
+
+
+def lane_words(samples, ant, rng):
+    """NUM_ANT words of one column or RE; lanes at or above ant carry junk."""
+    out = [word(samples[a, 0], samples[a, 1]) for a in range(ant)]
+    out += [int(rng.integers(0, 1 << 32)) for _ in range(NUM_ANT - ant)]
+    return out
+
+
+def make_h(rng, ant, layers, kind):
+    if kind == "zero":
+        return np.zeros((ant, layers, 2), dtype=np.int64)
+    if kind == "full":
+        return np.full((ant, layers, 2), -32768, dtype=np.int64)
+    if kind == "tiny":
+        return rng.integers(-3, 4, size=(ant, layers, 2))
+    scale = int(rng.choice([2000, 8000, 20000, 32767]))
+    h = np.clip(np.round(rng.normal(0, scale / 2.5, size=(ant, layers, 2))), -32768, 32767)
+    h = h.astype(np.int64)
+    if kind == "same" and layers > 1:
+        h[:, 1, :] = h[:, 0, :]
+        h[:, layers - 1, :] = h[:, 0, :]
+    if kind == "zerocol":
+        h[:, int(rng.integers(0, layers)), :] = 0
+    return h
+
+
+def make_y(rng, ant, n_re, big):
+    scale = 32767 if big else int(rng.choice([1000, 6000, 16000]))
+    y = np.clip(np.round(rng.normal(0, scale / 2, size=(n_re, ant, 2))), -32768, 32767)
+    return y.astype(np.int64)
+
+
+def gram_ops(layers, par):
+    ops = []
+    for col in range(layers):
+        ops.append((OPK_GRAM_DIAG, par, col, col, col, 0, par, int(layers == 1)))
+    for j in range(1, layers):
+        ops.append((OPK_GRAM_LOAD, par, j, j, j, 0, par, 0))
+        for i in range(j):
+            ops.append((OPK_GRAM, par, i, i, j, 0, par, int(j == layers - 1 and i == j - 1)))
+    return ops
+
+
+def z_ops(layers, par, perm, n_re):
+    ops = []
+    for re in range(n_re):
+        slot = re % GROUP_RES
+        for pos in range(layers):
+            ops.append((OPK_Z, par, perm[pos], slot, pos, int(pos == 0), par, int(pos == layers - 1)))
+    return ops
+
+
+def interleave(rng, grams, zs, layers, mix):
+    """Merge per-PRB Gram and z op lists the way the scheduler may.
+
+    Gram(q) comes after Gram(q-1) and after every z op of PRB q-2 (same
+    bank and exponent register), and z(q) after Gram(q). Without mix a Gram
+    runs whole at an RE boundary, as gsic_sched issues it; with mix its ops
+    slip in between z ops at any op boundary.
+    """
+    n = len(grams)
+    out = []
+    g_prb, g_pos, z_prb, z_pos = 0, 0, 0, 0
+    while z_prb < n:
+        gram_ok = g_prb < n and (g_prb < 2 or z_prb > g_prb - 2)
+        z_ok = z_prb < g_prb
+        at_boundary = z_pos % layers == 0
+        if gram_ok and not mix:
+            pick_gram = g_pos > 0 or at_boundary or not z_ok
+        else:
+            pick_gram = gram_ok and (not z_ok or rng.random() < 0.15)
+        if pick_gram:
+            if g_pos == 0:
+                out.append(("hload", g_prb))
+            out.append(("op", grams[g_prb][g_pos]))
+            g_pos += 1
+            if g_pos == len(grams[g_prb]):
+                g_prb, g_pos = g_prb + 1, 0
+        elif z_ok:
+            out.append(("op", zs[z_prb][z_pos]))
+            z_pos += 1
+            if z_pos == len(zs[z_prb]):
+                z_prb, z_pos = z_prb + 1, 0
+        else:
+            raise RuntimeError("interleave stuck")
+    return out
+
+
+def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note):
+    """prbs: list of (h kind, n_re, big y) per PRB."""
+    grams, zs, hs, ys, expect_g, expect_z, expect_s = [], [], [], [], [], [], []
+    for q, (kind, n_re, big) in enumerate(prbs):
+        par = q % 2
+        h = make_h(rng, ant, layers, kind)
+        y = make_y(rng, ant, n_re, big)
+        perm = list(rng.permutation(layers))
+        g_raw, z_raw = gram_and_z(h, y)
+        _m, k, gfull, sigma2p, zp = normalize(g_raw, z_raw, sigma2)
+        grams.append(gram_ops(layers, par))
+        zs.append(z_ops(layers, par, perm, n_re))
+        hs.append([lane_words(h[:, col, :], ant, rng) for col in range(layers)])
+        ys.extend(lane_words(y[r], ant, rng) for r in range(n_re))
+        gw = [(q, col, col, int(gfull[col, col, 0]), 0) for col in range(layers)]
+        for j in range(1, layers):
+            for i in range(j):
+                gw.append((q, i, j, int(gfull[i, j, 0]), int(gfull[i, j, 1])))
+        expect_g.extend(gw)
+        expect_s.append((q, int(sigma2p), int(k)))
+        for r in range(n_re):
+            for pos in range(layers):
+                col = perm[pos]
+                expect_z.append((r % GROUP_RES, pos, int(zp[r, col, 0]), int(zp[r, col, 1])))
+    seq = interleave(rng, grams, zs, layers, mix)
+    f.write(f"job {ANT_CODE[ant]} {layers} {sigma2} {len(prbs)} {note}\n")
+    for q, cols in enumerate(hs):
+        for col, words in enumerate(cols):
+            f.write(f"h {q} {col} " + " ".join(f"{w:08x}" for w in words) + "\n")
+    for r, words in enumerate(ys):
+        f.write(f"y {r} " + " ".join(f"{w:08x}" for w in words) + "\n")
+    for item in seq:
+        if item[0] == "hload":
+            f.write(f"l {item[1]}\n")
+        else:
+            f.write("o " + " ".join(str(v) for v in item[1]) + "\n")
+    for q, row, col, re, im in expect_g:
+        f.write(f"g {q} {row} {col} {re} {im}\n")
+    for q, s2, k in expect_s:
+        f.write(f"s {q} {s2} {k}\n")
+    for slot, pos, re, im in expect_z:
+        f.write(f"z {slot} {pos} {re} {im}\n")
+    f.write("end\n")
+
+
+def norm_vectors(f, rng):
+    """Edge values of the shift, round and saturate step, every shift."""
+    top = (1 << 39) - 1
+    for shift in range(-15, 25):
+        values = {0, 1, -1, top, -top - 1}
+        for edge in [(1 << (GRAM_W - 1)) - 1, 1 << (GRAM_W - 1), (1 << (GRAM_W + 1)) - 1, 1 << (GRAM_W + 1)]:
+            for delta in (-1, 0, 1):
+                for sign in (1, -1):
+                    if shift > 0:
+                        base = edge << shift
+                        for half in (-(1 << (shift - 1)), 0, (1 << (shift - 1)) - 1):
+                            values.add(sign * (base + half) + delta)
+                    else:
+                        values.add(sign * (edge >> -shift) + delta)
+        # Around the normalizer's own 20-bit intermediate, w = x / 2^(shift-1)
+        for w in ((1 << 19) - 1, 1 << 19, (1 << 18) - 1, 1 << 18, (1 << 18) + 1):
+            for sign in (1, -1):
+                if shift > 0:
+                    for low in (0, (1 << (shift - 1)) - 1):
+                        values.add(sign * w * (1 << (shift - 1)) + low)
+                else:
+                    values.add((sign * w) >> (1 - shift))
+        values.update(int(v) for v in rng.integers(-top - 1, top, size=8))
+        values.update(int(v) >> int(rng.integers(0, 39)) for v in rng.integers(-top - 1, top, size=8))
+        for x in sorted(values):
+            if -top - 1 <= x <= top:
+                f.write(f"{x} {shift + 15} {sat(rnd(x, shift), GRAM_W)}\n")
+
+
+def main():
+    out_dir = sys.argv[1]
+    os.makedirs(out_dir, exist_ok=True)
+    rng = np.random.default_rng(20240611)
+    with open(os.path.join(out_dir, "norm_vectors.txt"), "w") as f:
+        norm_vectors(f, rng)
+    with open(os.path.join(out_dir, "array_vectors.txt"), "w") as f:
+        # Directed corners
+        emit_job(f, rng, 64, 4, 1 << 26, [("rand", 20, False), ("same", 18, False), ("rand", 9, False)],
+                 True, "identical_columns")
+        emit_job(f, rng, 64, 1, 1, [("zero", 5, False), ("tiny", 7, True)], True, "zero_channel_l1")
+        emit_job(f, rng, 64, 16, 1, [("zero", 3, False), ("rand", 17, False)], True, "zero_channel_l16")
+        emit_job(f, rng, 64, 3, (1 << 32) - 1, [("rand", 12, True), ("full", 6, True)], True, "sigma2_max")
+        emit_job(f, rng, 32, 2, 1, [("tiny", 11, False), ("tiny", 4, True), ("zerocol", 13, False)], True,
+                 "negative_exponent")
+        emit_job(f, rng, 64, 8, 37, [("full", 8, True), ("rand", 8, True)], False, "full_scale")
+        # Random jobs at every antenna count
+        for index in range(9):
+            ant = [16, 32, 64][index % 3]
+            layers = int(rng.integers(1, 17))
+            sigma2 = int(rng.choice([1, 1 << 20, 1 << 26, int(rng.integers(1, 1 << 32))]))
+            n_prb = int(rng.integers(2, 5))
+            kinds = ["rand", "rand", "rand", "zerocol", "same", "tiny"]
+            prbs = [(kinds[int(rng.integers(0, len(kinds)))], int(rng.integers(1, 40)), bool(rng.random() < 0.3))
+                    for _ in range(n_prb)]
+            emit_job(f, rng, ant, layers, sigma2, prbs, True, f"random_{index}")
+        # Long run for the issue rate
+        emit_job(f, rng, 64, 4, 1 << 24, [("rand", 144, False), ("rand", 144, False), ("rand", 144, False)],
+                 False, "rate")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,662 @@
+// gsic_array with gsic_buf against the reference model's G', z' and sigma2'.
+
+module tb_array;
+
+  localparam int NUM_ANT = 64;
+  localparam int MAX_LAYERS = 16;
+  localparam int LANE_W = NUM_ANT * 32;
+  localparam int GRAM_W = 18;
+  localparam int Z_W = 18;
+  localparam int WATCHDOG = 200000;
+
+  typedef struct {
+    bit is_load;
+    int prb;
+    int kind;
+    int bank;
+    int col;
+    int i;
+    int j;
+    int pop;
+    int par;
+    int last;
+  } op_t;
+
+  typedef struct {
+    int prb;
+    int row;
+    int col;
+    int re;
+    int im;
+  } gram_t;
+
+  typedef struct {
+    int slot;
+    int pos;
+    int re;
+    int im;
+  } zword_t;
+
+  typedef struct {
+    int slot;
+    longint due;
+  } take_t;
+
+  bit clk = 0;
+  bit rst_n = 0;
+  bit flush = 0;
+  always #1 clk = ~clk;
+
+  logic [1:0] cfg_ant;
+  logic [4:0] cfg_layers;
+  logic [31:0] cfg_sigma2;
+
+  logic op_valid;
+  wire op_ready;
+  logic [1:0] op_kind;
+  logic op_bank;
+  logic [3:0] op_col;
+  logic [3:0] op_i;
+  logic [3:0] op_j;
+  logic op_pop;
+  logic op_par;
+  logic op_last;
+
+  logic y_valid;
+  wire y_ready;
+  logic [LANE_W-1:0] y_data;
+
+  wire hb_rd_en;
+  wire hb_rd_bank;
+  wire [3:0] hb_rd_col;
+  wire [LANE_W-1:0] hb_rd_data;
+
+  wire gram_wr_en;
+  wire [3:0] gram_wr_row;
+  wire [3:0] gram_wr_col;
+  wire [2*GRAM_W-1:0] gram_wr_data;
+  wire [GRAM_W-1:0] gram_sigma2;
+  wire gram_done;
+
+  wire zf_wr_en;
+  wire [3:0] zf_wr_slot;
+  wire [3:0] zf_wr_pos;
+  wire [2*Z_W-1:0] zf_wr_data;
+  wire z_re_done;
+  wire [3:0] z_re_slot;
+
+  logic zf_rd_en;
+  logic [3:0] zf_rd_slot;
+  wire [MAX_LAYERS*2*Z_W-1:0] zf_rd_data;
+  logic zf_take_valid;
+  logic [3:0] zf_take_slot;
+
+  logic h_wr_valid;
+  logic h_wr_bank;
+  logic [3:0] h_wr_col;
+  logic h_wr_seg;
+  logic [1023:0] h_wr_data;
+
+  gsic_array #(
+      .NUM_ANT   (NUM_ANT),
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_array (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .cfg_ant      (cfg_ant),
+      .cfg_layers   (cfg_layers),
+      .cfg_sigma2   (cfg_sigma2),
+      .op_valid     (op_valid),
+      .op_ready     (op_ready),
+      .op_kind      (op_kind),
+      .op_bank      (op_bank),
+      .op_col       (op_col),
+      .op_i         (op_i),
+      .op_j         (op_j),
+      .op_pop       (op_pop),
+      .op_par       (op_par),
+      .op_last      (op_last),
+      .y_valid      (y_valid),
+      .y_ready      (y_ready),
+      .y_data       (y_data),
+      .hb_rd_en     (hb_rd_en),
+      .hb_rd_bank   (hb_rd_bank),
+      .hb_rd_col    (hb_rd_col),
+      .hb_rd_data   (hb_rd_data),
+      .gram_wr_en   (gram_wr_en),
+      .gram_wr_row  (gram_wr_row),
+      .gram_wr_col  (gram_wr_col),
+      .gram_wr_data (gram_wr_data),
+      .gram_sigma2  (gram_sigma2),
+      .gram_done    (gram_done),
+      .zf_wr_en     (zf_wr_en),
+      .zf_wr_slot   (zf_wr_slot),
+      .zf_wr_pos    (zf_wr_pos),
+      .zf_wr_data   (zf_wr_data),
+      .z_re_done    (z_re_done),
+      .z_re_slot    (z_re_slot),
+      .zf_take_valid(zf_take_valid),
+      .zf_take_slot (zf_take_slot)
+  );
+
+  // The Gram store, coefficient sets and stage scalars are not used here
+  gsic_buf #(
+      .NUM_ANT   (NUM_ANT),
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_buf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .h_wr_valid    (h_wr_valid),
+      .h_wr_bank     (h_wr_bank),
+      .h_wr_col      (h_wr_col),
+      .h_wr_seg      (h_wr_seg),
+      .h_wr_data     (h_wr_data),
+      .hb_rd_en      (hb_rd_en),
+      .hb_rd_bank    (hb_rd_bank),
+      .hb_rd_col     (hb_rd_col),
+      .hb_rd_data    (hb_rd_data),
+      .gram_wr_en    (gram_wr_en),
+      .gram_wr_row   (gram_wr_row),
+      .gram_wr_col   (gram_wr_col),
+      .gram_wr_data  (gram_wr_data),
+      .gram_rd_en    (1'b0),
+      .gram_rd_row   (4'd0),
+      .gram_rd_col   (4'd0),
+      .gram_rd_data  (),
+      .zf_wr_en      (zf_wr_en),
+      .zf_wr_slot    (zf_wr_slot),
+      .zf_wr_pos     (zf_wr_pos),
+      .zf_wr_data    (zf_wr_data),
+      .zf_rd_en      (zf_rd_en),
+      .zf_rd_slot    (zf_rd_slot),
+      .zf_rd_data    (zf_rd_data),
+      .coef_wr_en    (1'b0),
+      .coef_wr_set   (1'b0),
+      .coef_wr_row   (4'd0),
+      .coef_wr_data  ('0),
+      .stage_wr_en   (1'b0),
+      .stage_wr_set  (1'b0),
+      .stage_wr_stage(4'd0),
+      .stage_wr_layer(4'd0),
+      .stage_wr_qam  (2'd0),
+      .stage_wr_sinr (16'd0),
+      .stage_wr_shift(6'd0),
+      .stage_wr_zero (1'b0),
+      .coef_rd_en    (1'b0),
+      .coef_rd_set   (1'b0),
+      .coef_rd_row   (4'd0),
+      .coef_rd_data  (),
+      .stage_rd_set  (1'b0),
+      .stage_rd_layer(),
+      .stage_rd_qam  (),
+      .stage_rd_sinr (),
+      .stage_rd_shift(),
+      .stage_rd_zero (),
+      .perm_rd_set   (1'b0),
+      .perm_rd_layer ()
+  );
+
+  // A second normalizer, driven with edge values from the model's rnd/sat
+  logic [39:0] norm_in;
+  logic [ 5:0] norm_amount;
+  wire  [17:0] norm_out;
+
+  gsic_array_norm u_norm (
+      .clk      (clk),
+      .in_value (norm_in),
+      .in_amount(norm_amount),
+      .in_narrow(1'b0),
+      .out_value(norm_out)
+  );
+
+  task automatic check_normalizer(string path);
+    int nfd, code;
+    longint x, want, xs[$], wants[$];
+    int amount, amounts[$];
+    nfd = $fopen({path, "/norm_vectors.txt"}, "r");
+    if (nfd == 0) fail("cannot open norm_vectors.txt");
+    while ($fscanf(
+        nfd, "%d %d %d", x, amount, want
+    ) == 3) begin
+      xs.push_back(x);
+      amounts.push_back(amount);
+      wants.push_back(want);
+    end
+    $fclose(nfd);
+    if (xs.size() < 1000) fail("too few normalizer vectors");
+    // The output of vector n appears two edges after it is driven
+    for (int n = 0; n < xs.size() + 2; n++) begin
+      if (n < xs.size()) begin
+        norm_in <= xs[n][39:0];
+        norm_amount <= amounts[n][5:0];
+      end
+      @(posedge clk);
+      if (n >= 2 && longint'($signed(norm_out)) != wants[n-2])
+        fail($sformatf(
+             "normalizer x %0d shift %0d: got %0d, expected %0d",
+             xs[n-2],
+             amounts[n-2] - 15,
+             $signed(
+                 norm_out
+             ),
+             wants[n-2]
+             ));
+    end
+    $display("tb_array: normalizer matched on %0d edge and random values", xs.size());
+  endtask
+
+  // Vectors of the current job
+  int job_ant;
+  int job_layers;
+  longint job_sigma2;
+  int job_prbs;
+  string job_note;
+  bit [31:0] h_words[int];
+  logic [LANE_W-1:0] y_q[$];
+  op_t ops_q[$];
+  gram_t gram_q[$];
+  zword_t z_q[$];
+  int exp_s2[int];
+  int exp_k[int];
+
+  int fd;
+  longint cycle = 0;
+  longint last_progress = 0;
+  int gram_count = 0;
+  int z_count = 0;
+  int take_count = 0;
+  int jobs_run = 0;
+
+  // Take model state
+  take_t pending_q[$];
+  bit [15:0] slot_full = '0;
+  logic [2*Z_W-1:0] slot_words[16][16];
+  bit accepting = 1'b0;
+  int take_delay_max = 30;
+  int op_gap_pct = 15;
+  int y_stall_pct = 20;
+
+  task automatic fail(string msg);
+    $display("FAIL tb_array: %s (job %s, cycle %0d)", msg, job_note, cycle);
+    $fatal(1);
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Reading one job from the vector file; returns 0 at the end of the file
+  function automatic int read_job();
+    string tag;
+    int code, a, prb, col, r;
+    bit [31:0] w;
+    logic [LANE_W-1:0] vec;
+    op_t o;
+    gram_t g;
+    zword_t z;
+    h_words.delete();
+    y_q.delete();
+    ops_q.delete();
+    gram_q.delete();
+    z_q.delete();
+    exp_s2.delete();
+    exp_k.delete();
+    code = $fscanf(fd, "%s", tag);
+    if (code != 1) return 0;
+    if (tag != "job") begin
+      $display("FAIL tb_array: vector file out of step at '%s'", tag);
+      $fatal(1);
+    end
+    code = $fscanf(fd, "%d %d %d %d %s", job_ant, job_layers, job_sigma2, job_prbs, job_note);
+    forever begin
+      code = $fscanf(fd, "%s", tag);
+      if (tag == "end") break;
+      case (tag)
+        "h": begin
+          code = $fscanf(fd, "%d %d", prb, col);
+          for (a = 0; a < NUM_ANT; a++) begin
+            code = $fscanf(fd, "%h", w);
+            h_words[(prb*16+col)*NUM_ANT+a] = w;
+          end
+        end
+        "y": begin
+          code = $fscanf(fd, "%d", r);
+          for (a = 0; a < NUM_ANT; a++) begin
+            code = $fscanf(fd, "%h", w);
+            vec[a*32+:32] = w;
+          end
+          y_q.push_back(vec);
+        end
+        "l": begin
+          code = $fscanf(fd, "%d", prb);
+          o = '{is_load: 1, prb: prb, default: 0};
+          ops_q.push_back(o);
+        end
+        "o": begin
+          o.is_load = 0;
+          code = $fscanf(fd, "%d %d %d %d %d %d %d %d", o.kind, o.bank, o.col, o.i, o.j, o.pop,
+                         o.par, o.last);
+          ops_q.push_back(o);
+        end
+        "g": begin
+          code = $fscanf(fd, "%d %d %d %d %d", g.prb, g.row, g.col, g.re, g.im);
+          gram_q.push_back(g);
+        end
+        "s": begin
+          code = $fscanf(fd, "%d", prb);
+          code = $fscanf(fd, "%d %d", exp_s2[prb], exp_k[prb]);
+        end
+        "z": begin
+          code = $fscanf(fd, "%d %d %d %d", z.slot, z.pos, z.re, z.im);
+          z_q.push_back(z);
+        end
+        default: begin
+          $display("FAIL tb_array: bad vector tag '%s'", tag);
+          $fatal(1);
+        end
+      endcase
+    end
+    return 1;
+  endfunction
+
+  // H bank load of one PRB through the gsic_rd write port
+  task automatic load_bank(int prb);
+    for (int col = 0; col < job_layers; col++) begin
+      for (int seg = 0; seg < 2; seg++) begin
+        h_wr_valid <= 1'b1;
+        h_wr_bank  <= prb[0];
+        h_wr_col   <= col[3:0];
+        h_wr_seg   <= seg[0];
+        for (int a = 0; a < 32; a++) h_wr_data[a*32+:32] <= h_words[(prb*16+col)*NUM_ANT+seg*32+a];
+        @(posedge clk);
+      end
+    end
+    h_wr_valid <= 1'b0;
+  endtask
+
+  // Issue every op of the job; returns early when the job is aborted.
+  // op_valid is written once per time step, because Verilator keeps the
+  // first of two nonblocking writes made in one step by a timed process.
+  task automatic drive_ops(int abort_after);
+    int issued = 0;
+    foreach (ops_q[n]) begin
+      op_t o = ops_q[n];
+      if (abort_after >= 0 && issued >= abort_after) break;
+      if (o.is_load) begin
+        op_valid <= 1'b0;
+        @(posedge clk);
+        load_bank(o.prb);
+        continue;
+      end
+      if (op_gap_pct > 0 && $urandom_range(99) < op_gap_pct) begin
+        op_valid <= 1'b0;
+        do @(posedge clk); while ($urandom_range(99) < op_gap_pct);
+      end
+      op_valid <= 1'b1;
+      op_kind  <= o.kind[1:0];
+      op_bank  <= o.bank[0];
+      op_col   <= o.col[3:0];
+      op_i     <= o.i[3:0];
+      op_j     <= o.j[3:0];
+      op_pop   <= o.pop[0];
+      op_par   <= o.par[0];
+      op_last  <= o.last[0];
+      do @(posedge clk); while (!op_ready);
+      issued++;
+    end
+    op_valid <= 1'b0;
+  endtask
+
+  // y stream, one RE per transfer in order, valid held until ready
+  int y_next = 0;
+  always @(posedge clk) begin
+    if (!rst_n || flush || !accepting) begin
+      y_valid <= 1'b0;
+      if (!accepting) y_next <= 0;
+    end else begin
+      if (y_valid && y_ready) y_next <= y_next + 1;
+      if (y_valid && !y_ready) begin
+        y_valid <= 1'b1;
+      end else begin
+        int idx;
+        idx = (y_valid && y_ready) ? y_next + 1 : y_next;
+        if (idx < y_q.size() && !(y_stall_pct > 0 && $urandom_range(99) < y_stall_pct)) begin
+          y_valid <= 1'b1;
+          y_data  <= y_q[idx];
+        end else begin
+          y_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Result monitor
+  always @(posedge clk) begin
+    if (rst_n && !flush && accepting) begin
+      if (gram_wr_en) begin
+        gram_t g;
+        if (gram_q.size() == 0) fail("unexpected Gram write");
+        g = gram_q.pop_front();
+        if (gram_wr_row != g.row[3:0] || gram_wr_col != g.col[3:0] || int'($signed(
+                gram_wr_data[GRAM_W-1:0]
+            )) != g.re || int'($signed(
+                gram_wr_data[2*GRAM_W-1:GRAM_W]
+            )) != g.im)
+          fail($sformatf(
+               "Gram PRB %0d G'[%0d][%0d]: got (%0d,%0d) (%0d,%0d), expected (%0d,%0d) (%0d,%0d)",
+               g.prb,
+               g.row,
+               g.col,
+               gram_wr_row,
+               gram_wr_col,
+               int'($signed(
+                   gram_wr_data[GRAM_W-1:0]
+               )),
+               int'($signed(
+                   gram_wr_data[2*GRAM_W-1:GRAM_W]
+               )),
+               g.row,
+               g.col,
+               g.re,
+               g.im
+               ));
+        if (gram_done != (gram_q.size() == 0 || gram_q[0].prb != g.prb))
+          fail($sformatf(
+               "gram_done %0d on the write of G'[%0d][%0d] of PRB %0d",
+               gram_done,
+               g.row,
+               g.col,
+               g.prb
+               ));
+        if (gram_done) begin
+          if (gram_sigma2 != exp_s2[g.prb])
+            fail($sformatf("PRB %0d sigma2' %0d, expected %0d", g.prb, gram_sigma2, exp_s2[g.prb]));
+          if (u_array.gram_shift_reg[g.prb%2] != 6'(exp_k[g.prb] + 15))
+            fail($sformatf(
+                 "PRB %0d exponent %0d, expected %0d",
+                 g.prb,
+                 int'(u_array.gram_shift_reg[g.prb%2]) - 15,
+                 exp_k[g.prb]
+                 ));
+        end
+        gram_count++;
+        last_progress <= cycle;
+      end else if (gram_done) begin
+        fail("gram_done without a Gram write");
+      end
+      if (zf_wr_en) begin
+        zword_t z;
+        if (z_q.size() == 0) fail("unexpected z write");
+        z = z_q.pop_front();
+        if (slot_full[zf_wr_slot])
+          fail($sformatf("z write to slot %0d before the sic took it", zf_wr_slot));
+        if (zf_wr_slot != z.slot[3:0] || zf_wr_pos != z.pos[3:0] || int'($signed(
+                zf_wr_data[Z_W-1:0]
+            )) != z.re || int'($signed(
+                zf_wr_data[2*Z_W-1:Z_W]
+            )) != z.im)
+          fail($sformatf(
+               "z slot %0d pos %0d: got (%0d,%0d) at (%0d,%0d), expected (%0d,%0d)",
+               z.slot,
+               z.pos,
+               int'($signed(
+                   zf_wr_data[Z_W-1:0]
+               )),
+               int'($signed(
+                   zf_wr_data[2*Z_W-1:Z_W]
+               )),
+               zf_wr_slot,
+               zf_wr_pos,
+               z.re,
+               z.im
+               ));
+        if (z_re_done != (z.pos == job_layers - 1) || (z_re_done && z_re_slot != zf_wr_slot))
+          fail($sformatf("z_re_done %0d slot %0d on pos %0d", z_re_done, z_re_slot, z.pos));
+        slot_words[zf_wr_slot][zf_wr_pos] = zf_wr_data;
+        z_count++;
+        last_progress <= cycle;
+      end else if (z_re_done) begin
+        fail("z_re_done without a z write");
+      end
+      if (z_re_done) begin
+        slot_full[z_re_slot] = 1'b1;
+        pending_q.push_back('{slot: z_re_slot, due: cycle + $urandom_range(take_delay_max)});
+      end
+    end
+    if ((flush || !rst_n) && (op_ready || y_ready)) fail("ready while flushed or in reset");
+    if (cycle - last_progress > WATCHDOG) fail("no progress (watchdog)");
+  end
+
+  // sic stand-in: read back a full slot, compare it, then take it
+  initial begin
+    zf_rd_en = 0;
+    zf_take_valid = 0;
+    zf_rd_slot = 0;
+    zf_take_slot = 0;
+    forever begin
+      @(posedge clk);
+      zf_take_valid <= 1'b0;
+      if (!rst_n || flush) begin
+        pending_q.delete();
+        slot_full = '0;
+        continue;
+      end
+      if (pending_q.size() != 0) begin
+        int pick;
+        take_t t;
+        pick = $urandom_range(pending_q.size() - 1);
+        t = pending_q[pick];
+        if (t.due <= cycle) begin
+          pending_q.delete(pick);
+          zf_rd_en   <= 1'b1;
+          zf_rd_slot <= t.slot[3:0];
+          @(posedge clk);
+          zf_rd_en <= 1'b0;
+          @(posedge clk);
+          if (!rst_n || flush) continue;
+          for (int pos = 0; pos < job_layers; pos++)
+          if (zf_rd_data[pos*2*Z_W+:2*Z_W] !== slot_words[t.slot][pos])
+            fail($sformatf(
+                 "slot %0d pos %0d read back %h, written %h",
+                 t.slot,
+                 pos,
+                 zf_rd_data[pos*2*Z_W+:2*Z_W],
+                 slot_words[t.slot][pos]
+                 ));
+          zf_take_valid <= 1'b1;
+          zf_take_slot  <= t.slot[3:0];
+          slot_full[t.slot] = 1'b0;
+          take_count++;
+        end
+      end
+    end
+  end
+
+  task automatic wait_drained();
+    longint start = cycle;
+    while (gram_q.size() != 0 || z_q.size() != 0 || pending_q.size() != 0 || slot_full != 0) begin
+      @(posedge clk);
+      if (cycle - start > WATCHDOG) fail("job did not drain (watchdog)");
+    end
+    repeat (40) @(posedge clk);
+  endtask
+
+  // Abort a job part-way with flush or reset, then drop its expectations
+  task automatic abort_job(bit by_reset);
+    if (by_reset) rst_n <= 1'b0;
+    else flush <= 1'b1;
+    op_valid <= 1'b0;
+    @(posedge clk);
+    // A write already in the output register may still land in this cycle
+    repeat (3) begin
+      @(posedge clk);
+      if (gram_wr_en || zf_wr_en || gram_done || z_re_done) fail("write while flushed or in reset");
+    end
+    rst_n <= 1'b1;
+    flush <= 1'b0;
+    gram_q.delete();
+    z_q.delete();
+    @(posedge clk);
+  endtask
+
+  initial begin
+    string path;
+    int abort_at;
+    longint t0, t1;
+    op_valid = 0;
+    y_valid = 0;
+    h_wr_valid = 0;
+    cfg_ant = 2;
+    cfg_layers = 1;
+    cfg_sigma2 = 1;
+    if (!$value$plusargs("build=%s", path)) path = "build/unit/array";
+    fd = $fopen({path, "/array_vectors.txt"}, "r");
+    if (fd == 0) begin
+      $display("FAIL tb_array: cannot open %s/array_vectors.txt", path);
+      $fatal(1);
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    check_normalizer(path);
+
+    while (read_job()) begin
+      cfg_ant    <= job_ant[1:0];
+      cfg_layers <= job_layers[4:0];
+      cfg_sigma2 <= job_sigma2[31:0];
+      repeat (3) @(posedge clk);
+      accepting = 1'b1;
+      abort_at  = -1;
+      if (job_note == "random_2" || job_note == "random_6") abort_at = ops_q.size() / 2;
+      if (job_note == "rate") begin
+        op_gap_pct = 0;
+        y_stall_pct = 0;
+        take_delay_max = 0;
+      end
+      t0 = cycle;
+      drive_ops(abort_at);
+      t1 = cycle;
+      if (abort_at >= 0) begin
+        abort_job(job_note == "random_6");
+      end else begin
+        wait_drained();
+      end
+      if (job_note == "rate") begin
+        int n_ops;
+        n_ops = 0;
+        foreach (ops_q[n]) if (!ops_q[n].is_load) n_ops++;
+        $display("tb_array: rate job issued %0d ops in %0d cycles (%0d loads of H)", n_ops,
+                 t1 - t0, ops_q.size() - n_ops);
+        // Each bank load takes 2 cycles per column here and stops issue
+        if (real'(n_ops) / real'(t1 - t0 - 2 * 4 * 3) < 0.97) fail("array issue rate under 97%");
+      end
+      accepting = 1'b0;
+      jobs_run++;
+    end
+    if (jobs_run < 10) fail("too few jobs in the vector file");
+    $display("tb_array: %0d jobs, %0d Gram words, %0d z words, %0d slot takes", jobs_run,
+             gram_count, z_count, take_count);
+    $display("PASS tb_array");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,348 @@
+// gsic_buf against a reference model of its stores, random traffic that
+// keeps to the single-port rules, every read checked one cycle later.
+module tb_buf;
+
+  localparam int NUM_ANT = 64;
+  localparam int MAX_LAYERS = 16;
+  localparam int LANE_W = NUM_ANT * 32;
+  localparam int GRAM_W = 18;
+  localparam int Z_W = 18;
+  localparam int COEF_W = 18;
+  localparam int ROW_W = MAX_LAYERS * 2 * COEF_W;
+  localparam int ZVEC_W = MAX_LAYERS * 2 * Z_W;
+  localparam int CYCLES = 20000;
+
+  bit clk = 0;
+  always #1 clk = ~clk;
+  bit rst_n = 0;
+
+  logic h_wr_valid = 0, h_wr_bank = 0, h_wr_seg = 0;
+  logic [3:0] h_wr_col = 0;
+  logic [1023:0] h_wr_data = 0;
+  logic hb_rd_en = 0, hb_rd_bank = 0;
+  logic [3:0] hb_rd_col = 0;
+  wire [LANE_W-1:0] hb_rd_data;
+  logic gram_wr_en = 0, gram_rd_en = 0;
+  logic [3:0] gram_wr_row = 0, gram_wr_col = 0, gram_rd_row = 0, gram_rd_col = 0;
+  logic [2*GRAM_W-1:0] gram_wr_data = 0;
+  wire  [2*GRAM_W-1:0] gram_rd_data;
+  logic zf_wr_en = 0, zf_rd_en = 0;
+  logic [3:0] zf_wr_slot = 0, zf_wr_pos = 0, zf_rd_slot = 0;
+  logic [ 2*Z_W-1:0] zf_wr_data = 0;
+  wire  [ZVEC_W-1:0] zf_rd_data;
+  logic coef_wr_en = 0, coef_wr_set = 0, coef_rd_en = 0, coef_rd_set = 0;
+  logic [3:0] coef_wr_row = 0, coef_rd_row = 0;
+  logic [ROW_W-1:0] coef_wr_data = 0;
+  wire  [ROW_W-1:0] coef_rd_data;
+  logic stage_wr_en = 0, stage_wr_set = 0, stage_wr_zero = 0;
+  logic [3:0] stage_wr_stage = 0, stage_wr_layer = 0;
+  logic [ 1:0] stage_wr_qam = 0;
+  logic [15:0] stage_wr_sinr = 0;
+  logic [ 5:0] stage_wr_shift = 0;
+  logic stage_rd_set = 0, perm_rd_set = 0;
+  wire [MAX_LAYERS*4-1:0] stage_rd_layer;
+  wire [MAX_LAYERS*2-1:0] stage_rd_qam;
+  wire [MAX_LAYERS*16-1:0] stage_rd_sinr;
+  wire [MAX_LAYERS*6-1:0] stage_rd_shift;
+  wire [MAX_LAYERS-1:0] stage_rd_zero;
+  wire [MAX_LAYERS*4-1:0] perm_rd_layer;
+
+  gsic_buf #(
+      .NUM_ANT   (NUM_ANT),
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_buf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .h_wr_valid    (h_wr_valid),
+      .h_wr_bank     (h_wr_bank),
+      .h_wr_col      (h_wr_col),
+      .h_wr_seg      (h_wr_seg),
+      .h_wr_data     (h_wr_data),
+      .hb_rd_en      (hb_rd_en),
+      .hb_rd_bank    (hb_rd_bank),
+      .hb_rd_col     (hb_rd_col),
+      .hb_rd_data    (hb_rd_data),
+      .gram_wr_en    (gram_wr_en),
+      .gram_wr_row   (gram_wr_row),
+      .gram_wr_col   (gram_wr_col),
+      .gram_wr_data  (gram_wr_data),
+      .gram_rd_en    (gram_rd_en),
+      .gram_rd_row   (gram_rd_row),
+      .gram_rd_col   (gram_rd_col),
+      .gram_rd_data  (gram_rd_data),
+      .zf_wr_en      (zf_wr_en),
+      .zf_wr_slot    (zf_wr_slot),
+      .zf_wr_pos     (zf_wr_pos),
+      .zf_wr_data    (zf_wr_data),
+      .zf_rd_en      (zf_rd_en),
+      .zf_rd_slot    (zf_rd_slot),
+      .zf_rd_data    (zf_rd_data),
+      .coef_wr_en    (coef_wr_en),
+      .coef_wr_set   (coef_wr_set),
+      .coef_wr_row   (coef_wr_row),
+      .coef_wr_data  (coef_wr_data),
+      .stage_wr_en   (stage_wr_en),
+      .stage_wr_set  (stage_wr_set),
+      .stage_wr_stage(stage_wr_stage),
+      .stage_wr_layer(stage_wr_layer),
+      .stage_wr_qam  (stage_wr_qam),
+      .stage_wr_sinr (stage_wr_sinr),
+      .stage_wr_shift(stage_wr_shift),
+      .stage_wr_zero (stage_wr_zero),
+      .coef_rd_en    (coef_rd_en),
+      .coef_rd_set   (coef_rd_set),
+      .coef_rd_row   (coef_rd_row),
+      .coef_rd_data  (coef_rd_data),
+      .stage_rd_set  (stage_rd_set),
+      .stage_rd_layer(stage_rd_layer),
+      .stage_rd_qam  (stage_rd_qam),
+      .stage_rd_sinr (stage_rd_sinr),
+      .stage_rd_shift(stage_rd_shift),
+      .stage_rd_zero (stage_rd_zero),
+      .perm_rd_set   (perm_rd_set),
+      .perm_rd_layer (perm_rd_layer)
+  );
+
+  // Reference stores, all filled before the random traffic
+  logic [LANE_W-1:0] h_ref[2][16];
+  logic [2*GRAM_W-1:0] gram_ref[16][16];
+  logic [2*Z_W-1:0] z_ref[16][16];
+  logic [ROW_W-1:0] coef_ref[2][16];
+  logic [3:0] layer_ref[2][16];
+  logic [1:0] qam_ref[2][16];
+  logic [15:0] sinr_ref[2][16];
+  logic [5:0] shift_ref[2][16];
+  logic zero_ref[2][16];
+
+  // Expected read data, captured when the read is issued
+  logic [LANE_W-1:0] h_want;
+  logic [2*GRAM_W-1:0] gram_want;
+  logic [ZVEC_W-1:0] z_want;
+  logic [ROW_W-1:0] coef_want;
+  bit h_check = 0, gram_check = 0, z_check = 0, coef_check = 0;
+  int reads = 0;
+
+  task automatic fail(string msg);
+    $display("FAIL tb_buf: %s", msg);
+    $fatal(1);
+  endtask
+
+  function automatic logic [1023:0] rand_beat();
+    logic [1023:0] v;
+    for (int w = 0; w < 32; w++) v[w*32+:32] = $urandom;
+    return v;
+  endfunction
+
+  function automatic logic [ROW_W-1:0] rand_row();
+    logic [ROW_W-1:0] v;
+    for (int w = 0; w < ROW_W; w += 32) v[w+:32] = $urandom;
+    return v;
+  endfunction
+
+  initial begin
+    repeat (3) @(posedge clk);
+    rst_n <= 1;
+    // Inputs change and outputs are checked on the falling edge
+    @(negedge clk);
+    // Fill every entry once, so that every later read has a known answer
+    for (int n = 0; n < 256; n++) begin
+      automatic logic [1023:0] beat = rand_beat();
+      automatic logic [ROW_W-1:0] crow = rand_row();
+      automatic logic [2*GRAM_W-1:0] gword = 36'($urandom) ^ (36'($urandom) << 18);
+      automatic logic [2*Z_W-1:0] zword = 36'($urandom) ^ (36'($urandom) << 18);
+      h_wr_valid <= n < 64;
+      h_wr_bank  <= n[5];
+      h_wr_col   <= n[4:1];
+      h_wr_seg   <= n[0];
+      h_wr_data  <= beat;
+      if (n < 64) h_ref[n[5]][n[4:1]][n[0]*1024+:1024] = beat;
+      gram_wr_en   <= (n[3:0] <= n[7:4]);
+      gram_wr_row  <= n[3:0];
+      gram_wr_col  <= n[7:4];
+      gram_wr_data <= gword;
+      if (n[3:0] <= n[7:4]) gram_ref[n[3:0]][n[7:4]] = gword;
+      zf_wr_en   <= 1;
+      zf_wr_slot <= n[7:4];
+      zf_wr_pos  <= n[3:0];
+      zf_wr_data <= zword;
+      z_ref[n[7:4]][n[3:0]] = zword;
+      coef_wr_en   <= n < 32;
+      coef_wr_set  <= n[4];
+      coef_wr_row  <= n[3:0];
+      coef_wr_data <= crow;
+      if (n < 32) coef_ref[n[4]][n[3:0]] = crow;
+      stage_wr_en <= n < 32;
+      stage_wr_set <= n[4];
+      stage_wr_stage <= n[3:0];
+      stage_wr_layer <= n[3:0];
+      stage_wr_qam <= n[1:0];
+      stage_wr_sinr <= 16'(n * 77);
+      stage_wr_shift <= n[5:0];
+      stage_wr_zero <= n[2];
+      if (n < 32) begin
+        layer_ref[n[4]][n[3:0]] = n[3:0];
+        qam_ref[n[4]][n[3:0]]   = n[1:0];
+        sinr_ref[n[4]][n[3:0]]  = 16'(n * 77);
+        shift_ref[n[4]][n[3:0]] = n[5:0];
+        zero_ref[n[4]][n[3:0]]  = n[2];
+      end
+      @(negedge clk);
+    end
+    h_wr_valid <= 0;
+    gram_wr_en <= 0;
+    zf_wr_en <= 0;
+    coef_wr_en <= 0;
+    stage_wr_en <= 0;
+    @(negedge clk);
+    for (int cyc = 0; cyc < CYCLES; cyc++) begin
+      bit hw, hr, gw, gr, zw, zr, cw, cr, sw;
+      int b, c, g, r, row, col, slot, pos, set, rset;
+      // Check the reads issued in the last cycle
+      if (h_check && hb_rd_data !== h_want) fail($sformatf("H bank read, cycle %0d", cyc));
+      if (gram_check && gram_rd_data !== gram_want) fail($sformatf("Gram read, cycle %0d", cyc));
+      if (z_check && zf_rd_data !== z_want) fail($sformatf("z slot read, cycle %0d", cyc));
+      if (coef_check && coef_rd_data !== coef_want)
+        fail($sformatf("coefficient read, cycle %0d", cyc));
+      for (int s = 0; s < 16; s++) begin
+        if (stage_rd_layer[s*4+:4] !== layer_ref[stage_rd_set][s] ||
+            stage_rd_qam[s*2+:2] !== qam_ref[stage_rd_set][s] ||
+            stage_rd_sinr[s*16+:16] !== sinr_ref[stage_rd_set][s] ||
+            stage_rd_shift[s*6+:6] !== shift_ref[stage_rd_set][s] ||
+            stage_rd_zero[s] !== zero_ref[stage_rd_set][s] ||
+            perm_rd_layer[s*4+:4] !== layer_ref[perm_rd_set][s])
+          fail($sformatf("stage scalars of stage %0d, cycle %0d", s, cyc));
+      end
+      h_check = 0;
+      gram_check = 0;
+      z_check = 0;
+      coef_check = 0;
+
+      // H banks: a write and a read in one cycle only on different banks
+      b = $urandom_range(1);
+      hw = $urandom_range(2) == 0;
+      hr = $urandom_range(2) == 0;
+      h_wr_valid <= hw;
+      hb_rd_en   <= hr;
+      if (hw) begin
+        automatic logic [1023:0] beat = rand_beat();
+        c = $urandom_range(15);
+        h_wr_bank <= b[0];
+        h_wr_col  <= c[3:0];
+        h_wr_seg  <= cyc[0];
+        h_wr_data <= beat;
+        h_ref[b][c][cyc[0]*1024+:1024] = beat;
+      end
+      if (hr) begin
+        r = $urandom_range(15);
+        hb_rd_bank <= hw ? !b[0] : b[0];
+        hb_rd_col  <= r[3:0];
+        h_want  = h_ref[hw?1-b : b][r];
+        h_check = 1;
+        reads++;
+      end
+
+      // Gram store (1R1W): a read of the entry written in the same cycle
+      // returns the old word
+      gr = $urandom_range(1);
+      gw = $urandom_range(1);
+      gram_rd_en <= gr;
+      gram_wr_en <= gw;
+      if (gr) begin
+        col = $urandom_range(15);
+        row = $urandom_range(col);
+        gram_rd_row <= row[3:0];
+        gram_rd_col <= col[3:0];
+        gram_want  = gram_ref[row][col];
+        gram_check = 1;
+      end
+      if (gw) begin
+        automatic logic [2*GRAM_W-1:0] word = 36'($urandom) ^ (36'($urandom) << 18);
+        col = $urandom_range(15);
+        row = $urandom_range(col);
+        gram_wr_row  <= row[3:0];
+        gram_wr_col  <= col[3:0];
+        gram_wr_data <= word;
+        gram_ref[row][col] = word;
+      end
+
+      // z fill group: one position written, a whole slot read, never the
+      // same slot in one cycle
+      zr   = $urandom_range(1);
+      zw   = $urandom_range(1);
+      slot = $urandom_range(15);
+      zf_rd_en <= zr;
+      zf_wr_en <= zw;
+      if (zr) begin
+        zf_rd_slot <= slot[3:0];
+        for (int p = 0; p < 16; p++) z_want[p*2*Z_W+:2*Z_W] = z_ref[slot][p];
+        z_check = 1;
+      end
+      if (zw) begin
+        automatic logic [2*Z_W-1:0] word = 36'($urandom) ^ (36'($urandom) << 18);
+        automatic int wslot = zr ? (slot + 1 + $urandom_range(14)) % 16 : slot;
+        pos = $urandom_range(15);
+        zf_wr_slot <= wslot[3:0];
+        zf_wr_pos  <= pos[3:0];
+        zf_wr_data <= word;
+        z_ref[wslot][pos] = word;
+      end
+
+      // Coefficient sets: single-port, so a write and a read on one set
+      // never meet
+      set = $urandom_range(1);
+      cw  = $urandom_range(2) == 0;
+      cr  = $urandom_range(1);
+      coef_wr_en <= cw;
+      coef_rd_en <= cr;
+      if (cw) begin
+        automatic logic [ROW_W-1:0] word = rand_row();
+        row = $urandom_range(15);
+        coef_wr_set  <= set[0];
+        coef_wr_row  <= row[3:0];
+        coef_wr_data <= word;
+        coef_ref[set][row] = word;
+      end
+      if (cr) begin
+        rset = cw ? 1 - set : $urandom_range(1);
+        row  = $urandom_range(15);
+        coef_rd_set <= rset[0];
+        coef_rd_row <= row[3:0];
+        coef_want  = coef_ref[rset][row];
+        coef_check = 1;
+        reads++;
+      end
+
+      // Stage scalars, read straight from flops
+      sw = $urandom_range(1);
+      stage_wr_en <= sw;
+      if (sw) begin
+        automatic int st = $urandom_range(15);
+        automatic int ws = $urandom_range(1);
+        automatic logic [3:0] layer = 4'($urandom);
+        automatic logic [1:0] qam = 2'($urandom);
+        automatic logic [15:0] sinr = 16'($urandom);
+        automatic logic [5:0] shift = 6'($urandom);
+        automatic logic zero = 1'($urandom);
+        stage_wr_set   <= ws[0];
+        stage_wr_stage <= st[3:0];
+        stage_wr_layer <= layer;
+        stage_wr_qam   <= qam;
+        stage_wr_sinr  <= sinr;
+        stage_wr_shift <= shift;
+        stage_wr_zero  <= zero;
+        layer_ref[ws][st] = layer;
+        qam_ref[ws][st]   = qam;
+        sinr_ref[ws][st]  = sinr;
+        shift_ref[ws][st] = shift;
+        zero_ref[ws][st]  = zero;
+      end
+      stage_rd_set <= 1'($urandom);
+      perm_rd_set  <= 1'($urandom);
+      @(negedge clk);
+    end
+    $display("tb_buf: %0d cycles of random traffic, %0d reads checked", CYCLES, reads);
+    $display("PASS tb_buf");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,314 @@
+// Working storage of two PRBs: H banks, Gram store, z fill group and the
+// coefficient sets with their per-stage scalars. Every store has exactly one
+// writer and one reader, and gsic_sched's handoff flags keep a single-port
+// store from being written and read in the same cycle. All RAM reads have a
+// one-cycle latency; the stage scalars are read straight from flops.
+module gsic_buf #(
+    parameter NUM_ANT    = 64,
+    parameter MAX_LAYERS = 16
+) (
+    clk,
+    rst_n,
+    h_wr_valid,
+    h_wr_bank,
+    h_wr_col,
+    h_wr_seg,
+    h_wr_data,
+    hb_rd_en,
+    hb_rd_bank,
+    hb_rd_col,
+    hb_rd_data,
+    gram_wr_en,
+    gram_wr_row,
+    gram_wr_col,
+    gram_wr_data,
+    gram_rd_en,
+    gram_rd_row,
+    gram_rd_col,
+    gram_rd_data,
+    zf_wr_en,
+    zf_wr_slot,
+    zf_wr_pos,
+    zf_wr_data,
+    zf_rd_en,
+    zf_rd_slot,
+    zf_rd_data,
+    coef_wr_en,
+    coef_wr_set,
+    coef_wr_row,
+    coef_wr_data,
+    stage_wr_en,
+    stage_wr_set,
+    stage_wr_stage,
+    stage_wr_layer,
+    stage_wr_qam,
+    stage_wr_sinr,
+    stage_wr_shift,
+    stage_wr_zero,
+    coef_rd_en,
+    coef_rd_set,
+    coef_rd_row,
+    coef_rd_data,
+    stage_rd_set,
+    stage_rd_layer,
+    stage_rd_qam,
+    stage_rd_sinr,
+    stage_rd_shift,
+    stage_rd_zero,
+    perm_rd_set,
+    perm_rd_layer
+);
+
+  // Each unit uses only part of the shared header
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gsic_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANE_DATA_W = NUM_ANT * CPX_SAMPLE_W;
+  localparam H_SEG_W = AXI_DATA_W;
+  localparam COEF_ROW_W = MAX_LAYERS * 2 * COEF_W;
+  localparam Z_VEC_W = MAX_LAYERS * 2 * Z_W;
+
+  // One H segment is one bus beat of 32 antennas, or the whole column below
+  localparam SEG_LANES = (NUM_ANT < 32) ? NUM_ANT : 32;
+  localparam SEG_W = SEG_LANES * CPX_SAMPLE_W;
+  localparam NUM_SEG = NUM_ANT / SEG_LANES;
+  localparam NUM_BANKS = 2;
+
+  localparam GRAM_DEPTH = MAX_LAYERS * (MAX_LAYERS + 1) / 2;
+  localparam GRAM_ADDR_W = $clog2(GRAM_DEPTH);
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire h_wr_valid;
+  input wire h_wr_bank;
+  input wire [LAYER_IDX_W-1:0] h_wr_col;
+  input wire h_wr_seg;
+  input wire [H_SEG_W-1:0] h_wr_data;
+
+  input wire hb_rd_en;
+  input wire hb_rd_bank;
+  input wire [LAYER_IDX_W-1:0] hb_rd_col;
+  output wire [LANE_DATA_W-1:0] hb_rd_data;
+
+  input wire gram_wr_en;
+  input wire [LAYER_IDX_W-1:0] gram_wr_row;
+  input wire [LAYER_IDX_W-1:0] gram_wr_col;
+  input wire [2*GRAM_W-1:0] gram_wr_data;
+  input wire gram_rd_en;
+  input wire [LAYER_IDX_W-1:0] gram_rd_row;
+  input wire [LAYER_IDX_W-1:0] gram_rd_col;
+  output wire [2*GRAM_W-1:0] gram_rd_data;
+
+  input wire zf_wr_en;
+  input wire [SLOT_W-1:0] zf_wr_slot;
+  input wire [LAYER_IDX_W-1:0] zf_wr_pos;
+  input wire [2*Z_W-1:0] zf_wr_data;
+  input wire zf_rd_en;
+  input wire [SLOT_W-1:0] zf_rd_slot;
+  output wire [Z_VEC_W-1:0] zf_rd_data;
+
+  input wire coef_wr_en;
+  input wire coef_wr_set;
+  input wire [LAYER_IDX_W-1:0] coef_wr_row;
+  input wire [COEF_ROW_W-1:0] coef_wr_data;
+
+  input wire stage_wr_en;
+  input wire stage_wr_set;
+  input wire [LAYER_IDX_W-1:0] stage_wr_stage;
+  input wire [LAYER_IDX_W-1:0] stage_wr_layer;
+  input wire [QAM_W-1:0] stage_wr_qam;
+  input wire [SINR_W-1:0] stage_wr_sinr;
+  input wire [EST_SHIFT_W-1:0] stage_wr_shift;
+  input wire stage_wr_zero;
+
+  input wire coef_rd_en;
+  input wire coef_rd_set;
+  input wire [LAYER_IDX_W-1:0] coef_rd_row;
+  output wire [COEF_ROW_W-1:0] coef_rd_data;
+
+  input wire stage_rd_set;
+  output wire [MAX_LAYERS*LAYER_IDX_W-1:0] stage_rd_layer;
+  output wire [MAX_LAYERS*QAM_W-1:0] stage_rd_qam;
+  output wire [MAX_LAYERS*SINR_W-1:0] stage_rd_sinr;
+  output wire [MAX_LAYERS*EST_SHIFT_W-1:0] stage_rd_shift;
+  output wire [MAX_LAYERS-1:0] stage_rd_zero;
+
+  input wire perm_rd_set;
+  output wire [MAX_LAYERS*LAYER_IDX_W-1:0] perm_rd_layer;
+
+  // rst_n is unused: the buffer holds data only, and the flags that say
+  // what is valid live in gsic_sched.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_rst_n = rst_n;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Entry (row, col) of the upper triangle, packed column by column
+  function [GRAM_ADDR_W-1:0] gram_addr;
+    input [LAYER_IDX_W-1:0] row;
+    input [LAYER_IDX_W-1:0] col;
+    reg [GRAM_ADDR_W-1:0] base;
+    begin
+      case (col)
+        4'd0: base = 0;
+        4'd1: base = 1;
+        4'd2: base = 3;
+        4'd3: base = 6;
+        4'd4: base = 10;
+        4'd5: base = 15;
+        4'd6: base = 21;
+        4'd7: base = 28;
+        4'd8: base = 36;
+        4'd9: base = 45;
+        4'd10: base = 55;
+        4'd11: base = 66;
+        4'd12: base = 78;
+        4'd13: base = 91;
+        4'd14: base = 105;
+        default: base = 120;
+      endcase
+      gram_addr = base + {{(GRAM_ADDR_W - LAYER_IDX_W) {1'b0}}, row};
+    end
+  endfunction
+
+  // H banks
+  wire [LANE_DATA_W-1:0] bank_rd_data   [0:NUM_BANKS-1];
+  reg                    hb_rd_bank_reg;
+
+  genvar bank;
+  genvar seg;
+  generate
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
+      for (seg = 0; seg < NUM_SEG; seg = seg + 1) begin : g_seg
+        wire seg_wr = h_wr_valid && (h_wr_bank == bank) && (h_wr_seg == seg);
+        wire seg_rd = hb_rd_en && (hb_rd_bank == bank);
+
+        gsic_ram_sp #(
+            .WIDTH (SEG_W),
+            .DEPTH (MAX_LAYERS),
+            .ADDR_W(LAYER_IDX_W)
+        ) u_ram (
+            .clk    (clk),
+            .en     (seg_wr || seg_rd),
+            .wr     (seg_wr),
+            .addr   (seg_wr ? h_wr_col : hb_rd_col),
+            .wr_data(h_wr_data[SEG_W-1:0]),
+            .rd_data(bank_rd_data[bank][seg*SEG_W+:SEG_W])
+        );
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (hb_rd_en) begin
+      hb_rd_bank_reg <= hb_rd_bank;
+    end
+  end
+
+  assign hb_rd_data = bank_rd_data[hb_rd_bank_reg];
+
+  // Gram store
+  gsic_ram_1r1w #(
+      .WIDTH (2 * GRAM_W),
+      .DEPTH (GRAM_DEPTH),
+      .ADDR_W(GRAM_ADDR_W)
+  ) u_gram (
+      .clk    (clk),
+      .wr_en  (gram_wr_en),
+      .wr_addr(gram_addr(gram_wr_row, gram_wr_col)),
+      .wr_data(gram_wr_data),
+      .rd_en  (gram_rd_en),
+      .rd_addr(gram_addr(gram_rd_row, gram_rd_col)),
+      .rd_data(gram_rd_data)
+  );
+
+  // z fill group, one bank per position so that a slot reads in one cycle
+  genvar pos;
+  generate
+    for (pos = 0; pos < MAX_LAYERS; pos = pos + 1) begin : g_zpos
+      gsic_ram_1r1w #(
+          .WIDTH (2 * Z_W),
+          .DEPTH (GROUP_RES),
+          .ADDR_W(SLOT_W)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (zf_wr_en && (zf_wr_pos == pos)),
+          .wr_addr(zf_wr_slot),
+          .wr_data(zf_wr_data),
+          .rd_en  (zf_rd_en),
+          .rd_addr(zf_rd_slot),
+          .rd_data(zf_rd_data[pos*2*Z_W+:2*Z_W])
+      );
+    end
+  endgenerate
+
+  // Coefficient sets
+  wire [COEF_ROW_W-1:0] set_rd_data     [0:1];
+  reg                   coef_rd_set_reg;
+
+  genvar set;
+  generate
+    for (set = 0; set < 2; set = set + 1) begin : g_set
+      wire set_wr = coef_wr_en && (coef_wr_set == set);
+      wire set_rd = coef_rd_en && (coef_rd_set == set);
+
+      gsic_ram_sp #(
+          .WIDTH (COEF_ROW_W),
+          .DEPTH (MAX_LAYERS),
+          .ADDR_W(LAYER_IDX_W)
+      ) u_ram (
+          .clk    (clk),
+          .en     (set_wr || set_rd),
+          .wr     (set_wr),
+          .addr   (set_wr ? coef_wr_row : coef_rd_row),
+          .wr_data(coef_wr_data),
+          .rd_data(set_rd_data[set])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (coef_rd_en) begin
+      coef_rd_set_reg <= coef_rd_set;
+    end
+  end
+
+  assign coef_rd_data = set_rd_data[coef_rd_set_reg];
+
+  // Per-stage scalars in flops, set in the top address bit
+  reg [LAYER_IDX_W-1:0] stage_layer_reg[0:2*MAX_LAYERS-1];
+  reg [      QAM_W-1:0] stage_qam_reg  [0:2*MAX_LAYERS-1];
+  reg [     SINR_W-1:0] stage_sinr_reg [0:2*MAX_LAYERS-1];
+  reg [EST_SHIFT_W-1:0] stage_shift_reg[0:2*MAX_LAYERS-1];
+  reg                   stage_zero_reg [0:2*MAX_LAYERS-1];
+
+  always @(posedge clk) begin
+    if (stage_wr_en) begin
+      stage_layer_reg[{stage_wr_set, stage_wr_stage}] <= stage_wr_layer;
+      stage_qam_reg[{stage_wr_set, stage_wr_stage}]   <= stage_wr_qam;
+      stage_sinr_reg[{stage_wr_set, stage_wr_stage}]  <= stage_wr_sinr;
+      stage_shift_reg[{stage_wr_set, stage_wr_stage}] <= stage_wr_shift;
+      stage_zero_reg[{stage_wr_set, stage_wr_stage}]  <= stage_wr_zero;
+    end
+  end
+
+  genvar stage;
+  generate
+    for (stage = 0; stage < MAX_LAYERS; stage = stage + 1) begin : g_stage
+      localparam [LAYER_IDX_W-1:0] INDEX = stage;
+
+      assign stage_rd_layer[stage*LAYER_IDX_W+:LAYER_IDX_W] = stage_layer_reg[{
+        stage_rd_set, INDEX
+      }];
+      assign stage_rd_qam[stage*QAM_W+:QAM_W] = stage_qam_reg[{stage_rd_set, INDEX}];
+      assign stage_rd_sinr[stage*SINR_W+:SINR_W] = stage_sinr_reg[{stage_rd_set, INDEX}];
+      assign stage_rd_shift[stage*EST_SHIFT_W+:EST_SHIFT_W] = stage_shift_reg[{
+        stage_rd_set, INDEX
+      }];
+      assign stage_rd_zero[stage] = stage_zero_reg[{stage_rd_set, INDEX}];
+      assign perm_rd_layer[stage*LAYER_IDX_W+:LAYER_IDX_W] = stage_layer_reg[{perm_rd_set, INDEX}];
+    end
+  endgenerate
+
+endmodule
