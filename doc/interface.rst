@@ -594,9 +594,10 @@ RD_LEAD sets how far ahead of the array the y reads run, in cycles of
 array work. With L layers and b beats per RE (ant / 32, so 0.5 at 16
 antennas), gsic_rd keeps at most
 
-    W = min(RD_LEAD * b / L, 64) beats
+    W = min(b * floor(RD_LEAD / L), 64) beats
 
-of y requested but not yet consumed, and never less than one burst. With
+of y requested but not yet consumed, and one burst may always be issued
+when nothing is outstanding. With
 the default of 160 cycles at 64 antennas this is 64 beats at 4 layers, 40
 at 8 and 20 at 16. A lead of at least the memory's read latency plus its
 backpressure keeps the array fed. A larger lead lets more R beats wait
@@ -638,8 +639,11 @@ first RE whose LLRs will not be written:
 
 The lowest cut so far wins. An H error on PRB p+1 is usually seen before
 the y reads of PRB p have finished, so a later y error in PRB p lowers
-the cut. The block issues no further read at or past the cut, drops any
-data at or past it, writes LLRs for exactly the REs before it and ends the job when
+the cut. The block issues no further read at or past the cut once the
+error beat has been taken. Reads already chosen for issue at that moment,
+at most two bursts whose ARVALID rises within two cycles of the error
+beat's handshake, still go out, and their data is dropped. The block drops
+any data at or past the cut, writes LLRs for exactly the REs before it and ends the job when
 every outstanding read has returned and every write has its response. The
 completion has ERR_RD, re_count equal to the cut and fail_prb the absolute
 PRB of the cut RE.

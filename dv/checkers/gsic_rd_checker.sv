@@ -1,0 +1,319 @@
+// Bound assertions for gsic_rd
+module gsic_rd_checker #(
+    parameter int AXI_ADDR_W = 40,
+    parameter int NUM_ANT = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // AXI read channels
+    input logic                  m_axi_arvalid,
+    input logic                  m_axi_arready,
+    input logic [           3:0] m_axi_arid,
+    input logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic [           7:0] m_axi_arlen,
+    input logic [           2:0] m_axi_arsize,
+    input logic [           1:0] m_axi_arburst,
+    input logic                  m_axi_rvalid,
+    input logic                  m_axi_rready,
+    input logic [           3:0] m_axi_rid,
+    input logic                  m_axi_rlast,
+
+    // Unit ports
+    input logic                      desc_req_valid,
+    input logic                      desc_req_ready,
+    input logic [    AXI_ADDR_W-1:0] desc_req_addr,
+    input logic                      desc_rsp_valid,
+    input logic                      job_start,
+    input logic [               4:0] cfg_layers,
+    input logic [               1:0] h_bank_free,
+    input logic                      h_fill_start,
+    input logic                      h_fill_bank,
+    input logic                      h_wr_valid,
+    input logic                      h_wr_bank,
+    input logic [               3:0] h_wr_col,
+    input logic                      h_land_valid,
+    input logic                      h_land_bank,
+    input logic                      y_valid,
+    input logic                      y_ready,
+    input logic [NUM_ANT*32-1:0]     y_data,
+    input logic                      rd_cut_valid,
+    input logic [              15:0] rd_cut_re,
+    input logic                      rd_done,
+    input logic                      rd_idle,
+
+    // Internal state
+    input logic [4:0] out_count,
+    input logic [4:0] job_out,
+    input logic [1:0] fill_active,
+    input logic [7:0] win,
+    input logic [7:0] win_limit,
+    input logic       tag_push,
+    input logic       tag_ready,
+    input logic       tag_pop,
+    input logic       tag_valid,
+    input logic [4:0] tag_count,
+    input logic       cur_valid,
+    input logic       r0_valid,
+    input logic       take,
+    input logic       beat_last,
+    input logic       cur_h,
+    input logic       cur_y,
+    input logic       h_split,
+    input logic       split,
+    input logic       ybuf_full,
+    input logic       ybuf_wr,
+    input logic       ram_read,
+    input logic [4:0] land_count,
+    input logic [2:0] beat_count,
+    input logic [15:0] out_re
+);
+
+  import gsic_tb_pkg::fail;
+
+  localparam int MAX_OUTSTANDING = 16;
+  localparam int LAND_DEPTH = 24;
+  localparam int OUT_DEPTH = 4;
+  localparam int BURST_MAX_UNITS = 8;
+
+  // AR channel
+  ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr) &&
+      $stable(m_axi_arlen))
+  else fail("gsic_rd: AR dropped or changed before it was accepted");
+
+  ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arid == '0 && m_axi_arsize == 3'd7 && m_axi_arburst == 2'b01 &&
+      m_axi_arlen <= 8'd3 && m_axi_araddr[6:0] == '0 &&
+      ({1'b0, m_axi_araddr[11:7]} + m_axi_arlen[5:0] <= 6'd31))
+  else fail("gsic_rd: AR with a bad ID, size, burst, length, alignment or a 4 KB crossing");
+
+  ar_none_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush |=> !(m_axi_arvalid && (!$past(m_axi_arvalid) || $past(m_axi_arready))))
+  else fail("gsic_rd: new AR during flush");
+
+  outstanding_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= MAX_OUTSTANDING)
+  else fail("gsic_rd: more than 16 bursts outstanding");
+
+  // R channel
+  r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> out_count != 0)
+  else fail("gsic_rd: R beat with no burst outstanding");
+
+  r_id :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rid == '0)
+  else fail("gsic_rd: R beat with a nonzero ID");
+
+  // RLAST must match the length kept in the tag
+  logic r0_last;
+  always_ff @(posedge clk) if (m_axi_rvalid && m_axi_rready) r0_last <= m_axi_rlast;
+
+  r_last_matches_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> beat_last == r0_last)
+  else fail("gsic_rd: RLAST disagrees with the burst length in the tag");
+
+  r_has_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) r0_valid |-> cur_valid)
+  else fail("gsic_rd: R beat held with no current tag");
+
+  // R waits only on a full landing FIFO or the second write of a split H beat
+  r_stall_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r0_valid && !take |-> (cur_y && ybuf_full && !flush) || (cur_h && h_split && !split))
+  else fail("gsic_rd: R stalled with room in the landing FIFO and no H split");
+
+  // Tag FIFO
+  tag_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_ready)
+  else fail("gsic_rd: tag FIFO overflow");
+
+  tag_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_pop |-> tag_valid)
+  else fail("gsic_rd: tag FIFO underflow");
+
+  tag_per_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_count == tag_count + {4'd0, cur_valid})
+  else fail("gsic_rd: tag count differs from the outstanding bursts");
+
+  // Landing FIFO and beat registers
+  land_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ybuf_wr |-> land_count < LAND_DEPTH)
+  else fail("gsic_rd: landing FIFO overflow");
+
+  land_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> land_count != 0)
+  else fail("gsic_rd: landing FIFO read while empty");
+
+  land_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) land_count <= LAND_DEPTH)
+  else fail("gsic_rd: landing FIFO count past its depth");
+
+  beat_regs_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_count <= OUT_DEPTH)
+  else fail("gsic_rd: output beat count past its depth");
+
+  // y stream
+  y_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      y_valid && !y_ready |=> y_valid && $stable(y_data))
+  else fail("gsic_rd: y RE dropped or changed before it was accepted");
+
+  y_before_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      y_valid |-> !(rd_cut_valid && out_re >= rd_cut_re))
+  else fail("gsic_rd: y RE offered at or past the cut");
+
+  cut_only_lowers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_cut_valid && $past(rd_cut_valid) && !$past(job_start) && !$past(flush) |->
+      rd_cut_re <= $past(rd_cut_re))
+  else fail("gsic_rd: cut moved up within a job");
+
+  cut_not_below_output :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_cut_valid |-> rd_cut_re >= out_re)
+  else fail("gsic_rd: cut fell below an RE already delivered");
+
+  window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win <= ((win_limit > BURST_MAX_UNITS) ? win_limit : BURST_MAX_UNITS))
+  else fail("gsic_rd: y window above its limit");
+
+  // Descriptor fetch
+  desc_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_req_valid && !desc_req_ready |=> desc_req_valid && $stable(desc_req_addr))
+  else fail("gsic_rd: descriptor request dropped or changed before it was accepted");
+
+  int desc_open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) desc_open <= 0;
+    else desc_open <= desc_open + int'(desc_req_valid && desc_req_ready) - int'(desc_rsp_valid);
+  end
+
+  desc_rsp_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_rsp_valid |-> desc_open > 0 || (desc_req_valid && desc_req_ready))
+  else fail("gsic_rd: descriptor response without a request");
+
+  // H banks: one fill per bank at a time, writes only into a bank being filled
+  logic [1:0] filling;
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) filling <= '0;
+    else begin
+      if (h_fill_start) filling[h_fill_bank] <= 1'b1;
+      if (h_land_valid) filling[h_land_bank] <= 1'b0;
+    end
+  end
+
+  logic [1:0] free_prev;
+  always_ff @(posedge clk) free_prev <= h_bank_free;
+
+  fill_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      h_fill_start |-> free_prev[h_fill_bank] && !filling[h_fill_bank])
+  else fail("gsic_rd: H fill started on a bank that was not free");
+
+  land_filled_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      h_land_valid |-> filling[h_land_bank])
+  else fail("gsic_rd: H land on a bank with no fill");
+
+  write_filled_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      h_wr_valid |-> filling[h_wr_bank] && {1'b0, h_wr_col} < cfg_layers)
+  else fail("gsic_rd: H write to a bank with no fill or past the layers");
+
+  // Job end and idle
+  done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_done |-> job_out == 0 && fill_active == 2'b00)
+  else fail("gsic_rd: rd_done with a job burst or fill outstanding");
+
+  done_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |=> !rd_done)
+  else fail("gsic_rd: rd_done still high after job_start");
+
+  idle_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_idle |-> out_count == 0 && !m_axi_arvalid)
+  else fail("gsic_rd: rd_idle with a burst outstanding");
+
+  // Nothing is offered or accepted in reset
+  quiet_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !m_axi_arvalid && !m_axi_rready && !desc_req_ready && !desc_rsp_valid &&
+      !h_fill_start && !h_wr_valid && !h_land_valid && !y_valid)
+  else fail("gsic_rd: a valid or ready output is high in reset");
+
+endmodule
+
+bind gsic_rd gsic_rd_checker #(
+    .AXI_ADDR_W(AXI_ADDR_W),
+    .NUM_ANT(NUM_ANT)
+) u_gsic_rd_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arsize(m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rlast(m_axi_rlast),
+    .desc_req_valid(desc_req_valid),
+    .desc_req_ready(desc_req_ready),
+    .desc_req_addr(desc_req_addr),
+    .desc_rsp_valid(desc_rsp_valid),
+    .job_start(job_start),
+    .cfg_layers(cfg_layers),
+    .h_bank_free(h_bank_free),
+    .h_fill_start(h_fill_start),
+    .h_fill_bank(h_fill_bank),
+    .h_wr_valid(h_wr_valid),
+    .h_wr_bank(h_wr_bank),
+    .h_wr_col(h_wr_col),
+    .h_land_valid(h_land_valid),
+    .h_land_bank(h_land_bank),
+    .y_valid(y_valid),
+    .y_ready(y_ready),
+    .y_data(y_data),
+    .rd_cut_valid(rd_cut_valid),
+    .rd_cut_re(rd_cut_re),
+    .rd_done(rd_done),
+    .rd_idle(rd_idle),
+    .out_count(u_issue.out_count_reg),
+    .job_out(u_issue.job_out_reg),
+    .fill_active(u_issue.fill_active_reg),
+    .win(u_issue.win_reg),
+    .win_limit(u_issue.win_limit_reg),
+    .tag_push(tag_push),
+    .tag_ready(tag_ready),
+    .tag_pop(tag_pop),
+    .tag_valid(tag_valid),
+    .tag_count(tag_count),
+    .cur_valid(u_land.cur_valid_reg),
+    .r0_valid(u_land.r0_valid_reg),
+    .take(u_land.take),
+    .beat_last(u_land.beat_last),
+    .cur_h(u_land.cur_h_reg),
+    .cur_y(u_land.cur_y_reg),
+    .h_split(u_land.h_split),
+    .split(u_land.split_reg),
+    .ybuf_full(u_land.ybuf_full),
+    .ybuf_wr(u_land.y_write),
+    .ram_read(u_land.u_ybuf.ram_read),
+    .land_count(u_land.u_ybuf.land_count_reg),
+    .beat_count(u_land.u_ybuf.out_count_reg),
+    .out_re(u_land.u_ybuf.out_re_reg)
+);

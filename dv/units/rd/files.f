@@ -1,0 +1,11 @@
+-Irtl
+rtl/gsic_fifo.v
+rtl/gsic_ram_1r1w.v
+rtl/gsic_rd_ybuf.v
+rtl/gsic_rd_land.v
+rtl/gsic_rd_issue.v
+rtl/gsic_rd.v
+dv/tb/gsic_tb_pkg.sv
+dv/checkers/gsic_rd_checker.sv
+dv/tb/gsic_axi_mem.sv
+dv/units/rd/tb_rd.sv

@@ -1,0 +1,1365 @@
+// Unit testbench for gsic_rd, checked against its own model of the read interface
+module tb_rd;
+  import gsic_tb_pkg::*;
+
+  localparam int NUM_ANT = 64;
+  localparam int MAX_LAYERS = 16;
+  localparam int AXI_ADDR_W = 40;
+  localparam longint unsigned ADDR_SPAN = 64'd1 << AXI_ADDR_W;
+  localparam longint unsigned ADDR_MASK = ADDR_SPAN - 1;
+  localparam int RE_PER_PRB = 12;
+  localparam int MAX_OUTSTANDING = 16;
+  localparam int WINDOW_CAP_UNITS = 128;
+  localparam int BURST_UNITS = 8;
+
+  // An error beat on R at cycle c may still be ignored by an AR that rose by
+  // c + CUT_SLACK (it was chosen before the cut reached the issue logic)
+  localparam int CUT_SLACK = 2;
+  localparam int RATE_CYCLES = 16;
+  localparam int RATE_STALL = 8;
+  localparam int H_EAGER_LIMIT = 6;
+  localparam longint unsigned JOB_LIMIT = 400000;
+  localparam longint unsigned RUN_LIMIT = 3000000;
+
+  localparam longint unsigned DESC_AREA = 64'h00_0F00_0000;
+  localparam int DESC_SLOTS = 64;
+  localparam int DESC_SLVERR_SLOT = 5;
+  localparam int DESC_DECERR_SLOT = 9;
+
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  localparam int KIND_DESC = 0;
+  localparam int KIND_H = 1;
+  localparam int KIND_Y = 2;
+
+  typedef struct {
+    string           name;
+    int              ant;
+    int              layers;
+    int              prb_first;
+    int              prb_count;
+    int              nsym;
+    int              lead;
+    longint unsigned y;
+    longint unsigned y_stride;
+    longint unsigned h;
+    longint unsigned h_stride;
+    int              latency;
+    int              jitter;
+    int              backpressure;
+    int              stall;
+    int              desc_rate;
+    int              h_err_prb;
+    int              h_err_beat;
+    int              y_err_re;
+    int              y_err_half;
+    int              flush_at;
+    int              reset_at;
+    bit              rate_check;
+    bit              window_check;
+    bit              rate_limit_check;
+    bit              cut_short_check;
+    bit              lowered_check;
+  } job_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int              beats;
+    int              kind;
+    int              prb;
+    int              first_beat;
+    int              first_re;
+    bit              first_of_prb;
+  } rd_burst_t;
+
+  typedef struct {
+    longint unsigned addr;
+    bit              err;
+  } desc_rsp_t;
+
+  // Clock, reset and the cycle count shared with the memory model
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+  always @(negedge clk) cycle <= cycle + 1;
+
+  // DUT ports
+  logic                  flush = 1'b0;
+  wire                   rd_idle;
+  logic                  desc_req_valid;
+  wire                   desc_req_ready;
+  logic [AXI_ADDR_W-1:0] desc_req_addr;
+  wire                   desc_rsp_valid;
+  wire                   desc_rsp_err;
+  wire  [         511:0] desc_rsp_data;
+  logic                  job_start = 1'b0;
+  logic [           1:0] cfg_ant = '0;
+  logic [           4:0] cfg_layers = 5'd1;
+  logic [           8:0] cfg_prb_first = '0;
+  logic [           8:0] cfg_prb_count = 9'd1;
+  logic [           3:0] cfg_nsym = 4'd1;
+  logic [AXI_ADDR_W-1:0] cfg_y_addr = '0;
+  logic [          31:0] cfg_y_stride = '0;
+  logic [AXI_ADDR_W-1:0] cfg_h_addr = '0;
+  logic [          31:0] cfg_h_stride = '0;
+  logic [          15:0] cfg_rd_lead = 16'd160;
+  logic [           1:0] h_bank_free;
+  wire                   h_fill_start;
+  wire                   h_fill_bank;
+  wire                   h_wr_valid;
+  wire                   h_wr_bank;
+  wire  [           3:0] h_wr_col;
+  wire                   h_wr_seg;
+  wire  [        1023:0] h_wr_data;
+  wire                   h_land_valid;
+  wire                   h_land_bank;
+  wire                   h_land_err;
+  wire                   y_valid;
+  logic                  y_ready;
+  wire  [NUM_ANT*32-1:0] y_data;
+  wire                   rd_cut_valid;
+  wire  [          15:0] rd_cut_re;
+  wire  [           8:0] rd_cut_prb;
+  wire                   rd_done;
+
+  wire                   m_axi_arvalid;
+  wire                   m_axi_arready;
+  wire  [           3:0] m_axi_arid;
+  wire  [AXI_ADDR_W-1:0] m_axi_araddr;
+  wire  [           7:0] m_axi_arlen;
+  wire  [           2:0] m_axi_arsize;
+  wire  [           1:0] m_axi_arburst;
+  wire  [           3:0] m_axi_arcache;
+  wire  [           2:0] m_axi_arprot;
+  wire                   m_axi_rvalid;
+  wire                   m_axi_rready;
+  wire  [           3:0] m_axi_rid;
+  wire  [        1023:0] m_axi_rdata;
+  wire  [           1:0] m_axi_rresp;
+  wire                   m_axi_rlast;
+
+  // The write channels of the memory model stay idle
+  wire                   unused_awready;
+  wire                   unused_wready;
+  wire                   unused_bvalid;
+  wire  [           3:0] unused_bid;
+  wire  [           1:0] unused_bresp;
+
+  gsic_rd #(
+      .NUM_ANT   (NUM_ANT),
+      .MAX_LAYERS(MAX_LAYERS),
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .flush         (flush),
+      .rd_idle       (rd_idle),
+      .desc_req_valid(desc_req_valid),
+      .desc_req_ready(desc_req_ready),
+      .desc_req_addr (desc_req_addr),
+      .desc_rsp_valid(desc_rsp_valid),
+      .desc_rsp_err  (desc_rsp_err),
+      .desc_rsp_data (desc_rsp_data),
+      .job_start     (job_start),
+      .cfg_ant       (cfg_ant),
+      .cfg_layers    (cfg_layers),
+      .cfg_prb_first (cfg_prb_first),
+      .cfg_prb_count (cfg_prb_count),
+      .cfg_nsym      (cfg_nsym),
+      .cfg_y_addr    (cfg_y_addr),
+      .cfg_y_stride  (cfg_y_stride),
+      .cfg_h_addr    (cfg_h_addr),
+      .cfg_h_stride  (cfg_h_stride),
+      .cfg_rd_lead   (cfg_rd_lead),
+      .h_bank_free   (h_bank_free),
+      .h_fill_start  (h_fill_start),
+      .h_fill_bank   (h_fill_bank),
+      .h_wr_valid    (h_wr_valid),
+      .h_wr_bank     (h_wr_bank),
+      .h_wr_col      (h_wr_col),
+      .h_wr_seg      (h_wr_seg),
+      .h_wr_data     (h_wr_data),
+      .h_land_valid  (h_land_valid),
+      .h_land_bank   (h_land_bank),
+      .h_land_err    (h_land_err),
+      .y_valid       (y_valid),
+      .y_ready       (y_ready),
+      .y_data        (y_data),
+      .rd_cut_valid  (rd_cut_valid),
+      .rd_cut_re     (rd_cut_re),
+      .rd_cut_prb    (rd_cut_prb),
+      .rd_done       (rd_done)
+  );
+
+  gsic_axi_mem #(
+      .ADDR_W(AXI_ADDR_W)
+  ) u_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_arvalid(m_axi_arvalid),
+      .s_axi_arready(m_axi_arready),
+      .s_axi_arid   (m_axi_arid),
+      .s_axi_araddr (m_axi_araddr),
+      .s_axi_arlen  (m_axi_arlen),
+      .s_axi_arsize (m_axi_arsize),
+      .s_axi_arburst(m_axi_arburst),
+      .s_axi_rvalid (m_axi_rvalid),
+      .s_axi_rready (m_axi_rready),
+      .s_axi_rid    (m_axi_rid),
+      .s_axi_rdata  (m_axi_rdata),
+      .s_axi_rresp  (m_axi_rresp),
+      .s_axi_rlast  (m_axi_rlast),
+      .s_axi_awvalid(1'b0),
+      .s_axi_awready(unused_awready),
+      .s_axi_awid   (4'd0),
+      .s_axi_awaddr ('0),
+      .s_axi_awlen  (8'd0),
+      .s_axi_awsize (3'd7),
+      .s_axi_awburst(2'b01),
+      .s_axi_wvalid (1'b0),
+      .s_axi_wready (unused_wready),
+      .s_axi_wdata  ('0),
+      .s_axi_wstrb  ('0),
+      .s_axi_wlast  (1'b0),
+      .s_axi_bvalid (unused_bvalid),
+      .s_axi_bready (1'b1),
+      .s_axi_bid    (unused_bid),
+      .s_axi_bresp  (unused_bresp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference: addresses, bursts and data patterns, from the interface specification alone
+
+  function automatic longint unsigned wrap(longint unsigned address);
+    return address & ADDR_MASK;
+  endfunction
+
+  function automatic logic [31:0] pattern_word(longint unsigned address);
+    logic [63:0] mixed;
+    mixed = (wrap(address) + 64'h51) * 64'h9E37_79B9_7F4A_7C15;
+    return mixed[63:32] ^ mixed[31:0];
+  endfunction
+
+  function automatic beat_t pattern_beat(longint unsigned address);
+    beat_t beat;
+    for (int w = 0; w < 32; w++) beat[32*w+:32] = pattern_word(address + 4 * w);
+    return beat;
+  endfunction
+
+  function automatic int re_units(int ant);
+    return ant / 16;
+  endfunction
+
+  function automatic int y_chunk_bytes(job_t j);
+    return RE_PER_PRB * j.ant * 4;
+  endfunction
+
+  function automatic int h_beats(job_t j);
+    return (j.layers * j.ant * 4 + BEAT_BYTES - 1) / BEAT_BYTES;
+  endfunction
+
+  function automatic int prb_res(job_t j);
+    return RE_PER_PRB * j.nsym;
+  endfunction
+
+  function automatic longint unsigned h_address(job_t j, int prb);
+    return wrap(j.h + longint'(j.prb_first + prb) * j.h_stride);
+  endfunction
+
+  function automatic longint unsigned y_chunk_address(job_t j, int prb, int sym);
+    return wrap(j.y + longint'(sym) * j.y_stride + longint'(j.prb_first + prb) * y_chunk_bytes(j));
+  endfunction
+
+  function automatic longint unsigned re_address(job_t j, int re);
+    int prb = re / prb_res(j);
+    int sym = (re / RE_PER_PRB) % j.nsym;
+    int sub = re % RE_PER_PRB;
+    return wrap(
+        j.y + longint'(sym) * j.y_stride +
+                longint'(RE_PER_PRB * (j.prb_first + prb) + sub) * j.ant * 4
+    );
+  endfunction
+
+  function automatic int beat_first_re(job_t j, int beat);
+    if (j.ant == 16) return 2 * beat;
+    if (j.ant == 32) return beat;
+    return beat / 2;
+  endfunction
+
+  // Bursts of one chunk: at most 4 beats, ending at the chunk end and at
+  // every 4 KB page end
+  function automatic void cut_chunk(ref rd_burst_t list[$], input job_t j, input int kind,
+                                    input longint unsigned start, input int beats, input int prb,
+                                    input int first_beat);
+    int done = 0;
+    while (done < beats) begin
+      rd_burst_t       burst;
+      longint unsigned address = wrap(start + longint'(done) * BEAT_BYTES);
+      int              to_page = (PAGE_BYTES - int'(address % PAGE_BYTES)) / BEAT_BYTES;
+      int              length = beats - done;
+      if (length > 4) length = 4;
+      if (length > to_page) length = to_page;
+      burst.addr = address;
+      burst.beats = length;
+      burst.kind = kind;
+      burst.prb = prb;
+      burst.first_beat = first_beat + done;
+      burst.first_re = (kind == KIND_H) ? prb * prb_res(j) : beat_first_re(j, first_beat + done);
+      burst.first_of_prb = (kind == KIND_H) && (done == 0);
+      list.push_back(burst);
+      done += length;
+    end
+  endfunction
+
+  // The cut the job must end with: the lowest of the injected errors
+  function automatic void expected_cut(job_t j, output bit valid, output int re, output int prb);
+    valid = 0;
+    re    = 0;
+    prb   = 0;
+    if (j.h_err_prb >= 0) begin
+      valid = 1;
+      re    = j.h_err_prb * prb_res(j);
+      prb   = j.prb_first + j.h_err_prb;
+    end
+    if (j.y_err_re >= 0) begin
+      int first = (j.ant == 16) ? (j.y_err_re & ~1) : j.y_err_re;
+      if (!valid || first < re) begin
+        valid = 1;
+        re    = first;
+        prb   = j.prb_first + j.y_err_re / prb_res(j);
+      end
+    end
+  endfunction
+
+  function automatic int window_units(job_t j);
+    int window = re_units(j.ant) * (j.lead / j.layers);
+    return (window > WINDOW_CAP_UNITS) ? WINDOW_CAP_UNITS : window;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Memory contents and regions
+
+  region_t desc_regions[$];
+  region_t job_regions [$];
+
+  function automatic void add_region(longint unsigned base, longint unsigned size);
+    region_t region;
+    region.writable = 0;
+    region.base     = wrap(base);
+    if (region.base + size > ADDR_SPAN) begin
+      region.size = ADDR_SPAN - region.base;
+      job_regions.push_back(region);
+      region.base = 0;
+      region.size = size - (ADDR_SPAN - wrap(base));
+    end else begin
+      region.size = size;
+    end
+    // Neighbouring regions merge, which keeps the region check fast on long jobs
+    if (job_regions.size() != 0 && job_regions[$].base + job_regions[$].size == region.base) begin
+      job_regions[$].size += region.size;
+    end else begin
+      job_regions.push_back(region);
+    end
+  endfunction
+
+  function automatic void fill_beats(longint unsigned base, int beats);
+    for (int b = 0; b < beats; b++) begin
+      longint unsigned address = wrap(base + longint'(b) * BEAT_BYTES);
+      memory.beats[address>>BEAT_SHIFT] = pattern_beat(address);
+    end
+  endfunction
+
+  function automatic void add_error(longint unsigned address, logic [1:0] resp);
+    error_window_t window;
+    window.base = wrap(address) & ~longint'(BEAT_BYTES - 1);
+    window.size = BEAT_BYTES;
+    window.resp = resp;
+    setup.rd_errors.push_back(window);
+  endfunction
+
+  function automatic void init_memory();
+    region_t region;
+    setup              = new;
+    memory             = new;
+    setup.rd_latency   = 100;
+    setup.wr_latency   = 100;
+    setup.backpressure = 20;
+    setup.watchdog     = RUN_LIMIT;
+    fill_beats(DESC_AREA, DESC_SLOTS * 64 / BEAT_BYTES);
+    region.base     = DESC_AREA;
+    region.size     = DESC_SLOTS * 64;
+    region.writable = 0;
+    desc_regions.push_back(region);
+    memory.regions = desc_regions;
+  endfunction
+
+  function automatic void desc_errors();
+    setup.rd_errors.delete();
+    add_error(DESC_AREA + DESC_SLVERR_SLOT * 64, RESP_SLVERR);
+    add_error(DESC_AREA + DESC_DECERR_SLOT * 64, RESP_DECERR);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Testbench state
+
+  job_t                  job;
+  bit                    job_running = 0;
+  longint unsigned       job_start_cycle = 0;
+  rd_burst_t             h_expect             [ $];
+  rd_burst_t             y_expect             [ $];
+  rd_burst_t             in_flight            [ $];
+  int                    r_beat = 0;
+  int                    out_all = 0;
+  int                    out_job = 0;
+
+  int                    h_bursts_total       [];
+  int                    h_bursts_issued      [];
+  int                    h_beats_issued       [];
+  int                    h_beats_back         [];
+  bit                    h_err_sent           [];
+  bit                    landed               [];
+  int                    popped_in_prb        [];
+  bit                    written              [];
+  int                    fills = 0;
+  int                    lands = 0;
+  int                    bank_prb             [ 2];
+  bit                    bank_busy            [ 2];
+  longint unsigned       free_at              [ 2];
+  bit                    free_pending         [ 2];
+  logic            [1:0] free_prev = 2'b11;
+
+  bit                    tb_cut_valid = 0;
+  int                    tb_cut_re = 0;
+  longint unsigned       tb_cut_cycle = 0;
+  bit                    want_cut_valid;
+  int                    want_cut_re;
+  int                    want_cut_prb;
+  int                    want_res;
+
+  int                    re_popped = 0;
+  longint                units_issued = 0;
+  longint                units_popped = 0;
+  longint                window_max = 0;
+  int                    pace = 0;
+  int                    rate_state = 0;
+  int                    rate_pops = 0;
+  int                    rate_count = 0;
+  int                    r_stall_run = 0;
+  bit                    rd_done_seen = 0;
+  int                    h_idle_run = 0;
+  longint                starved = 0;
+  longint                wanted = 0;
+  int                    cut_short = 0;
+  int                    job_cut_short = 0;
+  int                    cut_lowered = 0;
+  int                    desc_errors_seen = 0;
+
+  bit                    desc_enable = 1;
+  int                    desc_rate = 2;
+  longint unsigned       desc_ar_expect       [ $];
+  desc_rsp_t             desc_rsp_expect      [ $];
+  int                    desc_requests = 0;
+  int                    desc_responses = 0;
+
+  bit                    desc_in_reset = 0;
+  bit                    passed = 0;
+  longint unsigned       flush_first = 0;
+  longint unsigned       ar_rise = 0;
+  logic                  ar_valid_prev = 1'b0;
+  logic                  ar_ready_prev = 1'b0;
+  bit                    release_pending = 0;
+
+  // Totals for the summary
+  int                    jobs_done = 0;
+  longint                total_res = 0;
+  longint                total_bursts = 0;
+
+  function automatic void check(bit ok, string reason);
+    if (!ok) fail($sformatf("job %s: %s", job.name, reason));
+  endfunction
+
+  // Builds every expectation of a job and the memory it reads
+  function automatic void prepare(job_t j);
+    bit cut_valid;
+    int cut_re;
+    int cut_prb;
+    job = j;
+    h_expect.delete();
+    y_expect.delete();
+    job_regions.delete();
+    memory.beats.delete();
+    fill_beats(DESC_AREA, DESC_SLOTS * 64 / BEAT_BYTES);
+    desc_errors();
+
+    h_bursts_total  = new[j.prb_count];
+    h_bursts_issued = new[j.prb_count];
+    h_beats_issued  = new[j.prb_count];
+    h_beats_back    = new[j.prb_count];
+    h_err_sent      = new[j.prb_count];
+    landed          = new[j.prb_count];
+    popped_in_prb   = new[j.prb_count];
+    written         = new[j.prb_count * 32];
+
+    for (int p = 0; p < j.prb_count; p++) begin
+      int issued_before = h_expect.size();
+      cut_chunk(h_expect, j, KIND_H, h_address(j, p), h_beats(j), p, 0);
+      h_bursts_total[p] = h_expect.size() - issued_before;
+      for (int t = 0; t < j.nsym; t++)
+      cut_chunk(y_expect, j, KIND_Y, y_chunk_address(j, p, t), y_chunk_bytes(j) / BEAT_BYTES, p,
+                (p * j.nsym + t) * (y_chunk_bytes(j) / BEAT_BYTES));
+    end
+    for (int p = 0; p < j.prb_count; p++) begin
+      fill_beats(h_address(j, p), h_beats(j));
+      add_region(h_address(j, p), h_beats(j) * BEAT_BYTES);
+    end
+    for (int t = 0; t < j.nsym; t++) begin
+      for (int p = 0; p < j.prb_count; p++) begin
+        fill_beats(y_chunk_address(j, p, t), y_chunk_bytes(j) / BEAT_BYTES);
+        add_region(y_chunk_address(j, p, t), y_chunk_bytes(j));
+      end
+    end
+    memory.regions = desc_regions;
+    foreach (job_regions[r]) memory.regions.push_back(job_regions[r]);
+
+    if (j.h_err_prb >= 0)
+      add_error(h_address(j, j.h_err_prb) + j.h_err_beat * BEAT_BYTES, RESP_SLVERR);
+    if (j.y_err_re >= 0)
+      add_error(re_address(j, j.y_err_re) + ((j.ant == 64) ? j.y_err_half * BEAT_BYTES : 0),
+                RESP_DECERR);
+    expected_cut(j, cut_valid, cut_re, cut_prb);
+    want_cut_valid     = cut_valid;
+    want_cut_re        = cut_re;
+    want_cut_prb       = cut_prb;
+    want_res           = cut_valid ? cut_re : j.prb_count * prb_res(j);
+
+    fills              = 0;
+    lands              = 0;
+    bank_busy[0]       = 0;
+    bank_busy[1]       = 0;
+    free_pending[0]    = 0;
+    free_pending[1]    = 0;
+    tb_cut_valid       = 0;
+    re_popped          = 0;
+    units_issued       = 0;
+    units_popped       = 0;
+    window_max         = 0;
+    pace               = 0;
+    rate_state         = j.rate_check ? 1 : 0;
+    rate_pops          = 0;
+    rate_count         = 0;
+    rd_done_seen       = 0;
+    h_idle_run         = 0;
+    starved            = 0;
+    wanted             = 0;
+    job_cut_short      = 0;
+    cut_lowered        = 0;
+    desc_rate          = j.desc_rate;
+    u_mem.rd_latency   = j.latency;
+    u_mem.backpressure = j.backpressure;
+
+    cfg_ant       <= (j.ant == 16) ? 2'd0 : (j.ant == 32) ? 2'd1 : 2'd2;
+    cfg_layers    <= 5'(j.layers);
+    cfg_prb_first <= 9'(j.prb_first);
+    cfg_prb_count <= 9'(j.prb_count);
+    cfg_nsym      <= 4'(j.nsym);
+    cfg_y_addr    <= AXI_ADDR_W'(j.y);
+    cfg_y_stride  <= 32'(j.y_stride);
+    cfg_h_addr    <= AXI_ADDR_W'(j.h);
+    cfg_h_stride  <= 32'(j.h_stride);
+    cfg_rd_lead   <= 16'(j.lead);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitors and stand-ins, all sampled at the clock edge
+
+  function automatic bit burst_matches(rd_burst_t burst);
+    return m_axi_araddr == AXI_ADDR_W'(burst.addr) && m_axi_arlen == 8'(burst.beats - 1);
+  endfunction
+
+  function automatic void on_ar();
+    rd_burst_t burst;
+    check(out_all < MAX_OUTSTANDING, "a 17th burst was issued");
+    if (desc_ar_expect.size() != 0 && m_axi_arlen == 0 &&
+        m_axi_araddr == AXI_ADDR_W'(desc_ar_expect[0] & ~longint'(BEAT_BYTES - 1))) begin
+      burst.kind  = KIND_DESC;
+      burst.addr  = desc_ar_expect.pop_front();
+      burst.beats = 1;
+      in_flight.push_back(burst);
+      out_all++;
+      return;
+    end
+    check(job_running, $sformatf("AR at %h outside a job", m_axi_araddr));
+    check(!rd_done_seen, $sformatf("AR at %h after rd_done", m_axi_araddr));
+    if (h_expect.size() != 0 && burst_matches(h_expect[0])) begin
+      burst = h_expect.pop_front();
+      if (burst.first_of_prb)
+        check(fills == burst.prb + 1, $sformatf(
+              "first H burst of PRB %0d without its fill start", burst.prb));
+      h_bursts_issued[burst.prb]++;
+      h_beats_issued[burst.prb] += burst.beats;
+    end else if (y_expect.size() != 0 && burst_matches(y_expect[0])) begin
+      burst = y_expect.pop_front();
+      check(h_bursts_issued[burst.prb] == h_bursts_total[burst.prb], $sformatf(
+            "y of PRB %0d issued before all of its H", burst.prb));
+      units_issued += 2 * burst.beats;
+    end else begin
+      fail($sformatf(
+           "job %s: unexpected AR address %h ARLEN %0d (next H %h, next y %h)",
+           job.name,
+           m_axi_araddr,
+           m_axi_arlen,
+           h_expect.size() ? h_expect[0].addr : 0,
+           y_expect.size() ? y_expect[0].addr : 0
+           ));
+    end
+    if (tb_cut_valid && burst.first_re >= tb_cut_re)
+      check(
+          ar_rise <= tb_cut_cycle + CUT_SLACK, $sformatf(
+          "AR at %h (RE %0d) issued past the cut at RE %0d", m_axi_araddr, burst.first_re, tb_cut_re
+          ));
+    in_flight.push_back(burst);
+    out_all++;
+    out_job++;
+    total_bursts++;
+  endfunction
+
+  function automatic void on_r();
+    rd_burst_t       burst;
+    longint unsigned address;
+    bit              err;
+    int              candidate = -1;
+    check(in_flight.size() != 0, "R beat with no burst outstanding");
+    burst   = in_flight[0];
+    address = wrap(burst.addr + longint'(r_beat) * BEAT_BYTES);
+    err     = (m_axi_rresp == RESP_SLVERR) || (m_axi_rresp == RESP_DECERR);
+    check(m_axi_rlast == (r_beat == burst.beats - 1), "RLAST out of place");
+    case (burst.kind)
+      KIND_DESC: begin
+        desc_rsp_t rsp;
+        rsp.addr = burst.addr;
+        rsp.err  = err;
+        desc_rsp_expect.push_back(rsp);
+      end
+      KIND_H: begin
+        h_beats_back[burst.prb]++;
+        if (err) begin
+          h_err_sent[burst.prb] = 1;
+          candidate = burst.prb * prb_res(job);
+        end
+      end
+      default: begin
+        if (err) candidate = beat_first_re(job, burst.first_beat + r_beat);
+      end
+    endcase
+    if (candidate >= 0 && !flush && (!tb_cut_valid || candidate < tb_cut_re)) begin
+      if (tb_cut_valid) cut_lowered++;
+      tb_cut_valid = 1;
+      tb_cut_re    = candidate;
+      tb_cut_cycle = cycle;
+    end
+    r_beat++;
+    if (r_beat == burst.beats) begin
+      void'(in_flight.pop_front());
+      r_beat = 0;
+      out_all--;
+      if (burst.kind != KIND_DESC) out_job--;
+    end
+  endfunction
+
+  function automatic void on_desc_rsp();
+    desc_rsp_t rsp;
+    check(desc_rsp_expect.size() != 0, "descriptor response without a request");
+    rsp = desc_rsp_expect.pop_front();
+    desc_responses++;
+    if (rsp.err) desc_errors_seen++;
+    check(desc_rsp_err == rsp.err, $sformatf(
+          "descriptor at %h: error flag %0d, expected %0d", rsp.addr, desc_rsp_err, rsp.err));
+    if (!rsp.err) begin
+      for (int w = 0; w < 16; w++)
+      check(desc_rsp_data[32*w+:32] == pattern_word(rsp.addr + 4 * w), $sformatf(
+            "descriptor at %h: word %0d wrong", rsp.addr, w));
+    end
+  endfunction
+
+  function automatic void on_fill_start();
+    int prb = fills;
+    check(prb < job.prb_count, "fill start past the last PRB");
+    check(h_fill_bank == prb[0], $sformatf("PRB %0d filled into bank %0d", prb, h_fill_bank));
+    check(free_prev[h_fill_bank], $sformatf("bank %0d filled while not free", h_fill_bank));
+    check(!bank_busy[h_fill_bank], $sformatf("bank %0d filled before it landed", h_fill_bank));
+    if (tb_cut_valid && prb * prb_res(job) >= tb_cut_re)
+      check(cycle <= tb_cut_cycle + CUT_SLACK, $sformatf("H of PRB %0d started past the cut", prb));
+    bank_prb[h_fill_bank]  = prb;
+    bank_busy[h_fill_bank] = 1;
+    fills++;
+  endfunction
+
+  function automatic void on_h_write();
+    int              prb = bank_prb[h_wr_bank];
+    int              words = (job.ant == 16) ? 16 : 32;
+    longint unsigned address;
+    check(bank_busy[h_wr_bank], $sformatf("H write to bank %0d with no fill", h_wr_bank));
+    check(h_wr_col < job.layers, $sformatf("H write to column %0d of %0d", h_wr_col, job.layers));
+    check(job.ant == 64 || !h_wr_seg, "H write to segment 1 below 64 antennas");
+    if (tb_cut_valid && prb * prb_res(job) >= tb_cut_re)
+      check(cycle <= tb_cut_cycle + CUT_SLACK, $sformatf("H of PRB %0d written past the cut", prb));
+    address = h_address(job, prb) + longint'(h_wr_col) * job.ant * 4 + (h_wr_seg ? BEAT_BYTES : 0);
+    for (int w = 0; w < 32; w++) begin
+      logic [31:0] want = (w < words) ? pattern_word(address + 4 * w) : 32'd0;
+      check(h_wr_data[32*w+:32] == want, $sformatf(
+            "H of PRB %0d column %0d segment %0d word %0d: %h, expected %h",
+            prb,
+            h_wr_col,
+            h_wr_seg,
+            w,
+            h_wr_data[32*w+:32],
+            want
+            ));
+    end
+    check(!written[prb*32+h_wr_col*2+h_wr_seg], $sformatf(
+          "H of PRB %0d column %0d segment %0d written twice", prb, h_wr_col, h_wr_seg));
+    written[prb*32+h_wr_col*2+h_wr_seg] = 1;
+  endfunction
+
+  function automatic void on_h_land();
+    int prb = bank_prb[h_land_bank];
+    check(bank_busy[h_land_bank], $sformatf("land of bank %0d with no fill", h_land_bank));
+    check(prb == lands, $sformatf("PRB %0d landed out of order", prb));
+    check(h_beats_back[prb] == h_beats_issued[prb], $sformatf(
+          "PRB %0d landed with %0d of %0d beats back", prb, h_beats_back[prb], h_beats_issued[prb]
+          ));
+    check(h_land_err == h_err_sent[prb], $sformatf(
+          "PRB %0d landed with error flag %0d, expected %0d", prb, h_land_err, h_err_sent[prb]));
+    if (!h_err_sent[prb] && prb * prb_res(job) < want_res) begin
+      for (int c = 0; c < job.layers; c++) begin
+        check(written[prb*32+c*2], $sformatf("PRB %0d landed without column %0d", prb, c));
+        if (job.ant == 64)
+          check(written[prb*32+c*2+1], $sformatf(
+                "PRB %0d landed without column %0d segment 1", prb, c));
+      end
+    end
+    if (h_bursts_issued[prb] < h_bursts_total[prb]) begin
+      cut_short++;
+      job_cut_short++;
+    end
+    landed[prb]            = 1;
+    bank_busy[h_land_bank] = 0;
+    lands++;
+  endfunction
+
+  function automatic void on_y_pop();
+    int              re = re_popped;
+    int              prb = re / prb_res(job);
+    longint unsigned address = re_address(job, re);
+    check(re < want_res, $sformatf("RE %0d delivered, only %0d expected", re, want_res));
+    check(landed[prb], $sformatf("RE %0d taken before H of PRB %0d landed", re, prb));
+    for (int w = 0; w < NUM_ANT; w++) begin
+      logic [31:0] want = (w < job.ant) ? pattern_word(address + 4 * w) : 32'd0;
+      check(y_data[32*w+:32] == want, $sformatf(
+            "RE %0d antenna %0d: %h, expected %h", re, w, y_data[32*w+:32], want));
+    end
+    re_popped++;
+    total_res++;
+    popped_in_prb[prb]++;
+    units_popped += re_units(job.ant);
+    pace = job.layers - 1;
+    // The array is done with a bank once every RE of its PRB has gone by
+    if (popped_in_prb[prb] == prb_res(job)) begin
+      free_pending[prb%2] = 1;
+      free_at[prb%2]      = cycle + $urandom_range(0, 12);
+    end
+  endfunction
+
+  // Cycles in which H of the next PRB could go but the AR channel sits idle
+  function automatic void watch_h_eager();
+    int next_prb;
+    bit eligible = 0;
+    if (job_running && !flush && h_expect.size() != 0) begin
+      next_prb = h_expect[0].prb;
+      eligible = h_expect[0].first_of_prb && free_prev[next_prb%2] && !bank_busy[next_prb%2] &&
+          cycle > job_start_cycle + 24 && !(tb_cut_valid && h_expect[0].first_re >= tb_cut_re) &&
+          (next_prb == 0 || h_bursts_issued[next_prb-1] == h_bursts_total[next_prb-1]) &&
+          !desc_req_valid && !m_axi_arvalid && out_all < MAX_OUTSTANDING - 1;
+    end
+    h_idle_run = eligible ? h_idle_run + 1 : 0;
+    check(h_idle_run <= H_EAGER_LIMIT, $sformatf(
+          "H of PRB %0d held back while its bank was free", next_prb));
+  endfunction
+
+  always @(posedge clk) begin
+    logic [1:0] bank_free_next;
+    bank_free_next = h_bank_free;
+    if (!rst_n) begin
+      check(
+          !m_axi_arvalid && !m_axi_rready && !desc_req_ready && !desc_rsp_valid &&
+            !h_fill_start && !h_wr_valid && !h_land_valid && !y_valid,
+          "a valid or ready output is high in reset");
+      ar_valid_prev <= 1'b0;
+      ar_ready_prev <= 1'b0;
+      y_ready       <= 1'b0;
+      r_stall_run = 0;
+      // A request may wait through reset and must be taken in the first cycle after it
+      desc_req_valid <= desc_in_reset;
+      desc_req_addr  <= AXI_ADDR_W'(DESC_AREA + 2 * 64);
+      bank_free_next = 2'b11;
+    end else begin
+      if (m_axi_arvalid && (!ar_valid_prev || ar_ready_prev)) begin
+        ar_rise = cycle;
+        check(!(flush && cycle > flush_first), $sformatf("AR at %h rose during flush", m_axi_araddr
+              ));
+      end
+
+      // H banks, with sched's bank-free handshake
+      if (flush) check(!y_valid, "y offered during flush");
+      if (flush && cycle > flush_first) begin
+        // Only outputs chosen in the cycle before flush rose may still show
+        check(!h_fill_start && !h_wr_valid && !h_land_valid, "H traffic during flush");
+      end else if (job_running) begin
+        if (h_fill_start) begin
+          on_fill_start();
+          bank_free_next[h_fill_bank] = 1'b0;
+        end
+        if (h_wr_valid) on_h_write();
+        if (h_land_valid) on_h_land();
+        watch_h_eager();
+      end else begin
+        check(!h_fill_start && !h_land_valid && !h_wr_valid && !y_valid, "traffic outside a job");
+        bank_free_next = 2'b11;
+      end
+
+      // Address and data channels
+      if (m_axi_arvalid && m_axi_arready) on_ar();
+      if (m_axi_rvalid && m_axi_rready) on_r();
+      r_stall_run = (m_axi_rvalid && !m_axi_rready) ? r_stall_run + 1 : 0;
+
+      // Descriptor requests, held until taken
+      check(!(flush && desc_req_ready), "descriptor request accepted during flush");
+      if (desc_req_valid && desc_req_ready) begin
+        desc_ar_expect.push_back(desc_req_addr);
+        desc_requests++;
+        desc_req_valid <= 1'b0;
+      end else if (!desc_req_valid && desc_enable &&
+                   desc_ar_expect.size() + desc_rsp_expect.size() < 2 &&
+                   $urandom_range(
+              0, 99
+          ) < desc_rate) begin
+        desc_req_valid <= 1'b1;
+        desc_req_addr  <= AXI_ADDR_W'(DESC_AREA + longint'($urandom_range(0, DESC_SLOTS - 1)) * 64);
+      end
+      if (desc_rsp_valid) on_desc_rsp();
+
+      // y consumer: one RE per `layers` cycles, random stalls, never before H landed
+      if (job_running && !flush && y_ready && re_popped > 0 && re_popped < want_res) begin
+        wanted++;
+        if (!y_valid) starved++;
+      end
+      if (y_valid && y_ready) begin
+        check(job_running && !flush, "y taken outside a job");
+        on_y_pop();
+        if (rate_state == 2) rate_pops++;
+      end
+      if (units_issued - units_popped > window_max) window_max = units_issued - units_popped;
+      if (job_running && !flush) begin
+        int next_prb;
+        bit h_ok;
+        next_prb = re_popped / prb_res(job);
+        h_ok     = next_prb < job.prb_count && landed[next_prb];
+        for (int b = 0; b < 2; b++) begin
+          if (free_pending[b] && cycle >= free_at[b]) begin
+            free_pending[b]   = 0;
+            bank_free_next[b] = 1'b1;
+          end
+        end
+        case (rate_state)
+          1: begin
+            // Hold off until R has stalled on a full landing FIFO, then take every cycle
+            if (r_stall_run >= RATE_STALL) rate_state = 2;
+            y_ready <= (rate_state == 2) && h_ok;
+          end
+          2: begin
+            y_ready <= h_ok;
+            rate_count++;
+            if (rate_count == RATE_CYCLES) begin
+              check(rate_pops >= ((job.ant == 64) ? RATE_CYCLES / 2 : RATE_CYCLES), $sformatf(
+                    "only %0d REs left the full FIFO in %0d cycles", rate_pops, RATE_CYCLES));
+              $display("[%0d] job %s: %0d REs in %0d cycles from a full landing FIFO", cycle,
+                       job.name, rate_pops, RATE_CYCLES);
+              rate_state = 0;
+            end
+          end
+          default: begin
+            if (pace > 0) begin
+              pace--;
+              y_ready <= 1'b0;
+            end else begin
+              y_ready <= h_ok && ($urandom_range(0, 99) >= job.stall);
+            end
+          end
+        endcase
+        if ($urandom_range(0, 99) < 2)
+          u_mem.rd_latency = job.latency + $urandom_range(0, 2 * job.jitter) - job.jitter;
+      end else begin
+        y_ready <= 1'b0;
+      end
+
+      if (rd_done && job_running && !flush && !rd_done_seen && cycle > job_start_cycle) begin
+        rd_done_seen = 1;
+        check(out_job == 0, $sformatf("rd_done with %0d bursts of the job outstanding", out_job));
+        check(lands == fills, "rd_done before every H landed");
+        foreach (h_expect[i])
+        check(tb_cut_valid && h_expect[i].first_re >= tb_cut_re, $sformatf(
+              "rd_done with H of PRB %0d never read", h_expect[i].prb));
+        foreach (y_expect[i])
+        check(tb_cut_valid && y_expect[i].first_re >= tb_cut_re, $sformatf(
+              "rd_done with y at %h never read", y_expect[i].addr));
+      end
+      if (rd_idle) begin
+        check(out_all == 0 && !m_axi_arvalid, "rd_idle with a burst outstanding");
+      end
+
+      ar_valid_prev <= m_axi_arvalid;
+      ar_ready_prev <= m_axi_arready;
+    end
+    free_prev = h_bank_free;
+    h_bank_free <= bank_free_next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job sequencing
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic start_job(job_t j);
+    prepare(j);
+    job_start <= 1'b1;
+    job_running     = 1;
+    job_start_cycle = cycle + 1;
+    @(posedge clk);
+    job_start <= 1'b0;
+  endtask
+
+  task automatic finish_job();
+    longint unsigned limit = cycle + JOB_LIMIT;
+    while (!(rd_done_seen && re_popped == want_res && lands == fills && out_job == 0)) begin
+      @(posedge clk);
+      check(cycle < limit, $sformatf(
+            "no end after %0d cycles (rd_done %0d, %0d of %0d REs, %0d of %0d lands)",
+            JOB_LIMIT,
+            rd_done_seen,
+            re_popped,
+            want_res,
+            lands,
+            fills
+            ));
+    end
+    // Nothing more may come out
+    repeat (40) begin
+      @(posedge clk);
+      check(!y_valid, "y offered after the last RE");
+    end
+    check(rd_done, "rd_done fell before the next job");
+    check(rd_cut_valid == want_cut_valid, $sformatf(
+          "rd_cut_valid %0d, expected %0d", rd_cut_valid, want_cut_valid));
+    if (want_cut_valid) begin
+      check(rd_cut_re == want_cut_re, $sformatf(
+            "rd_cut_re %0d, expected %0d", rd_cut_re, want_cut_re));
+      check(rd_cut_prb == want_cut_prb, $sformatf(
+            "rd_cut_prb %0d, expected %0d", rd_cut_prb, want_cut_prb));
+    end
+    check(window_max <= ((window_units(job) > BURST_UNITS) ? window_units(job) : BURST_UNITS),
+          $sformatf("y window reached %0d half-beats, limit %0d", window_max, window_units(job)));
+    if (job.window_check)
+      check(window_max >= window_units(job) - 6, $sformatf(
+            "y window only reached %0d half-beats of %0d", window_max, window_units(job)));
+    if (job.cut_short_check) check(job_cut_short > 0, "no H fill was cut short by the cut");
+    if (job.lowered_check) check(cut_lowered > 0, "the later y error did not lower the cut");
+    if (job.rate_limit_check) begin
+      $display("[%0d] job %s: y missing in %0d of %0d cycles the consumer was ready", cycle,
+               job.name, starved, wanted);
+      check(starved * 100 <= wanted, "y fell behind the consumer in more than 1% of cycles");
+    end
+    $display("[%0d] job %s done: %0d REs, %0d fills, cut %0s, window max %0d beats (limit %0d)",
+             cycle, job.name, re_popped, fills, want_cut_valid ? $sformatf("%0d", want_cut_re)
+             : "none", window_max / 2, window_units(job) / 2);
+    job_running = 0;
+    jobs_done++;
+  endtask
+
+  task automatic drain_flush();
+    longint unsigned limit = cycle + JOB_LIMIT;
+    flush <= 1'b1;
+    flush_first = cycle + 1;
+    @(posedge clk);
+    @(posedge clk);
+    while (!(rd_idle && out_all == 0)) begin
+      @(posedge clk);
+      check(cycle < limit, "rd_idle never rose during flush");
+    end
+    wait_cycles($urandom_range(1, 6));
+    flush <= 1'b0;
+    @(posedge clk);
+    job_running = 0;
+    $display("[%0d] job %s flushed after %0d REs", cycle, job.name, re_popped);
+    repeat (20) begin
+      @(posedge clk);
+      check(!y_valid, "y offered after flush");
+    end
+    jobs_done++;
+  endtask
+
+  task automatic run_job(job_t j);
+    if (release_pending) begin
+      // Job start in the first cycle out of reset, next to a descriptor request
+      prepare(j);
+      job_start <= 1'b1;
+      job_running     = 1;
+      job_start_cycle = cycle + 1;
+      release_pending = 0;
+      @(posedge clk);
+      check(desc_req_valid && desc_req_ready,
+            "descriptor request not taken in the first cycle after reset");
+      desc_in_reset = 0;
+      job_start <= 1'b0;
+    end else begin
+      if (j.desc_rate == 0) begin
+        // Jobs that time the bus start with no descriptor fetch in flight
+        desc_rate = 0;
+        while (desc_req_valid || out_all != 0) @(posedge clk);
+      end
+      start_job(j);
+    end
+    if (j.flush_at >= 0) begin
+      wait_cycles(j.flush_at);
+      drain_flush();
+    end else if (j.reset_at >= 0) begin
+      wait_cycles(j.reset_at);
+      desc_in_reset = 1;
+      rst_n <= 1'b0;
+      @(posedge clk);
+      // Requests lost to the reset will never be answered
+      desc_requests = desc_responses;
+      in_flight.delete();
+      desc_ar_expect.delete();
+      desc_rsp_expect.delete();
+      r_beat      = 0;
+      out_all     = 0;
+      out_job     = 0;
+      job_running = 0;
+      wait_cycles(4);
+      $display("[%0d] job %s reset after %0d REs", cycle, j.name, re_popped);
+      rst_n <= 1'b1;
+      release_pending = 1;
+      jobs_done++;
+    end else begin
+      finish_job();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Jobs
+
+  function automatic job_t base_job(string name, int ant, int layers, int prb_first, int prb_count,
+                                    int nsym);
+    job_t j;
+    j.name             = name;
+    j.ant              = ant;
+    j.layers           = layers;
+    j.prb_first        = prb_first;
+    j.prb_count        = prb_count;
+    j.nsym             = nsym;
+    j.lead             = 160;
+    j.y                = 64'h00_2000_0000;
+    j.y_stride         = ((prb_first + prb_count) * RE_PER_PRB * ant * 4 + 8 * BEAT_BYTES);
+    j.h                = 64'h00_6000_0000;
+    j.h_stride         = h_beats(j) * BEAT_BYTES;
+    j.latency          = 100;
+    j.jitter           = 20;
+    j.backpressure     = 20;
+    j.stall            = 20;
+    j.desc_rate        = 2;
+    j.h_err_prb        = -1;
+    j.h_err_beat       = 0;
+    j.y_err_re         = -1;
+    j.y_err_half       = 0;
+    j.flush_at         = -1;
+    j.reset_at         = -1;
+    j.rate_check       = 0;
+    j.window_check     = 0;
+    j.rate_limit_check = 0;
+    j.cut_short_check  = 0;
+    j.lowered_check    = 0;
+    return j;
+  endfunction
+
+  // A base just below a 4 KB page end, so the first bursts are cut there
+  function automatic longint unsigned near_page(longint unsigned page, int beats_below);
+    return page * PAGE_BYTES - longint'(beats_below) * BEAT_BYTES;
+  endfunction
+
+  function automatic job_t random_job(int index);
+    job_t j;
+    int   ants [3] = '{16, 32, 64};
+    int   leads[4] = '{160, 50, 300, 1000};
+    j = base_job(
+        $sformatf(
+            "random%0d", index
+        ),
+        ants[$urandom_range(
+            0, 2
+        )],
+        $urandom_range(
+            1, 16
+        ),
+        0,
+        $urandom_range(
+            1, 6
+        ),
+        $urandom_range(
+            1, 4)
+    );
+    j.prb_first = $urandom_range(0, 273 - j.prb_count);
+    j.y = near_page(64'h0002_0000 + $urandom_range(0, 4095), $urandom_range(0, 8));
+    j.y_stride = ((j.prb_first + j.prb_count) * RE_PER_PRB * j.ant * 4) +
+        longint'($urandom_range(0, 40)) * BEAT_BYTES;
+    j.h = near_page(64'h0008_0000 + $urandom_range(0, 4095), $urandom_range(0, 8));
+    j.h_stride = (h_beats(j) + $urandom_range(0, 3)) * BEAT_BYTES;
+    j.lead = leads[$urandom_range(0, 3)];
+    j.latency = $urandom_range(20, 200);
+    j.jitter = $urandom_range(0, 20);
+    j.backpressure = $urandom_range(0, 30);
+    j.stall = $urandom_range(0, 40);
+    j.desc_rate = $urandom_range(0, 5);
+    if ($urandom_range(0, 99) < 30) begin
+      j.h_err_prb  = $urandom_range(0, j.prb_count - 1);
+      j.h_err_beat = $urandom_range(0, h_beats(j) - 1);
+    end
+    if ($urandom_range(0, 99) < 30) begin
+      j.y_err_re   = $urandom_range(0, j.prb_count * prb_res(j) - 1);
+      j.y_err_half = $urandom_range(0, 1);
+    end
+    if ($urandom_range(0, 99) < 10) j.flush_at = $urandom_range(20, 1500);
+    return j;
+  endfunction
+
+  job_t jobs[$];
+
+  function automatic void build_jobs();
+    job_t j;
+
+    // Window at 4, 8 and 16 layers, 64 antennas, lead 160
+    j = base_job("window_64x4", 64, 4, 0, 3, 12);
+    j.window_check = 1;
+    jobs.push_back(j);
+    j = base_job("window_64x8", 64, 8, 0, 3, 12);
+    j.window_check = 1;
+    jobs.push_back(j);
+    j = base_job("window_64x16", 64, 16, 0, 2, 12);
+    j.window_check = 1;
+    jobs.push_back(j);
+    j = base_job("window_64x7_lead37", 64, 7, 17, 3, 4);
+    j.lead = 37;
+    j.window_check = 1;
+    jobs.push_back(j);
+
+    // 4 KB cuts: y and H just below page ends, every antenna count, layers 3
+    j = base_job("page_16x3", 16, 3, 0, 8, 2);
+    j.y = 64'h00_0020_0000;
+    j.y_stride = 64'h3_3300;
+    j.h = 64'h00_0060_0F80;
+    j.h_stride = 768;
+    jobs.push_back(j);
+    j = base_job("page_32x1_top_prbs", 32, 1, 270, 3, 14);
+    j.y = near_page(64'h300, 1);
+    j.h = near_page(64'h400, 2);
+    j.h_stride = 128;
+    jobs.push_back(j);
+    j = base_job("page_64x3", 64, 3, 5, 7, 3);
+    j.y = near_page(64'h500, 3);
+    j.y_stride = 64'hC_D080;
+    j.h = near_page(64'h700, 2);
+    j.h_stride = 768;
+    jobs.push_back(j);
+    j   = base_job("page_16x16", 16, 16, 40, 4, 3);
+    j.y = near_page(64'h900, 5);
+    j.h = near_page(64'hA00, 3);
+    jobs.push_back(j);
+    j = base_job("page_32x16", 32, 16, 100, 3, 2);
+    j.y = near_page(64'hB00, 7);
+    j.h = near_page(64'hC00, 1);
+    j.h_stride = 64'h900;
+    jobs.push_back(j);
+    j   = base_job("page_64x16", 64, 16, 200, 3, 2);
+    j.y = near_page(64'hD00, 2);
+    j.h = near_page(64'hE00, 1);
+    jobs.push_back(j);
+
+    // Addresses that wrap at the top of the address space
+    j = base_job("wrap_y_32x2", 32, 2, 10, 4, 2);
+    j.y = ADDR_SPAN - 512 - 10 * 1536;
+    j.y_stride = 64'h2_0000;
+    jobs.push_back(j);
+    j = base_job("wrap_h_64x3", 64, 3, 10, 3, 2);
+    j.h = ADDR_SPAN - 384 - 10 * 768;
+    j.h_stride = 768;
+    jobs.push_back(j);
+
+    // Errors: H, y (partial RE at 64 antennas), and an H error then a lower y error
+    j = base_job("err_h_prb2", 32, 4, 3, 5, 2);
+    j.h_err_prb = 2;
+    j.h_err_beat = 1;
+    jobs.push_back(j);
+    j = base_job("err_y_half_64", 64, 2, 0, 4, 3);
+    j.y_err_re = 50;
+    j.y_err_half = 1;
+    jobs.push_back(j);
+    j = base_job("err_dr11", 64, 4, 0, 4, 2);
+    j.h_err_prb = 1;
+    j.y_err_re = 20;
+    j.lowered_check = 1;
+    jobs.push_back(j);
+    j = base_job("err_y_16", 16, 5, 60, 3, 4);
+    j.y_err_re = 61;
+    jobs.push_back(j);
+    j = base_job("err_h_first", 64, 8, 0, 3, 2);
+    j.h_err_prb = 0;
+    j.h_err_beat = 15;
+    jobs.push_back(j);
+    // The error of the first H burst returns while H(0) is still being issued
+    j = base_job("err_h_cut_short", 64, 16, 0, 3, 1);
+    j.latency = 1;
+    j.jitter = 0;
+    j.backpressure = 0;
+    j.desc_rate = 0;
+    j.h_err_prb = 0;
+    j.h_err_beat = 0;
+    j.cut_short_check = 1;
+    jobs.push_back(j);
+    j = base_job("err_y_first", 32, 3, 0, 2, 2);
+    j.y_err_re = 0;
+    jobs.push_back(j);
+    j = base_job("err_h_last_y_lower", 64, 3, 8, 5, 1);
+    j.h_err_prb = 4;
+    j.y_err_re = 30;
+    jobs.push_back(j);
+    // H error on PRB 13, then a y error on the second beat of subcarrier 7,
+    // symbol 9 of PRB 12: the cut falls from RE 432 to RE 403
+    j = base_job("err_h13_then_y403", 64, 4, 10, 5, 12);
+    j.h_err_prb = 3;
+    j.h_err_beat = 2;
+    j.y_err_re = 403;
+    j.y_err_half = 1;
+    j.lowered_check = 1;
+    jobs.push_back(j);
+    j = base_job("clean_after_errors", 64, 4, 0, 2, 3);
+    jobs.push_back(j);
+
+    // Flush and reset mid-job, each followed by clean jobs
+    j = base_job("flush_mid", 64, 4, 0, 10, 12);
+    j.flush_at = 3000;
+    jobs.push_back(j);
+    jobs.push_back(base_job("after_flush", 32, 6, 20, 3, 3));
+    j = base_job("flush_early", 16, 9, 0, 4, 4);
+    j.flush_at = 30;
+    jobs.push_back(j);
+    jobs.push_back(base_job("after_flush_early", 64, 5, 100, 2, 2));
+    j = base_job("reset_mid", 32, 8, 0, 6, 6);
+    j.reset_at = 2000;
+    jobs.push_back(j);
+    jobs.push_back(base_job("after_reset", 64, 4, 0, 3, 2));
+
+    // Output rate from a full landing FIFO
+    j = base_job("rate_16x1", 16, 1, 0, 3, 6);
+    j.rate_check = 1;
+    jobs.push_back(j);
+    j = base_job("rate_32x2", 32, 2, 0, 3, 6);
+    j.rate_check = 1;
+    jobs.push_back(j);
+    j = base_job("rate_64x4", 64, 4, 0, 3, 6);
+    j.rate_check = 1;
+    jobs.push_back(j);
+
+    // Random configurations
+    for (int i = 0; i < 40; i++) jobs.push_back(random_job(i));
+
+    // The three rated modes in full, at the stated 100-cycle latency and 20%
+    // backpressure, with an array that takes one RE every `layers` cycles
+    j = base_job("rated_64x16", 64, 16, 0, 51, 12);
+    j.stall = 0;
+    j.jitter = 0;
+    j.desc_rate = 0;
+    j.rate_limit_check = 1;
+    jobs.push_back(j);
+    j = base_job("rated_64x8", 64, 8, 0, 106, 12);
+    j.stall = 0;
+    j.jitter = 0;
+    j.desc_rate = 0;
+    j.rate_limit_check = 1;
+    jobs.push_back(j);
+    j = base_job("rated_64x4", 64, 4, 0, 273, 12);
+    j.stall = 0;
+    j.jitter = 0;
+    j.desc_rate = 0;
+    j.rate_limit_check = 1;
+    jobs.push_back(j);
+  endfunction
+
+  initial begin
+    case_name = "tb_rd";
+    run_seed  = $urandom;
+    init_memory();
+    desc_errors();
+    build_jobs();
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+    foreach (jobs[i]) begin
+      run_job(jobs[i]);
+      if (!release_pending) wait_cycles($urandom_range(1, 20));
+    end
+    // Let the descriptor traffic drain, then check that nothing was lost
+    desc_enable = 0;
+    while (desc_req_valid || desc_ar_expect.size() != 0 || desc_rsp_expect.size() != 0 || out_all != 0)
+    @(posedge clk);
+    wait_cycles(4);
+    check(rd_idle, "rd_idle low at the end");
+    $display(
+        "%0d jobs, %0d REs, %0d job bursts, %0d descriptor fetches (%0d with errors), %0d H cut short",
+        jobs_done, total_res, total_bursts, desc_responses, desc_errors_seen, cut_short);
+    check(desc_requests == desc_responses, $sformatf(
+          "%0d descriptor requests taken, %0d answered", desc_requests, desc_responses));
+    check(desc_errors_seen > 0, "no descriptor fetch met an error");
+    check(jobs_done == jobs.size(), "not every job ran");
+    passed = 1;
+    $display("PASS tb_rd");
+    $finish;
+  end
+
+  // Global watchdog
+  always @(posedge clk) begin
+    if (cycle > RUN_LIMIT) fail($sformatf("watchdog: run passed %0d cycles", RUN_LIMIT));
+  end
+
+  final begin
+    if (!passed)
+      $display("FAIL tb_rd: simulation ended after %0d of %0d jobs", jobs_done, jobs.size());
+  end
+
+endmodule

@@ -1,0 +1,375 @@
+// Read landing side of gsic_rd: routes each R beat by the tag of its burst.
+// An input register takes the beat, and the current tag sends it to gsic_regs
+// (descriptor half), into the H bank (one column and segment per write, two
+// writes for a 16-antenna beat) or into the y landing FIFO. An error beat sets
+// the cut, the lowest so far wins, and nothing at or past it is passed on.
+module gsic_rd_land #(
+    parameter NUM_ANT = 64
+) (
+    clk,
+    rst_n,
+    run,
+    flush,
+    job_start,
+    cfg_ant,
+    cfg_layers,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_rdata,
+    m_axi_rresp,
+    tag_valid,
+    tag_pop,
+    tag_h,
+    tag_y,
+    tag_bank,
+    tag_prb,
+    tag_re,
+    tag_pos,
+    tag_len,
+    desc_rsp_valid,
+    desc_rsp_err,
+    desc_rsp_data,
+    h_wr_valid,
+    h_wr_bank,
+    h_wr_col,
+    h_wr_seg,
+    h_wr_data,
+    y_valid,
+    y_ready,
+    y_data,
+    y_pop,
+    ret_valid,
+    ret_h,
+    ret_job,
+    ret_bank,
+    ret_err,
+    cut_valid,
+    cut_re,
+    cut_prb
+);
+
+  // Each unit uses only part of the shared header
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gsic_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LEN_W = 2;
+  localparam POS_W = 17;
+  localparam HALF_W = AXI_DATA_W / 2;
+  localparam LANE_DATA_W = NUM_ANT * CPX_SAMPLE_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire run;
+  input wire flush;
+  input wire job_start;
+  input wire [ANT_CODE_W-1:0] cfg_ant;
+  input wire [LAYER_W-1:0] cfg_layers;
+
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+  input wire [AXI_DATA_W-1:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
+
+  input wire tag_valid;
+  output wire tag_pop;
+  input wire tag_h;
+  input wire tag_y;
+  input wire tag_bank;
+  input wire [PRB_W-1:0] tag_prb;
+  input wire [RE_W-1:0] tag_re;
+  input wire [POS_W-1:0] tag_pos;
+  input wire [LEN_W-1:0] tag_len;
+
+  output wire desc_rsp_valid;
+  output wire desc_rsp_err;
+  output wire [DESC_W-1:0] desc_rsp_data;
+
+  output wire h_wr_valid;
+  output wire h_wr_bank;
+  output wire [LAYER_IDX_W-1:0] h_wr_col;
+  output wire h_wr_seg;
+  output wire [AXI_DATA_W-1:0] h_wr_data;
+
+  output wire y_valid;
+  input wire y_ready;
+  output wire [LANE_DATA_W-1:0] y_data;
+  output wire y_pop;
+
+  output wire ret_valid;
+  output wire ret_h;
+  output wire ret_job;
+  output wire ret_bank;
+  output wire ret_err;
+
+  output wire cut_valid;
+  output wire [RE_W-1:0] cut_re;
+  output wire [PRB_W-1:0] cut_prb;
+
+  // Control state
+  reg r0_valid_reg;
+  reg r0_valid_next;
+  reg cur_valid_reg;
+  reg cur_valid_next;
+  reg cur_h_reg;
+  reg cur_h_next;
+  reg cur_y_reg;
+  reg cur_y_next;
+  reg cur_bank_reg;
+  reg cur_bank_next;
+  reg [LEN_W-1:0] cur_len_reg;
+  reg [LEN_W-1:0] cur_len_next;
+  reg [LEN_W-1:0] cur_beat_reg;
+  reg [LEN_W-1:0] cur_beat_next;
+  reg [POS_W-1:0] pos_reg;
+  reg [POS_W-1:0] pos_next;
+  reg cur_err_reg;
+  reg cur_err_next;
+  reg split_reg;
+  reg split_next;
+  reg cut_valid_reg;
+  reg cut_valid_next;
+  reg [RE_W-1:0] cut_re_reg;
+  reg [RE_W-1:0] cut_re_next;
+  reg [PRB_W-1:0] cut_prb_reg;
+  reg [PRB_W-1:0] cut_prb_next;
+  reg desc_valid_reg;
+  reg desc_valid_next;
+  reg h_wr_valid_reg;
+  reg h_wr_valid_next;
+
+  // Datapath state
+  reg [AXI_DATA_W-1:0] r0_data_reg;
+  reg r0_err_reg;
+  reg [PRB_W-1:0] cur_prb_reg;
+  reg [PRB_W-1:0] cur_prb_next;
+  reg [RE_W-1:0] cur_re_reg;
+  reg [RE_W-1:0] cur_re_next;
+  reg desc_err_reg;
+  reg [DESC_W-1:0] desc_data_reg;
+  reg h_wr_bank_reg;
+  reg [LAYER_IDX_W-1:0] h_wr_col_reg;
+  reg h_wr_seg_reg;
+  reg [AXI_DATA_W-1:0] h_wr_data_reg;
+
+  wire ybuf_full;
+  wire beat_here = r0_valid_reg && cur_valid_reg;
+  wire beat_last = (cur_beat_reg == cur_len_reg);
+  wire is_desc = !cur_h_reg && !cur_y_reg;
+  wire ant16 = (cfg_ant == ANT_16);
+
+  // H beat placement
+  reg [LAYER_IDX_W-1:0] h_col_first;
+  wire [LAYER_IDX_W-1:0] h_col_second = {pos_reg[LAYER_IDX_W-2:0], 1'b1};
+  wire h_keep = !flush && !r0_err_reg && !(cut_valid_reg && (cur_re_reg >= cut_re_reg));
+  wire h_split = ant16 && h_keep && ({1'b0, h_col_second} < cfg_layers);
+
+  always @* begin
+    case (cfg_ant)
+      ANT_16:  h_col_first = {pos_reg[LAYER_IDX_W-2:0], 1'b0};
+      ANT_32:  h_col_first = pos_reg[LAYER_IDX_W-1:0];
+      default: h_col_first = pos_reg[LAYER_IDX_W:1];
+    endcase
+  end
+
+  // y beat placement
+  reg [RE_W-1:0] y_first_re;
+  wire y_keep = !flush && !r0_err_reg && !(cut_valid_reg && (y_first_re >= cut_re_reg));
+
+  always @* begin
+    case (cfg_ant)
+      ANT_16:  y_first_re = {pos_reg[RE_W-2:0], 1'b0};
+      ANT_32:  y_first_re = pos_reg[RE_W-1:0];
+      default: y_first_re = pos_reg[POS_W-1:1];
+    endcase
+  end
+
+  // A 16-antenna H beat holds two columns and takes two cycles
+  reg take;
+
+  always @* begin
+    if (!beat_here) begin
+      take = 1'b0;
+    end else if (flush || is_desc) begin
+      take = 1'b1;
+    end else if (cur_h_reg) begin
+      take = !h_split || split_reg;
+    end else begin
+      take = !y_keep || !ybuf_full;
+    end
+  end
+
+  wire retire = take && beat_last;
+  wire y_write = take && cur_y_reg && y_keep;
+
+  assign m_axi_rready = run && (!r0_valid_reg || take);
+  assign tag_pop = tag_valid && (!cur_valid_reg || retire);
+
+  // Input register and current tag
+  always @* begin
+    r0_valid_next  = r0_valid_reg;
+    cur_valid_next = cur_valid_reg;
+    cur_h_next     = cur_h_reg;
+    cur_y_next     = cur_y_reg;
+    cur_bank_next  = cur_bank_reg;
+    cur_len_next   = cur_len_reg;
+    cur_beat_next  = cur_beat_reg;
+    cur_prb_next   = cur_prb_reg;
+    cur_re_next    = cur_re_reg;
+    pos_next       = pos_reg;
+    cur_err_next   = cur_err_reg;
+    split_next     = split_reg;
+
+    if (m_axi_rvalid && m_axi_rready) begin
+      r0_valid_next = 1'b1;
+    end else if (take) begin
+      r0_valid_next = 1'b0;
+    end
+
+    if (take) begin
+      cur_beat_next = cur_beat_reg + 1'b1;
+      pos_next      = pos_reg + 1'b1;
+      cur_err_next  = cur_err_reg || r0_err_reg;
+      split_next    = 1'b0;
+    end else if (beat_here && cur_h_reg && h_split) begin
+      split_next = 1'b1;
+    end
+
+    if (tag_pop) begin
+      cur_valid_next = 1'b1;
+      cur_h_next     = tag_h;
+      cur_y_next     = tag_y;
+      cur_bank_next  = tag_bank;
+      cur_len_next   = tag_len;
+      cur_beat_next  = {LEN_W{1'b0}};
+      cur_prb_next   = tag_prb;
+      cur_re_next    = tag_re;
+      pos_next       = tag_pos;
+      cur_err_next   = 1'b0;
+    end else if (retire) begin
+      cur_valid_next = 1'b0;
+    end
+  end
+
+  // Cut: the lowest RE of any error beat so far
+  wire [RE_W-1:0] cut_candidate = cur_h_reg ? cur_re_reg : y_first_re;
+
+  always @* begin
+    cut_valid_next = cut_valid_reg;
+    cut_re_next    = cut_re_reg;
+    cut_prb_next   = cut_prb_reg;
+    if (take && !flush && !is_desc && r0_err_reg &&
+        (!cut_valid_reg || (cut_candidate < cut_re_reg))) begin
+      cut_valid_next = 1'b1;
+      cut_re_next    = cut_candidate;
+      cut_prb_next   = cur_prb_reg;
+    end
+    if (flush || job_start) begin
+      cut_valid_next = 1'b0;
+    end
+  end
+
+  // Outputs to gsic_regs and the H bank
+  always @* begin
+    desc_valid_next = take && is_desc;
+    h_wr_valid_next = beat_here && cur_h_reg && h_keep;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r0_valid_reg   <= 1'b0;
+      cur_valid_reg  <= 1'b0;
+      cur_h_reg      <= 1'b0;
+      cur_y_reg      <= 1'b0;
+      cur_bank_reg   <= 1'b0;
+      cur_len_reg    <= {LEN_W{1'b0}};
+      cur_beat_reg   <= {LEN_W{1'b0}};
+      pos_reg        <= {POS_W{1'b0}};
+      cur_err_reg    <= 1'b0;
+      split_reg      <= 1'b0;
+      cut_valid_reg  <= 1'b0;
+      cut_re_reg     <= {RE_W{1'b0}};
+      cut_prb_reg    <= {PRB_W{1'b0}};
+      desc_valid_reg <= 1'b0;
+      h_wr_valid_reg <= 1'b0;
+    end else begin
+      r0_valid_reg   <= r0_valid_next;
+      cur_valid_reg  <= cur_valid_next;
+      cur_h_reg      <= cur_h_next;
+      cur_y_reg      <= cur_y_next;
+      cur_bank_reg   <= cur_bank_next;
+      cur_len_reg    <= cur_len_next;
+      cur_beat_reg   <= cur_beat_next;
+      pos_reg        <= pos_next;
+      cur_err_reg    <= cur_err_next;
+      split_reg      <= split_next;
+      cut_valid_reg  <= cut_valid_next;
+      cut_re_reg     <= cut_re_next;
+      cut_prb_reg    <= cut_prb_next;
+      desc_valid_reg <= desc_valid_next;
+      h_wr_valid_reg <= h_wr_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_rvalid && m_axi_rready) begin
+      r0_data_reg <= m_axi_rdata;
+      r0_err_reg  <= (m_axi_rresp == RESP_SLVERR) || (m_axi_rresp == RESP_DECERR);
+    end
+    cur_prb_reg <= cur_prb_next;
+    cur_re_reg  <= cur_re_next;
+    if (take && is_desc) begin
+      desc_err_reg  <= r0_err_reg;
+      desc_data_reg <= pos_reg[0] ? r0_data_reg[AXI_DATA_W-1:HALF_W] : r0_data_reg[HALF_W-1:0];
+    end
+    if (h_wr_valid_next) begin
+      h_wr_bank_reg <= cur_bank_reg;
+      h_wr_col_reg  <= split_reg ? h_col_second : h_col_first;
+      h_wr_seg_reg  <= !ant16 && (cfg_ant != ANT_32) && pos_reg[0];
+      if (!ant16) begin
+        h_wr_data_reg <= r0_data_reg;
+      end else if (split_reg) begin
+        h_wr_data_reg <= {{HALF_W{1'b0}}, r0_data_reg[AXI_DATA_W-1:HALF_W]};
+      end else begin
+        h_wr_data_reg <= {{HALF_W{1'b0}}, r0_data_reg[HALF_W-1:0]};
+      end
+    end
+  end
+
+  gsic_rd_ybuf #(
+      .NUM_ANT(NUM_ANT)
+  ) u_ybuf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush || job_start),
+      .stop     (flush || !run),
+      .cfg_ant  (cfg_ant),
+      .wr_en    (y_write),
+      .wr_data  (r0_data_reg),
+      .full     (ybuf_full),
+      .cut_valid(cut_valid_reg),
+      .cut_re   (cut_re_reg),
+      .y_valid  (y_valid),
+      .y_ready  (y_ready),
+      .y_data   (y_data),
+      .y_pop    (y_pop)
+  );
+
+  assign desc_rsp_valid = desc_valid_reg && run;
+  assign desc_rsp_err   = desc_err_reg;
+  assign desc_rsp_data  = desc_data_reg;
+  assign h_wr_valid     = h_wr_valid_reg && run;
+  assign h_wr_bank      = h_wr_bank_reg;
+  assign h_wr_col       = h_wr_col_reg;
+  assign h_wr_seg       = h_wr_seg_reg;
+  assign h_wr_data      = h_wr_data_reg;
+  assign ret_valid      = retire;
+  assign ret_h          = cur_h_reg;
+  assign ret_job        = !is_desc;
+  assign ret_bank       = cur_bank_reg;
+  assign ret_err        = cur_err_reg || r0_err_reg;
+  assign cut_valid      = cut_valid_reg;
+  assign cut_re         = cut_re_reg;
+  assign cut_prb        = cut_prb_reg;
+
+endmodule
