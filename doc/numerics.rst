@@ -65,7 +65,7 @@ the real part in the low half.
    * - Working inverse Q (P working matrix)
      - COEF_W, signed
      - (18, 16) x 2\ :sup:`sa+sb`
-     - P_FRAC = 16, one exponent s per layer (PEXP_W = 4, signed).
+     - P_FRAC = 16, one exponent s per layer (PEXP_W = 5, signed).
    * - Reciprocal mantissa
      - 17 bits unsigned
      - (17, 16)

@@ -10,9 +10,11 @@ rtl/gsic_buf.v
 rtl/gsic_ldl.v
 rtl/gsic_ldl_lane.v
 rtl/gsic_ldl_mem.v
+rtl/gsic_ldl_pipe.v
 rtl/gsic_llr.v
 rtl/gsic_llr_bit.v
 rtl/gsic_order.v
+rtl/gsic_order_chain.v
 rtl/gsic_order_csd.v
 rtl/gsic_order_filter.v
 rtl/gsic_order_tree.v

@@ -1,0 +1,604 @@
+Grenaa-SIC design description
+=============================
+
+Grenaa-SIC detects one uplink slot per job. Firmware posts a 64-byte
+descriptor in a ring and rings a doorbell. The block then reads the slot's
+samples and per-PRB channel matrices from shared SRAM over its own AXI4
+master, detects every resource element (RE) with ordered MMSE successive
+interference cancellation, writes 8-bit LLRs back to SRAM and posts a
+completion entry. Everything runs on one clock with one synchronous
+active-low reset. The registers, rings and memory formats are specified in
+the interface specification, and every word length and rounding in the
+numerics specification. This document explains how the block is built.
+
+We work PRB by PRB. For PRB *p* the array forms the Gram matrix
+G = H\ :sup:`H` H once and the matched filter z = H\ :sup:`H` y for every
+RE. The inverse P = (G + sigma2 I)\ :sup:`-1` is built once per PRB, and
+ordering and downdates turn it into one filter row per detection stage.
+Each RE then runs through the stages with cancellation on z. Nothing per RE
+ever goes back to the antenna domain, so the 64-lane array does the only
+wide work and the chip holds the working sets of just two PRBs.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Job
+   * - gsic_regs
+     - AXI4-Lite registers, descriptor fetch and validation, the job queue,
+       the completion ring and the interrupt.
+   * - gsic_rd
+     - The AXI4 read master: descriptor, H and y fetch, burst cutting, the
+       read lead window, the error cut and the 24-beat y landing FIFO.
+   * - gsic_sched
+     - Per-job control, the PRB pipeline, every buffer handoff and the fold
+       schedule of the array.
+   * - gsic_buf
+     - The two H banks, the Gram store, the z fill group and the two
+       coefficient sets with their per-stage scalars.
+   * - gsic_array
+     - 64 complex MAC lanes and a 64-input adder tree, one complex dot
+       product per cycle, with the block exponent and normalization.
+   * - gsic_ldl
+     - The inverse engine: 16 complex MAC lanes doing LDL\ :sup:`H`,
+       triangular inversion and P, with a command port for gsic_order.
+   * - gsic_recip
+     - The Newton-Raphson reciprocal with saturation, shared by gsic_ldl
+       and gsic_order through an arbiter.
+   * - gsic_order
+     - Per-stage selection and downdate, the stage coefficients and the
+       placement pass.
+   * - gsic_sic
+     - The 16-lane stage loop over 16 interleaved REs, slicer,
+       cancellation, reorder back to layer order.
+   * - gsic_llr
+     - Max-log demapper for QPSK to 256-QAM, scaled by post-detection SINR.
+   * - gsic_wr
+     - LLR byte packing, AXI4 writes and completion-entry writes.
+
+The top, gsic_top, instantiates the eleven units and connects them by
+name. The read channels of the AXI4 master belong to gsic_rd and the write
+channels to gsic_wr, so the master needs no arbitration at the top.
+
+.. code-block:: text
+
+              AXI4-Lite                                   AXI4 master
+                 |                                   AR/R |      | AW/W/B
+            +----v-----+   descriptors  +---------+       |      |
+            | gsic_regs|<-------------->| gsic_rd |<------+      |
+            +----+-----+                +-+--+--+-+              |
+             job |  ^ done          H beats|  |y REs             |
+            +----v--+-+-----+         +----v+ +v----------+      |
+            |  gsic_sched   |-------->|gsic_|<|gsic_array |      |
+            +--+-------+----+  ops    | buf | +-----------+      |
+               |       |              |     |<---gsic_order      |
+               |       |   Gram/S/z   |     |     |  ^           |
+               |       +------------->|     |  gsic_ldl  gsic_recip
+               |                      +--+--+                    |
+               | groups                  | S, z                  |
+            +--v--------+   estimates  +-v--------+  bytes  +----v----+
+            | gsic_sic  |------------->| gsic_llr |-------->| gsic_wr |
+            +-----------+              +----------+         +---------+
+
+Job flow
+--------
+
+gsic_regs fetches descriptors through gsic_rd while CTRL.ENABLE is set,
+validates each one and keeps at most two, the current job and one
+prefetched. A job starts only when it is the oldest and a completion slot
+is free, and starting reserves that slot. A rejected descriptor therefore
+still takes its turn and completes with ERR_DESC in ring order, and no job
+can block half-way on a full completion ring.
+
+A valid job starts with a one-cycle job_start and the decoded
+configuration on the cfg\_ ports, which stay stable until the job ends.
+gsic_sched ends the job when every read has returned, every RE before the
+cut has left gsic_llr and gsic_wr reports every LLR write response. Only
+then does gsic_regs hand the completion entry to gsic_wr, and only after
+that write's OKAY does it advance CPL_HEAD and raise the interrupt, so
+firmware never reads an entry that has not landed.
+
+The PRB pipeline
+----------------
+
+A period is the time the array spends on z of one PRB. While the array
+works on z(p), the chain for the next PRB runs beside it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Work in period p
+     - Reads
+     - Writes
+   * - gsic_rd fetches H(p+1), then keeps y(p) and y(p+1) flowing
+     - AXI R
+     - free H bank, y landing FIFO
+   * - gsic_array computes Gram(p+1) once H(p+1) has landed
+     - H(p+1) bank
+     - Gram store
+   * - gsic_ldl factors and inverts G(p+1) + sigma2 I
+     - Gram store
+     - P working matrix
+   * - gsic_order selects and downdates, then places S(p+1)
+     - P working matrix, Gram store
+     - coefficient set (p+1) mod 2
+   * - gsic_array computes z(p), positions in the detection order
+     - H(p) bank, y landing FIFO
+     - z fill group
+   * - gsic_sic detects the REs of PRB p group by group
+     - S(p), z fill group
+     - reorder buffer
+   * - gsic_llr and gsic_wr demap and write the LLRs of PRB p
+     - reorder buffer
+     - AXI W
+
+A prologue fetches H(0) and H(1) and builds S(0) before the first z, and
+an epilogue drains the last PRB. Every handoff has an explicit full or
+free flag in gsic_sched, and no unit assumes that another has finished
+because enough cycles have gone by.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Resource
+     - Becomes full
+     - Becomes free
+   * - H bank b
+     - h_land from gsic_rd (h_fill_start marks it taken)
+     - the last z op of its PRB has read it
+   * - Gram store
+     - gram_done from gsic_array
+     - inv_done from gsic_order, after the placement pass
+   * - Coefficient set s
+     - inv_done for that set
+     - set_release from gsic_sic after the PRB's last group
+   * - z fill group slot r
+     - z_re_done for slot r from gsic_array
+     - zf_take for slot r from the first pass of gsic_sic
+   * - reorder slot and scalar bank half
+     - the last stage of the RE in gsic_sic
+     - the RE's last layer accepted by gsic_llr
+
+The z slots and the reorder slots are handed over RE by RE, not per group.
+With one flag for the whole fill group the array would wait 16 cycles per
+group while the sic empties it, and the 64x4 slot would take 2,457 groups
+at 80 cycles, 196,560 cycles, over the 192,000-cycle budget.
+
+Folding the array
+-----------------
+
+Each cycle the array computes one dot product over its 64 lanes,
+sum over a of conj(s_a) v_a. The streamed vector s is an H column read
+from a bank. The held vector v sits in a double-buffered register loaded
+from the y landing FIFO (z ops) or from the H(p+1) bank (Gram ops). A z op
+with s = h_pi(j) and v = y(r) gives position j of z for RE r. A Gram op
+with s = h_i and v = h_j gives G_ij, and only i <= j is computed.
+
+gsic_sched switches between Gram and z at RE boundaries. Gram gets
+priority as soon as H(p+1) has landed and the Gram store and the target
+coefficient set are free, because it is short (L(L+1)/2 products plus L
+held-vector loads) and it starts the inverse chain. The diagonal runs
+first, so the block exponent of the PRB is known before any off-diagonal
+result leaves the array. At 16 or 32 antennas the unused lanes are held at
+zero.
+
+Permuted coordinates and the placement pass
+-------------------------------------------
+
+gsic_order fixes the detection order pi of PRB p before period p, and the
+array produces z(p) already permuted: position j of every z vector is
+layer pi(j). In these coordinates stage s touches only positions s to
+L-1, so the coefficients of a PRB form one L x L matrix S:
+
+* on and above the diagonal, row s holds the filter row of stage s;
+* below the diagonal, in SIC column s holds the Gram column of stage s,
+  and in MMSE row s holds positions 0 to s-1 of its filter row, because
+  MMSE needs full rows and no Gram;
+* beside the matrix, each stage keeps its layer index pi(s), modulation,
+  post-detection SINR and an LLR-zero flag.
+
+gsic_order cannot write S stage by stage, because row s in permuted
+coordinates needs pi(s+1) to pi(L-1), which later stages decide. After the
+downdate of stage s, row pi(s) of the P working matrix is zero, so the
+stage's scaled filter row is parked there in layer order. The same
+downdate leaves the scaled Gram entry G'[a][k]/sqrt(N_k) of each remaining
+layer a in column k of row a, which the downdate no longer needs. After the
+last stage one placement pass of L rows reads row pi(t) at positions
+pi(0) to pi(L-1), which gives row t of S(p+1) with the filter row on and
+above the diagonal and the Gram columns below it.
+
+The sic slices and cancels on the odd-integer grid of each constellation
+(QPSK levels of plus or minus 1 up to 256-QAM levels of plus or minus 1 to
+15). The filter row of stage s therefore carries sqrt(N_s)/mu_s, where
+mu_s is the stage's bias and N_s the constellation's normalization (2, 10,
+42 or 170), and the Gram column carries 1/sqrt(N_s). The decision times the
+Gram column is then a sum of shifted copies and needs no multiplier.
+
+Inverse engine
+--------------
+
+The inverse engine turns the Gram matrix of a PRB into its coefficient
+set. It consists of three units. gsic_ldl owns 16 complex MAC lanes (three
+real multipliers each) and a 16 x 16 working matrix, and it runs the
+factorization and the inversion on its own. Its lane pipeline, matrix and
+registers sit in gsic_ldl_pipe, gsic_ldl_lane and gsic_ldl_mem. gsic_order then drives the
+same lanes through a command port for the ordering, the downdates and the
+placement. gsic_recip is the shared reciprocal. Every step is a row
+operation: one scalar (or one value per lane) times one row of 16
+entries, rounded, added to a destination row or to the lane accumulators,
+saturated and written back. The numerics specification fixes every product,
+shift and rounding, and this section describes how the hardware schedules
+them.
+
+Lane pipeline
+~~~~~~~~~~~~~
+
+One operation is issued per cycle into an eight-stage pipeline. Each lane
+multiplies in the Gauss form, with the conjugates folded into the signs of
+the pre- and post-adders, so a conjugate costs no extra adder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - issue, with the working matrix read by row or by column
+   * - S1
+     - operand selection: X (immediate, one scalar register entry, or a
+       per-lane vector), Y (matrix data, the held row HV or the load
+       staging row) with its masks, and the destination word
+   * - S2
+     - Gauss pre-adds
+   * - S3
+     - three 18 x 19 products
+   * - S4
+     - post-adds, and the lane's shift (the command's shift, plus or
+       minus the lane's layer exponent, or the dynamic shift)
+   * - S5
+     - barrel shift by shift - 1 to the right, or to the left
+   * - S6
+     - round half up, then subtract from the destination or add to the
+       accumulator
+   * - S7
+     - saturate to 18 bits or finalize the accumulator, then write the
+       matrix, the scalar vector SV or the diagonal register, and answer
+
+An operation issued in cycle c writes at the end of cycle c + 7. The issue
+stage holds an operation while an older one in S1 to S7 will still write
+what it reads: a matrix row or column (compared with the writer's row,
+column and write mask), SV, the diagonal register DG or the layer
+exponents. The engine therefore needs no help from its client to keep the
+order of reads and writes, and a precoder can share the port with the
+same guarantee.
+
+Working matrix
+~~~~~~~~~~~~~~
+
+The matrix is stored in 16 banks of 16 words of 36 bits (one
+gsic_ram_1r1w each, 576 bits). Entry (r, c) sits in bank (r + c) mod 16 at
+address r, so a row and a column both touch every bank once, and one
+rotator in front of and behind the banks turns them into logical order.
+Every word has its own write enable. The column access lets the inversion
+keep W = L\ :sup:`-1` transposed in the upper triangle while the scaled
+rows V fill the lower triangle, so that every row of P is accumulated from
+row reads only. The layout changes as the inverse proceeds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Phase
+     - Upper triangle and diagonal
+     - Strict lower triangle
+   * - factorization
+     - trailing matrix A
+     - columns of L (mantissas Lm)
+   * - inversion
+     - W, transposed (W[i][c] at (c, i))
+     - Lm, consumed row by row
+   * - scaled rows
+     - W, transposed
+     - V (with its diagonal)
+   * - accumulation
+     - P, rows a <= b
+     - V, consumed row by row
+   * - mirror
+     - P
+     - conj(P) of the upper triangle
+   * - stages
+     - P, parked filter rows and Gram columns
+     - the same
+
+Sequence of one inverse
+~~~~~~~~~~~~~~~~~~~~~~~
+
+On inv_start the engine latches cfg_layers and gram_sigma2 and runs the
+following steps for L layers. Operations of one step are issued back to
+back, and the chains between steps set the cycle count.
+
+1. Load. The upper triangle of the Gram store is read row by row, one
+   entry per cycle, and each row is written once its last entry has
+   landed, with sigma2' added on the diagonal. The factorization starts as
+   soon as row 0 is written and touches no row before its write.
+2. Factorization, per column j. The pivot d[j] = max(Re A[j][j], sigma2')
+   is taken from the S7 output of the update that wrote it and sent to
+   gsic_recip. A probe operation forms conj(A[j][i]) RD[j] and the lane
+   maximum of its bit lengths. Three cycles later the column operation
+   takes its shift from that maximum and writes Lm[.][j] into SV, and the
+   rows i > j are updated with Lm[i][j] times the held row j. Each update
+   also stores Lm[i][j] in lane j of its own row.
+3. Inversion, per row i. The row's Lm values are loaded into SV and one
+   operation per earlier row m accumulates Lm[i][m] W[m][.], reading
+   W[m] as column m. The accumulators of the last operation are
+   snapshotted with their bit lengths. Five cycles later a write
+   operation re-enters the snapshot in S4, rounds it with the row
+   exponent and writes it as column i. The next row's loads and products
+   run in the meantime.
+4. Scaled rows: V[k] = W[k] RD[k] for every k, read as column k and
+   written as row k.
+5. Diagonal pass: T[a] accumulated from column k (held in HV) and row k,
+   and the layer exponents s[a] taken from the bit length of T.
+6. Accumulation, per row a: one operation per k >= a with the scalar
+   conj(W[k][a]) from SV, row V[k] and a shift per lane, and a guard
+   rounding into the upper triangle, and then one mirror operation per row.
+
+The lane maximum is a small pipeline beside the lanes: it captures the
+bit lengths of a probe in S5 or of a snapshot in S7, takes their maximum
+over the operation's mask in two stages, and feeds the dynamic shift of
+an operation that reaches S4 at least two cycles later. The exponents xl
+and ew are recorded when that operation passes S4.
+
+Reciprocal
+~~~~~~~~~~
+
+gsic_recip normalizes its 18-bit input with a leading-one detector and a
+shift, looks up the seed, and runs the two Newton-Raphson iterations with
+one product per stage: 18 x 10, 10 x 17, 18 x 18 and 18 x 18, the only four
+multipliers of the unit. It accepts one request per cycle from a
+round-robin arbiter and answers 11 cycles later on one shared bus, with a
+valid per user. A flush drops every request in flight.
+
+Ordering and placement
+~~~~~~~~~~~~~~~~~~~~~~
+
+gsic_order acquires the engine and receives the diagonal of P and the
+layer exponents. In SIC mode its selection chain (gsic_order_chain)
+repeats for each stage:
+
+1. A pipelined tree of 16 to 1 compares picks the smallest key
+   max(Q[a][a], 0) 2\ :sup:`2 s[a] + 2` of the remaining layers, lowest
+   index on ties, and 1/Q[k][k] is requested at once.
+2. Row k is loaded into HV, and C[a] = conj(Q[k][a]) RQ is written into SV.
+3. The diagonal operation updates DG for the other remaining layers and
+   returns the new diagonals, so the next tree starts at once and the
+   SINR caps can be decided.
+4. One downdate per remaining row a also puts the Gram column entry
+   G'[a][k] / sqrt(N_k) into lane k of row a. The Gram reads fill the
+   command slots that nothing else uses, and the 1/sqrt(N) products are
+   CSD shift-adds in gsic_order.
+
+A filter unit (gsic_order_filter) follows the chain stage by stage. Its
+front half asks the engine for E = sigma2' Q[k][k] and requests 1/E and 1/mu. Its back half
+forms the SINR and gm = rnd(RM sqrt(N), 16) (a CSD product), probes the bit
+lengths of gm times row k, parks the scaled filter row in row k and writes
+the stage scalars with the SINR cap. The front runs up to two stages ahead
+of the back. In MMSE mode the order is the identity and only the filter
+unit runs.
+
+Row k no longer takes part after its stage, and column k of the remaining
+rows then holds the Gram column, so after the last stage the working
+matrix holds S in layer coordinates, with S[t][j] = P[pi(t)][pi(j)]. For
+example, with pi = (1, 0) at two layers, S[0][0] is the filter row of
+layer 1 at lane 1, S[0][1] its entry at lane 0, and S[1][0] the Gram
+column G'[0][1] / sqrt(N_1) that the downdate of stage 0 put into lane 1
+of row 0.
+The placement pass reads row pi(t) for t = 0 to L-1, permutes its words by
+pi and writes coefficient row t. Rows and stages at or above L are written
+as zero while the stages run. inv_done follows the last row, and the
+engine is released.
+
+Command port
+~~~~~~~~~~~~
+
+The port is a valid/ready command channel and a response channel without
+backpressure. Responses return in command order, one for every command
+that asks for one. The client first sends ACQUIRE, which is accepted when
+an inverse is complete, and ends with RELEASE, after which the engine waits for
+the next inv_start. While flush is high the engine accepts nothing and
+drops everything in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Opcode
+     - Meaning
+   * - ACQUIRE (1)
+     - take the finished inverse, answered with the diagonal of P and the
+       layer exponents
+   * - RELEASE (2)
+     - give the engine back
+   * - GRAM (3)
+     - read G'[row][col] of the Gram store in either triangle, answered
+       with the entry
+   * - DIAG (4)
+     - read the diagonal register, answered with 16 diagonals
+   * - LOAD (5)
+     - load a matrix row or column into HV or SV, with the Y masks
+   * - LANE (6)
+     - one lane operation with the fields below (a row read is a LANE
+       operation with X = 1 and a response)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - OP
+     - 3:0
+     - opcode
+   * - MEM_COL, MEM_IDX
+     - 4, 8:5
+     - matrix access by column (1) or row (0), and its index
+   * - AUX_IDX
+     - 12:9
+     - SV entry of a scalar X, Gram column, lane of a wide response
+   * - LOAD_SV
+     - 13
+     - LOAD into SV instead of HV
+   * - YHI_EN, YHI
+     - 14, 18:15
+     - Y is zero in lanes above YHI
+   * - YONE_EN, YONE, YONE_SH
+     - 19, 23:20, 27:24
+     - Y is 2\ :sup:`15 - YONE_SH` in lane YONE (a unit diagonal)
+   * - XSEL, XCONJ
+     - 29:28, 30
+     - X is the immediate, SV[AUX_IDX], SV per lane or HV per lane, and
+       XCONJ conjugates it
+   * - YSEL, YCONJ
+     - 32:31, 33
+     - Y is the matrix or HV, and YCONJ conjugates it
+   * - SHIFT, SHLANE
+     - 40:34, 42:41
+     - signed shift, to which SHLANE adds the lane's layer exponent,
+       subtracts it, or which it replaces by the dynamic shift
+   * - MODE
+     - 45:43
+     - plain, destination minus product, diagonal minus product,
+       accumulate first, accumulate, negate, snapshot re-entry
+   * - FINAL
+     - 48:46
+     - none, snapshot, guard rounding, layer exponent, probe
+   * - DEST, DEST_COL, DEST_IDX
+     - 50:49, 51, 55:52
+     - destination (none, matrix, SV or DG), row or column, and index
+   * - DIAG_REAL
+     - 56
+     - zero the imaginary part of word DEST_IDX
+   * - INS_EN, INS_LANE, INS_IMM
+     - 57, 61:58, 62
+     - replace word INS_LANE by X, or by the immediate
+   * - RSP
+     - 64:63
+     - none, the 16 result words, their bit lengths, or one wide value
+   * - WMASK
+     - 80:65
+     - one write enable per word
+   * - IMM
+     - 116:81
+     - complex immediate, real part low
+
+A response carries the echoed opcode in bits 3:0 and its data from bit 4
+on: 16 words of 36 bits, 16 bit lengths of 6 bits, a 56-bit wide value,
+one Gram entry, or 16 diagonals of 18 bits followed by 16 layer exponents
+of 5 bits.
+
+Timing
+~~~~~~
+
+The measured cycles from inv_start to inv_done, without stalls, for the
+rated layer counts (dv/units/engine, budget pass over 64-antenna Rayleigh
+channels in SIC and MMSE at every modulation):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 52
+
+   * - Layers
+     - Mean
+     - Maximum
+     - Share of the period
+   * - 4
+     - 346
+     - 371
+     - 586-cycle period
+   * - 8
+     - 666
+     - 718
+     - 1,188-cycle period
+   * - 16
+     - 1,495
+     - 1,644
+     - 2,440-cycle period
+
+The plan expects the chain of PRB p+1 (H landing, Gram, inverse, stages
+and placement) to end about 400, 750 and 1,600 cycles into periods of 586,
+1,188 and 2,440 cycles. The engine alone takes the figures above, so the
+chain ends inside the period at every rated layer count but later than the
+plan's estimate. The 4-layer period has the smallest margin.
+
+Verification
+~~~~~~~~~~~~
+
+dv/units/engine runs gsic_ldl, gsic_recip and gsic_order together against
+the reference model's trace: P after the inversion, the layer exponents, P
+after every downdate, the chosen layer of every stage, every coefficient
+row and every stage scalar, bit for bit. The cases cover 1 to 16 layers,
+SIC and MMSE, every modulation, identical channels at small and typical
+sigma2', a zero channel, all-zero channels at 1 and 16 layers and exact
+ties, with random stalls on the command port, a third reciprocal user and
+a flush in the middle of every tenth inverse. dv/units/recip checks every
+18-bit input of gsic_recip against the model. The bound checkers assert
+the handshakes and queues of the three units, an independent model of the
+read-after-write interlock, that no accumulator or left shift loses a bit,
+and that every stage takes the smallest remaining diagonal.
+
+The stage loop
+--------------
+
+gsic_sic takes a group of up to 16 REs of one PRB and runs it stage by
+stage. In one pass each RE of the group does one stage in one cycle: the
+16-lane complex filter, the slicer and, in SIC, the cancellation of the
+decision from the remaining positions of z. The loop from reading z to
+writing it back is at most 16 cycles long, so the next pass starts without
+a stall, and the 16 z vectors circulate in the loop's own pipeline
+registers. A group never spans two PRBs. A short group (nsym of 1 or 14
+leaves one per PRB) leaves bubbles, and no rated mode has one.
+
+Each estimate is written into a double-buffered reorder buffer at (RE,
+layer pi(s)), and gsic_llr reads it back RE by RE in layer order. gsic_llr
+needs the modulation and SINR of every layer once per cycle, and it
+demaps a PRB's last group after the sic has let go of S(p). The per-stage
+scalars are therefore copied at each PRB start into a small bank indexed
+by layer, double-buffered with the reorder halves and released by the
+output side.
+
+Reads, flow control and ordering
+--------------------------------
+
+All reads use one ARID, so R data returns in issue order, and gsic_rd
+keeps an in-order tag FIFO of its outstanding bursts. H beats go straight
+into the H bank, descriptor beats to gsic_regs and y beats into the
+landing FIFO.
+
+H reads of PRB p+1 are issued when their bank is free and always before
+any y read of PRB p+1. y reads are issued by lead rather than by reserved
+space. The y window is what the array consumes in RD_LEAD cycles at the
+job's layer count, capped by the 16-burst limit: 64 beats at 4 layers, 40
+at 8 and 20 at 16 with the default lead of 160 cycles. R can therefore be
+back-pressured, but only while the array stalls. This order rules out
+deadlock, because every beat in R is either written to a free H bank or
+consumed by z of a PRB whose H and S are already on chip.
+
+Errors and drain
+----------------
+
+A read error sets a cut at the first RE of the PRB (H) or of the bad beat
+(y). The lowest cut so far wins, because an H error on PRB p+1 can be
+followed by a y error in PRB p. Nothing at or past the cut is issued or
+passed on, and the job drains every outstanding burst before it ends, so
+the next job starts with no stale traffic. The queue reset of CTRL is a
+drain of the same kind: gsic_regs raises flush, gsic_rd and gsic_wr stop
+issuing and take back every outstanding R beat and B response, the
+compute units clear their control state, and the block then reports IDLE.

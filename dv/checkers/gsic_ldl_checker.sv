@@ -1,0 +1,219 @@
+// Bound assertions for gsic_ldl: the command and pivot handshakes, Gram
+// store reads, a response for every command that asks for one, and an
+// independent model of the read-after-write interlock of the lane pipeline.
+// A second checker bound to every lane asserts that no exact value is cut.
+module gsic_ldl_checker #(
+    parameter LANES = 16
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   flush,
+    input logic                   inv_start,
+    input logic [            4:0] state,
+    input logic                   cmd_valid,
+    input logic                   cmd_ready,
+    input logic [  ENG_CMD_W-1:0] cmd,
+    input logic                   rsp_valid,
+    input logic [  ENG_RSP_W-1:0] rsp,
+    input logic                   gram_rd_en,
+    input logic [LAYER_IDX_W-1:0] gram_rd_row,
+    input logic [LAYER_IDX_W-1:0] gram_rd_col,
+    input logic                   recip_req_valid,
+    input logic                   recip_req_ready,
+    input logic [ RECIP_IN_W-1:0] recip_req_data,
+    input logic                   issue_fire,
+    input logic [  ENG_CMD_W-1:0] issue_op,
+    input logic                   mem_rd_en,
+    input logic                   mem_wr_en
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gsic_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [4:0] STATE_IDLE = 5'd0;
+  localparam WRITE_AGE = 7;
+
+  // Commands that produce a response, minus the responses seen
+  int pending_rsp;
+
+  function automatic bit wants_rsp(logic [ENG_CMD_W-1:0] word);
+    logic [3:0] kind = word[ENG_OP_LSB+:ENG_OP_W];
+    return (kind == ENG_OP_ACQUIRE) || (kind == ENG_OP_GRAM) || (kind == ENG_OP_DIAG) ||
+           ((kind == ENG_OP_LANE) && (word[ENG_RSP_LSB+:2] != ENG_RSP_NONE));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pending_rsp <= 0;
+    end else begin
+      pending_rsp <= pending_rsp + ((cmd_valid && cmd_ready && wants_rsp(cmd)) ? 1 : 0) -
+          (rsp_valid ? 1 : 0);
+    end
+  end
+
+  // The last seven issued operations, whose writes are still to come
+  logic [ENG_CMD_W-1:0] issued_op[WRITE_AGE];
+  logic [WRITE_AGE-1:0] issued_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      issued_valid <= '0;
+    end else begin
+      issued_valid <= {issued_valid[WRITE_AGE-2:0], issue_fire};
+    end
+    issued_op[0] <= issue_op;
+    for (int i = 1; i < WRITE_AGE; i++) issued_op[i] <= issued_op[i-1];
+  end
+
+  function automatic bit writes_over(logic [ENG_CMD_W-1:0] writer, logic read_col,
+                                     logic [LAYER_IDX_W-1:0] read_idx);
+    logic [LANES-1:0] mask = writer[ENG_WMASK_LSB+:LANES];
+    if ((writer[ENG_OP_LSB+:ENG_OP_W] != ENG_OP_LANE) || (writer[ENG_DEST_LSB+:2] != ENG_DEST_MEM)) begin
+      return 1'b0;
+    end
+    if (writer[ENG_DEST_COL_BIT] == read_col) begin
+      return writer[ENG_DEST_IDX_LSB+:LAYER_IDX_W] == read_idx;
+    end
+    return mask[read_idx];
+  endfunction
+
+  logic read_hits_pending;
+
+  always_comb begin
+    read_hits_pending = 1'b0;
+    for (int i = 0; i < WRITE_AGE; i++) begin
+      if (issued_valid[i] && writes_over(
+              issued_op[i], issue_op[ENG_MEM_COL_BIT], issue_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W]
+          )) begin
+        read_hits_pending = 1'b1;
+      end
+    end
+  end
+
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd
+  ));
+
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) (!rst_n || flush) |-> !cmd_ready);
+
+  a_no_rsp_in_flush :
+  assert property (@(posedge clk) flush |-> !rsp_valid);
+
+  a_rsp_has_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) rsp_valid |-> pending_rsp > 0);
+
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) inv_start |-> state == STATE_IDLE);
+
+  a_gram_upper :
+  assert property (@(posedge clk) disable iff (!rst_n) gram_rd_en |-> gram_rd_row <= gram_rd_col);
+
+  a_pivot_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   recip_req_valid && !recip_req_ready |=> recip_req_valid && $stable(
+      recip_req_data
+  ));
+
+  a_pivot_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) recip_req_valid |-> recip_req_data != '0);
+
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   issue_fire && mem_rd_en |-> !read_hits_pending);
+
+  a_no_write_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !mem_wr_en);
+
+endmodule
+
+// Exactness of one lane: the accumulator and a left shift never drop bits
+module gsic_ldl_lane_checker (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         valid5,
+    input logic        [ENG_MODE_W-1:0] s6_mode,
+    input logic signed [          55:0] rounded_re,
+    input logic signed [          55:0] rounded_im,
+    input logic signed [          35:0] acc_re,
+    input logic signed [          35:0] acc_im,
+    input logic                         shift_right,
+    input logic        [           4:0] left_amount,
+    input logic signed [          55:0] prod_re,
+    input logic signed [          55:0] prod_im
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gsic_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  function automatic bit fits(logic signed [63:0] value, int width);
+    logic signed [63:0] limit = 64'sd1 <<< (width - 1);
+    return (value >= -limit) && (value < limit);
+  endfunction
+
+  a_acc_first_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) s6_mode == ENG_MODE_ACC_FIRST |-> fits(
+      64'(rounded_re), 36
+  ) && fits(
+      64'(rounded_im), 36
+  ));
+
+  a_acc_next_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) s6_mode == ENG_MODE_ACC_NEXT |-> fits(
+      64'(acc_re) + 64'(rounded_re), 36
+  ) && fits(
+      64'(acc_im) + 64'(rounded_im), 36
+  ));
+
+  a_left_shift_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) valid5 && !shift_right |-> fits(
+      64'(prod_re) <<< left_amount, 56
+  ) && fits(
+      64'(prod_im) <<< left_amount, 56
+  ));
+
+endmodule
+
+bind gsic_ldl gsic_ldl_checker #(
+    .LANES(MAX_LAYERS)
+) u_gsic_ldl_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .inv_start      (inv_start),
+    .state          (state_reg),
+    .cmd_valid      (cmd_valid),
+    .cmd_ready      (cmd_ready),
+    .cmd            (cmd),
+    .rsp_valid      (rsp_valid),
+    .rsp            (rsp),
+    .gram_rd_en     (gram_rd_en),
+    .gram_rd_row    (gram_rd_row),
+    .gram_rd_col    (gram_rd_col),
+    .recip_req_valid(recip_req_valid),
+    .recip_req_ready(recip_req_ready),
+    .recip_req_data (recip_req_data),
+    .issue_fire     (issue_fire),
+    .issue_op       (issue_op),
+    .mem_rd_en      (issue_fire && u_pipe.issue_reads_mem),
+    .mem_wr_en      (u_pipe.mem_wr_en)
+);
+
+bind gsic_ldl_lane gsic_ldl_lane_checker u_gsic_ldl_lane_checker (
+    .clk        (clk),
+    .rst_n      (gsic_ldl_pipe.rst_n),
+    .valid5     (gsic_ldl_pipe.valid_reg[5]),
+    .s6_mode    (s6_mode),
+    .rounded_re (rounded_re),
+    .rounded_im (rounded_im),
+    .acc_re     (acc_re_reg),
+    .acc_im     (acc_im_reg),
+    .shift_right(shift_right),
+    .left_amount(left_amount),
+    .prod_re    (prod_re_wide),
+    .prod_im    (prod_im_wide)
+);

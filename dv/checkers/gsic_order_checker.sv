@@ -1,0 +1,178 @@
+// Bound assertions for gsic_order: the command and reciprocal handshakes,
+// the response-tag and Gram-column queues, the filter's result queues, and
+// the selection rule: every stage takes the smallest remaining diagonal key,
+// lowest layer index on ties, computed here independently of the tree.
+module gsic_order_checker #(
+    parameter LANES = 16
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        flush,
+    input logic [                 2:0] phase,
+    input logic                        inv_set,
+    input logic                        inv_done,
+    input logic                        cmd_valid,
+    input logic                        cmd_ready,
+    input logic [       ENG_CMD_W-1:0] cmd,
+    input logic                        rsp_valid,
+    input logic [       ENG_RSP_W-1:0] rsp,
+    input logic [                 2:0] rsp_kind,
+    input logic                        tag_push,
+    input logic                        tag_in_ready,
+    input logic                        tag_out_valid,
+    input logic                        recip_req_valid,
+    input logic                        recip_req_ready,
+    input logic [      RECIP_IN_W-1:0] recip_req_data,
+    input logic                        recip_rsp_valid,
+    input logic                        rtag_out_valid,
+    input logic                        gc_push,
+    input logic                        gc_in_ready,
+    input logic                        gc_pop,
+    input logic                        gc_out_valid,
+    input logic                        info_push,
+    input logic                        info_in_ready,
+    input logic                        re_push,
+    input logic                        re_in_ready,
+    input logic                        rm_push,
+    input logic                        rm_in_ready,
+    input logic                        coef_wr_en,
+    input logic                        stage_wr_en,
+    input logic                        tree_done,
+    input logic [     LAYER_IDX_W-1:0] tree_winner,
+    input logic [           LANES-1:0] remaining,
+    input logic [    LANES*COEF_W-1:0] diag,
+    input logic [LANES*ENG_PEXP_W-1:0] pexp
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gsic_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [2:0] PHASE_RUN = 3'd3;
+  localparam [2:0] PHASE_RELEASE = 3'd5;
+  localparam [2:0] TAG_ACQ = 3'd0;
+  localparam [2:0] TAG_GRAM = 3'd1;
+
+  function automatic longint layer_key(int layer);
+    longint value = longint'(signed'(diag[layer*COEF_W+:COEF_W]));
+    int exponent = int'(signed'(pexp[layer*ENG_PEXP_W+:ENG_PEXP_W]));
+    if (value < 0) value = 0;
+    return value << (2 * exponent + 2);
+  endfunction
+
+  logic selection_ok;
+
+  always_comb begin
+    selection_ok = remaining[tree_winner];
+    for (int a = 0; a < LANES; a++) begin
+      if (remaining[a] && (layer_key(a) < layer_key(int'(tree_winner)))) selection_ok = 1'b0;
+      if (remaining[a] && (a < int'(tree_winner)) && (layer_key(
+              a
+          ) == layer_key(
+              int'(tree_winner)
+          ))) begin
+        selection_ok = 1'b0;
+      end
+    end
+  end
+
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd
+  ));
+
+  a_recip_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   recip_req_valid && !recip_req_ready |=> recip_req_valid && $stable(
+      recip_req_data
+  ));
+
+  a_no_request_in_flush :
+  assert property (@(posedge clk) flush |-> !cmd_valid && !recip_req_valid);
+
+  a_tag_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_in_ready);
+
+  a_rsp_has_tag :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) rsp_valid |-> tag_out_valid);
+
+  a_rsp_kind :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) rsp_valid |->
+                   rsp[ENG_RSP_OP_LSB+:ENG_OP_W] == ((rsp_kind == TAG_ACQ) ? ENG_OP_ACQUIRE :
+                                                   (rsp_kind == TAG_GRAM) ? ENG_OP_GRAM :
+                                                                            ENG_OP_LANE));
+
+  a_recip_has_tag :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) recip_rsp_valid |-> rtag_out_valid);
+
+  a_gc_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) gc_push |-> gc_in_ready);
+
+  a_gc_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) gc_pop |-> gc_out_valid);
+
+  a_filter_queues :
+  assert property (@(posedge clk) disable iff (!rst_n) (!info_push || info_in_ready) && (!re_push || re_in_ready) &&
+                   (!rm_push || rm_in_ready));
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_done |=> !inv_done);
+
+  a_no_write_in_flush :
+  assert property (@(posedge clk) flush |-> !coef_wr_en && !stage_wr_en);
+
+  a_set_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   (phase >= PHASE_RUN) && (phase <= PHASE_RELEASE) && $past(
+      phase >= PHASE_RUN
+  ) |-> $stable(
+      inv_set
+  ));
+
+  a_smallest_remaining :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) tree_done |-> selection_ok);
+
+endmodule
+
+bind gsic_order gsic_order_checker #(
+    .LANES(MAX_LAYERS)
+) u_gsic_order_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .phase          (phase_reg),
+    .inv_set        (inv_set),
+    .inv_done       (inv_done),
+    .cmd_valid      (cmd_valid),
+    .cmd_ready      (cmd_ready),
+    .cmd            (cmd),
+    .rsp_valid      (rsp_valid),
+    .rsp            (rsp),
+    .rsp_kind       (rsp_kind),
+    .tag_push       (tag_push),
+    .tag_in_ready   (tag_in_ready),
+    .tag_out_valid  (tag_out_valid),
+    .recip_req_valid(recip_req_valid),
+    .recip_req_ready(recip_req_ready),
+    .recip_req_data (recip_req_data),
+    .recip_rsp_valid(recip_rsp_valid),
+    .rtag_out_valid (rtag_out_valid),
+    .gc_push        (u_chain.gc_valid_reg[2]),
+    .gc_in_ready    (u_chain.gc_in_ready),
+    .gc_pop         (u_chain.gc_pop),
+    .gc_out_valid   (u_chain.gc_out_valid),
+    .info_push      (u_filter.info_push),
+    .info_in_ready  (u_filter.info_in_ready),
+    .re_push        (u_filter.re_valid),
+    .re_in_ready    (u_filter.re_in_ready),
+    .rm_push        (u_filter.rm_valid),
+    .rm_in_ready    (u_filter.rm_in_ready),
+    .coef_wr_en     (coef_wr_en),
+    .stage_wr_en    (stage_wr_en),
+    .tree_done      (u_chain.tree_done),
+    .tree_winner    (u_chain.tree_winner),
+    .remaining      (u_chain.remaining_reg),
+    .diag           (u_chain.diag_reg),
+    .pexp           (pexp_reg)
+);

@@ -1,0 +1,147 @@
+#!/usr/bin/env python3
+"""Vectors for tb_engine: Gram matrices and the inverse engine's expected trace.
+
+Each case draws a channel, forms G', sigma2' with the reference model
+(gram_and_z, normalize) and runs its inverse and ordering steps
+(ldl_inverse, order_stages, place) to get P, the layer exponents, P after
+every downdate, the stage scalars and the coefficient set. Usage: gen.py BUILD_DIR
+"""
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from gsic_model.numerics import (gram_and_z, ldl_inverse, normalize,  # noqa: E402
+                                 order_stages, place)
+
+SEED = 20261
+SIGMA2_ONE = 1 << 30
+
+
+def channel(rng, ant, layers, scale):
+    """Complex Gaussian entries in Q1.15 with saturation."""
+    values = rng.normal(size=(ant, layers, 2)) * scale * 32768 / np.sqrt(2 * ant)
+    return np.clip(np.rint(values), -32768, 32767).astype(np.int64)
+
+
+def sigma2_code(scale, snr_db):
+    """Noise variance per antenna for a per-layer SNR, in LSBs of 2^-30."""
+    return max(1, int(round(scale ** 2 / (10 ** (snr_db / 10)) * SIGMA2_ONE)))
+
+
+def random_qam(rng, layers):
+    return [int(q) for q in rng.integers(0, 4, size=layers)]
+
+
+def build_case(name, h, sigma2, op, qam):
+    ant, layers = h.shape[0], h.shape[1]
+    y = np.zeros((0, ant, 2), dtype=np.int64)
+    g_raw, _ = gram_and_z(h, y)
+    _, _, gfull, sigma2p, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), sigma2)
+    trace = {}
+    q, pexp = ldl_inverse(gfull, sigma2p, trace)
+    sic = op == "SIC"
+    stages = order_stages(q, pexp, sigma2p, qam, sic, trace)
+    s, scalars = place(stages, gfull, qam, sic)
+    return {"name": name, "layers": layers, "sic": sic, "qam": qam, "sigma2p": sigma2p,
+            "G": gfull, "P": q, "pexp": pexp, "stages": stages, "S": s, "scalars": scalars,
+            "peak": trace["P_acc_peak_bits"]}
+
+
+def cases(rng):
+    out = []
+    # corner cases of the requirements and the design review
+    for layers, sig in ((2, 1), (2, 4096), (4, 1), (16, 1), (16, 1 << 20)):
+        h = channel(rng, 64, layers, 1.0)
+        h[:, 1, :] = h[:, 0, :]
+        out.append(build_case(f"identical_L{layers}_s{sig}", h, sig, "SIC", random_qam(rng, layers)))
+    for layers in (1, 16):
+        h = np.zeros((64, layers, 2), dtype=np.int64)
+        out.append(build_case(f"all_zero_L{layers}", h, 1 << 20, "SIC", random_qam(rng, layers)))
+    for layers, sig in ((4, 1 << 20), (16, 1 << 10), (16, 1)):
+        h = channel(rng, 64, layers, 1.0)
+        h[:, layers // 2, :] = 0
+        out.append(build_case(f"zero_column_L{layers}_s{sig}", h, sig, "SIC", random_qam(rng, layers)))
+    for layers in (4, 8, 16):
+        h = np.zeros((64, layers, 2), dtype=np.int64)
+        for layer in range(layers):
+            h[4 * layer, layer, 0] = 16384
+        for op in ("SIC", "MMSE"):
+            out.append(build_case(f"ties_L{layers}_{op}", h, 1 << 22, op, random_qam(rng, layers)))
+    for op in ("SIC", "MMSE"):
+        out.append(build_case(f"single_layer_{op}", channel(rng, 32, 1, 1.0), 1 << 16, op, [3]))
+    # rated layer counts for the cycle budget, every modulation on each
+    for layers in (4, 8, 16):
+        for op in ("SIC", "MMSE"):
+            for qam_code in range(4):
+                h = channel(rng, 64, layers, 1.0)
+                sig = sigma2_code(1.0, 6.0 + 6 * qam_code)
+                out.append(build_case(f"rated_L{layers}_{op}_q{qam_code}", h, sig, op, [qam_code] * layers))
+    # random sizes, antenna counts, modulations and noise levels
+    for index in range(120):
+        layers = int(rng.integers(1, 17))
+        ant = int(rng.choice([16, 32, 64]))
+        layers = min(layers, ant)
+        scale = float(rng.choice([0.05, 0.3, 1.0, 1.5]))
+        snr_db = float(rng.uniform(-5.0, 40.0))
+        op = "SIC" if rng.random() < 0.7 else "MMSE"
+        h = channel(rng, ant, layers, scale)
+        out.append(build_case(f"random_{index}", h, sigma2_code(scale, snr_db), op,
+                              random_qam(rng, layers)))
+    return out
+
+
+def write(path, all_cases):
+    with open(path, "w") as f:
+        f.write(f"cases {len(all_cases)}\n")
+        for case in all_cases:
+            layers = case["layers"]
+            qam_word = sum(q << (2 * layer) for layer, q in enumerate(case["qam"]))
+            f.write(f"case {layers} {int(case['sic'])} {qam_word} {case['sigma2p']} {case['name']}\n")
+            g = case["G"]
+            for row in range(layers):
+                for col in range(row, layers):
+                    f.write(f"g {row} {col} {int(g[row, col, 0])} {int(g[row, col, 1])}\n")
+            p = case["P"]
+            for row in range(layers):
+                for col in range(layers):
+                    f.write(f"p {row} {col} {int(p[row, col, 0])} {int(p[row, col, 1])}\n")
+            for layer in range(layers):
+                f.write(f"x {layer} {int(case['pexp'][layer])}\n")
+            scalars = case["scalars"]
+            for t, stage in enumerate(case["stages"]):
+                f.write(f"t {t} {int(scalars['layer'][t])} {int(scalars['sinr'][t])} "
+                        f"{int(scalars['zero'][t])} {int(scalars['est_shift'][t])} "
+                        f"{int(scalars['qam'][t])}\n")
+                if case["sic"] and "P_after" in stage:
+                    after = stage["P_after"]
+                    others = [a for a in stage["remaining"] if a != stage["layer"]]
+                    for a in others:
+                        for b in others:
+                            f.write(f"d {t} {a} {b} {int(after[a, b, 0])} {int(after[a, b, 1])}\n")
+            s = case["S"]
+            for row in range(layers):
+                for col in range(layers):
+                    f.write(f"s {row} {col} {int(s[row, col, 0])} {int(s[row, col, 1])}\n")
+            f.write("end\n")
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: gen.py BUILD_DIR", file=sys.stderr)
+        sys.exit(2)
+    os.makedirs(sys.argv[1], exist_ok=True)
+    rng = np.random.default_rng(SEED)
+    all_cases = cases(rng)
+    write(os.path.join(sys.argv[1], "engine_cases.txt"), all_cases)
+    write(os.path.join(sys.argv[1], "engine_budget.txt"),
+          [case for case in all_cases if case["name"].startswith("rated_")])
+    peak = max(case["peak"] for case in all_cases)
+    print(f"gen.py: {len(all_cases)} engine cases, widest P accumulation {peak} bits")
+
+
+if __name__ == "__main__":
+    main()

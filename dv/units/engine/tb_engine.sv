@@ -1,0 +1,698 @@
+// Inverse engine testbench: gsic_ldl, gsic_recip and gsic_order against the
+// reference model's trace, with a Gram store model, a coefficient-set sink,
+// random stalls on the command port and a third reciprocal user.
+`timescale 1ns / 1ps
+
+module tb_engine;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gsic_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam MAX_LAYERS = 16;
+  localparam WORD_W = 2 * COEF_W;
+  localparam USERS = 3;
+  localparam CASE_WATCHDOG = 20000;
+  localparam STALL_PERCENT = 20;
+  localparam ST_MIRROR = 15;
+  localparam ST_READY = 16;
+  localparam ST_OWNED = 17;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic flush = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // Configuration and handshakes driven by the testbench
+  logic                   inv_start = 1'b0;
+  logic                   inv_set = 1'b0;
+  logic [    LAYER_W-1:0] cfg_layers = '0;
+  logic [            3:0] cfg_op = OP_SIC;
+  logic [ DESC_QAM_W-1:0] cfg_qam = '0;
+  logic [     GRAM_W-1:0] gram_sigma2 = '0;
+  wire                    inv_done;
+
+  // Gram store model
+  wire                    gram_rd_en;
+  wire  [LAYER_IDX_W-1:0] gram_rd_row;
+  wire  [LAYER_IDX_W-1:0] gram_rd_col;
+  logic [   2*GRAM_W-1:0] gram_rd_data;
+  logic [   2*GRAM_W-1:0] gram_mem         [MAX_LAYERS][MAX_LAYERS];
+
+  always @(posedge clk) begin
+    if (gram_rd_en) begin
+      gram_rd_data <= gram_mem[gram_rd_row][gram_rd_col];
+      if (gram_rd_row > gram_rd_col) begin
+        fail($sformatf("Gram store read below the diagonal (%0d, %0d)", gram_rd_row, gram_rd_col));
+      end
+    end
+  end
+
+  // Command port with random stalls between the client and the engine: a
+  // one-entry slice that refuses new commands at random and keeps a refused
+  // one offered, so both sides see a legal handshake
+  wire                  order_cmd_valid;
+  wire                  order_cmd_ready;
+  wire  [ENG_CMD_W-1:0] order_cmd;
+  wire  [ENG_CMD_W-1:0] eng_cmd;
+  wire                  eng_cmd_valid;
+  wire                  ldl_cmd_ready;
+  wire                  eng_rsp_valid;
+  wire  [ENG_RSP_W-1:0] eng_rsp;
+  logic                 allow = 1'b1;
+  logic                 stalls_on = 1'b1;
+  logic                 slice_full = 1'b0;
+  logic [ENG_CMD_W-1:0] slice_cmd;
+
+  always @(posedge clk) allow <= !stalls_on || ($urandom_range(99) >= STALL_PERCENT);
+
+  assign eng_cmd_valid   = slice_full || (order_cmd_valid && allow);
+  assign eng_cmd         = slice_full ? slice_cmd : order_cmd;
+  assign order_cmd_ready = !slice_full && allow;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      slice_full <= 1'b0;
+    end else if (slice_full) begin
+      if (ldl_cmd_ready) slice_full <= 1'b0;
+    end else if (order_cmd_valid && allow && !ldl_cmd_ready) begin
+      slice_full <= 1'b1;
+      slice_cmd  <= order_cmd;
+    end
+  end
+
+  // Reciprocal shared by three users
+  wire  [           USERS-1:0] recip_req_valid;
+  wire  [           USERS-1:0] recip_req_ready;
+  wire  [USERS*RECIP_IN_W-1:0] recip_req_data;
+  wire  [           USERS-1:0] recip_rsp_valid;
+  wire  [     RECIP_OUT_W-1:0] recip_rsp_data;
+  wire  [     RECIP_EXP_W-1:0] recip_rsp_exp;
+  wire                         recip_rsp_sat;
+  logic                        probe_valid = 1'b0;
+  logic [      RECIP_IN_W-1:0] probe_data = '0;
+
+  assign recip_req_valid[2] = probe_valid;
+  assign recip_req_data[2*RECIP_IN_W+:RECIP_IN_W] = probe_data;
+
+  // Coefficient-set sink
+  wire                         coef_wr_en;
+  wire                         coef_wr_set;
+  wire [      LAYER_IDX_W-1:0] coef_wr_row;
+  wire [MAX_LAYERS*WORD_W-1:0] coef_wr_data;
+  wire                         stage_wr_en;
+  wire                         stage_wr_set;
+  wire [      LAYER_IDX_W-1:0] stage_wr_stage;
+  wire [      LAYER_IDX_W-1:0] stage_wr_layer;
+  wire [            QAM_W-1:0] stage_wr_qam;
+  wire [           SINR_W-1:0] stage_wr_sinr;
+  wire [      EST_SHIFT_W-1:0] stage_wr_shift;
+  wire                         stage_wr_zero;
+
+  gsic_ldl #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_ldl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .inv_start      (inv_start),
+      .cfg_layers     (cfg_layers),
+      .gram_sigma2    (gram_sigma2),
+      .gram_rd_en     (gram_rd_en),
+      .gram_rd_row    (gram_rd_row),
+      .gram_rd_col    (gram_rd_col),
+      .gram_rd_data   (gram_rd_data),
+      .cmd_valid      (eng_cmd_valid),
+      .cmd_ready      (ldl_cmd_ready),
+      .cmd            (eng_cmd),
+      .rsp_valid      (eng_rsp_valid),
+      .rsp            (eng_rsp),
+      .recip_req_valid(recip_req_valid[0]),
+      .recip_req_ready(recip_req_ready[0]),
+      .recip_req_data (recip_req_data[0+:RECIP_IN_W]),
+      .recip_rsp_valid(recip_rsp_valid[0]),
+      .recip_rsp_data (recip_rsp_data),
+      .recip_rsp_exp  (recip_rsp_exp),
+      .recip_rsp_sat  (recip_rsp_sat)
+  );
+
+  gsic_recip #(
+      .USERS(USERS)
+  ) u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .req_valid(recip_req_valid),
+      .req_ready(recip_req_ready),
+      .req_data (recip_req_data),
+      .rsp_valid(recip_rsp_valid),
+      .rsp_data (recip_rsp_data),
+      .rsp_exp  (recip_rsp_exp),
+      .rsp_sat  (recip_rsp_sat)
+  );
+
+  gsic_order #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_order (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .cfg_op         (cfg_op),
+      .cfg_layers     (cfg_layers),
+      .cfg_qam        (cfg_qam),
+      .gram_sigma2    (gram_sigma2),
+      .inv_set        (inv_set),
+      .inv_done       (inv_done),
+      .cmd_valid      (order_cmd_valid),
+      .cmd_ready      (order_cmd_ready),
+      .cmd            (order_cmd),
+      .rsp_valid      (eng_rsp_valid),
+      .rsp            (eng_rsp),
+      .recip_req_valid(recip_req_valid[1]),
+      .recip_req_ready(recip_req_ready[1]),
+      .recip_req_data (recip_req_data[RECIP_IN_W+:RECIP_IN_W]),
+      .recip_rsp_valid(recip_rsp_valid[1]),
+      .recip_rsp_data (recip_rsp_data),
+      .recip_rsp_exp  (recip_rsp_exp),
+      .recip_rsp_sat  (recip_rsp_sat),
+      .coef_wr_en     (coef_wr_en),
+      .coef_wr_set    (coef_wr_set),
+      .coef_wr_row    (coef_wr_row),
+      .coef_wr_data   (coef_wr_data),
+      .stage_wr_en    (stage_wr_en),
+      .stage_wr_set   (stage_wr_set),
+      .stage_wr_stage (stage_wr_stage),
+      .stage_wr_layer (stage_wr_layer),
+      .stage_wr_qam   (stage_wr_qam),
+      .stage_wr_sinr  (stage_wr_sinr),
+      .stage_wr_shift (stage_wr_shift),
+      .stage_wr_zero  (stage_wr_zero)
+  );
+
+  // Bookkeeping
+  int    errors = 0;
+  int    checks = 0;
+  longint cycle = 0;
+  string case_name = "";
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR [%s] cycle %0d: %s", case_name, cycle, message);
+    end
+  endfunction
+
+  function automatic int signed_field(logic [COEF_W-1:0] value);
+    return int'(signed'(value));
+  endfunction
+
+  // Expected trace of the current case
+  int L;
+  int sic;
+  longint qam_word;
+  int sigma2p;
+  int g_re[MAX_LAYERS][MAX_LAYERS];
+  int g_im[MAX_LAYERS][MAX_LAYERS];
+  int p_re[MAX_LAYERS][MAX_LAYERS];
+  int p_im[MAX_LAYERS][MAX_LAYERS];
+  int pexp_expected[MAX_LAYERS];
+  int st_layer[MAX_LAYERS];
+  int st_sinr[MAX_LAYERS];
+  int st_zero[MAX_LAYERS];
+  int st_shift[MAX_LAYERS];
+  int st_qam[MAX_LAYERS];
+  int stage_of_layer[MAX_LAYERS];
+  int after_re[MAX_LAYERS][MAX_LAYERS][MAX_LAYERS];
+  int after_im[MAX_LAYERS][MAX_LAYERS][MAX_LAYERS];
+  bit after_valid[MAX_LAYERS][MAX_LAYERS][MAX_LAYERS];
+  int s_re[MAX_LAYERS][MAX_LAYERS];
+  int s_im[MAX_LAYERS][MAX_LAYERS];
+  bit case_active = 1'b0;
+  bit after_reset = 1'b0;
+
+  // Sink state of the set being written
+  logic [WORD_W-1:0] got_coef[MAX_LAYERS][MAX_LAYERS];
+  bit got_row[MAX_LAYERS];
+  bit got_stage[MAX_LAYERS];
+  int got_layer[MAX_LAYERS];
+  int got_qam[MAX_LAYERS];
+  int got_sinr[MAX_LAYERS];
+  int got_shift[MAX_LAYERS];
+  int got_zero[MAX_LAYERS];
+  int q_rows_seen = 0;
+  int downdate_rows_seen = 0;
+
+  always @(posedge clk) begin
+    if (case_active && coef_wr_en) begin
+      if (coef_wr_set !== inv_set) fail("coefficient row written to the wrong set");
+      got_row[coef_wr_row] <= 1'b1;
+      for (int j = 0; j < MAX_LAYERS; j++) begin
+        got_coef[coef_wr_row][j] <= coef_wr_data[j*WORD_W+:WORD_W];
+      end
+    end
+    if (case_active && stage_wr_en) begin
+      if (stage_wr_set !== inv_set) fail("stage scalars written to the wrong set");
+      got_stage[stage_wr_stage] <= 1'b1;
+      got_layer[stage_wr_stage] <= stage_wr_layer;
+      got_qam[stage_wr_stage]   <= stage_wr_qam;
+      got_sinr[stage_wr_stage]  <= stage_wr_sinr;
+      got_shift[stage_wr_stage] <= stage_wr_shift;
+      got_zero[stage_wr_stage]  <= stage_wr_zero;
+    end
+  end
+
+  // Inside the engine: P after the inversion and after every downdate
+  wire [ENG_CMD_W-1:0] op7 = u_ldl.u_pipe.op_reg[7];
+
+  always @(posedge clk) begin
+    if (case_active && u_ldl.u_pipe.mem_wr_en) begin
+      automatic int row = op7[ENG_DEST_IDX_LSB+:LAYER_IDX_W];
+      if ((op7[ENG_FINAL_LSB+:ENG_FINAL_W] == ENG_FINAL_GUARD) || (u_ldl.state_reg == ST_MIRROR)) begin
+        automatic bit mirror = (op7[ENG_FINAL_LSB+:ENG_FINAL_W] != ENG_FINAL_GUARD);
+        if (!mirror) q_rows_seen++;
+        for (int b = mirror ? 0 : row; b < (mirror ? row : L); b++) begin
+          automatic logic [WORD_W-1:0] w = u_ldl.u_pipe.lane_word[b*WORD_W+:WORD_W];
+          checks++;
+          if (signed_field(
+                  w[COEF_W-1:0]
+              ) != p_re[row][b] || signed_field(
+                  w[WORD_W-1:COEF_W]
+              ) != p_im[row][b]) begin
+            fail($sformatf(
+                 "P[%0d][%0d] = (%0d, %0d), model (%0d, %0d)",
+                 row,
+                 b,
+                 signed_field(
+                     w[COEF_W-1:0]
+                 ),
+                 signed_field(
+                     w[WORD_W-1:COEF_W]
+                 ),
+                 p_re[row][b],
+                 p_im[row][b]
+                 ));
+          end
+        end
+      end
+      if ((u_ldl.state_reg == ST_OWNED) && (op7[ENG_MODE_LSB+:ENG_MODE_W] == ENG_MODE_SUB_MEM)) begin
+        automatic int k = op7[ENG_INS_LANE_LSB+:LAYER_IDX_W];
+        automatic int t = stage_of_layer[k];
+        downdate_rows_seen++;
+        for (int b = 0; b < L; b++) begin
+          automatic logic [WORD_W-1:0] w = u_ldl.u_pipe.lane_word[b*WORD_W+:WORD_W];
+          if (after_valid[t][row][b]) begin
+            checks++;
+            if (signed_field(
+                    w[COEF_W-1:0]
+                ) != after_re[t][row][b] || signed_field(
+                    w[WORD_W-1:COEF_W]
+                ) != after_im[t][row][b]) begin
+              fail($sformatf(
+                   "stage %0d P[%0d][%0d] = (%0d, %0d), model (%0d, %0d)",
+                   t,
+                   row,
+                   b,
+                   signed_field(
+                       w[COEF_W-1:0]
+                   ),
+                   signed_field(
+                       w[WORD_W-1:COEF_W]
+                   ),
+                   after_re[t][row][b],
+                   after_im[t][row][b]
+                   ));
+            end
+          end
+        end
+        if (!after_valid[t][row][row]) fail($sformatf("downdate of row %0d at stage %0d", row, t));
+      end
+    end
+    if (case_active && (u_ldl.state_reg == ST_READY) && (u_ldl.state_next == ST_OWNED)) begin
+      for (int a = 0; a < L; a++) begin
+        checks++;
+        if (int'(signed'(u_ldl.u_pipe.pexp_reg[a*ENG_PEXP_W+:ENG_PEXP_W])) != pexp_expected[a]) begin
+          fail($sformatf(
+               "layer exponent %0d = %0d, model %0d",
+               a,
+               int'(signed'(u_ldl.u_pipe.pexp_reg[a*ENG_PEXP_W+:ENG_PEXP_W])),
+               pexp_expected[a]
+               ));
+        end
+      end
+    end
+  end
+
+  // Third reciprocal user against the formula of the numerics specification
+  int seed_table[32] = '{
+      1008,
+      978,
+      950,
+      923,
+      898,
+      874,
+      851,
+      830,
+      809,
+      790,
+      771,
+      753,
+      736,
+      720,
+      705,
+      690,
+      676,
+      662,
+      649,
+      636,
+      624,
+      612,
+      601,
+      590,
+      580,
+      570,
+      560,
+      551,
+      542,
+      533,
+      524,
+      516
+  };
+  int probe_queue[$];
+  int probe_done = 0;
+
+  function automatic void recip_model(input longint x, output longint r, output int n,
+                                      output bit saturated);
+    longint mant, y0, t1, y1, t2, y2;
+    saturated = (x == 0);
+    if (x == 0) x = 1;
+    n = $clog2(x + 1);
+    mant = x << (18 - n);
+    y0 = seed_table[(mant>>12)&31];
+    t1 = ((64'd1 << 28) - mant * y0 + (64'd1 << 10)) >>> 11;
+    y1 = (y0 * t1 + (64'd1 << 7)) >>> 8;
+    t2 = ((64'd1 << 36) - mant * y1 + (64'd1 << 17)) >>> 18;
+    y2 = (y1 * t2 + (64'd1 << 17)) >>> 18;
+    r = (y2 < 65536) ? 65536 : (y2 > 131071) ? 131071 : y2;
+  endfunction
+
+  always @(posedge clk) begin
+    // a flush or a reset drops every request in flight
+    if (flush || !rst_n) probe_queue.delete();
+    if (probe_valid && recip_req_ready[2]) begin
+      probe_queue.push_back(int'(probe_data));
+      probe_valid <= 1'b0;
+    end
+    if (rst_n && !flush && stalls_on && !probe_valid && ($urandom_range(99) < 10)) begin
+      probe_valid <= 1'b1;
+      probe_data  <= ($urandom_range(9) == 0) ? '0 : RECIP_IN_W'($urandom);
+    end
+    if (recip_rsp_valid[2]) begin
+      automatic longint r;
+      automatic int n;
+      automatic bit s;
+      automatic int x = probe_queue.pop_front();
+      recip_model(x, r, n, s);
+      checks++;
+      probe_done++;
+      if (recip_rsp_data != r || recip_rsp_exp != n || recip_rsp_sat != s) begin
+        fail($sformatf(
+             "recip(%0d) = (%0d, %0d, %0d), model (%0d, %0d, %0d)",
+             x,
+             recip_rsp_data,
+             recip_rsp_exp,
+             recip_rsp_sat,
+             r,
+             n,
+             s
+             ));
+      end
+    end
+  end
+
+  // Reading the vector file
+  int fd;
+  int case_total;
+
+  task automatic read_case(output bit ok);
+    string tag;
+    int a, b, c, d, e, f;
+    for (int i = 0; i < MAX_LAYERS; i++) begin
+      for (int j = 0; j < MAX_LAYERS; j++) begin
+        for (int t = 0; t < MAX_LAYERS; t++) after_valid[t][i][j] = 1'b0;
+        gram_mem[i][j] = {$urandom, $urandom};
+      end
+    end
+    ok = 1'b0;
+    if ($fscanf(fd, " %s", tag) != 1 || tag != "case") return;
+    if ($fscanf(fd, " %d %d %d %d %s", L, sic, qam_word, sigma2p, case_name) != 5) return;
+    forever begin
+      if ($fscanf(fd, " %s", tag) != 1) return;
+      case (tag)
+        "g": begin
+          void'($fscanf(fd, " %d %d %d %d", a, b, c, d));
+          g_re[a][b] = c;
+          g_im[a][b] = d;
+          gram_mem[a][b] = {GRAM_W'(d), GRAM_W'(c)};
+        end
+        "p": begin
+          void'($fscanf(fd, " %d %d %d %d", a, b, c, d));
+          p_re[a][b] = c;
+          p_im[a][b] = d;
+        end
+        "x": begin
+          void'($fscanf(fd, " %d %d", a, b));
+          pexp_expected[a] = b;
+        end
+        "t": begin
+          void'($fscanf(fd, " %d %d %d %d %d %d", a, b, c, d, e, f));
+          st_layer[a] = b;
+          st_sinr[a] = c;
+          st_zero[a] = d;
+          st_shift[a] = e;
+          st_qam[a] = f;
+          stage_of_layer[b] = a;
+        end
+        "d": begin
+          int t;
+          void'($fscanf(fd, " %d %d %d %d %d", t, a, b, c, d));
+          after_re[t][a][b] = c;
+          after_im[t][a][b] = d;
+          after_valid[t][a][b] = 1'b1;
+        end
+        "s": begin
+          void'($fscanf(fd, " %d %d %d %d", a, b, c, d));
+          s_re[a][b] = c;
+          s_im[a][b] = d;
+        end
+        "end": begin
+          ok = 1'b1;
+          return;
+        end
+        default: begin
+          fail($sformatf("bad tag %s in the vector file", tag));
+          return;
+        end
+      endcase
+    end
+  endtask
+
+  task automatic check_set();
+    for (int t = 0; t < MAX_LAYERS; t++) begin
+      if (!got_row[t]) fail($sformatf("coefficient row %0d never written", t));
+      if (!got_stage[t]) fail($sformatf("stage %0d scalars never written", t));
+      for (int j = 0; j < MAX_LAYERS; j++) begin
+        automatic int want_re = (t < L && j < L) ? s_re[t][j] : 0;
+        automatic int want_im = (t < L && j < L) ? s_im[t][j] : 0;
+        checks++;
+        if (signed_field(
+                got_coef[t][j][COEF_W-1:0]
+            ) != want_re || signed_field(
+                got_coef[t][j][WORD_W-1:COEF_W]
+            ) != want_im) begin
+          fail($sformatf(
+               "S[%0d][%0d] = (%0d, %0d), model (%0d, %0d)",
+               t,
+               j,
+               signed_field(
+                   got_coef[t][j][COEF_W-1:0]
+               ),
+               signed_field(
+                   got_coef[t][j][WORD_W-1:COEF_W]
+               ),
+               want_re,
+               want_im
+               ));
+        end
+      end
+      checks++;
+      if (t < L) begin
+        if (got_layer[t] != st_layer[t] || got_qam[t] != st_qam[t] || got_sinr[t] != st_sinr[t] ||
+            got_shift[t] != st_shift[t] || got_zero[t] != st_zero[t]) begin
+          fail($sformatf(
+               "stage %0d = layer %0d qam %0d sinr %0d shift %0d zero %0d, model %0d %0d %0d %0d %0d",
+               t,
+               got_layer[t],
+               got_qam[t],
+               got_sinr[t],
+               got_shift[t],
+               got_zero[t],
+               st_layer[t],
+               st_qam[t],
+               st_sinr[t],
+               st_shift[t],
+               st_zero[t]
+               ));
+        end
+      end else if (got_layer[t] != 0 || got_sinr[t] != 0 || got_shift[t] != 0 || got_zero[t] != 0) begin
+        fail($sformatf("stage %0d beyond the layers is not zero", t));
+      end
+    end
+    if (q_rows_seen != L) fail($sformatf("%0d rows of P written, expected %0d", q_rows_seen, L));
+  endtask
+
+  // Cycle budget per layer count
+  longint cycles_sum[MAX_LAYERS+1];
+  longint cycles_max[MAX_LAYERS+1];
+  int cycles_count[MAX_LAYERS+1];
+
+  // abort: 0 runs the case, 1 cuts it with a flush, 2 with a reset
+  task automatic run_case(input int index, input int abort);
+    longint start_cycle;
+    int waited;
+    for (int t = 0; t < MAX_LAYERS; t++) begin
+      got_row[t]   = 1'b0;
+      got_stage[t] = 1'b0;
+    end
+    q_rows_seen = 0;
+    downdate_rows_seen = 0;
+    cfg_layers = LAYER_W'(L);
+    cfg_op = sic ? OP_SIC : OP_MMSE;
+    cfg_qam = DESC_QAM_W'(qam_word);
+    gram_sigma2 = GRAM_W'(sigma2p);
+    inv_set = index[0];
+    case_active = 1'b1;
+    if (!after_reset) repeat ($urandom_range(20)) @(posedge clk);
+    after_reset = 1'b0;
+    inv_start <= 1'b1;
+    @(posedge clk);
+    inv_start <= 1'b0;
+    start_cycle = cycle;
+    if (abort != 0) begin
+      // a queue reset or a reset in mid-inverse: everything must drop and
+      // stay quiet, and after a reset the next inverse starts in the first
+      // cycle
+      repeat ($urandom_range(10, 900)) @(posedge clk);
+      if (abort == 1) flush <= 1'b1;
+      else rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      flush <= 1'b0;
+      rst_n <= 1'b1;
+      if (abort == 2) begin
+        after_reset = 1'b1;
+        case_active = 1'b0;
+        return;
+      end
+      repeat (40) begin
+        @(posedge clk);
+        if (inv_done) fail("inv_done after a flush");
+      end
+      case_active = 1'b0;
+      return;
+    end
+    waited = 0;
+    while (!inv_done) begin
+      @(posedge clk);
+      waited++;
+      if (waited > CASE_WATCHDOG) begin
+        fail("watchdog: no inv_done");
+        $display("FAIL tb_engine: watchdog in case %s", case_name);
+        $fatal(1);
+      end
+    end
+    @(posedge clk);
+    case_active = 1'b0;
+    cycles_sum[L] += cycle - start_cycle;
+    cycles_count[L]++;
+    if (cycle - start_cycle > cycles_max[L]) cycles_max[L] = cycle - start_cycle;
+    check_set();
+    if (sic && downdate_rows_seen != L * (L - 1) / 2) begin
+      fail($sformatf("%0d downdated rows, expected %0d", downdate_rows_seen, L * (L - 1) / 2));
+    end
+  endtask
+
+  initial begin
+    string build;
+    bit ok;
+    int index = 0;
+    string vectors;
+    if (!$value$plusargs("build=%s", build)) build = "build/unit/engine";
+    if (!$value$plusargs("cases=%s", vectors)) vectors = {build, "/engine_cases.txt"};
+    fd = $fopen(vectors, "r");
+    if (fd == 0) begin
+      $display("FAIL tb_engine: cannot open %s", vectors);
+      $fatal(1);
+    end
+    void'($fscanf(fd, " cases %d", case_total));
+    for (int l = 0; l <= MAX_LAYERS; l++) begin
+      cycles_sum[l]   = 0;
+      cycles_max[l]   = 0;
+      cycles_count[l] = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    forever begin
+      read_case(ok);
+      if (!ok) break;
+      // every tenth case is first cut by a flush, another by a reset
+      if (index % 10 == 7) run_case(index, 1);
+      if (index % 10 == 3) run_case(index, 2);
+      run_case(index, 0);
+      index++;
+    end
+    repeat (30) @(posedge clk);
+    if (index != case_total) fail($sformatf("ran %0d of %0d cases", index, case_total));
+    $fclose(fd);
+    // Budget pass: the rated layer counts again, with no stalls and no
+    // competing reciprocal requests
+    for (int l = 0; l <= MAX_LAYERS; l++) begin
+      cycles_sum[l]   = 0;
+      cycles_max[l]   = 0;
+      cycles_count[l] = 0;
+    end
+    stalls_on = 1'b0;
+    repeat (30) @(posedge clk);
+    fd = $fopen({build, "/engine_budget.txt"}, "r");
+    if (fd == 0) begin
+      $display("FAIL tb_engine: cannot open %s/engine_budget.txt", build);
+      $fatal(1);
+    end
+    void'($fscanf(fd, " cases %d", case_total));
+    forever begin
+      read_case(ok);
+      if (!ok) break;
+      run_case(index, 0);
+      index++;
+    end
+    if (probe_done < 100) fail($sformatf("only %0d reciprocal probes answered", probe_done));
+    $display("tb_engine: %0d cases, %0d checks, %0d reciprocal probes", index, checks, probe_done);
+    $display("tb_engine: inverse chain cycles per PRB, inv_start to inv_done, no stalls");
+    for (int l = 1; l <= MAX_LAYERS; l++) begin
+      if (cycles_count[l] > 0) begin
+        $display("  layers %2d: mean %5.0f max %5d over %0d PRBs", l,
+                 real'(cycles_sum[l]) / cycles_count[l], cycles_max[l], cycles_count[l]);
+      end
+    end
+    if (errors == 0) begin
+      $display("PASS tb_engine");
+      $finish;
+    end else begin
+      $display("FAIL tb_engine: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
