@@ -55,10 +55,15 @@ accuracy:
 	@mkdir -p $(BUILD)/accuracy
 	$(PYTHON) dv/model/accuracy.py
 
+# Multipliers wider than 8x8 (target 300) and storage bits (target 160 kbit)
 synth:
-	@mkdir -p $(BUILD)/syn
-	yosys -q -l $(BUILD)/syn/synth.log syn/synth.ys
-	@cat $(BUILD)/syn/mul_wide.txt
+	@mkdir -p build/syn
+	yosys -q -l build/syn/synth.log syn/synth.ys
+	@awk '/objects/ {print "multipliers wider than 8x8: " $$1}' build/syn/mul_wide.txt
+	@awk '/^=== design hierarchy/ {done = 1} /^=== / {ram = ($$2 ~ /^gsic_ram_/)} \
+		!done && / memory bits/ {all += $$1; if (ram) wrapped += $$1} \
+		END {print "RAM wrapper bits: " wrapped; print "all storage-array bits: " all}' \
+		build/syn/mem_stat.txt
 
 clean:
 	rm -rf $(BUILD)
