@@ -1,0 +1,218 @@
+// AXI4 rules on the memory port of gsic_top, both directions
+module gsic_axi4_checker #(
+    parameter AXI_ADDR_W = 40
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                  m_axi_arvalid,
+    input wire                  m_axi_arready,
+    input wire [           3:0] m_axi_arid,
+    input wire [AXI_ADDR_W-1:0] m_axi_araddr,
+    input wire [           7:0] m_axi_arlen,
+    input wire [           2:0] m_axi_arsize,
+    input wire [           1:0] m_axi_arburst,
+    input wire [           3:0] m_axi_arcache,
+    input wire [           2:0] m_axi_arprot,
+    input wire                  m_axi_rvalid,
+    input wire                  m_axi_rready,
+    input wire [           3:0] m_axi_rid,
+    input wire [        1023:0] m_axi_rdata,
+    input wire [           1:0] m_axi_rresp,
+    input wire                  m_axi_rlast,
+    input wire                  m_axi_awvalid,
+    input wire                  m_axi_awready,
+    input wire [           3:0] m_axi_awid,
+    input wire [AXI_ADDR_W-1:0] m_axi_awaddr,
+    input wire [           7:0] m_axi_awlen,
+    input wire [           2:0] m_axi_awsize,
+    input wire [           1:0] m_axi_awburst,
+    input wire [           3:0] m_axi_awcache,
+    input wire [           2:0] m_axi_awprot,
+    input wire                  m_axi_wvalid,
+    input wire                  m_axi_wready,
+    input wire [        1023:0] m_axi_wdata,
+    input wire [         127:0] m_axi_wstrb,
+    input wire                  m_axi_wlast,
+    input wire                  m_axi_bvalid,
+    input wire                  m_axi_bready,
+    input wire [           3:0] m_axi_bid,
+    input wire [           1:0] m_axi_bresp
+);
+  import gsic_tb_pkg::fail;
+  `include "gsic_defs.vh"
+
+  localparam PAGE_BEATS = (1 << AXI_PAGE_SHIFT) / AXI_BEAT_BYTES;
+  localparam COUNT_W = 32;
+
+  wire ar_fire = m_axi_arvalid && m_axi_arready;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire w_fire = m_axi_wvalid && m_axi_wready;
+  wire b_fire = m_axi_bvalid && m_axi_bready;
+
+  wire [AXI_ADDR_W+14:0] ar_payload = {
+    m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache, m_axi_arprot
+  };
+  wire [AXI_ADDR_W+14:0] aw_payload = {
+    m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache, m_axi_awprot
+  };
+
+  // Bursts in flight: reads from AR to the last R beat, writes from AW to B
+  logic [COUNT_W-1:0] read_outstanding_reg;
+  logic [COUNT_W-1:0] aw_count_reg;
+  logic [COUNT_W-1:0] w_burst_count_reg;
+  logic [COUNT_W-1:0] b_count_reg;
+  logic [        2:0] w_beat_reg;
+  logic [        2:0] r_beat_reg;
+  int unsigned        aw_lengths[$];
+  int unsigned        w_lengths[$];
+  int unsigned        ar_lengths[$];
+
+  wire [COUNT_W-1:0] write_outstanding = aw_count_reg - b_count_reg;
+  wire [COUNT_W-1:0] writes_complete =
+      ((aw_count_reg < w_burst_count_reg) ? aw_count_reg : w_burst_count_reg) - b_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_outstanding_reg <= '0;
+      aw_count_reg <= '0;
+      w_burst_count_reg <= '0;
+      b_count_reg <= '0;
+      w_beat_reg <= '0;
+      r_beat_reg <= '0;
+      aw_lengths.delete();
+      w_lengths.delete();
+      ar_lengths.delete();
+    end else begin
+      read_outstanding_reg <= read_outstanding_reg + (ar_fire ? 1 : 0) - ((r_fire && m_axi_rlast) ? 1 : 0);
+      if (aw_fire) aw_count_reg <= aw_count_reg + 1;
+      if (w_fire && m_axi_wlast) w_burst_count_reg <= w_burst_count_reg + 1;
+      if (b_fire) b_count_reg <= b_count_reg + 1;
+
+      // WLAST against AWLEN, whichever arrives first
+      if (aw_fire) aw_lengths.push_back(m_axi_awlen + 1);
+      if (w_fire) begin
+        if (m_axi_wlast) begin
+          w_lengths.push_back(w_beat_reg + 1);
+          w_beat_reg <= '0;
+        end else begin
+          if (w_beat_reg + 1 >= AXI_BURST_MAX_BEATS)
+            fail("AXI4: W burst runs past 4 beats without WLAST");
+          w_beat_reg <= w_beat_reg + 1;
+        end
+      end
+      while (aw_lengths.size() != 0 && w_lengths.size() != 0) begin
+        if (aw_lengths[0] != w_lengths[0])
+          fail($sformatf("AXI4: write burst of %0d beats by AWLEN ended by WLAST after %0d beats",
+                         aw_lengths[0], w_lengths[0]));
+        void'(aw_lengths.pop_front());
+        void'(w_lengths.pop_front());
+      end
+
+      // RLAST against ARLEN
+      if (ar_fire) ar_lengths.push_back(m_axi_arlen + 1);
+      if (r_fire) begin
+        if (ar_lengths.size() == 0) fail("AXI4: R beat with no read burst outstanding");
+        else if (m_axi_rlast != (r_beat_reg + 1 == ar_lengths[0]))
+          fail($sformatf("AXI4: RLAST %0d on beat %0d of a %0d-beat read burst", m_axi_rlast,
+                         r_beat_reg, ar_lengths[0]));
+        if (m_axi_rlast) begin
+          r_beat_reg <= '0;
+          if (ar_lengths.size() != 0) void'(ar_lengths.pop_front());
+        end else begin
+          r_beat_reg <= r_beat_reg + 1;
+        end
+      end
+    end
+  end
+
+  // Nothing offered or accepted in reset
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid &&
+                   !m_axi_rready && !m_axi_bready)
+  else
+    fail($sformatf(
+        "AXI4: gsic_top drives arvalid %0d awvalid %0d wvalid %0d rready %0d bready %0d while rst_n is low",
+        m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready));
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arready && !m_axi_awready && !m_axi_wready &&
+                   !m_axi_rvalid && !m_axi_bvalid)
+  else fail("AXI4: the memory drives a valid or ready high while rst_n is low");
+
+  // Known handshakes
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {m_axi_arvalid, m_axi_arready, m_axi_rvalid, m_axi_rready, m_axi_awvalid, m_axi_awready,
+       m_axi_wvalid, m_axi_wready, m_axi_bvalid, m_axi_bready}
+  ))
+  else fail("AXI4: X on a valid or ready");
+
+  // Valid held until ready, payload stable meanwhile
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
+                   m_axi_arvalid && $stable(ar_payload))
+  else fail("AXI4: AR dropped or changed before ARREADY");
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
+                   m_axi_awvalid && $stable(aw_payload))
+  else fail("AXI4: AW dropped or changed before AWREADY");
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
+                   m_axi_wvalid && $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}))
+  else fail("AXI4: W dropped or changed before WREADY");
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready |=>
+                   m_axi_rvalid && $stable({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}))
+  else fail("AXI4: R dropped or changed before RREADY");
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && !m_axi_bready |=>
+                   m_axi_bvalid && $stable({m_axi_bid, m_axi_bresp}))
+  else fail("AXI4: B dropped or changed before BREADY");
+
+  // Burst shape: INCR, 128-byte beats, 1 to 4 beats, inside one 4 KB page
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+                   m_axi_arburst == AXI_BURST_INCR && m_axi_arsize == AXI_SIZE_BEAT &&
+                   m_axi_arlen < AXI_BURST_MAX_BEATS)
+  else fail($sformatf("AXI4: read burst at %h with ARLEN %0d ARSIZE %0d ARBURST %0d", m_axi_araddr,
+                      m_axi_arlen, m_axi_arsize, m_axi_arburst));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+                   m_axi_awburst == AXI_BURST_INCR && m_axi_awsize == AXI_SIZE_BEAT &&
+                   m_axi_awlen < AXI_BURST_MAX_BEATS)
+  else fail($sformatf("AXI4: write burst at %h with AWLEN %0d AWSIZE %0d AWBURST %0d", m_axi_awaddr,
+                      m_axi_awlen, m_axi_awsize, m_axi_awburst));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+                   {1'b0, m_axi_araddr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT]} + m_axi_arlen < PAGE_BEATS)
+  else fail($sformatf("AXI4: read burst at %h of %0d beats crosses 4 KB", m_axi_araddr,
+                      m_axi_arlen + 1));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+                   {1'b0, m_axi_awaddr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT]} + m_axi_awlen < PAGE_BEATS)
+  else fail($sformatf("AXI4: write burst at %h of %0d beats crosses 4 KB", m_axi_awaddr,
+                      m_axi_awlen + 1));
+
+  // One ID each way
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid == '0)
+  else fail($sformatf("AXI4: ARID %0d", m_axi_arid));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid == '0)
+  else fail($sformatf("AXI4: AWID %0d", m_axi_awid));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rid == '0)
+  else fail($sformatf("AXI4: RID %0d", m_axi_rid));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bid == '0)
+  else fail($sformatf("AXI4: BID %0d", m_axi_bid));
+
+  // Outstanding limits
+  assert property (@(posedge clk) disable iff (!rst_n) read_outstanding_reg <= RD_MAX_OUTSTANDING)
+  else fail($sformatf("AXI4: %0d read bursts outstanding", read_outstanding_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) write_outstanding <= WR_MAX_OUTSTANDING)
+  else fail($sformatf("AXI4: %0d write bursts outstanding", write_outstanding));
+
+  // Responses only for requests in flight
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> read_outstanding_reg != 0)
+  else fail("AXI4: RVALID with no read burst outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> writes_complete != 0)
+  else fail("AXI4: BVALID with no write burst whose address and data are complete");
+
+  // Traffic shapes worth seeing
+  cover property (@(posedge clk) disable iff (!rst_n) read_outstanding_reg == RD_MAX_OUTSTANDING);
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready);
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready);
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && m_axi_arlen == 8'd0);
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire &&
+                  m_axi_araddr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT] + m_axi_arlen == PAGE_BEATS - 1);
+  cover property (@(posedge clk) disable iff (!rst_n) w_fire && m_axi_wlast && m_axi_wstrb != '1);
+  cover property (@(posedge clk) disable iff (!rst_n) r_fire && m_axi_rresp != RESP_OKAY);
+  cover property (@(posedge clk) disable iff (!rst_n) b_fire && m_axi_bresp != RESP_OKAY);
+
+endmodule

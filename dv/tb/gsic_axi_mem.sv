@@ -1,0 +1,335 @@
+// AXI4 memory slave with latency, backpressure and error injection
+module gsic_axi_mem #(
+    parameter ADDR_W = 40
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire              s_axi_arvalid,
+    output wire              s_axi_arready,
+    input  wire [       3:0] s_axi_arid,
+    input  wire [ADDR_W-1:0] s_axi_araddr,
+    input  wire [       7:0] s_axi_arlen,
+    input  wire [       2:0] s_axi_arsize,
+    input  wire [       1:0] s_axi_arburst,
+
+    output wire          s_axi_rvalid,
+    input  wire          s_axi_rready,
+    output logic [  3:0] s_axi_rid,
+    output logic [1023:0] s_axi_rdata,
+    output logic [  1:0] s_axi_rresp,
+    output logic         s_axi_rlast,
+
+    input  wire              s_axi_awvalid,
+    output wire              s_axi_awready,
+    input  wire [       3:0] s_axi_awid,
+    input  wire [ADDR_W-1:0] s_axi_awaddr,
+    input  wire [       7:0] s_axi_awlen,
+    input  wire [       2:0] s_axi_awsize,
+    input  wire [       1:0] s_axi_awburst,
+
+    input  wire          s_axi_wvalid,
+    output wire          s_axi_wready,
+    input  wire [1023:0] s_axi_wdata,
+    input  wire [ 127:0] s_axi_wstrb,
+    input  wire          s_axi_wlast,
+
+    output wire        s_axi_bvalid,
+    input  wire        s_axi_bready,
+    output logic [3:0] s_axi_bid,
+    output logic [1:0] s_axi_bresp
+);
+  import gsic_tb_pkg::*;
+
+  // The slave takes more than the block may issue, so the checkers see
+  // any excess rather than this model hiding it.
+  localparam int READ_LIMIT = 32;
+  localparam int WRITE_LIMIT = 32;
+  localparam int WDATA_LIMIT = 64;
+  localparam int MAX_BEATS = 4;
+  localparam logic [2:0] BEAT_SIZE = 3'd7;
+  localparam logic [1:0] INCR = 2'b01;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  typedef struct {
+    logic [3:0]      id;
+    longint unsigned address;
+    longint unsigned start;
+    int unsigned     beats;
+    longint unsigned due;
+  } burst_t;
+
+  typedef struct {
+    beat_t   data;
+    strobe_t strobe;
+    bit      last;
+  } write_beat_t;
+
+  typedef struct {
+    logic [3:0]      id;
+    logic [1:0]      resp;
+    longint unsigned due;
+    longint unsigned address;
+    int unsigned     beats;
+    beat_t           data[MAX_BEATS];
+    strobe_t         strobe[MAX_BEATS];
+    bit              land[MAX_BEATS];
+  } response_t;
+
+  burst_t          read_queue[$];
+  burst_t          write_queue[$];
+  write_beat_t     wdata_queue[$];
+  response_t       response_queue[$];
+  int unsigned     read_beat;
+
+  logic            arready_reg;
+  logic            rvalid_reg;
+  logic            awready_reg;
+  logic            wready_reg;
+  logic            bvalid_reg;
+
+  gsic_random      ar_random;
+  gsic_random      r_random;
+  gsic_random      aw_random;
+  gsic_random      w_random;
+  gsic_random      b_random;
+  int unsigned     rd_latency;
+  int unsigned     wr_latency;
+  int unsigned     backpressure;
+  bit              trace;
+
+  initial trace = $test$plusargs("trace_axi");
+
+  // Outputs are gated by reset, so nothing is offered or accepted while
+  // rst_n is low, not even in its first cycle.
+  assign s_axi_arready = arready_reg & rst_n;
+  assign s_axi_rvalid  = rvalid_reg & rst_n;
+  assign s_axi_awready = awready_reg & rst_n;
+  assign s_axi_wready  = wready_reg & rst_n;
+  assign s_axi_bvalid  = bvalid_reg & rst_n;
+
+  function automatic string burst_text(string kind, longint unsigned address, int unsigned length,
+                                       int unsigned size, int unsigned burst);
+    return $sformatf("%s address %h ARLEN/AWLEN %0d size code %0d burst %0d", kind, address,
+                     length, size, burst);
+  endfunction
+
+  // Rules common to both address channels
+  function automatic void check_burst(string kind, longint unsigned address, int unsigned length,
+                                      int unsigned size, int unsigned burst);
+    longint unsigned start = address - address % BEAT_BYTES;
+    if (length + 1 > MAX_BEATS)
+      fail({burst_text(kind, address, length, size, burst), ": burst longer than 4 beats"});
+    if (size != BEAT_SIZE)
+      fail({burst_text(kind, address, length, size, burst), ": size is not 128 bytes"});
+    if (burst != INCR) fail({burst_text(kind, address, length, size, burst), ": not an INCR burst"});
+    if (start % PAGE_BYTES + (length + 1) * BEAT_BYTES > PAGE_BYTES)
+      fail({burst_text(kind, address, length, size, burst), ": burst crosses a 4 KB boundary"});
+  endfunction
+
+  function automatic void accept_read();
+    burst_t          burst;
+    longint unsigned address = longint'(s_axi_araddr);
+    check_burst("read", address, s_axi_arlen, s_axi_arsize, s_axi_arburst);
+    burst.id      = s_axi_arid;
+    burst.address = address;
+    burst.start   = address - address % BEAT_BYTES;
+    burst.beats   = s_axi_arlen + 1;
+    burst.due     = cycle + rd_latency - 1;
+    if (!memory.covered(burst.start, burst.beats * BEAT_BYTES, 0))
+      fail($sformatf("read of %h..%h lies outside the declared regions", burst.start,
+                     burst.start + burst.beats * BEAT_BYTES - 1));
+    read_queue.push_back(burst);
+    if (trace) note($sformatf("AR %h beats %0d", address, burst.beats));
+  endfunction
+
+  function automatic void accept_write_address();
+    burst_t          burst;
+    longint unsigned address = longint'(s_axi_awaddr);
+    check_burst("write", address, s_axi_awlen, s_axi_awsize, s_axi_awburst);
+    burst.id      = s_axi_awid;
+    burst.address = address;
+    burst.start   = address - address % BEAT_BYTES;
+    burst.beats   = s_axi_awlen + 1;
+    burst.due     = 0;
+    for (int unsigned b = 0; b < burst.beats; b++) begin
+      if (!memory.touches_writable(burst.start + b * BEAT_BYTES, BEAT_BYTES))
+        fail($sformatf("write burst at %h: beat %0d at %h lies outside the rw regions",
+                       address, b, burst.start + b * BEAT_BYTES));
+    end
+    write_queue.push_back(burst);
+    if (trace) note($sformatf("AW %h beats %0d", address, burst.beats));
+  endfunction
+
+  // One region check for the usual run of strobes, byte by byte otherwise
+  function automatic bit strobes_writable(longint unsigned address, strobe_t strobe);
+    int unsigned low;
+    strobe_t     run;
+    if (strobe == '0) return 1;
+    low = $countones(strobe ^ (strobe - 1)) - 1;
+    run = strobe >> low;
+    if ((run & (run + 1)) != '0) return 0;
+    return memory.covered(address + low, $countones(strobe), 1);
+  endfunction
+
+  // Pairs the oldest write address with its data. Beats inside an error
+  // window are answered with the error and not written.
+  function automatic void complete_write();
+    burst_t          burst = write_queue.pop_front();
+    response_t       response;
+    write_beat_t     beat;
+    longint unsigned address;
+    logic [1:0]      beat_resp;
+    response.id      = burst.id;
+    response.resp    = RESP_OKAY;
+    response.due     = cycle + wr_latency - 1;
+    response.address = burst.address;
+    response.beats   = burst.beats;
+    for (int unsigned b = 0; b < burst.beats; b++) begin
+      beat    = wdata_queue.pop_front();
+      address = burst.start + b * BEAT_BYTES;
+      if (beat.last != (b == burst.beats - 1))
+        fail($sformatf("write burst at %h: WLAST is %0d on beat %0d of %0d", burst.address,
+                       beat.last, b, burst.beats));
+      if (b == 0 && burst.address % BEAT_BYTES != 0 &&
+          (beat.strobe & ((strobe_t'(1) << (burst.address % BEAT_BYTES)) - 1)) != 0)
+        fail($sformatf("write burst at %h: WSTRB %h enables bytes below the start address",
+                       burst.address, beat.strobe));
+      if (!strobes_writable(address, beat.strobe)) begin
+        for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
+          if (beat.strobe[i] && !memory.covered(address + i, 1, 1))
+            fail($sformatf("write burst at %h: beat %0d writes byte %h outside the rw regions",
+                           burst.address, b, address + i));
+        end
+      end
+      beat_resp = window_resp(setup.wr_errors, address);
+      if (beat_resp != RESP_OKAY && response.resp == RESP_OKAY) response.resp = beat_resp;
+      memory.log_write(address, beat.strobe, 0);
+      response.data[b]   = beat.data;
+      response.strobe[b] = beat.strobe;
+      response.land[b]   = (beat_resp == RESP_OKAY);
+    end
+    response_queue.push_back(response);
+  endfunction
+
+  // Data becomes visible when its B response is taken, so a reader who
+  // looks before then still sees the old contents.
+  function automatic void land_write(response_t response);
+    for (int unsigned b = 0; b < response.beats; b++) begin
+      if (response.land[b] && response.strobe[b] != '0)
+        memory.block_write(response.address - response.address % BEAT_BYTES + b * BEAT_BYTES,
+                           response.data[b], response.strobe[b]);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (read_queue.size() + write_queue.size() + response_queue.size() != 0)
+        note($sformatf("reset drops %0d read and %0d write bursts in flight", read_queue.size(),
+                       write_queue.size() + response_queue.size()));
+      read_queue.delete();
+      write_queue.delete();
+      wdata_queue.delete();
+      response_queue.delete();
+      read_beat = 0;
+      reads_open = 0;
+      writes_open = 0;
+      arready_reg <= 1'b0;
+      rvalid_reg  <= 1'b0;
+      awready_reg <= 1'b0;
+      wready_reg  <= 1'b0;
+      bvalid_reg  <= 1'b0;
+      s_axi_rid   <= '0;
+      s_axi_rdata <= '0;
+      s_axi_rresp <= '0;
+      s_axi_rlast <= 1'b0;
+      s_axi_bid   <= '0;
+      s_axi_bresp <= '0;
+      if (ar_random == null && setup != null) begin
+        ar_random    = new(run_seed, 1);
+        r_random     = new(run_seed, 2);
+        aw_random    = new(run_seed, 3);
+        w_random     = new(run_seed, 4);
+        b_random     = new(run_seed, 5);
+        rd_latency   = (setup.rd_latency == 0) ? 1 : setup.rd_latency;
+        wr_latency   = (setup.wr_latency == 0) ? 1 : setup.wr_latency;
+        backpressure = setup.backpressure;
+      end
+    end else begin
+      if (ar_random == null) fail("memory model left reset before the case was loaded");
+
+      // read address
+      if (s_axi_arvalid && s_axi_arready) accept_read();
+
+      // read data
+      if (s_axi_rvalid && s_axi_rready) begin
+        if (trace)
+          note($sformatf("R %h resp %0d%s", read_queue[0].start + read_beat * BEAT_BYTES,
+                         s_axi_rresp, s_axi_rlast ? string'(" last") : string'("")));
+        read_beat++;
+        if (read_beat == read_queue[0].beats) begin
+          void'(read_queue.pop_front());
+          read_beat = 0;
+        end
+      end
+      if (!rvalid_reg || s_axi_rready) begin
+        if (read_queue.size() != 0 && read_queue[0].due <= cycle && !r_random.chance(backpressure))
+        begin
+          longint unsigned address;
+          logic [1:0] resp;
+          address = read_queue[0].start + read_beat * BEAT_BYTES;
+          resp = window_resp(setup.rd_errors, address);
+          rvalid_reg  <= 1'b1;
+          s_axi_rid   <= read_queue[0].id;
+          s_axi_rresp <= resp;
+          s_axi_rlast <= (read_beat == read_queue[0].beats - 1);
+          // An error beat carries inverted data, so using it shows.
+          s_axi_rdata <= (resp == RESP_OKAY) ? memory.read_beat(address) : ~memory.read_beat(address);
+        end else begin
+          rvalid_reg <= 1'b0;
+        end
+      end
+
+      // write address and data
+      if (s_axi_awvalid && s_axi_awready) accept_write_address();
+      if (s_axi_wvalid && s_axi_wready) begin
+        write_beat_t beat;
+        beat.data   = s_axi_wdata;
+        beat.strobe = s_axi_wstrb;
+        beat.last   = s_axi_wlast;
+        wdata_queue.push_back(beat);
+      end
+      while (write_queue.size() != 0 && wdata_queue.size() >= write_queue[0].beats) complete_write();
+
+      // write response
+      if (s_axi_bvalid && s_axi_bready) begin
+        if (trace)
+          note($sformatf("B %h resp %0d", response_queue[0].address, response_queue[0].resp));
+        land_write(response_queue.pop_front());
+      end
+      if (!bvalid_reg || s_axi_bready) begin
+        if (response_queue.size() != 0 && response_queue[0].due <= cycle &&
+            !b_random.chance(backpressure)) begin
+          bvalid_reg  <= 1'b1;
+          s_axi_bid   <= response_queue[0].id;
+          s_axi_bresp <= response_queue[0].resp;
+        end else begin
+          bvalid_reg <= 1'b0;
+        end
+      end
+
+      reads_open  = read_queue.size();
+      writes_open = write_queue.size() + response_queue.size();
+      if (s_axi_rvalid && s_axi_rready) last_read_cycle = cycle;
+      read_offered = s_axi_rvalid;
+      if (s_axi_wvalid && s_axi_wready) last_write_cycle = cycle;
+
+      // ready for the next cycle
+      arready_reg <= (read_queue.size() < READ_LIMIT) && !ar_random.chance(backpressure);
+      awready_reg <= (write_queue.size() + response_queue.size() < WRITE_LIMIT) &&
+          !aw_random.chance(backpressure);
+      wready_reg <= (wdata_queue.size() < WDATA_LIMIT) && !w_random.chance(backpressure);
+    end
+  end
+
+endmodule

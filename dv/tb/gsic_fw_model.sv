@@ -1,0 +1,319 @@
+// Firmware model: runs fw.txt on the AXI4-Lite port and reads completions
+module gsic_fw_model #(
+    parameter AXI_ADDR_W = 40
+) (
+    input wire clk,
+    input wire rst_n,
+
+    output logic reset_request,
+    input  wire  program_start,
+    output logic program_done,
+
+    output logic        m_axil_awvalid,
+    input  wire         m_axil_awready,
+    output logic [11:0] m_axil_awaddr,
+    output logic [ 2:0] m_axil_awprot,
+    output logic        m_axil_wvalid,
+    input  wire         m_axil_wready,
+    output logic [31:0] m_axil_wdata,
+    output logic [ 3:0] m_axil_wstrb,
+    input  wire         m_axil_bvalid,
+    output logic        m_axil_bready,
+    input  wire  [ 1:0] m_axil_bresp,
+    output logic        m_axil_arvalid,
+    input  wire         m_axil_arready,
+    output logic [11:0] m_axil_araddr,
+    output logic [ 2:0] m_axil_arprot,
+    input  wire         m_axil_rvalid,
+    output logic        m_axil_rready,
+    input  wire  [31:0] m_axil_rdata,
+    input  wire  [ 1:0] m_axil_rresp,
+
+    input wire irq,
+
+    // completions as read, and the ring as firmware sees it
+    output logic         cpl_valid,
+    output logic [  7:0] cpl_slot,
+    output logic [127:0] cpl_entry,
+    output logic [ 63:0] ring_base,
+    output logic [  8:0] ring_size,
+    output logic [  7:0] ring_tail,
+    output logic         ring_reset_pending,
+    output logic         ring_restart
+);
+  import gsic_tb_pkg::*;
+  `include "gsic_defs.vh"
+
+  localparam int MAX_DELAY = 4;
+  localparam int POLL_GAP = 16;
+
+  gsic_random  random;
+  string       lines[$];
+  bit          phase;
+  logic [31:0] ctrl_shadow;
+  logic [31:0] irq_enable_shadow;
+  bit          immediate;
+
+  function automatic void reset_shadows();
+    ring_base           = '0;
+    ring_size           = 9'd256;
+    ring_tail           = '0;
+    phase               = 1'b1;
+    ctrl_shadow         = '0;
+    irq_enable_shadow   = '0;
+    ring_reset_pending = 0;
+  endfunction
+
+  // Register write with independent random delays on AWVALID, WVALID and
+  // BREADY. BREADY waits count only once address and data are taken, so a
+  // response can be held off. An immediate write raises both valids in the
+  // first cycle.
+  task automatic register_write(input logic [11:0] offset, input logic [31:0] value);
+    int unsigned address_wait = immediate ? 0 : random.below(MAX_DELAY);
+    int unsigned data_wait = immediate ? 0 : random.below(MAX_DELAY);
+    int unsigned response_wait = random.below(MAX_DELAY);
+    bit address_done = 0;
+    bit data_done = 0;
+    bit response_done = 0;
+    immediate = 0;
+    m_axil_awaddr <= offset;
+    m_axil_wdata  <= value;
+    m_axil_wstrb  <= 4'hF;
+    while (!response_done) begin
+      m_axil_awvalid <= !address_done && address_wait == 0;
+      m_axil_wvalid  <= !data_done && data_wait == 0;
+      m_axil_bready  <= address_done && data_done && response_wait == 0;
+      @(posedge clk);
+      if (m_axil_awvalid && m_axil_awready) address_done = 1;
+      if (m_axil_wvalid && m_axil_wready) data_done = 1;
+      if (m_axil_bvalid && m_axil_bready) begin
+        if (!address_done || !data_done)
+          fail($sformatf("register write %03h: response before the address and data were taken",
+                         offset));
+        if (m_axil_bresp != RESP_OKAY)
+          fail($sformatf("register write %03h: BRESP %0d", offset, m_axil_bresp));
+        response_done = 1;
+      end
+      if (address_wait != 0) address_wait--;
+      if (data_wait != 0) data_wait--;
+      if (address_done && data_done && response_wait != 0) response_wait--;
+    end
+    m_axil_awvalid <= 1'b0;
+    m_axil_wvalid  <= 1'b0;
+    m_axil_bready  <= 1'b0;
+    track_write(offset, value);
+  endtask
+
+  task automatic register_read(input logic [11:0] offset, output logic [31:0] value);
+    int unsigned address_wait = immediate ? 0 : random.below(MAX_DELAY);
+    int unsigned data_wait = random.below(MAX_DELAY);
+    bit address_done = 0;
+    bit data_done = 0;
+    immediate = 0;
+    m_axil_araddr <= offset;
+    while (!data_done) begin
+      m_axil_arvalid <= !address_done && address_wait == 0;
+      m_axil_rready  <= address_done && data_wait == 0;
+      @(posedge clk);
+      if (m_axil_arvalid && m_axil_arready) address_done = 1;
+      if (m_axil_rvalid && m_axil_rready) begin
+        if (!address_done)
+          fail($sformatf("register read %03h: data before the address was taken", offset));
+        if (m_axil_rresp != RESP_OKAY)
+          fail($sformatf("register read %03h: RRESP %0d", offset, m_axil_rresp));
+        value     = m_axil_rdata;
+        data_done = 1;
+      end
+      if (address_wait != 0) address_wait--;
+      if (address_done && data_wait != 0) data_wait--;
+    end
+    m_axil_arvalid <= 1'b0;
+    m_axil_rready  <= 1'b0;
+  endtask
+
+  // Registers whose value firmware keeps for itself
+  function automatic void track_write(logic [11:0] offset, logic [31:0] value);
+    case (offset)
+      REG_CTRL: begin
+        ctrl_shadow = value & (32'd1 << CTRL_ENABLE_BIT);
+        if (value[CTRL_QRESET_BIT]) ring_reset_pending = 1;
+      end
+      REG_IRQ_ENABLE:  irq_enable_shadow = value;
+      REG_CPL_BASE_LO: ring_base[31:0] = value & 32'hFFFF_FFF0;
+      REG_CPL_BASE_HI: ring_base[63:32] = value & ((64'd1 << (AXI_ADDR_W - 32)) - 1);
+      REG_CPL_SIZE:    if (value >= 2 && value <= RING_MAX) ring_size = value[8:0];
+      REG_CPL_TAIL:    if (!ring_reset_pending) ring_tail = value[7:0];
+      default:         ;
+    endcase
+  endfunction
+
+  // After a queue reset the block writes slot 0 with phase 1 again.
+  task automatic restart_ring();
+    ring_reset_pending = 0;
+    ring_tail           = '0;
+    phase               = 1'b1;
+    ring_restart <= 1'b1;
+    @(posedge clk);
+    ring_restart <= 1'b0;
+  endtask
+
+  task automatic wait_status(int unsigned bit_index, logic [31:0] wanted);
+    logic [31:0] status;
+    forever begin
+      register_read(REG_STATUS, status);
+      if (status[bit_index] == wanted[0]) break;
+      repeat (POLL_GAP) @(posedge clk);
+    end
+  endtask
+
+  task automatic check_entry();
+    longint unsigned address = ring_base + longint'(ring_tail) * CPL_BYTES;
+    entry_t          entry;
+    for (int b = 0; b < CPL_BYTES; b++) entry[8*b+:8] = memory.read_byte(address + b);
+    if (entry[CPL_PHASE_LSB] != phase)
+      fail($sformatf("completion slot %0d at %h: phase %0d, expected %0d (entry %h)", ring_tail,
+                     address, entry[CPL_PHASE_LSB], phase, entry));
+    cpl_slot  <= ring_tail;
+    cpl_entry <= entry;
+    cpl_valid <= 1'b1;
+    @(posedge clk);
+    cpl_valid <= 1'b0;
+  endtask
+
+  task automatic wait_completions(int unsigned count);
+    logic [31:0] head;
+    int unsigned available;
+    if (setup.irq_mode && !irq_enable_shadow[IRQ_CPL_BIT])
+      register_write(REG_IRQ_ENABLE, irq_enable_shadow | (32'd1 << IRQ_CPL_BIT));
+    forever begin
+      register_read(REG_CPL_HEAD, head);
+      available = (head[7:0] - ring_tail + ring_size) % ring_size;
+      if (available >= count) break;
+      if (setup.irq_mode) begin
+        while (!irq) @(posedge clk);
+        register_write(REG_IRQ_STATUS, 32'd1 << IRQ_CPL_BIT);
+      end else begin
+        repeat (POLL_GAP + random.below(POLL_GAP)) @(posedge clk);
+      end
+    end
+    repeat (count) begin
+      check_entry();
+      ring_tail = (ring_tail + 1) % ring_size;
+      if (ring_tail == 0) phase = !phase;
+      register_write(REG_CPL_TAIL, {24'd0, ring_tail});
+    end
+  endtask
+
+  task automatic run_line(string line);
+    string           command;
+    string           text;
+    longint unsigned first;
+    longint unsigned second;
+    longint unsigned third;
+    logic [511:0]    descriptor;
+    logic [31:0]     value;
+    int              count;
+    command = first_word(line);
+    case (command)
+      "write": begin
+        count = $sscanf(line, "%s %h %h", text, first, second);
+        if (count != 3) fail("fw.txt: expected 'write OFF VALUE'");
+        register_write(first[11:0], second[31:0]);
+      end
+      "read": begin
+        count = $sscanf(line, "%s %h %h %h", text, first, second, third);
+        if (count != 4) fail("fw.txt: expected 'read OFF VALUE MASK'");
+        register_read(first[11:0], value);
+        if ((value & third[31:0]) != second[31:0])
+          fail($sformatf("register %03h read %08h, expected %08h under mask %08h", first[11:0],
+                         value, second[31:0], third[31:0]));
+      end
+      "doorbell": begin
+        count = $sscanf(line, "%s %h", text, first);
+        if (count != 2) fail("fw.txt: expected 'doorbell TAIL'");
+        register_write(REG_DESC_TAIL, first[31:0]);
+        doorbell_cycle = cycle;
+      end
+      "wait_cpl": begin
+        count = $sscanf(line, "%s %d", text, first);
+        if (count != 2) fail("fw.txt: expected 'wait_cpl N'");
+        wait_completions(int'(first));
+      end
+      "wait_idle": begin
+        wait_status(STATUS_IDLE_BIT, 32'd1);
+        if (ring_reset_pending) restart_ring();
+      end
+      "delay": begin
+        count = $sscanf(line, "%s %d", text, first);
+        if (count != 2) fail("fw.txt: expected 'delay N'");
+        repeat (first) @(posedge clk);
+      end
+      "reset": begin
+        count = $sscanf(line, "%s %d", text, first);
+        if (count != 2 || first == 0) fail("fw.txt: expected 'reset N' with N of 1 or more");
+        reset_request <= 1'b1;
+        repeat (first) @(posedge clk);
+        reset_request <= 1'b0;
+        reset_shadows();
+        immediate = 1;
+      end
+      "qreset": begin
+        register_write(REG_CTRL, ctrl_shadow | (32'd1 << CTRL_QRESET_BIT));
+        wait_status(STATUS_IDLE_BIT, 32'd1);
+        register_read(REG_CTRL, value);
+        if (value[CTRL_QRESET_BIT]) fail("CTRL.QRESET still reads 1 with STATUS.IDLE set");
+        restart_ring();
+      end
+      "zero": begin
+        count = $sscanf(line, "%s %h %h", text, first, second);
+        if (count != 3) fail("fw.txt: expected 'zero BASE SIZE'");
+        for (longint unsigned b = 0; b < second; b++) memory.write_byte(first + b, 8'h00);
+      end
+      "write_desc": begin
+        count = $sscanf(line, "%s %h %h", text, first, descriptor);
+        if (count != 3) fail("fw.txt: expected 'write_desc ADDR HEX128'");
+        for (int b = 0; b < DESC_BYTES; b++) memory.write_byte(first + b, descriptor[8*b+:8]);
+      end
+      default: fail($sformatf("fw.txt: unknown command '%s'", command));
+    endcase
+  endtask
+
+  initial begin
+    reset_request  = 1'b0;
+    program_done   = 1'b0;
+    m_axil_awvalid = 1'b0;
+    m_axil_awaddr  = '0;
+    m_axil_awprot  = '0;
+    m_axil_wvalid  = 1'b0;
+    m_axil_wdata   = '0;
+    m_axil_wstrb   = '0;
+    m_axil_bready  = 1'b0;
+    m_axil_arvalid = 1'b0;
+    m_axil_araddr  = '0;
+    m_axil_arprot  = '0;
+    m_axil_rready  = 1'b0;
+    cpl_valid      = 1'b0;
+    cpl_slot       = '0;
+    cpl_entry      = '0;
+    ring_restart   = 1'b0;
+    ring_reset_pending = 1'b0;
+    immediate      = 0;
+    reset_shadows();
+
+    wait (program_start);
+    random = new(run_seed, 6);
+    read_lines({case_dir, "/fw.txt"}, lines, 0);
+    @(posedge clk);
+    while (!rst_n) @(posedge clk);
+    foreach (lines[i]) begin
+      if (lines[i] == "") continue;
+      fw_line    = i + 1;
+      fw_command = lines[i];
+      note($sformatf("fw.txt line %0d: %s", fw_line, lines[i]));
+      run_line(lines[i]);
+    end
+    fw_command = "end of program";
+    program_done <= 1'b1;
+  end
+
+endmodule

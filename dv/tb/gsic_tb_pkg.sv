@@ -1,0 +1,477 @@
+// Shared state of the top-level testbench: the case files and the memory
+package gsic_tb_pkg;
+
+  localparam int unsigned BEAT_BYTES = 128;
+  localparam int unsigned BEAT_SHIFT = 7;
+  localparam int unsigned PAGE_BYTES = 4096;
+
+  typedef logic [1023:0] beat_t;
+  typedef logic [127:0] strobe_t;
+  typedef logic [127:0] entry_t;
+
+  typedef struct {
+    longint unsigned base;
+    longint unsigned size;
+    bit              writable;
+  } region_t;
+
+  typedef struct {
+    longint unsigned base;
+    longint unsigned size;
+    logic [1:0]      resp;
+  } error_window_t;
+
+  // A write beat of the block, logged once when its burst's data is
+  // complete (issued) and again when its B response lands it in memory
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned address;
+    strobe_t         strobe;
+    bit              landed;
+  } write_record_t;
+
+  typedef struct {
+    int unsigned     slot;
+    entry_t          entry;
+    bit              has_cycles_max;
+    longint unsigned cycles_max;
+    int unsigned     line;
+  } expected_cpl_t;
+
+  // A '# job' comment ahead of llr lines: the job's LLR base and bytes per
+  // RE locate the RE of a wrong byte.
+  typedef struct {
+    string           text;
+    bit              located;
+    longint unsigned llr;
+    longint unsigned re_bytes;
+  } job_note_t;
+
+  typedef struct {
+    longint unsigned address;
+    beat_t           data;
+    strobe_t         mask;
+    job_note_t       job;
+    int unsigned     line;
+  } expected_llr_t;
+
+  // Run identity, kept for failure reports
+  string           case_name = "";
+  string           case_dir = "";
+  int unsigned     run_seed = 0;
+  longint unsigned cycle = 0;
+  int unsigned     fw_line = 0;
+  string           fw_command = "";
+
+  // Last doorbell, so the scoreboard can time jobs itself
+  longint unsigned doorbell_cycle = 0;
+
+  // Memory traffic, for the report of a hung run
+  int unsigned     reads_open = 0;
+  int unsigned     writes_open = 0;
+  longint unsigned last_read_cycle = 0;
+  longint unsigned last_write_cycle = 0;
+  bit              read_offered = 0;
+
+  function automatic string traffic_text();
+    return $sformatf("%0d read and %0d write bursts open in the memory, last R beat at cycle %0d%s, last W beat at cycle %0d",
+                     reads_open, writes_open, last_read_cycle,
+                     read_offered ? string'(" and the next one offered") : string'(""),
+                     last_write_cycle);
+  endfunction
+
+  function automatic void fail(string reason);
+    $display("FAIL %s: %s", case_name, reason);
+    $display("  seed %0d, cycle %0d, firmware line %0d (%s)", run_seed, cycle, fw_line,
+             fw_command);
+    $fatal(1, "test failed");
+  endfunction
+
+  function automatic void note(string message);
+    $display("[%0d] %s", cycle, message);
+  endfunction
+
+  function automatic string trim(string text);
+    int first = 0;
+    int last = text.len() - 1;
+    while (first <= last && (text[first] == " " || text[first] == "\t")) first++;
+    while (last >= first && (text[last] == " " || text[last] == "\t" ||
+                             text[last] == "\n" || text[last] == 8'd13)) last--;
+    if (last < first) return "";
+    return text.substr(first, last);
+  endfunction
+
+  function automatic string first_word(string text);
+    int stop = 0;
+    while (stop < text.len() && text[stop] != " " && text[stop] != "\t") stop++;
+    return text.substr(0, stop - 1);
+  endfunction
+
+  // Reads a whole text file; comment and blank lines come back empty so that
+  // line numbers stay true.
+  function automatic void read_lines(string path, ref string lines[$], input bit keep_comments);
+    int    fd;
+    string line;
+    lines.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    while (!$feof(fd)) begin
+      line = "";
+      if ($fgets(line, fd) == 0) break;
+      line = trim(line);
+      if (line.len() > 0 && line[0] == "#" && !keep_comments) line = "";
+      lines.push_back(line);
+    end
+    $fclose(fd);
+  endfunction
+
+  // Hex or decimal number that follows a key word in a line of words
+  function automatic bit value_after(string text, string key, bit hex, output longint unsigned value);
+    string words[$];
+    int    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == " ") begin
+        if (i > start) words.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+    for (int w = 0; w + 1 < words.size(); w++) begin
+      if (words[w] == key) begin
+        if (hex) return $sscanf(words[w+1], "%h", value) == 1;
+        return $sscanf(words[w+1], "%d", value) == 1;
+      end
+    end
+    value = 0;
+    return 0;
+  endfunction
+
+  function automatic logic [1:0] parse_resp(string word, string where);
+    if (word == "slverr") return 2'b10;
+    if (word == "decerr") return 2'b11;
+    fail($sformatf("%s: unknown response '%s'", where, word));
+    return 2'b00;
+  endfunction
+
+  // Simple 64-bit generator so every random stream is reproducible from
+  // the seed alone
+  class gsic_random;
+    longint unsigned state;
+
+    function new(int unsigned seed, int unsigned stream);
+      state = 64'h9E37_79B9_7F4A_7C15 * (longint'(seed) + 1) ^ (longint'(stream) << 32) ^ 64'hD1B5_4A32_D192_ED03;
+      void'(next());
+      void'(next());
+    endfunction
+
+    function longint unsigned next();
+      longint unsigned mixed;
+      state = state + 64'h9E37_79B9_7F4A_7C15;
+      mixed = state;
+      mixed = (mixed ^ (mixed >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
+      return mixed ^ (mixed >> 31);
+    endfunction
+
+    // true with the given percent probability
+    function bit chance(int unsigned percent);
+      return (next() % 100) < percent;
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      return int'(next() % limit);
+    endfunction
+  endclass
+
+  // setup.txt
+  class gsic_setup;
+    int unsigned     seed = 1;
+    int unsigned     rd_latency = 100;
+    int unsigned     wr_latency = 100;
+    int unsigned     backpressure = 20;
+    longint unsigned watchdog = 0;
+    logic [7:0]      poison = 8'h00;
+    bit              has_poison = 0;
+    bit              irq_mode = 0;
+    region_t         regions[$];
+    error_window_t   rd_errors[$];
+    error_window_t   wr_errors[$];
+
+    function void parse(string path);
+      string           lines[$];
+      string           key;
+      string           word;
+      string           where;
+      longint unsigned base;
+      longint unsigned size;
+      longint unsigned value;
+      int              count;
+      region_t         region;
+      error_window_t   window;
+      read_lines(path, lines, 0);
+      foreach (lines[i]) begin
+        if (lines[i] == "") continue;
+        where = $sformatf("setup.txt line %0d", i + 1);
+        key   = first_word(lines[i]);
+        case (key)
+          "seed", "rd_latency", "wr_latency", "backpressure", "watchdog", "irq": begin
+            count = $sscanf(lines[i], "%s %d", word, value);
+            if (count != 2) fail($sformatf("%s: expected '%s N'", where, key));
+            case (key)
+              "seed":         seed = int'(value);
+              "rd_latency":   rd_latency = int'(value);
+              "wr_latency":   wr_latency = int'(value);
+              "backpressure": backpressure = int'(value);
+              "watchdog":     watchdog = value;
+              default:        irq_mode = (value != 0);
+            endcase
+          end
+          "poison": begin
+            count = $sscanf(lines[i], "%s %h", word, value);
+            if (count != 2 || value > 255) fail($sformatf("%s: expected 'poison BYTE'", where));
+            poison     = value[7:0];
+            has_poison = 1;
+          end
+          "region": begin
+            count = $sscanf(lines[i], "%s %h %h %s", word, base, size, key);
+            if (count != 4 || !(key == "r" || key == "rw"))
+              fail($sformatf("%s: expected 'region BASE SIZE r|rw'", where));
+            region.base     = base;
+            region.size     = size;
+            region.writable = (key == "rw");
+            regions.push_back(region);
+          end
+          "rd_error", "wr_error": begin
+            count = $sscanf(lines[i], "%s %h %h %s", word, base, size, key);
+            if (count != 4) fail($sformatf("%s: expected '%s BASE SIZE RESP'", where, word));
+            window.base = base;
+            window.size = size;
+            window.resp = parse_resp(key, where);
+            if (word == "rd_error") rd_errors.push_back(window);
+            else wr_errors.push_back(window);
+          end
+          default: fail($sformatf("%s: unknown key '%s'", where, key));
+        endcase
+      end
+      if (regions.size() == 0) fail("setup.txt declares no region");
+      if (watchdog == 0) fail("setup.txt gives no watchdog");
+      if (!has_poison) fail("setup.txt gives no poison byte");
+      if (backpressure > 100) fail("setup.txt: backpressure above 100 percent");
+    endfunction
+  endclass
+
+  // expect.txt
+  class gsic_expect;
+    expected_cpl_t cpls[$];
+    expected_llr_t llrs[$];
+
+    function void parse(string path);
+      string           lines[$];
+      string           word;
+      string           where;
+      job_note_t       job;
+      longint unsigned slot;
+      longint unsigned limit;
+      longint unsigned address;
+      entry_t          entry;
+      beat_t           data;
+      strobe_t         mask;
+      int              count;
+      int              target;
+      expected_cpl_t   cpl;
+      expected_llr_t   llr;
+      read_lines(path, lines, 1);
+      job.text    = "";
+      job.located = 0;
+      foreach (lines[i]) begin
+        if (lines[i] == "") continue;
+        where = $sformatf("expect.txt line %0d", i + 1);
+        if (lines[i][0] == "#") begin
+          if (lines[i].len() > 5 && lines[i].substr(0, 4) == "# job") begin
+            job.text    = lines[i].substr(2, lines[i].len() - 1);
+            job.located = value_after(job.text, "llr", 1, job.llr) &&
+                value_after(job.text, "re_bytes", 0, job.re_bytes) && job.re_bytes != 0;
+          end
+          continue;
+        end
+        word = first_word(lines[i]);
+        case (word)
+          "cpl": begin
+            count = $sscanf(lines[i], "%s %h %h", word, slot, entry);
+            if (count != 3) fail($sformatf("%s: expected 'cpl SLOT HEX32'", where));
+            cpl.slot           = int'(slot);
+            cpl.entry          = entry;
+            cpl.has_cycles_max = 0;
+            cpl.cycles_max     = 0;
+            cpl.line           = i + 1;
+            cpls.push_back(cpl);
+          end
+          "cycles_max": begin
+            count = $sscanf(lines[i], "%s %h %d", word, slot, limit);
+            if (count != 3) fail($sformatf("%s: expected 'cycles_max SLOT N'", where));
+            // Attach to the latest entry of that slot read so far.
+            target = -1;
+            for (int c = cpls.size() - 1; c >= 0; c--) begin
+              if (cpls[c].slot == slot) begin
+                target = c;
+                break;
+              end
+            end
+            if (target < 0) fail($sformatf("%s: no cpl line for slot %0h above", where, slot));
+            cpls[target].has_cycles_max = 1;
+            cpls[target].cycles_max     = limit;
+          end
+          "llr": begin
+            count = $sscanf(lines[i], "%s %h %h %h", word, address, data, mask);
+            if (count != 4) fail($sformatf("%s: expected 'llr BASE DATA MASK'", where));
+            if (address % BEAT_BYTES != 0) fail($sformatf("%s: llr address not beat aligned", where));
+            llr.address = address;
+            llr.data    = data;
+            llr.mask    = mask;
+            llr.job     = job;
+            llr.line    = i + 1;
+            llrs.push_back(llr);
+          end
+          default: fail($sformatf("%s: unknown key '%s'", where, word));
+        endcase
+      end
+    endfunction
+  endclass
+
+  // Sparse memory of 128-byte beats. A beat never written reads as the
+  // poison byte inside rw regions and zero elsewhere, which is the same as
+  // filling the rw regions before memory.hex is loaded.
+  class gsic_memory;
+    beat_t           beats[longint unsigned];
+    region_t         regions[$];
+    logic [7:0]      poison;
+    write_record_t   write_log[$];
+
+    function void configure(gsic_setup setup);
+      regions = setup.regions;
+      poison  = setup.poison;
+    endfunction
+
+    function beat_t initial_beat(longint unsigned address);
+      beat_t           beat = '0;
+      longint unsigned first;
+      longint unsigned stop;
+      foreach (regions[r]) begin
+        if (!regions[r].writable) continue;
+        first = (regions[r].base > address) ? regions[r].base : address;
+        stop  = regions[r].base + regions[r].size;
+        if (stop > address + BEAT_BYTES) stop = address + BEAT_BYTES;
+        for (longint unsigned b = first; b < stop; b++) beat[8*(b-address)+:8] = poison;
+      end
+      return beat;
+    endfunction
+
+    function beat_t read_beat(longint unsigned address);
+      longint unsigned key = address >> BEAT_SHIFT;
+      if (beats.exists(key)) return beats[key];
+      return initial_beat(key << BEAT_SHIFT);
+    endfunction
+
+    function void write_beat(longint unsigned address, beat_t data, strobe_t strobe);
+      longint unsigned key = address >> BEAT_SHIFT;
+      beat_t           beat = read_beat(address);
+      for (int b = 0; b < BEAT_BYTES; b++) if (strobe[b]) beat[8*b+:8] = data[8*b+:8];
+      beats[key] = beat;
+    endfunction
+
+    // Writes by the block, kept for the scoreboard
+    function void log_write(longint unsigned address, strobe_t strobe, bit landed);
+      write_record_t record;
+      record.cycle   = cycle;
+      record.address = address;
+      record.strobe  = strobe;
+      record.landed  = landed;
+      write_log.push_back(record);
+    endfunction
+
+    function void block_write(longint unsigned address, beat_t data, strobe_t strobe);
+      write_beat(address, data, strobe);
+      log_write(address, strobe, 1);
+    endfunction
+
+    function logic [7:0] read_byte(longint unsigned address);
+      beat_t beat = read_beat(address);
+      return beat[8*(address%BEAT_BYTES)+:8];
+    endfunction
+
+    function void write_byte(longint unsigned address, logic [7:0] value);
+      beat_t   data = '0;
+      strobe_t strobe = '0;
+      data[8*(address%BEAT_BYTES)+:8] = value;
+      strobe[address%BEAT_BYTES] = 1'b1;
+      write_beat(address - address % BEAT_BYTES, data, strobe);
+    endfunction
+
+    // Every byte of [address, address + length) lies in a region that
+    // allows the access.
+    function bit covered(longint unsigned address, longint unsigned length, bit need_write);
+      longint unsigned position = address;
+      longint unsigned stop = address + length;
+      bit              moved;
+      while (position < stop) begin
+        moved = 0;
+        foreach (regions[r]) begin
+          if (need_write && !regions[r].writable) continue;
+          if (position >= regions[r].base && position < regions[r].base + regions[r].size) begin
+            position = regions[r].base + regions[r].size;
+            moved    = 1;
+          end
+        end
+        if (!moved) return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit touches_writable(longint unsigned address, longint unsigned length);
+      foreach (regions[r]) begin
+        if (regions[r].writable && address < regions[r].base + regions[r].size &&
+            regions[r].base < address + length)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    function void load_hex(string path);
+      int              fd;
+      int              count;
+      logic [63:0]     address;
+      beat_t           data;
+      string           line;
+      int unsigned     number = 0;
+      int unsigned     loaded = 0;
+      fd = $fopen(path, "r");
+      if (fd == 0) fail($sformatf("cannot open %s", path));
+      while (!$feof(fd)) begin
+        line = "";
+        if ($fgets(line, fd) == 0) break;
+        number++;
+        line = trim(line);
+        if (line == "" || line[0] == "#") continue;
+        count = $sscanf(line, "%h %h", address, data);
+        if (count != 2) fail($sformatf("memory.hex line %0d: expected 'ADDR DATA'", number));
+        if (address % BEAT_BYTES != 0)
+          fail($sformatf("memory.hex line %0d: address %h not beat aligned", number, address));
+        beats[address>>BEAT_SHIFT] = data;
+        loaded++;
+      end
+      $fclose(fd);
+      note($sformatf("memory.hex: %0d beats loaded", loaded));
+    endfunction
+  endclass
+
+  gsic_setup  setup;
+  gsic_expect expected;
+  gsic_memory memory;
+
+  function automatic logic [1:0] window_resp(ref error_window_t windows[$], input longint unsigned address);
+    foreach (windows[w]) begin
+      if (address >= windows[w].base && address < windows[w].base + windows[w].size) return windows[w].resp;
+    end
+    return 2'b00;
+  endfunction
+
+endpackage
