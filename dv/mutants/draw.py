@@ -1,0 +1,128 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults and append them to dv/mutants/table.tsv.
+
+Lines are drawn with shuf from a seeded random source, half from control
+logic and half from datapath lines, and each line's fault is the first
+operator of OPERATORS that applies, rotated by the row number. Rows already
+in the table are kept; a new draw only adds rows.
+"""
+import argparse
+import pathlib
+import re
+import subprocess
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+HEADER = "id\tfile\tline\tclass\toperator\told\tnew\ttest\n"
+
+# Unit of each RTL file prefix, and the test that should catch its faults
+UNIT_TESTS = [
+    ("gsic_regs", "unit-regs"),
+    ("gsic_wr", "unit-wr"),
+    ("gsic_rd", "unit-rd"),
+    ("gsic_array", "unit-array"),
+    ("gsic_sched", "unit-sched"),
+    ("gsic_buf", "top-sic_64x4_qpsk_prb2"),
+    ("gsic_ldl", "unit-engine"),
+    ("gsic_recip", "unit-engine"),
+    ("gsic_order", "unit-engine"),
+    ("gsic_sic", "unit-sic"),
+    ("gsic_llr", "unit-llr"),
+]
+
+OPERATORS = [
+    ("eq-to-ne", r" == ", " != "),
+    ("ne-to-eq", r" != ", " == "),
+    ("and-to-or", r" && ", " || "),
+    ("or-to-and", r" \|\| ", " && "),
+    ("lt-to-le", r" < ", " <= "),
+    ("ge-to-gt", r" >= ", " > "),
+    ("add-to-sub", r" \+ ", " - "),
+    ("sub-to-add", r" - ", " + "),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~", ""),
+    ("hold-register", r"(\w+)_reg <= \1_next;", r"\1_reg <= \1_reg;"),
+]
+
+CONTROL = re.compile(
+    r"\b(if|case|else)\b|state|valid|ready|done|start|free|full|last|count|ptr"
+    r"|busy|idle|err|flag|_en\b|pending|flush")
+SKIP = re.compile(
+    r"^\s*(//|`|module|endmodule|input|output|inout|wire|reg|localparam|parameter"
+    r"|function|endfunction|task|endtask|generate|endgenerate|genvar|integer|end\b"
+    r"|begin\b|\)|\.|assert|bind)")
+
+
+def unit_test(path):
+    for prefix, test in UNIT_TESTS:
+        if path.name.startswith(prefix):
+            return test
+    return None
+
+
+def candidates():
+    rows = {"control": [], "data": []}
+    for path in sorted((ROOT / "rtl").glob("gsic_*.v")):
+        if unit_test(path) is None:
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if SKIP.match(text) or not any(re.search(p, text) for _, p, _ in OPERATORS):
+                continue
+            kind = "control" if CONTROL.search(text) else "data"
+            rows[kind].append(f"{path.relative_to(ROOT)}:{number}")
+    return rows
+
+
+def shuffled(items, seed):
+    with tempfile.NamedTemporaryFile("w", suffix=".lst") as listing, \
+            tempfile.NamedTemporaryFile("wb") as source:
+        listing.write("\n".join(items) + "\n")
+        listing.flush()
+        source.write((str(seed) * 4096).encode())
+        source.flush()
+        out = subprocess.run(["shuf", f"--random-source={source.name}", listing.name],
+                             check=True, capture_output=True, text=True).stdout
+    return out.split()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=20261220)
+    args = parser.parse_args()
+
+    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
+    taken = {tuple(r.split("\t")[1:3]) for r in existing}
+    next_id = len(existing) + 1
+    pools = candidates()
+    new_rows = []
+    for kind in ("control", "data"):
+        want = args.count // 2 if kind == "control" else args.count - args.count // 2
+        for place in shuffled(pools[kind], args.seed):
+            if want == 0:
+                break
+            file_name, number = place.rsplit(":", 1)
+            if (file_name, number) in taken:
+                continue
+            text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+            usable = [op for op in OPERATORS if re.search(op[1], text)]
+            name, pattern, replacement = usable[next_id % len(usable)]
+            mutated = re.sub(pattern, replacement, text, count=1)
+            test = unit_test(pathlib.Path(file_name))
+            new_rows.append("\t".join([f"M{next_id:02d}", file_name, number, kind, name,
+                                       text.strip(), mutated.strip(), test]))
+            taken.add((file_name, number))
+            next_id += 1
+            want -= 1
+    with open(TABLE, "w") as table:
+        table.write(HEADER)
+        for row in existing + new_rows:
+            table.write(row + "\n")
+    print(f"{len(new_rows)} rows added, {len(existing) + len(new_rows)} in the table")
+
+
+if __name__ == "__main__":
+    main()

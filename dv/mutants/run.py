@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Apply each mutant of dv/mutants/table.tsv to a copy and run its test.
+
+These faults are deliberate test bugs. Each runs in its own copy under
+build/mutants/, never in the product tree. A mutant is killed when its test
+fails, including by the testbench's cycle watchdog; a build error or a
+wall-clock time-out is not a kill. Rows named in dv/mutants/waivers.txt may
+survive with the reason given there.
+"""
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+
+
+def waivers():
+    if not WAIVERS.exists():
+        return {}
+    rows = {}
+    for line in WAIVERS.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            name, _, reason = line.partition(" ")
+            rows[name] = reason
+    return rows
+
+
+def command(test):
+    if test.startswith("unit-"):
+        return ["make", "--no-print-directory", "BUILD=build", test]
+    return ["dv/tb/run_top.sh", test[len("top-"):], "1"]
+
+
+def run_one(row, out_dir, timeout):
+    ident, file_name, number, _, _, old, new, test = row
+    copy = out_dir / ident
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    for part in ("rtl", "dv", "Makefile"):
+        source = ROOT / part
+        if source.is_dir():
+            shutil.copytree(source, copy / part,
+                            ignore=shutil.ignore_patterns("__pycache__", "cases"))
+        else:
+            shutil.copy(source, copy / part)
+    (copy / "dv" / "tests" / "cases").mkdir(exist_ok=True)
+    target = copy / file_name
+    lines = target.read_text().splitlines()
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return ident, "line gone", test
+    indent = re.match(r"\s*", lines[index]).group(0)
+    lines[index] = indent + new
+    target.write_text("\n".join(lines) + "\n")
+    log = copy / "mutant.log"
+    try:
+        with open(log, "w") as out:
+            result = subprocess.run(command(test), cwd=copy, stdout=out,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return ident, "time-out (not a kill)", test
+    text = log.read_text(errors="replace")
+    if result.returncode == 0:
+        return ident, "survived", test
+    if re.search(r"FAIL \S+: build|%Error", text):
+        return ident, "build error (not a kill)", test
+    return ident, "killed", test
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--tests", default="", help="run only rows of these tests")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
+    chosen = set(args.tests.split())
+    if chosen:
+        rows = [r for r in rows if r[7] in chosen]
+    out_dir = ROOT / "build" / "mutants"
+    out_dir.mkdir(parents=True, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(lambda r: run_one(r, out_dir, args.timeout), rows))
+
+    waived = waivers()
+    bad = 0
+    for ident, verdict, test in results:
+        note = ""
+        if verdict != "killed":
+            if verdict == "survived" and ident in waived:
+                note = f"  waived: {waived[ident]}"
+            else:
+                bad += 1
+        print(f"{ident}  {verdict:26s} {test}{note}")
+    killed = sum(1 for _, v, _ in results if v == "killed")
+    print(f"mutants: {killed} passed, {len(results) - killed} failed")
+    if not results:
+        print("no mutant ran")
+        return 1
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
