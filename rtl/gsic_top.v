@@ -118,6 +118,7 @@ module gsic_top #(
   wire [                 CPL_W-1:0] cpl_req_data;
   wire                              cpl_rsp_valid;
   wire                              cpl_rsp_err;
+  wire [                       1:0] cpl_rsp_resp;
 
   // Bus idle for the queue-reset drain
   wire                              rd_idle;
@@ -321,6 +322,7 @@ module gsic_top #(
       .cpl_req_data  (cpl_req_data),
       .cpl_rsp_valid (cpl_rsp_valid),
       .cpl_rsp_err   (cpl_rsp_err),
+      .cpl_rsp_resp  (cpl_rsp_resp),
       .rd_idle       (rd_idle),
       .wr_idle       (wr_idle)
   );
@@ -722,7 +724,8 @@ module gsic_top #(
       .cpl_req_addr (cpl_req_addr),
       .cpl_req_data (cpl_req_data),
       .cpl_rsp_valid(cpl_rsp_valid),
-      .cpl_rsp_err  (cpl_rsp_err)
+      .cpl_rsp_err  (cpl_rsp_err),
+      .cpl_rsp_resp (cpl_rsp_resp)
   );
 
 endmodule

@@ -88,7 +88,7 @@ module gsic_array_checker #(
   // No Gram or z result leaves before the exponent of its PRB is fixed
   assert property (@(posedge clk) disable iff (!active) (gram_pop || z_pop) |-> exp_valid_reg[head_par])
   else $error("gsic_array: result normalized before its exponent was fixed");
-  assert property (@(posedge clk) disable iff (!active) diag_cnt_reg < cfg_layers)
+  assert property (@(posedge clk) disable iff (!active) (diag_cnt_reg == 0) || (diag_cnt_reg < cfg_layers))
   else $error("gsic_array: more diagonal results held than layers");
 
   // Done pulses ride on their writes

@@ -1,0 +1,145 @@
+// Bound assertions for gsic_wr.
+module gsic_wr_checker #(
+    parameter AXI_ADDR_W = 40
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  m_axi_awvalid,
+    input logic                  m_axi_awready,
+    input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [           7:0] m_axi_awlen,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic [        1023:0] m_axi_wdata,
+    input logic [         127:0] m_axi_wstrb,
+    input logic                  m_axi_wlast,
+    input logic                  m_axi_bready,
+    input logic                  flush,
+    input logic                  wr_idle,
+    input logic                  llr_ready,
+    input logic                  wr_done,
+    input logic                  cpl_req_ready,
+    input logic                  cpl_rsp_valid,
+    input logic                  beat_complete,
+    input logic                  beat_in_ready,
+    input logic                  beat_out_valid,
+    input logic                  fill_out_valid,
+    input logic [           2:0] fill_count,
+    input logic [           2:0] beat_count,
+    input logic                  wq_in_valid,
+    input logic                  wq_in_ready,
+    input logic                  wq_out_valid,
+    input logic [           3:0] wq_count,
+    input logic                  bq_in_ready,
+    input logic [           3:0] bq_count,
+    input logic                  w_is_cpl,
+    input logic [           2:0] pend_reg,
+    input logic [           3:0] llr_out_reg,
+    input logic                  cpl_busy_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // A burst presented in a cycle that does not continue a stalled one
+  logic aw_held;
+  always_ff @(posedge clk) aw_held <= rst_n && m_axi_awvalid && !m_axi_awready;
+  wire aw_new = m_axi_awvalid && !aw_held;
+
+  // Reset quiets every port
+  a_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready &&
+                   !llr_ready && !cpl_req_ready);
+
+  // Handshakes hold
+  a_aw_hold :
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
+  a_w_hold :
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  // Burst shape: aligned, at most 4 beats, inside one 4 KB page
+  a_aw_shape :
+  assert property (m_axi_awvalid |-> (m_axi_awaddr[6:0] == 7'd0) && (m_axi_awlen <= 8'd3) &&
+                   ({1'b0, m_axi_awaddr[11:7]} + m_axi_awlen[5:0] <= 6'd31));
+
+  // Flush stops new bursts and new inputs
+  a_flush_no_new_aw :
+  assert property (aw_new |-> !$past(flush));
+  a_flush_no_input :
+  assert property (flush |-> !llr_ready && !cpl_req_ready);
+
+  // Queues never overflow and W data is always present
+  a_beat_fifo_room :
+  assert property (beat_complete |-> beat_in_ready);
+  a_w_queue_room :
+  assert property (wq_in_valid |-> wq_in_ready && bq_in_ready);
+  a_w_within_b :
+  assert property (wq_count <= bq_count);
+  a_w_data_ready :
+  assert property (wq_out_valid && !w_is_cpl |-> beat_out_valid);
+  a_fill_lockstep :
+  assert property (fill_count == beat_count && fill_out_valid == beat_out_valid);
+  a_pending_in_fifo :
+  assert property (pend_reg <= beat_count);
+  a_llr_within_b :
+  assert property (llr_out_reg <= bq_count);
+
+  // Done and idle only with nothing owed
+  a_done_clean :
+  assert property (wr_done |-> llr_out_reg == 4'd0 && pend_reg == 3'd0);
+  a_idle_clean :
+  assert property (wr_idle |-> bq_count == 4'd0 && wq_count == 4'd0 && !m_axi_awvalid);
+  a_cpl_rsp_owed :
+  assert property (cpl_rsp_valid |-> $past(cpl_busy_reg) && !cpl_busy_reg);
+
+endmodule
+
+bind gsic_wr gsic_wr_checker #(
+    .AXI_ADDR_W(AXI_ADDR_W)
+) u_wr_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_awaddr  (m_axi_awaddr),
+    .m_axi_awlen   (m_axi_awlen),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_wdata   (m_axi_wdata),
+    .m_axi_wstrb   (m_axi_wstrb),
+    .m_axi_wlast   (m_axi_wlast),
+    .m_axi_bready  (m_axi_bready),
+    .flush         (flush),
+    .wr_idle       (wr_idle),
+    .llr_ready     (llr_ready),
+    .wr_done       (wr_done),
+    .cpl_req_ready (cpl_req_ready),
+    .cpl_rsp_valid (cpl_rsp_valid),
+    .beat_complete (beat_complete),
+    .beat_in_ready (beat_in_ready),
+    .beat_out_valid(beat_out_valid),
+    .fill_out_valid(fill_out_valid),
+    .fill_count    (fill_count),
+    .beat_count    (beat_count),
+    .wq_in_valid   (wq_in_valid),
+    .wq_in_ready   (wq_in_ready),
+    .wq_out_valid  (wq_out_valid),
+    .wq_count      (wq_count),
+    .bq_in_ready   (bq_in_ready),
+    .bq_count      (bq_count),
+    .w_is_cpl      (w_is_cpl),
+    .pend_reg      (pend_reg),
+    .llr_out_reg   (llr_out_reg),
+    .cpl_busy_reg  (cpl_busy_reg)
+);

@@ -1,0 +1,22 @@
+-f rtl/gsic.f
++incdir+rtl
+dv/tb/gsic_tb_pkg.sv
+dv/checkers/gsic_axi4_checker.sv
+dv/checkers/gsic_axil_checker.sv
+dv/checkers/gsic_top_bind.sv
+dv/checkers/gsic_regs_checker.sv
+dv/checkers/gsic_rd_checker.sv
+dv/checkers/gsic_wr_checker.sv
+dv/checkers/gsic_sched_checker.sv
+dv/checkers/gsic_buf_checker.sv
+dv/checkers/gsic_array_checker.sv
+dv/checkers/gsic_ldl_checker.sv
+dv/checkers/gsic_recip_checker.sv
+dv/checkers/gsic_order_checker.sv
+dv/checkers/gsic_sic_checker.sv
+dv/checkers/gsic_llr_checker.sv
+dv/tb/gsic_axi_mem.sv
+dv/tb/gsic_fw_model.sv
+dv/tb/gsic_slot_producer.sv
+dv/tb/gsic_scoreboard.sv
+dv/tb/gsic_tb_top.sv

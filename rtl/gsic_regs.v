@@ -1,0 +1,802 @@
+// Register block and job queue.
+// Descriptors are fetched in ring order through gsic_rd into a one-entry
+// prefetch slot, and the slot starts as the current job when a completion slot
+// is free. A finished job's entry goes to gsic_wr, and CPL_HEAD advances only on
+// its OKAY. A queue reset raises flush until both AXI masters are idle.
+module gsic_regs #(
+    parameter AXI_ADDR_W = 40
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    output wire [ 1:0] s_axil_bresp,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        irq,
+
+    output wire                  desc_req_valid,
+    input  wire                  desc_req_ready,
+    output wire [AXI_ADDR_W-1:0] desc_req_addr,
+    input  wire                  desc_rsp_valid,
+    input  wire                  desc_rsp_err,
+    input  wire [         511:0] desc_rsp_data,
+
+    output wire                  job_start,
+    output wire                  flush,
+    output wire [           3:0] cfg_op,
+    output wire [           1:0] cfg_ant,
+    output wire [           4:0] cfg_layers,
+    output wire [           8:0] cfg_prb_first,
+    output wire [           8:0] cfg_prb_count,
+    output wire [           3:0] cfg_nsym,
+    output wire [          31:0] cfg_qam,
+    output wire [          31:0] cfg_sigma2,
+    output wire [AXI_ADDR_W-1:0] cfg_y_addr,
+    output wire [          31:0] cfg_y_stride,
+    output wire [AXI_ADDR_W-1:0] cfg_h_addr,
+    output wire [          31:0] cfg_h_stride,
+    output wire [AXI_ADDR_W-1:0] cfg_llr_addr,
+    output wire [          15:0] cfg_rd_lead,
+
+    input wire        job_done,
+    input wire [ 3:0] job_status,
+    input wire [15:0] job_re_count,
+    input wire [ 8:0] job_fail_prb,
+
+    output wire                  cpl_req_valid,
+    input  wire                  cpl_req_ready,
+    output wire [AXI_ADDR_W-1:0] cpl_req_addr,
+    output wire [         127:0] cpl_req_data,
+    input  wire                  cpl_rsp_valid,
+    input  wire                  cpl_rsp_err,
+    input  wire [           1:0] cpl_rsp_resp,
+
+    input wire rd_idle,
+    input wire wr_idle
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gsic_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ADDR_HI_W = AXI_ADDR_W - 32;
+  localparam DESC_SHIFT = 6;
+  localparam CPL_SHIFT = 4;
+  localparam DESC_BASE_W = AXI_ADDR_W - DESC_SHIFT;
+  localparam CPL_BASE_W = AXI_ADDR_W - CPL_SHIFT;
+  localparam [RING_SIZE_W-1:0] RING_SIZE_MIN = 2;
+  localparam [RING_SIZE_W-1:0] RING_SIZE_MAX = RING_MAX;
+  localparam [CYCLE_W-1:0] CYCLE_MAX = {CYCLE_W{1'b1}};
+  localparam REG_WORD_LSB = 2;
+
+  // Current job states
+  localparam [1:0] JOB_NONE = 2'd0;
+  localparam [1:0] JOB_RUN = 2'd1;
+  localparam [1:0] JOB_END = 2'd2;
+
+  // Completion write states
+  localparam [1:0] CPL_IDLE = 2'd0;
+  localparam [1:0] CPL_REQ = 2'd1;
+  localparam [1:0] CPL_WAIT = 2'd2;
+
+  // Register interface from the AXI4-Lite front end
+  wire                              reg_wr_valid;
+  wire [AXIL_ADDR_W-1:REG_WORD_LSB] reg_wr_addr;
+  wire [           AXIL_DATA_W-1:0] reg_wr_data;
+  wire [                       3:0] reg_wr_strb;
+  wire [AXIL_ADDR_W-1:REG_WORD_LSB] reg_rd_addr;
+  reg  [           AXIL_DATA_W-1:0] reg_rd_data;
+
+  // Prefetch slot
+  wire                              slot_take;
+  wire                              slot_empty;
+  wire                              slot_checking;
+  wire                              slot_valid;
+  wire [              STATUS_W-1:0] slot_status;
+  wire [                       3:0] slot_op;
+  wire [            ANT_CODE_W-1:0] slot_ant;
+  wire [               LAYER_W-1:0] slot_layers;
+  wire [                NSYM_W-1:0] slot_nsym;
+  wire [                 PRB_W-1:0] slot_prb_first;
+  wire [                 PRB_W-1:0] slot_prb_count;
+  wire [            DESC_QAM_W-1:0] slot_qam;
+  wire [              SIGMA2_W-1:0] slot_sigma2;
+  wire [            AXI_ADDR_W-1:0] slot_y_addr;
+  wire [         DESC_STRIDE_W-1:0] slot_y_stride;
+  wire [            AXI_ADDR_W-1:0] slot_h_addr;
+  wire [         DESC_STRIDE_W-1:0] slot_h_stride;
+  wire [            AXI_ADDR_W-1:0] slot_llr_addr;
+  wire [                 TAG_W-1:0] slot_tag;
+
+  // Control and status registers
+  reg                               enable_reg;
+  reg                               enable_next;
+  reg                               qreset_reg;
+  reg                               qreset_next;
+  reg                               drain_seen_reg;
+  reg                               drain_seen_next;
+  reg  [                 IRQ_W-1:0] irq_status_reg;
+  reg  [                 IRQ_W-1:0] irq_status_next;
+  reg  [                 IRQ_W-1:0] irq_enable_reg;
+  reg  [                 IRQ_W-1:0] irq_enable_next;
+  reg  [                      15:0] rd_lead_reg;
+  reg  [                      15:0] rd_lead_next;
+  reg                               halted_reg;
+  reg                               halted_next;
+  reg                               fault_reg;
+  reg                               fault_next;
+  reg  [                       3:0] fault_cause_reg;
+  reg  [                       3:0] fault_cause_next;
+  reg  [            RING_IDX_W-1:0] fault_slot_reg;
+  reg  [            RING_IDX_W-1:0] fault_slot_next;
+  reg  [                       1:0] fault_resp_reg;
+  reg  [                       1:0] fault_resp_next;
+  reg  [            AXI_ADDR_W-1:0] fault_addr_reg;
+  reg  [            AXI_ADDR_W-1:0] fault_addr_next;
+  reg  [                      31:0] job_count_reg;
+  reg  [                      31:0] job_count_next;
+  reg  [               CYCLE_W-1:0] busy_cycles_reg;
+  reg  [               CYCLE_W-1:0] busy_cycles_next;
+
+  // Rings
+  reg  [           DESC_BASE_W-1:0] desc_base_reg;
+  reg  [           DESC_BASE_W-1:0] desc_base_next;
+  reg  [           RING_SIZE_W-1:0] desc_size_reg;
+  reg  [           RING_SIZE_W-1:0] desc_size_next;
+  reg  [            RING_IDX_W-1:0] desc_tail_reg;
+  reg  [            RING_IDX_W-1:0] desc_tail_next;
+  reg  [            RING_IDX_W-1:0] desc_head_reg;
+  reg  [            RING_IDX_W-1:0] desc_head_next;
+  reg  [            CPL_BASE_W-1:0] cpl_base_reg;
+  reg  [            CPL_BASE_W-1:0] cpl_base_next;
+  reg  [           RING_SIZE_W-1:0] cpl_size_reg;
+  reg  [           RING_SIZE_W-1:0] cpl_size_next;
+  reg  [            RING_IDX_W-1:0] cpl_tail_reg;
+  reg  [            RING_IDX_W-1:0] cpl_tail_next;
+  reg  [            RING_IDX_W-1:0] cpl_head_reg;
+  reg  [            RING_IDX_W-1:0] cpl_head_next;
+  reg                               phase_reg;
+  reg                               phase_next;
+
+  // Descriptor fetch
+  reg                               fetch_valid_reg;
+  reg                               fetch_valid_next;
+  reg  [            AXI_ADDR_W-1:0] fetch_addr_reg;
+  reg  [            AXI_ADDR_W-1:0] fetch_addr_next;
+  reg                               fetch_wait_reg;
+  reg                               fetch_wait_next;
+
+  // Current job
+  reg  [                       1:0] job_state_reg;
+  reg  [                       1:0] job_state_next;
+  reg                               job_start_reg;
+  reg                               job_start_next;
+  reg  [                 TAG_W-1:0] job_tag_reg;
+  reg  [                 TAG_W-1:0] job_tag_next;
+  reg  [            RING_IDX_W-1:0] job_index_reg;
+  reg  [            RING_IDX_W-1:0] job_index_next;
+  reg  [              STATUS_W-1:0] job_result_reg;
+  reg  [              STATUS_W-1:0] job_result_next;
+  reg  [                  RE_W-1:0] job_res_count_reg;
+  reg  [                  RE_W-1:0] job_res_count_next;
+  reg  [                 PRB_W-1:0] job_res_prb_reg;
+  reg  [                 PRB_W-1:0] job_res_prb_next;
+  reg  [               CYCLE_W-1:0] job_cycles_reg;
+  reg  [               CYCLE_W-1:0] job_cycles_next;
+
+  // Configuration of the running job
+  reg  [                       3:0] cfg_op_reg;
+  reg  [            ANT_CODE_W-1:0] cfg_ant_reg;
+  reg  [               LAYER_W-1:0] cfg_layers_reg;
+  reg  [                 PRB_W-1:0] cfg_prb_first_reg;
+  reg  [                 PRB_W-1:0] cfg_prb_count_reg;
+  reg  [                NSYM_W-1:0] cfg_nsym_reg;
+  reg  [            DESC_QAM_W-1:0] cfg_qam_reg;
+  reg  [              SIGMA2_W-1:0] cfg_sigma2_reg;
+  reg  [            AXI_ADDR_W-1:0] cfg_y_addr_reg;
+  reg  [         DESC_STRIDE_W-1:0] cfg_y_stride_reg;
+  reg  [            AXI_ADDR_W-1:0] cfg_h_addr_reg;
+  reg  [         DESC_STRIDE_W-1:0] cfg_h_stride_reg;
+  reg  [            AXI_ADDR_W-1:0] cfg_llr_addr_reg;
+  reg  [                      15:0] cfg_rd_lead_reg;
+
+  // Completion write
+  reg  [                       1:0] cpl_state_reg;
+  reg  [                       1:0] cpl_state_next;
+  reg  [            AXI_ADDR_W-1:0] cpl_addr_reg;
+  reg  [            AXI_ADDR_W-1:0] cpl_addr_next;
+  reg  [                 CPL_W-1:0] cpl_entry_reg;
+  reg  [                 CPL_W-1:0] cpl_entry_next;
+
+  gsic_regs_axil u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .reg_wr_valid  (reg_wr_valid),
+      .reg_wr_addr   (reg_wr_addr),
+      .reg_wr_data   (reg_wr_data),
+      .reg_wr_strb   (reg_wr_strb),
+      .reg_rd_addr   (reg_rd_addr),
+      .reg_rd_data   (reg_rd_data)
+  );
+
+  gsic_regs_desc #(
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_desc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (qreset_reg),
+      .desc_rsp_valid(desc_rsp_valid),
+      .desc_rsp_err  (desc_rsp_err),
+      .desc_rsp_data (desc_rsp_data),
+      .slot_take     (slot_take),
+      .slot_empty    (slot_empty),
+      .slot_checking (slot_checking),
+      .slot_valid    (slot_valid),
+      .slot_status   (slot_status),
+      .slot_op       (slot_op),
+      .slot_ant      (slot_ant),
+      .slot_layers   (slot_layers),
+      .slot_nsym     (slot_nsym),
+      .slot_prb_first(slot_prb_first),
+      .slot_prb_count(slot_prb_count),
+      .slot_qam      (slot_qam),
+      .slot_sigma2   (slot_sigma2),
+      .slot_y_addr   (slot_y_addr),
+      .slot_y_stride (slot_y_stride),
+      .slot_h_addr   (slot_h_addr),
+      .slot_h_stride (slot_h_stride),
+      .slot_llr_addr (slot_llr_addr),
+      .slot_tag      (slot_tag)
+  );
+
+  // Register writes, byte strobes merged into the old value
+  function [31:0] merge_bytes;
+    input [31:0] old_value;
+    input [31:0] new_value;
+    input [3:0] strb;
+    integer byte_index;
+    begin
+      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
+        merge_bytes[byte_index*8+:8] = strb[byte_index] ? new_value[byte_index*8+:8] :
+            old_value[byte_index*8+:8];
+      end
+    end
+  endfunction
+
+  // Ring index increment modulo the ring size
+  function [RING_IDX_W-1:0] ring_next;
+    input [RING_IDX_W-1:0] index;
+    input [RING_SIZE_W-1:0] size;
+    begin
+      if ({1'b0, index} == size - 1'b1) begin
+        ring_next = {RING_IDX_W{1'b0}};
+      end else begin
+        ring_next = index + 1'b1;
+      end
+    end
+  endfunction
+
+  wire [AXIL_ADDR_W-1:REG_WORD_LSB] wr_word = reg_wr_addr;
+  wire wr_ctrl = reg_wr_valid && (wr_word == REG_CTRL[AXIL_ADDR_W-1:REG_WORD_LSB]);
+  wire wr_irq_status = reg_wr_valid && (wr_word == REG_IRQ_STATUS[AXIL_ADDR_W-1:REG_WORD_LSB]);
+  wire wr_irq_enable = reg_wr_valid && (wr_word == REG_IRQ_ENABLE[AXIL_ADDR_W-1:REG_WORD_LSB]);
+  wire wr_rd_lead = reg_wr_valid && (wr_word == REG_RD_LEAD[AXIL_ADDR_W-1:REG_WORD_LSB]);
+  wire wr_desc_base_lo = reg_wr_valid && (wr_word == REG_DESC_BASE_LO[AXIL_ADDR_W-1:REG_WORD_LSB]);
+  wire wr_desc_base_hi = reg_wr_valid && (wr_word == REG_DESC_BASE_HI[AXIL_ADDR_W-1:REG_WORD_LSB]);
+  wire wr_desc_size = reg_wr_valid && (wr_word == REG_DESC_SIZE[AXIL_ADDR_W-1:REG_WORD_LSB]);
+  wire wr_desc_tail = reg_wr_valid && (wr_word == REG_DESC_TAIL[AXIL_ADDR_W-1:REG_WORD_LSB]);
+  wire wr_cpl_base_lo = reg_wr_valid && (wr_word == REG_CPL_BASE_LO[AXIL_ADDR_W-1:REG_WORD_LSB]);
+  wire wr_cpl_base_hi = reg_wr_valid && (wr_word == REG_CPL_BASE_HI[AXIL_ADDR_W-1:REG_WORD_LSB]);
+  wire wr_cpl_size = reg_wr_valid && (wr_word == REG_CPL_SIZE[AXIL_ADDR_W-1:REG_WORD_LSB]);
+  wire wr_cpl_tail = reg_wr_valid && (wr_word == REG_CPL_TAIL[AXIL_ADDR_W-1:REG_WORD_LSB]);
+
+  // Merged write values of the RW registers. Each register keeps only its
+  // own field of the merged word.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] ctrl_word = {30'd0, qreset_reg, enable_reg};
+  wire [31:0] ctrl_merged = merge_bytes(ctrl_word, reg_wr_data, reg_wr_strb);
+  wire [31:0] irq_enable_merged = merge_bytes(
+      {{(32 - IRQ_W) {1'b0}}, irq_enable_reg}, reg_wr_data, reg_wr_strb
+  );
+  wire [31:0] irq_clear = reg_wr_data & {{8{reg_wr_strb[3]}}, {8{reg_wr_strb[2]}},
+      {8{reg_wr_strb[1]}}, {8{reg_wr_strb[0]}}};
+  wire [31:0] rd_lead_merged = merge_bytes({16'd0, rd_lead_reg}, reg_wr_data, reg_wr_strb);
+  wire [31:0] desc_base_lo_merged = merge_bytes(
+      {desc_base_reg[31-DESC_SHIFT:0], {DESC_SHIFT{1'b0}}}, reg_wr_data, reg_wr_strb
+  );
+  wire [31:0] desc_base_hi_merged = merge_bytes(
+      {
+        {(64 - AXI_ADDR_W) {1'b0}}, desc_base_reg[DESC_BASE_W-1:32-DESC_SHIFT]
+      },
+      reg_wr_data,
+      reg_wr_strb
+  );
+  wire [31:0] desc_size_merged = merge_bytes(
+      {{(32 - RING_SIZE_W) {1'b0}}, desc_size_reg}, reg_wr_data, reg_wr_strb
+  );
+  wire [31:0] desc_tail_merged = merge_bytes(
+      {{(32 - RING_IDX_W) {1'b0}}, desc_tail_reg}, reg_wr_data, reg_wr_strb
+  );
+  wire [31:0] cpl_base_lo_merged = merge_bytes(
+      {cpl_base_reg[31-CPL_SHIFT:0], {CPL_SHIFT{1'b0}}}, reg_wr_data, reg_wr_strb
+  );
+  wire [31:0] cpl_base_hi_merged = merge_bytes(
+      {
+        {(64 - AXI_ADDR_W) {1'b0}}, cpl_base_reg[CPL_BASE_W-1:32-CPL_SHIFT]
+      },
+      reg_wr_data,
+      reg_wr_strb
+  );
+  wire [31:0] cpl_size_merged = merge_bytes(
+      {{(32 - RING_SIZE_W) {1'b0}}, cpl_size_reg}, reg_wr_data, reg_wr_strb
+  );
+  wire [31:0] cpl_tail_merged = merge_bytes(
+      {{(32 - RING_IDX_W) {1'b0}}, cpl_tail_reg}, reg_wr_data, reg_wr_strb
+  );
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [RING_SIZE_W-1:0] desc_size_value = desc_size_merged[RING_SIZE_W-1:0];
+  wire [RING_SIZE_W-1:0] cpl_size_value = cpl_size_merged[RING_SIZE_W-1:0];
+  wire desc_size_ok = (desc_size_value >= RING_SIZE_MIN) && (desc_size_value <= RING_SIZE_MAX);
+  wire cpl_size_ok = (cpl_size_value >= RING_SIZE_MIN) && (cpl_size_value <= RING_SIZE_MAX);
+  wire qreset_request = wr_ctrl && reg_wr_strb[0] && reg_wr_data[CTRL_QRESET_BIT] && !qreset_reg;
+
+  // A free completion slot must remain after the ones already reserved
+  wire cpl_reserved = (cpl_state_reg != CPL_IDLE);
+  wire [RING_SIZE_W:0] cpl_probe = {2'b00, cpl_head_reg} + {{RING_SIZE_W{1'b0}}, cpl_reserved} +
+      1'b1;
+  wire [RING_IDX_W-1:0] cpl_probe_wrap = cpl_probe[RING_IDX_W-1:0] - cpl_size_reg[RING_IDX_W-1:0];
+  wire cpl_probe_over = (cpl_probe >= {1'b0, cpl_size_reg});
+  wire [RING_IDX_W-1:0] cpl_probe_index = cpl_probe_over ? cpl_probe_wrap :
+      cpl_probe[RING_IDX_W-1:0];
+  wire cpl_slot_free = (cpl_probe_index != cpl_tail_reg);
+
+  // Queue decisions
+  wire run_ok = enable_reg && !halted_reg && !qreset_reg;
+  wire fetch_go = run_ok && slot_empty && !fetch_valid_reg && !fetch_wait_reg &&
+      (desc_tail_reg != desc_head_reg);
+  wire start_go = run_ok && slot_valid && (job_state_reg == JOB_NONE) && cpl_slot_free;
+  wire start_valid_job = start_go && (slot_status == ST_OK);
+  wire cpl_build = (job_state_reg == JOB_END) && (cpl_state_reg == CPL_IDLE) && !halted_reg &&
+      !qreset_reg;
+  wire fetch_take = desc_req_valid && desc_req_ready;
+  wire cpl_take = cpl_req_valid && cpl_req_ready;
+  wire cpl_back = cpl_rsp_valid && (cpl_state_reg == CPL_WAIT);
+  wire cpl_posted = cpl_back && !cpl_rsp_err && !qreset_reg;
+  wire cpl_failed = cpl_back && cpl_rsp_err && !qreset_reg;
+  wire job_finished = job_done && (job_state_reg == JOB_RUN) && !qreset_reg;
+  wire drain_clear = rd_idle && wr_idle && !fetch_wait_reg && (cpl_state_reg != CPL_WAIT);
+  wire qreset_finish = qreset_reg && drain_seen_reg && drain_clear;
+
+  assign slot_take = start_go;
+
+  // Ring steps
+  wire [RING_IDX_W-1:0] desc_head_step = ring_next(desc_head_reg, desc_size_reg);
+  wire [RING_IDX_W-1:0] cpl_head_step = ring_next(cpl_head_reg, cpl_size_reg);
+
+  // Status bits
+  wire busy = (job_state_reg == JOB_RUN) || ((job_state_reg == JOB_END) && !halted_reg) ||
+      fetch_valid_reg || fetch_wait_reg || slot_checking || (cpl_state_reg != CPL_IDLE);
+  wire idle = (job_state_reg == JOB_NONE) && !fetch_valid_reg && !fetch_wait_reg &&
+      !slot_checking && (cpl_state_reg == CPL_IDLE) && rd_idle && wr_idle && !qreset_reg;
+
+  always @* begin
+    enable_next        = enable_reg;
+    qreset_next        = qreset_reg;
+    drain_seen_next    = 1'b0;
+    irq_status_next    = irq_status_reg;
+    irq_enable_next    = irq_enable_reg;
+    rd_lead_next       = rd_lead_reg;
+    halted_next        = halted_reg;
+    fault_next         = fault_reg;
+    fault_cause_next   = fault_cause_reg;
+    fault_slot_next    = fault_slot_reg;
+    fault_resp_next    = fault_resp_reg;
+    fault_addr_next    = fault_addr_reg;
+    job_count_next     = job_count_reg;
+    busy_cycles_next   = busy_cycles_reg;
+    desc_base_next     = desc_base_reg;
+    desc_size_next     = desc_size_reg;
+    desc_tail_next     = desc_tail_reg;
+    desc_head_next     = desc_head_reg;
+    cpl_base_next      = cpl_base_reg;
+    cpl_size_next      = cpl_size_reg;
+    cpl_tail_next      = cpl_tail_reg;
+    cpl_head_next      = cpl_head_reg;
+    phase_next         = phase_reg;
+    fetch_valid_next   = fetch_valid_reg;
+    fetch_addr_next    = fetch_addr_reg;
+    fetch_wait_next    = fetch_wait_reg;
+    job_state_next     = job_state_reg;
+    job_start_next     = 1'b0;
+    job_tag_next       = job_tag_reg;
+    job_index_next     = job_index_reg;
+    job_result_next    = job_result_reg;
+    job_res_count_next = job_res_count_reg;
+    job_res_prb_next   = job_res_prb_reg;
+    job_cycles_next    = job_cycles_reg;
+    cpl_state_next     = cpl_state_reg;
+    cpl_addr_next      = cpl_addr_reg;
+    cpl_entry_next     = cpl_entry_reg;
+
+    // Firmware writes
+    if (wr_ctrl) begin
+      enable_next = ctrl_merged[CTRL_ENABLE_BIT];
+    end
+    if (qreset_request) begin
+      qreset_next = 1'b1;
+    end
+    if (wr_irq_status) begin
+      irq_status_next = irq_status_reg & ~irq_clear[IRQ_W-1:0];
+    end
+    if (wr_irq_enable) begin
+      irq_enable_next = irq_enable_merged[IRQ_W-1:0];
+    end
+    if (wr_rd_lead) begin
+      rd_lead_next = rd_lead_merged[15:0];
+    end
+    if (wr_desc_base_lo) begin
+      desc_base_next[31-DESC_SHIFT:0] = desc_base_lo_merged[31:DESC_SHIFT];
+    end
+    if (wr_desc_base_hi) begin
+      desc_base_next[DESC_BASE_W-1:32-DESC_SHIFT] = desc_base_hi_merged[ADDR_HI_W-1:0];
+    end
+    if (wr_desc_size && desc_size_ok) begin
+      desc_size_next = desc_size_value;
+    end
+    if (wr_desc_tail && !qreset_reg) begin
+      desc_tail_next = desc_tail_merged[RING_IDX_W-1:0];
+    end
+    if (wr_cpl_base_lo) begin
+      cpl_base_next[31-CPL_SHIFT:0] = cpl_base_lo_merged[31:CPL_SHIFT];
+    end
+    if (wr_cpl_base_hi) begin
+      cpl_base_next[CPL_BASE_W-1:32-CPL_SHIFT] = cpl_base_hi_merged[ADDR_HI_W-1:0];
+    end
+    if (wr_cpl_size && cpl_size_ok) begin
+      cpl_size_next = cpl_size_value;
+    end
+    if (wr_cpl_tail && !qreset_reg) begin
+      cpl_tail_next = cpl_tail_merged[RING_IDX_W-1:0];
+    end
+
+    // Descriptor fetch, one in flight; flush withdraws a request not yet taken
+    if (fetch_take) begin
+      fetch_valid_next = 1'b0;
+      fetch_wait_next  = 1'b1;
+    end
+    if (fetch_go) begin
+      fetch_valid_next = 1'b1;
+      fetch_addr_next = {
+        desc_base_reg + {{(DESC_BASE_W - RING_IDX_W) {1'b0}}, desc_head_reg}, {DESC_SHIFT{1'b0}}
+      };
+    end
+    if (desc_rsp_valid) begin
+      fetch_wait_next = 1'b0;
+    end
+    if (qreset_reg) begin
+      fetch_valid_next = 1'b0;
+    end
+
+    // Job start; a rejected descriptor ends at once
+    if (start_go) begin
+      desc_head_next  = desc_head_step;
+      job_tag_next    = slot_tag;
+      job_index_next  = desc_head_reg;
+      job_cycles_next = {CYCLE_W{1'b0}};
+      if (start_valid_job) begin
+        job_state_next = JOB_RUN;
+        job_start_next = 1'b1;
+      end else begin
+        job_state_next     = JOB_END;
+        job_result_next    = slot_status;
+        job_res_count_next = {RE_W{1'b0}};
+        job_res_prb_next   = {PRB_W{1'b0}};
+      end
+    end
+
+    // Running job
+    if ((job_state_reg == JOB_RUN) && (job_cycles_reg != CYCLE_MAX)) begin
+      job_cycles_next = job_cycles_reg + 1'b1;
+    end
+    if (job_finished) begin
+      job_state_next     = JOB_END;
+      job_result_next    = job_status;
+      job_res_count_next = job_re_count;
+      job_res_prb_next   = (job_status == ST_ERR_RD) ? job_fail_prb : {PRB_W{1'b0}};
+      job_cycles_next    = job_cycles_reg;
+    end
+
+    // Completion entry into the ring slot at CPL_HEAD
+    if (cpl_build) begin
+      job_state_next = JOB_NONE;
+      cpl_state_next = CPL_REQ;
+      cpl_addr_next = {
+        cpl_base_reg + {{(CPL_BASE_W - RING_IDX_W) {1'b0}}, cpl_head_reg}, {CPL_SHIFT{1'b0}}
+      };
+      cpl_entry_next = {CPL_W{1'b0}};
+      cpl_entry_next[CPL_TAG_LSB+:TAG_W] = job_tag_reg;
+      cpl_entry_next[CPL_STATUS_LSB+:STATUS_W] = job_result_reg;
+      cpl_entry_next[CPL_INDEX_LSB+:RING_IDX_W] = job_index_reg;
+      cpl_entry_next[CPL_PHASE_LSB] = phase_reg;
+      cpl_entry_next[CPL_RE_COUNT_LSB+:RE_W] = job_res_count_reg;
+      cpl_entry_next[CPL_FAIL_PRB_LSB+:PRB_W] = job_res_prb_reg;
+      cpl_entry_next[CPL_CYCLES_LSB+:CYCLE_W] = job_cycles_reg;
+    end
+    if (cpl_take) begin
+      cpl_state_next = CPL_WAIT;
+    end
+    if (cpl_back) begin
+      cpl_state_next = CPL_IDLE;
+    end
+    if (cpl_posted) begin
+      cpl_head_next = cpl_head_step;
+      if (cpl_head_step == {RING_IDX_W{1'b0}}) begin
+        phase_next = !phase_reg;
+      end
+      job_count_next = job_count_reg + 1'b1;
+      irq_status_next[IRQ_CPL_BIT] = 1'b1;
+    end
+    if (cpl_failed) begin
+      halted_next = 1'b1;
+      fault_next = 1'b1;
+      fault_cause_next = FAULT_CPL_WRITE;
+      fault_slot_next = cpl_head_reg;
+      fault_resp_next = cpl_rsp_resp;
+      fault_addr_next = cpl_addr_reg;
+      irq_status_next[IRQ_FAULT_BIT] = 1'b1;
+    end
+
+    if (busy && (busy_cycles_reg != CYCLE_MAX)) begin
+      busy_cycles_next = busy_cycles_reg + 1'b1;
+    end
+
+    // Queue reset drain and restart
+    if (qreset_reg) begin
+      drain_seen_next = drain_clear;
+      if (cpl_state_reg == CPL_REQ) begin
+        cpl_state_next = CPL_IDLE;
+      end
+    end
+    if (qreset_finish) begin
+      qreset_next                   = 1'b0;
+      drain_seen_next               = 1'b0;
+      desc_head_next                = {RING_IDX_W{1'b0}};
+      desc_tail_next                = {RING_IDX_W{1'b0}};
+      cpl_head_next                 = {RING_IDX_W{1'b0}};
+      cpl_tail_next                 = {RING_IDX_W{1'b0}};
+      phase_next                    = 1'b1;
+      halted_next                   = 1'b0;
+      fault_next                    = 1'b0;
+      fault_cause_next              = 4'd0;
+      fault_slot_next               = {RING_IDX_W{1'b0}};
+      fault_resp_next               = RESP_OKAY;
+      fault_addr_next               = {AXI_ADDR_W{1'b0}};
+      job_count_next                = 32'd0;
+      job_state_next                = JOB_NONE;
+      cpl_state_next                = CPL_IDLE;
+      irq_status_next[IRQ_IDLE_BIT] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg        <= 1'b0;
+      qreset_reg        <= 1'b0;
+      drain_seen_reg    <= 1'b0;
+      irq_status_reg    <= {IRQ_W{1'b0}};
+      irq_enable_reg    <= {IRQ_W{1'b0}};
+      rd_lead_reg       <= RD_LEAD_DEFAULT;
+      halted_reg        <= 1'b0;
+      fault_reg         <= 1'b0;
+      fault_cause_reg   <= 4'd0;
+      fault_slot_reg    <= {RING_IDX_W{1'b0}};
+      fault_resp_reg    <= RESP_OKAY;
+      fault_addr_reg    <= {AXI_ADDR_W{1'b0}};
+      job_count_reg     <= 32'd0;
+      busy_cycles_reg   <= {CYCLE_W{1'b0}};
+      desc_base_reg     <= {DESC_BASE_W{1'b0}};
+      desc_size_reg     <= RING_SIZE_MAX;
+      desc_tail_reg     <= {RING_IDX_W{1'b0}};
+      desc_head_reg     <= {RING_IDX_W{1'b0}};
+      cpl_base_reg      <= {CPL_BASE_W{1'b0}};
+      cpl_size_reg      <= RING_SIZE_MAX;
+      cpl_tail_reg      <= {RING_IDX_W{1'b0}};
+      cpl_head_reg      <= {RING_IDX_W{1'b0}};
+      phase_reg         <= 1'b1;
+      fetch_valid_reg   <= 1'b0;
+      fetch_addr_reg    <= {AXI_ADDR_W{1'b0}};
+      fetch_wait_reg    <= 1'b0;
+      job_state_reg     <= JOB_NONE;
+      job_start_reg     <= 1'b0;
+      job_tag_reg       <= {TAG_W{1'b0}};
+      job_index_reg     <= {RING_IDX_W{1'b0}};
+      job_result_reg    <= ST_OK;
+      job_res_count_reg <= {RE_W{1'b0}};
+      job_res_prb_reg   <= {PRB_W{1'b0}};
+      job_cycles_reg    <= {CYCLE_W{1'b0}};
+      cpl_state_reg     <= CPL_IDLE;
+      cpl_addr_reg      <= {AXI_ADDR_W{1'b0}};
+      cpl_entry_reg     <= {CPL_W{1'b0}};
+    end else begin
+      enable_reg        <= enable_next;
+      qreset_reg        <= qreset_next;
+      drain_seen_reg    <= drain_seen_next;
+      irq_status_reg    <= irq_status_next;
+      irq_enable_reg    <= irq_enable_next;
+      rd_lead_reg       <= rd_lead_next;
+      halted_reg        <= halted_next;
+      fault_reg         <= fault_next;
+      fault_cause_reg   <= fault_cause_next;
+      fault_slot_reg    <= fault_slot_next;
+      fault_resp_reg    <= fault_resp_next;
+      fault_addr_reg    <= fault_addr_next;
+      job_count_reg     <= job_count_next;
+      busy_cycles_reg   <= busy_cycles_next;
+      desc_base_reg     <= desc_base_next;
+      desc_size_reg     <= desc_size_next;
+      desc_tail_reg     <= desc_tail_next;
+      desc_head_reg     <= desc_head_next;
+      cpl_base_reg      <= cpl_base_next;
+      cpl_size_reg      <= cpl_size_next;
+      cpl_tail_reg      <= cpl_tail_next;
+      cpl_head_reg      <= cpl_head_next;
+      phase_reg         <= phase_next;
+      fetch_valid_reg   <= fetch_valid_next;
+      fetch_addr_reg    <= fetch_addr_next;
+      fetch_wait_reg    <= fetch_wait_next;
+      job_state_reg     <= job_state_next;
+      job_start_reg     <= job_start_next;
+      job_tag_reg       <= job_tag_next;
+      job_index_reg     <= job_index_next;
+      job_result_reg    <= job_result_next;
+      job_res_count_reg <= job_res_count_next;
+      job_res_prb_reg   <= job_res_prb_next;
+      job_cycles_reg    <= job_cycles_next;
+      cpl_state_reg     <= cpl_state_next;
+      cpl_addr_reg      <= cpl_addr_next;
+      cpl_entry_reg     <= cpl_entry_next;
+    end
+  end
+
+  // Job configuration, loaded when a valid job starts
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_op_reg        <= OP_SIC;
+      cfg_ant_reg       <= ANT_64;
+      cfg_layers_reg    <= {LAYER_W{1'b0}};
+      cfg_prb_first_reg <= {PRB_W{1'b0}};
+      cfg_prb_count_reg <= {PRB_W{1'b0}};
+      cfg_nsym_reg      <= {NSYM_W{1'b0}};
+      cfg_qam_reg       <= {DESC_QAM_W{1'b0}};
+      cfg_sigma2_reg    <= {SIGMA2_W{1'b0}};
+      cfg_y_addr_reg    <= {AXI_ADDR_W{1'b0}};
+      cfg_y_stride_reg  <= {DESC_STRIDE_W{1'b0}};
+      cfg_h_addr_reg    <= {AXI_ADDR_W{1'b0}};
+      cfg_h_stride_reg  <= {DESC_STRIDE_W{1'b0}};
+      cfg_llr_addr_reg  <= {AXI_ADDR_W{1'b0}};
+      cfg_rd_lead_reg   <= RD_LEAD_DEFAULT;
+    end else if (start_valid_job) begin
+      cfg_op_reg        <= slot_op;
+      cfg_ant_reg       <= slot_ant;
+      cfg_layers_reg    <= slot_layers;
+      cfg_prb_first_reg <= slot_prb_first;
+      cfg_prb_count_reg <= slot_prb_count;
+      cfg_nsym_reg      <= slot_nsym;
+      cfg_qam_reg       <= slot_qam;
+      cfg_sigma2_reg    <= slot_sigma2;
+      cfg_y_addr_reg    <= slot_y_addr;
+      cfg_y_stride_reg  <= slot_y_stride;
+      cfg_h_addr_reg    <= slot_h_addr;
+      cfg_h_stride_reg  <= slot_h_stride;
+      cfg_llr_addr_reg  <= slot_llr_addr;
+      cfg_rd_lead_reg   <= rd_lead_reg;
+    end
+  end
+
+  // Register reads
+  wire [AXIL_ADDR_W-1:REG_WORD_LSB] rd_word = reg_rd_addr;
+  always @* begin
+    reg_rd_data = 32'd0;
+    case (rd_word)
+      REG_ID[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = GSIC_ID;
+      REG_VERSION[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = GSIC_VERSION;
+      REG_CTRL[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = ctrl_word;
+      REG_STATUS[AXIL_ADDR_W-1:REG_WORD_LSB]: begin
+        reg_rd_data[STATUS_BUSY_BIT]   = busy;
+        reg_rd_data[STATUS_IDLE_BIT]   = idle;
+        reg_rd_data[STATUS_HALTED_BIT] = halted_reg;
+        reg_rd_data[STATUS_FAULT_BIT]  = fault_reg;
+      end
+      REG_IRQ_STATUS[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[IRQ_W-1:0] = irq_status_reg;
+      REG_IRQ_ENABLE[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[IRQ_W-1:0] = irq_enable_reg;
+      REG_RD_LEAD[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[15:0] = rd_lead_reg;
+      REG_DESC_BASE_LO[AXIL_ADDR_W-1:REG_WORD_LSB]:
+      reg_rd_data = {desc_base_reg[31-DESC_SHIFT:0], {DESC_SHIFT{1'b0}}};
+      REG_DESC_BASE_HI[AXIL_ADDR_W-1:REG_WORD_LSB]:
+      reg_rd_data[ADDR_HI_W-1:0] = desc_base_reg[DESC_BASE_W-1:32-DESC_SHIFT];
+      REG_DESC_SIZE[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_SIZE_W-1:0] = desc_size_reg;
+      REG_DESC_TAIL[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_IDX_W-1:0] = desc_tail_reg;
+      REG_DESC_HEAD[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_IDX_W-1:0] = desc_head_reg;
+      REG_CPL_BASE_LO[AXIL_ADDR_W-1:REG_WORD_LSB]:
+      reg_rd_data = {cpl_base_reg[31-CPL_SHIFT:0], {CPL_SHIFT{1'b0}}};
+      REG_CPL_BASE_HI[AXIL_ADDR_W-1:REG_WORD_LSB]:
+      reg_rd_data[ADDR_HI_W-1:0] = cpl_base_reg[CPL_BASE_W-1:32-CPL_SHIFT];
+      REG_CPL_SIZE[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_SIZE_W-1:0] = cpl_size_reg;
+      REG_CPL_HEAD[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_IDX_W-1:0] = cpl_head_reg;
+      REG_CPL_TAIL[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_IDX_W-1:0] = cpl_tail_reg;
+      REG_FAULT_INFO[AXIL_ADDR_W-1:REG_WORD_LSB]: begin
+        reg_rd_data[3:0]   = fault_cause_reg;
+        reg_rd_data[15:8]  = fault_slot_reg;
+        reg_rd_data[17:16] = fault_resp_reg;
+      end
+      REG_FAULT_ADDR_LO[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = fault_addr_reg[31:0];
+      REG_FAULT_ADDR_HI[AXIL_ADDR_W-1:REG_WORD_LSB]:
+      reg_rd_data[ADDR_HI_W-1:0] = fault_addr_reg[AXI_ADDR_W-1:32];
+      REG_JOB_COUNT[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = job_count_reg;
+      REG_BUSY_CYCLES[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = busy_cycles_reg;
+      default: reg_rd_data = 32'd0;
+    endcase
+  end
+
+  // Outputs
+  assign irq            = rst_n && |(irq_status_reg & irq_enable_reg);
+  assign flush          = qreset_reg;
+  assign desc_req_valid = rst_n && fetch_valid_reg && !qreset_reg;
+  assign desc_req_addr  = fetch_addr_reg;
+  assign job_start      = rst_n && job_start_reg && !qreset_reg;
+  assign cfg_op         = cfg_op_reg;
+  assign cfg_ant        = cfg_ant_reg;
+  assign cfg_layers     = cfg_layers_reg;
+  assign cfg_prb_first  = cfg_prb_first_reg;
+  assign cfg_prb_count  = cfg_prb_count_reg;
+  assign cfg_nsym       = cfg_nsym_reg;
+  assign cfg_qam        = cfg_qam_reg;
+  assign cfg_sigma2     = cfg_sigma2_reg;
+  assign cfg_y_addr     = cfg_y_addr_reg;
+  assign cfg_y_stride   = cfg_y_stride_reg;
+  assign cfg_h_addr     = cfg_h_addr_reg;
+  assign cfg_h_stride   = cfg_h_stride_reg;
+  assign cfg_llr_addr   = cfg_llr_addr_reg;
+  assign cfg_rd_lead    = cfg_rd_lead_reg;
+  assign cpl_req_valid  = rst_n && (cpl_state_reg == CPL_REQ) && !qreset_reg;
+  assign cpl_req_addr   = cpl_addr_reg;
+  assign cpl_req_data   = cpl_entry_reg;
+
+endmodule
