@@ -14,7 +14,8 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
-HEADER = "id\tfile\tline\tclass\toperator\told\tnew\ttest\n"
+HEADER = ("# Deliberate test bugs: one-line RTL faults, each applied to a copy by run.py\n"
+          "id\tfile\tline\tclass\toperator\told\tnew\ttest\n")
 
 # Unit of each RTL file prefix, and the test that should catch its faults
 UNIT_TESTS = [
@@ -23,9 +24,9 @@ UNIT_TESTS = [
     ("gsic_rd", "unit-rd"),
     ("gsic_array", "unit-array"),
     ("gsic_sched", "unit-sched"),
-    ("gsic_buf", "top-sic_64x4_qpsk_prb2"),
+    ("gsic_buf", "unit-buf"),
     ("gsic_ldl", "unit-engine"),
-    ("gsic_recip", "unit-engine"),
+    ("gsic_recip", "unit-recip"),
     ("gsic_order", "unit-engine"),
     ("gsic_sic", "unit-sic"),
     ("gsic_llr", "unit-llr"),
@@ -94,9 +95,12 @@ def main():
     parser.add_argument("--seed", type=int, default=20261220)
     args = parser.parse_args()
 
-    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
+    existing = []
+    if TABLE.exists():
+        existing = [r for r in TABLE.read_text().splitlines()
+                    if r and not r.startswith(("#", "id\t"))]
     taken = {tuple(r.split("\t")[1:3]) for r in existing}
-    next_id = len(existing) + 1
+    next_id = max([int(r.split("\t")[0][1:]) for r in existing], default=0) + 1
     pools = candidates()
     new_rows = []
     for kind in ("control", "data"):

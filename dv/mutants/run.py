@@ -69,7 +69,7 @@ def run_one(row, out_dir, timeout):
     text = log.read_text(errors="replace")
     if result.returncode == 0:
         return ident, "survived", test
-    if re.search(r"FAIL \S+: build|%Error", text):
+    if re.search(r"FAIL \S+: build$|FAIL \S+: testbench build failed", text, re.M):
         return ident, "build error (not a kill)", test
     return ident, "killed", test
 
@@ -81,7 +81,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()
+            if line and not line.startswith(("#", "id\t"))]
     chosen = set(args.tests.split())
     if chosen:
         rows = [r for r in rows if r[7] in chosen]
