@@ -12,7 +12,7 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt 2>/dev/null)
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint elab test test-model accuracy synth mutants clean
+.PHONY: all lint elab test test-model accuracy synth pnr mutants clean
 
 all: lint elab test
 
@@ -64,6 +64,25 @@ synth:
 		!done && / memory bits/ {all += $$1; if (ram) wrapped += $$1} \
 		END {print "RAM wrapper bits: " wrapped; print "all storage-array bits: " all}' \
 		build/syn/mem_stat.txt
+
+# Layout of one unit (release step, outside the per-landing CI)
+PNR_UNIT ?= gsic_regs
+PNR_PARAMS ?=
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_REPORT = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base/gsic_signoff.txt
+
+# One unit through OpenROAD-flow-scripts, from a private copy of rtl/
+pnr:
+	@test -n "$$FLOW_HOME" || { echo "FAIL pnr $(PNR_UNIT): FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_DIR)/src/$(PNR_UNIT) $(PNR_DIR)/{logs,objects,reports,results}/asap7/$(PNR_UNIT)
+	mkdir -p $(PNR_DIR)/src/$(PNR_UNIT)
+	cp -r rtl $(PNR_DIR)/src/$(PNR_UNIT)/
+	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
+		PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_BUILD=$(PNR_DIR) \
+		NUM_CORES=$(JOBS) > $(PNR_DIR)/$(PNR_UNIT).log 2>&1 || \
+		{ tail -20 $(PNR_DIR)/$(PNR_UNIT).log; echo "FAIL pnr $(PNR_UNIT): flow stopped"; exit 1; }
+	@cat $(PNR_REPORT)
+	@tail -1 $(PNR_REPORT) | grep -q '^PASS' || { echo "FAIL pnr $(PNR_UNIT)"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

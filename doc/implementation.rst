@@ -1,0 +1,245 @@
+Grenaa-SIC implementation
+=========================
+
+The block is implemented in ASAP7 with a single 384 MHz clock (period
+2,604 ps). We measure it in two ways. ``make synth`` reads the full-size
+block with Yosys and counts the multipliers and the storage that the area
+targets are written against. ``make pnr`` takes one unit at a time through
+OpenROAD-flow-scripts to routed layout and times it at the slow and fast
+corners, because the whole block is far too large for one layout run on our
+machines.
+
+Synthesis
+---------
+
+``make synth`` runs Yosys on the full-size ``gsic_top`` (64 antenna lanes,
+16 layers) from the file list ``rtl/gsic.f``. It elaborates, flattens and
+runs the word-level optimizations up to and including width reduction, and
+stops before ``alumacc``, which would fold every multiplier into a generic
+multiply-accumulate cell. Every remaining ``$mul`` cell is then a real
+multiplier with its final operand widths, and one counts against the target
+when either operand is wider than 8 bits. Constant multipliers are written
+as shifts and adds, so they never reach this count.
+
+Storage is counted from the ``memory bits`` of Yosys ``stat`` per module,
+before flattening. We give the bits of the RAM wrappers (``gsic_ram_sp`` and
+``gsic_ram_1r1w``) and the bits of every array that Yosys sees as a memory.
+The second figure also covers the flop arrays of FIFOs and pipelines and a
+few constant tables.
+
+.. list-table:: Full-size synthesis (``make synth``)
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Result
+     - Target
+   * - ``$mul`` cells with an operand wider than 8 bits
+     - 294
+     - at most 300
+   * - ``$mul`` cells of any width
+     - 296
+     -
+   * - Bits behind the RAM wrappers
+     - 144,160
+     - at most 160 kbit
+   * - Bits of every array Yosys sees as a memory
+     - 177,556
+     -
+
+The wide multipliers are exactly the ones the plan budgets for. The two
+narrow ones are 4-bit index products in ``gsic_ldl`` and ``gsic_ldl_pipe``.
+
+.. list-table:: Multipliers wider than 8x8
+   :header-rows: 1
+   :widths: 30 30 20
+
+   * - Source
+     - Operands
+     - Count
+   * - ``gsic_array_lane``
+     - 16 x 17
+     - 192
+   * - ``gsic_ldl_lane``
+     - 18 x 19
+     - 48
+   * - ``gsic_sic_loop``
+     - 18 x 19
+     - 48
+   * - ``gsic_recip``
+     - 18 x 18 (2), 18 x 10, 10 x 17
+     - 4
+   * - ``gsic_llr``
+     - 19 x 12
+     - 2
+
+.. list-table:: Largest storage arrays
+   :header-rows: 1
+   :widths: 45 25 15
+
+   * - Array
+     - Shape
+     - Bits
+   * - H banks (``gsic_buf``), 4 segments
+     - 4 x 16 x 1024
+     - 65,536
+   * - y landing RAM (``gsic_rd``)
+     - 24 x 1024
+     - 24,576
+   * - Coefficient sets (``gsic_buf``)
+     - 2 x 16 x 576
+     - 18,432
+   * - Reorder buffer (``gsic_sic``)
+     - 512 x 24
+     - 12,288
+   * - z fill group (``gsic_buf``)
+     - 16 x 16 x 36
+     - 9,216
+   * - P working rows (``gsic_ldl``)
+     - 16 x 16 x 36
+     - 9,216
+   * - Gram store (``gsic_buf``)
+     - 136 x 36
+     - 4,896
+   * - LLR beat FIFO, flops (``gsic_wr``)
+     - 4 x 1024
+     - 4,096
+   * - y output beats, flops (``gsic_rd``)
+     - 4 x 1024
+     - 4,096
+
+The first seven rows are the RAM wrappers. The remaining 25,000 bits or so
+are small flop arrays (pipeline stages, FIFOs, per-layer scalars) and
+constant tables. Note that the circulating z group of ``gsic_sic``
+(9,216 bits) is a flop vector and does not appear in either count.
+
+Layout
+------
+
+``make pnr PNR_UNIT=<unit>`` copies ``rtl/`` into the build folder, so that
+edits in the tree cannot change a run underway, and runs the stock
+OpenROAD-flow-scripts flow on that unit from ``syn/orfs/config.mk`` and
+``syn/orfs/constraint.sdc``. One config and one SDC serve every unit. A
+reduced-size build passes its top parameters in ``PNR_PARAMS`` (for example
+``PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"``). The flow runs on two threads.
+
+Synthesis reads the RTL with the slang frontend and defines
+``GSIC_SYNTH_MACROS``. Optimization uses the slow corner (WC) and both the
+slow and the fast corner (BC) are timed. The clock and the port budget are
+the same for every unit. A unit's ports face another unit's logic, so we
+give the far side 30% of the period on max paths, and the min delays stand
+for a flop that drives or captures the port directly.
+
+.. list-table:: Constraints
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Item
+     - Value
+   * - Clock ``clk``
+     - 2,604 ps
+   * - Input delay, max and min
+     - 781 ps and 40 ps
+   * - Output delay, max and min
+     - 781 ps and 0 ps
+   * - Input drive
+     - ``BUFx2_ASAP7_75t_R``
+   * - Output load
+     - 3.9 fF
+
+``rst_n`` drives every control flop and is only buffered during placement,
+so it is left out of timing while the floorplan repairs setup and put back
+before the floorplan constraints are written (``syn/orfs/reset_timing.tcl``).
+From placement on, every port is timed.
+
+The flow refuses arrays over 4,096 bits, so the RAM wrappers tile larger
+arrays from the platform's macros when ``GSIC_SYNTH_MACROS`` is defined.
+Single-port arrays use the ``fakeram7`` macros and 1R1W arrays the
+``fakeregfile`` macros. A tiled array keeps a copy of its last read word,
+because the macro output changes on write cycles and is undefined while no
+read is enabled, whereas the wrapper's output holds. Simulation never
+defines ``GSIC_SYNTH_MACROS``, so it always runs the wrappers' behavioural
+bodies.
+
+.. list-table:: RAM macros at full size
+   :header-rows: 1
+   :widths: 35 20 25 15
+
+   * - Array
+     - Shape
+     - Macro
+     - Count
+   * - H bank segment (``gsic_buf``)
+     - 16 x 1024
+     - ``fakeram7_64x256``
+     - 4 x 4
+   * - Coefficient set (``gsic_buf``)
+     - 16 x 576
+     - ``fakeram7_64x256``
+     - 2 x 3
+   * - Gram store (``gsic_buf``)
+     - 136 x 36
+     - ``fakeregfile_128x64``
+     - 2
+   * - y landing RAM (``gsic_rd``)
+     - 24 x 1024
+     - ``fakeregfile_32x46``
+     - 23
+   * - Reorder buffer (``gsic_sic``)
+     - 512 x 24
+     - ``fakeregfile_128x64``
+     - 4
+
+A unit passes when every net is routed, the router reports no DRC
+violation, and neither corner has negative setup or hold slack after
+routing. The sign-off step (``syn/orfs/signoff.tcl``) writes these figures
+and a ``PASS`` or ``FAIL`` line to ``reports/asap7/<unit>/base/gsic_signoff.txt``
+under the build folder, and ``make pnr`` fails unless the line is ``PASS``.
+
+.. list-table:: Unit layout results (``make pnr``), slack in ps after routing
+   :header-rows: 1
+   :widths: 14 9 9 12 12 12 12 6 8
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - WC setup WNS / TNS
+     - WC hold WNS / TNS
+     - BC setup WNS / TNS
+     - BC hold WNS / TNS
+     - DRC
+     - Result
+   * - ``gsic_recip``
+     - 7,054
+     - 918
+     - 628 / 0
+     - 22.5 / 0
+     - 864 / 0
+     - 21.0 / 0
+     - 0
+     - PASS
+   * - ``gsic_llr``
+     - 16,575
+     - 2,366
+     - 620 / 0
+     - 57.1 / 0
+     - 854 / 0
+     - 26.5 / 0
+     - 0
+     - PASS
+
+Cells and area count the standard cells and macros of the routed unit, not
+the tap and filler cells. In both units the worst setup paths run from an
+input port to an output port through the handshake logic and keep about
+620 ps of slack at the slow corner. The worst register-to-register paths
+end at a multiplier's output register, with 993 ps of slack in
+``gsic_recip`` (``seed_e_reg`` to ``p2_reg``) and 1,073 ps in ``gsic_llr``
+(``scale_reg`` to ``prod_im_reg``).
+
+The other units have not been through layout yet, so the macro tiling has
+so far been checked by synthesis only. The flow's synthesis of the full-size
+``gsic_rd`` gives 55,658 cells and the 23 register-file macros, which is past
+the size that routes within our memory budget, so that unit will need a
+reduced-size run. A full run of a small unit takes
+about half an hour (``gsic_recip``) and one of 17,000 cells about an hour and
+a half (``gsic_llr``), most of it in detailed routing, with a peak of 6 GB.

@@ -1,0 +1,52 @@
+# Unit-by-unit layout of the block, e.g. make pnr PNR_UNIT=gsic_regs
+GSIC_ORFS_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+GSIC_ROOT := $(abspath $(GSIC_ORFS_DIR)/../..)
+
+PNR_UNIT ?= gsic_regs
+PNR_BUILD ?= $(GSIC_ROOT)/build/pnr
+PNR_SRC ?= $(PNR_BUILD)/src/$(PNR_UNIT)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export WORK_HOME = $(PNR_BUILD)
+
+# Sources come from a private copy of rtl/, so edits in the tree never
+# change a run underway. slang loads the unit's submodules from the copy by
+# module name. Reduced sizes go in as top parameters, for example
+# PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4".
+export VERILOG_FILES = $(PNR_SRC)/rtl/$(PNR_UNIT).v
+export VERILOG_INCLUDE_DIRS = $(PNR_SRC)/rtl
+export SYNTH_SLANG_ARGS = -y $(PNR_SRC)/rtl --libext .v
+export VERILOG_DEFINES = -D GSIC_SYNTH_MACROS
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
+export SDC_FILE = $(GSIC_ORFS_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Slow corner drives optimization, both corners are timed
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros that the wrappers can select
+GSIC_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 \
+	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(GSIC_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(GSIC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+export PRE_FLOORPLAN_TCL = $(GSIC_ORFS_DIR)/reset_timing.tcl
+export POST_FLOORPLAN_TCL = $(GSIC_ORFS_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(GSIC_ORFS_DIR)/signoff.tcl
+
+export NUM_CORES ?= 2
