@@ -9,10 +9,12 @@ SEED ?= 1
 RTL_F := rtl/gsic.f
 UNITS := $(sort $(notdir $(wildcard dv/units/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt 2>/dev/null)
+# Checks that run beside the tests in make test
+CHECKS ?= accuracy formal mutants
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint elab test test-model accuracy synth pnr mutants clean
+.PHONY: all lint elab test test-model accuracy formal coverage synth pnr mutants clean
 
 all: lint elab test
 
@@ -49,13 +51,27 @@ test-model:
 # dv/tests/known_failures.txt and reported without failing the run.
 test:
 	@$(PYTHON) dv/run_tests.py --build $(BUILD) --seed $(SEED) \
-		--units "$(UNITS)" --top "$(TOP_TESTS)"
+		--units "$(UNITS)" --top "$(TOP_TESTS)" --make "$(CHECKS)"
 
 accuracy:
 	@mkdir -p $(BUILD)/accuracy
 	$(PYTHON) dv/model/accuracy.py
 
 # Multipliers wider than 8x8 (target 300) and storage bits (target 160 kbit)
+# SymbiYosys proofs at small sizes; every one must end in PASS
+formal:
+	@mkdir -p $(BUILD)/formal
+	@status=0; for file in dv/formal/*.sby; do name=$$(basename $$file .sby); \
+		sby -f -d $(BUILD)/formal/$$name $$file > $(BUILD)/formal/$$name.log 2>&1; \
+		result=$$(cat $(BUILD)/formal/$$name/status 2>/dev/null || echo "no status"); \
+		echo "formal $$name: $$result"; \
+		case "$$result" in PASS*) ;; *) status=1 ;; esac; \
+	done; exit $$status
+
+# Deliberate one-line RTL faults, each run against its test on a copy
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs 4
+
 synth:
 	@mkdir -p build/syn
 	yosys -q -l build/syn/synth.log syn/synth.ys

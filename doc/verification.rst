@@ -451,3 +451,188 @@ depends on the initial state.
 
 Not run yet: a four-state simulation of the top level, and any line or
 branch coverage of the RTL.
+
+Coverage
+--------
+
+Coverage comes from Verilator's own instrumentation. ``make coverage``
+runs dv/coverage/coverage.py, which builds the top-level testbench and
+every unit testbench from their usual file lists with
+``--coverage-line --coverage-user`` added, runs every case of
+dv/tests/top_tests.txt and every unit test on seed 1, at most three at a
+time, and merges the data of the passing runs with ``verilator_coverage``.
+A failing run writes no data, so it adds nothing to the figures and fails
+the target by itself. Everything lands in build/coverage, where
+uncovered.txt lists the missed points and annotate/ holds the annotated
+sources.
+
+The target is 90% of the RTL's line points and 90% of its branch points,
+with every cover property hit. Verilator puts a line point on each block
+of statements (the body of an always block, or one arm of an if or a
+case) and a branch point on each arm of an if, a case and a ``?:``
+operator. We merge a point over every instance of its module and over
+the unit and top-level builds, so it counts as covered when any instance
+reached it in any passing run. Only files under rtl/ enter the figures.
+gsic_top.v and gsic_rd.v hold only wiring and instances, so they have no
+points, and code in a generate branch that no build elaborates has none
+either.
+
+dv/coverage/exclusions.txt takes points out of the figures, one point a
+line with its reason. Only points that no stimulus of the rated build can
+reach belong there. The script fails when an excluded point is hit and
+when an exclusion no longer matches a point, so the list can neither
+hide reachable code nor go stale. It holds six points. Two are default
+arms of fully decoded state registers, one is an engine mode that no
+client issues, two are conditions that the design rules out, and one is
+the filter-sum path that only builds with fewer than 16 layers take.
+
+Cover points
+~~~~~~~~~~~~
+
+Next to the checker cover properties of the test plan, the coverage build
+binds dv/checkers/gsic_cover.sv to gsic_top. It holds cover properties
+only, on the inter-unit signals of gsic_top and on five queue signals
+inside gsic_regs, and shows that the situations the test plan aims at do
+occur inside the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Group
+     - Cover properties
+   * - Job shapes
+     - A job starts at 16, 32 and 64 antennas, at 1 and 16 layers, in SIC
+       and in MMSE, with 1 and 14 symbols, with 273 PRBs, with each
+       modulation on layer 0, and with y above 4 GB
+   * - Results
+     - job_done with OK, ERR_RD and ERR_WR. Completion entries with
+       ERR_DESC, with ERR_FETCH and with phase 0. A completion write error
+       and a rising irq
+   * - Queue (DR-6)
+     - A validated job waits for a completion slot. A validated descriptor
+       is held while a job runs. ENABLE is 0 while a job runs
+   * - Resets (DR-9)
+     - A queue reset starts. flush is high with reads outstanding, with
+       writes outstanding, and while a completion response arrives.
+       rst_n falls with reads outstanding. A register write and a
+       register read are accepted in the first cycle after reset
+   * - Read errors (DR-11)
+     - A descriptor fetch error, an H landing with an error, and a cut
+       that moves lower while set
+   * - Streams (DR-1, DR-5)
+     - The array holds off the y stream. The array writes a slot of the
+       next z group in the cycle the sic takes a higher slot of the
+       current group. A write burst of 1 to 3 beats ends on a 4 KB
+       boundary
+   * - Numerics (DR-2, DR-8)
+     - A SIC stage whose layer is not its stage index, a stage with the
+       zero flag, a saturated reciprocal, and an estimate with zero scale
+
+Results
+~~~~~~~
+
+The figures below come from one run of ``make coverage`` on seed 1 over
+the RTL as it stood when this section was written. All 61 top-level cases
+and all 10 unit tests passed. The run took 15 to 20 minutes on a shared
+machine, most of it in the eleven builds. The line and branch
+targets are met. Every RTL file not in the table reached 100% of its
+line and branch points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - RTL file
+     - Line points
+     - Branch points
+   * - gsic_ldl.v
+     - 54 of 54
+     - 117 of 122 (95.9%)
+   * - gsic_order_chain.v
+     - 33 of 33
+     - 46 of 47 (97.9%)
+   * - gsic_order_filter.v
+     - 31 of 32 (96.9%)
+     - 93 of 94 (98.9%)
+   * - gsic_regs.v
+     - 31 of 31
+     - 73 of 74 (98.6%)
+   * - gsic_sched.v
+     - 33 of 34 (97.1%)
+     - 95 of 96 (99.0%)
+   * - All 32 files with points
+     - 667 of 669 (99.7%)
+     - 1,075 of 1,084 (99.2%)
+
+Counted by source line instead (``verilator_coverage``'s lines with all
+their points covered), the figure is 98.0% (3,452 of 3,494). Merged on
+their own once, the top-level cases reach 99.4% of the line points and
+98.5% of the branch points, and the unit tests 99.5% and 99.1%, so
+either half alone would meet the line and branch targets.
+
+The cover-point part of the target is missed. 51 of the 54 cover
+properties were hit (all 11 in the checkers and 40 of 43 in
+gsic_cover.sv), so ``make coverage`` fails. The table gives each miss
+and each of the eleven uncovered RTL points with the stimulus that would
+reach it. None of these RTL points is excluded, because none is known to
+be unreachable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Missed point
+     - Why, and the stimulus that would reach it
+   * - cover_flush_cpl_response
+     - No queue reset is written while a completion write is
+       outstanding, a colliding request that the interface specification
+       settles. A case that writes CTRL.QRESET right after a job ends,
+       with long B latency, reaches it.
+   * - gsic_regs.v line 593 (if)
+     - No queue reset lands while the completion request waits for
+       gsic_wr, which takes it in the next cycle unless flush is high. A
+       CTRL.QRESET write in the cycle the request is raised reaches it,
+       and the gsic_regs unit test can place one there.
+   * - cover_read_first_cycle
+     - Every reset in fw.txt is followed by a register write, so no read
+       is taken in the first cycle after reset. A ``reset`` followed at
+       once by a ``read`` reaches it.
+   * - cover_recip_saturated
+     - No reciprocal input is zero at the top level. The pivot clamp and
+       the one-LSB floor of sigma2' keep every pivot and E above zero,
+       and mu = 0 skips its reciprocal, so only a P diagonal clamped up
+       from below zero could reach it (the condition of
+       gsic_order_chain.v line 430). We have found no case that does,
+       and the identical-channel cases saturate nothing. The saturation
+       itself is checked by the gsic_recip unit test on every input.
+   * - gsic_ldl.v lines 569, 589, 630 and 641 (else)
+     - The sequencer never stalls in the one-cycle states ST_LDL_HV,
+       ST_W_SV, ST_T_ACC and ST_Q_SV. flush holds issue_fire low, so a
+       queue reset that starts in one of those cycles reaches each of
+       them. An engine unit test that sweeps the flush cycle over one
+       inversion would.
+   * - gsic_ldl.v line 675 (else)
+     - gsic_order always waits for the engine when it becomes ready. A
+       flush in that cycle lowers cmd_ready and reaches it, as above.
+   * - gsic_order_chain.v line 430 (cond_then)
+     - No selected P diagonal is negative. A downdate whose rounding takes
+       a small diagonal below zero would reach it, for example a strong
+       orthogonal layer beside two identical ones. We have not shown
+       that such a case exists.
+   * - gsic_order_filter.v line 517 (if)
+     - No stage's 1/mu overflows the estimate range (est_shift below 0).
+       Two nearly, not exactly, identical channels at small sigma2 would
+       make mu a few LSB.
+   * - gsic_order_filter.v line 522 (if)
+     - No est_shift above 63 is clamped. A layer with a channel of a few
+       LSB beside full-scale layers would need it.
+   * - gsic_sched.v line 280 (elsif)
+     - No cut withdraws a z pop that waits at the array. A y read error
+       on the very RE whose data the array is waiting for reaches it.
+   * - gsic_sched.v line 392 (if)
+     - No Gram finishes for a PRB that the cut has already passed. A y
+       read error in PRB p while the Gram of PRB p+1 runs reaches it.
+
+Not run: toggle, expression and FSM coverage, seeds other than 1, and any
+coverage of the gate-level netlist.

@@ -47,6 +47,7 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--units", default="")
     parser.add_argument("--top", default="")
+    parser.add_argument("--make", default="", help="further make targets run as tests")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=2400)
     args = parser.parse_args()
@@ -57,6 +58,7 @@ def main():
 
     first = [("model", make + ["test-model"])]
     first += [(f"unit-{u}", make + [f"unit-{u}"]) for u in args.units.split()]
+    first += [(f"make-{m}", make + [m]) for m in args.make.split()]
     tops = [(f"top-{t}", ["dv/tb/run_top.sh", t, args.seed]) for t in args.top.split()]
 
     results = []

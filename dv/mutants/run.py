@@ -11,6 +11,7 @@ import argparse
 import concurrent.futures
 import pathlib
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -38,6 +39,11 @@ def command(test):
     return ["dv/tb/run_top.sh", test[len("top-"):], "1"]
 
 
+def limit_memory():
+    # A mutant can turn a loop endless; keep its memory bounded
+    resource.setrlimit(resource.RLIMIT_AS, (6 << 30, 6 << 30))
+
+
 def run_one(row, out_dir, timeout):
     ident, file_name, number, _, _, old, new, test = row
     copy = out_dir / ident
@@ -63,7 +69,8 @@ def run_one(row, out_dir, timeout):
     try:
         with open(log, "w") as out:
             result = subprocess.run(command(test), cwd=copy, stdout=out,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
+                                    stderr=subprocess.STDOUT, timeout=timeout,
+                                    preexec_fn=limit_memory)
     except subprocess.TimeoutExpired:
         return ident, "time-out (not a kill)", test
     text = log.read_text(errors="replace")

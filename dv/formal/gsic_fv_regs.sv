@@ -1,0 +1,271 @@
+// Formal harness for the AXI4-Lite slave of gsic_regs.
+//
+// Every input of gsic_regs is free, the AXI4-Lite master obeys the protocol,
+// and rst_n may drop at any time. The harness counts the requests each
+// channel has accepted and the responses given, and keeps the address and
+// data of the writes and reads still open, so that each register access can
+// be matched to the request it serves.
+module gsic_fv_regs (
+    input logic         clk,
+    input logic         rst_in,
+    input logic         s_axil_awvalid,
+    input logic [ 11:0] s_axil_awaddr,
+    input logic [  2:0] s_axil_awprot,
+    input logic         s_axil_wvalid,
+    input logic [ 31:0] s_axil_wdata,
+    input logic [  3:0] s_axil_wstrb,
+    input logic         s_axil_bready,
+    input logic         s_axil_arvalid,
+    input logic [ 11:0] s_axil_araddr,
+    input logic [  2:0] s_axil_arprot,
+    input logic         s_axil_rready,
+    input logic         desc_req_ready,
+    input logic         desc_rsp_valid,
+    input logic         desc_rsp_err,
+    input logic [511:0] desc_rsp_data,
+    input logic         job_done,
+    input logic [  3:0] job_status,
+    input logic [ 15:0] job_re_count,
+    input logic [  8:0] job_fail_prb,
+    input logic         cpl_req_ready,
+    input logic         cpl_rsp_valid,
+    input logic         cpl_rsp_err,
+    input logic         rd_idle,
+    input logic         wr_idle
+);
+
+  localparam AXI_ADDR_W = 40;
+  localparam WAIT_LIMIT = 2;
+
+  // Reset in the first cycle, and whenever rst_in asks for it
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+  wire rst_n = started && !rst_in;
+
+  wire s_axil_awready;
+  wire s_axil_wready;
+  wire s_axil_bvalid;
+  wire [1:0] s_axil_bresp;
+  wire s_axil_arready;
+  wire s_axil_rvalid;
+  wire [31:0] s_axil_rdata;
+  wire [1:0] s_axil_rresp;
+  wire irq;
+  wire desc_req_valid;
+  wire [AXI_ADDR_W-1:0] desc_req_addr;
+  wire job_start;
+  wire flush;
+  wire [3:0] cfg_op;
+  wire [1:0] cfg_ant;
+  wire [4:0] cfg_layers;
+  wire [8:0] cfg_prb_first;
+  wire [8:0] cfg_prb_count;
+  wire [3:0] cfg_nsym;
+  wire [31:0] cfg_qam;
+  wire [31:0] cfg_sigma2;
+  wire [AXI_ADDR_W-1:0] cfg_y_addr;
+  wire [31:0] cfg_y_stride;
+  wire [AXI_ADDR_W-1:0] cfg_h_addr;
+  wire [31:0] cfg_h_stride;
+  wire [AXI_ADDR_W-1:0] cfg_llr_addr;
+  wire [15:0] cfg_rd_lead;
+  wire cpl_req_valid;
+  wire [AXI_ADDR_W-1:0] cpl_req_addr;
+  wire [127:0] cpl_req_data;
+
+  gsic_regs #(
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq),
+      .desc_req_valid(desc_req_valid),
+      .desc_req_ready(desc_req_ready),
+      .desc_req_addr (desc_req_addr),
+      .desc_rsp_valid(desc_rsp_valid),
+      .desc_rsp_err  (desc_rsp_err),
+      .desc_rsp_data (desc_rsp_data),
+      .job_start     (job_start),
+      .flush         (flush),
+      .cfg_op        (cfg_op),
+      .cfg_ant       (cfg_ant),
+      .cfg_layers    (cfg_layers),
+      .cfg_prb_first (cfg_prb_first),
+      .cfg_prb_count (cfg_prb_count),
+      .cfg_nsym      (cfg_nsym),
+      .cfg_qam       (cfg_qam),
+      .cfg_sigma2    (cfg_sigma2),
+      .cfg_y_addr    (cfg_y_addr),
+      .cfg_y_stride  (cfg_y_stride),
+      .cfg_h_addr    (cfg_h_addr),
+      .cfg_h_stride  (cfg_h_stride),
+      .cfg_llr_addr  (cfg_llr_addr),
+      .cfg_rd_lead   (cfg_rd_lead),
+      .job_done      (job_done),
+      .job_status    (job_status),
+      .job_re_count  (job_re_count),
+      .job_fail_prb  (job_fail_prb),
+      .cpl_req_valid (cpl_req_valid),
+      .cpl_req_ready (cpl_req_ready),
+      .cpl_req_addr  (cpl_req_addr),
+      .cpl_req_data  (cpl_req_data),
+      .cpl_rsp_valid (cpl_rsp_valid),
+      .cpl_rsp_err   (cpl_rsp_err),
+      .rd_idle       (rd_idle),
+      .wr_idle       (wr_idle)
+  );
+
+  // Register accesses inside the slave
+  wire reg_wr_valid = u_regs.reg_wr_valid;
+  wire [11:2] reg_wr_addr = u_regs.reg_wr_addr;
+  wire [31:0] reg_wr_data = u_regs.reg_wr_data;
+  wire [3:0] reg_wr_strb = u_regs.reg_wr_strb;
+  wire read_fire = u_regs.u_axil.read_fire;
+  wire [11:2] reg_rd_addr = u_regs.reg_rd_addr;
+
+  wire aw_take = s_axil_awvalid && s_axil_awready;
+  wire w_take = s_axil_wvalid && s_axil_wready;
+  wire b_take = s_axil_bvalid && s_axil_bready;
+  wire ar_take = s_axil_arvalid && s_axil_arready;
+  wire r_take = s_axil_rvalid && s_axil_rready;
+
+  // Write requests: addresses and data in arrival order, two deep each
+  logic [1:0] aw_open;
+  logic [1:0] w_open;
+  logic [1:0] wr_done_cnt;
+  logic [9:0] aw_addr_q[0:1];
+  logic [31:0] w_data_q[0:1];
+  logic [3:0] w_strb_q[0:1];
+  wire [1:0] aw_at = aw_open - 2'(b_take);
+  wire [1:0] w_at = w_open - 2'(b_take);
+
+  // Read requests
+  logic [1:0] ar_open;
+  logic [1:0] rd_done_cnt;
+  logic [9:0] ar_addr_q[0:1];
+  wire [1:0] ar_at = ar_open - 2'(r_take);
+
+  // Cycles a request has waited for its response with the channel free
+  logic [2:0] b_wait;
+  logic [2:0] r_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_open     <= '0;
+      w_open      <= '0;
+      wr_done_cnt <= '0;
+      ar_open     <= '0;
+      rd_done_cnt <= '0;
+      b_wait      <= '0;
+      r_wait      <= '0;
+    end else begin
+      aw_open     <= aw_at + 2'(aw_take);
+      w_open      <= w_at + 2'(w_take);
+      ar_open     <= ar_at + 2'(ar_take);
+      wr_done_cnt <= wr_done_cnt + 2'(reg_wr_valid) - 2'(b_take);
+      rd_done_cnt <= rd_done_cnt + 2'(read_fire) - 2'(r_take);
+
+      if (b_take) begin
+        aw_addr_q[0] <= aw_addr_q[1];
+        w_data_q[0]  <= w_data_q[1];
+        w_strb_q[0]  <= w_strb_q[1];
+      end
+      if (aw_take) aw_addr_q[aw_at] <= s_axil_awaddr[11:2];
+      if (w_take) begin
+        w_data_q[w_at] <= s_axil_wdata;
+        w_strb_q[w_at] <= s_axil_wstrb;
+      end
+      if (r_take) ar_addr_q[0] <= ar_addr_q[1];
+      if (ar_take) ar_addr_q[ar_at] <= s_axil_araddr[11:2];
+
+      if ((aw_open > wr_done_cnt) && (w_open > wr_done_cnt) && !s_axil_bvalid) b_wait <= b_wait + 3'd1;
+      else b_wait <= '0;
+      if ((ar_open > rd_done_cnt) && !s_axil_rvalid) r_wait <= r_wait + 3'd1;
+      else r_wait <= '0;
+    end
+  end
+
+`ifdef FORMAL
+  // The master holds each request until it is taken
+  logic past_valid = 1'b0;
+  always_ff @(posedge clk) past_valid <= 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (past_valid && $past(rst_n) && rst_n) begin
+      if ($past(s_axil_awvalid && !s_axil_awready)) begin
+        assume (s_axil_awvalid && (s_axil_awaddr == $past(s_axil_awaddr)));
+      end
+      if ($past(s_axil_wvalid && !s_axil_wready)) begin
+        assume (s_axil_wvalid && (s_axil_wdata == $past(s_axil_wdata)) && (s_axil_wstrb == $past(s_axil_wstrb)));
+      end
+      if ($past(s_axil_arvalid && !s_axil_arready)) begin
+        assume (s_axil_arvalid && (s_axil_araddr == $past(s_axil_araddr)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (past_valid && $past(rst_n) && rst_n) begin
+      // Responses hold until taken
+      if ($past(s_axil_bvalid && !s_axil_bready)) assert (s_axil_bvalid && (s_axil_bresp == $past(s_axil_bresp)));
+      if ($past(s_axil_rvalid && !s_axil_rready)) begin
+        assert (s_axil_rvalid && (s_axil_rdata == $past(s_axil_rdata)) && (s_axil_rresp == $past(s_axil_rresp)));
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rst_n) begin
+      // Nothing is accepted or answered in reset
+      assert (!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+    end else begin
+      // At most two of each kind open, and no response without a request
+      assert ((aw_open <= 2'd2) && (w_open <= 2'd2) && (ar_open <= 2'd2));
+      if (s_axil_bvalid) assert ((aw_open != 2'd0) && (w_open != 2'd0) && (wr_done_cnt != 2'd0));
+      if (s_axil_rvalid) assert ((ar_open != 2'd0) && (rd_done_cnt != 2'd0));
+
+      // Each write reaches the registers once, with its own address and data,
+      // before its response
+      assert (wr_done_cnt <= aw_open);
+      assert (wr_done_cnt <= w_open);
+      if (reg_wr_valid) begin
+        assert ((aw_open > wr_done_cnt) && (w_open > wr_done_cnt));
+        assert (reg_wr_addr == aw_addr_q[wr_done_cnt[0]]);
+        assert ((reg_wr_data == w_data_q[wr_done_cnt[0]]) && (reg_wr_strb == w_strb_q[wr_done_cnt[0]]));
+      end
+
+      // Each read samples its own address once, before its response
+      assert (rd_done_cnt <= ar_open);
+      if (read_fire) begin
+        assert (ar_open > rd_done_cnt);
+        assert (reg_rd_addr == ar_addr_q[rd_done_cnt[0]]);
+      end
+
+      // Progress: a response comes within two cycles once its channel is free
+      assert (b_wait <= 3'(WAIT_LIMIT));
+      assert (r_wait <= 3'(WAIT_LIMIT));
+      assert ((s_axil_bresp == 2'b00) && (s_axil_rresp == 2'b00));
+    end
+  end
+`endif
+
+endmodule

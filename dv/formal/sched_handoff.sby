@@ -1,0 +1,17 @@
+# Proves the PRB handoff of gsic_sched at four layers, one to three PRBs and one or two symbols, against models of its neighbours: H banks, the Gram store, coefficient sets and z slots change owner only when free, every RE is issued once in order, and the job ends only after every RE before the cut has its LLRs.
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL --top gsic_fv_sched gsic_sched.v gsic_fv_sched.sv
+prep -top gsic_fv_sched
+setundef -anyseq
+
+[files]
+rtl/gsic_defs.vh
+rtl/gsic_sched.v
+dv/formal/gsic_fv_sched.sv
