@@ -10,7 +10,7 @@ RTL_F := rtl/gsic.f
 UNITS := $(sort $(notdir $(wildcard dv/units/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt 2>/dev/null)
 # Checks that run beside the tests in make test
-CHECKS ?= accuracy formal mutants
+CHECKS ?= accuracy formal coverage mutants
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
@@ -67,6 +67,10 @@ formal:
 		echo "formal $$name: $$result"; \
 		case "$$result" in PASS*) ;; *) status=1 ;; esac; \
 	done; exit $$status
+
+# Line, branch and cover-point coverage over every unit and top-level test
+coverage:
+	$(PYTHON) dv/coverage/coverage.py --build $(BUILD)/coverage --seed $(SEED)
 
 # Deliberate one-line RTL faults, each run against its test on a copy
 mutants:

@@ -301,9 +301,9 @@ Cover points
 ~~~~~~~~~~~~
 
 The checkers carry cover properties on the traffic shapes that the tests
-are meant to reach. They are counted only in a coverage build
-(``--coverage-user``), which is not part of run_top.sh. We built one by
-hand and ran every case of top_tests.txt on it with the case seeds. The
+are meant to reach. They are counted only in the coverage build of ``make coverage``
+(``--coverage-user``), which runs every case of top_tests.txt with the
+case seeds. The
 counts below are cycles in which the property held, summed over all 61
 cases.
 
@@ -404,53 +404,36 @@ Status
 ------
 
 The testbench self-test above has run and passes. Every case of
-dv/tests/top_tests.txt has run against the RTL through run_top.sh. With
-each case's own seed, 30 of the 61 cases pass and 31 fail, and every
-failure is the same one. irq is high at the first clock edge of the
-power-on reset, so the AXI4-Lite checker stops the run in cycle 0. Which cases fail depends
-only on the random initial state that the seed draws. Run once more from
-Verilator's default initial state (the binary without
-``+verilator+seed``), all 61 pass, and they pass again with backpressure
-seeds 2 and 3 on that initial state. The rated slots, with 100-cycle read
-latency and 20% backpressure, took these cycles:
+dv/tests/top_tests.txt runs in ``make test`` against the RTL through
+run_top.sh, with seed 1 for the random initial state and the backpressure
+streams, and all 61 pass. An earlier run found irq high at the first
+clock edge of the power-on reset on some initial states, and gsic_regs now
+holds irq low while rst_n is low. The rated slots, with 100-cycle read
+latency and 20% backpressure, took these cycles in ``make test``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 34 22 22
 
    * - Case
      - Block's count
-     - Testbench count
      - Limit
    * - sic_64x4_p273
-     - 173,572
-     - 173,683
+     - 173,570
      - 192,000
    * - mmse_64x4_p273
-     - 173,523
-     - 173,634
+     - 173,522
      - 192,000
    * - rated_64x16_p51
-     - 129,564
-     - 129,674
+     - 129,558
      - 192,000
    * - rated_64x8_p106
-     - 132,167
-     - 132,278
+     - 132,144
      - 192,000
 
-The testbench count runs from the doorbell to the completion write, so it
-includes the descriptor fetch. The testbench builds in about two minutes,
-and the 61 cases take about five and a half minutes of run time in all.
-
-The open failure is in the RTL, not in the testbench. The interface
-specification requires irq to be low while rst_n is low, and the
-testbench checks it at every edge of the reset, the first included. In
-the failing runs irq is not forced low in that first cycle, so its value
-depends on the initial state.
-
-Not run yet: a four-state simulation of the top level, and any line or
-branch coverage of the RTL.
+The block's count runs from job start to the last LLR write response, as
+written into the completion. Not run yet: a four-state simulation of the
+top level.
 
 Coverage
 --------
@@ -532,12 +515,12 @@ occur inside the RTL.
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make coverage`` on seed 1 over
-the RTL as it stood when this section was written. All 61 top-level cases
-and all 10 unit tests passed. The run took 15 to 20 minutes on a shared
-machine, most of it in the eleven builds. The line and branch
-targets are met. Every RTL file not in the table reached 100% of its
-line and branch points.
+The figures below come from one run of dv/coverage/coverage.py on seed 1
+over the RTL as it stood when this section was written. All 61 top-level
+cases and all 10 unit tests passed. On a shared machine a run that builds
+all eleven binaries took 15 to 20 minutes, and a run with the binaries up
+to date took under 3 minutes. The line and branch targets are met. Every
+RTL file not in the table reached 100% of its line and branch points.
 
 .. list-table::
    :header-rows: 1

@@ -97,3 +97,26 @@ The cycle counts run from job start to the last LLR write response, as the
 block writes them into the completion. The per-stage word lengths and their
 mean absolute errors are in the numerics specification, section
 "Measured accuracy".
+
+## Known issues
+
+Each line is a failing check, a missed target or a feature not yet built,
+with its reason.
+
+| Item | Status and reason |
+|---|---|
+| Mutants M07, M16, M24, M26 | survive their unit tests (`make mutants`); each still needs a killing test or an equivalence proof, so `make-mutants` is listed in `dv/tests/known_failures.txt` |
+| RTL line and branch coverage | `make coverage` is not yet part of CI and the 90% target has not been measured on the final RTL |
+| Storage bits | the RAM wrappers hold 144,160 bits, but every storage array counted together, flop FIFOs and the sic's 9,832-bit z ring included, is 177,556 bits, over 160 kbit if flop arrays count as RAM (`make synth`) |
+| Layout | only gsic_recip and gsic_llr have been through `make pnr` (both routed with no DRC violation and no negative slack at either corner); the other units have not been laid out, and gsic_rd at full size (55,658 cells) needs a reduced-size run |
+| Timing | no unit other than gsic_recip and gsic_llr has been synthesized and timed, so the 2.604 ns pipelining of the rest is checked by reading only |
+| Gate-level check | the synthesized netlist has not been simulated from X in Icarus; it needs simulation models for the platform's RAM macros, whose shipped models do not overwrite on write |
+| Four-state simulation | Verilator simulates two states, so the checkers' X checks cannot fire; no four-state run has been made |
+| RREADY rule | "R is back-pressured only while the array stalls" is not checked at the ports, where the array cannot be seen |
+| Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`; at the specified 100 cycles nothing is lost |
+| 64x4 margin | the 273-PRB slot takes 173,570 cycles, inside 192,000 but above the plan's 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
+| Write buffer | gsic_wr holds five beats in flops, one more than the plan's four, to keep 8 bytes per cycle across burst boundaries |
+| Testbench lint | testbench and checker files are built with `-Wno-lint -Wno-style` and are not Verible-formatted, because Verible splits every `$sformatf` call |
+| Reduced builds | the engine and the sic were simulated only at MAX_LAYERS = 16, and gsic_sic needs MAX_LAYERS to be a power of two |
+| Reset cases | `reset_mid_job` and `qreset_mid_job` assume the job is still running 8,000 cycles after the doorbell |
+| gsic_regs size | gsic_regs.v is about 800 lines, near the 600-line split guide |
