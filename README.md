@@ -41,7 +41,10 @@ testbench is SystemVerilog, and the reference model is Python with NumPy.
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
 Python packages it needs (numpy, py3gpp, pytest) and then runs `make lint`,
-`make elab` and `make test`. Verilator, slang, Yosys and SymbiYosys come
+`make elab` and `make test`. `make test` also runs `make accuracy`,
+`make formal`, `make coverage` and `make mutants` as checks beside the
+tests, and a failure listed in `dv/tests/known_failures.txt` is reported
+without failing the run. Verilator, slang, Yosys and SymbiYosys come
 with the machine image.
 
 | Target | What it does |
@@ -53,6 +56,10 @@ with the machine image.
 | `make top-CASE` | one top-level case from the case generator |
 | `make accuracy` | the bit-accurate model against the double-precision MMSE-SIC |
 | `make synth` | coarse Yosys synthesis of the full-size block, multiplier and memory counts |
+| `make formal` | SymbiYosys proofs at small sizes |
+| `make coverage` | line, branch and cover-point coverage of the RTL over every test |
+| `make mutants` | the deliberate one-line RTL faults of `dv/mutants/table.tsv`, each on a copy against its test |
+| `make pnr PNR_UNIT=gsic_recip` | one unit through the layout flow (release step, not in CI) |
 
 ## Features that work today
 
@@ -92,6 +99,11 @@ on and a random initial state.
 | Multipliers wider than 8x8 | 294 | at most 300 | `make synth` |
 | Bits in RAM wrappers | 144,160 | at most 160 kbit | `make synth` |
 | Bits in all storage arrays, flop FIFOs included | 177,556 | at most 160 kbit | `make synth` |
+| RTL line coverage over all tests | 99.7% | at least 90% | `make coverage` |
+| RTL branch coverage over all tests | 99.2% | at least 90% | `make coverage` |
+| Test-plan cover points hit | 51 of 54 | all | `make coverage` |
+| Formal proofs (AXI4-Lite slave, PRB handoff, RE interleaver, write bursts) | 4 of 4 pass | all | `make formal` |
+| Layout of gsic_recip and gsic_llr, worst setup slack at WC | +628 ps and +620 ps, no DRC violation | no negative slack | `make pnr` |
 
 The cycle counts run from job start to the last LLR write response, as the
 block writes them into the completion. The per-stage word lengths and their
@@ -106,7 +118,7 @@ with its reason.
 | Item | Status and reason |
 |---|---|
 | Mutants M07, M16, M24, M26 | survive their unit tests (`make mutants`); each still needs a killing test or an equivalence proof, so `make-mutants` is listed in `dv/tests/known_failures.txt` |
-| RTL line and branch coverage | `make coverage` is not yet part of CI and the 90% target has not been measured on the final RTL |
+| Cover points | 3 of the test plan's 54 cover points are not hit by any test (`make coverage`): a queue reset during a completion write, a register read in the first cycle after reset, and a saturated reciprocal at the top level, which the pivot clamp and the sigma2 floor may make unreachable; `make-coverage` is listed in `dv/tests/known_failures.txt` |
 | Storage bits | the RAM wrappers hold 144,160 bits, but every storage array counted together, flop FIFOs and the sic's 9,832-bit z ring included, is 177,556 bits, over 160 kbit if flop arrays count as RAM (`make synth`) |
 | Layout | only gsic_recip and gsic_llr have been through `make pnr` (both routed with no DRC violation and no negative slack at either corner); the other units have not been laid out, and gsic_rd at full size (55,658 cells) needs a reduced-size run |
 | Timing | no unit other than gsic_recip and gsic_llr has been synthesized and timed, so the 2.604 ns pipelining of the rest is checked by reading only |
