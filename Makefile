@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint elab test test-model accuracy formal coverage synth pnr mutants clean
+.PHONY: all lint elab test test-model accuracy formal coverage synth pnr mutants mutant-proofs clean
 
 all: lint elab test
 
@@ -75,6 +75,10 @@ coverage:
 # Deliberate one-line RTL faults, each run against its test on a copy
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs 4
+
+# Equivalence proofs of surviving mutants (about 30 minutes, outside CI)
+mutant-proofs:
+	$(PYTHON) dv/mutants/proofs/prove.py --build $(BUILD)/proofs
 
 synth:
 	@mkdir -p build/syn

@@ -4,8 +4,8 @@
 These faults are deliberate test bugs. Each runs in its own copy under
 build/mutants/, never in the product tree. A mutant is killed when its test
 fails, including by the testbench's cycle watchdog; a build error or a
-wall-clock time-out is not a kill. Rows named in dv/mutants/waivers.txt may
-survive with the reason given there.
+wall-clock time-out is not a kill. Rows named in dv/mutants/proved.txt (proved
+equivalent by make mutant-proofs) or dv/mutants/waivers.txt may survive.
 """
 import argparse
 import concurrent.futures
@@ -19,13 +19,14 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+PROVED = ROOT / "dv" / "mutants" / "proved.txt"
 
 
-def waivers():
-    if not WAIVERS.exists():
+def listed(path):
+    if not path.exists():
         return {}
     rows = {}
-    for line in WAIVERS.read_text().splitlines():
+    for line in path.read_text().splitlines():
         line = line.split("#", 1)[0].strip()
         if line:
             name, _, reason = line.partition(" ")
@@ -98,12 +99,15 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(lambda r: run_one(r, out_dir, args.timeout), rows))
 
-    waived = waivers()
+    waived = listed(WAIVERS)
+    proved = listed(PROVED)
     bad = 0
     for ident, verdict, test in results:
         note = ""
         if verdict != "killed":
-            if verdict == "survived" and ident in waived:
+            if verdict == "survived" and ident in proved:
+                note = f"  proved equivalent: {proved[ident]}"
+            elif verdict == "survived" and ident in waived:
                 note = f"  waived: {waived[ident]}"
             else:
                 bad += 1

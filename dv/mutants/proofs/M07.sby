@@ -1,0 +1,22 @@
+# M07: open_valid_reg set instead of cleared at clear and job start.
+# Bounded: the record count and its pointers need more invariants than the
+# miter states for an unbounded induction.
+[options]
+mode bmc
+depth 40
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . --top gsic_miter_m07 gsic_miter_m07.sv gsic_sched.v gsic_sched_mutant.v
+prep -flatten -top gsic_miter_m07
+memory_map
+# Unreset registers of both copies start from the same value
+setundef -zero -init
+
+[files]
+gsic_defs.vh
+gsic_sched.v
+gsic_sched_mutant.v
+gsic_miter_m07.sv
