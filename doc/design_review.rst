@@ -168,5 +168,6 @@ Status of the runs
 The transaction-model self-checks in ``dv/model/test_txn.py`` pass,
 including the DR-11 cut and the queue reset of R2-3, and the order_change
 cases are checked there to reorder the layers in the bit-accurate model.
-No top-level case has run against the RTL yet, so every ``make test``
-entry above is not yet run.
+Every ``make test`` entry above runs against the RTL at the top level and
+passes, and ``make accuracy`` meets both accuracy targets. The cycle counts
+of the rated slots are in the README and in the verification plan.
