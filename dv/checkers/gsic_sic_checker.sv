@@ -293,3 +293,182 @@ bind gsic_sic_reorder gsic_sic_reorder_checker u_reorder_checker (
     .occ_reg      (occ_reg),
     .fifo_count   (fifo_count)
 );
+
+// ---------------------------------------------------------------------------
+// Concurrent twins of the interleaver proof (dv/formal/sic_reorder.sby). One
+// (RE, layer) is picked at random when its group is launched and followed to
+// the output, where the word at its position must be its own estimate.
+module gsic_sic_reorder_formal_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        flush,
+    input logic [ 3:0] last_layer,
+    input logic        launch_valid,
+    input logic        launch_half,
+    input logic [ 4:0] launch_count,
+    input logic [ 1:0] half_busy,
+    input logic        bank_wr_en,
+    input logic        bank_wr_half,
+    input logic [ 3:0] bank_wr_layer,
+    input logic [ 1:0] bank_wr_qam,
+    input logic [15:0] bank_wr_sinr,
+    input logic        bank_wr_zero,
+    input logic        est_wr_en,
+    input logic        est_wr_half,
+    input logic [ 3:0] est_wr_slot,
+    input logic [ 3:0] est_wr_layer,
+    input logic [23:0] est_wr_data,
+    input logic        est_valid,
+    input logic        est_ready,
+    input logic [11:0] est_re,
+    input logic [11:0] est_im,
+    input logic [ 1:0] est_qam,
+    input logic [15:0] est_sinr,
+    input logic        est_zero,
+    input logic        est_last,
+    input logic        rd_issue,
+    input logic        out_half_reg,
+    input logic [ 3:0] out_slot_reg,
+    input logic [ 3:0] out_layer_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  wire active = rst_n && !flush;
+  wire pop = est_valid && est_ready;
+  wire [4:0] layers = {1'b0, last_layer} + 5'd1;
+
+  // Private LFSR for the pick, so the testbench's random stream is untouched
+  logic [15:0] lfsr;
+  always_ff @(posedge clk) begin
+    if (!rst_n) lfsr <= 16'h1D2C;
+    else lfsr <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+  end
+
+  // Words launched and not yet popped
+  logic [9:0] pending;
+  always_ff @(posedge clk) begin
+    if (!active) pending <= '0;
+    else pending <= pending + (launch_valid ? 10'(launch_count) * 10'(layers) : 10'd0) - 10'(pop);
+  end
+
+  // The tracked estimate
+  logic armed;
+  logic written;
+  logic read;
+  logic bank_seen;
+  logic half;
+  logic [3:0] slot;
+  logic [3:0] layer;
+  logic [9:0] ahead;
+  logic [23:0] data;
+  logic [1:0] exp_qam;
+  logic [15:0] exp_sinr;
+  logic exp_zero;
+
+  wire [3:0] pick_slot = 4'(lfsr[7:4] % launch_count);
+  wire [3:0] pick_layer = 4'(lfsr[11:8] % layers);
+  wire pick_ok = launch_valid && !armed && (lfsr[1:0] == 2'd0);
+  wire tracked_bank = armed && !read && bank_wr_en && (bank_wr_half == half) && (bank_wr_layer == layer);
+  wire new_bank = pick_ok && bank_wr_en && (bank_wr_half == launch_half) && (bank_wr_layer == pick_layer);
+  wire tracked_write = armed && !read && est_wr_en && (est_wr_half == half) && (est_wr_slot == slot) &&
+                       (est_wr_layer == layer);
+  wire tracked_read = armed && !read && rd_issue && (out_half_reg == half) && (out_slot_reg == slot) &&
+                      (out_layer_reg == layer);
+  wire tracked_pop = armed && pop && (ahead == 10'd0);
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      armed <= 1'b0;
+    end else if (pick_ok) begin
+      armed     <= 1'b1;
+      written   <= 1'b0;
+      read      <= 1'b0;
+      bank_seen <= new_bank;
+      half      <= launch_half;
+      slot      <= pick_slot;
+      layer     <= pick_layer;
+      ahead     <= pending - 10'(pop) + 10'(pick_slot) * 10'(layers) + 10'(pick_layer);
+      exp_qam   <= bank_wr_qam;
+      exp_sinr  <= bank_wr_sinr;
+      exp_zero  <= bank_wr_zero;
+    end else if (armed) begin
+      if (tracked_bank) begin
+        bank_seen <= 1'b1;
+        exp_qam   <= bank_wr_qam;
+        exp_sinr  <= bank_wr_sinr;
+        exp_zero  <= bank_wr_zero;
+      end
+      if (tracked_write) begin
+        written <= 1'b1;
+        data    <= est_wr_data;
+      end
+      if (tracked_read) read <= 1'b1;
+      if (pop) ahead <= ahead - 10'd1;
+      if (tracked_pop) armed <= 1'b0;
+    end
+  end
+
+  // No word without a launch, and the stage loop only meets a half the
+  // reorder still holds
+  a_fv_pop_owed :
+  assert property (pop |-> pending != 10'd0)
+  else $error("gsic_sic: estimate popped that no group launched");
+  a_fv_est_wr_held :
+  assert property (est_wr_en |-> half_busy[est_wr_half])
+  else $error("gsic_sic: estimate written into a half the reorder let go");
+  a_fv_bank_wr_held :
+  assert property (bank_wr_en |-> half_busy[bank_wr_half] || (launch_valid && (bank_wr_half == launch_half)))
+  else $error("gsic_sic: scalar bank written in a half the reorder let go");
+
+  // The tracked cell is read only after its write and not written again first
+  a_fv_read_after_write :
+  assert property (tracked_read |-> written && bank_seen)
+  else $error("gsic_sic: reorder cell read before its estimate or scalars were written");
+  a_fv_no_rewrite :
+  assert property (armed && !read |-> !(tracked_write && written) && !(tracked_bank && bank_seen))
+  else $error("gsic_sic: reorder cell or scalar entry written twice before it was read");
+
+  // At its position the stream carries exactly the tracked estimate
+  a_fv_in_order :
+  assert property (tracked_pop |-> read && ({est_im, est_re} == data) && (est_last == (layer == last_layer)) &&
+                   (est_qam == exp_qam) && (est_sinr == exp_sinr) && (est_zero == exp_zero))
+  else $error("gsic_sic: word at slot %0d layer %0d is not its estimate", slot, layer);
+
+endmodule
+
+bind gsic_sic_reorder gsic_sic_reorder_formal_checker u_reorder_formal_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .last_layer   (last_layer),
+    .launch_valid (launch_valid),
+    .launch_half  (launch_half),
+    .launch_count (launch_count),
+    .half_busy    (half_busy),
+    .bank_wr_en   (bank_wr_en),
+    .bank_wr_half (bank_wr_half),
+    .bank_wr_layer(bank_wr_layer),
+    .bank_wr_qam  (bank_wr_qam),
+    .bank_wr_sinr (bank_wr_sinr),
+    .bank_wr_zero (bank_wr_zero),
+    .est_wr_en    (est_wr_en),
+    .est_wr_half  (est_wr_half),
+    .est_wr_slot  (est_wr_slot),
+    .est_wr_layer (est_wr_layer),
+    .est_wr_data  (est_wr_data),
+    .est_valid    (est_valid),
+    .est_ready    (est_ready),
+    .est_re       (est_re),
+    .est_im       (est_im),
+    .est_qam      (est_qam),
+    .est_sinr     (est_sinr),
+    .est_zero     (est_zero),
+    .est_last     (est_last),
+    .rd_issue     (rd_issue),
+    .out_half_reg (out_half_reg),
+    .out_slot_reg (out_slot_reg),
+    .out_layer_reg(out_layer_reg)
+);

@@ -143,3 +143,103 @@ bind gsic_wr gsic_wr_checker #(
     .llr_out_reg   (llr_out_reg),
     .cpl_busy_reg  (cpl_busy_reg)
 );
+
+// ---------------------------------------------------------------------------
+// Concurrent twins of the write-burst proof (dv/formal/wr_burst.sby). The
+// burst shape and the AW and W holds are a_aw_shape, a_aw_hold and a_w_hold
+// above. Here one AW, picked at random, is followed to its own W burst.
+module gsic_wr_formal_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       m_axi_awvalid,
+    input logic       m_axi_awready,
+    input logic [7:0] m_axi_awlen,
+    input logic       m_axi_wvalid,
+    input logic       m_axi_wready,
+    input logic       m_axi_wlast
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire aw_take = m_axi_awvalid && m_axi_awready;
+  wire w_take = m_axi_wvalid && m_axi_wready;
+  wire w_end = w_take && m_axi_wlast;
+
+  // AWs whose W burst has not ended, a W burst ahead of its AW, the tracked AW
+  logic [3:0] aw_open;
+  logic w_ahead;
+  logic [1:0] w_ahead_len;
+  logic [1:0] w_beat;
+  logic armed;
+  logic [1:0] tracked_len;
+  logic [3:0] tracked_ahead;
+  wire aw_match = aw_take && w_ahead;
+  wire w_same = w_end && aw_take && !w_ahead && (aw_open == 4'd0);
+  wire w_close = w_end && (aw_open != 4'd0);
+  wire aw_queue = aw_take && !w_ahead && !w_same;
+  wire tracked_w = armed && (tracked_ahead == 4'd0);
+
+  // The pick comes from a private LFSR so that the testbench's random
+  // stream is the same with and without this checker
+  logic [15:0] lfsr;
+  always_ff @(posedge clk) begin
+    if (!rst_n) lfsr <= 16'hACE1;
+    else lfsr <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_open <= '0;
+      w_ahead <= 1'b0;
+      w_beat  <= '0;
+      armed   <= 1'b0;
+    end else begin
+      if (w_take) w_beat <= m_axi_wlast ? 2'd0 : w_beat + 2'd1;
+      aw_open <= aw_open + 4'(aw_queue) - 4'(w_close);
+      if (aw_match) w_ahead <= 1'b0;
+      if (w_end && !w_close && !w_same) begin
+        w_ahead     <= 1'b1;
+        w_ahead_len <= w_beat;
+      end
+      if (aw_queue && !armed && (lfsr[1:0] == 2'd0)) begin
+        armed         <= 1'b1;
+        tracked_len   <= m_axi_awlen[1:0];
+        tracked_ahead <= aw_open - 4'(w_close);
+      end else if (armed && w_close) begin
+        if (tracked_ahead == 4'd0) armed <= 1'b0;
+        else tracked_ahead <= tracked_ahead - 4'd1;
+      end
+    end
+  end
+
+  // Each W burst has exactly its AW's length, WLAST on the last beat
+  a_fv_w_len :
+  assert property (w_take && tracked_w |-> (m_axi_wlast ? (w_beat == tracked_len) : (w_beat < tracked_len)))
+  else $error("gsic_wr: W burst length differs from its AW");
+  a_fv_w_same :
+  assert property (w_same |-> w_beat == m_axi_awlen[1:0])
+  else $error("gsic_wr: W burst length differs from its AW");
+  a_fv_w_ahead :
+  assert property (aw_match |-> w_ahead_len == m_axi_awlen[1:0])
+  else $error("gsic_wr: W burst ahead of its AW has the wrong length");
+  a_fv_w_ahead_one :
+  assert property (w_end && !w_close && !w_same |-> !w_ahead)
+  else $error("gsic_wr: W runs more than one burst ahead of AW");
+  a_fv_aw_open :
+  assert property (aw_open <= 4'd8)
+  else $error("gsic_wr: more than eight bursts owe W data");
+
+endmodule
+
+bind gsic_wr gsic_wr_formal_checker u_wr_formal_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wlast  (m_axi_wlast)
+);

@@ -51,6 +51,7 @@ module gsic_fv_wr (
   wire cpl_req_ready;
   wire cpl_rsp_valid;
   wire cpl_rsp_err;
+  wire [1:0] cpl_rsp_resp;
 
   // Jobs and completions, one at a time
   logic job_on;
@@ -115,7 +116,8 @@ module gsic_fv_wr (
       .cpl_req_addr (cpl_req_addr),
       .cpl_req_data (cpl_req_data),
       .cpl_rsp_valid(cpl_rsp_valid),
-      .cpl_rsp_err  (cpl_rsp_err)
+      .cpl_rsp_err  (cpl_rsp_err),
+      .cpl_rsp_resp (cpl_rsp_resp)
   );
 
   wire aw_take = m_axi_awvalid && m_axi_awready;
@@ -280,6 +282,8 @@ module gsic_fv_wr (
     end
   end
 
+`endif
+
   always_comb begin
     if (rst_n) begin
       // Burst shape: 1 to 4 beats of 128 bytes, INCR, inside one 4 KB page
@@ -303,8 +307,6 @@ module gsic_fv_wr (
       if (w_ahead) assert (aw_open == 4'd0);
     end
   end
-`endif
-
 `endif
 
 endmodule
