@@ -60,7 +60,9 @@ response comes ``wr_latency`` cycles after its last W beat. Written data
 lands in memory only when its B response is taken. We do this on purpose,
 because a block that shows a completion before its write response (design
 review DR-7) then lets firmware read a slot that still holds the old
-contents.
+contents. A write burst with a beat inside a ``wr_slow`` window gets its B
+response after that window's latency instead. Responses still return in
+order, so the held response also holds back every later one.
 
 A read beat inside an ``rd_error`` window returns that response with
 inverted data. A write burst with any beat inside a ``wr_error`` window
@@ -96,6 +98,14 @@ every 16 to 31 cycles. It then reads each entry straight from memory,
 fails unless its phase is the expected one, hands it to the scoreboard and
 writes CPL_TAIL past it. ``qreset`` writes CTRL.QRESET with the current
 ENABLE, polls STATUS until IDLE and then fails if CTRL.QRESET still reads 1.
+``qreset_at_cpl`` watches the AXI4 write address channel and writes
+CTRL.QRESET as soon as a burst to the completion ring is taken. It fails
+unless the queue reset was written while that write's held response was
+still outstanding, and then goes on with the program, so that later lines
+run during the drain. ``wait_idle`` and ``qreset`` fail when STATUS.IDLE
+reads 1 while a held response is still outstanding. ``wait_write_beats N``
+waits until the memory has taken N more W beats, which lets a case reset
+the block in mid-job however fast the block runs.
 
 The scoreboard
 ~~~~~~~~~~~~~~
@@ -180,16 +190,17 @@ said otherwise, and lines starting with # are comments.
      - ``seed N``, ``rd_latency N``, ``wr_latency N``, ``backpressure N``
        (percent), ``watchdog N`` (decimal cycles), ``poison BYTE``,
        ``irq 0|1``, ``region BASE SIZE r|rw``, ``rd_error`` and
-       ``wr_error BASE SIZE slverr|decerr``. The watchdog, the poison byte
-       and at least one region are required.
+       ``wr_error BASE SIZE slverr|decerr``, ``wr_slow BASE SIZE N`` (B
+       latency in decimal cycles). The watchdog, the poison byte and at
+       least one region are required.
    * - memory.hex
      - ``ADDR DATA``: a 128-byte beat as one little-endian number of 256
        digits. Beats not listed are zero, or poison in rw regions.
    * - fw.txt
      - ``write OFF VALUE``, ``read OFF VALUE MASK``, ``doorbell TAIL``,
-       ``wait_cpl N``, ``wait_idle``, ``delay N``, ``reset N``,
-       ``qreset``, ``zero BASE SIZE``, ``write_desc ADDR HEX128``, run in
-       order.
+       ``wait_cpl N``, ``wait_idle``, ``wait_write_beats N``, ``delay N``,
+       ``reset N``, ``qreset``, ``qreset_at_cpl``, ``zero BASE SIZE``,
+       ``write_desc ADDR HEX128``, run in order.
    * - expect.txt
      - ``cpl SLOT HEX32``, ``cycles_max SLOT N`` (for the cpl line of that
        slot just above), ``llr BASE DATA MASK`` with one mask bit per
@@ -256,12 +267,28 @@ the design review that the case would catch if its fix were missing.
        for run time. req_sequence_full runs them at 51 and 273 PRBs.
      - DR-6
    * - reset_mid_job
-     - rst_n in mid-job, a doorbell in the first cycle after reset, then
-       a clean job
+     - rst_n after the first 32 LLR beats of a 360-beat job, a doorbell in
+       the first cycle after reset, then a clean job
      - DR-9
    * - qreset_mid_job
-     - A queue reset in mid-job with a job waiting, then a clean job
+     - A queue reset after the first 32 LLR beats of a job, with a job
+       waiting, then a clean job
      - DR-9, R2-3
+   * - reset_read_first
+     - A register read in the first cycle after rst_n rises, once idle and
+       once in mid-job, each against its reset value
+     - DR-9
+   * - qreset_cpl_drain, qreset_cpl_error
+     - A queue reset written while a completion write waits 3,000 cycles for
+       OKAY (SLVERR): the entry is not posted, the queue does not halt and
+       the next job starts clean in slot 0 with phase 1
+     - DR-9, R2-3
+   * - doorbell_at_fetch
+     - Doorbells as jobs start and prefetch on a two-slot completion ring
+     - DR-6
+   * - halted_doorbell
+     - A doorbell while the queue is halted by a failed completion write
+     -
    * - err_cpl_write
      - A completion write answered with SLVERR under 400-cycle B latency:
        halt, FAULT, queue reset, clean job. The firmware reads each entry
@@ -296,6 +323,104 @@ the design review that the case would catch if its fix were missing.
        wrapping, the other error kinds, ring wrap, ENABLE during a job,
        the register map, and 50% backpressure at 300-cycle latency
      -
+
+Colliding requests
+~~~~~~~~~~~~~~~~~~
+
+The interface specification gives the outcome wherever two requests meet on
+one register or resource (section Requests that meet). The table gives the
+cases that bring each pair together. Most collisions of one exact cycle
+depend on the block's internal timing, which the testbench cannot see, so
+for those we name the cases that bring the requests close together many
+times and the check that fails if the outcome is wrong. No top-level cover
+point shows that the exact cycle was hit. The gsic_regs unit test
+(``make unit-regs``) sees inside gsic_regs. It counts the cycles in which a
+DESC_TAIL write meets a fetch start, a CPL_TAIL write meets a post, and a
+queue reset meets a completion response or a descriptor fetch, and it fails
+when any of the four is never reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - Requests
+     - Cases
+     - What fails if the outcome is wrong
+   * - A DESC_TAIL write in the cycle a descriptor fetch is issued
+     - doorbell_at_fetch, ring_wrap, unit-regs
+     - A lost descriptor misses its completion. Firmware writes each
+       descriptor just before its doorbell, so a fetch past the tail reads
+       a stale entry (zero, or the job eight indices back) and its
+       completion does not match. Exact cycle not shown.
+   * - A CPL_TAIL write in the cycle a completion is posted
+     - doorbell_at_fetch, ring_wrap, req_sequence, unit-regs
+     - A lost CPL_TAIL write leaves the waiting job waiting, and a lost
+       post leaves ``wait_cpl`` polling, so either trips the watchdog.
+       Exact cycle not shown.
+   * - A register read in the cycle the register changes
+     - every case that runs ``wait_cpl``
+     - The firmware model checks the phase of every entry that CPL_HEAD
+       shows, so an entry shown before it is in memory fails.
+   * - A W1C write to IRQ_STATUS in the cycle the block sets the same bit
+     - back_to_back, err_cpl_write
+     - Nothing. The firmware model reads CPL_HEAD after every clear, so a
+       lost set does not stall it, and the model does not predict
+       IRQ_STATUS.CPL while completions are posted. This outcome is not
+       checked.
+   * - CTRL.ENABLE written 0 while a job runs
+     - enable_toggle
+     - DESC_HEAD, CPL_HEAD and JOB_COUNT are read while ENABLE is 0
+   * - A rejected descriptor or a failed fetch behind a running job
+     - req_sequence, err_desc_rules, err_fetch
+     - Completions are compared in ring order
+   * - A job waiting for a completion slot while firmware reads entries
+     - req_sequence, ring_wrap, doorbell_at_fetch
+     - The scoreboard fails a write to an unread slot
+   * - CTRL.QRESET written while a completion write is outstanding
+     - qreset_cpl_drain, qreset_cpl_error
+     - The B response is held for 3,000 cycles. CPL_HEAD, JOB_COUNT and
+       IRQ_STATUS are read during the drain and after it, IDLE before the
+       response fails, and after an SLVERR STATUS, IRQ_STATUS.FAULT and
+       FAULT_INFO must stay clear
+   * - CTRL.QRESET written while a queue reset runs
+     - qreset_cpl_drain
+     - CTRL and IRQ_STATUS are read during and after the drain
+   * - A register write during a queue reset
+     - qreset_cpl_drain, qreset_mid_job
+     - DESC_TAIL and CPL_TAIL keep their values during the drain and read
+       0 after it, RD_LEAD and IRQ_ENABLE take the written value, and an
+       ENABLE of 1 written during the drain starts the next job
+   * - A DESC_TAIL write while the queue is halted
+     - halted_doorbell
+     - DESC_TAIL reads the new value, DESC_HEAD, CPL_HEAD and JOB_COUNT do
+       not move, the LLR buffer of the posted job keeps the poison byte,
+       and the queue reset zeroes DESC_TAIL
+   * - A read error and a write error in one job
+     - err_rd_wr_both
+     - The completion must report ERR_RD
+   * - Read errors on H of PRB p+1 and on y of PRB p
+     - err_rd_dr11
+     - LLRs must stop exactly before the y error's RE
+   * - Base or size writes while ENABLE is 1 or IDLE is 0
+     - none
+     - The outcome is undefined, so there is nothing to check
+   * - rst_n asserted during traffic
+     - reset_mid_job, reset_read_first
+     - The cut job posts nothing and the next job runs clean
+   * - Firmware rewrites a pending descriptor
+     - none
+     - The order is free, and the scoreboard takes one expected outcome
+       only, so no case rewrites a pending descriptor
+   * - The next job's first reads during the previous completion write,
+       and descriptor fetches during a running job (section Writes)
+     - back_to_back, req_sequence, doorbell_at_fetch
+     - Completions and LLR bytes are compared for every job
+   * - A queue reset while write bursts of the running job wait for their
+       W data (section Queue reset)
+     - qreset_mid_job
+     - A burst left without its W data is never answered, so the drain
+       hangs (watchdog). The LLR bytes of the discarded job are not
+       compared, because the model cannot tell which of them landed.
 
 Cover points
 ~~~~~~~~~~~~

@@ -74,6 +74,7 @@ module gsic_axi_mem #(
     beat_t           data[MAX_BEATS];
     strobe_t         strobe[MAX_BEATS];
     bit              land[MAX_BEATS];
+    bit              held;
   } response_t;
 
   burst_t          read_queue[$];
@@ -158,6 +159,7 @@ module gsic_axi_mem #(
                        address, b, burst.start + b * BEAT_BYTES));
     end
     write_queue.push_back(burst);
+    if (watch_write_address) write_addresses.push_back(address);
     if (trace) note($sformatf("AW %h beats %0d", address, burst.beats));
   endfunction
 
@@ -185,6 +187,7 @@ module gsic_axi_mem #(
     response.due     = cycle + wr_latency - 1;
     response.address = burst.address;
     response.beats   = burst.beats;
+    response.held    = 0;
     for (int unsigned b = 0; b < burst.beats; b++) begin
       beat    = wdata_queue.pop_front();
       address = burst.start + b * BEAT_BYTES;
@@ -208,6 +211,18 @@ module gsic_axi_mem #(
       response.data[b]   = beat.data;
       response.strobe[b] = beat.strobe;
       response.land[b]   = (beat_resp == RESP_OKAY);
+      foreach (setup.wr_slow[w]) begin
+        if (address >= setup.wr_slow[w].base &&
+            address < setup.wr_slow[w].base + setup.wr_slow[w].size) begin
+          response.held = 1;
+          response.due  = cycle + setup.wr_slow[w].latency - 1;
+        end
+      end
+    end
+    if (response.held) begin
+      held_writes_open++;
+      note($sformatf("write response of %h held for %0d cycles", response.address,
+                     response.due + 1 - cycle));
     end
     response_queue.push_back(response);
   endfunction
@@ -215,6 +230,11 @@ module gsic_axi_mem #(
   // Data becomes visible when its B response is taken, so a reader who
   // looks before then still sees the old contents.
   function automatic void land_write(response_t response);
+    if (response.held) begin
+      held_writes_open--;
+      held_writes_answered++;
+      note($sformatf("held write response of %h taken", response.address));
+    end
     for (int unsigned b = 0; b < response.beats; b++) begin
       if (response.land[b] && response.strobe[b] != '0)
         memory.block_write(response.address - response.address % BEAT_BYTES + b * BEAT_BYTES,
@@ -234,6 +254,7 @@ module gsic_axi_mem #(
       read_beat = 0;
       reads_open = 0;
       writes_open = 0;
+      held_writes_open = 0;
       arready_reg <= 1'b0;
       rvalid_reg  <= 1'b0;
       awready_reg <= 1'b0;
@@ -294,6 +315,7 @@ module gsic_axi_mem #(
       if (s_axi_awvalid && s_axi_awready) accept_write_address();
       if (s_axi_wvalid && s_axi_wready) begin
         write_beat_t beat;
+        write_beats_taken++;
         beat.data   = s_axi_wdata;
         beat.strobe = s_axi_wstrb;
         beat.last   = s_axi_wlast;

@@ -166,6 +166,56 @@ module gsic_fw_model #(
     end
   endtask
 
+  // IDLE means no AXI transaction is outstanding, so a response the memory
+  // still holds back must not be pending when IDLE reads 1.
+  task automatic wait_idle();
+    wait_status(STATUS_IDLE_BIT, 32'd1);
+    if (held_writes_open != 0)
+      fail($sformatf("STATUS.IDLE reads 1 while %0d held write response(s) are still outstanding",
+                     held_writes_open));
+  endtask
+
+  function automatic bit in_ring(longint unsigned address);
+    return address >= ring_base && address < ring_base + longint'(ring_size) * CPL_BYTES;
+  endfunction
+
+  function automatic bit held_back(longint unsigned address);
+    longint unsigned beat = address - address % BEAT_BYTES;
+    foreach (setup.wr_slow[w]) begin
+      if (beat >= setup.wr_slow[w].base && beat < setup.wr_slow[w].base + setup.wr_slow[w].size)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Queue reset while a completion write is outstanding. The case holds
+  // that write's B response back with a wr_slow window, and the reset must
+  // be written before the response arrives, or the case proves nothing.
+  task automatic qreset_at_completion();
+    longint unsigned address;
+    bit              found = 0;
+    int unsigned     answered;
+    watch_write_address = 1;
+    write_addresses.delete();
+    while (!found) begin
+      @(posedge clk);
+      while (write_addresses.size() != 0 && !found) begin
+        address = write_addresses.pop_front();
+        found   = in_ring(address);
+      end
+    end
+    watch_write_address = 0;
+    if (!held_back(address))
+      fail($sformatf("completion write to %h lies in no wr_slow window, so its response is not held",
+                     address));
+    note($sformatf("completion write to %h issued, writing CTRL.QRESET", address));
+    answered = held_writes_answered;
+    register_write(REG_CTRL, ctrl_shadow | (32'd1 << CTRL_QRESET_BIT));
+    if (held_writes_answered != answered)
+      fail($sformatf("the completion write to %h was answered before CTRL.QRESET was taken: lengthen its wr_slow window",
+                     address));
+  endtask
+
   task automatic check_entry();
     longint unsigned address = ring_base + longint'(ring_tail) * CPL_BYTES;
     entry_t          entry;
@@ -240,9 +290,17 @@ module gsic_fw_model #(
         wait_completions(int'(first));
       end
       "wait_idle": begin
-        wait_status(STATUS_IDLE_BIT, 32'd1);
+        wait_idle();
         if (ring_reset_pending) restart_ring();
       end
+      "wait_write_beats": begin
+        count = $sscanf(line, "%s %d", text, first);
+        if (count != 2 || first == 0) fail("fw.txt: expected 'wait_write_beats N' with N of 1 or more");
+        second = write_beats_taken;
+        while (write_beats_taken - second < first) @(posedge clk);
+        note($sformatf("%0d write beats taken", write_beats_taken - second));
+      end
+      "qreset_at_cpl": qreset_at_completion();
       "delay": begin
         count = $sscanf(line, "%s %d", text, first);
         if (count != 2) fail("fw.txt: expected 'delay N'");
@@ -259,7 +317,7 @@ module gsic_fw_model #(
       end
       "qreset": begin
         register_write(REG_CTRL, ctrl_shadow | (32'd1 << CTRL_QRESET_BIT));
-        wait_status(STATUS_IDLE_BIT, 32'd1);
+        wait_idle();
         register_read(REG_CTRL, value);
         if (value[CTRL_QRESET_BIT]) fail("CTRL.QRESET still reads 1 with STATUS.IDLE set");
         restart_ring();

@@ -21,6 +21,13 @@ package gsic_tb_pkg;
     logic [1:0]      resp;
   } error_window_t;
 
+  // Writes into this window get their own B latency
+  typedef struct {
+    longint unsigned base;
+    longint unsigned size;
+    int unsigned     latency;
+  } slow_window_t;
+
   // A write beat of the block, logged once when its burst's data is
   // complete (issued) and again when its B response lands it in memory
   typedef struct {
@@ -72,6 +79,14 @@ package gsic_tb_pkg;
   longint unsigned last_read_cycle = 0;
   longint unsigned last_write_cycle = 0;
   bit              read_offered = 0;
+
+  // Events the firmware model waits for: W beats taken, AW addresses while
+  // watched, and write responses held by a wr_slow window
+  longint unsigned write_beats_taken = 0;
+  bit              watch_write_address = 0;
+  longint unsigned write_addresses[$];
+  int unsigned     held_writes_open = 0;
+  int unsigned     held_writes_answered = 0;
 
   function automatic string traffic_text();
     return $sformatf("%0d read and %0d write bursts open in the memory, last R beat at cycle %0d%s, last W beat at cycle %0d",
@@ -195,6 +210,7 @@ package gsic_tb_pkg;
     region_t         regions[$];
     error_window_t   rd_errors[$];
     error_window_t   wr_errors[$];
+    slow_window_t    wr_slow[$];
 
     function void parse(string path);
       string           lines[$];
@@ -207,6 +223,7 @@ package gsic_tb_pkg;
       int              count;
       region_t         region;
       error_window_t   window;
+      slow_window_t    slow;
       read_lines(path, lines, 0);
       foreach (lines[i]) begin
         if (lines[i] == "") continue;
@@ -248,6 +265,15 @@ package gsic_tb_pkg;
             window.resp = parse_resp(key, where);
             if (word == "rd_error") rd_errors.push_back(window);
             else wr_errors.push_back(window);
+          end
+          "wr_slow": begin
+            count = $sscanf(lines[i], "%s %h %h %d", word, base, size, value);
+            if (count != 4 || value == 0)
+              fail($sformatf("%s: expected 'wr_slow BASE SIZE CYCLES'", where));
+            slow.base    = base;
+            slow.size    = size;
+            slow.latency = int'(value);
+            wr_slow.push_back(slow);
           end
           default: fail($sformatf("%s: unknown key '%s'", where, key));
         endcase

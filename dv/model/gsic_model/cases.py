@@ -152,6 +152,7 @@ class Case:
         self.regions = []
         self.rd_errors = []
         self.wr_errors = []
+        self.wr_slow = []
         self.fw = []
         self.expect_cpl = []
         self.cycles_max = {}
@@ -190,6 +191,11 @@ class Case:
 
     def wr_error(self, base, size, resp="slverr"):
         self.wr_errors.append(ErrorWindow(base, size, resp))
+
+    def slow_write(self, base, size, latency):
+        """Writes into [base, base + size) get their B response after `latency` cycles."""
+        self.wr_slow.append((base, size, latency))
+        self.delay_cycles += latency
 
     def poke(self, addr, data):
         self.init.write(addr, data)
@@ -360,6 +366,16 @@ class Case:
         self.delay_cycles += cycles
         self.block.reset()
 
+    def wait_write_beats(self, count):
+        """Wait until the block has written `count` more beats (LLR or completion)."""
+        self.fw.append(f"wait_write_beats {count}")
+
+    def qreset_at_cpl(self):
+        """Write CTRL.QRESET as soon as a completion write is issued, then go on
+        without waiting for the queue reset to finish (wait_idle does that)."""
+        self.fw.append("qreset_at_cpl")
+        self.block.qreset_at_completion()
+
     def qreset(self):
         self.fw.append("qreset")
         self.block.qreset_start()
@@ -440,6 +456,8 @@ class Case:
                 handle.write(f"rd_error {window.base:x} {window.size:x} {window.resp}\n")
             for window in self.wr_errors:
                 handle.write(f"wr_error {window.base:x} {window.size:x} {window.resp}\n")
+            for base, size, latency in self.wr_slow:
+                handle.write(f"wr_slow {base:x} {size:x} {latency}\n")
 
         with open(os.path.join(out, "fw.txt"), "w") as handle:
             handle.write(f"# case {self.name}\n")
@@ -973,7 +991,8 @@ def _reset(b):
     b.start()
     b.setup()
     b.submit([long_job])
-    b.delay(8000)
+    # 32 of the job's 360 LLR beats, so the reset lands mid-job however fast the block is
+    b.wait_write_beats(32)
     b.reset(20)
     b.doorbell(1)
     b.read(txn.REG_DESC_TAIL)
@@ -997,7 +1016,7 @@ def _qreset(b):
     b.start()
     b.setup()
     b.submit([long_job, waiting])
-    b.delay(8000)
+    b.wait_write_beats(32)
     b.write(txn.REG_CTRL, txn.CTRL_ENABLE | txn.CTRL_QRESET)
     b.doorbell(5)
     b.write(txn.REG_RD_LEAD, 200)
@@ -1125,6 +1144,148 @@ def _stress(b):
 @case("small_smoke", 1, "one SIC 64x4 QPSK job on one PRB of two symbols")
 def _smoke(b):
     simple(b, [Job(layers=4, prb_count=1, nsym=2)])
+
+
+# Colliding requests and resets at the edges of the queue
+def drained_completion(b, resp=None):
+    """Queue reset written while the second job's completion write waits for its response."""
+    b.rings(cpl_base=CPL_RING + 0x70, cpl_size=8)
+    b.declare_rings()
+    first = b.add_job(Job(layers=4, prb_count=2))
+    drained = b.add_job(Job(layers=2, prb_count=2, qam=[QAM_16, QAM_QPSK]))
+    clean = b.add_job(Job(layers=4, prb_count=2, prb_first=100))
+    # slot 0 sits in the ring's first beat and the drained slot 1 in the next one
+    slot_beat = CPL_RING + BEAT_BYTES
+    b.slow_write(slot_beat, BEAT_BYTES, 3000)
+    if resp is not None:
+        b.wr_error(slot_beat, BEAT_BYTES, resp)
+    b.start()
+    b.setup()
+    b.write(txn.REG_IRQ_ENABLE, txn.IRQ_FAULT)
+    b.run([first])
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_CPL)
+    b.read(txn.REG_IRQ_STATUS)
+    b.submit([drained])
+    b.qreset_at_cpl()
+
+    # the response is still held: nothing is posted and QRESET reads 1
+    b.read(txn.REG_CTRL)
+    b.read(txn.REG_STATUS, 0, txn.STATUS_IDLE | txn.STATUS_HALTED | txn.STATUS_FAULT)
+    for offset in (txn.REG_CPL_HEAD, txn.REG_JOB_COUNT, txn.REG_IRQ_STATUS, txn.REG_FAULT_INFO):
+        b.read(offset)
+
+    # register writes during the drain
+    b.write(txn.REG_CTRL, txn.CTRL_ENABLE | txn.CTRL_QRESET)
+    b.write(txn.REG_CTRL, 0)
+    b.write(txn.REG_CTRL, txn.CTRL_ENABLE)
+    b.doorbell(5)
+    b.write(txn.REG_CPL_TAIL, 3)
+    b.write(txn.REG_RD_LEAD, 300)
+    b.write(txn.REG_IRQ_ENABLE, txn.IRQ_FAULT | txn.IRQ_IDLE)
+    for offset in (txn.REG_CTRL, txn.REG_DESC_TAIL, txn.REG_CPL_TAIL, txn.REG_RD_LEAD,
+                   txn.REG_IRQ_ENABLE):
+        b.read(offset)
+
+    b.wait_idle()
+    for offset in (txn.REG_IRQ_STATUS, txn.REG_CTRL, txn.REG_STATUS, txn.REG_DESC_HEAD,
+                   txn.REG_DESC_TAIL, txn.REG_CPL_HEAD, txn.REG_CPL_TAIL, txn.REG_JOB_COUNT,
+                   txn.REG_FAULT_INFO, txn.REG_FAULT_ADDR_LO, txn.REG_RD_LEAD):
+        b.read(offset)
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_IDLE)
+    b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    b.next_index = 0
+    b.run([clean])
+    b.settle_checks()
+
+
+@case("qreset_cpl_drain", 110, "queue reset while a completion write waits 3,000 cycles for OKAY: the entry is not "
+      "posted, register writes during the drain, then a clean job in slot 0 with phase 1")
+def _qreset_cpl_drain(b):
+    drained_completion(b)
+
+
+@case("qreset_cpl_error", 111, "queue reset while a completion write waits 3,000 cycles for SLVERR: no halt, "
+      "no FAULT, then a clean job")
+def _qreset_cpl_error(b):
+    drained_completion(b, "slverr")
+
+
+@case("reset_read_first", 112, "a register read in the first cycle after rst_n rises, once idle and once in "
+      "mid-job, each against the reset value")
+def _reset_read_first(b):
+    b.declare_rings()
+    cut = b.add_job(Job(layers=4, prb_count=6))
+    clean = b.add_job(Job(layers=2, prb_count=1, prb_first=50))
+    b.start()
+    b.setup()
+    b.write(txn.REG_RD_LEAD, 0x1234)
+    b.write(txn.REG_DESC_SIZE, 16)
+    b.reset(10)
+    b.read(txn.REG_RD_LEAD)
+    for offset in (txn.REG_DESC_SIZE, txn.REG_CTRL, txn.REG_STATUS, txn.REG_DESC_BASE_LO):
+        b.read(offset)
+    b.setup(check_id=False)
+    b.submit([cut])
+    b.wait_write_beats(8)
+    b.reset(3)
+    b.read(txn.REG_CTRL)
+    for offset in (txn.REG_DESC_TAIL, txn.REG_DESC_HEAD, txn.REG_CPL_HEAD, txn.REG_JOB_COUNT,
+                   txn.REG_IRQ_STATUS, txn.REG_STATUS):
+        b.read(offset)
+    b.next_index = 0
+    b.setup(check_id=False)
+    b.run([clean])
+    b.settle_checks()
+
+
+@case("halted_doorbell", 113, "a doorbell while the queue is halted by a failed completion write: recorded, "
+      "nothing starts, the queue reset zeroes it")
+def _halted_doorbell(b):
+    b.rings(cpl_base=CPL_RING + 0x70, cpl_size=4)
+    b.declare_rings()
+    jobs = [b.add_job(Job(layers=2, prb_count=1, prb_first=number)) for number in range(4)]
+    b.wr_error(CPL_RING + BEAT_BYTES, BEAT_BYTES, "slverr")
+    b.start()
+    b.setup()
+    b.run([jobs[0]])
+    b.submit([jobs[1]])
+    b.wait_idle()
+    b.read(txn.REG_STATUS)
+    b.submit([jobs[2]])
+    b.read(txn.REG_DESC_TAIL)
+    b.delay(5000)
+    for offset in (txn.REG_STATUS, txn.REG_DESC_HEAD, txn.REG_DESC_TAIL, txn.REG_CPL_HEAD,
+                   txn.REG_JOB_COUNT, txn.REG_FAULT_INFO):
+        b.read(offset)
+    b.qreset()
+    for offset in (txn.REG_STATUS, txn.REG_DESC_HEAD, txn.REG_DESC_TAIL, txn.REG_CPL_HEAD,
+                   txn.REG_JOB_COUNT):
+        b.read(offset)
+    b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    b.next_index = 0
+    b.run([jobs[3]])
+    b.settle_checks()
+
+
+@case("doorbell_at_fetch", 114, "two-slot completion ring: each CPL_TAIL write starts the waiting job and its "
+      "prefetch, and a doorbell for one more descriptor follows at once, 12 times")
+def _doorbell_at_fetch(b):
+    b.rings(desc_size=8, cpl_size=2)
+    b.declare_rings()
+    descs = [b.add_job(Job(ant=16, layers=1, prb_count=1, nsym=1, prb_first=number, qam=[number % 4]))
+             for number in range(15)]
+    b.start()
+    b.setup()
+    b.submit(descs[:3])
+    # Three descriptors stay pending, so a fetch is issued as each job starts,
+    # which is a few cycles after firmware's CPL_TAIL write, where the doorbell lands.
+    for desc in descs[3:]:
+        b.wait_cpl(1)
+        b.submit([desc])
+    b.wait_cpl(1)
+    b.wait_cpl(1)
+    b.wait_cpl(1)
+    b.settle_checks()
 
 
 def build(name, out):

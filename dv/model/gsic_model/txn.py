@@ -505,6 +505,7 @@ class JobRecord:
     synced: bool = False
     cut_by_reset: bool = False
     writes: list = field(default_factory=list)
+    before_post: dict = None
 
 
 class Block:
@@ -590,6 +591,34 @@ class Block:
         self.job_count = 0
         self.irq_status |= IRQ_IDLE
         self._advance()
+
+    POST_STATE = ("cpl_head", "phase", "job_count", "irq_status", "irq_cpl_known", "halted",
+                  "fault", "fault_info", "fault_addr")
+
+    def qreset_at_completion(self):
+        """CTRL.QRESET written while the newest job's completion write is outstanding.
+
+        The queue reset waits for the response, and the entry is not posted
+        whatever the response, so CPL_HEAD, JOB_COUNT and IRQ_STATUS stay as
+        they were and a failing response neither halts the queue nor sets
+        FAULT. The job's LLR writes all had their responses before the
+        completion write was issued, so they stay known. The entry itself
+        may or may not have landed.
+        """
+        job = self.jobs[-1] if self.jobs else None
+        if job is None or job.synced or job.before_post is None:
+            raise ModelError("qreset_at_cpl: no completion write can be outstanding")
+        for name in self.POST_STATE:
+            setattr(self, name, job.before_post[name])
+        if job.posted:
+            self.posted.remove(job.completion)
+            job.posted = False
+        mask = (1 << self.addr_w) - 1
+        cpl_addr = (self.cpl_base + job.slot * CPL_BYTES) & mask
+        self.mem.forget(cpl_addr, CPL_BYTES)
+        job.writes = [write for write in job.writes if write != (cpl_addr, CPL_BYTES)]
+        job.synced = True
+        self.qreset_start()
 
     def sync(self):
         """Firmware has seen the block settle: every job run so far is certain."""
@@ -790,6 +819,7 @@ class Block:
                                 fail_prb=result.fail_prb if result and result.status == ST_ERR_RD else 0,
                                 job=job)
         job.completion = completion
+        job.before_post = {name: getattr(self, name) for name in self.POST_STATE}
         cpl_addr = (self.cpl_base + slot * CPL_BYTES) & mask
         window = _first_error(self.wr_errors, cpl_addr & ~(BEAT_BYTES - 1))
         if window is not None:
