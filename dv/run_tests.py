@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Run the unit, model and top-level tests and summarize them.
 
-A test listed in dv/tests/known_failures.txt still runs; its failure is
-reported as known and does not fail the run.
+A test listed in dv/tests/known_failures.txt still runs. Its failure is
+reported as known, and does not fail the run, only when its log holds the
+line given in the list, so a time-out or any other failure still fails.
 """
 import argparse
 import concurrent.futures
@@ -17,14 +18,23 @@ KNOWN = ROOT / "dv" / "tests" / "known_failures.txt"
 
 
 def known_failures():
+    """NAME | line the failing log must hold | reason"""
     known = {}
     if KNOWN.exists():
         for line in KNOWN.read_text().splitlines():
-            line = line.split("#", 1)[0].strip()
-            if line:
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+            if line.strip() and not line.startswith("#"):
+                fields = [field.strip() for field in line.split("|")]
+                if len(fields) != 3 or not all(fields):
+                    raise SystemExit(f"{KNOWN.relative_to(ROOT)}: bad line: {line}")
+                known[fields[0]] = (fields[1], fields[2])
     return known
+
+
+def is_known(known, name, ok, log):
+    if ok or name not in known:
+        return False
+    lines = log.read_text(errors="replace").splitlines()
+    return any(line.strip() == known[name][0] for line in lines)
 
 
 def run(name, command, log_dir, timeout):
@@ -79,11 +89,12 @@ def main():
             print(f"PASS  {name:32s} {seconds:7.1f} s{note}")
         else:
             failed += 1
-            if name in known:
-                print(f"KNOWN {name:32s} {seconds:7.1f} s  {why}: {known[name]}")
+            if is_known(known, name, ok, log):
+                print(f"KNOWN {name:32s} {seconds:7.1f} s  {why}: {known[name][1]}")
             else:
                 unexpected += 1
-                print(f"FAIL  {name:32s} {seconds:7.1f} s  {why}, log {log.relative_to(ROOT)}")
+                listed = ", not the listed known failure" if name in known else ""
+                print(f"FAIL  {name:32s} {seconds:7.1f} s  {why}{listed}, log {log.relative_to(ROOT)}")
                 tail = log.read_text(errors="replace").splitlines()[-15:]
                 print("\n".join("      " + line for line in tail))
     if not results:

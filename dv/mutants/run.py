@@ -101,7 +101,7 @@ def main():
 
     waived = listed(WAIVERS)
     proved = listed(PROVED)
-    bad = 0
+    bad = []
     for ident, verdict, test in results:
         note = ""
         if verdict != "killed":
@@ -110,10 +110,11 @@ def main():
             elif verdict == "survived" and ident in waived:
                 note = f"  waived: {waived[ident]}"
             else:
-                bad += 1
+                bad.append(ident)
         print(f"{ident}  {verdict:26s} {test}{note}")
     killed = sum(1 for _, v, _ in results if v == "killed")
     print(f"mutants: {killed} passed, {len(results) - killed} failed")
+    print(f"mutants neither killed, proved nor waived: {' '.join(bad) or 'none'}")
     if not results:
         print("no mutant ran")
         return 1
