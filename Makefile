@@ -14,15 +14,31 @@ CHECKS ?= accuracy formal coverage mutants
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint elab test test-model accuracy formal coverage synth pnr mutants mutant-proofs clean
+.PHONY: all lint lint-tb elab test test-model accuracy formal coverage synth pnr mutants mutant-proofs clean
 
 all: lint elab test
 
 # Verilator -Wall and slang on the shipped build
-lint:
+lint: lint-tb
 	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall -Irtl -f $(RTL_F) --top-module gsic_top
 	slang -q -f $(RTL_F) --top gsic_top
+
+# Verilator -Wall on the unit testbenches and on the checkers as bound in the
+# top-level testbench. The engine's testbench is not linted yet, and
+# dv/checkers/lint_tb.vlt names the shared files that are not yet held clean.
+TB_LINT_UNITS := $(filter-out engine,$(UNITS))
+TB_LINT_FLAGS := --lint-only -Wall --timing --quiet dv/checkers/lint_tb.vlt
+
+lint-tb:
+	@status=0; \
+	for unit in $(TB_LINT_UNITS); do \
+		verilator $(TB_LINT_FLAGS) -f dv/units/$$unit/files.f --top-module tb_$$unit || \
+			{ echo "FAIL lint-tb tb_$$unit"; status=1; }; \
+	done; \
+	verilator $(TB_LINT_FLAGS) -f dv/tb/top.f --top-module gsic_tb_top || \
+		{ echo "FAIL lint-tb checkers in dv/tb/top.f"; status=1; }; \
+	exit $$status
 
 # Yosys reads the whole design: no latch, loop, undriven or multiply driven net
 elab:

@@ -42,7 +42,6 @@ module gsic_array_checker #(
 );
 
   localparam int FIFO_DEPTH = 24;
-  localparam logic [1:0] OPK_GRAM_LOAD = 2'd0;
   localparam logic [1:0] OPK_Z = 2'd3;
 
   wire active = rst_n && !flush;
@@ -80,7 +79,7 @@ module gsic_array_checker #(
   else $error("gsic_array: H bank read without an accepted op");
 
   // Output FIFO
-  assert property (@(posedge clk) disable iff (!active) credit_reg <= FIFO_DEPTH)
+  assert property (@(posedge clk) disable iff (!active) int'(credit_reg) <= FIFO_DEPTH)
   else $error("gsic_array: credit over the FIFO depth");
   assert property (@(posedge clk) disable iff (!active) fifo_in_valid |-> fifo_in_ready)
   else $error("gsic_array: output FIFO overflow");
@@ -88,7 +87,7 @@ module gsic_array_checker #(
   // No Gram or z result leaves before the exponent of its PRB is fixed
   assert property (@(posedge clk) disable iff (!active) (gram_pop || z_pop) |-> exp_valid_reg[head_par])
   else $error("gsic_array: result normalized before its exponent was fixed");
-  assert property (@(posedge clk) disable iff (!active) (diag_cnt_reg == 0) || (diag_cnt_reg < cfg_layers))
+  assert property (@(posedge clk) disable iff (!active) (diag_cnt_reg == 0) || ({1'b0, diag_cnt_reg} < cfg_layers))
   else $error("gsic_array: more diagonal results held than layers");
 
   // Done pulses ride on their writes

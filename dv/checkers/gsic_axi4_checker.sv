@@ -51,10 +51,10 @@ module gsic_axi4_checker #(
   wire w_fire = m_axi_wvalid && m_axi_wready;
   wire b_fire = m_axi_bvalid && m_axi_bready;
 
-  wire [AXI_ADDR_W+14:0] ar_payload = {
+  wire [AXI_ADDR_W+23:0] ar_payload = {
     m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache, m_axi_arprot
   };
-  wire [AXI_ADDR_W+14:0] aw_payload = {
+  wire [AXI_ADDR_W+23:0] aw_payload = {
     m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache, m_axi_awprot
   };
 
@@ -114,7 +114,7 @@ module gsic_axi4_checker #(
       if (ar_fire) ar_lengths.push_back(m_axi_arlen + 1);
       if (r_fire) begin
         if (ar_lengths.size() == 0) fail("AXI4: R beat with no read burst outstanding");
-        else if (m_axi_rlast != (r_beat_reg + 1 == ar_lengths[0]))
+        else if (m_axi_rlast != (int'(r_beat_reg) + 1 == ar_lengths[0]))
           fail($sformatf("AXI4: RLAST %0d on beat %0d of a %0d-beat read burst", m_axi_rlast,
                          r_beat_reg, ar_lengths[0]));
         if (m_axi_rlast) begin
@@ -174,11 +174,11 @@ module gsic_axi4_checker #(
   else fail($sformatf("AXI4: write burst at %h with AWLEN %0d AWSIZE %0d AWBURST %0d", m_axi_awaddr,
                       m_axi_awlen, m_axi_awsize, m_axi_awburst));
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
-                   {1'b0, m_axi_araddr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT]} + m_axi_arlen < PAGE_BEATS)
+                   int'(m_axi_araddr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT]) + int'(m_axi_arlen) < PAGE_BEATS)
   else fail($sformatf("AXI4: read burst at %h of %0d beats crosses 4 KB", m_axi_araddr,
                       m_axi_arlen + 1));
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
-                   {1'b0, m_axi_awaddr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT]} + m_axi_awlen < PAGE_BEATS)
+                   int'(m_axi_awaddr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT]) + int'(m_axi_awlen) < PAGE_BEATS)
   else fail($sformatf("AXI4: write burst at %h of %0d beats crosses 4 KB", m_axi_awaddr,
                       m_axi_awlen + 1));
 
@@ -210,7 +210,7 @@ module gsic_axi4_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready);
   cover property (@(posedge clk) disable iff (!rst_n) ar_fire && m_axi_arlen == 8'd0);
   cover property (@(posedge clk) disable iff (!rst_n) ar_fire &&
-                  m_axi_araddr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT] + m_axi_arlen == PAGE_BEATS - 1);
+                  int'(m_axi_araddr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT]) + int'(m_axi_arlen) == PAGE_BEATS - 1);
   cover property (@(posedge clk) disable iff (!rst_n) w_fire && m_axi_wlast && m_axi_wstrb != '1);
   cover property (@(posedge clk) disable iff (!rst_n) r_fire && m_axi_rresp != RESP_OKAY);
   cover property (@(posedge clk) disable iff (!rst_n) b_fire && m_axi_bresp != RESP_OKAY);

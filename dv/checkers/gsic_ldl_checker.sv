@@ -14,7 +14,6 @@ module gsic_ldl_checker #(
     input logic                   cmd_ready,
     input logic [  ENG_CMD_W-1:0] cmd,
     input logic                   rsp_valid,
-    input logic [  ENG_RSP_W-1:0] rsp,
     input logic                   gram_rd_en,
     input logic [LAYER_IDX_W-1:0] gram_rd_row,
     input logic [LAYER_IDX_W-1:0] gram_rd_col,
@@ -37,18 +36,18 @@ module gsic_ldl_checker #(
   // Commands that produce a response, minus the responses seen
   int pending_rsp;
 
-  function automatic bit wants_rsp(logic [ENG_CMD_W-1:0] word);
-    logic [3:0] kind = word[ENG_OP_LSB+:ENG_OP_W];
+  function automatic bit wants_rsp(logic [ENG_OP_W-1:0] kind, logic [1:0] rsp_code);
     return (kind == ENG_OP_ACQUIRE) || (kind == ENG_OP_GRAM) || (kind == ENG_OP_DIAG) ||
-           ((kind == ENG_OP_LANE) && (word[ENG_RSP_LSB+:2] != ENG_RSP_NONE));
+           ((kind == ENG_OP_LANE) && (rsp_code != ENG_RSP_NONE));
   endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       pending_rsp <= 0;
     end else begin
-      pending_rsp <= pending_rsp + ((cmd_valid && cmd_ready && wants_rsp(cmd)) ? 1 : 0) -
-          (rsp_valid ? 1 : 0);
+      pending_rsp <= pending_rsp +
+          ((cmd_valid && cmd_ready && wants_rsp(cmd[ENG_OP_LSB+:ENG_OP_W], cmd[ENG_RSP_LSB+:2])) ?
+           1 : 0) - (rsp_valid ? 1 : 0);
     end
   end
 
@@ -131,6 +130,8 @@ module gsic_ldl_checker #(
 endmodule
 
 // Exactness of one lane: the accumulator and a left shift never drop bits
+// The lane checker is bound beside gsic_ldl_checker and shares its file
+/* verilator lint_off DECLFILENAME */
 module gsic_ldl_lane_checker (
     input logic                         clk,
     input logic                         rst_n,
@@ -190,7 +191,6 @@ bind gsic_ldl gsic_ldl_checker #(
     .cmd_ready      (cmd_ready),
     .cmd            (cmd),
     .rsp_valid      (rsp_valid),
-    .rsp            (rsp),
     .gram_rd_en     (gram_rd_en),
     .gram_rd_row    (gram_rd_row),
     .gram_rd_col    (gram_rd_col),

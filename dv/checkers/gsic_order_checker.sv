@@ -15,7 +15,7 @@ module gsic_order_checker #(
     input logic                        cmd_ready,
     input logic [       ENG_CMD_W-1:0] cmd,
     input logic                        rsp_valid,
-    input logic [       ENG_RSP_W-1:0] rsp,
+    input logic [        ENG_OP_W-1:0] rsp_op,
     input logic [                 2:0] rsp_kind,
     input logic                        tag_push,
     input logic                        tag_in_ready,
@@ -99,7 +99,7 @@ module gsic_order_checker #(
 
   a_rsp_kind :
   assert property (@(posedge clk) disable iff (!rst_n || flush) rsp_valid |->
-                   rsp[ENG_RSP_OP_LSB+:ENG_OP_W] == ((rsp_kind == TAG_ACQ) ? ENG_OP_ACQUIRE :
+                   rsp_op == ((rsp_kind == TAG_ACQ) ? ENG_OP_ACQUIRE :
                                                    (rsp_kind == TAG_GRAM) ? ENG_OP_GRAM :
                                                                             ENG_OP_LANE));
 
@@ -148,7 +148,7 @@ bind gsic_order gsic_order_checker #(
     .cmd_ready      (cmd_ready),
     .cmd            (cmd),
     .rsp_valid      (rsp_valid),
-    .rsp            (rsp),
+    .rsp_op         (rsp[ENG_RSP_OP_LSB+:ENG_OP_W]),
     .rsp_kind       (rsp_kind),
     .tag_push       (tag_push),
     .tag_in_ready   (tag_in_ready),

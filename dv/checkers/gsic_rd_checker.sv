@@ -26,6 +26,7 @@ module gsic_rd_checker #(
     input logic [    AXI_ADDR_W-1:0] desc_req_addr,
     input logic                      desc_rsp_valid,
     input logic                      job_start,
+    input logic [               1:0] cfg_ant,
     input logic [               4:0] cfg_layers,
     input logic [               1:0] h_bank_free,
     input logic                      h_fill_start,
@@ -50,6 +51,7 @@ module gsic_rd_checker #(
     input logic [7:0] win,
     input logic [7:0] win_limit,
     input logic       tag_push,
+    input logic       tag_push_y,
     input logic       tag_ready,
     input logic       tag_pop,
     input logic       tag_valid,
@@ -97,7 +99,7 @@ module gsic_rd_checker #(
   else fail("gsic_rd: new AR during flush");
 
   outstanding_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) out_count <= MAX_OUTSTANDING)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(out_count) <= MAX_OUTSTANDING)
   else fail("gsic_rd: more than 16 bursts outstanding");
 
   // R channel
@@ -127,6 +129,52 @@ module gsic_rd_checker #(
       r0_valid && !take |-> (cur_y && ybuf_full && !flush) || (cur_h && h_split && !split))
   else fail("gsic_rd: R stalled with room in the landing FIFO and no H split");
 
+  // RREADY low only while the array stalls, or for the second column of a
+  // 16-antenna H beat. We call it a stall when the block holds at least its
+  // input register and a full landing FIFO of y beats that the array has
+  // not taken. The beats are counted at the ports in half-beats (one
+  // 16-antenna RE), with each burst's kind kept from its tag so that H and
+  // descriptor beats do not count.
+  localparam int STALL_HALVES = 2 * (LAND_DEPTH + 1);
+  localparam logic [1:0] ANT_CODE_16 = 2'd0;
+  localparam logic [1:0] ANT_CODE_32 = 2'd1;
+
+  bit burst_is_y[$];
+  int y_waiting;
+  int re_halves;
+  bit r_beat_y;
+
+  assign r_beat_y = burst_is_y.size() != 0 && burst_is_y[0];
+
+  always_comb begin
+    case (cfg_ant)
+      ANT_CODE_16: re_halves = 1;
+      ANT_CODE_32: re_halves = 2;
+      default: re_halves = 4;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      burst_is_y.delete();
+      y_waiting <= 0;
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && burst_is_y.size() != 0)
+        void'(burst_is_y.pop_front());
+      if (tag_push) burst_is_y.push_back(tag_push_y);
+      if (flush || job_start) y_waiting <= 0;
+      else
+        y_waiting <= y_waiting + (m_axi_rvalid && m_axi_rready && r_beat_y ? 2 : 0) -
+            (y_valid && y_ready ? re_halves : 0);
+    end
+  end
+
+  r_ready_unless_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && !m_axi_rready |-> y_waiting >= STALL_HALVES || (cur_h && h_split && !split))
+  else fail($sformatf("gsic_rd: R held off with %0d y half-beats held, below %0d", y_waiting,
+                      STALL_HALVES));
+
   // Tag FIFO
   tag_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_ready)
@@ -143,7 +191,7 @@ module gsic_rd_checker #(
 
   // Landing FIFO and beat registers
   land_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) ybuf_wr |-> land_count < LAND_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) ybuf_wr |-> int'(land_count) < LAND_DEPTH)
   else fail("gsic_rd: landing FIFO overflow");
 
   land_no_underflow :
@@ -151,11 +199,11 @@ module gsic_rd_checker #(
   else fail("gsic_rd: landing FIFO read while empty");
 
   land_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) land_count <= LAND_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(land_count) <= LAND_DEPTH)
   else fail("gsic_rd: landing FIFO count past its depth");
 
   beat_regs_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_count <= OUT_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(beat_count) <= OUT_DEPTH)
   else fail("gsic_rd: output beat count past its depth");
 
   // y stream
@@ -181,7 +229,7 @@ module gsic_rd_checker #(
 
   window_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      win <= ((win_limit > BURST_MAX_UNITS) ? win_limit : BURST_MAX_UNITS))
+      int'(win) <= ((int'(win_limit) > BURST_MAX_UNITS) ? int'(win_limit) : BURST_MAX_UNITS))
   else fail("gsic_rd: y window above its limit");
 
   // Descriptor fetch
@@ -276,6 +324,7 @@ bind gsic_rd gsic_rd_checker #(
     .desc_req_addr(desc_req_addr),
     .desc_rsp_valid(desc_rsp_valid),
     .job_start(job_start),
+    .cfg_ant(cfg_ant),
     .cfg_layers(cfg_layers),
     .h_bank_free(h_bank_free),
     .h_fill_start(h_fill_start),
@@ -298,6 +347,7 @@ bind gsic_rd gsic_rd_checker #(
     .win(u_issue.win_reg),
     .win_limit(u_issue.win_limit_reg),
     .tag_push(tag_push),
+    .tag_push_y(tag_push_y),
     .tag_ready(tag_ready),
     .tag_pop(tag_pop),
     .tag_valid(tag_valid),

@@ -5,7 +5,6 @@ module gsic_sched_checker (
     input logic rst_n,
     input logic flush,
     input logic job_start,
-    input logic [4:0] cfg_layers,
     input logic [8:0] cfg_prb_count,
     input logic [3:0] cfg_nsym,
     input logic job_done,
@@ -47,9 +46,7 @@ module gsic_sched_checker (
     input logic grp_prb_last,
     input logic set_release,
     input logic set_release_set,
-    input logic llr_re_done,
     input logic llr_end,
-    input logic wr_done,
     input logic [15:0] op_re_reg
 );
 
@@ -132,7 +129,7 @@ module gsic_sched_checker (
       readable <= 2'b00;
     end else begin
       for (int b = 0; b < 2; b++) begin
-        if (h_land_valid && (h_land_bank == b) && !h_land_err) readable[b] <= 1'b1;
+        if (h_land_valid && (h_land_bank == 1'(b)) && !h_land_err) readable[b] <= 1'b1;
         if (h_bank_free[b] && !free_prev[b]) readable[b] <= 1'b0;
       end
     end
@@ -275,7 +272,6 @@ bind gsic_sched gsic_sched_checker u_gsic_sched_checker (
     .rst_n          (rst_n),
     .flush          (flush),
     .job_start      (job_start),
-    .cfg_layers     (cfg_layers),
     .cfg_prb_count  (cfg_prb_count),
     .cfg_nsym       (cfg_nsym),
     .job_done       (job_done),
@@ -317,8 +313,6 @@ bind gsic_sched gsic_sched_checker u_gsic_sched_checker (
     .grp_prb_last   (grp_prb_last),
     .set_release    (set_release),
     .set_release_set(set_release_set),
-    .llr_re_done    (llr_re_done),
     .llr_end        (llr_end),
-    .wr_done        (wr_done),
     .op_re_reg      (op_re_reg)
 );

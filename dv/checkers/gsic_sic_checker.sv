@@ -1,8 +1,6 @@
 // Bound assertions for gsic_sic and its fetch and reorder parts.
 
-module gsic_sic_checker #(
-    parameter MAX_LAYERS = 16
-) (
+module gsic_sic_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        flush,
@@ -116,6 +114,8 @@ module gsic_sic_checker #(
 
 endmodule
 
+// The part checkers bind to the parts of gsic_sic and share this file
+/* verilator lint_off DECLFILENAME */
 module gsic_sic_fetch_checker (
     input logic       clk,
     input logic       rst_n,
@@ -213,9 +213,7 @@ module gsic_sic_reorder_checker (
 
 endmodule
 
-bind gsic_sic gsic_sic_checker #(
-    .MAX_LAYERS(MAX_LAYERS)
-) u_sic_checker (
+bind gsic_sic gsic_sic_checker u_sic_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .flush        (flush),

@@ -148,12 +148,14 @@ bind gsic_wr gsic_wr_checker #(
 // Concurrent twins of the write-burst proof (dv/formal/wr_burst.sby). The
 // burst shape and the AW and W holds are a_aw_shape, a_aw_hold and a_w_hold
 // above. Here one AW, picked at random, is followed to its own W burst.
+// The formal twins bind beside gsic_wr_checker and share this file
+/* verilator lint_off DECLFILENAME */
 module gsic_wr_formal_checker (
     input logic       clk,
     input logic       rst_n,
     input logic       m_axi_awvalid,
     input logic       m_axi_awready,
-    input logic [7:0] m_axi_awlen,
+    input logic [1:0] m_axi_awlen,
     input logic       m_axi_wvalid,
     input logic       m_axi_wready,
     input logic       m_axi_wlast
@@ -238,7 +240,7 @@ bind gsic_wr gsic_wr_formal_checker u_wr_formal_checker (
     .rst_n        (rst_n),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
-    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awlen  (m_axi_awlen[1:0]),
     .m_axi_wvalid (m_axi_wvalid),
     .m_axi_wready (m_axi_wready),
     .m_axi_wlast  (m_axi_wlast)

@@ -7,7 +7,7 @@ module tb_array;
   localparam int LANE_W = NUM_ANT * 32;
   localparam int GRAM_W = 18;
   localparam int Z_W = 18;
-  localparam int WATCHDOG = 200000;
+  localparam longint WATCHDOG = 200000;
 
   typedef struct {
     bit is_load;
@@ -42,6 +42,8 @@ module tb_array;
     longint due;
   } take_t;
 
+  // Testbench state starts from its declared value at time 0
+  /* verilator lint_off PROCASSINIT */
   bit clk = 0;
   bit rst_n = 0;
   bit flush = 0;
@@ -141,6 +143,7 @@ module tb_array;
   );
 
   // The Gram store, coefficient sets and stage scalars are not used here
+  /* verilator lint_off PINCONNECTEMPTY */
   gsic_buf #(
       .NUM_ANT   (NUM_ANT),
       .MAX_LAYERS(MAX_LAYERS)
@@ -196,6 +199,7 @@ module tb_array;
       .perm_rd_set   (1'b0),
       .perm_rd_layer ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // A second normalizer, driven with edge values from the model's rnd/sat
   logic [39:0] norm_in;
@@ -211,7 +215,7 @@ module tb_array;
   );
 
   task automatic check_normalizer(string path);
-    int nfd, code;
+    int nfd;
     longint x, want, xs[$], wants[$];
     int amount, amounts[$];
     nfd = $fopen({path, "/norm_vectors.txt"}, "r");
@@ -247,10 +251,13 @@ module tb_array;
   endtask
 
   // Vectors of the current job
+  // Every field of the job line is read, not all of them used
+  /* verilator lint_off UNUSEDSIGNAL */
   int job_ant;
   int job_layers;
   longint job_sigma2;
   int job_prbs;
+  /* verilator lint_on UNUSEDSIGNAL */
   string job_note;
   bit [31:0] h_words[int];
   logic [LANE_W-1:0] y_q[$];
@@ -287,7 +294,10 @@ module tb_array;
   // Reading one job from the vector file; returns 0 at the end of the file
   function automatic int read_job();
     string tag;
+    // The row index of an H line is read past
+    /* verilator lint_off UNUSEDSIGNAL */
     int code, a, prb, col, r;
+    /* verilator lint_on UNUSEDSIGNAL */
     bit [31:0] w;
     logic [LANE_W-1:0] vec;
     op_t o;
@@ -429,36 +439,26 @@ module tb_array;
     end
   end
 
-  // Result monitor
+  // Signed I (imag 0) or Q (imag 1) of a Gram or z word, I in the low half.
+  // The two words share one width.
+  function automatic int part(logic [2*Z_W-1:0] word, bit imag);
+    return imag ? int'($signed(word[2*Z_W-1:Z_W])) : int'($signed(word[Z_W-1:0]));
+  endfunction
+
+  // Result monitor, which keeps its counters and slot state in blocking updates
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (rst_n && !flush && accepting) begin
       if (gram_wr_en) begin
         gram_t g;
         if (gram_q.size() == 0) fail("unexpected Gram write");
         g = gram_q.pop_front();
-        if (gram_wr_row != g.row[3:0] || gram_wr_col != g.col[3:0] || int'($signed(
-                gram_wr_data[GRAM_W-1:0]
-            )) != g.re || int'($signed(
-                gram_wr_data[2*GRAM_W-1:GRAM_W]
-            )) != g.im)
+        if (gram_wr_row != g.row[3:0] || gram_wr_col != g.col[3:0] ||
+            part(gram_wr_data, 0) != g.re || part(gram_wr_data, 1) != g.im)
           fail($sformatf(
                "Gram PRB %0d G'[%0d][%0d]: got (%0d,%0d) (%0d,%0d), expected (%0d,%0d) (%0d,%0d)",
-               g.prb,
-               g.row,
-               g.col,
-               gram_wr_row,
-               gram_wr_col,
-               int'($signed(
-                   gram_wr_data[GRAM_W-1:0]
-               )),
-               int'($signed(
-                   gram_wr_data[2*GRAM_W-1:GRAM_W]
-               )),
-               g.row,
-               g.col,
-               g.re,
-               g.im
-               ));
+               g.prb, g.row, g.col, gram_wr_row, gram_wr_col, part(gram_wr_data, 0),
+               part(gram_wr_data, 1), g.row, g.col, g.re, g.im));
         if (gram_done != (gram_q.size() == 0 || gram_q[0].prb != g.prb))
           fail($sformatf(
                "gram_done %0d on the write of G'[%0d][%0d] of PRB %0d",
@@ -468,7 +468,7 @@ module tb_array;
                g.prb
                ));
         if (gram_done) begin
-          if (gram_sigma2 != exp_s2[g.prb])
+          if (int'(gram_sigma2) != exp_s2[g.prb])
             fail($sformatf("PRB %0d sigma2' %0d, expected %0d", g.prb, gram_sigma2, exp_s2[g.prb]));
           if (u_array.gram_shift_reg[g.prb%2] != 6'(exp_k[g.prb] + 15))
             fail($sformatf(
@@ -489,26 +489,12 @@ module tb_array;
         z = z_q.pop_front();
         if (slot_full[zf_wr_slot])
           fail($sformatf("z write to slot %0d before the sic took it", zf_wr_slot));
-        if (zf_wr_slot != z.slot[3:0] || zf_wr_pos != z.pos[3:0] || int'($signed(
-                zf_wr_data[Z_W-1:0]
-            )) != z.re || int'($signed(
-                zf_wr_data[2*Z_W-1:Z_W]
-            )) != z.im)
+        if (zf_wr_slot != z.slot[3:0] || zf_wr_pos != z.pos[3:0] ||
+            part(zf_wr_data, 0) != z.re || part(zf_wr_data, 1) != z.im)
           fail($sformatf(
                "z slot %0d pos %0d: got (%0d,%0d) at (%0d,%0d), expected (%0d,%0d)",
-               z.slot,
-               z.pos,
-               int'($signed(
-                   zf_wr_data[Z_W-1:0]
-               )),
-               int'($signed(
-                   zf_wr_data[2*Z_W-1:Z_W]
-               )),
-               zf_wr_slot,
-               zf_wr_pos,
-               z.re,
-               z.im
-               ));
+               z.slot, z.pos, part(zf_wr_data, 0), part(zf_wr_data, 1), zf_wr_slot, zf_wr_pos,
+               z.re, z.im));
         if (z_re_done != (z.pos == job_layers - 1) || (z_re_done && z_re_slot != zf_wr_slot))
           fail($sformatf("z_re_done %0d slot %0d on pos %0d", z_re_done, z_re_slot, z.pos));
         slot_words[zf_wr_slot][zf_wr_pos] = zf_wr_data;
@@ -519,12 +505,14 @@ module tb_array;
       end
       if (z_re_done) begin
         slot_full[z_re_slot] = 1'b1;
-        pending_q.push_back('{slot: z_re_slot, due: cycle + $urandom_range(take_delay_max)});
+        pending_q.push_back('{slot: int'(z_re_slot),
+                               due: cycle + longint'($urandom_range(take_delay_max))});
       end
     end
     if ((flush || !rst_n) && (op_ready || y_ready)) fail("ready while flushed or in reset");
     if (cycle - last_progress > WATCHDOG) fail("no progress (watchdog)");
   end
+  /* verilator lint_on BLKSEQ */
 
   // sic stand-in: read back a full slot, compare it, then take it
   initial begin
@@ -619,7 +607,7 @@ module tb_array;
     repeat (2) @(posedge clk);
     check_normalizer(path);
 
-    while (read_job()) begin
+    while (read_job() != 0) begin
       cfg_ant    <= job_ant[1:0];
       cfg_layers <= job_layers[4:0];
       cfg_sigma2 <= job_sigma2[31:0];

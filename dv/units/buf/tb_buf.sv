@@ -12,6 +12,8 @@ module tb_buf;
   localparam int ZVEC_W = MAX_LAYERS * 2 * Z_W;
   localparam int CYCLES = 20000;
 
+  // Testbench state starts from its declared value at time 0
+  /* verilator lint_off PROCASSINIT */
   bit clk = 0;
   always #1 clk = ~clk;
   bit rst_n = 0;
@@ -196,7 +198,9 @@ module tb_buf;
     @(negedge clk);
     for (int cyc = 0; cyc < CYCLES; cyc++) begin
       bit hw, hr, gw, gr, zw, zr, cw, cr, sw;
-      int b, c, g, r, row, col, slot, pos, set, rset;
+      // Draws are kept as int and used through their low bits
+      /* verilator lint_off UNUSEDSIGNAL */
+      int b, c, r, row, col, slot, pos, set, rset;
       // Check the reads issued in the last cycle
       if (h_check && hb_rd_data !== h_want) fail($sformatf("H bank read, cycle %0d", cyc));
       if (gram_check && gram_rd_data !== gram_want) fail($sformatf("Gram read, cycle %0d", cyc));
@@ -243,8 +247,8 @@ module tb_buf;
 
       // Gram store (1R1W): a read of the entry written in the same cycle
       // returns the old word
-      gr = $urandom_range(1);
-      gw = $urandom_range(1);
+      gr = 1'($urandom_range(1));
+      gw = 1'($urandom_range(1));
       gram_rd_en <= gr;
       gram_wr_en <= gw;
       if (gr) begin
@@ -267,8 +271,8 @@ module tb_buf;
 
       // z fill group: one position written, a whole slot read, never the
       // same slot in one cycle
-      zr   = $urandom_range(1);
-      zw   = $urandom_range(1);
+      zr   = 1'($urandom_range(1));
+      zw   = 1'($urandom_range(1));
       slot = $urandom_range(15);
       zf_rd_en <= zr;
       zf_wr_en <= zw;
@@ -291,7 +295,7 @@ module tb_buf;
       // never meet
       set = $urandom_range(1);
       cw  = $urandom_range(2) == 0;
-      cr  = $urandom_range(1);
+      cr  = 1'($urandom_range(1));
       coef_wr_en <= cw;
       coef_rd_en <= cr;
       if (cw) begin
@@ -313,11 +317,12 @@ module tb_buf;
       end
 
       // Stage scalars, read straight from flops
-      sw = $urandom_range(1);
+      sw = 1'($urandom_range(1));
       stage_wr_en <= sw;
       if (sw) begin
         automatic int st = $urandom_range(15);
         automatic int ws = $urandom_range(1);
+        /* verilator lint_on UNUSEDSIGNAL */
         automatic logic [3:0] layer = 4'($urandom);
         automatic logic [1:0] qam = 2'($urandom);
         automatic logic [15:0] sinr = 16'($urandom);

@@ -1,5 +1,4 @@
 // Unit test of gsic_llr against the model's vectors (gen.py).
-`timescale 1ns / 1ps
 
 module tb_llr;
 
@@ -7,6 +6,8 @@ module tb_llr;
   localparam STALL_LIMIT = 2000;
   localparam RATE_RUN = 2000;
 
+  // Testbench state starts from its declared value at time 0
+  /* verilator lint_off PROCASSINIT */
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -123,7 +124,9 @@ module tb_llr;
   endtask
 
   // Input driver and output checker, both at the falling edge for the
-  // coming rising edge
+  // coming rising edge. Blocking updates are safe there, half a cycle away
+  // from the edge the design samples on.
+  /* verilator lint_off BLKSEQ */
   always @(negedge clk) begin
     if (!rst_n || flush) begin
       est_valid = 1'b0;
@@ -173,8 +176,8 @@ module tb_llr;
           est_valid = 1'b1;
         end else begin
           est_valid = 1'b0;
-          est_re = $urandom;
-          est_im = $urandom;
+          est_re = 12'($urandom);
+          est_im = 12'($urandom);
         end
       end
       if (est_valid && est_ready) begin
@@ -190,6 +193,7 @@ module tb_llr;
       end
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   always @(posedge clk) begin
     cycle <= cycle + 1;

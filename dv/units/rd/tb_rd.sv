@@ -14,7 +14,7 @@ module tb_rd;
 
   // An error beat on R at cycle c may still be ignored by an AR that rose by
   // c + CUT_SLACK (it was chosen before the cut reached the issue logic)
-  localparam int CUT_SLACK = 2;
+  localparam longint CUT_SLACK = 2;
   localparam int RATE_CYCLES = 16;
   localparam int RATE_STALL = 8;
   localparam int H_EAGER_LIMIT = 6;
@@ -79,6 +79,8 @@ module tb_rd;
   } desc_rsp_t;
 
   // Clock, reset and the cycle count shared with the memory model
+  // Testbench state starts from its declared value at time 0
+  /* verilator lint_off PROCASSINIT */
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = !clk;
@@ -279,21 +281,20 @@ module tb_rd;
   endfunction
 
   function automatic longint unsigned h_address(job_t j, int prb);
-    return wrap(j.h + longint'(j.prb_first + prb) * j.h_stride);
+    return wrap(j.h + (longint'(j.prb_first) + longint'(prb)) * j.h_stride);
   endfunction
 
   function automatic longint unsigned y_chunk_address(job_t j, int prb, int sym);
-    return wrap(j.y + longint'(sym) * j.y_stride + longint'(j.prb_first + prb) * y_chunk_bytes(j));
+    return wrap(j.y + longint'(sym) * j.y_stride +
+                (longint'(j.prb_first) + longint'(prb)) * longint'(y_chunk_bytes(j)));
   endfunction
 
   function automatic longint unsigned re_address(job_t j, int re);
     int prb = re / prb_res(j);
     int sym = (re / RE_PER_PRB) % j.nsym;
     int sub = re % RE_PER_PRB;
-    return wrap(
-        j.y + longint'(sym) * j.y_stride +
-                longint'(RE_PER_PRB * (j.prb_first + prb) + sub) * j.ant * 4
-    );
+    int subcarrier = RE_PER_PRB * (j.prb_first + prb) + sub;
+    return wrap(j.y + longint'(sym) * j.y_stride + longint'(subcarrier) * j.ant * 4);
   endfunction
 
   function automatic int beat_first_re(job_t j, int beat);
@@ -311,7 +312,7 @@ module tb_rd;
     while (done < beats) begin
       rd_burst_t       burst;
       longint unsigned address = wrap(start + longint'(done) * BEAT_BYTES);
-      int              to_page = (PAGE_BYTES - int'(address % PAGE_BYTES)) / BEAT_BYTES;
+      int              to_page = int'(PAGE_BYTES - 32'(address % 64'(PAGE_BYTES))) / BEAT_BYTES;
       int              length = beats - done;
       if (length > 4) length = 4;
       if (length > to_page) length = to_page;
@@ -387,8 +388,8 @@ module tb_rd;
 
   function automatic void add_error(longint unsigned address, logic [1:0] resp);
     error_window_t window;
-    window.base = wrap(address) & ~longint'(BEAT_BYTES - 1);
-    window.size = BEAT_BYTES;
+    window.base = wrap(address) & ~(64'(BEAT_BYTES) - 1);
+    window.size = 64'(BEAT_BYTES);
     window.resp = resp;
     setup.rd_errors.push_back(window);
   endfunction
@@ -531,7 +532,7 @@ module tb_rd;
     for (int t = 0; t < j.nsym; t++) begin
       for (int p = 0; p < j.prb_count; p++) begin
         fill_beats(y_chunk_address(j, p, t), y_chunk_bytes(j) / BEAT_BYTES);
-        add_region(y_chunk_address(j, p, t), y_chunk_bytes(j));
+        add_region(y_chunk_address(j, p, t), 64'(y_chunk_bytes(j)));
       end
     end
     memory.regions = desc_regions;
@@ -595,8 +596,10 @@ module tb_rd;
   function automatic void on_ar();
     rd_burst_t burst;
     check(out_all < MAX_OUTSTANDING, "a 17th burst was issued");
+    check(m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000, $sformatf(
+          "AR at %h with ARCACHE %b ARPROT %b", m_axi_araddr, m_axi_arcache, m_axi_arprot));
     if (desc_ar_expect.size() != 0 && m_axi_arlen == 0 &&
-        m_axi_araddr == AXI_ADDR_W'(desc_ar_expect[0] & ~longint'(BEAT_BYTES - 1))) begin
+        m_axi_araddr == AXI_ADDR_W'(desc_ar_expect[0] & ~(64'(BEAT_BYTES) - 1))) begin
       burst.kind  = KIND_DESC;
       burst.addr  = desc_ar_expect.pop_front();
       burst.beats = 1;
@@ -624,8 +627,8 @@ module tb_rd;
            job.name,
            m_axi_araddr,
            m_axi_arlen,
-           h_expect.size() ? h_expect[0].addr : 0,
-           y_expect.size() ? y_expect[0].addr : 0
+           h_expect.size() != 0 ? h_expect[0].addr : 0,
+           y_expect.size() != 0 ? y_expect[0].addr : 0
            ));
     end
     if (tb_cut_valid && burst.first_re >= tb_cut_re)
@@ -641,12 +644,10 @@ module tb_rd;
 
   function automatic void on_r();
     rd_burst_t       burst;
-    longint unsigned address;
     bit              err;
     int              candidate = -1;
     check(in_flight.size() != 0, "R beat with no burst outstanding");
     burst   = in_flight[0];
-    address = wrap(burst.addr + longint'(r_beat) * BEAT_BYTES);
     err     = (m_axi_rresp == RESP_SLVERR) || (m_axi_rresp == RESP_DECERR);
     check(m_axi_rlast == (r_beat == burst.beats - 1), "RLAST out of place");
     case (burst.kind)
@@ -715,11 +716,13 @@ module tb_rd;
     int              words = (job.ant == 16) ? 16 : 32;
     longint unsigned address;
     check(bank_busy[h_wr_bank], $sformatf("H write to bank %0d with no fill", h_wr_bank));
-    check(h_wr_col < job.layers, $sformatf("H write to column %0d of %0d", h_wr_col, job.layers));
+    check(int'(h_wr_col) < job.layers, $sformatf(
+          "H write to column %0d of %0d", h_wr_col, job.layers));
     check(job.ant == 64 || !h_wr_seg, "H write to segment 1 below 64 antennas");
     if (tb_cut_valid && prb * prb_res(job) >= tb_cut_re)
       check(cycle <= tb_cut_cycle + CUT_SLACK, $sformatf("H of PRB %0d written past the cut", prb));
-    address = h_address(job, prb) + longint'(h_wr_col) * job.ant * 4 + (h_wr_seg ? BEAT_BYTES : 0);
+    address = h_address(job, prb) + longint'(h_wr_col) * job.ant * 4 +
+        (h_wr_seg ? 64'(BEAT_BYTES) : 64'd0);
     for (int w = 0; w < 32; w++) begin
       logic [31:0] want = (w < words) ? pattern_word(address + 4 * w) : 32'd0;
       check(h_wr_data[32*w+:32] == want, $sformatf(
@@ -777,12 +780,12 @@ module tb_rd;
     re_popped++;
     total_res++;
     popped_in_prb[prb]++;
-    units_popped += re_units(job.ant);
+    units_popped += longint'(re_units(job.ant));
     pace = job.layers - 1;
     // The array is done with a bank once every RE of its PRB has gone by
     if (popped_in_prb[prb] == prb_res(job)) begin
       free_pending[prb%2] = 1;
-      free_at[prb%2]      = cycle + $urandom_range(0, 12);
+      free_at[prb%2]      = cycle + longint'($urandom_range(0, 12));
     end
   endfunction
 
@@ -802,6 +805,9 @@ module tb_rd;
           "H of PRB %0d held back while its bank was free", next_prb));
   endfunction
 
+  // The memory and array models keep their state in blocking updates, read
+  // back within the same edge
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     logic [1:0] bank_free_next;
     bank_free_next = h_bank_free;
@@ -851,7 +857,7 @@ module tb_rd;
       // Descriptor requests, held until taken
       check(!(flush && desc_req_ready), "descriptor request accepted during flush");
       if (desc_req_valid && desc_req_ready) begin
-        desc_ar_expect.push_back(desc_req_addr);
+        desc_ar_expect.push_back(64'(desc_req_addr));
         desc_requests++;
         desc_req_valid <= 1'b0;
       end else if (!desc_req_valid && desc_enable &&
@@ -939,6 +945,7 @@ module tb_rd;
     free_prev = h_bank_free;
     h_bank_free <= bank_free_next;
   end
+  /* verilator lint_on BLKSEQ */
 
   // ---------------------------------------------------------------------------
   // Job sequencing
@@ -958,6 +965,8 @@ module tb_rd;
 
   task automatic finish_job();
     longint unsigned limit = cycle + JOB_LIMIT;
+    int window = window_units(job);
+    int window_limit = (window > BURST_UNITS) ? window : BURST_UNITS;
     while (!(rd_done_seen && re_popped == want_res && lands == fills && out_job == 0)) begin
       @(posedge clk);
       check(cycle < limit, $sformatf(
@@ -979,16 +988,16 @@ module tb_rd;
     check(rd_cut_valid == want_cut_valid, $sformatf(
           "rd_cut_valid %0d, expected %0d", rd_cut_valid, want_cut_valid));
     if (want_cut_valid) begin
-      check(rd_cut_re == want_cut_re, $sformatf(
+      check(int'(rd_cut_re) == want_cut_re, $sformatf(
             "rd_cut_re %0d, expected %0d", rd_cut_re, want_cut_re));
-      check(rd_cut_prb == want_cut_prb, $sformatf(
+      check(int'(rd_cut_prb) == want_cut_prb, $sformatf(
             "rd_cut_prb %0d, expected %0d", rd_cut_prb, want_cut_prb));
     end
-    check(window_max <= ((window_units(job) > BURST_UNITS) ? window_units(job) : BURST_UNITS),
-          $sformatf("y window reached %0d half-beats, limit %0d", window_max, window_units(job)));
+    check(window_max <= longint'(window_limit), $sformatf(
+          "y window reached %0d half-beats, limit %0d", window_max, window));
     if (job.window_check)
-      check(window_max >= window_units(job) - 6, $sformatf(
-            "y window only reached %0d half-beats of %0d", window_max, window_units(job)));
+      check(window_max + 6 >= longint'(window), $sformatf(
+            "y window only reached %0d half-beats of %0d", window_max, window));
     if (job.cut_short_check) check(job_cut_short > 0, "no H fill was cut short by the cut");
     if (job.lowered_check) check(cut_lowered > 0, "the later y error did not lower the cut");
     if (job.rate_limit_check) begin
@@ -1076,6 +1085,8 @@ module tb_rd;
   // ---------------------------------------------------------------------------
   // Jobs
 
+  // Strides and bases are int sums widened into 64-bit addresses
+  /* verilator lint_off WIDTHEXPAND */
   function automatic job_t base_job(string name, int ant, int layers, int prb_first, int prb_count,
                                     int nsym);
     job_t j;
@@ -1112,6 +1123,47 @@ module tb_rd;
   // A base just below a 4 KB page end, so the first bursts are cut there
   function automatic longint unsigned near_page(longint unsigned page, int beats_below);
     return page * PAGE_BYTES - longint'(beats_below) * BEAT_BYTES;
+  endfunction
+
+  function automatic job_t with_h_error(job_t j, int prb, int beat);
+    j.h_err_prb  = prb;
+    j.h_err_beat = beat;
+    return j;
+  endfunction
+
+  function automatic job_t with_y_error(job_t j, int re, int half);
+    j.y_err_re   = re;
+    j.y_err_half = half;
+    return j;
+  endfunction
+
+  // No latency spread and no descriptor traffic
+  function automatic job_t quiet(job_t j);
+    j.jitter    = 0;
+    j.desc_rate = 0;
+    return j;
+  endfunction
+
+  function automatic job_t window_job(string name, int ant, int layers, int prb_first,
+                                      int prb_count, int nsym);
+    job_t j = base_job(name, ant, layers, prb_first, prb_count, nsym);
+    j.window_check = 1;
+    return j;
+  endfunction
+
+  function automatic job_t rate_job(string name, int ant, int layers);
+    job_t j = base_job(name, ant, layers, 0, 3, 6);
+    j.rate_check = 1;
+    return j;
+  endfunction
+
+  // A rated mode in full at the stated latency and backpressure, with an
+  // array that takes one RE every `layers` cycles
+  function automatic job_t rated_job(string name, int layers, int prb_count);
+    job_t j = quiet(base_job(name, 64, layers, 0, prb_count, 12));
+    j.stall = 0;
+    j.rate_limit_check = 1;
+    return j;
   endfunction
 
   function automatic job_t random_job(int index);
@@ -1158,6 +1210,7 @@ module tb_rd;
     if ($urandom_range(0, 99) < 10) j.flush_at = $urandom_range(20, 1500);
     return j;
   endfunction
+  /* verilator lint_on WIDTHEXPAND */
 
   job_t jobs[$];
 
@@ -1165,18 +1218,11 @@ module tb_rd;
     job_t j;
 
     // Window at 4, 8 and 16 layers, 64 antennas, lead 160
-    j = base_job("window_64x4", 64, 4, 0, 3, 12);
-    j.window_check = 1;
-    jobs.push_back(j);
-    j = base_job("window_64x8", 64, 8, 0, 3, 12);
-    j.window_check = 1;
-    jobs.push_back(j);
-    j = base_job("window_64x16", 64, 16, 0, 2, 12);
-    j.window_check = 1;
-    jobs.push_back(j);
-    j = base_job("window_64x7_lead37", 64, 7, 17, 3, 4);
+    jobs.push_back(window_job("window_64x4", 64, 4, 0, 3, 12));
+    jobs.push_back(window_job("window_64x8", 64, 8, 0, 3, 12));
+    jobs.push_back(window_job("window_64x16", 64, 16, 0, 2, 12));
+    j = window_job("window_64x7_lead37", 64, 7, 17, 3, 4);
     j.lead = 37;
-    j.window_check = 1;
     jobs.push_back(j);
 
     // 4 KB cuts: y and H just below page ends, every antenna count, layers 3
@@ -1222,50 +1268,25 @@ module tb_rd;
     jobs.push_back(j);
 
     // Errors: H, y (partial RE at 64 antennas), and an H error then a lower y error
-    j = base_job("err_h_prb2", 32, 4, 3, 5, 2);
-    j.h_err_prb = 2;
-    j.h_err_beat = 1;
-    jobs.push_back(j);
-    j = base_job("err_y_half_64", 64, 2, 0, 4, 3);
-    j.y_err_re = 50;
-    j.y_err_half = 1;
-    jobs.push_back(j);
-    j = base_job("err_dr11", 64, 4, 0, 4, 2);
-    j.h_err_prb = 1;
-    j.y_err_re = 20;
+    jobs.push_back(with_h_error(base_job("err_h_prb2", 32, 4, 3, 5, 2), 2, 1));
+    jobs.push_back(with_y_error(base_job("err_y_half_64", 64, 2, 0, 4, 3), 50, 1));
+    j = with_y_error(with_h_error(base_job("err_dr11", 64, 4, 0, 4, 2), 1, 0), 20, 0);
     j.lowered_check = 1;
     jobs.push_back(j);
-    j = base_job("err_y_16", 16, 5, 60, 3, 4);
-    j.y_err_re = 61;
-    jobs.push_back(j);
-    j = base_job("err_h_first", 64, 8, 0, 3, 2);
-    j.h_err_prb = 0;
-    j.h_err_beat = 15;
-    jobs.push_back(j);
+    jobs.push_back(with_y_error(base_job("err_y_16", 16, 5, 60, 3, 4), 61, 0));
+    jobs.push_back(with_h_error(base_job("err_h_first", 64, 8, 0, 3, 2), 0, 15));
     // The error of the first H burst returns while H(0) is still being issued
-    j = base_job("err_h_cut_short", 64, 16, 0, 3, 1);
+    j = with_h_error(quiet(base_job("err_h_cut_short", 64, 16, 0, 3, 1)), 0, 0);
     j.latency = 1;
-    j.jitter = 0;
     j.backpressure = 0;
-    j.desc_rate = 0;
-    j.h_err_prb = 0;
-    j.h_err_beat = 0;
     j.cut_short_check = 1;
     jobs.push_back(j);
-    j = base_job("err_y_first", 32, 3, 0, 2, 2);
-    j.y_err_re = 0;
-    jobs.push_back(j);
-    j = base_job("err_h_last_y_lower", 64, 3, 8, 5, 1);
-    j.h_err_prb = 4;
-    j.y_err_re = 30;
-    jobs.push_back(j);
+    jobs.push_back(with_y_error(base_job("err_y_first", 32, 3, 0, 2, 2), 0, 0));
+    jobs.push_back(with_y_error(with_h_error(base_job("err_h_last_y_lower", 64, 3, 8, 5, 1), 4, 0),
+                                30, 0));
     // H error on PRB 13, then a y error on the second beat of subcarrier 7,
     // symbol 9 of PRB 12: the cut falls from RE 432 to RE 403
-    j = base_job("err_h13_then_y403", 64, 4, 10, 5, 12);
-    j.h_err_prb = 3;
-    j.h_err_beat = 2;
-    j.y_err_re = 403;
-    j.y_err_half = 1;
+    j = with_y_error(with_h_error(base_job("err_h13_then_y403", 64, 4, 10, 5, 12), 3, 2), 403, 1);
     j.lowered_check = 1;
     jobs.push_back(j);
     j = base_job("clean_after_errors", 64, 4, 0, 2, 3);
@@ -1286,39 +1307,17 @@ module tb_rd;
     jobs.push_back(base_job("after_reset", 64, 4, 0, 3, 2));
 
     // Output rate from a full landing FIFO
-    j = base_job("rate_16x1", 16, 1, 0, 3, 6);
-    j.rate_check = 1;
-    jobs.push_back(j);
-    j = base_job("rate_32x2", 32, 2, 0, 3, 6);
-    j.rate_check = 1;
-    jobs.push_back(j);
-    j = base_job("rate_64x4", 64, 4, 0, 3, 6);
-    j.rate_check = 1;
-    jobs.push_back(j);
+    jobs.push_back(rate_job("rate_16x1", 16, 1));
+    jobs.push_back(rate_job("rate_32x2", 32, 2));
+    jobs.push_back(rate_job("rate_64x4", 64, 4));
 
     // Random configurations
     for (int i = 0; i < 40; i++) jobs.push_back(random_job(i));
 
-    // The three rated modes in full, at the stated 100-cycle latency and 20%
-    // backpressure, with an array that takes one RE every `layers` cycles
-    j = base_job("rated_64x16", 64, 16, 0, 51, 12);
-    j.stall = 0;
-    j.jitter = 0;
-    j.desc_rate = 0;
-    j.rate_limit_check = 1;
-    jobs.push_back(j);
-    j = base_job("rated_64x8", 64, 8, 0, 106, 12);
-    j.stall = 0;
-    j.jitter = 0;
-    j.desc_rate = 0;
-    j.rate_limit_check = 1;
-    jobs.push_back(j);
-    j = base_job("rated_64x4", 64, 4, 0, 273, 12);
-    j.stall = 0;
-    j.jitter = 0;
-    j.desc_rate = 0;
-    j.rate_limit_check = 1;
-    jobs.push_back(j);
+    // The three rated modes
+    jobs.push_back(rated_job("rated_64x16", 16, 51));
+    jobs.push_back(rated_job("rated_64x8", 8, 106));
+    jobs.push_back(rated_job("rated_64x4", 4, 273));
   endfunction
 
   initial begin

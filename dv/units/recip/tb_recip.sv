@@ -1,6 +1,5 @@
 // gsic_recip against the reference model over every 18-bit input, with three
 // users requesting at random and one flush in mid-traffic.
-`timescale 1ns / 1ps
 
 module tb_recip;
 
@@ -13,6 +12,8 @@ module tb_recip;
   localparam WATCHDOG = 2_000_000;
   localparam FLUSH_AT = 100_000;
 
+  // Testbench state starts from its declared value at time 0
+  /* verilator lint_off PROCASSINIT */
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic flush = 1'b0;
@@ -56,6 +57,8 @@ module tb_recip;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The monitor keeps its counters in blocking updates
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid <= '0;
@@ -69,7 +72,8 @@ module tb_recip;
         if (rsp_valid[u]) begin
           automatic int x = in_flight[u].pop_front();
           answered++;
-          if (rsp_data != table_r[x] || rsp_exp != table_n[x] || rsp_sat != table_sat[x]) begin
+          if (int'(rsp_data) != table_r[x] || int'(rsp_exp) != table_n[x] ||
+              int'(rsp_sat) != table_sat[x]) begin
             errors++;
             if (errors <= 10) begin
               $display("ERROR recip(%0d) = (%0d, %0d, %0d), model (%0d, %0d, %0d)", x, rsp_data,
@@ -91,6 +95,7 @@ module tb_recip;
       end
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   initial begin
     string build;

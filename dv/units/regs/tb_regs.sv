@@ -35,6 +35,8 @@ module tb_regs;
   localparam int ST_ERR_RD = 3;
   localparam int ST_ERR_WR = 4;
 
+  // Testbench state starts from its declared value at time 0
+  /* verilator lint_off PROCASSINIT */
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
@@ -251,9 +253,9 @@ module tb_regs;
     d.prb_first = 9'($urandom_range(273 - d.prb_count));
     for (int l = 0; l < d.layers; l++) d.qam[2*l+:2] = 2'($urandom);
     d.sigma2 = $urandom_range(32'hFFFF_FFFF, 1);
-    d.y = {24'd0, $urandom_range(32'h1FF_FFFF), 7'd0} & ADDR_MASK;
-    d.h = {{$urandom} & 64'hFF, $urandom} & ~64'h7F;
-    d.llr = {{$urandom} & 64'hFF, $urandom} & ~64'h7F;
+    d.y = {25'd0, $urandom_range(32'h1FF_FFFF), 7'd0} & ADDR_MASK;
+    d.h = {24'd0, 8'($urandom), $urandom} & ~64'h7F;
+    d.llr = {24'd0, 8'($urandom), $urandom} & ~64'h7F;
     d.y_stride = {$urandom} & ~32'h7F;
     d.h_stride = {$urandom} & ~32'h7F;
     d.tag = $urandom;
@@ -263,6 +265,21 @@ module tb_regs;
   localparam int NUM_RULES = 23;
 
   // A copy of d that breaks exactly one rule, at its limit or at random
+  // One of the requirements' firmware calls at 64 antennas and 12 symbols
+  function automatic desc_t call_desc(bit [3:0] op, bit [7:0] layers, bit [8:0] prb_count,
+                                      bit [31:0] qam, bit [31:0] tag);
+    desc_t d = random_valid_desc();
+    d.op        = op;
+    d.ant       = 64;
+    d.layers    = layers;
+    d.prb_first = 0;
+    d.prb_count = prb_count;
+    d.nsym      = 12;
+    d.qam       = qam;
+    d.tag       = tag;
+    return d;
+  endfunction
+
   function automatic desc_t break_rule(desc_t d, int rule, bit at_limit = 1'b0);
     int bad_ants[5] = '{0, 8, 48, 128, 255};
     if (at_limit) begin
@@ -332,7 +349,7 @@ module tb_regs;
       11: d.rsv2 = 7'($urandom_range(127, 1));
       12: begin
         if (d.layers == 16) d.layers = 8'($urandom_range(15, 1));
-        d.qam[2*$urandom_range(15, d.layers)+:2] = 2'($urandom_range(3, 1));
+        d.qam[2*$urandom_range(15, 32'(d.layers))+:2] = 2'($urandom_range(3, 1));
       end
       13: d.sigma2 = 0;
       14: d.y[6:0] = 7'($urandom_range(127, 1));
@@ -385,7 +402,10 @@ module tb_regs;
   bit [2:0] m_irq_status = 3'b000;
   bit [2:0] m_irq_enable = 3'b000;
   int m_rd_lead = 160;
+  // The fault slot is an int compared through its low byte
+  /* verilator lint_off UNUSEDSIGNAL */
   int m_fault_slot = 0;
+  /* verilator lint_on UNUSEDSIGNAL */
   bit [1:0] m_fault_resp = 2'b00;
   longint unsigned m_fault_addr = 0;
   int flush_count = 0;
@@ -442,18 +462,22 @@ module tb_regs;
   } desc_rsp_t;
   desc_rsp_t rd_q[$];
 
+  // The memory, scheduler and firmware models below keep their queues,
+  // counters and register model in blocking updates, read back within the
+  // same edge
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_q.delete();
     end else if (desc_req_valid && desc_req_ready) begin
       desc_rsp_t r;
       longint unsigned a;
-      a = desc_req_addr;
+      a = 64'(desc_req_addr);
       if (fetch_ptr >= rung_count) fail($sformatf("descriptor fetch at %h beyond the tail", a));
       if (a != posted[fetch_ptr].addr)
         fail($sformatf("descriptor fetch at %h, expected %h", a, posted[fetch_ptr].addr));
       fetch_ptr++;
-      r.due = cycle + $urandom_range(rd_lat_max, 1);
+      r.due = cycle + longint'($urandom_range(rd_lat_max, 1));
       if (rd_q.size() > 0 && r.due < rd_q[$].due) r.due = rd_q[$].due;
       r.err  = fetch_err_at.exists(a) && fetch_err_at[a];
       r.data = r.err ? {16{$urandom}} : desc_mem[a];
@@ -502,11 +526,14 @@ module tb_regs;
 
   bit sched_busy = 1'b0;
   int sched_job = -1;
+  // Every cfg_* port the job holds, op first
+  localparam int CFG_W = 4 + 2 + 5 + 9 + 9 + 4 + 32 + 32 + 3 * AXI_ADDR_W;
+
   longint sched_start_cycle;
   longint sched_due;
-  bit [199:0] sched_cfg;
+  bit [CFG_W-1:0] sched_cfg;
 
-  function automatic bit [199:0] cfg_snapshot();
+  function automatic bit [CFG_W-1:0] cfg_snapshot();
     return {
       cfg_op,
       cfg_ant,
@@ -538,7 +565,7 @@ module tb_regs;
       fail($sformatf("job_start with descriptor %0d not yet fetched: a rejected one was started", k
            ));
     d = posted[k].d;
-    if (cfg_op != d.op || cfg_ant != ant_code(
+    if (cfg_op != d.op || int'(cfg_ant) != ant_code(
             d.ant
         ) || cfg_layers != d.layers[4:0] || cfg_prb_first != d.prb_first || cfg_prb_count !=
             d.prb_count || cfg_nsym != d.nsym[3:0] || cfg_qam != d.qam || cfg_sigma2 != d.sigma2 ||
@@ -566,16 +593,16 @@ module tb_regs;
         check_job_start();
         sched_busy = 1'b1;
         sched_start_cycle = cycle;
-        sched_due = cycle + $urandom_range(sched_lat_max, 1);
+        sched_due = cycle + longint'($urandom_range(sched_lat_max, 1));
         sched_cfg = cfg_snapshot();
       end else if (sched_busy) begin
         if (cfg_snapshot() != sched_cfg) fail("cfg changed while the job runs");
       end
       if (job_done) begin
         posted[sched_job].done = 1'b1;
-        posted[sched_job].status = job_status;
-        posted[sched_job].re_count = job_re_count;
-        posted[sched_job].fail_prb = (job_status == ST_ERR_RD) ? job_fail_prb : 0;
+        posted[sched_job].status = int'(job_status);
+        posted[sched_job].re_count = int'(job_re_count);
+        posted[sched_job].fail_prb = (int'(job_status) == ST_ERR_RD) ? int'(job_fail_prb) : 0;
         posted[sched_job].cycles = cycle - sched_start_cycle;
         sched_busy = 1'b0;
       end
@@ -591,7 +618,10 @@ module tb_regs;
       job_fail_prb <= '0;
     end else if (sched_busy && !flush && cycle >= sched_due && !job_done) begin
       int pick;
+      // A full job's RE count fits the 16-bit port
+      /* verilator lint_off UNUSEDSIGNAL */
       int full;
+      /* verilator lint_on UNUSEDSIGNAL */
       desc_t d;
       d = posted[sched_job].d;
       full = 12 * d.nsym * d.prb_count;
@@ -668,11 +698,11 @@ module tb_regs;
       if (cpl_req_valid && cpl_req_ready) begin
         cpl_rsp_t r;
         if (flush) fail("completion request during flush");
-        check_cpl_request(cpl_req_addr, cpl_req_data);
-        r.due = cycle + $urandom_range(wr_lat_max, 1);
+        check_cpl_request(64'(cpl_req_addr), cpl_req_data);
+        r.due = cycle + longint'($urandom_range(wr_lat_max, 1));
         r.err = (cpl_err_plan.size() > 0) ?
             cpl_err_plan.pop_front() : ($urandom_range(99) < cpl_err_pct);
-        r.addr = cpl_req_addr;
+        r.addr = 64'(cpl_req_addr);
         r.data = cpl_req_data;
         wr_q.push_back(r);
       end
@@ -681,7 +711,7 @@ module tb_regs;
         if (flush) begin
           // Drained by a queue reset: the entry is not posted
         end else if (!cpl_rsp_err) begin
-          cpl_mem[m_cpl_head] = cpl_req_data_seen[0];
+          cpl_mem[64'(m_cpl_head)] = cpl_req_data_seen[0];
           m_cpl_head = (m_cpl_head + 1) % m_cpl_size;
           if (m_cpl_head == 0) m_phase = !m_phase;
           posted_ok++;
@@ -790,7 +820,7 @@ module tb_regs;
           fail($sformatf("irq rose without an event (last event at cycle %0d)", m_irq_event_cycle));
         if (!(|(m_irq_status & m_irq_enable))) fail("irq rose with nothing pending in the model");
         if (m_irq_status[0] && posted_ok > 0 && !cpl_mem.exists(
-                (m_cpl_head + m_cpl_size - 1) % m_cpl_size
+                longint'(int'((m_cpl_head + m_cpl_size - 1) % m_cpl_size))
             ))
           fail("irq rose before the entry landed");
       end
@@ -813,6 +843,7 @@ module tb_regs;
       if (dut.qreset_request && dut.fetch_wait_reg) hit_qreset_fetch++;
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   // ---------------------------------------------------------------------------
   // AXI4-Lite master with random delays on every channel
@@ -896,41 +927,45 @@ module tb_regs;
 
   // The model's view of each firmware write
   function automatic void model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    // Each register uses only its own field of the merged word
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [31:0] v;
+    /* verilator lint_on UNUSEDSIGNAL */
     case (addr)
       A_CTRL: begin
         v = merge({31'd0, m_enable}, data, strb);
         if (m_enable != v[0]) m_enable_cycle = cycle;
         m_enable = v[0];
       end
-      A_IRQ_STATUS: m_irq_status &= ~(merge(32'd0, data, strb) & 32'h7);
+      A_IRQ_STATUS: m_irq_status &= ~3'(merge(32'd0, data, strb));
       A_IRQ_ENABLE: begin
         m_irq_enable = 3'(merge({29'd0, m_irq_enable}, data, strb));
         m_irq_event_cycle = cycle;
       end
-      A_RD_LEAD: m_rd_lead = 16'(merge(32'(m_rd_lead), data, strb));
+      A_RD_LEAD: m_rd_lead = int'(merge(32'(m_rd_lead), data, strb) & 32'hFFFF);
       A_DESC_BASE_LO:
-      m_desc_base = {m_desc_base[39:32], merge(m_desc_base[31:0], data, strb) & ~32'h3F};
+      m_desc_base = 64'({m_desc_base[39:32], merge(m_desc_base[31:0], data, strb) & ~32'h3F});
       A_DESC_BASE_HI:
-      m_desc_base = {8'(merge({24'd0, m_desc_base[39:32]}, data, strb)), m_desc_base[31:0]};
+      m_desc_base = 64'({8'(merge({24'd0, m_desc_base[39:32]}, data, strb)), m_desc_base[31:0]});
       A_DESC_SIZE: begin
         v = merge(32'(m_desc_size), data, strb);
-        if (v[8:0] >= 2 && v[8:0] <= 256) m_desc_size = v[8:0];
+        if (v[8:0] >= 2 && v[8:0] <= 256) m_desc_size = int'(v[8:0]);
       end
-      A_CPL_BASE_LO: m_cpl_base = {m_cpl_base[39:32], merge(m_cpl_base[31:0], data, strb) & ~32'hF};
+      A_CPL_BASE_LO:
+      m_cpl_base = 64'({m_cpl_base[39:32], merge(m_cpl_base[31:0], data, strb) & ~32'hF});
       A_CPL_BASE_HI:
-      m_cpl_base = {8'(merge({24'd0, m_cpl_base[39:32]}, data, strb)), m_cpl_base[31:0]};
+      m_cpl_base = 64'({8'(merge({24'd0, m_cpl_base[39:32]}, data, strb)), m_cpl_base[31:0]});
       A_CPL_SIZE: begin
         v = merge(32'(m_cpl_size), data, strb);
-        if (v[8:0] >= 2 && v[8:0] <= 256) m_cpl_size = v[8:0];
+        if (v[8:0] >= 2 && v[8:0] <= 256) m_cpl_size = int'(v[8:0]);
       end
       A_DESC_TAIL:
       if (!flush) begin
         v = merge(32'(m_desc_tail), data, strb);
         rung_count += (int'(v[7:0]) - m_desc_tail + m_desc_size) % m_desc_size;
-        m_desc_tail = v[7:0];
+        m_desc_tail = int'(v[7:0]);
       end
-      A_CPL_TAIL: if (!flush) m_cpl_tail = 8'(merge(32'(m_cpl_tail), data, strb));
+      A_CPL_TAIL: if (!flush) m_cpl_tail = int'(merge(32'(m_cpl_tail), data, strb) & 32'hFF);
       default: ;
     endcase
   endfunction
@@ -967,7 +1002,7 @@ module tb_regs;
     return m_desc_size - 1 - (posted.size() - posted_ok);
   endfunction
 
-  task automatic wait_posted(int count, int limit = 200000);
+  task automatic wait_posted(int count, longint limit = 200000);
     longint t0;
     t0 = cycle;
     while (posted_ok < count) begin
@@ -993,7 +1028,7 @@ module tb_regs;
     int slot;
     slot = m_cpl_tail;
     while (slot != m_cpl_head) begin
-      if (!cpl_mem.exists(slot)) fail("posted entry not in memory");
+      if (!cpl_mem.exists(64'(slot))) fail("posted entry not in memory");
       slot = (slot + 1) % m_cpl_size;
     end
     axil_write(A_CPL_TAIL, m_cpl_head);
@@ -1004,7 +1039,7 @@ module tb_regs;
     expect_reg(A_DESC_HEAD, (m_desc_tail) % m_desc_size);
     expect_reg(A_CPL_HEAD, m_cpl_head);
     expect_reg(A_JOB_COUNT, m_job_count);
-    expect_reg(A_IRQ_STATUS, m_irq_status);
+    expect_reg(A_IRQ_STATUS, {29'd0, m_irq_status});
     axil_read(A_STATUS, v);
     if (v[2] != m_halted || v[3] != m_halted) fail($sformatf("STATUS %h, halted %0d", v, m_halted));
     if (!m_halted && v[1:0] != 2'b10) fail($sformatf("STATUS %h while quiet", v));
@@ -1012,7 +1047,10 @@ module tb_regs;
   endtask
 
   task automatic queue_reset();
+    // Only CTRL.QRESET is polled
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [31:0] v;
+    /* verilator lint_on UNUSEDSIGNAL */
     longint t0;
     int flushes;
     flushes = flush_count;
@@ -1024,6 +1062,27 @@ module tb_regs;
     end while (v[1]);
     if (flush_count != flushes + 1) fail("queue reset without one flush");
     cpl_mem.delete();
+  endtask
+
+  // DESC_TAIL written in the first cycle after reset, AW and W together
+  task automatic doorbell_at_reset_exit(int tail);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = A_DESC_TAIL;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = 32'(tail);
+    s_axil_wstrb   = 4'hF;
+    rst_n          = 1'b1;
+    @(posedge clk);
+    if (!s_axil_awready || !s_axil_wready)
+      fail("write not accepted in the first cycle after reset");
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_bready  = 1'b1;
+    do @(posedge clk); while (!s_axil_bvalid);
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    m_desc_tail   = tail;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1065,7 +1124,10 @@ module tb_regs;
     end
   endtask
 
+  // Read data of accesses that check only one field
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] rv;
+  /* verilator lint_on UNUSEDSIGNAL */
   int expected_ok;
   initial begin
     s_axil_awvalid = 1'b0;
@@ -1082,23 +1144,7 @@ module tb_regs;
     repeat (4) @(negedge clk);
 
     // Doorbell in the first cycle after reset, AW and W together
-    s_axil_awvalid = 1'b1;
-    s_axil_awaddr = A_DESC_TAIL;
-    s_axil_wvalid = 1'b1;
-    s_axil_wdata = 32'd2;
-    s_axil_wstrb = 4'hF;
-    rst_n = 1'b1;
-    @(posedge clk);
-    if (!s_axil_awready || !s_axil_wready)
-      fail("write not accepted in the first cycle after reset");
-    @(negedge clk);
-    s_axil_awvalid = 1'b0;
-    s_axil_wvalid  = 1'b0;
-    s_axil_bready  = 1'b1;
-    do @(posedge clk); while (!s_axil_bvalid);
-    @(negedge clk);
-    s_axil_bready = 1'b0;
-    m_desc_tail   = 2;
+    doorbell_at_reset_exit(2);
 
     // Reset values; the doorbell has landed but ENABLE is 0
     expect_reg(A_ID, 32'h4753_4943);
@@ -1310,26 +1356,8 @@ module tb_regs;
     // Two entries unread, one slot free
     begin
       desc_t d;
-      d = random_valid_desc();
-      d.op = 0;
-      d.ant = 64;
-      d.layers = 16;
-      d.prb_first = 0;
-      d.prb_count = 51;
-      d.nsym = 12;
-      d.qam = 32'h5555_5555;
-      d.tag = 7;
-      post_desc(d, 1'b0);
-      d = random_valid_desc();
-      d.op = 1;
-      d.ant = 64;
-      d.layers = 4;
-      d.prb_first = 0;
-      d.prb_count = 273;
-      d.nsym = 12;
-      d.qam = 32'h0000_002F;
-      d.tag = 8;
-      post_desc(d, 1'b0);
+      post_desc(call_desc(4'd0, 8'd16, 9'd51, 32'h5555_5555, 32'd7), 1'b0);
+      post_desc(call_desc(4'd1, 8'd4, 9'd273, 32'h0000_002F, 32'd8), 1'b0);
       d = random_valid_desc();
       d.ant = 48;
       d.tag = 9;
@@ -1464,7 +1492,7 @@ module tb_regs;
       expect_reg(A_DESC_TAIL, 32'd0);
       expect_reg(A_CPL_HEAD, 32'd0);
       expect_reg(A_JOB_COUNT, 32'd0);
-      expect_reg(A_IRQ_STATUS, m_irq_status);
+      expect_reg(A_IRQ_STATUS, {29'd0, m_irq_status});
       axil_write(A_IRQ_STATUS, 32'h7);
       // A clean job after each reset
       post_desc(random_valid_desc(), 1'b0);
@@ -1502,6 +1530,7 @@ module tb_regs;
     begin
       logic [31:0] b0;
       logic [31:0] b1;
+      logic [31:0] busy;
       wait_quiet();
       axil_read(A_BUSY_CYCLES, b0);
       repeat (200) @(negedge clk);
@@ -1513,8 +1542,10 @@ module tb_regs;
       wait_posted(1);
       wait_quiet();
       axil_read(A_BUSY_CYCLES, b1);
-      if (b1 - b0 < posted[0].cycles) fail("BUSY_CYCLES below the job's cycle count");
-      if (b1 - b0 > cycle - sched_start_cycle + 2000) fail("BUSY_CYCLES above the elapsed time");
+      busy = b1 - b0;
+      if (longint'(busy) < posted[0].cycles) fail("BUSY_CYCLES below the job's cycle count");
+      if (longint'(busy) > cycle - sched_start_cycle + 2000)
+        fail("BUSY_CYCLES above the elapsed time");
       consume_all();
     end
 
@@ -1547,23 +1578,7 @@ module tb_regs;
     cpl_err_plan.delete();
     cpl_mem.delete();
     for (int i = 0; i < 3; i++) post_desc(random_valid_desc(), 1'b0);
-    s_axil_awvalid = 1'b1;
-    s_axil_awaddr = A_DESC_TAIL;
-    s_axil_wvalid = 1'b1;
-    s_axil_wdata = 32'd3;
-    s_axil_wstrb = 4'hF;
-    rst_n = 1'b1;
-    @(posedge clk);
-    if (!s_axil_awready || !s_axil_wready)
-      fail("write not accepted in the first cycle after reset");
-    @(negedge clk);
-    s_axil_awvalid = 1'b0;
-    s_axil_wvalid  = 1'b0;
-    s_axil_bready  = 1'b1;
-    do @(posedge clk); while (!s_axil_bvalid);
-    @(negedge clk);
-    s_axil_bready = 1'b0;
-    m_desc_tail = 3;
+    doorbell_at_reset_exit(3);
     rung_count = 3;
     axil_write(A_CTRL, 32'h1);
     wait_posted(3);

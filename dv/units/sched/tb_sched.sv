@@ -6,8 +6,8 @@ module tb_sched;
 
   localparam int MAX_LAYERS = 16;
   localparam int CREDITS = 24;
-  localparam int WATCHDOG = 100000;
-  localparam int RATED_BUDGET = 192000;
+  localparam longint WATCHDOG = 100000;
+  localparam longint RATED_BUDGET = 192000;
 
   localparam logic [1:0] OPK_GRAM_LOAD = 2'd0;
   localparam logic [1:0] OPK_GRAM = 2'd1;
@@ -40,10 +40,10 @@ module tb_sched;
 
   typedef struct {
     longint due;
-    int is_z;
+    bit is_z;
     int slot;
-    int last;
-    int gram_last;
+    bit last;
+    bit gram_last;
   } result_t;
 
   typedef struct {
@@ -51,6 +51,8 @@ module tb_sched;
     longint due;
   } fetch_t;
 
+  // Testbench state starts from its declared value at time 0
+  /* verilator lint_off PROCASSINIT */
   bit clk = 0;
   always #1 clk = ~clk;
   bit rst_n = 0;
@@ -72,10 +74,14 @@ module tb_sched;
   logic h_land_valid = 0;
   logic h_land_bank = 0;
   logic h_land_err = 0;
+  // The stand-ins drive these at the falling edge, and the sequence clears
+  // them between jobs
+  /* verilator lint_off MULTIDRIVEN */
   logic rd_cut_valid = 0;
   logic [15:0] rd_cut_re = 0;
   logic [8:0] rd_cut_prb = 0;
   logic rd_done = 0;
+  /* verilator lint_on MULTIDRIVEN */
   wire arr_op_valid;
   logic arr_op_ready = 0;
   wire [1:0] arr_op_kind;
@@ -106,7 +112,9 @@ module tb_sched;
   logic llr_re_done = 0;
   wire llr_end;
   logic wr_done = 0;
+  /* verilator lint_off MULTIDRIVEN */
   logic wr_err = 0;
+  /* verilator lint_on MULTIDRIVEN */
 
   gsic_sched #(
       .MAX_LAYERS(MAX_LAYERS)
@@ -222,7 +230,7 @@ module tb_sched;
   // engine, sic, llr and wr stand-ins
   bit inv_busy;
   longint inv_due;
-  int inv_target;
+  bit inv_target;
   int inv_prb;
   int gram_done_prb;
   bit sic_busy;
@@ -321,7 +329,7 @@ module tb_sched;
     if (h_next < job.prb_count && first_re(h_next) < cut && h_bank_free[h_next%2]) begin
       h_fill_start <= 1;
       h_fill_bank  <= h_next[0];
-      h_q.push_back('{prb: h_next, due: cycle + latency});
+      h_q.push_back('{prb: h_next, due: cycle + longint'(latency)});
       h_next++;
     end
     if (h_q.size() != 0 && h_q[0].due <= cycle) begin
@@ -369,8 +377,8 @@ module tb_sched;
       check_op();
       inflight++;
       if (is_pop) y_popped++;
-      res_q.push_back('{due: cycle + (job.ideal ? 8 : 8 + $urandom_range(6)),
-                      is_z: (arr_op_kind == OPK_Z), slot: arr_op_i, last: arr_op_last,
+      res_q.push_back('{due: cycle + longint'(int'(job.ideal ? 8 : 8 + $urandom_range(6))),
+                      is_z: (arr_op_kind == OPK_Z), slot: int'(arr_op_i), last: arr_op_last,
                       gram_last: (arr_op_kind != OPK_Z) && arr_op_last});
       last_progress = cycle;
     end
@@ -408,7 +416,7 @@ module tb_sched;
       q  = exp_z_re / re_per_prb;
       rp = exp_z_re % re_per_prb;
       if (!perm_prb.exists(q)) fail($sformatf("z op of PRB %0d before its coefficient set", q));
-      if (arr_op_bank != q[0] || arr_op_par != q[0] || arr_op_col != perm_prb[q][exp_z_pos] ||
+      if (arr_op_bank != q[0] || arr_op_par != q[0] || int'(arr_op_col) != perm_prb[q][exp_z_pos] ||
           arr_op_i != 4'(rp % 16) || arr_op_j != 4'(exp_z_pos) || arr_op_pop != (exp_z_pos == 0) ||
           arr_op_last != (exp_z_pos == job.layers - 1))
         fail($sformatf(
@@ -436,7 +444,8 @@ module tb_sched;
       end
     end else begin
       logic [1:0] kind;
-      int col, oi, oj, last;
+      int col, oi, oj;
+      bit last;
       if (!in_gram) begin
         if (z_mid_re) fail("Gram started inside an RE");
         in_gram = 1;
@@ -474,7 +483,7 @@ module tb_sched;
       last = (job.layers == 1) ? (gram_step == 0) : (kind == OPK_GRAM && gram_j == job.layers - 1 &&
                                                      gram_i == gram_j - 1);
       if (arr_op_kind != kind || arr_op_col != 4'(col) || arr_op_i != 4'(oi) || arr_op_j != 4'(oj) ||
-          arr_op_bank != q[0] || arr_op_par != q[0] || arr_op_pop || arr_op_last != last[0])
+          arr_op_bank != q[0] || arr_op_par != q[0] || arr_op_pop || arr_op_last != last)
         fail($sformatf(
              "Gram PRB %0d step %0d: got kind %0d col %0d i %0d j %0d last %0d, expected kind %0d col %0d i %0d j %0d last %0d",
              q,
@@ -519,7 +528,8 @@ module tb_sched;
         fail($sformatf("set %0d refilled before the sic released it", inv_set));
       inv_busy = 1;
       inv_target = inv_set;
-      inv_due = cycle + (job.ideal ? job.inv_delay : 20 + $urandom_range(job.inv_delay));
+      inv_due = cycle +
+          longint'(int'(job.ideal ? job.inv_delay : 20 + $urandom_range(job.inv_delay)));
     end else if (inv_busy && inv_due <= cycle) begin
       int used[$];
       inv_busy = 0;
@@ -542,7 +552,10 @@ module tb_sched;
   task automatic stand_in_sic();
     bit ready;
     if (rel_at.size() != 0 && rel_at[0] <= cycle) begin
+      // A set index is an int used through its low bit
+      /* verilator lint_off UNUSEDSIGNAL */
       int set = rel_set.pop_front();
+      /* verilator lint_on UNUSEDSIGNAL */
       void'(rel_at.pop_front());
       set_release <= 1;
       set_release_set <= set[0];
@@ -553,12 +566,12 @@ module tb_sched;
     ready = !sic_busy && chance(80);
     grp_ready <= ready;
     if (grp_valid && ready) begin
-      group_t g = '{count: grp_count, set: grp_set, last: grp_prb_last};
+      group_t g = '{count: int'(grp_count), set: int'(grp_set), last: int'(grp_prb_last)};
       if (grp_count == 0 || grp_count > 16) fail($sformatf("group of %0d REs", grp_count));
       for (int r = 0; r < grp_count; r++)
       if (!slot_full[r]) fail($sformatf("group offered before slot %0d was full", r));
       for (int r = 0; r < grp_count; r++) begin
-        take_at.push_back(cycle + 2 + r);
+        take_at.push_back(cycle + 2 + longint'(r));
         take_slot.push_back(r);
       end
       groups.push_back(g);
@@ -566,18 +579,22 @@ module tb_sched;
       // Now and then a slow group or a late release, so that the set and
       // slot handoffs are exercised with the sic behind the array
       sic_busy = 1;
-      sic_free_at = cycle + 16 * job.layers + (chance(90) ? 0 : $urandom_range(150));
-      llr_pending += grp_count;
+      sic_free_at = cycle + longint'(16 * job.layers) +
+          longint'(int'(chance(90) ? 0 : $urandom_range(150)));
+      llr_pending += int'(grp_count);
       if (grp_prb_last) begin
-        longint at = sic_free_at + (chance(70) ? 0 : $urandom_range(400));
+        longint at = sic_free_at + longint'(int'(chance(70) ? 0 : $urandom_range(400)));
         if (rel_at.size() != 0 && rel_at[$] > at) at = rel_at[$];
         rel_at.push_back(at);
-        rel_set.push_back(grp_set);
+        rel_set.push_back(int'(grp_set));
       end
       last_progress = cycle;
     end
     if (take_at.size() != 0 && take_at[0] <= cycle) begin
+      // A slot index is an int used through its low four bits
+      /* verilator lint_off UNUSEDSIGNAL */
       int slot = take_slot.pop_front();
+      /* verilator lint_on UNUSEDSIGNAL */
       void'(take_at.pop_front());
       zf_take_valid <= 1;
       zf_take_slot  <= 4'(slot);
@@ -592,7 +609,7 @@ module tb_sched;
       llr_re_done <= 1;
       llr_pending--;
       llr_count++;
-      llr_next_at   = cycle + job.layers;
+      llr_next_at   = cycle + longint'(job.layers);
       last_progress = cycle;
     end
     if (llr_end) begin
@@ -600,7 +617,7 @@ module tb_sched;
       if (llr_pending != 0 || llr_count != (cut < total_re ? cut : total_re))
         fail($sformatf("llr_end with %0d REs done and %0d pending", llr_count, llr_pending));
       wr_pending = 1;
-      wr_due = cycle + (job.ideal ? 100 : 50 + $urandom_range(150));
+      wr_due = cycle + longint'(int'(job.ideal ? 100 : 50 + $urandom_range(150)));
     end
     if (job.wr_err && llr_count > total_re / 2) wr_err <= 1;
     if (wr_pending && wr_due <= cycle) begin
@@ -610,8 +627,8 @@ module tb_sched;
     if (job_done) begin
       job_done_seen = 1;
       seen_status   = job_status;
-      seen_re_count = job_re_count;
-      seen_fail_prb = job_fail_prb;
+      seen_re_count = int'(job_re_count);
+      seen_fail_prb = int'(job_fail_prb);
     end
   endtask
 
@@ -639,7 +656,7 @@ module tb_sched;
       if (n > re_per_prb) n = re_per_prb;
       for (int r = 0; r < n; r += 16) begin
         int c = (n - r > 16) ? 16 : n - r;
-        want.push_back('{count: c, set: q % 2, last: (r + c == n)});
+        want.push_back('{count: c, set: q % 2, last: int'(r + c == n)});
       end
     end
     if (want.size() != groups.size())
@@ -728,7 +745,7 @@ module tb_sched;
   endtask
 
   function automatic job_t mk(string note, int layers, int nsym, int prb_count, bit ideal = 0,
-                              int h_err_prb = -1, int y_err_re = -1, bit wr_err = 0,
+                              int h_err_prb = -1, int y_err_re = -1, bit write_err = 0,
                               int flush_at = -1);
     job_t j;
     j.note = note;
@@ -738,7 +755,7 @@ module tb_sched;
     j.prb_count = prb_count;
     j.h_err_prb = h_err_prb;
     j.y_err_re = y_err_re;
-    j.wr_err = wr_err;
+    j.wr_err = write_err;
     j.ideal = ideal;
     j.inv_delay = ideal ? 400 : 600;
     j.flush_at = flush_at;

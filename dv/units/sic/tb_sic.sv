@@ -1,5 +1,4 @@
 // Unit test of gsic_sic against the model's vectors (gen.py).
-`timescale 1ns / 1ps
 
 module tb_sic;
 
@@ -10,6 +9,8 @@ module tb_sic;
   localparam CYCLE_LIMIT = 400000;
   localparam STALL_LIMIT = 20000;
 
+  // Testbench state starts from its declared value at time 0
+  /* verilator lint_off PROCASSINIT */
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -176,7 +177,7 @@ module tb_sic;
           grp_first_z.push_back(zvec.size() + first);
           grp_size.push_back((a - first) < SLOTS ? (a - first) : SLOTS);
           grp_prb.push_back(prb_res.size() - 1);
-          grp_last.push_back((first + SLOTS) >= a);
+          grp_last.push_back(int'((first + SLOTS) >= a));
           job_groups[job_groups.size()-1]++;
         end
         prb_last_group.push_back(grp_size.size() - 1);
@@ -225,7 +226,10 @@ module tb_sic;
   int set_prb[2];
   bit prb_loaded[int];
 
+  // A set index is an int used through its low bit
+  /* verilator lint_off UNUSEDSIGNAL */
   task automatic garbage_set(input int s);
+    /* verilator lint_on UNUSEDSIGNAL */
     for (int row = 0; row < MAX_LAYERS; row++) begin
       for (int k = 0; k < VEC_W / 32; k++) set_rows[s][row][k*32+:32] = $urandom;
       set_layer[s][row] = $urandom_range(15);
@@ -292,7 +296,9 @@ module tb_sic;
   task automatic load_sets(input int job);
     for (int p = 0; p < job_prbs[job]; p++) begin
       int gp = job_first_prb[job] + p;
+      /* verilator lint_off UNUSEDSIGNAL */
       int s = p % 2;
+      /* verilator lint_on UNUSEDSIGNAL */
       while (set_held[s] && !abort) @(negedge clk);
       if (abort) return;
       if (job_mode[job] != MODE_FAST) repeat ($urandom_range(20)) @(negedge clk);
@@ -338,7 +344,7 @@ module tb_sic;
       if (abort) return;
       grp_valid = 1'b1;
       grp_count = grp_size[g][4:0];
-      grp_set = (p - job_first_prb[job]) % 2;
+      grp_set = 1'((p - job_first_prb[job]) % 2);
       grp_prb_last = grp_last[g][0];
       while (!grp_ready && !abort) @(negedge clk);
       @(negedge clk);
@@ -346,14 +352,17 @@ module tb_sic;
     end
   endtask
 
-  // Monitors, evaluated at the falling edge for the coming rising edge
+  // Monitors, evaluated at the falling edge for the coming rising edge.
+  // Blocking updates are safe there, half a cycle away from the edge the
+  // design samples on.
+  /* verilator lint_off BLKSEQ */
   always @(negedge clk) begin
     if (rst_n && !flush) begin
       if (grp_valid && grp_ready) accepted++;
 
       if (zf_take_valid) begin
         int r;
-        r = zf_take_slot;
+        r = int'(zf_take_slot);
         if (r != last_rd_slot || cycle != last_rd_cycle + 1)
           fail($sformatf("take of slot %0d not after its read", r));
         slot_owner[r] = -1;
@@ -363,7 +372,7 @@ module tb_sic;
       if (zf_rd_en) begin
         int r;
         int g;
-        r = zf_rd_slot;
+        r = int'(zf_rd_slot);
         if (r == 0) begin
           g = job_first_group[cur_job] + launched;
           if (launched > 0 && job_mode[cur_job] == MODE_FAST) begin
@@ -400,7 +409,7 @@ module tb_sic;
       if (set_release) begin
         int s;
         int p;
-        s = set_release_set;
+        s = int'(set_release_set);
         p = set_prb[s];
         if (!set_held[s]) begin
           fail($sformatf("release of set %0d that is not held", s));
@@ -450,6 +459,7 @@ module tb_sic;
       end
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   always @(posedge clk) begin
     cycle <= cycle + 1;

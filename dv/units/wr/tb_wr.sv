@@ -10,6 +10,8 @@ module tb_wr;
   localparam int MAX_OUTSTANDING = 8;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
 
+  // Testbench state starts from its declared value at time 0
+  /* verilator lint_off PROCASSINIT */
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
@@ -96,7 +98,6 @@ module tb_wr;
   );
 
   // Failure reporting
-  int errors = 0;
   longint cycle = 0;
   task automatic fail(string msg);
     $display("FAIL tb_wr: %s (cycle %0d)", msg, cycle);
@@ -115,7 +116,6 @@ module tb_wr;
   int b_lat_max = 0;
   int llr_err_pct = 0;
   longint aw_ready_at = -1;
-  bit cpl_err_next = 1'b0;
 
   // Expected stream of the current LLR job
   byte unsigned exp_stream[$];
@@ -172,9 +172,9 @@ module tb_wr;
     b_t b;
     bit is_cpl;
     is_cpl = in_cpl_region(aw.addr);
-    if (aw.addr % BEAT_BYTES != 0) fail($sformatf("unaligned AWADDR %h", aw.addr));
+    if (aw.addr % 64'(BEAT_BYTES) != 0) fail($sformatf("unaligned AWADDR %h", aw.addr));
     if (aw.len > 3) fail($sformatf("AWLEN %0d above 3", aw.len));
-    if ((aw.addr % 4096) + (aw.len + 1) * BEAT_BYTES > 4096)
+    if ((aw.addr % 4096) + (longint'(aw.len) + 1) * BEAT_BYTES > 4096)
       fail($sformatf("burst at %h len %0d crosses 4 KB", aw.addr, aw.len + 1));
     b.is_cpl  = is_cpl;
     b.cpl_bad = 1'b0;
@@ -191,22 +191,22 @@ module tb_wr;
         caddr = cpl_addr_q.pop_front();
         if ((caddr & ~64'd127) != beat_addr)
           fail($sformatf("completion at %h, expected %h", beat_addr, caddr));
-        exp_strb = 128'hFFFF << ((caddr % BEAT_BYTES) / 16 * 16);
+        exp_strb = 128'hFFFF << ((caddr % 64'(BEAT_BYTES)) / 16 * 16);
         if (w.strb != exp_strb)
           fail($sformatf("completion strobes %h, expected %h", w.strb, exp_strb));
-        if (w.data[(caddr%BEAT_BYTES)*8+:128] != cpl_data_q.pop_front())
+        if (w.data[int'(caddr%64'(BEAT_BYTES))*8+:128] != cpl_data_q.pop_front())
           fail("completion data wrong");
         b.cpl_bad = cpl_err_q.pop_front();
       end else begin
         for (int lane = 0; lane < BEAT_BYTES; lane++) begin
           longint unsigned off;
           bit expected_lane;
-          off = ((beat_addr + lane) - job_llr_addr) & ADDR_MASK;
-          expected_lane = (off < job_bytes);
+          off = ((beat_addr + 64'(lane)) - job_llr_addr) & ADDR_MASK;
+          expected_lane = (off < 64'(job_bytes));
           if (w.strb[lane] != expected_lane)
             fail($sformatf(
                  "strobe of byte %h is %0d, expected %0d",
-                 beat_addr + lane,
+                 beat_addr + 64'(lane),
                  w.strb[lane],
                  expected_lane
                  ));
@@ -231,14 +231,18 @@ module tb_wr;
         b.resp = 2'b00;
       end
     end
-    b.due = cycle + $urandom_range(b_lat_max, b_lat_min);
+    b.due = cycle + longint'($urandom_range(b_lat_max, b_lat_min));
     if (b.due < last_b_due) b.due = last_b_due;
     last_b_due = b.due;
     b_q.push_back(b);
     bursts_seen++;
   endtask
 
-  // Sample every handshake at the clock edge
+  // Sample every handshake at the clock edge. The monitors keep their queues
+  // and counters in blocking updates, and the completion queues are pushed
+  // here and popped by the response monitor one cycle or more later.
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off MULTIDRIVENPROC */
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_q.delete();
@@ -261,8 +265,8 @@ module tb_wr;
       end
       if (m_axi_awvalid && m_axi_awready) begin
         aw_t aw;
-        aw.addr  = m_axi_awaddr;
-        aw.len   = m_axi_awlen;
+        aw.addr  = 64'(m_axi_awaddr);
+        aw.len   = int'(m_axi_awlen);
         aw.cycle = cycle;
         aw_q.push_back(aw);
       end
@@ -338,6 +342,8 @@ module tb_wr;
       if (!llr_ready) stall_cycles++;
     end
   end
+  /* verilator lint_on MULTIDRIVENPROC */
+  /* verilator lint_on BLKSEQ */
 
   // Stimulus helpers
   task automatic idle_inputs();
@@ -358,7 +364,7 @@ module tb_wr;
     job_llr_b_pending = 0;
     job_id++;
     @(negedge clk);
-    cfg_llr_addr = addr;
+    cfg_llr_addr = AXI_ADDR_W'(addr);
     job_start = 1'b1;
     @(negedge clk);
     job_start = 1'b0;
@@ -430,7 +436,7 @@ module tb_wr;
     cpl_err_q.push_back(bad);
     cpl_rsp_expected++;
     cpl_req_valid = 1'b1;
-    cpl_req_addr  = addr;
+    cpl_req_addr  = AXI_ADDR_W'(addr);
     cpl_req_data  = data;
     forever begin
       @(posedge clk);
@@ -464,13 +470,13 @@ module tb_wr;
   function automatic longint unsigned random_llr_addr();
     longint unsigned page;
     longint unsigned back;
-    page = {$urandom_range(32'h3FFF), 12'h000} + 64'h10_0000_0000;
+    page = 64'({$urandom_range(32'h3FFF), 12'h000}) + 64'h10_0000_0000;
     back = $urandom_range(40) * BEAT_BYTES;
     return (page - back) & ADDR_MASK;
   endfunction
 
   function automatic longint unsigned random_cpl_addr();
-    return CPL_REGION + {$urandom_range(16'hFFFF), 4'h0};
+    return CPL_REGION + 64'({$urandom_range(32'hFFFF), 4'h0});
   endfunction
 
   task automatic set_bus(int aw_bp, int w_bp, int lat_min, int lat_max, int err_pct);
@@ -484,7 +490,10 @@ module tb_wr;
   // A full job: stream, end, completion
   task automatic full_job(longint unsigned addr, int nbytes, int stall_pct, int max_chunk,
                           bit cpl_bad);
+    // The count of bytes fed is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
     int sent;
+    /* verilator lint_on UNUSEDSIGNAL */
     start_job(addr, nbytes);
     feed(stall_pct, max_chunk, -1, sent);
     end_stream_and_check($urandom_range(6));
@@ -492,7 +501,9 @@ module tb_wr;
     wait_cpl_rsp();
   endtask
 
+  /* verilator lint_off UNUSEDSIGNAL */
   int sent;
+  /* verilator lint_on UNUSEDSIGNAL */
   int jobs_done = 0;
   initial begin
     idle_inputs();
@@ -647,7 +658,7 @@ module tb_wr;
     job_written.delete();
     job_expect_err = 1'b0;
     job_llr_b_pending = 0;
-    cfg_llr_addr = job_llr_addr;
+    cfg_llr_addr = AXI_ADDR_W'(job_llr_addr);
     job_start = 1'b1;
     @(negedge clk);
     job_start = 1'b0;
