@@ -587,6 +587,13 @@ below less the 24 beats of the block's y landing FIFO. The memory must
 hold those beats, and the block always takes them once the array moves
 again, so the order of reads cannot deadlock.
 
+There is one exception. At 16 antennas an H beat carries two channel
+columns, and the H bank takes one column a cycle, so RREADY is low for
+one cycle on each such beat whose second column is used, while that
+column is written. A second write port on every H bank would remove this
+cycle, and it is not worth its area because 16-antenna jobs carry a
+quarter of the y traffic of the rated 64-antenna modes.
+
 Read lead
 ~~~~~~~~~
 
