@@ -619,3 +619,117 @@ be unreachable.
 
 Not run: toggle, expression and FSM coverage, seeds other than 1, and any
 coverage of the gate-level netlist.
+
+Formal proofs
+-------------
+
+Four SymbiYosys proofs cover the handoffs where a simulation is least
+likely to land on the bad cycle: who owns a buffer, the order of a
+stream, and nothing lost or written twice. Each harness
+(dv/formal/gsic_fv_*.sv) instantiates one unit, plays its neighbours with
+small models driven by free inputs, and states the properties as
+immediate assertions, which is the form sby reads through read_slang.
+``make formal`` runs every .sby file in dv/formal, leaves each log in
+build/formal and fails unless every proof ends in PASS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 18 12 12
+
+   * - Proof
+     - What it proves
+     - Size
+     - Engine and kind
+     - Result and CPU time (``make formal``)
+   * - regs_axil
+     - gsic_regs, AXI4-Lite slave. Nothing is accepted or answered in
+       reset. At most two requests of each kind are open, and every B or
+       R answers a request. Each write reaches the registers once with
+       its own address, data and strobes, and each read samples its own
+       address once, before its response. B and R hold until taken, carry
+       OKAY, and come within two cycles once their channel is free.
+     - Whole unit, register read data left free
+     - abc pdr, unbounded
+     - PASS, 3 s
+   * - sched_handoff
+     - gsic_sched, PRB pipeline. An H bank is free only when no
+       unfinished PRB sits in it, and every Gram and z op reads the
+       landed, clean H and the coefficient set of its own PRB. The L ops
+       of each RE follow in detection order into the slot of that RE, and
+       the sic only takes a full slot holding the RE it expects. One Gram
+       or inverse uses the Gram store at a time, and a set is refilled
+       only after its release. Groups hold REs of one PRB in order.
+       llr_end and job_done come only when every RE before the cut has
+       gone through, with nothing outstanding and the right status. The
+       sched never idles more than one cycle while no neighbour owes it
+       anything.
+     - 4 layers, 1 to 3 PRBs, 1 or 2 data symbols
+     - smtbmc bitwuzla, k-induction at depth 4, unbounded
+     - PASS, 111 s
+   * - sic_reorder
+     - gsic_sic_reorder, RE interleaver. Every estimate written is popped
+       exactly once, in launch, slot and layer order, with its own
+       layer's scalars and est_last. No cell or scalar entry is read
+       before its write or written again before it is read, and the
+       stage loop never writes a half the reorder has let go.
+     - 4 layers, groups of 1 to 16 REs
+     - smtbmc bitwuzla, k-induction at depth 4, unbounded
+     - PASS, 17 s
+   * - wr_burst
+     - gsic_wr, AXI4 write channel. Every AW is an INCR burst of 1 to 4
+       beats of 128 bytes on ID 0, aligned and inside one 4 KB page. Each
+       W burst has exactly its AW's length with WLAST on its last beat, W
+       runs at most one burst ahead of AW, and AW and W hold until taken.
+     - 16-bit AXI address
+     - smtbmc bitwuzla, k-induction at depth 4, unbounded
+     - PASS, 4 s
+
+None of the proofs is bounded. A k-induction at depth 4 checks the first
+four cycles from reset and then shows that any four cycles that satisfy
+every assertion are followed by a fifth that does, so the result holds for
+traces of any length. The three smtbmc harnesses carry induction
+invariants, which tie the harness records to the unit's registers so that
+the step cannot start from a state that reset never reaches. They sit in
+an ``ifndef FV_PROPERTIES_ONLY`` block ahead of the properties. abc pdr
+finds its own invariant.
+
+Two of the proofs bound progress. regs_axil limits the wait for a
+response. sched_handoff counts the cycles of a job in which nothing
+happens at the ports of gsic_sched although no neighbour owes it
+anything. gsic_rd owes a landing, and rd_done unless it waits for a free
+bank. The array owes an accept or a result unless its next result waits
+for a full slot, and the sic owes a take, a release or an LLR for what it
+was given. The count never passes one. Because every kind of handshake
+happens a bounded number of times per job, a job of the proof's size
+whose neighbours answer always ends.
+
+The harnesses assume what they do not check about the neighbours they
+model, and these assumptions have no twin:
+
+- regs_axil: the master holds AW, W and AR with their payload until taken.
+- sched_handoff: the job's layers, PRB count and symbols stay fixed during
+  a job, each inverse delivers a permutation of the layers, and gsic_rd
+  sets the cut at or before any PRB whose H read failed. The models also
+  fill and land H in PRB order, finish array results in order and take
+  slots in order.
+- sic_reorder: the layer count stays fixed, and each group has 1 to 16
+  REs and a permutation of the layers.
+- wr_burst: LLR transfers of 1 to 8 bytes held until taken, a 128-byte
+  aligned LLR region fixed during a job, 16-byte aligned completion slots
+  requested only between jobs, and B held until taken.
+
+Each property also exists as concurrent SVA, which Verilator checks in
+simulation at full size. The twins are the gsic_*_formal_checker modules
+at the end of the unit checker files in dv/checkers (regs, sched, sic and
+wr), each bound to its unit and stated on its ports and named registers.
+They rebuild the harness records from the ports, and where the harness
+follows one word or burst picked by the solver, the twin picks one with a
+private LFSR. A few properties of regs_axil and wr_burst were already in
+the unit checker, and the module's heading names them. For sched_handoff
+the induction invariants that rest only on gsic_sched's registers and on
+the twin's own records are twinned too. The other induction invariants
+refer to the harness models and have none. The twins are compiled into
+every unit build and the top-level testbench, so they run in ``make test``
+through unit-regs, unit-sched, unit-sic, unit-wr and every top-level case.
+With the twins bound, those four unit tests and all 61 cases of
+dv/tests/top_tests.txt (run_top.sh, seed 1) pass and no twin fires.

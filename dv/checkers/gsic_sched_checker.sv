@@ -322,3 +322,630 @@ bind gsic_sched gsic_sched_checker u_gsic_sched_checker (
     .wr_done        (wr_done),
     .op_re_reg      (op_re_reg)
 );
+
+// ---------------------------------------------------------------------------
+// Concurrent twins of the PRB handoff proof (dv/formal/sched_handoff.sby).
+// The harness records are rebuilt here from the ports: the PRB each H bank
+// and coefficient set holds, the RE each z slot holds, and where the z
+// stream and the groups stand. They follow the harness's view of the
+// neighbours (H lands in PRB order, the array finishes in order, the sic
+// takes slots in order), so a neighbour that breaks those rules fires here
+// too.
+module gsic_sched_formal_checker #(
+    parameter int MAX_LAYERS = 16,
+    parameter logic [3:0] STALL_LIMIT = 4'd1
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    flush,
+    input logic                    job_start,
+    input logic [             4:0] cfg_layers,
+    input logic [             8:0] cfg_prb_count,
+    input logic [             3:0] cfg_nsym,
+    input logic                    job_done,
+    input logic [             3:0] job_status,
+    input logic [            15:0] job_re_count,
+    input logic [             8:0] job_fail_prb,
+    input logic [             1:0] h_bank_free,
+    input logic                    h_fill_start,
+    input logic                    h_fill_bank,
+    input logic                    h_land_valid,
+    input logic                    h_land_err,
+    input logic                    rd_cut_valid,
+    input logic [            15:0] rd_cut_re,
+    input logic [             8:0] rd_cut_prb,
+    input logic                    rd_done,
+    input logic                    arr_op_valid,
+    input logic                    arr_op_ready,
+    input logic [             1:0] arr_op_kind,
+    input logic                    arr_op_bank,
+    input logic [             3:0] arr_op_col,
+    input logic [             3:0] arr_op_i,
+    input logic [             3:0] arr_op_j,
+    input logic                    arr_op_pop,
+    input logic                    arr_op_par,
+    input logic                    arr_op_last,
+    input logic                    arr_gram_done,
+    input logic                    arr_z_re_done,
+    input logic [             3:0] arr_z_re_slot,
+    input logic                    perm_rd_set,
+    input logic [MAX_LAYERS*4-1:0] perm_rd_layer,
+    input logic                    inv_start,
+    input logic                    inv_set,
+    input logic                    inv_done,
+    input logic                    zf_take_valid,
+    input logic [             3:0] zf_take_slot,
+    input logic                    grp_valid,
+    input logic                    grp_ready,
+    input logic [             4:0] grp_count,
+    input logic                    grp_set,
+    input logic                    grp_prb_last,
+    input logic                    set_release,
+    input logic                    set_release_set,
+    input logic                    llr_re_done,
+    input logic                    llr_end,
+    input logic                    wr_done,
+    input logic                    wr_err,
+    input logic                    run_reg,
+    input logic                    wait_wr_reg,
+    input logic [             1:0] bank_free_reg,
+    input logic [             9:0] landed_cnt_reg,
+    input logic [             9:0] gram_prb_reg,
+    input logic [            15:0] gram_re_base_reg,
+    input logic                    gram_busy_reg,
+    input logic                    gram_run_reg,
+    input logic                    gram_wait_reg,
+    input logic                    inv_busy_reg,
+    input logic [             9:0] s_cnt_reg,
+    input logic [             9:0] rel_cnt_reg,
+    input logic [             9:0] z_prb_reg,
+    input logic [            15:0] z_re_reg,
+    input logic [            15:0] z_re_in_prb_reg,
+    input logic [             3:0] z_slot_reg,
+    input logic [             1:0] rec_head_reg,
+    input logic [             1:0] rec_tail_reg,
+    input logic [             2:0] rec_cnt_reg,
+    input logic                    open_valid_reg,
+    input logic [            15:0] slot_full_reg,
+    input logic [            15:0] re_acc_cnt_reg,
+    input logic [            15:0] llr_cnt_reg
+);
+
+  localparam logic [1:0] OPK_GRAM_DIAG = 2'd2;
+  localparam logic [1:0] OPK_Z = 2'd3;
+  localparam logic [3:0] ST_OK = 4'd0;
+  localparam logic [3:0] ST_ERR_RD = 4'd3;
+  localparam logic [3:0] ST_ERR_WR = 4'd4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  wire active = rst_n && !flush;
+  wire clear = !active || job_start;
+
+  // Job
+  wire [15:0] re_per_prb = 16'(cfg_nsym) * 16'd12;
+  wire [15:0] total = 16'(cfg_prb_count) * re_per_prb;
+  wire [15:0] expect_res = rd_cut_valid ? rd_cut_re : total;
+
+  function automatic logic [15:0] prb_base(input logic [9:0] prb);
+    prb_base = 16'(prb) * re_per_prb;
+  endfunction
+
+  function automatic logic [3:0] layer_at(input logic [MAX_LAYERS*4-1:0] layers,
+                                          input logic [3:0] pos);
+    layer_at = 4'd0;
+    for (int s = 0; s < MAX_LAYERS; s++) begin
+      if (pos == 4'(s)) layer_at = layers[s*4+:4];
+    end
+  endfunction
+
+  logic job_on;
+  always_ff @(posedge clk) begin
+    if (!active) job_on <= 1'b0;
+    else if (job_start) job_on <= 1'b1;
+    else if (job_done) job_on <= 1'b0;
+  end
+
+  // Ops and the RE each z op belongs to. The k-th pop takes RE k.
+  wire op_accept = arr_op_valid && arr_op_ready;
+  wire is_z = (arr_op_kind == OPK_Z);
+  wire is_pop = is_z && arr_op_pop;
+  wire gram_head = arr_op_valid && (arr_op_kind == OPK_GRAM_DIAG) && (arr_op_i == 4'd0);
+  wire gram_first = op_accept && gram_head;
+
+  logic [15:0] popped;
+  logic [3:0] z_pos;
+  logic [9:0] z_prb;
+  logic [15:0] z_in_prb;
+  wire new_prb = (z_in_prb == re_per_prb);
+  wire [9:0] pop_prb = new_prb ? z_prb + 10'd1 : z_prb;
+  wire [15:0] pop_in_prb = new_prb ? 16'd0 : z_in_prb;
+  wire [9:0] op_prb = is_pop ? pop_prb : z_prb;
+  wire [3:0] op_slot = is_pop ? pop_in_prb[3:0] : z_in_prb[3:0] - 4'd1;
+  wire op_prb_end = is_z && arr_op_last && ((is_pop ? pop_in_prb + 16'd1 : z_in_prb) == re_per_prb);
+
+  logic [9:0] gram_cnt;
+  wire [9:0] gram_prb = gram_head ? gram_cnt : gram_cnt - 10'd1;
+
+  // H banks: the PRB each holds, whether it landed complete and clean, and
+  // whether a z op that reads it is still to come. Banks land in PRB order.
+  logic [9:0] fill_cnt;
+  logic [9:0] land_cnt;
+  logic [1:0] bank_live;
+  logic [1:0] bank_landed;
+  logic [1:0] bank_err;
+  logic [9:0] bank_prb[0:1];
+
+  // Gram store, inverse and coefficient sets
+  logic gram_out;
+  logic gram_ready;
+  logic inv_pend;
+  logic inv_pend_set;
+  logic [1:0] set_full;
+  logic [1:0] set_filling;
+  logic [9:0] set_prb[0:1];
+  logic [MAX_LAYERS*4-1:0] perm_tab[0:1];
+
+  // z slots, filled in RE order by the array and taken in RE order
+  logic [15:0] z_done_cnt;
+  logic [15:0] taken;
+  logic [15:0] slot_full;
+  logic [15:0] slot_re[0:15];
+
+  // Array ops whose results are still out, oldest first, each with its
+  // kind and z slot
+  logic [15:0] arr_out;
+  logic [4:0] arr_queue[$];
+
+  // Inverses done and sets released
+  logic [9:0] filled;
+  logic [9:0] released;
+
+  // Groups, released sets, LLRs and the write-back
+  logic [15:0] grp_base;
+  logic [9:0] grp_prb;
+  logic [9:0] rel_pend;
+  logic [15:0] llr_cnt;
+  logic wr_pend;
+  logic wr_seen;
+  logic wr_err_seen;
+  wire grp_accept = grp_valid && grp_ready;
+  wire [15:0] grp_end = grp_base + 16'(grp_count);
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      popped      <= '0;
+      z_pos       <= '0;
+      z_prb       <= '0;
+      z_in_prb    <= '0;
+      gram_cnt    <= '0;
+      filled      <= '0;
+      released    <= '0;
+      fill_cnt    <= '0;
+      land_cnt    <= '0;
+      bank_live   <= '0;
+      bank_landed <= '0;
+      bank_err    <= '0;
+      gram_out    <= 1'b0;
+      gram_ready  <= 1'b0;
+      inv_pend    <= 1'b0;
+      set_full    <= '0;
+      set_filling <= '0;
+      z_done_cnt  <= '0;
+      taken       <= '0;
+      slot_full   <= '0;
+      arr_out     <= '0;
+      grp_base    <= '0;
+      grp_prb     <= '0;
+      rel_pend    <= '0;
+      llr_cnt     <= '0;
+      wr_pend     <= 1'b0;
+      wr_seen     <= 1'b0;
+    end else begin
+      // H fills and landings
+      fill_cnt <= fill_cnt + 10'(h_fill_start);
+      land_cnt <= land_cnt + 10'(h_land_valid);
+      if (h_fill_start) begin
+        bank_live[h_fill_bank]   <= 1'b1;
+        bank_landed[h_fill_bank] <= 1'b0;
+        bank_err[h_fill_bank]    <= 1'b0;
+        bank_prb[h_fill_bank]    <= fill_cnt;
+      end
+      if (h_land_valid) begin
+        bank_landed[land_cnt[0]] <= 1'b1;
+        bank_err[land_cnt[0]] <= h_land_err || (rd_cut_valid && (rd_cut_re <= prb_base(land_cnt)));
+      end
+
+      // z stream
+      if (op_accept && is_z) begin
+        z_pos <= arr_op_last ? 4'd0 : z_pos + 4'd1;
+        if (op_prb_end) bank_live[arr_op_bank] <= 1'b0;
+      end
+      if (op_accept && is_pop) begin
+        popped   <= popped + 16'd1;
+        z_prb    <= pop_prb;
+        z_in_prb <= pop_in_prb + 16'd1;
+      end
+      arr_out <= arr_out + 16'(op_accept && arr_op_last) - 16'(arr_gram_done) - 16'(arr_z_re_done);
+
+      // Gram, inverse and sets. A Gram whose PRB the cut has passed gets
+      // no inverse.
+      if (gram_first) begin
+        gram_cnt <= gram_cnt + 10'd1;
+        gram_out <= 1'b1;
+      end
+      if (arr_gram_done) begin
+        gram_out   <= 1'b0;
+        gram_ready <= !(rd_cut_valid && (prb_base(gram_cnt - 10'd1) >= rd_cut_re));
+      end
+      if (inv_start) begin
+        gram_ready           <= 1'b0;
+        inv_pend             <= 1'b1;
+        inv_pend_set         <= inv_set;
+        set_filling[inv_set] <= 1'b1;
+        set_prb[inv_set]     <= gram_cnt - 10'd1;
+      end else if (inv_done) begin
+        inv_pend                  <= 1'b0;
+        set_filling[inv_pend_set] <= 1'b0;
+        set_full[inv_pend_set]    <= 1'b1;
+      end
+      if (set_release) set_full[set_release_set] <= 1'b0;
+      filled     <= filled + 10'(inv_done);
+      released   <= released + 10'(set_release);
+
+      // z slots
+      z_done_cnt <= z_done_cnt + 16'(arr_z_re_done);
+      taken      <= taken + 16'(zf_take_valid);
+      for (int r = 0; r < 16; r++) begin
+        if (arr_z_re_done && (arr_z_re_slot == 4'(r))) begin
+          slot_full[r] <= 1'b1;
+          slot_re[r]   <= z_done_cnt;
+        end
+        if (zf_take_valid && (zf_take_slot == 4'(r))) slot_full[r] <= 1'b0;
+      end
+
+      // Groups and the job end
+      if (grp_accept) begin
+        grp_base <= grp_end;
+        if (grp_prb_last) grp_prb <= grp_prb + 10'd1;
+      end
+      rel_pend <= rel_pend + 10'(grp_accept && grp_prb_last) - 10'(set_release);
+      llr_cnt  <= llr_cnt + 16'(llr_re_done);
+      if (llr_end) wr_pend <= 1'b1;
+      else if (wr_done) wr_pend <= 1'b0;
+      if (wr_done) begin
+        wr_seen     <= 1'b1;
+        wr_err_seen <= wr_err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      arr_queue.delete();
+    end else begin
+      for (int n = 0; n < 2; n++) begin
+        if ((n < (int'(arr_gram_done) + int'(arr_z_re_done))) && (arr_queue.size() != 0)) begin
+          void'(arr_queue.pop_front());
+        end
+      end
+      if (op_accept && arr_op_last) arr_queue.push_back({is_z, arr_op_i});
+    end
+  end
+
+  // Progress: cycles of a job in which nothing moves at the ports although
+  // no neighbour owes the sched anything. gsic_rd owes a landing, or
+  // rd_done unless it waits for a bank to fill. The array owes an accept
+  // or a result unless its next result waits for a full slot.
+  logic rd_done_prev;
+  logic cut_valid_prev;
+  logic [15:0] cut_re_prev;
+  logic [3:0] stall;
+  wire fill_more = (fill_cnt < 10'(cfg_prb_count)) && !(rd_cut_valid && (prb_base(
+      fill_cnt
+  ) >= rd_cut_re));
+  wire [4:0] arr_head = (arr_queue.size() != 0) ? arr_queue[0] : 5'd0;
+  wire rd_owes = (fill_cnt != land_cnt) || (!rd_done && !(fill_more && !h_bank_free[fill_cnt[0]]));
+  wire array_owes = (arr_op_valid && !arr_op_ready) ||
+                    ((arr_out != 16'd0) && !(arr_head[4] && slot_full[arr_head[3:0]]));
+  wire sic_owes = (grp_valid && !grp_ready) || (taken != grp_base) || (rel_pend != 10'd0) ||
+                  (llr_cnt != taken);
+  wire owed = rd_owes || array_owes || inv_pend || sic_owes || wr_pend;
+  wire cut_moved = rd_cut_valid && (!cut_valid_prev || (rd_cut_re != cut_re_prev));
+  wire moved = h_fill_start || h_land_valid || op_accept || arr_gram_done || arr_z_re_done ||
+               inv_start || inv_done || zf_take_valid || grp_accept || set_release || llr_re_done ||
+               llr_end || wr_done || job_done || (rd_done && !rd_done_prev) || cut_moved;
+
+  always_ff @(posedge clk) begin
+    rd_done_prev   <= rd_done;
+    cut_valid_prev <= rd_cut_valid;
+    cut_re_prev    <= rd_cut_re;
+    if (clear || !job_on || moved || owed) stall <= '0;
+    else if (stall != 4'hf) stall <= stall + 4'd1;
+  end
+
+  // The order of a set, as the sched reads it while the set is complete
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (set_full[s] && (perm_rd_set == 1'(s))) perm_tab[s] <= perm_rd_layer;
+    end
+  end
+
+  // Progress: the sched never idles longer than STALL_LIMIT cycles while
+  // no neighbour owes it anything
+  a_fv_progress :
+  assert property (stall <= STALL_LIMIT)
+  else $error("gsic_sched: idle for %0d cycles with nothing owed to it", stall);
+
+  // H banks: free only when no unfinished PRB sits in them
+  a_fv_bank_free :
+  assert property (!(h_bank_free & bank_live))
+  else
+    $error(
+        "gsic_sched: H banks %b free while banks %b hold unfinished PRBs", h_bank_free, bank_live
+    );
+
+  // Array ops read the landed, complete H of their own PRB
+  a_fv_op_in_job :
+  assert property (arr_op_valid |-> job_on)
+  else $error("gsic_sched: array op outside a job");
+  a_fv_z_bank :
+  assert property (arr_op_valid && is_z |->
+                   (arr_op_bank == op_prb[0]) && (arr_op_par == op_prb[0]) &&
+                   bank_live[arr_op_bank] && (bank_prb[arr_op_bank] == op_prb) &&
+                   bank_landed[arr_op_bank] && !bank_err[arr_op_bank])
+  else
+    $error(
+        "gsic_sched: z op of PRB %0d on bank %0d, which does not hold its landed H",
+        op_prb,
+        arr_op_bank
+    );
+  a_fv_z_set :
+  assert property (arr_op_valid && is_z |-> set_full[arr_op_par] && (set_prb[arr_op_par] == op_prb))
+  else
+    $error(
+        "gsic_sched: z op of PRB %0d on set %0d, which does not hold its coefficients",
+        op_prb,
+        arr_op_par
+    );
+  a_fv_gram_bank :
+  assert property (arr_op_valid && !is_z |->
+                   (arr_op_bank == gram_prb[0]) && (arr_op_par == gram_prb[0]) &&
+                   bank_live[arr_op_bank] && (bank_prb[arr_op_bank] == gram_prb) &&
+                   bank_landed[arr_op_bank] && !bank_err[arr_op_bank])
+  else
+    $error(
+        "gsic_sched: Gram op of PRB %0d on bank %0d, which does not hold its landed H",
+        gram_prb,
+        arr_op_bank
+    );
+
+  // Every RE once and in order: the L positions of each pop follow in
+  // detection order into the slot of the RE's place in its PRB
+  a_fv_z_order :
+  assert property (op_accept && is_z |-> (arr_op_j == z_pos) && (arr_op_pop == (z_pos == 4'd0)) &&
+                   (arr_op_last == ({1'b0, z_pos} == cfg_layers - 5'd1)) && (arr_op_i == op_slot))
+  else
+    $error(
+        "gsic_sched: z op at position %0d slot %0d, expected position %0d slot %0d",
+        arr_op_j,
+        arr_op_i,
+        z_pos,
+        op_slot
+    );
+  a_fv_z_col :
+  assert property (op_accept && is_z |-> arr_op_col == layer_at(perm_tab[arr_op_par], z_pos))
+  else
+    $error(
+        "gsic_sched: z op at position %0d reads layer %0d, not the set's order", z_pos, arr_op_col
+    );
+
+  // z slots: the sic takes only a full slot holding the RE it expects
+  a_fv_take :
+  assert property (zf_take_valid |-> slot_full[zf_take_slot] && (slot_re[zf_take_slot] == taken))
+  else $error("gsic_sched: sic took slot %0d for RE %0d, which is not there", zf_take_slot, taken);
+
+  // Gram store: one Gram or inverse at a time, and a coefficient set is
+  // refilled only after its release
+  a_fv_gram_start :
+  assert property (gram_first |-> !gram_out && !gram_ready && !inv_pend)
+  else $error("gsic_sched: Gram started while the Gram store was in use");
+  a_fv_inv_start :
+  assert property (inv_start |-> gram_ready && !inv_pend && !set_full[inv_set] &&
+                   !set_filling[inv_set] &&
+                   (inv_set == !gram_cnt[0]))
+  else $error("gsic_sched: inverse started into set %0d out of turn", inv_set);
+
+  // Groups: REs of one PRB in order, on that PRB's set
+  a_fv_grp_size :
+  assert property (grp_valid |-> (grp_count >= 5'd1) && (grp_count <= 5'd16) && (grp_end <= popped))
+  else
+    $error("gsic_sched: group of %0d REs ending at RE %0d, %0d popped", grp_count, grp_end, popped);
+  a_fv_grp_set :
+  assert property (grp_valid |-> (grp_set == grp_prb[0]) && set_full[grp_set] &&
+                   (set_prb[grp_set] == grp_prb))
+  else
+    $error(
+        "gsic_sched: group of PRB %0d on set %0d, which does not hold its coefficients",
+        grp_prb,
+        grp_set
+    );
+  a_fv_grp_end :
+  assert property (grp_valid |-> (grp_prb_last ? ((grp_end == prb_base(
+      grp_prb + 10'd1
+  )) || (rd_cut_valid && (grp_end == rd_cut_re))) : ((grp_count == 5'd16) && (grp_end < prb_base(
+      grp_prb + 10'd1
+  )))))
+  else $error("gsic_sched: group ending at RE %0d is wrongly marked for PRB %0d", grp_end, grp_prb);
+  a_fv_release :
+  assert property (set_release |-> set_full[set_release_set])
+  else $error("gsic_sched: release of set %0d, which is not in use", set_release_set);
+
+  // Job end: every RE before the cut went through the LLR path, and
+  // nothing is left outstanding
+  a_fv_llr_end :
+  assert property (llr_end |-> job_on && rd_done && !wr_pend && !wr_seen &&
+                   (popped == expect_res) &&
+                   (taken == expect_res) && (llr_cnt == expect_res))
+  else
+    $error(
+        "gsic_sched: llr_end with %0d REs popped, %0d taken, %0d LLRs, %0d expected",
+        popped,
+        taken,
+        llr_cnt,
+        expect_res
+    );
+  a_fv_done_counts :
+  assert property (job_done |-> job_on && wr_seen && (popped == expect_res) &&
+                   (grp_base == expect_res) &&
+                   (llr_cnt == expect_res))
+  else
+    $error(
+        "gsic_sched: job_done with %0d REs popped, %0d grouped, %0d LLRs, %0d expected",
+        popped,
+        grp_base,
+        llr_cnt,
+        expect_res
+    );
+  a_fv_done_drained :
+  assert property (job_done |-> (arr_out == 16'd0) && !inv_pend && (taken == grp_base) &&
+                   (rel_pend == 10'd0))
+  else $error("gsic_sched: job_done with work outstanding");
+  a_fv_done_status :
+  assert property (job_done |-> (job_re_count == expect_res) &&
+                   (job_status == (rd_cut_valid ? ST_ERR_RD : (wr_err_seen ? ST_ERR_WR : ST_OK))) &&
+                   (!rd_cut_valid || (job_fail_prb == rd_cut_prb)))
+  else
+    $error(
+        "gsic_sched: completion status %0d, %0d REs, PRB %0d",
+        job_status,
+        job_re_count,
+        job_fail_prb
+    );
+
+  // Induction invariants of the proof that rest only on the sched's own
+  // registers and on the records above
+  a_fv_inv_job :
+  assert property ((job_on == (run_reg || job_done)) && (!wait_wr_reg || run_reg))
+  else $error("gsic_sched: run state out of step with the job");
+  a_fv_inv_idle :
+  assert property (!job_on |-> !wait_wr_reg && (rec_cnt_reg == 3'd0) && !open_valid_reg &&
+                   (slot_full_reg == 16'd0) && !gram_run_reg && !gram_wait_reg && !gram_busy_reg &&
+                   !inv_busy_reg)
+  else $error("gsic_sched: pipeline state left over between jobs");
+  a_fv_inv_counts :
+  assert property (job_on |-> (landed_cnt_reg == land_cnt) && (re_acc_cnt_reg == popped) &&
+                   (s_cnt_reg == filled) && (rel_cnt_reg == released) && (llr_cnt_reg == llr_cnt) &&
+                   (slot_full_reg == slot_full))
+  else $error("gsic_sched: internal counts differ from the handshakes seen at the ports");
+  a_fv_inv_banks :
+  assert property (job_on |-> bank_free_reg == ~bank_live)
+  else $error("gsic_sched: bank free flags %b, banks in use %b", bank_free_reg, bank_live);
+  a_fv_inv_z_pos :
+  assert property (job_on |-> (z_re_reg == prb_base(
+      z_prb_reg
+  ) + z_re_in_prb_reg) && (z_slot_reg == z_re_in_prb_reg[3:0]) && (z_re_in_prb_reg < re_per_prb) &&
+      (z_prb_reg <= 10'(cfg_prb_count)) &&
+      ((z_prb_reg != 10'(cfg_prb_count)) || (z_re_in_prb_reg == 16'd0)))
+  else
+    $error(
+        "gsic_sched: z position PRB %0d RE %0d in PRB %0d is inconsistent",
+        z_prb_reg,
+        z_re_reg,
+        z_re_in_prb_reg
+    );
+  a_fv_inv_gram :
+  assert property (job_on |-> !(gram_run_reg && gram_wait_reg) &&
+                   (gram_prb_reg <= 10'(cfg_prb_count)) &&
+                   (gram_re_base_reg == prb_base(
+      gram_prb_reg
+  )) && (inv_busy_reg == (inv_pend || inv_start)) &&
+      (gram_busy_reg == ((arr_op_valid && !is_z) || gram_out || gram_ready || inv_pend)))
+  else $error("gsic_sched: Gram and inverse state inconsistent");
+  a_fv_inv_records :
+  assert property (job_on |-> (rec_cnt_reg <= 3'd4) &&
+                   (rec_tail_reg == rec_head_reg + rec_cnt_reg[1:0]))
+  else $error("gsic_sched: group record queue count %0d inconsistent", rec_cnt_reg);
+
+endmodule
+
+bind gsic_sched gsic_sched_formal_checker #(
+    .MAX_LAYERS(MAX_LAYERS)
+) u_sched_formal_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (flush),
+    .job_start       (job_start),
+    .cfg_layers      (cfg_layers),
+    .cfg_prb_count   (cfg_prb_count),
+    .cfg_nsym        (cfg_nsym),
+    .job_done        (job_done),
+    .job_status      (job_status),
+    .job_re_count    (job_re_count),
+    .job_fail_prb    (job_fail_prb),
+    .h_bank_free     (h_bank_free),
+    .h_fill_start    (h_fill_start),
+    .h_fill_bank     (h_fill_bank),
+    .h_land_valid    (h_land_valid),
+    .h_land_err      (h_land_err),
+    .rd_cut_valid    (rd_cut_valid),
+    .rd_cut_re       (rd_cut_re),
+    .rd_cut_prb      (rd_cut_prb),
+    .rd_done         (rd_done),
+    .arr_op_valid    (arr_op_valid),
+    .arr_op_ready    (arr_op_ready),
+    .arr_op_kind     (arr_op_kind),
+    .arr_op_bank     (arr_op_bank),
+    .arr_op_col      (arr_op_col),
+    .arr_op_i        (arr_op_i),
+    .arr_op_j        (arr_op_j),
+    .arr_op_pop      (arr_op_pop),
+    .arr_op_par      (arr_op_par),
+    .arr_op_last     (arr_op_last),
+    .arr_gram_done   (arr_gram_done),
+    .arr_z_re_done   (arr_z_re_done),
+    .arr_z_re_slot   (arr_z_re_slot),
+    .perm_rd_set     (perm_rd_set),
+    .perm_rd_layer   (perm_rd_layer),
+    .inv_start       (inv_start),
+    .inv_set         (inv_set),
+    .inv_done        (inv_done),
+    .zf_take_valid   (zf_take_valid),
+    .zf_take_slot    (zf_take_slot),
+    .grp_valid       (grp_valid),
+    .grp_ready       (grp_ready),
+    .grp_count       (grp_count),
+    .grp_set         (grp_set),
+    .grp_prb_last    (grp_prb_last),
+    .set_release     (set_release),
+    .set_release_set (set_release_set),
+    .llr_re_done     (llr_re_done),
+    .llr_end         (llr_end),
+    .wr_done         (wr_done),
+    .wr_err          (wr_err),
+    .run_reg         (run_reg),
+    .wait_wr_reg     (wait_wr_reg),
+    .bank_free_reg   (bank_free_reg),
+    .landed_cnt_reg  (landed_cnt_reg),
+    .gram_prb_reg    (gram_prb_reg),
+    .gram_re_base_reg(gram_re_base_reg),
+    .gram_busy_reg   (gram_busy_reg),
+    .gram_run_reg    (gram_run_reg),
+    .gram_wait_reg   (gram_wait_reg),
+    .inv_busy_reg    (inv_busy_reg),
+    .s_cnt_reg       (s_cnt_reg),
+    .rel_cnt_reg     (rel_cnt_reg),
+    .z_prb_reg       (z_prb_reg),
+    .z_re_reg        (z_re_reg),
+    .z_re_in_prb_reg (z_re_in_prb_reg),
+    .z_slot_reg      (z_slot_reg),
+    .rec_head_reg    (rec_head_reg),
+    .rec_tail_reg    (rec_tail_reg),
+    .rec_cnt_reg     (rec_cnt_reg),
+    .open_valid_reg  (open_valid_reg),
+    .slot_full_reg   (slot_full_reg),
+    .re_acc_cnt_reg  (re_acc_cnt_reg),
+    .llr_cnt_reg     (llr_cnt_reg)
+);

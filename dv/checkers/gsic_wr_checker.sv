@@ -153,7 +153,10 @@ module gsic_wr_formal_checker (
     input logic       rst_n,
     input logic       m_axi_awvalid,
     input logic       m_axi_awready,
+    input logic [3:0] m_axi_awid,
     input logic [7:0] m_axi_awlen,
+    input logic [2:0] m_axi_awsize,
+    input logic [1:0] m_axi_awburst,
     input logic       m_axi_wvalid,
     input logic       m_axi_wready,
     input logic       m_axi_wlast
@@ -230,6 +233,16 @@ module gsic_wr_formal_checker (
   a_fv_aw_open :
   assert property (aw_open <= 4'd8)
   else $error("gsic_wr: more than eight bursts owe W data");
+  a_fv_w_ahead_alone :
+  assert property (w_ahead |-> aw_open == 4'd0)
+  else $error("gsic_wr: W burst ahead of its AW while other AWs owe W data");
+
+  // Every AW is an INCR burst of full 128-byte beats on ID 0
+  a_fv_aw_fixed :
+  assert property (m_axi_awvalid |-> (m_axi_awsize == 3'd7) && (m_axi_awburst == 2'b01) &&
+                   (m_axi_awid == 4'd0))
+  else
+    $error("gsic_wr: AW with size %0d, burst %0d, ID %0d", m_axi_awsize, m_axi_awburst, m_axi_awid);
 
 endmodule
 
@@ -238,7 +251,10 @@ bind gsic_wr gsic_wr_formal_checker u_wr_formal_checker (
     .rst_n        (rst_n),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
+    .m_axi_awid   (m_axi_awid),
     .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
     .m_axi_wvalid (m_axi_wvalid),
     .m_axi_wready (m_axi_wready),
     .m_axi_wlast  (m_axi_wlast)

@@ -11,7 +11,8 @@
 // order. The harness keeps its own record of what every H bank, coefficient
 // set and z slot holds, and checks every op and group against it.
 module gsic_fv_sched #(
-    parameter MAX_LAYERS = 4
+    parameter MAX_LAYERS  = 4,
+    parameter STALL_LIMIT = 4'd1
 ) (
     input logic                    clk,
     input logic                    flush,
@@ -495,6 +496,32 @@ module gsic_fv_sched #(
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Progress: cycles of a job in which nothing moves at the ports of
+  // gsic_sched although no neighbour owes it anything. gsic_rd owes a
+  // landing, or rd_done unless it waits for a bank to fill. The array owes
+  // an accept or a result unless its next result waits for a full slot.
+  logic rd_done_prev;
+  logic cut_valid_prev;
+  logic [6:0] cut_re_prev;
+  logic [3:0] stall;
+  wire rd_owes = (fill_cnt != land_cnt) || (!rd_done && !(fill_more && !h_bank_free[fill_cnt[0]]));
+  wire array_owes = (arr_op_valid && !arr_op_ready) || ((aq_cnt != 2'd0) && !(aq_z[0] && slot_full[aq_slot[0]]));
+  wire sic_owes = (grp_valid && !grp_ready) || (taken != grp_base) || (rel_pend != 2'd0) || (llr_cnt != taken);
+  wire owed = rd_owes || array_owes || inv_pend || sic_owes || wr_pend;
+  wire cut_moved = rd_cut_valid && (!cut_valid_prev || (cut_re != cut_re_prev));
+  wire moved = h_fill_start || h_land_valid || op_accept || arr_gram_done || arr_z_re_done || inv_start ||
+               inv_done || zf_take_valid || grp_accept || set_release || llr_re_done || llr_end || wr_done ||
+               job_done || (rd_done && !rd_done_prev) || cut_moved;
+
+  always_ff @(posedge clk) begin
+    rd_done_prev   <= rd_done;
+    cut_valid_prev <= rd_cut_valid;
+    cut_re_prev    <= cut_re;
+    if (clear || !job_on || moved || owed) stall <= '0;
+    else if (stall != 4'hf) stall <= stall + 4'd1;
+  end
+
 `ifdef FORMAL
   // Environment
   always_comb begin
@@ -707,7 +734,8 @@ module gsic_fv_sched #(
         assert (u_sched.op_free_bank_reg == (u_sched.op_prb_last_re_reg && arr_op_last));
       end
       if (arr_op_valid && !is_z) assert (!u_sched.op_free_bank_reg);
-      if (withdrawn) assert (u_sched.z_stop_reg && !op_is_z);
+      if (withdrawn) assert (u_sched.z_stop_reg && !op_is_z && (z_pos == 4'd0));
+      if (u_sched.z_stop_reg && !withdrawn) assert (u_sched.z_pos_reg == 4'd0);
       if (u_sched.z_stop_reg) assert (rd_cut_valid && (popped + 7'(arr_op_valid && is_pop) >= cut_re));
       assert (z_fin == prb_of(next_re));
 
@@ -849,6 +877,10 @@ module gsic_fv_sched #(
   // Properties
   always_comb begin
     if (active) begin
+      // Progress: gsic_sched never idles longer than STALL_LIMIT cycles
+      // while no neighbour owes it anything
+      assert (stall <= STALL_LIMIT);
+
       // H banks: free only when no unfinished PRB sits in them
       for (int b = 0; b < 2; b++) begin
         if (h_bank_free[b]) assert (!bank_live[b]);
