@@ -325,6 +325,8 @@ bind gsic_sched gsic_sched_checker u_gsic_sched_checker (
 // neighbours (H lands in PRB order, the array finishes in order, the sic
 // takes slots in order), so a neighbour that breaks those rules fires here
 // too.
+// The formal twins bind beside gsic_sched_checker and share this file
+/* verilator lint_off DECLFILENAME */
 module gsic_sched_formal_checker #(
     parameter int MAX_LAYERS = 16,
     parameter logic [3:0] STALL_LIMIT = 4'd1
@@ -675,7 +677,7 @@ module gsic_sched_formal_checker #(
 
   // H banks: free only when no unfinished PRB sits in them
   a_fv_bank_free :
-  assert property (!(h_bank_free & bank_live))
+  assert property ((h_bank_free & bank_live) == '0)
   else
     $error(
         "gsic_sched: H banks %b free while banks %b hold unfinished PRBs", h_bank_free, bank_live
