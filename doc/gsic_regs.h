@@ -145,7 +145,7 @@ struct gsic_cpl {
     uint16_t phase;    /* bit 0 phase, bits 15:1 reserved */
     uint16_t re_count; /* REs whose LLRs were written */
     uint16_t fail_prb; /* bits 8:0, ERR_RD only */
-    uint32_t cycles;   /* job start to last LLR write response, saturating */
+    uint32_t cycles;   /* job start to job end, saturating */
 };
 
 #define GSIC_CPL_BYTES 16u
@@ -160,6 +160,10 @@ struct gsic_cpl {
 #define GSIC_CPL_OFF_RE_COUNT 8u
 #define GSIC_CPL_OFF_FAIL_PRB 10u
 #define GSIC_CPL_OFF_CYCLES 12u
+
+/* The fields fill both structs exactly, so a wrong size means padding. */
+typedef char gsic_desc_size_check[(sizeof(struct gsic_desc) == GSIC_DESC_BYTES) ? 1 : -1];
+typedef char gsic_cpl_size_check[(sizeof(struct gsic_cpl) == GSIC_CPL_BYTES) ? 1 : -1];
 
 /* LLR bytes per RE and per job */
 #define GSIC_LLR_BYTES(nsym, prb_count, bits_per_re) \

@@ -108,9 +108,13 @@ Clock and reset
 The block has one clock and one reset. rst_n is sampled on the rising
 edge of clk and is the ARESETn of the AXI4-Lite slave and of the AXI4
 master, so the interconnect and the memory are reset together with the
-block. While rst_n is low every valid and ready output of both AXI ports
-is low, so no port accepts or starts a transfer, and irq is low. The
-register slave accepts an access in the first cycle after rst_n rises.
+block. Because there is a single clock domain, no part of the block is
+ever reset alone, and rst_n resets the registers, the datapath and both
+ports together. While rst_n is low every valid and ready output of both
+AXI ports is low, so no port accepts or starts a transfer, and irq is
+low. The register slave accepts an access in the first cycle after rst_n
+rises, on any channel (AW and W together, or AR), and the access behaves
+as it would at any later time.
 
 A reset returns every register to the reset value in the register map,
 which leaves the queue disabled with both ring indices at 0 and the
@@ -129,9 +133,12 @@ The registers are 32 bits wide in a 4 KB space. Unmapped offsets read 0
 and ignore writes. Byte strobes are honoured on RW registers, on the W1C
 bits of IRQ_STATUS and on CTRL.QRESET, so a byte whose strobe is low is
 not changed. Writes to RO registers are ignored. Reads have no side
-effects. The base and size registers may only be changed while
-CTRL.ENABLE is 0 and STATUS.IDLE is 1; otherwise the outcome is undefined
-and the block does not check it.
+effects. A write has taken effect by the time its B response is given, so
+a read whose AR handshake follows that B handshake returns the new value.
+A read and a write that are in flight together may be served in either
+order. The base and size registers may only be changed while CTRL.ENABLE
+is 0 and STATUS.IDLE is 1. Otherwise the outcome is undefined and the
+block does not check it.
 
 .. list-table::
    :header-rows: 1
@@ -186,7 +193,7 @@ and the block does not check it.
      - DESC_BASE_HI
      - RW
      - 0
-     - Descriptor ring address bits AXI_ADDR_W-1:32, upper bits read 0
+     - Descriptor ring address bits AXI_ADDR_W-1:32
    * - 0x028
      - DESC_SIZE
      - RW
@@ -317,10 +324,12 @@ Unused bits of every register read 0.
      - RO
      - The BRESP of the failed write (2 SLVERR, 3 DECERR).
 
-A write of DESC_SIZE or CPL_SIZE whose bits 8:0 lie outside 2 to 256 is
-ignored and the register keeps its value, so a size is always valid. An
-index register written with a value at or above its ring's size gives an
-undefined result.
+A write of DESC_SIZE or CPL_SIZE is ignored, and the register keeps its
+value, when bits 8:0 of the merged word lie outside 2 to 256. The merged
+word is the old value with the strobed bytes replaced, so with DESC_SIZE
+at 2 a write of 0x100 with only strobe 1 set gives 0x102 and is ignored.
+A size is therefore always valid. An index register written with a value
+at or above its ring's size gives an undefined result.
 
 irq is high while IRQ_STATUS & IRQ_ENABLE is nonzero. It rises at most
 one cycle after the status bit is set and falls at most one cycle after
@@ -346,12 +355,13 @@ oldest descriptor, and a completion slot is free, that is when
 
     (CPL_HEAD + reserved + 1) mod CPL_SIZE != CPL_TAIL
 
-where reserved is 1 while a started job has not yet posted its
-completion and 0 otherwise. Starting a job reserves the slot and advances
-DESC_HEAD. Jobs run one at a time in ring order, and completions are
-posted in ring order whatever their status. A rejected descriptor or a
-failed fetch also waits for its turn and a free slot, and then completes
-at once.
+where reserved is the number of started jobs that have not yet posted
+their completion. It can exceed 1, because the next job may start while
+the completion write of the previous one is outstanding. Starting a job
+reserves the slot and advances DESC_HEAD. Jobs run one at a time in ring
+order, and completions are posted in ring order whatever their status.
+A rejected descriptor or a failed fetch also waits for its turn and a
+free slot, and then completes at once.
 
 A valid job reads its channel matrices and samples, writes its LLR stream
 and ends when every read has returned and every LLR write has its
@@ -486,8 +496,10 @@ Completion entry
      - 0
    * - 127:96
      - cycles
-     - Cycles from the job's start to its last LLR write response,
-       saturating at 2\ :sup:`32` - 1. ERR_DESC and ERR_FETCH report 0.
+     - Cycles from the job's start to its end, when every read has
+       returned and every LLR write has its response (the last LLR write
+       response in a job without errors), saturating at
+       2\ :sup:`32` - 1. ERR_DESC and ERR_FETCH report 0.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -623,6 +635,40 @@ The next job may start as soon as the previous job has ended, so its
 first reads can overlap the previous completion write. Descriptor fetches
 can overlap a running job.
 
+Rated modes
+-----------
+
+Each rated mode must finish a slot of 12 data symbols within 192,000
+cycles, which is 0.5 ms at 384 MHz. The figure is the cycles field of the
+job's completion, which runs from the job's start to its last LLR write
+response. It must hold with a memory whose first read beat can come 100
+cycles after the AR handshake and which holds every ready and valid of
+both directions low in a random 20% of cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - ant
+     - layers
+     - prb_count
+     - Example job
+   * - 64
+     - 16
+     - 51
+     - SIC, every layer 16-QAM
+   * - 64
+     - 8
+     - 106
+     - SIC, every layer 64-QAM
+   * - 64
+     - 4
+     - 273
+     - SIC or MMSE, QPSK
+
+The limit applies to either op and every mix of modulations in a rated
+mode, and the example jobs are the ones the test plan runs.
+
 Errors
 ------
 
@@ -643,8 +689,9 @@ the cut. The block issues no further read at or past the cut once the
 error beat has been taken. Reads already chosen for issue at that moment,
 at most two bursts whose ARVALID rises within two cycles of the error
 beat's handshake, still go out, and their data is dropped. The block drops
-any data at or past the cut, writes LLRs for exactly the REs before it and ends the job when
-every outstanding read has returned and every write has its response. The
+any data at or past the cut, writes LLRs for exactly the REs before it
+and ends the job when every outstanding read has returned and every write
+has its response. The
 completion has ERR_RD, re_count equal to the cut and fail_prb the absolute
 PRB of the cut RE.
 
@@ -675,8 +722,11 @@ Completion write errors
 A completion write answered with an error halts the queue. CPL_HEAD does
 not advance, STATUS.HALTED and STATUS.FAULT are set, FAULT_INFO receives
 cause 1, the slot and the BRESP, FAULT_ADDR receives the entry's address,
-and IRQ_STATUS.FAULT is set. No further job starts, and firmware must
-reset the queue.
+and IRQ_STATUS.FAULT is set. While the queue is halted no job starts and
+no completion is written. A job that started while the failed write was
+outstanding is never posted. It may have written any part of its LLR
+stream, and the queue reset discards it with the waiting descriptors.
+Firmware must reset the queue.
 
 Queue reset
 -----------
@@ -754,6 +804,27 @@ firmware must not depend on it.
      - The lower cut wins, here the y error.
    * - Base or size writes while ENABLE is 1 or IDLE is 0
      - Undefined, and not checked.
+   * - A completion write fails while the next job runs
+     - The running job is never posted, as in Completion write errors.
+   * - A DESC_TAIL or CPL_TAIL write in the first cycle after a queue reset
+       ends (QRESET reads 0)
+     - Accepted and applied as at any other time.
+   * - CTRL written with ENABLE 0 and QRESET 1 in one write
+     - Both take effect. The queue reset runs and ENABLE reads 0 after it.
+   * - A descriptor fetch and the reads of a running job
+     - They share the 16 outstanding read bursts, and the order in which
+       they are issued is free.
+   * - The completion write of a job and the LLR writes of the next job
+     - They share the 8 outstanding write bursts, and the order in which
+       they are issued is free.
+   * - A CPL_TAIL write that moves the tail past CPL_HEAD, or a DESC_TAIL
+       write that moves the tail back over posted descriptors
+     - Undefined, and not checked.
+   * - An LLR buffer that overlaps its own job's y or H, either ring, or
+       another job's buffers
+     - The order of the reads and writes on the shared bytes is free, so
+       the data read and the final contents are undefined. The block does
+       not check it.
    * - rst_n asserted during any traffic
      - Everything is abandoned, as in Clock and reset. The memory must be
        reset with it.
@@ -764,8 +835,10 @@ firmware must not depend on it.
 Firmware sequence
 -----------------
 
-Bring-up zeroes the completion ring, programs both rings and enables the
-queue. The register header gsic_regs.h gives the names used here.
+The block has one queue, so the q of the requirements' calls only names
+the block. Bring-up zeroes the completion ring, programs both rings and
+enables the queue. The register header gsic_regs.h gives the names used
+here.
 
 .. code-block:: c
 

@@ -261,9 +261,10 @@ Factorization, for j = 0 .. L-1, right-looking::
 
 Column j of L is Lm[i][j] * 2\ :sup:`-xl[j]`, a block of mantissas
 normalized to the column's largest entry. The update of A[i][i] keeps the
-real part only. The pivot clamp is the one of the plan: in exact arithmetic
-every pivot is at least sigma2', so the clamp only acts on rounding, or on
-identical channels, where the exact pivot is only about 2 sigma2'.
+real part only. The pivot is clamped to at least sigma2'. In exact
+arithmetic every pivot is at least sigma2', so the clamp only acts on
+rounding, or on identical channels, where the exact pivot is only about
+2 sigma2'.
 
 The entries of L and of its inverse grow as 1/eps for two channels that
 differ by eps times a third one, up to sqrt(1/sigma2') = 2\ :sup:`8` in
@@ -524,7 +525,8 @@ and gives zero LLRs. Positive LLRs mean that bit 0 is more likely.
 
 The bits of a symbol follow 3GPP order, b0 first. The in-phase axis carries
 b0, b2, b4, b6 and the quadrature axis b1, b3, b5, b7. The levels are those
-of the NR modulation mapper (3GPP TS 38.211, section 5.1) on the
+of the NR modulation mapper (3GPP, NR Physical channels and modulation,
+section 5.1 Modulation mapper) on the
 odd-integer grid, for example 16-QAM I = (1 - 2 b0)(2 - (1 - 2 b2)), so
 b0 = 0 gives a positive level and b2 = 0 an inner one.
 

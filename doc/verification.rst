@@ -619,3 +619,343 @@ be unreachable.
 
 Not run: toggle, expression and FSM coverage, seeds other than 1, and any
 coverage of the gate-level netlist.
+
+Traceability
+------------
+
+The tables map each requirement and each rule of the interface
+specification that verification needs to what checks it. A top-level case
+is named as in dv/tests/top_tests.txt and runs in ``make test``. A unit
+testbench is named by its make target (``make unit-regs`` runs tb_regs).
+Checker assertions are named by their label and file under dv/checkers,
+and proofs by their .sby file under dv/formal, run by ``make formal``. An
+entry counts only where we read what the check asserts. A rule that
+nothing checks says so in the last column, and so does a check that is
+weaker than its rule.
+
+Requirements
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Requirement
+     - Checked by
+     - Gaps
+   * - The three firmware calls, ERR_DESC for ant = 48, completions in
+       ring order
+     - req_sequence, req_sequence_full. The three-call sequence of
+       tb_regs (``make unit-regs``)
+     -
+   * - Rated modes within 192,000 cycles at 100-cycle read latency and
+       20% backpressure
+     - ``cycles_max`` of sic_64x4_p273, mmse_64x4_p273, rated_64x16_p51,
+       rated_64x8_p106
+     - The 64x16 and 64x8 modes run only as SIC with one modulation
+   * - Uncoded BER within 0.3 dB of double precision at 1e-2, and 99.5%
+       hard-decision agreement at the float model's 1e-3
+     - ``make accuracy``, which fails on a missed target
+     -
+   * - At most 300 multipliers wider than 8x8, at most 160 kbit of RAM
+     - ``make synth`` prints both counts
+     - ``make synth`` does not fail above either target, and it is not
+       part of ``make test``
+   * - Each job writes exactly layers times REs LLRs, in order, none lost
+       or duplicated
+     - Every top-level case (scoreboard byte compare, poison past the
+       stream, address-order check). Proofs sched_handoff.sby and
+       sic_reorder.sby, with their concurrent twins a_fv_pop_owed,
+       a_fv_in_order and a_fv_no_rewrite in gsic_sic_checker.sv
+     - The proofs run at 4 layers and up to 3 PRBs
+   * - Each stage picks the smallest remaining diagonal, lowest index on
+       ties
+     - a_smallest_remaining (gsic_order_checker.sv). ``make unit-engine``
+       compares the chosen layer of every stage with the model.
+       sinr_tie_l4, sinr_tie_l16
+     -
+   * - After every downdate the inverse matches the model
+     - ``make unit-engine`` compares P after the inversion and after every
+       downdate with the model's trace, bit for bit
+     -
+   * - Corner cases: identical channels, an all-zero user, exact ties,
+       layers = 1, an SLVERR on a channel read mid-job then a clean job
+     - ident_sigma_small, ident_sigma_typical, ident_mmse, zero_ch_l1,
+       zero_ch_l16, zero_user_l16, sinr_tie_l4, sinr_tie_l16,
+       layers1_sic, layers1_mmse, err_rd_h_mid
+     - The reciprocal saturates at the top level in no case
+       (cover_recip_saturated). ``make unit-recip`` checks saturation on
+       every input
+   * - Every reset alone, in mid-traffic, and an access in the first cycle
+       after each reset ends
+     - reset_mid_job, qreset_mid_job. The reset and queue-reset sequences
+       of tb_regs
+     - A read in the first cycle after rst_n and any access in the first
+       cycle after a queue reset are not checked
+   * - Coverage, formal and mutant sign-off
+     - ``make coverage``, ``make formal``, ``make mutants``
+     - See the README's known issues
+
+Registers and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Rule (interface specification)
+     - Checked by
+     - Gaps
+   * - Reset values, RO registers, unmapped offsets, field masks, unused
+       bits read 0
+     - regs_access. The reset-value and access-type sequences of tb_regs
+     -
+   * - Byte strobes on RW registers, on W1C bits and on CTRL.QRESET
+     - The byte-strobe sequence of tb_regs
+     - Strobes on W1C bits and on QRESET are not checked
+   * - DESC_SIZE and CPL_SIZE take only 2 to 256, judged on the merged
+       word
+     - regs_access. The ring-size and byte-strobe sequences of tb_regs
+     -
+   * - A write has taken effect by its B response
+     - Every register read after a write in regs_access and tb_regs
+     -
+   * - Every access answered with OKAY, one response per request, each
+       access reaches the registers once
+     - regs_axil.sby, with a_fv_okay, a_fv_b_owed, a_fv_r_owed,
+       a_fv_wr_match and a_fv_rd_match (gsic_regs_checker.sv). The
+       firmware model fails on any other response
+     -
+   * - irq is the OR of IRQ_STATUS and IRQ_ENABLE, rises at most one cycle
+       after the bit is set and falls at most one cycle after the clearing
+       write
+     - tb_regs checks the level when the queue is quiet, that irq rises
+       only within 7 cycles of an event, and that it is low after the
+       clearing write has completed
+     - The one-cycle bounds are not checked
+   * - IRQ_STATUS set and W1C clear in one cycle: the set wins
+     - Nothing
+     - Not checked
+   * - STATUS.IDLE, HALTED and FAULT
+     - tb_regs after every quiet period and after the fault. The firmware
+       model's ``qreset`` fails when QRESET still reads 1 with IDLE set
+     - STATUS.BUSY during a job is not checked
+   * - FAULT_INFO, FAULT_ADDR, JOB_COUNT
+     - err_cpl_write. tb_regs after the fault and after every queue reset
+     -
+   * - BUSY_CYCLES counts busy cycles and is kept by a queue reset
+     - The BUSY_CYCLES sequence of tb_regs, a_busy_cycles_monotonic
+     - Saturation and the value kept by a queue reset are not checked
+   * - RD_LEAD is taken when a job starts
+     - tb_regs compares the job's read lead with RD_LEAD at every start
+     -
+
+Rings, descriptors and completions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Rule (interface specification)
+     - Checked by
+     - Gaps
+   * - Descriptors fetched in ring order, never at or past DESC_TAIL, only
+       while ENABLE is 1, at most two held
+     - tb_regs checks every fetch address and fails on a fetch past the
+       tail or with ENABLE at 0. a_desc_one_slot. ring_wrap,
+       enable_toggle
+     -
+   * - A job starts only when it is the oldest and a slot is free,
+       counting every started job not yet posted
+     - tb_regs at every job start. The scoreboard fails a completion that
+       overwrites an unread entry. req_sequence, req_sequence_full,
+       ring_wrap
+     -
+   * - Completions in ring order, CPL_HEAD, IRQ_STATUS.CPL and JOB_COUNT
+       only after the write's OKAY
+     - The memory model lands a write only at its B response, and the
+       firmware model fails an entry whose phase is not the expected one.
+       tb_regs fails an interrupt that rises before the entry has landed.
+       back_to_back, err_cpl_write
+     -
+   * - Phase 1 on the first pass, flipping at each wrap
+     - The firmware model's phase check in every case. ring_wrap
+     -
+   * - Every validation rule gives ERR_DESC with its tag and no job
+     - err_desc_rules. tb_regs breaks each rule at its limit and at
+       random and fails if a rejected descriptor starts a job.
+       test_each_rule_alone (``make test-model``)
+     - A reduced build's NUM_ANT and MAX_LAYERS limits are not checked
+   * - Boundary values are accepted, strides of 0 included
+     - test_boundaries_accepted (``make test-model``)
+     - Strides of 0 are not run on the RTL
+   * - Completion fields: bits 95:0
+     - The scoreboard compares them in every case
+     -
+   * - Completion cycles field, 0 for ERR_DESC and ERR_FETCH
+     - tb_regs compares the whole entry with the job's measured length.
+       The top-level scoreboard checks only ``cycles_max``
+     - Saturation is not checked
+
+Memory formats and the AXI4 master
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Rule (interface specification)
+     - Checked by
+     - Gaps
+   * - Sample, channel and LLR layouts, job RE order, layer order and
+       bit order within an RE
+     - Every top-level case compares each LLR byte with the model.
+       test_memory_formats and test_llr_byte_count_and_order
+       (``make test-model``)
+     -
+   * - LLR bytes saturate to plus or minus 127
+     - a_llr_symmetric (gsic_llr_checker.sv) and the byte compare
+     -
+   * - ARID and AWID 0, INCR, 128-byte beats, 1 to 4 beats, no 4 KB
+       crossing
+     - gsic_axi4_checker.sv and the memory model in every case.
+       wr_burst.sby for the write bursts
+     -
+   * - ARCACHE 0011 and ARPROT 000
+     - Nothing
+     - Not checked
+   * - AWCACHE 0011 and AWPROT 000
+     - ``make unit-wr``
+     - Not checked at the top level
+   * - Reads cover exactly the beats of each chunk, H of PRB i+1 before
+       any y of PRB i+1, y in job order
+     - ``make unit-rd`` matches every AR against the expected burst list.
+       The memory model fails a read outside the declared regions.
+       dr5_ant16_y, dr5_layers3_h, addr_hi, addr_wrap
+     -
+   * - At most 16 read and 8 write bursts outstanding, descriptor fetch and
+       completion write included
+     - gsic_axi4_checker.sv in every case, ``make unit-rd``
+     -
+   * - RREADY low only while the array stalls
+     - r_stall_reason (gsic_rd_checker.sv) inside gsic_rd
+     - Not checked at the ports
+   * - The y window W from RD_LEAD
+     - window_bound (gsic_rd_checker.sv). ``make unit-rd`` checks that the
+       window reaches its limit and never passes it
+     -
+   * - LLR writes in address order, each beat once, strobes only on the
+       stream's bytes
+     - The scoreboard (address order, poison bytes past the stream, stray
+       writes). ``make unit-wr`` checks every strobe lane
+     -
+   * - The completion write is one beat with exactly its 16 strobes, after
+       every LLR write response
+     - The scoreboard and ``make unit-wr``. tb_regs fails a completion
+       before the job's end
+     -
+
+Errors, queue reset and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Rule (interface specification)
+     - Checked by
+     - Gaps
+   * - Read-error cut: H at the PRB's first RE, y at the first RE of the
+       beat, the lowest cut wins, LLRs for exactly the REs before it
+     - err_rd_h_mid, err_rd_y_beat, err_rd_first_prb, err_rd_dr11.
+       cut_only_lowers (gsic_rd_checker.sv). ``make unit-rd`` checks the
+       cut's RE and PRB. The cut tests of ``make test-model``
+     -
+   * - No read at or past the cut except bursts whose ARVALID rises within
+       two cycles of the error beat
+     - ``make unit-rd`` with a slack of two cycles
+     - Not checked at the top level
+   * - Write error: the job runs to its end with ERR_WR, ERR_RD wins
+     - err_wr_llr, err_rd_wr_both
+     -
+   * - Descriptor fetch error: ERR_FETCH in ring order with tag 0
+     - err_fetch. The fetch-error descriptors of tb_regs
+     -
+   * - Completion write error: halt, FAULT, no start and no completion
+       until a queue reset
+     - err_cpl_write. The fault sequence of tb_regs, a_halted_no_start
+     - A job already running when the write fails is not reached
+   * - Queue reset drains every transaction and then zeroes the indices,
+       the fault and JOB_COUNT, restores phase 1 and sets IRQ_STATUS.IDLE
+     - qreset_mid_job, err_cpl_write, regs_access. The queue-reset
+       sequences of tb_regs, a_flush_end, a_flush_quiet
+     -
+   * - W beats owed at a queue reset are sent, with WSTRB 0 for data not
+       yet produced
+     - The directed owed-W sequence of ``make unit-wr`` checks that a
+       burst owing all its W beats at the flush still writes them, with
+       data that was already produced
+     - WSTRB 0 for data not produced is not checked
+   * - DESC_TAIL and CPL_TAIL ignored during a queue reset, other writes
+       accepted
+     - The drain sequence of tb_regs
+     - An ENABLE written 1 during the drain is not checked
+   * - No valid or ready during rst_n, irq low
+     - gsic_axi4_checker.sv and gsic_axil_checker.sv at every edge with
+       rst_n low, a_reset_quiet (gsic_regs_checker.sv)
+     -
+   * - rst_n in mid-traffic abandons everything, no stale beat is taken
+     - reset_mid_job. The mid-traffic reset of tb_regs
+     -
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Row of the interface specification
+     - Checked by
+     - Gaps
+   * - DESC_TAIL write and descriptor fetch in one cycle
+     - tb_regs, which fails unless the collision is reached
+     -
+   * - CPL_TAIL write and completion post in one cycle
+     - tb_regs, which fails unless the collision is reached
+     -
+   * - QRESET while a completion write is outstanding
+     - tb_regs, which fails unless the collision is reached
+     - Not reached at the top level (cover_flush_cpl_response)
+   * - ENABLE written 0 while a job runs
+     - enable_toggle, cover_enable_off_in_job
+     -
+   * - A rejected descriptor or failed fetch behind a running job, a job
+       waiting for a slot
+     - req_sequence, req_sequence_full, err_fetch. tb_regs
+     -
+   * - Read and write error in one job, H and y errors in either order
+     - err_rd_wr_both, err_rd_dr11
+     -
+   * - rst_n during traffic
+     - reset_mid_job. tb_regs
+     -
+   * - ENABLE 0 and QRESET 1 in one CTRL write
+     - regs_access and tb_regs start queue resets this way with ENABLE
+       at 0
+     -
+   * - Descriptor fetches beside job reads, a completion write beside the
+       next job's LLR writes
+     - The outstanding-burst limits of gsic_axi4_checker.sv in every case
+     -
+   * - IRQ_STATUS set and cleared in one cycle, QRESET during a queue
+       reset, DESC_TAIL while halted, a completion error while the next
+       job runs, a tail write in the first cycle after a queue reset
+     - Nothing
+     - Not checked
+   * - Rows whose outcome is undefined or free (bases and sizes while
+       enabled, pending descriptors rewritten, tails moved backwards,
+       overlapping buffers, register reads as the register changes)
+     - Nothing to check
+     -

@@ -52,6 +52,7 @@ with the machine image.
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | model self-checks, every unit testbench and the top-level cases of `dv/tests/top_tests.txt` |
+| `make test-model` | the self-checks of the transaction-level and numerics models (pytest) |
 | `make unit-NAME` | one unit testbench from `dv/units/NAME` |
 | `make top-CASE` | one top-level case from the case generator |
 | `make accuracy` | the bit-accurate model against the double-precision MMSE-SIC |
@@ -59,6 +60,7 @@ with the machine image.
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/table.tsv`, each on a copy against its test |
+| `make mutant-proofs` | the equivalence proofs of the surviving mutants in `dv/mutants/proved.txt` and of the bounded miter of M07 (about 30 minutes, outside CI) |
 | `make pnr PNR_UNIT=gsic_recip` | one unit through the layout flow (release step, not in CI) |
 
 ## Features that work today
@@ -117,7 +119,7 @@ with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Mutants M07, M16, M24, M26 | survive their unit tests (`make mutants`); each still needs a killing test or an equivalence proof, so `make-mutants` is listed in `dv/tests/known_failures.txt` |
+| Mutant M31 | survives its test `unit-engine` (`make mutants`). Its loop starts two lanes past the mask, and the reads past the mask never take the if, so it is likely equivalent, but it has neither a proof nor a killing test. Both waivers are taken by M07 (proved to depth 40 only) and M16 (equivalent by reading), and M24 and M26 are proved equivalent (`make mutant-proofs`), so `make-mutants` is listed in `dv/tests/known_failures.txt` |
 | Cover points | 3 of the test plan's 54 cover points are not hit by any test (`make coverage`): a queue reset during a completion write, a register read in the first cycle after reset, and a saturated reciprocal at the top level, which the pivot clamp and the sigma2 floor may make unreachable; `make-coverage` is listed in `dv/tests/known_failures.txt` |
 | Storage bits | the RAM wrappers hold 144,160 bits, but every storage array counted together, flop FIFOs and the sic's 9,832-bit z ring included, is 177,556 bits, over 160 kbit if flop arrays count as RAM (`make synth`) |
 | Layout | only gsic_recip and gsic_llr have been through `make pnr` (both routed with no DRC violation and no negative slack at either corner); the other units have not been laid out, and gsic_rd at full size (55,658 cells) needs a reduced-size run |
@@ -126,8 +128,8 @@ with its reason.
 | Four-state simulation | Verilator simulates two states, so the checkers' X checks cannot fire; no four-state run has been made |
 | RREADY rule | "R is back-pressured only while the array stalls" is not checked at the ports, where the array cannot be seen |
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`; at the specified 100 cycles nothing is lost |
-| 64x4 margin | the 273-PRB slot takes 173,570 cycles, inside 192,000 but above the plan's 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
-| Write buffer | gsic_wr holds five beats in flops, one more than the plan's four, to keep 8 bytes per cycle across burst boundaries |
+| 64x4 margin | the 273-PRB slot takes 173,570 cycles (`make test`), inside 192,000 but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
+| Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
 | Testbench lint | testbench and checker files are built with `-Wno-lint -Wno-style` and are not Verible-formatted, because Verible splits every `$sformatf` call |
 | Reduced builds | the engine and the sic were simulated only at MAX_LAYERS = 16, and gsic_sic needs MAX_LAYERS to be a power of two |
 | Reset cases | `reset_mid_job` and `qreset_mid_job` assume the job is still running 8,000 cycles after the doorbell |
