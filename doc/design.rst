@@ -532,16 +532,17 @@ channels in SIC and MMSE at every modulation):
      - 1,644
      - 2,440-cycle period
 
-The plan expects the chain of PRB p+1 (H landing, Gram, inverse, stages
-and placement) to end about 400, 750 and 1,600 cycles into periods of 586,
-1,188 and 2,440 cycles. The engine alone takes the figures above, so the
-chain ends inside the period at every rated layer count but later than the
-plan's estimate. The 4-layer period has the smallest margin.
+Our first budget had the chain of PRB p+1 (H landing, Gram, inverse,
+stages and placement) ending about 400, 750 and 1,600 cycles into periods
+of 586, 1,188 and 2,440 cycles. The engine alone takes the figures above
+(``make unit-engine``), so the chain ends inside the period at every rated
+layer count but later than that budget. The 4-layer period has the
+smallest margin.
 
 Verification
 ~~~~~~~~~~~~
 
-dv/units/engine runs gsic_ldl, gsic_recip and gsic_order together against
+The engine testbench (``make unit-engine``) runs gsic_ldl, gsic_recip and gsic_order together against
 the reference model's trace: P after the inversion, the layer exponents, P
 after every downdate, the chosen layer of every stage, every coefficient
 row and every stage scalar, bit for bit. The cases cover 1 to 16 layers,

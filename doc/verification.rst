@@ -464,13 +464,15 @@ cases.
 Testbench self-test
 -------------------
 
-Before the RTL was complete we tested the testbench against a stand-in
-gsic_top kept outside the repository. The stand-in answers the registers,
-fetches descriptors, copies beats of y to the LLR buffer and posts
-completions. Three hand-written cases (clean jobs with a 4 KB split, read
-and descriptor errors on a two-slot ring with 300-cycle B latency, and a
-reset, a completion SLVERR and a queue reset) pass with it on seeds 1 to
-8, and so does a copy of the first at 80% backpressure. We then planted
+Before the RTL was complete we tested the testbench once against a
+stand-in gsic_top that was not kept, so this self-test cannot be run
+again. The mutants of ``make mutants`` now test the testbench against the
+real RTL. The stand-in answered the registers, fetched descriptors,
+copied beats of y to the LLR buffer and posted completions. Three
+hand-written cases (clean jobs with a 4 KB split, read and descriptor
+errors on a two-slot ring with 300-cycle B latency, and a reset, a
+completion SLVERR and a queue reset) passed with it on seeds 1 to 8, and
+so did a copy of the first at 80% backpressure. We then planted
 one fault at a time in the stand-in, and every one failed its case with
 the message below. The two handshake faults ran on the 80% copy, because
 at 20% a short case can see every address taken in its first cycle, and
