@@ -102,6 +102,17 @@ then does gsic_regs hand the completion entry to gsic_wr, and only after
 that write's OKAY does it advance CPL_HEAD and raise the interrupt, so
 firmware never reads an entry that has not landed.
 
+gsic_regs is built from three submodules around the job queue.
+gsic_regs_axil is the AXI4-Lite slave and hands each access to the
+registers once. gsic_regs_desc holds the prefetched descriptor and checks
+it. gsic_regs_cpl owns the completion ring, the completion write, the halt and
+fault record after a failed completion write, JOB_COUNT and the interrupt.
+It takes the entry of an ended job when no completion write is open, and it
+tells the queue whether a completion slot is free for the next start. The
+queue itself, the control registers, the descriptor ring and BUSY_CYCLES
+stay in gsic_regs. A register read is answered by gsic_regs for its own
+addresses and by gsic_regs_cpl for the rest.
+
 The PRB pipeline
 ----------------
 

@@ -25,6 +25,7 @@ rtl/gsic_rd_ybuf.v
 rtl/gsic_recip.v
 rtl/gsic_regs.v
 rtl/gsic_regs_axil.v
+rtl/gsic_regs_cpl.v
 rtl/gsic_regs_desc.v
 rtl/gsic_sched.v
 rtl/gsic_sic.v

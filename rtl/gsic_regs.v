@@ -1,8 +1,8 @@
 // Register block and job queue.
 // Descriptors are fetched in ring order through gsic_rd into a one-entry
 // prefetch slot, and the slot starts as the current job when a completion slot
-// is free. A finished job's entry goes to gsic_wr, and CPL_HEAD advances only on
-// its OKAY. A queue reset raises flush until both AXI masters are idle.
+// is free. A finished job's entry goes to gsic_regs_cpl, which writes it through
+// gsic_wr. A queue reset raises flush until both AXI masters are idle.
 module gsic_regs #(
     parameter AXI_ADDR_W = 40
 ) (
@@ -77,9 +77,7 @@ module gsic_regs #(
 
   localparam ADDR_HI_W = AXI_ADDR_W - 32;
   localparam DESC_SHIFT = 6;
-  localparam CPL_SHIFT = 4;
   localparam DESC_BASE_W = AXI_ADDR_W - DESC_SHIFT;
-  localparam CPL_BASE_W = AXI_ADDR_W - CPL_SHIFT;
   localparam [RING_SIZE_W-1:0] RING_SIZE_MIN = 2;
   localparam [RING_SIZE_W-1:0] RING_SIZE_MAX = RING_MAX;
   localparam [CYCLE_W-1:0] CYCLE_MAX = {CYCLE_W{1'b1}};
@@ -90,11 +88,6 @@ module gsic_regs #(
   localparam [1:0] JOB_RUN = 2'd1;
   localparam [1:0] JOB_END = 2'd2;
 
-  // Completion write states
-  localparam [1:0] CPL_IDLE = 2'd0;
-  localparam [1:0] CPL_REQ = 2'd1;
-  localparam [1:0] CPL_WAIT = 2'd2;
-
   // Register interface from the AXI4-Lite front end
   wire                              reg_wr_valid;
   wire [AXIL_ADDR_W-1:REG_WORD_LSB] reg_wr_addr;
@@ -102,6 +95,7 @@ module gsic_regs #(
   wire [                       3:0] reg_wr_strb;
   wire [AXIL_ADDR_W-1:REG_WORD_LSB] reg_rd_addr;
   reg  [           AXIL_DATA_W-1:0] reg_rd_data;
+  wire [           AXIL_DATA_W-1:0] cpl_rd_data;
 
   // Prefetch slot
   wire                              slot_take;
@@ -131,30 +125,12 @@ module gsic_regs #(
   reg                               qreset_next;
   reg                               drain_seen_reg;
   reg                               drain_seen_next;
-  reg  [                 IRQ_W-1:0] irq_status_reg;
-  reg  [                 IRQ_W-1:0] irq_status_next;
-  reg  [                 IRQ_W-1:0] irq_enable_reg;
-  reg  [                 IRQ_W-1:0] irq_enable_next;
   reg  [                      15:0] rd_lead_reg;
   reg  [                      15:0] rd_lead_next;
-  reg                               halted_reg;
-  reg                               halted_next;
-  reg                               fault_reg;
-  reg                               fault_next;
-  reg  [                       3:0] fault_cause_reg;
-  reg  [                       3:0] fault_cause_next;
-  reg  [            RING_IDX_W-1:0] fault_slot_reg;
-  reg  [            RING_IDX_W-1:0] fault_slot_next;
-  reg  [                       1:0] fault_resp_reg;
-  reg  [                       1:0] fault_resp_next;
-  reg  [            AXI_ADDR_W-1:0] fault_addr_reg;
-  reg  [            AXI_ADDR_W-1:0] fault_addr_next;
-  reg  [                      31:0] job_count_reg;
-  reg  [                      31:0] job_count_next;
   reg  [               CYCLE_W-1:0] busy_cycles_reg;
   reg  [               CYCLE_W-1:0] busy_cycles_next;
 
-  // Rings
+  // Descriptor ring
   reg  [           DESC_BASE_W-1:0] desc_base_reg;
   reg  [           DESC_BASE_W-1:0] desc_base_next;
   reg  [           RING_SIZE_W-1:0] desc_size_reg;
@@ -163,16 +139,6 @@ module gsic_regs #(
   reg  [            RING_IDX_W-1:0] desc_tail_next;
   reg  [            RING_IDX_W-1:0] desc_head_reg;
   reg  [            RING_IDX_W-1:0] desc_head_next;
-  reg  [            CPL_BASE_W-1:0] cpl_base_reg;
-  reg  [            CPL_BASE_W-1:0] cpl_base_next;
-  reg  [           RING_SIZE_W-1:0] cpl_size_reg;
-  reg  [           RING_SIZE_W-1:0] cpl_size_next;
-  reg  [            RING_IDX_W-1:0] cpl_tail_reg;
-  reg  [            RING_IDX_W-1:0] cpl_tail_next;
-  reg  [            RING_IDX_W-1:0] cpl_head_reg;
-  reg  [            RING_IDX_W-1:0] cpl_head_next;
-  reg                               phase_reg;
-  reg                               phase_next;
 
   // Descriptor fetch
   reg                               fetch_valid_reg;
@@ -216,13 +182,13 @@ module gsic_regs #(
   reg  [            AXI_ADDR_W-1:0] cfg_llr_addr_reg;
   reg  [                      15:0] cfg_rd_lead_reg;
 
-  // Completion write
-  reg  [                       1:0] cpl_state_reg;
-  reg  [                       1:0] cpl_state_next;
-  reg  [            AXI_ADDR_W-1:0] cpl_addr_reg;
-  reg  [            AXI_ADDR_W-1:0] cpl_addr_next;
-  reg  [                 CPL_W-1:0] cpl_entry_reg;
-  reg  [                 CPL_W-1:0] cpl_entry_next;
+  // Completion ring
+  wire                              cpl_entry_take;
+  wire                              cpl_slot_free;
+  wire                              cpl_idle;
+  wire                              cpl_waiting;
+  wire                              halted;
+  wire                              fault;
 
   gsic_regs_axil u_axil (
       .clk           (clk),
@@ -313,28 +279,17 @@ module gsic_regs #(
 
   wire [AXIL_ADDR_W-1:REG_WORD_LSB] wr_word = reg_wr_addr;
   wire wr_ctrl = reg_wr_valid && (wr_word == REG_CTRL[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_irq_status = reg_wr_valid && (wr_word == REG_IRQ_STATUS[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_irq_enable = reg_wr_valid && (wr_word == REG_IRQ_ENABLE[AXIL_ADDR_W-1:REG_WORD_LSB]);
   wire wr_rd_lead = reg_wr_valid && (wr_word == REG_RD_LEAD[AXIL_ADDR_W-1:REG_WORD_LSB]);
   wire wr_desc_base_lo = reg_wr_valid && (wr_word == REG_DESC_BASE_LO[AXIL_ADDR_W-1:REG_WORD_LSB]);
   wire wr_desc_base_hi = reg_wr_valid && (wr_word == REG_DESC_BASE_HI[AXIL_ADDR_W-1:REG_WORD_LSB]);
   wire wr_desc_size = reg_wr_valid && (wr_word == REG_DESC_SIZE[AXIL_ADDR_W-1:REG_WORD_LSB]);
   wire wr_desc_tail = reg_wr_valid && (wr_word == REG_DESC_TAIL[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_cpl_base_lo = reg_wr_valid && (wr_word == REG_CPL_BASE_LO[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_cpl_base_hi = reg_wr_valid && (wr_word == REG_CPL_BASE_HI[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_cpl_size = reg_wr_valid && (wr_word == REG_CPL_SIZE[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_cpl_tail = reg_wr_valid && (wr_word == REG_CPL_TAIL[AXIL_ADDR_W-1:REG_WORD_LSB]);
 
   // Merged write values of the RW registers. Each register keeps only its
   // own field of the merged word.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] ctrl_word = {30'd0, qreset_reg, enable_reg};
   wire [31:0] ctrl_merged = merge_bytes(ctrl_word, reg_wr_data, reg_wr_strb);
-  wire [31:0] irq_enable_merged = merge_bytes(
-      {{(32 - IRQ_W) {1'b0}}, irq_enable_reg}, reg_wr_data, reg_wr_strb
-  );
-  wire [31:0] irq_clear = reg_wr_data & {{8{reg_wr_strb[3]}}, {8{reg_wr_strb[2]}},
-      {8{reg_wr_strb[1]}}, {8{reg_wr_strb[0]}}};
   wire [31:0] rd_lead_merged = merge_bytes({16'd0, rd_lead_reg}, reg_wr_data, reg_wr_strb);
   wire [31:0] desc_base_lo_merged = merge_bytes(
       {desc_base_reg[31-DESC_SHIFT:0], {DESC_SHIFT{1'b0}}}, reg_wr_data, reg_wr_strb
@@ -352,94 +307,80 @@ module gsic_regs #(
   wire [31:0] desc_tail_merged = merge_bytes(
       {{(32 - RING_IDX_W) {1'b0}}, desc_tail_reg}, reg_wr_data, reg_wr_strb
   );
-  wire [31:0] cpl_base_lo_merged = merge_bytes(
-      {cpl_base_reg[31-CPL_SHIFT:0], {CPL_SHIFT{1'b0}}}, reg_wr_data, reg_wr_strb
-  );
-  wire [31:0] cpl_base_hi_merged = merge_bytes(
-      {
-        {(64 - AXI_ADDR_W) {1'b0}}, cpl_base_reg[CPL_BASE_W-1:32-CPL_SHIFT]
-      },
-      reg_wr_data,
-      reg_wr_strb
-  );
-  wire [31:0] cpl_size_merged = merge_bytes(
-      {{(32 - RING_SIZE_W) {1'b0}}, cpl_size_reg}, reg_wr_data, reg_wr_strb
-  );
-  wire [31:0] cpl_tail_merged = merge_bytes(
-      {{(32 - RING_IDX_W) {1'b0}}, cpl_tail_reg}, reg_wr_data, reg_wr_strb
-  );
-
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [RING_SIZE_W-1:0] desc_size_value = desc_size_merged[RING_SIZE_W-1:0];
-  wire [RING_SIZE_W-1:0] cpl_size_value = cpl_size_merged[RING_SIZE_W-1:0];
   wire desc_size_ok = (desc_size_value >= RING_SIZE_MIN) && (desc_size_value <= RING_SIZE_MAX);
-  wire cpl_size_ok = (cpl_size_value >= RING_SIZE_MIN) && (cpl_size_value <= RING_SIZE_MAX);
   wire qreset_request = wr_ctrl && reg_wr_strb[0] && reg_wr_data[CTRL_QRESET_BIT] && !qreset_reg;
 
-  // A free completion slot must remain after the ones already reserved
-  wire cpl_reserved = (cpl_state_reg != CPL_IDLE);
-  wire [RING_SIZE_W:0] cpl_probe = {2'b00, cpl_head_reg} + {{RING_SIZE_W{1'b0}}, cpl_reserved} +
-      1'b1;
-  wire [RING_IDX_W-1:0] cpl_probe_wrap = cpl_probe[RING_IDX_W-1:0] - cpl_size_reg[RING_IDX_W-1:0];
-  wire cpl_probe_over = (cpl_probe >= {1'b0, cpl_size_reg});
-  wire [RING_IDX_W-1:0] cpl_probe_index = cpl_probe_over ? cpl_probe_wrap :
-      cpl_probe[RING_IDX_W-1:0];
-  wire cpl_slot_free = (cpl_probe_index != cpl_tail_reg);
-
   // Queue decisions
-  wire run_ok = enable_reg && !halted_reg && !qreset_reg;
+  wire run_ok = enable_reg && !halted && !qreset_reg;
   wire fetch_go = run_ok && slot_empty && !fetch_valid_reg && !fetch_wait_reg &&
       (desc_tail_reg != desc_head_reg);
   wire start_go = run_ok && slot_valid && (job_state_reg == JOB_NONE) && cpl_slot_free;
   wire start_valid_job = start_go && (slot_status == ST_OK);
-  wire cpl_build = (job_state_reg == JOB_END) && (cpl_state_reg == CPL_IDLE) && !halted_reg &&
-      !qreset_reg;
   wire fetch_take = desc_req_valid && desc_req_ready;
-  wire cpl_take = cpl_req_valid && cpl_req_ready;
-  wire cpl_back = cpl_rsp_valid && (cpl_state_reg == CPL_WAIT);
-  wire cpl_posted = cpl_back && !cpl_rsp_err && !qreset_reg;
-  wire cpl_failed = cpl_back && cpl_rsp_err && !qreset_reg;
   wire job_finished = job_done && (job_state_reg == JOB_RUN) && !qreset_reg;
-  wire drain_clear = rd_idle && wr_idle && !fetch_wait_reg && (cpl_state_reg != CPL_WAIT);
+  wire drain_clear = rd_idle && wr_idle && !fetch_wait_reg && !cpl_waiting;
   wire qreset_finish = qreset_reg && drain_seen_reg && drain_clear;
 
   assign slot_take = start_go;
 
-  // Ring steps
   wire [RING_IDX_W-1:0] desc_head_step = ring_next(desc_head_reg, desc_size_reg);
-  wire [RING_IDX_W-1:0] cpl_head_step = ring_next(cpl_head_reg, cpl_size_reg);
 
   // Status bits
-  wire busy = (job_state_reg == JOB_RUN) || ((job_state_reg == JOB_END) && !halted_reg) ||
-      fetch_valid_reg || fetch_wait_reg || slot_checking || (cpl_state_reg != CPL_IDLE);
+  wire job_ended = (job_state_reg == JOB_END);
+  wire busy = (job_state_reg == JOB_RUN) || (job_ended && !halted) ||
+      fetch_valid_reg || fetch_wait_reg || slot_checking || !cpl_idle;
   wire idle = (job_state_reg == JOB_NONE) && !fetch_valid_reg && !fetch_wait_reg &&
-      !slot_checking && (cpl_state_reg == CPL_IDLE) && rd_idle && wr_idle && !qreset_reg;
+      !slot_checking && cpl_idle && rd_idle && wr_idle && !qreset_reg;
+
+  gsic_regs_cpl #(
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_cpl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (qreset_reg),
+      .flush_done   (qreset_finish),
+      .reg_wr_valid (reg_wr_valid),
+      .reg_wr_addr  (reg_wr_addr),
+      .reg_wr_data  (reg_wr_data),
+      .reg_wr_strb  (reg_wr_strb),
+      .reg_rd_addr  (reg_rd_addr),
+      .reg_rd_data  (cpl_rd_data),
+      .job_end      (job_ended),
+      .job_tag      (job_tag_reg),
+      .job_index    (job_index_reg),
+      .job_result   (job_result_reg),
+      .job_re_count (job_res_count_reg),
+      .job_fail_prb (job_res_prb_reg),
+      .job_cycles   (job_cycles_reg),
+      .entry_take   (cpl_entry_take),
+      .slot_free    (cpl_slot_free),
+      .ring_idle    (cpl_idle),
+      .rsp_wait     (cpl_waiting),
+      .halted       (halted),
+      .fault        (fault),
+      .irq          (irq),
+      .cpl_req_valid(cpl_req_valid),
+      .cpl_req_ready(cpl_req_ready),
+      .cpl_req_addr (cpl_req_addr),
+      .cpl_req_data (cpl_req_data),
+      .cpl_rsp_valid(cpl_rsp_valid),
+      .cpl_rsp_err  (cpl_rsp_err),
+      .cpl_rsp_resp (cpl_rsp_resp)
+  );
 
   always @* begin
     enable_next        = enable_reg;
     qreset_next        = qreset_reg;
     drain_seen_next    = 1'b0;
-    irq_status_next    = irq_status_reg;
-    irq_enable_next    = irq_enable_reg;
     rd_lead_next       = rd_lead_reg;
-    halted_next        = halted_reg;
-    fault_next         = fault_reg;
-    fault_cause_next   = fault_cause_reg;
-    fault_slot_next    = fault_slot_reg;
-    fault_resp_next    = fault_resp_reg;
-    fault_addr_next    = fault_addr_reg;
-    job_count_next     = job_count_reg;
     busy_cycles_next   = busy_cycles_reg;
     desc_base_next     = desc_base_reg;
     desc_size_next     = desc_size_reg;
     desc_tail_next     = desc_tail_reg;
     desc_head_next     = desc_head_reg;
-    cpl_base_next      = cpl_base_reg;
-    cpl_size_next      = cpl_size_reg;
-    cpl_tail_next      = cpl_tail_reg;
-    cpl_head_next      = cpl_head_reg;
-    phase_next         = phase_reg;
     fetch_valid_next   = fetch_valid_reg;
     fetch_addr_next    = fetch_addr_reg;
     fetch_wait_next    = fetch_wait_reg;
@@ -451,9 +392,6 @@ module gsic_regs #(
     job_res_count_next = job_res_count_reg;
     job_res_prb_next   = job_res_prb_reg;
     job_cycles_next    = job_cycles_reg;
-    cpl_state_next     = cpl_state_reg;
-    cpl_addr_next      = cpl_addr_reg;
-    cpl_entry_next     = cpl_entry_reg;
 
     // Firmware writes
     if (wr_ctrl) begin
@@ -461,12 +399,6 @@ module gsic_regs #(
     end
     if (qreset_request) begin
       qreset_next = 1'b1;
-    end
-    if (wr_irq_status) begin
-      irq_status_next = irq_status_reg & ~irq_clear[IRQ_W-1:0];
-    end
-    if (wr_irq_enable) begin
-      irq_enable_next = irq_enable_merged[IRQ_W-1:0];
     end
     if (wr_rd_lead) begin
       rd_lead_next = rd_lead_merged[15:0];
@@ -482,18 +414,6 @@ module gsic_regs #(
     end
     if (wr_desc_tail && !qreset_reg) begin
       desc_tail_next = desc_tail_merged[RING_IDX_W-1:0];
-    end
-    if (wr_cpl_base_lo) begin
-      cpl_base_next[31-CPL_SHIFT:0] = cpl_base_lo_merged[31:CPL_SHIFT];
-    end
-    if (wr_cpl_base_hi) begin
-      cpl_base_next[CPL_BASE_W-1:32-CPL_SHIFT] = cpl_base_hi_merged[ADDR_HI_W-1:0];
-    end
-    if (wr_cpl_size && cpl_size_ok) begin
-      cpl_size_next = cpl_size_value;
-    end
-    if (wr_cpl_tail && !qreset_reg) begin
-      cpl_tail_next = cpl_tail_merged[RING_IDX_W-1:0];
     end
 
     // Descriptor fetch, one in flight; flush withdraws a request not yet taken
@@ -543,44 +463,9 @@ module gsic_regs #(
       job_cycles_next    = job_cycles_reg;
     end
 
-    // Completion entry into the ring slot at CPL_HEAD
-    if (cpl_build) begin
+    // Entry taken by the completion ring
+    if (cpl_entry_take) begin
       job_state_next = JOB_NONE;
-      cpl_state_next = CPL_REQ;
-      cpl_addr_next = {
-        cpl_base_reg + {{(CPL_BASE_W - RING_IDX_W) {1'b0}}, cpl_head_reg}, {CPL_SHIFT{1'b0}}
-      };
-      cpl_entry_next = {CPL_W{1'b0}};
-      cpl_entry_next[CPL_TAG_LSB+:TAG_W] = job_tag_reg;
-      cpl_entry_next[CPL_STATUS_LSB+:STATUS_W] = job_result_reg;
-      cpl_entry_next[CPL_INDEX_LSB+:RING_IDX_W] = job_index_reg;
-      cpl_entry_next[CPL_PHASE_LSB] = phase_reg;
-      cpl_entry_next[CPL_RE_COUNT_LSB+:RE_W] = job_res_count_reg;
-      cpl_entry_next[CPL_FAIL_PRB_LSB+:PRB_W] = job_res_prb_reg;
-      cpl_entry_next[CPL_CYCLES_LSB+:CYCLE_W] = job_cycles_reg;
-    end
-    if (cpl_take) begin
-      cpl_state_next = CPL_WAIT;
-    end
-    if (cpl_back) begin
-      cpl_state_next = CPL_IDLE;
-    end
-    if (cpl_posted) begin
-      cpl_head_next = cpl_head_step;
-      if (cpl_head_step == {RING_IDX_W{1'b0}}) begin
-        phase_next = !phase_reg;
-      end
-      job_count_next = job_count_reg + 1'b1;
-      irq_status_next[IRQ_CPL_BIT] = 1'b1;
-    end
-    if (cpl_failed) begin
-      halted_next = 1'b1;
-      fault_next = 1'b1;
-      fault_cause_next = FAULT_CPL_WRITE;
-      fault_slot_next = cpl_head_reg;
-      fault_resp_next = cpl_rsp_resp;
-      fault_addr_next = cpl_addr_reg;
-      irq_status_next[IRQ_FAULT_BIT] = 1'b1;
     end
 
     if (busy && (busy_cycles_reg != CYCLE_MAX)) begin
@@ -590,28 +475,13 @@ module gsic_regs #(
     // Queue reset drain and restart
     if (qreset_reg) begin
       drain_seen_next = drain_clear;
-      if (cpl_state_reg == CPL_REQ) begin
-        cpl_state_next = CPL_IDLE;
-      end
     end
     if (qreset_finish) begin
-      qreset_next                   = 1'b0;
-      drain_seen_next               = 1'b0;
-      desc_head_next                = {RING_IDX_W{1'b0}};
-      desc_tail_next                = {RING_IDX_W{1'b0}};
-      cpl_head_next                 = {RING_IDX_W{1'b0}};
-      cpl_tail_next                 = {RING_IDX_W{1'b0}};
-      phase_next                    = 1'b1;
-      halted_next                   = 1'b0;
-      fault_next                    = 1'b0;
-      fault_cause_next              = 4'd0;
-      fault_slot_next               = {RING_IDX_W{1'b0}};
-      fault_resp_next               = RESP_OKAY;
-      fault_addr_next               = {AXI_ADDR_W{1'b0}};
-      job_count_next                = 32'd0;
-      job_state_next                = JOB_NONE;
-      cpl_state_next                = CPL_IDLE;
-      irq_status_next[IRQ_IDLE_BIT] = 1'b1;
+      qreset_next     = 1'b0;
+      drain_seen_next = 1'b0;
+      desc_head_next  = {RING_IDX_W{1'b0}};
+      desc_tail_next  = {RING_IDX_W{1'b0}};
+      job_state_next  = JOB_NONE;
     end
   end
 
@@ -620,26 +490,12 @@ module gsic_regs #(
       enable_reg        <= 1'b0;
       qreset_reg        <= 1'b0;
       drain_seen_reg    <= 1'b0;
-      irq_status_reg    <= {IRQ_W{1'b0}};
-      irq_enable_reg    <= {IRQ_W{1'b0}};
       rd_lead_reg       <= RD_LEAD_DEFAULT;
-      halted_reg        <= 1'b0;
-      fault_reg         <= 1'b0;
-      fault_cause_reg   <= 4'd0;
-      fault_slot_reg    <= {RING_IDX_W{1'b0}};
-      fault_resp_reg    <= RESP_OKAY;
-      fault_addr_reg    <= {AXI_ADDR_W{1'b0}};
-      job_count_reg     <= 32'd0;
       busy_cycles_reg   <= {CYCLE_W{1'b0}};
       desc_base_reg     <= {DESC_BASE_W{1'b0}};
       desc_size_reg     <= RING_SIZE_MAX;
       desc_tail_reg     <= {RING_IDX_W{1'b0}};
       desc_head_reg     <= {RING_IDX_W{1'b0}};
-      cpl_base_reg      <= {CPL_BASE_W{1'b0}};
-      cpl_size_reg      <= RING_SIZE_MAX;
-      cpl_tail_reg      <= {RING_IDX_W{1'b0}};
-      cpl_head_reg      <= {RING_IDX_W{1'b0}};
-      phase_reg         <= 1'b1;
       fetch_valid_reg   <= 1'b0;
       fetch_addr_reg    <= {AXI_ADDR_W{1'b0}};
       fetch_wait_reg    <= 1'b0;
@@ -651,33 +507,16 @@ module gsic_regs #(
       job_res_count_reg <= {RE_W{1'b0}};
       job_res_prb_reg   <= {PRB_W{1'b0}};
       job_cycles_reg    <= {CYCLE_W{1'b0}};
-      cpl_state_reg     <= CPL_IDLE;
-      cpl_addr_reg      <= {AXI_ADDR_W{1'b0}};
-      cpl_entry_reg     <= {CPL_W{1'b0}};
     end else begin
       enable_reg        <= enable_next;
       qreset_reg        <= qreset_next;
       drain_seen_reg    <= drain_seen_next;
-      irq_status_reg    <= irq_status_next;
-      irq_enable_reg    <= irq_enable_next;
       rd_lead_reg       <= rd_lead_next;
-      halted_reg        <= halted_next;
-      fault_reg         <= fault_next;
-      fault_cause_reg   <= fault_cause_next;
-      fault_slot_reg    <= fault_slot_next;
-      fault_resp_reg    <= fault_resp_next;
-      fault_addr_reg    <= fault_addr_next;
-      job_count_reg     <= job_count_next;
       busy_cycles_reg   <= busy_cycles_next;
       desc_base_reg     <= desc_base_next;
       desc_size_reg     <= desc_size_next;
       desc_tail_reg     <= desc_tail_next;
       desc_head_reg     <= desc_head_next;
-      cpl_base_reg      <= cpl_base_next;
-      cpl_size_reg      <= cpl_size_next;
-      cpl_tail_reg      <= cpl_tail_next;
-      cpl_head_reg      <= cpl_head_next;
-      phase_reg         <= phase_next;
       fetch_valid_reg   <= fetch_valid_next;
       fetch_addr_reg    <= fetch_addr_next;
       fetch_wait_reg    <= fetch_wait_next;
@@ -689,9 +528,6 @@ module gsic_regs #(
       job_res_count_reg <= job_res_count_next;
       job_res_prb_reg   <= job_res_prb_next;
       job_cycles_reg    <= job_cycles_next;
-      cpl_state_reg     <= cpl_state_next;
-      cpl_addr_reg      <= cpl_addr_next;
-      cpl_entry_reg     <= cpl_entry_next;
     end
   end
 
@@ -741,11 +577,9 @@ module gsic_regs #(
       REG_STATUS[AXIL_ADDR_W-1:REG_WORD_LSB]: begin
         reg_rd_data[STATUS_BUSY_BIT]   = busy;
         reg_rd_data[STATUS_IDLE_BIT]   = idle;
-        reg_rd_data[STATUS_HALTED_BIT] = halted_reg;
-        reg_rd_data[STATUS_FAULT_BIT]  = fault_reg;
+        reg_rd_data[STATUS_HALTED_BIT] = halted;
+        reg_rd_data[STATUS_FAULT_BIT]  = fault;
       end
-      REG_IRQ_STATUS[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[IRQ_W-1:0] = irq_status_reg;
-      REG_IRQ_ENABLE[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[IRQ_W-1:0] = irq_enable_reg;
       REG_RD_LEAD[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[15:0] = rd_lead_reg;
       REG_DESC_BASE_LO[AXIL_ADDR_W-1:REG_WORD_LSB]:
       reg_rd_data = {desc_base_reg[31-DESC_SHIFT:0], {DESC_SHIFT{1'b0}}};
@@ -754,29 +588,12 @@ module gsic_regs #(
       REG_DESC_SIZE[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_SIZE_W-1:0] = desc_size_reg;
       REG_DESC_TAIL[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_IDX_W-1:0] = desc_tail_reg;
       REG_DESC_HEAD[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_IDX_W-1:0] = desc_head_reg;
-      REG_CPL_BASE_LO[AXIL_ADDR_W-1:REG_WORD_LSB]:
-      reg_rd_data = {cpl_base_reg[31-CPL_SHIFT:0], {CPL_SHIFT{1'b0}}};
-      REG_CPL_BASE_HI[AXIL_ADDR_W-1:REG_WORD_LSB]:
-      reg_rd_data[ADDR_HI_W-1:0] = cpl_base_reg[CPL_BASE_W-1:32-CPL_SHIFT];
-      REG_CPL_SIZE[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_SIZE_W-1:0] = cpl_size_reg;
-      REG_CPL_HEAD[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_IDX_W-1:0] = cpl_head_reg;
-      REG_CPL_TAIL[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_IDX_W-1:0] = cpl_tail_reg;
-      REG_FAULT_INFO[AXIL_ADDR_W-1:REG_WORD_LSB]: begin
-        reg_rd_data[3:0]   = fault_cause_reg;
-        reg_rd_data[15:8]  = fault_slot_reg;
-        reg_rd_data[17:16] = fault_resp_reg;
-      end
-      REG_FAULT_ADDR_LO[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = fault_addr_reg[31:0];
-      REG_FAULT_ADDR_HI[AXIL_ADDR_W-1:REG_WORD_LSB]:
-      reg_rd_data[ADDR_HI_W-1:0] = fault_addr_reg[AXI_ADDR_W-1:32];
-      REG_JOB_COUNT[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = job_count_reg;
       REG_BUSY_CYCLES[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = busy_cycles_reg;
-      default: reg_rd_data = 32'd0;
+      default: reg_rd_data = cpl_rd_data;
     endcase
   end
 
   // Outputs
-  assign irq            = rst_n && |(irq_status_reg & irq_enable_reg);
   assign flush          = qreset_reg;
   assign desc_req_valid = rst_n && fetch_valid_reg && !qreset_reg;
   assign desc_req_addr  = fetch_addr_reg;
@@ -795,8 +612,5 @@ module gsic_regs #(
   assign cfg_h_stride   = cfg_h_stride_reg;
   assign cfg_llr_addr   = cfg_llr_addr_reg;
   assign cfg_rd_lead    = cfg_rd_lead_reg;
-  assign cpl_req_valid  = rst_n && (cpl_state_reg == CPL_REQ) && !qreset_reg;
-  assign cpl_req_addr   = cpl_addr_reg;
-  assign cpl_req_data   = cpl_entry_reg;
 
 endmodule

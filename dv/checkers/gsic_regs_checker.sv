@@ -31,17 +31,15 @@ module gsic_regs_checker #(
     input logic                        wr_idle,
     input logic [177+3*AXI_ADDR_W-1:0] cfg_bundle,
     input logic [                 1:0] job_state_reg,
-    input logic [                 1:0] cpl_state_reg,
+    input logic                        cpl_waiting,
     input logic                        fetch_wait_reg,
     input logic                        slot_empty,
-    input logic                        halted_reg,
+    input logic                        halted,
     input logic                        start_go,
     input logic [                31:0] busy_cycles_reg
 );
 
   localparam [1:0] JOB_RUN = 2'd1;
-  localparam [1:0] CPL_IDLE = 2'd0;
-  localparam [1:0] CPL_WAIT = 2'd2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -81,9 +79,9 @@ module gsic_regs_checker #(
   a_desc_one_slot :
   assert property (desc_req_valid |-> slot_empty && !fetch_wait_reg);
   a_cpl_rsp_owed :
-  assert property (cpl_rsp_valid |-> cpl_state_reg == CPL_WAIT);
+  assert property (cpl_rsp_valid |-> cpl_waiting);
   a_cpl_one :
-  assert property (cpl_req_valid |-> cpl_state_reg != CPL_WAIT);
+  assert property (cpl_req_valid |-> !cpl_waiting);
 
   // Job start is a pulse, the configuration holds while the job runs
   a_job_start_pulse :
@@ -99,7 +97,7 @@ module gsic_regs_checker #(
   a_flush_end :
   assert property ($fell(flush) |-> $past(rd_idle && wr_idle && !fetch_wait_reg));
   a_halted_no_start :
-  assert property (halted_reg |-> !start_go);
+  assert property (halted |-> !start_go);
 
   a_busy_cycles_monotonic :
   assert property (busy_cycles_reg >= $past(busy_cycles_reg));
@@ -153,10 +151,10 @@ bind gsic_regs gsic_regs_checker #(
       cfg_rd_lead
     }),
     .job_state_reg(job_state_reg),
-    .cpl_state_reg(cpl_state_reg),
+    .cpl_waiting(cpl_waiting),
     .fetch_wait_reg(fetch_wait_reg),
     .slot_empty(slot_empty),
-    .halted_reg(halted_reg),
+    .halted(halted),
     .start_go(start_go),
     .busy_cycles_reg(busy_cycles_reg)
 );

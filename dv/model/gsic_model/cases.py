@@ -1127,6 +1127,15 @@ def _smoke(b):
     simple(b, [Job(layers=4, prb_count=1, nsym=2)])
 
 
+# The seed is one whose PRB 2 ends with Qc = 0 on the second layer of the pair
+@case("ident_l3_recip_sat", 126,
+      "SIC 64x3 QPSK, layers 0 and 1 identical, sigma2 of 1 LSB: E of the last stage is 0 on PRB 2, "
+      "so its reciprocal saturates")
+def _ident_recip_sat(b):
+    simple(b, [Job(layers=3, channel="identical", sigma2=1, noise_var=1.0 / SIGMA2_ONE, prb_count=4,
+                   nsym=2)])
+
+
 def build(name, out):
     function, seed, summary, options = CASES[name]
     b = Case(name, seed, **options)

@@ -1,9 +1,9 @@
 # M07: open_valid_reg set instead of cleared at clear and job start.
-# Bounded: the record count and its pointers need more invariants than the
-# miter states for an unbounded induction.
+# The configuration inputs are assumed to change only where gsic_regs
+# changes them (job start, flush, reset).
 [options]
-mode bmc
-depth 40
+mode prove
+depth 3
 
 [engines]
 smtbmc bitwuzla

@@ -242,6 +242,21 @@ module gsic_miter_m07 (
       .llr_end(mutant_llr_end)
   );
 
+  // The configuration changes only with a job start, a flush or out of
+  // reset, as gsic_regs holds it
+  reg [3+LAYER_W+2*PRB_W+NSYM_W:0] cfg_last;
+  reg rst_last;
+  wire [3+LAYER_W+2*PRB_W+NSYM_W:0] cfg_now = {
+    cfg_op, cfg_layers, cfg_prb_first, cfg_prb_count, cfg_nsym
+  };
+  always @(posedge clk) begin
+    cfg_last <= cfg_now;
+    rst_last <= rst_n;
+  end
+  always @* begin
+    if (started && rst_last && !job_start && !flush) assume (cfg_now == cfg_last);
+  end
+
   // Every output equal in every cycle
   always @* begin
     assert (gold_job_done == mutant_job_done);
@@ -313,6 +328,15 @@ module gsic_miter_m07 (
             (!u_gold.open_valid_reg && (u_gold.rec_cnt_reg == 3'd0) &&
              (u_gold.rec_head_reg == 2'd0) && (u_gold.rec_tail_reg == 2'd0)));
     assert (u_gold.rec_cnt_reg <= 3'd4);
+    // A slot-0 pop in the op register still has room for its record, and
+    // the z position stays within the layers of the job
+    assert (u_gold.z_slot_reg == u_gold.z_re_in_prb_reg[3:0]);
+    if (!job_start && !flush) assert (u_gold.z_pos_reg <= u_gold.last_layer);
+    if (u_gold.arr_op_valid && (u_gold.arr_op_kind == OPK_Z) && u_gold.arr_op_pop &&
+        (u_gold.arr_op_i == 0)) begin
+      assert (u_gold.rec_cnt_reg < 3'd4);
+      if ((u_gold.z_slot_reg == 0) && (u_gold.z_pos_reg == 0)) assert (u_gold.rec_cnt_reg == 0);
+    end
     assert (u_gold.rec_tail_reg - u_gold.rec_head_reg == u_gold.rec_cnt_reg[1:0]);
     for (entry = 0; entry < 4; entry = entry + 1) begin
       if ({1'b0, 2'(entry) - u_gold.rec_head_reg} < u_gold.rec_cnt_reg) begin

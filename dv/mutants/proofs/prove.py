@@ -24,6 +24,8 @@ PROOFS = {
             ["gsic_miter_m24.sv"]),
     "M26": ("ys", ["gsic_ldl_pipe.v", "gsic_ldl_mem.v", "gsic_ldl_lane.v",
                     "gsic_ram_1r1w.v"], []),
+    "M31": ("sby", ["gsic_order_chain.v", "gsic_order_tree.v", "gsic_order_csd.v",
+                    "gsic_fifo.v"], ["gsic_miter_m31.sv"]),
 }
 
 TOOLS = {"sby": "sby", "ys": "yosys"}

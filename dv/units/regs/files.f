@@ -1,5 +1,6 @@
 -Irtl
 rtl/gsic_regs_axil.v
+rtl/gsic_regs_cpl.v
 rtl/gsic_regs_desc.v
 rtl/gsic_regs.v
 dv/checkers/gsic_regs_checker.sv

@@ -808,8 +808,8 @@ module tb_regs;
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.wr_desc_tail && dut.fetch_go) hit_tail_fetch++;
-      if (dut.wr_cpl_tail && dut.cpl_posted) hit_tail_post++;
-      if (dut.qreset_request && dut.cpl_state_reg == 2'd2) hit_qreset_cpl++;
+      if (dut.u_cpl.wr_cpl_tail && dut.u_cpl.cpl_posted) hit_tail_post++;
+      if (dut.qreset_request && dut.u_cpl.cpl_state_reg == 2'd2) hit_qreset_cpl++;
       if (dut.qreset_request && dut.fetch_wait_reg) hit_qreset_fetch++;
     end
   end
