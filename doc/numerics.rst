@@ -564,7 +564,10 @@ all-zero channel, or equal-power channels on disjoint antennas.
 
 Saturation. No stored value wraps. Every store saturates symmetrically as
 written, and the clamps on sigma2', the pivots, E and the SINR keep every
-reciprocal input and every shift inside its range.
+shift inside its range. The only reciprocal input that can be zero is E,
+when a downdated diagonal rounds to zero in its layer's exponent (two
+identical layers beside a third, top-level case ident_l3_recip_sat), and
+the SINR rule above covers it.
 
 Storage
 -------
