@@ -297,6 +297,73 @@ the design review that the case would catch if its fix were missing.
        the register map, and 50% backpressure at 300-cycle latency
      -
 
+Random cases
+~~~~~~~~~~~~
+
+The cases rand_a to rand_e each draw a whole firmware session from their
+seed (dv/model/gsic_model/random_jobs.py), and the model predicts it
+like any directed case. A session holds 3 to 16 valid jobs, as many as
+fit an estimate of simulated work that keeps one run to a few tens of
+seconds, and up to two rejected descriptors among them, each breaking
+one rule of the descriptor table. Every field of a valid job is drawn
+inside the specification's range: op, ant of 16, 32 or 64, 1 to 16
+layers with a modulation each, nsym of 1 to 14, prb_count mostly 1 to 3
+and at most 24, prb_first anywhere that fits (often 0 or the top of the
+band), and sigma2 either matched to an SNR between -5 and 35 dB or any
+nonzero 32-bit code, 1 and 0xFFFFFFFF included. The channels are
+Rayleigh, with a few of the corner kinds of the directed cases
+(identical columns, an all-zero layer, all zero, ties). The first chunk
+of each y, H and LLR buffer lies just below a 4 KB boundary or at a
+random beat of a page, below 4 GB, above it, or placed so that the
+buffer runs over the top of the 40-bit space to address 0. Strides are
+0, exactly one chunk, or one chunk plus a random number of beats. The
+rings have 2 to 256 entries at random bases (2 to 8 in rand_b), so they
+wrap and the phase flips within a session.
+
+Errors are placed at random: SLVERR or DECERR on one or two beats of a
+job's H or y, on one of its LLR write beats, on the beat that holds a
+descriptor (only on rings of 8 or more entries, because the error hits
+every pass through that beat), and on a completion ring beat past the
+first. A completion write error halts the queue. Firmware then reads the
+completions posted before it, waits out the halting job with a wide
+margin, checks STATUS.HALTED and FAULT and the fault registers, resets
+the queue and submits again from the first descriptor without a
+completion. It checks STATUS.IDLE at that point only in rand_c_s13086,
+because the block does not set it there (see Status). The memory's read
+latency is 1 to 1000 cycles, its write latency 1 to 400, its
+backpressure 0% to 70%, RD_LEAD is left at reset or set to 0, 1, 0xFFFF
+or 2 to 1000, and firmware polls or runs on the interrupt. Firmware
+submits the descriptors in groups of random size with one doorbell each,
+sometimes with ENABLE cleared around the doorbell, and then waits for
+all, some or none of the outstanding completions or just idles. It
+writes a descriptor slot only after it has read the completion of the
+slot's previous descriptor. After a full wait it reads DESC_HEAD,
+CPL_HEAD and JOB_COUNT. In about a third of the sessions an rst_n pulse
+or a queue reset lands at a random time, after which firmware starts the
+rings again and submits the jobs it has not yet sent.
+
+The checks are those of every case: each completion's bits 95:0 in ring
+order, every LLR byte, the poison of every byte that no job may write,
+the register reads, and the bound protocol checkers. Bytes that a job cut
+by a reset may or may not have written are left out. The profiles only
+shift the odds: rand_b keeps the rings small, rand_c draws errors more
+often, and rand_d places most buffers above 4 GB with longer read latency.
+rand_e instead runs 260 to 320 jobs of one PRB and one or two symbols on
+rings of 200 to 256 entries, half of them exactly 256, so that both ring
+indices wrap and the phase flips at full ring size, and it draws no
+reset.
+
+To sweep, ``GSIC_CASE_SEED=N`` replaces the registered seed, for the
+drawing and (without a second argument) for the simulation:
+
+.. code-block:: sh
+
+   GSIC_CASE_SEED=2024 dv/tb/run_top.sh rand_c
+
+A seed that shows a fault is registered as a case of its own and listed in
+dv/tests/top_tests.txt. rand_c_s13086 and rand_b_s22016 are the first
+two.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -406,7 +473,9 @@ Status
 The testbench self-test above has run and passes. Every case of
 dv/tests/top_tests.txt runs in ``make test`` against the RTL through
 run_top.sh, with seed 1 for the random initial state and the backpressure
-streams, and all 61 pass. An earlier run found irq high at the first
+streams, and all 61 directed cases passed in the last full run. The
+random cases came later and have been run on their own with run_top.sh
+(see the end of this section). An earlier run found irq high at the first
 clock edge of the power-on reset on some initial states, and gsic_regs now
 holds irq low while rst_n is low. The rated slots, with 100-cycle read
 latency and 20% backpressure, took these cycles in ``make test``:
@@ -434,6 +503,51 @@ latency and 20% backpressure, took these cycles in ``make test``:
 The block's count runs from job start to the last LLR write response, as
 written into the completion. Not run yet: a four-state simulation of the
 top level.
+
+With seed 1, as ``make test`` runs them, rand_a, rand_c, rand_d and
+rand_e pass, and rand_b, rand_b_s22016 and rand_c_s13086 fail on the
+faults below. The random cases were swept over consecutive seeds with
+``GSIC_CASE_SEED=N dv/tb/run_top.sh NAME``, the script behind
+``make top-NAME``, at most two runs at a time. Two faults of the block
+came up, and each is kept as a case of its own with the seed that shows
+it. Both fail today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Fault
+   * - rand_c_s13086
+     - A completion write answered with DECERR (slot 2) halts the queue
+       while further descriptors are pending. Once nothing is outstanding
+       STATUS reads 0xC (HALTED, FAULT) and never 0xE, although no job can
+       start and the specification's STATUS.IDLE is then 1. With no
+       descriptor pending (err_cpl_write) IDLE is set as it should be.
+   * - rand_b_s22016
+     - With RD_LEAD 0 at 64 antennas the first job's y reads stop after a
+       3-beat burst that ends on a 4 KB boundary (the chunk of data symbol
+       1 of PRB 116 starts at 0x100AE80). No read is outstanding, no LLR is
+       written and the job never ends, although one burst may always be
+       issued when nothing is outstanding. Seed 23007 of rand_b hangs the
+       same way with RD_LEAD 23 on a 10-layer job, where the read lead
+       window is 4 beats, so a lead of 0 is not needed. The registered
+       seed of rand_b itself draws RD_LEAD 0 and hangs too.
+
+The last sweep ran the final drawing code on seeds 13000 to 13112 of
+rand_a and rand_c and 23000 to 23049 of rand_b, rand_d and rand_e, 376
+runs in all, from a copy of the generator that draws 0xFFFF where the
+case would draw an RD_LEAD of 0 or 1, so that the known hang did not
+cost every tenth run. Five runs failed, all hangs of the rand_b_s22016
+kind with RD_LEAD 23 or 37 and nothing outstanding, and the other 371
+passed. Among the passing runs 17 had a completion write error and
+recovered, and 45 had an rst_n pulse under traffic.
+
+The sweep also found two slips of our own, now fixed. The model did not
+allow for the job that starts while a failing completion write waits for
+its response, so it expected poison where that job had written LLRs. The
+gsic_regs checker's BUSY_CYCLES assertion looked back into a one-cycle
+rst_n pulse.
 
 Coverage
 --------

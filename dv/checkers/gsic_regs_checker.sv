@@ -101,8 +101,9 @@ module gsic_regs_checker #(
   a_halted_no_start :
   assert property (halted_reg |-> !start_go);
 
+  // $past reaches back into a one-cycle rst_n pulse, which clears the count
   a_busy_cycles_monotonic :
-  assert property (busy_cycles_reg >= $past(busy_cycles_reg));
+  assert property (!$past(rst_n) || busy_cycles_reg >= $past(busy_cycles_reg));
 
 endmodule
 

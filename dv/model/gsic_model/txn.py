@@ -755,6 +755,24 @@ class Block:
         while self.can_start():
             self._start_one()
 
+    def _overlapped_start(self):
+        """The next job may start while a completion write is still waiting for
+        its response, so a failing write can leave that job running. Its LLR
+        bytes become unknown, and DESC_HEAD may or may not count it."""
+        if not (self.enable and self.pending() and (self.cpl_head + 2) % self.cpl_size != self.cpl_tail):
+            return
+        mask = (1 << self.addr_w) - 1
+        desc_addr = (self.desc_base + self.desc_head * DESC_BYTES) & mask
+        if _first_error(self.rd_errors, desc_addr & ~(BEAT_BYTES - 1)) is not None:
+            return
+        desc = Descriptor.unpack(self.mem.read(desc_addr, DESC_BYTES))
+        if validate(desc, self.addr_w):
+            return
+        result = run_job(desc, self.mem, self.rd_errors, self.wr_errors, self.detect, self.addr_w)
+        written = result.re_count * desc.llr_bytes_per_re()
+        if written:
+            self.mem.forget(desc.llr, written)
+
     def _start_one(self):
         mask = (1 << self.addr_w) - 1
         index = self.desc_head
@@ -798,6 +816,7 @@ class Block:
             self.fault_info = FAULT_CPL_WRITE | (slot << 8) | (RESP_CODES[window.resp] << 16)
             self.fault_addr = cpl_addr
             self.irq_status |= IRQ_FAULT
+            self._overlapped_start()
             return
         image = completion.pack()
         self.mem.write(cpl_addr, image[:12])

@@ -1,0 +1,461 @@
+"""Constrained-random job sequences for the top-level cases rand_*."""
+
+import math
+import os
+
+import numpy as np
+
+from gsic_model import txn
+from gsic_model.txn import BEAT_BYTES, CPL_BYTES, DESC_BYTES, MAX_PRB, OP_MMSE, OP_SIC, QAM_BITS, RE_PER_PRB
+
+PAGE = 4096
+ADDR_SPACE = 1 << txn.ADDR_W
+LOW_ZONE = 0x0100_0000
+# Spill of a buffer that wraps past the top of the address space lands here,
+# below every other placement.
+WRAP_SPILL = 0x0010_0000
+
+# A seed given here replaces the registered one, for sweeps:
+# GSIC_CASE_SEED=1234 dv/tb/run_top.sh rand_a
+# Changing the order or the odds of any draw below changes what every seed
+# draws, so the fault seeds kept in cases.py must then be found again.
+SEED_VARIABLE = "GSIC_CASE_SEED"
+
+# Bias of each registered case. Every field stays inside the specification's
+# legal range whatever the profile.
+PROFILES = {
+    "mixed": dict(small_rings=0.4, error_rate=0.3, high=0.3, wrap=0.15, slow=0.3, reset=0.3),
+    "rings": dict(small_rings=1.0, error_rate=0.2, high=0.2, wrap=0.1, slow=0.2, reset=0.3),
+    "errors": dict(small_rings=0.4, error_rate=0.8, high=0.3, wrap=0.1, slow=0.3, reset=0.3),
+    "far": dict(small_rings=0.4, error_rate=0.3, high=0.9, wrap=0.5, slow=0.8, reset=0.3),
+    # hundreds of one-PRB jobs, so that rings of up to 256 entries wrap
+    "long": dict(small_rings=0.0, error_rate=0.05, high=0.3, wrap=0.1, slow=0.1, reset=0.0,
+                 tiny=True, jobs=(260, 320)),
+}
+
+# Simulated work per case, in the units of Case.job_cycles
+WORK_BUDGET = 300_000
+MAX_JOBS = 16
+
+
+def case_seed(registered):
+    text = os.environ.get(SEED_VARIABLE, "").strip()
+    return int(text, 0) if text else registered
+
+
+class Placer:
+    """Hands out address ranges in a low and a high zone, each just below or
+    across a 4 KB boundary, with free pages between them."""
+
+    def __init__(self, rng, high_base):
+        self.rng = rng
+        self.pointers = {"low": LOW_ZONE, "high": high_base}
+        self.wrap_used = False
+
+    def target(self, zone):
+        pointer = self.pointers[zone]
+        page = (pointer + PAGE - 1) // PAGE * PAGE + PAGE * int(self.rng.integers(0, 3))
+        if self.rng.random() < 0.7:
+            return page + PAGE - BEAT_BYTES * int(self.rng.integers(1, 9))
+        return page + BEAT_BYTES * int(self.rng.integers(0, PAGE // BEAT_BYTES))
+
+    def take(self, zone, span, align=BEAT_BYTES):
+        """Start of `span` bytes in the zone (a 'wrap' zone crosses the top of the address space)."""
+        if zone == "wrap":
+            self.wrap_used = True
+            over = int(self.rng.integers(1, max(2, min(span, WRAP_SPILL) // BEAT_BYTES)))
+            return (ADDR_SPACE - span + over * BEAT_BYTES) % ADDR_SPACE
+        start = self.target(zone) // align * align
+        self.pointers[zone] = start + span
+        return start
+
+    def zone(self, style, span):
+        if not self.wrap_used and span < WRAP_SPILL // 2 and self.rng.random() < style["wrap"] / 3:
+            return "wrap"
+        return "high" if self.rng.random() < style["high"] else "low"
+
+
+def draw_qam(rng, layers):
+    return [int(q) for q in rng.integers(0, 4, layers)]
+
+
+def draw_job(rng, placer, style):
+    """A valid job with every field drawn; placement is explicit."""
+    from gsic_model.cases import Job
+
+    ant = int(rng.choice([16, 32, 64]))
+    layers = int(rng.integers(1, 17)) if rng.random() < 0.5 else int(rng.integers(1, 5))
+    nsym = int(rng.integers(1, 15))
+    size = rng.random()
+    if style.get("tiny"):
+        layers = int(rng.integers(1, 5))
+        nsym = int(rng.integers(1, 3))
+        prb_count = 1
+    elif size < 0.7:
+        prb_count = int(rng.integers(1, 4))
+    elif size < 0.95:
+        prb_count = int(rng.integers(4, 9))
+    else:
+        prb_count = int(rng.integers(9, 25))
+    if nsym * prb_count > 60:
+        nsym = max(1, 60 // prb_count)
+    edge = rng.random()
+    if edge < 0.15:
+        prb_first = 0
+    elif edge < 0.3:
+        prb_first = MAX_PRB - prb_count
+    else:
+        prb_first = int(rng.integers(0, MAX_PRB - prb_count + 1))
+    op = OP_SIC if rng.random() < 0.6 else OP_MMSE
+    qam = draw_qam(rng, layers)
+
+    channel = "rayleigh"
+    pick = rng.random()
+    if layers >= 2 and pick < 0.05:
+        channel = "identical"
+    elif layers >= 2 and pick < 0.10:
+        channel = "zero_user"
+    elif pick < 0.13:
+        channel = "zero"
+    elif layers < ant and pick < 0.17:
+        channel = "tie"
+    zero_layer = int(rng.integers(0, layers))
+
+    snr_db = float(rng.uniform(-5.0, 35.0))
+    sigma2 = None
+    pick = rng.random()
+    if pick < 0.05:
+        sigma2 = int(rng.choice([1, (1 << 32) - 1]))
+    elif pick < 0.25:
+        sigma2 = int(math.exp(rng.uniform(0.0, math.log(2.0 ** 32 - 1))))
+        sigma2 = min(max(sigma2, 1), (1 << 32) - 1)
+
+    # strides: 0 (every symbol or PRB reads the same data), tight, or loose
+    re_size = ant * 4
+    chunk = RE_PER_PRB * prb_count * re_size
+    stride_pick = rng.random()
+    if stride_pick < 0.06:
+        y_stride = 0
+    elif stride_pick < 0.5:
+        y_stride = chunk
+    else:
+        y_stride = chunk + BEAT_BYTES * int(rng.integers(1, 48))
+    h_read = (layers * re_size + BEAT_BYTES - 1) // BEAT_BYTES * BEAT_BYTES
+    stride_pick = rng.random()
+    if stride_pick < 0.06:
+        h_stride = 0
+    elif stride_pick < 0.3:
+        h_stride = h_read
+    elif stride_pick < 0.5:
+        h_stride = max(h_read, 16 * re_size)
+    else:
+        h_stride = h_read + BEAT_BYTES * int(rng.integers(1, 24))
+
+    # placement: the first chunk of each buffer sits near a 4 KB boundary
+    y_skip = RE_PER_PRB * prb_first * re_size
+    y_span = (nsym - 1) * y_stride + chunk
+    y_first = placer.take(placer.zone(style, y_span), y_span)
+    h_skip = prb_first * h_stride
+    h_span = (prb_count - 1) * h_stride + h_read
+    h_first = placer.take(placer.zone(style, h_span), h_span)
+    llr_bytes = RE_PER_PRB * nsym * prb_count * sum(QAM_BITS[q] for q in qam)
+    llr_span = (llr_bytes + BEAT_BYTES - 1) // BEAT_BYTES * BEAT_BYTES
+    llr = placer.take(placer.zone(style, llr_span), llr_span)
+
+    tie_scale = [int(scale) for scale in rng.integers(1, 3, layers)]
+    return Job(op=op, ant=ant, layers=layers, nsym=nsym, prb_first=prb_first, prb_count=prb_count,
+               qam=qam, snr_db=snr_db, sigma2=sigma2, channel=channel, zero_layer=zero_layer,
+               tie_scale=tie_scale,
+               y=(y_first - y_skip) % ADDR_SPACE, y_stride=y_stride,
+               h=(h_first - h_skip) % ADDR_SPACE, h_stride=h_stride, llr=llr, gaps=False,
+               tag=int(rng.integers(0, 1 << 32)))
+
+
+def draw_read_error(rng, b, desc):
+    """An SLVERR or DECERR on one beat of the job's H or y."""
+    resp = "slverr" if rng.random() < 0.5 else "decerr"
+    prb = desc.prb_first + int(rng.integers(0, desc.prb_count))
+    if rng.random() < 0.4:
+        addr, size = txn.h_chunk(desc, prb)
+        what = f"H of PRB {prb}"
+    else:
+        symbol = int(rng.integers(0, desc.nsym))
+        addr, size = txn.y_chunk(desc, prb, symbol)
+        what = f"y of PRB {prb} symbol {symbol}"
+    beats = (size + BEAT_BYTES - 1) // BEAT_BYTES
+    beat = int(rng.integers(0, beats))
+    b.rd_error((addr + beat * BEAT_BYTES) % ADDR_SPACE, BEAT_BYTES, resp)
+    return f"{resp} on beat {beat} of the {what}"
+
+
+def draw_write_error(rng, b, desc):
+    resp = "slverr" if rng.random() < 0.5 else "decerr"
+    beats = (desc.llr_bytes_total() + BEAT_BYTES - 1) // BEAT_BYTES
+    beat = int(rng.integers(0, beats))
+    b.wr_error((desc.llr + beat * BEAT_BYTES) % ADDR_SPACE, BEAT_BYTES, resp)
+    return f"{resp} on LLR beat {beat}"
+
+
+def draw_rejected(rng, valid):
+    """One of the rule-breaking variants of a valid descriptor, with a fresh tag."""
+    from gsic_model.cases import rejected_descriptors
+
+    # the unused-layer rule needs a free layer, so a 16-layer base drops one
+    base = txn.Descriptor(**{**valid.__dict__, "qam": list(valid.qam)})
+    if base.layers == txn.MAX_LAYERS:
+        base.layers -= 1
+        base.qam[-1] = 0
+    variants = rejected_descriptors(base)
+    rule, desc = variants[int(rng.integers(0, len(variants)))]
+    desc.tag = int(rng.integers(0, 1 << 32))
+    return rule, desc
+
+
+def draw_rings(rng, placer, style):
+    if "jobs" in style:
+        desc_size = 256 if rng.random() < 0.5 else int(rng.integers(200, 256))
+        cpl_size = 256 if rng.random() < 0.5 else int(rng.integers(200, 256))
+    elif rng.random() < style["small_rings"]:
+        desc_size = int(rng.integers(2, 9))
+        cpl_size = int(rng.integers(2, 9))
+    elif rng.random() < 0.5:
+        desc_size = int(rng.integers(9, 21))
+        cpl_size = int(rng.integers(9, 21))
+    else:
+        desc_size = int(rng.integers(9, 257))
+        cpl_size = int(rng.integers(9, 257))
+    zone = "high" if rng.random() < style["high"] else "low"
+    desc_base = placer.take(zone, desc_size * DESC_BYTES, DESC_BYTES)
+    desc_base += DESC_BYTES * int(rng.integers(0, 2))
+    placer.pointers[zone] += DESC_BYTES
+    zone = "high" if rng.random() < style["high"] else "low"
+    cpl_base = placer.take(zone, cpl_size * CPL_BYTES + BEAT_BYTES, CPL_BYTES)
+    cpl_base += CPL_BYTES * int(rng.integers(0, BEAT_BYTES // CPL_BYTES))
+    return desc_base, desc_size, cpl_base, cpl_size
+
+
+def build_random(b, profile, idle_check=False):
+    """Fill Case `b` with a random job sequence drawn from its seed."""
+    from gsic_model.cases import Case
+
+    style = PROFILES[profile]
+    b.seed = case_seed(b.seed)
+    rng = np.random.default_rng([b.seed, 0x5EED])
+    b.comment(f"random case, profile {profile}, seed {b.seed}")
+
+    # memory timing
+    slow = rng.random() < style["slow"]
+    b.rd_latency = int(rng.integers(100, 1001)) if slow else int(rng.integers(1, 160))
+    b.wr_latency = int(rng.integers(1, 401))
+    b.backpressure = int(rng.integers(0, 71))
+    b.irq = int(rng.random() < 0.5)
+    lead = rng.random()
+    if lead < 0.4:
+        rd_lead = None
+    elif lead < 0.5:
+        # a lead of 0 still lets one burst out when nothing is outstanding
+        rd_lead = int(rng.choice([0, 1, 0xFFFF]))
+    else:
+        rd_lead = int(rng.integers(2, 1001))
+
+    high_base = int(rng.integers(1 << 32, ADDR_SPACE - (1 << 32))) // PAGE * PAGE
+    placer = Placer(rng, high_base)
+    desc_base, desc_size, cpl_base, cpl_size = draw_rings(rng, placer, style)
+    b.rings(desc_base=desc_base, desc_size=desc_size, cpl_base=cpl_base, cpl_size=cpl_size)
+    b.declare_rings()
+
+    # jobs, then the rejected ones among them
+    entries = []
+    work = 0
+    budget, most = WORK_BUDGET, MAX_JOBS
+    if "jobs" in style:
+        most = int(rng.integers(*style["jobs"]))
+        budget = math.inf
+    while len(entries) < 3 or (work < budget and len(entries) < most):
+        job = draw_job(rng, placer, style)
+        cost = Case.job_cycles(txn.Descriptor(ant=job.ant, layers=job.layers, nsym=job.nsym,
+                                              prb_count=job.prb_count))
+        if entries and work + cost > budget * 1.3:
+            continue
+        work += cost
+        desc = b.add_job(job)
+        entries.append(desc)
+        b.comment(f"job {len(entries) - 1}: op {desc.op} ant {desc.ant} layers {desc.layers} "
+                  f"nsym {desc.nsym} prb {desc.prb_first}+{desc.prb_count} qam {desc.layer_qam()} "
+                  f"sigma2 {desc.sigma2} channel {job.channel} y {desc.y:x}/{desc.y_stride:x} "
+                  f"h {desc.h:x}/{desc.h_stride:x} llr {desc.llr:x} tag {desc.tag:x}")
+    valid = list(entries)
+    for _ in range(int(rng.integers(0, 3))):
+        rule, rejected = draw_rejected(rng, valid[int(rng.integers(0, len(valid)))])
+        position = int(rng.integers(0, len(entries) + 1))
+        entries.insert(position, rejected)
+        b.comment(f"rejected at position {position}: {rule}, tag {rejected.tag:x}")
+
+    # errors
+    for number, desc in enumerate(entries):
+        if txn.validate(desc):
+            continue
+        # a second read error makes the lower of two cuts win
+        for chance in (style["error_rate"] / 2, style["error_rate"] / 6):
+            if rng.random() < chance:
+                b.comment(f"entry {number} read error: {draw_read_error(rng, b, desc)}")
+        if rng.random() < style["error_rate"] / 3:
+            b.comment(f"entry {number} write error: {draw_write_error(rng, b, desc)}")
+    # a fetch error hits every pass through its beat, so only on larger rings
+    if desc_size >= 8 and rng.random() < style["error_rate"] / 2:
+        index = int(rng.integers(0, min(len(entries), desc_size)))
+        resp = "slverr" if rng.random() < 0.5 else "decerr"
+        beat = (desc_base + index * DESC_BYTES) & ~(BEAT_BYTES - 1)
+        b.rd_error(beat, BEAT_BYTES, resp)
+        b.comment(f"fetch error: {resp} on the descriptor beat of ring index {index}")
+
+    # a completion write error halts the queue; slot 0 stays clean so that
+    # every recovery makes progress
+    if cpl_size >= 16 and len(entries) > 8 and rng.random() < style["error_rate"] / 3:
+        slot = int(rng.integers(8, min(cpl_size, len(entries))))
+        beat = (cpl_base + slot * CPL_BYTES) & ~(BEAT_BYTES - 1)
+        resp = "slverr" if rng.random() < 0.5 else "decerr"
+        b.wr_error(beat, BEAT_BYTES, resp)
+        b.comment(f"completion write error: {resp} on the beat of slot {slot}")
+
+    # With a short lead the y reads go out one burst at a time, which the
+    # watchdog's work estimate does not cover.
+    if rd_lead is not None and rd_lead < 64:
+        bursts = 0
+        for desc in entries:
+            if not txn.validate(desc):
+                chunk_beats = RE_PER_PRB * desc.ant * 4 // BEAT_BYTES
+                bursts += desc.prb_count * (desc.nsym * (chunk_beats // 4 + 2) + desc.layers + 1)
+        b.delay_cycles += bursts * (b.rd_latency + 50) * 100 // (100 - b.backpressure)
+
+    b.start()
+    b.setup(rd_lead=rd_lead)
+    Firmware(b, rng, entries, rd_lead, idle_check).run(style["reset"])
+    b.settle_checks()
+
+
+class Firmware:
+    """Submits the entries in random groups behind one doorbell each, sometimes
+    while jobs still run, and waits for completions.
+
+    A descriptor slot is rewritten only once firmware has read the completion
+    of the descriptor that used it before, so that the block is past it.
+    Jobs cut by a reset are not submitted again. After a completion write
+    error halts the queue, firmware resets the queue and submits again from
+    the first entry without a completion.
+    """
+
+    def __init__(self, b, rng, entries, rd_lead, idle_check=False):
+        self.b = b
+        self.idle_check = idle_check
+        self.rng = rng
+        self.entries = entries
+        self.rd_lead = rd_lead
+        self.position = 0
+        self.outstanding = 0
+        self.completed = 0
+
+    def wait(self, count):
+        """Wait for up to `count` completions, fewer if the queue halts first."""
+        b = self.b
+        while count:
+            ready = min(count, len(b.block.posted))
+            if ready == 0:
+                if b.block.halted:
+                    return
+                raise txn.ModelError("random case: a completion is awaited that the model never posts")
+            b.wait_cpl(ready)
+            count -= ready
+            self.outstanding -= ready
+            self.completed += ready
+
+    def recover(self):
+        from gsic_model.cases import Case
+
+        b = self.b
+        self.wait(len(b.block.posted))
+        b.comment("completion write failed: queue reset and submit again")
+
+        # Firmware has no event for the halt here, so it waits out the halting
+        # job with a wide margin. STATUS.IDLE is checked only with idle_check,
+        # because the block leaves it at 0 while halted with a descriptor
+        # pending (case rand_c_s13086).
+        halting = self.entries[self.completed]
+        work = Case.job_cycles(halting) if not txn.validate(halting) else 0
+        b.delay(4 * work + 10 * (b.rd_latency + b.wr_latency) + 5000)
+        if self.idle_check:
+            b.read(txn.REG_STATUS)
+        else:
+            b.read(txn.REG_STATUS, txn.STATUS_HALTED | txn.STATUS_FAULT, txn.STATUS_HALTED | txn.STATUS_FAULT)
+        for offset in (txn.REG_FAULT_INFO, txn.REG_FAULT_ADDR_LO,
+                       txn.REG_FAULT_ADDR_HI, txn.REG_CPL_HEAD, txn.REG_JOB_COUNT):
+            b.read(offset)
+        b.qreset()
+        b.write(txn.REG_IRQ_STATUS, txn.IRQ_FAULT | txn.IRQ_IDLE)
+        b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+        b.next_index = 0
+        self.position = self.completed
+        self.outstanding = 0
+
+    def reset_under_traffic(self):
+        """rst_n or a queue reset at a random time, then firmware starts the rings again."""
+        b, rng = self.b, self.rng
+        b.delay(int(rng.integers(0, 20_000)))
+        if rng.random() < 0.5:
+            b.comment("rst_n under traffic")
+            b.reset(int(rng.integers(1, 40)))
+            b.setup(rd_lead=self.rd_lead, check_id=False)
+        else:
+            b.comment("queue reset under traffic")
+            b.qreset()
+            b.write(txn.REG_IRQ_STATUS, txn.IRQ_IDLE)
+            b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+        b.next_index = 0
+        for offset in (txn.REG_DESC_HEAD, txn.REG_CPL_HEAD, txn.REG_JOB_COUNT):
+            b.read(offset)
+        self.completed += self.outstanding
+        self.outstanding = 0
+
+    def run(self, reset_chance):
+        b, rng, entries = self.b, self.rng, self.entries
+        reset_at = int(rng.integers(0, len(entries))) if rng.random() < reset_chance else None
+        while self.position < len(entries) or self.outstanding:
+            if self.position == len(entries):
+                self.wait(self.outstanding)
+                if b.block.halted:
+                    self.recover()
+                continue
+            room = b.desc_size - 1
+            size = int(rng.integers(1, min(room, len(entries) - self.position) + 1))
+            if self.outstanding + size > room:
+                self.wait(self.outstanding + size - room)
+                if b.block.halted:
+                    self.recover()
+                    continue
+            group = entries[self.position:self.position + size]
+            if rng.random() < 0.1:
+                # the block must hold these until ENABLE is set again
+                b.write(txn.REG_CTRL, 0)
+                b.submit(group)
+                b.delay(int(rng.integers(1, 2000)))
+                b.write(txn.REG_CTRL, txn.CTRL_ENABLE)
+            else:
+                b.submit(group)
+            self.position += size
+            self.outstanding += size
+            if reset_at is not None and self.position > reset_at:
+                reset_at = None
+                self.reset_under_traffic()
+                continue
+            pick = rng.random()
+            if pick < 0.35:
+                self.wait(self.outstanding)
+                if not b.block.halted:
+                    for offset in (txn.REG_DESC_HEAD, txn.REG_CPL_HEAD, txn.REG_JOB_COUNT):
+                        b.read(offset)
+            elif pick < 0.55 and self.outstanding:
+                self.wait(int(rng.integers(1, self.outstanding + 1)))
+            elif pick < 0.7:
+                b.delay(int(rng.integers(1, 3000)))
+            if b.block.halted:
+                self.recover()
