@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint elab test test-model accuracy formal coverage synth pnr mutants mutant-proofs clean
+.PHONY: all lint elab test test-model accuracy formal coverage synth pnr timing mutants mutant-proofs clean
 
 all: lint elab test
 
@@ -94,6 +94,8 @@ PNR_UNIT ?= gsic_regs
 PNR_PARAMS ?=
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_REPORT = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base/gsic_signoff.txt
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
+TIMING_REPORT = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base/gsic_timing.txt
 
 # One unit through OpenROAD-flow-scripts, from a private copy of rtl/
 pnr:
@@ -107,6 +109,23 @@ pnr:
 		{ tail -20 $(PNR_DIR)/$(PNR_UNIT).log; echo "FAIL pnr $(PNR_UNIT): flow stopped"; exit 1; }
 	@cat $(PNR_REPORT)
 	@tail -1 $(PNR_REPORT) | grep -q '^PASS' || { echo "FAIL pnr $(PNR_UNIT)"; exit 1; }
+
+# One unit through synthesis and the floorplan repair, timed without wires
+timing:
+	@test -n "$$FLOW_HOME" || { echo "FAIL timing $(PNR_UNIT): FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_DIR)/src/$(PNR_UNIT) $(PNR_DIR)/{logs,objects,reports,results}/asap7/$(PNR_UNIT)
+	mkdir -p $(PNR_DIR)/src/$(PNR_UNIT)
+	cp -r rtl $(PNR_DIR)/src/$(PNR_UNIT)/
+	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
+		PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_BUILD=$(PNR_DIR) \
+		NUM_CORES=$(JOBS) $(PNR_RESULTS)/2_1_floorplan.odb > $(PNR_DIR)/$(PNR_UNIT).log 2>&1 && \
+	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
+		PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_BUILD=$(PNR_DIR) \
+		NUM_CORES=$(JOBS) run RUN_SCRIPT=$(CURDIR)/syn/orfs/timing.tcl \
+		RUN_LOG_NAME_STEM=gsic_timing >> $(PNR_DIR)/$(PNR_UNIT).log 2>&1 || \
+		{ tail -20 $(PNR_DIR)/$(PNR_UNIT).log; echo "FAIL timing $(PNR_UNIT): flow stopped"; exit 1; }
+	@cat $(TIMING_REPORT)
+	@tail -1 $(TIMING_REPORT) | grep -q '^timed' || { echo "FAIL timing $(PNR_UNIT): report incomplete"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -2,12 +2,13 @@ Grenaa-SIC implementation
 =========================
 
 The block is implemented in ASAP7 with a single 384 MHz clock (period
-2,604 ps). We measure it in two ways. ``make synth`` reads the full-size
+2,604 ps). We measure it in three ways. ``make synth`` reads the full-size
 block with Yosys and counts the multipliers and the storage that the area
 targets are written against. ``make pnr`` takes one unit at a time through
 OpenROAD-flow-scripts to routed layout and times it at the slow and fast
 corners, because the whole block is far too large for one layout run on our
-machines.
+machines. ``make timing`` stops the same flow after the floorplan and times
+a full-size unit without wires.
 
 Synthesis
 ---------
@@ -218,6 +219,15 @@ under the build folder, and ``make pnr`` fails unless the line is ``PASS``.
      - 21.0 / 0
      - 0
      - PASS
+   * - ``gsic_sched``
+     - 2,591
+     - 344
+     - 1,103 / 0
+     - 4.0 / 0
+     - 1,513 / 0
+     - 16.0 / 0
+     - 0
+     - PASS
    * - ``gsic_llr``
      - 16,575
      - 2,366
@@ -229,17 +239,173 @@ under the build folder, and ``make pnr`` fails unless the line is ``PASS``.
      - PASS
 
 Cells and area count the standard cells and macros of the routed unit, not
-the tap and filler cells. In both units the worst setup paths run from an
-input port to an output port through the handshake logic and keep about
-620 ps of slack at the slow corner. The worst register-to-register paths
-end at a multiplier's output register, with 993 ps of slack in
+the tap and filler cells. In ``gsic_recip`` and ``gsic_llr`` the worst setup
+paths run from an input port to an output port through the handshake logic
+and keep about 620 ps of slack at the slow corner. In ``gsic_sched`` the
+worst runs from the ``arr_op_ready`` input to ``arr_op_j_reg`` (1,103 ps).
+The worst register-to-register paths of the first two end at a
+multiplier's output register, with 993 ps of slack in
 ``gsic_recip`` (``seed_e_reg`` to ``p2_reg``) and 1,073 ps in ``gsic_llr``
 (``scale_reg`` to ``prod_im_reg``).
 
 The other units have not been through layout yet, so the macro tiling has
-so far been checked by synthesis only. The flow's synthesis of the full-size
-``gsic_rd`` gives 55,658 cells and the 23 register-file macros, which is past
-the size that routes within our memory budget, so that unit will need a
-reduced-size run. A full run of a small unit takes
-about half an hour (``gsic_recip``) and one of 17,000 cells about an hour and
-a half (``gsic_llr``), most of it in detailed routing, with a peak of 6 GB.
+so far been checked by synthesis and floorplan only (``make timing``). A
+full run of a small unit takes 18 minutes (``gsic_sched``, 1.8 GB peak) to
+half an hour (``gsic_recip``), and one of 17,000 cells about an hour and a
+half (``gsic_llr``), most of it in detailed routing, with a peak of 6 GB.
+These times grow when the machine is shared.
+
+Pre-layout timing
+-----------------
+
+``make timing PNR_UNIT=<unit>`` runs the same flow from the same config and
+SDC through synthesis and the first floorplan step, which resizes cells to
+repair setup, and then times the netlist at both corners with
+``syn/orfs/timing.tcl``. ``rst_n`` stays untimed, as it is during the
+floorplan. The figures go to ``reports/asap7/<unit>/base/gsic_timing.txt``
+under the build folder, and the target fails when the flow stops or the
+report is cut short. There are no wires and no clock tree at this point, so
+wire delay will take part of the setup slack, and hold is repaired only
+after clock tree synthesis.
+
+Units are timed at full size. In the table, cells (standard cells after the
+floorplan repair), macros and slack come from ``make timing`` and the last
+column from ``make pnr``. The worst register path is the slack of the worst
+flop-to-flop path at the slow corner.
+
+.. list-table:: Unit timing before layout (``make timing``), slack in ps, full size
+   :header-rows: 1
+   :widths: 12 9 7 11 9 28 10 14
+
+   * - Unit
+     - Cells
+     - Macros
+     - WC setup WNS / TNS
+     - BC hold WNS
+     - Worst WC setup path
+     - Worst WC register path
+     - Layout (``make pnr``)
+   * - ``gsic_sched``
+     - 2,455
+     - 0
+     - 1,218 / 0
+     - 43.8
+     - ``rd_cut_re`` to ``z_re_reg``
+     - 1,842
+     - PASS, 0 DRC
+   * - ``gsic_regs``
+     - 5,889
+     - 0
+     - 1,062 / 0
+     - 46.1
+     - ``cpl_rsp_valid`` to ``job_count_reg``
+     - 1,664
+     - stopped in detailed routing
+   * - ``gsic_recip``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     - PASS, 0 DRC
+   * - ``gsic_llr``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     - PASS, 0 DRC
+   * - ``gsic_wr``
+     - 28,732
+     - 0
+     - 777 / 0
+     - 46.9
+     - ``flush`` to ``cpl_req_ready``
+     - 1,985
+     - not run
+   * - ``gsic_order``
+     - 52,761
+     - 0
+     - 699 / 0
+     - 33.7
+     - ``flush`` to ``stage_wr_stage``
+     - 1,356
+     - not run
+   * - ``gsic_rd``
+     - 56,747
+     - 23
+     - 244 / 0
+     - -1.3
+     - ``cfg_ant`` to ``u_land.u_ybuf.wr_ptr_reg``
+     - 1,054
+     - not run
+   * - ``gsic_buf``
+     - 80,236
+     - 24
+     - 834 / 0
+     - 3.4
+     - ``perm_rd_set`` to ``perm_rd_layer``
+     - 2,231
+     - not run
+   * - ``gsic_sic``
+     - 197,874
+     - 4
+     - 479 / 0
+     - 7.3
+     - ``zf_rd_data`` to ``u_loop.zsum_reg``
+     - 534
+     - not run
+   * - ``gsic_ldl``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``gsic_array``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     - not run
+
+The units are listed by size. Every unit timed meets 2,604 ps at the slow
+corner before layout, so no RTL change was needed for timing. In most units
+the worst path runs from an input port to an output port or to a flop
+through a little handshake logic, and with 781 ps of port delay at each end
+such a path keeps 700 to 1,220 ps.
+
+``gsic_rd`` has the least margin. Its worst path runs from ``cfg_ant``
+through about ten gates to the write pointer of ``u_land.u_ybuf`` (244 ps),
+and 764 ps of it is one small inverter driving a fanout of 24, which the
+floorplan repair does not buffer but placement will. Its worst register
+path (``u_land.pos_reg`` to the same pointer) keeps 1,054 ps. This is the
+path to watch when ``gsic_rd`` goes through layout, at reduced size because
+its 56,747 cells are past what routes within our memory budget. The
+negative BC hold figure of ``gsic_rd`` comes before hold repair, which runs
+after clock tree synthesis.
+
+``gsic_sic`` is the largest unit timed (197,874 cells). Its worst path runs
+from the ``zf_rd_data`` input through the z sum into ``u_loop.zsum_reg``
+(479 ps), and its worst register path is the four-lane adder stage of
+``u_loop`` (``lane_im_reg`` to ``quad_im_reg``, 534 ps). Both are pre-layout
+figures, and wire delay in a unit of this size will take a good part of
+that margin.
+
+``gsic_ldl`` and ``gsic_array`` have not been timed. Synthesis of
+``gsic_sic`` took about 35 minutes on the shared machine, most of it in
+technology mapping, and these two carry 48 and 192 of the wide multipliers,
+so we expect runs of the same length or longer. Over 40,000 cells, layout
+of ``gsic_order``, ``gsic_rd``, ``gsic_buf`` and ``gsic_sic`` needs reduced
+sizes (``PNR_PARAMS``), and none has been run. ``gsic_wr`` (28,732 cells)
+can go through layout at full size, but at the pace of the other runs that
+takes two hours or more, and it has not been run.
+The layout of ``gsic_regs`` was stopped in detailed routing, after about
+an hour, to free the machine for the timing runs. Before that, global
+routing had reported no setup violation and 697 ps of WC setup slack, but
+this is not a sign-off result.
