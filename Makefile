@@ -73,7 +73,6 @@ accuracy:
 	@mkdir -p $(BUILD)/accuracy
 	$(PYTHON) dv/model/accuracy.py
 
-# Multipliers wider than 8x8 (target 300) and storage bits (target 160 kbit)
 # SymbiYosys proofs at small sizes; every one must end in PASS
 formal:
 	@mkdir -p $(BUILD)/formal
@@ -96,6 +95,7 @@ mutants:
 mutant-proofs:
 	$(PYTHON) dv/mutants/proofs/prove.py --build $(BUILD)/proofs
 
+# Multipliers wider than 8x8 (target 300) and storage bits (target 160 kbit)
 synth:
 	@mkdir -p build/syn
 	yosys -q -l build/syn/synth.log syn/synth.ys
