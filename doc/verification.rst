@@ -1037,16 +1037,15 @@ Requirements
        layers = 1, an SLVERR on a channel read mid-job then a clean job
      - ident_sigma_small, ident_sigma_typical, ident_mmse, zero_ch_l1,
        zero_ch_l16, zero_user_l16, sinr_tie_l4, sinr_tie_l16,
-       layers1_sic, layers1_mmse, err_rd_h_mid
-     - The reciprocal saturates at the top level in no case
-       (cover_recip_saturated). ``make unit-recip`` checks saturation on
-       every input
+       layers1_sic, layers1_mmse, err_rd_h_mid, ident_l3_recip_sat (a
+       saturated reciprocal, cover_recip_saturated)
+     -
    * - Every reset alone, in mid-traffic, and an access in the first cycle
        after each reset ends
-     - reset_mid_job, qreset_mid_job. The reset and queue-reset sequences
-       of tb_regs
-     - A read in the first cycle after rst_n and any access in the first
-       cycle after a queue reset are not checked
+     - reset_mid_job, qreset_mid_job, reset_read_first (a read in the
+       first cycle after rst_n). The reset and queue-reset sequences of
+       tb_regs
+     - An access in the first cycle after a queue reset is not checked
    * - Coverage, formal and mutant sign-off
      - ``make coverage``, ``make formal``, ``make mutants``
      - See the README's known issues
