@@ -14,7 +14,8 @@ CHECKS ?= accuracy formal coverage mutants
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint elab test test-model accuracy formal coverage synth pnr mutants mutant-proofs clean
+.PHONY: all lint elab test test-model accuracy formal coverage synth pnr mutants mutant-proofs \
+	gate gate-netlist gate-reset gate-test clean
 
 all: lint elab test
 
@@ -107,6 +108,60 @@ pnr:
 		{ tail -20 $(PNR_DIR)/$(PNR_UNIT).log; echo "FAIL pnr $(PNR_UNIT): flow stopped"; exit 1; }
 	@cat $(PNR_REPORT)
 	@tail -1 $(PNR_REPORT) | grep -q '^PASS' || { echo "FAIL pnr $(PNR_UNIT)"; exit 1; }
+
+# Gate-level checks (release step, outside the per-landing CI). The netlist
+# is full size unless GATE_NUM_ANT and GATE_MAX_LAYERS say otherwise, and
+# gate-test runs at full size only, because the testbench does.
+GATE_NUM_ANT ?= 64
+GATE_MAX_LAYERS ?= 16
+GATE_DIR := build/gate/$(GATE_NUM_ANT)x$(GATE_MAX_LAYERS)
+GATE_NETLIST := $(GATE_DIR)/gsic_top_netlist.v
+GATE_CASE ?= small_smoke
+GATE_RAMS := rtl/gsic_ram_1r1w.v rtl/gsic_ram_sp.v
+
+gate: gate-reset gate-test
+
+gate-netlist: $(GATE_NETLIST)
+
+$(GATE_NETLIST): $(RTL_F) $(wildcard rtl/*.v rtl/*.vh) dv/gate/netlist.ys
+	@mkdir -p $(GATE_DIR)
+	@rm -f $@
+	@start=$$(date +%s); yosys -q -l $(GATE_DIR)/netlist.log -p "read_slang -f $(RTL_F) --top gsic_top \
+		-G NUM_ANT=$(GATE_NUM_ANT) -G MAX_LAYERS=$(GATE_MAX_LAYERS) \
+		--blackboxed-module gsic_ram_1r1w --blackboxed-module gsic_ram_sp; script dv/gate/netlist.ys; \
+		tee -q -o $(GATE_DIR)/netlist_stat.txt stat; write_verilog -noattr $@; check -assert" > /dev/null || \
+		{ tail -20 $(GATE_DIR)/netlist.log; echo "FAIL gate-netlist: synthesis failed"; exit 1; }; \
+		echo "netlist written in $$(( $$(date +%s) - start )) s"
+
+# Four-state reset check in Icarus, on the RTL and on the netlist
+GATE_RESET_TB := dv/gate/gsic_gate_reset_tb.v
+GATE_SIZE_FLAGS := -Pgsic_gate_reset_tb.NUM_ANT=$(GATE_NUM_ANT) -Pgsic_gate_reset_tb.MAX_LAYERS=$(GATE_MAX_LAYERS)
+
+$(GATE_DIR)/reset_rtl.vvp: $(RTL_F) $(wildcard rtl/*.v rtl/*.vh) $(GATE_RESET_TB)
+	@command -v iverilog > /dev/null || { echo "FAIL gate-reset: iverilog not found"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	iverilog -g2005 -o $@ $(GATE_SIZE_FLAGS) -c $(RTL_F) $(GATE_RESET_TB)
+
+$(GATE_DIR)/reset_netlist.vvp: $(GATE_NETLIST) $(GATE_RAMS) dv/gate/gsic_gate_top.v $(GATE_RESET_TB)
+	@command -v iverilog > /dev/null || { echo "FAIL gate-reset: iverilog not found"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "FAIL gate-reset: no netlist"; exit 1; }
+	iverilog -g2005 -o $@ $(GATE_SIZE_FLAGS) -DGSIC_NETLIST_NUM_ANT=$(GATE_NUM_ANT) \
+		-DGSIC_NETLIST_MAX_LAYERS=$(GATE_MAX_LAYERS) $(GATE_RAMS) $(GATE_NETLIST) \
+		dv/gate/gsic_gate_top.v $(GATE_RESET_TB)
+
+gate-reset: $(GATE_DIR)/reset_rtl.vvp $(GATE_DIR)/reset_netlist.vvp
+	@command -v vvp > /dev/null || { echo "FAIL gate-reset: vvp not found"; exit 1; }
+	@status=0; for run in rtl netlist; do \
+		vvp -n $(GATE_DIR)/reset_$$run.vvp +name=$$run > $(GATE_DIR)/reset_$$run.log 2>&1; \
+		grep -E "^(ERROR|gate-reset)" $(GATE_DIR)/reset_$$run.log | head -20; \
+		if grep -qx "PASS gate-reset $$run" $(GATE_DIR)/reset_$$run.log; then echo "PASS gate-reset $$run"; \
+		else echo "FAIL gate-reset $$run, see $(GATE_DIR)/reset_$$run.log"; status=1; fi; \
+	done; exit $$status
+
+# One top-level case on the netlist with the port checkers and the scoreboard
+gate-test:
+	$(MAKE) gate-netlist GATE_NUM_ANT=64 GATE_MAX_LAYERS=16
+	dv/gate/gate_test.sh $(GATE_CASE) $(SEED)
 
 clean:
 	rm -rf $(BUILD)

@@ -113,6 +113,50 @@ are small flop arrays (pipeline stages, FIFOs, per-layer scalars) and
 constant tables. Note that the circulating z group of ``gsic_sic``
 (9,216 bits) is a flop vector and does not appear in either count.
 
+Gate-level netlist
+------------------
+
+``make gate-netlist`` runs dv/gate/netlist.ys, which takes the full-size
+``gsic_top`` through Yosys ``synth -flatten`` to its generic gates (AND,
+XOR, MUX and the like, and flops with and without a synchronous reset or
+an enable) and writes build/gate/gsic_top_netlist.v. The RAM wrappers are
+kept as black-box instances with their parameters, so a simulation of the
+netlist uses their behavioural bodies, as the RTL runs do. The slang
+front end makes one box per wrapper with the port widths of its first
+instance, so the script keeps every instance's own widths and stops
+``synth`` before its last hierarchy pass, which would cut them to that
+box. ``make gate-reset`` and ``make gate-test`` simulate this netlist (see
+Grenaa-SIC verification, section "Gate-level and four-state checks").
+``GATE_NUM_ANT`` and ``GATE_MAX_LAYERS`` give a reduced size, and each
+size has its own folder under build/gate/.
+
+.. list-table:: Generic-gate netlists (``make gate-netlist``)
+   :header-rows: 1
+   :widths: 22 16 16 16 30
+
+   * - Size (antennas x layers)
+     - Cells
+     - Gates
+     - Flops
+     - Yosys run time
+   * - 64 x 16 (full)
+     - 1,038,686
+     - 947,020
+     - 91,625
+     - 2,968 s
+   * - 16 x 4 (reduced)
+     - 307,559
+     - 268,236
+     - 39,308
+     - 703 s
+
+The cells also count the RAM wrapper instances. Both runs shared the
+machine's 8 cores with other jobs, so the times are long. Neither netlist
+has been simulated yet. Icarus had not finished compiling the full-size
+netlist after 58 minutes, nor the 16 x 4 one after 15 minutes, and a
+Verilator build of the top-level testbench around the full-size netlist
+was stopped after 28 minutes, in its C++ compile.
+
 Layout
 ------
 

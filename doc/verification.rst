@@ -432,8 +432,78 @@ latency and 20% backpressure, took these cycles in ``make test``:
      - 192,000
 
 The block's count runs from job start to the last LLR write response, as
-written into the completion. Not run yet: a four-state simulation of the
-top level.
+written into the completion. The four-state reset run and the gate-level
+case are described in the next section.
+
+Gate-level and four-state checks
+--------------------------------
+
+Two release checks run outside the per-landing CI, like ``make pnr``.
+Both use the netlist that ``make gate-netlist`` writes to
+build/gate/64x16/gsic_top_netlist.v at full size, or to a folder of its
+own at a reduced size (``GATE_NUM_ANT``, ``GATE_MAX_LAYERS``). Yosys
+synthesizes gsic_top from rtl/gsic.f to its generic gates
+(``synth -flatten``) and leaves the RAM wrappers as black boxes with
+their parameters, so every simulation of the netlist uses the wrappers'
+behavioural bodies from rtl/. The netlist is rebuilt
+whenever a file under rtl/ is newer, and is never committed.
+
+``make gate-reset`` runs dv/gate/gsic_gate_reset_tb.v in Icarus Verilog,
+where every flop starts at X, first on the RTL and then on the netlist.
+The harness drives every input of gsic_top to a known idle value, holds
+rst_n low for 8 cycles and releases it. It then idles for 32 cycles,
+reads the whole register map back over AXI4-Lite and idles for 32 more,
+and at every falling edge it checks the outputs below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Outputs
+     - Check
+   * - Every valid and ready of the AXI4 master and the AXI4-Lite slave,
+       and irq
+     - Low while rst_n is low, and 0 or 1 at every edge after it rises
+   * - s_axil_bresp and s_axil_rresp
+     - 0 or 1 at every edge after rst_n rises
+   * - AR, AW and W payloads (IDs, addresses, lengths, attributes, WDATA,
+       WSTRB, WLAST) and s_axil_rdata
+     - Known while their valid is high. AXI defines a payload only with
+       its valid, so it may stay X while the valid is low, and the harness
+       only counts those cycles
+   * - s_axil_rdata with RVALID high
+     - Equal to the register's reset value from the interface
+       specification, with RRESP OKAY
+
+The valids, readies and irq are sampled in every cycle, so an X on one of
+them reaches the rest of the SoC, and we hold the AXI4-Lite response codes
+to the same rule. A run fails on any X or Z on a control
+output, on a read without a response within 64 cycles, and when Icarus or
+the netlist is missing. We checked that the harness can fail by removing
+the reset of ``bvalid_reg`` in gsic_regs_axil on a scratch copy of rtl/.
+The RTL run then reported s_axil_bvalid as X at every edge after reset.
+
+``make gate-test`` runs one top-level case on the netlist with Verilator
+through dv/gate/gate_test.sh, by default ``small_smoke`` (``GATE_CASE``
+chooses another). It builds into build/gate/ with the testbench of
+dv/tb/, the memory and firmware models, the scoreboard and the two port
+checkers, unchanged, around dv/gate/gsic_gate_top.v, which gives the
+netlist gsic_top's ports and parameters. The unit checkers look inside
+the units and cannot bind to a flattened netlist, so they are left out.
+As in the RTL runs, every flop starts random and the seed is ``SEED``.
+
+``make gate-reset`` passes on the RTL at full size and at 16 antennas and
+4 layers. All 13 control outputs were known at every one of the 131
+checked edges, and every register read back its reset value, so no RTL
+change was needed. The AR and W payloads of the AXI4 master stay X while
+their valids are low, which AXI allows.
+
+Not run yet: ``make gate-test``, and the reset run on a netlist. The
+full-size netlist has about a million gates and the 16 x 4 one about
+300,000 (see Grenaa-SIC implementation, section "Gate-level netlist"),
+and neither Icarus nor Verilator finished building a simulation of them
+in our runs. The top-level testbench runs at 64 antennas and 16 layers
+only, so a reduced netlist cannot stand in for it in ``make gate-test``.
 
 Coverage
 --------
