@@ -60,8 +60,11 @@ with the machine image.
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/table.tsv`, each on a copy against its test |
-| `make mutant-proofs` | the equivalence proofs of the surviving mutants in `dv/mutants/proved.txt` and of the bounded miter of M07 (about 30 minutes, outside CI) |
+| `make mutant-proofs` | the equivalence proofs of the surviving mutants in `dv/mutants/proved.txt` (outside CI) |
+| `make lint-tb` | Verilator `-Wall` on the unit testbenches (all but the engine's) and the bound checkers; part of `make lint` |
 | `make pnr PNR_UNIT=gsic_recip` | one unit through the layout flow (release step, not in CI) |
+| `make timing PNR_UNIT=gsic_rd` | one unit through synthesis and floorplan in the layout flow, timed without wires (not in CI) |
+| `make gate-netlist`, `make gate-reset`, `make gate-test` | the generic-gate netlist of the full block, the reset check from X in Icarus on the RTL and on the netlist, and one top-level case on the netlist (release steps, not in CI) |
 
 ## Features that work today
 
@@ -103,9 +106,12 @@ on and a random initial state.
 | Bits in all storage arrays, flop FIFOs included | 177,556 | at most 160 kbit | `make synth` |
 | RTL line coverage over all tests | 99.7% | at least 90% | `make coverage` |
 | RTL branch coverage over all tests | 99.2% | at least 90% | `make coverage` |
-| Test-plan cover points hit | 51 of 54 | all | `make coverage` |
-| Formal proofs (AXI4-Lite slave, PRB handoff, RE interleaver, write bursts) | 4 of 4 pass | all | `make formal` |
-| Layout of gsic_recip and gsic_llr, worst setup slack at WC | +628 ps and +620 ps, no DRC violation | no negative slack | `make pnr` |
+| Test-plan cover points hit | 54 of 54 | all | `make coverage` |
+| Formal proofs (AXI4-Lite slave, PRB handoff with a progress bound, RE interleaver, write bursts), each with concurrent twins run in `make test` | 4 of 4 pass, none bounded | all | `make formal` |
+| Mutants (30 deliberate one-line RTL faults) | 25 killed, 4 proved equivalent (M07, M24, M26, M31), 1 waived (M16) | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
+| Layout of gsic_recip, gsic_llr and gsic_sched, worst setup slack at WC | +628 ps, +620 ps and +1,103 ps, no DRC violation, no negative hold slack | no negative slack | `make pnr` |
+| Pre-layout timing at full size of gsic_sched, gsic_regs, gsic_wr, gsic_order, gsic_rd, gsic_buf and gsic_sic, least WC setup slack | +244 ps (gsic_rd) | no negative slack | `make timing` |
+| Reset from X in Icarus, RTL at 64x16 and 16x4: every control output known, every register at its reset value | pass | pass | `make gate-reset` (RTL half) |
 
 The cycle counts run from job start to the last LLR write response, as the
 block writes them into the completion. The per-stage word lengths and their
@@ -119,18 +125,15 @@ with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Mutant M31 | survives its test `unit-engine` (`make mutants`). Its loop starts two lanes past the mask, and the reads past the mask never take the if, so it is likely equivalent, but it has neither a proof nor a killing test. Both waivers are taken by M07 (proved to depth 40 only) and M16 (equivalent by reading), and M24 and M26 are proved equivalent (`make mutant-proofs`), so `make-mutants` is listed in `dv/tests/known_failures.txt` |
-| Cover points | 3 of the test plan's 54 cover points are not hit by any test (`make coverage`): a queue reset during a completion write, a register read in the first cycle after reset, and a saturated reciprocal at the top level, which the pivot clamp and the sigma2 floor may make unreachable; `make-coverage` is listed in `dv/tests/known_failures.txt` |
+| Gate-level check | `make gate-netlist` writes the full-size generic-gate netlist (about 1.04 million cells), but neither Icarus nor Verilator has finished building a simulation of it (Icarus stopped after 58 minutes, Verilator after 28), so `make gate-test` has no result and the netlist half of `make gate-reset` has not run. A reduced netlist cannot stand in for `gate-test`, because the top-level testbench runs only at 64x16 |
+| Layout | only gsic_recip, gsic_llr and gsic_sched pass `make pnr`. gsic_regs was stopped in detailed routing after an hour and has no sign-off result, gsic_wr (28,732 cells) has not been laid out, and gsic_order, gsic_rd, gsic_buf and gsic_sic are over 40,000 cells (`make timing`) and need reduced-size runs, which have not been made |
+| Timing | `make timing` finds no negative setup slack before layout in seven units, but without wires these figures are not sign-off, and gsic_rd has only 244 ps. gsic_ldl and gsic_array have not been synthesized and timed, so their 2.604 ns pipelining is checked by reading only |
 | Storage bits | the RAM wrappers hold 144,160 bits, but every storage array counted together, flop FIFOs and the sic's 9,832-bit z ring included, is 177,556 bits, over 160 kbit if flop arrays count as RAM (`make synth`) |
-| Layout | only gsic_recip and gsic_llr have been through `make pnr` (both routed with no DRC violation and no negative slack at either corner); the other units have not been laid out, and gsic_rd at full size (55,658 cells) needs a reduced-size run |
-| Timing | no unit other than gsic_recip and gsic_llr has been synthesized and timed, so the 2.604 ns pipelining of the rest is checked by reading only |
-| Gate-level check | the synthesized netlist has not been simulated from X in Icarus; it needs simulation models for the platform's RAM macros, whose shipped models do not overwrite on write |
-| Four-state simulation | Verilator simulates two states, so the checkers' X checks cannot fire; no four-state run has been made |
-| RREADY rule | "R is back-pressured only while the array stalls" is not checked at the ports, where the array cannot be seen |
-| Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`; at the specified 100 cycles nothing is lost |
+| Rated cycle counts | the figures run from job start to the last LLR write response, as the completion reports them, so the descriptor fetch before and the completion write after are not counted. From the doorbell to the completion landing in memory the 64x4 slot took 173,680 cycles and the 64x16 slot 129,668 (`make test`, printed by the testbench) |
 | 64x4 margin | the 273-PRB slot takes 173,570 cycles (`make test`), inside 192,000 but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
+| Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`; at the specified 100 cycles nothing is lost |
+| RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle; the interface specification states it and the port-level check `r_ready_unless_stalled` allows exactly that |
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
-| Testbench lint | testbench and checker files are built with `-Wno-lint -Wno-style` and are not Verible-formatted, because Verible splits every `$sformatf` call |
+| Unchecked rules | the traceability tables of the verification document list the rules that no test checks yet, among them a W1C clear in the same cycle as a set, STATUS.BUSY during a job, the saturation of BUSY_CYCLES and of the completion's cycle count, and byte strobes on W1C bits |
+| Testbench lint | `make lint-tb` holds the unit testbenches and the checkers to Verilator `-Wall`, but not the engine's testbench, the top-level testbench in dv/tb or gsic_regs_checker.sv, which dv/checkers/lint_tb.vlt waives; Verible splits `$sformatf` calls, so three checkers are not Verible-formatted |
 | Reduced builds | the engine and the sic were simulated only at MAX_LAYERS = 16, and gsic_sic needs MAX_LAYERS to be a power of two |
-| Reset cases | `reset_mid_job` and `qreset_mid_job` assume the job is still running 8,000 cycles after the doorbell |
-| gsic_regs size | gsic_regs.v is about 800 lines, near the 600-line split guide |
