@@ -615,13 +615,15 @@ antennas), gsic_rd keeps at most
 
     W = min(b * floor(RD_LEAD / L), 64) beats
 
-of y requested but not yet consumed, and one burst may always be issued
-when nothing is outstanding. With
-the default of 160 cycles at 64 antennas this is 64 beats at 4 layers, 40
-at 8 and 20 at 16. A lead of at least the memory's read latency plus its
-backpressure keeps the array fed. A larger lead lets more R beats wait
-when the array stalls. The value is taken when a job starts and holds for
-that job.
+of y requested but not yet consumed. One burst may always be issued while
+less than one RE of y is requested but not yet consumed, even past W. At
+64 antennas a burst cut at a 4 KB boundary can end halfway through an RE,
+and that RE is consumed only after its second beat has been read, so up
+to 5 beats can then be requested but not consumed. With the default of
+160 cycles at 64 antennas W is 64 beats at 4 layers, 40 at 8 and 20 at
+16. A lead of at least the memory's read latency plus its backpressure
+keeps the array fed. A larger lead lets more R beats wait when the array
+stalls. The value is taken when a job starts and holds for that job.
 
 Writes
 ~~~~~~

@@ -321,7 +321,10 @@ module gsic_rd_issue #(
   wire y_cut = cut_valid && (y_first_re >= cut_re);
   wire [WIN_W-1:0] y_len_units = {{(WIN_W - BURST_W - 1) {1'b0}}, y_len, 1'b0};
   wire [WIN_W:0] win_after = {1'b0, win_reg} + {1'b0, y_len_units};
-  wire win_ok = (win_after <= {1'b0, win_limit_reg}) || (win_reg == {WIN_W{1'b0}});
+  // A burst cut at 4 KB can end halfway through a 64-antenna RE, and that RE
+  // is never consumed until its second beat is read. So we let one burst out
+  // whenever less than a whole RE is waiting, not only when the window is empty.
+  wire win_ok = (win_after <= {1'b0, win_limit_reg}) || (win_reg < re_units);
   wire y_sym_last = (y_sym_reg == cfg_nsym - 1'b1);
   wire y_prb_last = (y_prb_reg == cfg_prb_count - 1'b1);
 

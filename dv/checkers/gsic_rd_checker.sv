@@ -227,9 +227,14 @@ module gsic_rd_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_cut_valid |-> rd_cut_re >= out_re)
   else fail("gsic_rd: cut fell below an RE already delivered");
 
+  // Past the limit by one burst, plus the first beat of a 64-antenna RE that
+  // a 4 KB cut left waiting for its second
+  int burst_allowance;
+  assign burst_allowance = BURST_MAX_UNITS + ((re_halves > 2) ? re_halves - 2 : 0);
+
   window_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(win) <= ((int'(win_limit) > BURST_MAX_UNITS) ? int'(win_limit) : BURST_MAX_UNITS))
+      int'(win) <= ((int'(win_limit) > burst_allowance) ? int'(win_limit) : burst_allowance))
   else fail("gsic_rd: y window above its limit");
 
   // Descriptor fetch

@@ -353,6 +353,14 @@ module tb_rd;
     return (window > WINDOW_CAP_UNITS) ? WINDOW_CAP_UNITS : window;
   endfunction
 
+  // A burst may go past the window while less than one RE waits, which at 64
+  // antennas can be the first beat of an RE that a 4 KB cut split
+  function automatic int window_bound(job_t j);
+    int window = window_units(j);
+    int allowance = BURST_UNITS + ((re_units(j.ant) > 2) ? re_units(j.ant) - 2 : 0);
+    return (window > allowance) ? window : allowance;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Memory contents and regions
 
@@ -595,6 +603,8 @@ module tb_rd;
 
   function automatic void on_ar();
     rd_burst_t burst;
+    longint    waiting;
+    bit        fits;
     check(out_all < MAX_OUTSTANDING, "a 17th burst was issued");
     check(m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000, $sformatf(
           "AR at %h with ARCACHE %b ARPROT %b", m_axi_araddr, m_axi_arcache, m_axi_arprot));
@@ -620,6 +630,10 @@ module tb_rd;
       burst = y_expect.pop_front();
       check(h_bursts_issued[burst.prb] == h_bursts_total[burst.prb], $sformatf(
             "y of PRB %0d issued before all of its H", burst.prb));
+      waiting = units_issued - units_popped;
+      fits = waiting + 2 * burst.beats <= longint'(window_units(job));
+      check(fits || waiting < longint'(re_units(job.ant)), $sformatf(
+            "y at %h issued past the window with %0d half-beats waiting", burst.addr, waiting));
       units_issued += 2 * burst.beats;
     end else begin
       fail($sformatf(
@@ -966,7 +980,7 @@ module tb_rd;
   task automatic finish_job();
     longint unsigned limit = cycle + JOB_LIMIT;
     int window = window_units(job);
-    int window_limit = (window > BURST_UNITS) ? window : BURST_UNITS;
+    int window_limit = window_bound(job);
     while (!(rd_done_seen && re_popped == want_res && lands == fills && out_job == 0)) begin
       @(posedge clk);
       check(cycle < limit, $sformatf(
@@ -994,7 +1008,7 @@ module tb_rd;
             "rd_cut_prb %0d, expected %0d", rd_cut_prb, want_cut_prb));
     end
     check(window_max <= longint'(window_limit), $sformatf(
-          "y window reached %0d half-beats, limit %0d", window_max, window));
+          "y window reached %0d half-beats, limit %0d", window_max, window_limit));
     if (job.window_check)
       check(window_max + 6 >= longint'(window), $sformatf(
             "y window only reached %0d half-beats of %0d", window_max, window));
@@ -1255,6 +1269,18 @@ module tb_rd;
     j   = base_job("page_64x16", 64, 16, 200, 3, 2);
     j.y = near_page(64'hD00, 2);
     j.h = near_page(64'hE00, 1);
+    jobs.push_back(j);
+
+    // Short leads with a y chunk cut at 4 KB after 3 beats, which leaves the
+    // first beat of an RE waiting for a burst the window would not allow
+    j = base_job("lead0_page_64x1", 64, 1, 116, 3, 11);
+    j.lead = 0;
+    j.y = near_page(64'h1000, 3) - 64'(116 * 3072);
+    jobs.push_back(j);
+    j = window_job("lead23_page_64x10", 64, 10, 4, 3, 4);
+    j.lead = 23;
+    j.y = near_page(64'h1100, 3) - 64'(4 * 3072);
+    j.y_stride = 64'h2B80;
     jobs.push_back(j);
 
     // Addresses that wrap at the top of the address space
