@@ -60,9 +60,12 @@ def run_one(row, out_dir, timeout):
     (copy / "dv" / "tests" / "cases").mkdir(exist_ok=True)
     target = copy / file_name
     lines = target.read_text().splitlines()
-    index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != old:
+    # An edit above the line moves it; the nearest line with the same text
+    # is the same mutant
+    places = [i for i, line in enumerate(lines) if line.strip() == old]
+    if not places:
         return ident, "line gone", test
+    index = min(places, key=lambda i: abs(i - (int(number) - 1)))
     indent = re.match(r"\s*", lines[index]).group(0)
     lines[index] = indent + new
     target.write_text("\n".join(lines) + "\n")
