@@ -83,6 +83,9 @@ on and a random initial state.
   with phase bits, ERR_DESC, ERR_FETCH, ERR_RD (lowest cut wins), ERR_WR,
   the completion-write fault that halts the queue, the queue reset, and a
   reset in mid-job.
+* Constrained-random firmware sessions (rand_a to rand_e) that draw jobs,
+  doorbells, ring sizes, buffer placements, read, write and fetch errors,
+  resets, latency and backpressure from a fixed seed.
 * The corner cases of the requirements: identical channels at small and
   typical sigma2, an all-zero channel at 1 and 16 layers, exact SINR ties,
   one layer, and an SLVERR on a channel read in mid-job followed by a clean
