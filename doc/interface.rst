@@ -289,7 +289,10 @@ Unused bits of every register read 0.
      - RO
      - BUSY is 0, no AXI transaction is outstanding, no queue reset is
        running, and no job can start (ENABLE is 0, the queue is halted, no
-       descriptor is pending, or no completion slot is free).
+       descriptor is pending, or no completion slot is free). A job that
+       ends while the queue is halted is never posted and does not count as
+       busy, so STATUS reads 0xE on a halted queue once nothing is in flight,
+       with or without descriptors pending.
    * - STATUS.HALTED
      - 2
      - RO

@@ -328,12 +328,14 @@ module gsic_regs #(
 
   wire [RING_IDX_W-1:0] desc_head_step = ring_next(desc_head_reg, desc_size_reg);
 
-  // Status bits
+  // Status bits. A job that ends while the queue is halted stays in JOB_END
+  // until the queue reset, since its entry is never written, so IDLE is built
+  // from BUSY rather than from JOB_NONE.
   wire job_ended = (job_state_reg == JOB_END);
   wire busy = (job_state_reg == JOB_RUN) || (job_ended && !halted) ||
       fetch_valid_reg || fetch_wait_reg || slot_checking || !cpl_idle;
-  wire idle = (job_state_reg == JOB_NONE) && !fetch_valid_reg && !fetch_wait_reg &&
-      !slot_checking && cpl_idle && rd_idle && wr_idle && !qreset_reg;
+  wire job_ready = run_ok && (desc_tail_reg != desc_head_reg) && cpl_slot_free;
+  wire idle = !busy && !job_ready && rd_idle && wr_idle && !qreset_reg;
 
   gsic_regs_cpl #(
       .AXI_ADDR_W(AXI_ADDR_W)

@@ -234,7 +234,7 @@ def draw_rings(rng, placer, style):
     return desc_base, desc_size, cpl_base, cpl_size
 
 
-def build_random(b, profile, idle_check=False):
+def build_random(b, profile):
     """Fill Case `b` with a random job sequence drawn from its seed."""
     from gsic_model.cases import Case
 
@@ -330,7 +330,7 @@ def build_random(b, profile, idle_check=False):
 
     b.start()
     b.setup(rd_lead=rd_lead)
-    Firmware(b, rng, entries, rd_lead, idle_check).run(style["reset"])
+    Firmware(b, rng, entries, rd_lead).run(style["reset"])
     b.settle_checks()
 
 
@@ -345,9 +345,8 @@ class Firmware:
     the first entry without a completion.
     """
 
-    def __init__(self, b, rng, entries, rd_lead, idle_check=False):
+    def __init__(self, b, rng, entries, rd_lead):
         self.b = b
-        self.idle_check = idle_check
         self.rng = rng
         self.entries = entries
         self.rd_lead = rd_lead
@@ -377,17 +376,11 @@ class Firmware:
         b.comment("completion write failed: queue reset and submit again")
 
         # Firmware has no event for the halt here, so it waits out the halting
-        # job with a wide margin. STATUS.IDLE is checked only with idle_check,
-        # because the block leaves it at 0 while halted with a descriptor
-        # pending (case rand_c_s13086).
+        # job with a wide margin
         halting = self.entries[self.completed]
         work = Case.job_cycles(halting) if not txn.validate(halting) else 0
         b.delay(4 * work + 10 * (b.rd_latency + b.wr_latency) + 5000)
-        if self.idle_check:
-            b.read(txn.REG_STATUS)
-        else:
-            b.read(txn.REG_STATUS, txn.STATUS_HALTED | txn.STATUS_FAULT, txn.STATUS_HALTED | txn.STATUS_FAULT)
-        for offset in (txn.REG_FAULT_INFO, txn.REG_FAULT_ADDR_LO,
+        for offset in (txn.REG_STATUS, txn.REG_FAULT_INFO, txn.REG_FAULT_ADDR_LO,
                        txn.REG_FAULT_ADDR_HI, txn.REG_CPL_HEAD, txn.REG_JOB_COUNT):
             b.read(offset)
         b.qreset()

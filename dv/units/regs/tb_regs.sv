@@ -446,6 +446,7 @@ module tb_regs;
   int rd_ready_pct = 70;
   int rd_lat_max = 30;
   int wr_ready_pct = 70;
+  int wr_lat_min = 1;
   int wr_lat_max = 30;
   int sched_lat_max = 200;
   int cpl_err_pct = 0;
@@ -699,7 +700,7 @@ module tb_regs;
         cpl_rsp_t r;
         if (flush) fail("completion request during flush");
         check_cpl_request(64'(cpl_req_addr), cpl_req_data);
-        r.due = cycle + longint'($urandom_range(wr_lat_max, 1));
+        r.due = cycle + longint'($urandom_range(wr_lat_max, wr_lat_min));
         r.err = (cpl_err_plan.size() > 0) ?
             cpl_err_plan.pop_front() : ($urandom_range(99) < cpl_err_pct);
         r.addr = 64'(cpl_req_addr);
@@ -1042,7 +1043,7 @@ module tb_regs;
     expect_reg(A_IRQ_STATUS, {29'd0, m_irq_status});
     axil_read(A_STATUS, v);
     if (v[2] != m_halted || v[3] != m_halted) fail($sformatf("STATUS %h, halted %0d", v, m_halted));
-    if (!m_halted && v[1:0] != 2'b10) fail($sformatf("STATUS %h while quiet", v));
+    if (v[1:0] != 2'b10) fail($sformatf("STATUS %h while quiet", v));
     if (irq != |(m_irq_status & m_irq_enable)) fail("irq level wrong");
   endtask
 
@@ -1442,7 +1443,7 @@ module tb_regs;
     if (start_ptr != 3) fail($sformatf("%0d jobs started, expected 3 before the fault", start_ptr));
     expect_reg(A_DESC_HEAD, 32'd3);
     if (!irq) fail("irq not raised by the fault");
-    expect_reg(A_STATUS, 32'h0C, 32'h0C);
+    expect_reg(A_STATUS, 32'h0E);
     expect_reg(A_FAULT_INFO, {14'd0, m_fault_resp, 8'(m_fault_slot), 4'd0, 4'd1});
     expect_reg(A_FAULT_ADDR_LO, m_fault_addr[31:0]);
     expect_reg(A_FAULT_ADDR_HI, 32'(m_fault_addr >> 32));
@@ -1470,6 +1471,49 @@ module tb_regs;
     if (!cpl_mem[0][48]) fail("phase after queue reset is not 1");
     check_status_regs();
     consume_all();
+
+    // The job after the failing entry starts while its write is outstanding,
+    // ends and is never posted, and one more descriptor waits prefetched.
+    // Nothing can start while halted, so IDLE must rise once the job is done.
+    axil_write(A_CTRL, 32'h0);
+    wait_quiet();
+    queue_reset();
+    axil_write(A_IRQ_STATUS, 32'h7);
+    axil_write(A_CTRL, 32'h1);
+    wr_lat_min = 300;
+    wr_lat_max = 400;
+    sched_lat_max = 20;
+    cpl_err_plan = '{0, 1};
+    for (int i = 0; i < 4; i++) post_desc(random_valid_desc(), 1'b0);
+    doorbell();
+    begin
+      longint t0;
+      t0 = cycle;
+      while (!m_halted) begin
+        @(negedge clk);
+        if (cycle - t0 > 100000) fail("completion error never seen");
+      end
+    end
+    wait_quiet();
+    repeat (100) @(negedge clk);
+    if (start_ptr != 3 || !posted[2].done)
+      fail($sformatf("%0d jobs started, expected 3 with the last one done", start_ptr));
+    if (posted_ok != 1 || cpl_ptr != 2) fail("completions differ from one posted, one failed");
+    expect_reg(A_STATUS, 32'h0E);
+    expect_reg(A_DESC_HEAD, 32'd3);
+    expect_reg(A_CPL_HEAD, 32'd1);
+    expect_reg(A_JOB_COUNT, 32'd1);
+    expect_reg(A_FAULT_INFO, {14'd0, m_fault_resp, 8'd1, 4'd0, 4'd1});
+    axil_write(A_CPL_TAIL, 32'd1);
+    repeat (100) @(negedge clk);
+    if (start_ptr != 3) fail("job started while halted");
+    expect_reg(A_STATUS, 32'h0E);
+    wr_lat_min = 1;
+    wr_lat_max = 30;
+    sched_lat_max = 200;
+    queue_reset();
+    expect_reg(A_STATUS, 32'h2);
+    axil_write(A_IRQ_STATUS, 32'h7);
 
     // Queue reset in mid-job, with busy masters and completions in flight
     for (int trial = 0; trial < 30; trial++) begin
