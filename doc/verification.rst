@@ -453,8 +453,8 @@ first. A completion write error halts the queue. Firmware then reads the
 completions posted before it, waits out the halting job with a wide
 margin, checks STATUS.HALTED and FAULT and the fault registers, resets
 the queue and submits again from the first descriptor without a
-completion. It checks STATUS.IDLE at that point only in rand_c_s13086,
-because the block does not set it there (see Status). The memory's read
+completion. Before the queue reset it reads STATUS in full, IDLE
+included. The memory's read
 latency is 1 to 1000 cycles, its write latency 1 to 400, its
 backpressure 0% to 70%, RD_LEAD is left at reset or set to 0, 1, 0xFFFF
 or 2 to 1000, and firmware polls or runs on the interrupt. Firmware
@@ -485,9 +485,9 @@ drawing and (without a second argument) for the simulation:
 
    GSIC_CASE_SEED=2024 dv/tb/run_top.sh rand_c
 
-A seed that shows a fault is registered as a case of its own and listed in
-dv/tests/top_tests.txt. rand_c_s13086 and rand_b_s22016 are the first
-two.
+A seed that showed a fault is registered as a case of its own and listed
+in dv/tests/top_tests.txt, so that the fault stays fixed. rand_c_s13086
+and rand_b_s22016 are the first two (see Status).
 
 Cover points
 ~~~~~~~~~~~~
@@ -701,37 +701,40 @@ and neither Icarus nor Verilator finished building a simulation of them
 in our runs. The top-level testbench runs at 64 antennas and 16 layers
 only, so a reduced netlist cannot stand in for it in ``make gate-test``.
 
-With seed 1, as ``make test`` runs them, rand_a, rand_c, rand_d and
-rand_e pass, and rand_b, rand_b_s22016 and rand_c_s13086 fail on the
-faults below. The random cases were swept over consecutive seeds with
+The random cases were swept over consecutive seeds with
 ``GSIC_CASE_SEED=N dv/tb/run_top.sh NAME``, the script behind
 ``make top-NAME``, at most two runs at a time. Two faults of the block
-came up, and each is kept as a case of its own with the seed that shows
-it. Both fail today.
+came up. Each is kept as a case of its own with the seed that showed it,
+and each is fixed in the RTL, with a unit-level check in tb_rd or tb_regs
+that fails on the old RTL.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
    * - Case
-     - Fault
+     - Fault and fix
    * - rand_c_s13086
-     - A completion write answered with DECERR (slot 2) halts the queue
-       while further descriptors are pending. Once nothing is outstanding
-       STATUS reads 0xC (HALTED, FAULT) and never 0xE, although no job can
-       start and the specification's STATUS.IDLE is then 1. With no
-       descriptor pending (err_cpl_write) IDLE is set as it should be.
+     - A completion write answered with DECERR halted the queue while the
+       next job had already started. That job ended but was never posted,
+       and STATUS.IDLE, which required no job at all, stayed 0 for good.
+       gsic_regs now derives IDLE from BUSY, which leaves out a job that
+       ended while halted, so a halted queue reads 0xE once nothing is in
+       flight.
    * - rand_b_s22016
-     - With RD_LEAD 0 at 64 antennas the first job's y reads stop after a
-       3-beat burst that ends on a 4 KB boundary (the chunk of data symbol
-       1 of PRB 116 starts at 0x100AE80). No read is outstanding, no LLR is
-       written and the job never ends, although one burst may always be
-       issued when nothing is outstanding. Seed 23007 of rand_b hangs the
-       same way with RD_LEAD 23 on a 10-layer job, where the read lead
-       window is 4 beats, so a lead of 0 is not needed. The registered
-       seed of rand_b itself draws RD_LEAD 0 and hangs too.
+     - With RD_LEAD 0 at 64 antennas a y burst cut at 4 KB ended halfway
+       through an RE. That RE could not be consumed before the next burst,
+       and the next burst waited for an empty window, so the reads stopped
+       and the job hung. gsic_rd now lets one burst out whenever less than
+       one RE is waiting. Seed 23007 of rand_b hung the same way with
+       RD_LEAD 23 on a 10-layer job.
 
-The last sweep ran the final drawing code on seeds 13000 to 13112 of
+With the read fix alone, rand_a seeds 13000 to 13010 and rand_b seeds
+23000 to 23020 passed. With the IDLE fix alone, rand_c seeds 13000 to
+13060 passed except seed 13029, which hung the rand_b_s22016 way, with
+RD_LEAD 0.
+
+Before the fixes, the last sweep ran the final drawing code on seeds 13000 to 13112 of
 rand_a and rand_c and 23000 to 23049 of rand_b, rand_d and rand_e, 376
 runs in all, from a copy of the generator that draws 0xFFFF where the
 case would draw an RD_LEAD of 0 or 1, so that the known hang did not

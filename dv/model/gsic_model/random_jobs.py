@@ -253,7 +253,7 @@ def build_random(b, profile):
     if lead < 0.4:
         rd_lead = None
     elif lead < 0.5:
-        # a lead of 0 still lets one burst out when nothing is outstanding
+        # a lead of 0 still lets one burst out while less than an RE waits
         rd_lead = int(rng.choice([0, 1, 0xFFFF]))
     else:
         rd_lead = int(rng.integers(2, 1001))
