@@ -733,8 +733,9 @@ With the read fix alone, rand_a seeds 13000 to 13010 and rand_b seeds
 23000 to 23020 passed. With the IDLE fix alone, rand_c seeds 13000 to
 13060 passed except seed 13029, which hung the rand_b_s22016 way, with
 RD_LEAD 0. With both fixes, rand_c seeds 13029, 13009, 13022, 13037 and
-13052 (the ones that draw a completion write error) and rand_b seeds
-23001, 23002 and 23007 passed.
+13052 (the ones that draw a completion write error), rand_b seeds
+23001, 23002 and 23007, and seeds 41001 to 41004 of all five random
+cases passed.
 
 Before the fixes, the last sweep ran the final drawing code on seeds 13000 to 13112 of
 rand_a and rand_c and 23000 to 23049 of rand_b, rand_d and rand_e, 376
