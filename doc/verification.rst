@@ -597,12 +597,12 @@ then there is nothing to drop or change.
 Status
 ------
 
-The testbench self-test above has run and passes. Every case of
-dv/tests/top_tests.txt runs in ``make test`` against the RTL through
-run_top.sh, with seed 1 for the random initial state and the backpressure
-streams, and all 61 directed cases passed in the last full run. The
-random cases came later and have been run on their own with run_top.sh
-(see the end of this section). An earlier run found irq high at the first
+Every case of dv/tests/top_tests.txt runs in ``make test`` against the
+RTL through run_top.sh, with seed 1 for the random initial state and the
+backpressure streams. In the last full run (``bash .ci/run`` in a clean
+clone, 28 minutes on 8 cores) all 74 cases, all 10 unit tests, the model
+tests and the accuracy, formal, coverage and mutant checks passed, with
+no known failure listed. An earlier run found irq high at the first
 clock edge of the power-on reset on some initial states, and gsic_regs now
 holds irq low while rst_n is low. The rated slots, with 100-cycle read
 latency and 20% backpressure, took these cycles in ``make test``:
@@ -832,12 +832,14 @@ occur inside the RTL.
 Results
 ~~~~~~~
 
-The figures below come from one run of dv/coverage/coverage.py on seed 1
-over the RTL as it stood when this section was written. All 61 top-level
-cases and all 10 unit tests passed. On a shared machine a run that builds
-all eleven binaries took 15 to 20 minutes, and a run with the binaries up
-to date took under 3 minutes. The line and branch targets are met. Every
-RTL file not in the table reached 100% of its line and branch points.
+The figures below come from the ``make coverage`` run inside one
+``make test`` on seed 1, over the RTL as it stands, in which every case
+of dv/tests/top_tests.txt (74 directed and random cases) and all 10 unit
+tests passed. It took 25 minutes on 8 cores shared with the other checks.
+The line and branch targets are met and all 54 cover properties were hit
+(11 in the checkers and 43 in gsic_cover.sv), so ``make coverage``
+passes. Every RTL file not in the table reached 100% of its line and
+branch points.
 
 .. list-table::
    :header-rows: 1
@@ -853,30 +855,15 @@ RTL file not in the table reached 100% of its line and branch points.
      - 33 of 33
      - 46 of 47 (97.9%)
    * - gsic_order_filter.v
-     - 31 of 32 (96.9%)
+     - 32 of 32
      - 93 of 94 (98.9%)
-   * - gsic_regs.v
-     - 31 of 31
-     - 73 of 74 (98.6%)
-   * - gsic_sched.v
-     - 33 of 34 (97.1%)
-     - 95 of 96 (99.0%)
-   * - All 32 files with points
-     - 667 of 669 (99.7%)
-     - 1,075 of 1,084 (99.2%)
+   * - All files with points
+     - 672 of 672 (100.0%)
+     - 1,079 of 1,086 (99.4%)
 
-Counted by source line instead (``verilator_coverage``'s lines with all
-their points covered), the figure is 98.0% (3,452 of 3,494). Merged on
-their own once, the top-level cases reach 99.4% of the line points and
-98.5% of the branch points, and the unit tests 99.5% and 99.1%, so
-either half alone would meet the line and branch targets.
-
-The cover-point part of the target is missed. 51 of the 54 cover
-properties were hit (all 11 in the checkers and 40 of 43 in
-gsic_cover.sv), so ``make coverage`` fails. The table gives each miss
-and each of the eleven uncovered RTL points with the stimulus that would
-reach it. None of these RTL points is excluded, because none is known to
-be unreachable.
+The table gives each of the seven uncovered branch points with the
+stimulus that would reach it. None of them is excluded, because none is
+known to be unreachable.
 
 .. list-table::
    :header-rows: 1
@@ -884,28 +871,6 @@ be unreachable.
 
    * - Missed point
      - Why, and the stimulus that would reach it
-   * - cover_flush_cpl_response
-     - No queue reset is written while a completion write is
-       outstanding, a colliding request that the interface specification
-       settles. A case that writes CTRL.QRESET right after a job ends,
-       with long B latency, reaches it.
-   * - gsic_regs.v line 593 (if)
-     - No queue reset lands while the completion request waits for
-       gsic_wr, which takes it in the next cycle unless flush is high. A
-       CTRL.QRESET write in the cycle the request is raised reaches it,
-       and the gsic_regs unit test can place one there.
-   * - cover_read_first_cycle
-     - Every reset in fw.txt is followed by a register write, so no read
-       is taken in the first cycle after reset. A ``reset`` followed at
-       once by a ``read`` reaches it.
-   * - cover_recip_saturated
-     - No reciprocal input is zero at the top level. The pivot clamp and
-       the one-LSB floor of sigma2' keep every pivot and E above zero,
-       and mu = 0 skips its reciprocal, so only a P diagonal clamped up
-       from below zero could reach it (the condition of
-       gsic_order_chain.v line 430). We have found no case that does,
-       and the identical-channel cases saturate nothing. The saturation
-       itself is checked by the gsic_recip unit test on every input.
    * - gsic_ldl.v lines 569, 589, 630 and 641 (else)
      - The sequencer never stalls in the one-cycle states ST_LDL_HV,
        ST_W_SV, ST_T_ACC and ST_Q_SV. flush holds issue_fire low, so a
@@ -917,22 +882,12 @@ be unreachable.
        flush in that cycle lowers cmd_ready and reaches it, as above.
    * - gsic_order_chain.v line 430 (cond_then)
      - No selected P diagonal is negative. A downdate whose rounding takes
-       a small diagonal below zero would reach it, for example a strong
-       orthogonal layer beside two identical ones. We have not shown
-       that such a case exists.
-   * - gsic_order_filter.v line 517 (if)
-     - No stage's 1/mu overflows the estimate range (est_shift below 0).
-       Two nearly, not exactly, identical channels at small sigma2 would
-       make mu a few LSB.
+       a small diagonal below zero would reach it. ident_l3_recip_sat
+       saturates the reciprocal of E through a diagonal that rounds to
+       zero, not below it.
    * - gsic_order_filter.v line 522 (if)
      - No est_shift above 63 is clamped. A layer with a channel of a few
        LSB beside full-scale layers would need it.
-   * - gsic_sched.v line 280 (elsif)
-     - No cut withdraws a z pop that waits at the array. A y read error
-       on the very RE whose data the array is waiting for reaches it.
-   * - gsic_sched.v line 392 (if)
-     - No Gram finishes for a PRB that the cut has already passed. A y
-       read error in PRB p while the Gram of PRB p+1 runs reaches it.
 
 Not run: toggle, expression and FSM coverage, seeds other than 1, and any
 coverage of the gate-level netlist.

@@ -107,8 +107,8 @@ on and a random initial state.
 | Multipliers wider than 8x8 | 294 | at most 300 | `make synth` |
 | Bits in RAM wrappers | 144,160 | at most 160 kbit | `make synth` |
 | Bits in all storage arrays, flop FIFOs included | 177,556 | at most 160 kbit | `make synth` |
-| RTL line coverage over all tests | 99.7% | at least 90% | `make coverage` |
-| RTL branch coverage over all tests | 99.2% | at least 90% | `make coverage` |
+| RTL line coverage over all tests | 100.0% | at least 90% | `make coverage` |
+| RTL branch coverage over all tests | 99.4% | at least 90% | `make coverage` |
 | Test-plan cover points hit | 54 of 54 | all | `make coverage` |
 | Formal proofs (AXI4-Lite slave, PRB handoff with a progress bound, RE interleaver, write bursts), each with concurrent twins run in `make test` | 4 of 4 pass, none bounded | all | `make formal` |
 | Mutants (30 deliberate one-line RTL faults) | 25 killed, 4 proved equivalent (M07, M24, M26, M31), 1 waived (M16) | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
