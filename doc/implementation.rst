@@ -48,7 +48,7 @@ few constant tables.
      - 177,556
      -
 
-The wide multipliers are exactly the ones the plan budgets for. The two
+The wide multipliers are exactly the ones the design budgets for. The two
 narrow ones are 4-bit index products in ``gsic_ldl`` and ``gsic_ldl_pipe``.
 
 .. list-table:: Multipliers wider than 8x8
