@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint lint-tb elab test test-model accuracy formal coverage synth pnr timing mutants mutant-proofs \
+.PHONY: all lint lint-tb elab test test-model accuracy formal coverage synth synth-count synth-timing pnr timing mutants mutant-proofs \
 	gate gate-netlist gate-reset gate-test clean
 
 all: lint elab test
@@ -96,8 +96,16 @@ mutants:
 mutant-proofs:
 	$(PYTHON) dv/mutants/proofs/prove.py --build $(BUILD)/proofs
 
+# Full-size synthesis: the multiplier and RAM counts of the whole block, then
+# every unit through the layout flow's synthesis and timed before layout
+# (several hours on two cores, outside CI)
+SYNTH_UNITS := gsic_regs gsic_rd gsic_array gsic_sched gsic_buf gsic_ldl \
+	gsic_recip gsic_order gsic_sic gsic_llr gsic_wr
+
+synth: synth-count synth-timing
+
 # Multipliers wider than 8x8 (target 300) and storage bits (target 160 kbit)
-synth:
+synth-count:
 	@mkdir -p build/syn
 	yosys -q -l build/syn/synth.log syn/synth.ys
 	@awk '/objects/ {print "multipliers wider than 8x8: " $$1}' build/syn/mul_wide.txt
@@ -105,6 +113,25 @@ synth:
 		!done && / memory bits/ {all += $$1; if (ram) wrapped += $$1} \
 		END {print "RAM wrapper bits: " wrapped; print "all storage-array bits: " all}' \
 		build/syn/mem_stat.txt
+
+# Worst slow-corner setup slack of every unit at full size
+synth-timing:
+	@status=0; for unit in $(SYNTH_UNITS); do \
+		$(MAKE) --no-print-directory timing PNR_UNIT=$$unit > /dev/null 2>&1 || \
+			echo "FAIL timing $$unit, see $(PNR_DIR)/$$unit.log"; \
+	done; \
+	for unit in $(SYNTH_UNITS); do \
+		report=$(PNR_DIR)/reports/asap7/$$unit/base/gsic_timing.txt; \
+		line=$$(tail -1 $$report 2>/dev/null); \
+		wns=$$(awk '$$1 == "WC" && $$2 == "setup_wns" {print $$3}' $$report 2>/dev/null); \
+		if [ "$$line" != "timed $$unit" ] || [ -z "$$wns" ]; then \
+			echo "FAIL $$unit: no timing report"; status=1; \
+		else \
+			echo "$$unit WC setup WNS $$wns ps"; \
+			awk -v wns=$$wns 'BEGIN {exit !(wns < 0)}' && { echo "FAIL $$unit: negative setup slack"; status=1; }; \
+		fi; \
+	done; \
+	exit $$status
 
 # Layout of one unit (release step, outside the per-landing CI)
 PNR_UNIT ?= gsic_regs

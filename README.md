@@ -56,7 +56,7 @@ with the machine image.
 | `make unit-NAME` | one unit testbench from `dv/units/NAME` |
 | `make top-CASE` | one top-level case from the case generator |
 | `make accuracy` | the bit-accurate model against the double-precision MMSE-SIC |
-| `make synth` | coarse Yosys synthesis of the full-size block, multiplier and memory counts |
+| `make synth` | the full-size block: multiplier and RAM counts from Yosys (`make synth-count`), then every unit through the layout flow's synthesis and timed before layout (`make synth-timing`, several hours, not in CI) |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/table.tsv`, each on a copy against its test |
