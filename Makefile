@@ -19,16 +19,37 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint
 
 all: lint elab test
 
-# Verilator -Wall and slang on the shipped build
+# Verilator -Wall and slang on the rated build and two reduced ones, and both
+# tools must refuse an illegal parameter set
+LINT_SIZES := 64x16 32x8 16x4
+ILLEGAL_SIZES := 24x4 16x6
+
 lint: lint-tb
 	@mkdir -p $(BUILD)/lint
-	verilator --lint-only -Wall -Irtl -f $(RTL_F) --top-module gsic_top
-	slang -q -f $(RTL_F) --top gsic_top
+	@status=0; \
+	for size in $(LINT_SIZES); do \
+		params="-GNUM_ANT=$${size%x*} -GMAX_LAYERS=$${size#*x}"; \
+		echo "lint gsic_top $$size"; \
+		verilator --lint-only -Wall -Irtl -f $(RTL_F) --top-module gsic_top $$params || \
+			{ echo "FAIL lint verilator $$size"; status=1; }; \
+		slang -q -f $(RTL_F) --top gsic_top $$params || \
+			{ echo "FAIL lint slang $$size"; status=1; }; \
+	done; \
+	for size in $(ILLEGAL_SIZES); do \
+		params="-GNUM_ANT=$${size%x*} -GMAX_LAYERS=$${size#*x}"; \
+		log=$(BUILD)/lint/illegal_$$size; \
+		! verilator --lint-only -Wall -Irtl -f $(RTL_F) --top-module gsic_top $$params > $$log.verilator.log 2>&1 && \
+			grep -q "gsic_error_" $$log.verilator.log && echo "lint verilator $$size refused" || \
+			{ echo "FAIL lint verilator $$size: an illegal build was not refused"; status=1; }; \
+		! slang -q -f $(RTL_F) --top gsic_top $$params > $$log.slang.log 2>&1 && \
+			grep -q "gsic_error_" $$log.slang.log && echo "lint slang $$size refused" || \
+			{ echo "FAIL lint slang $$size: an illegal build was not refused"; status=1; }; \
+	done; exit $$status
 
 # Verilator -Wall on the unit testbenches and on the checkers as bound in the
 # top-level testbench. The engine's testbench is not linted yet, and
 # dv/checkers/lint_tb.vlt names the shared files that are not yet held clean.
-TB_LINT_UNITS := $(filter-out engine,$(UNITS))
+TB_LINT_UNITS := $(filter-out engine engine_l4,$(UNITS))
 TB_LINT_FLAGS := --lint-only -Wall --timing --quiet dv/checkers/lint_tb.vlt
 
 lint-tb:
@@ -41,10 +62,23 @@ lint-tb:
 		{ echo "FAIL lint-tb checkers in dv/tb/top.f"; status=1; }; \
 	exit $$status
 
-# Yosys reads the whole design: no latch, loop, undriven or multiply driven net
+# Yosys reads the whole design at both sizes: no latch, loop, undriven or
+# multiply driven net. An illegal parameter set must stop it.
 elab:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/elab.log syn/elab.ys
+	@status=0; \
+	for size in $(LINT_SIZES); do \
+		echo "elab gsic_top $$size"; \
+		yosys -q -l $(BUILD)/elab/elab_$$size.log -p "read_slang -f $(RTL_F) --top gsic_top \
+			-G NUM_ANT=$${size%x*} -G MAX_LAYERS=$${size#*x}; script syn/elab.ys" || \
+			{ echo "FAIL elab $$size"; status=1; }; \
+	done; \
+	for size in $(ILLEGAL_SIZES); do \
+		! yosys -q -l $(BUILD)/elab/illegal_$$size.log -p "read_slang -f $(RTL_F) --top gsic_top \
+			-G NUM_ANT=$${size%x*} -G MAX_LAYERS=$${size#*x}" > /dev/null 2>&1 && \
+			grep -q "gsic_error_" $(BUILD)/elab/illegal_$$size.log && echo "elab gsic_top $$size refused" || \
+			{ echo "FAIL elab $$size: an illegal build was not refused"; status=1; }; \
+	done; exit $$status
 
 # Unit testbenches: dv/units/NAME/{files.f,tb_NAME.sv[,gen.py]}
 unit-%:

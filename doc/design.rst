@@ -614,3 +614,58 @@ the next job starts with no stale traffic. The queue reset of CTRL is a
 drain of the same kind: gsic_regs raises flush, gsic_rd and gsic_wr stop
 issuing and take back every outstanding R beat and B response, the
 compute units clear their control state, and the block then reports IDLE.
+
+Build parameters
+----------------
+
+gsic_top has two size parameters. The rated build uses the defaults, and
+the reduced build of 16 antennas and 4 layers is the size at which the
+largest units are laid out and the gate-level netlist is simulated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Parameter
+     - Legal values
+     - What it sizes
+   * - NUM_ANT
+     - 16, 32, 64
+     - the lanes of gsic_array and its adder tree, the H banks and the y
+       landing path
+   * - MAX_LAYERS
+     - 4, 8, 16
+     - the lanes of the inverse engine and of the stage loop, the Gram
+       store, the coefficient sets, the z fill group, the reorder buffer and
+       every per-layer register
+
+Any other value stops elaboration. gsic_top then instantiates a module
+that does not exist (gsic_error_num_ant_must_be_16_32_or_64 or
+gsic_error_max_layers_must_be_4_8_or_16), because Verilator, slang and
+Yosys all stop on a missing module and Verilog-2005 has no elaboration-time
+``$error``. gsic_sic carries the same check for MAX_LAYERS, so a unit
+testbench cannot build it at an illegal size either. ``make lint`` and
+``make elab`` run at 64x16, 32x8 and 16x4 and also check that 24x4 and
+16x6 are refused.
+
+MAX_LAYERS must be a power of two from 4 up. The column select of
+gsic_sic_fetch and the filter sum of gsic_sic_loop work on groups of four
+lanes, and the stage-scalar flops of gsic_buf and the reorder buffer of
+gsic_sic form their addresses by placing the set or half bit above
+log2(MAX_LAYERS) layer bits. Every index port keeps its full-size width
+(LAYER_IDX_W of 4 bits), and the units use only the low log2(MAX_LAYERS)
+bits of it.
+
+The reduced size changes one latency. The selection tree of gsic_order has
+log2(MAX_LAYERS) levels, so at MAX_LAYERS = 4 each SIC stage selects two
+cycles sooner, and a 4-layer inverse chain takes 342 cycles on average and
+363 at most instead of 346 and 371 (``make unit-engine_l4``). Nothing else
+in the engine or the stage loop depends on the build size, and a group of
+L layers still takes 16 L cycles in gsic_sic (``make unit-sic_l4``).
+
+Simulation covers the build sizes unevenly. The top-level tests run at
+64x16 only. The engine and the stage loop run their unit tests at
+MAX_LAYERS = 16 (dv/units/engine, dv/units/sic) and at MAX_LAYERS = 4
+(dv/units/engine_l4, dv/units/sic_l4) against vectors from the same
+model. MAX_LAYERS = 8 and NUM_ANT = 32 are linted and elaborated but not
+simulated as builds.

@@ -26,16 +26,19 @@ Ports and parameters
      - Meaning
    * - NUM_ANT
      - 64
-     - Antenna lanes of the array. Reduced values serve layout only.
+     - Antenna lanes of the array: 16, 32 or 64. Reduced values serve
+       layout and the gate-level check only.
    * - MAX_LAYERS
      - 16
-     - Largest layer count. Reduced values serve layout only.
+     - Largest layer count: 4, 8 or 16. Reduced values serve layout and
+       the gate-level check only.
    * - AXI_ADDR_W
      - 40
      - Width of the AXI4 master's addresses. Every byte address the block
        forms wraps modulo 2\ :sup:`AXI_ADDR_W`.
 
-The rated build uses the defaults. A build with a smaller NUM_ANT or
+The rated build uses the defaults. A value of NUM_ANT or MAX_LAYERS outside
+the lists above stops elaboration. A build with a smaller NUM_ANT or
 MAX_LAYERS rejects a descriptor whose ant or layers exceeds it, with
 ERR_DESC, in addition to the rules below.
 

@@ -77,6 +77,10 @@ module gsic_buf #(
 
   localparam GRAM_DEPTH = MAX_LAYERS * (MAX_LAYERS + 1) / 2;
   localparam GRAM_ADDR_W = $clog2(GRAM_DEPTH);
+  localparam GRAM_FULL_ADDR_W = 8;
+
+  // Row and stage addresses inside one PRB
+  localparam LAYER_SEL_W = $clog2(MAX_LAYERS);
 
   input wire clk;
   input wire rst_n;
@@ -144,31 +148,57 @@ module gsic_buf #(
   wire unused_rst_n = rst_n;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Entry (row, col) of the upper triangle, packed column by column
+  // Index bits above the layer count and bus bits above a 16-antenna column
+  // stay unused in reduced builds
+  generate
+    if (LAYER_SEL_W < LAYER_IDX_W) begin : g_unused_index
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_index = |{
+        h_wr_col[LAYER_IDX_W-1:LAYER_SEL_W],
+        hb_rd_col[LAYER_IDX_W-1:LAYER_SEL_W],
+        coef_wr_row[LAYER_IDX_W-1:LAYER_SEL_W],
+        coef_rd_row[LAYER_IDX_W-1:LAYER_SEL_W],
+        stage_wr_stage[LAYER_IDX_W-1:LAYER_SEL_W]
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+    if (SEG_W < H_SEG_W) begin : g_unused_seg
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_seg = |h_wr_data[H_SEG_W-1:SEG_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  // Entry (row, col) of the upper triangle, packed column by column. The
+  // sum is formed at the full-size width, whose top bits stay zero below 16
+  // layers.
   function [GRAM_ADDR_W-1:0] gram_addr;
     input [LAYER_IDX_W-1:0] row;
     input [LAYER_IDX_W-1:0] col;
-    reg [GRAM_ADDR_W-1:0] base;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [GRAM_FULL_ADDR_W-1:0] entry;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       case (col)
-        4'd0: base = 0;
-        4'd1: base = 1;
-        4'd2: base = 3;
-        4'd3: base = 6;
-        4'd4: base = 10;
-        4'd5: base = 15;
-        4'd6: base = 21;
-        4'd7: base = 28;
-        4'd8: base = 36;
-        4'd9: base = 45;
-        4'd10: base = 55;
-        4'd11: base = 66;
-        4'd12: base = 78;
-        4'd13: base = 91;
-        4'd14: base = 105;
-        default: base = 120;
+        4'd0: entry = 8'd0;
+        4'd1: entry = 8'd1;
+        4'd2: entry = 8'd3;
+        4'd3: entry = 8'd6;
+        4'd4: entry = 8'd10;
+        4'd5: entry = 8'd15;
+        4'd6: entry = 8'd21;
+        4'd7: entry = 8'd28;
+        4'd8: entry = 8'd36;
+        4'd9: entry = 8'd45;
+        4'd10: entry = 8'd55;
+        4'd11: entry = 8'd66;
+        4'd12: entry = 8'd78;
+        4'd13: entry = 8'd91;
+        4'd14: entry = 8'd105;
+        default: entry = 8'd120;
       endcase
-      gram_addr = base + {{(GRAM_ADDR_W - LAYER_IDX_W) {1'b0}}, row};
+      entry = entry + {{(GRAM_FULL_ADDR_W - LAYER_IDX_W) {1'b0}}, row};
+      gram_addr = entry[GRAM_ADDR_W-1:0];
     end
   endfunction
 
@@ -187,12 +217,12 @@ module gsic_buf #(
         gsic_ram_sp #(
             .WIDTH (SEG_W),
             .DEPTH (MAX_LAYERS),
-            .ADDR_W(LAYER_IDX_W)
+            .ADDR_W(LAYER_SEL_W)
         ) u_ram (
             .clk    (clk),
             .en     (seg_wr || seg_rd),
             .wr     (seg_wr),
-            .addr   (seg_wr ? h_wr_col : hb_rd_col),
+            .addr   (seg_wr ? h_wr_col[LAYER_SEL_W-1:0] : hb_rd_col[LAYER_SEL_W-1:0]),
             .wr_data(h_wr_data[SEG_W-1:0]),
             .rd_data(bank_rd_data[bank][seg*SEG_W+:SEG_W])
         );
@@ -256,12 +286,12 @@ module gsic_buf #(
       gsic_ram_sp #(
           .WIDTH (COEF_ROW_W),
           .DEPTH (MAX_LAYERS),
-          .ADDR_W(LAYER_IDX_W)
+          .ADDR_W(LAYER_SEL_W)
       ) u_ram (
           .clk    (clk),
           .en     (set_wr || set_rd),
           .wr     (set_wr),
-          .addr   (set_wr ? coef_wr_row : coef_rd_row),
+          .addr   (set_wr ? coef_wr_row[LAYER_SEL_W-1:0] : coef_rd_row[LAYER_SEL_W-1:0]),
           .wr_data(coef_wr_data),
           .rd_data(set_rd_data[set])
       );
@@ -278,36 +308,37 @@ module gsic_buf #(
 
   // Per-stage scalars in flops, set in the top address bit
   reg [LAYER_IDX_W-1:0] stage_layer_reg[0:2*MAX_LAYERS-1];
-  reg [      QAM_W-1:0] stage_qam_reg  [0:2*MAX_LAYERS-1];
-  reg [     SINR_W-1:0] stage_sinr_reg [0:2*MAX_LAYERS-1];
+  reg [QAM_W-1:0] stage_qam_reg[0:2*MAX_LAYERS-1];
+  reg [SINR_W-1:0] stage_sinr_reg[0:2*MAX_LAYERS-1];
   reg [EST_SHIFT_W-1:0] stage_shift_reg[0:2*MAX_LAYERS-1];
-  reg                   stage_zero_reg [0:2*MAX_LAYERS-1];
+  reg stage_zero_reg[0:2*MAX_LAYERS-1];
+
+  wire [LAYER_SEL_W:0] stage_wr_addr = {stage_wr_set, stage_wr_stage[LAYER_SEL_W-1:0]};
 
   always @(posedge clk) begin
     if (stage_wr_en) begin
-      stage_layer_reg[{stage_wr_set, stage_wr_stage}] <= stage_wr_layer;
-      stage_qam_reg[{stage_wr_set, stage_wr_stage}]   <= stage_wr_qam;
-      stage_sinr_reg[{stage_wr_set, stage_wr_stage}]  <= stage_wr_sinr;
-      stage_shift_reg[{stage_wr_set, stage_wr_stage}] <= stage_wr_shift;
-      stage_zero_reg[{stage_wr_set, stage_wr_stage}]  <= stage_wr_zero;
+      stage_layer_reg[stage_wr_addr] <= stage_wr_layer;
+      stage_qam_reg[stage_wr_addr]   <= stage_wr_qam;
+      stage_sinr_reg[stage_wr_addr]  <= stage_wr_sinr;
+      stage_shift_reg[stage_wr_addr] <= stage_wr_shift;
+      stage_zero_reg[stage_wr_addr]  <= stage_wr_zero;
     end
   end
 
   genvar stage;
   generate
     for (stage = 0; stage < MAX_LAYERS; stage = stage + 1) begin : g_stage
-      localparam [LAYER_IDX_W-1:0] INDEX = stage;
+      localparam [LAYER_SEL_W-1:0] INDEX = stage;
 
-      assign stage_rd_layer[stage*LAYER_IDX_W+:LAYER_IDX_W] = stage_layer_reg[{
-        stage_rd_set, INDEX
-      }];
-      assign stage_rd_qam[stage*QAM_W+:QAM_W] = stage_qam_reg[{stage_rd_set, INDEX}];
-      assign stage_rd_sinr[stage*SINR_W+:SINR_W] = stage_sinr_reg[{stage_rd_set, INDEX}];
-      assign stage_rd_shift[stage*EST_SHIFT_W+:EST_SHIFT_W] = stage_shift_reg[{
-        stage_rd_set, INDEX
-      }];
-      assign stage_rd_zero[stage] = stage_zero_reg[{stage_rd_set, INDEX}];
-      assign perm_rd_layer[stage*LAYER_IDX_W+:LAYER_IDX_W] = stage_layer_reg[{perm_rd_set, INDEX}];
+      wire [LAYER_SEL_W:0] stage_addr = {stage_rd_set, INDEX};
+      wire [LAYER_SEL_W:0] perm_addr = {perm_rd_set, INDEX};
+
+      assign stage_rd_layer[stage*LAYER_IDX_W+:LAYER_IDX_W] = stage_layer_reg[stage_addr];
+      assign stage_rd_qam[stage*QAM_W+:QAM_W] = stage_qam_reg[stage_addr];
+      assign stage_rd_sinr[stage*SINR_W+:SINR_W] = stage_sinr_reg[stage_addr];
+      assign stage_rd_shift[stage*EST_SHIFT_W+:EST_SHIFT_W] = stage_shift_reg[stage_addr];
+      assign stage_rd_zero[stage] = stage_zero_reg[stage_addr];
+      assign perm_rd_layer[stage*LAYER_IDX_W+:LAYER_IDX_W] = stage_layer_reg[perm_addr];
     end
   endgenerate
 

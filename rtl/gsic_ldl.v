@@ -73,6 +73,7 @@ module gsic_ldl #(
   localparam LANES = MAX_LAYERS;
   localparam WORD_W = 2 * COEF_W;
   localparam VEC_W = LANES * WORD_W;
+  localparam LANE_SEL_W = $clog2(LANES);
 
   // Sequencer states
   localparam [4:0] ST_IDLE = 5'd0;
@@ -299,8 +300,8 @@ module gsic_ldl #(
         pivot_busy_reg    <= 1'b1;
       end
       if (recip_rsp_valid && pivot_busy_reg) begin
-        pivot_busy_reg                <= 1'b0;
-        pivot_done_reg[pivot_col_reg] <= 1'b1;
+        pivot_busy_reg                                <= 1'b0;
+        pivot_done_reg[pivot_col_reg[LANE_SEL_W-1:0]] <= 1'b1;
       end
     end
   end
@@ -350,13 +351,13 @@ module gsic_ldl #(
     case (state_reg)
       ST_LDL_PROBE: begin
         // bit lengths of conj(A[j][i]) RD[j] below the diagonal
-        seq_want = (pivot_done_reg[col_reg] || (pivot_arrive && (pivot_col_reg == col_reg))) &&
+        seq_want = (pivot_done_reg[col_reg[LANE_SEL_W-1:0]] || (pivot_arrive && (pivot_col_reg == col_reg))) &&
                    (col_reg != last_layer);
         seq_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = col_reg;
         seq_op[ENG_YSEL_LSB+:2] = ENG_Y_MEM;
         seq_op[ENG_YCONJ_BIT] = 1'b1;
         seq_op[ENG_XSEL_LSB+:2] = ENG_X_IMM;
-        seq_op[ENG_IMM_LSB+:WORD_W] = pivot_done_reg[col_reg] ? col_recip_word :
+        seq_op[ENG_IMM_LSB+:WORD_W] = pivot_done_reg[col_reg[LANE_SEL_W-1:0]] ? col_recip_word :
             {{COEF_W{1'b0}}, {(COEF_W - RECIP_OUT_W) {1'b0}}, recip_rsp_data};
         seq_op[ENG_FINAL_LSB+:ENG_FINAL_W] = ENG_FINAL_PROBE;
         seq_op[ENG_WMASK_LSB+:LANES] = lanes_after_col;
@@ -548,7 +549,7 @@ module gsic_ldl #(
         end
       end
       ST_LDL_PROBE: begin
-        if (pivot_done_reg[col_reg] && (col_reg == last_layer)) begin
+        if (pivot_done_reg[col_reg[LANE_SEL_W-1:0]] && (col_reg == last_layer)) begin
           if (layers_reg == 1) begin
             state_next = ST_V;
             col_next   = {LAYER_IDX_W{1'b0}};

@@ -34,6 +34,7 @@ module gsic_ldl_pipe #(
 
   localparam WORD_W = 2 * COEF_W;
   localparam VEC_W = LANES * WORD_W;
+  localparam LANE_SEL_W = $clog2(LANES);
   localparam LAST = 7;
   localparam XL_W = 6;
 
@@ -86,7 +87,7 @@ module gsic_ldl_pipe #(
       if (read_col == write_col) begin
         overlaps = (read_idx == write_idx);
       end else begin
-        overlaps = write_mask[read_idx];
+        overlaps = write_mask[read_idx[LANE_SEL_W-1:0]];
       end
     end
   endfunction

@@ -502,7 +502,7 @@ module gsic_order #(
 
   // Rows and stages at or above L are written as zero while the chain runs
   reg [LAYER_W-1:0] zero_row_reg;
-  wire zero_write = (phase_reg == PH_RUN) && (zero_row_reg < LANES) && !fi_stage_en && !flush && rst_n;
+  wire zero_write = (phase_reg == PH_RUN) && (zero_row_reg < LANES[LAYER_W-1:0]) && !fi_stage_en && !flush && rst_n;
 
   assign coef_wr_en     = (place_out_valid_reg || zero_write) && !flush && rst_n;
   assign coef_wr_set    = inv_set;

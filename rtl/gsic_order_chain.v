@@ -51,6 +51,7 @@ module gsic_order_chain #(
 
   localparam WORD_W = 2 * COEF_W;
   localparam VEC_W = LANES * WORD_W;
+  localparam LANE_SEL_W = $clog2(LANES);
 
   input wire clk;
   input wire rst_n;
@@ -394,7 +395,7 @@ module gsic_order_chain #(
       if (diag_rsp) begin
         diag_seen_reg <= 1'b1;
         cut_reg[ch_stage_reg[LAYER_IDX_W-1:0]*LANES+:LANES] <= cut_now;
-        cut_valid_reg[ch_stage_reg[LAYER_IDX_W-1:0]] <= 1'b1;
+        cut_valid_reg[ch_stage_reg[LANE_SEL_W-1:0]] <= 1'b1;
         if (ch_stage_reg + 1'b1 < layers) begin
           tree_start_reg <= 1'b1;
         end
@@ -438,7 +439,7 @@ module gsic_order_chain #(
             gram_left_reg <= ch_others_reg;
             if (ch_others_reg == {LANES{1'b0}}) begin
               cut_reg[ch_stage_reg[LAYER_IDX_W-1:0]*LANES+:LANES] <= {LANES{1'b0}};
-              cut_valid_reg[ch_stage_reg[LAYER_IDX_W-1:0]] <= 1'b1;
+              cut_valid_reg[ch_stage_reg[LANE_SEL_W-1:0]] <= 1'b1;
               ch_state_reg <= CH_DONE;
             end else begin
               ch_state_reg <= CH_C;

@@ -99,6 +99,7 @@ module gsic_order_filter #(
   output wire stage_wr_zero;
 
   localparam WORD_W = 2 * COEF_W;
+  localparam LANE_SEL_W = $clog2(LANES);
   localparam [MU_W-1:0] MU_ONE = 18'd131072;
   localparam [SINR_W-1:0] SINR_MAX = 16'hFFFF;
   localparam RECIP_W = RECIP_OUT_W + RECIP_EXP_W;
@@ -415,7 +416,7 @@ module gsic_order_filter #(
   wire [SINR_W-1:0] lsinr = zero_reg ? {SINR_W{1'b0}} :
       ((sinr_reg < layer_cap) ? sinr_reg : layer_cap);
   wire [LANES-1:0] stage_cut = cut[fb_stage_reg[LAYER_IDX_W-1:0]*LANES+:LANES];
-  wire finish = (fb_state_reg == FB_FINISH) && cut_valid[fb_stage_reg[LAYER_IDX_W-1:0]] && !flush && rst_n;
+  wire finish = (fb_state_reg == FB_FINISH) && cut_valid[fb_stage_reg[LANE_SEL_W-1:0]] && !flush && rst_n;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -127,6 +127,15 @@ module gsic_rd_ybuf #(
   assign y_data  = re_data[LANE_DATA_W-1:0];
   assign full    = (land_count_reg == LAND_FULL);
 
+  // Lanes above NUM_ANT are dropped in reduced builds
+  generate
+    if (LANE_DATA_W < RE_DATA_W) begin : g_unused_lanes
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_lanes = |re_data[RE_DATA_W-1:LANE_DATA_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   // Beats leaving the registers this cycle
   reg [OUT_COUNT_W-1:0] out_take;
 

@@ -54,6 +54,14 @@ module gsic_sic #(
   localparam CPX_EST_W = 2 * EST_W;
   localparam [SLOT_W-1:0] LAST_SLOT = {SLOT_W{1'b1}};
 
+  // The column select and the filter sum work on groups of four lanes, and
+  // the reorder addresses take the layer as a whole number of bits
+  generate
+    if ((MAX_LAYERS != 4) && (MAX_LAYERS != 8) && (MAX_LAYERS != 16)) begin : g_bad_max_layers
+      gsic_error_max_layers_must_be_4_8_or_16 u_stop ();
+    end
+  endgenerate
+
   input wire clk;
   input wire rst_n;
   input wire flush;

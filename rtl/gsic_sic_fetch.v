@@ -52,6 +52,7 @@ module gsic_sic_fetch #(
   localparam ENTRIES = 2;
   // The column select works in groups of four lanes
   localparam SEL_GROUPS = MAX_LAYERS / 4;
+  localparam SEL_GROUP_W = (SEL_GROUPS > 1) ? $clog2(SEL_GROUPS) : 1;
   // The launch may go ahead while the rows of the Gram column are still being
   // read, as long as the last one lands before the loop's cancel stage needs it
   localparam [LAYER_W-1:0] LAUNCH_ROWS_LEFT = 5'd6;
@@ -144,7 +145,7 @@ module gsic_sic_fetch #(
   reg sel_idx_reg;
   reg sel_first_reg;
   reg [LAYER_IDX_W-1:0] sel_row_reg;
-  reg [LAYER_IDX_W-3:0] sel_group_reg;
+  reg [SEL_GROUP_W-1:0] sel_group_reg;
   reg [CPX_COEF_W-1:0] sel_part_reg[0:SEL_GROUPS-1];
 
   reg release_reg;
@@ -389,7 +390,7 @@ module gsic_sic_fetch #(
     sel_idx_reg   <= rd_idx_reg;
     sel_first_reg <= rd_first_reg;
     sel_row_reg   <= rd_row_reg;
-    sel_group_reg <= rd_stage_reg[LAYER_IDX_W-1:2];
+    sel_group_reg <= rd_stage_reg[2+:SEL_GROUP_W];
   end
 
   // Filter row: keep positions stage..L-1 in SIC and 0..L-1 in MMSE

@@ -119,6 +119,15 @@ module gsic_sic_reorder #(
 
   assign half_busy = busy_reg;
 
+  // Layer bits above the layer count stay unused in reduced builds
+  generate
+    if (LAYER_SEL_W < LAYER_IDX_W) begin : g_unused_layer
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_layer = |{bank_wr_layer[LAYER_IDX_W-1:LAYER_SEL_W], est_wr_layer[LAYER_IDX_W-1:LAYER_SEL_W]};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       busy_reg      <= {HALVES{1'b0}};

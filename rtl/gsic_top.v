@@ -79,6 +79,18 @@ module gsic_top #(
   localparam COEF_ROW_W = MAX_LAYERS * 2 * COEF_W;
   localparam Z_VEC_W = MAX_LAYERS * 2 * Z_W;
 
+  // Legal builds. An illegal set instantiates a module that does not exist,
+  // because Verilator, slang and Yosys all stop on that, and a Verilog-2005
+  // file has no elaboration-time $error.
+  generate
+    if ((NUM_ANT != 16) && (NUM_ANT != 32) && (NUM_ANT != 64)) begin : g_bad_num_ant
+      gsic_error_num_ant_must_be_16_32_or_64 u_stop ();
+    end
+    if ((MAX_LAYERS != 4) && (MAX_LAYERS != 8) && (MAX_LAYERS != 16)) begin : g_bad_max_layers
+      gsic_error_max_layers_must_be_4_8_or_16 u_stop ();
+    end
+  endgenerate
+
   // Current job configuration, stable from job_start to job_done
   wire                              job_start;
   wire                              flush;

@@ -1,5 +1,5 @@
-# Read the whole design and stop on latches, loops and bad drivers.
-read_slang -f rtl/gsic.f --top gsic_top
+# Checks after the design has been read (the Makefile's elab target reads it
+# at each size): stop on latches, loops and bad drivers.
 hierarchy -check -top gsic_top
 proc
 opt_clean

@@ -4,7 +4,8 @@
 Each case draws a channel, forms G', sigma2' with the reference model
 (gram_and_z, normalize) and runs its inverse and ordering steps
 (ldl_inverse, order_stages, place) to get P, the layer exponents, P after
-every downdate, the stage scalars and the coefficient set. Usage: gen.py BUILD_DIR
+every downdate, the stage scalars and the coefficient set. dv/units/engine_l4
+calls main() with a smaller MAX_LAYERS. Usage: gen.py BUILD_DIR
 """
 
 import os
@@ -51,21 +52,23 @@ def build_case(name, h, sigma2, op, qam):
             "peak": trace["P_acc_peak_bits"]}
 
 
-def cases(rng):
+def cases(rng, max_layers):
     out = []
+    top = max_layers
+    rated = [layers for layers in (4, 8, 16) if layers <= top]
     # corner cases of the requirements and the design review
-    for layers, sig in ((2, 1), (2, 4096), (4, 1), (16, 1), (16, 1 << 20)):
+    for layers, sig in dict.fromkeys(((2, 1), (2, 4096), (4, 1), (top, 1), (top, 1 << 20))):
         h = channel(rng, 64, layers, 1.0)
         h[:, 1, :] = h[:, 0, :]
         out.append(build_case(f"identical_L{layers}_s{sig}", h, sig, "SIC", random_qam(rng, layers)))
-    for layers in (1, 16):
+    for layers in (1, top):
         h = np.zeros((64, layers, 2), dtype=np.int64)
         out.append(build_case(f"all_zero_L{layers}", h, 1 << 20, "SIC", random_qam(rng, layers)))
-    for layers, sig in ((4, 1 << 20), (16, 1 << 10), (16, 1)):
+    for layers, sig in ((4, 1 << 20), (top, 1 << 10), (top, 1)):
         h = channel(rng, 64, layers, 1.0)
         h[:, layers // 2, :] = 0
         out.append(build_case(f"zero_column_L{layers}_s{sig}", h, sig, "SIC", random_qam(rng, layers)))
-    for layers in (4, 8, 16):
+    for layers in rated:
         h = np.zeros((64, layers, 2), dtype=np.int64)
         for layer in range(layers):
             h[4 * layer, layer, 0] = 16384
@@ -74,7 +77,7 @@ def cases(rng):
     for op in ("SIC", "MMSE"):
         out.append(build_case(f"single_layer_{op}", channel(rng, 32, 1, 1.0), 1 << 16, op, [3]))
     # rated layer counts for the cycle budget, every modulation on each
-    for layers in (4, 8, 16):
+    for layers in rated:
         for op in ("SIC", "MMSE"):
             for qam_code in range(4):
                 h = channel(rng, 64, layers, 1.0)
@@ -82,7 +85,7 @@ def cases(rng):
                 out.append(build_case(f"rated_L{layers}_{op}_q{qam_code}", h, sig, op, [qam_code] * layers))
     # random sizes, antenna counts, modulations and noise levels
     for index in range(120):
-        layers = int(rng.integers(1, 17))
+        layers = int(rng.integers(1, top + 1))
         ant = int(rng.choice([16, 32, 64]))
         layers = min(layers, ant)
         scale = float(rng.choice([0.05, 0.3, 1.0, 1.5]))
@@ -129,18 +132,19 @@ def write(path, all_cases):
             f.write("end\n")
 
 
-def main():
+def main(max_layers=16):
     if len(sys.argv) != 2:
         print("usage: gen.py BUILD_DIR", file=sys.stderr)
         sys.exit(2)
     os.makedirs(sys.argv[1], exist_ok=True)
     rng = np.random.default_rng(SEED)
-    all_cases = cases(rng)
+    all_cases = cases(rng, max_layers)
     write(os.path.join(sys.argv[1], "engine_cases.txt"), all_cases)
     write(os.path.join(sys.argv[1], "engine_budget.txt"),
           [case for case in all_cases if case["name"].startswith("rated_")])
     peak = max(case["peak"] for case in all_cases)
-    print(f"gen.py: {len(all_cases)} engine cases, widest P accumulation {peak} bits")
+    print(f"gen.py: {len(all_cases)} engine cases up to {max_layers} layers, "
+          f"widest P accumulation {peak} bits")
 
 
 if __name__ == "__main__":

@@ -3,13 +3,15 @@
 // random stalls on the command port and a third reciprocal user.
 `timescale 1ns / 1ps
 
-module tb_engine;
+module tb_engine #(
+    parameter MAX_LAYERS = 16,
+    parameter string NAME = "tb_engine"
+);
 
   /* verilator lint_off UNUSEDPARAM */
   `include "gsic_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam MAX_LAYERS = 16;
   localparam WORD_W = 2 * COEF_W;
   localparam USERS = 3;
   localparam CASE_WATCHDOG = 20000;
@@ -608,7 +610,7 @@ module tb_engine;
       waited++;
       if (waited > CASE_WATCHDOG) begin
         fail("watchdog: no inv_done");
-        $display("FAIL tb_engine: watchdog in case %s", case_name);
+        $display("FAIL %s: watchdog in case %s", NAME, case_name);
         $fatal(1);
       end
     end
@@ -632,7 +634,7 @@ module tb_engine;
     if (!$value$plusargs("cases=%s", vectors)) vectors = {build, "/engine_cases.txt"};
     fd = $fopen(vectors, "r");
     if (fd == 0) begin
-      $display("FAIL tb_engine: cannot open %s", vectors);
+      $display("FAIL %s: cannot open %s", NAME, vectors);
       $fatal(1);
     end
     void'($fscanf(fd, " cases %d", case_total));
@@ -667,7 +669,7 @@ module tb_engine;
     repeat (30) @(posedge clk);
     fd = $fopen({build, "/engine_budget.txt"}, "r");
     if (fd == 0) begin
-      $display("FAIL tb_engine: cannot open %s/engine_budget.txt", build);
+      $display("FAIL %s: cannot open %s/engine_budget.txt", NAME, build);
       $fatal(1);
     end
     void'($fscanf(fd, " cases %d", case_total));
@@ -687,10 +689,10 @@ module tb_engine;
       end
     end
     if (errors == 0) begin
-      $display("PASS tb_engine");
+      $display("PASS %s", NAME);
       $finish;
     end else begin
-      $display("FAIL tb_engine: %0d errors", errors);
+      $display("FAIL %s: %0d errors", NAME, errors);
       $fatal(1);
     end
   end

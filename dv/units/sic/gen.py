@@ -6,6 +6,7 @@ PRB, the coefficient set and stage scalars as gsic_order leaves them, the
 permuted z of each RE as the array writes it, and the expected estimate
 stream in RE then layer order. Words the unit must not use (rows and
 stages past L, z and S positions past L) are filled with random bits.
+dv/units/sic_l4 calls main() with a smaller MAX_LAYERS and its own job list.
 """
 
 import math
@@ -21,7 +22,6 @@ from gsic_model import numerics  # noqa: E402
 from gsic_model.cases import (SIGMA2_ONE, Y_POWER, Job, make_channel,  # noqa: E402
                               modulate, quantize)
 
-MAX_LAYERS = 16
 RE_PER_PRB = 12
 WORD_BITS = 18
 WORD_MASK = (1 << WORD_BITS) - 1
@@ -54,6 +54,32 @@ JOBS = [
     ("SIC", 4, "mix", 12, 2, "synthetic", None, "fast"),
     ("SIC", 11, "mix", 1, 2, "synthetic", None, "stall"),
 ]
+
+# The same kinds of job for the reduced build, at 1 to 4 layers
+JOBS_L4 = [
+    ("SIC", 4, [0, 1, 2, 3], 12, 3, "rayleigh", 22.0, "stall"),
+    ("MMSE", 4, [3, 2, 1, 0], 1, 3, "rayleigh", 22.0, "stall"),
+    ("SIC", 4, "mix", 2, 2, "rayleigh", 20.0, "stall"),
+    ("SIC", 1, [3], 14, 2, "rayleigh", 30.0, "stall"),
+    ("MMSE", 1, [0], 1, 2, "rayleigh", 5.0, "stall"),
+    ("SIC", 4, [2] * 4, 2, 2, "order_change", 18.0, "stall"),
+    ("SIC", 2, [1, 1], 1, 1, "identical", None, "stall"),
+    ("SIC", 4, "mix", 1, 1, "zero_user", None, "stall"),
+    ("SIC", 3, [0, 3, 1], 2, 2, "rayleigh", 6.0, "stall"),
+    ("MMSE", 3, "mix", 2, 1, "rayleigh", 15.0, "stall"),
+    ("SIC", 4, "mix", 1, 1, "zero", None, "stall"),
+    ("SIC", 4, [0, 1, 2, 3], 12, 2, "rayleigh", 22.0, "fast"),
+    ("MMSE", 4, "mix", 4, 2, "rayleigh", 20.0, "fast"),
+    ("SIC", 2, "mix", 4, 2, "rayleigh", 20.0, "fast"),
+    ("SIC", 1, [2], 12, 2, "rayleigh", 25.0, "fast"),
+    ("SIC", 3, "mix", 12, 2, "rayleigh", 20.0, "flush"),
+    ("SIC", 4, "mix", 2, 2, "synthetic", None, "stall"),
+    ("MMSE", 3, "mix", 2, 2, "synthetic", None, "stall"),
+    ("SIC", 4, "mix", 12, 2, "synthetic", None, "fast"),
+    ("SIC", 2, "mix", 1, 2, "synthetic", None, "stall"),
+]
+
+JOBS_BY_MAX_LAYERS = {16: JOBS, 4: JOBS_L4}
 
 
 def word(re, im):
@@ -109,13 +135,13 @@ def make_prb(rng, op, layers, qam, nsym, channel, snr_db):
     return n_re, tr
 
 
-def main():
+def main(max_layers=16):
     out_dir = sys.argv[1] if len(sys.argv) > 1 else "."
     os.makedirs(out_dir, exist_ok=True)
     rng = np.random.default_rng(20251)
     lines = []
     totals = {"jobs": 0, "prbs": 0, "res": 0, "estimates": 0, "zero_stages": 0}
-    for op, layers, qam, nsym, prbs, channel, snr_db, mode in JOBS:
+    for op, layers, qam, nsym, prbs, channel, snr_db, mode in JOBS_BY_MAX_LAYERS[max_layers]:
         if qam == "mix":
             qam = [int(q) for q in rng.integers(0, 4, layers)]
         lines.append(f"JOB {OP_CODE[op]} {layers} {prbs} {mode}")
@@ -126,15 +152,15 @@ def main():
             sc = tr["scalars"]
             perm = [int(v) for v in sc["layer"]]
             lines.append(f"PRB {n_re}")
-            for row in range(MAX_LAYERS):
+            for row in range(max_layers):
                 words = []
-                for pos in range(MAX_LAYERS):
+                for pos in range(max_layers):
                     if row < layers and pos < layers:
                         words.append(word(s[row, pos, 0], s[row, pos, 1]))
                     else:
                         words.append(int(rng.integers(0, 1 << 36)))
                 lines.append("ROW " + " ".join(f"{w:09x}" for w in words))
-            for stage in range(MAX_LAYERS):
+            for stage in range(max_layers):
                 if stage < layers:
                     fields = (perm[stage], int(sc["qam"][stage]), int(sc["sinr"][stage]),
                               int(sc["zero"][stage]), int(sc["est_shift"][stage]))
@@ -145,7 +171,7 @@ def main():
             z = tr["z"]
             for re_index in range(n_re):
                 words = []
-                for pos in range(MAX_LAYERS):
+                for pos in range(max_layers):
                     if pos < layers:
                         layer = perm[pos]
                         words.append(word(z[re_index, layer, 0], z[re_index, layer, 1]))

@@ -1,8 +1,10 @@
 // Unit test of gsic_sic against the model's vectors (gen.py).
 
-module tb_sic;
+module tb_sic #(
+    parameter MAX_LAYERS = 16,
+    parameter string NAME = "tb_sic"
+);
 
-  localparam MAX_LAYERS = 16;
   localparam SLOTS = 16;
   localparam WORD_W = 36;
   localparam VEC_W = MAX_LAYERS * WORD_W;
@@ -464,11 +466,11 @@ module tb_sic;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > CYCLE_LIMIT) begin
-      $display("FAIL tb_sic: cycle limit reached at %0d", cycle);
+      $display("FAIL %s: cycle limit reached at %0d", NAME, cycle);
       $fatal(1);
     end
     if (cur_job >= 0 && cycle - last_progress > STALL_LIMIT) begin
-      $display("FAIL tb_sic: no estimate for %0d cycles (job %0d, %0d of %0d)", STALL_LIMIT,
+      $display("FAIL %s: no estimate for %0d cycles (job %0d, %0d of %0d)", NAME, STALL_LIMIT,
                cur_job, out_idx, job_est_end[cur_job]);
       $fatal(1);
     end
@@ -516,7 +518,7 @@ module tb_sic;
     reset_model();
     load_vectors({build_dir, "/sic_vectors.txt"});
     if (errors != 0) begin
-      $display("FAIL tb_sic: %s", fail_reason);
+      $display("FAIL %s: %s", NAME, fail_reason);
       $fatal(1);
     end
     repeat (5) @(negedge clk);
@@ -586,11 +588,11 @@ module tb_sic;
     if (fast_bad != 0)
       fail("a group in a fast job did not start 16 x layers cycles after the one before");
     if (errors == 0 && out_idx == exp_re.size()) begin
-      $display("PASS tb_sic");
+      $display("PASS %s", NAME);
       $finish;
     end else begin
       if (errors == 0) fail_reason = "not every estimate was seen";
-      $display("FAIL tb_sic: %s", fail_reason);
+      $display("FAIL %s: %s", NAME, fail_reason);
       $fatal(1);
     end
   end
