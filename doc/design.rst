@@ -238,9 +238,12 @@ The inverse engine turns the Gram matrix of a PRB into its coefficient
 set. It consists of three units. gsic_ldl owns 16 complex MAC lanes (three
 real multipliers each) and a 16 x 16 working matrix, and it runs the
 factorization and the inversion on its own. Its lane pipeline, matrix and
-registers sit in gsic_ldl_pipe, gsic_ldl_lane and gsic_ldl_mem. gsic_order then drives the
-same lanes through a command port for the ordering, the downdates and the
-placement. gsic_recip is the shared reciprocal. Every step is a row
+registers sit in gsic_ldl_pipe, gsic_ldl_lane and gsic_ldl_mem, and
+gsic_ldl_seq holds the step sequence of one inverse with the pivot
+reciprocals. gsic_ldl itself keeps the Gram loader, the command port and
+the choice of the operation issued each cycle (the loader first, then the
+client, then the sequence). gsic_order then drives the same lanes through
+the command port for the ordering, the downdates and the placement. gsic_recip is the shared reciprocal. Every step is a row
 operation: one scalar (or one value per lane) times one row of 16
 entries, rounded, added to a destination row or to the lane accumulators,
 saturated and written back. The numerics specification fixes every product,

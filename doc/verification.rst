@@ -848,7 +848,7 @@ branch points.
    * - RTL file
      - Line points
      - Branch points
-   * - gsic_ldl.v
+   * - gsic_ldl.v, measured before gsic_ldl_seq.v was split from it
      - 54 of 54
      - 117 of 122 (95.9%)
    * - gsic_order_chain.v
@@ -871,21 +871,21 @@ known to be unreachable.
 
    * - Missed point
      - Why, and the stimulus that would reach it
-   * - gsic_ldl.v lines 569, 589, 630 and 641 (else)
+   * - gsic_ldl_seq.v lines 446, 466, 507 and 518 (else)
      - The sequencer never stalls in the one-cycle states ST_LDL_HV,
        ST_W_SV, ST_T_ACC and ST_Q_SV. flush holds issue_fire low, so a
        queue reset that starts in one of those cycles reaches each of
        them. An engine unit test that sweeps the flush cycle over one
        inversion would.
-   * - gsic_ldl.v line 675 (else)
+   * - gsic_ldl_seq.v line 552 (else)
      - gsic_order always waits for the engine when it becomes ready. A
        flush in that cycle lowers cmd_ready and reaches it, as above.
-   * - gsic_order_chain.v line 430 (cond_then)
+   * - gsic_order_chain.v line 431 (cond_then)
      - No selected P diagonal is negative. A downdate whose rounding takes
        a small diagonal below zero would reach it. ident_l3_recip_sat
        saturates the reciprocal of E through a diagonal that rounds to
        zero, not below it.
-   * - gsic_order_filter.v line 522 (if)
+   * - gsic_order_filter.v line 523 (if)
      - No est_shift above 63 is clamped. A layer with a channel of a few
        LSB beside full-scale layers would need it.
 

@@ -11,6 +11,7 @@ rtl/gsic_ldl.v
 rtl/gsic_ldl_lane.v
 rtl/gsic_ldl_mem.v
 rtl/gsic_ldl_pipe.v
+rtl/gsic_ldl_seq.v
 rtl/gsic_llr.v
 rtl/gsic_llr_bit.v
 rtl/gsic_order.v

@@ -186,7 +186,7 @@ bind gsic_ldl gsic_ldl_checker #(
     .rst_n          (rst_n),
     .flush          (flush),
     .inv_start      (inv_start),
-    .state          (state_reg),
+    .state          (u_seq.state_reg),
     .cmd_valid      (cmd_valid),
     .cmd_ready      (cmd_ready),
     .cmd            (cmd),

@@ -5,6 +5,7 @@ rtl/gsic_recip.v
 rtl/gsic_ldl_mem.v
 rtl/gsic_ldl_lane.v
 rtl/gsic_ldl_pipe.v
+rtl/gsic_ldl_seq.v
 rtl/gsic_ldl.v
 rtl/gsic_order_tree.v
 rtl/gsic_order_csd.v

@@ -272,7 +272,7 @@ module tb_engine #(
   always @(posedge clk) begin
     if (case_active && u_ldl.u_pipe.mem_wr_en) begin
       automatic int row = op7[ENG_DEST_IDX_LSB+:LAYER_IDX_W];
-      if ((op7[ENG_FINAL_LSB+:ENG_FINAL_W] == ENG_FINAL_GUARD) || (u_ldl.state_reg == ST_MIRROR)) begin
+      if ((op7[ENG_FINAL_LSB+:ENG_FINAL_W] == ENG_FINAL_GUARD) || (u_ldl.u_seq.state_reg == ST_MIRROR)) begin
         automatic bit mirror = (op7[ENG_FINAL_LSB+:ENG_FINAL_W] != ENG_FINAL_GUARD);
         if (!mirror) q_rows_seen++;
         for (int b = mirror ? 0 : row; b < (mirror ? row : L); b++) begin
@@ -299,7 +299,7 @@ module tb_engine #(
           end
         end
       end
-      if ((u_ldl.state_reg == ST_OWNED) && (op7[ENG_MODE_LSB+:ENG_MODE_W] == ENG_MODE_SUB_MEM)) begin
+      if ((u_ldl.u_seq.state_reg == ST_OWNED) && (op7[ENG_MODE_LSB+:ENG_MODE_W] == ENG_MODE_SUB_MEM)) begin
         automatic int k = op7[ENG_INS_LANE_LSB+:LAYER_IDX_W];
         automatic int t = stage_of_layer[k];
         downdate_rows_seen++;
@@ -332,7 +332,7 @@ module tb_engine #(
         if (!after_valid[t][row][row]) fail($sformatf("downdate of row %0d at stage %0d", row, t));
       end
     end
-    if (case_active && (u_ldl.state_reg == ST_READY) && (u_ldl.state_next == ST_OWNED)) begin
+    if (case_active && (u_ldl.u_seq.state_reg == ST_READY) && (u_ldl.u_seq.state_next == ST_OWNED)) begin
       for (int a = 0; a < L; a++) begin
         checks++;
         if (int'(signed'(u_ldl.u_pipe.pexp_reg[a*ENG_PEXP_W+:ENG_PEXP_W])) != pexp_expected[a]) begin

@@ -1,0 +1,614 @@
+// Step sequence of one inverse: the LDL^H factorization, the inversion of L,
+// the scaled rows, the diagonal pass and the accumulation of P with its
+// mirror. Each state offers one lane operation at a time to gsic_ldl, which
+// issues it when neither the loader nor the client has the pipeline. The
+// reciprocal of each pivot is requested here as soon as the update that writes
+// the pivot has issued.
+module gsic_ldl_seq #(
+    parameter LANES = 16
+) (
+    clk,
+    rst_n,
+    flush,
+    inv_start,
+    cfg_layers,
+    gram_sigma2,
+    last_layer,
+    sigma2,
+    idle,
+    ready,
+    owned,
+    loaded,
+    load_first,
+    seq_fire,
+    seq_want,
+    seq_op,
+    accept_client,
+    client_release,
+    recip_req_valid,
+    recip_req_ready,
+    recip_req_data,
+    recip_rsp_valid,
+    recip_rsp_data,
+    recip_rsp_exp,
+    pivot_wait,
+    pivot_now,
+    pivot_now_diag,
+    pivot_col,
+    pivot_exp,
+    dg_vec,
+    pexp_vec,
+    xl_vec,
+    wexp_vec
+);
+
+  // Each unit uses only part of the shared header
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gsic_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WORD_W = 2 * COEF_W;
+  localparam LANE_SEL_W = $clog2(LANES);
+
+  // Column exponents of L
+  localparam XL_W = 6;
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+
+  input wire inv_start;
+  input wire [LAYER_W-1:0] cfg_layers;
+  input wire [GRAM_W-1:0] gram_sigma2;
+  output wire [LAYER_IDX_W-1:0] last_layer;
+  output wire [GRAM_W-1:0] sigma2;
+  output wire idle;
+  output wire ready;
+  output wire owned;
+
+  // Loader progress and the issue slot
+  input wire [LAYER_W-1:0] loaded;
+  input wire load_first;
+  input wire seq_fire;
+  output reg seq_want;
+  output reg [ENG_CMD_W-1:0] seq_op;
+  input wire accept_client;
+  input wire client_release;
+
+  // Reciprocal of the pivots
+  output wire recip_req_valid;
+  input wire recip_req_ready;
+  output wire [RECIP_IN_W-1:0] recip_req_data;
+  input wire recip_rsp_valid;
+  input wire [RECIP_OUT_W-1:0] recip_rsp_data;
+  input wire [RECIP_EXP_W-1:0] recip_rsp_exp;
+
+  // Lane pipeline
+  input wire pivot_wait;
+  input wire pivot_now;
+  input wire [COEF_W-1:0] pivot_now_diag;
+  output wire [LAYER_IDX_W-1:0] pivot_col;
+  output wire [LANES*RECIP_EXP_W-1:0] pivot_exp;
+  input wire [LANES*COEF_W-1:0] dg_vec;
+  input wire [LANES*ENG_PEXP_W-1:0] pexp_vec;
+  input wire [LANES*XL_W-1:0] xl_vec;
+  input wire [LANES*WEXP_W-1:0] wexp_vec;
+
+  // Sequencer states
+  localparam [4:0] ST_IDLE = 5'd0;
+  localparam [4:0] ST_LDL_PROBE = 5'd2;
+  localparam [4:0] ST_LDL_LM = 5'd4;
+  localparam [4:0] ST_LDL_HV = 5'd5;
+  localparam [4:0] ST_LDL_UPD = 5'd6;
+  localparam [4:0] ST_W_SV = 5'd7;
+  localparam [4:0] ST_W_MAC = 5'd8;
+  localparam [4:0] ST_W_DRAIN = 5'd9;
+  localparam [4:0] ST_V = 5'd10;
+  localparam [4:0] ST_T_HV = 5'd11;
+  localparam [4:0] ST_T_ACC = 5'd12;
+  localparam [4:0] ST_Q_SV = 5'd13;
+  localparam [4:0] ST_Q_ACC = 5'd14;
+  localparam [4:0] ST_MIRROR = 5'd15;
+  localparam [4:0] ST_READY = 5'd16;
+  localparam [4:0] ST_OWNED = 5'd17;
+
+  // Lanes below a bound
+  function [LANES-1:0] lanes_below;
+    input [LAYER_W-1:0] bound;
+    integer lane;
+    begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        lanes_below[lane] = (lane < bound);
+      end
+    end
+  endfunction
+
+  // State and counters
+  reg [4:0] state_reg;
+  reg [4:0] state_next;
+  reg [LAYER_W-1:0] layers_reg;
+  reg [GRAM_W-1:0] sigma2_reg;
+  reg [LAYER_IDX_W-1:0] col_reg;
+  reg [LAYER_IDX_W-1:0] col_next;
+  reg [LAYER_IDX_W-1:0] row_reg;
+  reg [LAYER_IDX_W-1:0] row_next;
+  reg [LAYER_IDX_W-1:0] term_reg;
+  reg [LAYER_IDX_W-1:0] term_next;
+  wire [LANES-1:0] layer_mask = lanes_below(layers_reg);
+
+  // Per-layer pivot reciprocals
+  reg [LANES*RECIP_OUT_W-1:0] pivot_mant_reg;
+  reg [LANES*RECIP_EXP_W-1:0] pivot_exp_reg;
+  reg [LANES-1:0] pivot_done_reg;
+
+  reg [LAYER_IDX_W-1:0] pivot_col_reg;
+
+  assign last_layer = layers_reg[LAYER_IDX_W-1:0] - 1'b1;
+  assign sigma2 = sigma2_reg;
+  assign idle = (state_reg == ST_IDLE);
+  assign ready = (state_reg == ST_READY);
+  assign owned = (state_reg == ST_OWNED);
+  assign pivot_col = pivot_col_reg;
+  assign pivot_exp = pivot_exp_reg;
+
+  // Pivot unit
+  reg pivot_pending_reg;
+  reg pivot_busy_reg;
+  reg pivot_set;
+  reg [LAYER_IDX_W-1:0] pivot_set_col;
+  // The pivot row's own write is taken from S7 as it happens
+  wire signed [COEF_W-1:0] pivot_diag = pivot_now ?
+      pivot_now_diag : dg_vec[pivot_col_reg*COEF_W+:COEF_W];
+  wire pivot_clamp = (pivot_diag <= $signed({1'b0, sigma2_reg[GRAM_W-2:0]}));
+
+  assign recip_req_valid = pivot_pending_reg && !pivot_wait && !flush && rst_n;
+  assign recip_req_data  = pivot_clamp ? sigma2_reg : pivot_diag;
+  wire pivot_arrive = recip_rsp_valid && pivot_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || (state_reg == ST_IDLE)) begin
+      pivot_pending_reg <= 1'b0;
+      pivot_busy_reg    <= 1'b0;
+      pivot_done_reg    <= {LANES{1'b0}};
+    end else begin
+      if (pivot_set) begin
+        pivot_pending_reg <= 1'b1;
+        pivot_col_reg     <= pivot_set_col;
+      end else if (recip_req_valid && recip_req_ready) begin
+        pivot_pending_reg <= 1'b0;
+        pivot_busy_reg    <= 1'b1;
+      end
+      if (recip_rsp_valid && pivot_busy_reg) begin
+        pivot_busy_reg                                <= 1'b0;
+        pivot_done_reg[pivot_col_reg[LANE_SEL_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (recip_rsp_valid && pivot_busy_reg) begin
+      pivot_mant_reg[pivot_col_reg*RECIP_OUT_W+:RECIP_OUT_W] <= recip_rsp_data;
+      pivot_exp_reg[pivot_col_reg*RECIP_EXP_W+:RECIP_EXP_W]  <= recip_rsp_exp;
+    end
+  end
+
+  // Sequencer operations
+  wire [RECIP_OUT_W-1:0] col_mant = pivot_mant_reg[col_reg*RECIP_OUT_W+:RECIP_OUT_W];
+  wire [RECIP_EXP_W-1:0] col_exp = pivot_exp_reg[col_reg*RECIP_EXP_W+:RECIP_EXP_W];
+  wire [RECIP_EXP_W-1:0] term_exp = pivot_exp_reg[term_reg*RECIP_EXP_W+:RECIP_EXP_W];
+  wire [XL_W-1:0] col_xl = xl_vec[col_reg*XL_W+:XL_W];
+  wire [XL_W-1:0] term_xl = xl_vec[term_reg*XL_W+:XL_W];
+  wire [WEXP_W-1:0] col_wexp = wexp_vec[col_reg*WEXP_W+:WEXP_W];
+  wire [WEXP_W-1:0] term_wexp = wexp_vec[term_reg*WEXP_W+:WEXP_W];
+  wire [WEXP_W-1:0] row_wexp = wexp_vec[row_reg*WEXP_W+:WEXP_W];
+  wire [ENG_PEXP_W-1:0] row_pexp = pexp_vec[row_reg*ENG_PEXP_W+:ENG_PEXP_W];
+  wire [WORD_W-1:0] col_recip_word = {{COEF_W{1'b0}}, {(COEF_W - RECIP_OUT_W) {1'b0}}, col_mant};
+  wire [ENG_SHIFT_W-1:0] col_pivot_shift = {{(ENG_SHIFT_W - RECIP_EXP_W) {1'b0}}, col_exp} -
+      {{(ENG_SHIFT_W - WEXP_W - 1) {1'b0}}, col_wexp, 1'b0};
+  wire [ENG_SHIFT_W-1:0] term_pivot_shift = {{(ENG_SHIFT_W - RECIP_EXP_W) {1'b0}}, term_exp} -
+      {{(ENG_SHIFT_W - WEXP_W - 1) {1'b0}}, term_wexp, 1'b0};
+  wire [ENG_SHIFT_W-1:0] q_shift = term_pivot_shift +
+      {{(ENG_SHIFT_W - ENG_PEXP_W) {row_pexp[ENG_PEXP_W-1]}}, row_pexp} - 7'd7;
+  wire [ENG_SHIFT_W-1:0] w_term_shift = {{(ENG_SHIFT_W - XL_W) {1'b0}}, term_xl} -
+      {{(ENG_SHIFT_W - WEXP_W) {1'b0}}, term_wexp} - 7'd4;
+  wire [LANES-1:0] lanes_to_row = lanes_below({1'b0, row_reg});
+  wire [LANES-1:0] lanes_through_col = lanes_below({1'b0, col_reg} + 1'b1);
+  wire [LANES-1:0] lanes_from_row = layer_mask & ~lanes_to_row;
+  wire [LANES-1:0] lanes_after_col = layer_mask & ~lanes_through_col;
+
+  // Pending write of a finished W row, issued once its maximum is known
+  reg ww_pending_reg;
+  reg [2:0] ww_wait_reg;
+  reg [LAYER_IDX_W-1:0] ww_row_reg;
+  wire ww_due = ww_pending_reg && (ww_wait_reg == 3'd0);
+  reg [1:0] gap_reg;
+
+  always @* begin
+    seq_op = {ENG_CMD_W{1'b0}};
+    seq_want = 1'b0;
+    seq_op[ENG_OP_LSB+:ENG_OP_W] = ENG_OP_LANE;
+    case (state_reg)
+      ST_LDL_PROBE: begin
+        // bit lengths of conj(A[j][i]) RD[j] below the diagonal
+        seq_want = (pivot_done_reg[col_reg[LANE_SEL_W-1:0]] || (pivot_arrive && (pivot_col_reg == col_reg))) &&
+                   (col_reg != last_layer);
+        seq_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = col_reg;
+        seq_op[ENG_YSEL_LSB+:2] = ENG_Y_MEM;
+        seq_op[ENG_YCONJ_BIT] = 1'b1;
+        seq_op[ENG_XSEL_LSB+:2] = ENG_X_IMM;
+        seq_op[ENG_IMM_LSB+:WORD_W] = pivot_done_reg[col_reg[LANE_SEL_W-1:0]] ? col_recip_word :
+            {{COEF_W{1'b0}}, {(COEF_W - RECIP_OUT_W) {1'b0}}, recip_rsp_data};
+        seq_op[ENG_FINAL_LSB+:ENG_FINAL_W] = ENG_FINAL_PROBE;
+        seq_op[ENG_WMASK_LSB+:LANES] = lanes_after_col;
+      end
+      ST_LDL_LM: begin
+        // column j of L from row j, conj(A[j][i]) RD[j] normalized
+        seq_want = (gap_reg == 2'd0);
+        seq_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = col_reg;
+        seq_op[ENG_YSEL_LSB+:2] = ENG_Y_MEM;
+        seq_op[ENG_YCONJ_BIT] = 1'b1;
+        seq_op[ENG_XSEL_LSB+:2] = ENG_X_IMM;
+        seq_op[ENG_IMM_LSB+:WORD_W] = col_recip_word;
+        seq_op[ENG_SHLANE_LSB+:2] = ENG_SH_DYN;
+        seq_op[ENG_DEST_LSB+:2] = ENG_DEST_SV;
+        seq_op[ENG_WMASK_LSB+:LANES] = {LANES{1'b1}};
+      end
+      ST_LDL_HV: begin
+        seq_want = 1'b1;
+        seq_op[ENG_OP_LSB+:ENG_OP_W] = ENG_OP_LOAD;
+        seq_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = col_reg;
+      end
+      ST_LDL_UPD: begin
+        // A[i][c] -= Lm[i][j] A[j][c] for c >= i, and Lm[i][j] kept in lane j
+        seq_want = 1'b1;
+        seq_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = row_reg;
+        seq_op[ENG_YSEL_LSB+:2] = ENG_Y_HV;
+        seq_op[ENG_XSEL_LSB+:2] = ENG_X_SV_AUX;
+        seq_op[ENG_AUX_IDX_LSB+:LAYER_IDX_W] = row_reg;
+        seq_op[ENG_SHIFT_LSB+:ENG_SHIFT_W] = {{(ENG_SHIFT_W - XL_W) {1'b0}}, col_xl};
+        seq_op[ENG_MODE_LSB+:ENG_MODE_W] = ENG_MODE_SUB_MEM;
+        seq_op[ENG_DEST_LSB+:2] = ENG_DEST_MEM;
+        seq_op[ENG_DEST_IDX_LSB+:LAYER_IDX_W] = row_reg;
+        seq_op[ENG_WMASK_LSB+:LANES] = lanes_from_row | ({{(LANES - 1) {1'b0}}, 1'b1} << col_reg);
+        seq_op[ENG_DIAG_REAL_BIT] = 1'b1;
+        seq_op[ENG_INS_EN_BIT] = 1'b1;
+        seq_op[ENG_INS_LANE_LSB+:LAYER_IDX_W] = col_reg;
+      end
+      ST_W_SV, ST_Q_SV: begin
+        // scalars of the row: Lm row i, or W column a with its diagonal
+        seq_want = 1'b1;
+        seq_op[ENG_OP_LSB+:ENG_OP_W] = ENG_OP_LOAD;
+        seq_op[ENG_LOAD_SV_BIT] = 1'b1;
+        seq_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = row_reg;
+        seq_op[ENG_YONE_EN_BIT] = (state_reg == ST_Q_SV);
+        seq_op[ENG_YONE_LSB+:LAYER_IDX_W] = row_reg;
+        seq_op[ENG_YONE_SH_LSB+:WEXP_W] = row_wexp;
+      end
+      ST_W_MAC: begin
+        // W row i = -sum Lm[i][m] W[m][.], W row m read as column m; the
+        // previous row is not readable before its pending write has issued
+        seq_want = !(ww_pending_reg && (term_reg == ww_row_reg));
+        seq_op[ENG_MEM_COL_BIT] = 1'b1;
+        seq_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = term_reg;
+        seq_op[ENG_YSEL_LSB+:2] = ENG_Y_MEM;
+        seq_op[ENG_YHI_EN_BIT] = 1'b1;
+        seq_op[ENG_YHI_LSB+:LAYER_IDX_W] = term_reg;
+        seq_op[ENG_YONE_EN_BIT] = 1'b1;
+        seq_op[ENG_YONE_LSB+:LAYER_IDX_W] = term_reg;
+        seq_op[ENG_YONE_SH_LSB+:WEXP_W] = term_wexp;
+        seq_op[ENG_XSEL_LSB+:2] = ENG_X_SV_AUX;
+        seq_op[ENG_AUX_IDX_LSB+:LAYER_IDX_W] = term_reg;
+        seq_op[ENG_SHIFT_LSB+:ENG_SHIFT_W] = w_term_shift;
+        seq_op[ENG_MODE_LSB+:ENG_MODE_W] = (term_reg == 0) ? ENG_MODE_ACC_FIRST : ENG_MODE_ACC_NEXT;
+        if (term_reg + 1'b1 == row_reg) begin
+          seq_op[ENG_FINAL_LSB+:ENG_FINAL_W] = ENG_FINAL_SNAP;
+          seq_op[ENG_WMASK_LSB+:LANES] = lanes_to_row;
+        end
+      end
+      ST_V: begin
+        // V row k = W row k RD[k], into the lower triangle
+        seq_want = 1'b1;
+        seq_op[ENG_MEM_COL_BIT] = 1'b1;
+        seq_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = col_reg;
+        seq_op[ENG_YSEL_LSB+:2] = ENG_Y_MEM;
+        seq_op[ENG_YHI_EN_BIT] = 1'b1;
+        seq_op[ENG_YHI_LSB+:LAYER_IDX_W] = col_reg;
+        seq_op[ENG_YONE_EN_BIT] = 1'b1;
+        seq_op[ENG_YONE_LSB+:LAYER_IDX_W] = col_reg;
+        seq_op[ENG_YONE_SH_LSB+:WEXP_W] = col_wexp;
+        seq_op[ENG_XSEL_LSB+:2] = ENG_X_IMM;
+        seq_op[ENG_IMM_LSB+:WORD_W] = col_recip_word;
+        seq_op[ENG_SHIFT_LSB+:ENG_SHIFT_W] = 7'd17;
+        seq_op[ENG_DEST_LSB+:2] = ENG_DEST_MEM;
+        seq_op[ENG_DEST_IDX_LSB+:LAYER_IDX_W] = col_reg;
+        seq_op[ENG_WMASK_LSB+:LANES] = lanes_through_col;
+      end
+      ST_T_HV: begin
+        seq_want = 1'b1;
+        seq_op[ENG_OP_LSB+:ENG_OP_W] = ENG_OP_LOAD;
+        seq_op[ENG_MEM_COL_BIT] = 1'b1;
+        seq_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = col_reg;
+        seq_op[ENG_YHI_EN_BIT] = 1'b1;
+        seq_op[ENG_YHI_LSB+:LAYER_IDX_W] = col_reg;
+        seq_op[ENG_YONE_EN_BIT] = 1'b1;
+        seq_op[ENG_YONE_LSB+:LAYER_IDX_W] = col_reg;
+        seq_op[ENG_YONE_SH_LSB+:WEXP_W] = col_wexp;
+      end
+      ST_T_ACC: begin
+        // T[a] += rnd(Re(conj(W[k][a]) V[k][a]), nD[k] - 2 ew[k])
+        seq_want = 1'b1;
+        seq_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = col_reg;
+        seq_op[ENG_YSEL_LSB+:2] = ENG_Y_MEM;
+        seq_op[ENG_YHI_EN_BIT] = 1'b1;
+        seq_op[ENG_YHI_LSB+:LAYER_IDX_W] = col_reg;
+        seq_op[ENG_XSEL_LSB+:2] = ENG_X_HV_LANE;
+        seq_op[ENG_XCONJ_BIT] = 1'b1;
+        seq_op[ENG_SHIFT_LSB+:ENG_SHIFT_W] = col_pivot_shift;
+        seq_op[ENG_MODE_LSB+:ENG_MODE_W] = (col_reg == 0) ? ENG_MODE_ACC_FIRST : ENG_MODE_ACC_NEXT;
+        if (col_reg == last_layer) begin
+          seq_op[ENG_FINAL_LSB+:ENG_FINAL_W] = ENG_FINAL_TEXP;
+          seq_op[ENG_WMASK_LSB+:LANES] = {LANES{1'b1}};
+        end
+      end
+      ST_Q_ACC: begin
+        // Q row a, b >= a: sum over k of conj(W[k][a]) V[k][b], per-lane shifts
+        seq_want = 1'b1;
+        seq_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = term_reg;
+        seq_op[ENG_YSEL_LSB+:2] = ENG_Y_MEM;
+        seq_op[ENG_YHI_EN_BIT] = 1'b1;
+        seq_op[ENG_YHI_LSB+:LAYER_IDX_W] = term_reg;
+        seq_op[ENG_XSEL_LSB+:2] = ENG_X_SV_AUX;
+        seq_op[ENG_AUX_IDX_LSB+:LAYER_IDX_W] = term_reg;
+        seq_op[ENG_XCONJ_BIT] = 1'b1;
+        seq_op[ENG_SHIFT_LSB+:ENG_SHIFT_W] = q_shift;
+        seq_op[ENG_SHLANE_LSB+:2] = ENG_SH_PLUS;
+        seq_op[ENG_MODE_LSB+:ENG_MODE_W] = (term_reg == row_reg) ? ENG_MODE_ACC_FIRST : ENG_MODE_ACC_NEXT;
+        if (term_reg == last_layer) begin
+          seq_op[ENG_FINAL_LSB+:ENG_FINAL_W] = ENG_FINAL_GUARD;
+          seq_op[ENG_DEST_LSB+:2] = ENG_DEST_MEM;
+          seq_op[ENG_DEST_IDX_LSB+:LAYER_IDX_W] = row_reg;
+          seq_op[ENG_WMASK_LSB+:LANES] = lanes_from_row;
+          seq_op[ENG_DIAG_REAL_BIT] = 1'b1;
+        end
+      end
+      ST_MIRROR: begin
+        // Q[b][a] = conj(Q[a][b]) below the diagonal, from column b
+        seq_want = 1'b1;
+        seq_op[ENG_MEM_COL_BIT] = 1'b1;
+        seq_op[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = row_reg;
+        seq_op[ENG_YSEL_LSB+:2] = ENG_Y_MEM;
+        seq_op[ENG_YCONJ_BIT] = 1'b1;
+        seq_op[ENG_XSEL_LSB+:2] = ENG_X_IMM;
+        seq_op[ENG_IMM_LSB+:WORD_W] = {{COEF_W{1'b0}}, {(COEF_W - 1) {1'b0}}, 1'b1};
+        seq_op[ENG_DEST_LSB+:2] = ENG_DEST_MEM;
+        seq_op[ENG_DEST_IDX_LSB+:LAYER_IDX_W] = row_reg;
+        seq_op[ENG_WMASK_LSB+:LANES] = lanes_to_row;
+      end
+      default: begin
+        seq_want = 1'b0;
+      end
+    endcase
+    // the factorization waits for the rows the loader has not written yet
+    if (((state_reg == ST_LDL_PROBE) || (state_reg == ST_LDL_LM) || (state_reg == ST_LDL_HV)) &&
+        ({1'b0, col_reg} >= loaded)) begin
+      seq_want = 1'b0;
+    end
+    if ((state_reg == ST_LDL_UPD) && ({1'b0, row_reg} >= loaded)) begin
+      seq_want = 1'b0;
+    end
+    if (ww_due) begin
+      // W row = rnd(-acc, 4 + ew), stored as column i, ahead of the next row
+      seq_want = 1'b1;
+      seq_op = {ENG_CMD_W{1'b0}};
+      seq_op[ENG_OP_LSB+:ENG_OP_W] = ENG_OP_LANE;
+      seq_op[ENG_SHLANE_LSB+:2] = ENG_SH_DYN;
+      seq_op[ENG_MODE_LSB+:ENG_MODE_W] = ENG_MODE_SNAP_NEG;
+      seq_op[ENG_DEST_LSB+:2] = ENG_DEST_MEM;
+      seq_op[ENG_DEST_COL_BIT] = 1'b1;
+      seq_op[ENG_DEST_IDX_LSB+:LAYER_IDX_W] = ww_row_reg;
+      seq_op[ENG_WMASK_LSB+:LANES] = lanes_below({1'b0, ww_row_reg});
+    end
+  end
+
+  // Sequencer transitions
+  always @* begin
+    state_next    = state_reg;
+    col_next      = col_reg;
+    row_next      = row_reg;
+    term_next     = term_reg;
+    pivot_set     = 1'b0;
+    pivot_set_col = col_reg;
+    case (state_reg)
+      ST_IDLE: begin
+        if (inv_start) begin
+          state_next = ST_LDL_PROBE;
+          col_next   = {LAYER_IDX_W{1'b0}};
+        end
+      end
+      ST_LDL_PROBE: begin
+        if (pivot_done_reg[col_reg[LANE_SEL_W-1:0]] && (col_reg == last_layer)) begin
+          if (layers_reg == 1) begin
+            state_next = ST_V;
+            col_next   = {LAYER_IDX_W{1'b0}};
+          end else begin
+            state_next = ST_W_SV;
+            row_next   = {{(LAYER_IDX_W - 1) {1'b0}}, 1'b1};
+          end
+        end else if (seq_fire) begin
+          state_next = ST_LDL_LM;
+        end
+      end
+      ST_LDL_LM: begin
+        if (seq_fire) begin
+          state_next = ST_LDL_HV;
+        end
+      end
+      ST_LDL_HV: begin
+        if (seq_fire) begin
+          state_next = ST_LDL_UPD;
+          row_next   = col_reg + 1'b1;
+        end
+      end
+      ST_LDL_UPD: begin
+        if (seq_fire) begin
+          if (row_reg == col_reg + 1'b1) begin
+            pivot_set     = 1'b1;
+            pivot_set_col = row_reg;
+          end
+          if (row_reg == last_layer) begin
+            state_next = ST_LDL_PROBE;
+            col_next   = col_reg + 1'b1;
+          end else begin
+            row_next = row_reg + 1'b1;
+          end
+        end
+      end
+      ST_W_SV: begin
+        if (seq_fire && !ww_due) begin
+          state_next = ST_W_MAC;
+          term_next  = {LAYER_IDX_W{1'b0}};
+        end
+      end
+      ST_W_MAC: begin
+        if (seq_fire && !ww_due) begin
+          if (term_reg + 1'b1 == row_reg) begin
+            if (row_reg == last_layer) begin
+              state_next = ST_W_DRAIN;
+            end else begin
+              state_next = ST_W_SV;
+              row_next   = row_reg + 1'b1;
+            end
+          end else begin
+            term_next = term_reg + 1'b1;
+          end
+        end
+      end
+      ST_W_DRAIN: begin
+        if (!ww_pending_reg) begin
+          state_next = ST_V;
+          col_next   = {LAYER_IDX_W{1'b0}};
+        end
+      end
+      ST_V: begin
+        if (seq_fire) begin
+          if (col_reg == last_layer) begin
+            state_next = ST_T_HV;
+            col_next   = {LAYER_IDX_W{1'b0}};
+          end else begin
+            col_next = col_reg + 1'b1;
+          end
+        end
+      end
+      ST_T_HV: begin
+        if (seq_fire) begin
+          state_next = ST_T_ACC;
+        end
+      end
+      ST_T_ACC: begin
+        if (seq_fire) begin
+          if (col_reg == last_layer) begin
+            state_next = ST_Q_SV;
+            row_next   = {LAYER_IDX_W{1'b0}};
+          end else begin
+            state_next = ST_T_HV;
+            col_next   = col_reg + 1'b1;
+          end
+        end
+      end
+      ST_Q_SV: begin
+        if (seq_fire) begin
+          state_next = ST_Q_ACC;
+          term_next  = row_reg;
+        end
+      end
+      ST_Q_ACC: begin
+        if (seq_fire) begin
+          if (term_reg == last_layer) begin
+            if (row_reg == last_layer) begin
+              if (layers_reg == 1) begin
+                state_next = ST_READY;
+              end else begin
+                state_next = ST_MIRROR;
+                row_next   = {{(LAYER_IDX_W - 1) {1'b0}}, 1'b1};
+              end
+            end else begin
+              state_next = ST_Q_SV;
+              row_next   = row_reg + 1'b1;
+            end
+          end else begin
+            term_next = term_reg + 1'b1;
+          end
+        end
+      end
+      ST_MIRROR: begin
+        if (seq_fire) begin
+          if (row_reg == last_layer) begin
+            state_next = ST_READY;
+          end else begin
+            row_next = row_reg + 1'b1;
+          end
+        end
+      end
+      ST_READY: begin
+        if (accept_client) begin
+          state_next = ST_OWNED;
+        end
+      end
+      ST_OWNED: begin
+        if (client_release) begin
+          state_next = ST_IDLE;
+        end
+      end
+      default: begin
+        state_next = ST_IDLE;
+      end
+    endcase
+    if (load_first) begin
+      pivot_set     = 1'b1;
+      pivot_set_col = {LAYER_IDX_W{1'b0}};
+    end
+  end
+
+  // W row writes wait five cycles after the row's last term
+  always @(posedge clk) begin
+    if (!rst_n || flush || (state_reg == ST_IDLE)) begin
+      ww_pending_reg <= 1'b0;
+      ww_wait_reg    <= 3'd0;
+      gap_reg        <= 2'd0;
+    end else begin
+      if (seq_fire && ww_due) begin
+        ww_pending_reg <= 1'b0;
+      end else if (seq_fire && (state_reg == ST_W_MAC) && (term_reg + 1'b1 == row_reg)) begin
+        ww_pending_reg <= 1'b1;
+        ww_wait_reg    <= 3'd4;
+        ww_row_reg     <= row_reg;
+      end else if (ww_wait_reg != 3'd0) begin
+        ww_wait_reg <= ww_wait_reg - 1'b1;
+      end
+      // the column maximum is ready three cycles after the probe
+      if (seq_fire && (state_reg == ST_LDL_PROBE)) begin
+        gap_reg <= 2'd2;
+      end else if (gap_reg != 2'd0) begin
+        gap_reg <= gap_reg - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      state_reg <= state_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    col_reg  <= col_next;
+    row_reg  <= row_next;
+    term_reg <= term_next;
+    if ((state_reg == ST_IDLE) && inv_start) begin
+      layers_reg <= cfg_layers;
+      sigma2_reg <= gram_sigma2;
+    end
+  end
+
+endmodule
