@@ -46,10 +46,10 @@ lint: lint-tb
 			{ echo "FAIL lint slang $$size: an illegal build was not refused"; status=1; }; \
 	done; exit $$status
 
-# Verilator -Wall on the unit testbenches and on the checkers as bound in the
-# top-level testbench. The engine's testbench is not linted yet, and
-# dv/checkers/lint_tb.vlt names the shared files that are not yet held clean.
-TB_LINT_UNITS := $(filter-out engine engine_l4,$(UNITS))
+# Verilator -Wall on every unit testbench and on the checkers as bound in the
+# top-level testbench. dv/checkers/lint_tb.vlt names the shared files that
+# are not yet held clean.
+TB_LINT_UNITS := $(UNITS)
 TB_LINT_FLAGS := --lint-only -Wall --timing --quiet dv/checkers/lint_tb.vlt
 
 lint-tb:

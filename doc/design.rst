@@ -556,16 +556,18 @@ smallest margin.
 Verification
 ~~~~~~~~~~~~
 
-The engine testbench (``make unit-engine``) runs gsic_ldl, gsic_recip and gsic_order together against
-the reference model's trace: P after the inversion, the layer exponents, P
-after every downdate, the chosen layer of every stage, every coefficient
-row and every stage scalar, bit for bit. The cases cover 1 to 16 layers,
-SIC and MMSE, every modulation, identical channels at small and typical
-sigma2', a zero channel, all-zero channels at 1 and 16 layers and exact
-ties, with random stalls on the command port, a third reciprocal user and
-a flush in the middle of every tenth inverse. dv/units/recip checks every
-18-bit input of gsic_recip against the model. The bound checkers assert
-the handshakes and queues of the three units, an independent model of the
+The engine testbench (``make unit-engine``) runs gsic_ldl, gsic_recip and
+gsic_order together against the reference model's trace: P after the
+inversion, the layer exponents, P after every downdate, the chosen layer
+of every stage, every coefficient row and every stage scalar, bit for bit.
+The cases cover 1 to 16 layers, SIC and MMSE, every modulation, identical
+channels at small and typical sigma2', a zero channel, all-zero channels
+at 1 and 16 layers and exact ties, with random stalls on the command port,
+a third reciprocal user and a flush in the middle of every tenth inverse.
+``make unit-engine_l4`` runs the same testbench on a MAX_LAYERS = 4 build
+with the cases of up to 4 layers. dv/units/recip checks every 18-bit input
+of gsic_recip against the model. The bound checkers assert the handshakes
+and queues of the three units, an independent model of the
 read-after-write interlock, that no accumulator or left shift loses a bit,
 and that every stage takes the smallest remaining diagonal.
 
@@ -660,11 +662,16 @@ log2(MAX_LAYERS) layer bits. Every index port keeps its full-size width
 bits of it.
 
 The reduced size changes one latency. The selection tree of gsic_order has
-log2(MAX_LAYERS) levels, so at MAX_LAYERS = 4 each SIC stage selects two
-cycles sooner, and a 4-layer inverse chain takes 342 cycles on average and
-363 at most instead of 346 and 371 (``make unit-engine_l4``). Nothing else
-in the engine or the stage loop depends on the build size, and a group of
-L layers still takes 16 L cycles in gsic_sic (``make unit-sic_l4``).
+log2(MAX_LAYERS) levels, two fewer at MAX_LAYERS = 4, so a SIC stage
+selects its layer two cycles sooner. Over the eight 4-layer budget cases
+(SIC and MMSE at every modulation), the inverse chain takes 342 cycles on
+average and 363 at most at MAX_LAYERS = 4 (``make unit-engine_l4``),
+against 346 and 371 at MAX_LAYERS = 16 (``make unit-engine``). The two
+targets draw different channels, but the 4-layer budget cases of
+``make unit-engine``, run once by hand on the MAX_LAYERS = 4 build, also
+took 342 and 363. We found no other latency that changes with the build
+size, and a group of L layers still takes 16 L cycles in gsic_sic
+(``make unit-sic_l4``).
 
 Simulation covers the build sizes unevenly. The top-level tests run at
 64x16 only. The engine and the stage loop run their unit tests at

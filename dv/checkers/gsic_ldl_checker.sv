@@ -67,7 +67,7 @@ module gsic_ldl_checker #(
 
   function automatic bit writes_over(logic [ENG_CMD_W-1:0] writer, logic read_col,
                                      logic [LAYER_IDX_W-1:0] read_idx);
-    logic [LANES-1:0] mask = writer[ENG_WMASK_LSB+:LANES];
+    logic [(1 << LAYER_IDX_W)-1:0] mask = (1 << LAYER_IDX_W)'(writer[ENG_WMASK_LSB+:LANES]);
     if ((writer[ENG_OP_LSB+:ENG_OP_W] != ENG_OP_LANE) || (writer[ENG_DEST_LSB+:2] != ENG_DEST_MEM)) begin
       return 1'b0;
     end

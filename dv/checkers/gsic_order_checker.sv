@@ -61,9 +61,11 @@ module gsic_order_checker #(
   endfunction
 
   logic selection_ok;
+  wire [(1 << LAYER_IDX_W)-1:0] remaining_wide = (1 << LAYER_IDX_W)'(remaining);
 
   always_comb begin
-    selection_ok = remaining[tree_winner];
+    // a winner past the lanes is never a remaining layer
+    selection_ok = (int'(tree_winner) < LANES) && remaining_wide[tree_winner];
     for (int a = 0; a < LANES; a++) begin
       if (remaining[a] && (layer_key(a) < layer_key(int'(tree_winner)))) selection_ok = 1'b0;
       if (remaining[a] && (a < int'(tree_winner)) && (layer_key(

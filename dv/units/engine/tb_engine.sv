@@ -1,8 +1,6 @@
 // Inverse engine testbench: gsic_ldl, gsic_recip and gsic_order against the
 // reference model's trace, with a Gram store model, a coefficient-set sink,
 // random stalls on the command port and a third reciprocal user.
-`timescale 1ns / 1ps
-
 module tb_engine #(
     parameter MAX_LAYERS = 16,
     parameter string NAME = "tb_engine"
@@ -19,8 +17,13 @@ module tb_engine #(
   localparam ST_MIRROR = 15;
   localparam ST_READY = 16;
   localparam ST_OWNED = 17;
+  // Arrays addressed straight from a 4-bit index port span every index
+  localparam INDEX_SPAN = 1 << LAYER_IDX_W;
 
+  // The clock starts low at time 0
+  /* verilator lint_off PROCASSINIT */
   logic clk = 1'b0;
+  /* verilator lint_on PROCASSINIT */
   logic rst_n = 1'b0;
   logic flush = 1'b0;
 
@@ -40,13 +43,16 @@ module tb_engine #(
   wire  [LAYER_IDX_W-1:0] gram_rd_row;
   wire  [LAYER_IDX_W-1:0] gram_rd_col;
   logic [   2*GRAM_W-1:0] gram_rd_data;
-  logic [   2*GRAM_W-1:0] gram_mem         [MAX_LAYERS][MAX_LAYERS];
+  logic [   2*GRAM_W-1:0] gram_mem         [INDEX_SPAN][INDEX_SPAN];
 
   always @(posedge clk) begin
     if (gram_rd_en) begin
       gram_rd_data <= gram_mem[gram_rd_row][gram_rd_col];
       if (gram_rd_row > gram_rd_col) begin
         fail($sformatf("Gram store read below the diagonal (%0d, %0d)", gram_rd_row, gram_rd_col));
+      end
+      if (int'(gram_rd_col) >= MAX_LAYERS) begin
+        fail($sformatf("Gram store read past the layers (%0d, %0d)", gram_rd_row, gram_rd_col));
       end
     end
   end
@@ -62,9 +68,12 @@ module tb_engine #(
   wire                  ldl_cmd_ready;
   wire                  eng_rsp_valid;
   wire  [ENG_RSP_W-1:0] eng_rsp;
+  // The command port is open until the first clock edge draws a stall
+  /* verilator lint_off PROCASSINIT */
   logic                 allow = 1'b1;
+  /* verilator lint_on PROCASSINIT */
   logic                 stalls_on = 1'b1;
-  logic                 slice_full = 1'b0;
+  logic                 slice_full;
   logic [ENG_CMD_W-1:0] slice_cmd;
 
   always @(posedge clk) allow <= !stalls_on || ($urandom_range(99) >= STALL_PERCENT);
@@ -92,8 +101,11 @@ module tb_engine #(
   wire  [     RECIP_OUT_W-1:0] recip_rsp_data;
   wire  [     RECIP_EXP_W-1:0] recip_rsp_exp;
   wire                         recip_rsp_sat;
+  // No probe is offered before the first clock edge
+  /* verilator lint_off PROCASSINIT */
   logic                        probe_valid = 1'b0;
   logic [      RECIP_IN_W-1:0] probe_data = '0;
+  /* verilator lint_on PROCASSINIT */
 
   assign recip_req_valid[2] = probe_valid;
   assign recip_req_data[2*RECIP_IN_W+:RECIP_IN_W] = probe_data;
@@ -195,7 +207,10 @@ module tb_engine #(
   // Bookkeeping
   int    errors = 0;
   int    checks = 0;
+  // Cycles count from time 0, reset or not
+  /* verilator lint_off PROCASSINIT */
   longint cycle = 0;
+  /* verilator lint_on PROCASSINIT */
   string case_name = "";
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -214,10 +229,8 @@ module tb_engine #(
   // Expected trace of the current case
   int L;
   int sic;
-  longint qam_word;
+  logic [DESC_QAM_W-1:0] qam_word;
   int sigma2p;
-  int g_re[MAX_LAYERS][MAX_LAYERS];
-  int g_im[MAX_LAYERS][MAX_LAYERS];
   int p_re[MAX_LAYERS][MAX_LAYERS];
   int p_im[MAX_LAYERS][MAX_LAYERS];
   int pexp_expected[MAX_LAYERS];
@@ -236,20 +249,23 @@ module tb_engine #(
   bit after_reset = 1'b0;
 
   // Sink state of the set being written
-  logic [WORD_W-1:0] got_coef[MAX_LAYERS][MAX_LAYERS];
-  bit got_row[MAX_LAYERS];
-  bit got_stage[MAX_LAYERS];
-  int got_layer[MAX_LAYERS];
-  int got_qam[MAX_LAYERS];
-  int got_sinr[MAX_LAYERS];
-  int got_shift[MAX_LAYERS];
-  int got_zero[MAX_LAYERS];
-  int q_rows_seen = 0;
+  logic [WORD_W-1:0] got_coef[INDEX_SPAN][MAX_LAYERS];
+  bit got_row[INDEX_SPAN];
+  bit got_stage[INDEX_SPAN];
+  int got_layer[INDEX_SPAN];
+  int got_qam[INDEX_SPAN];
+  int got_sinr[INDEX_SPAN];
+  int got_shift[INDEX_SPAN];
+  int got_zero[INDEX_SPAN];
+  int q_rows_seen;
   int downdate_rows_seen = 0;
 
   always @(posedge clk) begin
     if (case_active && coef_wr_en) begin
       if (coef_wr_set !== inv_set) fail("coefficient row written to the wrong set");
+      if (int'(coef_wr_row) >= MAX_LAYERS) begin
+        fail($sformatf("coefficient row %0d written", coef_wr_row));
+      end
       got_row[coef_wr_row] <= 1'b1;
       for (int j = 0; j < MAX_LAYERS; j++) begin
         got_coef[coef_wr_row][j] <= coef_wr_data[j*WORD_W+:WORD_W];
@@ -257,93 +273,96 @@ module tb_engine #(
     end
     if (case_active && stage_wr_en) begin
       if (stage_wr_set !== inv_set) fail("stage scalars written to the wrong set");
+      if (int'(stage_wr_stage) >= MAX_LAYERS) begin
+        fail($sformatf("stage %0d scalars written", stage_wr_stage));
+      end
       got_stage[stage_wr_stage] <= 1'b1;
-      got_layer[stage_wr_stage] <= stage_wr_layer;
-      got_qam[stage_wr_stage]   <= stage_wr_qam;
-      got_sinr[stage_wr_stage]  <= stage_wr_sinr;
-      got_shift[stage_wr_stage] <= stage_wr_shift;
-      got_zero[stage_wr_stage]  <= stage_wr_zero;
+      got_layer[stage_wr_stage] <= int'(stage_wr_layer);
+      got_qam[stage_wr_stage]   <= int'(stage_wr_qam);
+      got_sinr[stage_wr_stage]  <= int'(stage_wr_sinr);
+      got_shift[stage_wr_stage] <= int'(stage_wr_shift);
+      got_zero[stage_wr_stage]  <= int'(stage_wr_zero);
     end
   end
 
   // Inside the engine: P after the inversion and after every downdate
-  wire [ENG_CMD_W-1:0] op7 = u_ldl.u_pipe.op_reg[7];
+  wire [LAYER_IDX_W-1:0] op7_dest_idx = u_ldl.u_pipe.op_reg[7][ENG_DEST_IDX_LSB+:LAYER_IDX_W];
+  wire [ENG_FINAL_W-1:0] op7_final = u_ldl.u_pipe.op_reg[7][ENG_FINAL_LSB+:ENG_FINAL_W];
+  wire [ ENG_MODE_W-1:0] op7_mode = u_ldl.u_pipe.op_reg[7][ENG_MODE_LSB+:ENG_MODE_W];
+  wire [LAYER_IDX_W-1:0] op7_ins_lane = u_ldl.u_pipe.op_reg[7][ENG_INS_LANE_LSB+:LAYER_IDX_W];
+
+  function automatic void check_word(string what, int row, int b, logic [WORD_W-1:0] w, int want_re,
+                                     int want_im);
+    checks++;
+    if (signed_field(w[COEF_W-1:0]) != want_re || signed_field(w[WORD_W-1:COEF_W]) != want_im) begin
+      fail($sformatf(
+           "%sP[%0d][%0d] = (%0d, %0d), model (%0d, %0d)",
+           what,
+           row,
+           b,
+           signed_field(
+               w[COEF_W-1:0]
+           ),
+           signed_field(
+               w[WORD_W-1:COEF_W]
+           ),
+           want_re,
+           want_im
+           ));
+    end
+  endfunction
+
+  // A row of P from the guard rounding, or its mirror below the diagonal
+  function automatic void check_p_row();
+    int row = int'(op7_dest_idx);
+    bit mirror = (op7_final != ENG_FINAL_GUARD);
+    if (!mirror) q_rows_seen++;
+    for (int b = mirror ? 0 : row; b < (mirror ? row : L); b++) begin
+      check_word("", row, b, u_ldl.u_pipe.lane_word[b*WORD_W+:WORD_W], p_re[row][b], p_im[row][b]);
+    end
+  endfunction
+
+  // A downdated row, against P after the stage of the layer in op7_ins_lane
+  function automatic void check_downdate();
+    int row = int'(op7_dest_idx);
+    int k = int'(op7_ins_lane);
+    int t;
+    if (k >= MAX_LAYERS) begin
+      fail($sformatf("downdate by layer %0d", k));
+      return;
+    end
+    t = stage_of_layer[k];
+    downdate_rows_seen++;
+    for (int b = 0; b < L; b++) begin
+      if (after_valid[t][row][b]) begin
+        check_word($sformatf("stage %0d ", t), row, b, u_ldl.u_pipe.lane_word[b*WORD_W+:WORD_W],
+                   after_re[t][row][b], after_im[t][row][b]);
+      end
+    end
+    if (!after_valid[t][row][row]) fail($sformatf("downdate of row %0d at stage %0d", row, t));
+  endfunction
+
+  function automatic void check_layer_exponents();
+    for (int a = 0; a < L; a++) begin
+      checks++;
+      if (int'(signed'(u_ldl.u_pipe.pexp_reg[a*ENG_PEXP_W+:ENG_PEXP_W])) != pexp_expected[a]) begin
+        fail($sformatf(
+             "layer exponent %0d = %0d, model %0d",
+             a,
+             int'(signed'(u_ldl.u_pipe.pexp_reg[a*ENG_PEXP_W+:ENG_PEXP_W])),
+             pexp_expected[a]
+             ));
+      end
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (case_active && u_ldl.u_pipe.mem_wr_en) begin
-      automatic int row = op7[ENG_DEST_IDX_LSB+:LAYER_IDX_W];
-      if ((op7[ENG_FINAL_LSB+:ENG_FINAL_W] == ENG_FINAL_GUARD) || (u_ldl.u_seq.state_reg == ST_MIRROR)) begin
-        automatic bit mirror = (op7[ENG_FINAL_LSB+:ENG_FINAL_W] != ENG_FINAL_GUARD);
-        if (!mirror) q_rows_seen++;
-        for (int b = mirror ? 0 : row; b < (mirror ? row : L); b++) begin
-          automatic logic [WORD_W-1:0] w = u_ldl.u_pipe.lane_word[b*WORD_W+:WORD_W];
-          checks++;
-          if (signed_field(
-                  w[COEF_W-1:0]
-              ) != p_re[row][b] || signed_field(
-                  w[WORD_W-1:COEF_W]
-              ) != p_im[row][b]) begin
-            fail($sformatf(
-                 "P[%0d][%0d] = (%0d, %0d), model (%0d, %0d)",
-                 row,
-                 b,
-                 signed_field(
-                     w[COEF_W-1:0]
-                 ),
-                 signed_field(
-                     w[WORD_W-1:COEF_W]
-                 ),
-                 p_re[row][b],
-                 p_im[row][b]
-                 ));
-          end
-        end
-      end
-      if ((u_ldl.u_seq.state_reg == ST_OWNED) && (op7[ENG_MODE_LSB+:ENG_MODE_W] == ENG_MODE_SUB_MEM)) begin
-        automatic int k = op7[ENG_INS_LANE_LSB+:LAYER_IDX_W];
-        automatic int t = stage_of_layer[k];
-        downdate_rows_seen++;
-        for (int b = 0; b < L; b++) begin
-          automatic logic [WORD_W-1:0] w = u_ldl.u_pipe.lane_word[b*WORD_W+:WORD_W];
-          if (after_valid[t][row][b]) begin
-            checks++;
-            if (signed_field(
-                    w[COEF_W-1:0]
-                ) != after_re[t][row][b] || signed_field(
-                    w[WORD_W-1:COEF_W]
-                ) != after_im[t][row][b]) begin
-              fail($sformatf(
-                   "stage %0d P[%0d][%0d] = (%0d, %0d), model (%0d, %0d)",
-                   t,
-                   row,
-                   b,
-                   signed_field(
-                       w[COEF_W-1:0]
-                   ),
-                   signed_field(
-                       w[WORD_W-1:COEF_W]
-                   ),
-                   after_re[t][row][b],
-                   after_im[t][row][b]
-                   ));
-            end
-          end
-        end
-        if (!after_valid[t][row][row]) fail($sformatf("downdate of row %0d at stage %0d", row, t));
-      end
+      if ((op7_final == ENG_FINAL_GUARD) || (u_ldl.u_seq.state_reg == ST_MIRROR)) check_p_row();
+      if ((u_ldl.u_seq.state_reg == ST_OWNED) && (op7_mode == ENG_MODE_SUB_MEM)) check_downdate();
     end
     if (case_active && (u_ldl.u_seq.state_reg == ST_READY) && (u_ldl.u_seq.state_next == ST_OWNED)) begin
-      for (int a = 0; a < L; a++) begin
-        checks++;
-        if (int'(signed'(u_ldl.u_pipe.pexp_reg[a*ENG_PEXP_W+:ENG_PEXP_W])) != pexp_expected[a]) begin
-          fail($sformatf(
-               "layer exponent %0d = %0d, model %0d",
-               a,
-               int'(signed'(u_ldl.u_pipe.pexp_reg[a*ENG_PEXP_W+:ENG_PEXP_W])),
-               pexp_expected[a]
-               ));
-        end
-      end
+      check_layer_exponents();
     end
   end
 
@@ -392,12 +411,34 @@ module tb_engine #(
     if (x == 0) x = 1;
     n = $clog2(x + 1);
     mant = x << (18 - n);
-    y0 = seed_table[(mant>>12)&31];
+    y0 = longint'(seed_table[5'((mant>>12)&31)]);
     t1 = ((64'd1 << 28) - mant * y0 + (64'd1 << 10)) >>> 11;
     y1 = (y0 * t1 + (64'd1 << 7)) >>> 8;
     t2 = ((64'd1 << 36) - mant * y1 + (64'd1 << 17)) >>> 18;
     y2 = (y1 * t2 + (64'd1 << 17)) >>> 18;
     r = (y2 < 65536) ? 65536 : (y2 > 131071) ? 131071 : y2;
+  endfunction
+
+  function automatic void check_probe();
+    longint r;
+    int n;
+    bit s;
+    int x = probe_queue.pop_front();
+    recip_model(longint'(x), r, n, s);
+    checks++;
+    probe_done++;
+    if (longint'(recip_rsp_data) != r || int'(recip_rsp_exp) != n || recip_rsp_sat != s) begin
+      fail($sformatf(
+           "recip(%0d) = (%0d, %0d, %0d), model (%0d, %0d, %0d)",
+           x,
+           recip_rsp_data,
+           recip_rsp_exp,
+           recip_rsp_sat,
+           r,
+           n,
+           s
+           ));
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -411,27 +452,7 @@ module tb_engine #(
       probe_valid <= 1'b1;
       probe_data  <= ($urandom_range(9) == 0) ? '0 : RECIP_IN_W'($urandom);
     end
-    if (recip_rsp_valid[2]) begin
-      automatic longint r;
-      automatic int n;
-      automatic bit s;
-      automatic int x = probe_queue.pop_front();
-      recip_model(x, r, n, s);
-      checks++;
-      probe_done++;
-      if (recip_rsp_data != r || recip_rsp_exp != n || recip_rsp_sat != s) begin
-        fail($sformatf(
-             "recip(%0d) = (%0d, %0d, %0d), model (%0d, %0d, %0d)",
-             x,
-             recip_rsp_data,
-             recip_rsp_exp,
-             recip_rsp_sat,
-             r,
-             n,
-             s
-             ));
-      end
-    end
+    if (recip_rsp_valid[2]) check_probe();
   end
 
   // Reading the vector file
@@ -444,7 +465,7 @@ module tb_engine #(
     for (int i = 0; i < MAX_LAYERS; i++) begin
       for (int j = 0; j < MAX_LAYERS; j++) begin
         for (int t = 0; t < MAX_LAYERS; t++) after_valid[t][i][j] = 1'b0;
-        gram_mem[i][j] = {$urandom, $urandom};
+        gram_mem[i][j] = (2 * GRAM_W)'({$urandom, $urandom});
       end
     end
     ok = 1'b0;
@@ -455,8 +476,6 @@ module tb_engine #(
       case (tag)
         "g": begin
           void'($fscanf(fd, " %d %d %d %d", a, b, c, d));
-          g_re[a][b] = c;
-          g_im[a][b] = d;
           gram_mem[a][b] = {GRAM_W'(d), GRAM_W'(c)};
         end
         "p": begin
@@ -480,6 +499,10 @@ module tb_engine #(
         "d": begin
           int t;
           void'($fscanf(fd, " %d %d %d %d %d", t, a, b, c, d));
+          if (t >= MAX_LAYERS) begin
+            fail($sformatf("stage %0d in the vector file", t));
+            return;
+          end
           after_re[t][a][b] = c;
           after_im[t][a][b] = d;
           after_valid[t][a][b] = 1'b1;
@@ -561,7 +584,7 @@ module tb_engine #(
   int cycles_count[MAX_LAYERS+1];
 
   // abort: 0 runs the case, 1 cuts it with a flush, 2 with a reset
-  task automatic run_case(input int index, input int abort);
+  task automatic run_case(input bit set, input int abort);
     longint start_cycle;
     int waited;
     for (int t = 0; t < MAX_LAYERS; t++) begin
@@ -571,10 +594,13 @@ module tb_engine #(
     q_rows_seen = 0;
     downdate_rows_seen = 0;
     cfg_layers = LAYER_W'(L);
-    cfg_op = sic ? OP_SIC : OP_MMSE;
+    cfg_op = (sic != 0) ? OP_SIC : OP_MMSE;
     cfg_qam = DESC_QAM_W'(qam_word);
+    if (sigma2p < 1 || sigma2p >= (1 << GRAM_W)) begin
+      fail($sformatf("sigma2' %0d out of range", sigma2p));
+    end
     gram_sigma2 = GRAM_W'(sigma2p);
-    inv_set = index[0];
+    inv_set = set;
     case_active = 1'b1;
     if (!after_reset) repeat ($urandom_range(20)) @(posedge clk);
     after_reset = 1'b0;
@@ -620,7 +646,7 @@ module tb_engine #(
     cycles_count[L]++;
     if (cycle - start_cycle > cycles_max[L]) cycles_max[L] = cycle - start_cycle;
     check_set();
-    if (sic && downdate_rows_seen != L * (L - 1) / 2) begin
+    if ((sic != 0) && downdate_rows_seen != L * (L - 1) / 2) begin
       fail($sformatf("%0d downdated rows, expected %0d", downdate_rows_seen, L * (L - 1) / 2));
     end
   endtask
@@ -628,8 +654,9 @@ module tb_engine #(
   initial begin
     string build;
     bit ok;
-    int index = 0;
+    int index;
     string vectors;
+    index = 0;
     if (!$value$plusargs("build=%s", build)) build = "build/unit/engine";
     if (!$value$plusargs("cases=%s", vectors)) vectors = {build, "/engine_cases.txt"};
     fd = $fopen(vectors, "r");
@@ -650,9 +677,9 @@ module tb_engine #(
       read_case(ok);
       if (!ok) break;
       // every tenth case is first cut by a flush, another by a reset
-      if (index % 10 == 7) run_case(index, 1);
-      if (index % 10 == 3) run_case(index, 2);
-      run_case(index, 0);
+      if (index % 10 == 7) run_case(index[0], 1);
+      if (index % 10 == 3) run_case(index[0], 2);
+      run_case(index[0], 0);
       index++;
     end
     repeat (30) @(posedge clk);
@@ -676,7 +703,7 @@ module tb_engine #(
     forever begin
       read_case(ok);
       if (!ok) break;
-      run_case(index, 0);
+      run_case(index[0], 0);
       index++;
     end
     if (probe_done < 100) fail($sformatf("only %0d reciprocal probes answered", probe_done));

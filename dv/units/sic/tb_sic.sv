@@ -8,6 +8,7 @@ module tb_sic #(
   localparam SLOTS = 16;
   localparam WORD_W = 36;
   localparam VEC_W = MAX_LAYERS * WORD_W;
+  localparam ROW_SEL_W = $clog2(MAX_LAYERS);
   localparam CYCLE_LIMIT = 400000;
   localparam STALL_LIMIT = 20000;
 
@@ -259,7 +260,10 @@ module tb_sic #(
 
   always @(posedge clk) begin
     if (zf_rd_en) zf_rd_data <= slot_data[zf_rd_slot];
-    if (coef_rd_en) coef_rd_data <= set_rows[coef_rd_set][coef_rd_row];
+    if (coef_rd_en) begin
+      if (int'(coef_rd_row) >= MAX_LAYERS) fail($sformatf("coefficient row %0d read", coef_rd_row));
+      coef_rd_data <= set_rows[coef_rd_set][coef_rd_row[ROW_SEL_W-1:0]];
+    end
   end
 
   // Driver state

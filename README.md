@@ -49,8 +49,8 @@ with the machine image.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build |
-| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make lint` | Verilator `-Wall` and slang at 64x16, 32x8 and 16x4, and a check that an illegal size is refused |
+| `make elab` | Yosys reads the whole design at 64x16, 32x8 and 16x4 and fails on a latch, a combinational loop, an undriven or a multiply driven net, or an illegal size that is not refused |
 | `make test` | model self-checks, every unit testbench and the top-level cases of `dv/tests/top_tests.txt` |
 | `make test-model` | the self-checks of the transaction-level and numerics models (pytest) |
 | `make unit-NAME` | one unit testbench from `dv/units/NAME` |
@@ -61,7 +61,7 @@ with the machine image.
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/table.tsv`, each on a copy against its test |
 | `make mutant-proofs` | the equivalence proofs of the surviving mutants in `dv/mutants/proved.txt` (outside CI) |
-| `make lint-tb` | Verilator `-Wall` on the unit testbenches (all but the engine's) and the bound checkers; part of `make lint` |
+| `make lint-tb` | Verilator `-Wall` on the unit testbenches and the bound checkers; part of `make lint` |
 | `make pnr PNR_UNIT=gsic_recip` | one unit through the layout flow (release step, not in CI) |
 | `make timing PNR_UNIT=gsic_rd` | one unit through synthesis and floorplan in the layout flow, timed without wires (not in CI) |
 | `make gate-netlist`, `make gate-reset`, `make gate-test` | the generic-gate netlist of the full block, the reset check from X in Icarus on the RTL and on the netlist, and one top-level case on the netlist (release steps, not in CI) |
@@ -138,5 +138,5 @@ with its reason.
 | RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle; the interface specification states it and the port-level check `r_ready_unless_stalled` allows exactly that |
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
 | Unchecked rules | the traceability tables of the verification document list the rules that no test checks yet, among them a W1C clear in the same cycle as a set, STATUS.BUSY during a job, the saturation of BUSY_CYCLES and of the completion's cycle count, and byte strobes on W1C bits |
-| Testbench lint | `make lint-tb` holds the unit testbenches and the checkers to Verilator `-Wall`, but not the engine's testbench, the top-level testbench in dv/tb or gsic_regs_checker.sv, which dv/checkers/lint_tb.vlt waives; Verible splits `$sformatf` calls, so three checkers are not Verible-formatted |
-| Reduced builds | the engine and the sic were simulated only at MAX_LAYERS = 16, and gsic_sic needs MAX_LAYERS to be a power of two |
+| Testbench lint | `make lint-tb` holds the unit testbenches and the checkers to Verilator `-Wall`, but not the top-level testbench in dv/tb or gsic_regs_checker.sv, which dv/checkers/lint_tb.vlt waives; Verible splits `$sformatf` calls, so three checkers are not Verible-formatted |
+| Reduced builds | MAX_LAYERS must be 4, 8 or 16 and NUM_ANT 16, 32 or 64 (elaboration stops otherwise). The engine and the sic run their unit tests at MAX_LAYERS = 16 and 4, but no top-level test runs below 64x16 yet, and the 32x8 build is only linted and elaborated |
