@@ -238,9 +238,12 @@ The inverse engine turns the Gram matrix of a PRB into its coefficient
 set. It consists of three units. gsic_ldl owns 16 complex MAC lanes (three
 real multipliers each) and a 16 x 16 working matrix, and it runs the
 factorization and the inversion on its own. Its lane pipeline, matrix and
-registers sit in gsic_ldl_pipe, gsic_ldl_lane and gsic_ldl_mem. gsic_order then drives the
-same lanes through a command port for the ordering, the downdates and the
-placement. gsic_recip is the shared reciprocal. Every step is a row
+registers sit in gsic_ldl_pipe, gsic_ldl_lane and gsic_ldl_mem, and
+gsic_ldl_seq holds the step sequence of one inverse with the pivot
+reciprocals. gsic_ldl itself keeps the Gram loader, the command port and
+the choice of the operation issued each cycle (the loader first, then the
+client, then the sequence). gsic_order then drives the same lanes through
+the command port for the ordering, the downdates and the placement. gsic_recip is the shared reciprocal. Every step is a row
 operation: one scalar (or one value per lane) times one row of 16
 entries, rounded, added to a destination row or to the lane accumulators,
 saturated and written back. The numerics specification fixes every product,
@@ -553,16 +556,18 @@ smallest margin.
 Verification
 ~~~~~~~~~~~~
 
-The engine testbench (``make unit-engine``) runs gsic_ldl, gsic_recip and gsic_order together against
-the reference model's trace: P after the inversion, the layer exponents, P
-after every downdate, the chosen layer of every stage, every coefficient
-row and every stage scalar, bit for bit. The cases cover 1 to 16 layers,
-SIC and MMSE, every modulation, identical channels at small and typical
-sigma2', a zero channel, all-zero channels at 1 and 16 layers and exact
-ties, with random stalls on the command port, a third reciprocal user and
-a flush in the middle of every tenth inverse. dv/units/recip checks every
-18-bit input of gsic_recip against the model. The bound checkers assert
-the handshakes and queues of the three units, an independent model of the
+The engine testbench (``make unit-engine``) runs gsic_ldl, gsic_recip and
+gsic_order together against the reference model's trace: P after the
+inversion, the layer exponents, P after every downdate, the chosen layer
+of every stage, every coefficient row and every stage scalar, bit for bit.
+The cases cover 1 to 16 layers, SIC and MMSE, every modulation, identical
+channels at small and typical sigma2', a zero channel, all-zero channels
+at 1 and 16 layers and exact ties, with random stalls on the command port,
+a third reciprocal user and a flush in the middle of every tenth inverse.
+``make unit-engine_l4`` runs the same testbench on a MAX_LAYERS = 4 build
+with the cases of up to 4 layers. dv/units/recip checks every 18-bit input
+of gsic_recip against the model. The bound checkers assert the handshakes
+and queues of the three units, an independent model of the
 read-after-write interlock, that no accumulator or left shift loses a bit,
 and that every stage takes the smallest remaining diagonal.
 
@@ -614,3 +619,63 @@ the next job starts with no stale traffic. The queue reset of CTRL is a
 drain of the same kind: gsic_regs raises flush, gsic_rd and gsic_wr stop
 issuing and take back every outstanding R beat and B response, the
 compute units clear their control state, and the block then reports IDLE.
+
+Build parameters
+----------------
+
+gsic_top has two size parameters. The rated build uses the defaults, and
+the reduced build of 16 antennas and 4 layers is the size at which the
+largest units are laid out and the gate-level netlist is simulated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Parameter
+     - Legal values
+     - What it sizes
+   * - NUM_ANT
+     - 16, 32, 64
+     - the lanes of gsic_array and its adder tree, the H banks and the y
+       landing path
+   * - MAX_LAYERS
+     - 4, 8, 16
+     - the lanes of the inverse engine and of the stage loop, the Gram
+       store, the coefficient sets, the z fill group, the reorder buffer and
+       every per-layer register
+
+Any other value stops elaboration. gsic_top then instantiates a module
+that does not exist (gsic_error_num_ant_must_be_16_32_or_64 or
+gsic_error_max_layers_must_be_4_8_or_16), because Verilator, slang and
+Yosys all stop on a missing module and Verilog-2005 has no elaboration-time
+``$error``. gsic_sic carries the same check for MAX_LAYERS, so a unit
+testbench cannot build it at an illegal size either. ``make lint`` and
+``make elab`` run at 64x16, 32x8 and 16x4 and also check that 24x4 and
+16x6 are refused.
+
+MAX_LAYERS must be a power of two from 4 up. The column select of
+gsic_sic_fetch and the filter sum of gsic_sic_loop work on groups of four
+lanes, and the stage-scalar flops of gsic_buf and the reorder buffer of
+gsic_sic form their addresses by placing the set or half bit above
+log2(MAX_LAYERS) layer bits. Every index port keeps its full-size width
+(LAYER_IDX_W of 4 bits), and the units use only the low log2(MAX_LAYERS)
+bits of it.
+
+The reduced size changes one latency. The selection tree of gsic_order has
+log2(MAX_LAYERS) levels, two fewer at MAX_LAYERS = 4, so a SIC stage
+selects its layer two cycles sooner. Over the eight 4-layer budget cases
+(SIC and MMSE at every modulation), the inverse chain takes 342 cycles on
+average and 363 at most at MAX_LAYERS = 4 (``make unit-engine_l4``),
+against 346 and 371 at MAX_LAYERS = 16 (``make unit-engine``). The two
+targets draw different channels, but the 4-layer budget cases of
+``make unit-engine``, run once by hand on the MAX_LAYERS = 4 build, also
+took 342 and 363. We found no other latency that changes with the build
+size, and a group of L layers still takes 16 L cycles in gsic_sic
+(``make unit-sic_l4``).
+
+Simulation covers the build sizes unevenly. The top-level tests run at
+64x16 only. The engine and the stage loop run their unit tests at
+MAX_LAYERS = 16 (dv/units/engine, dv/units/sic) and at MAX_LAYERS = 4
+(dv/units/engine_l4, dv/units/sic_l4) against vectors from the same
+model. MAX_LAYERS = 8 and NUM_ANT = 32 are linted and elaborated but not
+simulated as builds.
