@@ -199,6 +199,8 @@ package gsic_tb_pkg;
 
   // setup.txt
   class gsic_setup;
+    int unsigned     num_ant = 64;
+    int unsigned     max_layers = 16;
     int unsigned     seed = 1;
     int unsigned     rd_latency = 100;
     int unsigned     wr_latency = 100;
@@ -221,6 +223,7 @@ package gsic_tb_pkg;
       longint unsigned size;
       longint unsigned value;
       int              count;
+      int              split;
       region_t         region;
       error_window_t   window;
       slow_window_t    slow;
@@ -241,6 +244,17 @@ package gsic_tb_pkg;
               "watchdog":     watchdog = value;
               default:        irq_mode = (value != 0);
             endcase
+          end
+          "build": begin
+            count = $sscanf(lines[i], "%s %s", word, key);
+            split = 0;
+            for (int c = 1; c + 1 < key.len(); c++) if (key[c] == "x") split = c;
+            if (count != 2 || split == 0 ||
+                $sscanf(key.substr(0, split - 1), "%d", base) != 1 ||
+                $sscanf(key.substr(split + 1, key.len() - 1), "%d", size) != 1)
+              fail($sformatf("%s: expected 'build NUM_ANTxMAX_LAYERS'", where));
+            num_ant    = int'(base);
+            max_layers = int'(size);
           end
           "poison": begin
             count = $sscanf(lines[i], "%s %h", word, value);

@@ -1,9 +1,10 @@
 // Top-level testbench: runs one case folder given by +case=DIR
-module gsic_tb_top;
+module gsic_tb_top #(
+    parameter int NUM_ANT = 64,
+    parameter int MAX_LAYERS = 16
+);
   import gsic_tb_pkg::*;
 
-  localparam NUM_ANT = 64;
-  localparam MAX_LAYERS = 16;
   localparam AXI_ADDR_W = 40;
   localparam POWER_ON_RESET_CYCLES = 16;
 
@@ -277,13 +278,16 @@ module gsic_tb_top;
 
     setup = new;
     setup.parse({case_dir, "/setup.txt"});
+    if (setup.num_ant != NUM_ANT || setup.max_layers != MAX_LAYERS)
+      fail($sformatf("the case is for the %0dx%0d build, this testbench runs gsic_top at %0dx%0d",
+                     setup.num_ant, setup.max_layers, NUM_ANT, MAX_LAYERS));
     expected = new;
     expected.parse({case_dir, "/expect.txt"});
     memory = new;
     run_seed = setup.seed;
     if ($value$plusargs("seed=%d", seed_override)) run_seed = seed_override;
-    note($sformatf("case %s seed %0d: read latency %0d, write latency %0d, backpressure %0d%%, watchdog %0d, %s",
-                   case_name, run_seed, setup.rd_latency, setup.wr_latency, setup.backpressure,
+    note($sformatf("case %s seed %0d, build %0dx%0d: read latency %0d, write latency %0d, backpressure %0d%%, watchdog %0d, %s",
+                   case_name, run_seed, NUM_ANT, MAX_LAYERS, setup.rd_latency, setup.wr_latency, setup.backpressure,
                    setup.watchdog, setup.irq_mode ? string'("interrupt") : string'("polling")));
 
     load_request = 1'b1;

@@ -9,9 +9,7 @@ name=$1
 seed=${2:-}
 cd "$(dirname "$0")/../.."
 
-build=build/top
-cases=$build/cases
-binary=$build/obj/Vgsic_tb_top
+cases=build/top/cases
 mkdir -p "$cases"
 
 # Case folder from the generator
@@ -22,8 +20,23 @@ if ! PYTHONPATH=dv/model python3 -m gsic_model.cases "$name" --out "$cases/$name
   exit 1
 fi
 
-# One build shared by every case, rebuilt when a listed source is newer.
-# The lock keeps parallel runs from building over each other.
+# The case's build line names its gsic_top size, 64x16 without one. Each
+# size has its own testbench build, shared by every case of that size.
+size=$(awk '$1 == "build" {print $2}' "$cases/$name/setup.txt")
+size=${size:-64x16}
+if ! [[ $size =~ ^([0-9]+)x([0-9]+)$ ]]; then
+  echo "FAIL $name: setup.txt has build '$size', expected NUM_ANTxMAX_LAYERS"
+  exit 1
+fi
+num_ant=${BASH_REMATCH[1]}
+max_layers=${BASH_REMATCH[2]}
+build=build/top
+[ "$size" = 64x16 ] || build=build/top_$size
+binary=$build/obj/Vgsic_tb_top
+mkdir -p "$build"
+
+# Rebuilt when a listed source is newer. The lock keeps parallel runs from
+# building over each other.
 exec 9> "$build/build.lock"
 flock 9
 sources=$(grep -v '^[-+]' dv/tb/top.f; echo dv/tb/top.f; find rtl -type f)
@@ -35,6 +48,7 @@ if [ -n "$stale" ]; then
   echo "building $binary"
   if ! verilator --binary --timing --assert -j 2 -Irtl --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style -f dv/tb/top.f --top-module gsic_tb_top \
+      -GNUM_ANT="$num_ant" -GMAX_LAYERS="$max_layers" \
       -Mdir "$build/obj" > "$build/build.log" 2>&1; then
     tail -30 "$build/build.log"
     echo "FAIL $name: testbench build failed, see $build/build.log"
