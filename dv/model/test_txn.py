@@ -227,6 +227,62 @@ def test_boundaries_accepted(changes):
     assert txn.validate(valid_desc(**changes)) == []
 
 
+@pytest.mark.parametrize("rule,changes", [
+    ("ant_build", dict(ant=32)), ("ant_build", dict(ant=64)),
+    ("layers_build", dict(layers=5, qam=[1, 0, 3, 2, 1] + [0] * 11)),
+    ("layers_build", dict(layers=16, qam=[2] * 16)),
+])
+def test_reduced_build_limits(rule, changes):
+    desc = valid_desc(**{"ant": 16, **changes})
+    assert txn.validate(desc) == []
+    assert txn.validate(desc, num_ant=16, max_layers=4) == [rule]
+
+
+@pytest.mark.parametrize("changes", [dict(layers=4), dict(layers=1, qam=[3] + [0] * 15)])
+def test_reduced_build_takes_its_own_limits(changes):
+    assert txn.validate(valid_desc(ant=16, **changes), num_ant=16, max_layers=4) == []
+
+
+def test_reduced_build_names_no_second_rule():
+    for changes, rule in ((dict(ant=48), "ant"), (dict(ant=128), "ant"),
+                          (dict(ant=16, layers=17, qam=[0] * 16), "layers")):
+        assert txn.validate(valid_desc(**changes), num_ant=16, max_layers=4) == [rule]
+
+
+def test_caps_register():
+    for build, value in (((64, 16), 0x1040), ((16, 4), 0x0410), ((32, 8), 0x0820)):
+        block = Block(Memory(), detect=stub_detect, num_ant=build[0], max_layers=build[1])
+        assert block.read_reg(txn.REG_CAPS) == (value, 0xFFFFFFFF)
+        block.write_reg(txn.REG_CAPS, 0xFFFFFFFF)
+        block.reset()
+        assert block.read_reg(txn.REG_CAPS) == (value, 0xFFFFFFFF)
+    assert Block(Memory(), detect=stub_detect).read_reg(txn.REG_CAPS)[0] == 0x1040
+
+
+def test_over_limit_descriptor_completes_in_ring_order_on_a_reduced_build():
+    running = valid_desc(ant=16)
+    wide = valid_desc(ant=32, tag=0x32)
+    deep = valid_desc(ant=16, layers=5, qam=[1] * 5 + [0] * 11, tag=0x5)
+    last = valid_desc(ant=16, tag=0x77, llr=0x380000)
+    mem = Memory()
+    for index, desc in enumerate((running, wide, deep, last)):
+        mem.write(DESC_RING + index * 64, desc.pack())
+    for desc in (running, last):
+        fill_job(mem, desc)
+        mem.fill_range(desc.llr, round_up(desc.llr_bytes_total() + 256), POISON)
+    block = Block(mem, detect=stub_detect, num_ant=16, max_layers=4)
+    for offset, value in ((txn.REG_DESC_BASE_LO, DESC_RING), (txn.REG_DESC_SIZE, 16),
+                          (txn.REG_CPL_BASE_LO, CPL_RING), (txn.REG_CPL_SIZE, 16),
+                          (txn.REG_CTRL, txn.CTRL_ENABLE)):
+        block.write_reg(offset, value)
+    block.doorbell(4)
+    entries = block.take_completions(4)
+    assert [(e.index, e.status, e.tag) for e in entries] == [
+        (0, ST_OK, 0x1234), (1, ST_ERR_DESC, 0x32), (2, ST_ERR_DESC, 0x5), (3, ST_OK, 0x77)]
+    assert entries[1].re_count == entries[2].re_count == 0
+    assert block.jobs[1].result is None and block.jobs[2].result is None
+
+
 def test_rejected_descriptor_completes_in_ring_order_without_data_access():
     running = valid_desc()
     rejected = valid_desc(ant=48, tag=0x48)
@@ -574,6 +630,25 @@ def test_case_files_round_trip(tmp_path):
     (cpl,) = [w for w in expect if w[0] == "cpl"]
     entry = Completion.unpack(int(cpl[2], 16).to_bytes(16, "little"))
     assert (entry.status, entry.tag, entry.phase, entry.re_count) == (ST_OK, desc.tag, 1, desc.re_total())
+
+
+def test_reduced_case_names_its_build(tmp_path):
+    """A reduced case carries its build line, a full-size case none, and the
+    reduced model rejects what the full one would run."""
+    from gsic_model import cases
+    full = cases.build("caps_64x16", str(tmp_path / "full"))
+    reduced = cases.build("r16x4_limits", str(tmp_path / "reduced"))
+    _, _, _, setup = parse_case(str(tmp_path / "full"))
+    assert not [words for words in setup if words[0] == "build"]
+    _, fw, expect, setup = parse_case(str(tmp_path / "reduced"))
+    assert [words for words in setup if words[0] == "build"] == [["build", "16x4"]]
+    assert (full.block.num_ant, full.block.max_layers) == (64, 16)
+    assert (reduced.block.num_ant, reduced.block.max_layers) == (16, 4)
+    statuses = [Completion.unpack(int(words[2], 16).to_bytes(16, "little")).status
+                for words in expect if words[0] == "cpl"]
+    assert statuses == [ST_OK, ST_ERR_DESC, ST_OK, ST_ERR_DESC, ST_ERR_DESC, ST_OK, ST_OK, ST_ERR_DESC, ST_OK]
+    shapes = {(job.desc.ant, job.desc.layers) for job in reduced.block.jobs if job.status == ST_ERR_DESC}
+    assert shapes == {(32, 3), (64, 3), (16, 5), (16, 16)}
 
 
 def test_every_case_is_listed_with_a_summary():

@@ -25,6 +25,10 @@ CPL_RING = 0x0002_0000
 DATA_BASE = 0x0100_0000
 PAGE = 4096
 
+# NUM_ANT and MAX_LAYERS of the rated build. A case on any other build says
+# so in a 'build NxL' line of setup.txt, which run_top.sh reads.
+FULL_BUILD = (txn.NUM_ANT, txn.MAX_LAYERS)
+
 REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 DEFAULT_ROOT = os.path.join(REPO, "dv", "tests", "cases")
 
@@ -141,9 +145,11 @@ def modulate(rng, qam, count):
 # The case builder
 
 class Case:
-    def __init__(self, name, seed, rd_latency=100, wr_latency=100, backpressure=20, irq=0):
+    def __init__(self, name, seed, rd_latency=100, wr_latency=100, backpressure=20, irq=0,
+                 build=FULL_BUILD):
         self.name = name
         self.seed = seed
+        self.num_ant, self.max_layers = build
         self.rd_latency = rd_latency
         self.wr_latency = wr_latency
         self.backpressure = backpressure
@@ -284,6 +290,10 @@ class Case:
         self.desc_base, self.desc_size = desc_base, desc_size
         self.cpl_base, self.cpl_size = cpl_base, cpl_size
 
+    def rejects(self, desc):
+        """The rules `desc` breaks on this case's build."""
+        return txn.validate(desc, num_ant=self.num_ant, max_layers=self.max_layers)
+
     def put_desc(self, index, desc):
         """Preload a descriptor (bytes, or a Descriptor) into the ring in memory.hex."""
         data = desc if isinstance(desc, (bytes, bytearray)) else desc.pack()
@@ -310,7 +320,8 @@ class Case:
                     if beat in self.init.data:
                         raise ValueError(f"rw region beat {beat:#x} has initial content")
                 mem.fill_range(base, size, POISON)
-        self.block = Block(mem, self.rd_errors, self.wr_errors)
+        self.block = Block(mem, self.rd_errors, self.wr_errors, num_ant=self.num_ant,
+                           max_layers=self.max_layers)
         if self.block.placeholder:
             self.notes.append("PLACEHOLDER LLRs: numerics.detect_prb was not available")
 
@@ -443,6 +454,8 @@ class Case:
             handle.write(f"# case {self.name}\n")
             for note in self.notes:
                 handle.write(f"# {note}\n")
+            if (self.num_ant, self.max_layers) != FULL_BUILD:
+                handle.write(f"build {self.num_ant}x{self.max_layers}\n")
             handle.write(f"seed {self.seed}\n")
             handle.write(f"rd_latency {self.rd_latency}\n")
             handle.write(f"wr_latency {self.wr_latency}\n")
@@ -754,17 +767,21 @@ def _addr_wrap(b):
 
 
 # Read, write and fetch errors
-@case("err_rd_h_mid", 91, "SLVERR on the H of PRB 6 mid-job: ERR_RD, LLRs stop at the PRB boundary, next job clean")
-def _err_h(b):
+def read_error_mid_job(b, ant):
     b.declare_rings()
-    bad = b.add_job(Job(layers=4, prb_first=2, prb_count=8))
-    good = b.add_job(Job(layers=4, prb_first=0, prb_count=3))
+    bad = b.add_job(Job(ant=ant, layers=4, prb_first=2, prb_count=8))
+    good = b.add_job(Job(ant=ant, layers=4, prb_first=0, prb_count=3))
     addr, _ = txn.h_chunk(bad, 6)
     b.rd_error(addr + BEAT_BYTES, BEAT_BYTES, "slverr")
     b.start()
     b.setup()
     b.run([bad, good], batch=1)
     b.settle_checks()
+
+
+@case("err_rd_h_mid", 91, "SLVERR on the H of PRB 6 mid-job: ERR_RD, LLRs stop at the PRB boundary, next job clean")
+def _err_h(b):
+    read_error_mid_job(b, 64)
 
 
 @case("err_rd_dr11", 92, "SLVERR on H of PRB p+1, then SLVERR on a y beat in PRB p: the lower cut wins (DR-11)")
@@ -983,11 +1000,10 @@ def _req_full(b):
     requirements_sequence(b, 51, 273)
 
 
-@case("reset_mid_job", 103, "rst_n in mid-job, a doorbell in the first cycle after reset, then a clean job (DR-9)")
-def _reset(b):
+def reset_in_mid_job(b, ant):
     b.declare_rings()
-    long_job = b.add_job(Job(layers=4, prb_count=40))
-    clean = b.add_job(Job(layers=4, prb_count=2, prb_first=100))
+    long_job = b.add_job(Job(ant=ant, layers=4, prb_count=40))
+    clean = b.add_job(Job(ant=ant, layers=4, prb_count=2, prb_first=100))
     b.start()
     b.setup()
     b.submit([long_job])
@@ -1004,6 +1020,11 @@ def _reset(b):
     b.setup(check_id=False)
     b.wait_cpl(1)
     b.settle_checks()
+
+
+@case("reset_mid_job", 103, "rst_n in mid-job, a doorbell in the first cycle after reset, then a clean job (DR-9)")
+def _reset(b):
+    reset_in_mid_job(b, 64)
 
 
 @case("qreset_mid_job", 104, "queue reset in mid-job with a job waiting; DESC_TAIL ignored while it drains; "
@@ -1097,7 +1118,7 @@ def _regs(b):
         b.read(offset)
     b.read(txn.REG_IRQ_STATUS, 0, txn.IRQ_MASK)
     b.read(txn.REG_BUSY_CYCLES, 0, 0xFFFFFFFF)
-    for offset in (0x01C, 0x034, 0x054, 0x078, 0x07C, 0x100, 0xFFC):
+    for offset in (0x034, 0x058, 0x054, 0x078, 0x07C, 0x100, 0xFFC):
         b.read(offset, 0, 0xFFFFFFFF)
     b.write(txn.REG_ID, 0x12345678)
     b.read(txn.REG_ID)
@@ -1314,6 +1335,127 @@ case("rand_c_s13086", 13086, "rand_c on seed 13086 with STATUS read exactly afte
      "error: IDLE must be set while halted")(random_case("errors"))
 case("rand_b_s22016", 22016, "rand_b on seed 22016: RD_LEAD 0 and a 3-beat y burst cut by 4 KB at 64 antennas; "
      "one burst must still go out when none is outstanding")(random_case("rings"))
+
+
+
+# The reduced build, NUM_ANT 16 and MAX_LAYERS 4
+REDUCED = (16, 4)
+
+
+def over_limit_descriptors(base, num_ant, max_layers):
+    """Variants of a valid descriptor that only this build rejects: every ant
+    and a layer count of one past the build and of 16."""
+    def variant(**changes):
+        desc = Descriptor(**{**base.__dict__, "qam": list(base.qam)})
+        for name, value in changes.items():
+            setattr(desc, name, value)
+        return desc
+
+    variants = [(f"ant {ant}", variant(ant=ant)) for ant in txn.ANT_CHOICES if ant > num_ant]
+    for layers in sorted({max_layers + 1, txn.MAX_LAYERS}):
+        qam = [QAM_16] * layers + [0] * (txn.MAX_LAYERS - layers)
+        variants.append((f"layers {layers}", variant(layers=layers, qam=qam)))
+    for rule, desc in variants:
+        key = "ant_build" if rule.startswith("ant") else "layers_build"
+        if txn.validate(desc) or txn.validate(desc, num_ant=num_ant, max_layers=max_layers) != [key]:
+            raise ValueError(f"variant '{rule}' is not rejected by the build alone")
+    return variants
+
+
+def caps_reads(b):
+    """CAPS at reset, after a write, after a job at the build's limits and right after rst_n."""
+    b.declare_rings()
+    job = b.add_job(Job(ant=b.num_ant, layers=b.max_layers, qam=[QAM_64] * b.max_layers, prb_count=1,
+                        nsym=2))
+    b.start()
+    b.read(txn.REG_CAPS)
+    b.write(txn.REG_CAPS, 0xFFFFFFFF)
+    b.read(txn.REG_CAPS)
+    b.setup()
+    b.run([job])
+    b.read(txn.REG_CAPS)
+    b.reset(10)
+    b.read(txn.REG_CAPS)
+    b.read(txn.REG_ID)
+    b.settle_checks()
+
+
+@case("caps_64x16", 410, "CAPS reads 0x1040 at reset, after a write, after a 64x16 job and right after rst_n")
+def _caps_full(b):
+    caps_reads(b)
+
+
+@case("r16x4_caps", 411, "16x4 build: CAPS reads 0x0410 at reset, after a write, after a 16x4 job and right "
+      "after rst_n", build=REDUCED)
+def _caps_reduced(b):
+    caps_reads(b)
+
+
+@case("r16x4_sic", 401, "16x4 build: SIC 16x4 16-QAM, 6 PRB", build=REDUCED)
+def _reduced_sic(b):
+    simple(b, [Job(ant=16, layers=4, qam=[QAM_16] * 4, prb_count=6, prb_first=20)])
+
+
+@case("r16x4_mmse", 402, "16x4 build: MMSE 16x4 QPSK, 4 PRB of 14 symbols", build=REDUCED)
+def _reduced_mmse(b):
+    simple(b, [Job(op=OP_MMSE, ant=16, layers=4, prb_count=4, nsym=14)])
+
+
+@case("r16x4_mod_mix", 403, "16x4 build: SIC with 256-QAM, 64-QAM, 16-QAM and QPSK per layer over 12 PRB "
+      "boundaries at the top of the band", build=REDUCED)
+def _reduced_mix(b):
+    simple(b, [Job(ant=16, layers=4, qam=[QAM_256, QAM_64, QAM_16, QAM_QPSK], prb_count=12, prb_first=261)])
+
+
+@case("r16x4_mod_each", 404, "16x4 build: one job per modulation at 1 to 4 layers, SIC and MMSE in turn",
+      build=REDUCED)
+def _reduced_each(b):
+    simple(b, [Job(op=OP_SIC, ant=16, layers=1, qam=[QAM_256], prb_count=3),
+               Job(op=OP_MMSE, ant=16, layers=2, qam=[QAM_64] * 2, prb_count=2),
+               Job(op=OP_SIC, ant=16, layers=3, qam=[QAM_16] * 3, prb_count=2, nsym=5),
+               Job(op=OP_MMSE, ant=16, layers=4, qam=[QAM_QPSK] * 4, prb_count=2)])
+
+
+@case("r16x4_order_change", 405, "16x4 build: SIC 16x4 16-QAM, channels where a downdate reorders the "
+      "remaining layers (DR-2)", build=REDUCED)
+def _reduced_order(b):
+    simple(b, [Job(ant=16, layers=4, qam=[QAM_16] * 4, channel="order_change", prb_count=3, snr_db=10.0)])
+
+
+@case("r16x4_err_rd_h_mid", 406, "16x4 build: SLVERR on the H of PRB 6 mid-job: ERR_RD, LLRs stop at the PRB "
+      "boundary, next job clean", build=REDUCED)
+def _reduced_err_h(b):
+    read_error_mid_job(b, 16)
+
+
+@case("r16x4_reset_mid_job", 407, "16x4 build: rst_n in mid-job, a doorbell in the first cycle after reset, "
+      "then a clean job", build=REDUCED)
+def _reduced_reset(b):
+    reset_in_mid_job(b, 16)
+
+
+@case("r16x4_limits", 408, "16x4 build: ant 32 and 64, layers 5 and 16 between jobs at the build's limits: "
+      "ERR_DESC in ring order", build=REDUCED)
+def _reduced_limits(b):
+    b.rings(desc_size=16, cpl_size=16)
+    b.declare_rings()
+    good = [b.add_job(Job(op=number % 2, ant=16, layers=4 - number % 2, prb_count=2, nsym=3,
+                          prb_first=10 * number, qam=[number % 4] * (4 - number % 2)))
+            for number in range(5)]
+    over = over_limit_descriptors(good[1], *REDUCED)
+    for number, (rule, desc) in enumerate(over):
+        desc.tag = 0xB000 + number
+        b.comment(f"tag {desc.tag:x}: {rule}")
+    b.start()
+    b.setup()
+    # a rejected one right behind a running job, two in a row, and one at the end
+    sequence = [good[0], over[0][1], good[1], over[1][1], over[2][1], good[2], good[3], over[3][1], good[4]]
+    b.run(sequence)
+    b.settle_checks()
+
+
+case("r16x4_rand", 409, "16x4 build: random jobs behind random doorbells, profile mixed",
+     build=REDUCED)(random_case("mixed"))
 
 
 def build(name, out):

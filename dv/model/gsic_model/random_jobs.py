@@ -79,16 +79,17 @@ def draw_qam(rng, layers):
     return [int(q) for q in rng.integers(0, 4, layers)]
 
 
-def draw_job(rng, placer, style):
-    """A valid job with every field drawn; placement is explicit."""
+def draw_job(rng, placer, style, num_ant, max_layers):
+    """A valid job for the build with every field drawn; placement is explicit."""
     from gsic_model.cases import Job
 
-    ant = int(rng.choice([16, 32, 64]))
-    layers = int(rng.integers(1, 17)) if rng.random() < 0.5 else int(rng.integers(1, 5))
+    few = min(4, max_layers)
+    ant = int(rng.choice([ant for ant in txn.ANT_CHOICES if ant <= num_ant]))
+    layers = int(rng.integers(1, max_layers + 1)) if rng.random() < 0.5 else int(rng.integers(1, few + 1))
     nsym = int(rng.integers(1, 15))
     size = rng.random()
     if style.get("tiny"):
-        layers = int(rng.integers(1, 5))
+        layers = int(rng.integers(1, few + 1))
         nsym = int(rng.integers(1, 3))
         prb_count = 1
     elif size < 0.7:
@@ -196,9 +197,10 @@ def draw_write_error(rng, b, desc):
     return f"{resp} on LLR beat {beat}"
 
 
-def draw_rejected(rng, valid):
-    """One of the rule-breaking variants of a valid descriptor, with a fresh tag."""
-    from gsic_model.cases import rejected_descriptors
+def draw_rejected(rng, valid, num_ant, max_layers):
+    """One of the rule-breaking variants of a valid descriptor, with a fresh tag.
+    A reduced build adds the variants that only its own limits reject."""
+    from gsic_model.cases import FULL_BUILD, over_limit_descriptors, rejected_descriptors
 
     # the unused-layer rule needs a free layer, so a 16-layer base drops one
     base = txn.Descriptor(**{**valid.__dict__, "qam": list(valid.qam)})
@@ -206,6 +208,8 @@ def draw_rejected(rng, valid):
         base.layers -= 1
         base.qam[-1] = 0
     variants = rejected_descriptors(base)
+    if (num_ant, max_layers) != FULL_BUILD:
+        variants += over_limit_descriptors(valid, num_ant, max_layers)
     rule, desc = variants[int(rng.integers(0, len(variants)))]
     desc.tag = int(rng.integers(0, 1 << 32))
     return rule, desc
@@ -272,7 +276,7 @@ def build_random(b, profile):
         most = int(rng.integers(*style["jobs"]))
         budget = math.inf
     while len(entries) < 3 or (work < budget and len(entries) < most):
-        job = draw_job(rng, placer, style)
+        job = draw_job(rng, placer, style, b.num_ant, b.max_layers)
         cost = Case.job_cycles(txn.Descriptor(ant=job.ant, layers=job.layers, nsym=job.nsym,
                                               prb_count=job.prb_count))
         if entries and work + cost > budget * 1.3:
@@ -286,14 +290,15 @@ def build_random(b, profile):
                   f"h {desc.h:x}/{desc.h_stride:x} llr {desc.llr:x} tag {desc.tag:x}")
     valid = list(entries)
     for _ in range(int(rng.integers(0, 3))):
-        rule, rejected = draw_rejected(rng, valid[int(rng.integers(0, len(valid)))])
+        rule, rejected = draw_rejected(rng, valid[int(rng.integers(0, len(valid)))], b.num_ant,
+                                       b.max_layers)
         position = int(rng.integers(0, len(entries) + 1))
         entries.insert(position, rejected)
         b.comment(f"rejected at position {position}: {rule}, tag {rejected.tag:x}")
 
     # errors
     for number, desc in enumerate(entries):
-        if txn.validate(desc):
+        if b.rejects(desc):
             continue
         # a second read error makes the lower of two cuts win
         for chance in (style["error_rate"] / 2, style["error_rate"] / 6):
@@ -323,7 +328,7 @@ def build_random(b, profile):
     if rd_lead is not None and rd_lead < 64:
         bursts = 0
         for desc in entries:
-            if not txn.validate(desc):
+            if not b.rejects(desc):
                 chunk_beats = RE_PER_PRB * desc.ant * 4 // BEAT_BYTES
                 bursts += desc.prb_count * (desc.nsym * (chunk_beats // 4 + 2) + desc.layers + 1)
         b.delay_cycles += bursts * (b.rd_latency + 50) * 100 // (100 - b.backpressure)
@@ -378,7 +383,7 @@ class Firmware:
         # Firmware has no event for the halt here, so it waits out the halting
         # job with a wide margin
         halting = self.entries[self.completed]
-        work = Case.job_cycles(halting) if not txn.validate(halting) else 0
+        work = Case.job_cycles(halting) if not b.rejects(halting) else 0
         b.delay(4 * work + 10 * (b.rd_latency + b.wr_latency) + 5000)
         for offset in (txn.REG_STATUS, txn.REG_FAULT_INFO, txn.REG_FAULT_ADDR_LO,
                        txn.REG_FAULT_ADDR_HI, txn.REG_CPL_HEAD, txn.REG_JOB_COUNT):

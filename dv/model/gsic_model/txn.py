@@ -11,6 +11,8 @@ DESC_BYTES = 64
 CPL_BYTES = 16
 MAX_PRB = 273
 MAX_LAYERS = 16
+NUM_ANT = 64
+ANT_CHOICES = (16, 32, 64)
 RE_PER_PRB = 12
 RING_MAX = 256
 
@@ -38,6 +40,7 @@ REG_STATUS = 0x00C
 REG_IRQ_STATUS = 0x010
 REG_IRQ_ENABLE = 0x014
 REG_RD_LEAD = 0x018
+REG_CAPS = 0x01C
 REG_DESC_BASE_LO = 0x020
 REG_DESC_BASE_HI = 0x024
 REG_DESC_SIZE = 0x028
@@ -152,17 +155,31 @@ class Descriptor:
         return self.re_total() * self.llr_bytes_per_re()
 
 
-def validate(desc, addr_w=ADDR_W):
-    """Return the list of violated rules (empty when the descriptor is valid)."""
+def caps_value(num_ant=NUM_ANT, max_layers=MAX_LAYERS):
+    """The CAPS register of a build."""
+    return num_ant | (max_layers << 8)
+
+
+def validate(desc, addr_w=ADDR_W, num_ant=NUM_ANT, max_layers=MAX_LAYERS):
+    """Return the list of violated rules (empty when the descriptor is valid).
+
+    A reduced build also rejects an ant or a layer count above its own. We
+    name that rule only for values the full build takes, so that every other
+    value keeps breaking exactly one rule at any build.
+    """
     bad = []
     if desc.op not in (OP_SIC, OP_MMSE):
         bad.append("op")
     if desc.rsv0 or desc.rsv1 or desc.rsv2 or desc.rsv3:
         bad.append("reserved")
-    if desc.ant not in (16, 32, 64):
+    if desc.ant not in ANT_CHOICES:
         bad.append("ant")
+    elif desc.ant > num_ant:
+        bad.append("ant_build")
     if not 1 <= desc.layers <= MAX_LAYERS:
         bad.append("layers")
+    elif desc.layers > max_layers:
+        bad.append("layers_build")
     if not 1 <= desc.nsym <= 14:
         bad.append("nsym")
     if not 1 <= desc.prb_count <= MAX_PRB:
@@ -518,11 +535,14 @@ class Block:
     or may not have happened, so its memory writes are marked unknown.
     """
 
-    def __init__(self, mem, rd_errors=(), wr_errors=(), addr_w=ADDR_W, detect=None):
+    def __init__(self, mem, rd_errors=(), wr_errors=(), addr_w=ADDR_W, detect=None,
+                 num_ant=NUM_ANT, max_layers=MAX_LAYERS):
         self.mem = mem
         self.rd_errors = list(rd_errors)
         self.wr_errors = list(wr_errors)
         self.addr_w = addr_w
+        self.num_ant = num_ant
+        self.max_layers = max_layers
         if detect is None:
             detect, self.placeholder = load_detector()
         else:
@@ -706,6 +726,8 @@ class Block:
             return self.irq_enable, full
         if offset == REG_RD_LEAD:
             return self.rd_lead, full
+        if offset == REG_CAPS:
+            return caps_value(self.num_ant, self.max_layers), full
         if offset == REG_DESC_BASE_LO:
             return self.desc_base_lo, full
         if offset == REG_DESC_BASE_HI:
@@ -740,6 +762,10 @@ class Block:
 
     def irq(self):
         return int(bool(self.irq_status & self.irq_enable))
+
+    def rejects(self, desc):
+        """The rules `desc` breaks on this build."""
+        return validate(desc, self.addr_w, self.num_ant, self.max_layers)
 
     def doorbell(self, tail):
         self.write_reg(REG_DESC_TAIL, tail)
@@ -795,7 +821,7 @@ class Block:
         if _first_error(self.rd_errors, desc_addr & ~(BEAT_BYTES - 1)) is not None:
             return
         desc = Descriptor.unpack(self.mem.read(desc_addr, DESC_BYTES))
-        if validate(desc, self.addr_w):
+        if self.rejects(desc):
             return
         result = run_job(desc, self.mem, self.rd_errors, self.wr_errors, self.detect, self.addr_w)
         written = result.re_count * desc.llr_bytes_per_re()
@@ -820,7 +846,7 @@ class Block:
             desc = Descriptor.unpack(self.mem.read(desc_addr, DESC_BYTES))
             job.desc = desc
             tag = desc.tag
-            if validate(desc, self.addr_w):
+            if self.rejects(desc):
                 job.status = ST_ERR_DESC
             else:
                 job.result = run_job(desc, self.mem, self.rd_errors, self.wr_errors,
