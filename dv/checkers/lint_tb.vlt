@@ -1,9 +1,23 @@
 `verilator_config
 // Shared testbench files that make lint-tb reads but does not yet hold clean
-lint_off -file "*dv/tb/gsic_tb_pkg.sv"
-lint_off -file "*dv/tb/gsic_axi_mem.sv"
-lint_off -file "*dv/tb/gsic_fw_model.sv"
-lint_off -file "*dv/tb/gsic_scoreboard.sv"
-lint_off -file "*dv/tb/gsic_slot_producer.sv"
-lint_off -file "*dv/tb/gsic_tb_top.sv"
 lint_off -file "*dv/checkers/gsic_regs_checker.sv"
+
+// tb_rd shares the package and advances its cycle count from an always block.
+lint_off -rule PROCASSINIT -file "*dv/tb/gsic_tb_pkg.sv" -lines 69
+
+// Read only by the top-level testbench, so unused where tb_rd includes the package.
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 67
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 74
+
+// The package holds the classes it shares, so their names differ from the file's.
+lint_off -rule DECLFILENAME -file "*dv/tb/gsic_tb_pkg.sv" -lines 181
+
+// Setup fields read only through the handle from other modules, which
+// the linter does not count as a use of a class member.
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 211
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 212
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 213
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 214
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 215
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 218
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 220

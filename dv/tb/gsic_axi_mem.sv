@@ -12,6 +12,8 @@ module gsic_axi_mem #(
     input  wire [       7:0] s_axi_arlen,
     input  wire [       2:0] s_axi_arsize,
     input  wire [       1:0] s_axi_arburst,
+    input  wire [       3:0] s_axi_arcache,
+    input  wire [       2:0] s_axi_arprot,
 
     output wire          s_axi_rvalid,
     input  wire          s_axi_rready,
@@ -27,6 +29,8 @@ module gsic_axi_mem #(
     input  wire [       7:0] s_axi_awlen,
     input  wire [       2:0] s_axi_awsize,
     input  wire [       1:0] s_axi_awburst,
+    input  wire [       3:0] s_axi_awcache,
+    input  wire [       2:0] s_axi_awprot,
 
     input  wire          s_axi_wvalid,
     output wire          s_axi_wready,
@@ -49,6 +53,7 @@ module gsic_axi_mem #(
   localparam int MAX_BEATS = 4;
   localparam logic [2:0] BEAT_SIZE = 3'd7;
   localparam logic [1:0] INCR = 2'b01;
+  localparam logic [3:0] CACHE = 4'b0011;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   typedef struct {
@@ -109,34 +114,40 @@ module gsic_axi_mem #(
   assign s_axi_wready  = wready_reg & rst_n;
   assign s_axi_bvalid  = bvalid_reg & rst_n;
 
-  function automatic string burst_text(string kind, longint unsigned address, int unsigned length,
-                                       int unsigned size, int unsigned burst);
+  function automatic string burst_text(string kind, longint unsigned address, logic [7:0] length,
+                                       logic [2:0] size, logic [1:0] burst);
     return $sformatf("%s address %h ARLEN/AWLEN %0d size code %0d burst %0d", kind, address,
                      length, size, burst);
   endfunction
 
   // Rules common to both address channels
-  function automatic void check_burst(string kind, longint unsigned address, int unsigned length,
-                                      int unsigned size, int unsigned burst);
-    longint unsigned start = address - address % BEAT_BYTES;
-    if (length + 1 > MAX_BEATS)
+  function automatic void check_burst(string kind, longint unsigned address, logic [7:0] length,
+                                      logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
+                                      logic [2:0] prot);
+    int unsigned page_offset = int'(address % 64'(PAGE_BYTES)) - lane_of(address);
+    int unsigned beats = int'(length) + 1;
+    if (beats > MAX_BEATS)
       fail({burst_text(kind, address, length, size, burst), ": burst longer than 4 beats"});
     if (size != BEAT_SIZE)
       fail({burst_text(kind, address, length, size, burst), ": size is not 128 bytes"});
     if (burst != INCR) fail({burst_text(kind, address, length, size, burst), ": not an INCR burst"});
-    if (start % PAGE_BYTES + (length + 1) * BEAT_BYTES > PAGE_BYTES)
+    if (cache != CACHE || prot != '0)
+      fail($sformatf("%s: cache %04b and prot %03b, expected 0011 and 000",
+                     burst_text(kind, address, length, size, burst), cache, prot));
+    if (page_offset + beats * BEAT_BYTES > PAGE_BYTES)
       fail({burst_text(kind, address, length, size, burst), ": burst crosses a 4 KB boundary"});
   endfunction
 
   function automatic void accept_read();
     burst_t          burst;
     longint unsigned address = longint'(s_axi_araddr);
-    check_burst("read", address, s_axi_arlen, s_axi_arsize, s_axi_arburst);
+    check_burst("read", address, s_axi_arlen, s_axi_arsize, s_axi_arburst, s_axi_arcache,
+                s_axi_arprot);
     burst.id      = s_axi_arid;
     burst.address = address;
-    burst.start   = address - address % BEAT_BYTES;
-    burst.beats   = s_axi_arlen + 1;
-    burst.due     = cycle + rd_latency - 1;
+    burst.start   = beat_of(address);
+    burst.beats   = int'(s_axi_arlen) + 1;
+    burst.due     = cycle + 64'(rd_latency) - 1;
     if (!memory.covered(burst.start, burst.beats * BEAT_BYTES, 0))
       fail($sformatf("read of %h..%h lies outside the declared regions", burst.start,
                      burst.start + burst.beats * BEAT_BYTES - 1));
@@ -147,14 +158,15 @@ module gsic_axi_mem #(
   function automatic void accept_write_address();
     burst_t          burst;
     longint unsigned address = longint'(s_axi_awaddr);
-    check_burst("write", address, s_axi_awlen, s_axi_awsize, s_axi_awburst);
+    check_burst("write", address, s_axi_awlen, s_axi_awsize, s_axi_awburst, s_axi_awcache,
+                s_axi_awprot);
     burst.id      = s_axi_awid;
     burst.address = address;
-    burst.start   = address - address % BEAT_BYTES;
-    burst.beats   = s_axi_awlen + 1;
+    burst.start   = beat_of(address);
+    burst.beats   = int'(s_axi_awlen) + 1;
     burst.due     = 0;
     for (int unsigned b = 0; b < burst.beats; b++) begin
-      if (!memory.touches_writable(burst.start + b * BEAT_BYTES, BEAT_BYTES))
+      if (!memory.touches_writable(burst.start + 64'(b * BEAT_BYTES), 64'(BEAT_BYTES)))
         fail($sformatf("write burst at %h: beat %0d at %h lies outside the rw regions",
                        address, b, burst.start + b * BEAT_BYTES));
     end
@@ -171,7 +183,7 @@ module gsic_axi_mem #(
     low = $countones(strobe ^ (strobe - 1)) - 1;
     run = strobe >> low;
     if ((run & (run + 1)) != '0) return 0;
-    return memory.covered(address + low, $countones(strobe), 1);
+    return memory.covered(address + 64'(low), 64'($countones(strobe)), 1);
   endfunction
 
   // Pairs the oldest write address with its data. Beats inside an error
@@ -184,7 +196,7 @@ module gsic_axi_mem #(
     logic [1:0]      beat_resp;
     response.id      = burst.id;
     response.resp    = RESP_OKAY;
-    response.due     = cycle + wr_latency - 1;
+    response.due     = cycle + 64'(wr_latency) - 1;
     response.address = burst.address;
     response.beats   = burst.beats;
     response.held    = 0;
@@ -194,15 +206,15 @@ module gsic_axi_mem #(
       if (beat.last != (b == burst.beats - 1))
         fail($sformatf("write burst at %h: WLAST is %0d on beat %0d of %0d", burst.address,
                        beat.last, b, burst.beats));
-      if (b == 0 && burst.address % BEAT_BYTES != 0 &&
-          (beat.strobe & ((strobe_t'(1) << (burst.address % BEAT_BYTES)) - 1)) != 0)
+      if (b == 0 && lane_of(burst.address) != 0 &&
+          (beat.strobe & ((strobe_t'(1) << lane_of(burst.address)) - 1)) != 0)
         fail($sformatf("write burst at %h: WSTRB %h enables bytes below the start address",
                        burst.address, beat.strobe));
       if (!strobes_writable(address, beat.strobe)) begin
         for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
-          if (beat.strobe[i] && !memory.covered(address + i, 1, 1))
+          if (beat.strobe[i] && !memory.covered(address + 64'(i), 1, 1))
             fail($sformatf("write burst at %h: beat %0d writes byte %h outside the rw regions",
-                           burst.address, b, address + i));
+                           burst.address, b, address + 64'(i)));
         end
       end
       beat_resp = window_resp(setup.wr_errors, address);
@@ -215,7 +227,7 @@ module gsic_axi_mem #(
         if (address >= setup.wr_slow[w].base &&
             address < setup.wr_slow[w].base + setup.wr_slow[w].size) begin
           response.held = 1;
-          response.due  = cycle + setup.wr_slow[w].latency - 1;
+          response.due  = cycle + 64'(setup.wr_slow[w].latency) - 1;
         end
       end
     end
@@ -237,24 +249,71 @@ module gsic_axi_mem #(
     end
     for (int unsigned b = 0; b < response.beats; b++) begin
       if (response.land[b] && response.strobe[b] != '0)
-        memory.block_write(response.address - response.address % BEAT_BYTES + b * BEAT_BYTES,
+        memory.block_write(beat_of(response.address) + 64'(b * BEAT_BYTES),
                            response.data[b], response.strobe[b]);
     end
   endfunction
 
+  function automatic void drop_outstanding();
+    if (read_queue.size() + write_queue.size() + response_queue.size() != 0)
+      note($sformatf("reset drops %0d read and %0d write bursts in flight", read_queue.size(),
+                     write_queue.size() + response_queue.size()));
+    read_queue.delete();
+    write_queue.delete();
+    wdata_queue.delete();
+    response_queue.delete();
+    read_beat        = 0;
+    reads_open       = 0;
+    writes_open      = 0;
+    held_writes_open = 0;
+  endfunction
+
+  // The streams start once the case is loaded, which is before reset ends
+  function automatic void start_streams();
+    if (ar_random != null || setup == null) return;
+    ar_random    = new(run_seed, 1);
+    r_random     = new(run_seed, 2);
+    aw_random    = new(run_seed, 3);
+    w_random     = new(run_seed, 4);
+    b_random     = new(run_seed, 5);
+    rd_latency   = (setup.rd_latency == 0) ? 1 : setup.rd_latency;
+    wr_latency   = (setup.wr_latency == 0) ? 1 : setup.wr_latency;
+    backpressure = setup.backpressure;
+  endfunction
+
+  function automatic void retire_read_beat();
+    if (trace)
+      note($sformatf("R %h resp %0d%s", read_queue[0].start + 64'(read_beat * BEAT_BYTES),
+                     s_axi_rresp, s_axi_rlast ? string'(" last") : string'("")));
+    read_beat++;
+    if (read_beat == read_queue[0].beats) begin
+      void'(read_queue.pop_front());
+      read_beat = 0;
+    end
+    last_read_cycle = cycle;
+  endfunction
+
+  function automatic void take_write_beat();
+    write_beat_t beat;
+    write_beats_taken++;
+    last_write_cycle = cycle;
+    beat.data        = s_axi_wdata;
+    beat.strobe      = s_axi_wstrb;
+    beat.last        = s_axi_wlast;
+    wdata_queue.push_back(beat);
+  endfunction
+
+  // For the report of a hung run
+  function automatic void publish_traffic();
+    reads_open   = read_queue.size();
+    writes_open  = write_queue.size() + response_queue.size();
+    read_offered = s_axi_rvalid;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (read_queue.size() + write_queue.size() + response_queue.size() != 0)
-        note($sformatf("reset drops %0d read and %0d write bursts in flight", read_queue.size(),
-                       write_queue.size() + response_queue.size()));
-      read_queue.delete();
-      write_queue.delete();
-      wdata_queue.delete();
-      response_queue.delete();
-      read_beat = 0;
-      reads_open = 0;
-      writes_open = 0;
-      held_writes_open = 0;
+      drop_outstanding();
+      start_streams();
       arready_reg <= 1'b0;
       rvalid_reg  <= 1'b0;
       awready_reg <= 1'b0;
@@ -266,16 +325,6 @@ module gsic_axi_mem #(
       s_axi_rlast <= 1'b0;
       s_axi_bid   <= '0;
       s_axi_bresp <= '0;
-      if (ar_random == null && setup != null) begin
-        ar_random    = new(run_seed, 1);
-        r_random     = new(run_seed, 2);
-        aw_random    = new(run_seed, 3);
-        w_random     = new(run_seed, 4);
-        b_random     = new(run_seed, 5);
-        rd_latency   = (setup.rd_latency == 0) ? 1 : setup.rd_latency;
-        wr_latency   = (setup.wr_latency == 0) ? 1 : setup.wr_latency;
-        backpressure = setup.backpressure;
-      end
     end else begin
       if (ar_random == null) fail("memory model left reset before the case was loaded");
 
@@ -283,22 +332,13 @@ module gsic_axi_mem #(
       if (s_axi_arvalid && s_axi_arready) accept_read();
 
       // read data
-      if (s_axi_rvalid && s_axi_rready) begin
-        if (trace)
-          note($sformatf("R %h resp %0d%s", read_queue[0].start + read_beat * BEAT_BYTES,
-                         s_axi_rresp, s_axi_rlast ? string'(" last") : string'("")));
-        read_beat++;
-        if (read_beat == read_queue[0].beats) begin
-          void'(read_queue.pop_front());
-          read_beat = 0;
-        end
-      end
+      if (s_axi_rvalid && s_axi_rready) retire_read_beat();
       if (!rvalid_reg || s_axi_rready) begin
         if (read_queue.size() != 0 && read_queue[0].due <= cycle && !r_random.chance(backpressure))
         begin
           longint unsigned address;
           logic [1:0] resp;
-          address = read_queue[0].start + read_beat * BEAT_BYTES;
+          address = read_queue[0].start + 64'(read_beat * BEAT_BYTES);
           resp = window_resp(setup.rd_errors, address);
           rvalid_reg  <= 1'b1;
           s_axi_rid   <= read_queue[0].id;
@@ -313,14 +353,7 @@ module gsic_axi_mem #(
 
       // write address and data
       if (s_axi_awvalid && s_axi_awready) accept_write_address();
-      if (s_axi_wvalid && s_axi_wready) begin
-        write_beat_t beat;
-        write_beats_taken++;
-        beat.data   = s_axi_wdata;
-        beat.strobe = s_axi_wstrb;
-        beat.last   = s_axi_wlast;
-        wdata_queue.push_back(beat);
-      end
+      if (s_axi_wvalid && s_axi_wready) take_write_beat();
       while (write_queue.size() != 0 && wdata_queue.size() >= write_queue[0].beats) complete_write();
 
       // write response
@@ -340,11 +373,7 @@ module gsic_axi_mem #(
         end
       end
 
-      reads_open  = read_queue.size();
-      writes_open = write_queue.size() + response_queue.size();
-      if (s_axi_rvalid && s_axi_rready) last_read_cycle = cycle;
-      read_offered = s_axi_rvalid;
-      if (s_axi_wvalid && s_axi_wready) last_write_cycle = cycle;
+      publish_traffic();
 
       // ready for the next cycle
       arready_reg <= (read_queue.size() < READ_LIMIT) && !ar_random.chance(backpressure);

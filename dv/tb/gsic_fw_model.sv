@@ -140,7 +140,7 @@ module gsic_fw_model #(
       end
       REG_IRQ_ENABLE:  irq_enable_shadow = value;
       REG_CPL_BASE_LO: ring_base[31:0] = value & 32'hFFFF_FFF0;
-      REG_CPL_BASE_HI: ring_base[63:32] = value & ((64'd1 << (AXI_ADDR_W - 32)) - 1);
+      REG_CPL_BASE_HI: ring_base[63:32] = value & 32'((64'd1 << (AXI_ADDR_W - 32)) - 1);
       REG_CPL_SIZE:    if (value >= 2 && value <= RING_MAX) ring_size = value[8:0];
       REG_CPL_TAIL:    if (!ring_reset_pending) ring_tail = value[7:0];
       default:         ;
@@ -157,19 +157,15 @@ module gsic_fw_model #(
     ring_restart <= 1'b0;
   endtask
 
-  task automatic wait_status(int unsigned bit_index, logic [31:0] wanted);
-    logic [31:0] status;
-    forever begin
-      register_read(REG_STATUS, status);
-      if (status[bit_index] == wanted[0]) break;
-      repeat (POLL_GAP) @(posedge clk);
-    end
-  endtask
-
   // IDLE means no AXI transaction is outstanding, so a response the memory
   // still holds back must not be pending when IDLE reads 1.
   task automatic wait_idle();
-    wait_status(STATUS_IDLE_BIT, 32'd1);
+    logic [31:0] status;
+    forever begin
+      register_read(REG_STATUS, status);
+      if (status[STATUS_IDLE_BIT]) break;
+      repeat (POLL_GAP) @(posedge clk);
+    end
     if (held_writes_open != 0)
       fail($sformatf("STATUS.IDLE reads 1 while %0d held write response(s) are still outstanding",
                      held_writes_open));
@@ -180,7 +176,7 @@ module gsic_fw_model #(
   endfunction
 
   function automatic bit held_back(longint unsigned address);
-    longint unsigned beat = address - address % BEAT_BYTES;
+    longint unsigned beat = beat_of(address);
     foreach (setup.wr_slow[w]) begin
       if (beat >= setup.wr_slow[w].base && beat < setup.wr_slow[w].base + setup.wr_slow[w].size)
         return 1;
@@ -219,7 +215,7 @@ module gsic_fw_model #(
   task automatic check_entry();
     longint unsigned address = ring_base + longint'(ring_tail) * CPL_BYTES;
     entry_t          entry;
-    for (int b = 0; b < CPL_BYTES; b++) entry[8*b+:8] = memory.read_byte(address + b);
+    for (int b = 0; b < CPL_BYTES; b++) entry[8*b+:8] = memory.read_byte(address + 64'(b));
     if (entry[CPL_PHASE_LSB] != phase)
       fail($sformatf("completion slot %0d at %h: phase %0d, expected %0d (entry %h)", ring_tail,
                      address, entry[CPL_PHASE_LSB], phase, entry));
@@ -237,7 +233,8 @@ module gsic_fw_model #(
       register_write(REG_IRQ_ENABLE, irq_enable_shadow | (32'd1 << IRQ_CPL_BIT));
     forever begin
       register_read(REG_CPL_HEAD, head);
-      available = (head[7:0] - ring_tail + ring_size) % ring_size;
+      if (head[31:8] != '0) fail($sformatf("CPL_HEAD read %08h: bits 31:8 are not 0", head));
+      available = (int'(head[7:0]) + int'(ring_size) - int'(ring_tail)) % int'(ring_size);
       if (available >= count) break;
       if (setup.irq_mode) begin
         while (!irq) @(posedge clk);
@@ -248,7 +245,7 @@ module gsic_fw_model #(
     end
     repeat (count) begin
       check_entry();
-      ring_tail = (ring_tail + 1) % ring_size;
+      ring_tail = 8'((int'(ring_tail) + 1) % int'(ring_size));
       if (ring_tail == 0) phase = !phase;
       register_write(REG_CPL_TAIL, {24'd0, ring_tail});
     end
@@ -256,7 +253,6 @@ module gsic_fw_model #(
 
   task automatic run_line(string line);
     string           command;
-    string           text;
     longint unsigned first;
     longint unsigned second;
     longint unsigned third;
@@ -266,26 +262,27 @@ module gsic_fw_model #(
     command = first_word(line);
     case (command)
       "write": begin
-        count = $sscanf(line, "%s %h %h", text, first, second);
+        count = $sscanf(line, "%s %h %h", command, first, second);
         if (count != 3) fail("fw.txt: expected 'write OFF VALUE'");
         register_write(first[11:0], second[31:0]);
       end
       "read": begin
-        count = $sscanf(line, "%s %h %h %h", text, first, second, third);
-        if (count != 4) fail("fw.txt: expected 'read OFF VALUE MASK'");
+        count = $sscanf(line, "%s %h %h %h", command, first, second, third);
+        if (count != 4 || second >> 32 != 0 || third >> 32 != 0)
+          fail("fw.txt: expected 'read OFF VALUE MASK' with 32-bit VALUE and MASK");
         register_read(first[11:0], value);
         if ((value & third[31:0]) != second[31:0])
           fail($sformatf("register %03h read %08h, expected %08h under mask %08h", first[11:0],
                          value, second[31:0], third[31:0]));
       end
       "doorbell": begin
-        count = $sscanf(line, "%s %h", text, first);
+        count = $sscanf(line, "%s %h", command, first);
         if (count != 2) fail("fw.txt: expected 'doorbell TAIL'");
         register_write(REG_DESC_TAIL, first[31:0]);
         doorbell_cycle = cycle;
       end
       "wait_cpl": begin
-        count = $sscanf(line, "%s %d", text, first);
+        count = $sscanf(line, "%s %d", command, first);
         if (count != 2) fail("fw.txt: expected 'wait_cpl N'");
         wait_completions(int'(first));
       end
@@ -294,7 +291,7 @@ module gsic_fw_model #(
         if (ring_reset_pending) restart_ring();
       end
       "wait_write_beats": begin
-        count = $sscanf(line, "%s %d", text, first);
+        count = $sscanf(line, "%s %d", command, first);
         if (count != 2 || first == 0) fail("fw.txt: expected 'wait_write_beats N' with N of 1 or more");
         second = write_beats_taken;
         while (write_beats_taken - second < first) @(posedge clk);
@@ -302,15 +299,15 @@ module gsic_fw_model #(
       end
       "qreset_at_cpl": qreset_at_completion();
       "delay": begin
-        count = $sscanf(line, "%s %d", text, first);
+        count = $sscanf(line, "%s %d", command, first);
         if (count != 2) fail("fw.txt: expected 'delay N'");
-        repeat (first) @(posedge clk);
+        repeat (int'(first)) @(posedge clk);
       end
       "reset": begin
-        count = $sscanf(line, "%s %d", text, first);
+        count = $sscanf(line, "%s %d", command, first);
         if (count != 2 || first == 0) fail("fw.txt: expected 'reset N' with N of 1 or more");
         reset_request <= 1'b1;
-        repeat (first) @(posedge clk);
+        repeat (int'(first)) @(posedge clk);
         reset_request <= 1'b0;
         reset_shadows();
         immediate = 1;
@@ -323,14 +320,14 @@ module gsic_fw_model #(
         restart_ring();
       end
       "zero": begin
-        count = $sscanf(line, "%s %h %h", text, first, second);
+        count = $sscanf(line, "%s %h %h", command, first, second);
         if (count != 3) fail("fw.txt: expected 'zero BASE SIZE'");
         for (longint unsigned b = 0; b < second; b++) memory.write_byte(first + b, 8'h00);
       end
       "write_desc": begin
-        count = $sscanf(line, "%s %h %h", text, first, descriptor);
+        count = $sscanf(line, "%s %h %h", command, first, descriptor);
         if (count != 3) fail("fw.txt: expected 'write_desc ADDR HEX128'");
-        for (int b = 0; b < DESC_BYTES; b++) memory.write_byte(first + b, descriptor[8*b+:8]);
+        for (int b = 0; b < DESC_BYTES; b++) memory.write_byte(first + 64'(b), descriptor[8*b+:8]);
       end
       default: fail($sformatf("fw.txt: unknown command '%s'", command));
     endcase

@@ -61,7 +61,7 @@ module gsic_scoreboard #(
   // Completion read by firmware
   function automatic void check_completion(int unsigned slot, entry_t entry);
     expected_cpl_t expected_entry;
-    longint unsigned cycles = entry[CPL_CYCLES_LSB+:CYCLE_W];
+    longint unsigned cycles = 64'(entry[CPL_CYCLES_LSB+:CYCLE_W]);
     note($sformatf("completion slot %0d: %s", slot, entry_text(entry)));
     if (elapsed.exists(slot))
       note($sformatf("completion slot %0d: written %0d cycles after the doorbell or the previous completion",
@@ -88,9 +88,9 @@ module gsic_scoreboard #(
   function automatic strobe_t ring_lanes(longint unsigned beat);
     longint unsigned ring_end = ring_base + longint'(ring_size) * CPL_BYTES;
     strobe_t         lanes = '0;
-    if (beat + BEAT_BYTES <= ring_base || beat >= ring_end) return lanes;
+    if (beat + 64'(BEAT_BYTES) <= ring_base || beat >= ring_end) return lanes;
     for (int unsigned b = 0; b < BEAT_BYTES; b++)
-      lanes[b] = (beat + b >= ring_base && beat + b < ring_end);
+      lanes[b] = (beat + 64'(b) >= ring_base && beat + 64'(b) < ring_end);
     return lanes;
   endfunction
 
@@ -109,15 +109,17 @@ module gsic_scoreboard #(
     int unsigned     slot;
     int unsigned     unread;
     longint unsigned step;
+    int unsigned     size = int'(ring_size);
+    int unsigned     tail = int'(ring_tail);
     bit              completion = 0;
     for (int unsigned b = 0; b < BEAT_BYTES; b += CPL_BYTES) begin
       slot_mask = {{(BEAT_BYTES - CPL_BYTES) {1'b0}}, {CPL_BYTES{1'b1}}} << b;
       if ((record.strobe & lanes & slot_mask) == '0) continue;
       completion = 1;
-      slot = int'((record.address + b - ring_base) / CPL_BYTES);
+      slot = int'((record.address + 64'(b) - ring_base) / CPL_BYTES);
       if ((record.strobe & slot_mask) != slot_mask)
         fail($sformatf("completion slot %0d at %h written with strobes %h", slot,
-                       record.address + b, record.strobe));
+                       record.address + 64'(b), record.strobe));
       // While a queue reset drains, firmware cannot tell when it ends, so
       // both the drained entry and slot 0 of the restarted ring are in order.
       if (ring_reset_pending && !restarted && slot == 0 && producer != 0) begin
@@ -125,15 +127,15 @@ module gsic_scoreboard #(
         producer  = 0;
         unread    = 0;
       end else begin
-        unread = (slot + ring_size - ring_tail) % ring_size;
+        unread = (slot + size - tail) % size;
       end
       if (slot != producer)
         fail($sformatf("completion written to slot %0d, next slot in ring order is %0d", slot,
                        producer));
-      if (unread > ring_size - 2)
+      if (unread > size - 2)
         fail($sformatf("completion written to slot %0d while firmware has read only up to %0d: an unread entry is overwritten",
                        slot, ring_tail));
-      producer = (slot + 1) % ring_size;
+      producer = (slot + 1) % size;
       elapsed[slot] = record.cycle - ((doorbell_cycle > last_completion_cycle) ?
           doorbell_cycle : last_completion_cycle);
       last_completion_cycle = record.cycle;
@@ -180,15 +182,15 @@ module gsic_scoreboard #(
         compared++;
         if (actual[8*b+:8] !== expected.llrs[i].data[8*b+:8])
           fail($sformatf("llr beat %h byte %0d (address %h, expect.txt line %0d): expected %02h, got %02h%s",
-                         expected.llrs[i].address, b, expected.llrs[i].address + b,
+                         expected.llrs[i].address, b, expected.llrs[i].address + 64'(b),
                          expected.llrs[i].line, expected.llrs[i].data[8*b+:8], actual[8*b+:8],
-                         job_text(expected.llrs[i], expected.llrs[i].address + b)));
+                         job_text(expected.llrs[i], expected.llrs[i].address + 64'(b))));
       end
     end
     foreach (written[beat]) begin
       if (expected_beat.exists(beat)) continue;
       for (int unsigned b = 0; b < BEAT_BYTES; b++) begin
-        address = beat + b;
+        address = beat + 64'(b);
         if (!written[beat][b] || (address >= ring_base && address < ring_end)) continue;
         fail($sformatf("block wrote byte %h, which no llr line or completion slot covers",
                        address));
@@ -202,16 +204,21 @@ module gsic_scoreboard #(
                    compared, expected.llrs.size()));
   endfunction
 
+  // rst_n, or firmware restarting the ring after a queue reset
+  function automatic void follow_ring_reset();
+    if (!rst_n || (ring_restart && !restarted)) producer = 0;
+    if (!rst_n || ring_restart) restarted = 0;
+    if (!rst_n || ring_reset_pending || ring_restart) start_job();
+  endfunction
+
   always @(posedge clk) begin
     while (memory != null && memory.write_log.size() != 0) begin
       automatic write_record_t record = memory.write_log.pop_front();
       if (record.landed) check_landed(record);
       else check_issued(record);
     end
-    if (!rst_n || (ring_restart && !restarted)) producer = 0;
-    if (!rst_n || ring_restart) restarted = 0;
-    if (!rst_n || ring_reset_pending || ring_restart) start_job();
-    if (cpl_valid) check_completion(cpl_slot, cpl_entry);
+    follow_ring_reset();
+    if (cpl_valid) check_completion(int'(cpl_slot), cpl_entry);
     if (!rst_n) final_done <= 1'b0;
     else if (final_check && !final_done) begin
       check_memory();

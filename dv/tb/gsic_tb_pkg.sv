@@ -88,6 +88,15 @@ package gsic_tb_pkg;
   int unsigned     held_writes_open = 0;
   int unsigned     held_writes_answered = 0;
 
+  // Byte lane of an address in its beat, and the address of the beat
+  function automatic int unsigned lane_of(longint unsigned address);
+    return int'(address % 64'(BEAT_BYTES));
+  endfunction
+
+  function automatic longint unsigned beat_of(longint unsigned address);
+    return address - address % 64'(BEAT_BYTES);
+  endfunction
+
   function automatic string traffic_text();
     return $sformatf("%0d read and %0d write bursts open in the memory, last R beat at cycle %0d%s, last W beat at cycle %0d",
                      reads_open, writes_open, last_read_cycle,
@@ -189,11 +198,11 @@ package gsic_tb_pkg;
 
     // true with the given percent probability
     function bit chance(int unsigned percent);
-      return (next() % 100) < percent;
+      return (next() % 100) < 64'(percent);
     endfunction
 
     function int unsigned below(int unsigned limit);
-      return int'(next() % limit);
+      return int'(next() % 64'(limit));
     endfunction
   endclass
 
@@ -351,7 +360,7 @@ package gsic_tb_pkg;
             // Attach to the latest entry of that slot read so far.
             target = -1;
             for (int c = cpls.size() - 1; c >= 0; c--) begin
-              if (cpls[c].slot == slot) begin
+              if (64'(cpls[c].slot) == slot) begin
                 target = c;
                 break;
               end
@@ -363,7 +372,7 @@ package gsic_tb_pkg;
           "llr": begin
             count = $sscanf(lines[i], "%s %h %h %h", word, address, data, mask);
             if (count != 4) fail($sformatf("%s: expected 'llr BASE DATA MASK'", where));
-            if (address % BEAT_BYTES != 0) fail($sformatf("%s: llr address not beat aligned", where));
+            if (lane_of(address) != 0) fail($sformatf("%s: llr address not beat aligned", where));
             llr.address = address;
             llr.data    = data;
             llr.mask    = mask;
@@ -399,8 +408,8 @@ package gsic_tb_pkg;
         if (!regions[r].writable) continue;
         first = (regions[r].base > address) ? regions[r].base : address;
         stop  = regions[r].base + regions[r].size;
-        if (stop > address + BEAT_BYTES) stop = address + BEAT_BYTES;
-        for (longint unsigned b = first; b < stop; b++) beat[8*(b-address)+:8] = poison;
+        if (stop > address + 64'(BEAT_BYTES)) stop = address + 64'(BEAT_BYTES);
+        for (longint unsigned b = first; b < stop; b++) beat[8*lane_of(b)+:8] = poison;
       end
       return beat;
     endfunction
@@ -435,15 +444,15 @@ package gsic_tb_pkg;
 
     function logic [7:0] read_byte(longint unsigned address);
       beat_t beat = read_beat(address);
-      return beat[8*(address%BEAT_BYTES)+:8];
+      return beat[8*lane_of(address)+:8];
     endfunction
 
     function void write_byte(longint unsigned address, logic [7:0] value);
       beat_t   data = '0;
       strobe_t strobe = '0;
-      data[8*(address%BEAT_BYTES)+:8] = value;
-      strobe[address%BEAT_BYTES] = 1'b1;
-      write_beat(address - address % BEAT_BYTES, data, strobe);
+      data[8*lane_of(address)+:8] = value;
+      strobe[lane_of(address)] = 1'b1;
+      write_beat(beat_of(address), data, strobe);
     endfunction
 
     // Every byte of [address, address + length) lies in a region that
@@ -493,7 +502,7 @@ package gsic_tb_pkg;
         if (line == "" || line[0] == "#") continue;
         count = $sscanf(line, "%h %h", address, data);
         if (count != 2) fail($sformatf("memory.hex line %0d: expected 'ADDR DATA'", number));
-        if (address % BEAT_BYTES != 0)
+        if (lane_of(address) != 0)
           fail($sformatf("memory.hex line %0d: address %h not beat aligned", number, address));
         beats[address>>BEAT_SHIFT] = data;
         loaded++;

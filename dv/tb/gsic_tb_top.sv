@@ -9,16 +9,21 @@ module gsic_tb_top #(
   localparam POWER_ON_RESET_CYCLES = 16;
 
   // Clock and reset
-  logic clk = 1'b0;
+  logic clk;
   logic power_on_reset = 1'b1;
   logic fw_reset;
   wire  rst_n = !(power_on_reset || fw_reset);
 
-  always #5 clk = !clk;
-
-  // cycle counter for reports and timeouts, moved between edges so every
-  // process sees the same value at a clock edge
-  always @(negedge clk) cycle <= cycle + 1;
+  // The cycle count for reports and timeouts moves at the falling edge, so
+  // every process sees the same value at a rising edge.
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #5 clk = 1'b1;
+      #5 clk = 1'b0;
+      cycle <= cycle + 1;
+    end
+  end
 
   // AXI4-Lite
   wire                  s_axil_awvalid;
@@ -168,6 +173,8 @@ module gsic_tb_top #(
       .s_axi_arlen(m_axi_arlen),
       .s_axi_arsize(m_axi_arsize),
       .s_axi_arburst(m_axi_arburst),
+      .s_axi_arcache(m_axi_arcache),
+      .s_axi_arprot(m_axi_arprot),
       .s_axi_rvalid(m_axi_rvalid),
       .s_axi_rready(m_axi_rready),
       .s_axi_rid(m_axi_rid),
@@ -181,6 +188,8 @@ module gsic_tb_top #(
       .s_axi_awlen(m_axi_awlen),
       .s_axi_awsize(m_axi_awsize),
       .s_axi_awburst(m_axi_awburst),
+      .s_axi_awcache(m_axi_awcache),
+      .s_axi_awprot(m_axi_awprot),
       .s_axi_wvalid(m_axi_wvalid),
       .s_axi_wready(m_axi_wready),
       .s_axi_wdata(m_axi_wdata),
