@@ -22,9 +22,11 @@ The top-level testbench
    * - File
      - Contents
    * - dv/tb/gsic_tb_top.sv
-     - Module gsic_tb_top: gsic_top at 64 antennas, 16 layers and 40
-       address bits, the clock, rst_n, the devices below and the cycle
-       watchdog. It reads the case folder given by ``+case=DIR``.
+     - Module gsic_tb_top: gsic_top with 40 address bits at the NUM_ANT
+       and MAX_LAYERS of its own parameters (64 and 16 unless the build
+       sets them), the clock, rst_n, the devices below and the cycle
+       watchdog. It reads the case folder given by ``+case=DIR`` and fails
+       a case written for another size.
    * - dv/tb/gsic_tb_pkg.sv
      - The parsed case files, the sparse memory, the random streams and
        the failure report shared by the other files.
@@ -70,8 +72,8 @@ gets that response, and its beats in the window are not written. While
 rst_n is low the memory drops every outstanding transaction and keeps its
 contents. The memory fails the run at once on any of these:
 
-* a burst longer than 4 beats, a size other than 128 bytes or a burst type
-  other than INCR
+* a burst longer than 4 beats, a size other than 128 bytes, a burst type
+  other than INCR, or a cache or prot field other than 0011 and 000
 * a burst that crosses a 4 KB boundary
 * a read of any byte outside the declared regions
 * a write beat outside the writable regions, a strobed byte outside them,
@@ -91,9 +93,10 @@ of the completion ring's base, size and tail and of the expected phase.
 These follow its own register writes and return to their reset values
 after ``reset`` and to tail 0 and phase 1 after a queue reset.
 
-``wait_cpl N`` reads CPL_HEAD until N new entries are posted. With
-``irq 1`` it waits for irq between reads and clears IRQ_STATUS.CPL, and it
-sets IRQ_ENABLE.CPL first if the program has not. With ``irq 0`` it polls
+``wait_cpl N`` reads CPL_HEAD until N new entries are posted, and fails
+if its bits 31:8 are not 0. With ``irq 1`` it waits for irq between reads
+and clears IRQ_STATUS.CPL, and it sets IRQ_ENABLE.CPL first if the
+program has not. With ``irq 0`` it polls
 every 16 to 31 cycles. It then reads each entry straight from memory,
 fails unless its phase is the expected one, hands it to the scoreboard and
 writes CPL_TAIL past it. ``qreset`` writes CTRL.QRESET with the current
@@ -187,9 +190,11 @@ said otherwise, and lines starting with # are comments.
    * - File
      - Lines
    * - setup.txt
-     - ``seed N``, ``rd_latency N``, ``wr_latency N``, ``backpressure N``
-       (percent), ``watchdog N`` (decimal cycles), ``poison BYTE``,
-       ``irq 0|1``, ``region BASE SIZE r|rw``, ``rd_error`` and
+     - ``build NxL`` (the NUM_ANT and MAX_LAYERS of gsic_top, decimal,
+       64x16 without the line), ``seed N``, ``rd_latency N``,
+       ``wr_latency N``, ``backpressure N`` (percent), ``watchdog N``
+       (decimal cycles), ``poison BYTE``, ``irq 0|1``,
+       ``region BASE SIZE r|rw``, ``rd_error`` and
        ``wr_error BASE SIZE slverr|decerr``, ``wr_slow BASE SIZE N`` (B
        latency in decimal cycles). The watchdog, the poison byte and at
        least one region are required.
@@ -218,9 +223,12 @@ Running a case
    dv/tb/run_top.sh sic_64x4_p17          # the case's own seed
    dv/tb/run_top.sh sic_64x4_p17 7        # seed 7 instead
 
-The script writes the case into build/top/cases/NAME, builds the
-testbench once into build/top/obj (again when a file under rtl/ or in
-dv/tb/top.f is newer than the binary) and runs it with
+The script writes the case into build/top/cases/NAME and reads the
+case's build line. Every size has a testbench build of its own, made once
+(again when a file under rtl/ or in dv/tb/top.f is newer than the binary)
+with gsic_tb_top's NUM_ANT and MAX_LAYERS set by ``-G``. The 64x16 build
+is in build/top/obj and any other size in build/top_NxL/obj, for example
+build/top_16x4/obj. The script runs it with
 ``+verilator+rand+reset+2``, so every flop starts random. Verilator builds
 with ``--binary --timing --assert --x-assign unique --x-initial unique``.
 The seed, the case's own unless one is given, sets the backpressure and
@@ -233,11 +241,12 @@ build/top/cases/NAME.log.
 Test plan
 ---------
 
-Every case runs at 64 antennas unless named otherwise, with 100-cycle
-latency on reads and writes and 20% backpressure on every channel, from a
-random initial state, with assertions on and on fixed seeds. The CI list
-is dv/tests/top_tests.txt. The design-review column names the finding of
-the design review that the case would catch if its fix were missing.
+Every case runs on the 64x16 build at 64 antennas unless named otherwise,
+with 100-cycle latency on reads and writes and 20% backpressure on every
+channel, from a random initial state, with assertions on and on fixed
+seeds. The CI list is dv/tests/top_tests.txt. The design-review column
+names the finding of the design review that the case would catch if its
+fix were missing.
 
 .. list-table::
    :header-rows: 1
@@ -318,11 +327,67 @@ the design review that the case would catch if its fix were missing.
        zero_user_l16
      - Identical channels and all-zero channels: saturation without wrap
      - DR-8, R2-1, R2-2
+   * - caps_64x16, r16x4_caps
+     - CAPS reads the build's NUM_ANT and MAX_LAYERS at reset, after a
+       write, after a job at the build's limits and in the first cycle
+       after rst_n
+     -
+   * - r16x4_* (see below)
+     - The 16x4 build: SIC, MMSE, every modulation, a reordering downdate,
+       a read error and a reset in mid-job, descriptors over the build's
+       limits and a random session
+     - DR-2, DR-9
    * - the other cases of top_tests.txt
      - Antenna counts, layer counts, ties, addresses above 4 GB and
        wrapping, the other error kinds, ring wrap, ENABLE during a job,
        the register map, and 50% backpressure at 300-cycle latency
      -
+
+The reduced build
+~~~~~~~~~~~~~~~~~
+
+Besides the rated 64x16 build we release gsic_top at NUM_ANT = 16 and
+MAX_LAYERS = 4. Its cases are named r16x4_* and carry ``build 16x4`` in
+setup.txt, so run_top.sh runs them on the 16x4 testbench build. The model
+runs at the same size. It predicts CAPS (0x0410 here, 0x1040 at 64x16)
+and completes a descriptor whose ant exceeds NUM_ANT or whose layers
+exceeds MAX_LAYERS with ERR_DESC, in ring order like any other rejected
+descriptor. The LLRs themselves do not depend on the build.
+
+Every r16x4 case fails on the current RTL, and dv/tests/known_failures.txt
+lists each with its first failing line. The LLR bytes first go wrong at
+RE 48, 64 or 80 of a job, or an assertion of the sic's reorder twin fires
+before that, while the same jobs pass when their case files are run on the
+64x16 build. CAPS and the rejection of ant and layers above the build are
+not yet in the RTL, so caps_64x16, r16x4_caps and r16x4_limits fail on
+those first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Jobs (every one at 16 antennas)
+   * - r16x4_sic, r16x4_mmse
+     - SIC at 4 layers 16-QAM over 6 PRBs, MMSE at 4 layers QPSK over 4
+       PRBs of 14 symbols
+   * - r16x4_mod_mix, r16x4_mod_each
+     - 256-QAM, 64-QAM, 16-QAM and QPSK on the four layers of one job over
+       12 PRBs at the top of the band, then one job per modulation at 1 to
+       4 layers, SIC and MMSE in turn
+   * - r16x4_order_change
+     - SIC at 4 layers on channels where a downdate reorders the remaining
+       layers
+   * - r16x4_err_rd_h_mid, r16x4_reset_mid_job
+     - The 16-antenna twins of err_rd_h_mid and reset_mid_job
+   * - r16x4_limits
+     - Descriptors with ant 32, ant 64, layers 5 and layers 16, each valid
+       at 64x16, between five jobs at the build's limits. Each must end in
+       ERR_DESC in ring order with no access to its buffers.
+   * - r16x4_rand
+     - A random session of profile mixed (see Random cases) with every job
+       drawn within the build, where a rejected descriptor may also be one
+       over the build's limits
 
 Colliding requests
 ~~~~~~~~~~~~~~~~~~
@@ -484,6 +549,9 @@ drawing and (without a second argument) for the simulation:
 .. code-block:: sh
 
    GSIC_CASE_SEED=2024 dv/tb/run_top.sh rand_c
+
+r16x4_rand draws the same kind of session on the 16x4 build, with ant
+always 16 and 1 to 4 layers.
 
 A seed that showed a fault is registered as a case of its own and listed
 in dv/tests/top_tests.txt, so that the fault stays fixed. rand_c_s13086
@@ -1095,6 +1163,9 @@ Registers and interrupt
        bits read 0
      - regs_access. The reset-value and access-type sequences of tb_regs
      -
+   * - CAPS holds NUM_ANT in bits 7:0 and MAX_LAYERS in bits 15:8
+     - caps_64x16, r16x4_caps
+     - Only the 64x16 and 16x4 builds are run
    * - Byte strobes on RW registers, on W1C bits and on CTRL.QRESET
      - The byte-strobe sequence of tb_regs
      - Strobes on W1C bits and on QRESET are not checked
@@ -1171,7 +1242,13 @@ Rings, descriptors and completions
      - err_desc_rules. tb_regs breaks each rule at its limit and at
        random and fails if a rejected descriptor starts a job.
        test_each_rule_alone (``make test-model``)
-     - A reduced build's NUM_ANT and MAX_LAYERS limits are not checked
+     -
+   * - A reduced build rejects ant above NUM_ANT and layers above
+       MAX_LAYERS with ERR_DESC
+     - r16x4_limits, r16x4_rand. test_reduced_build_limits and
+       test_over_limit_descriptor_completes_in_ring_order_on_a_reduced_build
+       (``make test-model``)
+     - Only the 16x4 build is run
    * - Boundary values are accepted, strides of 0 included
      - test_boundaries_accepted (``make test-model``)
      - Strides of 0 are not run on the RTL

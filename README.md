@@ -61,7 +61,7 @@ with the machine image.
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/table.tsv`, each on a copy against its test |
 | `make mutant-proofs` | the equivalence proofs of the surviving mutants in `dv/mutants/proved.txt` (outside CI) |
-| `make lint-tb` | Verilator `-Wall` on the unit testbenches (all but the engine's) and the bound checkers; part of `make lint` |
+| `make lint-tb` | Verilator `-Wall` on the unit testbenches (all but the engine's), the top-level testbench and the bound checkers; part of `make lint` |
 | `make pnr PNR_UNIT=gsic_recip` | one unit through the layout flow (release step, not in CI) |
 | `make timing PNR_UNIT=gsic_rd` | one unit through synthesis and floorplan in the layout flow, timed without wires (not in CI) |
 | `make gate-netlist`, `make gate-reset`, `make gate-test` | the generic-gate netlist of the full block, the reset check from X in Icarus on the RTL and on the netlist, and one top-level case on the netlist (release steps, not in CI) |
@@ -138,5 +138,6 @@ with its reason.
 | RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle; the interface specification states it and the port-level check `r_ready_unless_stalled` allows exactly that |
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
 | Unchecked rules | the traceability tables of the verification document list the rules that no test checks yet, among them a W1C clear in the same cycle as a set, STATUS.BUSY during a job, the saturation of BUSY_CYCLES and of the completion's cycle count, and byte strobes on W1C bits |
-| Testbench lint | `make lint-tb` holds the unit testbenches and the checkers to Verilator `-Wall`, but not the engine's testbench, the top-level testbench in dv/tb or gsic_regs_checker.sv, which dv/checkers/lint_tb.vlt waives; Verible splits `$sformatf` calls, so three checkers are not Verible-formatted |
-| Reduced builds | the engine and the sic were simulated only at MAX_LAYERS = 16, and gsic_sic needs MAX_LAYERS to be a power of two |
+| Testbench lint | `make lint-tb` holds the unit testbenches, the top-level testbench in dv/tb and the checkers to Verilator `-Wall`, but not the engine's testbench or gsic_regs_checker.sv, which dv/checkers/lint_tb.vlt waives whole. The dv/tb files keep eleven one-line waivers with their reasons in that file; Verible splits `$sformatf` calls, so three checkers are not Verible-formatted |
+| Reduced builds | the engine and the sic were simulated in their unit testbenches only at MAX_LAYERS = 16, and gsic_sic needs MAX_LAYERS to be a power of two. At the top level, every r16x4_* case fails on the 16x4 build (`make top-r16x4_sic` and the others): the first wrong LLR byte is at RE 48, 64 or 80 of a job, or an assertion of the sic's reorder twin fires first, while the same jobs pass on the 64x16 build |
+| CAPS and the build limits | caps_64x16, r16x4_caps and r16x4_limits fail because the RTL does not yet have the CAPS register at 0x01C, and the 16x4 build takes a descriptor with ant 32 as a job instead of ending it with ERR_DESC |
