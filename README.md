@@ -139,5 +139,5 @@ with its reason.
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
 | Unchecked rules | the traceability tables of the verification document list the rules that no test checks yet, among them a W1C clear in the same cycle as a set, STATUS.BUSY during a job, the saturation of BUSY_CYCLES and of the completion's cycle count, and byte strobes on W1C bits |
 | Testbench lint | `make lint-tb` holds the unit testbenches, the top-level testbench in dv/tb and the checkers to Verilator `-Wall`, but not the engine's testbench or gsic_regs_checker.sv, which dv/checkers/lint_tb.vlt waives whole. The dv/tb files keep eleven one-line waivers with their reasons in that file; Verible splits `$sformatf` calls, so three checkers are not Verible-formatted |
-| Reduced builds | the engine and the sic were simulated in their unit testbenches only at MAX_LAYERS = 16, and gsic_sic needs MAX_LAYERS to be a power of two. At the top level, every r16x4_* case fails on the 16x4 build (`make top-r16x4_sic` and the others): the first wrong LLR byte is at RE 48, 64 or 80 of a job, or an assertion of the sic's reorder twin fires first, while the same jobs pass on the 64x16 build |
+| Reduced builds | the engine and the sic were simulated in their unit testbenches only at MAX_LAYERS = 16, and gsic_sic needs MAX_LAYERS to be a power of two. At the top level, every r16x4_* case fails on the 16x4 build (`make top-r16x4_sic` and the others): the first wrong LLR byte is at RE 48, 64 or 80 of a job, or an assertion of the sic's reorder twin fires first, while the same jobs pass on the 64x16 build. The fault follows MAX_LAYERS, because the same case files pass on a 16x16 build and fail on a 64x4 build |
 | CAPS and the build limits | caps_64x16, r16x4_caps and r16x4_limits fail because the RTL does not yet have the CAPS register at 0x01C, and the 16x4 build takes a descriptor with ant 32 as a job instead of ending it with ERR_DESC |
