@@ -88,6 +88,15 @@ package gsic_tb_pkg;
   int unsigned     held_writes_open = 0;
   int unsigned     held_writes_answered = 0;
 
+  // Byte lane of an address in its beat, and the address of the beat
+  function automatic int unsigned lane_of(longint unsigned address);
+    return int'(address % 64'(BEAT_BYTES));
+  endfunction
+
+  function automatic longint unsigned beat_of(longint unsigned address);
+    return address - address % 64'(BEAT_BYTES);
+  endfunction
+
   function automatic string traffic_text();
     return $sformatf("%0d read and %0d write bursts open in the memory, last R beat at cycle %0d%s, last W beat at cycle %0d",
                      reads_open, writes_open, last_read_cycle,
@@ -189,16 +198,18 @@ package gsic_tb_pkg;
 
     // true with the given percent probability
     function bit chance(int unsigned percent);
-      return (next() % 100) < percent;
+      return (next() % 100) < 64'(percent);
     endfunction
 
     function int unsigned below(int unsigned limit);
-      return int'(next() % limit);
+      return int'(next() % 64'(limit));
     endfunction
   endclass
 
   // setup.txt
   class gsic_setup;
+    int unsigned     num_ant = 64;
+    int unsigned     max_layers = 16;
     int unsigned     seed = 1;
     int unsigned     rd_latency = 100;
     int unsigned     wr_latency = 100;
@@ -221,6 +232,7 @@ package gsic_tb_pkg;
       longint unsigned size;
       longint unsigned value;
       int              count;
+      int              split;
       region_t         region;
       error_window_t   window;
       slow_window_t    slow;
@@ -241,6 +253,17 @@ package gsic_tb_pkg;
               "watchdog":     watchdog = value;
               default:        irq_mode = (value != 0);
             endcase
+          end
+          "build": begin
+            count = $sscanf(lines[i], "%s %s", word, key);
+            split = 0;
+            for (int c = 1; c + 1 < key.len(); c++) if (key[c] == "x") split = c;
+            if (count != 2 || split == 0 ||
+                $sscanf(key.substr(0, split - 1), "%d", base) != 1 ||
+                $sscanf(key.substr(split + 1, key.len() - 1), "%d", size) != 1)
+              fail($sformatf("%s: expected 'build NUM_ANTxMAX_LAYERS'", where));
+            num_ant    = int'(base);
+            max_layers = int'(size);
           end
           "poison": begin
             count = $sscanf(lines[i], "%s %h", word, value);
@@ -337,7 +360,7 @@ package gsic_tb_pkg;
             // Attach to the latest entry of that slot read so far.
             target = -1;
             for (int c = cpls.size() - 1; c >= 0; c--) begin
-              if (cpls[c].slot == slot) begin
+              if (64'(cpls[c].slot) == slot) begin
                 target = c;
                 break;
               end
@@ -349,7 +372,7 @@ package gsic_tb_pkg;
           "llr": begin
             count = $sscanf(lines[i], "%s %h %h %h", word, address, data, mask);
             if (count != 4) fail($sformatf("%s: expected 'llr BASE DATA MASK'", where));
-            if (address % BEAT_BYTES != 0) fail($sformatf("%s: llr address not beat aligned", where));
+            if (lane_of(address) != 0) fail($sformatf("%s: llr address not beat aligned", where));
             llr.address = address;
             llr.data    = data;
             llr.mask    = mask;
@@ -385,8 +408,8 @@ package gsic_tb_pkg;
         if (!regions[r].writable) continue;
         first = (regions[r].base > address) ? regions[r].base : address;
         stop  = regions[r].base + regions[r].size;
-        if (stop > address + BEAT_BYTES) stop = address + BEAT_BYTES;
-        for (longint unsigned b = first; b < stop; b++) beat[8*(b-address)+:8] = poison;
+        if (stop > address + 64'(BEAT_BYTES)) stop = address + 64'(BEAT_BYTES);
+        for (longint unsigned b = first; b < stop; b++) beat[8*lane_of(b)+:8] = poison;
       end
       return beat;
     endfunction
@@ -421,15 +444,15 @@ package gsic_tb_pkg;
 
     function logic [7:0] read_byte(longint unsigned address);
       beat_t beat = read_beat(address);
-      return beat[8*(address%BEAT_BYTES)+:8];
+      return beat[8*lane_of(address)+:8];
     endfunction
 
     function void write_byte(longint unsigned address, logic [7:0] value);
       beat_t   data = '0;
       strobe_t strobe = '0;
-      data[8*(address%BEAT_BYTES)+:8] = value;
-      strobe[address%BEAT_BYTES] = 1'b1;
-      write_beat(address - address % BEAT_BYTES, data, strobe);
+      data[8*lane_of(address)+:8] = value;
+      strobe[lane_of(address)] = 1'b1;
+      write_beat(beat_of(address), data, strobe);
     endfunction
 
     // Every byte of [address, address + length) lies in a region that
@@ -479,7 +502,7 @@ package gsic_tb_pkg;
         if (line == "" || line[0] == "#") continue;
         count = $sscanf(line, "%h %h", address, data);
         if (count != 2) fail($sformatf("memory.hex line %0d: expected 'ADDR DATA'", number));
-        if (address % BEAT_BYTES != 0)
+        if (lane_of(address) != 0)
           fail($sformatf("memory.hex line %0d: address %h not beat aligned", number, address));
         beats[address>>BEAT_SHIFT] = data;
         loaded++;

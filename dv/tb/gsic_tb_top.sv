@@ -1,23 +1,29 @@
 // Top-level testbench: runs one case folder given by +case=DIR
-module gsic_tb_top;
+module gsic_tb_top #(
+    parameter int NUM_ANT = 64,
+    parameter int MAX_LAYERS = 16
+);
   import gsic_tb_pkg::*;
 
-  localparam NUM_ANT = 64;
-  localparam MAX_LAYERS = 16;
   localparam AXI_ADDR_W = 40;
   localparam POWER_ON_RESET_CYCLES = 16;
 
   // Clock and reset
-  logic clk = 1'b0;
+  logic clk;
   logic power_on_reset = 1'b1;
   logic fw_reset;
   wire  rst_n = !(power_on_reset || fw_reset);
 
-  always #5 clk = !clk;
-
-  // cycle counter for reports and timeouts, moved between edges so every
-  // process sees the same value at a clock edge
-  always @(negedge clk) cycle <= cycle + 1;
+  // The cycle count for reports and timeouts moves at the falling edge, so
+  // every process sees the same value at a rising edge.
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #5 clk = 1'b1;
+      #5 clk = 1'b0;
+      cycle <= cycle + 1;
+    end
+  end
 
   // AXI4-Lite
   wire                  s_axil_awvalid;
@@ -167,6 +173,8 @@ module gsic_tb_top;
       .s_axi_arlen(m_axi_arlen),
       .s_axi_arsize(m_axi_arsize),
       .s_axi_arburst(m_axi_arburst),
+      .s_axi_arcache(m_axi_arcache),
+      .s_axi_arprot(m_axi_arprot),
       .s_axi_rvalid(m_axi_rvalid),
       .s_axi_rready(m_axi_rready),
       .s_axi_rid(m_axi_rid),
@@ -180,6 +188,8 @@ module gsic_tb_top;
       .s_axi_awlen(m_axi_awlen),
       .s_axi_awsize(m_axi_awsize),
       .s_axi_awburst(m_axi_awburst),
+      .s_axi_awcache(m_axi_awcache),
+      .s_axi_awprot(m_axi_awprot),
       .s_axi_wvalid(m_axi_wvalid),
       .s_axi_wready(m_axi_wready),
       .s_axi_wdata(m_axi_wdata),
@@ -277,13 +287,16 @@ module gsic_tb_top;
 
     setup = new;
     setup.parse({case_dir, "/setup.txt"});
+    if (setup.num_ant != NUM_ANT || setup.max_layers != MAX_LAYERS)
+      fail($sformatf("the case is for the %0dx%0d build, this testbench runs gsic_top at %0dx%0d",
+                     setup.num_ant, setup.max_layers, NUM_ANT, MAX_LAYERS));
     expected = new;
     expected.parse({case_dir, "/expect.txt"});
     memory = new;
     run_seed = setup.seed;
     if ($value$plusargs("seed=%d", seed_override)) run_seed = seed_override;
-    note($sformatf("case %s seed %0d: read latency %0d, write latency %0d, backpressure %0d%%, watchdog %0d, %s",
-                   case_name, run_seed, setup.rd_latency, setup.wr_latency, setup.backpressure,
+    note($sformatf("case %s seed %0d, build %0dx%0d: read latency %0d, write latency %0d, backpressure %0d%%, watchdog %0d, %s",
+                   case_name, run_seed, NUM_ANT, MAX_LAYERS, setup.rd_latency, setup.wr_latency, setup.backpressure,
                    setup.watchdog, setup.irq_mode ? string'("interrupt") : string'("polling")));
 
     load_request = 1'b1;
