@@ -653,7 +653,7 @@ testbench cannot build it at an illegal size either. ``make lint`` and
 ``make elab`` run at 64x16, 32x8 and 16x4 and also check that 24x4 and
 16x6 are refused.
 
-MAX_LAYERS must be a power of two from 4 up. The column select of
+MAX_LAYERS must be a power of two from 4 to 16. The column select of
 gsic_sic_fetch and the filter sum of gsic_sic_loop work on groups of four
 lanes, and the stage-scalar flops of gsic_buf and the reorder buffer of
 gsic_sic form their addresses by placing the set or half bit above
