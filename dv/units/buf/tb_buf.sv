@@ -1,10 +1,16 @@
 // gsic_buf against a reference model of its stores, random traffic that
 // keeps to the single-port rules, every read checked one cycle later.
-module tb_buf;
+module tb_buf #(
+    parameter int NUM_ANT = 64,
+    parameter int MAX_LAYERS = 16,
+    parameter string NAME = "tb_buf"
+);
 
-  localparam int NUM_ANT = 64;
-  localparam int MAX_LAYERS = 16;
   localparam int LANE_W = NUM_ANT * 32;
+  // One H segment is a bus beat of 32 antennas, or the whole column below
+  localparam int SEG_W = (NUM_ANT < 32 ? NUM_ANT : 32) * 32;
+  localparam int NUM_SEG = LANE_W / SEG_W;
+  localparam int SLOTS = 16;
   localparam int GRAM_W = 18;
   localparam int Z_W = 18;
   localparam int COEF_W = 18;
@@ -106,15 +112,15 @@ module tb_buf;
   );
 
   // Reference stores, all filled before the random traffic
-  logic [LANE_W-1:0] h_ref[2][16];
-  logic [2*GRAM_W-1:0] gram_ref[16][16];
-  logic [2*Z_W-1:0] z_ref[16][16];
-  logic [ROW_W-1:0] coef_ref[2][16];
-  logic [3:0] layer_ref[2][16];
-  logic [1:0] qam_ref[2][16];
-  logic [15:0] sinr_ref[2][16];
-  logic [5:0] shift_ref[2][16];
-  logic zero_ref[2][16];
+  logic [LANE_W-1:0] h_ref[2][MAX_LAYERS];
+  logic [2*GRAM_W-1:0] gram_ref[MAX_LAYERS][MAX_LAYERS];
+  logic [2*Z_W-1:0] z_ref[SLOTS][MAX_LAYERS];
+  logic [ROW_W-1:0] coef_ref[2][MAX_LAYERS];
+  logic [3:0] layer_ref[2][MAX_LAYERS];
+  logic [1:0] qam_ref[2][MAX_LAYERS];
+  logic [15:0] sinr_ref[2][MAX_LAYERS];
+  logic [5:0] shift_ref[2][MAX_LAYERS];
+  logic zero_ref[2][MAX_LAYERS];
 
   // Expected read data, captured when the read is issued
   logic [LANE_W-1:0] h_want;
@@ -125,7 +131,7 @@ module tb_buf;
   int reads = 0;
 
   task automatic fail(string msg);
-    $display("FAIL tb_buf: %s", msg);
+    $display("FAIL %s: %s", NAME, msg);
     $fatal(1);
   endtask
 
@@ -146,47 +152,59 @@ module tb_buf;
     rst_n <= 1;
     // Inputs change and outputs are checked on the falling edge
     @(negedge clk);
-    // Fill every entry once, so that every later read has a known answer
-    for (int n = 0; n < 256; n++) begin
+    // Fill every entry once, so that every later read has a known answer.
+    // Each store takes one entry a cycle, all stores in parallel.
+    for (int n = 0; n < SLOTS * MAX_LAYERS; n++) begin
       automatic logic [1023:0] beat = rand_beat();
       automatic logic [ROW_W-1:0] crow = rand_row();
       automatic logic [2*GRAM_W-1:0] gword = 36'($urandom) ^ (36'($urandom) << 18);
       automatic logic [2*Z_W-1:0] zword = 36'($urandom) ^ (36'($urandom) << 18);
-      h_wr_valid <= n < 64;
-      h_wr_bank  <= n[5];
-      h_wr_col   <= n[4:1];
-      h_wr_seg   <= n[0];
+      // Indices are kept as int and used through their low bits
+      /* verilator lint_off UNUSEDSIGNAL */
+      automatic int seg = n % NUM_SEG;
+      automatic int col = (n / NUM_SEG) % MAX_LAYERS;
+      automatic int bank = n / (NUM_SEG * MAX_LAYERS);
+      automatic int row = n % MAX_LAYERS;
+      automatic int high = (n / MAX_LAYERS) % MAX_LAYERS;
+      automatic int set = n / MAX_LAYERS;
+      /* verilator lint_on UNUSEDSIGNAL */
+      automatic bit h_fill = n < 2 * NUM_SEG * MAX_LAYERS;
+      automatic bit set_fill = n < 2 * MAX_LAYERS;
+      h_wr_valid <= h_fill;
+      h_wr_bank  <= bank[0];
+      h_wr_col   <= col[3:0];
+      h_wr_seg   <= seg[0];
       h_wr_data  <= beat;
-      if (n < 64) h_ref[n[5]][n[4:1]][n[0]*1024+:1024] = beat;
-      gram_wr_en   <= (n[3:0] <= n[7:4]);
-      gram_wr_row  <= n[3:0];
-      gram_wr_col  <= n[7:4];
+      if (h_fill) h_ref[bank][col][seg*SEG_W+:SEG_W] = beat[SEG_W-1:0];
+      gram_wr_en   <= (row <= high) && (n < MAX_LAYERS * MAX_LAYERS);
+      gram_wr_row  <= row[3:0];
+      gram_wr_col  <= high[3:0];
       gram_wr_data <= gword;
-      if (n[3:0] <= n[7:4]) gram_ref[n[3:0]][n[7:4]] = gword;
+      if ((row <= high) && (n < MAX_LAYERS * MAX_LAYERS)) gram_ref[row][high] = gword;
       zf_wr_en   <= 1;
-      zf_wr_slot <= n[7:4];
-      zf_wr_pos  <= n[3:0];
+      zf_wr_slot <= set[3:0];
+      zf_wr_pos  <= row[3:0];
       zf_wr_data <= zword;
-      z_ref[n[7:4]][n[3:0]] = zword;
-      coef_wr_en   <= n < 32;
-      coef_wr_set  <= n[4];
-      coef_wr_row  <= n[3:0];
+      z_ref[set][row] = zword;
+      coef_wr_en   <= set_fill;
+      coef_wr_set  <= set[0];
+      coef_wr_row  <= row[3:0];
       coef_wr_data <= crow;
-      if (n < 32) coef_ref[n[4]][n[3:0]] = crow;
-      stage_wr_en <= n < 32;
-      stage_wr_set <= n[4];
-      stage_wr_stage <= n[3:0];
-      stage_wr_layer <= n[3:0];
-      stage_wr_qam <= n[1:0];
+      if (set_fill) coef_ref[set][row] = crow;
+      stage_wr_en <= set_fill;
+      stage_wr_set <= set[0];
+      stage_wr_stage <= row[3:0];
+      stage_wr_layer <= row[3:0];
+      stage_wr_qam <= 2'(n);
       stage_wr_sinr <= 16'(n * 77);
-      stage_wr_shift <= n[5:0];
+      stage_wr_shift <= 6'(n);
       stage_wr_zero <= n[2];
-      if (n < 32) begin
-        layer_ref[n[4]][n[3:0]] = n[3:0];
-        qam_ref[n[4]][n[3:0]]   = n[1:0];
-        sinr_ref[n[4]][n[3:0]]  = 16'(n * 77);
-        shift_ref[n[4]][n[3:0]] = n[5:0];
-        zero_ref[n[4]][n[3:0]]  = n[2];
+      if (set_fill) begin
+        layer_ref[set][row] = row[3:0];
+        qam_ref[set][row]   = 2'(n);
+        sinr_ref[set][row]  = 16'(n * 77);
+        shift_ref[set][row] = 6'(n);
+        zero_ref[set][row]  = n[2];
       end
       @(negedge clk);
     end
@@ -207,7 +225,7 @@ module tb_buf;
       if (z_check && zf_rd_data !== z_want) fail($sformatf("z slot read, cycle %0d", cyc));
       if (coef_check && coef_rd_data !== coef_want)
         fail($sformatf("coefficient read, cycle %0d", cyc));
-      for (int s = 0; s < 16; s++) begin
+      for (int s = 0; s < MAX_LAYERS; s++) begin
         if (stage_rd_layer[s*4+:4] !== layer_ref[stage_rd_set][s] ||
             stage_rd_qam[s*2+:2] !== qam_ref[stage_rd_set][s] ||
             stage_rd_sinr[s*16+:16] !== sinr_ref[stage_rd_set][s] ||
@@ -229,15 +247,16 @@ module tb_buf;
       hb_rd_en   <= hr;
       if (hw) begin
         automatic logic [1023:0] beat = rand_beat();
-        c = $urandom_range(15);
+        automatic int seg = cyc % NUM_SEG;
+        c = $urandom_range(MAX_LAYERS - 1);
         h_wr_bank <= b[0];
         h_wr_col  <= c[3:0];
-        h_wr_seg  <= cyc[0];
+        h_wr_seg  <= seg[0];
         h_wr_data <= beat;
-        h_ref[b][c][cyc[0]*1024+:1024] = beat;
+        h_ref[b][c][seg*SEG_W+:SEG_W] = beat[SEG_W-1:0];
       end
       if (hr) begin
-        r = $urandom_range(15);
+        r = $urandom_range(MAX_LAYERS - 1);
         hb_rd_bank <= hw ? !b[0] : b[0];
         hb_rd_col  <= r[3:0];
         h_want  = h_ref[hw?1-b : b][r];
@@ -252,7 +271,7 @@ module tb_buf;
       gram_rd_en <= gr;
       gram_wr_en <= gw;
       if (gr) begin
-        col = $urandom_range(15);
+        col = $urandom_range(MAX_LAYERS - 1);
         row = $urandom_range(col);
         gram_rd_row <= row[3:0];
         gram_rd_col <= col[3:0];
@@ -261,7 +280,7 @@ module tb_buf;
       end
       if (gw) begin
         automatic logic [2*GRAM_W-1:0] word = 36'($urandom) ^ (36'($urandom) << 18);
-        col = $urandom_range(15);
+        col = $urandom_range(MAX_LAYERS - 1);
         row = $urandom_range(col);
         gram_wr_row  <= row[3:0];
         gram_wr_col  <= col[3:0];
@@ -273,18 +292,18 @@ module tb_buf;
       // same slot in one cycle
       zr   = 1'($urandom_range(1));
       zw   = 1'($urandom_range(1));
-      slot = $urandom_range(15);
+      slot = $urandom_range(SLOTS - 1);
       zf_rd_en <= zr;
       zf_wr_en <= zw;
       if (zr) begin
         zf_rd_slot <= slot[3:0];
-        for (int p = 0; p < 16; p++) z_want[p*2*Z_W+:2*Z_W] = z_ref[slot][p];
+        for (int p = 0; p < MAX_LAYERS; p++) z_want[p*2*Z_W+:2*Z_W] = z_ref[slot][p];
         z_check = 1;
       end
       if (zw) begin
         automatic logic [2*Z_W-1:0] word = 36'($urandom) ^ (36'($urandom) << 18);
-        automatic int wslot = zr ? (slot + 1 + $urandom_range(14)) % 16 : slot;
-        pos = $urandom_range(15);
+        automatic int wslot = zr ? (slot + 1 + $urandom_range(SLOTS - 2)) % SLOTS : slot;
+        pos = $urandom_range(MAX_LAYERS - 1);
         zf_wr_slot <= wslot[3:0];
         zf_wr_pos  <= pos[3:0];
         zf_wr_data <= word;
@@ -300,7 +319,7 @@ module tb_buf;
       coef_rd_en <= cr;
       if (cw) begin
         automatic logic [ROW_W-1:0] word = rand_row();
-        row = $urandom_range(15);
+        row = $urandom_range(MAX_LAYERS - 1);
         coef_wr_set  <= set[0];
         coef_wr_row  <= row[3:0];
         coef_wr_data <= word;
@@ -308,7 +327,7 @@ module tb_buf;
       end
       if (cr) begin
         rset = cw ? 1 - set : $urandom_range(1);
-        row  = $urandom_range(15);
+        row  = $urandom_range(MAX_LAYERS - 1);
         coef_rd_set <= rset[0];
         coef_rd_row <= row[3:0];
         coef_want  = coef_ref[rset][row];
@@ -320,7 +339,7 @@ module tb_buf;
       sw = 1'($urandom_range(1));
       stage_wr_en <= sw;
       if (sw) begin
-        automatic int st = $urandom_range(15);
+        automatic int st = $urandom_range(MAX_LAYERS - 1);
         automatic int ws = $urandom_range(1);
         /* verilator lint_on UNUSEDSIGNAL */
         automatic logic [3:0] layer = 4'($urandom);
@@ -346,7 +365,7 @@ module tb_buf;
       @(negedge clk);
     end
     $display("tb_buf: %0d cycles of random traffic, %0d reads checked", CYCLES, reads);
-    $display("PASS tb_buf");
+    $display("PASS %s", NAME);
     $finish;
   end
 
