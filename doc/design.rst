@@ -677,7 +677,8 @@ Simulation covers the build sizes unevenly. The top-level tests run at
 64x16 only. The engine and the stage loop run their unit tests at
 MAX_LAYERS = 16 (dv/units/engine, dv/units/sic) and at MAX_LAYERS = 4
 (dv/units/engine_l4, dv/units/sic_l4) against vectors from the same
-model, and gsic_buf runs its store model at 64x16 and 16x4 (dv/units/buf,
+model. gsic_array (with gsic_buf) and gsic_buf alone run at 64x16 and
+16x4 (dv/units/array, dv/units/array_16x4, dv/units/buf and
 dv/units/buf_16x4). The 16x4 run of gsic_buf was added after the
 stage-scalar flops were found to drop every write to set 1 at 4 layers,
 and it fails on the RTL before that fix. MAX_LAYERS = 8 and NUM_ANT = 32

@@ -2,7 +2,8 @@
 """Vectors for tb_array: jobs of PRBs with Gram and z ops interleaved at random.
 
 Expected G', z' and sigma2' come from the reference model (gram_and_z and
-normalize in gsic_model.numerics). Usage: gen.py BUILD_DIR
+normalize in gsic_model.numerics). dv/units/array_16x4 calls main() with a
+reduced build size. Usage: gen.py BUILD_DIR
 """
 
 import os
@@ -24,10 +25,10 @@ def word(i_part, q_part):
     return ((int(q_part) & 0xFFFF) << 16) | (int(i_part) & 0xFFFF)
 
 
-def lane_words(samples, ant, rng):
-    """NUM_ANT words of one column or RE; lanes at or above ant carry junk."""
+def lane_words(samples, ant, rng, lanes=NUM_ANT):
+    """One word per lane of a column or RE; lanes at or above ant carry junk."""
     out = [word(samples[a, 0], samples[a, 1]) for a in range(ant)]
-    out += [int(rng.integers(0, 1 << 32)) for _ in range(NUM_ANT - ant)]
+    out += [int(rng.integers(0, 1 << 32)) for _ in range(lanes - ant)]
     return out
 
 
@@ -111,8 +112,8 @@ def interleave(rng, grams, zs, layers, mix):
     return out
 
 
-def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note):
-    """prbs: list of (h kind, n_re, big y) per PRB."""
+def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT):
+    """prbs: list of (h kind, n_re, big y) per PRB; lanes is the build's NUM_ANT."""
     grams, zs, hs, ys, expect_g, expect_z, expect_s = [], [], [], [], [], [], []
     for q, (kind, n_re, big) in enumerate(prbs):
         par = q % 2
@@ -123,8 +124,8 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note):
         _m, k, gfull, sigma2p, zp = normalize(g_raw, z_raw, sigma2)
         grams.append(gram_ops(layers, par))
         zs.append(z_ops(layers, par, perm, n_re))
-        hs.append([lane_words(h[:, col, :], ant, rng) for col in range(layers)])
-        ys.extend(lane_words(y[r], ant, rng) for r in range(n_re))
+        hs.append([lane_words(h[:, col, :], ant, rng, lanes) for col in range(layers)])
+        ys.extend(lane_words(y[r], ant, rng, lanes) for r in range(n_re))
         gw = [(q, col, col, int(gfull[col, col, 0]), 0) for col in range(layers)]
         for j in range(1, layers):
             for i in range(j):
@@ -185,13 +186,43 @@ def norm_vectors(f, rng):
                 f.write(f"{x} {shift + 15} {sat(rnd(x, shift), GRAM_W)}\n")
 
 
-def main():
+def reduced_jobs(f, rng, lanes, max_layers):
+    """The same kinds of job for a reduced build of lanes antennas."""
+    def job(ant, layers, sigma2, prbs, mix, note):
+        emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes)
+
+    job(lanes, min(4, max_layers), 1 << 26, [("rand", 20, False), ("same", 18, False), ("rand", 9, False)],
+        True, "identical_columns")
+    job(lanes, 1, 1, [("zero", 5, False), ("tiny", 7, True)], True, "zero_channel_l1")
+    job(lanes, max_layers, 1, [("zero", 3, False), ("rand", 17, False)], True, f"zero_channel_l{max_layers}")
+    job(lanes, min(3, max_layers), (1 << 32) - 1, [("rand", 12, True), ("full", 6, True)], True, "sigma2_max")
+    job(min(32, lanes), 2, 1, [("tiny", 11, False), ("tiny", 4, True), ("zerocol", 13, False)], True,
+        "negative_exponent")
+    job(lanes, max_layers, 37, [("full", 8, True), ("rand", 8, True)], False, "full_scale")
+    antennas = [ant for ant in (16, 32, 64) if ant <= lanes]
+    for index in range(9):
+        ant = antennas[index % len(antennas)]
+        layers = int(rng.integers(1, max_layers + 1))
+        sigma2 = int(rng.choice([1, 1 << 20, 1 << 26, int(rng.integers(1, 1 << 32))]))
+        n_prb = int(rng.integers(2, 5))
+        kinds = ["rand", "rand", "rand", "zerocol", "same", "tiny"]
+        prbs = [(kinds[int(rng.integers(0, len(kinds)))], int(rng.integers(1, 40)), bool(rng.random() < 0.3))
+                for _ in range(n_prb)]
+        job(ant, layers, sigma2, prbs, True, f"random_{index}")
+    job(lanes, min(4, max_layers), 1 << 24, [("rand", 144, False), ("rand", 144, False), ("rand", 144, False)],
+        False, "rate")
+
+
+def main(num_ant=NUM_ANT, max_layers=16):
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
     rng = np.random.default_rng(20240611)
     with open(os.path.join(out_dir, "norm_vectors.txt"), "w") as f:
         norm_vectors(f, rng)
     with open(os.path.join(out_dir, "array_vectors.txt"), "w") as f:
+        if (num_ant, max_layers) != (NUM_ANT, 16):
+            reduced_jobs(f, rng, num_ant, max_layers)
+            return
         # Directed corners
         emit_job(f, rng, 64, 4, 1 << 26, [("rand", 20, False), ("same", 18, False), ("rand", 9, False)],
                  True, "identical_columns")

@@ -1,10 +1,15 @@
 // gsic_array with gsic_buf against the reference model's G', z' and sigma2'.
 
-module tb_array;
+module tb_array #(
+    parameter int NUM_ANT = 64,
+    parameter int MAX_LAYERS = 16,
+    parameter string NAME = "tb_array"
+);
 
-  localparam int NUM_ANT = 64;
-  localparam int MAX_LAYERS = 16;
   localparam int LANE_W = NUM_ANT * 32;
+  // One H segment is a bus beat of 32 antennas, or the whole column below
+  localparam int SEG_LANES = NUM_ANT < 32 ? NUM_ANT : 32;
+  localparam int NUM_SEG = NUM_ANT / SEG_LANES;
   localparam int GRAM_W = 18;
   localparam int Z_W = 18;
   localparam longint WATCHDOG = 200000;
@@ -285,7 +290,7 @@ module tb_array;
   int y_stall_pct = 20;
 
   task automatic fail(string msg);
-    $display("FAIL tb_array: %s (job %s, cycle %0d)", msg, job_note, cycle);
+    $display("FAIL %s: %s (job %s, cycle %0d)", NAME, msg, job_note, cycle);
     $fatal(1);
   endtask
 
@@ -313,7 +318,7 @@ module tb_array;
     code = $fscanf(fd, "%s", tag);
     if (code != 1) return 0;
     if (tag != "job") begin
-      $display("FAIL tb_array: vector file out of step at '%s'", tag);
+      $display("FAIL %s: vector file out of step at '%s'", NAME, tag);
       $fatal(1);
     end
     code = $fscanf(fd, "%d %d %d %d %s", job_ant, job_layers, job_sigma2, job_prbs, job_note);
@@ -360,7 +365,7 @@ module tb_array;
           z_q.push_back(z);
         end
         default: begin
-          $display("FAIL tb_array: bad vector tag '%s'", tag);
+          $display("FAIL %s: bad vector tag '%s'", NAME, tag);
           $fatal(1);
         end
       endcase
@@ -371,12 +376,14 @@ module tb_array;
   // H bank load of one PRB through the gsic_rd write port
   task automatic load_bank(int prb);
     for (int col = 0; col < job_layers; col++) begin
-      for (int seg = 0; seg < 2; seg++) begin
+      for (int seg = 0; seg < NUM_SEG; seg++) begin
         h_wr_valid <= 1'b1;
         h_wr_bank  <= prb[0];
         h_wr_col   <= col[3:0];
         h_wr_seg   <= seg[0];
-        for (int a = 0; a < 32; a++) h_wr_data[a*32+:32] <= h_words[(prb*16+col)*NUM_ANT+seg*32+a];
+        for (int a = 0; a < SEG_LANES; a++) begin
+          h_wr_data[a*32+:32] <= h_words[(prb*16+col)*NUM_ANT+seg*SEG_LANES+a];
+        end
         @(posedge clk);
       end
     end
@@ -599,7 +606,7 @@ module tb_array;
     if (!$value$plusargs("build=%s", path)) path = "build/unit/array";
     fd = $fopen({path, "/array_vectors.txt"}, "r");
     if (fd == 0) begin
-      $display("FAIL tb_array: cannot open %s/array_vectors.txt", path);
+      $display("FAIL %s: cannot open %s/array_vectors.txt", NAME, path);
       $fatal(1);
     end
     repeat (5) @(posedge clk);
@@ -643,7 +650,7 @@ module tb_array;
     if (jobs_run < 10) fail("too few jobs in the vector file");
     $display("tb_array: %0d jobs, %0d Gram words, %0d z words, %0d slot takes", jobs_run,
              gram_count, z_count, take_count);
-    $display("PASS tb_array");
+    $display("PASS %s", NAME);
     $finish;
   end
 

@@ -139,4 +139,4 @@ with its reason.
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
 | Unchecked rules | the traceability tables of the verification document list the rules that no test checks yet, among them a W1C clear in the same cycle as a set, STATUS.BUSY during a job, the saturation of BUSY_CYCLES and of the completion's cycle count, and byte strobes on W1C bits |
 | Testbench lint | `make lint-tb` holds the unit testbenches and the checkers to Verilator `-Wall`, but not the top-level testbench in dv/tb or gsic_regs_checker.sv, which dv/checkers/lint_tb.vlt waives; Verible splits `$sformatf` calls, so three checkers are not Verible-formatted |
-| Reduced builds | MAX_LAYERS must be 4, 8 or 16 and NUM_ANT 16, 32 or 64 (elaboration stops otherwise). The engine and the sic run their unit tests at MAX_LAYERS = 16 and 4 and gsic_buf at 64x16 and 16x4, but no top-level test runs below 64x16 yet, and the 32x8 build is only linted and elaborated |
+| Reduced builds | MAX_LAYERS must be 4, 8 or 16 and NUM_ANT 16, 32 or 64 (elaboration stops otherwise). The engine and the sic run their unit tests at MAX_LAYERS = 16 and 4 and gsic_array and gsic_buf at 64x16 and 16x4, but no top-level test runs below 64x16 yet, and the 32x8 build is only linted and elaborated |
