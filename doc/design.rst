@@ -653,7 +653,7 @@ testbench cannot build it at an illegal size either. ``make lint`` and
 ``make elab`` run at 64x16, 32x8 and 16x4 and also check that 24x4 and
 16x6 are refused.
 
-MAX_LAYERS must be a power of two from 4 up. The column select of
+MAX_LAYERS must be a power of two from 4 to 16. The column select of
 gsic_sic_fetch and the filter sum of gsic_sic_loop work on groups of four
 lanes, and the stage-scalar flops of gsic_buf and the reorder buffer of
 gsic_sic form their addresses by placing the set or half bit above
@@ -677,5 +677,9 @@ Simulation covers the build sizes unevenly. The top-level tests run at
 64x16 only. The engine and the stage loop run their unit tests at
 MAX_LAYERS = 16 (dv/units/engine, dv/units/sic) and at MAX_LAYERS = 4
 (dv/units/engine_l4, dv/units/sic_l4) against vectors from the same
-model. MAX_LAYERS = 8 and NUM_ANT = 32 are linted and elaborated but not
-simulated as builds.
+model. gsic_array (with gsic_buf) and gsic_buf alone run at 64x16 and
+16x4 (dv/units/array, dv/units/array_16x4, dv/units/buf and
+dv/units/buf_16x4). The 16x4 run of gsic_buf was added after the
+stage-scalar flops were found to drop every write to set 1 at 4 layers,
+and it fails on the RTL before that fix. MAX_LAYERS = 8 and NUM_ANT = 32
+are linted and elaborated but not simulated as builds.
