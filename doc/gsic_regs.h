@@ -16,6 +16,7 @@
 #define GSIC_REG_IRQ_STATUS 0x010u
 #define GSIC_REG_IRQ_ENABLE 0x014u
 #define GSIC_REG_RD_LEAD 0x018u
+#define GSIC_REG_CAPS 0x01Cu
 #define GSIC_REG_DESC_BASE_LO 0x020u
 #define GSIC_REG_DESC_BASE_HI 0x024u
 #define GSIC_REG_DESC_SIZE 0x028u
@@ -31,6 +32,22 @@
 #define GSIC_REG_FAULT_ADDR_HI 0x068u
 #define GSIC_REG_JOB_COUNT 0x070u
 #define GSIC_REG_BUSY_CYCLES 0x074u
+
+/* VERSION, release 1.0 */
+#define GSIC_VERSION_MINOR_SHIFT 0
+#define GSIC_VERSION_MINOR_MASK (0xFFFFu << GSIC_VERSION_MINOR_SHIFT)
+#define GSIC_VERSION_MAJOR_SHIFT 16
+#define GSIC_VERSION_MAJOR_MASK (0xFFFFu << GSIC_VERSION_MAJOR_SHIFT)
+#define GSIC_VERSION_MAJOR(v) (((v) & GSIC_VERSION_MAJOR_MASK) >> GSIC_VERSION_MAJOR_SHIFT)
+#define GSIC_VERSION_MINOR(v) (((v) & GSIC_VERSION_MINOR_MASK) >> GSIC_VERSION_MINOR_SHIFT)
+
+/* CAPS: the build's size, the largest ant and layers a descriptor may use */
+#define GSIC_CAPS_NUM_ANT_SHIFT 0
+#define GSIC_CAPS_NUM_ANT_MASK (0xFFu << GSIC_CAPS_NUM_ANT_SHIFT)
+#define GSIC_CAPS_MAX_LAYERS_SHIFT 8
+#define GSIC_CAPS_MAX_LAYERS_MASK (0xFFu << GSIC_CAPS_MAX_LAYERS_SHIFT)
+#define GSIC_CAPS_NUM_ANT(caps) (((caps) & GSIC_CAPS_NUM_ANT_MASK) >> GSIC_CAPS_NUM_ANT_SHIFT)
+#define GSIC_CAPS_MAX_LAYERS(caps) (((caps) & GSIC_CAPS_MAX_LAYERS_MASK) >> GSIC_CAPS_MAX_LAYERS_SHIFT)
 
 /* CTRL */
 #define GSIC_CTRL_ENABLE (1u << 0)
@@ -70,7 +87,7 @@
 #define GSIC_FAULT_BRESP_MASK (0x3u << GSIC_FAULT_BRESP_SHIFT)
 #define GSIC_FAULT_CPL_WRITE 1u
 
-/* Job limits */
+/* Job limits. GSIC_MAX_LAYERS is the rated build's, and CAPS gives the build's own. */
 #define GSIC_MAX_PRB 273u
 #define GSIC_MAX_NSYM 14u
 #define GSIC_MAX_LAYERS 16u
@@ -97,8 +114,8 @@
 /* Descriptor, 64 bytes, little-endian in memory */
 struct gsic_desc {
     uint8_t op;        /* bits 3:0 op, bits 7:4 reserved */
-    uint8_t ant;       /* 16, 32 or 64 */
-    uint8_t layers;    /* 1..16 */
+    uint8_t ant;       /* 16, 32 or 64, at most CAPS.NUM_ANT */
+    uint8_t layers;    /* 1..16, at most CAPS.MAX_LAYERS */
     uint8_t nsym;      /* 1..14 */
     uint16_t prb_first; /* bits 8:0, bits 15:9 reserved */
     uint16_t prb_count; /* bits 8:0, bits 15:9 reserved */

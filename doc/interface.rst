@@ -26,18 +26,20 @@ Ports and parameters
      - Meaning
    * - NUM_ANT
      - 64
-     - Antenna lanes of the array. Reduced values serve layout only.
+     - Antenna lanes of the array, 64 in the rated build and 16 in the
+       reduced build.
    * - MAX_LAYERS
      - 16
-     - Largest layer count. Reduced values serve layout only.
+     - Largest layer count, 16 in the rated build and 4 in the reduced
+       build.
    * - AXI_ADDR_W
      - 40
      - Width of the AXI4 master's addresses. Every byte address the block
        forms wraps modulo 2\ :sup:`AXI_ADDR_W`.
 
-The rated build uses the defaults. A build with a smaller NUM_ANT or
-MAX_LAYERS rejects a descriptor whose ant or layers exceeds it, with
-ERR_DESC, in addition to the rules below.
+The rated build uses the defaults. Firmware reads the size of the build
+it drives from the CAPS register, and a descriptor that asks for more
+antennas or layers than the build has is rejected (section Descriptor).
 
 .. list-table:: Ports of gsic_top
    :header-rows: 1
@@ -158,7 +160,7 @@ block does not check it.
      - VERSION
      - RO
      - 0x00010000
-     - Interface version 1.0
+     - Interface version, release 1.0
    * - 0x008
      - CTRL
      - RW
@@ -184,6 +186,12 @@ block does not check it.
      - RW
      - 160
      - Read lead in cycles, bits 15:0
+   * - 0x01C
+     - CAPS
+     - RO
+     - 0x00001040
+     - NUM_ANT and MAX_LAYERS of the build (0x00000410 in the reduced
+       build)
    * - 0x020
      - DESC_BASE_LO
      - RW
@@ -271,6 +279,22 @@ Unused bits of every register read 0.
      - Bits
      - Access
      - Meaning
+   * - VERSION.MINOR
+     - 15:0
+     - RO
+     - Minor release number, 0.
+   * - VERSION.MAJOR
+     - 31:16
+     - RO
+     - Major release number, 1.
+   * - CAPS.NUM_ANT
+     - 7:0
+     - RO
+     - The build's NUM_ANT, the largest ant a descriptor may ask for.
+   * - CAPS.MAX_LAYERS
+     - 15:8
+     - RO
+     - The build's MAX_LAYERS, the largest layers a descriptor may ask for.
    * - CTRL.ENABLE
      - 0
      - RW
@@ -402,10 +426,10 @@ A descriptor is 64 bytes, little-endian. Bit n below is bit n of the
      - 0
    * - 15:8
      - ant
-     - 16, 32 or 64.
+     - 16, 32 or 64, and at most CAPS.NUM_ANT.
    * - 23:16
      - layers
-     - 1 to 16.
+     - 1 to 16, and at most CAPS.MAX_LAYERS.
    * - 31:24
      - nsym
      - 1 to 14 data symbols.
@@ -453,9 +477,11 @@ A descriptor is 64 bytes, little-endian. Bit n below is bit n of the
      - reserved
      - 0
 
-Every rule is checked and the order of the checks does not matter. A
-descriptor that breaks any of them completes with ERR_DESC, its tag, an RE
-count of 0 and no access to y, H or the LLR buffer. The block does not
+Every rule is checked and the order of the checks does not matter. In
+the rated build the CAPS limits add nothing, and in the reduced build
+(16 antennas, 4 layers) an ant of 32 or 64, or layers of 5 to 16, is
+rejected. A descriptor that breaks any rule completes with ERR_DESC, its
+tag, an RE count of 0 and no access to y, H or the LLR buffer. The block does not
 check that a buffer fits in memory or that buffers do not overlap. A
 stride of 0 is legal.
 

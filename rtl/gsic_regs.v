@@ -4,6 +4,8 @@
 // is free. A finished job's entry goes to gsic_regs_cpl, which writes it through
 // gsic_wr. A queue reset raises flush until both AXI masters are idle.
 module gsic_regs #(
+    parameter NUM_ANT = 64,
+    parameter MAX_LAYERS = 16,
     parameter AXI_ADDR_W = 40
 ) (
     input wire clk,
@@ -82,6 +84,13 @@ module gsic_regs #(
   localparam [RING_SIZE_W-1:0] RING_SIZE_MAX = RING_MAX;
   localparam [CYCLE_W-1:0] CYCLE_MAX = {CYCLE_W{1'b1}};
   localparam REG_WORD_LSB = 2;
+
+  // Build capabilities, read-only
+  localparam [AXIL_ADDR_W-1:0] REG_CAPS = 12'h01C;
+  localparam CAPS_FIELD_W = 8;
+  localparam [AXIL_DATA_W-1:0] CAPS_VALUE = {
+    {(AXIL_DATA_W - 2 * CAPS_FIELD_W) {1'b0}}, MAX_LAYERS[CAPS_FIELD_W-1:0], NUM_ANT[CAPS_FIELD_W-1:0]
+  };
 
   // Current job states
   localparam [1:0] JOB_NONE = 2'd0;
@@ -221,6 +230,8 @@ module gsic_regs #(
   );
 
   gsic_regs_desc #(
+      .NUM_ANT   (NUM_ANT),
+      .MAX_LAYERS(MAX_LAYERS),
       .AXI_ADDR_W(AXI_ADDR_W)
   ) u_desc (
       .clk           (clk),
@@ -575,6 +586,7 @@ module gsic_regs #(
     case (rd_word)
       REG_ID[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = GSIC_ID;
       REG_VERSION[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = GSIC_VERSION;
+      REG_CAPS[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = CAPS_VALUE;
       REG_CTRL[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = ctrl_word;
       REG_STATUS[AXIL_ADDR_W-1:REG_WORD_LSB]: begin
         reg_rd_data[STATUS_BUSY_BIT]   = busy;

@@ -4,6 +4,8 @@
 // until the queue starts it as a job. A fetch error yields ERR_FETCH with tag
 // 0, and any broken rule yields ERR_DESC.
 module gsic_regs_desc #(
+    parameter NUM_ANT = 64,
+    parameter MAX_LAYERS = 16,
     parameter AXI_ADDR_W = 40
 ) (
     input wire clk,
@@ -43,7 +45,9 @@ module gsic_regs_desc #(
   localparam ADDR_HIGH_W = DESC_ADDR_FIELD_W - AXI_ADDR_W;
   localparam PRB_SUM_W = PRB_W + 1;
   localparam [PRB_SUM_W-1:0] PRB_LIMIT = MAX_PRB;
-  localparam MAX_LAYER_COUNT = 16;
+  localparam QAM_CODES = DESC_QAM_W / QAM_W;
+  localparam [DESC_ANT_W-1:0] ANT_LIMIT = NUM_ANT[DESC_ANT_W-1:0];
+  localparam [DESC_LAYERS_W-1:0] LAYER_LIMIT = MAX_LAYERS[DESC_LAYERS_W-1:0];
 
   // Slot states
   localparam [1:0] SLOT_EMPTY = 2'd0;
@@ -92,8 +96,10 @@ module gsic_regs_desc #(
   // Rule checks on the captured fields
   wire [PRB_SUM_W-1:0] prb_end = {1'b0, prb_first_reg} + {1'b0, prb_count_reg};
   wire bad_op = (op_reg != OP_SIC) && (op_reg != OP_MMSE);
-  wire bad_ant = (ant_reg != 8'd16) && (ant_reg != 8'd32) && (ant_reg != 8'd64);
-  wire bad_layers = (layers_reg == {DESC_LAYERS_W{1'b0}}) || (layers_reg > MAX_LAYER_COUNT);
+  // A reduced build also refuses an ant or layers above its own size
+  wire bad_ant = ((ant_reg != 8'd16) && (ant_reg != 8'd32) && (ant_reg != 8'd64)) ||
+      (ant_reg > ANT_LIMIT);
+  wire bad_layers = (layers_reg == {DESC_LAYERS_W{1'b0}}) || (layers_reg > LAYER_LIMIT);
   wire bad_nsym = (nsym_reg == {DESC_NSYM_W{1'b0}}) || (nsym_reg > MAX_NSYM);
   wire bad_prb = (prb_count_reg == {PRB_W{1'b0}}) || (prb_end > PRB_LIMIT);
   wire bad_sigma2 = (sigma2_reg == {DESC_SIGMA2_W{1'b0}});
@@ -108,7 +114,7 @@ module gsic_regs_desc #(
   integer layer;
   always @* begin
     bad_qam = 1'b0;
-    for (layer = 0; layer < MAX_LAYER_COUNT; layer = layer + 1) begin
+    for (layer = 0; layer < QAM_CODES; layer = layer + 1) begin
       if ((layer >= layers_reg) && (qam_reg[layer*QAM_W+:QAM_W] != QAM_QPSK)) begin
         bad_qam = 1'b1;
       end

@@ -266,6 +266,8 @@ module gsic_top #(
   wire                              recip_rsp_sat;
 
   gsic_regs #(
+      .NUM_ANT   (NUM_ANT),
+      .MAX_LAYERS(MAX_LAYERS),
       .AXI_ADDR_W(AXI_ADDR_W)
   ) u_regs (
       .clk           (clk),

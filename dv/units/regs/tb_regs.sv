@@ -1,5 +1,9 @@
 // gsic_regs unit testbench: registers, descriptor queue and completions.
-module tb_regs;
+module tb_regs #(
+    parameter int NUM_ANT = 64,
+    parameter int MAX_LAYERS = 16,
+    parameter string NAME = "tb_regs"
+);
 
   localparam AXI_ADDR_W = 40;
   localparam longint unsigned ADDR_MASK = (64'd1 << AXI_ADDR_W) - 1;
@@ -13,6 +17,7 @@ module tb_regs;
   localparam logic [11:0] A_IRQ_STATUS = 12'h010;
   localparam logic [11:0] A_IRQ_ENABLE = 12'h014;
   localparam logic [11:0] A_RD_LEAD = 12'h018;
+  localparam logic [11:0] A_CAPS = 12'h01C;
   localparam logic [11:0] A_DESC_BASE_LO = 12'h020;
   localparam logic [11:0] A_DESC_BASE_HI = 12'h024;
   localparam logic [11:0] A_DESC_SIZE = 12'h028;
@@ -28,6 +33,9 @@ module tb_regs;
   localparam logic [11:0] A_FAULT_ADDR_HI = 12'h068;
   localparam logic [11:0] A_JOB_COUNT = 12'h070;
   localparam logic [11:0] A_BUSY_CYCLES = 12'h074;
+
+  // CAPS as the register map gives it for this build
+  localparam logic [31:0] CAPS_EXPECTED = {16'd0, 8'(MAX_LAYERS), 8'(NUM_ANT)};
 
   localparam int ST_OK = 0;
   localparam int ST_ERR_DESC = 1;
@@ -99,6 +107,8 @@ module tb_regs;
   logic                  wr_idle;
 
   gsic_regs #(
+      .NUM_ANT   (NUM_ANT),
+      .MAX_LAYERS(MAX_LAYERS),
       .AXI_ADDR_W(AXI_ADDR_W)
   ) dut (
       .clk           (clk),
@@ -162,8 +172,8 @@ module tb_regs;
 
   longint cycle = 0;
   task automatic fail(string msg);
-    $display("FAIL tb_regs: %s (cycle %0d)", msg, cycle);
-    $fatal(1, "FAIL tb_regs: %s", msg);
+    $display("FAIL %s: %s (cycle %0d)", NAME, msg, cycle);
+    $fatal(1, "FAIL %s: %s", NAME, msg);
   endtask
 
   always @(posedge clk) begin
@@ -229,6 +239,7 @@ module tb_regs;
     if (d.rsv0 != 0 || d.rsv1 != 0 || d.rsv2 != 0 || d.rsv3 != 0) return 0;
     if (!(d.ant == 16 || d.ant == 32 || d.ant == 64)) return 0;
     if (d.layers < 1 || d.layers > 16 || d.layers > d.ant) return 0;
+    if (int'(d.ant) > NUM_ANT || int'(d.layers) > MAX_LAYERS) return 0;
     if (d.nsym < 1 || d.nsym > 14) return 0;
     if (d.prb_count < 1 || d.prb_count > 273) return 0;
     if (int'(d.prb_first) + int'(d.prb_count) > 273) return 0;
@@ -246,8 +257,8 @@ module tb_regs;
     int ants[3] = '{16, 32, 64};
     d = '{default: 0};
     d.op = 4'($urandom_range(1));
-    d.ant = 8'(ants[$urandom_range(2)]);
-    d.layers = 8'($urandom_range(16, 1));
+    d.ant = 8'(ants[$urandom_range(ANT_CHOICES - 1)]);
+    d.layers = 8'($urandom_range(MAX_LAYERS, 1));
     d.nsym = 8'($urandom_range(14, 1));
     d.prb_count = 9'($urandom_range(273, 1));
     d.prb_first = 9'($urandom_range(273 - d.prb_count));
@@ -262,9 +273,11 @@ module tb_regs;
     return d;
   endfunction
 
-  localparam int NUM_RULES = 23;
+  localparam int NUM_RULES = 25;
+  localparam int ANT_CHOICES = (NUM_ANT >= 64) ? 3 : (NUM_ANT >= 32) ? 2 : 1;
+  // The first ant code above the build, a supported count where one exists
+  localparam int ANT_ABOVE = (NUM_ANT < 64) ? 2 * NUM_ANT : NUM_ANT + 1;
 
-  // A copy of d that breaks exactly one rule, at its limit or at random
   // One of the requirements' firmware calls at 64 antennas and 12 symbols
   function automatic desc_t call_desc(bit [3:0] op, bit [7:0] layers, bit [8:0] prb_count,
                                       bit [31:0] qam, bit [31:0] tag);
@@ -280,6 +293,7 @@ module tb_regs;
     return d;
   endfunction
 
+  // A copy of d that breaks exactly one rule, at its limit or at random
   function automatic desc_t break_rule(desc_t d, int rule, bit at_limit = 1'b0);
     int bad_ants[5] = '{0, 8, 48, 128, 255};
     if (at_limit) begin
@@ -321,7 +335,9 @@ module tb_regs;
         19: d.h_stride[0] = 1'b1;
         20: d.llr[0] = 1'b1;
         21: d.llr[63] = 1'b1;
-        default: d.rsv3[($urandom_range(1)==0)?0 : 95] = 1'b1;
+        22: d.rsv3[($urandom_range(1)==0)?0 : 95] = 1'b1;
+        23: d.ant = 8'(ANT_ABOVE);
+        default: d.layers = 8'(MAX_LAYERS + 1);
       endcase
       return d;
     end
@@ -360,7 +376,65 @@ module tb_regs;
       19: d.h_stride[6:0] = 7'($urandom_range(127, 1));
       20: d.llr[6:0] = 7'(1 << $urandom_range(6));
       21: d.llr[AXI_ADDR_W] = 1'b1;
-      default: d.rsv3[$urandom_range(95)] = 1'b1;
+      22: d.rsv3[$urandom_range(95)] = 1'b1;
+      23: begin
+        if (NUM_ANT == 16) d.ant = ($urandom_range(1) == 0) ? 8'd32 : 8'd64;
+        else if (NUM_ANT == 32) d.ant = 8'd64;
+        else d.ant = 8'($urandom_range(255, NUM_ANT + 1));
+      end
+      default: d.layers = 8'($urandom_range(255, MAX_LAYERS + 1));
+    endcase
+    return d;
+  endfunction
+
+  // A copy of d that keeps the rule, with its field just inside the limit
+  function automatic desc_t edge_of_rule(desc_t d, int rule);
+    case (rule)
+      0: d.op = 4'd1;
+      1: d.op = 4'd1;
+      2, 23: begin
+        d.ant = 8'(NUM_ANT);
+        d.layers = 8'(MAX_LAYERS);
+        for (int l = 0; l < MAX_LAYERS; l++) d.qam[2*l+:2] = 2'($urandom);
+      end
+      3: begin
+        d.layers = 1;
+        d.qam = {30'd0, 2'($urandom)};
+      end
+      4, 24: begin
+        d.layers = 8'(MAX_LAYERS);
+        for (int l = 0; l < MAX_LAYERS; l++) d.qam[2*l+:2] = 2'($urandom);
+      end
+      5: d.nsym = 1;
+      6: d.nsym = 14;
+      7: d.prb_count = 1;
+      8: begin
+        d.prb_first = 0;
+        d.prb_count = 273;
+      end
+      9: begin
+        d.prb_count = 9'($urandom_range(273, 1));
+        d.prb_first = 9'(273 - d.prb_count);
+      end
+      10: begin
+        d.prb_first = 272;
+        d.prb_count = 1;
+      end
+      11: begin
+        d.prb_first = 0;
+        d.prb_count = 273;
+      end
+      12: d.qam[2*(d.layers-1)+:2] = 2'd3;
+      13: d.sigma2 = 1;
+      14: d.y = 64'h80;
+      15: d.y = ADDR_MASK & ~64'h7F;
+      16: d.y_stride = 32'hFFFF_FF80;
+      17: d.h = 64'h80;
+      18: d.h = ADDR_MASK & ~64'h7F;
+      19: d.h_stride = 32'hFFFF_FF80;
+      20: d.llr = 64'h80;
+      21: d.llr = ADDR_MASK & ~64'h7F;
+      default: d.tag = 32'hFFFF_FFFF;
     endcase
     return d;
   endfunction
@@ -417,8 +491,7 @@ module tb_regs;
   longint m_halted_cycle = 0;
   bit [127:0] cpl_req_data_seen[$];
   longint unsigned cpl_addr_seen[$];
-  logic [11:0] unmapped[14] = '{
-      12'h01C,
+  logic [11:0] unmapped[13] = '{
       12'h034,
       12'h038,
       12'h03C,
@@ -1150,6 +1223,7 @@ module tb_regs;
     // Reset values; the doorbell has landed but ENABLE is 0
     expect_reg(A_ID, 32'h4753_4943);
     expect_reg(A_VERSION, 32'h0001_0000);
+    expect_reg(A_CAPS, CAPS_EXPECTED);
     expect_reg(A_CTRL, 32'd0);
     expect_reg(A_STATUS, 32'h2);
     expect_reg(A_IRQ_STATUS, 32'd0);
@@ -1207,6 +1281,7 @@ module tb_regs;
       foreach (unmapped[i]) axil_write(unmapped[i], pat);
       axil_write(A_ID, pat);
       axil_write(A_VERSION, pat);
+      axil_write(A_CAPS, pat);
       axil_write(A_STATUS, pat);
       axil_write(A_IRQ_ENABLE, pat);
       axil_write(A_RD_LEAD, pat);
@@ -1225,6 +1300,7 @@ module tb_regs;
       axil_write(A_CPL_SIZE, pat);
       expect_reg(A_ID, 32'h4753_4943);
       expect_reg(A_VERSION, 32'h0001_0000);
+      expect_reg(A_CAPS, CAPS_EXPECTED);
       expect_reg(A_IRQ_ENABLE, pat & 32'h7);
       expect_reg(A_RD_LEAD, pat & 32'hFFFF);
       expect_reg(A_DESC_BASE_LO, pat & 32'hFFFF_FFC0);
@@ -1303,13 +1379,15 @@ module tb_regs;
         fail($sformatf("rule %0d at its limit did not break the descriptor", rule));
       post_desc(break_rule(random_valid_desc(), rule), 1'b0);
       if (posted[$].valid) fail($sformatf("rule %0d did not break the descriptor", rule));
+      post_desc(edge_of_rule(random_valid_desc(), rule), 1'b0);
+      if (!posted[$].valid) fail($sformatf("rule %0d just inside its limit broke the descriptor", rule));
     end
     begin
       desc_t d;
       // Valid limits
       d = random_valid_desc();
-      d.layers = 16;
-      d.qam = 32'hE4E4_E4E4;
+      d.layers = 8'(MAX_LAYERS);
+      d.qam = 32'(64'hE4E4_E4E4 & ((64'd1 << (2 * MAX_LAYERS)) - 1));
       d.prb_first = 272;
       d.prb_count = 1;
       d.nsym = 14;
@@ -1325,8 +1403,8 @@ module tb_regs;
       d.llr = ADDR_MASK & ~64'h7F;
       post_desc(d, 1'b0);
       d = random_valid_desc();
-      d.ant = 32;
-      d.layers = 16;
+      d.ant = 8'((NUM_ANT >= 32) ? 32 : NUM_ANT);
+      d.layers = 8'(MAX_LAYERS);
       d.nsym = 1;
       d.prb_count = 1;
       d.prb_first = 0;
@@ -1629,13 +1707,13 @@ module tb_regs;
     wait_quiet();
     check_status_regs();
 
-    $display("tb_regs: %0d completions checked, %0d queue resets", cpl_rsp_count, flush_count);
+    $display("%s: %0d completions checked, %0d queue resets", NAME, cpl_rsp_count, flush_count);
     $display(
-        "tb_regs: collisions tail/fetch %0d, tail/post %0d, qreset/completion %0d, qreset/fetch %0d",
-        hit_tail_fetch, hit_tail_post, hit_qreset_cpl, hit_qreset_fetch);
+        "%s: collisions tail/fetch %0d, tail/post %0d, qreset/completion %0d, qreset/fetch %0d",
+        NAME, hit_tail_fetch, hit_tail_post, hit_qreset_cpl, hit_qreset_fetch);
     if (hit_tail_fetch == 0 || hit_tail_post == 0 || hit_qreset_cpl == 0 || hit_qreset_fetch == 0)
       fail("a colliding-request case was never reached");
-    $display("PASS tb_regs");
+    $display("PASS %s", NAME);
     $finish;
   end
 

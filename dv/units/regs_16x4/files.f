@@ -1,0 +1,8 @@
+-Irtl
+rtl/gsic_regs_axil.v
+rtl/gsic_regs_cpl.v
+rtl/gsic_regs_desc.v
+rtl/gsic_regs.v
+dv/checkers/gsic_regs_checker.sv
+dv/units/regs/tb_regs.sv
+dv/units/regs_16x4/tb_regs_16x4.sv
