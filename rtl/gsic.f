@@ -19,9 +19,11 @@ rtl/gsic_order_csd.v
 rtl/gsic_order_filter.v
 rtl/gsic_order_tree.v
 rtl/gsic_rd.v
+rtl/gsic_rd_burst.v
 rtl/gsic_rd_issue.v
 rtl/gsic_rd_land.v
 rtl/gsic_rd_ybuf.v
+rtl/gsic_rd_ywin.v
 rtl/gsic_recip.v
 rtl/gsic_regs.v
 rtl/gsic_regs_axil.v

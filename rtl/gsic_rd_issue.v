@@ -1,9 +1,9 @@
-// Read issue side of gsic_rd: job setup, chunk cursors and the AR port.
-// At job start we form the first H and y chunk addresses by shift-add and the
-// y window by a serial divide, then walk H(i) and y(i, t) chunk by chunk and
-// cut each chunk into bursts of 1 to 4 beats that end at the chunk end and at
-// every 4 KB boundary. Descriptor fetches win the AR slot, then H, then y, and
-// every burst pushes its tag for the landing side.
+// Read issue side of gsic_rd: job setup, the H cursor and the AR port.
+// At job start we form the first H chunk address by shift-add, while
+// gsic_rd_ywin forms the y window, then walk H(i) chunk by chunk and cut each
+// chunk into bursts that end at the chunk end and at every 4 KB boundary.
+// Descriptor fetches win the AR slot, then H, then y, and every burst pushes
+// its tag for the landing side.
 module gsic_rd_issue #(
     parameter AXI_ADDR_W = 40
 ) (
@@ -64,20 +64,15 @@ module gsic_rd_issue #(
   localparam LEN_W = 2;
   localparam CHUNK_W = 6;
   localparam POS_W = 17;
-  localparam WIN_W = 8;
   localparam OUT_W = 5;
   localparam STEP_W = 5;
   localparam LEAD_W = 16;
-  localparam REM_W = LAYER_W + 1;
   localparam RE_PRB_W = 8;
   localparam PAGE_BEAT_W = AXI_PAGE_SHIFT - AXI_BEAT_SHIFT;
   localparam BEAT_ADDR_W = AXI_ADDR_W - AXI_BEAT_SHIFT;
-  localparam PRB3_W = PRB_W + 2;
+  localparam [STEP_W-1:0] SETUP_BASE = 5'd1;
   localparam [STEP_W-1:0] SETUP_LAST = 5'd16;
-  localparam [WIN_W-1:0] WIN_MAX = 8'd128;
   localparam [OUT_W-1:0] OUT_MAX = RD_MAX_OUTSTANDING;
-  localparam [BURST_W-1:0] BURST_MAX = AXI_BURST_MAX_BEATS;
-  localparam [AXI_ADDR_W-1:0] PRB_BYTES_16 = 768;
 
   input wire clk;
   input wire rst_n;
@@ -134,64 +129,15 @@ module gsic_rd_issue #(
   output wire rd_done;
   output wire rd_idle;
 
-  // Bursts of 1 to 4 beats that stop at the chunk end and the 4 KB page end
-  function [BURST_W-1:0] burst_beats;
-    input [PAGE_BEAT_W-1:0] page_beat;
-    input [CHUNK_W-1:0] remaining;
-    reg [BURST_W-1:0] page_cap;
-    begin
-      if (&page_beat[PAGE_BEAT_W-1:2]) begin
-        page_cap = BURST_MAX - {1'b0, page_beat[1:0]};
-      end else begin
-        page_cap = BURST_MAX;
-      end
-      if (remaining < {{(CHUNK_W - BURST_W) {1'b0}}, page_cap}) begin
-        burst_beats = remaining[BURST_W-1:0];
-      end else begin
-        burst_beats = page_cap;
-      end
-    end
-  endfunction
-
-  // First RE held by a y beat of the job
-  function [RE_W-1:0] beat_first_re;
-    input [POS_W-1:0] beat;
-    input [ANT_CODE_W-1:0] ant;
-    begin
-      case (ant)
-        ANT_16:  beat_first_re = {beat[RE_W-2:0], 1'b0};
-        ANT_32:  beat_first_re = beat[RE_W-1:0];
-        default: beat_first_re = beat[POS_W-1:1];
-      endcase
-    end
-  endfunction
-
-  // Configuration decode
-  reg [   CHUNK_W-1:0] y_chunk_beats;
-  reg [   CHUNK_W-1:0] h_chunk_beats;
-  reg [AXI_ADDR_W-1:0] y_prb_bytes;
-  reg [     WIN_W-1:0] re_units;
+  // H chunk length in beats
+  reg [CHUNK_W-1:0] h_chunk_beats;
 
   always @* begin
     case (cfg_ant)
-      ANT_16: begin
-        y_chunk_beats = 6'd6;
-        h_chunk_beats = {2'b00, cfg_layers[LAYER_W-1:1]} + {{(CHUNK_W - 1) {1'b0}}, cfg_layers[0]};
-        y_prb_bytes   = PRB_BYTES_16;
-        re_units      = 8'd1;
-      end
-      ANT_32: begin
-        y_chunk_beats = 6'd12;
-        h_chunk_beats = {1'b0, cfg_layers};
-        y_prb_bytes   = PRB_BYTES_16 << 1;
-        re_units      = 8'd2;
-      end
-      default: begin
-        y_chunk_beats = 6'd24;
-        h_chunk_beats = {cfg_layers, 1'b0};
-        y_prb_bytes   = PRB_BYTES_16 << 2;
-        re_units      = 8'd4;
-      end
+      ANT_16:
+      h_chunk_beats = {2'b00, cfg_layers[LAYER_W-1:1]} + {{(CHUNK_W - 1) {1'b0}}, cfg_layers[0]};
+      ANT_32: h_chunk_beats = {1'b0, cfg_layers};
+      default: h_chunk_beats = {cfg_layers, 1'b0};
     endcase
   end
 
@@ -208,10 +154,6 @@ module gsic_rd_issue #(
   reg setup_next;
   reg [STEP_W-1:0] step_reg;
   reg [STEP_W-1:0] step_next;
-  reg [WIN_W-1:0] win_limit_reg;
-  reg [WIN_W-1:0] win_limit_next;
-  reg [WIN_W-1:0] win_reg;
-  reg [WIN_W-1:0] win_next;
   reg [PRB_W-1:0] h_prb_reg;
   reg [PRB_W-1:0] h_prb_next;
   reg h_busy_reg;
@@ -222,18 +164,6 @@ module gsic_rd_issue #(
   reg [CHUNK_W-1:0] h_pos_next;
   reg [RE_W-1:0] h_re_reg;
   reg [RE_W-1:0] h_re_next;
-  reg [PRB_W-1:0] y_prb_reg;
-  reg [PRB_W-1:0] y_prb_next;
-  reg [NSYM_W-1:0] y_sym_reg;
-  reg [NSYM_W-1:0] y_sym_next;
-  reg y_busy_reg;
-  reg y_busy_next;
-  reg y_end_reg;
-  reg y_end_next;
-  reg [CHUNK_W-1:0] y_rem_reg;
-  reg [CHUNK_W-1:0] y_rem_next;
-  reg [POS_W-1:0] y_beat_reg;
-  reg [POS_W-1:0] y_beat_next;
   reg [1:0] claim_reg;
   reg [1:0] claim_next;
   reg [1:0] fill_active_reg;
@@ -272,14 +202,6 @@ module gsic_rd_issue #(
   reg [AXI_ADDR_W-1:0] mul_addend_next;
   reg [PRB_W-1:0] mul_bits_reg;
   reg [PRB_W-1:0] mul_bits_next;
-  reg [PRB3_W-1:0] prb3_reg;
-  reg [PRB3_W-1:0] prb3_next;
-  reg [REM_W-1:0] div_rem_reg;
-  reg [REM_W-1:0] div_rem_next;
-  reg [LEAD_W-1:0] div_quot_reg;
-  reg [LEAD_W-1:0] div_quot_next;
-  reg [LEAD_W-1:0] div_lead_reg;
-  reg [LEAD_W-1:0] div_lead_next;
   reg [RE_PRB_W-1:0] re_per_prb_reg;
   reg [RE_PRB_W-1:0] re_per_prb_next;
   reg [PRB_W-1:0] h_prb_abs_reg;
@@ -288,20 +210,31 @@ module gsic_rd_issue #(
   reg [AXI_ADDR_W-1:0] h_base_next;
   reg [AXI_ADDR_W-1:0] h_addr_reg;
   reg [AXI_ADDR_W-1:0] h_addr_next;
-  reg [PRB_W-1:0] y_prb_abs_reg;
-  reg [PRB_W-1:0] y_prb_abs_next;
-  reg [AXI_ADDR_W-1:0] y_base_reg;
-  reg [AXI_ADDR_W-1:0] y_base_next;
-  reg [AXI_ADDR_W-1:0] y_chunk_reg;
-  reg [AXI_ADDR_W-1:0] y_chunk_next;
-  reg [AXI_ADDR_W-1:0] y_addr_reg;
-  reg [AXI_ADDR_W-1:0] y_addr_next;
+
+  // y cursor and window
+  wire y_ready;
+  wire y_issued_all;
+  wire [AXI_ADDR_W-1:0] y_cur_addr;
+  wire [LEN_W-1:0] y_arlen;
+  wire [POS_W-1:0] y_beat;
+  wire [PRB_W-1:0] y_prb_abs;
 
   // H cursor: the next burst of H(h_prb)
   wire [AXI_ADDR_W-1:0] h_cur_addr = h_busy_reg ? h_addr_reg : h_base_reg;
   wire [CHUNK_W-1:0] h_cur_rem = h_busy_reg ? h_rem_reg : h_chunk_beats;
   wire [CHUNK_W-1:0] h_cur_pos = h_busy_reg ? h_pos_reg : {CHUNK_W{1'b0}};
-  wire [BURST_W-1:0] h_len = burst_beats(h_cur_addr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT], h_cur_rem);
+  wire [BURST_W-1:0] h_len;
+
+  gsic_rd_burst #(
+      .PAGE_BEAT_W(PAGE_BEAT_W),
+      .CHUNK_W    (CHUNK_W),
+      .BURST_W    (BURST_W)
+  ) u_h_burst (
+      .page_beat(h_cur_addr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT]),
+      .remaining(h_cur_rem),
+      .beats    (h_len)
+  );
+
   wire [CHUNK_W-1:0] h_rem_after = h_cur_rem - {{(CHUNK_W - BURST_W) {1'b0}}, h_len};
   wire [BEAT_ADDR_W-1:0] h_beat_addr = h_cur_addr[AXI_ADDR_W-1:AXI_BEAT_SHIFT];
   wire [BEAT_ADDR_W-1:0] h_beat_after = h_beat_addr + {{(BEAT_ADDR_W - BURST_W) {1'b0}}, h_len};
@@ -310,53 +243,17 @@ module gsic_rd_issue #(
   wire h_cut = cut_valid && (h_re_reg >= cut_re);
   wire h_bank_ok = h_bank_free[h_bank] && !claim_reg[h_bank] && !fill_active_reg[h_bank];
 
-  // y cursor: the next burst of y(y_prb, y_sym)
-  wire [AXI_ADDR_W-1:0] y_cur_addr = y_busy_reg ? y_addr_reg : y_chunk_reg;
-  wire [CHUNK_W-1:0] y_cur_rem = y_busy_reg ? y_rem_reg : y_chunk_beats;
-  wire [BURST_W-1:0] y_len = burst_beats(y_cur_addr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT], y_cur_rem);
-  wire [CHUNK_W-1:0] y_rem_after = y_cur_rem - {{(CHUNK_W - BURST_W) {1'b0}}, y_len};
-  wire [BEAT_ADDR_W-1:0] y_beat_addr = y_cur_addr[AXI_ADDR_W-1:AXI_BEAT_SHIFT];
-  wire [BEAT_ADDR_W-1:0] y_beat_after = y_beat_addr + {{(BEAT_ADDR_W - BURST_W) {1'b0}}, y_len};
-  wire [RE_W-1:0] y_first_re = beat_first_re(y_beat_reg, cfg_ant);
-  wire y_cut = cut_valid && (y_first_re >= cut_re);
-  wire [WIN_W-1:0] y_len_units = {{(WIN_W - BURST_W - 1) {1'b0}}, y_len, 1'b0};
-  wire [WIN_W:0] win_after = {1'b0, win_reg} + {1'b0, y_len_units};
-  // A burst cut at 4 KB can end halfway through a 64-antenna RE, and that RE
-  // is never consumed until its second beat is read. So we let one burst out
-  // whenever less than a whole RE is waiting, not only when the window is empty.
-  wire win_ok = (win_after <= {1'b0, win_limit_reg}) || (win_reg < re_units);
-  wire y_sym_last = (y_sym_reg == cfg_nsym - 1'b1);
-  wire y_prb_last = (y_prb_reg == cfg_prb_count - 1'b1);
-
   // Arbitration: descriptor, then H, then y
   wire ar_free = !ar_valid_reg || m_axi_arready;
   wire can_issue = run && !flush && ar_free && (out_count_reg != OUT_MAX);
   wire job_issue = job_active_reg && !setup_reg && !flush && !job_start;
   wire h_want = job_issue && h_pending && !h_cut && (h_busy_reg || h_bank_ok);
-  wire y_want = job_issue && !y_end_reg && !y_cut && (y_prb_reg < h_prb_reg) && win_ok;
+  wire y_want = job_issue && y_ready;
   wire pick_desc = can_issue && desc_req_valid;
   wire pick_h = can_issue && !desc_req_valid && h_want;
   wire pick_y = can_issue && !desc_req_valid && !h_want && y_want;
   wire ar_load = pick_desc || pick_h || pick_y;
   wire h_issued_all = !h_pending || h_cut;
-  wire y_issued_all = y_end_reg || y_cut;
-
-  // Serial divide step for floor(lead / layers)
-  wire [REM_W-1:0] div_shift = {div_rem_reg[REM_W-2:0], div_lead_reg[LEAD_W-1]};
-  wire div_fits = (div_shift >= {1'b0, cfg_layers});
-  wire [REM_W-1:0] div_sub = div_shift - {1'b0, cfg_layers};
-
-  // Window in half-beats, capped at 64 beats
-  wire [WIN_W-1:0] quot_capped = (|div_quot_reg[LEAD_W-1:7]) ? WIN_MAX : div_quot_reg[WIN_W-1:0];
-  reg [WIN_W+1:0] win_full;
-
-  always @* begin
-    case (cfg_ant)
-      ANT_16:  win_full = {2'b00, quot_capped};
-      ANT_32:  win_full = {1'b0, quot_capped, 1'b0};
-      default: win_full = {quot_capped, 2'b00};
-    endcase
-  end
 
   // Tag of the chosen burst
   always @* begin
@@ -378,9 +275,9 @@ module gsic_rd_issue #(
       tag_len  = h_len[LEN_W-1:0] - 1'b1;
     end else begin
       tag_y   = 1'b1;
-      tag_prb = y_prb_abs_reg;
-      tag_pos = y_beat_reg;
-      tag_len = y_len[LEN_W-1:0] - 1'b1;
+      tag_prb = y_prb_abs;
+      tag_pos = y_beat;
+      tag_len = y_arlen;
     end
   end
 
@@ -423,19 +320,14 @@ module gsic_rd_issue #(
     end
   end
 
-  // Job setup: shift-add multiplies and the window divide
+  // Job setup: shift-add multiply of the first H address
   always @* begin
     job_active_next = job_active_reg;
     setup_next      = setup_reg;
     step_next       = step_reg;
-    win_limit_next  = win_limit_reg;
     mul_acc_next    = mul_acc_reg;
     mul_addend_next = mul_addend_reg;
     mul_bits_next   = mul_bits_reg;
-    prb3_next       = prb3_reg;
-    div_rem_next    = div_rem_reg;
-    div_quot_next   = div_quot_reg;
-    div_lead_next   = div_lead_reg;
     re_per_prb_next = re_per_prb_reg;
 
     if (flush) begin
@@ -448,10 +340,6 @@ module gsic_rd_issue #(
       mul_acc_next    = cfg_h_addr;
       mul_addend_next = {{(AXI_ADDR_W - DESC_STRIDE_W) {1'b0}}, cfg_h_stride};
       mul_bits_next   = cfg_prb_first;
-      prb3_next       = {2'b00, cfg_prb_first} + {1'b0, cfg_prb_first, 1'b0};
-      div_rem_next    = {REM_W{1'b0}};
-      div_quot_next   = {LEAD_W{1'b0}};
-      div_lead_next   = cfg_rd_lead;
       re_per_prb_next = {1'b0, cfg_nsym, 3'b000} + {2'b00, cfg_nsym, 2'b00};
     end else if (setup_reg) begin
       step_next = step_reg + 1'b1;
@@ -460,17 +348,8 @@ module gsic_rd_issue #(
       end
       mul_addend_next = {mul_addend_reg[AXI_ADDR_W-2:0], 1'b0};
       mul_bits_next   = {1'b0, mul_bits_reg[PRB_W-1:1]};
-      if (step_reg != SETUP_LAST) begin
-        div_lead_next = {div_lead_reg[LEAD_W-2:0], 1'b0};
-        div_quot_next = {div_quot_reg[LEAD_W-2:0], div_fits};
-        div_rem_next  = div_fits ? div_sub : div_shift;
-      end else begin
+      if (step_reg == SETUP_LAST) begin
         setup_next = 1'b0;
-        if (win_full > {2'b00, WIN_MAX}) begin
-          win_limit_next = WIN_MAX;
-        end else begin
-          win_limit_next = win_full[WIN_W-1:0];
-        end
       end
     end
   end
@@ -573,69 +452,36 @@ module gsic_rd_issue #(
     end
   end
 
-  // y cursor and window
-  always @* begin
-    y_prb_next     = y_prb_reg;
-    y_prb_abs_next = y_prb_abs_reg;
-    y_sym_next     = y_sym_reg;
-    y_busy_next    = y_busy_reg;
-    y_end_next     = y_end_reg;
-    y_rem_next     = y_rem_reg;
-    y_beat_next    = y_beat_reg;
-    y_base_next    = y_base_reg;
-    y_chunk_next   = y_chunk_reg;
-    y_addr_next    = y_addr_reg;
-    win_next       = win_reg;
-
-    if (pick_y) begin
-      y_beat_next = y_beat_reg + {{(POS_W - BURST_W) {1'b0}}, y_len};
-      win_next    = win_next + y_len_units;
-      if (y_rem_after == {CHUNK_W{1'b0}}) begin
-        y_busy_next = 1'b0;
-        if (y_sym_last) begin
-          y_sym_next     = {NSYM_W{1'b0}};
-          y_prb_next     = y_prb_reg + 1'b1;
-          y_prb_abs_next = y_prb_abs_reg + 1'b1;
-          y_base_next    = y_base_reg + y_prb_bytes;
-          y_chunk_next   = y_base_reg + y_prb_bytes;
-          y_end_next     = y_prb_last;
-        end else begin
-          y_sym_next   = y_sym_reg + 1'b1;
-          y_chunk_next = y_chunk_reg + {{(AXI_ADDR_W - DESC_STRIDE_W) {1'b0}}, cfg_y_stride};
-        end
-      end else begin
-        y_busy_next = 1'b1;
-        y_rem_next  = y_rem_after;
-        y_addr_next = {y_beat_after, {AXI_BEAT_SHIFT{1'b0}}};
-      end
-    end
-    if (y_pop) begin
-      win_next = win_next - re_units;
-    end
-
-    // First chunk address: y + prb_first * 12 * ant * 4
-    if (setup_reg && (step_reg == {{(STEP_W - 1) {1'b0}}, 1'b1})) begin
-      case (cfg_ant)
-        ANT_16: y_base_next = cfg_y_addr + {{(AXI_ADDR_W - PRB3_W - 8) {1'b0}}, prb3_reg, 8'h00};
-        ANT_32: y_base_next = cfg_y_addr + {{(AXI_ADDR_W - PRB3_W - 9) {1'b0}}, prb3_reg, 9'h000};
-        default:
-        y_base_next = cfg_y_addr + {{(AXI_ADDR_W - PRB3_W - 10) {1'b0}}, prb3_reg, 10'h000};
-      endcase
-    end
-    if (setup_reg && (step_reg == SETUP_LAST)) begin
-      y_chunk_next = y_base_reg;
-    end
-
-    if (flush || job_start) begin
-      y_prb_next     = {PRB_W{1'b0}};
-      y_prb_abs_next = cfg_prb_first;
-      y_sym_next     = {NSYM_W{1'b0}};
-      y_busy_next    = 1'b0;
-      y_end_next     = 1'b0;
-      y_beat_next    = {POS_W{1'b0}};
-      win_next       = {WIN_W{1'b0}};
-    end
-  end
+  gsic_rd_ywin #(
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_ywin (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .job_start    (job_start),
+      .setup        (setup_reg),
+      .setup_base   (setup_reg && (step_reg == SETUP_BASE)),
+      .setup_last   (setup_reg && (step_reg == SETUP_LAST)),
+      .cfg_ant      (cfg_ant),
+      .cfg_layers   (cfg_layers),
+      .cfg_prb_first(cfg_prb_first),
+      .cfg_prb_count(cfg_prb_count),
+      .cfg_nsym     (cfg_nsym),
+      .cfg_y_addr   (cfg_y_addr),
+      .cfg_y_stride (cfg_y_stride),
+      .cfg_rd_lead  (cfg_rd_lead),
+      .h_prb        (h_prb_reg),
+      .y_pop        (y_pop),
+      .cut_valid    (cut_valid),
+      .cut_re       (cut_re),
+      .pick_y       (pick_y),
+      .y_ready      (y_ready),
+      .y_issued_all (y_issued_all),
+      .y_addr       (y_cur_addr),
+      .y_arlen      (y_arlen),
+      .y_beat       (y_beat),
+      .y_prb_abs    (y_prb_abs)
+  );
 
   // Job end and bus idle
   always @* begin
@@ -657,19 +503,11 @@ module gsic_rd_issue #(
       job_active_reg   <= 1'b0;
       setup_reg        <= 1'b0;
       step_reg         <= {STEP_W{1'b0}};
-      win_limit_reg    <= {WIN_W{1'b0}};
-      win_reg          <= {WIN_W{1'b0}};
       h_prb_reg        <= {PRB_W{1'b0}};
       h_busy_reg       <= 1'b0;
       h_rem_reg        <= {CHUNK_W{1'b0}};
       h_pos_reg        <= {CHUNK_W{1'b0}};
       h_re_reg         <= {RE_W{1'b0}};
-      y_prb_reg        <= {PRB_W{1'b0}};
-      y_sym_reg        <= {NSYM_W{1'b0}};
-      y_busy_reg       <= 1'b0;
-      y_end_reg        <= 1'b0;
-      y_rem_reg        <= {CHUNK_W{1'b0}};
-      y_beat_reg       <= {POS_W{1'b0}};
       claim_reg        <= 2'b00;
       fill_active_reg  <= 2'b00;
       fill_issued_reg  <= 2'b00;
@@ -690,19 +528,11 @@ module gsic_rd_issue #(
       job_active_reg   <= job_active_next;
       setup_reg        <= setup_next;
       step_reg         <= step_next;
-      win_limit_reg    <= win_limit_next;
-      win_reg          <= win_next;
       h_prb_reg        <= h_prb_next;
       h_busy_reg       <= h_busy_next;
       h_rem_reg        <= h_rem_next;
       h_pos_reg        <= h_pos_next;
       h_re_reg         <= h_re_next;
-      y_prb_reg        <= y_prb_next;
-      y_sym_reg        <= y_sym_next;
-      y_busy_reg       <= y_busy_next;
-      y_end_reg        <= y_end_next;
-      y_rem_reg        <= y_rem_next;
-      y_beat_reg       <= y_beat_next;
       claim_reg        <= claim_next;
       fill_active_reg  <= fill_active_next;
       fill_issued_reg  <= fill_issued_next;
@@ -725,18 +555,10 @@ module gsic_rd_issue #(
     mul_acc_reg    <= mul_acc_next;
     mul_addend_reg <= mul_addend_next;
     mul_bits_reg   <= mul_bits_next;
-    prb3_reg       <= prb3_next;
-    div_rem_reg    <= div_rem_next;
-    div_quot_reg   <= div_quot_next;
-    div_lead_reg   <= div_lead_next;
     re_per_prb_reg <= re_per_prb_next;
     h_prb_abs_reg  <= h_prb_abs_next;
     h_base_reg     <= h_base_next;
     h_addr_reg     <= h_addr_next;
-    y_prb_abs_reg  <= y_prb_abs_next;
-    y_base_reg     <= y_base_next;
-    y_chunk_reg    <= y_chunk_next;
-    y_addr_reg     <= y_addr_next;
   end
 
   assign m_axi_arvalid  = ar_valid_reg && run;

@@ -3,6 +3,8 @@ rtl/gsic_fifo.v
 rtl/gsic_ram_1r1w.v
 rtl/gsic_rd_ybuf.v
 rtl/gsic_rd_land.v
+rtl/gsic_rd_burst.v
+rtl/gsic_rd_ywin.v
 rtl/gsic_rd_issue.v
 rtl/gsic_rd.v
 dv/tb/gsic_tb_pkg.sv
