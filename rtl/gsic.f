@@ -29,6 +29,7 @@ rtl/gsic_regs.v
 rtl/gsic_regs_axil.v
 rtl/gsic_regs_cpl.v
 rtl/gsic_regs_desc.v
+rtl/gsic_regs_ring.v
 rtl/gsic_sched.v
 rtl/gsic_sic.v
 rtl/gsic_sic_fetch.v

@@ -77,11 +77,8 @@ module gsic_regs #(
   `include "gsic_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam ADDR_HI_W = AXI_ADDR_W - 32;
   localparam DESC_SHIFT = 6;
   localparam DESC_BASE_W = AXI_ADDR_W - DESC_SHIFT;
-  localparam [RING_SIZE_W-1:0] RING_SIZE_MIN = 2;
-  localparam [RING_SIZE_W-1:0] RING_SIZE_MAX = RING_MAX;
   localparam [CYCLE_W-1:0] CYCLE_MAX = {CYCLE_W{1'b1}};
   localparam REG_WORD_LSB = 2;
 
@@ -89,7 +86,9 @@ module gsic_regs #(
   localparam [AXIL_ADDR_W-1:0] REG_CAPS = 12'h01C;
   localparam CAPS_FIELD_W = 8;
   localparam [AXIL_DATA_W-1:0] CAPS_VALUE = {
-    {(AXIL_DATA_W - 2 * CAPS_FIELD_W) {1'b0}}, MAX_LAYERS[CAPS_FIELD_W-1:0], NUM_ANT[CAPS_FIELD_W-1:0]
+    {(AXIL_DATA_W - 2 * CAPS_FIELD_W) {1'b0}},
+    MAX_LAYERS[CAPS_FIELD_W-1:0],
+    NUM_ANT[CAPS_FIELD_W-1:0]
   };
 
   // Current job states
@@ -105,6 +104,7 @@ module gsic_regs #(
   wire [AXIL_ADDR_W-1:REG_WORD_LSB] reg_rd_addr;
   reg  [           AXIL_DATA_W-1:0] reg_rd_data;
   wire [           AXIL_DATA_W-1:0] cpl_rd_data;
+  wire [           AXIL_DATA_W-1:0] desc_ring_rd_data;
 
   // Prefetch slot
   wire                              slot_take;
@@ -140,12 +140,9 @@ module gsic_regs #(
   reg  [               CYCLE_W-1:0] busy_cycles_next;
 
   // Descriptor ring
-  reg  [           DESC_BASE_W-1:0] desc_base_reg;
-  reg  [           DESC_BASE_W-1:0] desc_base_next;
-  reg  [           RING_SIZE_W-1:0] desc_size_reg;
-  reg  [           RING_SIZE_W-1:0] desc_size_next;
-  reg  [            RING_IDX_W-1:0] desc_tail_reg;
-  reg  [            RING_IDX_W-1:0] desc_tail_next;
+  wire [           DESC_BASE_W-1:0] desc_base;
+  wire [           RING_SIZE_W-1:0] desc_size;
+  wire [            RING_IDX_W-1:0] desc_tail;
   reg  [            RING_IDX_W-1:0] desc_head_reg;
   reg  [            RING_IDX_W-1:0] desc_head_next;
 
@@ -261,20 +258,6 @@ module gsic_regs #(
       .slot_tag      (slot_tag)
   );
 
-  // Register writes, byte strobes merged into the old value
-  function [31:0] merge_bytes;
-    input [31:0] old_value;
-    input [31:0] new_value;
-    input [3:0] strb;
-    integer byte_index;
-    begin
-      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
-        merge_bytes[byte_index*8+:8] = strb[byte_index] ? new_value[byte_index*8+:8] :
-            old_value[byte_index*8+:8];
-      end
-    end
-  endfunction
-
   // Ring index increment modulo the ring size
   function [RING_IDX_W-1:0] ring_next;
     input [RING_IDX_W-1:0] index;
@@ -291,43 +274,20 @@ module gsic_regs #(
   wire [AXIL_ADDR_W-1:REG_WORD_LSB] wr_word = reg_wr_addr;
   wire wr_ctrl = reg_wr_valid && (wr_word == REG_CTRL[AXIL_ADDR_W-1:REG_WORD_LSB]);
   wire wr_rd_lead = reg_wr_valid && (wr_word == REG_RD_LEAD[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_desc_base_lo = reg_wr_valid && (wr_word == REG_DESC_BASE_LO[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_desc_base_hi = reg_wr_valid && (wr_word == REG_DESC_BASE_HI[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_desc_size = reg_wr_valid && (wr_word == REG_DESC_SIZE[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_desc_tail = reg_wr_valid && (wr_word == REG_DESC_TAIL[AXIL_ADDR_W-1:REG_WORD_LSB]);
 
-  // Merged write values of the RW registers. Each register keeps only its
-  // own field of the merged word.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Byte strobes: CTRL sits in byte 0, RD_LEAD in bytes 1 and 0
   wire [31:0] ctrl_word = {30'd0, qreset_reg, enable_reg};
-  wire [31:0] ctrl_merged = merge_bytes(ctrl_word, reg_wr_data, reg_wr_strb);
-  wire [31:0] rd_lead_merged = merge_bytes({16'd0, rd_lead_reg}, reg_wr_data, reg_wr_strb);
-  wire [31:0] desc_base_lo_merged = merge_bytes(
-      {desc_base_reg[31-DESC_SHIFT:0], {DESC_SHIFT{1'b0}}}, reg_wr_data, reg_wr_strb
-  );
-  wire [31:0] desc_base_hi_merged = merge_bytes(
-      {
-        {(64 - AXI_ADDR_W) {1'b0}}, desc_base_reg[DESC_BASE_W-1:32-DESC_SHIFT]
-      },
-      reg_wr_data,
-      reg_wr_strb
-  );
-  wire [31:0] desc_size_merged = merge_bytes(
-      {{(32 - RING_SIZE_W) {1'b0}}, desc_size_reg}, reg_wr_data, reg_wr_strb
-  );
-  wire [31:0] desc_tail_merged = merge_bytes(
-      {{(32 - RING_IDX_W) {1'b0}}, desc_tail_reg}, reg_wr_data, reg_wr_strb
-  );
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] rd_lead_written = {
+    reg_wr_strb[1] ? reg_wr_data[15:8] : rd_lead_reg[15:8],
+    reg_wr_strb[0] ? reg_wr_data[7:0] : rd_lead_reg[7:0]
+  };
 
-  wire [RING_SIZE_W-1:0] desc_size_value = desc_size_merged[RING_SIZE_W-1:0];
-  wire desc_size_ok = (desc_size_value >= RING_SIZE_MIN) && (desc_size_value <= RING_SIZE_MAX);
   wire qreset_request = wr_ctrl && reg_wr_strb[0] && reg_wr_data[CTRL_QRESET_BIT] && !qreset_reg;
 
   // Queue decisions
   wire run_ok = enable_reg && !halted && !qreset_reg;
   wire fetch_go = run_ok && slot_empty && !fetch_valid_reg && !fetch_wait_reg &&
-      (desc_tail_reg != desc_head_reg);
+      (desc_tail != desc_head_reg);
   wire start_go = run_ok && slot_valid && (job_state_reg == JOB_NONE) && cpl_slot_free;
   wire start_valid_job = start_go && (slot_status == ST_OK);
   wire fetch_take = desc_req_valid && desc_req_ready;
@@ -337,7 +297,7 @@ module gsic_regs #(
 
   assign slot_take = start_go;
 
-  wire [RING_IDX_W-1:0] desc_head_step = ring_next(desc_head_reg, desc_size_reg);
+  wire [RING_IDX_W-1:0] desc_head_step = ring_next(desc_head_reg, desc_size);
 
   // Status bits. A job that ends while the queue is halted stays in JOB_END
   // until the queue reset, since its entry is never written, so IDLE is built
@@ -345,8 +305,31 @@ module gsic_regs #(
   wire job_ended = (job_state_reg == JOB_END);
   wire busy = (job_state_reg == JOB_RUN) || (job_ended && !halted) ||
       fetch_valid_reg || fetch_wait_reg || slot_checking || !cpl_idle;
-  wire job_ready = run_ok && (desc_tail_reg != desc_head_reg) && cpl_slot_free;
+  wire job_ready = run_ok && (desc_tail != desc_head_reg) && cpl_slot_free;
   wire idle = !busy && !job_ready && rd_idle && wr_idle && !qreset_reg;
+
+  gsic_regs_ring #(
+      .AXI_ADDR_W  (AXI_ADDR_W),
+      .ENTRY_SHIFT (DESC_SHIFT),
+      .BASE_LO_ADDR(REG_DESC_BASE_LO),
+      .BASE_HI_ADDR(REG_DESC_BASE_HI),
+      .SIZE_ADDR   (REG_DESC_SIZE),
+      .TAIL_ADDR   (REG_DESC_TAIL)
+  ) u_desc_ring (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (qreset_reg),
+      .flush_done  (qreset_finish),
+      .reg_wr_valid(reg_wr_valid),
+      .reg_wr_addr (reg_wr_addr),
+      .reg_wr_data (reg_wr_data),
+      .reg_wr_strb (reg_wr_strb),
+      .reg_rd_addr (reg_rd_addr),
+      .reg_rd_data (desc_ring_rd_data),
+      .base        (desc_base),
+      .size        (desc_size),
+      .tail        (desc_tail)
+  );
 
   gsic_regs_cpl #(
       .AXI_ADDR_W(AXI_ADDR_W)
@@ -390,9 +373,6 @@ module gsic_regs #(
     drain_seen_next    = 1'b0;
     rd_lead_next       = rd_lead_reg;
     busy_cycles_next   = busy_cycles_reg;
-    desc_base_next     = desc_base_reg;
-    desc_size_next     = desc_size_reg;
-    desc_tail_next     = desc_tail_reg;
     desc_head_next     = desc_head_reg;
     fetch_valid_next   = fetch_valid_reg;
     fetch_addr_next    = fetch_addr_reg;
@@ -407,26 +387,14 @@ module gsic_regs #(
     job_cycles_next    = job_cycles_reg;
 
     // Firmware writes
-    if (wr_ctrl) begin
-      enable_next = ctrl_merged[CTRL_ENABLE_BIT];
+    if (wr_ctrl && reg_wr_strb[0]) begin
+      enable_next = reg_wr_data[CTRL_ENABLE_BIT];
     end
     if (qreset_request) begin
       qreset_next = 1'b1;
     end
     if (wr_rd_lead) begin
-      rd_lead_next = rd_lead_merged[15:0];
-    end
-    if (wr_desc_base_lo) begin
-      desc_base_next[31-DESC_SHIFT:0] = desc_base_lo_merged[31:DESC_SHIFT];
-    end
-    if (wr_desc_base_hi) begin
-      desc_base_next[DESC_BASE_W-1:32-DESC_SHIFT] = desc_base_hi_merged[ADDR_HI_W-1:0];
-    end
-    if (wr_desc_size && desc_size_ok) begin
-      desc_size_next = desc_size_value;
-    end
-    if (wr_desc_tail && !qreset_reg) begin
-      desc_tail_next = desc_tail_merged[RING_IDX_W-1:0];
+      rd_lead_next = rd_lead_written;
     end
 
     // Descriptor fetch, one in flight; flush withdraws a request not yet taken
@@ -437,7 +405,7 @@ module gsic_regs #(
     if (fetch_go) begin
       fetch_valid_next = 1'b1;
       fetch_addr_next = {
-        desc_base_reg + {{(DESC_BASE_W - RING_IDX_W) {1'b0}}, desc_head_reg}, {DESC_SHIFT{1'b0}}
+        desc_base + {{(DESC_BASE_W - RING_IDX_W) {1'b0}}, desc_head_reg}, {DESC_SHIFT{1'b0}}
       };
     end
     if (desc_rsp_valid) begin
@@ -493,7 +461,6 @@ module gsic_regs #(
       qreset_next     = 1'b0;
       drain_seen_next = 1'b0;
       desc_head_next  = {RING_IDX_W{1'b0}};
-      desc_tail_next  = {RING_IDX_W{1'b0}};
       job_state_next  = JOB_NONE;
     end
   end
@@ -505,9 +472,6 @@ module gsic_regs #(
       drain_seen_reg    <= 1'b0;
       rd_lead_reg       <= RD_LEAD_DEFAULT;
       busy_cycles_reg   <= {CYCLE_W{1'b0}};
-      desc_base_reg     <= {DESC_BASE_W{1'b0}};
-      desc_size_reg     <= RING_SIZE_MAX;
-      desc_tail_reg     <= {RING_IDX_W{1'b0}};
       desc_head_reg     <= {RING_IDX_W{1'b0}};
       fetch_valid_reg   <= 1'b0;
       fetch_addr_reg    <= {AXI_ADDR_W{1'b0}};
@@ -526,9 +490,6 @@ module gsic_regs #(
       drain_seen_reg    <= drain_seen_next;
       rd_lead_reg       <= rd_lead_next;
       busy_cycles_reg   <= busy_cycles_next;
-      desc_base_reg     <= desc_base_next;
-      desc_size_reg     <= desc_size_next;
-      desc_tail_reg     <= desc_tail_next;
       desc_head_reg     <= desc_head_next;
       fetch_valid_reg   <= fetch_valid_next;
       fetch_addr_reg    <= fetch_addr_next;
@@ -595,15 +556,9 @@ module gsic_regs #(
         reg_rd_data[STATUS_FAULT_BIT]  = fault;
       end
       REG_RD_LEAD[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[15:0] = rd_lead_reg;
-      REG_DESC_BASE_LO[AXIL_ADDR_W-1:REG_WORD_LSB]:
-      reg_rd_data = {desc_base_reg[31-DESC_SHIFT:0], {DESC_SHIFT{1'b0}}};
-      REG_DESC_BASE_HI[AXIL_ADDR_W-1:REG_WORD_LSB]:
-      reg_rd_data[ADDR_HI_W-1:0] = desc_base_reg[DESC_BASE_W-1:32-DESC_SHIFT];
-      REG_DESC_SIZE[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_SIZE_W-1:0] = desc_size_reg;
-      REG_DESC_TAIL[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_IDX_W-1:0] = desc_tail_reg;
       REG_DESC_HEAD[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_IDX_W-1:0] = desc_head_reg;
       REG_BUSY_CYCLES[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = busy_cycles_reg;
-      default: reg_rd_data = cpl_rd_data;
+      default: reg_rd_data = desc_ring_rd_data | cpl_rd_data;
     endcase
   end
 

@@ -49,8 +49,6 @@ module gsic_regs_cpl #(
   localparam ADDR_HI_W = AXI_ADDR_W - 32;
   localparam CPL_SHIFT = 4;
   localparam CPL_BASE_W = AXI_ADDR_W - CPL_SHIFT;
-  localparam [RING_SIZE_W-1:0] RING_SIZE_MIN = 2;
-  localparam [RING_SIZE_W-1:0] RING_SIZE_MAX = RING_MAX;
   localparam REG_WORD_LSB = 2;
 
   // Completion write states
@@ -59,101 +57,79 @@ module gsic_regs_cpl #(
   localparam [1:0] CPL_WAIT = 2'd2;
 
   // Interrupt, fault and counter
-  reg [      IRQ_W-1:0] irq_status_reg;
-  reg [      IRQ_W-1:0] irq_status_next;
-  reg [      IRQ_W-1:0] irq_enable_reg;
-  reg [      IRQ_W-1:0] irq_enable_next;
-  reg                   halted_reg;
-  reg                   halted_next;
-  reg                   fault_reg;
-  reg                   fault_next;
-  reg [            3:0] fault_cause_reg;
-  reg [            3:0] fault_cause_next;
-  reg [ RING_IDX_W-1:0] fault_slot_reg;
-  reg [ RING_IDX_W-1:0] fault_slot_next;
-  reg [            1:0] fault_resp_reg;
-  reg [            1:0] fault_resp_next;
-  reg [ AXI_ADDR_W-1:0] fault_addr_reg;
-  reg [ AXI_ADDR_W-1:0] fault_addr_next;
-  reg [           31:0] job_count_reg;
-  reg [           31:0] job_count_next;
+  reg  [      IRQ_W-1:0] irq_status_reg;
+  reg  [      IRQ_W-1:0] irq_status_next;
+  reg  [      IRQ_W-1:0] irq_enable_reg;
+  reg  [      IRQ_W-1:0] irq_enable_next;
+  reg                    halted_reg;
+  reg                    halted_next;
+  reg                    fault_reg;
+  reg                    fault_next;
+  reg  [            3:0] fault_cause_reg;
+  reg  [            3:0] fault_cause_next;
+  reg  [ RING_IDX_W-1:0] fault_slot_reg;
+  reg  [ RING_IDX_W-1:0] fault_slot_next;
+  reg  [            1:0] fault_resp_reg;
+  reg  [            1:0] fault_resp_next;
+  reg  [ AXI_ADDR_W-1:0] fault_addr_reg;
+  reg  [ AXI_ADDR_W-1:0] fault_addr_next;
+  reg  [           31:0] job_count_reg;
+  reg  [           31:0] job_count_next;
 
   // Ring
-  reg [ CPL_BASE_W-1:0] cpl_base_reg;
-  reg [ CPL_BASE_W-1:0] cpl_base_next;
-  reg [RING_SIZE_W-1:0] cpl_size_reg;
-  reg [RING_SIZE_W-1:0] cpl_size_next;
-  reg [ RING_IDX_W-1:0] cpl_tail_reg;
-  reg [ RING_IDX_W-1:0] cpl_tail_next;
-  reg [ RING_IDX_W-1:0] cpl_head_reg;
-  reg [ RING_IDX_W-1:0] cpl_head_next;
-  reg                   phase_reg;
-  reg                   phase_next;
+  wire [ CPL_BASE_W-1:0] cpl_base;
+  wire [RING_SIZE_W-1:0] cpl_size;
+  wire [ RING_IDX_W-1:0] cpl_tail;
+  wire [AXIL_DATA_W-1:0] ring_rd_data;
+  reg  [ RING_IDX_W-1:0] cpl_head_reg;
+  reg  [ RING_IDX_W-1:0] cpl_head_next;
+  reg                    phase_reg;
+  reg                    phase_next;
 
   // Completion write
-  reg [            1:0] cpl_state_reg;
-  reg [            1:0] cpl_state_next;
-  reg [ AXI_ADDR_W-1:0] cpl_addr_reg;
-  reg [ AXI_ADDR_W-1:0] cpl_addr_next;
-  reg [      CPL_W-1:0] cpl_entry_reg;
-  reg [      CPL_W-1:0] cpl_entry_next;
+  reg  [            1:0] cpl_state_reg;
+  reg  [            1:0] cpl_state_next;
+  reg  [ AXI_ADDR_W-1:0] cpl_addr_reg;
+  reg  [ AXI_ADDR_W-1:0] cpl_addr_next;
+  reg  [      CPL_W-1:0] cpl_entry_reg;
+  reg  [      CPL_W-1:0] cpl_entry_next;
 
-  // Register writes, byte strobes merged into the old value
-  function [31:0] merge_bytes;
-    input [31:0] old_value;
-    input [31:0] new_value;
-    input [3:0] strb;
-    integer byte_index;
-    begin
-      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
-        merge_bytes[byte_index*8+:8] = strb[byte_index] ? new_value[byte_index*8+:8] :
-            old_value[byte_index*8+:8];
-      end
-    end
-  endfunction
+  gsic_regs_ring #(
+      .AXI_ADDR_W  (AXI_ADDR_W),
+      .ENTRY_SHIFT (CPL_SHIFT),
+      .BASE_LO_ADDR(REG_CPL_BASE_LO),
+      .BASE_HI_ADDR(REG_CPL_BASE_HI),
+      .SIZE_ADDR   (REG_CPL_SIZE),
+      .TAIL_ADDR   (REG_CPL_TAIL)
+  ) u_ring (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .flush_done  (flush_done),
+      .reg_wr_valid(reg_wr_valid),
+      .reg_wr_addr (reg_wr_addr),
+      .reg_wr_data (reg_wr_data),
+      .reg_wr_strb (reg_wr_strb),
+      .reg_rd_addr (reg_rd_addr),
+      .reg_rd_data (ring_rd_data),
+      .base        (cpl_base),
+      .size        (cpl_size),
+      .tail        (cpl_tail)
+  );
 
   wire [AXIL_ADDR_W-1:REG_WORD_LSB] wr_word = reg_wr_addr;
   wire wr_irq_status = reg_wr_valid && (wr_word == REG_IRQ_STATUS[AXIL_ADDR_W-1:REG_WORD_LSB]);
   wire wr_irq_enable = reg_wr_valid && (wr_word == REG_IRQ_ENABLE[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_cpl_base_lo = reg_wr_valid && (wr_word == REG_CPL_BASE_LO[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_cpl_base_hi = reg_wr_valid && (wr_word == REG_CPL_BASE_HI[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_cpl_size = reg_wr_valid && (wr_word == REG_CPL_SIZE[AXIL_ADDR_W-1:REG_WORD_LSB]);
-  wire wr_cpl_tail = reg_wr_valid && (wr_word == REG_CPL_TAIL[AXIL_ADDR_W-1:REG_WORD_LSB]);
-
-  // Merged write values. Each register keeps only its own field.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] irq_enable_merged = merge_bytes(
-      {{(32 - IRQ_W) {1'b0}}, irq_enable_reg}, reg_wr_data, reg_wr_strb
-  );
-  wire [31:0] irq_clear = reg_wr_data & {{8{reg_wr_strb[3]}}, {8{reg_wr_strb[2]}},
-      {8{reg_wr_strb[1]}}, {8{reg_wr_strb[0]}}};
-  wire [31:0] cpl_base_lo_merged = merge_bytes(
-      {cpl_base_reg[31-CPL_SHIFT:0], {CPL_SHIFT{1'b0}}}, reg_wr_data, reg_wr_strb
-  );
-  wire [31:0] cpl_base_hi_merged = merge_bytes(
-      {
-        {(64 - AXI_ADDR_W) {1'b0}}, cpl_base_reg[CPL_BASE_W-1:32-CPL_SHIFT]
-      },
-      reg_wr_data,
-      reg_wr_strb
-  );
-  wire [31:0] cpl_size_merged = merge_bytes(
-      {{(32 - RING_SIZE_W) {1'b0}}, cpl_size_reg}, reg_wr_data, reg_wr_strb
-  );
-  wire [31:0] cpl_tail_merged = merge_bytes(
-      {{(32 - RING_IDX_W) {1'b0}}, cpl_tail_reg}, reg_wr_data, reg_wr_strb
-  );
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  wire [RING_SIZE_W-1:0] cpl_size_value = cpl_size_merged[RING_SIZE_W-1:0];
-  wire cpl_size_ok = (cpl_size_value >= RING_SIZE_MIN) && (cpl_size_value <= RING_SIZE_MAX);
+  // The enable and W1C bits all sit in byte 0
+  wire [IRQ_W-1:0] irq_enable_written = reg_wr_strb[0] ? reg_wr_data[IRQ_W-1:0] : irq_enable_reg;
+  wire [IRQ_W-1:0] irq_clear = reg_wr_strb[0] ? reg_wr_data[IRQ_W-1:0] : {IRQ_W{1'b0}};
 
   // A free slot must remain after the ones already reserved
   wire cpl_reserved = (cpl_state_reg != CPL_IDLE);
   wire [RING_SIZE_W:0] cpl_probe = {2'b00, cpl_head_reg} + {{RING_SIZE_W{1'b0}}, cpl_reserved} +
       1'b1;
-  wire [RING_IDX_W-1:0] cpl_probe_wrap = cpl_probe[RING_IDX_W-1:0] - cpl_size_reg[RING_IDX_W-1:0];
-  wire cpl_probe_over = (cpl_probe >= {1'b0, cpl_size_reg});
+  wire [RING_IDX_W-1:0] cpl_probe_wrap = cpl_probe[RING_IDX_W-1:0] - cpl_size[RING_IDX_W-1:0];
+  wire cpl_probe_over = (cpl_probe >= {1'b0, cpl_size});
   wire [RING_IDX_W-1:0] cpl_probe_index = cpl_probe_over ? cpl_probe_wrap :
       cpl_probe[RING_IDX_W-1:0];
 
@@ -165,7 +141,7 @@ module gsic_regs_cpl #(
   wire cpl_failed = cpl_back && cpl_rsp_err && !flush;
 
   // Ring step modulo the ring size
-  wire cpl_head_last = ({1'b0, cpl_head_reg} == cpl_size_reg - 1'b1);
+  wire cpl_head_last = ({1'b0, cpl_head_reg} == cpl_size - 1'b1);
   wire [RING_IDX_W-1:0] cpl_head_step = cpl_head_last ? {RING_IDX_W{1'b0}} : cpl_head_reg + 1'b1;
 
   always @* begin
@@ -178,9 +154,6 @@ module gsic_regs_cpl #(
     fault_resp_next  = fault_resp_reg;
     fault_addr_next  = fault_addr_reg;
     job_count_next   = job_count_reg;
-    cpl_base_next    = cpl_base_reg;
-    cpl_size_next    = cpl_size_reg;
-    cpl_tail_next    = cpl_tail_reg;
     cpl_head_next    = cpl_head_reg;
     phase_next       = phase_reg;
     cpl_state_next   = cpl_state_reg;
@@ -189,29 +162,17 @@ module gsic_regs_cpl #(
 
     // Firmware writes
     if (wr_irq_status) begin
-      irq_status_next = irq_status_reg & ~irq_clear[IRQ_W-1:0];
+      irq_status_next = irq_status_reg & ~irq_clear;
     end
     if (wr_irq_enable) begin
-      irq_enable_next = irq_enable_merged[IRQ_W-1:0];
-    end
-    if (wr_cpl_base_lo) begin
-      cpl_base_next[31-CPL_SHIFT:0] = cpl_base_lo_merged[31:CPL_SHIFT];
-    end
-    if (wr_cpl_base_hi) begin
-      cpl_base_next[CPL_BASE_W-1:32-CPL_SHIFT] = cpl_base_hi_merged[ADDR_HI_W-1:0];
-    end
-    if (wr_cpl_size && cpl_size_ok) begin
-      cpl_size_next = cpl_size_value;
-    end
-    if (wr_cpl_tail && !flush) begin
-      cpl_tail_next = cpl_tail_merged[RING_IDX_W-1:0];
+      irq_enable_next = irq_enable_written;
     end
 
     // Completion entry into the ring slot at CPL_HEAD
     if (cpl_build) begin
       cpl_state_next = CPL_REQ;
       cpl_addr_next = {
-        cpl_base_reg + {{(CPL_BASE_W - RING_IDX_W) {1'b0}}, cpl_head_reg}, {CPL_SHIFT{1'b0}}
+        cpl_base + {{(CPL_BASE_W - RING_IDX_W) {1'b0}}, cpl_head_reg}, {CPL_SHIFT{1'b0}}
       };
       cpl_entry_next = {CPL_W{1'b0}};
       cpl_entry_next[CPL_TAG_LSB+:TAG_W] = job_tag;
@@ -253,7 +214,6 @@ module gsic_regs_cpl #(
     end
     if (flush_done) begin
       cpl_head_next                 = {RING_IDX_W{1'b0}};
-      cpl_tail_next                 = {RING_IDX_W{1'b0}};
       phase_next                    = 1'b1;
       halted_next                   = 1'b0;
       fault_next                    = 1'b0;
@@ -278,9 +238,6 @@ module gsic_regs_cpl #(
       fault_resp_reg  <= RESP_OKAY;
       fault_addr_reg  <= {AXI_ADDR_W{1'b0}};
       job_count_reg   <= 32'd0;
-      cpl_base_reg    <= {CPL_BASE_W{1'b0}};
-      cpl_size_reg    <= RING_SIZE_MAX;
-      cpl_tail_reg    <= {RING_IDX_W{1'b0}};
       cpl_head_reg    <= {RING_IDX_W{1'b0}};
       phase_reg       <= 1'b1;
       cpl_state_reg   <= CPL_IDLE;
@@ -296,9 +253,6 @@ module gsic_regs_cpl #(
       fault_resp_reg  <= fault_resp_next;
       fault_addr_reg  <= fault_addr_next;
       job_count_reg   <= job_count_next;
-      cpl_base_reg    <= cpl_base_next;
-      cpl_size_reg    <= cpl_size_next;
-      cpl_tail_reg    <= cpl_tail_next;
       cpl_head_reg    <= cpl_head_next;
       phase_reg       <= phase_next;
       cpl_state_reg   <= cpl_state_next;
@@ -314,13 +268,7 @@ module gsic_regs_cpl #(
     case (rd_word)
       REG_IRQ_STATUS[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[IRQ_W-1:0] = irq_status_reg;
       REG_IRQ_ENABLE[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[IRQ_W-1:0] = irq_enable_reg;
-      REG_CPL_BASE_LO[AXIL_ADDR_W-1:REG_WORD_LSB]:
-      reg_rd_data = {cpl_base_reg[31-CPL_SHIFT:0], {CPL_SHIFT{1'b0}}};
-      REG_CPL_BASE_HI[AXIL_ADDR_W-1:REG_WORD_LSB]:
-      reg_rd_data[ADDR_HI_W-1:0] = cpl_base_reg[CPL_BASE_W-1:32-CPL_SHIFT];
-      REG_CPL_SIZE[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_SIZE_W-1:0] = cpl_size_reg;
       REG_CPL_HEAD[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_IDX_W-1:0] = cpl_head_reg;
-      REG_CPL_TAIL[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data[RING_IDX_W-1:0] = cpl_tail_reg;
       REG_FAULT_INFO[AXIL_ADDR_W-1:REG_WORD_LSB]: begin
         reg_rd_data[3:0]   = fault_cause_reg;
         reg_rd_data[15:8]  = fault_slot_reg;
@@ -330,13 +278,13 @@ module gsic_regs_cpl #(
       REG_FAULT_ADDR_HI[AXIL_ADDR_W-1:REG_WORD_LSB]:
       reg_rd_data[ADDR_HI_W-1:0] = fault_addr_reg[AXI_ADDR_W-1:32];
       REG_JOB_COUNT[AXIL_ADDR_W-1:REG_WORD_LSB]: reg_rd_data = job_count_reg;
-      default: reg_rd_data = 32'd0;
+      default: reg_rd_data = ring_rd_data;
     endcase
   end
 
   // Outputs
   assign entry_take    = cpl_build;
-  assign slot_free     = (cpl_probe_index != cpl_tail_reg);
+  assign slot_free     = (cpl_probe_index != cpl_tail);
   assign ring_idle     = (cpl_state_reg == CPL_IDLE);
   assign rsp_wait      = (cpl_state_reg == CPL_WAIT);
   assign halted        = halted_reg;

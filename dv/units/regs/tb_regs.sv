@@ -911,8 +911,8 @@ module tb_regs #(
   int hit_qreset_fetch = 0;
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.wr_desc_tail && dut.fetch_go) hit_tail_fetch++;
-      if (dut.u_cpl.wr_cpl_tail && dut.u_cpl.cpl_posted) hit_tail_post++;
+      if (dut.u_desc_ring.wr_tail && dut.fetch_go) hit_tail_fetch++;
+      if (dut.u_cpl.u_ring.wr_tail && dut.u_cpl.cpl_posted) hit_tail_post++;
       if (dut.qreset_request && dut.u_cpl.cpl_state_reg == 2'd2) hit_qreset_cpl++;
       if (dut.qreset_request && dut.fetch_wait_reg) hit_qreset_fetch++;
     end
