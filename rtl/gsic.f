@@ -20,14 +20,17 @@ rtl/gsic_order_csd.v
 rtl/gsic_order_filter.v
 rtl/gsic_order_tree.v
 rtl/gsic_rd.v
+rtl/gsic_rd_burst.v
 rtl/gsic_rd_issue.v
 rtl/gsic_rd_land.v
 rtl/gsic_rd_ybuf.v
+rtl/gsic_rd_ywin.v
 rtl/gsic_recip.v
 rtl/gsic_regs.v
 rtl/gsic_regs_axil.v
 rtl/gsic_regs_cpl.v
 rtl/gsic_regs_desc.v
+rtl/gsic_regs_ring.v
 rtl/gsic_sched.v
 rtl/gsic_sic.v
 rtl/gsic_sic_fetch.v
