@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint lint-tb elab test test-model accuracy formal coverage synth pnr timing mutants mutant-proofs \
+.PHONY: all lint lint-tb elab test test-model accuracy formal coverage sweep synth pnr timing mutants mutant-proofs \
 	gate gate-netlist gate-reset gate-test clean
 
 all: lint elab test
@@ -87,6 +87,15 @@ formal:
 # Line, branch and cover-point coverage over every unit and top-level test
 coverage:
 	$(PYTHON) dv/coverage/coverage.py --build $(BUILD)/coverage --seed $(SEED)
+
+# Random cases over a range of seeds (outside CI), at most JOBS runs at a time
+SWEEP_CASES ?= rand_a rand_b rand_c rand_d rand_e
+SWEEP_FIRST ?= 1
+SWEEP_COUNT ?= 10
+
+sweep:
+	@$(PYTHON) dv/sweep.py --cases "$(SWEEP_CASES)" --first $(SWEEP_FIRST) --count $(SWEEP_COUNT) \
+		--jobs $(JOBS) --out $(BUILD)/sweep
 
 # Deliberate one-line RTL faults, each run against its test on a copy
 mutants:

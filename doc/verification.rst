@@ -485,6 +485,21 @@ drawing and (without a second argument) for the simulation:
 
    GSIC_CASE_SEED=2024 dv/tb/run_top.sh rand_c
 
+``make sweep`` runs such a sweep through dv/sweep.py, for example
+
+.. code-block:: sh
+
+   make sweep SWEEP_FIRST=50000 SWEEP_COUNT=100 JOBS=3
+
+It runs every case of ``SWEEP_CASES`` (rand_a to rand_e unless given) on
+``SWEEP_COUNT`` seeds from ``SWEEP_FIRST`` on (10 seeds from 1 unless
+given), ``JOBS`` runs at a time. Two seeds of one case never run at once,
+because run_top.sh writes every run of a case into the same folder. The
+script prints a line per run and a summary per case, and keeps every
+run's log in build/sweep. It fails when a run fails and when a run gives
+no verdict, which covers a failed build or generator, a crash and a run
+still going after an hour. The sweep is not part of CI.
+
 A seed that showed a fault is registered as a case of its own and listed
 in dv/tests/top_tests.txt, so that the fault stays fixed. rand_c_s13086
 and rand_b_s22016 are the first two (see Status).

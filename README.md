@@ -55,6 +55,7 @@ with the machine image.
 | `make test-model` | the self-checks of the transaction-level and numerics models (pytest) |
 | `make unit-NAME` | one unit testbench from `dv/units/NAME` |
 | `make top-CASE` | one top-level case from the case generator |
+| `make sweep` | the random cases over a range of seeds (`SWEEP_CASES`, `SWEEP_FIRST`, `SWEEP_COUNT`), `JOBS` runs at a time (outside CI) |
 | `make accuracy` | the bit-accurate model against the double-precision MMSE-SIC |
 | `make synth` | coarse Yosys synthesis of the full-size block, multiplier and memory counts |
 | `make formal` | SymbiYosys proofs at small sizes |
