@@ -56,7 +56,11 @@ Every ready and valid it drives is held low in a cycle with the case's
 backpressure probability, drawn independently per channel and cycle from
 the seed. The first beat of a read burst can be taken ``rd_latency``
 cycles after its AR handshake, beats return in order, and a burst's B
-response comes ``wr_latency`` cycles after its last W beat. Written data
+response comes ``wr_latency`` cycles after its last W beat. With
+``rd_latency_max`` the read latency is instead drawn per burst, uniformly
+from ``rd_latency`` to ``rd_latency_max``, from a stream of its own, so a
+case without it draws exactly as before. Bursts still return in order, so
+a short draw behind a long one waits for it. Written data
 lands in memory only when its B response is taken. We do this on purpose,
 because a block that shows a completion before its write response (design
 review DR-7) then lets firmware read a slot that still holds the old
@@ -187,7 +191,8 @@ said otherwise, and lines starting with # are comments.
    * - File
      - Lines
    * - setup.txt
-     - ``seed N``, ``rd_latency N``, ``wr_latency N``, ``backpressure N``
+     - ``seed N``, ``rd_latency N``, ``rd_latency_max N`` (decimal, read
+       latency drawn per burst), ``wr_latency N``, ``backpressure N``
        (percent), ``watchdog N`` (decimal cycles), ``poison BYTE``,
        ``irq 0|1``, ``region BASE SIZE r|rw``, ``rd_error`` and
        ``wr_error BASE SIZE slverr|decerr``, ``wr_slow BASE SIZE N`` (B
@@ -255,6 +260,10 @@ the design review that the case would catch if its fix were missing.
      - DR-1
    * - rated_64x16_p51, rated_64x8_p106
      - The other two rated modes within 192,000 cycles
+     - DR-1
+   * - sic_64x4_p273_spread
+     - The 64x4 273-PRB slot with its read latency drawn per burst from 80
+       to 120 cycles, bit-exact and at most 192,000 cycles
      - DR-1
    * - back_to_back
      - Six jobs of mixed shape behind one doorbell, interrupt-driven
@@ -643,8 +652,21 @@ latency and 20% backpressure, took these cycles in ``make test``:
      - 192,000
 
 The block's count runs from job start to the last LLR write response, as
-written into the completion. The four-state reset run and the gate-level
-case are described in the next section.
+written into the completion.
+
+A real interconnect does not answer every read in exactly 100 cycles, so
+sic_64x4_p273_spread runs the same slot with each read burst's latency
+drawn from 80 to 120 cycles and 20% backpressure. It took 173,451 cycles
+on seed 1 (``make top-sic_64x4_p273_spread``, and the same in the
+coverage build that ``make test`` runs), inside 192,000 and 119 fewer
+than at a fixed 100 cycles. Counted from the AR and R handshakes of a
+run with ``+trace_axi``, up to 16 read bursts were outstanding, and 12 to
+16 in 96% of the cycles. With the same build ``make top-sic_64x4_p273``
+still took 173,570 cycles, so the latency range leaves the fixed-latency
+cases as they were.
+
+The four-state reset run and the gate-level case are described in the
+next section.
 
 Gate-level and four-state checks
 --------------------------------

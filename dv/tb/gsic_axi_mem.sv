@@ -94,6 +94,7 @@ module gsic_axi_mem #(
   gsic_random      aw_random;
   gsic_random      w_random;
   gsic_random      b_random;
+  gsic_random      latency_random;
   int unsigned     rd_latency;
   int unsigned     wr_latency;
   int unsigned     backpressure;
@@ -128,6 +129,13 @@ module gsic_axi_mem #(
       fail({burst_text(kind, address, length, size, burst), ": burst crosses a 4 KB boundary"});
   endfunction
 
+  // Drawn per burst when setup.txt gives a range. Data still returns in
+  // order, so a short burst behind a long one waits for it.
+  function automatic int unsigned read_latency();
+    if (setup.rd_latency_max <= rd_latency) return rd_latency;
+    return rd_latency + latency_random.below(setup.rd_latency_max - rd_latency + 1);
+  endfunction
+
   function automatic void accept_read();
     burst_t          burst;
     longint unsigned address = longint'(s_axi_araddr);
@@ -136,7 +144,7 @@ module gsic_axi_mem #(
     burst.address = address;
     burst.start   = address - address % BEAT_BYTES;
     burst.beats   = s_axi_arlen + 1;
-    burst.due     = cycle + rd_latency - 1;
+    burst.due     = cycle + read_latency() - 1;
     if (!memory.covered(burst.start, burst.beats * BEAT_BYTES, 0))
       fail($sformatf("read of %h..%h lies outside the declared regions", burst.start,
                      burst.start + burst.beats * BEAT_BYTES - 1));
@@ -272,9 +280,13 @@ module gsic_axi_mem #(
         aw_random    = new(run_seed, 3);
         w_random     = new(run_seed, 4);
         b_random     = new(run_seed, 5);
+        latency_random = new(run_seed, 7);
         rd_latency   = (setup.rd_latency == 0) ? 1 : setup.rd_latency;
         wr_latency   = (setup.wr_latency == 0) ? 1 : setup.wr_latency;
         backpressure = setup.backpressure;
+        if (setup.rd_latency_max > rd_latency)
+          note($sformatf("read latency drawn per burst from %0d to %0d cycles", rd_latency,
+                         setup.rd_latency_max));
       end
     end else begin
       if (ar_random == null) fail("memory model left reset before the case was loaded");

@@ -201,6 +201,8 @@ package gsic_tb_pkg;
   class gsic_setup;
     int unsigned     seed = 1;
     int unsigned     rd_latency = 100;
+    // Upper end of a per-burst read latency, 0 for a fixed one
+    int unsigned     rd_latency_max = 0;
     int unsigned     wr_latency = 100;
     int unsigned     backpressure = 20;
     longint unsigned watchdog = 0;
@@ -230,12 +232,13 @@ package gsic_tb_pkg;
         where = $sformatf("setup.txt line %0d", i + 1);
         key   = first_word(lines[i]);
         case (key)
-          "seed", "rd_latency", "wr_latency", "backpressure", "watchdog", "irq": begin
+          "seed", "rd_latency", "rd_latency_max", "wr_latency", "backpressure", "watchdog", "irq": begin
             count = $sscanf(lines[i], "%s %d", word, value);
             if (count != 2) fail($sformatf("%s: expected '%s N'", where, key));
             case (key)
               "seed":         seed = int'(value);
               "rd_latency":   rd_latency = int'(value);
+              "rd_latency_max": rd_latency_max = int'(value);
               "wr_latency":   wr_latency = int'(value);
               "backpressure": backpressure = int'(value);
               "watchdog":     watchdog = value;
@@ -282,6 +285,8 @@ package gsic_tb_pkg;
       if (watchdog == 0) fail("setup.txt gives no watchdog");
       if (!has_poison) fail("setup.txt gives no poison byte");
       if (backpressure > 100) fail("setup.txt: backpressure above 100 percent");
+      if (rd_latency_max != 0 && rd_latency_max < rd_latency)
+        fail("setup.txt: rd_latency_max below rd_latency");
     endfunction
   endclass
 

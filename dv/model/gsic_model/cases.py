@@ -148,6 +148,8 @@ class Case:
         self.wr_latency = wr_latency
         self.backpressure = backpressure
         self.irq = irq
+        # A read latency drawn per burst from rd_latency to this, when set
+        self.rd_latency_max = None
         self.init = Memory()
         self.regions = []
         self.rd_errors = []
@@ -445,6 +447,8 @@ class Case:
                 handle.write(f"# {note}\n")
             handle.write(f"seed {self.seed}\n")
             handle.write(f"rd_latency {self.rd_latency}\n")
+            if self.rd_latency_max:
+                handle.write(f"rd_latency_max {self.rd_latency_max}\n")
             handle.write(f"wr_latency {self.wr_latency}\n")
             handle.write(f"backpressure {self.backpressure}\n")
             handle.write(f"watchdog {self.watchdog()}\n")
@@ -1314,6 +1318,14 @@ case("rand_c_s13086", 13086, "rand_c on seed 13086 with STATUS read exactly afte
      "error: IDLE must be set while halted")(random_case("errors"))
 case("rand_b_s22016", 22016, "rand_b on seed 22016: RD_LEAD 0 and a 3-beat y burst cut by 4 KB at 64 antennas; "
      "one burst must still go out when none is outstanding")(random_case("rings"))
+
+
+# The rated 64x4 slot on an interconnect whose read latency varies
+@case("sic_64x4_p273_spread", 14, "SIC 64x4 QPSK, 273 PRBs, read latency drawn per burst from 80 to 120 "
+      "cycles, cycle count checked against 192,000", rd_latency=80)
+def _sic_64x4_p273_spread(b):
+    b.rd_latency_max = 120
+    simple(b, [Job(op=OP_SIC, prb_count=273, prb_first=0)], cycles_max=RATED_CYCLES)
 
 
 def build(name, out):

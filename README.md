@@ -98,6 +98,7 @@ on and a random initial state.
 |---|---|---|---|
 | 64x4, 273 PRBs, 12 symbols, SIC | 173,570 cycles | 192,000 | `make test` (top-sic_64x4_p273) |
 | 64x4, 273 PRBs, 12 symbols, MMSE | 173,522 cycles | 192,000 | `make test` (top-mmse_64x4_p273) |
+| 64x4, 273 PRBs, 12 symbols, SIC, read latency drawn per burst from 80 to 120 cycles | 173,451 cycles | 192,000 | `make top-sic_64x4_p273_spread` |
 | 64x16, 51 PRBs, 16-QAM, SIC | 129,558 cycles | 192,000 | `make test` (top-rated_64x16_p51) |
 | 64x8, 106 PRBs, 64-QAM, SIC | 132,144 cycles | 192,000 | `make test` (top-rated_64x8_p106) |
 | Inverse chain per PRB at 4, 8 and 16 layers (largest) | 371, 718, 1,644 cycles | within the period: 586, 1,188, 2,440 | `make unit-engine` |
@@ -135,7 +136,7 @@ with its reason.
 | Storage bits | the RAM wrappers hold 144,160 bits, but every storage array counted together, flop FIFOs and the sic's 9,832-bit z ring included, is 177,556 bits, over 160 kbit if flop arrays count as RAM (`make synth`) |
 | Rated cycle counts | the figures run from job start to the last LLR write response, as the completion reports them, so the descriptor fetch before and the completion write after are not counted. From the doorbell to the completion landing in memory the 64x4 slot took 173,680 cycles and the 64x16 slot 129,668 (`make test`, printed by the testbench) |
 | 64x4 margin | the 273-PRB slot takes 173,570 cycles (`make test`), inside 192,000 but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
-| Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`; at the specified 100 cycles nothing is lost |
+| Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`; at the specified 100 cycles nothing is lost. At the top level, where one job has little descriptor traffic, the 273-PRB 64x4 slot with that spread took 173,451 cycles (`make top-sic_64x4_p273_spread`) |
 | RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle; the interface specification states it and the port-level check `r_ready_unless_stalled` allows exactly that |
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
 | Unchecked rules | the traceability tables of the verification document list the rules that no test checks yet, among them a W1C clear in the same cycle as a set, STATUS.BUSY during a job, the saturation of BUSY_CYCLES and of the completion's cycle count, and byte strobes on W1C bits |
