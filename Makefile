@@ -64,10 +64,11 @@ top-%:
 test-model:
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider
 
-# Every unit, model and top-level test; known failures are listed in
-# dv/tests/known_failures.txt and reported without failing the run.
+# Every model, unit and top-level test, the last two once each in the
+# coverage build. Known failures are listed in dv/tests/known_failures.txt
+# and reported without failing the run.
 test:
-	@$(PYTHON) dv/run_tests.py --build $(BUILD) --seed $(SEED) \
+	@$(PYTHON) dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) \
 		--units "$(UNITS)" --top "$(TOP_TESTS)" --make "$(CHECKS)"
 
 accuracy:
@@ -86,7 +87,7 @@ formal:
 
 # Line, branch and cover-point coverage over every unit and top-level test
 coverage:
-	$(PYTHON) dv/coverage/coverage.py --build $(BUILD)/coverage --seed $(SEED)
+	$(PYTHON) dv/coverage/coverage.py --build $(BUILD)/coverage --seed $(SEED) --jobs $(JOBS)
 
 # Random cases over a range of seeds (outside CI), at most JOBS runs at a time
 SWEEP_CASES ?= rand_a rand_b rand_c rand_d rand_e

@@ -622,7 +622,8 @@ Status
 ------
 
 Every case of dv/tests/top_tests.txt runs in ``make test`` against the
-RTL through run_top.sh, with seed 1 for the random initial state and the
+RTL, in the coverage build since the tests and the coverage share one run
+(see Coverage), with seed 1 for the random initial state and the
 backpressure streams. In the last full run (``bash .ci/run`` in a clean
 clone, 28 minutes on 8 cores) all 74 cases, all 10 unit tests, the model
 tests and the accuracy, formal, coverage and mutant checks passed, with
@@ -667,6 +668,32 @@ cases as they were.
 
 The four-state reset run and the gate-level case are described in the
 next section.
+
+CI run time
+~~~~~~~~~~~
+
+CI must end well inside its two hours on a machine with as few as two
+cores. ``bash .ci/run`` runs ``make lint`` and ``make elab`` under bash's
+``time``, which prints their wall, user and system seconds, and then
+``make test`` with ``JOBS`` set to the number of cores. In ``make test``
+the unit and top-level tests run once, ``JOBS`` at a time, in the
+coverage build, while the model tests and the accuracy, formal and mutant
+checks run one after another beside them. Each unit and top-level test
+used to run twice, once in the plain builds of run_top.sh and of the
+Makefile's unit rule and once more for coverage, so the plain builds and
+the second runs are gone.
+
+dv/run_tests.py prints the wall and CPU time of every test and ends with
+a table of its steps: the tests (with their builds and the coverage
+report), the model tests and each check. CPU time is the user plus
+system time of a step's processes and of every child they waited for,
+which hardly depends on the number of cores. Two cores therefore need at
+least half the total CPU time. As long as the steps keep at least one
+core busy, which they do, the whole CPU time is an upper bound, to which
+the lint, elab and package install times are added. Every test keeps its
+own limit of 2,400 s wall. The tests step as a whole has none, because
+on two cores it runs far longer than that, while each other check keeps
+its limit of 2,400 s.
 
 Gate-level and four-state checks
 --------------------------------
@@ -796,20 +823,33 @@ Coverage comes from Verilator's own instrumentation. ``make coverage``
 runs dv/coverage/coverage.py, which builds the top-level testbench and
 every unit testbench from their usual file lists with
 ``--coverage-line --coverage-user`` added, runs every case of
-dv/tests/top_tests.txt and every unit test on seed 1, at most three at a
+dv/tests/top_tests.txt and every unit test on seed 1, ``JOBS`` at a
 time, and merges the data of the passing runs with ``verilator_coverage``.
-A failing run writes no data, so it adds nothing to the figures and fails
-the target by itself. Everything lands in build/coverage, where
-uncovered.txt lists the missed points and annotate/ holds the annotated
-sources.
+A case whose setup.txt holds a ``build NxL`` line (NUM_ANT x MAX_LAYERS,
+for example ``build 16x4``) runs on a top-level build of that size, made
+with ``-GNUM_ANT=N -GMAX_LAYERS=L`` on gsic_tb_top into
+build/coverage/top_NxL when the first such case needs it, and its data is
+merged with the rest. A failing run writes no data, so it adds nothing to
+the figures and fails the target by itself. Everything lands in
+build/coverage, where uncovered.txt lists the missed points and
+annotate/ holds the annotated sources.
+
+``make test`` runs every unit and top-level test once, in this coverage
+build, and takes each test's pass or fail from that run. The script then
+writes the verdicts to a file instead of failing on them, and
+dv/run_tests.py judges each one against dv/tests/known_failures.txt like
+any other test, so a listed failure stays known and is not counted again
+as a coverage failure. The coverage check itself still fails on a missed
+target, on an exclusion that is hit or matches nothing, on a build that
+fails and on a run of fewer tests than the full lists.
 
 The target is 90% of the RTL's line points and 90% of its branch points,
 with every cover property hit. Verilator puts a line point on each block
 of statements (the body of an always block, or one arm of an if or a
 case) and a branch point on each arm of an if, a case and a ``?:``
 operator. We merge a point over every instance of its module and over
-the unit and top-level builds, so it counts as covered when any instance
-reached it in any passing run. Only files under rtl/ enter the figures.
+the unit and top-level builds of every size, so it counts as covered
+when any instance reached it in any passing run. Only files under rtl/ enter the figures.
 gsic_top.v and gsic_rd.v hold only wiring and instances, so they have no
 points, and code in a generate branch that no build elaborates has none
 either.
@@ -822,6 +862,9 @@ hide reachable code nor go stale. It holds six points. Two are default
 arms of fully decoded state registers, one is an engine mode that no
 client issues, two are conditions that the design rules out, and one is
 the filter-sum path that only builds with fewer than 16 layers take.
+Note that a case on a ``build 16x4`` testbench is likely to reach that
+path, and the script then fails on the hit exclusion until the line is
+removed.
 
 Cover points
 ~~~~~~~~~~~~

@@ -5,8 +5,12 @@ import collections
 import concurrent.futures
 import os
 import pathlib
+import re
 import subprocess
 import sys
+import threading
+
+from process import run_timed
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
@@ -18,25 +22,70 @@ COMMON = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-use
           "-Irtl", "--x-assign", "unique", "--x-initial", "unique",
           "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 TOP_FILES = ["-f", "dv/tb/top.f", "dv/checkers/gsic_cover.sv"]
+TOP_SOURCES = ["rtl", "dv/tb", "dv/checkers"]
+
+# NUM_ANT and MAX_LAYERS of the rated build. A case on another build says so
+# in a 'build NxL' line of its setup.txt.
+FULL_SIZE = (64, 16)
+SIZE_LINE = re.compile(r"build\s+(\d+)x(\d+)")
 
 
 def build(name, binary, args, sources, log):
-    # Rebuild when a source is newer than the binary or the command changed
+    """Build unless the binary is newer than every source and was built by
+    the same command. Returns success, wall and CPU seconds."""
     stamp = binary.parent / "command.txt"
     files = [p for d in sources for p in ([ROOT / d] if (ROOT / d).is_file() else (ROOT / d).rglob("*"))]
     newest = max(p.stat().st_mtime for p in files if p.is_file())
     if (binary.exists() and binary.stat().st_mtime > newest and stamp.exists()
             and stamp.read_text() == " ".join(args)):
-        return True
+        return True, 0.0, 0.0
     print(f"building {binary.relative_to(ROOT)}", flush=True)
+    binary.parent.mkdir(parents=True, exist_ok=True)
     with open(log, "w") as out:
-        ok = subprocess.run(["verilator"] + args, cwd=ROOT, stdout=out,
-                            stderr=subprocess.STDOUT).returncode == 0
-    if ok:
+        status, wall, cpu = run_timed(["verilator"] + args, out, ROOT)
+    if status == 0:
         stamp.write_text(" ".join(args))
     else:
-        print(f"FAIL {name}: build, see {log.relative_to(ROOT)}")
-    return ok
+        print(f"FAIL {name}: build, see {log.relative_to(ROOT)}", flush=True)
+    return status == 0, wall, cpu
+
+
+class TopBuilds:
+    """One top-level binary per size, each built when a case first needs it."""
+
+    def __init__(self, build_dir):
+        self.build_dir = build_dir
+        self.lock = threading.Lock()
+        self.binaries = {}
+        self.times = []
+
+    def folder(self, size):
+        return self.build_dir / ("top" if size == FULL_SIZE else f"top_{size[0]}x{size[1]}")
+
+    def get(self, size):
+        with self.lock:
+            if size not in self.binaries:
+                folder = self.folder(size)
+                binary = folder / "obj" / "Vgsic_tb_top"
+                sizing = [] if size == FULL_SIZE else [f"-GNUM_ANT={size[0]}", f"-GMAX_LAYERS={size[1]}"]
+                ok, wall, cpu = build(folder.name, binary, COMMON + TOP_FILES + sizing + [
+                    "--top-module", "gsic_tb_top", "-Mdir", str(binary.parent)], TOP_SOURCES,
+                    folder / "build.log")
+                self.binaries[size] = binary if ok else None
+                self.times.append((folder.name, wall, cpu))
+            return self.binaries[size]
+
+
+def case_size(folder):
+    size = FULL_SIZE
+    for line in (folder / "setup.txt").read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if words[:1] == ["build"]:
+            match = SIZE_LINE.fullmatch(" ".join(words))
+            if not match:
+                raise ValueError(f"setup.txt: bad line '{line}'")
+            size = (int(match[1]), int(match[2]))
+    return size
 
 
 def listed(file_list):
@@ -44,29 +93,86 @@ def listed(file_list):
     return [word for word in words if not word.startswith(("-", "+")) and (ROOT / word).is_file()]
 
 
-def run(name, commands, log, pass_line, data):
-    data.unlink(missing_ok=True)
-    result = run_checked(name, commands, log, pass_line, data)
-    if not result[1]:
-        data.unlink(missing_ok=True)
-    return result
+class Result:
+    def __init__(self, name, log, data):
+        self.name = name
+        self.log = log
+        self.data = data
+        self.ok = False
+        self.why = ""
+        self.wall = 0.0
+        self.cpu = 0.0
+
+    # One wall-clock limit for the whole test, a unit's own build included
+    def step(self, command, out, env=None):
+        status, wall, cpu = run_timed(command, out, ROOT, env, max(TIMEOUT - self.wall, 1))
+        self.wall += wall
+        self.cpu += cpu
+        if status is None:
+            self.why = f"wall-clock limit of {TIMEOUT} s"
+        elif status != 0:
+            self.why = f"exit {status}"
+        return status == 0
+
+    def judge(self, pass_line):
+        if pass_line not in self.log.read_text(errors="replace").splitlines():
+            self.why = "no PASS line"
+        elif not self.data.exists():
+            self.why = "no coverage data written"
+        else:
+            self.ok = True
+        if not self.ok:
+            self.data.unlink(missing_ok=True)
+        return self
 
 
-def run_checked(name, commands, log, pass_line, data):
-    with open(log, "w") as out:
-        for command, env in commands:
-            try:
-                status = subprocess.run(command, cwd=ROOT, env=env, stdout=out,
-                                        stderr=subprocess.STDOUT, timeout=TIMEOUT).returncode
-            except subprocess.TimeoutExpired:
-                return name, False, f"wall-clock limit of {TIMEOUT} s"
-            if status != 0:
-                return name, False, f"exit {status}"
-    if pass_line not in log.read_text().splitlines():
-        return name, False, "no PASS line"
-    if not data.exists():
-        return name, False, "no coverage data written"
-    return name, True, ""
+def run_case(case, build_dir, data_dir, builds, seed):
+    folder = build_dir / "cases" / case
+    result = Result(f"top-{case}", build_dir / "cases" / f"{case}.log", data_dir / f"{case}.dat")
+    result.data.unlink(missing_ok=True)
+    model_env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
+    with open(result.log, "w") as out:
+        if not result.step([sys.executable, "-m", "gsic_model.cases", case, "--out", str(folder)], out,
+                           model_env):
+            result.why = "case generator " + result.why
+            return result
+        try:
+            size = case_size(folder)
+        except (OSError, ValueError) as error:
+            result.why = str(error)
+            return result
+        binary = builds.get(size)
+        if binary is None:
+            result.why = f"no {size[0]}x{size[1]} testbench, see {builds.folder(size).name}/build.log"
+            return result
+        out.flush()
+        if not result.step([str(binary), f"+case={folder}", "+verilator+rand+reset+2", f"+seed={seed}",
+                            f"+verilator+seed+{seed}", f"+verilator+coverage+file+{result.data}"], out):
+            return result
+    return result.judge(f"PASS {case}")
+
+
+def run_unit(unit, build_dir, data_dir, seed):
+    folder = build_dir / "unit" / unit
+    folder.mkdir(parents=True, exist_ok=True)
+    result = Result(f"unit-{unit}", folder / "run.log", data_dir / f"unit-{unit}.dat")
+    result.data.unlink(missing_ok=True)
+    binary = folder / "obj" / f"Vtb_{unit}"
+    ok, result.wall, result.cpu = build(f"unit-{unit}", binary, COMMON + [
+        "-O2", "-f", f"dv/units/{unit}/files.f", "--top-module", f"tb_{unit}", "-Mdir", str(binary.parent)],
+        ["rtl", f"dv/units/{unit}"] + listed(f"dv/units/{unit}/files.f"), folder / "build.log")
+    if not ok:
+        result.log.write_text(f"FAIL unit-{unit}: build, see {folder.relative_to(ROOT)}/build.log\n")
+        result.why = "build failed"
+        return result
+    with open(result.log, "w") as out:
+        if (ROOT / "dv" / "units" / unit / "gen.py").exists():
+            if not result.step([sys.executable, f"dv/units/{unit}/gen.py", str(folder)], out):
+                return result
+        if not result.step([str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                            f"+build={folder}", f"+verilator+coverage+file+{result.data}"], out):
+            return result
+    return result.judge(f"PASS tb_{unit}")
 
 
 def parse(path):
@@ -99,21 +205,32 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def all_units():
+    return sorted(p.name for p in (ROOT / "dv" / "units").iterdir() if (p / "files.f").exists())
+
+
+def all_cases():
+    return [line.split("#", 1)[0].split()[0] for line in (ROOT / "dv" / "tests" / "top_tests.txt")
+            .read_text().splitlines() if line.split("#", 1)[0].strip()]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--seed", default="1")
-    parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--only", nargs="*", help="run only these tests (top case or unit-NAME)")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--units", help="unit tests to run (default: every one in dv/units)")
+    parser.add_argument("--top", help="top-level cases to run (default: dv/tests/top_tests.txt)")
+    parser.add_argument("--verdicts", help="write each test's verdict here and leave failing tests "
+                        "out of the coverage verdict, for the caller to judge")
     parser.add_argument("--report-only", action="store_true",
                         help="no build or run, report on the data the last run left")
     args = parser.parse_args()
 
     build_dir = ROOT / args.build
     data_dir = build_dir / "data"
-    for folder in (build_dir / "top", build_dir / "cases", data_dir):
+    for folder in (build_dir / "cases", data_dir):
         folder.mkdir(parents=True, exist_ok=True)
-    seed = args.seed
     failures = []
 
     if args.report_only:
@@ -121,58 +238,44 @@ def main():
         failures.append("report only, no tests run")
         return report(build_dir, data, failures)
 
-    # Binaries
-    top_binary = build_dir / "top" / "obj" / "Vgsic_tb_top"
-    top_ok = build("top", top_binary, COMMON + TOP_FILES + ["--top-module", "gsic_tb_top", "-Mdir",
-                   str(top_binary.parent)], ["rtl", "dv/tb", "dv/checkers"], build_dir / "top" / "build.log")
-    units = sorted(p.name for p in (ROOT / "dv" / "units").iterdir() if (p / "files.f").exists())
-    cases = [line.split("#", 1)[0].split()[0] for line in (ROOT / "dv" / "tests" / "top_tests.txt")
-             .read_text().splitlines() if line.split("#", 1)[0].strip()]
-    if args.only:
-        units = [u for u in units if f"unit-{u}" in args.only]
-        cases = [c for c in cases if c in args.only]
-    if not top_ok:
+    units = all_units() if args.units is None else args.units.split()
+    cases = all_cases() if args.top is None else args.top.split()
+    if sorted(units) != all_units() or sorted(cases) != sorted(all_cases()):
+        failures.append("partial run")
+
+    # Longest first, by the times of the last run, so that no long test starts last
+    times = build_dir / "times.tsv"
+    last = {}
+    if times.exists():
+        last = {name: float(wall) for name, wall in
+                (line.split("\t")[:2] for line in times.read_text().splitlines() if line)}
+    tests = [(f"top-{case}", run_case, case) for case in cases] + [(f"unit-{unit}", run_unit, unit)
+                                                                   for unit in units]
+    tests.sort(key=lambda test: -last.get(test[0], 0.0))
+
+    builds = TopBuilds(build_dir)
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = [pool.submit(function, name, build_dir, data_dir, builds, args.seed)
+                   if function is run_case else pool.submit(function, name, build_dir, data_dir, args.seed)
+                   for _, function, name in tests]
+        results = sorted((future.result() for future in futures), key=lambda result: result.name)
+
+    for name, wall, cpu in builds.times:
+        print(f"build {name:32s} {wall:7.0f} s wall {cpu:7.0f} s CPU")
+    for result in results:
+        text = f"{'PASS' if result.ok else 'FAIL'}  {result.name:32s} {result.wall:7.0f} s wall {result.cpu:7.0f} s CPU"
+        print(text + ("" if result.ok else f"  ({result.why}, not counted)"))
+    times.write_text("".join(f"{result.name}\t{result.wall:.1f}\n" for result in results))
+    if args.verdicts:
+        with open(ROOT / args.verdicts, "w") as out:
+            for result in results:
+                out.write(f"{result.name}\t{'PASS' if result.ok else 'FAIL'}\t{result.why}\t"
+                          f"{result.wall:.1f}\t{result.cpu:.1f}\t{result.log.relative_to(ROOT)}\n")
+    else:
+        failures += [result.name for result in results if not result.ok]
+    if any(binary is None for binary in builds.binaries.values()):
         failures.append("top-level build")
-        cases = []
-
-    # Top-level cases run while the unit binaries build, at most --jobs runs at a time
-    pool = concurrent.futures.ThreadPoolExecutor(args.jobs)
-    jobs = []
-    model_env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
-    for case in cases:
-        folder = build_dir / "cases" / case
-        generate = ([sys.executable, "-m", "gsic_model.cases", case, "--out", str(folder)], model_env)
-        simulate = ([str(top_binary), f"+case={folder}", "+verilator+rand+reset+2", f"+seed={seed}",
-                     f"+verilator+seed+{seed}", f"+verilator+coverage+file+{data_dir / case}.dat"], None)
-        job = (case, [generate, simulate], build_dir / "cases" / f"{case}.log", f"PASS {case}",
-               data_dir / f"{case}.dat")
-        jobs.append((job, pool.submit(run, *job)))
-    for unit in units:
-        folder = build_dir / "unit" / unit
-        folder.mkdir(parents=True, exist_ok=True)
-        binary = folder / "obj" / f"Vtb_{unit}"
-        if not build(f"unit-{unit}", binary, COMMON + ["-O2", "-f", f"dv/units/{unit}/files.f",
-                     "--top-module", f"tb_{unit}", "-Mdir", str(binary.parent)],
-                     ["rtl", f"dv/units/{unit}"] + listed(f"dv/units/{unit}/files.f"), folder / "build.log"):
-            failures.append(f"unit-{unit} build")
-            continue
-        commands = []
-        if (ROOT / "dv" / "units" / unit / "gen.py").exists():
-            commands.append(([sys.executable, f"dv/units/{unit}/gen.py", str(folder)], None))
-        commands.append(([str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                          f"+build={folder}", f"+verilator+coverage+file+{data_dir}/unit-{unit}.dat"], None))
-        job = (f"unit-{unit}", commands, folder / "run.log", f"PASS tb_{unit}", data_dir / f"unit-{unit}.dat")
-        jobs.append((job, pool.submit(run, *job)))
-    pool.shutdown()
-
-    results = [future.result() for _, future in jobs]
-    for name, ok, why in sorted(results):
-        print(f"{'PASS' if ok else 'FAIL'}  {name}{'' if ok else '  (' + why + ', not counted)'}")
-        if not ok:
-            failures.append(name)
-    data = [str(job[4]) for (job, _), (_, ok, _) in zip(jobs, results) if ok]
-    if args.only:
-        failures.append("partial run (--only)")
+    data = [str(result.data) for result in results if result.ok]
     return report(build_dir, data, failures)
 
 
@@ -276,6 +379,6 @@ def report(build_dir, data, failures):
 if __name__ == "__main__":
     try:
         sys.exit(main())
-    except (OSError, subprocess.CalledProcessError) as error:
+    except (OSError, ValueError, subprocess.CalledProcessError) as error:
         print(f"FAIL coverage: {error}")
         sys.exit(1)

@@ -41,11 +41,14 @@ testbench is SystemVerilog, and the reference model is Python with NumPy.
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs the
 Python packages it needs (numpy, py3gpp, pytest) and then runs `make lint`,
-`make elab` and `make test`. `make test` also runs `make accuracy`,
-`make formal`, `make coverage` and `make mutants` as checks beside the
-tests, and a failure listed in `dv/tests/known_failures.txt` is reported
-without failing the run. Verilator, slang, Yosys and SymbiYosys come
-with the machine image.
+`make elab` and `make test` with `JOBS` set to the number of cores.
+`make test` runs every unit and top-level test once, in the coverage
+build, so the same run gives the verdicts and `make coverage`. Beside it
+the model tests and `make accuracy`, `make formal` and `make mutants` run
+as checks. A failure listed in `dv/tests/known_failures.txt` is reported
+without failing the run. The run ends with the wall and CPU time of
+each step. Verilator, slang, Yosys and SymbiYosys come with the machine
+image.
 
 | Target | What it does |
 |---|---|
