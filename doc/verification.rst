@@ -510,8 +510,9 @@ no verdict, which covers a failed build or generator, a crash and a run
 still going after an hour. The sweep is not part of CI.
 
 A seed that showed a fault is registered as a case of its own and listed
-in dv/tests/top_tests.txt, so that the fault stays fixed. rand_c_s13086
-and rand_b_s22016 are the first two (see Status).
+in dv/tests/top_tests.txt, so that the fault stays fixed once it is.
+rand_c_s13086 and rand_b_s22016 are kept with their faults fixed, and
+nine seeds of the latest sweep are kept as known failures (see Status).
 
 Cover points
 ~~~~~~~~~~~~
@@ -815,6 +816,43 @@ allow for the job that starts while a failing completion write waits for
 its response, so it expected poison where that job had written LLRs. The
 gsic_regs checker's BUSY_CYCLES assertion looked back into a one-cycle
 rst_n pulse.
+
+The latest sweep ran dv/sweep.py, the script of ``make sweep``, in a
+clean copy of commit 70f12a3, three runs at a time, first on 100 seeds
+from 50000 and then on 100 from 50100. So seeds 50000 to 50199 of each of
+rand_a to rand_e ran once, 1,000 runs in all. Every run gave a verdict, 991 passed
+and 9 failed. The failing seeds are kept as cases of their own and listed
+in dv/tests/known_failures.txt, and each fails the same way on seed 1, the
+seed of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - How it fails
+   * - rand_e_s50012, rand_e_s50050, rand_b_s50053, rand_a_s50057,
+       rand_c_s50057, rand_e_s50111, rand_e_s50113, rand_c_s50139
+     - The gsic_rd checker stops the run with "gsic_rd: y window above its
+       limit". In each, a 64-antenna job with RD_LEAD 0 or 1 is cut by
+       SLVERR or DECERR, on the second beat of a y RE in six of them and
+       on an H beat in the two rand_e seeds above 50100. The bound fires
+       21 to 1,373 cycles after the error beat, as the cut job ends or the
+       next one begins. No completion before it was wrong, and LLR bytes
+       were not compared because they are compared at the end of a run. On a copy
+       with the bound turned into a message, all eight sessions passed
+       every other check, and the message came once in each, with a
+       window of 10 against a limit of 0. So far nothing shows at the
+       ports, and whether the RTL or the bound is wrong is open.
+   * - rand_c_s50147
+     - STATUS reads 0xD (BUSY, HALTED, FAULT) where firmware expects 0xE.
+       A completion write error halts the queue, and firmware waits
+       47,230 cycles for the halting job before it reads STATUS. At
+       RD_LEAD 0 with 262-cycle read latency and 52% backpressure that
+       job is still reading when STATUS is read, so BUSY is right. The
+       wait is the case generator's estimate, which does not allow for
+       that slow a read stream. With the wait raised to 300,000 cycles
+       in the case's fw.txt the session passed.
 
 Coverage
 --------

@@ -1319,6 +1319,25 @@ case("rand_c_s13086", 13086, "rand_c on seed 13086 with STATUS read exactly afte
 case("rand_b_s22016", 22016, "rand_b on seed 22016: RD_LEAD 0 and a 3-beat y burst cut by 4 KB at 64 antennas; "
      "one burst must still go out when none is outstanding")(random_case("rings"))
 
+# Sweep seeds that stop at the gsic_rd checker's y window bound. In each a
+# 64-antenna job is cut by a read error at RD_LEAD 0 or 1, and the bound
+# fires after that job has ended.
+for _name, _seed, _profile, _error in (
+        ("rand_e_s50012", 50012, "long", "RD_LEAD 0: SLVERR on the second beat of y RE 9 of PRB 197 in a SIC 64x3 job"),
+        ("rand_e_s50050", 50050, "long", "RD_LEAD 1: SLVERR on the second beat of y RE 6 of PRB 272 in a SIC 64x4 job"),
+        ("rand_b_s50053", 50053, "rings", "RD_LEAD 0: DECERR on the second beat of y RE 7 of PRB 177 in a SIC 64x4 job"),
+        ("rand_a_s50057", 50057, "mixed", "RD_LEAD 1: DECERR on the second beat of y RE 4 of PRB 268 in a SIC 64x15 job"),
+        ("rand_c_s50057", 50057, "errors", "RD_LEAD 1: DECERR on the second beat of y RE 4 of PRB 268 in a SIC 64x15 job"),
+        ("rand_e_s50111", 50111, "long", "RD_LEAD 1: SLVERR on H beat 3 of PRB 0 in an MMSE 64x4 job"),
+        ("rand_e_s50113", 50113, "long", "RD_LEAD 1: SLVERR on H beat 0 of PRB 130 in a SIC 64x3 job"),
+        ("rand_c_s50139", 50139, "errors", "RD_LEAD 1: DECERR on the second beat of y RE 7 of PRB 141 in a SIC 64x6 job")):
+    case(_name, _seed, f"{_name[:6]} on seed {_seed}, {_error}")(random_case(_profile))
+
+# Firmware reads STATUS before the halting job has ended, because the wait
+# estimated for it is too short at RD_LEAD 0 with long read latency.
+case("rand_c_s50147", 50147, "rand_c on seed 50147, RD_LEAD 0, 262-cycle read latency and 52% backpressure: "
+     "STATUS is read after a 47,230-cycle wait while the halting job still runs")(random_case("errors"))
+
 
 # The rated 64x4 slot on an interconnect whose read latency varies
 @case("sic_64x4_p273_spread", 14, "SIC 64x4 QPSK, 273 PRBs, read latency drawn per burst from 80 to 120 "
