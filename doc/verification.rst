@@ -819,11 +819,11 @@ rst_n pulse.
 
 The latest sweep ran dv/sweep.py, the script of ``make sweep``, in a
 clean copy of commit 70f12a3, three runs at a time, first on 100 seeds
-from 50000 and then on 100 from 50100. So seeds 50000 to 50199 of each of
-rand_a to rand_e ran once, 1,000 runs in all. Every run gave a verdict, 991 passed
-and 9 failed. The failing seeds are kept as cases of their own and listed
-in dv/tests/known_failures.txt, and each fails the same way on seed 1, the
-seed of ``make test``.
+from 50000 and then on 100 from 50100. So seeds 50000 to 50199 of each
+of rand_a to rand_e ran once, 1,000 runs in all. Every run gave a
+verdict, 991 passed and 9 failed. The failing seeds are kept as cases of
+their own and listed in dv/tests/known_failures.txt, and each fails the
+same way on seed 1, the seed of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -837,13 +837,14 @@ seed of ``make test``.
        limit". In each, a 64-antenna job with RD_LEAD 0 or 1 is cut by
        SLVERR or DECERR, on the second beat of a y RE in six of them and
        on an H beat in the two rand_e seeds above 50100. The bound fires
-       21 to 1,373 cycles after the error beat, as the cut job ends or the
-       next one begins. No completion before it was wrong, and LLR bytes
-       were not compared because they are compared at the end of a run. On a copy
-       with the bound turned into a message, all eight sessions passed
-       every other check, and the message came once in each, with a
-       window of 10 against a limit of 0. So far nothing shows at the
-       ports, and whether the RTL or the bound is wrong is open.
+       21 to 1,373 cycles after the error beat, as the cut job ends or
+       the next one begins. No completion before it was wrong, and LLR
+       bytes were not compared because they are compared at the end of a
+       run. On a copy with the bound turned into a message, all eight
+       sessions passed every other check, and the message came once in
+       each, with a window of 10 against a limit of 0. So far nothing
+       shows at the ports, and whether the RTL or the bound is wrong is
+       open.
    * - rand_c_s50147
      - STATUS reads 0xD (BUSY, HALTED, FAULT) where firmware expects 0xE.
        A completion write error halts the queue, and firmware waits
@@ -887,7 +888,8 @@ of statements (the body of an always block, or one arm of an if or a
 case) and a branch point on each arm of an if, a case and a ``?:``
 operator. We merge a point over every instance of its module and over
 the unit and top-level builds of every size, so it counts as covered
-when any instance reached it in any passing run. Only files under rtl/ enter the figures.
+when any instance reached it in any passing run. Only files under rtl/
+enter the figures.
 gsic_top.v and gsic_rd.v hold only wiring and instances, so they have no
 points, and code in a generate branch that no build elaborates has none
 either.
@@ -900,9 +902,10 @@ hide reachable code nor go stale. It holds six points. Two are default
 arms of fully decoded state registers, one is an engine mode that no
 client issues, two are conditions that the design rules out, and one is
 the filter-sum path that only builds with fewer than 16 layers take.
-Note that a case on a ``build 16x4`` testbench is likely to reach that
-path, and the script then fails on the hit exclusion until the line is
-removed.
+Note that a case on a ``build 16x4`` testbench reaches that path. It did
+so for dr5_ant16_y in a trial on a copy whose testbench took the two
+sizes as parameters, so the script will fail on the hit exclusion until
+the line is removed.
 
 Cover points
 ~~~~~~~~~~~~
