@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint lint-tb elab test test-model accuracy formal coverage synth synth-count synth-timing pnr timing mutants mutant-proofs \
+.PHONY: all lint lint-tb elab test test-model accuracy formal coverage sweep synth synth-count synth-timing pnr timing mutants mutant-proofs \
 	gate gate-netlist gate-reset gate-test clean
 
 all: lint elab test
@@ -98,10 +98,11 @@ top-%:
 test-model:
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider
 
-# Every unit, model and top-level test; known failures are listed in
-# dv/tests/known_failures.txt and reported without failing the run.
+# Every model, unit and top-level test, the last two once each in the
+# coverage build. Known failures are listed in dv/tests/known_failures.txt
+# and reported without failing the run.
 test:
-	@$(PYTHON) dv/run_tests.py --build $(BUILD) --seed $(SEED) \
+	@$(PYTHON) dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) \
 		--units "$(UNITS)" --top "$(TOP_TESTS)" --make "$(CHECKS)"
 
 accuracy:
@@ -120,7 +121,16 @@ formal:
 
 # Line, branch and cover-point coverage over every unit and top-level test
 coverage:
-	$(PYTHON) dv/coverage/coverage.py --build $(BUILD)/coverage --seed $(SEED)
+	$(PYTHON) dv/coverage/coverage.py --build $(BUILD)/coverage --seed $(SEED) --jobs $(JOBS)
+
+# Random cases over a range of seeds (outside CI), at most JOBS runs at a time
+SWEEP_CASES ?= rand_a rand_b rand_c rand_d rand_e
+SWEEP_FIRST ?= 1
+SWEEP_COUNT ?= 10
+
+sweep:
+	@$(PYTHON) dv/sweep.py --cases "$(SWEEP_CASES)" --first $(SWEEP_FIRST) --count $(SWEEP_COUNT) \
+		--jobs $(JOBS) --out $(BUILD)/sweep
 
 # Deliberate one-line RTL faults, each run against its test on a copy
 mutants:

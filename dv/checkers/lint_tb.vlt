@@ -18,6 +18,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 211
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 212
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 213
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 214
-lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 215
-lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 218
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 217
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 220
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 222
