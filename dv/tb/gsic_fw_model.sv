@@ -53,6 +53,8 @@ module gsic_fw_model #(
   logic [31:0] ctrl_shadow;
   logic [31:0] irq_enable_shadow;
   bit          immediate;
+  bit          immediate_read;
+  logic [31:0] kept[logic [11:0]];
 
   function automatic void reset_shadows();
     ring_base           = '0;
@@ -68,7 +70,8 @@ module gsic_fw_model #(
   // BREADY. BREADY waits count only once address and data are taken, so a
   // response can be held off. An immediate write raises both valids in the
   // first cycle.
-  task automatic register_write(input logic [11:0] offset, input logic [31:0] value);
+  task automatic register_write(input logic [11:0] offset, input logic [31:0] value,
+                                input logic [3:0] strobe = 4'hF);
     int unsigned address_wait = immediate ? 0 : random.below(MAX_DELAY);
     int unsigned data_wait = immediate ? 0 : random.below(MAX_DELAY);
     int unsigned response_wait = random.below(MAX_DELAY);
@@ -78,7 +81,7 @@ module gsic_fw_model #(
     immediate = 0;
     m_axil_awaddr <= offset;
     m_axil_wdata  <= value;
-    m_axil_wstrb  <= 4'hF;
+    m_axil_wstrb  <= strobe;
     while (!response_done) begin
       m_axil_awvalid <= !address_done && address_wait == 0;
       m_axil_wvalid  <= !data_done && data_wait == 0;
@@ -101,15 +104,16 @@ module gsic_fw_model #(
     m_axil_awvalid <= 1'b0;
     m_axil_wvalid  <= 1'b0;
     m_axil_bready  <= 1'b0;
-    track_write(offset, value);
+    track_write(offset, merge_strobes(shadow_value(offset), value, strobe));
   endtask
 
   task automatic register_read(input logic [11:0] offset, output logic [31:0] value);
-    int unsigned address_wait = immediate ? 0 : random.below(MAX_DELAY);
+    int unsigned address_wait = (immediate || immediate_read) ? 0 : random.below(MAX_DELAY);
     int unsigned data_wait = random.below(MAX_DELAY);
     bit address_done = 0;
     bit data_done = 0;
-    immediate = 0;
+    if (immediate_read) immediate_read = 0;
+    else immediate = 0;
     m_axil_araddr <= offset;
     while (!data_done) begin
       m_axil_arvalid <= !address_done && address_wait == 0;
@@ -130,6 +134,26 @@ module gsic_fw_model #(
     m_axil_arvalid <= 1'b0;
     m_axil_rready  <= 1'b0;
   endtask
+
+  // A partial write keeps the unstrobed bytes of firmware's own copy
+  function automatic logic [31:0] shadow_value(logic [11:0] offset);
+    case (offset)
+      REG_CTRL:        return ctrl_shadow;
+      REG_IRQ_ENABLE:  return irq_enable_shadow;
+      REG_CPL_BASE_LO: return ring_base[31:0];
+      REG_CPL_BASE_HI: return ring_base[63:32];
+      REG_CPL_SIZE:    return {23'd0, ring_size};
+      REG_CPL_TAIL:    return {24'd0, ring_tail};
+      default:         return '0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] merge_strobes(logic [31:0] old, logic [31:0] value,
+                                                logic [3:0] strobe);
+    logic [31:0] merged = old;
+    for (int b = 0; b < 4; b++) if (strobe[b]) merged[8*b+:8] = value[8*b+:8];
+    return merged;
+  endfunction
 
   // Registers whose value firmware keeps for itself
   function automatic void track_write(logic [11:0] offset, logic [31:0] value);
@@ -254,6 +278,53 @@ module gsic_fw_model #(
     end
   endtask
 
+  // A write and a read raised together the moment irq rises, so that they
+  // reach the block in the first cycles after the event that raised it
+  task automatic access_at_irq(input logic [11:0] write_offset, input logic [31:0] write_value,
+                               input logic [11:0] read_offset, output logic [31:0] read_value);
+    if (irq) fail("access_at_irq: irq is already high");
+    wait (irq);
+    note("irq rose, write and read raised at once");
+    immediate = 1;
+    immediate_read = 1;
+    fork
+      register_write(write_offset, write_value);
+      register_read(read_offset, read_value);
+    join
+  endtask
+
+  // Back-to-back writes of one value for a number of cycles
+  task automatic write_stream(input logic [11:0] offset, input logic [31:0] value,
+                              input longint unsigned cycles);
+    longint unsigned stop = cycle + cycles;
+    int unsigned     count = 0;
+    while (cycle < stop) begin
+      immediate = 1;
+      register_write(offset, value);
+      count++;
+    end
+    note($sformatf("%0d writes of %08h to %03h", count, value, offset));
+  endtask
+
+  // Reads IRQ_STATUS for a number of cycles and clears the bits under the
+  // mask that it finds set. The clear waits POLL_GAP cycles, so that the
+  // event behind the bit is well past and the checkers can hold irq to its
+  // fall bound.
+  task automatic irq_poll_clear(input logic [31:0] mask, input longint unsigned cycles);
+    longint unsigned stop = cycle + cycles;
+    logic [31:0]     status;
+    int unsigned     found = 0;
+    while (cycle < stop) begin
+      register_read(REG_IRQ_STATUS, status);
+      if ((status & mask) != 0) begin
+        repeat (POLL_GAP) @(posedge clk);
+        register_write(REG_IRQ_STATUS, status & mask);
+        found++;
+      end
+    end
+    note($sformatf("IRQ_STATUS showed a bit under %08h %0d times", mask, found));
+  endtask
+
   task automatic run_line(string line);
     string           command;
     string           text;
@@ -262,6 +333,9 @@ module gsic_fw_model #(
     longint unsigned third;
     logic [511:0]    descriptor;
     logic [31:0]     value;
+    longint unsigned fourth;
+    longint unsigned fifth;
+    string           name;
     int              count;
     command = first_word(line);
     case (command)
@@ -301,6 +375,47 @@ module gsic_fw_model #(
         note($sformatf("%0d write beats taken", write_beats_taken - second));
       end
       "qreset_at_cpl": qreset_at_completion();
+      "write_strb": begin
+        count = $sscanf(line, "%s %h %h %h", text, first, second, third);
+        if (count != 4) fail("fw.txt: expected 'write_strb OFF VALUE STRB'");
+        register_write(first[11:0], second[31:0], third[3:0]);
+      end
+      "read_keep", "read_same": begin
+        count = $sscanf(line, "%s %h", text, first);
+        if (count != 2) fail($sformatf("fw.txt: expected '%s OFF'", command));
+        register_read(first[11:0], value);
+        if (command == "read_keep") kept[first[11:0]] = value;
+        else if (!kept.exists(first[11:0]))
+          fail($sformatf("fw.txt: read_same %03h with no read_keep before it", first[11:0]));
+        else if (value != kept[first[11:0]])
+          fail($sformatf("register %03h read %08h, expected %08h as kept earlier", first[11:0],
+                         value, kept[first[11:0]]));
+      end
+      "access_at_irq": begin
+        count = $sscanf(line, "%s %h %h %h %h %h", text, first, second, third, fourth, fifth);
+        if (count != 6) fail("fw.txt: expected 'access_at_irq WOFF WVALUE ROFF RVALUE RMASK'");
+        access_at_irq(first[11:0], second[31:0], third[11:0], value);
+        if (ring_reset_pending) restart_ring();
+        if ((value & fifth[31:0]) != fourth[31:0])
+          fail($sformatf("register %03h read %08h at irq, expected %08h under mask %08h",
+                         third[11:0], value, fourth[31:0], fifth[31:0]));
+      end
+      "write_stream": begin
+        count = $sscanf(line, "%s %h %h %d", text, first, second, third);
+        if (count != 4) fail("fw.txt: expected 'write_stream OFF VALUE CYCLES'");
+        write_stream(first[11:0], second[31:0], third);
+      end
+      "irq_poll_clear": begin
+        count = $sscanf(line, "%s %h %d", text, first, second);
+        if (count != 3) fail("fw.txt: expected 'irq_poll_clear MASK CYCLES'");
+        irq_poll_clear(first[31:0], second);
+      end
+      "covered": begin
+        count = $sscanf(line, "%s %s", text, name);
+        if (count != 2) fail("fw.txt: expected 'covered NAME'");
+        if (!cover_hits.exists(name)) fail($sformatf("checker event %s never happened", name));
+        note($sformatf("checker event %s happened %0d times", name, cover_hits[name]));
+      end
       "delay": begin
         count = $sscanf(line, "%s %d", text, first);
         if (count != 2) fail("fw.txt: expected 'delay N'");
@@ -356,6 +471,7 @@ module gsic_fw_model #(
     ring_restart   = 1'b0;
     ring_reset_pending = 1'b0;
     immediate      = 0;
+    immediate_read = 0;
     reset_shadows();
 
     wait (program_start);

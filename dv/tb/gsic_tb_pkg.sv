@@ -88,6 +88,14 @@ package gsic_tb_pkg;
   int unsigned     held_writes_open = 0;
   int unsigned     held_writes_answered = 0;
 
+  // Named events the checkers count, so that a program can require them
+  int unsigned     cover_hits[string];
+
+  function automatic void hit(string name);
+    if (cover_hits.exists(name)) cover_hits[name]++;
+    else cover_hits[name] = 1;
+  endfunction
+
   function automatic string traffic_text();
     return $sformatf("%0d read and %0d write bursts open in the memory, last R beat at cycle %0d%s, last W beat at cycle %0d",
                      reads_open, writes_open, last_read_cycle,
@@ -211,6 +219,7 @@ package gsic_tb_pkg;
     error_window_t   rd_errors[$];
     error_window_t   wr_errors[$];
     slow_window_t    wr_slow[$];
+    region_t         rd_fences[$];
 
     function void parse(string path);
       string           lines[$];
@@ -274,6 +283,14 @@ package gsic_tb_pkg;
             slow.size    = size;
             slow.latency = int'(value);
             wr_slow.push_back(slow);
+          end
+          "rd_fence": begin
+            count = $sscanf(lines[i], "%s %h %h", word, base, size);
+            if (count != 3) fail($sformatf("%s: expected 'rd_fence BASE SIZE'", where));
+            region.base     = base;
+            region.size     = size;
+            region.writable = 0;
+            rd_fences.push_back(region);
           end
           default: fail($sformatf("%s: unknown key '%s'", where, key));
         endcase
