@@ -182,6 +182,22 @@ module gsic_axi4_checker #(
   else fail($sformatf("AXI4: write burst at %h of %0d beats crosses 4 KB", m_axi_awaddr,
                       m_axi_awlen + 1));
 
+  // Memory attributes: normal non-cacheable bufferable, unprivileged secure
+  // data, as the interface specification gives them rather than the RTL header
+  localparam logic [3:0] SPEC_CACHE = 4'b0011;
+  localparam logic [2:0] SPEC_PROT = 3'b000;
+
+  a_ar_attributes :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+                   m_axi_arcache == SPEC_CACHE && m_axi_arprot == SPEC_PROT)
+  else fail($sformatf("AXI4: read burst at %h with ARCACHE %b ARPROT %b", m_axi_araddr,
+                      m_axi_arcache, m_axi_arprot));
+  a_aw_attributes :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+                   m_axi_awcache == SPEC_CACHE && m_axi_awprot == SPEC_PROT)
+  else fail($sformatf("AXI4: write burst at %h with AWCACHE %b AWPROT %b", m_axi_awaddr,
+                      m_axi_awcache, m_axi_awprot));
+
   // One ID each way
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid == '0)
   else fail($sformatf("AXI4: ARID %0d", m_axi_arid));
@@ -214,5 +230,10 @@ module gsic_axi4_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) w_fire && m_axi_wlast && m_axi_wstrb != '1);
   cover property (@(posedge clk) disable iff (!rst_n) r_fire && m_axi_rresp != RESP_OKAY);
   cover property (@(posedge clk) disable iff (!rst_n) b_fire && m_axi_bresp != RESP_OKAY);
+
+  // A W beat with no strobe carries data that a queue reset cut off before
+  // it was produced. It is counted and not a cover property, because the
+  // tests have not yet reached it.
+  always @(posedge clk) if (rst_n && w_fire && m_axi_wstrb == '0) gsic_tb_pkg::hit("w_no_strobe");
 
 endmodule
