@@ -4,7 +4,9 @@ dv/tb/gsic_tb_pkg.sv
 dv/checkers/gsic_axi4_checker.sv
 dv/checkers/gsic_axil_checker.sv
 dv/checkers/gsic_top_bind.sv
+dv/checkers/gsic_cut_checker.sv
 dv/checkers/gsic_regs_checker.sv
+dv/checkers/gsic_irq_checker.sv
 dv/checkers/gsic_rd_checker.sv
 dv/checkers/gsic_wr_checker.sv
 dv/checkers/gsic_sched_checker.sv

@@ -1,0 +1,282 @@
+// Interrupt and queue-reset edge rules, seen at the ports of gsic_regs
+// Ports take whole buses as gsic_regs names them, and the checks read only some bits
+/* verilator lint_off UNUSEDSIGNAL */
+module gsic_irq_checker (
+    input wire clk,
+    input wire rst_n,
+
+    input wire        s_axil_awvalid,
+    input wire        s_axil_awready,
+    input wire [11:0] s_axil_awaddr,
+    input wire        s_axil_wvalid,
+    input wire        s_axil_wready,
+    input wire [31:0] s_axil_wdata,
+    input wire [ 3:0] s_axil_wstrb,
+    input wire        s_axil_bvalid,
+    input wire        s_axil_bready,
+    input wire        s_axil_arvalid,
+    input wire        s_axil_arready,
+    input wire [11:0] s_axil_araddr,
+    input wire        s_axil_rvalid,
+    input wire        s_axil_rready,
+    input wire [31:0] s_axil_rdata,
+    input wire        irq,
+
+    input wire cpl_rsp_valid,
+    input wire cpl_rsp_err,
+    input wire flush,
+
+    input wire        reg_wr_valid,
+    input wire [11:2] reg_wr_addr,
+    input wire [31:0] reg_wr_data,
+    input wire [ 3:0] reg_wr_strb
+);
+  import gsic_tb_pkg::fail;
+  import gsic_tb_pkg::hit;
+
+  localparam logic [11:0] IRQ_STATUS_OFFSET = 12'h010;
+  localparam logic [11:0] IRQ_ENABLE_OFFSET = 12'h014;
+  localparam int IRQ_BITS = 3;
+  localparam logic [1:0] CPL_BIT = 2'd0;
+  localparam logic [1:0] FAULT_BIT = 2'd1;
+  localparam logic [1:0] IDLE_BIT = 2'd2;
+
+  // An event sets its bit some cycles after gsic_regs takes it. The
+  // specification bounds only the step from the bit to irq, so we allow
+  // EVENT_SLACK cycles for the set and raise irq within EVENT_LIMIT.
+  localparam longint EVENT_SLACK = 8;
+  localparam longint EVENT_LIMIT = 64;
+  localparam longint W1C_OFFSET_MAX = 3;
+
+  typedef struct {
+    logic [11:0]     offset;
+    logic [31:0]     data;
+    logic [3:0]      strobe;
+    longint unsigned taken;
+    bit              irq_high;
+  } write_t;
+
+  typedef struct {
+    logic [11:0] offset;
+    bit          disturbed;
+  } read_t;
+
+  wire aw_fire = s_axil_awvalid && s_axil_awready;
+  wire w_fire = s_axil_wvalid && s_axil_wready;
+  wire b_fire = s_axil_bvalid && s_axil_bready;
+  wire ar_fire = s_axil_arvalid && s_axil_arready;
+  wire r_fire = s_axil_rvalid && s_axil_rready;
+
+  wire post = cpl_rsp_valid && !cpl_rsp_err && !flush;
+  wire fault = cpl_rsp_valid && cpl_rsp_err && !flush;
+
+  longint unsigned now;
+  logic [11:0]     aw_offsets[$];
+  logic [35:0]     w_beats[$];
+  write_t          writes[$];
+  read_t           reads[$];
+  bit              b_shown;
+  bit              r_shown;
+  bit              flush_before;
+  logic [IRQ_BITS-1:0] enable;
+  longint unsigned enable_changed;
+  longint unsigned last_event;
+  longint unsigned owed_since[IRQ_BITS];
+  bit [IRQ_BITS-1:0] owed;
+  bit              low_due;
+  bit              low_due_enable;
+  bit              low_due_was_high;
+  longint unsigned low_due_taken;
+  bit              high_due;
+  longint unsigned last_w1c_handoff;
+  longint unsigned last_post;
+  bit              flush_ended;
+
+
+  // A write to either register that is not yet answered
+  function automatic bit irq_write_open();
+    foreach (aw_offsets[i])
+      if (aw_offsets[i] == IRQ_STATUS_OFFSET || aw_offsets[i] == IRQ_ENABLE_OFFSET) return 1;
+    foreach (writes[i])
+      if (writes[i].offset == IRQ_STATUS_OFFSET || writes[i].offset == IRQ_ENABLE_OFFSET) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit enable_write_open();
+    foreach (aw_offsets[i]) if (aw_offsets[i] == IRQ_ENABLE_OFFSET) return 1;
+    foreach (writes[i]) if (writes[i].offset == IRQ_ENABLE_OFFSET) return 1;
+    return 0;
+  endfunction
+
+  task automatic note_event(logic [1:0] bit_index);
+    last_event = now;
+    if (enable[bit_index] && !enable_write_open() && !owed[bit_index]) begin
+      owed[bit_index] = 1;
+      owed_since[bit_index] = now;
+    end
+  endtask
+
+  // The model below updates its queues and flags in order within one edge
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    write_t          write;
+    read_t           read;
+    logic [IRQ_BITS-1:0] cleared;
+    if (!rst_n) begin
+      now = 0;
+      aw_offsets.delete();
+      w_beats.delete();
+      writes.delete();
+      reads.delete();
+      b_shown = 0;
+      r_shown = 0;
+      flush_before = 0;
+      enable = '0;
+      enable_changed = 0;
+      last_event = 0;
+      owed = '0;
+      low_due = 0;
+      low_due_enable = 0;
+      low_due_was_high = 0;
+      low_due_taken = 0;
+      high_due = 0;
+      last_w1c_handoff = 0;
+      last_post = 0;
+      flush_ended = 0;
+    end else begin
+      now++;
+
+      // Checks owed from the previous edge
+      if (!low_due_enable && last_event + EVENT_SLACK >= low_due_taken) low_due = 0;
+      if (low_due && low_due_was_high) hit("irq_fall_checked");
+      if (low_due && irq)
+        fail(low_due_enable ? "irq still high one cycle after IRQ_ENABLE was written 0" :
+             "irq still high one cycle after the write that cleared every enabled bit");
+      low_due = 0;
+      if (high_due && !irq)
+        fail("IRQ_STATUS read an enabled bit set while irq stayed low for more than a cycle");
+      high_due = 0;
+      if (irq && owed != '0) hit("irq_event_raised");
+      if (irq) owed = '0;
+      for (int b = 0; b < IRQ_BITS; b++)
+        if (owed[b] && now - owed_since[b] > EVENT_LIMIT)
+          fail($sformatf("IRQ_STATUS bit %0d: its event came %0d cycles ago with the bit enabled, and irq never rose",
+                         b, now - owed_since[b]));
+      if (enable == '0 && !enable_write_open() && now > enable_changed + 1 && irq)
+        fail("irq high with IRQ_ENABLE 0");
+
+      // Events that set a bit
+      if (post) begin
+        note_event(CPL_BIT);
+        last_post = now;
+      end
+      if (fault) note_event(FAULT_BIT);
+      if (flush_before && !flush) note_event(IDLE_BIT);
+
+      // Requests as they are taken, paired in order
+      if (aw_fire) aw_offsets.push_back({s_axil_awaddr[11:2], 2'b00});
+      if (w_fire) w_beats.push_back({s_axil_wstrb, s_axil_wdata});
+      while (aw_offsets.size() != 0 && w_beats.size() != 0) begin
+        write.offset = aw_offsets.pop_front();
+        {write.strobe, write.data} = w_beats.pop_front();
+        write.taken = now;
+        write.irq_high = irq;
+        writes.push_back(write);
+        if (flush_before && !flush) hit("qreset_end_write");
+        if (flush_ended) hit("qreset_end_write_next");
+      end
+      if (ar_fire) begin
+        read.offset = {s_axil_araddr[11:2], 2'b00};
+        read.disturbed = irq_write_open();
+        reads.push_back(read);
+        if (flush_before && !flush) hit("qreset_end_read");
+        if (flush_ended) hit("qreset_end_read_next");
+      end
+      foreach (reads[i]) if (irq_write_open()) reads[i].disturbed = 1;
+
+      // A write has taken effect once its response is shown
+      if (s_axil_bvalid && !b_shown && writes.size() != 0) begin
+        write = writes[0];
+        cleared = write.strobe[0] ? write.data[IRQ_BITS-1:0] : '0;
+        if (write.offset == IRQ_ENABLE_OFFSET) begin
+          for (int b = 0; b < IRQ_BITS; b++)
+            if (write.strobe[0]) enable[b] = write.data[b];
+          enable_changed = now;
+          owed = '0;
+          low_due = enable == '0;
+          low_due_enable = 1;
+          low_due_was_high = write.irq_high;
+        end else if (write.offset == IRQ_STATUS_OFFSET) begin
+          if ((enable & ~cleared) == '0 && !enable_write_open() &&
+              last_event + EVENT_SLACK < write.taken) begin
+            low_due = 1;
+            low_due_enable = 0;
+            low_due_taken = write.taken;
+            low_due_was_high = write.irq_high;
+          end
+        end
+      end
+      b_shown = s_axil_bvalid && !b_fire;
+      if (b_fire && writes.size() != 0) void'(writes.pop_front());
+
+      // An enabled bit that a read shows set must have raised irq by now or
+      // by the next edge
+      if (s_axil_rvalid && !r_shown && reads.size() != 0) begin
+        read = reads[0];
+        if (read.offset == IRQ_STATUS_OFFSET && !read.disturbed &&
+            (s_axil_rdata[IRQ_BITS-1:0] & enable) != '0 && now > enable_changed + 1 && !irq)
+          high_due = 1;
+        if (read.offset == IRQ_STATUS_OFFSET && !read.disturbed && s_axil_rdata[0] &&
+            enable[CPL_BIT])
+          hit("irq_read_set");
+      end
+      r_shown = s_axil_rvalid && !r_fire;
+      if (r_fire && reads.size() != 0) void'(reads.pop_front());
+
+      // W1C of CPL against a post, by the cycle the write reaches the
+      // registers. The set follows the response by some cycles inside
+      // gsic_regs, so we count offsets from one before to three after.
+      if (post && last_w1c_handoff + 1 == now) hit("w1c_at_cpl_minus1");
+      if (reg_wr_valid && reg_wr_addr == IRQ_STATUS_OFFSET[11:2] && reg_wr_strb[0] &&
+          reg_wr_data[0]) begin
+        last_w1c_handoff = now;
+        if (last_post != 0 && now - last_post <= W1C_OFFSET_MAX)
+          hit($sformatf("w1c_at_cpl_plus%0d", now - last_post));
+      end
+
+      flush_ended  = flush_before && !flush;
+      flush_before = flush;
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind gsic_regs gsic_irq_checker irq_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .irq           (irq),
+    .cpl_rsp_valid (cpl_rsp_valid),
+    .cpl_rsp_err   (cpl_rsp_err),
+    .flush         (flush),
+    .reg_wr_valid  (reg_wr_valid),
+    .reg_wr_addr   (reg_wr_addr),
+    .reg_wr_data   (reg_wr_data),
+    .reg_wr_strb   (reg_wr_strb)
+);
