@@ -153,6 +153,7 @@ class Case:
         self.rd_errors = []
         self.wr_errors = []
         self.wr_slow = []
+        self.rd_fences = []
         self.fw = []
         self.expect_cpl = []
         self.cycles_max = {}
@@ -196,6 +197,10 @@ class Case:
         """Writes into [base, base + size) get their B response after `latency` cycles."""
         self.wr_slow.append((base, size, latency))
         self.delay_cycles += latency
+
+    def rd_fence(self, base, size):
+        """No read burst into [base, base + size) may be issued after the job's read error."""
+        self.rd_fences.append((base, size))
 
     def poke(self, addr, data):
         self.init.write(addr, data)
@@ -458,6 +463,8 @@ class Case:
                 handle.write(f"wr_error {window.base:x} {window.size:x} {window.resp}\n")
             for base, size, latency in self.wr_slow:
                 handle.write(f"wr_slow {base:x} {size:x} {latency}\n")
+            for base, size in self.rd_fences:
+                handle.write(f"rd_fence {base:x} {size:x}\n")
 
         with open(os.path.join(out, "fw.txt"), "w") as handle:
             handle.write(f"# case {self.name}\n")
@@ -1295,6 +1302,378 @@ def _doorbell_at_fetch(b):
 def _ident_recip_sat(b):
     simple(b, [Job(layers=3, channel="identical", sigma2=1, noise_var=1.0 / SIGMA2_ONE, prb_count=4,
                    nsym=2)])
+
+# Rules seen at the ports: strobes, STATUS, interrupt and queue-reset edges,
+# read cuts and flushed write data
+
+def strobed_write(b, offset, value, strobe):
+    b.fw.append(f"write_strb {offset:03x} {value & 0xFFFFFFFF:x} {strobe:x}")
+    b.block.write_reg(offset, value, strobe)
+
+
+def unsynced_jobs(b):
+    """Valid jobs that have started and that firmware has not yet seen end."""
+    return [job for job in b.block.jobs if not job.synced and job.result is not None]
+
+
+def expect_not_idle(b):
+    """A descriptor is pending or a job runs, so STATUS.IDLE reads 0 whatever BUSY shows."""
+    if not (b.block.pending() or unsynced_jobs(b)):
+        raise txn.ModelError("expect_not_idle: nothing is pending or running in the model")
+    mask = txn.STATUS_IDLE | txn.STATUS_HALTED | txn.STATUS_FAULT
+    b.fw.append(f"read {txn.REG_STATUS:03x} 0 {mask:x}")
+
+
+def expect_running(b):
+    """A job runs, so STATUS reads BUSY alone."""
+    if not unsynced_jobs(b) or b.block.halted:
+        raise txn.ModelError("expect_running: no job runs in the model")
+    b.fw.append(f"read {txn.REG_STATUS:03x} {txn.STATUS_BUSY:x} ffffffff")
+
+
+def access_at_irq(b, write_offset, write_value, read_offset):
+    """Firmware waits for irq, which rises as the queue reset ends, and then writes
+    and reads at once. The read is of a register the write does not touch, so
+    the order in which the two are served does not matter."""
+    b.block.qreset_finish()
+    b.block.sync()
+    value, mask = b.block.read_reg(read_offset)
+    b.block.write_reg(write_offset, write_value)
+    b.fw.append(f"access_at_irq {write_offset:03x} {write_value:x} {read_offset:03x} {value & mask:x} {mask:x}")
+
+
+def covered(b, name):
+    b.fw.append(f"covered {name}")
+
+
+@case("regs_strobes", 131, "byte strobes on RW registers, on the merged ring size, on the W1C bits of "
+      "IRQ_STATUS and on CTRL.QRESET")
+def _regs_strobes(b):
+    b.declare_rings()
+    first = b.add_job(Job(layers=2, prb_count=1))
+    second = b.add_job(Job(layers=4, prb_count=1, prb_first=30))
+    b.start()
+
+    # RW registers one lane at a time
+    for offset, value, strobe in ((txn.REG_RD_LEAD, 0xFFFFABCD, 0x1), (txn.REG_RD_LEAD, 0x12345678, 0x2),
+                                  (txn.REG_RD_LEAD, 0xFFFFFFFF, 0xC),
+                                  (txn.REG_DESC_BASE_LO, 0x89ABCDEF, 0x5),
+                                  (txn.REG_DESC_BASE_LO, 0x01234567, 0xA),
+                                  (txn.REG_DESC_BASE_HI, 0xFFFFFF12, 0x1),
+                                  (txn.REG_DESC_BASE_HI, 0xFFFFFF34, 0xE),
+                                  (txn.REG_CPL_BASE_LO, 0xFEDCBA98, 0x9),
+                                  (txn.REG_CPL_BASE_HI, 0x000000AB, 0x1),
+                                  (txn.REG_IRQ_ENABLE, 0xFFFFFFFF, 0xE),
+                                  (txn.REG_IRQ_ENABLE, 0xFFFFFF05, 0x1),
+                                  (txn.REG_IRQ_ENABLE, 0x00000000, 0x0)):
+        strobed_write(b, offset, value, strobe)
+        b.read(offset)
+
+    # Ring sizes are judged on the merged word: 2 with 0x100 in lane 1 gives 0x102
+    b.write(txn.REG_DESC_SIZE, 2)
+    for value, strobe in ((0x100, 0x2), (0x000, 0x1), (0x100, 0x3), (0x1FF, 0x1), (0x080, 0x1), (0x010, 0x3)):
+        strobed_write(b, txn.REG_DESC_SIZE, value, strobe)
+        b.read(txn.REG_DESC_SIZE)
+    b.write(txn.REG_CPL_SIZE, 0x10)
+    for value, strobe in ((0x0100, 0x2), (0x0020, 0x1), (0xFF01, 0x2)):
+        strobed_write(b, txn.REG_CPL_SIZE, value, strobe)
+        b.read(txn.REG_CPL_SIZE)
+
+    # W1C bits of IRQ_STATUS: only lane 0 clears
+    b.qreset()
+    b.read(txn.REG_IRQ_STATUS)
+    for value, strobe in ((0xFFFFFFFF, 0xE), (0x00000004, 0x0), (0x04040400, 0xF), (0x00000003, 0x1)):
+        strobed_write(b, txn.REG_IRQ_STATUS, value, strobe)
+        b.read(txn.REG_IRQ_STATUS)
+    strobed_write(b, txn.REG_IRQ_STATUS, 0xFFFFFF04, 0x1)
+    b.read(txn.REG_IRQ_STATUS)
+
+    # A job, so that a queue reset would show in the indices and JOB_COUNT
+    b.setup(check_id=False)
+    b.run([first])
+    b.read(txn.REG_JOB_COUNT)
+    b.read(txn.REG_IRQ_STATUS, 0, txn.IRQ_IDLE)
+
+    # QRESET does nothing unless lane 0 is strobed with bit 1 set
+    for value, strobe in ((0x02020202, 0xE), (0x00000003, 0x0), (0xFFFFFF00, 0xF)):
+        strobed_write(b, txn.REG_CTRL, value, strobe)
+        b.read(txn.REG_CTRL)
+    b.write(txn.REG_CTRL, txn.CTRL_ENABLE)
+    strobed_write(b, txn.REG_DESC_TAIL, 0x0105, 0x2)
+    b.delay(500)
+    b.read(txn.REG_IRQ_STATUS, 0, txn.IRQ_IDLE)
+    for offset in (txn.REG_CTRL, txn.REG_STATUS, txn.REG_DESC_TAIL, txn.REG_DESC_HEAD, txn.REG_CPL_HEAD,
+                   txn.REG_JOB_COUNT):
+        b.read(offset)
+
+    # QRESET with lane 0 strobed starts the queue reset, and ENABLE takes its bit
+    strobed_write(b, txn.REG_CTRL, 0xFFFFFF02, 0x1)
+    b.wait_idle()
+    for offset in (txn.REG_CTRL, txn.REG_IRQ_STATUS, txn.REG_DESC_HEAD, txn.REG_DESC_TAIL,
+                   txn.REG_CPL_HEAD, txn.REG_CPL_TAIL, txn.REG_JOB_COUNT):
+        b.read(offset)
+    b.next_index = 0
+    b.setup(check_id=False)
+    b.run([second])
+    b.settle_checks()
+
+
+@case("status_busy_idle", 132, "STATUS read during two jobs, with a job waiting for a completion slot, "
+      "after the last completion and with ENABLE 0; BUSY_CYCLES kept while idle and over a queue reset")
+def _status_busy_idle(b):
+    b.rings(cpl_size=2)
+    b.declare_rings()
+    first = b.add_job(Job(layers=4, prb_count=20))
+    second = b.add_job(Job(layers=2, prb_count=10, prb_first=100))
+    third = b.add_job(Job(layers=2, prb_count=1, prb_first=200))
+    b.start()
+    b.setup()
+    b.read(txn.REG_STATUS)
+
+    b.submit([first, second])
+    expect_not_idle(b)
+    b.wait_write_beats(16)
+    expect_running(b)
+
+    # the first job posts, and the second waits for the one slot firmware holds
+    b.wait_idle()
+    for offset in (txn.REG_STATUS, txn.REG_CPL_HEAD, txn.REG_DESC_HEAD, txn.REG_DESC_TAIL,
+                   txn.REG_JOB_COUNT):
+        b.read(offset)
+    b.wait_cpl(1)
+    expect_not_idle(b)
+    b.wait_write_beats(16)
+    expect_running(b)
+    b.wait_cpl(1)
+    b.read(txn.REG_STATUS)
+
+    # a descriptor pending with ENABLE 0
+    b.write(txn.REG_CTRL, 0)
+    b.submit([third])
+    b.delay(300)
+    b.read(txn.REG_STATUS)
+    b.read(txn.REG_DESC_HEAD)
+    b.write(txn.REG_CTRL, txn.CTRL_ENABLE)
+    b.wait_cpl(1)
+    b.settle_checks()
+
+    # BUSY_CYCLES counts nothing while idle and keeps its value over a queue reset
+    b.fw.append(f"read_keep {txn.REG_BUSY_CYCLES:03x}")
+    b.delay(500)
+    b.fw.append(f"read_same {txn.REG_BUSY_CYCLES:03x}")
+    b.qreset()
+    b.fw.append(f"read_same {txn.REG_BUSY_CYCLES:03x}")
+    b.read(txn.REG_STATUS)
+
+
+@case("qreset_enable_first", 133, "ENABLE written 1 during a queue-reset drain with descriptors pending that "
+      "the memory refuses to serve, then DESC_TAIL written and CTRL read the moment irq shows the end")
+def _qreset_enable_first(b):
+    # Entry 0 sits in the second half of the ring's first beat, and only that
+    # beat is readable, so a fetch of entries 1 to 3 during the drain fails.
+    b.rings(desc_base=DESC_RING + DESC_BYTES, desc_size=8, cpl_size=8)
+    b.region(DESC_RING, BEAT_BYTES, "r")
+    b.cpl_region()
+    running = b.add_job(Job(layers=4, prb_count=3))
+    clean = b.add_job(Job(layers=2, prb_count=2, prb_first=50, qam=[QAM_16, QAM_QPSK]))
+    b.slow_write(CPL_RING, BEAT_BYTES, 1500)
+    b.start()
+    b.setup()
+    b.write(txn.REG_IRQ_ENABLE, txn.IRQ_IDLE)
+    b.submit([running])
+    b.wait_write_beats(8)
+    b.write(txn.REG_CTRL, 0)
+    b.doorbell(4)
+
+    # queue reset with ENABLE 0 while the completion write of slot 0 waits
+    b.qreset_at_cpl()
+    b.read(txn.REG_CTRL)
+    b.write(txn.REG_CTRL, txn.CTRL_ENABLE)
+    b.read(txn.REG_CTRL)
+    b.read(txn.REG_DESC_TAIL)
+    b.read(txn.REG_STATUS, 0, txn.STATUS_IDLE)
+    b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    b.write_desc(0, clean)
+
+    access_at_irq(b, txn.REG_DESC_TAIL, 1, txn.REG_CTRL)
+    covered(b, "qreset_end_write")
+    covered(b, "qreset_end_read")
+    b.read(txn.REG_DESC_TAIL)
+    b.read(txn.REG_IRQ_STATUS, txn.IRQ_IDLE, txn.IRQ_IDLE)
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_IDLE)
+    b.next_index = 1
+    b.wait_cpl(1)
+    b.settle_checks()
+
+
+def rejected_copy(desc, tag):
+    bad = Descriptor(**{**desc.__dict__, "qam": list(desc.qam)})
+    bad.ant, bad.tag = 48, tag
+    return bad
+
+
+@case("irq_w1c_collision", 134, "firmware writes the W1C of IRQ_STATUS.CPL back to back while 44 completions "
+      "land, then polls IRQ_STATUS and clears what it finds while 20 more land")
+def _irq_w1c_collision(b):
+    b.rings(desc_size=64, cpl_size=64)
+    b.declare_rings()
+    small = [b.add_job(Job(ant=16, layers=1, prb_count=1, nsym=1, prb_first=number)) for number in range(4)]
+    b.start()
+    b.setup()
+    b.write(txn.REG_IRQ_ENABLE, txn.IRQ_CPL)
+    sequence = []
+    for number in range(40):
+        sequence.append(rejected_copy(small[0], 0xE000 + number))
+        if number % 10 == 9:
+            sequence.append(small[number // 10])
+    b.submit(sequence)
+    b.fw.append(f"write_stream {txn.REG_IRQ_STATUS:03x} {txn.IRQ_CPL:x} 12000")
+    b.delay_cycles += 12000
+    b.wait_cpl(len(sequence))
+    for offset in ("minus1", "plus0", "plus1", "plus2", "plus3"):
+        covered(b, f"w1c_at_cpl_{offset}")
+
+    # one completion at a time, seen by polling IRQ_STATUS
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_CPL)
+    later = [rejected_copy(small[0], 0xE100 + number) for number in range(20)]
+    b.submit(later)
+    b.fw.append(f"irq_poll_clear {txn.IRQ_CPL:x} 8000")
+    b.delay_cycles += 8000
+    b.wait_cpl(len(later))
+    covered(b, "irq_event_raised")
+    covered(b, "irq_read_set")
+    covered(b, "irq_fall_checked")
+    b.settle_checks()
+
+
+@case("flush_wstrb", 135, "queue resets after 4, 9, 17 and 30 LLR beats of jobs whose buffers firmware "
+      "filled with the expected LLRs: every byte strobed during the drain is produced data")
+def _flush_wstrb(b):
+    b.declare_rings()
+    jobs = [b.add_job(Job(layers=layers, prb_count=6, prb_first=10 * number, qam=[number % 4] * layers))
+            for number, layers in enumerate((4, 8, 2, 16))]
+    clean = b.add_job(Job(layers=4, prb_count=1, prb_first=200))
+    b.start()
+    b.setup()
+    for desc, beats in zip(jobs, (4, 9, 17, 30)):
+        # the buffer holds the job's own LLRs, so a strobed byte that was not produced shows
+        stream = txn.run_job(desc, b.block.mem.copy(), detect=b.block.detect).llr
+        for offset in range(0, len(stream), DESC_BYTES):
+            piece = stream[offset:offset + DESC_BYTES]
+            if len(piece) < DESC_BYTES:
+                piece += bytes([POISON]) * (DESC_BYTES - len(piece))
+            b.fw.append(f"write_desc {desc.llr + offset:x} {int.from_bytes(piece, 'little'):0128x}")
+            b.block.fw_write(desc.llr + offset, piece)
+        b.write_desc(b.next_index, desc)
+        b.next_index = (b.next_index + 1) % b.desc_size
+        b.doorbell(b.next_index)
+        b.wait_write_beats(beats)
+        b.qreset()
+        b.block.mem.write(desc.llr, stream)
+        b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+        b.next_index = 0
+    b.run([clean])
+    b.settle_checks()
+
+
+def fence_past_cut(b, desc):
+    """Fence every beat of the job that holds only REs at or past its read cut."""
+    cut, _ = txn.read_cut(desc, b.rd_errors)
+    per_prb = desc.nsym * RE_PER_PRB
+    re_size = desc.ant * 4
+    fences = []
+    for kind, prb, symbol, addr, size in txn.read_footprint(desc):
+        base_re = (prb - desc.prb_first) * per_prb
+        if kind == "h":
+            if base_re >= cut:
+                fences.append((addr, round_up(size, BEAT_BYTES)))
+            continue
+        for beat in range(0, size, BEAT_BYTES):
+            if base_re + symbol * RE_PER_PRB + beat // re_size >= cut:
+                fences.append((addr + beat, BEAT_BYTES))
+    for base, size, _ in merge_regions([(base, size, "fence") for base, size in fences]):
+        b.rd_fence(base, size)
+
+
+def fenced_error(b, bad, good, address, resp):
+    """One read error in the bad job, fences past its cut, then a clean job."""
+    b.rd_error(address, BEAT_BYTES, resp)
+    fence_past_cut(b, bad)
+    b.start()
+    b.setup()
+    b.run([bad, good], batch=1)
+    covered(b, "rd_cut_fenced")
+    b.settle_checks()
+
+
+@case("cut_fence_h", 136, "SLVERR on the H of PRB 7 of a 12-PRB job: no read at or past the cut is issued "
+      "later than two cycles after the error beat")
+def _cut_fence_h(b):
+    b.declare_rings()
+    bad = b.add_job(Job(layers=4, prb_first=3, prb_count=12))
+    good = b.add_job(Job(layers=4, prb_first=100, prb_count=2))
+    addr, _ = txn.h_chunk(bad, 7)
+    fenced_error(b, bad, good, addr + 2 * BEAT_BYTES, "slverr")
+
+
+@case("cut_fence_y", 137, "DECERR on the y beat of REs 6 and 7 in symbol 4 of PRB 3 at 16 antennas: no read "
+      "at or past the cut is issued later than two cycles after the error beat")
+def _cut_fence_y(b):
+    b.declare_rings()
+    narrow = b.add_job(Job(ant=16, layers=2, prb_first=0, prb_count=8, nsym=6, qam=[QAM_16, QAM_QPSK]))
+    good = b.add_job(Job(ant=16, layers=2, prb_first=100, prb_count=1))
+    y_addr, _ = txn.y_chunk(narrow, 3, 4)
+    fenced_error(b, narrow, good, y_addr + 6 * 64, "decerr")
+
+
+@case("stride_zero", 138, "y_stride 0 and h_stride 0: every data symbol reads the same samples and every PRB "
+      "the same matrix")
+def _stride_zero(b):
+    b.declare_rings()
+    sic = b.add_job(Job(layers=4, prb_first=1, prb_count=3, nsym=4, y=b.alloc(RE_PER_PRB * 4 * 256),
+                        y_stride=0, h=b.alloc(4 * 256), h_stride=0, gaps=False))
+    mmse = b.add_job(Job(op=OP_MMSE, ant=32, layers=2, prb_first=0, prb_count=2, nsym=3, qam=[QAM_64, QAM_16],
+                         y=b.alloc(RE_PER_PRB * 2 * 128), y_stride=0, h=b.alloc(2 * 128), h_stride=0,
+                         gaps=False))
+    b.start()
+    b.setup()
+    b.run([sic, mmse])
+    b.settle_checks()
+
+
+@case("cpl_err_next_job", 139, "a completion write answered with SLVERR after 2,000 cycles while the next job "
+      "runs: halt, FAULT, STATUS 0xE once quiet, the running job never posted, queue reset, clean job")
+def _cpl_err_next_job(b):
+    # slot 0 sits in the ring's first beat, and the failing slot 1 in the next one
+    b.rings(cpl_base=CPL_RING + 0x70, cpl_size=4)
+    b.declare_rings()
+    first = b.add_job(Job(layers=2, prb_count=1))
+    short = b.add_job(Job(layers=2, prb_count=1, prb_first=10))
+    running = b.add_job(Job(layers=4, prb_count=8, prb_first=20))
+    clean = b.add_job(Job(layers=2, prb_count=2, prb_first=100))
+    b.wr_error(CPL_RING + BEAT_BYTES, BEAT_BYTES, "slverr")
+    b.slow_write(CPL_RING + BEAT_BYTES, BEAT_BYTES, 2000)
+    b.start()
+    b.setup()
+    b.write(txn.REG_IRQ_ENABLE, txn.IRQ_FAULT)
+    b.run([first])
+    b.submit([short, running])
+    b.wait_write_beats(40)
+    b.wait_idle()
+    for offset in (txn.REG_STATUS, txn.REG_FAULT_INFO, txn.REG_FAULT_ADDR_LO, txn.REG_FAULT_ADDR_HI,
+                   txn.REG_CPL_HEAD, txn.REG_JOB_COUNT):
+        b.read(offset)
+    b.read(txn.REG_IRQ_STATUS, txn.IRQ_FAULT, txn.IRQ_FAULT | txn.IRQ_IDLE)
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_FAULT)
+    b.qreset()
+    for offset in (txn.REG_STATUS, txn.REG_DESC_HEAD, txn.REG_CPL_HEAD, txn.REG_JOB_COUNT,
+                   txn.REG_FAULT_INFO):
+        b.read(offset)
+    b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    b.next_index = 0
+    b.run([clean])
+    b.settle_checks()
+
 
 # Constrained-random sequences (GSIC_CASE_SEED replaces the seed for a sweep)
 def random_case(profile):
