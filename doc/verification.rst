@@ -41,6 +41,13 @@ The top-level testbench
    * - dv/checkers/gsic_axi4_checker.sv, gsic_axil_checker.sv
      - Concurrent assertions of the AXI4 and AXI4-Lite rules, bound to
        gsic_top by dv/checkers/gsic_top_bind.sv.
+   * - dv/checkers/gsic_cut_checker.sv
+     - The read-cut rule on the read ports of gsic_top, against the
+       ``rd_fence`` lines of the case.
+   * - dv/checkers/gsic_irq_checker.sv
+     - The interrupt rules and the end of a queue reset, bound to the
+       ports of gsic_regs, where completions, faults and the queue reset
+       can be seen.
    * - dv/tb/top.f, dv/tb/run_top.sh
      - The file list (it includes rtl/gsic.f) and the script that
        generates, builds and runs one case.
@@ -107,6 +114,21 @@ reads 1 while a held response is still outstanding. ``wait_write_beats N``
 waits until the memory has taken N more W beats, which lets a case reset
 the block in mid-job however fast the block runs.
 
+A few commands serve the rules that need exact timing at the ports.
+``write_strb`` is a write with its own WSTRB, and firmware merges it into
+its own copies of the registers. ``read_keep`` remembers a register and
+``read_same`` fails unless it still reads the same. ``access_at_irq``
+waits for irq to rise and raises AWVALID, WVALID and ARVALID in the same
+time step, so that a write and a read reach the block in the first cycles
+after the event behind irq (the end of a queue reset in
+qreset_enable_first). ``write_stream`` writes one register back to back
+for a number of cycles, with no delay on AW and W. ``irq_poll_clear``
+reads IRQ_STATUS for a number of cycles and clears the bits under its
+mask that it finds set. The checkers count named events in
+``gsic_tb_pkg::cover_hits``, and ``covered NAME`` fails when NAME has not
+happened yet, so a case fails when it misses the collision it is
+written for.
+
 The scoreboard
 ~~~~~~~~~~~~~~
 
@@ -155,7 +177,8 @@ and the firmware model are checked too.
      - No valid or ready high while rst_n is low. No X on a valid or ready
        out of reset. Each valid stays high until its ready, with its
        payload stable. Bursts are INCR, 128-byte beats, ARLEN and AWLEN
-       0 to 3, and inside one 4 KB page. ARID, AWID, RID and BID are 0. At
+       0 to 3, and inside one 4 KB page. ARCACHE and AWCACHE are 0011 and
+       ARPROT and AWPROT 000. ARID, AWID, RID and BID are 0. At
        most 16 read bursts from AR to the last R beat, and at most 8 write
        bursts from AW to B. WLAST ends each write burst at AWLEN, whether
        W leads AW or follows it. RLAST ends each read burst at ARLEN. R
@@ -167,6 +190,19 @@ and the firmware model are checked too.
        ready with its payload stable on all five channels. B only for a
        write whose address and data were both taken, R only for a read
        taken.
+   * - AXI4 read channels, with the case's ``rd_fence`` lines
+     - After the first R beat with SLVERR or DECERR, no read burst that
+       touches a fenced beat is issued, except at most two whose ARVALID
+       rose within two cycles of that beat's handshake.
+   * - Ports of gsic_regs
+     - An IRQ_STATUS bit set while it is enabled raises irq within 64
+       cycles of the event reaching gsic_regs (a posted completion, a
+       failed completion write or the end of a queue reset), whatever W1C
+       writes land around it. A read of IRQ_STATUS that shows an enabled
+       bit set finds irq high at its R beat or one cycle later. irq is low
+       one cycle after the B response of a write that clears every
+       enabled bit or writes IRQ_ENABLE to 0, and stays low while
+       IRQ_ENABLE is 0.
 
 Note that the reset rule is checked at every clock edge with rst_n low,
 the first one included. Because the registers start random, the outputs
@@ -191,16 +227,21 @@ said otherwise, and lines starting with # are comments.
        (percent), ``watchdog N`` (decimal cycles), ``poison BYTE``,
        ``irq 0|1``, ``region BASE SIZE r|rw``, ``rd_error`` and
        ``wr_error BASE SIZE slverr|decerr``, ``wr_slow BASE SIZE N`` (B
-       latency in decimal cycles). The watchdog, the poison byte and at
-       least one region are required.
+       latency in decimal cycles), ``rd_fence BASE SIZE`` (bytes the block
+       must not read after its first read error). The watchdog, the
+       poison byte and at least one region are required.
    * - memory.hex
      - ``ADDR DATA``: a 128-byte beat as one little-endian number of 256
        digits. Beats not listed are zero, or poison in rw regions.
    * - fw.txt
-     - ``write OFF VALUE``, ``read OFF VALUE MASK``, ``doorbell TAIL``,
-       ``wait_cpl N``, ``wait_idle``, ``wait_write_beats N``, ``delay N``,
-       ``reset N``, ``qreset``, ``qreset_at_cpl``, ``zero BASE SIZE``,
-       ``write_desc ADDR HEX128``, run in order.
+     - ``write OFF VALUE``, ``write_strb OFF VALUE STRB``,
+       ``read OFF VALUE MASK``, ``read_keep OFF``, ``read_same OFF``,
+       ``doorbell TAIL``, ``wait_cpl N``, ``wait_idle``,
+       ``wait_write_beats N``, ``delay N``, ``reset N``, ``qreset``,
+       ``qreset_at_cpl``, ``access_at_irq WOFF WVALUE ROFF VALUE MASK``,
+       ``write_stream OFF VALUE CYCLES``, ``irq_poll_clear MASK CYCLES``,
+       ``covered NAME``, ``zero BASE SIZE``, ``write_desc ADDR HEX128``,
+       run in order.
    * - expect.txt
      - ``cpl SLOT HEX32``, ``cycles_max SLOT N`` (for the cpl line of that
        slot just above), ``llr BASE DATA MASK`` with one mask bit per
@@ -289,6 +330,25 @@ the design review that the case would catch if its fix were missing.
    * - halted_doorbell
      - A doorbell while the queue is halted by a failed completion write
      -
+   * - regs_strobes, status_busy_idle
+     - Byte strobes on every kind of register field, and STATUS read
+       during jobs, between them and while a job waits for a slot
+     -
+   * - qreset_enable_first, irq_w1c_collision
+     - ENABLE written during a drain and an access in the first cycle
+       after it, and W1C writes that meet completions, each with the
+       checker events that show the collision was reached
+     -
+   * - cut_fence_h, cut_fence_y, flush_wstrb
+     - No read at or past a read cut after its slack, and only produced
+       data strobed while a queue reset drains
+     -
+   * - stride_zero
+     - y_stride and h_stride of 0
+     -
+   * - cpl_err_next_job
+     - A completion write that fails while the next job runs
+     - DR-7
    * - err_cpl_write
      - A completion write answered with SLVERR under 400-cycle B latency:
        halt, FAULT, queue reset, clean job. The firmware reads each entry
@@ -332,12 +392,13 @@ one register or resource (section Requests that meet). The table gives the
 cases that bring each pair together. Most collisions of one exact cycle
 depend on the block's internal timing, which the testbench cannot see, so
 for those we name the cases that bring the requests close together many
-times and the check that fails if the outcome is wrong. No top-level cover
-point shows that the exact cycle was hit. The gsic_regs unit test
-(``make unit-regs``) sees inside gsic_regs. It counts the cycles in which a
-DESC_TAIL write meets a fetch start, a CPL_TAIL write meets a post, and a
-queue reset meets a completion response or a descriptor fetch, and it fails
-when any of the four is never reached.
+times and the check that fails if the outcome is wrong. Where a checker on
+the ports of gsic_regs can see both requests, it counts the cycles in
+which they meet, and the case fails with ``covered`` when they never do.
+The gsic_regs unit test (``make unit-regs``) sees inside gsic_regs. It
+counts the cycles in which a DESC_TAIL write meets a fetch start, a
+CPL_TAIL write meets a post, and a queue reset meets a completion response
+or a descriptor fetch, and it fails when any of the four is never reached.
 
 .. list-table::
    :header-rows: 1
@@ -362,11 +423,19 @@ when any of the four is never reached.
      - The firmware model checks the phase of every entry that CPL_HEAD
        shows, so an entry shown before it is in memory fails.
    * - A W1C write to IRQ_STATUS in the cycle the block sets the same bit
-     - back_to_back, err_cpl_write
-     - Nothing. The firmware model reads CPL_HEAD after every clear, so a
-       lost set does not stall it, and the model does not predict
-       IRQ_STATUS.CPL while completions are posted. This outcome is not
-       checked.
+     - irq_w1c_collision
+     - Firmware writes the W1C of CPL back to back while 44 completions
+       land, and gsic_irq_checker fails when an enabled bit's event is not
+       followed by irq. The case fails unless the write reaches the
+       registers in every cycle from one before a completion response to
+       three after it.
+   * - A DESC_TAIL or CPL_TAIL write in the first cycle after a queue
+       reset ends
+     - qreset_enable_first
+     - The DESC_TAIL write starts the next job, so a write lost at the end
+       of the reset leaves ``wait_cpl`` waiting. The case fails unless the
+       write and a read of CTRL are taken in the first cycle in which the
+       flush port of gsic_regs reads 0.
    * - CTRL.ENABLE written 0 while a job runs
      - enable_toggle
      - DESC_HEAD, CPL_HEAD and JOB_COUNT are read while ENABLE is 0
@@ -630,6 +699,17 @@ latency and 20% backpressure, took these cycles in ``make test``:
 The block's count runs from job start to the last LLR write response, as
 written into the completion. The four-state reset run and the gate-level
 case are described in the next section.
+
+The nine cases of the block "Rules of the specification seen at the
+ports" in top_tests.txt (regs_strobes to cpl_err_next_job) came after
+that full run. Each passed alone through run_top.sh at seed 1, and so did
+qreset_cpl_drain, qreset_mid_job, err_cpl_write, back_to_back,
+reset_read_first and halted_doorbell with the new checkers bound. Before
+they went in we forced faults from a scratch testbench file that was not
+kept: irq held low fails irq_w1c_collision in gsic_irq_checker, irq held
+high fails its fall bound, ARCACHE 0000 and AWPROT 010 fail
+regs_strobes, and a fence over a whole job's buffers fails cut_fence_h
+at the first read after the error beat.
 
 Gate-level and four-state checks
 --------------------------------
@@ -1074,9 +1154,11 @@ Requirements
    * - Every reset alone, in mid-traffic, and an access in the first cycle
        after each reset ends
      - reset_mid_job, qreset_mid_job, reset_read_first (a read in the
-       first cycle after rst_n). The reset and queue-reset sequences of
-       tb_regs
-     - An access in the first cycle after a queue reset is not checked
+       first cycle after rst_n), qreset_enable_first (a DESC_TAIL write
+       and a CTRL read in the first cycle after a queue reset, shown by
+       the checker events qreset_end_write and qreset_end_read). The reset
+       and queue-reset sequences of tb_regs
+     -
    * - Coverage, formal and mutant sign-off
      - ``make coverage``, ``make formal``, ``make mutants``
      - See the README's known issues
@@ -1096,8 +1178,10 @@ Registers and interrupt
      - regs_access. The reset-value and access-type sequences of tb_regs
      -
    * - Byte strobes on RW registers, on W1C bits and on CTRL.QRESET
-     - The byte-strobe sequence of tb_regs
-     - Strobes on W1C bits and on QRESET are not checked
+     - regs_strobes (RD_LEAD, both bases, IRQ_ENABLE, the merged ring
+       sizes, DESC_TAIL, the W1C bits and QRESET, each lane alone and
+       with no strobe). The byte-strobe sequence of tb_regs
+     -
    * - DESC_SIZE and CPL_SIZE take only 2 to 256, judged on the merged
        word
      - regs_access. The ring-size and byte-strobe sequences of tb_regs
@@ -1114,23 +1198,45 @@ Registers and interrupt
    * - irq is the OR of IRQ_STATUS and IRQ_ENABLE, rises at most one cycle
        after the bit is set and falls at most one cycle after the clearing
        write
-     - tb_regs checks the level when the queue is quiet, that irq rises
-       only within 7 cycles of an event, and that it is low after the
-       clearing write has completed
-     - The one-cycle bounds are not checked
+     - gsic_irq_checker.sv in every case: after a read of IRQ_STATUS that
+       shows an enabled bit, irq is high at the R beat or one cycle later,
+       and irq is low one cycle after the B response of a write that
+       clears every enabled bit or zeroes IRQ_ENABLE. irq_w1c_collision
+       requires both checks to have run (irq_read_set, irq_fall_checked).
+       tb_regs checks the level when the queue is quiet
+     - The cycle in which a bit is set is seen at no port, so the rise is
+       bounded against the reads of IRQ_STATUS, and from the event at the
+       ports of gsic_regs only to 64 cycles
    * - IRQ_STATUS set and W1C clear in one cycle: the set wins
-     - Nothing
-     - Not checked
+     - irq_w1c_collision with gsic_irq_checker.sv. Firmware writes the
+       W1C of CPL back to back while completions land, and the checker
+       fails when a completion response reaches gsic_regs with CPL enabled
+       and irq does not follow within 64 cycles. The case fails unless the
+       W1C write reaches the registers (the hand-off of gsic_regs_axil) in
+       every cycle from one before a completion response to three after
+       it (11, 12, 11, 9 and 10 times at seed 1), so the collision is
+       reached wherever in those cycles gsic_regs sets the bit. We chose
+       the top level because a write stream reaches the collision there
+       and a lost event shows at irq, with no view of the register
+     -
    * - STATUS.IDLE, HALTED and FAULT
-     - tb_regs after every quiet period and after the fault. The firmware
-       model's ``qreset`` fails when QRESET still reads 1 with IDLE set
-     - STATUS.BUSY during a job is not checked
+     - status_busy_idle reads STATUS in full during two jobs (BUSY
+       alone), right after each doorbell (IDLE 0), while a job waits for
+       a completion slot, after the last completion and with ENABLE 0
+       (IDLE alone). cpl_err_next_job and rand_c_s13086 read 0xE on a
+       halted queue. tb_regs after every quiet period and after the fault.
+       The firmware model's ``qreset`` fails when QRESET still reads 1
+       with IDLE set
+     - BUSY between a doorbell and its fetch is not checked, because the
+       specification does not bound when the fetch starts
    * - FAULT_INFO, FAULT_ADDR, JOB_COUNT
      - err_cpl_write. tb_regs after the fault and after every queue reset
      -
    * - BUSY_CYCLES counts busy cycles and is kept by a queue reset
-     - The BUSY_CYCLES sequence of tb_regs, a_busy_cycles_monotonic
-     - Saturation and the value kept by a queue reset are not checked
+     - The BUSY_CYCLES sequence of tb_regs, a_busy_cycles_monotonic.
+       status_busy_idle reads it unchanged over 500 idle cycles and over a
+       queue reset
+     - Saturation is not checked
    * - RD_LEAD is taken when a job starts
      - tb_regs compares the job's read lead with RD_LEAD at every start
      -
@@ -1173,8 +1279,9 @@ Rings, descriptors and completions
        test_each_rule_alone (``make test-model``)
      - A reduced build's NUM_ANT and MAX_LAYERS limits are not checked
    * - Boundary values are accepted, strides of 0 included
-     - test_boundaries_accepted (``make test-model``)
-     - Strides of 0 are not run on the RTL
+     - test_boundaries_accepted (``make test-model``). stride_zero runs
+       y_stride and h_stride of 0 at 64 and 32 antennas
+     -
    * - Completion fields: bits 95:0
      - The scoreboard compares them in every case
      -
@@ -1208,11 +1315,12 @@ Memory formats and the AXI4 master
        wr_burst.sby for the write bursts
      -
    * - ARCACHE 0011 and ARPROT 000
-     - Nothing
-     - Not checked
+     - a_ar_attributes (gsic_axi4_checker.sv) on every AR in every case
+     -
    * - AWCACHE 0011 and AWPROT 000
-     - ``make unit-wr``
-     - Not checked at the top level
+     - a_aw_attributes (gsic_axi4_checker.sv) on every AW in every case.
+       ``make unit-wr``
+     -
    * - Reads cover exactly the beats of each chunk, H of PRB i+1 before
        any y of PRB i+1, y in job order
      - ``make unit-rd`` matches every AR against the expected burst list.
@@ -1224,8 +1332,10 @@ Memory formats and the AXI4 master
      - gsic_axi4_checker.sv in every case, ``make unit-rd``
      -
    * - RREADY low only while the array stalls
-     - r_stall_reason (gsic_rd_checker.sv) inside gsic_rd
-     - Not checked at the ports
+     - r_stall_reason and r_ready_unless_stalled (gsic_rd_checker.sv)
+       inside gsic_rd
+     - Not checked at the ports of gsic_top, where the array's progress
+       cannot be seen, so a port check could not tell a stall from room
    * - The y window W from RD_LEAD
      - window_bound (gsic_rd_checker.sv). ``make unit-rd`` checks that the
        window reaches its limit and never passes it
@@ -1259,8 +1369,12 @@ Errors, queue reset and reset
      -
    * - No read at or past the cut except bursts whose ARVALID rises within
        two cycles of the error beat
-     - ``make unit-rd`` with a slack of two cycles
-     - Not checked at the top level
+     - gsic_cut_checker.sv in cut_fence_h (H error, 64 antennas) and
+       cut_fence_y (y error, 16 antennas), where the case fences every
+       beat that holds only REs at or past the cut. ``make unit-rd`` with
+       a slack of two cycles
+     - Only one read error per case, because the fences follow the
+       final cut
    * - Write error: the job runs to its end with ERR_WR, ERR_RD wins
      - err_wr_llr, err_rd_wr_both
      -
@@ -1269,8 +1383,10 @@ Errors, queue reset and reset
      -
    * - Completion write error: halt, FAULT, no start and no completion
        until a queue reset
-     - err_cpl_write. The fault sequence of tb_regs, a_halted_no_start
-     - A job already running when the write fails is not reached
+     - err_cpl_write, cpl_err_next_job (the next job runs while the
+       failing write waits 2,000 cycles, and is never posted),
+       rand_c_s13086. The fault sequence of tb_regs, a_halted_no_start
+     -
    * - Queue reset drains every transaction and then zeroes the indices,
        the fault and JOB_COUNT, restores phase 1 and sets IRQ_STATUS.IDLE
      - qreset_mid_job, err_cpl_write, regs_access. The queue-reset
@@ -1280,12 +1396,19 @@ Errors, queue reset and reset
        yet produced
      - The directed owed-W sequence of ``make unit-wr`` checks that a
        burst owing all its W beats at the flush still writes them, with
-       data that was already produced
-     - WSTRB 0 for data not produced is not checked
+       data that was already produced. flush_wstrb fills each buffer with
+       the job's expected LLRs before four queue resets in mid-job, so a
+       byte strobed with data that was not produced fails the compare
+     - No W beat without strobes was seen at the ports in flush_wstrb
+       (checker event w_no_strobe), so the WSTRB 0 beat itself is not
+       reached at the top level
    * - DESC_TAIL and CPL_TAIL ignored during a queue reset, other writes
        accepted
-     - The drain sequence of tb_regs
-     - An ENABLE written 1 during the drain is not checked
+     - The drain sequence of tb_regs. qreset_enable_first writes ENABLE 1
+       during the drain with three descriptors pending in ring beats the
+       memory refuses to read, reads CTRL as 3, and starts the next job
+       with a DESC_TAIL write alone after the reset
+     -
    * - No valid or ready during rst_n, irq low
      - gsic_axi4_checker.sv and gsic_axil_checker.sv at every edge with
        rst_n low, a_reset_quiet (gsic_regs_checker.sv)
@@ -1311,8 +1434,11 @@ Requests that meet
      - tb_regs, which fails unless the collision is reached
      -
    * - QRESET while a completion write is outstanding
-     - tb_regs, which fails unless the collision is reached
-     - Not reached at the top level (cover_flush_cpl_response)
+     - tb_regs, which fails unless the collision is reached.
+       qreset_cpl_drain and qreset_cpl_error, whose ``qreset_at_cpl``
+       fails unless CTRL.QRESET is taken while the held response is
+       outstanding
+     -
    * - ENABLE written 0 while a job runs
      - enable_toggle, cover_enable_off_in_job
      -
@@ -1334,11 +1460,22 @@ Requests that meet
        next job's LLR writes
      - The outstanding-burst limits of gsic_axi4_checker.sv in every case
      -
-   * - IRQ_STATUS set and cleared in one cycle, QRESET during a queue
-       reset, DESC_TAIL while halted, a completion error while the next
-       job runs, a tail write in the first cycle after a queue reset
-     - Nothing
-     - Not checked
+   * - IRQ_STATUS set and cleared in one cycle
+     - irq_w1c_collision
+     -
+   * - QRESET during a queue reset
+     - qreset_cpl_drain writes CTRL with QRESET during the drain and reads
+       CTRL and IRQ_STATUS during and after it
+     -
+   * - DESC_TAIL while halted
+     - halted_doorbell
+     -
+   * - A completion error while the next job runs
+     - cpl_err_next_job, rand_c_s13086
+     -
+   * - A tail write in the first cycle after a queue reset
+     - qreset_enable_first
+     - Only DESC_TAIL is written in that cycle
    * - Rows whose outcome is undefined or free (bases and sizes while
        enabled, pending descriptors rewritten, tails moved backwards,
        overlapping buffers, register reads as the register changes)
