@@ -75,5 +75,3 @@ module gsic_cut_checker #(
   end
 
 endmodule
-
-bind gsic_top gsic_cut_checker #(.AXI_ADDR_W(AXI_ADDR_W)) cut_checker (.*);
