@@ -1675,6 +1675,15 @@ def _cpl_err_next_job(b):
     b.settle_checks()
 
 
+@case("rready_stall", 140, "a long read lead under slow, congested LLR writes, so that the array stalls and R "
+      "waits, at 64 and at 16 antennas", wr_latency=400, backpressure=50)
+def _rready_stall(b):
+    simple(b, [Job(layers=16, qam=[QAM_256] * 16, prb_count=4), Job(ant=16, layers=4, prb_count=6, nsym=4)],
+           rd_lead=4000)
+    covered(b, "rready_low_stalled")
+    covered(b, "rready_low_h_split")
+
+
 # Constrained-random sequences (GSIC_CASE_SEED replaces the seed for a sweep)
 def random_case(profile):
     def build_case(b):
