@@ -44,6 +44,9 @@ The top-level testbench
    * - dv/checkers/gsic_cut_checker.sv
      - The read-cut rule on the read ports of gsic_top, against the
        ``rd_fence`` lines of the case.
+   * - dv/checkers/gsic_rready_checker.sv
+     - RREADY on the read ports of gsic_top, against the y stream that
+       gsic_rd hands the array.
    * - dv/checkers/gsic_irq_checker.sv
      - The interrupt rules and the end of a queue reset, bound to the
        ports of gsic_regs, where completions, faults and the queue reset
@@ -194,6 +197,12 @@ and the firmware model are checked too.
      - After the first R beat with SLVERR or DECERR, no read burst that
        touches a fenced beat is issued, except at most two whose ARVALID
        rose within two cycles of that beat's handshake.
+   * - AXI4 read channels, with the y stream inside gsic_top
+     - RVALID with RREADY low only while the block holds at least the 24
+       beats of its y landing FIFO that the array has not taken, or in the
+       cycle after it takes a 16-antenna H beat whose second column is
+       used. Each burst's kind (y, H or descriptor) comes from its address
+       and the running job's configuration.
    * - Ports of gsic_regs
      - An IRQ_STATUS bit set while it is enabled raises irq within 64
        cycles of the event reaching gsic_regs (a posted completion, a
@@ -345,6 +354,10 @@ the design review that the case would catch if its fix were missing.
      -
    * - stride_zero
      - y_stride and h_stride of 0
+     -
+   * - rready_stall
+     - R held off by a stalled array at 64 antennas, and after the H beats
+       of 16 antennas
      -
    * - cpl_err_next_job
      - A completion write that fails while the next job runs
@@ -700,16 +713,21 @@ The block's count runs from job start to the last LLR write response, as
 written into the completion. The four-state reset run and the gate-level
 case are described in the next section.
 
-The nine cases of the block "Rules of the specification seen at the
-ports" in top_tests.txt (regs_strobes to cpl_err_next_job) came after
-that full run. Each passed alone through run_top.sh at seed 1, and so did
-qreset_cpl_drain, qreset_mid_job, err_cpl_write, back_to_back,
-reset_read_first and halted_doorbell with the new checkers bound. Before
-they went in we forced faults from a scratch testbench file that was not
-kept: irq held low fails irq_w1c_collision in gsic_irq_checker, irq held
-high fails its fall bound, ARCACHE 0000 and AWPROT 010 fail
-regs_strobes, and a fence over a whole job's buffers fails cut_fence_h
-at the first read after the error beat.
+The ten cases of the block "Rules of the specification seen at the
+ports" in top_tests.txt (regs_strobes to rready_stall) came after that
+full run. Each passed alone through run_top.sh at seed 1 with the new
+checkers bound, and so did qreset_cpl_drain, qreset_mid_job,
+err_cpl_write, back_to_back, reset_read_first, reset_mid_job,
+halted_doorbell, stress_bp50, ant16_sic_l4, ant16_mmse_l16, ant32_sic_l8,
+dr5_ant16_y, dr5_layers3_h, err_rd_y_beat, err_rd_dr11, sic_64x4_p17,
+mmse_l16, rated_64x16_p51, rand_a, rand_d and rand_b_s22016. The other
+cases have not yet run with these checkers. Before the checkers went in
+we forced faults from a scratch testbench file that was not kept: irq
+held low fails irq_w1c_collision in gsic_irq_checker, irq held high fails
+its fall bound, ARCACHE 0000 and AWPROT 010 fail regs_strobes, a fence
+over a whole job's buffers fails cut_fence_h at the first read after the
+error beat, and RREADY pulled low for three cycles fails
+gsic_rready_checker.
 
 Gate-level and four-state checks
 --------------------------------
@@ -1332,10 +1350,15 @@ Memory formats and the AXI4 master
      - gsic_axi4_checker.sv in every case, ``make unit-rd``
      -
    * - RREADY low only while the array stalls
-     - r_stall_reason and r_ready_unless_stalled (gsic_rd_checker.sv)
+     - gsic_rready_checker.sv in every case, from the read ports of
+       gsic_top and the y stream to the array. rready_stall fails unless R
+       is held both ways (rready_low_stalled, rready_low_h_split).
+       r_stall_reason and r_ready_unless_stalled (gsic_rd_checker.sv)
        inside gsic_rd
-     - Not checked at the ports of gsic_top, where the array's progress
-       cannot be seen, so a port check could not tell a stall from room
+     - The bound on how many beats may then wait is not checked, and the
+       array's progress is taken from gsic_rd's y stream, which no port of
+       gsic_top shows. The 16-antenna H beat holds the beat after it, in
+       the cycle its second column is written
    * - The y window W from RD_LEAD
      - window_bound (gsic_rd_checker.sv). ``make unit-rd`` checks that the
        window reaches its limit and never passes it
