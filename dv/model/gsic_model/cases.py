@@ -1684,6 +1684,20 @@ def _rready_stall(b):
     covered(b, "rready_low_h_split")
 
 
+@case("rated_mmse_64x16_p51", 141, "rated mode 64x16 as MMSE with every layer 256-QAM, 51 PRB, cycle count "
+      "checked against 192,000")
+def _rated_mmse_16(b):
+    simple(b, [Job(op=OP_MMSE, layers=16, qam=[QAM_256] * 16, prb_count=51, prb_first=200)],
+           cycles_max=RATED_CYCLES)
+
+
+@case("rated_mmse_64x8_p106", 142, "rated mode 64x8 as MMSE with modulations mixed per layer, 106 PRB, cycle "
+      "count checked against 192,000")
+def _rated_mmse_8(b):
+    simple(b, [Job(op=OP_MMSE, layers=8, qam=[3, 2, 1, 0, 3, 2, 1, 0], prb_count=106)],
+           cycles_max=RATED_CYCLES)
+
+
 # Constrained-random sequences (GSIC_CASE_SEED replaces the seed for a sweep)
 def random_case(profile):
     def build_case(b):
