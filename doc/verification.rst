@@ -306,6 +306,10 @@ the design review that the case would catch if its fix were missing.
    * - rated_64x16_p51, rated_64x8_p106
      - The other two rated modes within 192,000 cycles
      - DR-1
+   * - rated_mmse_64x16_p51, rated_mmse_64x8_p106
+     - The same two modes as MMSE, with every layer 256-QAM and with
+       modulations mixed per layer
+     - DR-1
    * - back_to_back
      - Six jobs of mixed shape behind one doorbell, interrupt-driven
        firmware
@@ -708,14 +712,21 @@ latency and 20% backpressure, took these cycles in ``make test``:
    * - rated_64x8_p106
      - 132,144
      - 192,000
+   * - rated_mmse_64x16_p51
+     - 129,261
+     - 192,000
+   * - rated_mmse_64x8_p106
+     - 132,058
+     - 192,000
 
 The block's count runs from job start to the last LLR write response, as
 written into the completion. The four-state reset run and the gate-level
 case are described in the next section.
 
-The ten cases of the block "Rules of the specification seen at the
-ports" in top_tests.txt (regs_strobes to rready_stall) came after that
-full run. Each passed alone through run_top.sh at seed 1 with the new
+The twelve cases of the block "Rules of the specification seen at the
+ports" in top_tests.txt (regs_strobes to rated_mmse_64x8_p106) came
+after that full run, so the last two rows above come from
+``make top-rated_mmse_64x16_p51`` and ``make top-rated_mmse_64x8_p106``. Each passed alone through run_top.sh at seed 1 with the new
 checkers bound, and so did qreset_cpl_drain, qreset_mid_job,
 err_cpl_write, back_to_back, reset_read_first, reset_mid_job,
 halted_doorbell, stress_bp50, ant16_sic_l4, ant16_mmse_l16, ant32_sic_l8,
@@ -1135,8 +1146,9 @@ Requirements
    * - Rated modes within 192,000 cycles at 100-cycle read latency and
        20% backpressure
      - ``cycles_max`` of sic_64x4_p273, mmse_64x4_p273, rated_64x16_p51,
-       rated_64x8_p106
-     - The 64x16 and 64x8 modes run only as SIC with one modulation
+       rated_64x8_p106, rated_mmse_64x16_p51 (every layer 256-QAM) and
+       rated_mmse_64x8_p106 (modulations mixed per layer)
+     - Each mode runs with one or two of the many modulation mixes
    * - Uncoded BER within 0.3 dB of double precision at 1e-2, and 99.5%
        hard-decision agreement at the float model's 1e-3
      - ``make accuracy``, which fails on a missed target

@@ -99,6 +99,8 @@ on and a random initial state.
 | 64x4, 273 PRBs, 12 symbols, MMSE | 173,522 cycles | 192,000 | `make test` (top-mmse_64x4_p273) |
 | 64x16, 51 PRBs, 16-QAM, SIC | 129,558 cycles | 192,000 | `make test` (top-rated_64x16_p51) |
 | 64x8, 106 PRBs, 64-QAM, SIC | 132,144 cycles | 192,000 | `make test` (top-rated_64x8_p106) |
+| 64x16, 51 PRBs, 256-QAM, MMSE | 129,261 cycles | 192,000 | `make top-rated_mmse_64x16_p51` |
+| 64x8, 106 PRBs, mixed modulations, MMSE | 132,058 cycles | 192,000 | `make top-rated_mmse_64x8_p106` |
 | Inverse chain per PRB at 4, 8 and 16 layers (largest) | 371, 718, 1,644 cycles | within the period: 586, 1,188, 2,440 | `make unit-engine` |
 | SNR gap at BER 1e-2, 64x16 16-QAM | +0.008 dB | at most 0.3 dB | `make accuracy` |
 | SNR gap at BER 1e-2, 64x8 64-QAM | -0.001 dB | at most 0.3 dB | `make accuracy` |
