@@ -92,7 +92,6 @@ module gsic_irq_checker (
   longint unsigned last_post;
   bit              flush_ended;
 
-
   // A write to either register that is not yet answered
   function automatic bit irq_write_open();
     foreach (aw_offsets[i])

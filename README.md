@@ -140,5 +140,5 @@ with its reason.
 | RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle; the interface specification states it and the port-level check `r_ready_unless_stalled` allows exactly that |
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
 | Unchecked rules | the traceability tables of the verification document list the rules that no test checks yet, among them the saturation of BUSY_CYCLES and of the completion's cycle count, the number of beats that may wait while RREADY is low, the WSTRB 0 beat of a queue reset (flush_wstrb shows that only produced data is strobed, but no beat without strobes was seen), and a reduced build's NUM_ANT and MAX_LAYERS limits |
-| Testbench lint | `make lint-tb` holds the unit testbenches and the checkers to Verilator `-Wall`, but not the engine's testbench, the top-level testbench in dv/tb or gsic_regs_checker.sv, which dv/checkers/lint_tb.vlt waives; Verible splits `$sformatf` calls, so three checkers are not Verible-formatted |
+| Testbench lint | `make lint-tb` holds the unit testbenches and the checkers to Verilator `-Wall`, but not the engine's testbench, the top-level testbench in dv/tb or gsic_regs_checker.sv, which dv/checkers/lint_tb.vlt waives; Verible splits `$sformatf` calls and spreads queue declarations into wide columns, so three checkers and the three added for the port rules (gsic_irq_checker, gsic_cut_checker and gsic_rready_checker) are not Verible-formatted |
 | Reduced builds | the engine and the sic were simulated only at MAX_LAYERS = 16, and gsic_sic needs MAX_LAYERS to be a power of two |
