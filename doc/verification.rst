@@ -728,21 +728,16 @@ The twelve cases of the block "Rules of the specification seen at the
 ports" in top_tests.txt (regs_strobes to rated_mmse_64x8_p106) came
 after that full run, so the last two rows above come from
 ``make top-rated_mmse_64x16_p51`` and ``make top-rated_mmse_64x8_p106``.
-Each passed alone through run_top.sh at seed 1 with the new checkers
-bound, and so did these 29 of the earlier cases: qreset_cpl_drain,
-qreset_cpl_error, qreset_mid_job, reset_mid_job, reset_read_first,
-err_cpl_write, back_to_back, halted_doorbell, regs_access, enable_toggle,
-doorbell_at_fetch, err_fetch, err_desc_rules, ring_wrap, rand_c_s13086,
-stress_bp50, ant16_sic_l4, ant16_mmse_l16, ant32_sic_l8, dr5_ant16_y,
-dr5_layers3_h, err_rd_y_beat, err_rd_dr11, sic_64x4_p17, mmse_l16,
-rated_64x16_p51, rand_a, rand_d and rand_b_s22016. The other earlier
-cases have not yet run with these checkers. Before the checkers went in
-we forced faults from a scratch testbench file that was not kept: irq
-held low fails irq_w1c_collision in gsic_irq_checker, irq held high fails
-its fall bound, ARCACHE 0000 and AWPROT 010 fail regs_strobes, a fence
-over a whole job's buffers fails cut_fence_h at the first read after the
-error beat, and RREADY pulled low for three cycles fails sic_64x4_p17 and
-stress_bp50 in gsic_rready_checker.
+Each of them and each of the 74 earlier cases then passed on its own
+through run_top.sh at seed 1 with the new checkers bound, but the full
+``make test`` with its checks beside the tests has not been run since.
+Before the checkers went in we forced faults from a scratch testbench
+file that was not kept: irq held low fails irq_w1c_collision in
+gsic_irq_checker, irq held high fails its fall bound, ARCACHE 0000 and
+AWPROT 010 fail regs_strobes, a fence over a whole job's buffers fails
+cut_fence_h at the first read after the error beat, and RREADY pulled low
+for three cycles fails sic_64x4_p17 and stress_bp50 in
+gsic_rready_checker.
 
 Gate-level and four-state checks
 --------------------------------
