@@ -10,14 +10,14 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 67
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 74
 
 // The package holds the classes it shares, so their names differ from the file's.
-lint_off -rule DECLFILENAME -file "*dv/tb/gsic_tb_pkg.sv" -lines 181
+lint_off -rule DECLFILENAME -file "*dv/tb/gsic_tb_pkg.sv" -lines 189
 
 // Setup fields read only through the handle from other modules, which
 // the linter does not count as a use of a class member.
-lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 211
-lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 212
-lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 213
-lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 214
-lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 217
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 219
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 220
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 221
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 222
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 225
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 228
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -lines 230

@@ -104,6 +104,8 @@ on and a random initial state.
 | 64x4, 273 PRBs, 12 symbols, SIC, read latency drawn per burst from 80 to 120 cycles | 173,451 cycles | 192,000 | `make top-sic_64x4_p273_spread` |
 | 64x16, 51 PRBs, 16-QAM, SIC | 129,558 cycles | 192,000 | `make test` (top-rated_64x16_p51) |
 | 64x8, 106 PRBs, 64-QAM, SIC | 132,144 cycles | 192,000 | `make test` (top-rated_64x8_p106) |
+| 64x16, 51 PRBs, 256-QAM, MMSE | 129,261 cycles | 192,000 | `make top-rated_mmse_64x16_p51` |
+| 64x8, 106 PRBs, mixed modulations, MMSE | 132,058 cycles | 192,000 | `make top-rated_mmse_64x8_p106` |
 | Inverse chain per PRB at 4, 8 and 16 layers (largest) | 371, 718, 1,644 cycles | within the period: 586, 1,188, 2,440 | `make unit-engine` |
 | SNR gap at BER 1e-2, 64x16 16-QAM | +0.008 dB | at most 0.3 dB | `make accuracy` |
 | SNR gap at BER 1e-2, 64x8 64-QAM | -0.001 dB | at most 0.3 dB | `make accuracy` |
@@ -144,7 +146,7 @@ with its reason.
 | Halting wait in rand_c | `rand_c_s50147` reads STATUS as 0xD instead of 0xE because firmware waits only 47,230 cycles for the job that will halt the queue, which at RD_LEAD 0 and 262-cycle read latency is still reading. The wait is the case generator's estimate, and with 300,000 cycles the session passes. Listed in `dv/tests/known_failures.txt` |
 | RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle; the interface specification states it and the port-level check `r_ready_unless_stalled` allows exactly that |
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
-| Unchecked rules | the traceability tables of the verification document list the rules that no test checks yet, among them a W1C clear in the same cycle as a set, STATUS.BUSY during a job, the saturation of BUSY_CYCLES and of the completion's cycle count, and byte strobes on W1C bits |
-| Testbench lint | `make lint-tb` holds the unit testbenches, the top-level testbench in dv/tb and the checkers to Verilator `-Wall`, but not gsic_regs_checker.sv, which dv/checkers/lint_tb.vlt waives whole. The dv/tb files keep eleven one-line waivers with their reasons in that file; Verible splits `$sformatf` calls, so three checkers are not Verible-formatted |
+| Unchecked rules | the traceability tables of the verification document list the rules that no test checks yet, among them the saturation of BUSY_CYCLES and of the completion's cycle count, the number of beats that may wait while RREADY is low, and the WSTRB 0 beat of a queue reset (flush_wstrb shows that only produced data is strobed, but no beat without strobes was seen) |
+| Testbench lint | `make lint-tb` holds the unit testbenches, the top-level testbench in dv/tb and the checkers to Verilator `-Wall`, but not gsic_regs_checker.sv, which dv/checkers/lint_tb.vlt waives whole. The dv/tb files keep eleven one-line waivers with their reasons in that file. Verible splits `$sformatf` calls and spreads queue declarations into wide columns, so three checkers and the three added for the port rules (gsic_irq_checker, gsic_cut_checker and gsic_rready_checker) are not Verible-formatted |
 | Reduced builds | MAX_LAYERS must be 4, 8 or 16 and NUM_ANT 16, 32 or 64 (elaboration stops otherwise). The engine and the sic run their unit tests at MAX_LAYERS = 16 and 4 and gsic_array and gsic_buf at 64x16 and 16x4; the 32x8 build is only linted and elaborated |
 | CAPS and the build limits | caps_64x16, r16x4_caps and r16x4_limits fail because the RTL does not yet have the CAPS register at 0x01C, and the 16x4 build takes a descriptor with ant 32 as a job instead of ending it with ERR_DESC |
