@@ -527,10 +527,11 @@ descriptor (only on rings of 8 or more entries, because the error hits
 every pass through that beat), and on a completion ring beat past the
 first. A completion write error halts the queue. Firmware then reads the
 completions posted before it, waits out the halting job with a wide
-margin, checks STATUS.HALTED and FAULT and the fault registers, resets
-the queue and submits again from the first descriptor without a
-completion. Before the queue reset it reads STATUS in full, IDLE
-included. The memory's read
+margin that also covers its reads at a short read lead (see Status),
+checks STATUS.HALTED and FAULT and the fault registers, resets the queue
+and submits again from the first descriptor without a completion.
+Before the queue reset it reads STATUS in full, IDLE included. The
+memory's read
 latency is 1 to 1000 cycles, its write latency 1 to 400, its
 backpressure 0% to 70%, RD_LEAD is left at reset or set to 0, 1, 0xFFFF
 or 2 to 1000, and firmware polls or runs on the interrupt. Firmware
@@ -582,7 +583,9 @@ still going after an hour. The sweep is not part of CI.
 A seed that showed a fault is registered as a case of its own and listed
 in dv/tests/top_tests.txt, so that the fault stays fixed once it is.
 rand_c_s13086 and rand_b_s22016 are kept with their faults fixed, and
-nine seeds of the latest sweep are kept as known failures (see Status).
+eight seeds of the latest sweep are kept as known failures (see Status).
+A ninth, rand_c_s50147, showed a slip of the case generator and passes
+since that was fixed.
 
 Cover points
 ~~~~~~~~~~~~
@@ -915,15 +918,27 @@ same way on seed 1, the seed of ``make test``.
        each, with a window of 10 against a limit of 0. So far nothing
        shows at the ports, and whether the RTL or the bound is wrong is
        open.
-   * - rand_c_s50147
-     - STATUS reads 0xD (BUSY, HALTED, FAULT) where firmware expects 0xE.
-       A completion write error halts the queue, and firmware waits
-       47,230 cycles for the halting job before it reads STATUS. At
-       RD_LEAD 0 with 262-cycle read latency and 52% backpressure that
-       job is still reading when STATUS is read, so BUSY is right. The
-       wait is the case generator's estimate, which does not allow for
-       that slow a read stream. With the wait raised to 300,000 cycles
-       in the case's fw.txt the session passed.
+
+The ninth, rand_c_s50147, was a fault of the case generator and now
+passes (``make top-rand_c_s50147``), so it is no longer listed as a known
+failure. STATUS read 0xD (BUSY, HALTED, FAULT) where firmware expected
+0xE, because firmware waited 47,230 cycles for the job that would halt
+the queue, and at RD_LEAD 0 with 262-cycle read latency and 52%
+backpressure that job was still reading. The wait allowed four times the
+job's array work but nothing for a read stream slower than the array.
+
+The generator now adds the read stall whenever the read lead (160 at
+reset) is shorter than one read round trip, which is the read latency
+plus the AR handshake and four R beats at the drawn backpressure, because
+only a lead that long keeps the array fed. The y window W of the read
+lead rule then allows max(1, W / 4) bursts of 4 beats in flight, at most
+16. We count every y chunk as its beats in bursts of 4 plus one more for a
+4 KB cut, and one round trip for each PRB's H and for the descriptor
+fetch. For the halting job of rand_c_s50147 (SIC 64x10, 2 PRBs of 11
+symbols) that is 157 round trips of 272 cycles, and the wait becomes
+89,934 cycles. Run again alone after the queue reset, the same job
+reported 44,305 cycles in its completion. The wait of every other registered random case is unchanged,
+and their case files are identical to those of the old generator.
 
 Coverage
 --------

@@ -673,3 +673,19 @@ def test_order_change_cases_reorder(name, tmp_path):
         first = np.real(np.diag(np.linalg.inv(a_matrix)))
         naive = sorted(range(desc.layers), key=lambda layer: (first[layer], layer))
         assert order != naive, prb
+
+
+def test_halting_wait_covers_serial_reads():
+    """At RD_LEAD 0 every y burst of the halting job is a round trip of its
+    own. SIC 64x10 over 2 PRBs of 11 symbols at 262 cycles and 52%: 24-beat
+    y chunks of 7 bursts at most, 154 in all, plus 2 H round trips and the
+    fetch, each 262 + 5 * 100 // 48 = 272 cycles."""
+    from types import SimpleNamespace
+    from gsic_model import random_jobs
+    memory = SimpleNamespace(rd_latency=262, backpressure=52)
+    desc = Descriptor(ant=64, layers=10, nsym=11, prb_count=2)
+    assert random_jobs.read_stall_cycles(memory, desc, 0) == 157 * 272
+    # a lead of 160 opens a 32-beat window, 8 bursts at once
+    assert random_jobs.read_stall_cycles(memory, desc, None) == (20 + 2 + 1) * 272
+    assert random_jobs.read_stall_cycles(memory, desc, 272) == 0
+    assert random_jobs.read_stall_cycles(memory, desc, 0xFFFF) == 0

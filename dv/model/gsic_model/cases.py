@@ -1354,10 +1354,10 @@ for _name, _seed, _profile, _error in (
         ("rand_c_s50139", 50139, "errors", "RD_LEAD 1: DECERR on the second beat of y RE 7 of PRB 141 in a SIC 64x6 job")):
     case(_name, _seed, f"{_name[:6]} on seed {_seed}, {_error}")(random_case(_profile))
 
-# Firmware reads STATUS before the halting job has ended, because the wait
-# estimated for it is too short at RD_LEAD 0 with long read latency.
+# Kept for the firmware's wait on a halting job whose y reads go out one
+# burst at a time
 case("rand_c_s50147", 50147, "rand_c on seed 50147, RD_LEAD 0, 262-cycle read latency and 52% backpressure: "
-     "STATUS is read after a 47,230-cycle wait while the halting job still runs")(random_case("errors"))
+     "the wait for the halting job must cover its serial reads")(random_case("errors"))
 
 
 # The rated 64x4 slot on an interconnect whose read latency varies

@@ -33,6 +33,12 @@ PROFILES = {
                  tiny=True, jobs=(260, 320)),
 }
 
+# Read rules of the AXI4 master
+MAX_BURST_BEATS = 4
+MAX_READ_BURSTS = 16
+MAX_WINDOW_BEATS = 64
+SAMPLES_PER_BEAT = BEAT_BYTES // 4
+
 # Simulated work per case, in the units of Case.job_cycles
 WORK_BUDGET = 300_000
 MAX_JOBS = 16
@@ -339,6 +345,28 @@ def build_random(b, profile):
     b.settle_checks()
 
 
+def read_stall_cycles(b, desc, rd_lead):
+    """Cycles a job can spend waiting for reads when its read lead is shorter
+    than one read round trip, 0 when the lead keeps the array fed."""
+    # AR handshake and four R beats, each held off by the backpressure
+    round_trip = b.rd_latency + (1 + MAX_BURST_BEATS) * 100 // (100 - b.backpressure)
+    lead = txn.RD_LEAD_DEFAULT if rd_lead is None else rd_lead
+    if lead >= round_trip:
+        return 0
+
+    # y window in beats, and the bursts it lets run at once
+    window = min(desc.ant * (lead // desc.layers) // SAMPLES_PER_BEAT, MAX_WINDOW_BEATS)
+    in_flight = max(1, min(MAX_READ_BURSTS, window // MAX_BURST_BEATS))
+
+    # A chunk of at most 24 beats crosses at most one 4 KB boundary.
+    y_chunk_beats = RE_PER_PRB * desc.ant * 4 // BEAT_BYTES
+    y_bursts = desc.prb_count * desc.nsym * (-(-y_chunk_beats // MAX_BURST_BEATS) + 1)
+
+    # Every H burst of a PRB fits under the outstanding limit, so one round
+    # trip per PRB, and one for the descriptor fetch.
+    return (-(-y_bursts // in_flight) + desc.prb_count + 1) * round_trip
+
+
 class Firmware:
     """Submits the entries in random groups behind one doorbell each, sometimes
     while jobs still run, and waits for completions.
@@ -383,8 +411,10 @@ class Firmware:
         # Firmware has no event for the halt here, so it waits out the halting
         # job with a wide margin
         halting = self.entries[self.completed]
-        work = Case.job_cycles(halting) if not b.rejects(halting) else 0
-        b.delay(4 * work + 10 * (b.rd_latency + b.wr_latency) + 5000)
+        wait = 10 * (b.rd_latency + b.wr_latency) + 5000
+        if not b.rejects(halting):
+            wait += 4 * Case.job_cycles(halting) + read_stall_cycles(b, halting, self.rd_lead)
+        b.delay(wait)
         for offset in (txn.REG_STATUS, txn.REG_FAULT_INFO, txn.REG_FAULT_ADDR_LO,
                        txn.REG_FAULT_ADDR_HI, txn.REG_CPL_HEAD, txn.REG_JOB_COUNT):
             b.read(offset)
