@@ -363,15 +363,14 @@ and completes a descriptor whose ant exceeds NUM_ANT or whose layers
 exceeds MAX_LAYERS with ERR_DESC, in ring order like any other rejected
 descriptor. The LLRs themselves do not depend on the build.
 
-Every r16x4 case fails on the current RTL, and dv/tests/known_failures.txt
-lists each with its first failing line. The LLR bytes first go wrong at
-RE 48, 64 or 80 of a job, or an assertion of the sic's reorder twin fires
-before that, while the same jobs pass when their case files are run on the
-64x16 build. The fault follows MAX_LAYERS. With the build line changed by
-hand, r16x4_sic, r16x4_mmse and r16x4_order_change pass on a 16x16 build
-and fail as on 16x4 on a 64x4 build. CAPS and the rejection of ant and layers above the build are
-not yet in the RTL, so caps_64x16, r16x4_caps and r16x4_limits fail on
-those first.
+Every r16x4 case and caps_64x16 pass on the current RTL, each run once
+on its registered seed with ``make top-NAME``. They used to fail. On the
+16x4 build the LLR bytes went wrong from RE 48, 64 or 80 of a job, or the
+sic's reorder twin fired before that, while the same jobs passed on the
+64x16 build. The fault followed MAX_LAYERS and was a stage scalar in
+gsic_buf at 4 layers. The RTL also lacked CAPS and the rejection of ant
+and layers above the build, which caps_64x16, r16x4_caps and r16x4_limits
+stopped at first.
 
 .. list-table::
    :header-rows: 1

@@ -146,4 +146,3 @@ with its reason.
 | Unchecked rules | the traceability tables of the verification document list the rules that no test checks yet, among them a W1C clear in the same cycle as a set, STATUS.BUSY during a job, the saturation of BUSY_CYCLES and of the completion's cycle count, and byte strobes on W1C bits |
 | Testbench lint | `make lint-tb` holds the unit testbenches, the top-level testbench in dv/tb and the checkers to Verilator `-Wall`, but not gsic_regs_checker.sv, which dv/checkers/lint_tb.vlt waives whole. The dv/tb files keep eleven one-line waivers with their reasons in that file; Verible splits `$sformatf` calls, so three checkers are not Verible-formatted |
 | Reduced builds | MAX_LAYERS must be 4, 8 or 16 and NUM_ANT 16, 32 or 64 (elaboration stops otherwise). The engine and the sic run their unit tests at MAX_LAYERS = 16 and 4 and gsic_array and gsic_buf at 64x16 and 16x4; the 32x8 build is only linted and elaborated |
-| CAPS and the build limits | caps_64x16, r16x4_caps and r16x4_limits fail because the RTL does not yet have the CAPS register at 0x01C, and the 16x4 build takes a descriptor with ant 32 as a job instead of ending it with ERR_DESC |
