@@ -364,7 +364,8 @@ exceeds MAX_LAYERS with ERR_DESC, in ring order like any other rejected
 descriptor. The LLRs themselves do not depend on the build.
 
 Every r16x4 case and caps_64x16 pass on the current RTL, each run once
-on its registered seed with ``make top-NAME``. They used to fail. On the
+with ``make top-NAME`` (seed 1) and once on its own seed with
+``dv/tb/run_top.sh NAME``. They used to fail. On the
 16x4 build the LLR bytes went wrong from RE 48, 64 or 80 of a job, or the
 sic's reorder twin fired before that, while the same jobs passed on the
 64x16 build. The fault followed MAX_LAYERS and was a stage scalar in
@@ -919,8 +920,8 @@ same way on seed 1, the seed of ``make test``.
        open.
 
 The ninth, rand_c_s50147, was a fault of the case generator and now
-passes (``make top-rand_c_s50147``), so it is no longer listed as a known
-failure. STATUS read 0xD (BUSY, HALTED, FAULT) where firmware expected
+passes on seed 1 (``make top-rand_c_s50147``) and on its own seed, so it
+is no longer listed as a known failure. STATUS read 0xD (BUSY, HALTED, FAULT) where firmware expected
 0xE, because firmware waited 47,230 cycles for the job that would halt
 the queue, and at RD_LEAD 0 with 262-cycle read latency and 52%
 backpressure that job was still reading. The wait allowed four times the
@@ -936,8 +937,9 @@ lead rule then allows max(1, W / 4) bursts of 4 beats in flight, at most
 fetch. For the halting job of rand_c_s50147 (SIC 64x10, 2 PRBs of 11
 symbols) that is 157 round trips of 272 cycles, and the wait becomes
 89,934 cycles. Run again alone after the queue reset, the same job
-reported 44,305 cycles in its completion. The wait of every other registered random case is unchanged,
-and their case files are identical to those of the old generator.
+reported 44,305 cycles in its completion. Every other registered random
+case draws case files identical to those of the old generator, so its
+wait is unchanged.
 
 Coverage
 --------
