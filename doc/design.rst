@@ -61,8 +61,12 @@ Units
      - LLR byte packing, AXI4 writes and completion-entry writes.
 
 The top, gsic_top, instantiates the eleven units and connects them by
-name. The read channels of the AXI4 master belong to gsic_rd and the write
-channels to gsic_wr, so the master needs no arbitration at the top.
+name. Six of them (gsic_buf, gsic_array, gsic_ldl, gsic_recip, gsic_order
+and gsic_sic) sit one level down in gsic_core, which holds only their
+instances and the nets between them, so their hierarchical paths run
+through u_core (gsic_top.u_core.u_sic, for example). The read channels of
+the AXI4 master belong to gsic_rd and the write channels to gsic_wr, so
+the master needs no arbitration at the top.
 
 .. code-block:: text
 

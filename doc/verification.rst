@@ -843,8 +843,8 @@ case) and a branch point on each arm of an if, a case and a ``?:``
 operator. We merge a point over every instance of its module and over
 the unit and top-level builds, so it counts as covered when any instance
 reached it in any passing run. Only files under rtl/ enter the figures.
-gsic_top.v and gsic_rd.v hold only wiring and instances, so they have no
-points, and code in a generate branch that no build elaborates has none
+gsic_top.v, gsic_core.v and gsic_rd.v hold only wiring and instances, so
+they have no points, and code in a generate branch that no build elaborates has none
 either.
 
 dv/coverage/exclusions.txt takes points out of the figures, one point a
@@ -861,9 +861,9 @@ Cover points
 
 Next to the checker cover properties of the test plan, the coverage build
 binds dv/checkers/gsic_cover.sv to gsic_top. It holds cover properties
-only, on the inter-unit signals of gsic_top and on five queue signals
-inside gsic_regs, and shows that the situations the test plan aims at do
-occur inside the RTL.
+only, on the inter-unit signals of gsic_top and gsic_core and on five
+queue signals inside gsic_regs, and shows that the situations the test
+plan aims at do occur inside the RTL.
 
 .. list-table::
    :header-rows: 1

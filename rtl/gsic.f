@@ -36,5 +36,6 @@ rtl/gsic_sic.v
 rtl/gsic_sic_fetch.v
 rtl/gsic_sic_loop.v
 rtl/gsic_sic_reorder.v
+rtl/gsic_core.v
 rtl/gsic_wr.v
 rtl/gsic_top.v
