@@ -458,14 +458,28 @@ module tb_array #(
     if (rst_n && !flush && accepting) begin
       if (gram_wr_en) begin
         gram_t g;
+        int got_re;
+        int got_im;
         if (gram_q.size() == 0) fail("unexpected Gram write");
         g = gram_q.pop_front();
+        got_re = part(gram_wr_data, 0);
+        got_im = part(gram_wr_data, 1);
         if (gram_wr_row != g.row[3:0] || gram_wr_col != g.col[3:0] ||
-            part(gram_wr_data, 0) != g.re || part(gram_wr_data, 1) != g.im)
+            got_re != g.re || got_im != g.im)
           fail($sformatf(
                "Gram PRB %0d G'[%0d][%0d]: got (%0d,%0d) (%0d,%0d), expected (%0d,%0d) (%0d,%0d)",
-               g.prb, g.row, g.col, gram_wr_row, gram_wr_col, part(gram_wr_data, 0),
-               part(gram_wr_data, 1), g.row, g.col, g.re, g.im));
+               g.prb,
+               g.row,
+               g.col,
+               gram_wr_row,
+               gram_wr_col,
+               got_re,
+               got_im,
+               g.row,
+               g.col,
+               g.re,
+               g.im
+               ));
         if (gram_done != (gram_q.size() == 0 || gram_q[0].prb != g.prb))
           fail($sformatf(
                "gram_done %0d on the write of G'[%0d][%0d] of PRB %0d",
@@ -492,16 +506,27 @@ module tb_array #(
       end
       if (zf_wr_en) begin
         zword_t z;
+        int got_re;
+        int got_im;
         if (z_q.size() == 0) fail("unexpected z write");
         z = z_q.pop_front();
+        got_re = part(zf_wr_data, 0);
+        got_im = part(zf_wr_data, 1);
         if (slot_full[zf_wr_slot])
           fail($sformatf("z write to slot %0d before the sic took it", zf_wr_slot));
         if (zf_wr_slot != z.slot[3:0] || zf_wr_pos != z.pos[3:0] ||
-            part(zf_wr_data, 0) != z.re || part(zf_wr_data, 1) != z.im)
+            got_re != z.re || got_im != z.im)
           fail($sformatf(
                "z slot %0d pos %0d: got (%0d,%0d) at (%0d,%0d), expected (%0d,%0d)",
-               z.slot, z.pos, part(zf_wr_data, 0), part(zf_wr_data, 1), zf_wr_slot, zf_wr_pos,
-               z.re, z.im));
+               z.slot,
+               z.pos,
+               got_re,
+               got_im,
+               zf_wr_slot,
+               zf_wr_pos,
+               z.re,
+               z.im
+               ));
         if (z_re_done != (z.pos == job_layers - 1) || (z_re_done && z_re_slot != zf_wr_slot))
           fail($sformatf("z_re_done %0d slot %0d on pos %0d", z_re_done, z_re_slot, z.pos));
         slot_words[zf_wr_slot][zf_wr_pos] = zf_wr_data;
@@ -513,7 +538,7 @@ module tb_array #(
       if (z_re_done) begin
         slot_full[z_re_slot] = 1'b1;
         pending_q.push_back('{slot: int'(z_re_slot),
-                               due: cycle + longint'($urandom_range(take_delay_max))});
+                            due: cycle + longint'($urandom_range(take_delay_max))});
       end
     end
     if ((flush || !rst_n) && (op_ready || y_ready)) fail("ready while flushed or in reset");
