@@ -346,20 +346,20 @@ flop-to-flop path at the slow corner.
      - 1,664
      - stopped in detailed routing
    * - ``gsic_recip``
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 7,192
+     - 0
+     - 839 / 0
+     - 36.7
+     - ``req_valid[0]`` to ``req_ready[1]``
+     - 1,190
      - PASS, 0 DRC
    * - ``gsic_llr``
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 16,673
+     - 0
+     - 873 / 0
+     - 33.7
+     - ``flush`` to ``est_ready``
+     - 1,265
      - PASS, 0 DRC
    * - ``gsic_wr``
      - 28,732
