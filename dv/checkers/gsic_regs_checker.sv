@@ -36,10 +36,29 @@ module gsic_regs_checker #(
     input logic                        slot_empty,
     input logic                        halted,
     input logic                        start_go,
-    input logic [                31:0] busy_cycles_reg
+    input logic [                31:0] busy_cycles_reg,
+    input logic                        busy,
+    input logic [                31:0] job_cycles_reg,
+    input logic                        cpl_entry_take,
+    input logic                        s_axil_awvalid,
+    input logic [                11:2] s_axil_awaddr,
+    input logic                        s_axil_wvalid,
+    input logic [                31:0] s_axil_wdata,
+    input logic [                 3:0] s_axil_wstrb,
+    input logic                        s_axil_arvalid,
+    input logic [                11:2] s_axil_araddr,
+    input logic                        reg_wr_valid,
+    input logic [                11:2] reg_wr_addr,
+    input logic [                31:0] reg_wr_data,
+    input logic [                 3:0] reg_wr_strb,
+    input logic                        read_fire,
+    input logic [                11:2] reg_rd_addr
 );
 
   localparam [1:0] JOB_RUN = 2'd1;
+  localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
+  localparam CPL_CYCLES_LSB = 96;
+  localparam WAIT_LIMIT = 2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -99,9 +118,124 @@ module gsic_regs_checker #(
   a_halted_no_start :
   assert property (halted |-> !start_go);
 
-  // $past reaches back into a one-cycle rst_n pulse, which clears the count
+  // Saturating counters, the concurrent twins of dv/formal/regs_counters.sby.
+  // $past reaches back into a one-cycle rst_n pulse, which clears the count,
+  // so each property looks only at cycles that follow a cycle out of reset.
   a_busy_cycles_monotonic :
   assert property (!$past(rst_n) || busy_cycles_reg >= $past(busy_cycles_reg));
+  a_busy_cycles_step :
+  assert property (!$past(rst_n) || busy_cycles_reg == $past(busy_cycles_reg) + 32'(
+      $past(busy) && ($past(busy_cycles_reg) != COUNT_MAX)));
+  a_job_cycles_start :
+  assert property (!$past(rst_n) || !$past(start_go) || job_cycles_reg == 32'd0);
+  a_job_cycles_step :
+  assert property (!$past(rst_n) || !$past(job_state_reg == JOB_RUN) ||
+                   job_cycles_reg == $past(job_cycles_reg) + 32'(($past(job_cycles_reg) != COUNT_MAX) &&
+                   !$past(job_done && !flush)));
+  a_job_cycles_held :
+  assert property (!$past(rst_n) || $past(job_state_reg == JOB_RUN) || $past(start_go) ||
+                   job_cycles_reg == $past(job_cycles_reg));
+  a_cpl_cycles :
+  assert property (!$past(rst_n) || !$past(cpl_entry_take) ||
+                   cpl_req_data[CPL_CYCLES_LSB+:32] == $past(job_cycles_reg));
+
+  // ---------------------------------------------------------------------------
+  // Concurrent twins of the AXI4-Lite proof (dv/formal/regs_axil.sby). Reset
+  // quiet and the B and R holds are a_reset_quiet, a_b_hold and a_r_hold above.
+
+  wire aw_take = s_axil_awvalid && s_axil_awready;
+  wire w_take = s_axil_wvalid && s_axil_wready;
+  wire b_take = s_axil_bvalid && s_axil_bready;
+  wire ar_take = s_axil_arvalid && s_axil_arready;
+  wire r_take = s_axil_rvalid && s_axil_rready;
+
+  // Open requests, oldest first, and the accesses already made for them
+  logic [1:0] aw_open;
+  logic [1:0] w_open;
+  logic [1:0] ar_open;
+  logic [1:0] wr_done_cnt;
+  logic [1:0] rd_done_cnt;
+  logic [9:0] aw_addr_q[0:1];
+  logic [31:0] w_data_q[0:1];
+  logic [3:0] w_strb_q[0:1];
+  logic [9:0] ar_addr_q[0:1];
+  logic [2:0] b_wait;
+  logic [2:0] r_wait;
+  wire [1:0] aw_at = aw_open - 2'(b_take);
+  wire [1:0] w_at = w_open - 2'(b_take);
+  wire [1:0] ar_at = ar_open - 2'(r_take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_open     <= '0;
+      w_open      <= '0;
+      ar_open     <= '0;
+      wr_done_cnt <= '0;
+      rd_done_cnt <= '0;
+      b_wait      <= '0;
+      r_wait      <= '0;
+    end else begin
+      aw_open     <= aw_at + 2'(aw_take);
+      w_open      <= w_at + 2'(w_take);
+      ar_open     <= ar_at + 2'(ar_take);
+      wr_done_cnt <= wr_done_cnt + 2'(reg_wr_valid) - 2'(b_take);
+      rd_done_cnt <= rd_done_cnt + 2'(read_fire) - 2'(r_take);
+      if (b_take) begin
+        aw_addr_q[0] <= aw_addr_q[1];
+        w_data_q[0]  <= w_data_q[1];
+        w_strb_q[0]  <= w_strb_q[1];
+      end
+      if (aw_take) aw_addr_q[aw_at[0]] <= s_axil_awaddr;
+      if (w_take) begin
+        w_data_q[w_at[0]] <= s_axil_wdata;
+        w_strb_q[w_at[0]] <= s_axil_wstrb;
+      end
+      if (r_take) ar_addr_q[0] <= ar_addr_q[1];
+      if (ar_take) ar_addr_q[ar_at[0]] <= s_axil_araddr;
+      if ((aw_open > wr_done_cnt) && (w_open > wr_done_cnt) && !s_axil_bvalid) b_wait <= b_wait + 3'd1;
+      else b_wait <= '0;
+      if ((ar_open > rd_done_cnt) && !s_axil_rvalid) r_wait <= r_wait + 3'd1;
+      else r_wait <= '0;
+    end
+  end
+
+  // At most two open of each kind, and no response without a request
+  a_fv_open :
+  assert property ((aw_open <= 2'd2) && (w_open <= 2'd2) && (ar_open <= 2'd2))
+  else $error("gsic_regs: more than two AXI4-Lite requests of one kind open");
+  a_fv_b_owed :
+  assert property (s_axil_bvalid |-> (aw_open != 2'd0) && (w_open != 2'd0) && (wr_done_cnt != 2'd0))
+  else $error("gsic_regs: B response without a write");
+  a_fv_r_owed :
+  assert property (s_axil_rvalid |-> (ar_open != 2'd0) && (rd_done_cnt != 2'd0))
+  else $error("gsic_regs: R response without a read");
+
+  // Each access reaches the registers once, with its own address and data
+  a_fv_wr_once :
+  assert property ((wr_done_cnt <= aw_open) && (wr_done_cnt <= w_open))
+  else $error("gsic_regs: register write without its request");
+  a_fv_wr_match :
+  assert property (reg_wr_valid |-> (aw_open > wr_done_cnt) && (w_open > wr_done_cnt) &&
+                   (reg_wr_addr == aw_addr_q[wr_done_cnt[0]]) && (reg_wr_data == w_data_q[wr_done_cnt[0]]) &&
+                   (reg_wr_strb == w_strb_q[wr_done_cnt[0]]))
+  else $error("gsic_regs: register write does not match its request");
+  a_fv_rd_once :
+  assert property (rd_done_cnt <= ar_open)
+  else $error("gsic_regs: register read without its request");
+  a_fv_rd_match :
+  assert property (read_fire |-> (ar_open > rd_done_cnt) && (reg_rd_addr == ar_addr_q[rd_done_cnt[0]]))
+  else $error("gsic_regs: register read does not match its request");
+
+  // Progress and response codes
+  a_fv_b_wait :
+  assert property (b_wait <= 3'(WAIT_LIMIT))
+  else $error("gsic_regs: write response late");
+  a_fv_r_wait :
+  assert property (r_wait <= 3'(WAIT_LIMIT))
+  else $error("gsic_regs: read response late");
+  a_fv_okay :
+  assert property ((s_axil_bresp == 2'b00) && (s_axil_rresp == 2'b00))
+  else $error("gsic_regs: response other than OKAY");
 
 endmodule
 
@@ -157,164 +291,22 @@ bind gsic_regs gsic_regs_checker #(
     .slot_empty(slot_empty),
     .halted(halted),
     .start_go(start_go),
-    .busy_cycles_reg(busy_cycles_reg)
-);
-
-// ---------------------------------------------------------------------------
-// Concurrent twins of the AXI4-Lite proof (dv/formal/regs_axil.sby). Reset
-// quiet and the B and R holds are a_reset_quiet, a_b_hold and a_r_hold above.
-module gsic_regs_formal_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        s_axil_awvalid,
-    input logic        s_axil_awready,
-    input logic [11:0] s_axil_awaddr,
-    input logic        s_axil_wvalid,
-    input logic        s_axil_wready,
-    input logic [31:0] s_axil_wdata,
-    input logic [ 3:0] s_axil_wstrb,
-    input logic        s_axil_bvalid,
-    input logic        s_axil_bready,
-    input logic [ 1:0] s_axil_bresp,
-    input logic        s_axil_arvalid,
-    input logic        s_axil_arready,
-    input logic [11:0] s_axil_araddr,
-    input logic        s_axil_rvalid,
-    input logic        s_axil_rready,
-    input logic [ 1:0] s_axil_rresp,
-    input logic        reg_wr_valid,
-    input logic [11:2] reg_wr_addr,
-    input logic [31:0] reg_wr_data,
-    input logic [ 3:0] reg_wr_strb,
-    input logic        read_fire,
-    input logic [11:2] reg_rd_addr
-);
-
-  localparam WAIT_LIMIT = 2;
-
-  default clocking cb @(posedge clk);
-  endclocking
-  default disable iff (!rst_n);
-
-  wire aw_take = s_axil_awvalid && s_axil_awready;
-  wire w_take = s_axil_wvalid && s_axil_wready;
-  wire b_take = s_axil_bvalid && s_axil_bready;
-  wire ar_take = s_axil_arvalid && s_axil_arready;
-  wire r_take = s_axil_rvalid && s_axil_rready;
-
-  // Open requests, oldest first, and the accesses already made for them
-  logic [1:0] aw_open;
-  logic [1:0] w_open;
-  logic [1:0] ar_open;
-  logic [1:0] wr_done_cnt;
-  logic [1:0] rd_done_cnt;
-  logic [9:0] aw_addr_q[0:1];
-  logic [31:0] w_data_q[0:1];
-  logic [3:0] w_strb_q[0:1];
-  logic [9:0] ar_addr_q[0:1];
-  logic [2:0] b_wait;
-  logic [2:0] r_wait;
-  wire [1:0] aw_at = aw_open - 2'(b_take);
-  wire [1:0] w_at = w_open - 2'(b_take);
-  wire [1:0] ar_at = ar_open - 2'(r_take);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_open     <= '0;
-      w_open      <= '0;
-      ar_open     <= '0;
-      wr_done_cnt <= '0;
-      rd_done_cnt <= '0;
-      b_wait      <= '0;
-      r_wait      <= '0;
-    end else begin
-      aw_open     <= aw_at + 2'(aw_take);
-      w_open      <= w_at + 2'(w_take);
-      ar_open     <= ar_at + 2'(ar_take);
-      wr_done_cnt <= wr_done_cnt + 2'(reg_wr_valid) - 2'(b_take);
-      rd_done_cnt <= rd_done_cnt + 2'(read_fire) - 2'(r_take);
-      if (b_take) begin
-        aw_addr_q[0] <= aw_addr_q[1];
-        w_data_q[0]  <= w_data_q[1];
-        w_strb_q[0]  <= w_strb_q[1];
-      end
-      if (aw_take) aw_addr_q[aw_at] <= s_axil_awaddr[11:2];
-      if (w_take) begin
-        w_data_q[w_at] <= s_axil_wdata;
-        w_strb_q[w_at] <= s_axil_wstrb;
-      end
-      if (r_take) ar_addr_q[0] <= ar_addr_q[1];
-      if (ar_take) ar_addr_q[ar_at] <= s_axil_araddr[11:2];
-      if ((aw_open > wr_done_cnt) && (w_open > wr_done_cnt) && !s_axil_bvalid) b_wait <= b_wait + 3'd1;
-      else b_wait <= '0;
-      if ((ar_open > rd_done_cnt) && !s_axil_rvalid) r_wait <= r_wait + 3'd1;
-      else r_wait <= '0;
-    end
-  end
-
-  // At most two open of each kind, and no response without a request
-  a_fv_open :
-  assert property ((aw_open <= 2'd2) && (w_open <= 2'd2) && (ar_open <= 2'd2))
-  else $error("gsic_regs: more than two AXI4-Lite requests of one kind open");
-  a_fv_b_owed :
-  assert property (s_axil_bvalid |-> (aw_open != 2'd0) && (w_open != 2'd0) && (wr_done_cnt != 2'd0))
-  else $error("gsic_regs: B response without a write");
-  a_fv_r_owed :
-  assert property (s_axil_rvalid |-> (ar_open != 2'd0) && (rd_done_cnt != 2'd0))
-  else $error("gsic_regs: R response without a read");
-
-  // Each access reaches the registers once, with its own address and data
-  a_fv_wr_once :
-  assert property ((wr_done_cnt <= aw_open) && (wr_done_cnt <= w_open))
-  else $error("gsic_regs: register write without its request");
-  a_fv_wr_match :
-  assert property (reg_wr_valid |-> (aw_open > wr_done_cnt) && (w_open > wr_done_cnt) &&
-                   (reg_wr_addr == aw_addr_q[wr_done_cnt[0]]) && (reg_wr_data == w_data_q[wr_done_cnt[0]]) &&
-                   (reg_wr_strb == w_strb_q[wr_done_cnt[0]]))
-  else $error("gsic_regs: register write does not match its request");
-  a_fv_rd_once :
-  assert property (rd_done_cnt <= ar_open)
-  else $error("gsic_regs: register read without its request");
-  a_fv_rd_match :
-  assert property (read_fire |-> (ar_open > rd_done_cnt) && (reg_rd_addr == ar_addr_q[rd_done_cnt[0]]))
-  else $error("gsic_regs: register read does not match its request");
-
-  // Progress and response codes
-  a_fv_b_wait :
-  assert property (b_wait <= 3'(WAIT_LIMIT))
-  else $error("gsic_regs: write response late");
-  a_fv_r_wait :
-  assert property (r_wait <= 3'(WAIT_LIMIT))
-  else $error("gsic_regs: read response late");
-  a_fv_okay :
-  assert property ((s_axil_bresp == 2'b00) && (s_axil_rresp == 2'b00))
-  else $error("gsic_regs: response other than OKAY");
-
-endmodule
-
-bind gsic_regs gsic_regs_formal_checker u_regs_formal_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
+    .busy_cycles_reg(busy_cycles_reg),
+    .busy(busy),
+    .job_cycles_reg(job_cycles_reg),
+    .cpl_entry_take(cpl_entry_take),
     .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wstrb  (s_axil_wstrb),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_awaddr(s_axil_awaddr[11:2]),
+    .s_axil_wvalid(s_axil_wvalid),
+    .s_axil_wdata(s_axil_wdata),
+    .s_axil_wstrb(s_axil_wstrb),
     .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rresp  (s_axil_rresp),
-    .reg_wr_valid  (reg_wr_valid),
-    .reg_wr_addr   (reg_wr_addr),
-    .reg_wr_data   (reg_wr_data),
-    .reg_wr_strb   (reg_wr_strb),
-    .read_fire     (u_axil.read_fire),
-    .reg_rd_addr   (reg_rd_addr)
+    .s_axil_araddr(s_axil_araddr[11:2]),
+    .reg_wr_valid(reg_wr_valid),
+    .reg_wr_addr(reg_wr_addr),
+    .reg_wr_data(reg_wr_data),
+    .reg_wr_strb(reg_wr_strb),
+    .read_fire(u_axil.read_fire),
+    .reg_rd_addr(reg_rd_addr)
 );
+

@@ -6,4 +6,3 @@ lint_off -file "*dv/tb/gsic_fw_model.sv"
 lint_off -file "*dv/tb/gsic_scoreboard.sv"
 lint_off -file "*dv/tb/gsic_slot_producer.sv"
 lint_off -file "*dv/tb/gsic_tb_top.sv"
-lint_off -file "*dv/checkers/gsic_regs_checker.sv"

@@ -5,6 +5,10 @@
 // channel has accepted and the responses given, and keeps the address and
 // data of the writes and reads still open, so that each register access can
 // be matched to the request it serves.
+//
+// With FV_COUNTERS defined (regs_counters.sby) the same harness proves the
+// two saturating counters instead, at their full 32 bits, and the master is
+// left free as well.
 module gsic_fv_regs (
     input logic         clk,
     input logic         rst_in,
@@ -205,10 +209,11 @@ module gsic_fv_regs (
   end
 
 `ifdef FORMAL
-  // The master holds each request until it is taken
   logic past_valid = 1'b0;
   always_ff @(posedge clk) past_valid <= 1'b1;
 
+`ifndef FV_COUNTERS
+  // The master holds each request until it is taken
   always_ff @(posedge clk) begin
     if (past_valid && $past(rst_n) && rst_n) begin
       if ($past(s_axil_awvalid && !s_axil_awready)) begin
@@ -266,6 +271,45 @@ module gsic_fv_regs (
       assert ((s_axil_bresp == 2'b00) && (s_axil_rresp == 2'b00));
     end
   end
+`else
+  localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
+  localparam [1:0] JOB_RUN = 2'd1;
+  localparam CPL_CYCLES_LSB = 96;
+
+  // Counters and the state that drives them
+  wire [31:0] busy_cycles = u_regs.busy_cycles_reg;
+  wire busy = u_regs.busy;
+  wire [31:0] job_cycles = u_regs.job_cycles_reg;
+  wire job_running = (u_regs.job_state_reg == JOB_RUN);
+  wire start_go = u_regs.start_go;
+  wire entry_take = u_regs.cpl_entry_take;
+  wire qreset_finish = u_regs.qreset_finish;
+
+  always_ff @(posedge clk) begin
+    if (past_valid && $past(rst_n)) begin
+      // BUSY_CYCLES counts busy cycles, stops at all ones and never wraps
+      assert (busy_cycles == $past(busy_cycles) + 32'($past(busy) && ($past(busy_cycles) != COUNT_MAX)));
+      if ($past(busy_cycles) == COUNT_MAX) assert (busy_cycles == COUNT_MAX);
+
+      // Only rst_n clears BUSY_CYCLES, and a queue reset keeps it
+      if ($past(qreset_finish)) assert (busy_cycles >= $past(busy_cycles));
+
+      // The job's count starts at 0, counts while the job runs, stops at all
+      // ones and holds once the job has ended
+      if ($past(start_go)) begin
+        assert (job_cycles == 32'd0);
+      end else if ($past(job_running)) begin
+        assert (job_cycles == $past(job_cycles) + 32'(($past(job_cycles) != COUNT_MAX) && !$past(job_done && !flush)));
+        if ($past(job_cycles) == COUNT_MAX) assert (job_cycles == COUNT_MAX);
+      end else begin
+        assert (job_cycles == $past(job_cycles));
+      end
+
+      // The completion entry carries the count as it stood when the job ended
+      if ($past(entry_take)) assert (cpl_req_data[CPL_CYCLES_LSB+:32] == $past(job_cycles));
+    end
+  end
+`endif
 `endif
 
 endmodule

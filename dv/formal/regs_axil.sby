@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL --top gsic_fv_regs gsic_regs_axil.v gsic_regs_cpl.v gsic_regs_desc.v gsic_regs.v gsic_fv_regs.sv
+read_slang -D FORMAL --top gsic_fv_regs gsic_regs_axil.v gsic_regs_cpl.v gsic_regs_desc.v gsic_regs_ring.v gsic_regs.v gsic_fv_regs.sv
 prep -top gsic_fv_regs
 flatten
 cutpoint w:u_regs.reg_rd_data
@@ -18,5 +18,6 @@ rtl/gsic_defs.vh
 rtl/gsic_regs_axil.v
 rtl/gsic_regs_cpl.v
 rtl/gsic_regs_desc.v
+rtl/gsic_regs_ring.v
 rtl/gsic_regs.v
 dv/formal/gsic_fv_regs.sv
