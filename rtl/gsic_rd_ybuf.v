@@ -100,7 +100,10 @@ module gsic_rd_ybuf #(
   wire [AXI_DATA_W-1:0] beat_high = out_beat[out_rd_ptr_reg+1'b1];
   wire dropping = cut_valid && (out_re_reg >= cut_re);
   reg have_re;
+  // A build with fewer than 64 antenna lanes passes on only the low lanes
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [RE_DATA_W-1:0] re_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
     case (cfg_ant)
