@@ -102,16 +102,30 @@ then does gsic_regs hand the completion entry to gsic_wr, and only after
 that write's OKAY does it advance CPL_HEAD and raise the interrupt, so
 firmware never reads an entry that has not landed.
 
-gsic_regs is built from three submodules around the job queue.
+gsic_regs is built from four submodules around the job queue.
 gsic_regs_axil is the AXI4-Lite slave and hands each access to the
 registers once. gsic_regs_desc holds the prefetched descriptor and checks
-it. gsic_regs_cpl owns the completion ring, the completion write, the halt and
-fault record after a failed completion write, JOB_COUNT and the interrupt.
-It takes the entry of an ended job when no completion write is open, and it
-tells the queue whether a completion slot is free for the next start. The
-queue itself, the control registers, the descriptor ring and BUSY_CYCLES
-stay in gsic_regs. A register read is answered by gsic_regs for its own
-addresses and by gsic_regs_cpl for the rest.
+it, including the limits of the build's own size (NUM_ANT and MAX_LAYERS,
+which CAPS reports), so a reduced build turns away a 64-antenna or
+16-layer descriptor with ERR_DESC before any data is read. gsic_regs_cpl
+owns the completion ring, the completion write, the halt and fault record
+after a failed completion write, JOB_COUNT and the interrupt. It takes the
+entry of an ended job when no completion write is open, and it tells the
+queue whether a completion slot is free for the next start.
+gsic_regs_ring holds the base, size and tail registers of one ring, with
+the byte-strobe merge, the size check and the clear at the end of a queue
+reset. We instantiate it twice, in gsic_regs for the descriptor ring and
+in gsic_regs_cpl for the completion ring, so the two rings cannot drift
+apart in how firmware writes them. The queue itself, the control
+registers, DESC_HEAD, CAPS and BUSY_CYCLES stay in gsic_regs. A register
+read is answered by the submodule that owns the address, and every other
+submodule returns 0 for it.
+
+The two cycle counters saturate. BUSY_CYCLES stops at 2\ :sup:`32` - 1
+and is cleared only by rst_n, so a queue reset keeps it. The job's count,
+which goes into the completion entry, restarts at 0 with each job and
+also stops at all ones. Neither limit can be reached in simulation, so
+both rules are proved at full width (``make formal``, regs_counters).
 
 The PRB pipeline
 ----------------
@@ -593,6 +607,17 @@ All reads use one ARID, so R data returns in issue order, and gsic_rd
 keeps an in-order tag FIFO of its outstanding bursts. H beats go straight
 into the H bank, descriptor beats to gsic_regs and y beats into the
 landing FIFO.
+
+gsic_rd_issue owns the AR port. It picks a descriptor fetch first, then
+the next H burst, then the next y burst, and pushes each burst's tag into
+the in-order tag FIFO. The H cursor and the H bank fills live in
+gsic_rd_issue, while the y cursor and the read-lead window live in
+gsic_rd_ywin, which also runs the serial divide floor(RD_LEAD / layers)
+during the 17 setup cycles after job_start. Both cursors cut their chunks
+with the same rule, kept in gsic_rd_burst: a burst takes min(4, beats
+left in the chunk, beats left in the 4 KB page) beats. gsic_rd_land
+routes each R beat by the tag of its burst and keeps the error cut, and
+gsic_rd_ybuf holds the y landing FIFO.
 
 H reads of PRB p+1 are issued when their bank is free and always before
 any y read of PRB p+1. y reads are issued by lead rather than by reserved

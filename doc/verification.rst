@@ -896,12 +896,13 @@ Formal proofs
 -------------
 
 Four SymbiYosys proofs cover the handoffs where a simulation is least
-likely to land on the bad cycle: who owns a buffer, the order of a
-stream, and nothing lost or written twice. Each harness
+likely to land on the bad cycle: who owns a buffer, the order of a stream,
+and nothing lost or written twice. A fifth covers the two 32-bit counters
+of gsic_regs, whose saturation no simulation reaches. Each harness
 (dv/formal/gsic_fv_*.sv) instantiates one unit, plays its neighbours with
-small models driven by free inputs, and states the properties as
-immediate assertions, which is the form sby reads through read_slang.
-``make formal`` runs every .sby file in dv/formal, leaves each log in
+small models driven by free inputs, and states the properties as immediate
+assertions, which is the form sby reads through read_slang. ``make
+formal`` runs every .sby file in dv/formal, leaves each log in
 build/formal and fails unless every proof ends in PASS.
 
 .. list-table::
@@ -923,6 +924,17 @@ build/formal and fails unless every proof ends in PASS.
      - Whole unit, register read data left free
      - abc pdr, unbounded
      - PASS, 3 s
+   * - regs_counters
+     - gsic_regs, cycle counters. BUSY_CYCLES grows by exactly one in
+       each cycle that follows a busy one until it is all ones, and then
+       holds, so only rst_n clears it and a queue reset keeps it. The job's count is 0 after a start, grows by one in each
+       running cycle except the one in which the job ends, stops at all
+       ones, holds while no job runs, and is the cycles field of the
+       completion entry built from it.
+     - Whole unit with the harness of regs_axil, counters at 32 bits,
+       every input free, register read data left free
+     - smtbmc yices, k-induction at depth 3, unbounded
+     - PASS, 1 s
    * - sched_handoff
      - gsic_sched, PRB pipeline. An H bank is free only when no
        unfinished PRB sits in it, and every Gram and z op reads the
@@ -959,11 +971,15 @@ build/formal and fails unless every proof ends in PASS.
 None of the proofs is bounded. A k-induction at depth 4 checks the first
 four cycles from reset and then shows that any four cycles that satisfy
 every assertion are followed by a fifth that does, so the result holds for
-traces of any length. The three smtbmc harnesses carry induction
-invariants, which tie the harness records to the unit's registers so that
-the step cannot start from a state that reset never reaches. They sit in
-an ``ifndef FV_PROPERTIES_ONLY`` block ahead of the properties. abc pdr
-finds its own invariant.
+traces of any length. regs_counters needs no invariant, because each of
+its assertions follows from the counters' own next-state logic, and it
+runs at depth 3. We tried abc pdr on it first, and pdr was still adding
+clauses after four minutes, because it has to learn a 32-bit increment bit
+by bit. The three other smtbmc harnesses carry induction invariants, which
+tie the harness records to the unit's registers so that the step cannot
+start from a state that reset never reaches. They sit in an ``ifndef
+FV_PROPERTIES_ONLY`` block ahead of the properties. abc pdr finds its own
+invariant.
 
 Two of the proofs bound progress. regs_axil limits the wait for a
 response. sched_handoff counts the cycles of a job in which nothing
@@ -992,8 +1008,10 @@ model, and these assumptions have no twin:
 
 Each property also exists as concurrent SVA, which Verilator checks in
 simulation at full size. The twins are the gsic_*_formal_checker modules
-at the end of the unit checker files in dv/checkers (regs, sched, sic and
-wr), each bound to its unit and stated on its ports and named registers.
+at the end of the unit checker files in dv/checkers (sched, sic and wr),
+each bound to its unit and stated on its ports and named registers. The
+twins of regs_axil and regs_counters sit in gsic_regs_checker itself,
+after its own assertions.
 They rebuild the harness records from the ports, and where the harness
 follows one word or burst picked by the solver, the twin picks one with a
 private LFSR. A few properties of regs_axil and wr_burst were already in
@@ -1004,7 +1022,12 @@ refer to the harness models and have none. The twins are compiled into
 every unit build and the top-level testbench, so they run in ``make test``
 through unit-regs, unit-sched, unit-sic, unit-wr and every top-level case.
 With the twins bound, those four unit tests and all 61 cases of
-dv/tests/top_tests.txt (run_top.sh, seed 1) pass and no twin fires.
+dv/tests/top_tests.txt (run_top.sh, seed 1) pass and no twin fires. The
+twins of regs_counters came later and have run in unit-regs,
+unit-regs_16x4, regs_access, ring_wrap and err_desc_rules, where none
+fires. A one-line change to either counter's increment makes
+a_busy_cycles_step or a_job_cycles_step fire in unit-regs, and leaves
+regs_counters undecided instead of PASS.
 
 Traceability
 ------------
@@ -1128,9 +1151,19 @@ Registers and interrupt
    * - FAULT_INFO, FAULT_ADDR, JOB_COUNT
      - err_cpl_write. tb_regs after the fault and after every queue reset
      -
-   * - BUSY_CYCLES counts busy cycles and is kept by a queue reset
-     - The BUSY_CYCLES sequence of tb_regs, a_busy_cycles_monotonic
-     - Saturation and the value kept by a queue reset are not checked
+   * - BUSY_CYCLES counts busy cycles, saturates at 2\ :sup:`32` - 1
+       and is kept by a queue reset
+     - regs_counters.sby, with a_busy_cycles_step and
+       a_busy_cycles_monotonic (gsic_regs_checker.sv). The BUSY_CYCLES
+       sequence of tb_regs
+     -
+   * - CAPS reads NUM_ANT in bits 7:0 and MAX_LAYERS in bits 15:8, and
+       ignores writes
+     - The reset-value and access-type sequences of tb_regs at 64x16
+       (``make unit-regs``) and at 16x4 (``make unit-regs_16x4``)
+     - regs_access still reads 0x01C as an unmapped offset and expects
+       0, so it fails against this RTL until the case and the
+       transaction model know CAPS
    * - RD_LEAD is taken when a job starts
      - tb_regs compares the job's read lead with RD_LEAD at every start
      -
@@ -1169,9 +1202,13 @@ Rings, descriptors and completions
      -
    * - Every validation rule gives ERR_DESC with its tag and no job
      - err_desc_rules. tb_regs breaks each rule at its limit and at
-       random and fails if a rejected descriptor starts a job.
+       random, keeps it just inside its limit, and fails if a rejected
+       descriptor starts a job or an accepted one does not. It runs at
+       64x16 (``make unit-regs``) and at 16x4 (``make unit-regs_16x4``),
+       where ant above 16 and layers above 4 are among the rules.
        test_each_rule_alone (``make test-model``)
-     - A reduced build's NUM_ANT and MAX_LAYERS limits are not checked
+     - The limits of the 16x4 build are checked in the unit testbench
+       only
    * - Boundary values are accepted, strides of 0 included
      - test_boundaries_accepted (``make test-model``)
      - Strides of 0 are not run on the RTL
@@ -1180,8 +1217,10 @@ Rings, descriptors and completions
      -
    * - Completion cycles field, 0 for ERR_DESC and ERR_FETCH
      - tb_regs compares the whole entry with the job's measured length.
-       The top-level scoreboard checks only ``cycles_max``
-     - Saturation is not checked
+       regs_counters.sby, with a_job_cycles_start, a_job_cycles_step,
+       a_job_cycles_held and a_cpl_cycles (gsic_regs_checker.sv). The
+       top-level scoreboard checks only ``cycles_max``
+     -
 
 Memory formats and the AXI4 master
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
