@@ -1,7 +1,5 @@
 `verilator_config
-// Shared testbench files that make lint-tb reads but does not yet hold clean
-lint_off -file "*dv/checkers/gsic_regs_checker.sv"
-
+// Single-line waivers of the shared testbench files, each with its reason
 // tb_rd shares the package and advances its cycle count from an always block.
 lint_off -rule PROCASSINIT -file "*dv/tb/gsic_tb_pkg.sv" -lines 69
 
