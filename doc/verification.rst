@@ -581,8 +581,9 @@ still going after an hour. The sweep is not part of CI.
 
 A seed that showed a fault is registered as a case of its own and listed
 in dv/tests/top_tests.txt, so that the fault stays fixed once it is.
-rand_c_s13086 and rand_b_s22016 are kept with their faults fixed, and
-nine seeds of the latest sweep are kept as known failures (see Status).
+rand_c_s13086 and rand_b_s22016 are kept with their faults fixed. Of
+the nine seeds that failed in the latest sweep, eight are kept with a
+checker fault fixed and one as a known failure (see Status).
 
 Cover points
 ~~~~~~~~~~~~
@@ -892,29 +893,36 @@ clean copy of commit 70f12a3, three runs at a time, first on 100 seeds
 from 50000 and then on 100 from 50100. So seeds 50000 to 50199 of each
 of rand_a to rand_e ran once, 1,000 runs in all. Every run gave a
 verdict, 991 passed and 9 failed. The failing seeds are kept as cases of
-their own and listed in dv/tests/known_failures.txt, and each fails the
-same way on seed 1, the seed of ``make test``.
+their own, and each failed the same way on seed 1, the seed of
+``make test``. Eight of them came from a fault in the gsic_rd checker,
+now fixed. rand_c_s50147 still fails and is listed in
+dv/tests/known_failures.txt.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
    * - Case
-     - How it fails
+     - Failure and outcome
    * - rand_e_s50012, rand_e_s50050, rand_b_s50053, rand_a_s50057,
        rand_c_s50057, rand_e_s50111, rand_e_s50113, rand_c_s50139
-     - The gsic_rd checker stops the run with "gsic_rd: y window above its
-       limit". In each, a 64-antenna job with RD_LEAD 0 or 1 is cut by
-       SLVERR or DECERR, on the second beat of a y RE in six of them and
-       on an H beat in the two rand_e seeds above 50100. The bound fires
-       21 to 1,373 cycles after the error beat, as the cut job ends or
-       the next one begins. No completion before it was wrong, and LLR
-       bytes were not compared because they are compared at the end of a
-       run. On a copy with the bound turned into a message, all eight
-       sessions passed every other check, and the message came once in
-       each, with a window of 10 against a limit of 0. So far nothing
-       shows at the ports, and whether the RTL or the bound is wrong is
-       open.
+     - The gsic_rd checker stopped the run with "gsic_rd: y window above
+       its limit". In each, a 64-antenna job with RD_LEAD 0 or 1 was cut
+       by SLVERR or DECERR. At a window W of 0 the interface specification
+       still lets one burst out while less than one RE waits, so up to 5
+       beats (10 half-beats in the checker) can be requested but not
+       consumed at 64 antennas. In rand_a_s50057 the count stood at 10
+       half-beats after the cut. The beats past the cut are dropped and
+       never consumed, so the count stays there until the next job_start
+       clears it. In the job_start cycle the checker took its allowance
+       from cfg_ant, which already names the next job, and where that job
+       had fewer antennas (16 in rand_a_s50057) the allowance fell to 8
+       half-beats and the bound fired on the previous job's count. The
+       RTL kept within the limit of the job it was running. The checker
+       now keeps the antenna code, lead and layers from job_start, takes
+       W from them instead of from the RTL's register, and a new
+       assertion (window_limit_matches) checks that register against W on
+       every y burst. All eight cases pass with ``make top-NAME``.
    * - rand_c_s50147
      - STATUS reads 0xD (BUSY, HALTED, FAULT) where firmware expects 0xE.
        A completion write error halts the queue, and firmware waits
@@ -1427,8 +1435,9 @@ Memory formats and the AXI4 master
      - r_stall_reason (gsic_rd_checker.sv) inside gsic_rd
      - Not checked at the ports
    * - The y window W from RD_LEAD
-     - window_bound (gsic_rd_checker.sv). ``make unit-rd`` checks that the
-       window reaches its limit and never passes it
+     - window_bound and window_limit_matches (gsic_rd_checker.sv).
+       ``make unit-rd`` checks that the window reaches its limit and never
+       passes it
      -
    * - LLR writes in address order, each beat once, strobes only on the
        stream's bytes

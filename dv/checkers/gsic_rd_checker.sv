@@ -28,6 +28,7 @@ module gsic_rd_checker #(
     input logic                      job_start,
     input logic [               1:0] cfg_ant,
     input logic [               4:0] cfg_layers,
+    input logic [              15:0] cfg_rd_lead,
     input logic [               1:0] h_bank_free,
     input logic                      h_fill_start,
     input logic                      h_fill_bank,
@@ -227,15 +228,44 @@ module gsic_rd_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_cut_valid |-> rd_cut_re >= out_re)
   else fail("gsic_rd: cut fell below an RE already delivered");
 
+  // Window bound, in half-beats. The job's antenna code, layers and lead are
+  // kept from job_start, because win still holds the previous job's count in
+  // the job_start cycle and cfg_ant already names the next job. After a cut
+  // that count stays up (dropped beats are never consumed) until job_start.
+  localparam int WINDOW_CAP_UNITS = 128;
+
+  function automatic int lead_window(int halves, int lead, int layers);
+    int window = (layers == 0) ? 0 : halves * (lead / layers);
+    return (window > WINDOW_CAP_UNITS) ? WINDOW_CAP_UNITS : window;
+  endfunction
+
+  int job_re_halves;
+  int job_window;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_re_halves <= 1;
+      job_window    <= 0;
+    end else if (job_start) begin
+      job_re_halves <= re_halves;
+      job_window    <= lead_window(re_halves, int'(cfg_rd_lead), int'(cfg_layers));
+    end
+  end
+
+  window_limit_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_push && tag_push_y |-> int'(win_limit) == job_window)
+  else fail($sformatf("gsic_rd: y window limit %0d, expected %0d", win_limit, job_window));
+
   // Past the limit by one burst, plus the first beat of a 64-antenna RE that
   // a 4 KB cut left waiting for its second
   int burst_allowance;
-  assign burst_allowance = BURST_MAX_UNITS + ((re_halves > 2) ? re_halves - 2 : 0);
+  assign burst_allowance = BURST_MAX_UNITS + ((job_re_halves > 2) ? job_re_halves - 2 : 0);
 
   window_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(win) <= ((int'(win_limit) > burst_allowance) ? int'(win_limit) : burst_allowance))
-  else fail("gsic_rd: y window above its limit");
+      int'(win) <= ((job_window > burst_allowance) ? job_window : burst_allowance))
+  else fail($sformatf("gsic_rd: y window above its limit (%0d against %0d)", win, job_window));
 
   // Descriptor fetch
   desc_req_held :
@@ -331,6 +361,7 @@ bind gsic_rd gsic_rd_checker #(
     .job_start(job_start),
     .cfg_ant(cfg_ant),
     .cfg_layers(cfg_layers),
+    .cfg_rd_lead(cfg_rd_lead),
     .h_bank_free(h_bank_free),
     .h_fill_start(h_fill_start),
     .h_fill_bank(h_fill_bank),

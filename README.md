@@ -140,7 +140,6 @@ with its reason.
 | Rated cycle counts | the figures run from job start to the last LLR write response, as the completion reports them, so the descriptor fetch before and the completion write after are not counted. From the doorbell to the completion landing in memory the 64x4 slot took 173,680 cycles and the 64x16 slot 129,668 (`make test`, printed by the testbench) |
 | 64x4 margin | the 273-PRB slot takes 173,570 cycles (`make test`), inside 192,000 but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`; at the specified 100 cycles nothing is lost. At the top level, where one job has little descriptor traffic, the 273-PRB 64x4 slot with that spread took 173,451 cycles (`make top-sic_64x4_p273_spread`) |
-| Read window after a cut | eight seeds of the latest sweep (`rand_e_s50012`, `rand_e_s50050`, `rand_b_s50053`, `rand_a_s50057`, `rand_c_s50057`, `rand_e_s50111`, `rand_e_s50113`, `rand_c_s50139`) stop at the gsic_rd checker's bound "y window above its limit" after a 64-antenna job at RD_LEAD 0 or 1 is cut by a read error. With the bound turned into a message the same sessions pass every other check, and the window reads 10 against a limit of 0 for one cycle, so whether the RTL or the bound is wrong is open. Listed in `dv/tests/known_failures.txt` |
 | Halting wait in rand_c | `rand_c_s50147` reads STATUS as 0xD instead of 0xE because firmware waits only 47,230 cycles for the job that will halt the queue, which at RD_LEAD 0 and 262-cycle read latency is still reading. The wait is the case generator's estimate, and with 300,000 cycles the session passes. Listed in `dv/tests/known_failures.txt` |
 | RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle; the interface specification states it and the port-level check `r_ready_unless_stalled` allows exactly that |
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
