@@ -922,7 +922,9 @@ dv/tests/known_failures.txt.
        now keeps the antenna code, lead and layers from job_start, takes
        W from them instead of from the RTL's register, and a new
        assertion (window_limit_matches) checks that register against W on
-       every y burst. All eight cases pass with ``make top-NAME``.
+       every y burst. All eight cases pass with ``make top-NAME``. In
+       ``make unit-rd`` the job lead0_page_cut_64x1, followed by a
+       16-antenna job, repeats the fault, and the old checker fails on it.
    * - rand_c_s50147
      - STATUS reads 0xD (BUSY, HALTED, FAULT) where firmware expects 0xE.
        A completion write error halts the queue, and firmware waits

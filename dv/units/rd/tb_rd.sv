@@ -61,6 +61,7 @@ module tb_rd;
     bit              rate_limit_check;
     bit              cut_short_check;
     bit              lowered_check;
+    bit              allowance_check;
   } job_t;
 
   typedef struct {
@@ -1018,6 +1019,9 @@ module tb_rd;
             "y window only reached %0d half-beats of %0d", window_max, window));
     if (job.cut_short_check) check(job_cut_short > 0, "no H fill was cut short by the cut");
     if (job.lowered_check) check(cut_lowered > 0, "the later y error did not lower the cut");
+    if (job.allowance_check)
+      check(window_max == longint'(window_limit), $sformatf(
+            "y window reached %0d half-beats, allowance %0d", window_max, window_limit));
     if (job.rate_limit_check) begin
       $display("[%0d] job %s: y missing in %0d of %0d cycles the consumer was ready", cycle,
                job.name, starved, wanted);
@@ -1135,6 +1139,7 @@ module tb_rd;
     j.rate_limit_check = 0;
     j.cut_short_check  = 0;
     j.lowered_check    = 0;
+    j.allowance_check  = 0;
     return j;
   endfunction
 
@@ -1281,6 +1286,15 @@ module tb_rd;
     j.lead = 0;
     j.y = near_page(64'h1000, 3) - 64'(116 * 3072);
     jobs.push_back(j);
+    // The same page cut with an error on the second beat of RE 1, the first
+    // beat of the burst let out past W. The cut leaves 5 beats that are never
+    // consumed until the next job starts, and that job has 16 antennas.
+    j = with_y_error(base_job("lead0_page_cut_64x1", 64, 1, 116, 3, 11), 1, 1);
+    j.lead = 0;
+    j.y = near_page(64'h1200, 3) - 64'(116 * 3072);
+    j.allowance_check = 1;
+    jobs.push_back(j);
+    jobs.push_back(base_job("after_lead0_cut_16x2", 16, 2, 0, 2, 2));
     j = window_job("lead23_page_64x10", 64, 10, 4, 3, 4);
     j.lead = 23;
     j.y = near_page(64'h1100, 3) - 64'(4 * 3072);
