@@ -146,27 +146,38 @@ timing:
 
 # Gate-level checks (release step, outside the per-landing CI). The netlist
 # is full size unless GATE_NUM_ANT and GATE_MAX_LAYERS say otherwise, and
-# gate-test runs at full size only, because the testbench does.
+# gate-test takes a case of the same build (16x4 cases are named r16x4_*).
 GATE_NUM_ANT ?= 64
 GATE_MAX_LAYERS ?= 16
-GATE_DIR := build/gate/$(GATE_NUM_ANT)x$(GATE_MAX_LAYERS)
+GATE_SIZE := $(GATE_NUM_ANT)x$(GATE_MAX_LAYERS)
+GATE_DIR := build/gate/$(GATE_SIZE)
 GATE_NETLIST := $(GATE_DIR)/gsic_top_netlist.v
-GATE_CASE ?= small_smoke
+GATE_CASE_64x16 := small_smoke
+GATE_CASE_16x4 := r16x4_sic
+GATE_CASE ?= $(GATE_CASE_$(GATE_SIZE))
 GATE_RAMS := rtl/gsic_ram_1r1w.v rtl/gsic_ram_sp.v
 
 gate: gate-reset gate-test
 
 gate-netlist: $(GATE_NETLIST)
 
-$(GATE_NETLIST): $(RTL_F) $(wildcard rtl/*.v rtl/*.vh) dv/gate/netlist.ys
+# Elaborate with one module per instance, merge the equal ones, then synthesize
+$(GATE_NETLIST): $(RTL_F) $(wildcard rtl/*.v rtl/*.vh) dv/gate/netlist.ys dv/gate/merge_modules.py
 	@mkdir -p $(GATE_DIR)
 	@rm -f $@
-	@start=$$(date +%s); yosys -q -l $(GATE_DIR)/netlist.log -p "read_slang -f $(RTL_F) --top gsic_top \
+	@start=$$(date +%s); \
+	yosys -q -l $(GATE_DIR)/elab.log -p "read_slang -f $(RTL_F) --top gsic_top --keep-hierarchy \
 		-G NUM_ANT=$(GATE_NUM_ANT) -G MAX_LAYERS=$(GATE_MAX_LAYERS) \
-		--blackboxed-module gsic_ram_1r1w --blackboxed-module gsic_ram_sp; script dv/gate/netlist.ys; \
-		tee -q -o $(GATE_DIR)/netlist_stat.txt stat; write_verilog -noattr $@; check -assert" > /dev/null || \
-		{ tail -20 $(GATE_DIR)/netlist.log; echo "FAIL gate-netlist: synthesis failed"; exit 1; }; \
-		echo "netlist written in $$(( $$(date +%s) - start )) s"
+		--blackboxed-module gsic_ram_1r1w --blackboxed-module gsic_ram_sp; \
+		write_rtlil $(GATE_DIR)/elab.il" > /dev/null || \
+		{ tail -20 $(GATE_DIR)/elab.log; echo "FAIL gate-netlist: elaboration failed"; exit 1; }; \
+	$(PYTHON) dv/gate/merge_modules.py $(GATE_DIR)/elab.il $(GATE_DIR)/merged.il \
+		$(GATE_DIR)/netlist_modules.txt || { echo "FAIL gate-netlist: module merge failed"; exit 1; }; \
+	yosys -q -l $(GATE_DIR)/netlist.log -p "read_rtlil $(GATE_DIR)/merged.il; script dv/gate/netlist.ys; \
+		tee -q -o $(GATE_DIR)/netlist_stat.txt stat; write_verilog -noattr $@.tmp; check -assert" \
+		> /dev/null || { tail -20 $(GATE_DIR)/netlist.log; echo "FAIL gate-netlist: synthesis failed"; exit 1; }; \
+	mv $@.tmp $@; \
+	echo "netlist written in $$(( $$(date +%s) - start )) s"
 
 # Four-state reset check in Icarus, on the RTL and on the netlist
 GATE_RESET_TB := dv/gate/gsic_gate_reset_tb.v
@@ -180,23 +191,26 @@ $(GATE_DIR)/reset_rtl.vvp: $(RTL_F) $(wildcard rtl/*.v rtl/*.vh) $(GATE_RESET_TB
 $(GATE_DIR)/reset_netlist.vvp: $(GATE_NETLIST) $(GATE_RAMS) dv/gate/gsic_gate_top.v $(GATE_RESET_TB)
 	@command -v iverilog > /dev/null || { echo "FAIL gate-reset: iverilog not found"; exit 1; }
 	@test -s $(GATE_NETLIST) || { echo "FAIL gate-reset: no netlist"; exit 1; }
+	@start=$$(date +%s); \
 	iverilog -g2005 -o $@ $(GATE_SIZE_FLAGS) -DGSIC_NETLIST_NUM_ANT=$(GATE_NUM_ANT) \
 		-DGSIC_NETLIST_MAX_LAYERS=$(GATE_MAX_LAYERS) $(GATE_RAMS) $(GATE_NETLIST) \
-		dv/gate/gsic_gate_top.v $(GATE_RESET_TB)
+		dv/gate/gsic_gate_top.v $(GATE_RESET_TB) || { echo "FAIL gate-reset: netlist compile failed"; exit 1; }; \
+	echo "netlist compiled in $$(( $$(date +%s) - start )) s"
 
 gate-reset: $(GATE_DIR)/reset_rtl.vvp $(GATE_DIR)/reset_netlist.vvp
 	@command -v vvp > /dev/null || { echo "FAIL gate-reset: vvp not found"; exit 1; }
 	@status=0; for run in rtl netlist; do \
+		start=$$(date +%s); \
 		vvp -n $(GATE_DIR)/reset_$$run.vvp +name=$$run > $(GATE_DIR)/reset_$$run.log 2>&1; \
+		echo "$$run simulated in $$(( $$(date +%s) - start )) s"; \
 		grep -E "^(ERROR|gate-reset)" $(GATE_DIR)/reset_$$run.log | head -20; \
 		if grep -qx "PASS gate-reset $$run" $(GATE_DIR)/reset_$$run.log; then echo "PASS gate-reset $$run"; \
 		else echo "FAIL gate-reset $$run, see $(GATE_DIR)/reset_$$run.log"; status=1; fi; \
 	done; exit $$status
 
 # One top-level case on the netlist with the port checkers and the scoreboard
-gate-test:
-	$(MAKE) gate-netlist GATE_NUM_ANT=64 GATE_MAX_LAYERS=16
-	dv/gate/gate_test.sh $(GATE_CASE) $(SEED)
+gate-test: gate-netlist
+	dv/gate/gate_test.sh $(GATE_SIZE) $(GATE_CASE) $(SEED)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,18 +1,25 @@
 #!/bin/bash
-# Usage: dv/gate/gate_test.sh CASE [SEED]
-# One top-level case on the synthesized netlist, with the port checkers and
-# the scoreboard of the RTL testbench and a build folder of its own.
+# Usage: dv/gate/gate_test.sh SIZE CASE [SEED]
+# One top-level case on the synthesized netlist of SIZE (64x16 or 16x4), with
+# the port checkers and the scoreboard of the RTL testbench.
 set -u
-if [ $# -lt 1 ] || [ $# -gt 2 ]; then
-  echo "usage: $0 CASE [SEED]" >&2
+if [ $# -lt 2 ] || [ $# -gt 3 ]; then
+  echo "usage: $0 SIZE CASE [SEED]" >&2
   exit 2
 fi
-name=$1
-seed=${2:-}
+size=$1
+name=$2
+seed=${3:-}
 cd "$(dirname "$0")/../.."
 
-build=build/gate
-netlist=$build/64x16/gsic_top_netlist.v
+num_ant=${size%x*}
+max_layers=${size#*x}
+if ! [[ $size =~ ^[0-9]+x[0-9]+$ ]]; then
+  echo "FAIL gate-test $name: size '$size' is not ANTxLAYERS"
+  exit 1
+fi
+build=build/gate/$size
+netlist=$build/gsic_top_netlist.v
 cases=$build/cases
 binary=$build/obj/Vgsic_tb_top
 if [ ! -s "$netlist" ]; then
@@ -30,8 +37,16 @@ if ! PYTHONPATH=dv/model python3 -m gsic_model.cases "$name" --out "$cases/$name
   exit 1
 fi
 
+# A case without a build line is for the full-size testbench
+case_size=$(awk '$1 == "build" {print $2}' "$cases/$name/setup.txt")
+case_size=${case_size:-64x16}
+if [ "$case_size" != "$size" ]; then
+  echo "FAIL gate-test $name: the case is for the $case_size build, the netlist is $size"
+  exit 1
+fi
+
 # Rebuild when the netlist or a listed source is newer than the binary
-sources=$(grep -v '^[-+]' dv/gate/gate_top.f; echo dv/gate/gate_top.f)
+sources=$(grep -v '^[-+]' dv/gate/gate_top.f; echo dv/gate/gate_top.f "$netlist")
 stale=1
 if [ -x "$binary" ]; then
   stale=$(find $sources -newer "$binary" 2>&1 | head -1)
@@ -40,10 +55,12 @@ if [ -n "$stale" ]; then
   echo "building $binary"
   start=$(date +%s)
   if ! verilator --binary --timing --assert -j 2 -Irtl --x-assign unique --x-initial unique \
-      -Wno-fatal -Wno-lint -Wno-style -f dv/gate/gate_top.f --top-module gsic_tb_top \
-      -Mdir "$build/obj" > "$build/build.log" 2>&1; then
-    tail -30 "$build/build.log"
-    echo "FAIL gate-test $name: testbench build failed, see $build/build.log"
+      -Wno-fatal -Wno-lint -Wno-style -GNUM_ANT="$num_ant" -GMAX_LAYERS="$max_layers" \
+      "+define+GSIC_NETLIST_NUM_ANT=$num_ant" "+define+GSIC_NETLIST_MAX_LAYERS=$max_layers" \
+      "$netlist" -f dv/gate/gate_top.f --top-module gsic_tb_top \
+      -Mdir "$build/obj" > "$build/tb_build.log" 2>&1; then
+    tail -30 "$build/tb_build.log"
+    echo "FAIL gate-test $name: testbench build failed, see $build/tb_build.log"
     exit 1
   fi
   echo "built in $(( $(date +%s) - start )) s"

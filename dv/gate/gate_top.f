@@ -1,7 +1,6 @@
 +incdir+rtl
 rtl/gsic_ram_1r1w.v
 rtl/gsic_ram_sp.v
-build/gate/64x16/gsic_top_netlist.v
 dv/gate/gsic_gate_top.v
 dv/tb/gsic_tb_pkg.sv
 dv/checkers/gsic_axi4_checker.sv

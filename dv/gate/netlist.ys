@@ -1,4 +1,4 @@
-# Generic-gate netlist for the gate-level runs, after read_slang in the Makefile.
+# Generic-gate netlist for the gate-level runs, read from the merged RTLIL.
 # The RAM wrappers come in as black boxes so that simulation uses their models.
 
 # USE_MACRO is a localparam of the wrappers and must not be passed down
@@ -6,7 +6,8 @@ setparam -unset USE_MACRO t:gsic_ram_1r1w t:gsic_ram_sp
 
 # The front end makes one box per wrapper with the ports of its first use,
 # so we keep each instance's own port widths and skip synth's last hierarchy
-# pass, which would cut them to that box.
+# pass, which would cut them to that box. The hierarchy is kept so that a
+# module used many times is mapped once.
 hierarchy -check -top gsic_top -keep_portwidths
-synth -flatten -top gsic_top -run coarse:check
+synth -top gsic_top -run coarse:check
 rename gsic_top gsic_top_netlist
