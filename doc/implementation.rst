@@ -117,46 +117,123 @@ constant tables. Note that the circulating z group of ``gsic_sic``
 Gate-level netlist
 ------------------
 
-``make gate-netlist`` runs dv/gate/netlist.ys, which takes the full-size
-``gsic_top`` through Yosys ``synth -flatten`` to its generic gates (AND,
-XOR, MUX and the like, and flops with and without a synchronous reset or
-an enable) and writes build/gate/gsic_top_netlist.v. The RAM wrappers are
-kept as black-box instances with their parameters, so a simulation of the
-netlist uses their behavioural bodies, as the RTL runs do. The slang
-front end makes one box per wrapper with the port widths of its first
-instance, so the script keeps every instance's own widths and stops
-``synth`` before its last hierarchy pass, which would cut them to that
-box. ``make gate-reset`` and ``make gate-test`` simulate this netlist (see
-Grenaa-SIC verification, section "Gate-level and four-state checks").
-``GATE_NUM_ANT`` and ``GATE_MAX_LAYERS`` give a reduced size, and each
-size has its own folder under build/gate/.
+``make gate-netlist`` maps ``gsic_top`` to Yosys generic gates (AND, XOR,
+MUX and the like, and plain flops) and writes
+build/gate/<ant>x<layers>/gsic_top_netlist.v. The size is 64 x 16 unless
+``GATE_NUM_ANT`` and ``GATE_MAX_LAYERS`` give another, and each size has
+its own folder. The release checks run on the 16 x 4 build.
 
-.. list-table:: Generic-gate netlists (``make gate-netlist``)
+The netlist keeps the RTL hierarchy. The slang front end
+(``read_slang --keep-hierarchy``) elaborates one module per instance, even
+for instances with the same parameters, so dv/gate/merge_modules.py merges
+the instances whose modules are equal before synthesis. A module used many
+times is then synthesized and compiled once. At 16 x 4 the 74 instance
+modules become 58, and at 64 x 16 the 134 become 70. The 16 lanes of
+``gsic_array`` share one module, while the LDL lanes, the LLR slicers and
+the FIFOs differ in their parameters and stay apart. Each module keeps the
+name of its RTL module with a ``_netlist`` suffix, and a number when the
+module has several variants (``gsic_fifo_netlist_5``). The top is
+``gsic_top_netlist``, and dv/gate/gsic_gate_top.v gives it ``gsic_top``'s
+ports and parameters for the testbenches.
+
+The RAM wrappers stay black-box instances with their parameters, so a
+simulation of the netlist uses their behavioural bodies from rtl/, as the
+RTL runs do. The front end declares one box per wrapper with the port
+widths of its first instance. dv/gate/netlist.ys therefore keeps every
+instance's own widths (``hierarchy -keep_portwidths``) and stops ``synth``
+before its last hierarchy pass, which would cut them to that box.
+
+After ``synth``, ``dffunmap`` turns every flop with an enable or a
+synchronous reset into a plain flop behind a mux. Yosys prints such a flop
+as an ``if``, and an ``if`` on an X condition keeps the old value in
+simulation, which would hide an X just as the RTL can. The mux passes the
+X on, as a gate does. The cell counts below include these muxes.
+
+.. list-table:: Largest modules of the 16 x 4 netlist (``make gate-netlist GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``)
    :header-rows: 1
-   :widths: 22 16 16 16 30
+   :widths: 44 14 21 21
 
-   * - Size (antennas x layers)
-     - Cells
-     - Gates
-     - Flops
-     - Yosys run time
-   * - 64 x 16 (full)
-     - 1,038,686
-     - 947,020
-     - 91,625
-     - 2,968 s
-   * - 16 x 4 (reduced)
-     - 307,559
-     - 268,236
-     - 39,308
-     - 703 s
+   * - Module
+     - Instances
+     - Cells each
+     - Flops each
+   * - ``gsic_array_lane_netlist``
+     - 16
+     - 6,498
+     - 265
+   * - ``gsic_sic_loop_netlist``
+     - 1
+     - 44,832
+     - 4,670
+   * - ``gsic_ldl_lane_netlist_0`` to ``_3``
+     - 1 each
+     - 16,020 to 16,078
+     - 982
+   * - ``gsic_rd_ybuf_netlist``
+     - 1
+     - 12,075
+     - 4,136
+   * - ``gsic_fifo_netlist_5`` (LLR beat FIFO of ``gsic_wr``)
+     - 1
+     - 11,317
+     - 4,105
+   * - ``gsic_fifo_netlist_1`` (output FIFO of ``gsic_array``)
+     - 1
+     - 9,126
+     - 2,228
+   * - ``gsic_rd_land_netlist``
+     - 1
+     - 7,323
+     - 2,649
+   * - ``gsic_recip_netlist``
+     - 1
+     - 6,658
+     - 445
+   * - The other 47 modules
+     - 48
+     - 79,190 in all
+     - 13,945 in all
+   * - Whole netlist, every instance counted
+     -
+     - 338,655
+     - 40,346
 
-The cells also count the RAM wrapper instances. Both runs shared the
-machine's 8 cores with other jobs, so the times are long. Neither netlist
-has been simulated yet. Icarus had not finished compiling the full-size
-netlist after 58 minutes, nor the 16 x 4 one after 15 minutes, and a
-Verilator build of the top-level testbench around the full-size netlist
-was stopped after 28 minutes, in its C++ compile.
+The whole netlist also counts the 15 RAM wrapper instances. Written once
+per module, it holds 238,351 cells. Two syntheses of the same RTL can
+differ by a hundred cells or so (131 in one pair of runs), because the
+generic mapping is not deterministic.
+
+.. list-table:: Run times at 16 x 4
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Step
+     - Time
+     - Target
+   * - Netlist (elaboration, merge, synthesis)
+     - 674 s
+     - ``make gate-netlist``
+   * - Icarus compile of the reset harness and the netlist
+     - 221 s
+     - ``make gate-reset``
+   * - Icarus simulation of the reset check
+     - 38 s
+     - ``make gate-reset``
+   * - Verilator build of the top-level testbench and the netlist
+     - 1,261 s
+     - ``make gate-test``
+   * - Verilator run of ``r16x4_sic``
+     - 3 s
+     - ``make gate-test``
+
+All of these ran with one or two threads on a machine whose 8 cores were
+shared with layout runs and other builds (a load average of about 25), so
+they are long. @@FULL@@
+
+The earlier flattened netlists (``synth -flatten``) had 1,038,686 cells at
+64 x 16 and 307,559 at 16 x 4, and neither Icarus (58 and 15 minutes) nor
+Verilator (28 minutes, full size) finished building a simulation of them.
+That is why the hierarchy is kept.
 
 Layout
 ------

@@ -635,14 +635,15 @@ Gate-level and four-state checks
 --------------------------------
 
 Two release checks run outside the per-landing CI, like ``make pnr``.
-Both use the netlist that ``make gate-netlist`` writes to
-build/gate/64x16/gsic_top_netlist.v at full size, or to a folder of its
-own at a reduced size (``GATE_NUM_ANT``, ``GATE_MAX_LAYERS``). Yosys
-synthesizes gsic_top from rtl/gsic.f to its generic gates
-(``synth -flatten``) and leaves the RAM wrappers as black boxes with
-their parameters, so every simulation of the netlist uses the wrappers'
-behavioural bodies from rtl/. The netlist is rebuilt
-whenever a file under rtl/ is newer, and is never committed.
+Both use the netlist that ``make gate-netlist`` writes, at full size to
+build/gate/64x16/gsic_top_netlist.v and at a reduced size
+(``GATE_NUM_ANT``, ``GATE_MAX_LAYERS``) to a folder of its own. The release
+runs use the 16 x 4 build. Yosys maps gsic_top from rtl/gsic.f to generic
+gates and keeps the hierarchy and the RAM wrappers, which stay black boxes
+with their parameters, so every simulation of the netlist uses the
+wrappers' behavioural bodies from rtl/ (see Grenaa-SIC implementation,
+section "Gate-level netlist"). The netlist is rebuilt whenever a file
+under rtl/ is newer, and is never committed.
 
 ``make gate-reset`` runs dv/gate/gsic_gate_reset_tb.v in Icarus Verilog,
 where every flop starts at X, first on the RTL and then on the netlist.
@@ -675,31 +676,72 @@ The valids, readies and irq are sampled in every cycle, so an X on one of
 them reaches the rest of the SoC, and we hold the AXI4-Lite response codes
 to the same rule. A run fails on any X or Z on a control
 output, on a read without a response within 64 cycles, and when Icarus or
-the netlist is missing. We checked that the harness can fail by removing
-the reset of ``bvalid_reg`` in gsic_regs_axil on a scratch copy of rtl/.
-The RTL run then reported s_axil_bvalid as X at every edge after reset.
+the netlist is missing.
 
 ``make gate-test`` runs one top-level case on the netlist with Verilator
-through dv/gate/gate_test.sh, by default ``small_smoke`` (``GATE_CASE``
-chooses another). It builds into build/gate/ with the testbench of
-dv/tb/, the memory and firmware models, the scoreboard and the two port
-checkers, unchanged, around dv/gate/gsic_gate_top.v, which gives the
-netlist gsic_top's ports and parameters. The unit checkers look inside
-the units and cannot bind to a flattened netlist, so they are left out.
-As in the RTL runs, every flop starts random and the seed is ``SEED``.
+through dv/gate/gate_test.sh. The case must be of the netlist's build (its
+setup.txt line ``build 16x4``, or none at 64 x 16), and ``GATE_CASE``
+chooses it, by default ``r16x4_sic`` at 16 x 4 and ``small_smoke`` at
+64 x 16. The script builds into build/gate/<size>/ the testbench of dv/tb/
+at the same size, with the memory and firmware models, the scoreboard and
+the two port checkers, unchanged, around dv/gate/gsic_gate_top.v. The unit
+checkers look at signals inside the units, which the netlist no longer
+has, so they are left out. As in the RTL runs, every flop starts random,
+the seed is ``SEED`` and the case passes only when every completion and
+LLR byte matches the model.
 
-``make gate-reset`` passes on the RTL at full size and at 16 antennas and
-4 layers. All 13 control outputs were known at every one of the 131
-checked edges, and every register read back its reset value, so no RTL
-change was needed. The AR and W payloads of the AXI4 master stay X while
-their valids are low, which AXI allows.
+Results at 16 x 4 are below. They were run on RTL that carries the 16 x 4
+fixes of gsic_buf, gsic_ldl, gsic_order and gsic_sic, and without the CAPS
+register.
 
-Not run yet: ``make gate-test``, and the reset run on a netlist. The
-full-size netlist has about a million gates and the 16 x 4 one about
-300,000 (see Grenaa-SIC implementation, section "Gate-level netlist"),
-and neither Icarus nor Verilator finished building a simulation of them
-in our runs. The top-level testbench runs at 64 antennas and 16 layers
-only, so a reduced netlist cannot stand in for it in ``make gate-test``.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Check
+     - Result
+     - Notes
+   * - ``make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``, RTL
+     - pass
+     - 131 edges checked
+   * - ``make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``, netlist
+     - pass
+     - 131 edges checked, every control output known, every register read
+       back at its reset value
+   * - ``make gate-reset``, RTL half only, at 64 x 16
+     - pass
+     - 131 edges checked
+   * - ``make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4`` (``r16x4_sic``,
+       seed 1)
+     - pass
+     - 1 completion and 17,916 LLR bytes match the model
+   * - ``dv/gate/gate_test.sh 16x4 NAME`` on seven more cases
+     - pass
+     - ``r16x4_mmse``, ``r16x4_mod_mix``, ``r16x4_mod_each``,
+       ``r16x4_order_change``, ``r16x4_err_rd_h_mid``,
+       ``r16x4_reset_mid_job`` and ``r16x4_rand`` (16 completions), each
+       with its own seed
+   * - ``dv/gate/gate_test.sh 16x4 NAME`` on ``r16x4_caps`` and
+       ``r16x4_limits``
+     - fail
+     - The RTL they ran on has no CAPS register and no descriptor limits
+       of the build's size, so CAPS reads 0 and an oversized job is read
+
+On the netlist, as on the RTL, the AR and W payloads of the AXI4 master
+stay X while their valids are low, which AXI allows. No X came out of the
+netlist that the RTL had hidden. The flops with an enable or a synchronous
+reset are plain flops behind muxes in the netlist, so an X condition
+reaches the flop there instead of keeping its old value.
+
+We checked that both runs can fail. With the reset of ``bvalid_reg``
+removed from gsic_regs_axil on a scratch copy of rtl/, the RTL run
+reported s_axil_bvalid as X at every edge after reset. With the reset mux
+of ``bvalid_reg`` taken off ``gsic_regs_axil_netlist`` on a scratch copy of
+the 16 x 4 netlist, the netlist run reported s_axil_bvalid as X at all
+130 edges after reset.
+
+Not run: ``make gate-reset`` and ``make gate-test`` on the 64 x 16
+netlist. @@FULL@@
 
 The random cases were swept over consecutive seeds with
 ``GSIC_CASE_SEED=N dv/tb/run_top.sh NAME``, the script behind

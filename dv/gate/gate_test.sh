@@ -54,7 +54,10 @@ fi
 if [ -n "$stale" ]; then
   echo "building $binary"
   start=$(date +%s)
+  # The 16x4 netlist gives about 140 MB of C++. We compile it in eight groups
+  # to keep each compiler run small, and at -O1 rather than -Os to save time.
   if ! verilator --binary --timing --assert -j 2 -Irtl --x-assign unique --x-initial unique \
+      --output-groups 8 -MAKEFLAGS OPT_FAST=-O1 \
       -Wno-fatal -Wno-lint -Wno-style -GNUM_ANT="$num_ant" -GMAX_LAYERS="$max_layers" \
       "+define+GSIC_NETLIST_NUM_ANT=$num_ant" "+define+GSIC_NETLIST_MAX_LAYERS=$max_layers" \
       "$netlist" -f dv/gate/gate_top.f --top-module gsic_tb_top \

@@ -10,4 +10,8 @@ setparam -unset USE_MACRO t:gsic_ram_1r1w t:gsic_ram_sp
 # module used many times is mapped once.
 hierarchy -check -top gsic_top -keep_portwidths
 synth -top gsic_top -run coarse:check
+
+# A flop with an enable or a synchronous reset prints as an if, which holds
+# its value on an X condition. Muxes in front of plain flops pass the X on.
+dffunmap
 rename gsic_top gsic_top_netlist
