@@ -128,8 +128,8 @@ The netlist keeps the RTL hierarchy. The slang front end
 for instances with the same parameters, so dv/gate/merge_modules.py merges
 the instances whose modules are equal before synthesis. A module used many
 times is then synthesized and compiled once. At 16 x 4 the 74 instance
-modules become 58, and at 64 x 16 the 134 become 70. The 16 lanes of
-``gsic_array`` share one module, while the LDL lanes, the LLR slicers and
+modules become 58, and at 64 x 16 the 134 become 70. The lanes of
+``gsic_array`` (16 or 64) share one module, while the LDL lanes, the LLR slicers and
 the FIFOs differ in their parameters and stay apart. Each module keeps the
 name of its RTL module with a ``_netlist`` suffix, and a number when the
 module has several variants (``gsic_fifo_netlist_5``). The top is
@@ -228,7 +228,12 @@ generic mapping is not deterministic.
 
 All of these ran with one or two threads on a machine whose 8 cores were
 shared with layout runs and other builds (a load average of about 25), so
-they are long. @@FULL@@
+they are long. The full-size netlist took 939 s
+(``make gate-netlist``) and has 1,088,288 cells with every instance
+counted, 666,961 written once per module, and 91,898 flops. Its largest
+module is ``gsic_sic_loop_netlist`` with 184,548 cells. Icarus compiled it
+with the reset harness in 1,441 s, using about 4.3 GB, and simulated the
+reset check in 74 s (``make gate-reset``).
 
 The earlier flattened netlists (``synth -flatten``) had 1,038,686 cells at
 64 x 16 and 307,559 at 16 x 4, and neither Icarus (58 and 15 minutes) nor

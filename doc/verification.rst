@@ -690,9 +690,9 @@ has, so they are left out. As in the RTL runs, every flop starts random,
 the seed is ``SEED`` and the case passes only when every completion and
 LLR byte matches the model.
 
-Results at 16 x 4 are below. They were run on RTL that carries the 16 x 4
-fixes of gsic_buf, gsic_ldl, gsic_order and gsic_sic, and without the CAPS
-register.
+Results at 16 x 4, and the reset check at full size, are below. They were run on RTL that carries the fixes for
+the 16 x 4 build (in gsic_buf, gsic_ldl, gsic_order, gsic_rd and
+gsic_sic), and without the CAPS register.
 
 .. list-table::
    :header-rows: 1
@@ -708,9 +708,9 @@ register.
      - pass
      - 131 edges checked, every control output known, every register read
        back at its reset value
-   * - ``make gate-reset``, RTL half only, at 64 x 16
+   * - ``make gate-reset`` (64 x 16), RTL and netlist
      - pass
-     - 131 edges checked
+     - 131 edges checked in each
    * - ``make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4`` (``r16x4_sic``,
        seed 1)
      - pass
@@ -740,8 +740,9 @@ of ``bvalid_reg`` taken off ``gsic_regs_axil_netlist`` on a scratch copy of
 the 16 x 4 netlist, the netlist run reported s_axil_bvalid as X at all
 130 edges after reset.
 
-Not run: ``make gate-reset`` and ``make gate-test`` on the 64 x 16
-netlist. @@FULL@@
+Not run: ``make gate-test`` on the 64 x 16 netlist. The release test is
+the 16 x 4 one, and the Verilator build at 16 x 4 already took 21 minutes
+(see Grenaa-SIC implementation, section "Gate-level netlist").
 
 The random cases were swept over consecutive seeds with
 ``GSIC_CASE_SEED=N dv/tb/run_top.sh NAME``, the script behind
