@@ -16,7 +16,7 @@ module gsic_gate_reset_tb #(
   localparam RESET_CYCLES = 8;
   localparam IDLE_CYCLES = 32;
   localparam READ_TIMEOUT = 64;
-  localparam NUM_REGS = 22;
+  localparam NUM_REGS = 23;
   localparam RESP_OKAY = 2'b00;
 
   reg clk;
@@ -191,6 +191,8 @@ module gsic_gate_reset_tb #(
     reg_reset[20] = 32'h0;
     reg_offset[21] = 12'h074;
     reg_reset[21] = 32'h0;
+    reg_offset[22] = 12'h01c;
+    reg_reset[22] = (MAX_LAYERS << 8) | NUM_ANT;
   end
 
   integer errors;
