@@ -628,6 +628,16 @@ left in the chunk, beats left in the 4 KB page) beats. gsic_rd_land
 routes each R beat by the tag of its burst and keeps the error cut, and
 gsic_rd_ybuf holds the y landing FIFO.
 
+gsic_rd_land loads its antenna decode into two registers at job_start and
+hands them to gsic_rd_ybuf, so no logic path runs from the cfg_ant port
+into the landing FIFO's pointers and count. The decode therefore changes
+one cycle after cfg_ant does. We can afford that because the previous job
+has drained every burst and passed on every y RE before its cut by the time
+the next job starts, and the new job's first R beat cannot reach the
+landing register in the job_start cycle. Only a descriptor beat can land
+then, and descriptor beats do not use the decode. The gsic_rd checker
+holds this with decode_idle_at_start.
+
 H reads of PRB p+1 are issued when their bank is free and always before
 any y read of PRB p+1. y reads are issued by lead rather than by reserved
 space. The y window is what the array consumes in RD_LEAD cycles at the

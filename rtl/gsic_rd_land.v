@@ -137,6 +137,10 @@ module gsic_rd_land #(
   reg desc_valid_next;
   reg h_wr_valid_reg;
   reg h_wr_valid_next;
+  reg ant16_reg;
+  reg ant16_next;
+  reg ant32_reg;
+  reg ant32_next;
 
   // Datapath state
   reg [AXI_DATA_W-1:0] r0_data_reg;
@@ -156,20 +160,33 @@ module gsic_rd_land #(
   wire beat_here = r0_valid_reg && cur_valid_reg;
   wire beat_last = (cur_beat_reg == cur_len_reg);
   wire is_desc = !cur_h_reg && !cur_y_reg;
-  wire ant16 = (cfg_ant == ANT_16);
+
+  // Antenna decode, loaded at job_start and held for the job. It takes
+  // effect one cycle after job_start, which is safe because no H or y beat
+  // of the new job can be here before its first AR has been issued.
+  always @* begin
+    ant16_next = ant16_reg;
+    ant32_next = ant32_reg;
+    if (job_start) begin
+      ant16_next = (cfg_ant == ANT_16);
+      ant32_next = (cfg_ant == ANT_32);
+    end
+  end
 
   // H beat placement
   reg [LAYER_IDX_W-1:0] h_col_first;
   wire [LAYER_IDX_W-1:0] h_col_second = {pos_reg[LAYER_IDX_W-2:0], 1'b1};
   wire h_keep = !flush && !r0_err_reg && !(cut_valid_reg && (cur_re_reg >= cut_re_reg));
-  wire h_split = ant16 && h_keep && ({1'b0, h_col_second} < cfg_layers);
+  wire h_split = ant16_reg && h_keep && ({1'b0, h_col_second} < cfg_layers);
 
   always @* begin
-    case (cfg_ant)
-      ANT_16:  h_col_first = {pos_reg[LAYER_IDX_W-2:0], 1'b0};
-      ANT_32:  h_col_first = pos_reg[LAYER_IDX_W-1:0];
-      default: h_col_first = pos_reg[LAYER_IDX_W:1];
-    endcase
+    if (ant16_reg) begin
+      h_col_first = {pos_reg[LAYER_IDX_W-2:0], 1'b0};
+    end else if (ant32_reg) begin
+      h_col_first = pos_reg[LAYER_IDX_W-1:0];
+    end else begin
+      h_col_first = pos_reg[LAYER_IDX_W:1];
+    end
   end
 
   // y beat placement
@@ -177,11 +194,13 @@ module gsic_rd_land #(
   wire y_keep = !flush && !r0_err_reg && !(cut_valid_reg && (y_first_re >= cut_re_reg));
 
   always @* begin
-    case (cfg_ant)
-      ANT_16:  y_first_re = {pos_reg[RE_W-2:0], 1'b0};
-      ANT_32:  y_first_re = pos_reg[RE_W-1:0];
-      default: y_first_re = pos_reg[POS_W-1:1];
-    endcase
+    if (ant16_reg) begin
+      y_first_re = {pos_reg[RE_W-2:0], 1'b0};
+    end else if (ant32_reg) begin
+      y_first_re = pos_reg[RE_W-1:0];
+    end else begin
+      y_first_re = pos_reg[POS_W-1:1];
+    end
   end
 
   // A 16-antenna H beat holds two columns and takes two cycles
@@ -292,6 +311,8 @@ module gsic_rd_land #(
       cut_prb_reg    <= {PRB_W{1'b0}};
       desc_valid_reg <= 1'b0;
       h_wr_valid_reg <= 1'b0;
+      ant16_reg      <= 1'b0;
+      ant32_reg      <= 1'b0;
     end else begin
       r0_valid_reg   <= r0_valid_next;
       cur_valid_reg  <= cur_valid_next;
@@ -308,6 +329,8 @@ module gsic_rd_land #(
       cut_prb_reg    <= cut_prb_next;
       desc_valid_reg <= desc_valid_next;
       h_wr_valid_reg <= h_wr_valid_next;
+      ant16_reg      <= ant16_next;
+      ant32_reg      <= ant32_next;
     end
   end
 
@@ -325,8 +348,8 @@ module gsic_rd_land #(
     if (h_wr_valid_next) begin
       h_wr_bank_reg <= cur_bank_reg;
       h_wr_col_reg  <= split_reg ? h_col_second : h_col_first;
-      h_wr_seg_reg  <= !ant16 && (cfg_ant != ANT_32) && pos_reg[0];
-      if (!ant16) begin
+      h_wr_seg_reg  <= !ant16_reg && !ant32_reg && pos_reg[0];
+      if (!ant16_reg) begin
         h_wr_data_reg <= r0_data_reg;
       end else if (split_reg) begin
         h_wr_data_reg <= {{HALF_W{1'b0}}, r0_data_reg[AXI_DATA_W-1:HALF_W]};
@@ -343,7 +366,8 @@ module gsic_rd_land #(
       .rst_n    (rst_n),
       .clear    (flush || job_start),
       .stop     (flush || !run),
-      .cfg_ant  (cfg_ant),
+      .ant16    (ant16_reg),
+      .ant32    (ant32_reg),
       .wr_en    (y_write),
       .wr_data  (r0_data_reg),
       .full     (ybuf_full),

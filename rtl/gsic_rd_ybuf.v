@@ -10,7 +10,8 @@ module gsic_rd_ybuf #(
     rst_n,
     clear,
     stop,
-    cfg_ant,
+    ant16,
+    ant32,
     wr_en,
     wr_data,
     full,
@@ -44,7 +45,8 @@ module gsic_rd_ybuf #(
   input wire rst_n;
   input wire clear;
   input wire stop;
-  input wire [ANT_CODE_W-1:0] cfg_ant;
+  input wire ant16;
+  input wire ant32;
   input wire wr_en;
   input wire [AXI_DATA_W-1:0] wr_data;
   output wire full;
@@ -106,23 +108,19 @@ module gsic_rd_ybuf #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
-    case (cfg_ant)
-      ANT_16: begin
-        have_re = (out_count_reg != {OUT_COUNT_W{1'b0}});
-        re_data = {
-          {(RE_DATA_W - HALF_W) {1'b0}},
-          half_reg ? beat_low[AXI_DATA_W-1:HALF_W] : beat_low[HALF_W-1:0]
-        };
-      end
-      ANT_32: begin
-        have_re = (out_count_reg != {OUT_COUNT_W{1'b0}});
-        re_data = {{AXI_DATA_W{1'b0}}, beat_low};
-      end
-      default: begin
-        have_re = (out_count_reg > {{(OUT_COUNT_W - 1) {1'b0}}, 1'b1});
-        re_data = {beat_high, beat_low};
-      end
-    endcase
+    if (ant16) begin
+      have_re = (out_count_reg != {OUT_COUNT_W{1'b0}});
+      re_data = {
+        {(RE_DATA_W - HALF_W) {1'b0}},
+        half_reg ? beat_low[AXI_DATA_W-1:HALF_W] : beat_low[HALF_W-1:0]
+      };
+    end else if (ant32) begin
+      have_re = (out_count_reg != {OUT_COUNT_W{1'b0}});
+      re_data = {{AXI_DATA_W{1'b0}}, beat_low};
+    end else begin
+      have_re = (out_count_reg > {{(OUT_COUNT_W - 1) {1'b0}}, 1'b1});
+      re_data = {beat_high, beat_low};
+    end
   end
 
   assign y_valid = have_re && !dropping && !stop;
@@ -151,14 +149,14 @@ module gsic_rd_ybuf #(
         out_take = {{(OUT_COUNT_W - 1) {1'b0}}, 1'b1};
       end
     end else if (y_pop) begin
-      case (cfg_ant)
-        ANT_16: begin
-          half_next = !half_reg;
-          out_take  = {{(OUT_COUNT_W - 1) {1'b0}}, half_reg};
-        end
-        ANT_32:  out_take = {{(OUT_COUNT_W - 1) {1'b0}}, 1'b1};
-        default: out_take = {{(OUT_COUNT_W - 2) {1'b0}}, 2'b10};
-      endcase
+      if (ant16) begin
+        half_next = !half_reg;
+        out_take  = {{(OUT_COUNT_W - 1) {1'b0}}, half_reg};
+      end else if (ant32) begin
+        out_take = {{(OUT_COUNT_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        out_take = {{(OUT_COUNT_W - 2) {1'b0}}, 2'b10};
+      end
     end
     if (clear) begin
       half_next = 1'b0;

@@ -312,6 +312,15 @@ module gsic_rd_checker #(
       h_wr_valid |-> filling[h_wr_bank] && {1'b0, h_wr_col} < cfg_layers)
   else fail("gsic_rd: H write to a bank with no fill or past the layers");
 
+  // gsic_rd_land loads its antenna decode at job_start, so in that cycle it
+  // still decodes the previous job. No H or y beat may be at the landing
+  // register then, and no y RE may be ready to leave the beat registers.
+  decode_idle_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_start |-> !(r0_valid && cur_valid && (cur_h || cur_y)) &&
+      (beat_count == 0 || (rd_cut_valid && out_re >= rd_cut_re)))
+  else fail("gsic_rd: H or y beat in flight at job_start, before the antenna decode is loaded");
+
   // Job end and idle
   done_drained :
   assert property (@(posedge clk) disable iff (!rst_n)

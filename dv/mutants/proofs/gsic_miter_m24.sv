@@ -232,6 +232,8 @@ module gsic_miter_m24 (
     assert (u_gold.cut_prb_reg == u_mutant.cut_prb_reg);
     assert (u_gold.desc_valid_reg == u_mutant.desc_valid_reg);
     assert (u_gold.h_wr_valid_reg == u_mutant.h_wr_valid_reg);
+    assert (u_gold.ant16_reg == u_mutant.ant16_reg);
+    assert (u_gold.ant32_reg == u_mutant.ant32_reg);
     assert (u_gold.r0_data_reg == u_mutant.r0_data_reg);
     assert (u_gold.r0_err_reg == u_mutant.r0_err_reg);
     assert (u_gold.cur_prb_reg == u_mutant.cur_prb_reg);
