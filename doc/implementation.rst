@@ -378,12 +378,12 @@ flop-to-flop path at the slow corner.
      - 1,356
      - not run
    * - ``gsic_rd``
-     - 56,747
+     - 56,521
      - 23
-     - 244 / 0
-     - -1.3
-     - ``cfg_ant`` to ``u_land.u_ybuf.wr_ptr_reg``
-     - 1,054
+     - 489 / 0
+     - -1.2
+     - ``cfg_layers`` to ``m_axi_rready``
+     - 1,282
      - not run
    * - ``gsic_buf``
      - 80,236
@@ -419,20 +419,23 @@ flop-to-flop path at the slow corner.
      - not run
 
 The units are listed by size. Every unit timed meets 2,604 ps at the slow
-corner before layout, so no RTL change was needed for timing. In most units
-the worst path runs from an input port to an output port or to a flop
-through a little handshake logic, and with 781 ps of port delay at each end
-such a path keeps 700 to 1,220 ps.
+corner before layout. The one RTL change made for margin so far is in
+``gsic_rd``, described below. In most units the worst path runs from an
+input port to an output port or to a flop through a little handshake logic,
+and with 781 ps of port delay at each end such a path keeps 700 to
+1,220 ps.
 
-``gsic_rd`` has the least margin. Its worst path runs from ``cfg_ant``
-through about ten gates to the write pointer of ``u_land.u_ybuf`` (244 ps),
-and 764 ps of it is one small inverter driving a fanout of 24, which the
-floorplan repair does not buffer but placement will. Its worst register
-path (``u_land.pos_reg`` to the same pointer) keeps 1,054 ps. This is the
-path to watch when ``gsic_rd`` goes through layout, at reduced size because
-its 56,747 cells are past what routes within our memory budget. The
-negative BC hold figure of ``gsic_rd`` comes before hold repair, which runs
-after clock tree synthesis.
+``gsic_rd`` used to have the least margin, with its worst path running
+from ``cfg_ant`` through about ten gates and a fanout of 24 into the
+landing count and write pointer of ``u_land.u_ybuf`` (221 ps at the last
+run before the change). The antenna decode is now a register loaded at
+job_start (design document, section Reads, flow control and ordering), and the worst path runs from
+``cfg_layers`` through the 16-antenna H split check to ``m_axi_rready``
+(489 ps). Its worst register path (``u_land.ant32_reg`` to
+``u_land.u_ybuf.land_count_reg``) keeps 1,282 ps. Layout of ``gsic_rd``
+has to be at reduced size, because its 56,521 cells are past what routes
+within our memory budget. The negative BC hold figure of ``gsic_rd`` comes
+before hold repair, which runs after clock tree synthesis.
 
 ``gsic_sic`` is the largest unit timed (197,874 cells). Its worst path runs
 from the ``zf_rd_data`` input through the z sum into ``u_loop.zsum_reg``
