@@ -401,7 +401,7 @@ flop-to-flop path at the slow corner.
 
 .. list-table:: Unit timing before layout (``make timing``), slack in ps, full size
    :header-rows: 1
-   :widths: 12 9 7 11 9 28 10 14
+   :widths: 11 8 6 10 7 28 8 9 13
 
    * - Unit
      - Cells
@@ -410,70 +410,25 @@ flop-to-flop path at the slow corner.
      - BC hold WNS
      - Worst WC setup path
      - Worst WC register path
+     - RTL commit
      - Layout (``make pnr``)
-   * - ``gsic_sched``
-     - 2,455
+   * - ``gsic_array``
+     - 435,142
      - 0
-     - 1,218 / 0
-     - 43.8
-     - ``rd_cut_re`` to ``z_re_reg``
-     - 1,842
-     - PASS, 0 DRC
-   * - ``gsic_regs``
-     - 5,889
-     - 0
-     - 1,062 / 0
-     - 46.1
-     - ``cpl_rsp_valid`` to ``job_count_reg``
-     - 1,664
-     - stopped in detailed routing
-   * - ``gsic_recip``
-     - 7,192
-     - 0
-     - 839 / 0
+     - 93 / 0
      - 36.7
-     - ``req_valid[0]`` to ``req_ready[1]``
-     - 1,190
-     - PASS, 0 DRC
-   * - ``gsic_llr``
-     - 16,673
-     - 0
-     - 873 / 0
-     - 33.7
-     - ``flush`` to ``est_ready``
-     - 1,265
-     - PASS, 0 DRC
-   * - ``gsic_wr``
-     - 28,732
-     - 0
-     - 777 / 0
-     - 46.9
-     - ``flush`` to ``cpl_req_ready``
-     - 1,985
+     - ``cfg_sigma2`` to ``diag_sum_reg``
+     - 450
+     - 70f12a3
      - not run
-   * - ``gsic_order``
-     - 52,761
+   * - ``gsic_ldl``
+     - 318,910
      - 0
-     - 699 / 0
-     - 33.7
-     - ``flush`` to ``stage_wr_stage``
-     - 1,356
-     - not run
-   * - ``gsic_rd``
-     - 56,521
-     - 23
-     - 489 / 0
-     - -1.2
-     - ``cfg_layers`` to ``m_axi_rready``
-     - 1,282
-     - not run
-   * - ``gsic_buf``
-     - 80,236
-     - 24
-     - 834 / 0
-     - 3.4
-     - ``perm_rd_set`` to ``perm_rd_layer``
-     - 2,231
+     - 55 / 0
+     - 34.5
+     - ``u_pipe.g_lane[7].u_lane.acc_re_reg`` to ``recip_req_data``
+     - 525
+     - 70f12a3
      - not run
    * - ``gsic_sic``
      - 197,874
@@ -482,59 +437,125 @@ flop-to-flop path at the slow corner.
      - 7.3
      - ``zf_rd_data`` to ``u_loop.zsum_reg``
      - 534
+     - 70f12a3
+     - over 40,000 cells at every legal size
+   * - ``gsic_buf``
+     - 80,236
+     - 24
+     - 834 / 0
+     - 3.4
+     - ``perm_rd_set`` to ``perm_rd_layer``
+     - 2,231
+     - 70f12a3
      - not run
-   * - ``gsic_ldl``
+   * - ``gsic_rd``
+     - 56,521
+     - 23
+     - 489 / 0
+     - -1.2
+     - ``cfg_layers`` to ``m_axi_rready``
+     - 1,282
+     - 09c623c
      - not run
-     -
-     -
-     -
-     -
-     -
-     - not run
-   * - ``gsic_array``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     - not run
+   * - ``gsic_order``
+     - 52,761
+     - 0
+     - 699 / 0
+     - 33.7
+     - ``flush`` to ``stage_wr_stage``
+     - 1,356
+     - 38d753b
+     - see the layout table
+   * - ``gsic_wr``
+     - 28,732
+     - 0
+     - 777 / 0
+     - 46.9
+     - ``flush`` to ``cpl_req_ready``
+     - 1,985
+     - 38d753b
+     - see the layout table
+   * - ``gsic_llr``
+     - 16,673
+     - 0
+     - 873 / 0
+     - 33.7
+     - ``flush`` to ``est_ready``
+     - 1,265
+     - 70f12a3
+     - PASS, 0 DRC
+   * - ``gsic_recip``
+     - 7,192
+     - 0
+     - 839 / 0
+     - 36.7
+     - ``req_valid[0]`` to ``req_ready[1]``
+     - 1,190
+     - 70f12a3
+     - PASS, 0 DRC
+   * - ``gsic_regs``
+     - 6,293
+     - 0
+     - 1,082 / 0
+     - 46.1
+     - ``cpl_rsp_err`` to ``u_cpl.job_count_reg``
+     - 1,700
+     - 38d753b
+     - see the layout table
+   * - ``gsic_sched``
+     - 2,455
+     - 0
+     - 1,218 / 0
+     - 43.8
+     - ``rd_cut_re`` to ``z_re_reg``
+     - 1,842
+     - 38d753b
+     - PASS, 0 DRC
 
-The units are listed by size. Every unit timed meets 2,604 ps at the slow
-corner before layout. The one RTL change made for margin so far is in
-``gsic_rd``, described below. In most units the worst path runs from an
-input port to an output port or to a flop through a little handshake logic,
-and with 781 ps of port delay at each end such a path keeps 700 to
-1,220 ps.
+The units are listed by size. Every unit meets 2,604 ps at the slow
+corner before layout, and ``make synth`` runs them all in turn after the
+multiplier and RAM counts and fails on a missing report or negative
+slack. Each row names the commit whose RTL was timed. Units whose RTL has
+changed since were not timed again, because the synthesis of the two
+largest took over two hours each on our shared machine, most of it in
+technology mapping of the flattened unit. The changes since are the file
+splits of ``gsic_ldl`` and ``gsic_top``, and index narrowing that only
+reduced builds see.
+
+In most units the worst path runs from an input port to an output port or
+to a flop through a little handshake logic, and with 781 ps of port delay
+at each end such a path keeps 480 to 1,220 ps. Two of the largest units
+have much less on a port path, and we looked at both.
+
+``gsic_ldl`` keeps 55 ps from a lane accumulator through the pivot select
+and the clamp compare to its ``recip_req_data`` output. In gsic_core that
+output feeds a two-way request mux in front of ``input_reg`` of
+``gsic_recip`` (from reading its RTL), far less than the 781 ps that the
+SDC reserves for the far side, so the whole path has several hundred ps
+more than the unit figure shows. If wires take the margin, a register on
+the request costs one cycle per pivot reciprocal.
+
+``gsic_array`` keeps 93 ps from the ``cfg_sigma2`` input through the adder
+of the diagonal sum into ``diag_sum_reg``. The job settings come from
+flops in ``gsic_regs`` and hold for a whole job, so here too the far side
+is a flop, not 781 ps of logic. The remedy, if layout needs one, is the one
+used in ``gsic_rd``: a copy of the setting loaded at job start. Its worst
+register path is the adder tree of the imaginary part (450 ps), and that
+of ``gsic_ldl`` is the lane accumulator (525 ps).
 
 ``gsic_rd`` used to have the least margin, with its worst path running
 from ``cfg_ant`` through about ten gates and a fanout of 24 into the
 landing count and write pointer of ``u_land.u_ybuf`` (221 ps at the last
 run before the change). The antenna decode is now a register loaded at
-job_start (design document, section Reads, flow control and ordering), and the worst path runs from
-``cfg_layers`` through the 16-antenna H split check to ``m_axi_rready``
-(489 ps). Its worst register path (``u_land.ant32_reg`` to
-``u_land.u_ybuf.land_count_reg``) keeps 1,282 ps. Layout of ``gsic_rd``
-has to be at reduced size, because its 56,521 cells are past what routes
-within our memory budget. The negative BC hold figure of ``gsic_rd`` comes
-before hold repair, which runs after clock tree synthesis.
+job_start (design document, section Reads, flow control and ordering),
+and the worst path runs from ``cfg_layers`` through the 16-antenna H split
+check to ``m_axi_rready`` (489 ps). Its worst register path
+(``u_land.ant32_reg`` to ``u_land.u_ybuf.land_count_reg``) keeps 1,282 ps.
+The negative BC hold figures of ``gsic_rd`` and the small ones elsewhere
+come before hold repair, which runs after clock tree synthesis.
 
-``gsic_sic`` is the largest unit timed (197,874 cells). Its worst path runs
-from the ``zf_rd_data`` input through the z sum into ``u_loop.zsum_reg``
-(479 ps), and its worst register path is the four-lane adder stage of
-``u_loop`` (``lane_im_reg`` to ``quad_im_reg``, 534 ps). Both are pre-layout
-figures, and wire delay in a unit of this size will take a good part of
-that margin.
-
-``gsic_ldl`` and ``gsic_array`` have not been timed. Synthesis of
-``gsic_sic`` took about 35 minutes on the shared machine, most of it in
-technology mapping, and these two carry 48 and 192 of the wide multipliers,
-so we expect runs of the same length or longer. Over 40,000 cells, layout
-of ``gsic_order``, ``gsic_rd``, ``gsic_buf`` and ``gsic_sic`` needs reduced
-sizes (``PNR_PARAMS``), and none has been run. ``gsic_wr`` (28,732 cells)
-can go through layout at full size, but at the pace of the other runs that
-takes two hours or more, and it has not been run.
-The layout of ``gsic_regs`` was stopped in detailed routing, after about
-an hour, to free the machine for the timing runs. Before that, global
-routing had reported no setup violation and 697 ps of WC setup slack, but
-this is not a sign-off result.
+``gsic_sic`` runs from the ``zf_rd_data`` input through the z sum into
+``u_loop.zsum_reg`` (479 ps), and its worst register path is the four-lane
+adder stage of ``u_loop`` (``lane_im_reg`` to ``quad_im_reg``, 534 ps).
+These are pre-layout figures, and wire delay in units of this size will
+take a good part of every margin.
