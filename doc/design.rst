@@ -722,3 +722,16 @@ dv/units/buf_16x4). The 16x4 run of gsic_buf was added after the
 stage-scalar flops were found to drop every write to set 1 at 4 layers,
 and it fails on the RTL before that fix. MAX_LAYERS = 8 and NUM_ANT = 32
 are linted and elaborated but not simulated as builds.
+
+Storage
+-------
+
+Every array that holds a working set sits behind a RAM wrapper
+(``gsic_ram_sp`` or ``gsic_ram_1r1w``), and these arrays are what the
+160 kbit RAM budget counts. In layout they become the platform's SRAM
+macros and register files. Flop FIFOs, pipeline registers and the
+per-layer scalar banks are logic like any other flop and do not count
+against the budget. At full size the wrappers hold 144,160 bits
+(``make synth-count``). The flop arrays that Yosys also reports as
+memories add 33,396 bits, which the implementation document gives as
+information only.

@@ -786,11 +786,10 @@ Every case of dv/tests/top_tests.txt runs in ``make test`` against the
 RTL, in the coverage build since the tests and the coverage share one run
 (see Coverage), with seed 1 for the random initial state and the
 backpressure streams. In the last full run (``bash .ci/run`` in a clean
-clone, 28 minutes on 8 cores) all 74 cases, all 10 unit tests, the model
-tests and the accuracy, formal, coverage and mutant checks passed, with
-no known failure listed. An earlier run found irq high at the first
-clock edge of the power-on reset on some initial states, and gsic_regs now
-holds irq low while rst_n is low. The rated slots, with 100-cycle read
+clone with an empty HOME, on commit 09c623c) all 127 passed: 107
+top-level cases at 64x16 and 16x4, 15 unit tests, the model tests and
+the accuracy, formal, coverage and mutant checks. No known failure is
+listed. The rated slots, with 100-cycle read
 latency and 20% backpressure, took these cycles in ``make test``:
 
 .. list-table::
@@ -859,16 +858,20 @@ least half the total CPU time. As long as the steps keep at least one
 core busy, which they do, the whole CPU time is an upper bound, to which
 the lint, elab and package install times are added. Every test keeps its
 own limit of 2,400 s wall. The tests step as a whole has none, because
-on two cores it runs far longer than that, while each other check keeps
-its limit of 2,400 s.
+on two cores it runs far longer than that, and each other check has a
+limit of 5,400 s, because on two cores the mutants share the machine with
+the tests for most of their run.
 
-The twelve cases of the block "Rules of the specification seen at the
-ports" in top_tests.txt (regs_strobes to rated_mmse_64x8_p106) came
-after that full run, so the last two rows above come from
-``make top-rated_mmse_64x16_p51`` and ``make top-rated_mmse_64x8_p106``.
-Each of them and each of the 74 earlier cases then passed on its own
-through run_top.sh at seed 1 with the new checkers bound, but the full
-``make test`` with its checks beside the tests has not been run since.
+The last full run took 28 minutes of wall time on 8 cores that layout
+runs shared (``bash .ci/run`` under ``/usr/bin/time``). Its processes
+used 7,603 s of CPU time in all, of which ``make test`` reported 7,487 s
+(tests 4,352 s, mutants 2,904 s, formal 138 s, accuracy 89 s, model
+tests 5 s) and lint and elab the rest. On two cores that bounds the run
+to between 63 minutes and two hours of wall time, and since the tests
+and the mutants each keep both cores busy for most of their span we
+expect it near the lower end. The run has not been made under
+``taskset`` on two cores.
+
 Before the checkers went in we forced faults from a scratch testbench
 file that was not kept: irq held low fails irq_w1c_collision in
 gsic_irq_checker, irq held high fails its fall bound, ARCACHE 0000 and

@@ -76,7 +76,7 @@ def main():
     parser.add_argument("--top", default="")
     parser.add_argument("--make", default="", help="checks run beside the tests (make targets)")
     parser.add_argument("--jobs", type=int, default=2, help="tests run at a time")
-    parser.add_argument("--timeout", type=int, default=2400, help="wall seconds per check")
+    parser.add_argument("--timeout", type=int, default=5400, help="wall seconds per check")
     args = parser.parse_args()
 
     start = time.time()
