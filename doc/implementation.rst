@@ -127,8 +127,8 @@ The netlist keeps the RTL hierarchy. The slang front end
 (``read_slang --keep-hierarchy``) elaborates one module per instance, even
 for instances with the same parameters, so dv/gate/merge_modules.py merges
 the instances whose modules are equal before synthesis. A module used many
-times is then synthesized and compiled once. At 16 x 4 the 74 instance
-modules become 58, and at 64 x 16 the 134 become 70. The lanes of
+times is then synthesized and compiled once. At 16 x 4 the 81 instance
+modules become 65. The lanes of
 ``gsic_array`` (16 or 64) share one module, while the LDL lanes, the LLR slicers and
 the FIFOs differ in their parameters and stay apart. Each module keeps the
 name of its RTL module with a ``_netlist`` suffix, and a number when the
@@ -149,7 +149,7 @@ as an ``if``, and an ``if`` on an X condition keeps the old value in
 simulation, which would hide an X just as the RTL can. The mux passes the
 X on, as a gate does. The cell counts below include these muxes.
 
-.. list-table:: Largest modules of the 16 x 4 netlist (``make gate-netlist GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``)
+.. list-table:: Largest modules of the 16 x 4 netlist, from a run on the RTL before gsic_core and CAPS (``make gate-netlist GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``)
    :header-rows: 1
    :widths: 44 14 21 21
 
@@ -199,7 +199,8 @@ X on, as a gate does. The cell counts below include these muxes.
      - 40,346
 
 The whole netlist also counts the 15 RAM wrapper instances. Written once
-per module, it holds 238,351 cells. Two syntheses of the same RTL can
+per module, it holds 238,351 cells. The release run on commit 40ba9bf
+gave 338,705 cells with every instance counted and 40,348 flops. Two syntheses of the same RTL can
 differ by a hundred cells or so (131 in one pair of runs), because the
 generic mapping is not deterministic.
 
@@ -374,12 +375,78 @@ multiplier's output register, with 993 ps of slack in
 ``gsic_recip`` (``seed_e_reg`` to ``p2_reg``) and 1,073 ps in ``gsic_llr``
 (``scale_reg`` to ``prod_im_reg``).
 
-The other units have not been through layout yet, so the macro tiling has
-so far been checked by synthesis and floorplan only (``make timing``). A
-full run of a small unit takes 18 minutes (``gsic_sched``, 1.8 GB peak) to
-half an hour (``gsic_recip``), and one of 17,000 cells about an hour and a
-half (``gsic_llr``), most of it in detailed routing, with a peak of 6 GB.
-These times grow when the machine is shared.
+The other units are larger, and a unit over 40,000 cells goes through
+layout at a reduced size given in ``PNR_PARAMS``, keeping every pipeline
+stage, RAM wrapper and control path and cutting only lanes, antennas or
+layers. Each reduced size is a legal build that runs its unit tests (the
+``_16x4`` and ``_l4`` unit folders) and the top-level cases of the 16 x 4
+build. The table gives the state of every unit that has not passed yet,
+with the commit of the RTL that was run.
+
+.. list-table:: Layout runs of the other units
+   :header-rows: 1
+   :widths: 13 20 12 9 46
+
+   * - Unit
+     - Size (``PNR_PARAMS``)
+     - Cells after synthesis
+     - RTL commit
+     - State
+   * - ``gsic_regs``
+     - full
+     - 6,254
+     - 3ae8ce0
+     - in detailed routing (violations falling) when the runs of this release ended
+   * - ``gsic_order``
+     - ``MAX_LAYERS 4``
+     - 18,070
+     - 94dbce5
+     - in detailed routing when the runs of this release ended
+   * - ``gsic_wr``
+     - full
+     - 28,705
+     - 70f12a3
+     - in detailed routing when the runs of this release ended
+   * - ``gsic_buf``
+     - ``NUM_ANT 16 MAX_LAYERS 4``
+     - 45,691
+     - 70f12a3
+     - stopped after synthesis. At 16 x 4 every array is at most 4,096
+       bits and becomes flops with an enable, and every legal size that
+       keeps an H bank or a coefficient set in a macro (16 x 16, or
+       32 x 8 and up) holds more flops as well, so no legal size keeps a
+       macro under 40,000 cells
+   * - ``gsic_sic``
+     - ``MAX_LAYERS 4``
+     - 67,084
+     - 94dbce5
+     - stopped after synthesis, over 40,000 cells at its smallest legal
+       size
+   * - ``gsic_rd``
+     - ``NUM_ANT 16 MAX_LAYERS 4``
+     -
+     -
+     - not run. Its y landing RAM keeps its 23 register-file macros at
+       every size
+   * - ``gsic_ldl``
+     - ``MAX_LAYERS 4``
+     -
+     -
+     - not run
+   * - ``gsic_array``
+     - ``NUM_ANT 16 MAX_LAYERS 4``
+     -
+     -
+     - not run
+
+The full-size timing runs of ``gsic_array`` and ``gsic_ldl`` held the
+machine for over two hours each, so the reduced-size layouts of the last
+three units did not start. A full run of a small unit takes 18 minutes
+(``gsic_sched``, 1.8 GB peak) to half an hour (``gsic_recip``), and one
+of 17,000 cells about an hour and a half (``gsic_llr``), most of it in
+detailed routing, with a peak of 6 GB. These times grow when the machine
+is shared, and ``gsic_wr`` took nearly three hours to reach detailed
+routing beside five other flow runs.
 
 Pre-layout timing
 -----------------
@@ -438,7 +505,7 @@ flop-to-flop path at the slow corner.
      - ``zf_rd_data`` to ``u_loop.zsum_reg``
      - 534
      - 70f12a3
-     - over 40,000 cells at every legal size
+     - see the layout table
    * - ``gsic_buf``
      - 80,236
      - 24
@@ -446,8 +513,8 @@ flop-to-flop path at the slow corner.
      - 3.4
      - ``perm_rd_set`` to ``perm_rd_layer``
      - 2,231
-     - 70f12a3
-     - not run
+     - 38d753b
+     - see the layout table
    * - ``gsic_rd``
      - 56,521
      - 23
