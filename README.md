@@ -125,7 +125,7 @@ on and a random initial state.
 | Layout of gsic_recip, gsic_llr and gsic_sched, worst setup slack at WC | +628 ps, +620 ps and +1,103 ps, no DRC violation, no negative hold slack | no negative slack | `make pnr` |
 | Reset from X in Icarus, 16x4 netlist: every control output known, every register at its reset value | pass | pass | `make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
 | One top-level case (r16x4_sic) on the 16x4 netlist, bit for bit against the model | pass | pass | `make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
-| Reset from X in Icarus, 64x16 netlist | pass | pass | `make gate-reset` |
+| Reset from X in Icarus, 64x16 netlist of the RTL before gsic_core and CAPS | pass | pass | `make gate-reset` |
 
 Layout runs unit by unit, because the block is far past the 40,000 cells
 that one layout run handles on our machines. Units under that size go at
