@@ -355,6 +355,15 @@ under the build folder, and ``make pnr`` fails unless the line is ``PASS``.
      - 16.0 / 0
      - 0
      - PASS
+   * - ``gsic_regs``
+     - 8,404
+     - 1,118
+     - 616 / 0
+     - 24.6 / 0
+     - 840 / 0
+     - 21.7 / 0
+     - 0
+     - PASS
    * - ``gsic_llr``
      - 16,575
      - 2,366
@@ -381,7 +390,8 @@ stage, RAM wrapper and control path and cutting only lanes, antennas or
 layers. Each reduced size is a legal build that runs its unit tests (the
 ``_16x4`` and ``_l4`` unit folders) and the top-level cases of the 16 x 4
 build. The table gives the state of every unit that has not passed yet,
-with the commit of the RTL that was run.
+with the commit of the RTL that was run. ``gsic_regs`` passed at full
+size on commit 3ae8ce0, with the ring-register module and CAPS.
 
 .. list-table:: Layout runs of the other units
    :header-rows: 1
@@ -392,11 +402,6 @@ with the commit of the RTL that was run.
      - Cells after synthesis
      - RTL commit
      - State
-   * - ``gsic_regs``
-     - full
-     - 6,254
-     - 3ae8ce0
-     - in detailed routing (violations falling) when the runs of this release ended
    * - ``gsic_order``
      - ``MAX_LAYERS 4``
      - 18,070

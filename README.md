@@ -122,7 +122,7 @@ on and a random initial state.
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver, write bursts), each with concurrent twins run in `make test` | 5 of 5 pass, none bounded | all | `make formal` |
 | Mutants (30 deliberate one-line RTL faults) | 26 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16) | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size | +55 ps (gsic_ldl, a path to its output port); least register-to-register path +450 ps (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
-| Layout of gsic_recip, gsic_llr and gsic_sched, worst setup slack at WC | +628 ps, +620 ps and +1,103 ps, no DRC violation, no negative hold slack | no negative slack | `make pnr` |
+| Layout of gsic_recip, gsic_llr, gsic_sched and gsic_regs at full size, worst setup slack at WC | +628 ps, +620 ps, +1,103 ps and +616 ps, no DRC violation, no negative hold slack | no negative slack | `make pnr` |
 | Reset from X in Icarus, 16x4 netlist: every control output known, every register at its reset value | pass | pass | `make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
 | One top-level case (r16x4_sic) on the 16x4 netlist, bit for bit against the model | pass | pass | `make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
 | Reset from X in Icarus, 64x16 netlist of the RTL before gsic_core and CAPS | pass | pass | `make gate-reset` |
@@ -144,7 +144,7 @@ with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout | only gsic_recip, gsic_llr and gsic_sched have passed `make pnr` so far. gsic_regs, gsic_wr and gsic_order (at `MAX_LAYERS 4`, 18,070 cells) were in detailed routing when the last runs ended. gsic_rd, gsic_ldl and gsic_array (at 16x4) have not been laid out. gsic_buf has no size that keeps a RAM macro under 40,000 cells (45,691 cells at 16x4, where every array falls below the 4,096-bit macro threshold and becomes flops), and gsic_sic has 67,084 cells at its smallest legal size (`MAX_LAYERS 4`) |
+| Layout | gsic_recip, gsic_llr, gsic_sched and gsic_regs pass `make pnr`. gsic_wr and gsic_order (at `MAX_LAYERS 4`, 18,070 cells) were in detailed routing when the last runs ended. gsic_rd, gsic_ldl and gsic_array (at 16x4) have not been laid out. gsic_buf has no size that keeps a RAM macro under 40,000 cells (45,691 cells at 16x4, where every array falls below the 4,096-bit macro threshold and becomes flops), and gsic_sic has 67,084 cells at its smallest legal size (`MAX_LAYERS 4`) |
 | Timing margin | before layout, gsic_ldl keeps 55 ps to its `recip_req_data` output and gsic_array 93 ps from its `cfg_sigma2` input, both against the SDC's 781 ps port budget. The far side of each is a flop and a two-way mux, so within gsic_core the paths have several hundred ps more, but wires will take part of it (implementation document, section Pre-layout timing) |
 | Timing of changed RTL | the full-size timing of gsic_ldl and gsic_sic comes from RTL before the gsic_ldl file split and the index narrowing of the reduced builds, which leave their logic at full size as it was by the unit tests' cycle counts; these two were not timed again |
 | Rated cycle counts | the figures run from job start to the last LLR write response, as the completion reports them, so the descriptor fetch before and the completion write after are not counted. From the doorbell to the completion landing in memory the 64x4 slot took 173,680 cycles and the 64x16 slot 129,668 (`make test`, printed by the testbench) |
