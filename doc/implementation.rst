@@ -573,7 +573,7 @@ flop-to-flop path at the slow corner.
      - ``cpl_rsp_err`` to ``u_cpl.job_count_reg``
      - 1,700
      - 38d753b
-     - see the layout table
+     - PASS, 0 DRC
    * - ``gsic_sched``
      - 2,455
      - 0
