@@ -204,7 +204,7 @@ gave 338,705 cells with every instance counted and 40,348 flops. Two syntheses o
 differ by a hundred cells or so (131 in one pair of runs), because the
 generic mapping is not deterministic.
 
-.. list-table:: Run times at 16 x 4
+.. list-table:: Run times at 16 x 4, release run on commit 40ba9bf
    :header-rows: 1
    :widths: 50 20 30
 
@@ -212,25 +212,25 @@ generic mapping is not deterministic.
      - Time
      - Target
    * - Netlist (elaboration, merge, synthesis)
-     - 674 s
+     - 480 s
      - ``make gate-netlist``
    * - Icarus compile of the reset harness and the netlist
-     - 221 s
+     - 163 s
      - ``make gate-reset``
-   * - Icarus simulation of the reset check
-     - 38 s
+   * - Icarus simulation of the reset check on the netlist
+     - 24 s
      - ``make gate-reset``
    * - Verilator build of the top-level testbench and the netlist
-     - 1,261 s
+     - 790 s
      - ``make gate-test``
    * - Verilator run of ``r16x4_sic``
-     - 3 s
+     - 2 s
      - ``make gate-test``
 
 All of these ran with one or two threads on a machine whose 8 cores were
 shared with layout runs and other builds (a load average of about 25), so
-they are long. The full-size netlist took 939 s
-(``make gate-netlist``) and has 1,088,288 cells with every instance
+they are long. On the RTL before gsic_core and CAPS, the full-size
+netlist took 939 s (``make gate-netlist``) and has 1,088,288 cells with every instance
 counted, 666,961 written once per module, and 91,898 flops. Its largest
 module is ``gsic_sic_loop_netlist`` with 184,548 cells. Icarus compiled it
 with the reset harness in 1,441 s, using about 4.3 GB, and simulated the

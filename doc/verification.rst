@@ -937,11 +937,35 @@ the two port checkers, unchanged, around dv/gate/gsic_gate_top.v. The unit
 checkers look at signals inside the units, which the netlist no longer
 has, so they are left out. As in the RTL runs, every flop starts random,
 the seed is ``SEED`` and the case passes only when every completion and
-LLR byte matches the model.
+LLR byte matches the model. The port checkers are the AXI4, AXI4-Lite and
+read-cut checkers (dv/gate/gsic_gate_bind.sv). The RREADY checker of the
+RTL runs is left out, because it also watches the y stream inside
+gsic_top.
 
-Results at 16 x 4, and the reset check at full size, are below. They were run on RTL that carries the fixes for
-the 16 x 4 build (in gsic_buf, gsic_ldl, gsic_order, gsic_rd and
-gsic_sic), and without the CAPS register.
+The release run on commit 40ba9bf, whose RTL is that of the last full CI
+run with the antenna decode of gsic_rd registered, gave these results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Check
+     - Result
+     - Notes
+   * - ``make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``, RTL and
+       netlist
+     - pass
+     - 134 edges checked in each, every control output known, every
+       register (CAPS included) read back at its reset value
+   * - ``make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4`` (``r16x4_sic``,
+       seed 1)
+     - pass
+     - 1 completion and 17,916 LLR bytes match the model
+
+An earlier run, on RTL that carried the fixes for the 16 x 4 build (in
+gsic_buf, gsic_ldl, gsic_order, gsic_rd and gsic_sic) but neither CAPS
+nor gsic_core, gave the results below, the full-size reset check among
+them.
 
 .. list-table::
    :header-rows: 1
