@@ -938,7 +938,7 @@ checkers look at signals inside the units, which the netlist no longer
 has, so they are left out. As in the RTL runs, every flop starts random,
 the seed is ``SEED`` and the case passes only when every completion and
 LLR byte matches the model. The port checkers are the AXI4, AXI4-Lite and
-read-cut checkers (dv/gate/gsic_gate_bind.sv). The RREADY checker of the
+read-cut checkers (dv/checkers/gsic_top_bind.sv, shared with the RTL runs). The RREADY checker of the
 RTL runs is left out, because it also watches the y stream inside
 gsic_top.
 

@@ -4,6 +4,7 @@ dv/tb/gsic_tb_pkg.sv
 dv/checkers/gsic_axi4_checker.sv
 dv/checkers/gsic_axil_checker.sv
 dv/checkers/gsic_top_bind.sv
+dv/checkers/gsic_rready_bind.sv
 dv/checkers/gsic_cut_checker.sv
 dv/checkers/gsic_rready_checker.sv
 dv/checkers/gsic_regs_checker.sv
