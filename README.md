@@ -73,9 +73,10 @@ image.
 ## Features that work today
 
 Every item below runs in `make test` at the top level against the
-transaction-level reference model, bit for bit, with 100-cycle memory
-latency, 20% random backpressure on every AXI channel, every bound checker
-on and a random initial state.
+transaction-level reference model, bit for bit, with every bound checker
+on and a random initial state. Unless a case says otherwise, the memory
+answers reads after 100 cycles and holds 20% of the cycles on every AXI
+channel.
 
 * SIC and MMSE detection at 16, 32 and 64 antennas and 1 to 16 layers,
   with per-PRB ordering by the smallest diagonal of P (lowest index on
@@ -109,7 +110,7 @@ on and a random initial state.
 | 64x8, 106 PRBs, 64-QAM, SIC | 132,144 cycles | 192,000 | `make test` (top-rated_64x8_p106) |
 | 64x16, 51 PRBs, 256-QAM, MMSE | 129,261 cycles | 192,000 | `make test` (top-rated_mmse_64x16_p51) |
 | 64x8, 106 PRBs, mixed modulations, MMSE | 132,058 cycles | 192,000 | `make test` (top-rated_mmse_64x8_p106) |
-| Inverse chain per PRB at 4, 8 and 16 layers (largest) | 371, 718, 1,644 cycles | within the period: 586, 1,188, 2,440 | `make unit-engine` |
+| Inverse chain per PRB at 4, 8 and 16 layers (largest) | 371, 718, 1,644 cycles | within the periods of 586, 1,188 and 2,440 cycles | `make unit-engine` |
 | SNR gap at BER 1e-2, 64x16 16-QAM | +0.008 dB | at most 0.3 dB | `make accuracy` |
 | SNR gap at BER 1e-2, 64x8 64-QAM | -0.001 dB | at most 0.3 dB | `make accuracy` |
 | Hard-decision agreement at float BER 1e-3, 64x16 16-QAM | 99.984% | at least 99.5% | `make accuracy` |
@@ -129,13 +130,13 @@ on and a random initial state.
 
 Layout runs unit by unit, because the block is far past the 40,000 cells
 that one layout run handles on our machines. Units under that size go at
-full size, and larger ones at a reduced size given in `PNR_PARAMS`; the
+full size, and larger ones at a reduced size given in `PNR_PARAMS`. The
 implementation document lists the size of every run.
 
-The cycle counts run from job start to the last LLR write response, as the
-block writes them into the completion. The per-stage word lengths and their
-mean absolute errors are in the numerics specification, section
-"Measured accuracy".
+Each cycle count is the cycles field of the job's completion, defined in
+the interface specification, section Rated modes. The per-stage word
+lengths and their mean absolute errors are in the numerics specification,
+section Measured accuracy.
 
 ## Known issues
 
@@ -146,16 +147,16 @@ with its reason.
 |---|---|
 | Layout | gsic_recip, gsic_llr, gsic_sched and gsic_regs pass `make pnr`. gsic_wr and gsic_order (at `MAX_LAYERS 4`, 18,070 cells) were in detailed routing when the last runs ended. gsic_rd, gsic_ldl and gsic_array (at 16x4) have not been laid out. gsic_buf has no size that keeps a RAM macro under 40,000 cells (45,691 cells at 16x4, where every array falls below the 4,096-bit macro threshold and becomes flops), and gsic_sic has 67,084 cells at its smallest legal size (`MAX_LAYERS 4`) |
 | Timing margin | before layout, gsic_ldl keeps 55 ps to its `recip_req_data` output and gsic_array 93 ps from its `cfg_sigma2` input, both against the SDC's 781 ps port budget. The far side of each is a flop and a two-way mux, so within gsic_core the paths have several hundred ps more, but wires will take part of it (implementation document, section Pre-layout timing) |
-| Timing of changed RTL | the full-size timing of gsic_ldl and gsic_sic comes from RTL before the gsic_ldl file split and the index narrowing of the reduced builds, which leave their logic at full size as it was by the unit tests' cycle counts; these two were not timed again |
-| Rated cycle counts | the figures run from job start to the last LLR write response, as the completion reports them, so the descriptor fetch before and the completion write after are not counted. From the doorbell to the completion landing in memory the 64x4 slot took 173,680 cycles and the 64x16 slot 129,668 (`make test`, printed by the testbench) |
-| 64x4 margin | the 273-PRB slot takes 173,570 cycles (`make test`), inside 192,000 but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
-| Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level, where one job has little descriptor traffic, the 273-PRB 64x4 slot with that spread took 173,451 cycles (`make test`) |
-| RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle; the interface specification states it and the port-level checks allow exactly that |
+| Timing of changed RTL | the full-size timing of gsic_ldl and gsic_sic comes from RTL before the gsic_ldl file split and the index narrowing of the reduced builds, which leave their logic at full size as it was by the unit tests' cycle counts. These two were not timed again |
+| Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it. Counted by the testbench from the doorbell to the completion landing in memory, the 64x4 slot took 173,680 cycles and the 64x16 slot 129,668 (`make test`) |
+| 64x4 margin | the 273-PRB slot is inside 192,000 cycles but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
+| Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level one job has little descriptor traffic, and the 273-PRB 64x4 slot with that spread stays inside 192,000 cycles (results above) |
+| RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle. The interface specification states it, and the port-level checks allow exactly that |
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
-| Flop storage | beside the 144,160 bits in RAM wrappers, Yosys sees 33,396 bits of flop arrays (FIFOs, pipeline and per-layer registers), which are logic and not counted against the RAM budget (`make synth-count`) |
+| Flop storage | beside the bits in RAM wrappers, Yosys sees 33,396 bits of flop arrays (FIFOs, pipeline and per-layer registers), which are logic and not counted against the RAM budget (`make synth-count`) |
 | Rules checked only in part | the number of beats that may wait while RREADY is low, the WSTRB 0 beat of a queue reset (flush_wstrb shows that only produced data is strobed, but no beat without strobes was seen), BUSY between a doorbell and its fetch, and the irq rise, held to 64 cycles from the event at gsic_regs' ports (verification document, section Traceability) |
 | Verible | Verible splits `$sformatf` calls and spreads queue declarations into wide columns, so six checkers are not Verible-formatted; `verible-verilog-lint` asks for SystemVerilog forms that Verilog-2005 RTL cannot use |
-| Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests; 32x8 is only linted and elaborated |
-| Gate-level test at full size | `make gate-test` has run on the 16x4 netlist only; the 64x16 netlist passed `make gate-reset` but its Verilator build was not run |
+| Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests, while 32x8 is only linted and elaborated |
+| Gate-level test at full size | `make gate-test` has run on the 16x4 netlist only. The 64x16 netlist passed `make gate-reset`, but its Verilator build was not run |
 | Seed sweep | 200 seeds of each random case (50000 to 50199, `make sweep`) ran on commit 70f12a3, before the reduced-build and register changes; nine failing seeds are kept as cases and pass now, and the sweep has not been repeated on later RTL |
-| CI on two cores | `bash .ci/run` took 28 minutes on 8 shared cores and 7,603 s of CPU time, which bounds a two-core run to between 63 minutes and two hours; it has not been run on two cores |
+| CI on two cores | `bash .ci/run` took 28 minutes on 8 shared cores and 7,603 s of CPU time, which bounds a two-core run to between 63 minutes and two hours, past the half-hour aim. It has not been run on two cores |
