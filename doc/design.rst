@@ -197,7 +197,8 @@ because enough cycles have gone by.
 The z slots and the reorder slots are handed over RE by RE, not per group.
 With one flag for the whole fill group the array would wait 16 cycles per
 group while the sic empties it, and the 64x4 slot would take 2,457 groups
-at 80 cycles, 196,560 cycles, over the 192,000-cycle budget.
+at 80 cycles. That is 196,560 cycles, over the limit of the interface
+specification, section Rated modes.
 
 Folding the array
 -----------------
@@ -252,21 +253,21 @@ Gram column is then a sum of shifted copies and needs no multiplier.
 Inverse engine
 --------------
 
-The inverse engine turns the Gram matrix of a PRB into its coefficient
-set. It consists of three units. gsic_ldl owns 16 complex MAC lanes (three
-real multipliers each) and a 16 x 16 working matrix, and it runs the
+The inverse engine turns the Gram matrix of a PRB into its coefficient set.
+It consists of three units. gsic_ldl owns 16 complex MAC lanes (three real
+multipliers each) and a 16 x 16 working matrix, and it runs the
 factorization and the inversion on its own. Its lane pipeline, matrix and
 registers sit in gsic_ldl_pipe, gsic_ldl_lane and gsic_ldl_mem, and
 gsic_ldl_seq holds the step sequence of one inverse with the pivot
 reciprocals. gsic_ldl itself keeps the Gram loader, the command port and
 the choice of the operation issued each cycle (the loader first, then the
 client, then the sequence). gsic_order then drives the same lanes through
-the command port for the ordering, the downdates and the placement. gsic_recip is the shared reciprocal. Every step is a row
-operation: one scalar (or one value per lane) times one row of 16
-entries, rounded, added to a destination row or to the lane accumulators,
-saturated and written back. The numerics specification fixes every product,
-shift and rounding, and this section describes how the hardware schedules
-them.
+the command port for the ordering, the downdates and the placement, and
+gsic_recip is the shared reciprocal. Every step is a row operation: one
+scalar (or one value per lane) times one row of 16 entries, rounded, added
+to a destination row or to the lane accumulators, saturated and written
+back. The numerics specification fixes every product, shift and rounding,
+and this section describes how the hardware schedules them.
 
 Lane pipeline
 ~~~~~~~~~~~~~
@@ -539,9 +540,10 @@ of 5 bits.
 Timing
 ~~~~~~
 
-The measured cycles from inv_start to inv_done, without stalls, for the
-rated layer counts (dv/units/engine, budget pass over 64-antenna Rayleigh
-channels in SIC and MMSE at every modulation):
+The table gives the cycles from inv_start to inv_done, without stalls,
+at the rated layer counts. They come from the budget pass of
+``make unit-engine`` over 64-antenna Rayleigh channels in SIC and MMSE at
+every modulation.
 
 .. list-table::
    :header-rows: 1
@@ -564,12 +566,12 @@ channels in SIC and MMSE at every modulation):
      - 1,644
      - 2,440-cycle period
 
-Our first budget had the chain of PRB p+1 (H landing, Gram, inverse,
-stages and placement) ending about 400, 750 and 1,600 cycles into periods
-of 586, 1,188 and 2,440 cycles. The engine alone takes the figures above
-(``make unit-engine``), so the chain ends inside the period at every rated
-layer count but later than that budget. The 4-layer period has the
-smallest margin.
+Our first budget had the whole chain of PRB p+1 (H landing, Gram,
+inverse, stages and placement) ending about 400, 750 and 1,600 cycles into
+the period. The engine's part of the chain alone takes the maxima above,
+so the chain ends later than that budget. The engine stays inside the
+period at every rated layer count, with the smallest margin at 4 layers.
+The H landing and the Gram were not timed as one chain with it.
 
 Verification
 ~~~~~~~~~~~~
@@ -598,8 +600,9 @@ stage. In one pass each RE of the group does one stage in one cycle: the
 decision from the remaining positions of z. The loop from reading z to
 writing it back is at most 16 cycles long, so the next pass starts without
 a stall, and the 16 z vectors circulate in the loop's own pipeline
-registers. A group never spans two PRBs. A short group (nsym of 1 or 14
-leaves one per PRB) leaves bubbles, and no rated mode has one.
+registers. A group never spans two PRBs, so a PRB whose 12 nsym REs are not
+a multiple of 16 (nsym not a multiple of 4) ends in a short group, which
+leaves bubbles. The rated modes run 12 symbols and have none.
 
 Each estimate is written into a double-buffered reorder buffer at (RE,
 layer pi(s)), and gsic_llr reads it back RE by RE in layer order. gsic_llr
@@ -638,14 +641,14 @@ landing register in the job_start cycle. Only a descriptor beat can land
 then, and descriptor beats do not use the decode. The gsic_rd checker
 holds this with decode_idle_at_start.
 
-H reads of PRB p+1 are issued when their bank is free and always before
-any y read of PRB p+1. y reads are issued by lead rather than by reserved
+H reads of PRB p+1 are issued when their bank is free and always before any
+y read of PRB p+1. y reads are issued by lead rather than by reserved
 space. The y window is what the array consumes in RD_LEAD cycles at the
-job's layer count, capped by the 16-burst limit: 64 beats at 4 layers, 40
-at 8 and 20 at 16 with the default lead of 160 cycles. R can therefore be
-back-pressured, but only while the array stalls. This order rules out
-deadlock, because every beat in R is either written to a free H bank or
-consumed by z of a PRB whose H and S are already on chip.
+job's layer count, capped by the 16-burst limit (interface specification,
+section Read lead). R can therefore be back-pressured, but only while the
+array stalls. This order rules out deadlock, because every beat in R is
+either written to a free H bank or consumed by z of a PRB whose H and S are
+already on chip.
 
 Errors and drain
 ----------------
@@ -705,33 +708,32 @@ log2(MAX_LAYERS) levels, two fewer at MAX_LAYERS = 4, so a SIC stage
 selects its layer two cycles sooner. Over the eight 4-layer budget cases
 (SIC and MMSE at every modulation), the inverse chain takes 342 cycles on
 average and 363 at most at MAX_LAYERS = 4 (``make unit-engine_l4``),
-against 346 and 371 at MAX_LAYERS = 16 (``make unit-engine``). The two
-targets draw different channels, but the 4-layer budget cases of
-``make unit-engine``, run once by hand on the MAX_LAYERS = 4 build, also
-took 342 and 363. We found no other latency that changes with the build
-size, and a group of L layers still takes 16 L cycles in gsic_sic
-(``make unit-sic_l4``).
+against the 4-layer row of section Timing at MAX_LAYERS = 16. The two
+targets draw different channels, but the 4-layer budget cases of ``make
+unit-engine``, run once by hand on the MAX_LAYERS = 4 build, also took 342
+and 363. We found no other latency that changes with the build size, and a
+group of L layers still takes 16 L cycles in gsic_sic (``make
+unit-sic_l4``).
 
-Simulation covers the build sizes unevenly. The top-level tests run at
-64x16 only. The engine and the stage loop run their unit tests at
-MAX_LAYERS = 16 (dv/units/engine, dv/units/sic) and at MAX_LAYERS = 4
-(dv/units/engine_l4, dv/units/sic_l4) against vectors from the same
-model. gsic_array (with gsic_buf) and gsic_buf alone run at 64x16 and
-16x4 (dv/units/array, dv/units/array_16x4, dv/units/buf and
-dv/units/buf_16x4). The 16x4 run of gsic_buf was added after the
-stage-scalar flops were found to drop every write to set 1 at 4 layers,
-and it fails on the RTL before that fix. MAX_LAYERS = 8 and NUM_ANT = 32
-are linted and elaborated but not simulated as builds.
+Simulation covers the build sizes unevenly. The top-level cases run at
+64x16, and the r16x4 cases at 16x4 (verification plan, section The reduced
+build). The engine and the stage loop run their unit tests at MAX_LAYERS =
+16 (dv/units/engine, dv/units/sic) and at MAX_LAYERS = 4
+(dv/units/engine_l4, dv/units/sic_l4) against vectors from the same model.
+gsic_array (with gsic_buf), gsic_buf alone and gsic_regs run at 64x16 and
+16x4 (dv/units/array, array_16x4, buf, buf_16x4, regs and regs_16x4). The
+16x4 run of gsic_buf was added after the stage-scalar flops were found to
+drop every write to set 1 at 4 layers, and it fails on the RTL before that
+fix. MAX_LAYERS = 8 and NUM_ANT = 32 are linted and elaborated but not
+simulated as builds.
 
 Storage
 -------
 
 Every array that holds a working set sits behind a RAM wrapper
-(``gsic_ram_sp`` or ``gsic_ram_1r1w``), and these arrays are what the
-160 kbit RAM budget counts. In layout they become the platform's SRAM
-macros and register files. Flop FIFOs, pipeline registers and the
-per-layer scalar banks are logic like any other flop and do not count
-against the budget. At full size the wrappers hold 144,160 bits
-(``make synth-count``). The flop arrays that Yosys also reports as
-memories add 33,396 bits, which the implementation document gives as
-information only.
+(``gsic_ram_sp`` or ``gsic_ram_1r1w``), and these arrays are what the 160
+kbit RAM budget counts. In layout they become the platform's SRAM macros
+and register files. Flop FIFOs, pipeline registers and the per-layer scalar
+banks are logic like any other flop and do not count against the budget.
+The implementation document, section Synthesis, gives the bits behind the
+wrappers at full size and, for information, those of the flop arrays.
