@@ -65,10 +65,10 @@ image.
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/table.tsv`, each on a copy against its test |
 | `make mutant-proofs` | the equivalence proofs of the surviving mutants in `dv/mutants/proved.txt` (outside CI) |
-| `make lint-tb` | Verilator `-Wall` on the unit testbenches, the top-level testbench and the bound checkers; part of `make lint` |
+| `make lint-tb` | Verilator `-Wall` on the unit testbenches, the top-level testbench and the bound checkers, run by `make lint` |
 | `make pnr PNR_UNIT=gsic_recip` | one unit through the layout flow (release step, not in CI) |
 | `make timing PNR_UNIT=gsic_rd` | one unit through synthesis and floorplan in the layout flow, timed without wires (not in CI) |
-| `make gate-netlist`, `make gate-reset`, `make gate-test` | the generic-gate netlist with its hierarchy kept (64x16, or the size `GATE_NUM_ANT` and `GATE_MAX_LAYERS` give), the reset check from X in Icarus on the RTL and on the netlist, and one top-level case on the netlist in Verilator (release steps, not in CI; the release runs use 16x4) |
+| `make gate-netlist`, `make gate-reset`, `make gate-test` | the generic-gate netlist with its hierarchy kept (64x16, or the size `GATE_NUM_ANT` and `GATE_MAX_LAYERS` give), the reset check from X in Icarus on the RTL and on the netlist, and one top-level case on the netlist in Verilator (release steps, not in CI, run at 16x4 for the release) |
 
 ## Features that work today
 
@@ -122,7 +122,7 @@ channel.
 | Test-plan cover points hit | 54 of 54 | all | `make coverage` |
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver, write bursts), each with concurrent twins run in `make test` | 5 of 5 pass, none bounded | all | `make formal` |
 | Mutants (30 deliberate one-line RTL faults) | 26 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16) | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
-| Worst WC setup slack before layout over all eleven units at full size | +55 ps (gsic_ldl, a path to its output port); least register-to-register path +450 ps (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
+| Worst WC setup slack before layout over all eleven units at full size | +55 ps (gsic_ldl, a path to its output port), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Layout of gsic_recip, gsic_llr, gsic_sched and gsic_regs at full size, worst setup slack at WC | +628 ps, +620 ps, +1,103 ps and +616 ps, no DRC violation, no negative hold slack | no negative slack | `make pnr` |
 | Reset from X in Icarus, 16x4 netlist: every control output known, every register at its reset value | pass | pass | `make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
 | One top-level case (r16x4_sic) on the 16x4 netlist, bit for bit against the model | pass | pass | `make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
