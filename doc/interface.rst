@@ -707,7 +707,8 @@ both directions low in a random 20% of cycles.
      - SIC or MMSE, QPSK
 
 The limit applies to either op and every mix of modulations in a rated
-mode, and the example jobs are the ones the test plan runs.
+mode. The test plan runs each example job, and MMSE jobs of the other two
+modes beside them.
 
 Errors
 ------
