@@ -295,10 +295,11 @@ P can span sixteen binary orders between layers (a zero channel next to a
 strong one gives P[0][0] near 1/sigma2' and P[1][1] near 1), so the working
 inverse Q keeps one exponent s[a] per layer and stores
 P[a][b] = Q[a][b] * 2\ :sup:`s[a] + s[b] - 16`. Because P is positive
-definite, ``abs(P[a][b]) <= sqrt(P[a][a] P[b][b])``, so every entry of Q is at most
-one in magnitude once the diagonals are normalized. The exponents come from
-a diagonal pass. Then each entry of the upper triangle is accumulated with
-four guard bits and rounded once, and the lower triangle is its mirror::
+definite, ``abs(P[a][b]) <= sqrt(P[a][a] P[b][b])``, so every entry of Q
+is at most one in magnitude once the diagonals are normalized. The
+exponents come from a diagonal pass. Then each entry of the upper triangle
+is accumulated with four guard bits and rounded once, and the lower
+triangle is its mirror::
 
     T[a] = sum over k = a .. L-1 of
                rnd(Re(conj(Wm[k][a]) * V[k][a]), nD[k] - 2 ew[k])
@@ -314,11 +315,11 @@ T[a] approximates P[a][a] in units of 2\ :sup:`-13`, and the exponent puts
 Q[a][a] in [0.25, 1.0). The diagonal Q[a][a] keeps its real part. Row a of
 the accumulation takes one row operation per k, with scalar conj(Wm[k][a]),
 row V[k] and a shift per lane. The inner rounding makes the sum independent
-of the order of k. By the bound above its partial sums stay near 2\ :sup:`21`, and they
-never exceeded 21 bits (signed) in the accuracy, corner-case and
-correlated-channel runs. The W accumulation needed at most 26 bits there.
-Lane accumulators of 24 and 28 bits leave margin. Every product in the
-engine is at most 18 x 18 bits.
+of the order of k. By the bound above its partial sums stay near
+2\ :sup:`21`, and they never exceeded 21 bits (signed) in the accuracy,
+corner-case and correlated-channel runs. The W accumulation needed at most
+26 bits there. Lane accumulators of 24 and 28 bits leave margin. Every
+product in the engine is at most 18 x 18 bits.
 
 The upper triangle of A and the strict lower triangle of L share one 16 x 16
 working matrix, and so do the upper triangle of Q and W. Once the last row
@@ -343,10 +344,10 @@ lowest layer index wins. pi(t) = k. In MMSE mode pi(t) = t.
     (RE, nE) = recip(E)
     SINR   = satu(rnd(RE, nE - 6) - 32, 0, 2^16 - 1)          (16, 5)
 
-E is sigma2' p_kk (with p_kk = Qc * 2\ :sup:`2 s[k] - 16`), mu = 1 - E is the bias and SINR = 1/E - 1 is the
-post-detection SINR. When E is zero the reciprocal saturates and the SINR
-code is simply the largest one. That is not a failure and it does not set
-the zero flag.
+E is sigma2' p_kk (with p_kk = Qc * 2\ :sup:`2 s[k] - 16`), mu = 1 - E is
+the bias and SINR = 1/E - 1 is the post-detection SINR. When E is zero the
+reciprocal saturates and the SINR code is simply the largest one. That is
+not a failure and it does not set the zero flag.
 
 **Filter row.** The row of stage t is sqrt(N)/mu times row k of P, where N
 belongs to layer k. It is formed on the remaining layers b (every layer in
@@ -381,9 +382,9 @@ a != k is updated with the rank-one term, again using row k only::
     Q[a][b]  = sat(Q[a][b] - rnd(C[a] * Q[k][b], nQ - 1), 18)
                                          remaining a, b, both != k
 
-The diagonal keeps its real part. Layer k then leaves the remaining set. The layer exponents s do not change,
-because in the scaled coordinates the downdate has exactly the form
-Q - q q\ :sup:`H` / q_kk.
+The diagonal keeps its real part. Layer k then leaves the remaining set.
+The layer exponents s do not change, because in the scaled coordinates the
+downdate has exactly the form Q - q q\ :sup:`H` / q_kk.
 
 **SINR cap.** A downdate that cuts a remaining layer's diagonal by more
 than half means that the layer's later SINR relies on cancelling layer k
@@ -572,9 +573,11 @@ the SINR rule above covers it.
 Storage
 -------
 
-The widths above set the RAM of the stores that scale with them. The table
-counts one bit per stored bit, with the H banks, the y landing FIFO, the LLR
-write buffer and the descriptors at their fixed sizes.
+The widths above set the size of the stores that scale with them. The
+table is the storage budget of the plan at these widths, worked out and not
+measured. It counts one bit per stored bit and every store, flops included,
+with the H banks, the y landing FIFO, the LLR write buffer and the
+descriptors at their fixed sizes.
 
 .. list-table::
    :header-rows: 1
@@ -605,9 +608,9 @@ write buffer and the descriptors at their fixed sizes.
 
 The stage scalars count 4 bits of layer, 16 of LLR SINR, 1 zero flag and 6
 of est_shift. The modulation of each stage follows from the layer and the
-job's configuration. The total stays under 160,000 bits with 128 bits to
-spare, so a store that needs more than these widths must take the bits from
-another one.
+job's configuration. The RAM target counts only the arrays behind RAM
+wrappers, and the implementation document, section Synthesis, gives what
+Yosys counts in the RTL.
 
 Reference model
 ---------------
@@ -799,8 +802,8 @@ The SINR error at 64x8 follows the rounding of sigma2', which is only a few
 hundred LSBs there. It moves the LLR scale by about 0.2 % and leaves the
 decisions alone.
 
-The same run checks the corner cases on fixed seeds. An affected layer
-must average at most 16 LSBs (4 natural-log units) of LLR magnitude, every other
+The same run checks the corner cases on fixed seeds. An affected layer must
+average at most 16 LSBs (4 natural-log units) of LLR magnitude, every other
 layer must agree with the double-precision decisions on at least 99.5 % of
 its bits, and no estimate may sit at full scale.
 
