@@ -165,9 +165,11 @@ the cycle budget, so they are covered by the DR-1 cases.
 Status of the runs
 ------------------
 
-The transaction-model self-checks in ``dv/model/test_txn.py`` pass,
-including the DR-11 cut and the queue reset of R2-3, and the order_change
-cases are checked there to reorder the layers in the bit-accurate model.
-Every ``make test`` entry above runs against the RTL at the top level and
-passes, and ``make accuracy`` meets both accuracy targets. The cycle counts
-of the rated slots are in the README and in the verification plan.
+Every case and model test named above runs in ``make test``, the
+top-level cases against the RTL. In the last full run (verification plan,
+section Status) all of them passed and ``make accuracy`` met both accuracy
+targets. The transaction-model self-checks in ``dv/model/test_txn.py``
+include the DR-11 cut and the queue reset of R2-3, and they also check
+that the order_change cases reorder the layers in the bit-accurate model.
+The cycle counts of the rated slots are in the README, section Measured
+results.
