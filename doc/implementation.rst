@@ -2,25 +2,25 @@ Grenaa-SIC implementation
 =========================
 
 The block is implemented in ASAP7 with a single 384 MHz clock (period
-2,604 ps). We measure it in three ways. ``make synth`` reads the full-size
-block with Yosys and counts the multipliers and the storage that the area
-targets are written against. ``make pnr`` takes one unit at a time through
-OpenROAD-flow-scripts to routed layout and times it at the slow and fast
-corners, because the whole block is far too large for one layout run on our
-machines. ``make timing`` stops the same flow after the floorplan and times
-a full-size unit without wires.
+2,604 ps). The whole block is far too large for one layout run on our
+machines, so Yosys counts the multipliers and the storage of the full-size
+block (``make synth-count``), and OpenROAD-flow-scripts takes one unit at a
+time to routed layout, timed at the slow and fast corners (``make pnr``).
+The same flow stopped after the floorplan times each full-size unit
+without wires (``make timing``, and ``make synth-timing`` for every unit).
+``make synth`` runs the count and then the timing of every unit.
 
 Synthesis
 ---------
 
-``make synth`` runs Yosys on the full-size ``gsic_top`` (64 antenna lanes,
-16 layers) from the file list ``rtl/gsic.f``. It elaborates, flattens and
-runs the word-level optimizations up to and including width reduction, and
-stops before ``alumacc``, which would fold every multiplier into a generic
-multiply-accumulate cell. Every remaining ``$mul`` cell is then a real
-multiplier with its final operand widths, and one counts against the target
-when either operand is wider than 8 bits. Constant multipliers are written
-as shifts and adds, so they never reach this count.
+``make synth-count`` runs Yosys on the full-size ``gsic_top`` (64 antenna
+lanes, 16 layers) from the file list ``rtl/gsic.f``. It elaborates,
+flattens and runs the word-level optimizations up to and including width
+reduction, and stops before ``alumacc``, which would fold every multiplier
+into a generic multiply-accumulate cell. Every remaining ``$mul`` cell is
+then a real multiplier with its final operand widths, and one counts
+against the target when either operand is wider than 8 bits. Constant
+multipliers are written as shifts and adds, so they never reach this count.
 
 Storage is counted from the ``memory bits`` of Yosys ``stat`` per module,
 before flattening. We give the bits of the RAM wrappers (``gsic_ram_sp`` and
@@ -28,7 +28,7 @@ before flattening. We give the bits of the RAM wrappers (``gsic_ram_sp`` and
 The second figure also covers the flop arrays of FIFOs and pipelines and a
 few constant tables.
 
-.. list-table:: Full-size synthesis (``make synth``)
+.. list-table:: Full-size synthesis (``make synth-count``)
    :header-rows: 1
    :widths: 50 20 30
 
@@ -51,7 +51,7 @@ few constant tables.
 The wide multipliers are exactly the ones the design budgets for. The two
 narrow ones are 4-bit index products in ``gsic_ldl`` and ``gsic_ldl_pipe``.
 
-.. list-table:: Multipliers wider than 8x8
+.. list-table:: Multipliers wider than 8x8 (``make synth-count``)
    :header-rows: 1
    :widths: 30 30 20
 
@@ -74,7 +74,7 @@ narrow ones are 4-bit index products in ``gsic_ldl`` and ``gsic_ldl_pipe``.
      - 19 x 12
      - 2
 
-.. list-table:: Largest storage arrays
+.. list-table:: Largest storage arrays (``make synth-count``)
    :header-rows: 1
    :widths: 45 25 15
 
@@ -126,15 +126,15 @@ its own folder. The release checks run on the 16 x 4 build.
 The netlist keeps the RTL hierarchy. The slang front end
 (``read_slang --keep-hierarchy``) elaborates one module per instance, even
 for instances with the same parameters, so dv/gate/merge_modules.py merges
-the instances whose modules are equal before synthesis. A module used many
-times is then synthesized and compiled once. At 16 x 4 the 81 instance
-modules become 65. The lanes of
-``gsic_array`` (16 or 64) share one module, while the LDL lanes, the LLR slicers and
-the FIFOs differ in their parameters and stay apart. Each module keeps the
-name of its RTL module with a ``_netlist`` suffix, and a number when the
-module has several variants (``gsic_fifo_netlist_5``). The top is
-``gsic_top_netlist``, and dv/gate/gsic_gate_top.v gives it ``gsic_top``'s
-ports and parameters for the testbenches.
+the instances whose modules are equal before synthesis. A module used many times is then
+synthesized and compiled once. At 16 x 4 the 81 instance modules become 65.
+The lanes of ``gsic_array`` (16 or 64) share one module, while the LDL
+lanes, the LLR slicers and the FIFOs differ in their parameters and stay
+apart. Each module keeps the name of its RTL module with a ``_netlist``
+suffix, and a number when the module has several variants
+(``gsic_fifo_netlist_5``). The top is ``gsic_top_netlist``, and
+dv/gate/gsic_gate_top.v gives it ``gsic_top``'s ports and parameters for
+the testbenches.
 
 The RAM wrappers stay black-box instances with their parameters, so a
 simulation of the netlist uses their behavioural bodies from rtl/, as the
@@ -199,10 +199,11 @@ X on, as a gate does. The cell counts below include these muxes.
      - 40,346
 
 The whole netlist also counts the 15 RAM wrapper instances. Written once
-per module, it holds 238,351 cells. The release run on commit 40ba9bf
-gave 338,705 cells with every instance counted and 40,348 flops. Two syntheses of the same RTL can
-differ by a hundred cells or so (131 in one pair of runs), because the
-generic mapping is not deterministic.
+per module, it holds 238,351 cells. The release run of
+``make gate-netlist GATE_NUM_ANT=16 GATE_MAX_LAYERS=4`` on commit 40ba9bf
+gave 338,705 cells with every instance counted and 40,348 flops. Two
+syntheses of the same RTL can differ by a hundred cells or so (131 in one
+pair of runs), because the generic mapping is not deterministic.
 
 .. list-table:: Run times at 16 x 4, release run on commit 40ba9bf
    :header-rows: 1
@@ -229,12 +230,12 @@ generic mapping is not deterministic.
 
 All of these ran with one or two threads on a machine whose 8 cores were
 shared with layout runs and other builds (a load average of about 25), so
-they are long. On the RTL before gsic_core and CAPS, the full-size
-netlist took 939 s (``make gate-netlist``) and has 1,088,288 cells with every instance
-counted, 666,961 written once per module, and 91,898 flops. Its largest
-module is ``gsic_sic_loop_netlist`` with 184,548 cells. Icarus compiled it
-with the reset harness in 1,441 s, using about 4.3 GB, and simulated the
-reset check in 74 s (``make gate-reset``).
+they are long. On the RTL before gsic_core and CAPS, the full-size netlist
+took 939 s (``make gate-netlist``) and has 1,088,288 cells with every
+instance counted, 666,961 written once per module, and 91,898 flops. Its
+largest module is ``gsic_sic_loop_netlist`` with 184,548 cells. Icarus
+compiled it with the reset harness in 1,441 s, using about 4.3 GB, and
+simulated the reset check in 74 s (``make gate-reset``).
 
 The earlier flattened netlists (``synth -flatten``) had 1,038,686 cells at
 64 x 16 and 307,559 at 16 x 4, and neither Icarus (58 and 15 minutes) nor
