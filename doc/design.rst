@@ -709,11 +709,11 @@ selects its layer two cycles sooner. Over the eight 4-layer budget cases
 (SIC and MMSE at every modulation), the inverse chain takes 342 cycles on
 average and 363 at most at MAX_LAYERS = 4 (``make unit-engine_l4``),
 against the 4-layer row of section Timing at MAX_LAYERS = 16. The two
-targets draw different channels, but the 4-layer budget cases of ``make
-unit-engine``, run once by hand on the MAX_LAYERS = 4 build, also took 342
-and 363. We found no other latency that changes with the build size, and a
-group of L layers still takes 16 L cycles in gsic_sic (``make
-unit-sic_l4``).
+targets draw different channels, but the 4-layer budget cases of
+``make unit-engine``, run once by hand on the MAX_LAYERS = 4 build, also
+took 342 and 363. We found no other latency that changes with the build
+size, and a group of L layers still takes 16 L cycles in gsic_sic
+(``make unit-sic_l4``).
 
 Simulation covers the build sizes unevenly. The top-level cases run at
 64x16, and the r16x4 cases at 16x4 (verification plan, section The reduced
