@@ -97,15 +97,15 @@ contents. The memory fails the run at once on any of these:
 The firmware model
 ~~~~~~~~~~~~~~~~~~
 
-A register write raises AWVALID and WVALID after independent random
-delays of 0 to 3 cycles, and BREADY 0 to 3 cycles after both were taken,
-so a response can be held off. A read does the same with ARVALID and
-RREADY. An access fails the run on a response other than OKAY or on a
-response before its request was taken. The command after ``reset`` starts with both valids high in the
-first cycle after rst_n rises, with no delay. Firmware keeps its own copy
-of the completion ring's base, size and tail and of the expected phase.
-These follow its own register writes and return to their reset values
-after ``reset`` and to tail 0 and phase 1 after a queue reset.
+A register write raises AWVALID and WVALID after independent random delays
+of 0 to 3 cycles, and BREADY 0 to 3 cycles after both were taken, so a
+response can be held off. A read does the same with ARVALID and RREADY. An
+access fails the run on a response other than OKAY or on a response before
+its request was taken. The command after ``reset`` starts with both valids
+high in the first cycle after rst_n rises, with no delay. Firmware keeps
+its own copy of the completion ring's base, size and tail and of the
+expected phase. These follow its own register writes and return to their
+reset values after ``reset`` and to tail 0 and phase 1 after a queue reset.
 
 ``wait_cpl N`` reads CPL_HEAD until N new entries are posted, and fails
 if its bits 31:8 are not 0. With ``irq 1`` it waits for irq between reads
@@ -613,23 +613,22 @@ job's H or y, on one of its LLR write beats, on the beat that holds a
 descriptor (only on rings of 8 or more entries, because the error hits
 every pass through that beat), and on a completion ring beat past the
 first. A completion write error halts the queue. Firmware then reads the
-completions posted before it, waits out the halting job with a wide
-margin that also covers its reads at a short read lead (see Status),
+completions posted before it, waits out the halting job with a wide margin
+that also covers its reads at a short read lead (section Seed sweeps),
 checks STATUS.HALTED and FAULT and the fault registers, resets the queue
-and submits again from the first descriptor without a completion.
-Before the queue reset it reads STATUS in full, IDLE included. The
-memory's read
-latency is 1 to 1000 cycles, its write latency 1 to 400, its
-backpressure 0% to 70%, RD_LEAD is left at reset or set to 0, 1, 0xFFFF
-or 2 to 1000, and firmware polls or runs on the interrupt. Firmware
-submits the descriptors in groups of random size with one doorbell each,
-sometimes with ENABLE cleared around the doorbell, and then waits for
-all, some or none of the outstanding completions or just idles. It
-writes a descriptor slot only after it has read the completion of the
-slot's previous descriptor. After a full wait it reads DESC_HEAD,
-CPL_HEAD and JOB_COUNT. In about a third of the sessions an rst_n pulse
-or a queue reset lands at a random time, after which firmware starts the
-rings again and submits the jobs it has not yet sent.
+and submits again from the first descriptor without a completion. Before
+the queue reset it reads STATUS in full, IDLE included. The memory's read
+latency is 1 to 1000 cycles, its write latency 1 to 400, its backpressure
+0% to 70%, RD_LEAD is left at reset or set to 0, 1, 0xFFFF or 2 to 1000,
+and firmware polls or runs on the interrupt. Firmware submits the
+descriptors in groups of random size with one doorbell each, sometimes with
+ENABLE cleared around the doorbell, and then waits for all, some or none of
+the outstanding completions or just idles. It writes a descriptor slot only
+after it has read the completion of the slot's previous descriptor. After a
+full wait it reads DESC_HEAD, CPL_HEAD and JOB_COUNT. In about a third of
+the sessions an rst_n pulse or a queue reset lands at a random time, after
+which firmware starts the rings again and submits the jobs it has not yet
+sent.
 
 The checks are those of every case: each completion's bits 95:0 in ring
 order, every LLR byte, the poison of every byte that no job may write,
@@ -672,17 +671,17 @@ in dv/tests/top_tests.txt, so that the fault stays fixed once it is.
 rand_c_s13086 and rand_b_s22016 are kept with their faults fixed. Of
 the nine seeds that failed in the latest sweep, eight are kept with a
 checker fault fixed and the ninth, rand_c_s50147, with a fault of the
-case generator fixed (see Status).
+case generator fixed (section Seed sweeps).
 
 Cover points
 ~~~~~~~~~~~~
 
 The checkers carry cover properties on the traffic shapes that the tests
-are meant to reach. They are counted only in the coverage build of ``make coverage``
-(``--coverage-user``), which runs every case of top_tests.txt with the
-case seeds. The
-counts below are cycles in which the property held, summed over all 61
-cases.
+are meant to reach. They are counted only in the coverage build of
+``make coverage`` (``--coverage-user``), which runs every case of
+top_tests.txt on seed 1. The counts below are cycles in which the property
+held, summed over the 61 cases that top_tests.txt held when they were
+taken. They have not been taken again since.
 
 .. list-table::
    :header-rows: 1
@@ -779,6 +778,14 @@ then there is nothing to drop or change.
    * - no completion ever
      - watchdog
 
+Before the checkers went in we forced faults from a scratch testbench
+file that was not kept: irq held low fails irq_w1c_collision in
+gsic_irq_checker, irq held high fails its fall bound, ARCACHE 0000 and
+AWPROT 010 fail regs_strobes, a fence over a whole job's buffers fails
+cut_fence_h at the first read after the error beat, and RREADY pulled low
+for three cycles fails sic_64x4_p17 and stress_bp50 in
+gsic_rready_checker.
+
 Status
 ------
 
@@ -789,51 +796,134 @@ backpressure streams. In the last full run (``bash .ci/run`` in a clean
 clone with an empty HOME, on commit 09c623c) all 127 passed: 107
 top-level cases at 64x16 and 16x4, 15 unit tests, the model tests and
 the accuracy, formal, coverage and mutant checks. No known failure is
-listed. The rated slots, with 100-cycle read
-latency and 20% backpressure, took these cycles in ``make test``:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 22 22
-
-   * - Case
-     - Block's count
-     - Limit
-   * - sic_64x4_p273
-     - 173,570
-     - 192,000
-   * - mmse_64x4_p273
-     - 173,522
-     - 192,000
-   * - rated_64x16_p51
-     - 129,558
-     - 192,000
-   * - rated_64x8_p106
-     - 132,144
-     - 192,000
-   * - rated_mmse_64x16_p51
-     - 129,261
-     - 192,000
-   * - rated_mmse_64x8_p106
-     - 132,058
-     - 192,000
-
-The block's count runs from job start to the last LLR write response, as
-written into the completion.
+listed. The cycles of the rated slots in that run, with 100-cycle read
+latency and 20% backpressure, are in the README, section Measured results.
 
 A real interconnect does not answer every read in exactly 100 cycles, so
 sic_64x4_p273_spread runs the same slot with each read burst's latency
-drawn from 80 to 120 cycles and 20% backpressure. It took 173,451 cycles
-on seed 1 (``make top-sic_64x4_p273_spread``, and the same in the
-coverage build that ``make test`` runs), inside 192,000 and 119 fewer
-than at a fixed 100 cycles. Counted from the AR and R handshakes of a
-run with ``+trace_axi``, up to 16 read bursts were outstanding, and 12 to
-16 in 96% of the cycles. With the same build ``make top-sic_64x4_p273``
-still took 173,570 cycles, so the latency range leaves the fixed-latency
-cases as they were.
+drawn from 80 to 120 cycles and 20% backpressure. On seed 1 it took 119
+cycles fewer than at a fixed 100 cycles, with the same count in
+``make top-sic_64x4_p273_spread`` and in the coverage build that
+``make test`` runs. Counted from the AR and R handshakes of a run with
+``+trace_axi``, up to 16 read bursts were outstanding, and 12 to 16 in 96%
+of the cycles. With the same build ``make top-sic_64x4_p273`` kept its
+count, so the latency range leaves the fixed-latency cases as they were.
 
-The four-state reset run and the gate-level case are described in the
-next section.
+The four-state reset run and the gate-level case are described in
+section Gate-level and four-state checks.
+
+Seed sweeps
+~~~~~~~~~~~
+
+The random cases were swept over consecutive seeds with
+``GSIC_CASE_SEED=N dv/tb/run_top.sh NAME``, the script behind
+``make top-NAME``, at most two runs at a time. Two faults of the block
+came up. Each is kept as a case of its own with the seed that showed it,
+and each is fixed in the RTL, with a unit-level check in tb_rd or tb_regs
+that fails on the old RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Fault and fix
+   * - rand_c_s13086
+     - A completion write answered with DECERR halted the queue while the
+       next job had already started. That job ended but was never posted,
+       and STATUS.IDLE, which required no job at all, stayed 0 for good.
+       gsic_regs now derives IDLE from BUSY, which leaves out a job that
+       ended while halted, so a halted queue reads 0xE once nothing is in
+       flight.
+   * - rand_b_s22016
+     - With RD_LEAD 0 at 64 antennas a y burst cut at 4 KB ended halfway
+       through an RE. That RE could not be consumed before the next burst,
+       and the next burst waited for an empty window, so the reads stopped
+       and the job hung. gsic_rd now lets one burst out whenever less than
+       one RE is waiting. Seed 23007 of rand_b hung the same way with
+       RD_LEAD 23 on a 10-layer job.
+
+With the read fix alone, rand_a seeds 13000 to 13010 and rand_b seeds
+23000 to 23020 passed. With the IDLE fix alone, rand_c seeds 13000 to
+13060 passed except seed 13029, which hung the rand_b_s22016 way, with
+RD_LEAD 0. With both fixes, rand_c seeds 13029, 13009, 13022, 13037 and
+13052 (the ones that draw a completion write error), rand_b seeds
+23001, 23002 and 23007, and seeds 41001 to 41004 of all five random
+cases passed.
+
+Before the fixes, an earlier sweep ran the final drawing code on seeds
+13000 to 13112 of rand_a and rand_c and 23000 to 23049 of rand_b, rand_d
+and rand_e, 376 runs in all, from a copy of the generator that draws 0xFFFF
+where the case would draw an RD_LEAD of 0 or 1, so that the known hang did
+not cost every tenth run. Five runs failed, all hangs of the rand_b_s22016
+kind with RD_LEAD 23 or 37 and nothing outstanding, and the other 371
+passed. Among the passing runs 17 had a completion write error and
+recovered, and 45 had an rst_n pulse under traffic.
+
+The sweep also found two slips of our own, now fixed. The model did not
+allow for the job that starts while a failing completion write waits for
+its response, so it expected poison where that job had written LLRs. The
+gsic_regs checker's BUSY_CYCLES assertion looked back into a one-cycle
+rst_n pulse.
+
+The latest sweep ran dv/sweep.py, the script of ``make sweep``, in a
+clean copy of commit 70f12a3, three runs at a time, first on 100 seeds
+from 50000 and then on 100 from 50100. So seeds 50000 to 50199 of each
+of rand_a to rand_e ran once, 1,000 runs in all. Every run gave a
+verdict, 991 passed and 9 failed. The failing seeds are kept as cases of
+their own, and each failed the same way on seed 1, the seed of
+``make test``. Eight of them came from a fault in the gsic_rd checker,
+now fixed, and the ninth from a fault of the case generator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Failure and outcome
+   * - rand_e_s50012, rand_e_s50050, rand_b_s50053, rand_a_s50057,
+       rand_c_s50057, rand_e_s50111, rand_e_s50113, rand_c_s50139
+     - The gsic_rd checker stopped the run with "gsic_rd: y window above
+       its limit". In each, a 64-antenna job with RD_LEAD 0 or 1 was cut
+       by SLVERR or DECERR. At a window W of 0 the interface specification
+       still lets one burst out while less than one RE waits, so up to 5
+       beats (10 half-beats in the checker) can be requested but not
+       consumed at 64 antennas. In rand_a_s50057 the count stood at 10
+       half-beats after the cut. The beats past the cut are dropped and
+       never consumed, so the count stays there until the next job_start
+       clears it. In the job_start cycle the checker took its allowance
+       from cfg_ant, which already names the next job, and where that job
+       had fewer antennas (16 in rand_a_s50057) the allowance fell to 8
+       half-beats and the bound fired on the previous job's count. The
+       RTL kept within the limit of the job it was running. The checker
+       now keeps the antenna code, lead and layers from job_start, takes
+       W from them instead of from the RTL's register, and a new
+       assertion (window_limit_matches) checks that register against W on
+       every y burst. All eight cases pass with ``make top-NAME``. In
+       ``make unit-rd`` the job lead0_page_cut_64x1, followed by a
+       16-antenna job, repeats the fault, and the old checker fails on it.
+
+The ninth, rand_c_s50147, now passes on seed 1 (``make top-rand_c_s50147``)
+and on its own seed. It failed because STATUS read 0xD (BUSY, HALTED,
+FAULT) where firmware expected 0xE, because firmware waited 47,230 cycles
+for the job that would halt the queue, and at RD_LEAD 0 with 262-cycle read
+latency and 52% backpressure that job was still reading. The wait allowed
+four times the job's array work but nothing for a read stream slower than
+the array.
+
+The generator now adds the read stall whenever the read lead (160 at
+reset) is shorter than one read round trip, which is the read latency
+plus the AR handshake and four R beats at the drawn backpressure, because
+only a lead that long keeps the array fed. The y window W of the read
+lead rule then allows max(1, W / 4) bursts of 4 beats in flight, at most
+16. We count every y chunk as its beats in bursts of 4 plus one more for a
+4 KB cut, and one round trip for each PRB's H and for the descriptor
+fetch. For the halting job of rand_c_s50147 (SIC 64x10, 2 PRBs of 11
+symbols) that is 157 round trips of 272 cycles, and the wait becomes
+89,934 cycles. Run again alone after the queue reset, the same job
+reported 44,305 cycles in its completion. Every other registered random
+case draws case files identical to those of the old generator, so its
+wait is unchanged.
 
 CI run time
 ~~~~~~~~~~~
@@ -871,14 +961,6 @@ to between 63 minutes and two hours of wall time, and since the tests
 and the mutants each keep both cores busy for most of their span we
 expect it near the lower end. The run has not been made under
 ``taskset`` on two cores.
-
-Before the checkers went in we forced faults from a scratch testbench
-file that was not kept: irq held low fails irq_w1c_collision in
-gsic_irq_checker, irq held high fails its fall bound, ARCACHE 0000 and
-AWPROT 010 fail regs_strobes, a fence over a whole job's buffers fails
-cut_fence_h at the first read after the error beat, and RREADY pulled low
-for three cycles fails sic_64x4_p17 and stress_bp50 in
-gsic_rready_checker.
 
 Gate-level and four-state checks
 --------------------------------
@@ -1013,120 +1095,10 @@ of ``bvalid_reg`` taken off ``gsic_regs_axil_netlist`` on a scratch copy of
 the 16 x 4 netlist, the netlist run reported s_axil_bvalid as X at all
 130 edges after reset.
 
-Not run: ``make gate-test`` on the 64 x 16 netlist. The release test is
-the 16 x 4 one, and the Verilator build at 16 x 4 already took 21 minutes
-(see Grenaa-SIC implementation, section "Gate-level netlist").
-
-The random cases were swept over consecutive seeds with
-``GSIC_CASE_SEED=N dv/tb/run_top.sh NAME``, the script behind
-``make top-NAME``, at most two runs at a time. Two faults of the block
-came up. Each is kept as a case of its own with the seed that showed it,
-and each is fixed in the RTL, with a unit-level check in tb_rd or tb_regs
-that fails on the old RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Case
-     - Fault and fix
-   * - rand_c_s13086
-     - A completion write answered with DECERR halted the queue while the
-       next job had already started. That job ended but was never posted,
-       and STATUS.IDLE, which required no job at all, stayed 0 for good.
-       gsic_regs now derives IDLE from BUSY, which leaves out a job that
-       ended while halted, so a halted queue reads 0xE once nothing is in
-       flight.
-   * - rand_b_s22016
-     - With RD_LEAD 0 at 64 antennas a y burst cut at 4 KB ended halfway
-       through an RE. That RE could not be consumed before the next burst,
-       and the next burst waited for an empty window, so the reads stopped
-       and the job hung. gsic_rd now lets one burst out whenever less than
-       one RE is waiting. Seed 23007 of rand_b hung the same way with
-       RD_LEAD 23 on a 10-layer job.
-
-With the read fix alone, rand_a seeds 13000 to 13010 and rand_b seeds
-23000 to 23020 passed. With the IDLE fix alone, rand_c seeds 13000 to
-13060 passed except seed 13029, which hung the rand_b_s22016 way, with
-RD_LEAD 0. With both fixes, rand_c seeds 13029, 13009, 13022, 13037 and
-13052 (the ones that draw a completion write error), rand_b seeds
-23001, 23002 and 23007, and seeds 41001 to 41004 of all five random
-cases passed.
-
-Before the fixes, the last sweep ran the final drawing code on seeds 13000 to 13112 of
-rand_a and rand_c and 23000 to 23049 of rand_b, rand_d and rand_e, 376
-runs in all, from a copy of the generator that draws 0xFFFF where the
-case would draw an RD_LEAD of 0 or 1, so that the known hang did not
-cost every tenth run. Five runs failed, all hangs of the rand_b_s22016
-kind with RD_LEAD 23 or 37 and nothing outstanding, and the other 371
-passed. Among the passing runs 17 had a completion write error and
-recovered, and 45 had an rst_n pulse under traffic.
-
-The sweep also found two slips of our own, now fixed. The model did not
-allow for the job that starts while a failing completion write waits for
-its response, so it expected poison where that job had written LLRs. The
-gsic_regs checker's BUSY_CYCLES assertion looked back into a one-cycle
-rst_n pulse.
-
-The latest sweep ran dv/sweep.py, the script of ``make sweep``, in a
-clean copy of commit 70f12a3, three runs at a time, first on 100 seeds
-from 50000 and then on 100 from 50100. So seeds 50000 to 50199 of each
-of rand_a to rand_e ran once, 1,000 runs in all. Every run gave a
-verdict, 991 passed and 9 failed. The failing seeds are kept as cases of
-their own, and each failed the same way on seed 1, the seed of
-``make test``. Eight of them came from a fault in the gsic_rd checker,
-now fixed. rand_c_s50147 still fails and is listed in
-dv/tests/known_failures.txt.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Case
-     - Failure and outcome
-   * - rand_e_s50012, rand_e_s50050, rand_b_s50053, rand_a_s50057,
-       rand_c_s50057, rand_e_s50111, rand_e_s50113, rand_c_s50139
-     - The gsic_rd checker stopped the run with "gsic_rd: y window above
-       its limit". In each, a 64-antenna job with RD_LEAD 0 or 1 was cut
-       by SLVERR or DECERR. At a window W of 0 the interface specification
-       still lets one burst out while less than one RE waits, so up to 5
-       beats (10 half-beats in the checker) can be requested but not
-       consumed at 64 antennas. In rand_a_s50057 the count stood at 10
-       half-beats after the cut. The beats past the cut are dropped and
-       never consumed, so the count stays there until the next job_start
-       clears it. In the job_start cycle the checker took its allowance
-       from cfg_ant, which already names the next job, and where that job
-       had fewer antennas (16 in rand_a_s50057) the allowance fell to 8
-       half-beats and the bound fired on the previous job's count. The
-       RTL kept within the limit of the job it was running. The checker
-       now keeps the antenna code, lead and layers from job_start, takes
-       W from them instead of from the RTL's register, and a new
-       assertion (window_limit_matches) checks that register against W on
-       every y burst. All eight cases pass with ``make top-NAME``. In
-       ``make unit-rd`` the job lead0_page_cut_64x1, followed by a
-       16-antenna job, repeats the fault, and the old checker fails on it.
-
-The ninth, rand_c_s50147, was a fault of the case generator and now
-passes on seed 1 (``make top-rand_c_s50147``) and on its own seed, so it
-is no longer listed as a known failure. STATUS read 0xD (BUSY, HALTED, FAULT) where firmware expected
-0xE, because firmware waited 47,230 cycles for the job that would halt
-the queue, and at RD_LEAD 0 with 262-cycle read latency and 52%
-backpressure that job was still reading. The wait allowed four times the
-job's array work but nothing for a read stream slower than the array.
-
-The generator now adds the read stall whenever the read lead (160 at
-reset) is shorter than one read round trip, which is the read latency
-plus the AR handshake and four R beats at the drawn backpressure, because
-only a lead that long keeps the array fed. The y window W of the read
-lead rule then allows max(1, W / 4) bursts of 4 beats in flight, at most
-16. We count every y chunk as its beats in bursts of 4 plus one more for a
-4 KB cut, and one round trip for each PRB's H and for the descriptor
-fetch. For the halting job of rand_c_s50147 (SIC 64x10, 2 PRBs of 11
-symbols) that is 157 round trips of 272 cycles, and the wait becomes
-89,934 cycles. Run again alone after the queue reset, the same job
-reported 44,305 cycles in its completion. Every other registered random
-case draws case files identical to those of the old generator, so its
-wait is unchanged.
+Not run: ``make gate-test`` on the 64 x 16 netlist. The release test is the
+16 x 4 one, whose Verilator build alone took long (implementation document,
+section Gate-level netlist), and the full-size netlist has about three
+times its cells.
 
 Coverage
 --------
@@ -1171,14 +1143,9 @@ dv/coverage/exclusions.txt takes points out of the figures, one point a
 line with its reason. Only points that no stimulus of the rated build can
 reach belong there. The script fails when an excluded point is hit and
 when an exclusion no longer matches a point, so the list can neither
-hide reachable code nor go stale. It holds six points. Two are default
+hide reachable code nor go stale. It holds five points. Two are default
 arms of fully decoded state registers, one is an engine mode that no
-client issues, two are conditions that the design rules out, and one is
-the filter-sum path that only builds with fewer than 16 layers take.
-Note that a case on a ``build 16x4`` testbench reaches that path. It did
-so for dr5_ant16_y in a trial on a copy whose testbench took the two
-sizes as parameters, so the script will fail on the hit exclusion until
-the line is removed.
+client issues, and two are conditions that the design rules out.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1226,14 +1193,16 @@ plan aims at do occur inside the RTL.
 Results
 ~~~~~~~
 
-The figures below come from the ``make coverage`` run inside one
-``make test`` on seed 1, over the RTL as it stands, in which every case
-of dv/tests/top_tests.txt (74 directed and random cases) and all 10 unit
-tests passed. It took 25 minutes on 8 cores shared with the other checks.
-The line and branch targets are met and all 54 cover properties were hit
-(11 in the checkers and 43 in gsic_cover.sv), so ``make coverage``
-passes. Every RTL file not in the table reached 100% of its line and
-branch points.
+The last full run (section Status) passed ``make coverage``, and its
+totals are in the README, section Measured results. Its per-file figures
+were not recorded. The figures below come from an earlier
+``make coverage`` run inside one ``make test`` on seed 1, when
+dv/tests/top_tests.txt held 74 directed and random cases and there were
+10 unit tests, all of which passed. It took 25 minutes on 8 cores shared
+with the other checks. The line and branch targets were met and all 54
+cover properties were hit (11 in the checkers and 43 in gsic_cover.sv).
+Every RTL file not in the table reached 100% of its line and branch
+points.
 
 .. list-table::
    :header-rows: 1
@@ -1321,10 +1290,11 @@ build/formal and fails unless every proof ends in PASS.
    * - regs_counters
      - gsic_regs, cycle counters. BUSY_CYCLES grows by exactly one in
        each cycle that follows a busy one until it is all ones, and then
-       holds, so only rst_n clears it and a queue reset keeps it. The job's count is 0 after a start, grows by one in each
-       running cycle except the one in which the job ends, stops at all
-       ones, holds while no job runs, and is the cycles field of the
-       completion entry built from it.
+       holds, so only rst_n clears it and a queue reset keeps it. The
+       job's count is 0 after a start, grows by one in each running cycle
+       except the one in which the job ends, stops at all ones, holds
+       while no job runs, and is the cycles field of the completion entry
+       built from it.
      - Whole unit with the harness of regs_axil, counters at 32 bits,
        every input free, register read data left free
      - smtbmc yices, k-induction at depth 3, unbounded
@@ -1415,8 +1385,9 @@ the twin's own records are twinned too. The other induction invariants
 refer to the harness models and have none. The twins are compiled into
 every unit build and the top-level testbench, so they run in ``make test``
 through unit-regs, unit-sched, unit-sic, unit-wr and every top-level case.
-With the twins bound, those four unit tests and all 61 cases of
-dv/tests/top_tests.txt (run_top.sh, seed 1) pass and no twin fires. The
+When the twins were bound, those four unit tests and the 61 cases that
+dv/tests/top_tests.txt then held passed (run_top.sh, seed 1) with no twin
+firing, and the twins have run in every ``make test`` since. The
 twins of regs_counters came later and have run in unit-regs,
 unit-regs_16x4, regs_access, ring_wrap and err_desc_rules, where none
 fires. A one-line change to either counter's increment makes
@@ -1462,9 +1433,9 @@ Requirements
      - ``make accuracy``, which fails on a missed target
      -
    * - At most 300 multipliers wider than 8x8, at most 160 kbit of RAM
-     - ``make synth`` prints both counts
-     - ``make synth`` does not fail above either target, and it is not
-       part of ``make test``
+     - ``make synth-count`` prints both counts
+     - ``make synth-count`` does not fail above either target, and it is
+       not part of ``make test``
    * - Each job writes exactly layers times REs LLRs, in order, none lost
        or duplicated
      - Every top-level case (scoreboard byte compare, poison past the
