@@ -230,12 +230,37 @@ pair of runs), because the generic mapping is not deterministic.
 
 All of these ran with one or two threads on a machine whose 8 cores were
 shared with layout runs and other builds (a load average of about 25), so
-they are long. On the RTL before gsic_core and CAPS, the full-size netlist
-took 939 s (``make gate-netlist``) and has 1,088,288 cells with every
-instance counted, 666,961 written once per module, and 91,898 flops. Its
-largest module is ``gsic_sic_loop_netlist`` with 184,548 cells. Icarus
-compiled it with the reset harness in 1,441 s, using about 4.3 GB, and
-simulated the reset check in 74 s (``make gate-reset``).
+they are long. The full-size netlist was last built on the RTL before
+gsic_core and CAPS, with the results below.
+
+.. list-table:: The 64 x 16 netlist, on the RTL before gsic_core and CAPS
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Result
+     - Target
+   * - Netlist (elaboration, merge, synthesis)
+     - 939 s
+     - ``make gate-netlist``
+   * - Cells with every instance counted
+     - 1,088,288
+     - ``make gate-netlist``
+   * - Cells written once per module
+     - 666,961
+     - ``make gate-netlist``
+   * - Flops
+     - 91,898
+     - ``make gate-netlist``
+   * - Cells of the largest module, ``gsic_sic_loop_netlist``
+     - 184,548
+     - ``make gate-netlist``
+   * - Icarus compile of the reset harness and the netlist
+     - 1,441 s, about 4.3 GB
+     - ``make gate-reset``
+   * - Icarus simulation of the reset check on the netlist
+     - 74 s
+     - ``make gate-reset``
 
 The earlier flattened netlists (``synth -flatten``) had 1,038,686 cells at
 64 x 16 and 307,559 at 16 x 4, and neither Icarus (58 and 15 minutes) nor
