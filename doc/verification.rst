@@ -953,14 +953,35 @@ limit of 5,400 s, because on two cores the mutants share the machine with
 the tests for most of their run.
 
 The last full run took 28 minutes of wall time on 8 cores that layout
-runs shared (``bash .ci/run`` under ``/usr/bin/time``). Its processes
-used 7,603 s of CPU time in all, of which ``make test`` reported 7,487 s
-(tests 4,352 s, mutants 2,904 s, formal 138 s, accuracy 89 s, model
-tests 5 s) and lint and elab the rest. On two cores that bounds the run
-to between 63 minutes and two hours of wall time, and since the tests
-and the mutants each keep both cores busy for most of their span we
-expect it near the lower end. The run has not been made under
-``taskset`` on two cores.
+runs shared (``bash .ci/run`` under ``/usr/bin/time``). The CPU time of
+its steps is given below as ``make test`` reported it, and that of the
+whole run as ``/usr/bin/time`` did.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Step
+     - CPU time
+   * - Tests, with their builds and the coverage report
+     - 4,352 s
+   * - Mutants
+     - 2,904 s
+   * - Formal
+     - 138 s
+   * - Accuracy
+     - 89 s
+   * - Model tests
+     - 5 s
+   * - ``make test`` in all
+     - 7,487 s
+   * - The whole run, lint and elab included
+     - 7,603 s
+
+On two cores that bounds the run to between 63 minutes and two hours of
+wall time, and since the tests and the mutants each keep both cores busy
+for most of their span we expect it near the lower end. The run has not
+been made under ``taskset`` on two cores.
 
 Gate-level and four-state checks
 --------------------------------
