@@ -578,16 +578,16 @@ Verification
 
 The engine testbench (``make unit-engine``) runs gsic_ldl, gsic_recip and
 gsic_order together against the reference model's trace: P after the
-inversion, the layer exponents, P after every downdate, the chosen layer
-of every stage, every coefficient row and every stage scalar, bit for bit.
-The cases cover 1 to 16 layers, SIC and MMSE, every modulation, identical
-channels at small and typical sigma2', a zero channel, all-zero channels
-at 1 and 16 layers and exact ties, with random stalls on the command port,
-a third reciprocal user and a flush in the middle of every tenth inverse.
+inversion, the layer exponents, P after every downdate, the chosen layer of
+every stage, every coefficient row and every stage scalar, bit for bit. The
+cases cover 1 to 16 layers, SIC and MMSE, every modulation, identical
+channels at small and typical sigma2', a zero channel, all-zero channels at
+1 and 16 layers and exact ties, with random stalls on the command port, a
+third reciprocal user and a flush in the middle of every tenth inverse.
 ``make unit-engine_l4`` runs the same testbench on a MAX_LAYERS = 4 build
-with the cases of up to 4 layers. dv/units/recip checks every 18-bit input
-of gsic_recip against the model. The bound checkers assert the handshakes
-and queues of the three units, an independent model of the
+with the cases of up to 4 layers. ``make unit-recip`` checks every 18-bit
+input of gsic_recip against the model. The bound checkers assert the
+handshakes and queues of the three units, an independent model of the
 read-after-write interlock, that no accumulator or left shift loses a bit,
 and that every stage takes the smallest remaining diagonal.
 
