@@ -1353,18 +1353,16 @@ build/formal and fails unless every proof ends in PASS.
      - smtbmc bitwuzla, k-induction at depth 4, unbounded
      - PASS, 4 s
 
-None of the proofs is bounded. A k-induction at depth 4 checks the first
-four cycles from reset and then shows that any four cycles that satisfy
-every assertion are followed by a fifth that does, so the result holds for
-traces of any length. regs_counters needs no invariant, because each of
-its assertions follows from the counters' own next-state logic, and it
-runs at depth 3. We tried abc pdr on it first, and pdr was still adding
-clauses after four minutes, because it has to learn a 32-bit increment bit
-by bit. The three other smtbmc harnesses carry induction invariants, which
-tie the harness records to the unit's registers so that the step cannot
-start from a state that reset never reaches. They sit in an ``ifndef
-FV_PROPERTIES_ONLY`` block ahead of the properties. abc pdr finds its own
-invariant.
+None of the proofs is bounded, because every one ends in a passing
+induction step or a pdr invariant. regs_counters needs no invariant,
+because each of its assertions follows from the counters' own next-state
+logic, and it runs at depth 3. We tried abc pdr on it first, and pdr was
+still adding clauses after four minutes, because it has to learn a 32-bit
+increment bit by bit. The three other smtbmc harnesses carry induction
+invariants, which tie the harness records to the unit's registers so that
+the step cannot start from a state that reset never reaches. They sit in an
+``ifndef FV_PROPERTIES_ONLY`` block ahead of the properties. abc pdr finds
+its own invariant.
 
 Two of the proofs bound progress. regs_axil limits the wait for a
 response. sched_handoff counts the cycles of a job in which nothing
