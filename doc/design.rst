@@ -222,8 +222,8 @@ Permuted coordinates and the placement pass
 -------------------------------------------
 
 gsic_order fixes the detection order pi of PRB p before period p, and the
-array produces z(p) already permuted: position j of every z vector is
-layer pi(j). In these coordinates stage s touches only positions s to
+array produces z(p) already permuted, with layer pi(j) at position j
+of every z vector. In these coordinates stage s touches only positions s to
 L-1, so the coefficients of a PRB form one L x L matrix S:
 
 * on and above the diagonal, row s holds the filter row of stage s;
@@ -383,7 +383,7 @@ back, and the chains between steps set the cycle count.
    conj(W[k][a]) from SV, row V[k] and a shift per lane, and a guard
    rounding into the upper triangle, and then one mirror operation per row.
 
-The lane maximum is a small pipeline beside the lanes: it captures the
+The lane maximum is a small pipeline beside the lanes. It captures the
 bit lengths of a probe in S5 or of a snapshot in S7, takes their maximum
 over the operation's mask in two stages, and feeds the dynamic shift of
 an operation that reaches S4 at least two cycles later. The exponents xl
@@ -626,9 +626,9 @@ the in-order tag FIFO. The H cursor and the H bank fills live in
 gsic_rd_issue, while the y cursor and the read-lead window live in
 gsic_rd_ywin, which also runs the serial divide floor(RD_LEAD / layers)
 during the 17 setup cycles after job_start. Both cursors cut their chunks
-with the same rule, kept in gsic_rd_burst: a burst takes min(4, beats
-left in the chunk, beats left in the 4 KB page) beats. gsic_rd_land
-routes each R beat by the tag of its burst and keeps the error cut, and
+with the same rule, kept in gsic_rd_burst, by which a burst takes
+min(4, beats left in the chunk, beats left in the 4 KB page) beats.
+gsic_rd_land routes each R beat by the tag of its burst and keeps the error cut, and
 gsic_rd_ybuf holds the y landing FIFO.
 
 gsic_rd_land loads its antenna decode into two registers at job_start and
@@ -658,7 +658,7 @@ A read error sets a cut at the first RE of the PRB (H) or of the bad beat
 followed by a y error in PRB p. Nothing at or past the cut is issued or
 passed on, and the job drains every outstanding burst before it ends, so
 the next job starts with no stale traffic. The queue reset of CTRL is a
-drain of the same kind: gsic_regs raises flush, gsic_rd and gsic_wr stop
+drain of the same kind. gsic_regs raises flush, gsic_rd and gsic_wr stop
 issuing and take back every outstanding R beat and B response, the
 compute units clear their control state, and the block then reports IDLE.
 
