@@ -388,7 +388,7 @@ downdate has exactly the form Q - q q\ :sup:`H` / q_kk.
 
 **SINR cap.** A downdate that cuts a remaining layer's diagonal by more
 than half means that the layer's later SINR relies on cancelling layer k
-nearly perfectly. Two users with the same channel are the extreme case: the
+nearly perfectly. Two users with the same channel are the extreme case. The
 second one's SINR after the downdate is huge, although a quarter of its
 bits are wrong because the first layer's decisions are poor. So after the
 downdate, for every remaining a::
@@ -453,7 +453,7 @@ value is exact, so any adder arrangement gives the same bits.
      - 2^11 - 2^9 + 2^3 - 2^1
 
 **MMSE mode.** The order is the identity, there are no downdates and no
-caps, and every row is full: the filter row covers all L layers.
+caps, and every filter row is full, covering all L layers.
 
 Coefficient set layout
 ----------------------
