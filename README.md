@@ -159,4 +159,4 @@ with its reason.
 | Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests, while 32x8 is only linted and elaborated |
 | Gate-level test at full size | `make gate-test` has run on the 16x4 netlist only. The 64x16 netlist passed `make gate-reset`, but its Verilator build was not run |
 | Seed sweep | 200 seeds of each random case (50000 to 50199, `make sweep`) ran on commit 70f12a3, before the reduced-build and register changes; nine failing seeds are kept as cases and pass now, and the sweep has not been repeated on later RTL |
-| CI on two cores | `bash .ci/run` took 28 minutes on 8 shared cores and 7,603 s of CPU time, which bounds a two-core run to between 63 minutes and two hours, past the half-hour aim. It has not been run on two cores |
+| CI on two cores | `bash .ci/run` took 28 minutes on 8 shared cores and 7,603 s of CPU time, which bounds a two-core run to between 63 minutes and two hours, past the half-hour aim. It has not been run on two cores, and no wall time is recorded against the ten-minute aim of `make lint`, `make elab` and the tests alone |
