@@ -993,8 +993,8 @@ build/gate/64x16/gsic_top_netlist.v and at a reduced size
 runs use the 16 x 4 build. Yosys maps gsic_top from rtl/gsic.f to generic
 gates and keeps the hierarchy and the RAM wrappers, which stay black boxes
 with their parameters, so every simulation of the netlist uses the
-wrappers' behavioural bodies from rtl/ (see Grenaa-SIC implementation,
-section "Gate-level netlist"). The netlist is rebuilt whenever a file
+wrappers' behavioural bodies from rtl/ (implementation document,
+section Gate-level netlist). The netlist is rebuilt whenever a file
 under rtl/ is newer, and is never committed.
 
 ``make gate-reset`` runs dv/gate/gsic_gate_reset_tb.v in Icarus Verilog,
