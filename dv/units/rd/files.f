@@ -9,5 +9,6 @@ rtl/gsic_rd_issue.v
 rtl/gsic_rd.v
 dv/tb/gsic_tb_pkg.sv
 dv/checkers/gsic_rd_checker.sv
+dv/checkers/gsic_fifo_checker.sv
 dv/tb/gsic_axi_mem.sv
 dv/units/rd/tb_rd.sv
