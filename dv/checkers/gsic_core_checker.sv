@@ -1,0 +1,119 @@
+// Bound assertions for gsic_core: the handoffs between its units that no
+// unit checker sees whole. gsic_order fills a coefficient set only during
+// the inverse that gsic_sched started for it, gsic_sic reads a set only
+// between that inverse's end and the set's release, and the stage loop
+// reads a z slot only while the array's RE in it is complete.
+module gsic_core_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic       inv_start,
+    input logic       inv_set,
+    input logic       inv_done,
+    input logic       coef_wr_en,
+    input logic       coef_wr_set,
+    input logic       stage_wr_en,
+    input logic       stage_wr_set,
+    input logic       coef_rd_en,
+    input logic       coef_rd_set,
+    input logic       set_release,
+    input logic       set_release_set,
+    input logic       z_re_done,
+    input logic [3:0] z_re_slot,
+    input logic       zf_rd_en,
+    input logic [3:0] zf_rd_slot,
+    input logic       zf_take_valid,
+    input logic [3:0] zf_take_slot
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || flush);
+
+  // Coefficient sets: filled by one inverse, then in use until released
+  logic       filling;
+  logic       fill_set;
+  logic [1:0] set_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      filling  <= 1'b0;
+      fill_set <= 1'b0;
+      set_full <= 2'b00;
+    end else begin
+      if (inv_start) begin
+        filling  <= 1'b1;
+        fill_set <= inv_set;
+      end else if (inv_done) begin
+        filling <= 1'b0;
+      end
+
+      // gsic_core does not see job ends, and a cut job can leave a set
+      // unreleased, so a new inverse empties its set here. gsic_sched's
+      // checker holds the rule that an inverse starts on a released set.
+      if (inv_done) set_full[fill_set] <= 1'b1;
+      if (inv_start) set_full[inv_set] <= 1'b0;
+      if (set_release) set_full[set_release_set] <= 1'b0;
+    end
+  end
+
+  a_coef_write_owner :
+  assert property (coef_wr_en |-> filling && (coef_wr_set == fill_set))
+  else $error("gsic_core: coefficient row written into set %0d outside its inverse", coef_wr_set);
+
+  a_stage_write_owner :
+  assert property (stage_wr_en |-> filling && (stage_wr_set == fill_set))
+  else $error("gsic_core: stage scalars written into set %0d outside its inverse", stage_wr_set);
+
+  a_done_owed :
+  assert property (inv_done |-> filling)
+  else $error("gsic_core: inv_done without an inverse in flight");
+
+  a_coef_read_full :
+  assert property (coef_rd_en |-> set_full[coef_rd_set])
+  else $error("gsic_core: coefficient set %0d read while not complete", coef_rd_set);
+
+  // z fill group: a slot is complete from the array's last write of its RE
+  // until the stage loop takes it
+  logic [15:0] slot_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      slot_full <= '0;
+    end else begin
+      slot_full <= (slot_full | (16'(z_re_done) << z_re_slot)) & ~(16'(zf_take_valid) << zf_take_slot);
+    end
+  end
+
+  a_z_read_full :
+  assert property (zf_rd_en |-> slot_full[zf_rd_slot])
+  else $error("gsic_core: z slot %0d read before the array completed it", zf_rd_slot);
+
+  a_z_take_full :
+  assert property (zf_take_valid |-> slot_full[zf_take_slot])
+  else $error("gsic_core: z slot %0d taken while empty", zf_take_slot);
+
+endmodule
+
+bind gsic_core gsic_core_checker u_gsic_core_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .inv_start      (inv_start),
+    .inv_set        (inv_set),
+    .inv_done       (inv_done),
+    .coef_wr_en     (coef_wr_en),
+    .coef_wr_set    (coef_wr_set),
+    .stage_wr_en    (stage_wr_en),
+    .stage_wr_set   (stage_wr_set),
+    .coef_rd_en     (coef_rd_en),
+    .coef_rd_set    (coef_rd_set),
+    .set_release    (set_release),
+    .set_release_set(set_release_set),
+    .z_re_done      (arr_z_re_done),
+    .z_re_slot      (arr_z_re_slot),
+    .zf_rd_en       (zf_rd_en),
+    .zf_rd_slot     (zf_rd_slot),
+    .zf_take_valid  (zf_take_valid),
+    .zf_take_slot   (zf_take_slot)
+);
