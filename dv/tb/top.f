@@ -20,6 +20,7 @@ dv/checkers/gsic_order_checker.sv
 dv/checkers/gsic_sic_checker.sv
 dv/checkers/gsic_llr_checker.sv
 dv/checkers/gsic_fifo_checker.sv
+dv/checkers/gsic_state_checker.sv
 dv/checkers/gsic_core_checker.sv
 dv/tb/gsic_axi_mem.sv
 dv/tb/gsic_fw_model.sv

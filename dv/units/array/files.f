@@ -10,4 +10,5 @@ rtl/gsic_buf.v
 dv/checkers/gsic_array_checker.sv
 dv/checkers/gsic_buf_checker.sv
 dv/checkers/gsic_fifo_checker.sv
+dv/checkers/gsic_state_checker.sv
 dv/units/array/tb_array.sv

@@ -16,4 +16,5 @@ dv/checkers/gsic_recip_checker.sv
 dv/checkers/gsic_ldl_checker.sv
 dv/checkers/gsic_order_checker.sv
 dv/checkers/gsic_fifo_checker.sv
+dv/checkers/gsic_state_checker.sv
 dv/units/engine/tb_engine.sv

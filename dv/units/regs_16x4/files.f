@@ -5,5 +5,6 @@ rtl/gsic_regs_desc.v
 rtl/gsic_regs_ring.v
 rtl/gsic_regs.v
 dv/checkers/gsic_regs_checker.sv
+dv/checkers/gsic_state_checker.sv
 dv/units/regs/tb_regs.sv
 dv/units/regs_16x4/tb_regs_16x4.sv
