@@ -53,6 +53,24 @@ The top-level testbench
      - The interrupt rules and the end of a queue reset, bound to the
        ports of gsic_regs, where completions, faults and the queue reset
        can be seen.
+   * - dv/checkers/gsic_fifo_checker.sv
+     - Bound to every gsic_fifo, in the top-level build and in each unit
+       build that holds one. The count stays within the depth and in step
+       with the two pointers, and the head is always the oldest word pushed
+       and not yet popped, so no word is lost, repeated or reordered.
+   * - dv/checkers/gsic_core_checker.sv
+     - Bound to gsic_core, in the top-level build only. gsic_order writes
+       a coefficient set and its stage scalars only during the inverse
+       that gsic_sched started into that set, and inv_done comes only for
+       an inverse in flight. gsic_sic reads a set only between that
+       inverse's end and the set's release, and reads or takes a z slot
+       only after the array's last write of the RE in it.
+   * - dv/checkers/gsic_state_checker.sv
+     - Bound to the encoded state registers of gsic_array (exponent
+       sequence), gsic_ldl_seq, gsic_order (phase), gsic_regs (job state),
+       gsic_regs_cpl, gsic_regs_desc and gsic_sched (Gram phase), in the
+       top-level build and the unit builds that hold them. Out of reset
+       each register holds a code that its module names.
    * - dv/tb/top.f, dv/tb/run_top.sh
      - The file list (it includes rtl/gsic.f) and the script that
        generates, builds and runs one case.
