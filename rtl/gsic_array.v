@@ -247,7 +247,7 @@ module gsic_array #(
       .sum    (sum_im)
   );
 
-  // Tags ride alongside the lanes and the tree; loads leave no result
+  // Result tags beside the lanes and the tree
   reg     [ PIPE_LAT-1:0] tag_valid_reg;
   reg     [RES_TAG_W-1:0] tag_reg       [0:PIPE_LAT-1];
 

@@ -1,8 +1,8 @@
 // Working storage of two PRBs: H banks, Gram store, z fill group and the
 // coefficient sets with their per-stage scalars. Every store has exactly one
 // writer and one reader, and gsic_sched's handoff flags keep a single-port
-// store from being written and read in the same cycle. All RAM reads have a
-// one-cycle latency; the stage scalars are read straight from flops.
+// store from being written and read in the same cycle. RAM reads take one
+// cycle, and the stage scalars are read straight from flops.
 module gsic_buf #(
     parameter NUM_ANT    = 64,
     parameter MAX_LAYERS = 16

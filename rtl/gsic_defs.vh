@@ -158,7 +158,7 @@ localparam IRQ_IDLE_BIT = 2;
 localparam IRQ_W = 3;
 localparam [3:0] FAULT_CPL_WRITE = 4'd1;
 
-// Numeric formats between units (values set by the numerics specification)
+// Numeric formats between units
 localparam ACC_W = 40;
 localparam RAW_FRAC = 30;
 localparam SIGMA2_W = 32;

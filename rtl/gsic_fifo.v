@@ -1,6 +1,4 @@
-// Synchronous first-word-fall-through FIFO in flops.
-// out_data is valid whenever out_valid is high; count includes every stored
-// word. flush empties it in one cycle.
+// First-word-fall-through FIFO in flops, emptied in one cycle by flush.
 module gsic_fifo #(
     parameter WIDTH   = 32,
     parameter DEPTH   = 4,

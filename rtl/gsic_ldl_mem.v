@@ -1,8 +1,8 @@
 // Working matrix of the inverse engine, readable and writable by row or by
 // column in one cycle. Entry (r, c) sits in bank (r + c) mod LANES at
 // address r, so a row and a column both touch every bank exactly once. Reads
-// return the words in logical order one cycle after rd_en; writes take the
-// words in logical order with one enable per word.
+// return the words in logical order one cycle after rd_en, and writes take
+// them in logical order with one enable per word.
 module gsic_ldl_mem #(
     parameter LANES  = 16,
     parameter WORD_W = 36

@@ -1,7 +1,7 @@
 // Constant multiplier for sqrt(N) (SQRT = 1) or 1/sqrt(N) (SQRT = 0) of the
-// modulation qam, built from the canonic-signed-digit strings of the
-// numerics specification. The digits are split into two halves summed in
-// the first stage, and the second stage adds the halves.
+// modulation qam, built from canonic-signed-digit strings. The digits are
+// split into two halves summed in the first stage, and the second stage adds
+// the halves.
 module gsic_order_csd #(
     parameter IN_W = 18,
     parameter SQRT = 0

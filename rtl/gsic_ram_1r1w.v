@@ -1,7 +1,7 @@
 // One-write one-read RAM wrapper with a registered read port.
 // A read of the address written in the same cycle returns the old word. With
 // GSIC_SYNTH_MACROS defined, arrays over MODEL_MAX_BITS are tiled from the
-// platform's register-file macros; otherwise the body below is the model.
+// platform's register-file macros, and otherwise the body below is the model.
 module gsic_ram_1r1w #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 16,

@@ -1,7 +1,7 @@
 // Single-port RAM wrapper with a registered read, no write mask.
 // A write cycle leaves rd_data unchanged. With GSIC_SYNTH_MACROS defined,
-// arrays over MODEL_MAX_BITS are tiled from the platform's single-port macros;
-// otherwise the body below is the model.
+// arrays over MODEL_MAX_BITS are tiled from the platform's single-port macros,
+// and otherwise the body below is the model.
 module gsic_ram_sp #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 16,

@@ -1,4 +1,4 @@
-// gsic_rd: the AXI4 read master for descriptors, H matrices and y samples.
+// AXI4 read master for descriptors, H matrices and y samples.
 // gsic_rd_issue walks the job's chunks and issues bursts in order with one
 // ARID, and pushes a tag per burst into an in-order FIFO. gsic_rd_land pops
 // the tags as the bursts return and routes every R beat to gsic_regs, the H

@@ -397,7 +397,7 @@ module gsic_regs #(
       rd_lead_next = rd_lead_written;
     end
 
-    // Descriptor fetch, one in flight; flush withdraws a request not yet taken
+    // Descriptor fetch, one in flight
     if (fetch_take) begin
       fetch_valid_next = 1'b0;
       fetch_wait_next  = 1'b1;
@@ -415,7 +415,7 @@ module gsic_regs #(
       fetch_valid_next = 1'b0;
     end
 
-    // Job start; a rejected descriptor ends at once
+    // Job start, a rejected descriptor ending at once
     if (start_go) begin
       desc_head_next  = desc_head_step;
       job_tag_next    = slot_tag;

@@ -9,7 +9,7 @@ module gsic_regs_axil (
 
     input  wire        s_axil_awvalid,
     output wire        s_axil_awready,
-    // Registers are word addressed; WSTRB selects the bytes
+    // Registers are word addressed, and WSTRB selects the bytes
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [11:0] s_axil_awaddr,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -164,7 +164,7 @@ module gsic_regs_desc #(
     end
   end
 
-  // Datapath capture; the tag of a failed fetch reads as zero
+  // Datapath capture, with the tag of a failed fetch read as zero
   always @(posedge clk) begin
     if (capture) begin
       fetch_err_reg    <= desc_rsp_err;

@@ -1,8 +1,7 @@
 // Grenaa-SIC ordered MMSE-SIC detector: the block top.
 // Registers and the descriptor queue sit in gsic_regs, all memory traffic goes
 // through gsic_rd and gsic_wr on the one AXI4 master, and the compute units in
-// gsic_core run the PRB pipeline under gsic_sched. The AXI4 master's read and
-// write channels are owned by gsic_rd and gsic_wr respectively.
+// gsic_core run the PRB pipeline under gsic_sched.
 module gsic_top #(
     parameter NUM_ANT = 64,
     parameter MAX_LAYERS = 16,

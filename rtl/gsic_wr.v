@@ -400,7 +400,7 @@ module gsic_wr #(
     end
   end
 
-  // Beat data and fill counts move in lockstep; keeping them apart holds the
+  // Beat data and fill counts move in lockstep. Keeping them apart holds the
   // data array at 4,096 bits, within the limit for flops outside a RAM wrapper.
   gsic_fifo #(
       .WIDTH  (AXI_DATA_W),
