@@ -147,6 +147,7 @@ with its reason.
 |---|---|
 | Layout | gsic_recip, gsic_llr, gsic_sched and gsic_regs pass `make pnr`. gsic_wr and gsic_order (at `MAX_LAYERS 4`, 18,070 cells) were in detailed routing when the last runs ended. gsic_rd, gsic_ldl and gsic_array (at 16x4) have not been laid out. gsic_buf has no size that keeps a RAM macro under 40,000 cells (45,691 cells at 16x4, where every array falls below the 4,096-bit macro threshold and becomes flops), and gsic_sic has 67,084 cells at its smallest legal size (`MAX_LAYERS 4`) |
 | Timing margin | before layout, gsic_ldl keeps 55 ps to its `recip_req_data` output and gsic_array 93 ps from its `cfg_sigma2` input, both against the SDC's 781 ps port budget. The far side of each is a flop and a two-way mux, so within gsic_core the paths have several hundred ps more, but wires will take part of it (implementation document, section Pre-layout timing) |
+| Paths across units | each unit is timed with 781 ps of the period given to the far side of every port, so chains that run combinationally through more than one unit have not been timed end to end. There are two. `y_valid` of gsic_rd_ybuf (16-bit compares) feeds gsic_array's `op_ready` and H-bank read enable and then gsic_sched's `load_en`, and the LLR FIFO read of gsic_llr feeds the 128 byte-lane packers of gsic_wr. A register on the y-available flag in gsic_rd_ybuf and on gsic_wr's LLR input would cut them. gsic_sched also drops `arr_op_valid` without a ready when a read cut overtakes a queued op, which is safe only because gsic_array takes an op in the cycle it sees it |
 | Timing of changed RTL | the full-size timing of gsic_ldl and gsic_sic comes from RTL before the gsic_ldl file split and the index narrowing of the reduced builds, which leave their logic at full size as it was by the unit tests' cycle counts. These two were not timed again |
 | Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it. Counted by the testbench from the doorbell to the completion landing in memory, the 64x4 slot took 173,680 cycles and the 64x16 slot 129,668 (`make test`) |
 | 64x4 margin | the 273-PRB slot is inside 192,000 cycles but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
