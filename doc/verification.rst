@@ -48,7 +48,8 @@ The top-level testbench
        ``rd_fence`` lines of the case.
    * - dv/checkers/gsic_rready_checker.sv
      - RREADY on the read ports of gsic_top, against the y stream that
-       gsic_rd hands the array.
+       gsic_rd hands the array, and the y beats waiting in memory against
+       the job's read lead window.
    * - dv/checkers/gsic_irq_checker.sv
      - The interrupt rules and the end of a queue reset, bound to the
        ports of gsic_regs, where completions, faults and the queue reset
@@ -208,8 +209,14 @@ and the firmware model are checked too.
      - RVALID with RREADY low only while the block holds at least the 24
        beats of its y landing FIFO that the array has not taken, or in the
        cycle after it takes a 16-antenna H beat whose second column is
-       used. Each burst's kind (y, H or descriptor) comes from its address
-       and the running job's configuration.
+       used. While R is held with the FIFO full, the y beats that the
+       block has requested and not yet taken are at most the job's window
+       W less those 24 beats. In every cycle they are at most W, or 5
+       beats at 64 antennas and 4 otherwise where W is smaller. Each
+       burst's kind (y, H or descriptor) comes from its address and the
+       running job's configuration, and W from the job's layers and
+       antennas and from RD_LEAD as firmware wrote it on the AXI4-Lite
+       port.
    * - Ports of gsic_regs
      - An IRQ_STATUS bit set while it is enabled raises irq within 64
        cycles of the event reaching gsic_regs (a posted completion, a
@@ -377,10 +384,11 @@ fix were missing.
    * - stride_zero
      - y_stride and h_stride of 0
      -
-   * - rready_stall
+   * - rready_stall, rready_window
      - R held off by a stalled array at 64 antennas, and after the H beats
        of 16 antennas, with a read lead of 4,000, 400-cycle write latency
-       and 50% backpressure
+       and 50% backpressure. rready_window runs the same jobs at a read
+       lead of 320, so that R waits with the whole window requested
      -
    * - cpl_err_next_job
      - A completion write that fails while the next job runs
@@ -831,6 +839,15 @@ run with ``+trace_axi``, up to 16 read bursts were outstanding, and 12 to
 16 in 96% of the cycles. With the same build ``make top-sic_64x4_p273``
 still took 173,570 cycles, so the latency range leaves the fixed-latency
 cases as they were.
+
+rready_window came after that run, with the window bound of the RREADY
+checker, and was run alone with ``dv/tb/run_top.sh NAME`` on its own seed
+and with ``make top-NAME``. It passes. On its seed 143 R was held by a
+stalled array in 3,312 cycles, in three of them with the whole 16 beats
+that its window leaves above the landing FIFO waiting in memory (3,332 and
+four on seed 1), and a copy of the checker (not kept) with the bound one
+beat lower fails it. rready_stall, run again, held R with at most 35 y
+beats waiting against its bound of 40.
 
 The four-state reset run and the gate-level case are described in the
 next section.
@@ -1691,16 +1708,21 @@ Memory formats and the AXI4 master
        completion write included
      - gsic_axi4_checker.sv in every case, ``make unit-rd``
      -
-   * - RREADY low only while the array stalls
+   * - RREADY low only while the array stalls, with at most the read lead
+       window less the 24 beats of the landing FIFO waiting
      - gsic_rready_checker.sv in every case, from the read ports of
        gsic_top and the y stream to the array. rready_stall fails unless R
        is held both ways (rready_low_stalled, rready_low_h_split).
-       r_stall_reason and r_ready_unless_stalled (gsic_rd_checker.sv)
-       inside gsic_rd
-     - The bound on how many beats may then wait is not checked, and the
-       array's progress is taken from gsic_rd's y stream, which no port of
-       gsic_top shows. The 16-antenna H beat holds the beat after it, in
-       the cycle its second column is written
+       rready_window (RD_LEAD 320, a window of 40 beats) fails unless R is
+       held with the full 16 beats waiting (rready_low_window_full), and
+       a bound one beat lower fails it. r_stall_reason and
+       r_ready_unless_stalled (gsic_rd_checker.sv) inside gsic_rd
+     - The bound counts y beats only. H and descriptor beats queued behind
+       them also wait, up to 61 beats in all in rready_stall, and the
+       specification gives no figure for them. The array's progress and
+       the job's configuration are taken from nets inside gsic_top, which
+       no port shows, so the gate-level runs leave the checker out. The 16-antenna H beat holds the beat after it, in the
+       cycle its second column is written
    * - The y window W from RD_LEAD
      - window_bound and window_limit_matches (gsic_rd_checker.sv).
        ``make unit-rd`` checks that the window reaches its limit and never

@@ -1,11 +1,22 @@
-// RREADY low only while the array stalls, from the read ports of gsic_top
-// and the y stream that gsic_rd hands the array
+// RREADY low only while the array stalls, and then with at most the y window
+// less the landing FIFO waiting in memory, from the ports of gsic_top and the
+// y stream that gsic_rd hands the array
 /* verilator lint_off UNUSEDSIGNAL */
 module gsic_rready_checker #(
     parameter AXI_ADDR_W = 40
 ) (
     input wire clk,
     input wire rst_n,
+
+    input wire        s_axil_awvalid,
+    input wire        s_axil_awready,
+    input wire [11:0] s_axil_awaddr,
+    input wire        s_axil_wvalid,
+    input wire        s_axil_wready,
+    input wire [31:0] s_axil_wdata,
+    input wire [ 3:0] s_axil_wstrb,
+    input wire        s_axil_bvalid,
+    input wire        s_axil_bready,
 
     input wire                  m_axi_arvalid,
     input wire                  m_axi_arready,
@@ -41,6 +52,12 @@ module gsic_rready_checker #(
   localparam logic [1:0] ANT_CODE_32 = 2'd1;
   localparam longint unsigned ADDR_MASK = (64'd1 << AXI_ADDR_W) - 1;
 
+  // RD_LEAD and the y window, in half-beats as above
+  localparam logic [11:2] RD_LEAD_WORD = 10'h006;
+  localparam int RD_LEAD_RESET = 160;
+  localparam int WINDOW_CAP_HALVES = 2 * 64;
+  localparam int BURST_HALVES = 2 * 4;
+
   typedef enum logic [1:0] {
     BURST_OTHER,
     BURST_Y,
@@ -61,6 +78,26 @@ module gsic_rready_checker #(
   int          antennas;
   int          re_halves;
 
+  // RD_LEAD as firmware writes it, and the window of the running job
+  typedef struct {
+    bit        lead;
+    bit [15:0] value;
+  } lead_write_t;
+
+  logic [11:0] axil_addresses[$];
+  logic [35:0] axil_data[$];
+  lead_write_t axil_writes[$];
+  bit   [15:0] lead_latest;
+  bit   [15:0] lead_answered;
+  int          window_halves;
+  int          window_allowance;
+  int          y_waiting;
+  int          held_count;
+  int          held_y_most;
+  int          held_bound_least;
+  int          held_total_most;
+  int          beats_waiting;
+
   always_comb begin
     case (cfg_ant)
       ANT_CODE_16: antennas = 16;
@@ -69,6 +106,21 @@ module gsic_rready_checker #(
     endcase
     re_halves = antennas / 16;
   end
+
+  function automatic bit [15:0] merge_lead(bit [15:0] old, logic [31:0] data, logic [3:0] strobe);
+    bit [15:0] merged = old;
+    if (strobe[0]) merged[7:0] = data[7:0];
+    if (strobe[1]) merged[15:8] = data[15:8];
+    return merged;
+  endfunction
+
+  // The window is taken when the job starts. A write of RD_LEAD whose
+  // response is still open may or may not have landed, so we take the
+  // larger lead.
+  function automatic int job_window(int lead, int layers);
+    int window = (layers == 0) ? 0 : re_halves * (lead / layers);
+    return (window > WINDOW_CAP_HALVES) ? WINDOW_CAP_HALVES : window;
+  endfunction
 
   // Which chunk of the running job a burst reads, from its address
   function automatic burst_t classify(longint unsigned address);
@@ -109,36 +161,111 @@ module gsic_rready_checker #(
         2 * int'(burst.first_beat + beat) + 1 < int'(cfg_layers);
   endfunction
 
+  // RD_LEAD from the register port. A write lands between its W and AW
+  // handshakes and its B response.
+  always @(posedge clk) begin
+    lead_write_t write;
+    if (!rst_n) begin
+      axil_addresses.delete();
+      axil_data.delete();
+      axil_writes.delete();
+      lead_latest   <= 16'(RD_LEAD_RESET);
+      lead_answered <= 16'(RD_LEAD_RESET);
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) axil_addresses.push_back(s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) axil_data.push_back({s_axil_wstrb, s_axil_wdata});
+      if (axil_addresses.size() != 0 && axil_data.size() != 0) begin
+        write.lead  = axil_addresses[0][11:2] == RD_LEAD_WORD;
+        write.value = merge_lead(lead_latest, axil_data[0][31:0], axil_data[0][35:32]);
+        if (write.lead) lead_latest <= write.value;
+        axil_writes.push_back(write);
+        void'(axil_addresses.pop_front());
+        void'(axil_data.pop_front());
+      end
+      if (s_axil_bvalid && s_axil_bready && axil_writes.size() != 0) begin
+        if (axil_writes[0].lead) lead_answered <= axil_writes[0].value;
+        void'(axil_writes.pop_front());
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_halves    <= 0;
+      window_allowance <= BURST_HALVES;
+    end else if (job_start) begin
+      window_halves <= job_window(
+          (lead_latest > lead_answered) ? int'(lead_latest) : int'(lead_answered), int'(cfg_layers));
+      window_allowance <= BURST_HALVES + ((re_halves > 2) ? re_halves - 2 : 0);
+    end
+  end
+
   always @(posedge clk) begin
     bit held_allowed;
+    bit stalled;
+    burst_t burst;
     if (!rst_n) begin
       bursts.delete();
       beat_in_burst <= 0;
       y_held <= 0;
+      y_waiting <= 0;
+      beats_waiting <= 0;
       held_cycles <= 0;
       split_taken <= 0;
+      held_count <= 0;
+      held_y_most <= 0;
+      held_bound_least <= WINDOW_CAP_HALVES;
+      held_total_most <= 0;
     end else begin
-      if (m_axi_arvalid && m_axi_arready) bursts.push_back(classify(longint'(m_axi_araddr)));
+      if (m_axi_arvalid && m_axi_arready) begin
+        burst = classify(longint'(m_axi_araddr));
+        bursts.push_back(burst);
+      end
 
       if (m_axi_rvalid && !m_axi_rready && bursts.size() != 0) begin
-        held_allowed = (y_held >= LANDING_HALVES && !flush) || (split_taken && held_cycles == 0);
+        stalled = y_held >= LANDING_HALVES && !flush;
+        held_allowed = stalled || (split_taken && held_cycles == 0);
         if (!held_allowed)
           fail($sformatf("RREADY low on beat %0d of the %s burst at %h with %0d y half-beats held, below the %0d of a full landing FIFO (%0d antennas, %0d layers)",
                          beat_in_burst,
                          bursts[0].kind == BURST_Y ? "y" : bursts[0].kind == BURST_H ? "H" : "descriptor",
                          bursts[0].address, y_held, LANDING_HALVES, antennas, cfg_layers));
-        if (y_held >= LANDING_HALVES) hit("rready_low_stalled");
-        else hit("rready_low_h_split");
+        if (stalled && y_waiting > window_halves - LANDING_HALVES)
+          fail($sformatf("RREADY low with %0d y beats waiting in memory, above the %0d of a %0d-beat window less the %0d-beat landing FIFO (%0d antennas, %0d layers)",
+                         y_waiting / 2, (window_halves - LANDING_HALVES) / 2, window_halves / 2,
+                         LANDING_HALVES / 2, antennas, cfg_layers));
+        if (stalled && y_waiting + 2 > window_halves - LANDING_HALVES) hit("rready_low_window_full");
+        if (stalled) begin
+          hit("rready_low_stalled");
+          held_count <= held_count + 1;
+          if (y_waiting > held_y_most) held_y_most <= y_waiting;
+          if (window_halves < held_bound_least) held_bound_least <= window_halves;
+          if (beats_waiting > held_total_most) held_total_most <= beats_waiting;
+        end else begin
+          hit("rready_low_h_split");
+        end
       end
       held_cycles <= (m_axi_rvalid && !m_axi_rready) ? held_cycles + 1 : 0;
       split_taken <= m_axi_rvalid && m_axi_rready && bursts.size() != 0 &&
           split_beat(bursts[0], beat_in_burst);
+
+      // y the block has asked for and not yet taken never passes the window
+      if (y_waiting > ((window_halves > window_allowance) ? window_halves : window_allowance))
+        fail($sformatf("%0d y half-beats requested and not yet taken, above the %0d of the job's window (%0d antennas, %0d layers)",
+                       y_waiting, (window_halves > window_allowance) ? window_halves : window_allowance,
+                       antennas, cfg_layers));
 
       if (job_start || flush) y_held <= 0;
       else
         y_held <= y_held +
             (m_axi_rvalid && m_axi_rready && bursts.size() != 0 && bursts[0].kind == BURST_Y ? 2 : 0) -
             (y_valid && y_ready ? re_halves : 0);
+
+      y_waiting <= y_waiting +
+          (m_axi_arvalid && m_axi_arready && burst.kind == BURST_Y ? 2 * (int'(m_axi_arlen) + 1) : 0) -
+          (m_axi_rvalid && m_axi_rready && bursts.size() != 0 && bursts[0].kind == BURST_Y ? 2 : 0);
+      beats_waiting <= beats_waiting + (m_axi_arvalid && m_axi_arready ? int'(m_axi_arlen) + 1 : 0) -
+          (m_axi_rvalid && m_axi_rready ? 1 : 0);
 
       if (m_axi_rvalid && m_axi_rready) begin
         if (m_axi_rlast) begin
@@ -150,6 +277,12 @@ module gsic_rready_checker #(
       end
     end
   end
+
+  final
+    if (held_count != 0)
+      gsic_tb_pkg::note($sformatf("rready: since the last reset R was held by a stall in %0d cycles, with at most %0d y beats and %0d beats in all waiting in memory, against a bound of %0d y beats at the least",
+                                  held_count, held_y_most / 2, held_total_most,
+                                  (held_bound_least - LANDING_HALVES) / 2));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

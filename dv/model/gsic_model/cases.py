@@ -1709,6 +1709,18 @@ def _rready_stall(b):
     covered(b, "rready_low_h_split")
 
 
+@case("rready_window", 143, "a read lead that leaves the y window 16 beats above the landing FIFO, under "
+      "slow, congested LLR writes, so that R waits with the whole window requested", wr_latency=400,
+      backpressure=50)
+def _rready_window(b):
+    # RD_LEAD 320 gives a window of 40 beats in both jobs, so at most 16 y
+    # beats may wait in memory while the landing FIFO is full.
+    simple(b, [Job(layers=16, qam=[QAM_256] * 16, prb_count=4), Job(ant=16, layers=4, prb_count=6, nsym=4)],
+           rd_lead=320)
+    covered(b, "rready_low_stalled")
+    covered(b, "rready_low_window_full")
+
+
 @case("rated_mmse_64x16_p51", 141, "rated mode 64x16 as MMSE with every layer 256-QAM, 51 PRB, cycle count "
       "checked against 192,000")
 def _rated_mmse_16(b):

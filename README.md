@@ -153,7 +153,7 @@ with its reason.
 | RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle; the interface specification states it and the port-level checks allow exactly that |
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
 | Flop storage | beside the 144,160 bits in RAM wrappers, Yosys sees 33,396 bits of flop arrays (FIFOs, pipeline and per-layer registers), which are logic and not counted against the RAM budget (`make synth-count`) |
-| Rules checked only in part | the number of beats that may wait while RREADY is low, the WSTRB 0 beat of a queue reset (flush_wstrb shows that only produced data is strobed, but no beat without strobes was seen), BUSY between a doorbell and its fetch, and the irq rise, held to 64 cycles from the event at gsic_regs' ports (verification document, section Traceability) |
+| Rules checked only in part | the WSTRB 0 beat of a queue reset (flush_wstrb shows that only produced data is strobed, but no beat without strobes was seen), BUSY between a doorbell and its fetch, and the irq rise, held to 64 cycles from the event at gsic_regs' ports. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, section Traceability) |
 | Verible | Verible splits `$sformatf` calls and spreads queue declarations into wide columns, so six checkers are not Verible-formatted; `verible-verilog-lint` asks for SystemVerilog forms that Verilog-2005 RTL cannot use |
 | Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests; 32x8 is only linted and elaborated |
 | Gate-level test at full size | `make gate-test` has run on the 16x4 netlist only; the 64x16 netlist passed `make gate-reset` but its Verilator build was not run |
