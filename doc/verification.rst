@@ -120,10 +120,13 @@ ENABLE, polls STATUS until IDLE and then fails if CTRL.QRESET still reads 1.
 CTRL.QRESET as soon as a burst to the completion ring is taken. It fails
 unless the queue reset was written while that write's held response was
 still outstanding, and then goes on with the program, so that later lines
-run during the drain. ``wait_idle`` and ``qreset`` fail when STATUS.IDLE
-reads 1 while a held response is still outstanding. ``wait_write_beats N``
-waits until the memory has taken N more W beats, which lets a case reset
-the block in mid-job however fast the block runs.
+run during the drain. ``qreset_at NAME`` waits for the checker event NAME
+to happen again and then runs ``qreset`` with no delay on AW and W, so
+that the queue reset lands while the traffic behind the event is still
+open (W beats owed in r16x4_qreset_w_owed). ``wait_idle`` and ``qreset``
+fail when STATUS.IDLE reads 1 while a held response is still outstanding.
+``wait_write_beats N`` waits until the memory has taken N more W beats,
+which lets a case reset the block in mid-job however fast the block runs.
 
 A few commands serve the rules that need exact timing at the ports.
 ``write_strb`` is a write with its own WSTRB, and firmware merges it into
@@ -194,7 +197,8 @@ and the firmware model are checked too.
        bursts from AW to B. WLAST ends each write burst at AWLEN, whether
        W leads AW or follows it. RLAST ends each read burst at ARLEN. R
        only with a read outstanding, B only with a write whose address and
-       data are both complete.
+       data are both complete. Once a W beat has no strobes, no later beat
+       of its burst has any.
    * - AXI4-Lite slave
      - No valid or ready high and irq low while rst_n is low. No X on the
        handshakes, nor on read data while RVALID is high. Valid held until
@@ -264,7 +268,8 @@ said otherwise, and lines starting with # are comments.
        ``read OFF VALUE MASK``, ``read_keep OFF``, ``read_same OFF``,
        ``doorbell TAIL``, ``wait_cpl N``, ``wait_idle``,
        ``wait_write_beats N``, ``delay N``, ``reset N``, ``qreset``,
-       ``qreset_at_cpl``, ``access_at_irq WOFF WVALUE ROFF VALUE MASK``,
+       ``qreset_at NAME``, ``qreset_at_cpl``,
+       ``access_at_irq WOFF WVALUE ROFF VALUE MASK``,
        ``write_stream OFF VALUE CYCLES``, ``irq_poll_clear MASK CYCLES``,
        ``covered NAME``, ``zero BASE SIZE``, ``write_desc ADDR HEX128``,
        run in order.
@@ -429,8 +434,8 @@ fix were missing.
      -
    * - r16x4_* (see below)
      - The 16x4 build: SIC, MMSE, every modulation, a reordering downdate,
-       a read error and a reset in mid-job, descriptors over the build's
-       limits and a random session
+       a read error, a reset in mid-job, queue resets while W beats are
+       owed, descriptors over the build's limits and a random session
      - DR-2, DR-9
    * - the other cases of top_tests.txt
      - Antenna counts, layer counts, ties, addresses above 4 GB and
@@ -449,12 +454,12 @@ and completes a descriptor whose ant exceeds NUM_ANT or whose layers
 exceeds MAX_LAYERS with ERR_DESC, in ring order like any other rejected
 descriptor. The LLRs themselves do not depend on the build.
 
-Every r16x4 case and caps_64x16 pass on the current RTL, each run once
-with ``make top-NAME`` (seed 1) and once on its own seed with
-``dv/tb/run_top.sh NAME``. They used to fail. On the
-16x4 build the LLR bytes went wrong from RE 48, 64 or 80 of a job, or the
-sic's reorder twin fired before that, while the same jobs passed on the
-64x16 build. The fault followed MAX_LAYERS and was a stage scalar in
+Every r16x4 case but r16x4_qreset_w_owed (see Status), and caps_64x16,
+pass on the current RTL, each run once with ``make top-NAME`` (seed 1) and
+once on its own seed with ``dv/tb/run_top.sh NAME``. They used to fail. On
+the 16x4 build the LLR bytes went wrong from RE 48, 64 or 80 of a job, or
+the sic's reorder twin fired before that, while the same jobs passed on
+the 64x16 build. The fault followed MAX_LAYERS and was a stage scalar in
 gsic_buf at 4 layers. The RTL also lacked CAPS and the rejection of ant
 and layers above the build, which caps_64x16, r16x4_caps and r16x4_limits
 stopped at first.
@@ -477,6 +482,12 @@ stopped at first.
        layers
    * - r16x4_err_rd_h_mid, r16x4_reset_mid_job
      - The 16-antenna twins of err_rd_h_mid and reset_mid_job
+   * - r16x4_qreset_w_owed
+     - Eight queue resets, each written in the cycle after the block owes
+       W beats, in jobs of 1 to 4 layers whose buffers firmware filled with
+       the expected LLRs, at 80% backpressure, then a clean job. It fails
+       unless a reset is answered with W beats still owed
+       (qreset_w_owed) and a beat without strobes is sent (w_no_strobe)
    * - r16x4_limits
      - Descriptors with ant 32, ant 64, layers 5 and layers 16, each valid
        at 64x16, between five jobs at the build's limits. Each must end in
@@ -796,8 +807,8 @@ RTL, in the coverage build since the tests and the coverage share one run
 backpressure streams. In the last full run (``bash .ci/run`` in a clean
 clone with an empty HOME, on commit 09c623c) all 127 passed: 107
 top-level cases at 64x16 and 16x4, 15 unit tests, the model tests and
-the accuracy, formal, coverage and mutant checks. No known failure is
-listed. The rated slots, with 100-cycle read
+the accuracy, formal, coverage and mutant checks. No known failure was
+listed then. The rated slots, with 100-cycle read
 latency and 20% backpressure, took these cycles in ``make test``:
 
 .. list-table::
@@ -840,14 +851,30 @@ run with ``+trace_axi``, up to 16 read bursts were outstanding, and 12 to
 still took 173,570 cycles, so the latency range leaves the fixed-latency
 cases as they were.
 
-rready_window came after that run, with the window bound of the RREADY
-checker, and was run alone with ``dv/tb/run_top.sh NAME`` on its own seed
-and with ``make top-NAME``. It passes. On its seed 143 R was held by a
-stalled array in 3,312 cycles, in three of them with the whole 16 beats
-that its window leaves above the landing FIFO waiting in memory (3,332 and
-four on seed 1), and a copy of the checker (not kept) with the bound one
-beat lower fails it. rready_stall, run again, held R with at most 35 y
-beats waiting against its bound of 40.
+Two cases came after that run, with the window bound of the RREADY checker
+and the strobe rule of the AXI4 checker, and each was run alone with
+``dv/tb/run_top.sh NAME`` on its own seed and with ``make top-NAME``.
+rready_window passes. On its seed 143 R was held by a stalled array in
+3,312 cycles, in three of them with the whole 16 beats that its window
+leaves above the landing FIFO waiting in memory (3,332 and four on seed
+1), and a copy of the checker (not kept) with the bound one beat lower
+fails it. rready_stall, run again, held R with at most 35 y beats waiting
+against its bound of 40.
+
+r16x4_qreset_w_owed fails on ``checker event w_no_strobe never happened``
+and is listed in dv/tests/known_failures.txt. On seed 1, seven of its
+eight queue resets were answered while the block still owed 1 or 2 W
+beats (four of eight, with up to 3 beats, on the case's seed 412), and
+the block sent every one of them with its strobes set. Without the
+w_no_strobe line the case passes on seed 1, with every byte of the
+prefilled buffers and of the clean job matching, so those beats carried
+LLRs the block had produced. A port monitor that was not kept traced W in
+this case and in r16x4_sic, r16x4_mod_mix, r16x4_rand, sic_64x4_p2,
+qreset_mid_job and back_to_back. WVALID never fell inside a burst or
+between an AW and its first beat, so the block appears to issue AW only
+once the data of the whole burst is ready, and to keep that data through
+a queue reset. If so, the beat without strobes of section Queue reset
+cannot be reached from the ports.
 
 The four-state reset run and the gate-level case are described in the
 next section.
@@ -1784,12 +1811,20 @@ Errors, queue reset and reset
        yet produced
      - The directed owed-W sequence of ``make unit-wr`` checks that a
        burst owing all its W beats at the flush still writes them, with
-       data that was already produced. flush_wstrb fills each buffer with
-       the job's expected LLRs before four queue resets in mid-job, so a
-       byte strobed with data that was not produced fails the compare
-     - No W beat without strobes was seen at the ports in flush_wstrb
-       (checker event w_no_strobe), so the WSTRB 0 beat itself is not
-       reached at the top level
+       data that was already produced. flush_wstrb and
+       r16x4_qreset_w_owed fill each buffer with the job's expected LLRs
+       before their queue resets, so a byte strobed with data that was
+       not produced fails the compare. r16x4_qreset_w_owed writes
+       CTRL.QRESET in the cycle after the block owes W beats (checker
+       event w_owed) and fails unless a reset is answered with beats still
+       owed (qreset_w_owed) and a beat without strobes is sent
+       (w_no_strobe). gsic_axi4_checker.sv fails a strobed beat after one
+       without strobes in the same burst, and WLAST off AWLEN
+     - r16x4_qreset_w_owed fails. Seven of its eight resets were answered
+       with 1 or 2 W beats owed, and the block sent them with strobes and
+       the LLRs it had produced, so no beat without strobes was seen. The
+       memory model writes only strobed bytes, so even such a beat could
+       not show a write at the top level
    * - DESC_TAIL and CPL_TAIL ignored during a queue reset, other writes
        accepted
      - The drain sequence of tb_regs. qreset_enable_first writes ENABLE 1

@@ -5,6 +5,16 @@ module gsic_axi4_checker #(
     input wire clk,
     input wire rst_n,
 
+    input wire        s_axil_awvalid,
+    input wire        s_axil_awready,
+    input wire [11:0] s_axil_awaddr,
+    input wire        s_axil_wvalid,
+    input wire        s_axil_wready,
+    input wire [31:0] s_axil_wdata,
+    input wire [ 3:0] s_axil_wstrb,
+    input wire        s_axil_bvalid,
+    input wire        s_axil_bready,
+
     input wire                  m_axi_arvalid,
     input wire                  m_axi_arready,
     input wire [           3:0] m_axi_arid,
@@ -231,9 +241,55 @@ module gsic_axi4_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) r_fire && m_axi_rresp != RESP_OKAY);
   cover property (@(posedge clk) disable iff (!rst_n) b_fire && m_axi_bresp != RESP_OKAY);
 
-  // A W beat with no strobe carries data that a queue reset cut off before
-  // it was produced. It is counted and not a cover property, because the
-  // tests have not yet reached it.
-  always @(posedge clk) if (rst_n && w_fire && m_axi_wstrb == '0) gsic_tb_pkg::hit("w_no_strobe");
+  // W beats owed at a queue reset. A beat with no strobe carries data that
+  // the reset cut off before it was produced, and the data of a burst is
+  // produced in address order, so once one beat of a burst has no strobe
+  // neither has any later beat of it. We count the beats owed when the
+  // write of CTRL.QRESET is answered, by which time it has taken effect.
+  localparam logic [11:2] CTRL_WORD = 10'h002;
+  localparam int QRESET_BIT = 1;
+
+  logic [11:0] ctrl_addresses[$];
+  logic [35:0] ctrl_data[$];
+  bit          ctrl_qreset[$];
+  int          w_owed_reg;
+  bit          w_unstrobed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_addresses.delete();
+      ctrl_data.delete();
+      ctrl_qreset.delete();
+      w_owed_reg <= 0;
+      w_unstrobed_reg <= 0;
+    end else begin
+      w_owed_reg <= w_owed_reg + (aw_fire ? int'(m_axi_awlen) + 1 : 0) - (w_fire ? 1 : 0);
+      if (w_owed_reg > 0) gsic_tb_pkg::hit("w_owed");
+
+      if (w_fire) begin
+        if (m_axi_wstrb == '0) gsic_tb_pkg::hit("w_no_strobe");
+        if (w_unstrobed_reg && m_axi_wstrb != '0)
+          fail($sformatf("AXI4: W beat with WSTRB %h after a beat without strobes in the same burst",
+                         m_axi_wstrb));
+        w_unstrobed_reg <= !m_axi_wlast && (w_unstrobed_reg || m_axi_wstrb == '0);
+      end
+
+      if (s_axil_awvalid && s_axil_awready) ctrl_addresses.push_back(s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) ctrl_data.push_back({s_axil_wstrb, s_axil_wdata});
+      if (ctrl_addresses.size() != 0 && ctrl_data.size() != 0) begin
+        ctrl_qreset.push_back(ctrl_addresses[0][11:2] == CTRL_WORD && ctrl_data[0][32] &&
+                              ctrl_data[0][QRESET_BIT]);
+        void'(ctrl_addresses.pop_front());
+        void'(ctrl_data.pop_front());
+      end
+      if (s_axil_bvalid && s_axil_bready && ctrl_qreset.size() != 0) begin
+        if (ctrl_qreset[0] && w_owed_reg > 0) begin
+          gsic_tb_pkg::hit("qreset_w_owed");
+          gsic_tb_pkg::note($sformatf("CTRL.QRESET answered with %0d W beats owed", w_owed_reg));
+        end
+        void'(ctrl_qreset.pop_front());
+      end
+    end
+  end
 
 endmodule

@@ -236,6 +236,25 @@ module gsic_fw_model #(
                      address));
   endtask
 
+  task automatic queue_reset();
+    logic [31:0] value;
+    register_write(REG_CTRL, ctrl_shadow | (32'd1 << CTRL_QRESET_BIT));
+    wait_idle();
+    register_read(REG_CTRL, value);
+    if (value[CTRL_QRESET_BIT]) fail("CTRL.QRESET still reads 1 with STATUS.IDLE set");
+    restart_ring();
+  endtask
+
+  // Queue reset written with no delay on AW and W in the cycle after a
+  // checker event next happens
+  task automatic qreset_at_event(input string name);
+    int unsigned seen = cover_hits.exists(name) ? cover_hits[name] : 0;
+    while (!cover_hits.exists(name) || cover_hits[name] == seen) @(posedge clk);
+    note($sformatf("checker event %s, writing CTRL.QRESET", name));
+    immediate = 1;
+    queue_reset();
+  endtask
+
   task automatic check_entry();
     longint unsigned address = ring_base + longint'(ring_tail) * CPL_BYTES;
     entry_t          entry;
@@ -428,12 +447,11 @@ module gsic_fw_model #(
         reset_shadows();
         immediate = 1;
       end
-      "qreset": begin
-        register_write(REG_CTRL, ctrl_shadow | (32'd1 << CTRL_QRESET_BIT));
-        wait_idle();
-        register_read(REG_CTRL, value);
-        if (value[CTRL_QRESET_BIT]) fail("CTRL.QRESET still reads 1 with STATUS.IDLE set");
-        restart_ring();
+      "qreset": queue_reset();
+      "qreset_at": begin
+        count = $sscanf(line, "%s %s", command, name);
+        if (count != 2) fail("fw.txt: expected 'qreset_at NAME'");
+        qreset_at_event(name);
       end
       "zero": begin
         count = $sscanf(line, "%s %h %h", command, first, second);

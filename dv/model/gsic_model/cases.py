@@ -394,8 +394,9 @@ class Case:
         self.fw.append("qreset_at_cpl")
         self.block.qreset_at_completion()
 
-    def qreset(self):
-        self.fw.append("qreset")
+    def qreset(self, event=None):
+        """Queue reset, written at once when the checker event next happens if one is named."""
+        self.fw.append("qreset" if event is None else f"qreset_at {event}")
         self.block.qreset_start()
         self.block.qreset_finish()
         self.block.sync()
@@ -1571,6 +1572,33 @@ def _irq_w1c_collision(b):
     b.settle_checks()
 
 
+def fill_llr_buffer(b, desc):
+    """Firmware fills the job's LLR buffer with the job's own LLRs, so that a
+    byte strobed with data the block has not produced shows in the compare."""
+    stream = txn.run_job(desc, b.block.mem.copy(), detect=b.block.detect).llr
+    for offset in range(0, len(stream), DESC_BYTES):
+        piece = stream[offset:offset + DESC_BYTES]
+        if len(piece) < DESC_BYTES:
+            piece += bytes([POISON]) * (DESC_BYTES - len(piece))
+        b.fw.append(f"write_desc {desc.llr + offset:x} {int.from_bytes(piece, 'little'):0128x}")
+        b.block.fw_write(desc.llr + offset, piece)
+    return stream
+
+
+def prefilled_queue_reset(b, desc, beats, event=None):
+    """Run the job in a prefilled buffer and reset the queue after `beats` LLR
+    beats, or at the next checker event after them, then restart the rings."""
+    stream = fill_llr_buffer(b, desc)
+    b.write_desc(b.next_index, desc)
+    b.next_index = (b.next_index + 1) % b.desc_size
+    b.doorbell(b.next_index)
+    b.wait_write_beats(beats)
+    b.qreset(event)
+    b.block.mem.write(desc.llr, stream)
+    b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    b.next_index = 0
+
+
 @case("flush_wstrb", 135, "queue resets after 4, 9, 17 and 30 LLR beats of jobs whose buffers firmware "
       "filled with the expected LLRs: every byte strobed during the drain is produced data")
 def _flush_wstrb(b):
@@ -1581,22 +1609,7 @@ def _flush_wstrb(b):
     b.start()
     b.setup()
     for desc, beats in zip(jobs, (4, 9, 17, 30)):
-        # the buffer holds the job's own LLRs, so a strobed byte that was not produced shows
-        stream = txn.run_job(desc, b.block.mem.copy(), detect=b.block.detect).llr
-        for offset in range(0, len(stream), DESC_BYTES):
-            piece = stream[offset:offset + DESC_BYTES]
-            if len(piece) < DESC_BYTES:
-                piece += bytes([POISON]) * (DESC_BYTES - len(piece))
-            b.fw.append(f"write_desc {desc.llr + offset:x} {int.from_bytes(piece, 'little'):0128x}")
-            b.block.fw_write(desc.llr + offset, piece)
-        b.write_desc(b.next_index, desc)
-        b.next_index = (b.next_index + 1) % b.desc_size
-        b.doorbell(b.next_index)
-        b.wait_write_beats(beats)
-        b.qreset()
-        b.block.mem.write(desc.llr, stream)
-        b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
-        b.next_index = 0
+        prefilled_queue_reset(b, desc, beats)
     b.run([clean])
     b.settle_checks()
 
@@ -1877,6 +1890,27 @@ def _reduced_err_h(b):
       "then a clean job", build=REDUCED)
 def _reduced_reset(b):
     reset_in_mid_job(b, 16)
+
+
+@case("r16x4_qreset_w_owed", 412, "16x4 build: eight queue resets, each written the moment the block owes W "
+      "beats, in jobs whose buffers firmware filled with the expected LLRs: the owed beats are sent, strobed "
+      "only with produced data, and at least one without strobes", build=REDUCED, backpressure=80)
+def _reduced_qreset_w_owed(b):
+    b.declare_rings()
+    # layers, modulation and LLR beats before the reset, within each job's stream
+    shapes = ((4, QAM_256, 40), (3, QAM_64, 21), (2, QAM_16, 10), (1, QAM_QPSK, 3),
+              (4, QAM_64, 7), (3, QAM_16, 30), (2, QAM_256, 55), (1, QAM_16, 12))
+    jobs = [(b.add_job(Job(ant=16, layers=layers, qam=[qam] * layers, prb_count=6, prb_first=20 * number)), beats)
+            for number, (layers, qam, beats) in enumerate(shapes)]
+    clean = b.add_job(Job(ant=16, layers=4, prb_count=1, prb_first=200))
+    b.start()
+    b.setup()
+    for desc, beats in jobs:
+        prefilled_queue_reset(b, desc, beats, event="w_owed")
+    b.run([clean])
+    b.settle_checks()
+    covered(b, "qreset_w_owed")
+    covered(b, "w_no_strobe")
 
 
 @case("r16x4_limits", 408, "16x4 build: ant 32 and 64, layers 5 and 16 between jobs at the build's limits: "

@@ -153,7 +153,8 @@ with its reason.
 | RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle; the interface specification states it and the port-level checks allow exactly that |
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
 | Flop storage | beside the 144,160 bits in RAM wrappers, Yosys sees 33,396 bits of flop arrays (FIFOs, pipeline and per-layer registers), which are logic and not counted against the RAM budget (`make synth-count`) |
-| Rules checked only in part | the WSTRB 0 beat of a queue reset (flush_wstrb shows that only produced data is strobed, but no beat without strobes was seen), BUSY between a doorbell and its fetch, and the irq rise, held to 64 cycles from the event at gsic_regs' ports. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, section Traceability) |
+| Rules checked only in part | BUSY between a doorbell and its fetch, and the irq rise, held to 64 cycles from the event at gsic_regs' ports. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, section Traceability) |
+| WSTRB 0 beat of a queue reset | r16x4_qreset_w_owed fails (`make top-r16x4_qreset_w_owed`, listed in `dv/tests/known_failures.txt`). Its queue resets land while the block owes W beats, and it sends them with their strobes and the LLRs it had produced, so no beat without strobes is seen. At the ports the block issued AW only once a burst's data was ready, so the WSTRB 0 beat looks unreachable, and whether it writes nothing is not shown |
 | Verible | Verible splits `$sformatf` calls and spreads queue declarations into wide columns, so six checkers are not Verible-formatted; `verible-verilog-lint` asks for SystemVerilog forms that Verilog-2005 RTL cannot use |
 | Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests; 32x8 is only linted and elaborated |
 | Gate-level test at full size | `make gate-test` has run on the 16x4 netlist only; the 64x16 netlist passed `make gate-reset` but its Verilator build was not run |
