@@ -57,17 +57,31 @@ module gsic_axi4_checker #(
   wire [AXI_ADDR_W+23:0] aw_payload = {
     m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache, m_axi_awprot
   };
+  wire [1152:0] w_payload = {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
+  wire [1030:0] r_payload = {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast};
+  wire [9:0] handshakes = {
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bvalid,
+    m_axi_bready
+  };
 
   // Bursts in flight: reads from AR to the last R beat, writes from AW to B
   logic [COUNT_W-1:0] read_outstanding_reg;
   logic [COUNT_W-1:0] aw_count_reg;
   logic [COUNT_W-1:0] w_burst_count_reg;
   logic [COUNT_W-1:0] b_count_reg;
-  logic [        2:0] w_beat_reg;
-  logic [        2:0] r_beat_reg;
-  int unsigned        aw_lengths[$];
-  int unsigned        w_lengths[$];
-  int unsigned        ar_lengths[$];
+  logic [2:0] w_beat_reg;
+  logic [2:0] r_beat_reg;
+  int unsigned aw_lengths[$];
+  int unsigned w_lengths[$];
+  int unsigned ar_lengths[$];
 
   wire [COUNT_W-1:0] write_outstanding = aw_count_reg - b_count_reg;
   wire [COUNT_W-1:0] writes_complete =
@@ -104,8 +118,11 @@ module gsic_axi4_checker #(
       end
       while (aw_lengths.size() != 0 && w_lengths.size() != 0) begin
         if (aw_lengths[0] != w_lengths[0])
-          fail($sformatf("AXI4: write burst of %0d beats by AWLEN ended by WLAST after %0d beats",
-                         aw_lengths[0], w_lengths[0]));
+          fail($sformatf(
+               "AXI4: write burst of %0d beats by AWLEN ended by WLAST after %0d beats",
+               aw_lengths[0],
+               w_lengths[0]
+               ));
         void'(aw_lengths.pop_front());
         void'(w_lengths.pop_front());
       end
@@ -115,8 +132,12 @@ module gsic_axi4_checker #(
       if (r_fire) begin
         if (ar_lengths.size() == 0) fail("AXI4: R beat with no read burst outstanding");
         else if (m_axi_rlast != (int'(r_beat_reg) + 1 == ar_lengths[0]))
-          fail($sformatf("AXI4: RLAST %0d on beat %0d of a %0d-beat read burst", m_axi_rlast,
-                         r_beat_reg, ar_lengths[0]));
+          fail($sformatf(
+               "AXI4: RLAST %0d on beat %0d of a %0d-beat read burst",
+               m_axi_rlast,
+               r_beat_reg,
+               ar_lengths[0]
+               ));
         if (m_axi_rlast) begin
           r_beat_reg <= '0;
           if (ar_lengths.size() != 0) void'(ar_lengths.pop_front());
@@ -132,55 +153,72 @@ module gsic_axi4_checker #(
                    !m_axi_rready && !m_axi_bready)
   else
     fail($sformatf(
-        "AXI4: gsic_top drives arvalid %0d awvalid %0d wvalid %0d rready %0d bready %0d while rst_n is low",
-        m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready));
+         "AXI4: gsic_top drives arvalid %0d awvalid %0d wvalid %0d rready %0d bready %0d while rst_n is low",
+         m_axi_arvalid,
+         m_axi_awvalid,
+         m_axi_wvalid,
+         m_axi_rready,
+         m_axi_bready
+         ));
   assert property (@(posedge clk) !rst_n |-> !m_axi_arready && !m_axi_awready && !m_axi_wready &&
                    !m_axi_rvalid && !m_axi_bvalid)
   else fail("AXI4: the memory drives a valid or ready high while rst_n is low");
 
   // Known handshakes
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {m_axi_arvalid, m_axi_arready, m_axi_rvalid, m_axi_rready, m_axi_awvalid, m_axi_awready,
-       m_axi_wvalid, m_axi_wready, m_axi_bvalid, m_axi_bready}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(handshakes))
   else fail("AXI4: X on a valid or ready");
 
   // Valid held until ready, payload stable meanwhile
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
-                   m_axi_arvalid && $stable(ar_payload))
+  property held_until_ready(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  assert property (held_until_ready(m_axi_arvalid, m_axi_arready, ar_payload))
   else fail("AXI4: AR dropped or changed before ARREADY");
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
-                   m_axi_awvalid && $stable(aw_payload))
+  assert property (held_until_ready(m_axi_awvalid, m_axi_awready, aw_payload))
   else fail("AXI4: AW dropped or changed before AWREADY");
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
-                   m_axi_wvalid && $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}))
+  assert property (held_until_ready(m_axi_wvalid, m_axi_wready, w_payload))
   else fail("AXI4: W dropped or changed before WREADY");
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready |=>
-                   m_axi_rvalid && $stable({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}))
+  assert property (held_until_ready(m_axi_rvalid, m_axi_rready, r_payload))
   else fail("AXI4: R dropped or changed before RREADY");
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && !m_axi_bready |=>
-                   m_axi_bvalid && $stable({m_axi_bid, m_axi_bresp}))
+  assert property (held_until_ready(m_axi_bvalid, m_axi_bready, {m_axi_bid, m_axi_bresp}))
   else fail("AXI4: B dropped or changed before BREADY");
 
   // Burst shape: INCR, 128-byte beats, 1 to 4 beats, inside one 4 KB page
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
                    m_axi_arburst == AXI_BURST_INCR && m_axi_arsize == AXI_SIZE_BEAT &&
                    m_axi_arlen < AXI_BURST_MAX_BEATS)
-  else fail($sformatf("AXI4: read burst at %h with ARLEN %0d ARSIZE %0d ARBURST %0d", m_axi_araddr,
-                      m_axi_arlen, m_axi_arsize, m_axi_arburst));
+  else
+    fail($sformatf(
+         "AXI4: read burst at %h with ARLEN %0d ARSIZE %0d ARBURST %0d",
+         m_axi_araddr,
+         m_axi_arlen,
+         m_axi_arsize,
+         m_axi_arburst
+         ));
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
                    m_axi_awburst == AXI_BURST_INCR && m_axi_awsize == AXI_SIZE_BEAT &&
                    m_axi_awlen < AXI_BURST_MAX_BEATS)
-  else fail($sformatf("AXI4: write burst at %h with AWLEN %0d AWSIZE %0d AWBURST %0d", m_axi_awaddr,
-                      m_axi_awlen, m_axi_awsize, m_axi_awburst));
+  else
+    fail($sformatf(
+         "AXI4: write burst at %h with AWLEN %0d AWSIZE %0d AWBURST %0d",
+         m_axi_awaddr,
+         m_axi_awlen,
+         m_axi_awsize,
+         m_axi_awburst
+         ));
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
                    int'(m_axi_araddr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT]) + int'(m_axi_arlen) < PAGE_BEATS)
-  else fail($sformatf("AXI4: read burst at %h of %0d beats crosses 4 KB", m_axi_araddr,
-                      m_axi_arlen + 1));
+  else
+    fail($sformatf("AXI4: read burst at %h of %0d beats crosses 4 KB", m_axi_araddr, m_axi_arlen + 1
+         ));
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
                    int'(m_axi_awaddr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT]) + int'(m_axi_awlen) < PAGE_BEATS)
-  else fail($sformatf("AXI4: write burst at %h of %0d beats crosses 4 KB", m_axi_awaddr,
-                      m_axi_awlen + 1));
+  else
+    fail($sformatf(
+         "AXI4: write burst at %h of %0d beats crosses 4 KB", m_axi_awaddr, m_axi_awlen + 1));
 
   // Memory attributes: normal non-cacheable bufferable, unprivileged secure
   // data, as the interface specification gives them rather than the RTL header
@@ -190,13 +228,23 @@ module gsic_axi4_checker #(
   a_ar_attributes :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
                    m_axi_arcache == SPEC_CACHE && m_axi_arprot == SPEC_PROT)
-  else fail($sformatf("AXI4: read burst at %h with ARCACHE %b ARPROT %b", m_axi_araddr,
-                      m_axi_arcache, m_axi_arprot));
+  else
+    fail($sformatf(
+         "AXI4: read burst at %h with ARCACHE %b ARPROT %b",
+         m_axi_araddr,
+         m_axi_arcache,
+         m_axi_arprot
+         ));
   a_aw_attributes :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
                    m_axi_awcache == SPEC_CACHE && m_axi_awprot == SPEC_PROT)
-  else fail($sformatf("AXI4: write burst at %h with AWCACHE %b AWPROT %b", m_axi_awaddr,
-                      m_axi_awcache, m_axi_awprot));
+  else
+    fail($sformatf(
+         "AXI4: write burst at %h with AWCACHE %b AWPROT %b",
+         m_axi_awaddr,
+         m_axi_awcache,
+         m_axi_awprot
+         ));
 
   // One ID each way
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid == '0)

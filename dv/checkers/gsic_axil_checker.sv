@@ -35,6 +35,20 @@ module gsic_axil_checker (
   wire ar_fire = s_axil_arvalid && s_axil_arready;
   wire r_fire = s_axil_rvalid && s_axil_rready;
 
+  wire [9:0] handshakes = {
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_rvalid,
+    s_axil_rready
+  };
+  wire [33:0] r_payload = {s_axil_rdata, s_axil_rresp};
+
   // Accesses taken and answered since reset
   logic [COUNT_W-1:0] aw_count_reg;
   logic [COUNT_W-1:0] w_count_reg;
@@ -63,38 +77,40 @@ module gsic_axil_checker (
                    !s_axil_bvalid && !s_axil_arready && !s_axil_rvalid && !irq)
   else
     fail($sformatf(
-        "AXI4-Lite: gsic_top drives awready %0d wready %0d bvalid %0d arready %0d rvalid %0d irq %0d while rst_n is low",
-        s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid, irq));
+         "AXI4-Lite: gsic_top drives awready %0d wready %0d bvalid %0d arready %0d rvalid %0d irq %0d while rst_n is low",
+         s_axil_awready,
+         s_axil_wready,
+         s_axil_bvalid,
+         s_axil_arready,
+         s_axil_rvalid,
+         irq
+         ));
   assert property (@(posedge clk) !rst_n |-> !s_axil_awvalid && !s_axil_wvalid &&
                    !s_axil_bready && !s_axil_arvalid && !s_axil_rready)
   else fail("AXI4-Lite: the firmware model drives a valid or ready high while rst_n is low");
 
   // Known handshakes
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {s_axil_awvalid, s_axil_awready, s_axil_wvalid, s_axil_wready, s_axil_bvalid, s_axil_bready,
-       s_axil_arvalid, s_axil_arready, s_axil_rvalid, s_axil_rready}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(handshakes))
   else fail("AXI4-Lite: X on a valid or ready");
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !$isunknown(
-      {s_axil_rdata, s_axil_rresp}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !$isunknown(r_payload))
   else fail("AXI4-Lite: X on read data");
 
   // Valid held until ready, payload stable meanwhile
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awvalid && !s_axil_awready |=>
-                   s_axil_awvalid && $stable({s_axil_awaddr, s_axil_awprot}))
+  property held_until_ready(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  assert property (held_until_ready(s_axil_awvalid, s_axil_awready, {s_axil_awaddr, s_axil_awprot}))
   else fail("AXI4-Lite: AW dropped or changed before AWREADY");
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_wvalid && !s_axil_wready |=>
-                   s_axil_wvalid && $stable({s_axil_wdata, s_axil_wstrb}))
+  assert property (held_until_ready(s_axil_wvalid, s_axil_wready, {s_axil_wdata, s_axil_wstrb}))
   else fail("AXI4-Lite: W dropped or changed before WREADY");
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arvalid && !s_axil_arready |=>
-                   s_axil_arvalid && $stable({s_axil_araddr, s_axil_arprot}))
+  assert property (held_until_ready(s_axil_arvalid, s_axil_arready, {s_axil_araddr, s_axil_arprot}))
   else fail("AXI4-Lite: AR dropped or changed before ARREADY");
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=>
-                   s_axil_bvalid && $stable(s_axil_bresp))
+  assert property (held_until_ready(s_axil_bvalid, s_axil_bready, s_axil_bresp))
   else fail("AXI4-Lite: B dropped or changed before BREADY");
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready |=>
-                   s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}))
+  assert property (held_until_ready(s_axil_rvalid, s_axil_rready, r_payload))
   else fail("AXI4-Lite: R dropped or changed before RREADY");
 
   // Responses only for accesses taken: a write needs both its address and

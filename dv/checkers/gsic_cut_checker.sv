@@ -60,16 +60,22 @@ module gsic_cut_checker #(
         if (setup != null && setup.rd_fences.size() != 0) hit("rd_cut_fenced");
       end
 
-      if (m_axi_arvalid && m_axi_arready && (error_seen || error_beat) &&
-          fenced(longint'(m_axi_araddr), int'(m_axi_arlen) + 1)) begin
-        if ((ar_waiting ? offered : now) > (error_seen ? error_cycle : now) + LATE_CYCLES)
-          fail($sformatf("read burst at %h issued at or past the read cut, %0d cycles after the error beat",
-                         m_axi_araddr, now - error_cycle));
-        if (late_count + 1 > LATE_BURSTS)
-          fail($sformatf("read burst at %h is the third at or past the read cut after the error beat",
-                         m_axi_araddr));
-        late_count <= late_count + 1;
-        hit("rd_cut_late_burst");
+      if (m_axi_arvalid && m_axi_arready && (error_seen || error_beat)) begin
+        if (fenced(longint'(m_axi_araddr), int'(m_axi_arlen) + 1)) begin
+          if ((ar_waiting ? offered : now) > (error_seen ? error_cycle : now) + LATE_CYCLES)
+            fail($sformatf(
+                 "read burst at %h issued at or past the read cut, %0d cycles after the error beat",
+                 m_axi_araddr,
+                 now - error_cycle
+                 ));
+          if (late_count + 1 > LATE_BURSTS)
+            fail($sformatf(
+                 "read burst at %h is the third at or past the read cut after the error beat",
+                 m_axi_araddr
+                 ));
+          late_count <= late_count + 1;
+          hit("rd_cut_late_burst");
+        end
       end
     end
   end

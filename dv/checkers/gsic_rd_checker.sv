@@ -21,55 +21,55 @@ module gsic_rd_checker #(
     input logic                  m_axi_rlast,
 
     // Unit ports
-    input logic                      desc_req_valid,
-    input logic                      desc_req_ready,
-    input logic [    AXI_ADDR_W-1:0] desc_req_addr,
-    input logic                      desc_rsp_valid,
-    input logic                      job_start,
-    input logic [               1:0] cfg_ant,
-    input logic [               4:0] cfg_layers,
-    input logic [              15:0] cfg_rd_lead,
-    input logic [               1:0] h_bank_free,
-    input logic                      h_fill_start,
-    input logic                      h_fill_bank,
-    input logic                      h_wr_valid,
-    input logic                      h_wr_bank,
-    input logic [               3:0] h_wr_col,
-    input logic                      h_land_valid,
-    input logic                      h_land_bank,
-    input logic                      y_valid,
-    input logic                      y_ready,
-    input logic [NUM_ANT*32-1:0]     y_data,
-    input logic                      rd_cut_valid,
-    input logic [              15:0] rd_cut_re,
-    input logic                      rd_done,
-    input logic                      rd_idle,
+    input logic                  desc_req_valid,
+    input logic                  desc_req_ready,
+    input logic [AXI_ADDR_W-1:0] desc_req_addr,
+    input logic                  desc_rsp_valid,
+    input logic                  job_start,
+    input logic [           1:0] cfg_ant,
+    input logic [           4:0] cfg_layers,
+    input logic [          15:0] cfg_rd_lead,
+    input logic [           1:0] h_bank_free,
+    input logic                  h_fill_start,
+    input logic                  h_fill_bank,
+    input logic                  h_wr_valid,
+    input logic                  h_wr_bank,
+    input logic [           3:0] h_wr_col,
+    input logic                  h_land_valid,
+    input logic                  h_land_bank,
+    input logic                  y_valid,
+    input logic                  y_ready,
+    input logic [NUM_ANT*32-1:0] y_data,
+    input logic                  rd_cut_valid,
+    input logic [          15:0] rd_cut_re,
+    input logic                  rd_done,
+    input logic                  rd_idle,
 
     // Internal state
-    input logic [4:0] out_count,
-    input logic [4:0] job_out,
-    input logic [1:0] fill_active,
-    input logic [7:0] win,
-    input logic [7:0] win_limit,
-    input logic       tag_push,
-    input logic       tag_push_y,
-    input logic       tag_ready,
-    input logic       tag_pop,
-    input logic       tag_valid,
-    input logic [4:0] tag_count,
-    input logic       cur_valid,
-    input logic       r0_valid,
-    input logic       take,
-    input logic       beat_last,
-    input logic       cur_h,
-    input logic       cur_y,
-    input logic       h_split,
-    input logic       split,
-    input logic       ybuf_full,
-    input logic       ybuf_wr,
-    input logic       ram_read,
-    input logic [4:0] land_count,
-    input logic [2:0] beat_count,
+    input logic [ 4:0] out_count,
+    input logic [ 4:0] job_out,
+    input logic [ 1:0] fill_active,
+    input logic [ 7:0] win,
+    input logic [ 7:0] win_limit,
+    input logic        tag_push,
+    input logic        tag_push_y,
+    input logic        tag_ready,
+    input logic        tag_pop,
+    input logic        tag_valid,
+    input logic [ 4:0] tag_count,
+    input logic        cur_valid,
+    input logic        r0_valid,
+    input logic        take,
+    input logic        beat_last,
+    input logic        cur_h,
+    input logic        cur_y,
+    input logic        h_split,
+    input logic        split,
+    input logic        ybuf_full,
+    input logic        ybuf_wr,
+    input logic        ram_read,
+    input logic [ 4:0] land_count,
+    input logic [ 2:0] beat_count,
     input logic [15:0] out_re
 );
 
@@ -80,36 +80,42 @@ module gsic_rd_checker #(
   localparam int OUT_DEPTH = 4;
   localparam int BURST_MAX_UNITS = 8;
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   // AR channel
+  wire [AXI_ADDR_W+7:0] ar_request = {m_axi_araddr, m_axi_arlen};
+
   ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr) &&
-      $stable(m_axi_arlen))
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(ar_request))
   else fail("gsic_rd: AR dropped or changed before it was accepted");
 
   ar_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       m_axi_arvalid |-> m_axi_arid == '0 && m_axi_arsize == 3'd7 && m_axi_arburst == 2'b01 &&
       m_axi_arlen <= 8'd3 && m_axi_araddr[6:0] == '0 &&
       ({1'b0, m_axi_araddr[11:7]} + m_axi_arlen[5:0] <= 6'd31))
   else fail("gsic_rd: AR with a bad ID, size, burst, length, alignment or a 4 KB crossing");
 
+  // A valid that follows a free AR channel is a new request
+  wire ar_free = !m_axi_arvalid || m_axi_arready;
+
   ar_none_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flush |=> !(m_axi_arvalid && (!$past(m_axi_arvalid) || $past(m_axi_arready))))
+  assert property (flush |=> !(m_axi_arvalid && $past(ar_free)))
   else fail("gsic_rd: new AR during flush");
 
   outstanding_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(out_count) <= MAX_OUTSTANDING)
+  assert property (int'(out_count) <= MAX_OUTSTANDING)
   else fail("gsic_rd: more than 16 bursts outstanding");
 
   // R channel
   r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> out_count != 0)
+  assert property (m_axi_rvalid |-> out_count != 0)
   else fail("gsic_rd: R beat with no burst outstanding");
 
   r_id :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rid == '0)
+  assert property (m_axi_rvalid |-> m_axi_rid == '0)
   else fail("gsic_rd: R beat with a nonzero ID");
 
   // RLAST must match the length kept in the tag
@@ -117,16 +123,16 @@ module gsic_rd_checker #(
   always_ff @(posedge clk) if (m_axi_rvalid && m_axi_rready) r0_last <= m_axi_rlast;
 
   r_last_matches_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> beat_last == r0_last)
+  assert property (take |-> beat_last == r0_last)
   else fail("gsic_rd: RLAST disagrees with the burst length in the tag");
 
   r_has_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) r0_valid |-> cur_valid)
+  assert property (r0_valid |-> cur_valid)
   else fail("gsic_rd: R beat held with no current tag");
 
   // R waits only on a full landing FIFO or the second write of a split H beat
   r_stall_reason :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       r0_valid && !take |-> (cur_y && ybuf_full && !flush) || (cur_h && h_split && !split))
   else fail("gsic_rd: R stalled with room in the landing FIFO and no H split");
 
@@ -171,61 +177,60 @@ module gsic_rd_checker #(
   end
 
   r_ready_unless_stalled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       m_axi_rvalid && !m_axi_rready |-> y_waiting >= STALL_HALVES || (cur_h && h_split && !split))
-  else fail($sformatf("gsic_rd: R held off with %0d y half-beats held, below %0d", y_waiting,
-                      STALL_HALVES));
+  else
+    fail($sformatf(
+         "gsic_rd: R held off with %0d y half-beats held, below %0d", y_waiting, STALL_HALVES));
 
   // Tag FIFO
   tag_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_ready)
+  assert property (tag_push |-> tag_ready)
   else fail("gsic_rd: tag FIFO overflow");
 
   tag_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_pop |-> tag_valid)
+  assert property (tag_pop |-> tag_valid)
   else fail("gsic_rd: tag FIFO underflow");
 
   tag_per_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_count == tag_count + {4'd0, cur_valid})
+  assert property (out_count == tag_count + {4'd0, cur_valid})
   else fail("gsic_rd: tag count differs from the outstanding bursts");
 
   // Landing FIFO and beat registers
   land_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) ybuf_wr |-> int'(land_count) < LAND_DEPTH)
+  assert property (ybuf_wr |-> int'(land_count) < LAND_DEPTH)
   else fail("gsic_rd: landing FIFO overflow");
 
   land_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> land_count != 0)
+  assert property (ram_read |-> land_count != 0)
   else fail("gsic_rd: landing FIFO read while empty");
 
   land_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(land_count) <= LAND_DEPTH)
+  assert property (int'(land_count) <= LAND_DEPTH)
   else fail("gsic_rd: landing FIFO count past its depth");
 
   beat_regs_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(beat_count) <= OUT_DEPTH)
+  assert property (int'(beat_count) <= OUT_DEPTH)
   else fail("gsic_rd: output beat count past its depth");
 
   // y stream
   y_held :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      y_valid && !y_ready |=> y_valid && $stable(y_data))
+  assert property (disable iff (!rst_n || flush) y_valid && !y_ready |=> y_valid && $stable(y_data))
   else fail("gsic_rd: y RE dropped or changed before it was accepted");
 
   y_before_cut :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      y_valid |-> !(rd_cut_valid && out_re >= rd_cut_re))
+  assert property (y_valid |-> !(rd_cut_valid && out_re >= rd_cut_re))
   else fail("gsic_rd: y RE offered at or past the cut");
 
+  // The cut carries over into the next cycle within the same job
+  wire cut_carried = rd_cut_valid && !job_start && !flush;
+
   cut_only_lowers :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_cut_valid && $past(rd_cut_valid) && !$past(job_start) && !$past(flush) |->
-      rd_cut_re <= $past(rd_cut_re))
+  assert property (rd_cut_valid && $past(cut_carried) |-> rd_cut_re <= $past(rd_cut_re))
   else fail("gsic_rd: cut moved up within a job");
 
   cut_not_below_output :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_cut_valid |-> rd_cut_re >= out_re)
+  assert property (rd_cut_valid |-> rd_cut_re >= out_re)
   else fail("gsic_rd: cut fell below an RE already delivered");
 
   // Window bound, in half-beats. The job's antenna code, layers and lead are
@@ -253,8 +258,7 @@ module gsic_rd_checker #(
   end
 
   window_limit_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tag_push && tag_push_y |-> int'(win_limit) == job_window)
+  assert property (tag_push && tag_push_y |-> int'(win_limit) == job_window)
   else fail($sformatf("gsic_rd: y window limit %0d, expected %0d", win_limit, job_window));
 
   // Past the limit by one burst, plus the first beat of a 64-antenna RE that
@@ -263,14 +267,12 @@ module gsic_rd_checker #(
   assign burst_allowance = BURST_MAX_UNITS + ((job_re_halves > 2) ? job_re_halves - 2 : 0);
 
   window_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(win) <= ((job_window > burst_allowance) ? job_window : burst_allowance))
+  assert property (int'(win) <= ((job_window > burst_allowance) ? job_window : burst_allowance))
   else fail($sformatf("gsic_rd: y window above its limit (%0d against %0d)", win, job_window));
 
   // Descriptor fetch
   desc_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      desc_req_valid && !desc_req_ready |=> desc_req_valid && $stable(desc_req_addr))
+  assert property (desc_req_valid && !desc_req_ready |=> desc_req_valid && $stable(desc_req_addr))
   else fail("gsic_rd: descriptor request dropped or changed before it was accepted");
 
   int desc_open;
@@ -280,8 +282,7 @@ module gsic_rd_checker #(
   end
 
   desc_rsp_requested :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      desc_rsp_valid |-> desc_open > 0 || (desc_req_valid && desc_req_ready))
+  assert property (desc_rsp_valid |-> desc_open > 0 || (desc_req_valid && desc_req_ready))
   else fail("gsic_rd: descriptor response without a request");
 
   // H banks: one fill per bank at a time, writes only into a bank being filled
@@ -298,17 +299,15 @@ module gsic_rd_checker #(
   always_ff @(posedge clk) free_prev <= h_bank_free;
 
   fill_free_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      h_fill_start |-> free_prev[h_fill_bank] && !filling[h_fill_bank])
+  assert property (h_fill_start |-> free_prev[h_fill_bank] && !filling[h_fill_bank])
   else fail("gsic_rd: H fill started on a bank that was not free");
 
   land_filled_bank :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      h_land_valid |-> filling[h_land_bank])
+  assert property (disable iff (!rst_n || flush) h_land_valid |-> filling[h_land_bank])
   else fail("gsic_rd: H land on a bank with no fill");
 
   write_filled_bank :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (disable iff (!rst_n || flush)
       h_wr_valid |-> filling[h_wr_bank] && {1'b0, h_wr_col} < cfg_layers)
   else fail("gsic_rd: H write to a bank with no fill or past the layers");
 
@@ -316,29 +315,27 @@ module gsic_rd_checker #(
   // still decodes the previous job. No H or y beat may be at the landing
   // register then, and no y RE may be ready to leave the beat registers.
   decode_idle_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (
       job_start |-> !(r0_valid && cur_valid && (cur_h || cur_y)) &&
       (beat_count == 0 || (rd_cut_valid && out_re >= rd_cut_re)))
   else fail("gsic_rd: H or y beat in flight at job_start, before the antenna decode is loaded");
 
   // Job end and idle
   done_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_done |-> job_out == 0 && fill_active == 2'b00)
+  assert property (rd_done |-> job_out == 0 && fill_active == 2'b00)
   else fail("gsic_rd: rd_done with a job burst or fill outstanding");
 
   done_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |=> !rd_done)
+  assert property (job_start |=> !rd_done)
   else fail("gsic_rd: rd_done still high after job_start");
 
   idle_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_idle |-> out_count == 0 && !m_axi_arvalid)
+  assert property (rd_idle |-> out_count == 0 && !m_axi_arvalid)
   else fail("gsic_rd: rd_idle with a burst outstanding");
 
   // Nothing is offered or accepted in reset
   quiet_in_reset :
-  assert property (@(posedge clk)
+  assert property (disable iff (1'b0)
       !rst_n |-> !m_axi_arvalid && !m_axi_rready && !desc_req_ready && !desc_rsp_valid &&
       !h_fill_start && !h_wr_valid && !h_land_valid && !y_valid)
   else fail("gsic_rd: a valid or ready output is high in reset");

@@ -71,26 +71,22 @@ module gsic_regs_checker #(
                    !cpl_req_valid && !job_start);
 
   // AXI4-Lite responses hold until taken
+  wire [33:0] r_payload = {s_axil_rdata, s_axil_rresp};
+
   a_b_hold :
   assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
   a_r_hold :
-  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-      s_axil_rdata
-  ) && $stable(
-      s_axil_rresp
-  ));
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(r_payload));
 
   // Requests hold until taken; only a flush may withdraw them
+  wire desc_req_waiting = desc_req_valid && !desc_req_ready;
+  wire cpl_req_waiting = cpl_req_valid && !cpl_req_ready;
+  wire [AXI_ADDR_W+127:0] cpl_request = {cpl_req_addr, cpl_req_data};
+
   a_desc_req_hold :
-  assert property (desc_req_valid && !desc_req_ready |=> (desc_req_valid && $stable(
-      desc_req_addr
-  )) || flush);
+  assert property (desc_req_waiting |=> (desc_req_valid && $stable(desc_req_addr)) || flush);
   a_cpl_req_hold :
-  assert property (cpl_req_valid && !cpl_req_ready |=> (cpl_req_valid && $stable(
-      cpl_req_addr
-  ) && $stable(
-      cpl_req_data
-  )) || flush);
+  assert property (cpl_req_waiting |=> (cpl_req_valid && $stable(cpl_request)) || flush);
 
   // One response per request, and at most the current and one prefetched descriptor
   a_desc_rsp_owed :
@@ -121,23 +117,26 @@ module gsic_regs_checker #(
   // Saturating counters, the concurrent twins of dv/formal/regs_counters.sby.
   // $past reaches back into a one-cycle rst_n pulse, which clears the count,
   // so each property looks only at cycles that follow a cycle out of reset.
+  // The expected next counts are formed here and sampled with $past.
+  wire job_running = job_state_reg == JOB_RUN;
+  wire job_stopped = !job_running && !start_go;
+  wire job_counting = job_cycles_reg != COUNT_MAX && !(job_done && !flush);
+  wire [31:0] busy_cycles_step = busy_cycles_reg + 32'(busy && busy_cycles_reg != COUNT_MAX);
+  wire [31:0] job_cycles_step = job_cycles_reg + 32'(job_counting);
+  wire [31:0] cpl_cycles = cpl_req_data[CPL_CYCLES_LSB+:32];
+
   a_busy_cycles_monotonic :
   assert property (!$past(rst_n) || busy_cycles_reg >= $past(busy_cycles_reg));
   a_busy_cycles_step :
-  assert property (!$past(rst_n) || busy_cycles_reg == $past(busy_cycles_reg) + 32'(
-      $past(busy) && ($past(busy_cycles_reg) != COUNT_MAX)));
+  assert property (!$past(rst_n) || busy_cycles_reg == $past(busy_cycles_step));
   a_job_cycles_start :
   assert property (!$past(rst_n) || !$past(start_go) || job_cycles_reg == 32'd0);
   a_job_cycles_step :
-  assert property (!$past(rst_n) || !$past(job_state_reg == JOB_RUN) ||
-                   job_cycles_reg == $past(job_cycles_reg) + 32'(($past(job_cycles_reg) != COUNT_MAX) &&
-                   !$past(job_done && !flush)));
+  assert property (!$past(rst_n && job_running) || job_cycles_reg == $past(job_cycles_step));
   a_job_cycles_held :
-  assert property (!$past(rst_n) || $past(job_state_reg == JOB_RUN) || $past(start_go) ||
-                   job_cycles_reg == $past(job_cycles_reg));
+  assert property (!$past(rst_n && job_stopped) || job_cycles_reg == $past(job_cycles_reg));
   a_cpl_cycles :
-  assert property (!$past(rst_n) || !$past(cpl_entry_take) ||
-                   cpl_req_data[CPL_CYCLES_LSB+:32] == $past(job_cycles_reg));
+  assert property (!$past(rst_n && cpl_entry_take) || cpl_cycles == $past(job_cycles_reg));
 
   // ---------------------------------------------------------------------------
   // Concurrent twins of the AXI4-Lite proof (dv/formal/regs_axil.sby). Reset
@@ -192,7 +191,8 @@ module gsic_regs_checker #(
       end
       if (r_take) ar_addr_q[0] <= ar_addr_q[1];
       if (ar_take) ar_addr_q[ar_at[0]] <= s_axil_araddr;
-      if ((aw_open > wr_done_cnt) && (w_open > wr_done_cnt) && !s_axil_bvalid) b_wait <= b_wait + 3'd1;
+      if ((aw_open > wr_done_cnt) && (w_open > wr_done_cnt) && !s_axil_bvalid)
+        b_wait <= b_wait + 3'd1;
       else b_wait <= '0;
       if ((ar_open > rd_done_cnt) && !s_axil_rvalid) r_wait <= r_wait + 3'd1;
       else r_wait <= '0;

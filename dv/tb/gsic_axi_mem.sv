@@ -15,12 +15,12 @@ module gsic_axi_mem #(
     input  wire [       3:0] s_axi_arcache,
     input  wire [       2:0] s_axi_arprot,
 
-    output wire          s_axi_rvalid,
-    input  wire          s_axi_rready,
-    output logic [  3:0] s_axi_rid,
+    output wire           s_axi_rvalid,
+    input  wire           s_axi_rready,
+    output logic [   3:0] s_axi_rid,
     output logic [1023:0] s_axi_rdata,
-    output logic [  1:0] s_axi_rresp,
-    output logic         s_axi_rlast,
+    output logic [   1:0] s_axi_rresp,
+    output logic          s_axi_rlast,
 
     input  wire              s_axi_awvalid,
     output wire              s_axi_awready,
@@ -82,28 +82,28 @@ module gsic_axi_mem #(
     bit              held;
   } response_t;
 
-  burst_t          read_queue[$];
-  burst_t          write_queue[$];
-  write_beat_t     wdata_queue[$];
-  response_t       response_queue[$];
-  int unsigned     read_beat;
+  burst_t read_queue[$];
+  burst_t write_queue[$];
+  write_beat_t wdata_queue[$];
+  response_t response_queue[$];
+  int unsigned read_beat;
 
-  logic            arready_reg;
-  logic            rvalid_reg;
-  logic            awready_reg;
-  logic            wready_reg;
-  logic            bvalid_reg;
+  logic arready_reg;
+  logic rvalid_reg;
+  logic awready_reg;
+  logic wready_reg;
+  logic bvalid_reg;
 
-  gsic_random      ar_random;
-  gsic_random      r_random;
-  gsic_random      aw_random;
-  gsic_random      w_random;
-  gsic_random      b_random;
-  gsic_random      latency_random;
-  int unsigned     rd_latency;
-  int unsigned     wr_latency;
-  int unsigned     backpressure;
-  bit              trace;
+  gsic_random ar_random;
+  gsic_random r_random;
+  gsic_random aw_random;
+  gsic_random w_random;
+  gsic_random b_random;
+  gsic_random latency_random;
+  int unsigned rd_latency;
+  int unsigned wr_latency;
+  int unsigned backpressure;
+  bit trace;
 
   initial trace = $test$plusargs("trace_axi");
 
@@ -117,8 +117,8 @@ module gsic_axi_mem #(
 
   function automatic string burst_text(string kind, longint unsigned address, logic [7:0] length,
                                        logic [2:0] size, logic [1:0] burst);
-    return $sformatf("%s address %h ARLEN/AWLEN %0d size code %0d burst %0d", kind, address,
-                     length, size, burst);
+    return $sformatf("%s address %h ARLEN/AWLEN %0d size code %0d burst %0d", kind, address, length,
+                     size, burst);
   endfunction
 
   // Rules common to both address channels
@@ -127,16 +127,14 @@ module gsic_axi_mem #(
                                       logic [2:0] prot);
     int unsigned page_offset = int'(address % 64'(PAGE_BYTES)) - lane_of(address);
     int unsigned beats = int'(length) + 1;
-    if (beats > MAX_BEATS)
-      fail({burst_text(kind, address, length, size, burst), ": burst longer than 4 beats"});
-    if (size != BEAT_SIZE)
-      fail({burst_text(kind, address, length, size, burst), ": size is not 128 bytes"});
-    if (burst != INCR) fail({burst_text(kind, address, length, size, burst), ": not an INCR burst"});
+    string text = burst_text(kind, address, length, size, burst);
+    if (beats > MAX_BEATS) fail({text, ": burst longer than 4 beats"});
+    if (size != BEAT_SIZE) fail({text, ": size is not 128 bytes"});
+    if (burst != INCR) fail({text, ": not an INCR burst"});
     if (cache != CACHE || prot != '0)
-      fail($sformatf("%s: cache %04b and prot %03b, expected 0011 and 000",
-                     burst_text(kind, address, length, size, burst), cache, prot));
+      fail($sformatf("%s: cache %04b and prot %03b, expected 0011 and 000", text, cache, prot));
     if (page_offset + beats * BEAT_BYTES > PAGE_BYTES)
-      fail({burst_text(kind, address, length, size, burst), ": burst crosses a 4 KB boundary"});
+      fail({text, ": burst crosses a 4 KB boundary"});
   endfunction
 
   // Drawn per burst when setup.txt gives a range. Data still returns in
@@ -157,8 +155,11 @@ module gsic_axi_mem #(
     burst.beats   = int'(s_axi_arlen) + 1;
     burst.due     = cycle + 64'(read_latency()) - 1;
     if (!memory.covered(burst.start, burst.beats * BEAT_BYTES, 0))
-      fail($sformatf("read of %h..%h lies outside the declared regions", burst.start,
-                     burst.start + burst.beats * BEAT_BYTES - 1));
+      fail($sformatf(
+           "read of %h..%h lies outside the declared regions",
+           burst.start,
+           burst.start + burst.beats * BEAT_BYTES - 1
+           ));
     read_queue.push_back(burst);
     if (trace) note($sformatf("AR %h beats %0d", address, burst.beats));
   endfunction
@@ -175,8 +176,12 @@ module gsic_axi_mem #(
     burst.due     = 0;
     for (int unsigned b = 0; b < burst.beats; b++) begin
       if (!memory.touches_writable(burst.start + 64'(b * BEAT_BYTES), 64'(BEAT_BYTES)))
-        fail($sformatf("write burst at %h: beat %0d at %h lies outside the rw regions",
-                       address, b, burst.start + b * BEAT_BYTES));
+        fail($sformatf(
+             "write burst at %h: beat %0d at %h lies outside the rw regions",
+             address,
+             b,
+             burst.start + b * BEAT_BYTES
+             ));
     end
     write_queue.push_back(burst);
     if (watch_write_address) write_addresses.push_back(address);
@@ -197,11 +202,11 @@ module gsic_axi_mem #(
   // Pairs the oldest write address with its data. Beats inside an error
   // window are answered with the error and not written.
   function automatic void complete_write();
-    burst_t          burst = write_queue.pop_front();
-    response_t       response;
-    write_beat_t     beat;
+    burst_t burst = write_queue.pop_front();
+    response_t response;
+    write_beat_t beat;
     longint unsigned address;
-    logic [1:0]      beat_resp;
+    logic [1:0] beat_resp;
     response.id      = burst.id;
     response.resp    = RESP_OKAY;
     response.due     = cycle + 64'(wr_latency) - 1;
@@ -212,17 +217,28 @@ module gsic_axi_mem #(
       beat    = wdata_queue.pop_front();
       address = burst.start + b * BEAT_BYTES;
       if (beat.last != (b == burst.beats - 1))
-        fail($sformatf("write burst at %h: WLAST is %0d on beat %0d of %0d", burst.address,
-                       beat.last, b, burst.beats));
-      if (b == 0 && lane_of(burst.address) != 0 &&
-          (beat.strobe & ((strobe_t'(1) << lane_of(burst.address)) - 1)) != 0)
-        fail($sformatf("write burst at %h: WSTRB %h enables bytes below the start address",
-                       burst.address, beat.strobe));
+        fail($sformatf(
+             "write burst at %h: WLAST is %0d on beat %0d of %0d",
+             burst.address,
+             beat.last,
+             b,
+             burst.beats
+             ));
+      if (b == 0 && (beat.strobe & ((strobe_t'(1) << lane_of(burst.address)) - 1)) != 0)
+        fail($sformatf(
+             "write burst at %h: WSTRB %h enables bytes below the start address",
+             burst.address,
+             beat.strobe
+             ));
       if (!strobes_writable(address, beat.strobe)) begin
         for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
           if (beat.strobe[i] && !memory.covered(address + 64'(i), 1, 1))
-            fail($sformatf("write burst at %h: beat %0d writes byte %h outside the rw regions",
-                           burst.address, b, address + 64'(i)));
+            fail($sformatf(
+                 "write burst at %h: beat %0d writes byte %h outside the rw regions",
+                 burst.address,
+                 b,
+                 address + 64'(i)
+                 ));
         end
       end
       beat_resp = window_resp(setup.wr_errors, address);
@@ -241,8 +257,8 @@ module gsic_axi_mem #(
     end
     if (response.held) begin
       held_writes_open++;
-      note($sformatf("write response of %h held for %0d cycles", response.address,
-                     response.due + 1 - cycle));
+      note($sformatf(
+           "write response of %h held for %0d cycles", response.address, response.due + 1 - cycle));
     end
     response_queue.push_back(response);
   endfunction
@@ -257,15 +273,18 @@ module gsic_axi_mem #(
     end
     for (int unsigned b = 0; b < response.beats; b++) begin
       if (response.land[b] && response.strobe[b] != '0)
-        memory.block_write(beat_of(response.address) + 64'(b * BEAT_BYTES),
-                           response.data[b], response.strobe[b]);
+        memory.block_write(beat_of(response.address) + 64'(b * BEAT_BYTES), response.data[b],
+                           response.strobe[b]);
     end
   endfunction
 
   function automatic void drop_outstanding();
     if (read_queue.size() + write_queue.size() + response_queue.size() != 0)
-      note($sformatf("reset drops %0d read and %0d write bursts in flight", read_queue.size(),
-                     write_queue.size() + response_queue.size()));
+      note($sformatf(
+           "reset drops %0d read and %0d write bursts in flight",
+           read_queue.size(),
+           write_queue.size() + response_queue.size()
+           ));
     read_queue.delete();
     write_queue.delete();
     wdata_queue.delete();
@@ -276,27 +295,45 @@ module gsic_axi_mem #(
     held_writes_open = 0;
   endfunction
 
+  function automatic bit read_due();
+    return read_queue.size() != 0 && read_queue[0].due <= cycle;
+  endfunction
+
+  function automatic bit response_due();
+    return response_queue.size() != 0 && response_queue[0].due <= cycle;
+  endfunction
+
+  // The oldest write address has all its data
+  function automatic bit write_data_in();
+    return write_queue.size() != 0 && wdata_queue.size() >= write_queue[0].beats;
+  endfunction
+
+  function automatic int unsigned writes_held();
+    return write_queue.size() + response_queue.size();
+  endfunction
+
   // The streams start once the case is loaded, which is before reset ends
   function automatic void start_streams();
     if (ar_random != null || setup == null) return;
-    ar_random    = new(run_seed, 1);
-    r_random     = new(run_seed, 2);
-    aw_random    = new(run_seed, 3);
-    w_random     = new(run_seed, 4);
-    b_random     = new(run_seed, 5);
+    ar_random      = new(run_seed, 1);
+    r_random       = new(run_seed, 2);
+    aw_random      = new(run_seed, 3);
+    w_random       = new(run_seed, 4);
+    b_random       = new(run_seed, 5);
     latency_random = new(run_seed, 7);
-    rd_latency   = (setup.rd_latency == 0) ? 1 : setup.rd_latency;
-    wr_latency   = (setup.wr_latency == 0) ? 1 : setup.wr_latency;
-    backpressure = setup.backpressure;
-    if (setup.rd_latency_max > rd_latency)
-      note($sformatf("read latency drawn per burst from %0d to %0d cycles", rd_latency,
-                     setup.rd_latency_max));
+    rd_latency     = (setup.rd_latency == 0) ? 1 : setup.rd_latency;
+    wr_latency     = (setup.wr_latency == 0) ? 1 : setup.wr_latency;
+    backpressure   = setup.backpressure;
+    if (setup.rd_latency_max > rd_latency) begin
+      int unsigned highest = setup.rd_latency_max;
+      note($sformatf("read latency drawn per burst from %0d to %0d cycles", rd_latency, highest));
+    end
   endfunction
 
   function automatic void retire_read_beat();
-    if (trace)
-      note($sformatf("R %h resp %0d%s", read_queue[0].start + 64'(read_beat * BEAT_BYTES),
-                     s_axi_rresp, s_axi_rlast ? string'(" last") : string'("")));
+    longint unsigned address = read_queue[0].start + 64'(read_beat * BEAT_BYTES);
+    string last = s_axi_rlast ? string'(" last") : string'("");
+    if (trace) note($sformatf("R %h resp %0d%s", address, s_axi_rresp, last));
     read_beat++;
     if (read_beat == read_queue[0].beats) begin
       void'(read_queue.pop_front());
@@ -346,18 +383,19 @@ module gsic_axi_mem #(
       // read data
       if (s_axi_rvalid && s_axi_rready) retire_read_beat();
       if (!rvalid_reg || s_axi_rready) begin
-        if (read_queue.size() != 0 && read_queue[0].due <= cycle && !r_random.chance(backpressure))
-        begin
+        if (read_due() && !r_random.chance(backpressure)) begin
           longint unsigned address;
           logic [1:0] resp;
+          beat_t data;
           address = read_queue[0].start + 64'(read_beat * BEAT_BYTES);
           resp = window_resp(setup.rd_errors, address);
+          data = memory.read_beat(address);
           rvalid_reg  <= 1'b1;
           s_axi_rid   <= read_queue[0].id;
           s_axi_rresp <= resp;
           s_axi_rlast <= (read_beat == read_queue[0].beats - 1);
           // An error beat carries inverted data, so using it shows.
-          s_axi_rdata <= (resp == RESP_OKAY) ? memory.read_beat(address) : ~memory.read_beat(address);
+          s_axi_rdata <= (resp == RESP_OKAY) ? data : ~data;
         end else begin
           rvalid_reg <= 1'b0;
         end
@@ -366,7 +404,7 @@ module gsic_axi_mem #(
       // write address and data
       if (s_axi_awvalid && s_axi_awready) accept_write_address();
       if (s_axi_wvalid && s_axi_wready) take_write_beat();
-      while (write_queue.size() != 0 && wdata_queue.size() >= write_queue[0].beats) complete_write();
+      while (write_data_in()) complete_write();
 
       // write response
       if (s_axi_bvalid && s_axi_bready) begin
@@ -375,8 +413,7 @@ module gsic_axi_mem #(
         land_write(response_queue.pop_front());
       end
       if (!bvalid_reg || s_axi_bready) begin
-        if (response_queue.size() != 0 && response_queue[0].due <= cycle &&
-            !b_random.chance(backpressure)) begin
+        if (response_due() && !b_random.chance(backpressure)) begin
           bvalid_reg  <= 1'b1;
           s_axi_bid   <= response_queue[0].id;
           s_axi_bresp <= response_queue[0].resp;
@@ -389,9 +426,8 @@ module gsic_axi_mem #(
 
       // ready for the next cycle
       arready_reg <= (read_queue.size() < READ_LIMIT) && !ar_random.chance(backpressure);
-      awready_reg <= (write_queue.size() + response_queue.size() < WRITE_LIMIT) &&
-          !aw_random.chance(backpressure);
-      wready_reg <= (wdata_queue.size() < WDATA_LIMIT) && !w_random.chance(backpressure);
+      awready_reg <= (writes_held() < WRITE_LIMIT) && !aw_random.chance(backpressure);
+      wready_reg  <= (wdata_queue.size() < WDATA_LIMIT) && !w_random.chance(backpressure);
     end
   end
 

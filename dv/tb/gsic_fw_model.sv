@@ -47,22 +47,22 @@ module gsic_fw_model #(
   localparam int MAX_DELAY = 4;
   localparam int POLL_GAP = 16;
 
-  gsic_random  random;
-  string       lines[$];
-  bit          phase;
+  gsic_random random;
+  string lines[$];
+  bit phase;
   logic [31:0] ctrl_shadow;
   logic [31:0] irq_enable_shadow;
-  bit          immediate;
-  bit          immediate_read;
+  bit immediate;
+  bit immediate_read;
   logic [31:0] kept[logic [11:0]];
 
   function automatic void reset_shadows();
-    ring_base           = '0;
-    ring_size           = 9'd256;
-    ring_tail           = '0;
-    phase               = 1'b1;
-    ctrl_shadow         = '0;
-    irq_enable_shadow   = '0;
+    ring_base          = '0;
+    ring_size          = 9'd256;
+    ring_tail          = '0;
+    phase              = 1'b1;
+    ctrl_shadow        = '0;
+    irq_enable_shadow  = '0;
     ring_reset_pending = 0;
   endfunction
 
@@ -91,8 +91,8 @@ module gsic_fw_model #(
       if (m_axil_wvalid && m_axil_wready) data_done = 1;
       if (m_axil_bvalid && m_axil_bready) begin
         if (!address_done || !data_done)
-          fail($sformatf("register write %03h: response before the address and data were taken",
-                         offset));
+          fail($sformatf(
+               "register write %03h: response before the address and data were taken", offset));
         if (m_axil_bresp != RESP_OKAY)
           fail($sformatf("register write %03h: BRESP %0d", offset, m_axil_bresp));
         response_done = 1;
@@ -174,8 +174,8 @@ module gsic_fw_model #(
   // After a queue reset the block writes slot 0 with phase 1 again.
   task automatic restart_ring();
     ring_reset_pending = 0;
-    ring_tail           = '0;
-    phase               = 1'b1;
+    ring_tail          = '0;
+    phase              = 1'b1;
     ring_restart <= 1'b1;
     @(posedge clk);
     ring_restart <= 1'b0;
@@ -191,8 +191,10 @@ module gsic_fw_model #(
       repeat (POLL_GAP) @(posedge clk);
     end
     if (held_writes_open != 0)
-      fail($sformatf("STATUS.IDLE reads 1 while %0d held write response(s) are still outstanding",
-                     held_writes_open));
+      fail($sformatf(
+           "STATUS.IDLE reads 1 while %0d held write response(s) are still outstanding",
+           held_writes_open
+           ));
   endtask
 
   function automatic bit in_ring(longint unsigned address);
@@ -226,14 +228,17 @@ module gsic_fw_model #(
     end
     watch_write_address = 0;
     if (!held_back(address))
-      fail($sformatf("completion write to %h lies in no wr_slow window, so its response is not held",
-                     address));
+      fail($sformatf(
+           "completion write to %h lies in no wr_slow window, so its response is not held", address
+           ));
     note($sformatf("completion write to %h issued, writing CTRL.QRESET", address));
     answered = held_writes_answered;
     register_write(REG_CTRL, ctrl_shadow | (32'd1 << CTRL_QRESET_BIT));
     if (held_writes_answered != answered)
-      fail($sformatf("the completion write to %h was answered before CTRL.QRESET was taken: lengthen its wr_slow window",
-                     address));
+      fail($sformatf(
+           "the completion write to %h was answered before CTRL.QRESET was taken: lengthen its wr_slow window",
+           address
+           ));
   endtask
 
   task automatic check_entry();
@@ -241,8 +246,14 @@ module gsic_fw_model #(
     entry_t          entry;
     for (int b = 0; b < CPL_BYTES; b++) entry[8*b+:8] = memory.read_byte(address + 64'(b));
     if (entry[CPL_PHASE_LSB] != phase)
-      fail($sformatf("completion slot %0d at %h: phase %0d, expected %0d (entry %h)", ring_tail,
-                     address, entry[CPL_PHASE_LSB], phase, entry));
+      fail($sformatf(
+           "completion slot %0d at %h: phase %0d, expected %0d (entry %h)",
+           ring_tail,
+           address,
+           entry[CPL_PHASE_LSB],
+           phase,
+           entry
+           ));
     cpl_slot  <= ring_tail;
     cpl_entry <= entry;
     cpl_valid <= 1'b1;
@@ -309,8 +320,8 @@ module gsic_fw_model #(
   // fall bound.
   task automatic irq_poll_clear(input logic [31:0] mask, input longint unsigned cycles);
     longint unsigned stop = cycle + cycles;
-    logic [31:0]     status;
-    int unsigned     found = 0;
+    logic [31:0] status;
+    int unsigned found = 0;
     while (cycle < stop) begin
       register_read(REG_IRQ_STATUS, status);
       if ((status & mask) != 0) begin
@@ -323,16 +334,16 @@ module gsic_fw_model #(
   endtask
 
   task automatic run_line(string line);
-    string           command;
+    string command;
     longint unsigned first;
     longint unsigned second;
     longint unsigned third;
-    logic [511:0]    descriptor;
-    logic [31:0]     value;
+    logic [511:0] descriptor;
+    logic [31:0] value;
     longint unsigned fourth;
     longint unsigned fifth;
-    string           name;
-    int              count;
+    string name;
+    int count;
     command = first_word(line);
     case (command)
       "write": begin
@@ -346,8 +357,13 @@ module gsic_fw_model #(
           fail("fw.txt: expected 'read OFF VALUE MASK' with 32-bit VALUE and MASK");
         register_read(first[11:0], value);
         if ((value & third[31:0]) != second[31:0])
-          fail($sformatf("register %03h read %08h, expected %08h under mask %08h", first[11:0],
-                         value, second[31:0], third[31:0]));
+          fail($sformatf(
+               "register %03h read %08h, expected %08h under mask %08h",
+               first[11:0],
+               value,
+               second[31:0],
+               third[31:0]
+               ));
       end
       "doorbell": begin
         count = $sscanf(line, "%s %h", command, first);
@@ -366,7 +382,8 @@ module gsic_fw_model #(
       end
       "wait_write_beats": begin
         count = $sscanf(line, "%s %d", command, first);
-        if (count != 2 || first == 0) fail("fw.txt: expected 'wait_write_beats N' with N of 1 or more");
+        if (count != 2 || first == 0)
+          fail("fw.txt: expected 'wait_write_beats N' with N of 1 or more");
         second = write_beats_taken;
         while (write_beats_taken - second < first) @(posedge clk);
         note($sformatf("%0d write beats taken", write_beats_taken - second));
@@ -385,18 +402,28 @@ module gsic_fw_model #(
         else if (!kept.exists(first[11:0]))
           fail($sformatf("fw.txt: read_same %03h with no read_keep before it", first[11:0]));
         else if (value != kept[first[11:0]])
-          fail($sformatf("register %03h read %08h, expected %08h as kept earlier", first[11:0],
-                         value, kept[first[11:0]]));
+          fail($sformatf(
+               "register %03h read %08h, expected %08h as kept earlier",
+               first[11:0],
+               value,
+               kept[first[11:0]]
+               ));
       end
       "access_at_irq": begin
         count = $sscanf(line, "%s %h %h %h %h %h", command, first, second, third, fourth, fifth);
         if (count != 6 || fourth >> 32 != 0 || fifth >> 32 != 0)
-          fail("fw.txt: expected 'access_at_irq WOFF WVALUE ROFF RVALUE RMASK' with 32-bit RVALUE and RMASK");
+          fail(
+              "fw.txt: expected 'access_at_irq WOFF WVALUE ROFF RVALUE RMASK' with 32-bit RVALUE and RMASK");
         access_at_irq(first[11:0], second[31:0], third[11:0], value);
         if (ring_reset_pending) restart_ring();
         if ((value & fifth[31:0]) != fourth[31:0])
-          fail($sformatf("register %03h read %08h at irq, expected %08h under mask %08h",
-                         third[11:0], value, fourth[31:0], fifth[31:0]));
+          fail($sformatf(
+               "register %03h read %08h at irq, expected %08h under mask %08h",
+               third[11:0],
+               value,
+               fourth[31:0],
+               fifth[31:0]
+               ));
       end
       "write_stream": begin
         count = $sscanf(line, "%s %h %h %d", command, first, second, third);
@@ -450,26 +477,26 @@ module gsic_fw_model #(
   endtask
 
   initial begin
-    reset_request  = 1'b0;
-    program_done   = 1'b0;
-    m_axil_awvalid = 1'b0;
-    m_axil_awaddr  = '0;
-    m_axil_awprot  = '0;
-    m_axil_wvalid  = 1'b0;
-    m_axil_wdata   = '0;
-    m_axil_wstrb   = '0;
-    m_axil_bready  = 1'b0;
-    m_axil_arvalid = 1'b0;
-    m_axil_araddr  = '0;
-    m_axil_arprot  = '0;
-    m_axil_rready  = 1'b0;
-    cpl_valid      = 1'b0;
-    cpl_slot       = '0;
-    cpl_entry      = '0;
-    ring_restart   = 1'b0;
+    reset_request      = 1'b0;
+    program_done       = 1'b0;
+    m_axil_awvalid     = 1'b0;
+    m_axil_awaddr      = '0;
+    m_axil_awprot      = '0;
+    m_axil_wvalid      = 1'b0;
+    m_axil_wdata       = '0;
+    m_axil_wstrb       = '0;
+    m_axil_bready      = 1'b0;
+    m_axil_arvalid     = 1'b0;
+    m_axil_araddr      = '0;
+    m_axil_arprot      = '0;
+    m_axil_rready      = 1'b0;
+    cpl_valid          = 1'b0;
+    cpl_slot           = '0;
+    cpl_entry          = '0;
+    ring_restart       = 1'b0;
     ring_reset_pending = 1'b0;
-    immediate      = 0;
-    immediate_read = 0;
+    immediate          = 0;
+    immediate_read     = 0;
     reset_shadows();
 
     wait (program_start);

@@ -26,13 +26,13 @@ module gsic_scoreboard #(
 
   int unsigned next_cpl = 0;
   int unsigned producer = 0;
-  bit          restarted = 0;
-  bit          job_has_beat = 0;
+  bit restarted = 0;
+  bit job_has_beat = 0;
   longint unsigned last_completion_cycle = 0;
   longint unsigned elapsed[int unsigned];
   longint unsigned last_beat = 0;
-  strobe_t     written[longint unsigned];
-  bit          expected_beat[longint unsigned];
+  strobe_t written[longint unsigned];
+  bit expected_beat[longint unsigned];
 
   function automatic string status_name(logic [3:0] status);
     case (status)
@@ -46,10 +46,11 @@ module gsic_scoreboard #(
   endfunction
 
   function automatic string entry_text(entry_t entry);
+    string status = status_name(entry[CPL_STATUS_LSB+:CPL_STATUS_W]);
     return $sformatf(
         "tag %0h status %s index %0d phase %0d re %0d fail_prb %0d cycles %0d",
         entry[CPL_TAG_LSB+:TAG_W],
-        status_name(entry[CPL_STATUS_LSB+:CPL_STATUS_W]),
+        status,
         entry[CPL_INDEX_LSB+:RING_IDX_W],
         entry[CPL_PHASE_LSB],
         entry[CPL_RE_COUNT_LSB+:RE_W],
@@ -62,26 +63,54 @@ module gsic_scoreboard #(
   function automatic void check_completion(int unsigned slot, entry_t entry);
     expected_cpl_t expected_entry;
     longint unsigned cycles = 64'(entry[CPL_CYCLES_LSB+:CYCLE_W]);
-    note($sformatf("completion slot %0d: %s", slot, entry_text(entry)));
+    string text = entry_text(entry);
+    note($sformatf("completion slot %0d: %s", slot, text));
     if (elapsed.exists(slot))
-      note($sformatf("completion slot %0d: written %0d cycles after the doorbell or the previous completion",
-                     slot, elapsed[slot]));
+      note($sformatf(
+           "completion slot %0d: written %0d cycles after the doorbell or the previous completion",
+           slot,
+           elapsed[slot]
+           ));
     if (next_cpl >= expected.cpls.size())
-      fail($sformatf("completion in slot %0d beyond the %0d that expect.txt lists: %s", slot,
-                     expected.cpls.size(), entry_text(entry)));
+      fail($sformatf(
+           "completion in slot %0d beyond the %0d that expect.txt lists: %s",
+           slot,
+           expected.cpls.size(),
+           text
+           ));
     expected_entry = expected.cpls[next_cpl];
     if (expected_entry.slot != slot)
-      fail($sformatf("completion %0d (expect.txt line %0d) is for slot %0d but firmware read slot %0d",
-                     next_cpl, expected_entry.line, expected_entry.slot, slot));
-    if ((entry & COMPARE_MASK) != (expected_entry.entry & COMPARE_MASK))
-      fail($sformatf("completion slot %0d (expect.txt line %0d): got %s, expected %s", slot,
-                     expected_entry.line, entry_text(entry), entry_text(expected_entry.entry)));
+      fail($sformatf(
+           "completion %0d (expect.txt line %0d) is for slot %0d but firmware read slot %0d",
+           next_cpl,
+           expected_entry.line,
+           expected_entry.slot,
+           slot
+           ));
+    if ((entry & COMPARE_MASK) != (expected_entry.entry & COMPARE_MASK)) begin
+      string wanted = entry_text(expected_entry.entry);
+      fail($sformatf(
+           "completion slot %0d (expect.txt line %0d): got %s, expected %s",
+           slot,
+           expected_entry.line,
+           text,
+           wanted
+           ));
+    end
     if (expected_entry.has_cycles_max && cycles > expected_entry.cycles_max)
-      fail($sformatf("completion slot %0d: job took %0d cycles, limit %0d", slot, cycles,
-                     expected_entry.cycles_max));
+      fail($sformatf(
+           "completion slot %0d: job took %0d cycles, limit %0d",
+           slot,
+           cycles,
+           expected_entry.cycles_max
+           ));
     if (expected_entry.has_cycles_max)
-      note($sformatf("completion slot %0d: %0d cycles within the limit of %0d", slot, cycles,
-                     expected_entry.cycles_max));
+      note($sformatf(
+           "completion slot %0d: %0d cycles within the limit of %0d",
+           slot,
+           cycles,
+           expected_entry.cycles_max
+           ));
     next_cpl++;
   endfunction
 
@@ -89,8 +118,9 @@ module gsic_scoreboard #(
     longint unsigned ring_end = ring_base + longint'(ring_size) * CPL_BYTES;
     strobe_t         lanes = '0;
     if (beat + 64'(BEAT_BYTES) <= ring_base || beat >= ring_end) return lanes;
-    for (int unsigned b = 0; b < BEAT_BYTES; b++)
+    for (int unsigned b = 0; b < BEAT_BYTES; b++) begin
       lanes[b] = (beat + 64'(b) >= ring_base && beat + 64'(b) < ring_end);
+    end
     return lanes;
   endfunction
 
@@ -118,8 +148,12 @@ module gsic_scoreboard #(
       completion = 1;
       slot = int'((record.address + 64'(b) - ring_base) / CPL_BYTES);
       if ((record.strobe & slot_mask) != slot_mask)
-        fail($sformatf("completion slot %0d at %h written with strobes %h", slot,
-                       record.address + 64'(b), record.strobe));
+        fail($sformatf(
+             "completion slot %0d at %h written with strobes %h",
+             slot,
+             record.address + 64'(b),
+             record.strobe
+             ));
       // While a queue reset drains, firmware cannot tell when it ends, so
       // both the drained entry and slot 0 of the restarted ring are in order.
       if (ring_reset_pending && !restarted && slot == 0 && producer != 0) begin
@@ -130,11 +164,14 @@ module gsic_scoreboard #(
         unread = (slot + size - tail) % size;
       end
       if (slot != producer)
-        fail($sformatf("completion written to slot %0d, next slot in ring order is %0d", slot,
-                       producer));
+        fail($sformatf(
+             "completion written to slot %0d, next slot in ring order is %0d", slot, producer));
       if (unread > size - 2)
-        fail($sformatf("completion written to slot %0d while firmware has read only up to %0d: an unread entry is overwritten",
-                       slot, ring_tail));
+        fail($sformatf(
+             "completion written to slot %0d while firmware has read only up to %0d: an unread entry is overwritten",
+             slot,
+             ring_tail
+             ));
       producer = (slot + 1) % size;
       elapsed[slot] = record.cycle - ((doorbell_cycle > last_completion_cycle) ?
           doorbell_cycle : last_completion_cycle);
@@ -147,8 +184,11 @@ module gsic_scoreboard #(
     if (record.strobe == '0) return;
     step = (record.address - last_beat) & ADDRESS_MASK;
     if (job_has_beat && (step == 0 || step >= (ADDRESS_MASK >> 1)))
-      fail($sformatf("LLR beat %h written after beat %h of the same job: out of address order",
-                     record.address, last_beat));
+      fail($sformatf(
+           "LLR beat %h written after beat %h of the same job: out of address order",
+           record.address,
+           last_beat
+           ));
     last_beat    = record.address;
     job_has_beat = 1;
   endfunction
@@ -163,8 +203,12 @@ module gsic_scoreboard #(
     if (line.job.text == "") return "";
     if (!line.job.located || address < line.job.llr) return $sformatf(" (%s)", line.job.text);
     offset = address - line.job.llr;
-    return $sformatf(" (%s: RE %0d, byte %0d of the RE)", line.job.text, offset / line.job.re_bytes,
-                     offset % line.job.re_bytes);
+    return $sformatf(
+        " (%s: RE %0d, byte %0d of the RE)",
+        line.job.text,
+        offset / line.job.re_bytes,
+        offset % line.job.re_bytes
+    );
   endfunction
 
   // Final memory of the rw regions against the llr lines, then any byte
@@ -180,11 +224,20 @@ module gsic_scoreboard #(
       for (int unsigned b = 0; b < BEAT_BYTES; b++) begin
         if (!expected.llrs[i].mask[b]) continue;
         compared++;
-        if (actual[8*b+:8] !== expected.llrs[i].data[8*b+:8])
-          fail($sformatf("llr beat %h byte %0d (address %h, expect.txt line %0d): expected %02h, got %02h%s",
-                         expected.llrs[i].address, b, expected.llrs[i].address + 64'(b),
-                         expected.llrs[i].line, expected.llrs[i].data[8*b+:8], actual[8*b+:8],
-                         job_text(expected.llrs[i], expected.llrs[i].address + 64'(b))));
+        if (actual[8*b+:8] !== expected.llrs[i].data[8*b+:8]) begin
+          longint unsigned byte_address = expected.llrs[i].address + 64'(b);
+          string job = job_text(expected.llrs[i], byte_address);
+          fail($sformatf(
+               "llr beat %h byte %0d (address %h, expect.txt line %0d): expected %02h, got %02h%s",
+               expected.llrs[i].address,
+               b,
+               byte_address,
+               expected.llrs[i].line,
+               expected.llrs[i].data[8*b+:8],
+               actual[8*b+:8],
+               job
+               ));
+        end
       end
     end
     foreach (written[beat]) begin
@@ -192,16 +245,24 @@ module gsic_scoreboard #(
       for (int unsigned b = 0; b < BEAT_BYTES; b++) begin
         address = beat + 64'(b);
         if (!written[beat][b] || (address >= ring_base && address < ring_end)) continue;
-        fail($sformatf("block wrote byte %h, which no llr line or completion slot covers",
-                       address));
+        fail($sformatf("block wrote byte %h, which no llr line or completion slot covers", address
+             ));
       end
     end
     if (next_cpl != expected.cpls.size())
-      fail($sformatf("%0d of %0d expected completions were read, next is slot %0d (expect.txt line %0d)",
-                     next_cpl, expected.cpls.size(), expected.cpls[next_cpl].slot,
-                     expected.cpls[next_cpl].line));
-    note($sformatf("scoreboard: %0d completions and %0d LLR bytes in %0d beats match", next_cpl,
-                   compared, expected.llrs.size()));
+      fail($sformatf(
+           "%0d of %0d expected completions were read, next is slot %0d (expect.txt line %0d)",
+           next_cpl,
+           expected.cpls.size(),
+           expected.cpls[next_cpl].slot,
+           expected.cpls[next_cpl].line
+           ));
+    note($sformatf(
+         "scoreboard: %0d completions and %0d LLR bytes in %0d beats match",
+         next_cpl,
+         compared,
+         expected.llrs.size()
+         ));
   endfunction
 
   // rst_n, or firmware restarting the ring after a queue reset

@@ -13,8 +13,12 @@ module gsic_slot_producer (
     note($sformatf("%0d regions declared", setup.regions.size()));
     foreach (setup.regions[r]) begin
       if (setup.regions[r].writable)
-        note($sformatf("region %h..%h rw, filled with %02h", setup.regions[r].base,
-                       setup.regions[r].base + setup.regions[r].size - 1, setup.poison));
+        note($sformatf(
+             "region %h..%h rw, filled with %02h",
+             setup.regions[r].base,
+             setup.regions[r].base + setup.regions[r].size - 1,
+             setup.poison
+             ));
     end
     loaded = 1'b1;
   end

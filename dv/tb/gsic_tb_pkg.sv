@@ -63,30 +63,30 @@ package gsic_tb_pkg;
   } expected_llr_t;
 
   // Run identity, kept for failure reports
-  string           case_name = "";
-  string           case_dir = "";
-  int unsigned     run_seed = 0;
+  string case_name = "";
+  string case_dir = "";
+  int unsigned run_seed = 0;
   longint unsigned cycle = 0;
-  int unsigned     fw_line = 0;
-  string           fw_command = "";
+  int unsigned fw_line = 0;
+  string fw_command = "";
 
   // Last doorbell, so the scoreboard can time jobs itself
   longint unsigned doorbell_cycle = 0;
 
   // Memory traffic, for the report of a hung run
-  int unsigned     reads_open = 0;
-  int unsigned     writes_open = 0;
+  int unsigned reads_open = 0;
+  int unsigned writes_open = 0;
   longint unsigned last_read_cycle = 0;
   longint unsigned last_write_cycle = 0;
-  bit              read_offered = 0;
+  bit read_offered = 0;
 
   // Events the firmware model waits for: W beats taken, AW addresses while
   // watched, and write responses held by a wr_slow window
   longint unsigned write_beats_taken = 0;
-  bit              watch_write_address = 0;
+  bit watch_write_address = 0;
   longint unsigned write_addresses[$];
-  int unsigned     held_writes_open = 0;
-  int unsigned     held_writes_answered = 0;
+  int unsigned held_writes_open = 0;
+  int unsigned held_writes_answered = 0;
 
   // Byte lane of an address in its beat, and the address of the beat
   function automatic int unsigned lane_of(longint unsigned address);
@@ -98,7 +98,7 @@ package gsic_tb_pkg;
   endfunction
 
   // Named events the checkers count, so that a program can require them
-  int unsigned     cover_hits[string];
+  int unsigned cover_hits[string];
 
   function automatic void hit(string name);
     if (cover_hits.exists(name)) cover_hits[name]++;
@@ -106,16 +106,20 @@ package gsic_tb_pkg;
   endfunction
 
   function automatic string traffic_text();
-    return $sformatf("%0d read and %0d write bursts open in the memory, last R beat at cycle %0d%s, last W beat at cycle %0d",
-                     reads_open, writes_open, last_read_cycle,
-                     read_offered ? string'(" and the next one offered") : string'(""),
-                     last_write_cycle);
+    string offered = read_offered ? string'(" and the next one offered") : string'("");
+    return $sformatf(
+        "%0d read and %0d write bursts open in the memory, last R beat at cycle %0d%s, last W beat at cycle %0d",
+        reads_open,
+        writes_open,
+        last_read_cycle,
+        offered,
+        last_write_cycle
+    );
   endfunction
 
   function automatic void fail(string reason);
     $display("FAIL %s: %s", case_name, reason);
-    $display("  seed %0d, cycle %0d, firmware line %0d (%s)", run_seed, cycle, fw_line,
-             fw_command);
+    $display("  seed %0d, cycle %0d, firmware line %0d (%s)", run_seed, cycle, fw_line, fw_command);
     $fatal(1, "test failed");
   endfunction
 
@@ -126,9 +130,8 @@ package gsic_tb_pkg;
   function automatic string trim(string text);
     int first = 0;
     int last = text.len() - 1;
-    while (first <= last && (text[first] == " " || text[first] == "\t")) first++;
-    while (last >= first && (text[last] == " " || text[last] == "\t" ||
-                             text[last] == "\n" || text[last] == 8'd13)) last--;
+    while (first <= last && text[first] inside {" ", "\t"}) first++;
+    while (last >= first && text[last] inside {" ", "\t", "\n", 8'd13}) last--;
     if (last < first) return "";
     return text.substr(first, last);
   endfunction
@@ -147,7 +150,8 @@ package gsic_tb_pkg;
     lines.delete();
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", path));
-    while (!$feof(fd)) begin
+    forever begin
+      if ($feof(fd)) break;
       line = "";
       if ($fgets(line, fd) == 0) break;
       line = trim(line);
@@ -158,7 +162,8 @@ package gsic_tb_pkg;
   endfunction
 
   // Hex or decimal number that follows a key word in a line of words
-  function automatic bit value_after(string text, string key, bit hex, output longint unsigned value);
+  function automatic bit value_after(string text, string key, bit hex,
+                                     output longint unsigned value);
     string words[$];
     int    start = 0;
     for (int i = 0; i <= text.len(); i++) begin
@@ -216,26 +221,26 @@ package gsic_tb_pkg;
 
   // setup.txt
   class gsic_setup;
-    int unsigned     num_ant = 64;
-    int unsigned     max_layers = 16;
-    int unsigned     seed = 1;
-    int unsigned     rd_latency = 100;
+    int unsigned num_ant = 64;
+    int unsigned max_layers = 16;
+    int unsigned seed = 1;
+    int unsigned rd_latency = 100;
     // Upper end of a per-burst read latency, 0 for a fixed one
-    int unsigned     rd_latency_max = 0;
-    int unsigned     wr_latency = 100;
-    int unsigned     backpressure = 20;
+    int unsigned rd_latency_max = 0;
+    int unsigned wr_latency = 100;
+    int unsigned backpressure = 20;
     longint unsigned watchdog = 0;
-    logic [7:0]      poison = 8'h00;
-    bit              has_poison = 0;
-    bit              irq_mode = 0;
-    region_t         regions[$];
-    error_window_t   rd_errors[$];
-    error_window_t   wr_errors[$];
-    slow_window_t    wr_slow[$];
-    region_t         rd_fences[$];
+    logic [7:0] poison = 8'h00;
+    bit has_poison = 0;
+    bit irq_mode = 0;
+    region_t regions[$];
+    error_window_t rd_errors[$];
+    error_window_t wr_errors[$];
+    slow_window_t wr_slow[$];
+    region_t rd_fences[$];
 
     function void parse(string path);
-      string           lines[$];
+      string           lines  [$];
       string           key;
       string           word;
       string           where;
@@ -244,6 +249,7 @@ package gsic_tb_pkg;
       longint unsigned value;
       int              count;
       int              split;
+      bit              valid;
       region_t         region;
       error_window_t   window;
       slow_window_t    slow;
@@ -257,23 +263,23 @@ package gsic_tb_pkg;
             count = $sscanf(lines[i], "%s %d", word, value);
             if (count != 2) fail($sformatf("%s: expected '%s N'", where, key));
             case (key)
-              "seed":         seed = int'(value);
-              "rd_latency":   rd_latency = int'(value);
+              "seed":           seed = int'(value);
+              "rd_latency":     rd_latency = int'(value);
               "rd_latency_max": rd_latency_max = int'(value);
-              "wr_latency":   wr_latency = int'(value);
-              "backpressure": backpressure = int'(value);
-              "watchdog":     watchdog = value;
-              default:        irq_mode = (value != 0);
+              "wr_latency":     wr_latency = int'(value);
+              "backpressure":   backpressure = int'(value);
+              "watchdog":       watchdog = value;
+              default:          irq_mode = (value != 0);
             endcase
           end
           "build": begin
             count = $sscanf(lines[i], "%s %s", word, key);
             split = 0;
             for (int c = 1; c + 1 < key.len(); c++) if (key[c] == "x") split = c;
-            if (count != 2 || split == 0 ||
-                $sscanf(key.substr(0, split - 1), "%d", base) != 1 ||
-                $sscanf(key.substr(split + 1, key.len() - 1), "%d", size) != 1)
-              fail($sformatf("%s: expected 'build NUM_ANTxMAX_LAYERS'", where));
+            valid = count == 2 && split != 0;
+            valid = valid && $sscanf(key.substr(0, split - 1), "%d", base) == 1;
+            valid = valid && $sscanf(key.substr(split + 1, key.len() - 1), "%d", size) == 1;
+            if (!valid) fail($sformatf("%s: expected 'build NUM_ANTxMAX_LAYERS'", where));
             num_ant    = int'(base);
             max_layers = int'(size);
           end
@@ -336,7 +342,7 @@ package gsic_tb_pkg;
     expected_llr_t llrs[$];
 
     function void parse(string path);
-      string           lines[$];
+      string           lines   [$];
       string           word;
       string           where;
       job_note_t       job;
@@ -358,7 +364,7 @@ package gsic_tb_pkg;
         where = $sformatf("expect.txt line %0d", i + 1);
         if (lines[i][0] == "#") begin
           if (lines[i].len() > 5 && lines[i].substr(0, 4) == "# job") begin
-            job.text    = lines[i].substr(2, lines[i].len() - 1);
+            job.text = lines[i].substr(2, lines[i].len() - 1);
             job.located = value_after(job.text, "llr", 1, job.llr) &&
                 value_after(job.text, "re_bytes", 0, job.re_bytes) && job.re_bytes != 0;
           end
@@ -412,10 +418,10 @@ package gsic_tb_pkg;
   // poison byte inside rw regions and zero elsewhere, which is the same as
   // filling the rw regions before memory.hex is loaded.
   class gsic_memory;
-    beat_t           beats[longint unsigned];
-    region_t         regions[$];
-    logic [7:0]      poison;
-    write_record_t   write_log[$];
+    beat_t beats[longint unsigned];
+    region_t regions[$];
+    logic [7:0] poison;
+    write_record_t write_log[$];
 
     function void configure(gsic_setup setup);
       regions = setup.regions;
@@ -507,16 +513,17 @@ package gsic_tb_pkg;
     endfunction
 
     function void load_hex(string path);
-      int              fd;
-      int              count;
-      logic [63:0]     address;
-      beat_t           data;
-      string           line;
-      int unsigned     number = 0;
-      int unsigned     loaded = 0;
+      int                 fd;
+      int                 count;
+      logic        [63:0] address;
+      beat_t              data;
+      string              line;
+      int unsigned        number = 0;
+      int unsigned        loaded = 0;
       fd = $fopen(path, "r");
       if (fd == 0) fail($sformatf("cannot open %s", path));
-      while (!$feof(fd)) begin
+      forever begin
+        if ($feof(fd)) break;
         line = "";
         if ($fgets(line, fd) == 0) break;
         number++;
@@ -534,13 +541,15 @@ package gsic_tb_pkg;
     endfunction
   endclass
 
-  gsic_setup  setup;
+  gsic_setup setup;
   gsic_expect expected;
   gsic_memory memory;
 
-  function automatic logic [1:0] window_resp(ref error_window_t windows[$], input longint unsigned address);
+  function automatic logic [1:0] window_resp(ref error_window_t windows[$],
+                                             input longint unsigned address);
     foreach (windows[w]) begin
-      if (address >= windows[w].base && address < windows[w].base + windows[w].size) return windows[w].resp;
+      if (address >= windows[w].base && address < windows[w].base + windows[w].size)
+        return windows[w].resp;
     end
     return 2'b00;
   endfunction

@@ -26,78 +26,78 @@ module gsic_tb_top #(
   end
 
   // AXI4-Lite
-  wire                  s_axil_awvalid;
-  wire                  s_axil_awready;
-  wire [          11:0] s_axil_awaddr;
-  wire [           2:0] s_axil_awprot;
-  wire                  s_axil_wvalid;
-  wire                  s_axil_wready;
-  wire [          31:0] s_axil_wdata;
-  wire [           3:0] s_axil_wstrb;
-  wire                  s_axil_bvalid;
-  wire                  s_axil_bready;
-  wire [           1:0] s_axil_bresp;
-  wire                  s_axil_arvalid;
-  wire                  s_axil_arready;
-  wire [          11:0] s_axil_araddr;
-  wire [           2:0] s_axil_arprot;
-  wire                  s_axil_rvalid;
-  wire                  s_axil_rready;
-  wire [          31:0] s_axil_rdata;
-  wire [           1:0] s_axil_rresp;
+  wire                   s_axil_awvalid;
+  wire                   s_axil_awready;
+  wire  [          11:0] s_axil_awaddr;
+  wire  [           2:0] s_axil_awprot;
+  wire                   s_axil_wvalid;
+  wire                   s_axil_wready;
+  wire  [          31:0] s_axil_wdata;
+  wire  [           3:0] s_axil_wstrb;
+  wire                   s_axil_bvalid;
+  wire                   s_axil_bready;
+  wire  [           1:0] s_axil_bresp;
+  wire                   s_axil_arvalid;
+  wire                   s_axil_arready;
+  wire  [          11:0] s_axil_araddr;
+  wire  [           2:0] s_axil_arprot;
+  wire                   s_axil_rvalid;
+  wire                   s_axil_rready;
+  wire  [          31:0] s_axil_rdata;
+  wire  [           1:0] s_axil_rresp;
 
   // AXI4 memory
-  wire                  m_axi_arvalid;
-  wire                  m_axi_arready;
-  wire [           3:0] m_axi_arid;
-  wire [AXI_ADDR_W-1:0] m_axi_araddr;
-  wire [           7:0] m_axi_arlen;
-  wire [           2:0] m_axi_arsize;
-  wire [           1:0] m_axi_arburst;
-  wire [           3:0] m_axi_arcache;
-  wire [           2:0] m_axi_arprot;
-  wire                  m_axi_rvalid;
-  wire                  m_axi_rready;
-  wire [           3:0] m_axi_rid;
-  wire [        1023:0] m_axi_rdata;
-  wire [           1:0] m_axi_rresp;
-  wire                  m_axi_rlast;
-  wire                  m_axi_awvalid;
-  wire                  m_axi_awready;
-  wire [           3:0] m_axi_awid;
-  wire [AXI_ADDR_W-1:0] m_axi_awaddr;
-  wire [           7:0] m_axi_awlen;
-  wire [           2:0] m_axi_awsize;
-  wire [           1:0] m_axi_awburst;
-  wire [           3:0] m_axi_awcache;
-  wire [           2:0] m_axi_awprot;
-  wire                  m_axi_wvalid;
-  wire                  m_axi_wready;
-  wire [        1023:0] m_axi_wdata;
-  wire [         127:0] m_axi_wstrb;
-  wire                  m_axi_wlast;
-  wire                  m_axi_bvalid;
-  wire                  m_axi_bready;
-  wire [           3:0] m_axi_bid;
-  wire [           1:0] m_axi_bresp;
+  wire                   m_axi_arvalid;
+  wire                   m_axi_arready;
+  wire  [           3:0] m_axi_arid;
+  wire  [AXI_ADDR_W-1:0] m_axi_araddr;
+  wire  [           7:0] m_axi_arlen;
+  wire  [           2:0] m_axi_arsize;
+  wire  [           1:0] m_axi_arburst;
+  wire  [           3:0] m_axi_arcache;
+  wire  [           2:0] m_axi_arprot;
+  wire                   m_axi_rvalid;
+  wire                   m_axi_rready;
+  wire  [           3:0] m_axi_rid;
+  wire  [        1023:0] m_axi_rdata;
+  wire  [           1:0] m_axi_rresp;
+  wire                   m_axi_rlast;
+  wire                   m_axi_awvalid;
+  wire                   m_axi_awready;
+  wire  [           3:0] m_axi_awid;
+  wire  [AXI_ADDR_W-1:0] m_axi_awaddr;
+  wire  [           7:0] m_axi_awlen;
+  wire  [           2:0] m_axi_awsize;
+  wire  [           1:0] m_axi_awburst;
+  wire  [           3:0] m_axi_awcache;
+  wire  [           2:0] m_axi_awprot;
+  wire                   m_axi_wvalid;
+  wire                   m_axi_wready;
+  wire  [        1023:0] m_axi_wdata;
+  wire  [         127:0] m_axi_wstrb;
+  wire                   m_axi_wlast;
+  wire                   m_axi_bvalid;
+  wire                   m_axi_bready;
+  wire  [           3:0] m_axi_bid;
+  wire  [           1:0] m_axi_bresp;
 
-  wire                  irq;
+  wire                   irq;
 
   // Testbench control
-  logic                 load_request = 1'b0;
-  wire                  loaded;
-  logic                 program_start = 1'b0;
-  wire                  program_done;
-  logic                 final_check = 1'b0;
-  wire                  final_done;
-  wire                  cpl_valid;
-  wire [           7:0] cpl_slot;
-  wire [         127:0] cpl_entry;
-  wire [          63:0] ring_base;
-  wire [           8:0] ring_size;
-  wire [           7:0] ring_tail;
-  wire                  ring_reset_pending;
-  wire                  ring_restart;
+  logic                  load_request = 1'b0;
+  wire                   loaded;
+  logic                  program_start = 1'b0;
+  wire                   program_done;
+  logic                  final_check = 1'b0;
+  wire                   final_done;
+  wire                   cpl_valid;
+  wire  [           7:0] cpl_slot;
+  wire  [         127:0] cpl_entry;
+  wire  [          63:0] ring_base;
+  wire  [           8:0] ring_size;
+  wire  [           7:0] ring_tail;
+  wire                   ring_reset_pending;
+  wire                   ring_restart;
 
   gsic_top #(
       .NUM_ANT(NUM_ANT),
@@ -263,20 +263,25 @@ module gsic_tb_top #(
 
   // Watchdog
   always @(posedge clk) begin
-    if (setup != null && setup.watchdog != 0 && cycle > setup.watchdog)
-      fail($sformatf("watchdog: the program did not end within %0d cycles (%s)",
-                     setup.watchdog, traffic_text()));
+    if (setup != null && setup.watchdog != 0 && cycle > setup.watchdog) begin
+      string traffic;
+      traffic = traffic_text();
+      fail($sformatf(
+           "watchdog: the program did not end within %0d cycles (%s)", setup.watchdog, traffic));
+    end
   end
 
   // Run
   initial begin
     int unsigned seed_override;
+    string mode;
     if (!$value$plusargs("case=%s", case_dir)) begin
       $display("FAIL <none>: no +case=DIR given");
       $fatal(1, "no case");
     end
-    while (case_dir.len() > 1 && case_dir[case_dir.len()-1] == "/")
+    while (case_dir.len() > 1 && case_dir[case_dir.len()-1] == "/") begin
       case_dir = case_dir.substr(0, case_dir.len() - 2);
+    end
     case_name = case_dir;
     for (int i = case_dir.len() - 1; i >= 0; i--) begin
       if (case_dir[i] == "/") begin
@@ -288,16 +293,31 @@ module gsic_tb_top #(
     setup = new;
     setup.parse({case_dir, "/setup.txt"});
     if (setup.num_ant != NUM_ANT || setup.max_layers != MAX_LAYERS)
-      fail($sformatf("the case is for the %0dx%0d build, this testbench runs gsic_top at %0dx%0d",
-                     setup.num_ant, setup.max_layers, NUM_ANT, MAX_LAYERS));
+      fail($sformatf(
+           "the case is for the %0dx%0d build, this testbench runs gsic_top at %0dx%0d",
+           setup.num_ant,
+           setup.max_layers,
+           NUM_ANT,
+           MAX_LAYERS
+           ));
     expected = new;
     expected.parse({case_dir, "/expect.txt"});
-    memory = new;
+    memory   = new;
     run_seed = setup.seed;
     if ($value$plusargs("seed=%d", seed_override)) run_seed = seed_override;
-    note($sformatf("case %s seed %0d, build %0dx%0d: read latency %0d, write latency %0d, backpressure %0d%%, watchdog %0d, %s",
-                   case_name, run_seed, NUM_ANT, MAX_LAYERS, setup.rd_latency, setup.wr_latency, setup.backpressure,
-                   setup.watchdog, setup.irq_mode ? string'("interrupt") : string'("polling")));
+    mode = setup.irq_mode ? string'("interrupt") : string'("polling");
+    note($sformatf(
+         "case %s seed %0d, build %0dx%0d: read latency %0d, write latency %0d, backpressure %0d%%, watchdog %0d, %s",
+         case_name,
+         run_seed,
+         NUM_ANT,
+         MAX_LAYERS,
+         setup.rd_latency,
+         setup.wr_latency,
+         setup.backpressure,
+         setup.watchdog,
+         mode
+         ));
 
     load_request = 1'b1;
     wait (loaded);

@@ -290,8 +290,9 @@ module tb_rd;
   endfunction
 
   function automatic longint unsigned y_chunk_address(job_t j, int prb, int sym);
-    return wrap(j.y + longint'(sym) * j.y_stride +
-                (longint'(j.prb_first) + longint'(prb)) * longint'(y_chunk_bytes(j)));
+    longint unsigned chunk = longint'(y_chunk_bytes(j));
+    longint unsigned prb_index = longint'(j.prb_first) + longint'(prb);
+    return wrap(j.y + longint'(sym) * j.y_stride + prb_index * chunk);
   endfunction
 
   function automatic longint unsigned re_address(job_t j, int re);
@@ -662,12 +663,12 @@ module tb_rd;
   endfunction
 
   function automatic void on_r();
-    rd_burst_t       burst;
-    bit              err;
-    int              candidate = -1;
+    rd_burst_t burst;
+    bit        err;
+    int        candidate = -1;
     check(in_flight.size() != 0, "R beat with no burst outstanding");
-    burst   = in_flight[0];
-    err     = (m_axi_rresp == RESP_SLVERR) || (m_axi_rresp == RESP_DECERR);
+    burst = in_flight[0];
+    err   = (m_axi_rresp == RESP_SLVERR) || (m_axi_rresp == RESP_DECERR);
     check(m_axi_rlast == (r_beat == burst.beats - 1), "RLAST out of place");
     case (burst.kind)
       KIND_DESC: begin
@@ -1326,8 +1327,8 @@ module tb_rd;
     j.cut_short_check = 1;
     jobs.push_back(j);
     jobs.push_back(with_y_error(base_job("err_y_first", 32, 3, 0, 2, 2), 0, 0));
-    jobs.push_back(with_y_error(with_h_error(base_job("err_h_last_y_lower", 64, 3, 8, 5, 1), 4, 0),
-                                30, 0));
+    j = with_h_error(base_job("err_h_last_y_lower", 64, 3, 8, 5, 1), 4, 0);
+    jobs.push_back(with_y_error(j, 30, 0));
     // H error on PRB 13, then a y error on the second beat of subcarrier 7,
     // symbol 9 of PRB 12: the cut falls from RE 432 to RE 403
     j = with_y_error(with_h_error(base_job("err_h13_then_y403", 64, 4, 10, 5, 12), 3, 2), 403, 1);

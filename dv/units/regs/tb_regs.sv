@@ -257,7 +257,7 @@ module tb_regs #(
     int ants[3] = '{16, 32, 64};
     d = '{default: 0};
     d.op = 4'($urandom_range(1));
-    d.ant = 8'(ants[$urandom_range(ANT_CHOICES - 1)]);
+    d.ant = 8'(ants[$urandom_range(ANT_CHOICES-1)]);
     d.layers = 8'($urandom_range(MAX_LAYERS, 1));
     d.nsym = 8'($urandom_range(14, 1));
     d.prb_count = 9'($urandom_range(273, 1));
@@ -1380,7 +1380,8 @@ module tb_regs #(
       post_desc(break_rule(random_valid_desc(), rule), 1'b0);
       if (posted[$].valid) fail($sformatf("rule %0d did not break the descriptor", rule));
       post_desc(edge_of_rule(random_valid_desc(), rule), 1'b0);
-      if (!posted[$].valid) fail($sformatf("rule %0d just inside its limit broke the descriptor", rule));
+      if (!posted[$].valid)
+        fail($sformatf("rule %0d just inside its limit broke the descriptor", rule));
     end
     begin
       desc_t d;
