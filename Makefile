@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint lint-tb elab test test-model accuracy formal coverage sweep synth synth-count synth-timing pnr timing mutants mutant-proofs \
+.PHONY: all lint lint-tb format-check elab test test-model accuracy formal coverage sweep synth synth-count synth-timing pnr timing mutants mutant-proofs \
 	gate gate-netlist gate-reset gate-test clean
 
 all: lint elab test
@@ -24,7 +24,7 @@ all: lint elab test
 LINT_SIZES := 64x16 32x8 16x4
 ILLEGAL_SIZES := 24x4 16x6
 
-lint: lint-tb
+lint: lint-tb format-check
 	@mkdir -p $(BUILD)/lint
 	@status=0; \
 	for size in $(LINT_SIZES); do \
@@ -61,6 +61,30 @@ lint-tb:
 	verilator $(TB_LINT_FLAGS) -f dv/tb/top.f --top-module gsic_tb_top || \
 		{ echo "FAIL lint-tb checkers in dv/tb/top.f"; status=1; }; \
 	exit $$status
+
+# Verible with its default settings must leave the RTL, the checkers and the
+# testbenches unchanged. Each file is formatted to a copy and compared, because
+# verible-verilog-format --verify passes a file that does not parse.
+FORMAT_FILES := $(wildcard rtl/*.v dv/checkers/*.sv dv/tb/*.sv dv/units/*/*.sv)
+
+format-check:
+	@command -v verible-verilog-format > /dev/null || \
+		{ echo "FAIL format-check: verible-verilog-format not found"; exit 1; }
+	@mkdir -p $(BUILD)/format
+	@status=0; count=0; \
+	for file in $(FORMAT_FILES); do \
+		count=$$((count + 1)); \
+		copy=$(BUILD)/format/$$(echo $$file | tr / _); \
+		if ! verible-verilog-format --failsafe_success=false $$file > $$copy 2> $$copy.err || \
+				[ -s $$copy.err ]; then \
+			cat $$copy.err; echo "FAIL format-check $$file: Verible failed"; status=1; \
+		elif ! cmp -s $$file $$copy; then \
+			diff -u $$file $$copy | head -20; echo "FAIL format-check $$file: not Verible-formatted"; \
+			status=1; \
+		fi; \
+	done; \
+	[ $$count -gt 0 ] || { echo "FAIL format-check: no files to check"; status=1; }; \
+	echo "format-check: $$count files"; exit $$status
 
 # Yosys reads the whole design at both sizes: no latch, loop, undriven or
 # multiply driven net. An illegal parameter set must stop it.

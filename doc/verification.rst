@@ -779,6 +779,94 @@ then there is nothing to drop or change.
    * - no completion ever
      - watchdog
 
+Lint and formatting
+-------------------
+
+``make lint`` checks the testbench too. ``make lint-tb`` builds every unit
+testbench, and the top-level testbench with all its bound checkers, under
+Verilator ``-Wall``. The package dv/tb/gsic_tb_pkg.sv is shared by tb_rd
+and the top-level testbench, and each of them leaves part of it unused, so
+dv/checkers/lint_tb.vlt waives those warnings. Every waiver names the file
+and matches the whole text of one warning, for example ``Signal is not
+used: 'poison'`` under UNUSEDSIGNAL. A waiver therefore stays valid when
+lines of the package move, and it does not hide a new warning of the same
+rule on another signal. Only the DECLFILENAME waiver matches any class
+name, because the package is there to hold classes. With the waiver of
+``poison`` taken out, ``make lint-tb`` fails on that field again.
+
+``make format-check`` formats every file of rtl/, dv/checkers/, dv/tb/ and
+dv/units/ with verible-verilog-format at its default settings (100
+columns, two-space indent, alignment inferred from the file) into
+build/format, and it fails on any difference, on any message from the
+tool, on a missing tool and on an empty file list. We compare copies
+because ``--verify`` reports success for a file that does not parse. The
+formal harnesses, the gate-level files and the miters of the mutant
+proofs are outside the check.
+
+Where the formatter's layout was hard to read we changed the code instead
+of leaving the file out. Verible splits a function call inside a condition
+that it has to wrap, puts the body of a ``while`` or ``for`` on the next
+line without indent, splits every call in the body of a named property,
+and gives a group of declarations that mixes queues and packed ranges one
+wide column per part. Long conditions therefore call small functions
+(read_due in the memory model) or are nested, a nested call in the
+arguments of ``$sformatf`` is evaluated into a local string first,
+declaration groups with queues are written flush left, and such loop
+bodies have begin and end. In the checkers, payloads and sampled
+expressions are named wires, so that each assertion fits on a line:
+``held_until_ready`` in the AXI4 and AXI4-Lite checkers, ``ar_request``,
+``ar_free`` and ``cut_carried`` in gsic_rd_checker (which now takes its
+clock and reset from defaults, like gsic_regs_checker), and the expected
+next counts of the counter twins in gsic_regs_checker, which ``$past``
+samples whole. Each rewrite checks the same property as before. A long
+``$sformatf`` still gets one argument a line, and a ``$stable`` or
+``$past`` in a named property, or in an assertion longer than a line,
+still spreads over three lines.
+
+``verible-verilog-lint`` is not part of any target. With its default rules
+it reports the findings below on every file of rtl/ and on dv/checkers/,
+dv/tb/ and the unit testbenches. None of them is waived or fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 10 52
+
+   * - Rule
+     - RTL
+     - Testbench
+     - What it asks for
+   * - explicit-parameter-storage-type
+     - 440
+     - 60
+     - a type on every parameter and localparam
+   * - unpacked-dimensions-range-ordering
+     - 72
+     - 8
+     - ``[N]`` in place of ``[0:N-1]``, which Verilog-2005 does not have
+   * - always-comb
+     - 66
+     - 0
+     - ``always_comb`` in place of ``always @*``, SystemVerilog only
+   * - explicit-function-lifetime
+     - 26
+     - 0
+     - ``automatic`` or ``static`` on every function outside a class
+   * - line-length
+     - 24
+     - 65
+     - no line over 100 columns, where these are expressions and format
+       strings that the formatter leaves whole
+   * - parameter-name-style
+     - 11
+     - 137
+     - typed constants in CamelCase or in capitals without inner
+       underscores, where the project writes GRAM_MAX
+   * - plusarg-assignment
+     - 0
+     - 1
+     - ``$value$plusargs`` in place of ``$test$plusargs`` (the memory
+       model's ``+trace_axi``)
+
 Status
 ------
 

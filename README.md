@@ -66,6 +66,7 @@ image.
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/table.tsv`, each on a copy against its test |
 | `make mutant-proofs` | the equivalence proofs of the surviving mutants in `dv/mutants/proved.txt` (outside CI) |
 | `make lint-tb` | Verilator `-Wall` on the unit testbenches, the top-level testbench and the bound checkers; part of `make lint` |
+| `make format-check` | the RTL, the checkers and the testbenches against verible-verilog-format at its default settings; part of `make lint` |
 | `make pnr PNR_UNIT=gsic_recip` | one unit through the layout flow (release step, not in CI) |
 | `make timing PNR_UNIT=gsic_rd` | one unit through synthesis and floorplan in the layout flow, timed without wires (not in CI) |
 | `make gate-netlist`, `make gate-reset`, `make gate-test` | the generic-gate netlist with its hierarchy kept (64x16, or the size `GATE_NUM_ANT` and `GATE_MAX_LAYERS` give), the reset check from X in Icarus on the RTL and on the netlist, and one top-level case on the netlist in Verilator (release steps, not in CI; the release runs use 16x4) |
@@ -154,7 +155,7 @@ with its reason.
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
 | Flop storage | beside the 144,160 bits in RAM wrappers, Yosys sees 33,396 bits of flop arrays (FIFOs, pipeline and per-layer registers), which are logic and not counted against the RAM budget (`make synth-count`) |
 | Rules checked only in part | the number of beats that may wait while RREADY is low, the WSTRB 0 beat of a queue reset (flush_wstrb shows that only produced data is strobed, but no beat without strobes was seen), BUSY between a doorbell and its fetch, and the irq rise, held to 64 cycles from the event at gsic_regs' ports (verification document, section Traceability) |
-| Verible | Verible splits `$sformatf` calls and spreads queue declarations into wide columns, so six checkers are not Verible-formatted; `verible-verilog-lint` asks for SystemVerilog forms that Verilog-2005 RTL cannot use |
+| Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports 639 findings on the RTL and 271 on the testbench, most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests; 32x8 is only linted and elaborated |
 | Gate-level test at full size | `make gate-test` has run on the 16x4 netlist only; the 64x16 netlist passed `make gate-reset` but its Verilator build was not run |
 | Seed sweep | 200 seeds of each random case (50000 to 50199, `make sweep`) ran on commit 70f12a3, before the reduced-build and register changes; nine failing seeds are kept as cases and pass now, and the sweep has not been repeated on later RTL |
