@@ -297,9 +297,9 @@ module gsic_axi4_checker #(
   localparam logic [11:2] CTRL_WORD = 10'h002;
   localparam int QRESET_BIT = 1;
 
-  logic [11:0] ctrl_addresses[$];
-  logic [35:0] ctrl_data[$];
-  bit          ctrl_qreset[$];
+  logic [11:0] ctrl_addresses  [$];
+  logic [35:0] ctrl_data       [$];
+  bit          ctrl_qreset     [$];
   int          w_owed_reg;
   bit          w_unstrobed_reg;
 
@@ -317,16 +317,18 @@ module gsic_axi4_checker #(
       if (w_fire) begin
         if (m_axi_wstrb == '0) gsic_tb_pkg::hit("w_no_strobe");
         if (w_unstrobed_reg && m_axi_wstrb != '0)
-          fail($sformatf("AXI4: W beat with WSTRB %h after a beat without strobes in the same burst",
-                         m_axi_wstrb));
+          fail($sformatf(
+               "AXI4: W beat with WSTRB %h after a beat without strobes in the same burst",
+               m_axi_wstrb
+               ));
         w_unstrobed_reg <= !m_axi_wlast && (w_unstrobed_reg || m_axi_wstrb == '0);
       end
 
       if (s_axil_awvalid && s_axil_awready) ctrl_addresses.push_back(s_axil_awaddr);
       if (s_axil_wvalid && s_axil_wready) ctrl_data.push_back({s_axil_wstrb, s_axil_wdata});
       if (ctrl_addresses.size() != 0 && ctrl_data.size() != 0) begin
-        ctrl_qreset.push_back(ctrl_addresses[0][11:2] == CTRL_WORD && ctrl_data[0][32] &&
-                              ctrl_data[0][QRESET_BIT]);
+        ctrl_qreset.push_back(
+            ctrl_addresses[0][11:2] == CTRL_WORD && ctrl_data[0][32] && ctrl_data[0][QRESET_BIT]);
         void'(ctrl_addresses.pop_front());
         void'(ctrl_data.pop_front());
       end

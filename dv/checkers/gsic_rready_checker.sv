@@ -70,7 +70,7 @@ module gsic_rready_checker #(
     longint unsigned address;
   } burst_t;
 
-  burst_t      bursts[$];
+  burst_t      bursts        [$];
   int unsigned beat_in_burst;
   int          y_held;
   int          held_cycles;
@@ -84,19 +84,19 @@ module gsic_rready_checker #(
     bit [15:0] value;
   } lead_write_t;
 
-  logic [11:0] axil_addresses[$];
-  logic [35:0] axil_data[$];
-  lead_write_t axil_writes[$];
-  bit   [15:0] lead_latest;
-  bit   [15:0] lead_answered;
-  int          window_halves;
-  int          window_allowance;
-  int          y_waiting;
-  int          held_count;
-  int          held_y_most;
-  int          held_bound_least;
-  int          held_total_most;
-  int          beats_waiting;
+  logic        [11:0] axil_addresses   [$];
+  logic        [35:0] axil_data        [$];
+  lead_write_t        axil_writes      [$];
+  bit          [15:0] lead_latest;
+  bit          [15:0] lead_answered;
+  int                 window_halves;
+  int                 window_allowance;
+  int                 y_waiting;
+  int                 held_count;
+  int                 held_y_most;
+  int                 held_bound_least;
+  int                 held_total_most;
+  int                 beats_waiting;
 
   always_comb begin
     case (cfg_ant)
@@ -195,7 +195,8 @@ module gsic_rready_checker #(
       window_allowance <= BURST_HALVES;
     end else if (job_start) begin
       window_halves <= job_window(
-          (lead_latest > lead_answered) ? int'(lead_latest) : int'(lead_answered), int'(cfg_layers));
+          (lead_latest > lead_answered) ? int'(lead_latest) : int'(lead_answered), int'(cfg_layers)
+      );
       window_allowance <= BURST_HALVES + ((re_halves > 2) ? re_halves - 2 : 0);
     end
   end
@@ -226,15 +227,28 @@ module gsic_rready_checker #(
         stalled = y_held >= LANDING_HALVES && !flush;
         held_allowed = stalled || (split_taken && held_cycles == 0);
         if (!held_allowed)
-          fail($sformatf("RREADY low on beat %0d of the %s burst at %h with %0d y half-beats held, below the %0d of a full landing FIFO (%0d antennas, %0d layers)",
-                         beat_in_burst,
-                         bursts[0].kind == BURST_Y ? "y" : bursts[0].kind == BURST_H ? "H" : "descriptor",
-                         bursts[0].address, y_held, LANDING_HALVES, antennas, cfg_layers));
+          fail($sformatf(
+               "RREADY low on beat %0d of the %s burst at %h with %0d y half-beats held, below the %0d of a full landing FIFO (%0d antennas, %0d layers)",
+               beat_in_burst,
+               bursts[0].kind == BURST_Y ? "y" : bursts[0].kind == BURST_H ? "H" : "descriptor",
+               bursts[0].address,
+               y_held,
+               LANDING_HALVES,
+               antennas,
+               cfg_layers
+               ));
         if (stalled && y_waiting > window_halves - LANDING_HALVES)
-          fail($sformatf("RREADY low with %0d y beats waiting in memory, above the %0d of a %0d-beat window less the %0d-beat landing FIFO (%0d antennas, %0d layers)",
-                         y_waiting / 2, (window_halves - LANDING_HALVES) / 2, window_halves / 2,
-                         LANDING_HALVES / 2, antennas, cfg_layers));
-        if (stalled && y_waiting + 2 > window_halves - LANDING_HALVES) hit("rready_low_window_full");
+          fail($sformatf(
+               "RREADY low with %0d y beats waiting in memory, above the %0d of a %0d-beat window less the %0d-beat landing FIFO (%0d antennas, %0d layers)",
+               y_waiting / 2,
+               (window_halves - LANDING_HALVES) / 2,
+               window_halves / 2,
+               LANDING_HALVES / 2,
+               antennas,
+               cfg_layers
+               ));
+        if (stalled && y_waiting + 2 > window_halves - LANDING_HALVES)
+          hit("rready_low_window_full");
         if (stalled) begin
           hit("rready_low_stalled");
           held_count <= held_count + 1;
@@ -246,14 +260,19 @@ module gsic_rready_checker #(
         end
       end
       held_cycles <= (m_axi_rvalid && !m_axi_rready) ? held_cycles + 1 : 0;
-      split_taken <= m_axi_rvalid && m_axi_rready && bursts.size() != 0 &&
-          split_beat(bursts[0], beat_in_burst);
+      split_taken <= m_axi_rvalid && m_axi_rready && bursts.size() != 0 && split_beat(
+          bursts[0], beat_in_burst
+      );
 
       // y the block has asked for and not yet taken never passes the window
       if (y_waiting > ((window_halves > window_allowance) ? window_halves : window_allowance))
-        fail($sformatf("%0d y half-beats requested and not yet taken, above the %0d of the job's window (%0d antennas, %0d layers)",
-                       y_waiting, (window_halves > window_allowance) ? window_halves : window_allowance,
-                       antennas, cfg_layers));
+        fail($sformatf(
+             "%0d y half-beats requested and not yet taken, above the %0d of the job's window (%0d antennas, %0d layers)",
+             y_waiting,
+             (window_halves > window_allowance) ? window_halves : window_allowance,
+             antennas,
+             cfg_layers
+             ));
 
       if (job_start || flush) y_held <= 0;
       else
@@ -280,9 +299,13 @@ module gsic_rready_checker #(
 
   final
     if (held_count != 0)
-      gsic_tb_pkg::note($sformatf("rready: since the last reset R was held by a stall in %0d cycles, with at most %0d y beats and %0d beats in all waiting in memory, against a bound of %0d y beats at the least",
-                                  held_count, held_y_most / 2, held_total_most,
-                                  (held_bound_least - LANDING_HALVES) / 2));
+      gsic_tb_pkg::note($sformatf(
+                        "rready: since the last reset R was held by a stall in %0d cycles, with at most %0d y beats and %0d beats in all waiting in memory, against a bound of %0d y beats at the least",
+                        held_count,
+                        held_y_most / 2,
+                        held_total_most,
+                        (held_bound_least - LANDING_HALVES) / 2
+                        ));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
