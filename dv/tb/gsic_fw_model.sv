@@ -148,13 +148,6 @@ module gsic_fw_model #(
     endcase
   endfunction
 
-  function automatic logic [31:0] merge_strobes(logic [31:0] old, logic [31:0] value,
-                                                logic [3:0] strobe);
-    logic [31:0] merged = old;
-    for (int b = 0; b < 4; b++) if (strobe[b]) merged[8*b+:8] = value[8*b+:8];
-    return merged;
-  endfunction
-
   // Registers whose value firmware keeps for itself
   function automatic void track_write(logic [11:0] offset, logic [31:0] value);
     case (offset)
@@ -322,6 +315,23 @@ module gsic_fw_model #(
     note($sformatf("IRQ_STATUS showed a bit under %08h %0d times", mask, found));
   endtask
 
+  // Back-to-back reads of one register, until it shows VALUE under MASK
+  // (poll) or, with no value checked, for a number of cycles (read_stream)
+  task automatic read_back_to_back(input logic [11:0] offset, input bit until_value,
+                                   input logic [31:0] value, input logic [31:0] mask,
+                                   input longint unsigned cycles);
+    longint unsigned stop = cycle + cycles;
+    logic [31:0]     data;
+    int unsigned     count = 0;
+    forever begin
+      immediate_read = 1;
+      register_read(offset, data);
+      count++;
+      if (until_value ? (data & mask) == value : cycle >= stop) break;
+    end
+    note($sformatf("%0d reads of %03h, the last %08h", count, offset, data));
+  endtask
+
   task automatic run_line(string line);
     string           command;
     longint unsigned first;
@@ -407,6 +417,17 @@ module gsic_fw_model #(
         count = $sscanf(line, "%s %h %d", command, first, second);
         if (count != 3) fail("fw.txt: expected 'irq_poll_clear MASK CYCLES'");
         irq_poll_clear(first[31:0], second);
+      end
+      "poll": begin
+        count = $sscanf(line, "%s %h %h %h", command, first, second, third);
+        if (count != 4 || second >> 32 != 0 || third >> 32 != 0)
+          fail("fw.txt: expected 'poll OFF VALUE MASK' with 32-bit VALUE and MASK");
+        read_back_to_back(first[11:0], 1, second[31:0], third[31:0], 0);
+      end
+      "read_stream": begin
+        count = $sscanf(line, "%s %h %d", command, first, second);
+        if (count != 3) fail("fw.txt: expected 'read_stream OFF CYCLES'");
+        read_back_to_back(first[11:0], 0, '0, '0, second);
       end
       "covered": begin
         count = $sscanf(line, "%s %s", command, name);

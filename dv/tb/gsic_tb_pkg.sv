@@ -545,4 +545,12 @@ package gsic_tb_pkg;
     return 2'b00;
   endfunction
 
+  // A register write as the block applies it, byte by byte under WSTRB
+  function automatic logic [31:0] merge_strobes(logic [31:0] old, logic [31:0] value,
+                                                logic [3:0] strobe);
+    logic [31:0] merged = old;
+    for (int b = 0; b < 4; b++) if (strobe[b]) merged[8*b+:8] = value[8*b+:8];
+    return merged;
+  endfunction
+
 endpackage
