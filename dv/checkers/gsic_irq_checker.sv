@@ -34,8 +34,14 @@ module gsic_irq_checker (
   import gsic_tb_pkg::fail;
   import gsic_tb_pkg::hit;
 
+  localparam logic [11:0] CTRL_OFFSET = 12'h008;
+  localparam logic [11:0] STATUS_OFFSET = 12'h00C;
   localparam logic [11:0] IRQ_STATUS_OFFSET = 12'h010;
   localparam logic [11:0] IRQ_ENABLE_OFFSET = 12'h014;
+  localparam logic [11:0] JOB_COUNT_OFFSET = 12'h070;
+  localparam int CTRL_QRESET_BIT = 1;
+  localparam int STATUS_IDLE_BIT = 1;
+  localparam int STATUS_HALTED_BIT = 2;
   localparam int IRQ_BITS = 3;
   localparam logic [1:0] CPL_BIT = 2'd0;
   localparam logic [1:0] FAULT_BIT = 2'd1;
@@ -57,8 +63,10 @@ module gsic_irq_checker (
   } write_t;
 
   typedef struct {
-    logic [11:0] offset;
-    bit          disturbed;
+    logic [11:0]     offset;
+    bit              disturbed;
+    bit              flushed;
+    longint unsigned taken;
   } read_t;
 
   wire aw_fire = s_axil_awvalid && s_axil_awready;
@@ -91,6 +99,14 @@ module gsic_irq_checker (
   longint unsigned last_w1c_handoff;
   longint unsigned last_post;
   bit              flush_ended;
+  bit              irq_before;
+  int unsigned     credits[IRQ_BITS];
+  longint unsigned posts;
+  longint unsigned owed_post;
+  longint unsigned event_time[IRQ_BITS];
+  bit              bound_due;
+  logic [1:0]      bound_bit;
+  string           bound_reason;
 
   // A write to either register that is not yet answered
   function automatic bit irq_write_open();
@@ -109,9 +125,36 @@ module gsic_irq_checker (
 
   task automatic note_event(logic [1:0] bit_index);
     last_event = now;
+    event_time[bit_index] = now;
+    if (enable[bit_index] || enable_write_open()) credits[bit_index]++;
     if (enable[bit_index] && !enable_write_open() && !owed[bit_index]) begin
       owed[bit_index] = 1;
       owed_since[bit_index] = now;
+      if (bit_index == CPL_BIT) owed_post = posts;
+    end
+  endtask
+
+  // A rise takes the credit of one event of an enabled bit, or follows a
+  // write of IRQ_ENABLE
+  function automatic bit take_credit();
+    for (int b = 0; b < IRQ_BITS; b++)
+      if (credits[b] != 0) begin
+        credits[b]--;
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  // A read whose value shows that the owed event has set its bit, so irq
+  // must be up by the cycle after the read data. A read taken within
+  // EVENT_SLACK cycles of the latest event is counted as a close bound.
+  task automatic bound_by_read(logic [1:0] bit_index, string reason, bit shows_owed, bit close);
+    if (!enable[bit_index] || enable_write_open()) return;
+    if (close) hit($sformatf("irq_bound_%s", reason));
+    if (shows_owed && owed[bit_index] && !irq) begin
+      bound_due = 1;
+      bound_bit = bit_index;
+      bound_reason = reason;
     end
   endtask
 
@@ -142,6 +185,14 @@ module gsic_irq_checker (
       last_w1c_handoff = 0;
       last_post = 0;
       flush_ended = 0;
+      irq_before = 0;
+      credits = '{default: 0};
+      event_time = '{default: 0};
+      posts = 0;
+      owed_post = 0;
+      bound_due = 0;
+      bound_bit = '0;
+      bound_reason = "";
     end else begin
       now++;
 
@@ -155,6 +206,10 @@ module gsic_irq_checker (
       if (high_due && !irq)
         fail("IRQ_STATUS read an enabled bit set while irq stayed low for more than a cycle");
       high_due = 0;
+      if (bound_due && !irq)
+        fail($sformatf("IRQ_STATUS bit %0d: a read (%s) showed the bit set, and irq has not risen since its event one cycle after the read data",
+                       bound_bit, bound_reason));
+      bound_due = 0;
       if (irq && owed != '0) hit("irq_event_raised");
       if (irq) owed = '0;
       for (int b = 0; b < IRQ_BITS; b++)
@@ -164,13 +219,26 @@ module gsic_irq_checker (
       if (enable == '0 && !enable_write_open() && now > enable_changed + 1 && irq)
         fail("irq high with IRQ_ENABLE 0");
 
+      // The end of a queue reset can set IDLE in the cycle flush falls. A
+      // completion response sets its bit one edge later at the earliest.
+      if (flush_before && !flush) begin
+        note_event(IDLE_BIT);
+        posts = 0;
+      end
+      if (irq && !irq_before) begin
+        if (take_credit()) hit("irq_rise_after_event");
+        else if (enable_write_open() || now <= enable_changed + 1) hit("irq_rise_at_enable");
+        else fail("irq rose with no event of an enabled IRQ_STATUS bit before it");
+      end
+      irq_before = irq;
+
       // Events that set a bit
       if (post) begin
+        posts++;
         note_event(CPL_BIT);
         last_post = now;
       end
       if (fault) note_event(FAULT_BIT);
-      if (flush_before && !flush) note_event(IDLE_BIT);
 
       // Requests as they are taken, paired in order
       if (aw_fire) aw_offsets.push_back({s_axil_awaddr[11:2], 2'b00});
@@ -187,11 +255,16 @@ module gsic_irq_checker (
       if (ar_fire) begin
         read.offset = {s_axil_araddr[11:2], 2'b00};
         read.disturbed = irq_write_open();
+        read.flushed = flush;
+        read.taken = now;
         reads.push_back(read);
         if (flush_before && !flush) hit("qreset_end_read");
         if (flush_ended) hit("qreset_end_read_next");
       end
-      foreach (reads[i]) if (irq_write_open()) reads[i].disturbed = 1;
+      foreach (reads[i]) begin
+        if (irq_write_open()) reads[i].disturbed = 1;
+        if (flush || flush_before) reads[i].flushed = 1;
+      end
 
       // A write has taken effect once its response is shown
       if (s_axil_bvalid && !b_shown && writes.size() != 0) begin
@@ -228,6 +301,25 @@ module gsic_irq_checker (
         if (read.offset == IRQ_STATUS_OFFSET && !read.disturbed && s_axil_rdata[0] &&
             enable[CPL_BIT])
           hit("irq_read_set");
+
+        // JOB_COUNT counts posts, HALTED rises with the fault, and QRESET and
+        // IDLE show the end of a queue reset, so each bounds when its bit was set
+        if (read.offset == JOB_COUNT_OFFSET && !read.flushed && posts != 0)
+          bound_by_read(CPL_BIT, "job_count", longint'(s_axil_rdata) >= owed_post,
+                        longint'(s_axil_rdata) >= posts &&
+                        read.taken <= event_time[CPL_BIT] + EVENT_SLACK);
+        if (read.offset == STATUS_OFFSET && s_axil_rdata[STATUS_HALTED_BIT])
+          bound_by_read(FAULT_BIT, "halted", read.taken > owed_since[FAULT_BIT],
+                        read.taken > event_time[FAULT_BIT] &&
+                        read.taken <= event_time[FAULT_BIT] + EVENT_SLACK);
+        if (read.offset == STATUS_OFFSET && s_axil_rdata[STATUS_IDLE_BIT])
+          bound_by_read(IDLE_BIT, "status_idle", read.taken > owed_since[IDLE_BIT],
+                        read.taken > event_time[IDLE_BIT] &&
+                        read.taken <= event_time[IDLE_BIT] + EVENT_SLACK);
+        if (read.offset == CTRL_OFFSET && !s_axil_rdata[CTRL_QRESET_BIT])
+          bound_by_read(IDLE_BIT, "qreset", read.taken > owed_since[IDLE_BIT],
+                        read.taken > event_time[IDLE_BIT] &&
+                        read.taken <= event_time[IDLE_BIT] + EVENT_SLACK);
       end
       r_shown = s_axil_rvalid && !r_fire;
       if (r_fire && reads.size() != 0) void'(reads.pop_front());
