@@ -9,6 +9,7 @@ dv/checkers/gsic_cut_checker.sv
 dv/checkers/gsic_rready_checker.sv
 dv/checkers/gsic_regs_checker.sv
 dv/checkers/gsic_irq_checker.sv
+dv/checkers/gsic_status_checker.sv
 dv/checkers/gsic_rd_checker.sv
 dv/checkers/gsic_wr_checker.sv
 dv/checkers/gsic_sched_checker.sv
