@@ -370,6 +370,15 @@ class Case:
             if cycles_max is not None:
                 self.cycles_max[id(completion)] = cycles_max
 
+    def poll(self, offset, value, mask):
+        """Read a register back to back until it shows `value` under `mask`."""
+        self.fw.append(f"poll {offset:03x} {value & mask:x} {mask:x}")
+
+    def read_stream(self, offset, cycles):
+        """Read a register back to back for a number of cycles, for the checkers."""
+        self.fw.append(f"read_stream {offset:03x} {cycles}")
+        self.delay_cycles += cycles
+
     def wait_idle(self):
         self.fw.append("wait_idle")
         self.block.qreset_finish()
@@ -1531,6 +1540,11 @@ def _qreset_enable_first(b):
     b.settle_checks()
 
 
+def tiny_jobs(b, count):
+    """Valid jobs of 16 antennas and one layer, PRB and symbol, PRBs 0 up."""
+    return [b.add_job(Job(ant=16, layers=1, prb_count=1, nsym=1, prb_first=number)) for number in range(count)]
+
+
 def rejected_copy(desc, tag):
     bad = Descriptor(**{**desc.__dict__, "qam": list(desc.qam)})
     bad.ant, bad.tag = 48, tag
@@ -1542,7 +1556,7 @@ def rejected_copy(desc, tag):
 def _irq_w1c_collision(b):
     b.rings(desc_size=64, cpl_size=64)
     b.declare_rings()
-    small = [b.add_job(Job(ant=16, layers=1, prb_count=1, nsym=1, prb_first=number)) for number in range(4)]
+    small = tiny_jobs(b, 4)
     b.start()
     b.setup()
     b.write(txn.REG_IRQ_ENABLE, txn.IRQ_CPL)
@@ -1568,6 +1582,91 @@ def _irq_w1c_collision(b):
     covered(b, "irq_event_raised")
     covered(b, "irq_read_set")
     covered(b, "irq_fall_checked")
+    b.settle_checks()
+
+
+@case("irq_read_bounds", 143, "IRQ_STATUS.CPL, FAULT and IDLE enabled while firmware polls JOB_COUNT after "
+      "each doorbell, STATUS until the queue halts on a failed completion write, and STATUS and CTRL over "
+      "queue resets in mid-job")
+def _irq_read_bounds(b):
+    b.rings(desc_size=16, cpl_size=16)
+    b.declare_rings()
+    # slots 0 to 7 sit in the ring's first beat, and slot 8 fails in the next one
+    b.wr_error(CPL_RING + BEAT_BYTES, BEAT_BYTES, "slverr")
+    small = tiny_jobs(b, 3)
+    cut = [b.add_job(Job(ant=16, layers=1, prb_count=8, nsym=4, prb_first=first)) for first in (40, 60)]
+    clean = b.add_job(Job(ant=16, layers=2, prb_count=1, nsym=2, prb_first=20))
+    b.start()
+    b.setup()
+    b.write(txn.REG_IRQ_ENABLE, txn.IRQ_CPL | txn.IRQ_FAULT | txn.IRQ_IDLE)
+
+    # each post seen first in JOB_COUNT, then cleared
+    for number in range(8):
+        desc = small[number // 3] if number % 3 == 2 else rejected_copy(small[0], 0xE200 + number)
+        b.submit([desc])
+        b.poll(txn.REG_JOB_COUNT, number + 1, 0xFFFFFFFF)
+        b.write(txn.REG_IRQ_STATUS, txn.IRQ_CPL)
+        b.wait_cpl(1)
+
+    # the completion write of slot 8 fails and the queue halts
+    b.submit([rejected_copy(small[0], 0xE208)])
+    b.poll(txn.REG_STATUS, txn.STATUS_HALTED, txn.STATUS_HALTED)
+    b.read(txn.REG_STATUS, txn.STATUS_HALTED | txn.STATUS_FAULT, txn.STATUS_HALTED | txn.STATUS_FAULT)
+    b.block.sync()
+    b.read(txn.REG_IRQ_STATUS, txn.IRQ_FAULT, txn.IRQ_FAULT)
+    b.read(txn.REG_FAULT_INFO)
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_FAULT | txn.IRQ_CPL)
+    b.qreset()
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_IDLE)
+
+    # STATUS shows the end of one queue reset and CTRL the end of the next.
+    # Each cuts a job whose reads are in flight, so the drain outlasts the
+    # write and the poll is running when it ends.
+    for desc, offset, value, mask in ((cut[0], txn.REG_STATUS, txn.STATUS_IDLE, txn.STATUS_IDLE),
+                                      (cut[1], txn.REG_CTRL, 0, txn.CTRL_QRESET)):
+        b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+        b.next_index = 0
+        b.submit([desc])
+        b.wait_write_beats(1)
+        b.write(txn.REG_CTRL, txn.CTRL_ENABLE | txn.CTRL_QRESET)
+        b.poll(offset, value, mask)
+        b.wait_idle()
+        b.read(txn.REG_CTRL)
+        b.read(txn.REG_IRQ_STATUS, txn.IRQ_IDLE, txn.IRQ_IDLE)
+        b.write(txn.REG_IRQ_STATUS, txn.IRQ_IDLE)
+    b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    b.next_index = 0
+    b.run([clean])
+    for name in ("irq_bound_job_count", "irq_bound_halted", "irq_bound_status_idle",
+                 "irq_bound_qreset", "irq_rise_after_event", "irq_rise_after_cpl_response"):
+        covered(b, name)
+    b.settle_checks()
+
+
+@case("status_doorbell_fetch", 144, "STATUS read right after each of 20 doorbells on an idle queue, before "
+      "the descriptor fetch where 60% backpressure holds it off, then back to back while the fetch and the "
+      "completion write are in flight", backpressure=60)
+def _status_doorbell_fetch(b):
+    b.rings(desc_size=32, cpl_size=32)
+    b.declare_rings()
+    small = tiny_jobs(b, 4)
+    b.start()
+    b.setup()
+    # The model completes a rejected descriptor at once, so it cannot vouch for
+    # IDLE 0 here. The block needs the fetch and the completion write, at least
+    # 200 cycles of memory latency, before it posts, and three reads take far less.
+    mask = txn.STATUS_IDLE | txn.STATUS_HALTED | txn.STATUS_FAULT
+    assert b.rd_latency + b.wr_latency >= 200
+    for number in range(20):
+        desc = small[number // 5] if number % 5 == 4 else rejected_copy(small[0], 0xD000 + number)
+        b.submit([desc])
+        for _ in range(3):
+            b.fw.append(f"read {txn.REG_STATUS:03x} 0 {mask:x}")
+        b.read_stream(txn.REG_STATUS, 400)
+        b.wait_cpl(1)
+    for name in ("status_read_before_fetch", "status_busy_in_fetch", "status_busy_in_cpl_write",
+                 "status_idle_in_transfer"):
+        covered(b, name)
     b.settle_checks()
 
 
