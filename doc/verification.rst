@@ -53,6 +53,9 @@ The top-level testbench
      - The interrupt rules and the end of a queue reset, bound to the
        ports of gsic_regs, where completions, faults and the queue reset
        can be seen.
+   * - dv/checkers/gsic_status_checker.sv
+     - STATUS reads and the irq rise against the transfers on the AXI4
+       master, bound to the ports of gsic_top by its own bind.
    * - dv/tb/top.f, dv/tb/run_top.sh
      - The file list (it includes rtl/gsic.f) and the script that
        generates, builds and runs one case.
@@ -134,7 +137,10 @@ after the event behind irq (the end of a queue reset in
 qreset_enable_first). ``write_stream`` writes one register back to back
 for a number of cycles, with no delay on AW and W. ``irq_poll_clear``
 reads IRQ_STATUS for a number of cycles and clears the bits under its
-mask that it finds set. The checkers count named events in
+mask that it finds set. ``poll OFF VALUE MASK`` reads one register back
+to back until it shows VALUE under MASK, and ``read_stream OFF CYCLES``
+reads one back to back for a number of cycles and checks nothing, which
+leaves the values to the checkers. The checkers count named events in
 ``gsic_tb_pkg::cover_hits``, and ``covered NAME`` fails when NAME has not
 happened yet, so a case fails when it misses the collision it is
 written for.
@@ -211,14 +217,124 @@ and the firmware model are checked too.
        used. Each burst's kind (y, H or descriptor) comes from its address
        and the running job's configuration.
    * - Ports of gsic_regs
-     - An IRQ_STATUS bit set while it is enabled raises irq within 64
-       cycles of the event reaching gsic_regs (a posted completion, a
-       failed completion write or the end of a queue reset), whatever W1C
-       writes land around it. A read of IRQ_STATUS that shows an enabled
-       bit set finds irq high at its R beat or one cycle later. irq is low
-       one cycle after the B response of a write that clears every
-       enabled bit or writes IRQ_ENABLE to 0, and stays low while
-       IRQ_ENABLE is 0.
+     - irq rises only after an event of an enabled bit, and within 64
+       cycles of it, whatever W1C writes land around it. A read of
+       IRQ_STATUS that shows an enabled bit set finds irq high at its R
+       beat or one cycle later, and a read that shows the event behind an
+       enabled bit finds irq risen since the event by then. irq is low one
+       cycle after the B response of a write that clears every enabled bit
+       or writes IRQ_ENABLE to 0, and stays low while IRQ_ENABLE is 0. The
+       bounds are set out below.
+   * - AXI4-Lite slave and AXI4 master together
+     - irq rises only after the B response of a completion write whose
+       bit is enabled, at a write of IRQ_ENABLE, or during a queue reset.
+       STATUS reads IDLE 0 when an AXI4 transfer of the block was in flight
+       for the whole read, and BUSY 1 when a descriptor fetch or a
+       completion write was, outside queue resets.
+
+The irq rise
+~~~~~~~~~~~~
+
+The specification has irq rise at most one cycle after an IRQ_STATUS bit
+is set, but the cycle of the set is seen at no port, and no document
+bounds how long after its event the bit is set. The checkers therefore
+hold the rise between two bounds, each counted from an event that they
+can see.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Bound
+     - Counted from
+     - Exact or where slack remains
+   * - Not before, at gsic_top
+     - The B handshake of a completion write at the AXI4 master, OKAY for
+       CPL and SLVERR or DECERR for FAULT, with the bit enabled. A write
+       to the completion ring is one whose address falls in the ring as
+       firmware programmed it. irq may rise from the next cycle.
+       gsic_status_checker.sv
+     - Exact for the first rise after the response, because the bit is
+       set only after the response and irq follows the bit. A rise at a
+       write of IRQ_ENABLE, or in the cycle after its B response, needs no
+       response. The IDLE bit has no event at these ports, so a rise is
+       accepted from a CTRL.QRESET write until the cycle after a read
+       shows the queue reset over.
+   * - Not before, at gsic_regs
+     - cpl_rsp_valid with cpl_rsp_err low (CPL) or high (FAULT), with
+       flush low, and irq may rise from the next cycle. For IDLE, the
+       first cycle in which flush reads 0, and irq may rise in that
+       cycle. gsic_irq_checker.sv
+     - Exact in the same way. Each event pays for one rise, and a rise
+       at a write of IRQ_ENABLE, or in the cycle after its B response,
+       needs no event. An event that lands while irq is already high
+       leaves its credit unused, so after such a run a later rise can be
+       matched against it.
+   * - By a read
+     - The R beat of a read whose data shows the set: IRQ_STATUS with an
+       enabled bit, JOB_COUNT that counts the post (CPL), STATUS.HALTED
+       (FAULT), and STATUS.IDLE or CTRL.QRESET 0 taken after the end of a
+       queue reset (IDLE). irq must have risen since the event by the
+       cycle after that R beat. gsic_irq_checker.sv
+     - The specification sets CPL "when a completion is posted" and
+       JOB_COUNT counts posted completions, sets FAULT when the queue
+       halts, and sets IDLE when a queue reset finishes, which is also
+       when QRESET reads 0 and a running queue reset stops holding
+       STATUS.IDLE at 0, so each of these reads shows that the bit is
+       set. The slave samples the register between the AR handshake
+       and the R beat, so the bound is loose by that read latency and by
+       how soon after the event firmware reads. irq_read_bounds polls back
+       to back and counts a read taken within 8 cycles of the event
+       (irq_bound_job_count, irq_bound_halted, irq_bound_status_idle,
+       irq_bound_qreset).
+   * - Within 64 cycles
+     - The event at gsic_regs, as above. gsic_irq_checker.sv
+     - Not a figure of the specification, which gives none from the
+       event to the set. We keep the limit so that a lost interrupt
+       fails in a case that never reads the registers.
+
+STATUS around a doorbell
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write has taken effect by its B response, so once the B response of a
+doorbell has been given a descriptor is pending. With ENABLE 1, the queue
+not halted and a completion slot free a job can then start, and STATUS
+reads IDLE 0 until that job has posted its completion. BUSY stands for a
+job, a descriptor fetch or a completion write in progress, but the
+specification does not say when a fetch starts, so BUSY may read either
+value between the doorbell's B response and the fetch's AR handshake. We
+check no rule there. What is checked instead:
+
+* IDLE 0 right after a doorbell. status_doorbell_fetch reads STATUS three
+  times after each of 20 doorbells on an idle queue, comparing IDLE,
+  HALTED and FAULT with BUSY masked, at 60% backpressure, which holds the
+  fetch's AR handshake off. gsic_status_checker counts
+  status_read_before_fetch for a read whose AR handshake follows the
+  doorbell's B response and whose R beat comes before the next descriptor
+  fetch's AR handshake, and the case fails unless that happened. At the
+  case's seed it happened after 10 of the 20 doorbells
+  (``make top-status_doorbell_fetch``).
+* BUSY 1 during a fetch or a completion write. A STATUS read taken at
+  least two cycles after the AR or AW handshake of a descriptor fetch or
+  a completion write, and answered no later than its last R beat or its B
+  response, must read BUSY 1 (status_busy_in_fetch,
+  status_busy_in_cpl_write). Reads that overlap a queue reset are left
+  out, because the specification does not say whether a transfer being
+  drained is in progress.
+* IDLE 0 during any transfer. A STATUS read inside the span of any AXI4
+  read or write burst of the block, with the same two cycles, must read
+  IDLE 0 (status_idle_in_transfer).
+
+The two cycles are ours. The specification gives no figure for how soon
+STATUS follows a handshake at the ports, and we leave the block a cycle to
+count the transfer and a cycle to register the status. The end of each
+span is exact, because a transfer is still outstanding in the cycle of its
+last beat or response. A descriptor fetch is a read of a beat that holds
+part of the ring, and a completion write a write into the completion
+ring, both as firmware programmed them. status_doorbell_fetch also reads
+STATUS back to back for 400 cycles after each doorbell, so that these
+three rules meet the fetch, the completion write and the LLR writes of
+its small jobs.
 
 Note that the reset rule is checked at every clock edge with rst_n low,
 the first one included. Because the registers start random, the outputs
@@ -259,6 +375,7 @@ said otherwise, and lines starting with # are comments.
        ``wait_write_beats N``, ``delay N``, ``reset N``, ``qreset``,
        ``qreset_at_cpl``, ``access_at_irq WOFF WVALUE ROFF VALUE MASK``,
        ``write_stream OFF VALUE CYCLES``, ``irq_poll_clear MASK CYCLES``,
+       ``poll OFF VALUE MASK``, ``read_stream OFF CYCLES``,
        ``covered NAME``, ``zero BASE SIZE``, ``write_desc ADDR HEX128``,
        run in order.
    * - expect.txt
@@ -369,6 +486,18 @@ fix were missing.
      - ENABLE written during a drain and an access in the first cycle
        after it, and W1C writes that meet completions, each with the
        checker events that show the collision was reached
+     -
+   * - irq_read_bounds
+     - CPL, FAULT and IDLE enabled while firmware polls JOB_COUNT after
+       each of eight doorbells, STATUS until the queue halts on a failed
+       completion write, and STATUS over one queue reset and CTRL over the
+       next, each cutting a job in mid-run so that the poll runs when the
+       drain ends. Each read is held against irq, and a clean job follows
+     - DR-7
+   * - status_doorbell_fetch
+     - STATUS read right after each of 20 doorbells on an idle queue,
+       before the fetch, then back to back while the fetch, the completion
+       write and four small jobs are in flight
      -
    * - cut_fence_h, cut_fence_y, flush_wstrb
      - No read at or past a read cut after its slack, and only produced
@@ -879,6 +1008,16 @@ AWPROT 010 fail regs_strobes, a fence over a whole job's buffers fails
 cut_fence_h at the first read after the error beat, and RREADY pulled low
 for three cycles fails sic_64x4_p17 and stress_bp50 in
 gsic_rready_checker.
+
+The rise and STATUS rules were forced the same way, from a scratch file
+bound into a separate build. irq inside gsic_regs forced high for four
+cycles with no event fails irq_read_bounds in gsic_irq_checker, and
+gsic_top's irq alone forced the same way fails it in
+gsic_status_checker. irq held low from cycle 200 fails irq_read_bounds on
+the first JOB_COUNT read that shows a post. STATUS read data forced to 0
+fails status_doorbell_fetch on BUSY during a fetch, and forced to 0x2
+fails irq_read_bounds on IDLE during a transfer. Without the forcing both
+cases pass in that build.
 
 Gate-level and four-state checks
 --------------------------------
@@ -1539,15 +1678,24 @@ Registers and interrupt
    * - irq is the OR of IRQ_STATUS and IRQ_ENABLE, rises at most one cycle
        after the bit is set and falls at most one cycle after the clearing
        write
-     - gsic_irq_checker.sv in every case: after a read of IRQ_STATUS that
-       shows an enabled bit, irq is high at the R beat or one cycle later,
-       and irq is low one cycle after the B response of a write that
-       clears every enabled bit or zeroes IRQ_ENABLE. irq_w1c_collision
-       requires both checks to have run (irq_read_set, irq_fall_checked).
-       tb_regs checks the level when the queue is quiet
+     - gsic_irq_checker.sv in every case: irq rises only after an event
+       of an enabled bit at the ports of gsic_regs, after a read of
+       IRQ_STATUS that shows an enabled bit irq is high at the R beat or
+       one cycle later, after a read of JOB_COUNT, STATUS or CTRL that
+       shows an owed event irq has risen by then, and irq is low one
+       cycle after the B response of a write that clears every enabled
+       bit or zeroes IRQ_ENABLE. gsic_status_checker.sv: irq rises only
+       after the B response of a completion write at gsic_top.
+       irq_w1c_collision requires irq_read_set and irq_fall_checked, and
+       irq_read_bounds requires a close bound from each kind of read,
+       irq_rise_after_event and irq_rise_after_cpl_response. tb_regs checks the level when the queue is
+       quiet
      - The cycle in which a bit is set is seen at no port, so the rise is
-       bounded against the reads of IRQ_STATUS, and from the event at the
-       ports of gsic_regs only to 64 cycles
+       held between its event (exact, section The irq rise) and the first
+       read that shows the set, which leaves the read's own latency. From
+       the event alone it is held to 64 cycles, a limit of ours, because
+       the specification bounds the step from the event to the set
+       nowhere
    * - IRQ_STATUS set and W1C clear in one cycle: the set wins
      - irq_w1c_collision with gsic_irq_checker.sv. Firmware writes the
        W1C of CPL back to back while completions land, and the checker
@@ -1564,12 +1712,19 @@ Registers and interrupt
      - status_busy_idle reads STATUS in full during two jobs (BUSY
        alone), right after each doorbell (IDLE 0), while a job waits for
        a completion slot, after the last completion and with ENABLE 0
-       (IDLE alone). cpl_err_next_job and rand_c_s13086 read 0xE on a
+       (IDLE alone). status_doorbell_fetch reads IDLE 0 after each
+       doorbell before the fetch (status_read_before_fetch), and
+       gsic_status_checker.sv in every case requires IDLE 0 during any
+       AXI4 transfer and BUSY 1 during a descriptor fetch or a
+       completion write (section STATUS around a doorbell).
+       cpl_err_next_job and rand_c_s13086 read 0xE on a
        halted queue. tb_regs after every quiet period and after the fault.
        The firmware model's ``qreset`` fails when QRESET still reads 1
        with IDLE set
-     - BUSY between a doorbell and its fetch is not checked, because the
-       specification does not bound when the fetch starts
+     - BUSY between a doorbell's B response and its fetch's AR handshake
+       is not checked, because the specification does not say when a
+       fetch starts. The transfer rules leave the first two cycles after
+       each handshake unchecked
    * - FAULT_INFO, FAULT_ADDR, JOB_COUNT
      - err_cpl_write. tb_regs after the fault and after every queue reset
      -

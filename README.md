@@ -153,8 +153,8 @@ with its reason.
 | RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle; the interface specification states it and the port-level checks allow exactly that |
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries |
 | Flop storage | beside the 144,160 bits in RAM wrappers, Yosys sees 33,396 bits of flop arrays (FIFOs, pipeline and per-layer registers), which are logic and not counted against the RAM budget (`make synth-count`) |
-| Rules checked only in part | the number of beats that may wait while RREADY is low, the WSTRB 0 beat of a queue reset (flush_wstrb shows that only produced data is strobed, but no beat without strobes was seen), BUSY between a doorbell and its fetch, and the irq rise, held to 64 cycles from the event at gsic_regs' ports (verification document, section Traceability) |
-| Verible | Verible splits `$sformatf` calls and spreads queue declarations into wide columns, so six checkers are not Verible-formatted; `verible-verilog-lint` asks for SystemVerilog forms that Verilog-2005 RTL cannot use |
+| Rules checked only in part | the number of beats that may wait while RREADY is low, the WSTRB 0 beat of a queue reset (flush_wstrb shows that only produced data is strobed, but no beat without strobes was seen), BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event (verification document, sections The irq rise and STATUS around a doorbell) |
+| Verible | Verible splits `$sformatf` calls and spreads queue declarations into wide columns, so eight checkers are not Verible-formatted; `verible-verilog-lint` asks for SystemVerilog forms that Verilog-2005 RTL cannot use |
 | Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests; 32x8 is only linted and elaborated |
 | Gate-level test at full size | `make gate-test` has run on the 16x4 netlist only; the 64x16 netlist passed `make gate-reset` but its Verilator build was not run |
 | Seed sweep | 200 seeds of each random case (50000 to 50199, `make sweep`) ran on commit 70f12a3, before the reduced-build and register changes; nine failing seeds are kept as cases and pass now, and the sweep has not been repeated on later RTL |
