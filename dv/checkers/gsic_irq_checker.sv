@@ -55,17 +55,17 @@ module gsic_irq_checker (
   localparam longint W1C_OFFSET_MAX = 3;
 
   typedef struct {
-    logic [11:0]     offset;
-    logic [31:0]     data;
-    logic [3:0]      strobe;
+    logic [11:0] offset;
+    logic [31:0] data;
+    logic [3:0] strobe;
     longint unsigned taken;
-    bit              irq_high;
+    bit irq_high;
   } write_t;
 
   typedef struct {
-    logic [11:0]     offset;
-    bit              disturbed;
-    bit              flushed;
+    logic [11:0] offset;
+    bit disturbed;
+    bit flushed;
     longint unsigned taken;
   } read_t;
 
@@ -79,41 +79,43 @@ module gsic_irq_checker (
   wire fault = cpl_rsp_valid && cpl_rsp_err && !flush;
 
   longint unsigned now;
-  logic [11:0]     aw_offsets[$];
-  logic [35:0]     w_beats[$];
-  write_t          writes[$];
-  read_t           reads[$];
-  bit              b_shown;
-  bit              r_shown;
-  bit              flush_before;
+  logic [11:0] aw_offsets[$];
+  logic [35:0] w_beats[$];
+  write_t writes[$];
+  read_t reads[$];
+  bit b_shown;
+  bit r_shown;
+  bit flush_before;
   logic [IRQ_BITS-1:0] enable;
   longint unsigned enable_changed;
   longint unsigned last_event;
   longint unsigned owed_since[IRQ_BITS];
   bit [IRQ_BITS-1:0] owed;
-  bit              low_due;
-  bit              low_due_enable;
-  bit              low_due_was_high;
+  bit low_due;
+  bit low_due_enable;
+  bit low_due_was_high;
   longint unsigned low_due_taken;
-  bit              high_due;
+  bit high_due;
   longint unsigned last_w1c_handoff;
   longint unsigned last_post;
-  bit              flush_ended;
-  bit              irq_before;
-  int unsigned     credits[IRQ_BITS];
+  bit flush_ended;
+  bit irq_before;
+  int unsigned credits[IRQ_BITS];
   longint unsigned posts;
   longint unsigned owed_post;
   longint unsigned event_time[IRQ_BITS];
-  bit              bound_due;
-  logic [1:0]      bound_bit;
-  string           bound_reason;
+  bit bound_due;
+  logic [1:0] bound_bit;
+  string bound_reason;
 
   // A write to either register that is not yet answered
   function automatic bit irq_write_open();
-    foreach (aw_offsets[i])
+    foreach (aw_offsets[i]) begin
       if (aw_offsets[i] == IRQ_STATUS_OFFSET || aw_offsets[i] == IRQ_ENABLE_OFFSET) return 1;
-    foreach (writes[i])
+    end
+    foreach (writes[i]) begin
       if (writes[i].offset == IRQ_STATUS_OFFSET || writes[i].offset == IRQ_ENABLE_OFFSET) return 1;
+    end
     return 0;
   endfunction
 
@@ -137,11 +139,12 @@ module gsic_irq_checker (
   // A rise takes the credit of one event of an enabled bit, or follows a
   // write of IRQ_ENABLE
   function automatic bit take_credit();
-    for (int b = 0; b < IRQ_BITS; b++)
+    for (int b = 0; b < IRQ_BITS; b++) begin
       if (credits[b] != 0) begin
         credits[b]--;
         return 1;
       end
+    end
     return 0;
   endfunction
 
@@ -161,8 +164,8 @@ module gsic_irq_checker (
   // The model below updates its queues and flags in order within one edge
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
-    write_t          write;
-    read_t           read;
+    write_t write;
+    read_t read;
     logic [IRQ_BITS-1:0] cleared;
     if (!rst_n) begin
       now = 0;
@@ -200,22 +203,30 @@ module gsic_irq_checker (
       if (!low_due_enable && last_event + EVENT_SLACK >= low_due_taken) low_due = 0;
       if (low_due && low_due_was_high) hit("irq_fall_checked");
       if (low_due && irq)
-        fail(low_due_enable ? "irq still high one cycle after IRQ_ENABLE was written 0" :
+        fail(
+            low_due_enable ? "irq still high one cycle after IRQ_ENABLE was written 0" :
              "irq still high one cycle after the write that cleared every enabled bit");
       low_due = 0;
       if (high_due && !irq)
         fail("IRQ_STATUS read an enabled bit set while irq stayed low for more than a cycle");
       high_due = 0;
       if (bound_due && !irq)
-        fail($sformatf("IRQ_STATUS bit %0d: a read (%s) showed the bit set, and irq has not risen since its event one cycle after the read data",
-                       bound_bit, bound_reason));
+        fail($sformatf(
+             "IRQ_STATUS bit %0d: a read (%s) showed the bit set, and irq has not risen since its event one cycle after the read data",
+             bound_bit,
+             bound_reason
+             ));
       bound_due = 0;
       if (irq && owed != '0) hit("irq_event_raised");
       if (irq) owed = '0;
-      for (int b = 0; b < IRQ_BITS; b++)
+      for (int b = 0; b < IRQ_BITS; b++) begin
         if (owed[b] && now - owed_since[b] > EVENT_LIMIT)
-          fail($sformatf("IRQ_STATUS bit %0d: its event came %0d cycles ago with the bit enabled, and irq never rose",
-                         b, now - owed_since[b]));
+          fail($sformatf(
+               "IRQ_STATUS bit %0d: its event came %0d cycles ago with the bit enabled, and irq never rose",
+               b,
+               now - owed_since[b]
+               ));
+      end
       if (enable == '0 && !enable_write_open() && now > enable_changed + 1 && irq)
         fail("irq high with IRQ_ENABLE 0");
 
@@ -268,11 +279,10 @@ module gsic_irq_checker (
 
       // A write has taken effect once its response is shown
       if (s_axil_bvalid && !b_shown && writes.size() != 0) begin
-        write = writes[0];
+        write   = writes[0];
         cleared = write.strobe[0] ? write.data[IRQ_BITS-1:0] : '0;
         if (write.offset == IRQ_ENABLE_OFFSET) begin
-          for (int b = 0; b < IRQ_BITS; b++)
-            if (write.strobe[0]) enable[b] = write.data[b];
+          for (int b = 0; b < IRQ_BITS; b++) if (write.strobe[0]) enable[b] = write.data[b];
           enable_changed = now;
           owed = '0;
           low_due = enable == '0;
@@ -305,9 +315,9 @@ module gsic_irq_checker (
         // JOB_COUNT counts posts, HALTED rises with the fault, and QRESET and
         // IDLE show the end of a queue reset, so each bounds when its bit was set
         if (read.offset == JOB_COUNT_OFFSET && !read.flushed && posts != 0)
-          bound_by_read(CPL_BIT, "job_count", longint'(s_axil_rdata) >= owed_post,
-                        longint'(s_axil_rdata) >= posts &&
-                        read.taken <= event_time[CPL_BIT] + EVENT_SLACK);
+          bound_by_read(
+              CPL_BIT, "job_count", longint'(s_axil_rdata) >= owed_post,
+              longint'(s_axil_rdata) >= posts && read.taken <= event_time[CPL_BIT] + EVENT_SLACK);
         if (read.offset == STATUS_OFFSET && s_axil_rdata[STATUS_HALTED_BIT])
           bound_by_read(FAULT_BIT, "halted", read.taken > owed_since[FAULT_BIT],
                         read.taken > event_time[FAULT_BIT] &&

@@ -73,8 +73,8 @@ module gsic_status_checker #(
   typedef struct {
     longint unsigned serial;
     longint unsigned start;
-    int unsigned     beats_left;
-    bit              ring;
+    int unsigned beats_left;
+    bit ring;
   } burst_t;
 
   typedef struct {
@@ -86,18 +86,18 @@ module gsic_status_checker #(
   // One register read, with the youngest transfers of each kind that
   // were already in flight when it was taken
   typedef struct {
-    logic [11:0]     offset;
+    logic [11:0] offset;
     longint unsigned taken;
-    bit              any_read;
+    bit any_read;
     longint unsigned read_serial;
-    bit              any_write;
+    bit any_write;
     longint unsigned write_serial;
-    bit              fetch;
+    bit fetch;
     longint unsigned fetch_serial;
-    bit              completion;
+    bit completion;
     longint unsigned completion_serial;
-    bit              queue_reset;
-    bit              after_doorbell;
+    bit queue_reset;
+    bit after_doorbell;
     longint unsigned doorbell;
   } read_t;
 
@@ -112,34 +112,34 @@ module gsic_status_checker #(
   wire master_b_fire = m_axi_bvalid && m_axi_bready;
 
   longint unsigned now;
-  logic [11:0]     aw_offsets[$];
-  logic [35:0]     w_beats[$];
-  write_t          writes[$];
-  read_t           reads[$];
-  burst_t          read_bursts[$];
-  burst_t          write_bursts[$];
+  logic [11:0] aw_offsets[$];
+  logic [35:0] w_beats[$];
+  write_t writes[$];
+  read_t reads[$];
+  burst_t read_bursts[$];
+  burst_t write_bursts[$];
   longint unsigned read_serial;
   longint unsigned write_serial;
-  bit              r_shown;
+  bit r_shown;
 
   // Ring registers as firmware wrote them
-  logic [63:0]     ring_base[2];
+  logic [63:0] ring_base[2];
   longint unsigned ring_size[2];
 
   // A queue reset may run from its CTRL write until a later read shows it over
-  bit              queue_reset;
+  bit queue_reset;
   longint unsigned queue_reset_answered;
-  bit              queue_reset_open;
+  bit queue_reset_open;
 
   // Completion responses with their interrupt enabled that no rise has used
-  logic [2:0]      irq_enable;
+  logic [2:0] irq_enable;
   longint unsigned irq_enable_answered;
   longint unsigned queue_reset_ended;
-  int unsigned     rise_credits;
-  bit              irq_before;
+  int unsigned rise_credits;
+  bit irq_before;
 
   // A doorbell whose fetch has not yet been issued
-  bit              fetch_owed;
+  bit fetch_owed;
   longint unsigned doorbells;
   longint unsigned doorbell_answered;
 
@@ -184,7 +184,7 @@ module gsic_status_checker #(
     serial = 0;
     ring = 0;
     ring_serial = 0;
-    foreach (bursts[i])
+    foreach (bursts[i]) begin
       if (bursts[i].start + FOLLOW_CYCLES <= now) begin
         any = 1;
         serial = bursts[i].serial;
@@ -193,6 +193,7 @@ module gsic_status_checker #(
           ring_serial = bursts[i].serial;
         end
       end
+    end
   endfunction
 
   // Bursts end in order, so one is still in flight unless an older one is left
@@ -219,9 +220,9 @@ module gsic_status_checker #(
   // The model below updates its queues and flags in order within one edge
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
-    write_t       write;
-    read_t        read;
-    burst_t       burst;
+    write_t write;
+    read_t  read;
+    burst_t burst;
     if (!rst_n) begin
       now = 0;
       aw_offsets.delete();
@@ -280,7 +281,8 @@ module gsic_status_checker #(
           hit("irq_rise_after_cpl_response");
         end else if (!(enable_write_open() || now <= irq_enable_answered + 1 || queue_reset ||
                        now <= queue_reset_ended + 1))
-          fail("irq rose with no completion write response, IRQ_ENABLE write or queue reset before it");
+          fail(
+              "irq rose with no completion write response, IRQ_ENABLE write or queue reset before it");
       end
       irq_before = irq;
 
@@ -301,22 +303,29 @@ module gsic_status_checker #(
       if (s_axil_rvalid && !r_shown && reads.size() != 0) begin
         read = reads[0];
         if (read.offset == STATUS_OFFSET) begin
-          if ((read.any_read && in_flight(read_bursts, read.read_serial)) ||
-              (read.any_write && in_flight(write_bursts, read.write_serial))) begin
+          if ((read.any_read && in_flight(
+                  read_bursts, read.read_serial
+              )) || (read.any_write && in_flight(
+                  write_bursts, read.write_serial
+              ))) begin
             hit("status_idle_in_transfer");
             if (s_axil_rdata[STATUS_IDLE_BIT])
-              fail("STATUS.IDLE read 1 while an AXI4 transfer of the block was outstanding for the whole read");
+              fail(
+                  "STATUS.IDLE read 1 while an AXI4 transfer of the block was outstanding for the whole read");
           end
           if (!read.queue_reset && read.fetch && in_flight(read_bursts, read.fetch_serial)) begin
             hit("status_busy_in_fetch");
             if (!s_axil_rdata[STATUS_BUSY_BIT])
-              fail("STATUS.BUSY read 0 while a descriptor fetch was outstanding for the whole read");
+              fail(
+                  "STATUS.BUSY read 0 while a descriptor fetch was outstanding for the whole read");
           end
-          if (!read.queue_reset && read.completion &&
-              in_flight(write_bursts, read.completion_serial)) begin
+          if (!read.queue_reset && read.completion && in_flight(
+                  write_bursts, read.completion_serial
+              )) begin
             hit("status_busy_in_cpl_write");
             if (!s_axil_rdata[STATUS_BUSY_BIT])
-              fail("STATUS.BUSY read 0 while a completion write was outstanding for the whole read");
+              fail(
+                  "STATUS.BUSY read 0 while a completion write was outstanding for the whole read");
           end
           if (read.after_doorbell && fetch_owed && read.doorbell == doorbells)
             hit("status_read_before_fetch");
@@ -358,8 +367,7 @@ module gsic_status_checker #(
       end
       if (master_b_fire && write_bursts.size() != 0) begin
         burst = write_bursts.pop_front();
-        if (burst.ring &&
-            (enable_write_open() || irq_enable[m_axi_bresp[1] ? FAULT_BIT : CPL_BIT]))
+        if (burst.ring && (enable_write_open() || irq_enable[m_axi_bresp[1]?FAULT_BIT : CPL_BIT]))
           rise_credits++;
       end
     end

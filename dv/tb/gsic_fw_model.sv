@@ -350,9 +350,9 @@ module gsic_fw_model #(
   task automatic read_back_to_back(input logic [11:0] offset, input bit until_value,
                                    input logic [31:0] value, input logic [31:0] mask,
                                    input longint unsigned cycles);
-    longint unsigned stop = cycle + cycles;
-    logic [31:0]     data;
-    int unsigned     count = 0;
+    longint unsigned        stop = cycle + cycles;
+    logic            [31:0] data;
+    int unsigned            count = 0;
     forever begin
       immediate_read = 1;
       register_read(offset, data);
