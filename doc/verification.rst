@@ -658,9 +658,9 @@ always 16 and 1 to 4 layers.
 
    make sweep SWEEP_FIRST=50000 SWEEP_COUNT=100 JOBS=3
 
-It runs every case of ``SWEEP_CASES`` (rand_a to rand_e unless given) on
-``SWEEP_COUNT`` seeds from ``SWEEP_FIRST`` on (10 seeds from 1 unless
-given), ``JOBS`` runs at a time. Two seeds of one case never run at once,
+It runs every case of ``SWEEP_CASES`` (rand_a to rand_e and r16x4_rand
+unless given) on ``SWEEP_COUNT`` seeds from ``SWEEP_FIRST`` on (10 seeds
+from 1 unless given), ``JOBS`` runs at a time. Two seeds of one case never run at once,
 because run_top.sh writes every run of a case into the same folder. The
 script prints a line per run and a summary per case, and keeps every
 run's log in build/sweep. It fails when a run fails and when a run gives
