@@ -689,3 +689,21 @@ def test_halting_wait_covers_serial_reads():
     assert random_jobs.read_stall_cycles(memory, desc, None) == (20 + 2 + 1) * 272
     assert random_jobs.read_stall_cycles(memory, desc, 272) == 0
     assert random_jobs.read_stall_cycles(memory, desc, 0xFFFF) == 0
+
+
+def test_halting_wait_covers_job_behind(tmp_path):
+    """In rand_a_s60012 the completion write of a rejected descriptor fails.
+    The MMSE 64x2 job behind it, 3 PRBs of 4 symbols at RD_LEAD 1, was
+    submitted with it, starts while the write waits for its response and runs
+    to its end, so the wait before STATUS is read must cover that job."""
+    from types import SimpleNamespace
+    from gsic_model import cases, random_jobs
+    cases.build("rand_a_s60012", str(tmp_path / "case"))
+    lines = (tmp_path / "case" / "fw.txt").read_text().splitlines()
+    first = lines.index("# completion write failed: queue reset and submit again")
+    assert lines[first + 1].split()[0] == "delay"
+    memory = SimpleNamespace(rd_latency=132, backpressure=6)
+    behind = Descriptor(ant=64, layers=2, nsym=4, prb_count=3)
+    margin = 10 * (132 + 264) + 5000
+    needed = 4 * cases.Case.job_cycles(behind) + random_jobs.read_stall_cycles(memory, behind, 1)
+    assert int(lines[first + 1].split()[1]) >= margin + needed

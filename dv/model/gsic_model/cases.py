@@ -1761,6 +1761,11 @@ for _name, _seed, _profile, _error in (
 case("rand_c_s50147", 50147, "rand_c on seed 50147, RD_LEAD 0, 262-cycle read latency and 52% backpressure: "
      "the wait for the halting job must cover its serial reads")(random_case("errors"))
 
+# Kept for the firmware's wait when the job behind a failed completion write
+# runs on after the halt
+case("rand_a_s60012", 60012, "rand_a on seed 60012, RD_LEAD 1: the completion write of a rejected descriptor "
+     "fails and the MMSE 64x2 job behind it runs on; the wait must cover that job")(random_case("mixed"))
+
 
 # The rated 64x4 slot on an interconnect whose read latency varies
 @case("sic_64x4_p273_spread", 14, "SIC 64x4 QPSK, 273 PRBs, read latency drawn per burst from 80 to 120 "

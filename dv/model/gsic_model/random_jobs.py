@@ -409,11 +409,13 @@ class Firmware:
         b.comment("completion write failed: queue reset and submit again")
 
         # Firmware has no event for the halt here, so it waits out the halting
-        # job with a wide margin
-        halting = self.entries[self.completed]
+        # job with a wide margin. The job behind it may start while the failed
+        # write waits for its response and then runs to its end, so the wait
+        # covers that one too when it was submitted.
         wait = 10 * (b.rd_latency + b.wr_latency) + 5000
-        if not b.rejects(halting):
-            wait += 4 * Case.job_cycles(halting) + read_stall_cycles(b, halting, self.rd_lead)
+        for entry in self.entries[self.completed:min(self.position, self.completed + 2)]:
+            if not b.rejects(entry):
+                wait += 4 * Case.job_cycles(entry) + read_stall_cycles(b, entry, self.rd_lead)
         b.delay(wait)
         for offset in (txn.REG_STATUS, txn.REG_FAULT_INFO, txn.REG_FAULT_ADDR_LO,
                        txn.REG_FAULT_ADDR_HI, txn.REG_CPL_HEAD, txn.REG_JOB_COUNT):
