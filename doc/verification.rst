@@ -670,9 +670,10 @@ still going after an hour. The sweep is not part of CI.
 A seed that showed a fault is registered as a case of its own and listed
 in dv/tests/top_tests.txt, so that the fault stays fixed once it is.
 rand_c_s13086 and rand_b_s22016 are kept with their faults fixed. Of
-the nine seeds that failed in the latest sweep, eight are kept with a
-checker fault fixed and the ninth, rand_c_s50147, with a fault of the
-case generator fixed (see Status).
+the nine seeds that failed in the sweep on commit 70f12a3, eight are kept
+with a checker fault fixed and the ninth, rand_c_s50147, with a fault of
+the case generator fixed, and rand_a_s60012 from the sweep on commit
+21535af with another fault of the generator fixed (see Status).
 
 Cover points
 ~~~~~~~~~~~~
@@ -1068,15 +1069,14 @@ its response, so it expected poison where that job had written LLRs. The
 gsic_regs checker's BUSY_CYCLES assertion looked back into a one-cycle
 rst_n pulse.
 
-The latest sweep ran dv/sweep.py, the script of ``make sweep``, in a
-clean copy of commit 70f12a3, three runs at a time, first on 100 seeds
+The first sweep through dv/sweep.py, the script of ``make sweep``, ran
+in a clean copy of commit 70f12a3, three runs at a time, first on 100 seeds
 from 50000 and then on 100 from 50100. So seeds 50000 to 50199 of each
 of rand_a to rand_e ran once, 1,000 runs in all. Every run gave a
 verdict, 991 passed and 9 failed. The failing seeds are kept as cases of
 their own, and each failed the same way on seed 1, the seed of
 ``make test``. Eight of them came from a fault in the gsic_rd checker,
-now fixed. rand_c_s50147 still fails and is listed in
-dv/tests/known_failures.txt.
+now fixed, and the ninth from a fault of the case generator, also fixed.
 
 .. list-table::
    :header-rows: 1
@@ -1127,6 +1127,108 @@ symbols) that is 157 round trips of 272 cycles, and the wait becomes
 reported 44,305 cycles in its completion. Every other registered random
 case draws case files identical to those of the old generator, so its
 wait is unchanged.
+
+The sweep was repeated on the RTL of commit ae7f228, which has the
+reduced builds, the register changes and the registered antenna decode
+of gsic_rd, on fresh seeds from 60000 and with r16x4_rand beside rand_a
+to rand_e. Every run went under ``nice -n 19``, two at a time, on a
+machine shared with four layout runs and other builds. To size it we
+first ran each case once on seed 60000 with
+``make sweep SWEEP_FIRST=60000 SWEEP_COUNT=1 JOBS=2`` on commit 21535af,
+whose RTL is that of ae7f228. Those runs took 7
+to 12 s, apart from the first run at each size, which built its
+testbench (rand_a, rand_b and r16x4_rand, 81 to 119 s). At that rate
+100 seeds of each case would take under an hour, so we ran
+``make sweep SWEEP_FIRST=60001 SWEEP_COUNT=100 JOBS=2`` on the same
+commit. It took 99 minutes, because for a while the layout runs held
+most of the machine and single runs took up to 259 s. With the generator
+fixed (see below), ``make sweep SWEEP_FIRST=60101 SWEEP_COUNT=20 JOBS=2``
+and ``make sweep SWEEP_FIRST=60121 SWEEP_COUNT=10 JOBS=2`` then ran on
+commit 54bc60f, whose RTL is the same. So every case ran once on each seed from
+60000 to 60130.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 14 14 14
+
+   * - Case
+     - Seeds
+     - Runs
+     - Passed
+     - Failed
+   * - rand_a
+     - 60000 to 60130
+     - 131
+     - 130
+     - 1 (seed 60012)
+   * - rand_b
+     - 60000 to 60130
+     - 131
+     - 131
+     - 0
+   * - rand_c
+     - 60000 to 60130
+     - 131
+     - 131
+     - 0
+   * - rand_d
+     - 60000 to 60130
+     - 131
+     - 131
+     - 0
+   * - rand_e
+     - 60000 to 60130
+     - 131
+     - 131
+     - 0
+   * - r16x4_rand
+     - 60000 to 60130
+     - 131
+     - 131
+     - 0
+
+Every run gave a verdict, and 785 of the 786 passed. The one failure,
+rand_a on seed 60012 in the first range, was a fault of the case
+generator, and the seed is kept as rand_a_s60012. No run showed a fault
+of the RTL, the testbench or the model, so nothing was added to
+dv/tests/known_failures.txt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Failure and outcome
+   * - rand_a_s60012
+     - The testbench's register compare stopped the run at cycle 59,180
+       on firmware line 57 with "FAIL rand_a: register 00c read 0000000d,
+       expected 0000000e under mask ffffffff". STATUS read BUSY, HALTED
+       and FAULT where firmware expected IDLE, HALTED and FAULT. The
+       completion write of a rejected descriptor (prb_count 274) was
+       answered with SLVERR and halted the queue. The MMSE 64x2 job
+       behind it, 3 PRBs of 4 symbols, had been submitted with it, started
+       while the write waited for its response, as the interface
+       specification allows, and at RD_LEAD 1 with 132-cycle read latency
+       it was still running. Firmware had waited out only the halting
+       entry, and a rejected one adds nothing to the margin of 8,960
+       cycles. Run again after the queue reset, the same job reported
+       11,284 cycles in its completion. This was a fault of the case
+       generator. Its wait now also covers the entry behind the halting
+       one when that was submitted, with the same allowance of four times
+       the array work plus the read stall, which gives 43,672 cycles
+       here. ``make top-rand_a_s60012`` (seed 1) now passes, and so does
+       ``dv/tb/run_top.sh rand_a_s60012 60012`` on the case's own seed. With the old generator it failed on
+       seed 1 the same way.
+
+The fix changes the waits of two registered cases and no other.
+rand_c_s13086 waits longer in five of its eight recoveries (the longest
+from 89,250 to 175,506 cycles), and in rand_c_s50147 the second wait
+grows from 89,934 to 392,606 cycles, because the SIC 32x12 job of 22
+PRBs behind its halting job also reads one burst at a time at RD_LEAD 0.
+``make top-rand_c_s13086`` and ``make top-rand_c_s50147`` both pass
+with the new waits. The model test
+test_halting_wait_covers_job_behind fails on the old generator and
+passes on the new one.
 
 Coverage
 --------

@@ -157,5 +157,5 @@ with its reason.
 | Verible | Verible splits `$sformatf` calls and spreads queue declarations into wide columns, so six checkers are not Verible-formatted; `verible-verilog-lint` asks for SystemVerilog forms that Verilog-2005 RTL cannot use |
 | Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests; 32x8 is only linted and elaborated |
 | Gate-level test at full size | `make gate-test` has run on the 16x4 netlist only; the 64x16 netlist passed `make gate-reset` but its Verilator build was not run |
-| Seed sweep | 200 seeds of each random case (50000 to 50199, `make sweep`) ran on commit 70f12a3, before the reduced-build and register changes; nine failing seeds are kept as cases and pass now, and the sweep has not been repeated on later RTL |
+| Seed sweep | On the RTL of commit ae7f228, rand_a to rand_e and r16x4_rand each ran once on every seed from 60000 to 60130, 786 runs in all, under `make sweep SWEEP_FIRST=60000 SWEEP_COUNT=1` and `make sweep SWEEP_FIRST=60001 SWEEP_COUNT=100` on commit 21535af, then `make sweep SWEEP_FIRST=60101 SWEEP_COUNT=20` and `make sweep SWEEP_FIRST=60121 SWEEP_COUNT=10` on 54bc60f (`JOBS=2`). 785 passed. The failure, rand_a on seed 60012, was a fault of the case generator's wait after a failed completion write, now fixed, and the seed is kept as rand_a_s60012. No RTL fault showed, but these are 131 seeds of each case against the 200 of the earlier sweep (50000 to 50199 on commit 70f12a3), because the machine was shared with layout runs (verification document, section Gate-level and four-state checks) |
 | CI on two cores | `bash .ci/run` took 28 minutes on 8 shared cores and 7,603 s of CPU time, which bounds a two-core run to between 63 minutes and two hours; it has not been run on two cores |
