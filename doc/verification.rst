@@ -1146,7 +1146,7 @@ its response, so it expected poison where that job had written LLRs. The
 gsic_regs checker's BUSY_CYCLES assertion looked back into a one-cycle
 rst_n pulse.
 
-The latest sweep ran dv/sweep.py, the script of ``make sweep``, in a
+The first sweep through dv/sweep.py, the script of ``make sweep``, ran in a
 clean copy of commit 70f12a3, three runs at a time, first on 100 seeds
 from 50000 and then on 100 from 50100. So seeds 50000 to 50199 of each
 of rand_a to rand_e ran once, 1,000 runs in all. Every run gave a
