@@ -399,6 +399,15 @@ under the build folder, and ``make pnr`` fails unless the line is ``PASS``.
      - 26.5 / 0
      - 0
      - PASS
+   * - ``gsic_order`` at ``MAX_LAYERS 4``
+     - 19,272
+     - 2,536
+     - 446 / 0
+     - 57.5 / 0
+     - 771 / 0
+     - 29.0 / 0
+     - 0
+     - PASS
 
 Cells and area count the standard cells and macros of the routed unit, not
 the tap and filler cells. In ``gsic_recip`` and ``gsic_llr`` the worst setup
@@ -408,76 +417,132 @@ worst runs from the ``arr_op_ready`` input to ``arr_op_j_reg`` (1,103 ps).
 The worst register-to-register paths of the first two end at a
 multiplier's output register, with 993 ps of slack in
 ``gsic_recip`` (``seed_e_reg`` to ``p2_reg``) and 1,073 ps in ``gsic_llr``
-(``scale_reg`` to ``prod_im_reg``).
+(``scale_reg`` to ``prod_im_reg``). In ``gsic_order`` the worst setup path runs from
+``rst_n`` to the ``stage_wr_layer`` output (446 ps) and the worst register
+path keeps 1,175 ps (``u_filter.stage_wr_layer`` to ``u_filter.cap_reg``).
 
 The other units are larger, and a unit over 40,000 cells goes through
 layout at a reduced size given in ``PNR_PARAMS``, keeping every pipeline
 stage, RAM wrapper and control path and cutting only lanes, antennas or
 layers. Each reduced size is a legal build that runs its unit tests (the
 ``_16x4`` and ``_l4`` unit folders) and the top-level cases of the 16 x 4
-build. The table gives the state of every unit that has not passed yet,
-with the commit of the RTL that was run. ``gsic_regs`` passed at full
-size on commit 3ae8ce0, with the ring-register module and CAPS.
+build. ``gsic_order`` passed at ``MAX_LAYERS 4`` (table above).
+``gsic_regs`` passed at full size on commit 3ae8ce0, ``gsic_order`` on
+ae7f228. The table below gives the units that have not passed, each at its
+smallest legal size. The runs of this table and of the sub-blocks below
+used commit ae7f228 or a later one whose RTL differs from it in comments
+only.
 
-.. list-table:: Layout runs of the other units
+.. list-table:: Units that have not passed layout
    :header-rows: 1
-   :widths: 13 20 12 9 46
+   :widths: 12 18 14 56
 
    * - Unit
      - Size (``PNR_PARAMS``)
      - Cells after synthesis
-     - RTL commit
-     - State
-   * - ``gsic_order``
-     - ``MAX_LAYERS 4``
-     - 18,070
-     - 94dbce5
-     - in detailed routing when the runs of this release ended
-   * - ``gsic_wr``
-     - full
-     - 28,705
-     - 70f12a3
-     - in detailed routing when the runs of this release ended
-   * - ``gsic_buf``
-     - ``NUM_ANT 16 MAX_LAYERS 4``
-     - 45,691
-     - 70f12a3
-     - stopped after synthesis. At 16 x 4 every array is at most 4,096
-       bits and becomes flops with an enable, and every legal size that
-       keeps an H bank or a coefficient set in a macro (16 x 16, or
-       32 x 8 and up) holds more flops as well, so no legal size keeps a
-       macro under 40,000 cells
-   * - ``gsic_sic``
-     - ``MAX_LAYERS 4``
-     - 67,084
-     - 94dbce5
-     - stopped after synthesis, over 40,000 cells at its smallest legal
-       size
+     - Result
    * - ``gsic_rd``
      - ``NUM_ANT 16 MAX_LAYERS 4``
-     -
-     -
-     - not run. Its y landing RAM keeps its 23 register-file macros at
-       every size
+     - 46,404 and 23 ``fakeregfile_32x46``
+     - FAIL in clock tree synthesis. 3,687 endpoints miss hold, the worst
+       by 359 ps, and after 10,100 hold buffers the worst still misses by
+       221 ps when the repair reaches its buffer limit (RSZ-0060) and
+       stops the flow
+   * - ``gsic_buf``
+     - ``NUM_ANT 16 MAX_LAYERS 4``
+     - 46,034, no macro
+     - FAIL in clock tree synthesis. 9,513 endpoints miss hold, the worst
+       by 263 ps, and after 9,644 hold buffers (10% more area) the worst
+       still misses by 218 ps at the buffer limit. At 16 x 4 every array
+       is at most 4,096 bits and becomes flops with an enable, and every
+       legal size that keeps an H bank or a coefficient set in a macro
+       (16 x 16, or 32 x 8 and up) holds more flops as well, so no legal
+       size keeps a macro under 40,000 cells
+   * - ``gsic_sic``
+     - ``MAX_LAYERS 4``
+     - 67,084 (commit 94dbce5)
+     - not laid out, over 40,000 cells at its smallest legal size. Its
+       loop alone (``gsic_sic_loop`` at ``MAX_LAYERS 4``) has 43,563
    * - ``gsic_ldl``
      - ``MAX_LAYERS 4``
-     -
-     -
-     - not run
+     - 72,623
+     - not laid out, over 40,000 cells at its smallest legal size. One
+       lane passes (below)
    * - ``gsic_array``
      - ``NUM_ANT 16 MAX_LAYERS 4``
-     -
-     -
-     - not run
+     - 125,280
+     - not laid out, over 40,000 cells at its smallest legal size. One
+       antenna lane passes (below)
 
-The full-size timing runs of ``gsic_array`` and ``gsic_ldl`` held the
-machine for over two hours each, so the reduced-size layouts of the last
-three units did not start. A full run of a small unit takes 18 minutes
-(``gsic_sched``, 1.8 GB peak) to half an hour (``gsic_recip``), and one
-of 17,000 cells about an hour and a half (``gsic_llr``), most of it in
-detailed routing, with a peak of 6 GB. These times grow when the machine
-is shared, and ``gsic_wr`` took nearly three hours to reach detailed
-routing beside five other flow runs.
+``gsic_rd`` and ``gsic_buf`` fail for one reason, the SDC's minimum input
+delay. Both capture wide inputs straight into flops (``gsic_rd`` takes the
+1,024-bit R data into ``u_land.r0_data_reg``, ``gsic_buf`` its write data
+and selects into the flop arrays), and the SDC lets an input change 40 ps
+after an ideal clock edge, while the unit's own clock reaches its 9,500 to
+10,100 flops through four to six buffer levels. Every such input then
+needs a chain of hold buffers, and the repair gives up at its limit of
+about a fifth of the design. Smaller units pay for the same rule in area:
+``gsic_wr`` took 3,207 hold buffers (5.6% more area) and ``gsic_order``
+1,784 (5.3%). In the block the flop on the far side of such a port hangs
+on the same balanced clock tree as the capturing flop, so this hold margin
+is not needed on the chip. Timing the ports against a virtual clock that
+carries the unit's own insertion delay would model that, but it changes
+the minimum port delays that the layout target is stated with, so it has
+not been done, and the two units are listed as misses.
+
+Where no legal size of a unit is under 40,000 cells, its lane went through
+the same flow on its own, to show that the datapath routes at the clock.
+These are partial results: a lane's ports face the rest of its own unit,
+and the SDC gives them the same 781 ps budget as a unit port.
+
+.. list-table:: Sub-block layout results (``make pnr``), slack in ps after routing
+   :header-rows: 1
+   :widths: 14 9 9 12 12 12 12 6 8
+
+   * - Sub-block
+     - Cells
+     - Area (um2)
+     - WC setup WNS / TNS
+     - WC hold WNS / TNS
+     - BC setup WNS / TNS
+     - BC hold WNS / TNS
+     - DRC
+     - Result
+   * - ``gsic_array_lane``
+     - 6,429
+     - 826
+     - 1,061 / 0
+     - 3.4 / 0
+     - 1,481 / 0
+     - 13.9 / 0
+     - 0
+     - PASS
+   * - ``gsic_ldl_lane``
+     - 15,764
+     - 1,965
+     - 32.6 / 0
+     - 37.1 / 0
+     - 577 / 0
+     - 19.8 / 0
+     - 0
+     - PASS
+
+In ``gsic_array_lane`` the worst setup path runs from the ``s_word`` input
+into the first product register ``b1_reg``. ``gsic_ldl_lane`` keeps only
+33 ps from its ``s7_final`` input to its ``s7_bitlen`` output, which the
+lane forms without a register. Inside ``gsic_ldl_pipe`` that input comes
+from the last op register through a two-way select, and the output goes
+through the response select into the response register, so the path is
+shorter on both sides than the two 781 ps port budgets assume, and the
+full-size timing of ``gsic_ldl`` (section Pre-layout timing) covers it
+whole. The worst register path of the lane keeps 738 ps (``round_reg`` to
+``acc_im_reg``).
+
+A run of a small unit takes 18 minutes (``gsic_sched``, 1.8 GB peak) to
+35 minutes (``gsic_array_lane``), one of 16,000 to 19,000 cells from 70
+minutes (``gsic_ldl_lane``) to two hours (``gsic_order``), most of it in
+detailed routing with a peak of about 6 GB. These times are for two
+threads on a machine shared with three other flow runs.
 
 Pre-layout timing
 -----------------
