@@ -953,6 +953,16 @@ cut_fence_h at the first read after the error beat, and RREADY pulled low
 for three cycles fails sic_64x4_p17 and stress_bp50 in
 gsic_rready_checker.
 
+The rise and STATUS rules were forced the same way, from a scratch file
+bound into a separate build. irq inside gsic_regs forced high for four
+cycles with no event fails irq_read_bounds in gsic_irq_checker, and
+gsic_top's irq alone forced the same way fails it in
+gsic_status_checker. irq held low from cycle 200 fails irq_read_bounds on
+the first JOB_COUNT read that shows a post. STATUS read data forced to 0
+fails status_doorbell_fetch on BUSY during a fetch, and forced to 0x2
+fails irq_read_bounds on IDLE during a transfer. Without the forcing both
+cases pass in that build.
+
 Lint and formatting
 -------------------
 
@@ -1048,11 +1058,12 @@ Every case of dv/tests/top_tests.txt runs in ``make test`` against the
 RTL, in the coverage build since the tests and the coverage share one run
 (see Coverage), with seed 1 for the random initial state and the
 backpressure streams. In the last full run (``bash .ci/run`` in a clean
-clone with an empty HOME, on commit 09c623c) all 127 passed: 107
+clone with an empty HOME, on commit 9b77142) 131 of 132 passed: 111
 top-level cases at 64x16 and 16x4, 15 unit tests, the model tests and
-the accuracy, formal, coverage and mutant checks. No known failure was
-listed then. The cycles of the rated slots in that run, with 100-cycle read
-latency and 20% backpressure, are in the README, section Measured results.
+the accuracy, formal, coverage and mutant checks. The one failure,
+r16x4_qreset_w_owed, is known and listed (README, Known issues). The
+cycles of the rated slots, with 100-cycle read latency and 20%
+backpressure, are in the README, section Measured results.
 
 A real interconnect does not answer every read in exactly 100 cycles, so
 sic_64x4_p273_spread runs the same slot with each read burst's latency
@@ -1334,10 +1345,10 @@ on two cores it runs far longer than that, and each other check has a
 limit of 5,400 s, because on two cores the mutants share the machine with
 the tests for most of their run.
 
-The last full run took 28 minutes of wall time on 8 cores that layout
-runs shared (``bash .ci/run`` under ``/usr/bin/time``). The CPU time of
-its steps is given below as ``make test`` reported it, and that of the
-whole run as ``/usr/bin/time`` did.
+The last full run took 32 minutes of wall time with ``JOBS=4`` on 8
+cores that four layout runs shared (``bash .ci/run`` under
+``/usr/bin/time``, commit 9b77142). The CPU time of its steps is given
+below as ``make test`` reported it.
 
 .. list-table::
    :header-rows: 1
@@ -1346,34 +1357,23 @@ whole run as ``/usr/bin/time`` did.
    * - Step
      - CPU time
    * - Tests, with their builds and the coverage report
-     - 4,352 s
+     - 4,170 s
    * - Mutants
-     - 2,904 s
+     - 2,394 s
    * - Formal
-     - 138 s
+     - 130 s
    * - Accuracy
-     - 89 s
+     - 74 s
    * - Model tests
      - 5 s
    * - ``make test`` in all
-     - 7,487 s
-   * - The whole run, lint and elab included
-     - 7,603 s
+     - 6,773 s
 
-On two cores that bounds the run to between 63 minutes and two hours of
-wall time, and since the tests and the mutants each keep both cores busy
-for most of their span we expect it near the lower end. The run has not
-been made under ``taskset`` on two cores.
-
-The rise and STATUS rules were forced the same way, from a scratch file
-bound into a separate build. irq inside gsic_regs forced high for four
-cycles with no event fails irq_read_bounds in gsic_irq_checker, and
-gsic_top's irq alone forced the same way fails it in
-gsic_status_checker. irq held low from cycle 200 fails irq_read_bounds on
-the first JOB_COUNT read that shows a post. STATUS read data forced to 0
-fails status_doorbell_fetch on BUSY during a fetch, and forced to 0x2
-fails irq_read_bounds on IDLE during a transfer. Without the forcing both
-cases pass in that build.
+Lint and elab took another 104 s of wall time. On two cores that bounds
+the run to between 58 minutes and just under two hours of wall time, and
+since the tests and the mutants each keep both cores busy for most of
+their span we expect it near the lower end. The run has not been made
+under ``taskset`` on two cores.
 
 Gate-level and four-state checks
 --------------------------------
