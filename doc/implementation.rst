@@ -399,6 +399,15 @@ under the build folder, and ``make pnr`` fails unless the line is ``PASS``.
      - 26.5 / 0
      - 0
      - PASS
+   * - ``gsic_wr``
+     - 32,602
+     - 4,402
+     - 361 / 0
+     - 103.4 / 0
+     - 731 / 0
+     - 50.8 / 0
+     - 0
+     - PASS
    * - ``gsic_order`` at ``MAX_LAYERS 4``
      - 19,272
      - 2,536
@@ -417,8 +426,9 @@ worst runs from the ``arr_op_ready`` input to ``arr_op_j_reg`` (1,103 ps).
 The worst register-to-register paths of the first two end at a
 multiplier's output register, with 993 ps of slack in
 ``gsic_recip`` (``seed_e_reg`` to ``p2_reg``) and 1,073 ps in ``gsic_llr``
-(``scale_reg`` to ``prod_im_reg``). In ``gsic_order`` the worst setup path runs from
-``rst_n`` to the ``stage_wr_layer`` output (446 ps) and the worst register
+(``scale_reg`` to ``prod_im_reg``). In ``gsic_wr`` and ``gsic_order`` the worst setup
+paths run from ``rst_n`` to an output, ``cpl_req_ready`` (361 ps) and
+``stage_wr_layer`` (446 ps), and in ``gsic_order`` the worst register
 path keeps 1,175 ps (``u_filter.stage_wr_layer`` to ``u_filter.cap_reg``).
 
 The other units are larger, and a unit over 40,000 cells goes through
@@ -427,8 +437,8 @@ stage, RAM wrapper and control path and cutting only lanes, antennas or
 layers. Each reduced size is a legal build that runs its unit tests (the
 ``_16x4`` and ``_l4`` unit folders) and the top-level cases of the 16 x 4
 build. ``gsic_order`` passed at ``MAX_LAYERS 4`` (table above).
-``gsic_regs`` passed at full size on commit 3ae8ce0, ``gsic_order`` on
-ae7f228. The table below gives the units that have not passed, each at its
+``gsic_regs`` passed at full size on commit 3ae8ce0, ``gsic_wr`` at full
+size and ``gsic_order`` on ae7f228. The table below gives the units that have not passed, each at its
 smallest legal size. The runs of this table and of the sub-blocks below
 used commit ae7f228 or a later one whose RTL differs from it in comments
 only.
@@ -541,7 +551,8 @@ whole. The worst register path of the lane keeps 738 ps (``round_reg`` to
 A run of a small unit takes 18 minutes (``gsic_sched``, 1.8 GB peak) to
 35 minutes (``gsic_array_lane``), one of 16,000 to 19,000 cells from 70
 minutes (``gsic_ldl_lane``) to two hours (``gsic_order``), most of it in
-detailed routing with a peak of about 6 GB. These times are for two
+detailed routing with a peak of about 6 GB, and ``gsic_wr`` (32,602
+cells after routing) took three hours with a peak of 8.8 GB. These times are for two
 threads on a machine shared with three other flow runs.
 
 Pre-layout timing
@@ -583,7 +594,7 @@ flop-to-flop path at the slow corner.
      - ``cfg_sigma2`` to ``diag_sum_reg``
      - 450
      - 70f12a3
-     - not run
+     - not laid out, lane PASS
    * - ``gsic_ldl``
      - 318,910
      - 0
@@ -592,7 +603,7 @@ flop-to-flop path at the slow corner.
      - ``u_pipe.g_lane[7].u_lane.acc_re_reg`` to ``recip_req_data``
      - 525
      - 70f12a3
-     - not run
+     - not laid out, lane PASS
    * - ``gsic_sic``
      - 197,874
      - 4
@@ -601,7 +612,7 @@ flop-to-flop path at the slow corner.
      - ``zf_rd_data`` to ``u_loop.zsum_reg``
      - 534
      - 70f12a3
-     - see the layout table
+     - not laid out
    * - ``gsic_buf``
      - 80,236
      - 24
@@ -610,7 +621,7 @@ flop-to-flop path at the slow corner.
      - ``perm_rd_set`` to ``perm_rd_layer``
      - 2,231
      - 38d753b
-     - see the layout table
+     - FAIL at 16 x 4 (hold)
    * - ``gsic_rd``
      - 56,521
      - 23
@@ -619,7 +630,7 @@ flop-to-flop path at the slow corner.
      - ``cfg_layers`` to ``m_axi_rready``
      - 1,282
      - 09c623c
-     - not run
+     - FAIL at 16 x 4 (hold)
    * - ``gsic_order``
      - 52,761
      - 0
@@ -628,7 +639,7 @@ flop-to-flop path at the slow corner.
      - ``flush`` to ``stage_wr_stage``
      - 1,356
      - 38d753b
-     - see the layout table
+     - PASS at ``MAX_LAYERS 4``, 0 DRC
    * - ``gsic_wr``
      - 28,732
      - 0
@@ -637,7 +648,7 @@ flop-to-flop path at the slow corner.
      - ``flush`` to ``cpl_req_ready``
      - 1,985
      - 38d753b
-     - see the layout table
+     - PASS, 0 DRC
    * - ``gsic_llr``
      - 16,673
      - 0

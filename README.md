@@ -124,7 +124,7 @@ channel.
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver, write bursts), each with concurrent twins run in `make test` | 5 of 5 pass, none bounded | all | `make formal` |
 | Mutants (30 deliberate one-line RTL faults) | 26 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16) | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size | +55 ps (gsic_ldl, a path to its output port), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
-| Layout, worst setup slack at WC after routing: gsic_recip, gsic_llr, gsic_sched and gsic_regs at full size, gsic_order at `MAX_LAYERS 4` | +628 ps, +620 ps, +1,103 ps, +616 ps and +446 ps, no DRC violation, no negative hold slack | no negative slack | `make pnr` |
+| Layout, worst setup slack at WC after routing: gsic_recip, gsic_llr, gsic_sched, gsic_regs and gsic_wr at full size, gsic_order at `MAX_LAYERS 4` | +628 ps, +620 ps, +1,103 ps, +616 ps, +361 ps and +446 ps, no DRC violation, no negative hold slack | no negative slack | `make pnr` |
 | Reset from X in Icarus, 16x4 netlist: every control output known, every register at its reset value | pass | pass | `make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
 | One top-level case (r16x4_sic) on the 16x4 netlist, bit for bit against the model | pass | pass | `make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
 | Reset from X in Icarus, 64x16 netlist of the RTL before gsic_core and CAPS | pass | pass | `make gate-reset` |
@@ -146,7 +146,7 @@ with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout | five of the eleven units pass `make pnr`: gsic_recip, gsic_llr, gsic_sched and gsic_regs at full size and gsic_order at `MAX_LAYERS 4`. gsic_rd and gsic_buf at 16x4 (46,404 and 46,034 cells) fail in clock tree synthesis, because the SDC lets their wide inputs change 40 ps after an ideal clock edge while their own clock trees are four to six buffers deep, and the hold repair stops at its buffer limit with 221 and 218 ps still missing. That hold margin is not needed where both sides of a port share the block's clock tree, but modelling that changes the minimum port delays of the layout target. gsic_sic, gsic_ldl and gsic_array are over 40,000 cells at every legal size (67,084, 72,623 and 125,280 at the smallest) and were not laid out. One lane of gsic_array and one of gsic_ldl pass on their own (implementation document, section Layout) |
+| Layout | six of the eleven units pass `make pnr`: gsic_recip, gsic_llr, gsic_sched, gsic_regs and gsic_wr at full size and gsic_order at `MAX_LAYERS 4`. gsic_rd and gsic_buf at 16x4 (46,404 and 46,034 cells) fail in clock tree synthesis, because the SDC lets their wide inputs change 40 ps after an ideal clock edge while their own clock trees are four to six buffers deep, and the hold repair stops at its buffer limit with 221 and 218 ps still missing. That hold margin is not needed where both sides of a port share the block's clock tree, but modelling that changes the minimum port delays of the layout target. gsic_sic, gsic_ldl and gsic_array are over 40,000 cells at every legal size (67,084, 72,623 and 125,280 at the smallest) and were not laid out. One lane of gsic_array and one of gsic_ldl pass on their own (implementation document, section Layout) |
 | Timing margin | before layout, gsic_ldl keeps 55 ps to its `recip_req_data` output and gsic_array 93 ps from its `cfg_sigma2` input, both against the SDC's 781 ps port budget. The far side of each is a flop and a two-way mux, so within gsic_core the paths have several hundred ps more, but wires will take part of it (implementation document, section Pre-layout timing) |
 | Paths across units | each unit is timed with 781 ps of the period given to the far side of every port, so chains that run combinationally through more than one unit have not been timed end to end. There are two. `y_valid` of gsic_rd_ybuf (16-bit compares) feeds gsic_array's `op_ready` and H-bank read enable and then gsic_sched's `load_en`, and the LLR FIFO read of gsic_llr feeds the 128 byte-lane packers of gsic_wr. A register on the y-available flag in gsic_rd_ybuf and on gsic_wr's LLR input would cut them. gsic_sched also drops `arr_op_valid` without a ready when a read cut overtakes a queued op, which is safe only because gsic_array takes an op in the cycle it sees it |
 | Timing of changed RTL | the full-size timing of gsic_ldl and gsic_sic comes from RTL before the gsic_ldl file split and the index narrowing of the reduced builds, which leave their logic at full size as it was by the unit tests' cycle counts. These two were not timed again |
