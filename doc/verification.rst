@@ -1437,8 +1437,8 @@ read-cut checkers (dv/checkers/gsic_top_bind.sv, shared with the RTL runs). The 
 RTL runs is left out, because it also watches the y stream inside
 gsic_top.
 
-The release run on commit 40ba9bf, whose RTL is that of the last full CI
-run with the antenna decode of gsic_rd registered, gave these results:
+The release run on commit 40ba9bf gave these results. Its RTL differs
+from that of the last full CI run (commit 9b77142) in comments only:
 
 .. list-table::
    :header-rows: 1
