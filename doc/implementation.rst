@@ -426,8 +426,8 @@ worst runs from the ``arr_op_ready`` input to ``arr_op_j_reg`` (1,103 ps).
 The worst register-to-register paths of the first two end at a
 multiplier's output register, with 993 ps of slack in
 ``gsic_recip`` (``seed_e_reg`` to ``p2_reg``) and 1,073 ps in ``gsic_llr``
-(``scale_reg`` to ``prod_im_reg``). In ``gsic_wr`` and ``gsic_order`` the worst setup
-paths run from ``rst_n`` to an output, ``cpl_req_ready`` (361 ps) and
+(``scale_reg`` to ``prod_im_reg``). In ``gsic_wr`` and ``gsic_order`` the
+worst setup paths run from ``rst_n`` to an output, ``cpl_req_ready`` (361 ps) and
 ``stage_wr_layer`` (446 ps), and in ``gsic_order`` the worst register
 path keeps 1,175 ps (``u_filter.stage_wr_layer`` to ``u_filter.cap_reg``).
 
@@ -436,12 +436,12 @@ layout at a reduced size given in ``PNR_PARAMS``, keeping every pipeline
 stage, RAM wrapper and control path and cutting only lanes, antennas or
 layers. Each reduced size is a legal build that runs its unit tests (the
 ``_16x4`` and ``_l4`` unit folders) and the top-level cases of the 16 x 4
-build. ``gsic_order`` passed at ``MAX_LAYERS 4`` (table above).
-``gsic_regs`` passed at full size on commit 3ae8ce0, ``gsic_wr`` at full
-size and ``gsic_order`` on ae7f228. The table below gives the units that have not passed, each at its
-smallest legal size. The runs of this table and of the sub-blocks below
-used commit ae7f228 or a later one whose RTL differs from it in comments
-only.
+build. ``gsic_order`` passed at ``MAX_LAYERS 4`` (table above). The
+passing runs used commit 3ae8ce0 for ``gsic_regs`` and ae7f228 for
+``gsic_wr`` and ``gsic_order``. The table below gives the units that have
+not passed, each at its smallest legal size. Its runs and those of the
+sub-blocks below used commit ae7f228 or a later one whose RTL differs from
+it in comments only.
 
 .. list-table:: Units that have not passed layout
    :header-rows: 1
@@ -490,8 +490,8 @@ delay. Both capture wide inputs straight into flops (``gsic_rd`` takes the
 and selects into the flop arrays), and the SDC lets an input change 40 ps
 after an ideal clock edge, while the unit's own clock reaches its 9,500 to
 10,100 flops through four to six buffer levels. Every such input then
-needs a chain of hold buffers, and the repair gives up at its limit of
-about a fifth of the design. Smaller units pay for the same rule in area:
+needs a chain of hold buffers, and the repair gives up at its limit,
+about a fifth of the unit's cell count. Smaller units pay for the same rule in area:
 ``gsic_wr`` took 3,207 hold buffers (5.6% more area) and ``gsic_order``
 1,784 (5.3%). In the block the flop on the far side of such a port hangs
 on the same balanced clock tree as the capturing flop, so this hold margin
@@ -552,8 +552,8 @@ A run of a small unit takes 18 minutes (``gsic_sched``, 1.8 GB peak) to
 35 minutes (``gsic_array_lane``), one of 16,000 to 19,000 cells from 70
 minutes (``gsic_ldl_lane``) to two hours (``gsic_order``), most of it in
 detailed routing with a peak of about 6 GB, and ``gsic_wr`` (32,602
-cells after routing) took three hours with a peak of 8.8 GB. These times are for two
-threads on a machine shared with three other flow runs.
+cells after routing) took three hours with a peak of 8.8 GB. These times
+are for two threads on a machine shared with three other flow runs.
 
 Pre-layout timing
 -----------------
