@@ -611,7 +611,7 @@ flop-to-flop path at the slow corner.
      - 7.3
      - ``zf_rd_data`` to ``u_loop.zsum_reg``
      - 534
-     - 70f12a3
+     - 9b77142
      - not laid out
    * - ``gsic_buf``
      - 80,236
@@ -689,12 +689,14 @@ flop-to-flop path at the slow corner.
 The units are listed by size. Every unit meets 2,604 ps at the slow
 corner before layout, and ``make synth`` runs them all in turn after the
 multiplier and RAM counts and fails on a missing report or negative
-slack. Each row names the commit whose RTL was timed. Units whose RTL has
-changed since were not timed again, because the synthesis of the two
-largest took over two hours each on our shared machine, most of it in
-technology mapping of the flattened unit. The changes since are the file
-splits of ``gsic_ldl`` and ``gsic_top``, and index narrowing that only
-reduced builds see.
+slack. Each row names the commit whose RTL was timed. ``gsic_sic`` was
+timed again on 9b77142, after the ``gsic_ldl`` split and the index
+narrowing that only reduced builds see, and gave the same cells and slack
+as on 70f12a3. The other units whose RTL has changed since their row were
+not timed again, because the synthesis of the two largest took over two
+hours each on our shared machine, most of it in technology mapping of the
+flattened unit. Those changes are the file splits of ``gsic_ldl`` and
+``gsic_top`` and the same index narrowing.
 
 In most units the worst path runs from an input port to an output port or
 to a flop through a little handshake logic, and with 781 ps of port delay

@@ -149,7 +149,7 @@ with its reason.
 | Layout | six of the eleven units pass `make pnr`: gsic_recip, gsic_llr, gsic_sched, gsic_regs and gsic_wr at full size and gsic_order at `MAX_LAYERS 4`. gsic_rd and gsic_buf at 16x4 (46,404 and 46,034 cells) fail in clock tree synthesis, because the SDC lets their wide inputs change 40 ps after an ideal clock edge while their own clock trees are four to six buffers deep, and the hold repair stops at its buffer limit with 221 and 218 ps still missing. That hold margin is not needed where both sides of a port share the block's clock tree, but modelling that changes the minimum port delays of the layout target. gsic_sic, gsic_ldl and gsic_array are over 40,000 cells at every legal size (67,084, 72,623 and 125,280 at the smallest) and were not laid out. One lane of gsic_array and one of gsic_ldl pass on their own (implementation document, section Layout) |
 | Timing margin | before layout, gsic_ldl keeps 55 ps to its `recip_req_data` output and gsic_array 93 ps from its `cfg_sigma2` input, both against the SDC's 781 ps port budget. The far side of each is a flop and a two-way mux, so within gsic_core the paths have several hundred ps more, but wires will take part of it (implementation document, section Pre-layout timing) |
 | Paths across units | each unit is timed with 781 ps of the period given to the far side of every port, so chains that run combinationally through more than one unit have not been timed end to end. There are two. `y_valid` of gsic_rd_ybuf (16-bit compares) feeds gsic_array's `op_ready` and H-bank read enable and then gsic_sched's `load_en`, and the LLR FIFO read of gsic_llr feeds the 128 byte-lane packers of gsic_wr. A register on the y-available flag in gsic_rd_ybuf and on gsic_wr's LLR input would cut them. gsic_sched also drops `arr_op_valid` without a ready when a read cut overtakes a queued op, which is safe only because gsic_array takes an op in the cycle it sees it |
-| Timing of changed RTL | the full-size timing of gsic_ldl and gsic_sic comes from RTL before the gsic_ldl file split and the index narrowing of the reduced builds, which leave their logic at full size as it was by the unit tests' cycle counts. These two were not timed again |
+| Timing of changed RTL | the full-size timing of gsic_ldl comes from RTL before its file split and the index narrowing of the reduced builds, which leave its logic at full size as it was by the unit tests' cycle counts, and it was not timed again. gsic_sic, timed again after both changes (`make timing PNR_UNIT=gsic_sic`), kept its cells and slack |
 | Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it. Counted by the testbench from the doorbell to the completion landing in memory, the 64x4 slot took 173,680 cycles and the 64x16 slot 129,668 (`make test`) |
 | 64x4 margin | the 273-PRB slot is inside 192,000 cycles but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level one job has little descriptor traffic, and the 273-PRB 64x4 slot with that spread stays inside 192,000 cycles (results above) |
