@@ -42,6 +42,7 @@ module gsic_rready_checker #(
 );
   import gsic_tb_pkg::fail;
   import gsic_tb_pkg::hit;
+  import gsic_tb_pkg::merge_strobes;
 
   // The y landing FIFO holds 24 beats, counted here in half-beats (one RE
   // at 16 antennas)
@@ -107,13 +108,6 @@ module gsic_rready_checker #(
     re_halves = antennas / 16;
   end
 
-  function automatic bit [15:0] merge_lead(bit [15:0] old, logic [31:0] data, logic [3:0] strobe);
-    bit [15:0] merged = old;
-    if (strobe[0]) merged[7:0] = data[7:0];
-    if (strobe[1]) merged[15:8] = data[15:8];
-    return merged;
-  endfunction
-
   // The window is taken when the job starts. A write of RD_LEAD whose
   // response is still open may or may not have landed, so we take the
   // larger lead.
@@ -175,8 +169,9 @@ module gsic_rready_checker #(
       if (s_axil_awvalid && s_axil_awready) axil_addresses.push_back(s_axil_awaddr);
       if (s_axil_wvalid && s_axil_wready) axil_data.push_back({s_axil_wstrb, s_axil_wdata});
       if (axil_addresses.size() != 0 && axil_data.size() != 0) begin
-        write.lead  = axil_addresses[0][11:2] == RD_LEAD_WORD;
-        write.value = merge_lead(lead_latest, axil_data[0][31:0], axil_data[0][35:32]);
+        write.lead = axil_addresses[0][11:2] == RD_LEAD_WORD;
+        write.value =
+            16'(merge_strobes({16'b0, lead_latest}, axil_data[0][31:0], axil_data[0][35:32]));
         if (write.lead) lead_latest <= write.value;
         axil_writes.push_back(write);
         void'(axil_addresses.pop_front());
