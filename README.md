@@ -9,6 +9,12 @@ one interrupt. All data moves over one AXI4 master with a 1024-bit data bus.
 The RTL is Verilog-2005 on one clock (384 MHz target in ASAP7), the
 testbench is SystemVerilog, and the reference model is Python with NumPy.
 
+This is release 1.0 of the block. Its VERSION register reads 0x00010000,
+as `doc/gsic_regs.h` and the interface specification give it. The release
+has every feature of the requirements' first release and no known data
+corruption or hang. What it misses, mostly in layout, is in the
+known-issues list at the end.
+
 ```
             AXI4-Lite                                      AXI4 master
                |                                     AR/R |       | AW/W/B
@@ -28,7 +34,28 @@ testbench is SystemVerilog, and the reference model is Python with NumPy.
           +-----------+            +----------+         +-----------+
 ```
 
-## Layout of the repository
+## Ports and parameters
+
+| Port | Width | Purpose |
+|---|---|---|
+| `clk` | 1 | the one clock, 384 MHz target |
+| `rst_n` | 1 | synchronous active-low reset, also ARESETn of both AXI ports |
+| `s_axil_*` | 12-bit address, 32-bit data | AXI4-Lite register slave |
+| `m_axi_ar*`, `m_axi_r*` | `AXI_ADDR_W` address, 1024-bit data, one ID | reads of descriptors, channel matrices and samples, at most 16 bursts outstanding |
+| `m_axi_aw*`, `m_axi_w*`, `m_axi_b*` | `AXI_ADDR_W` address, 1024-bit data, 128-bit strobes | writes of LLRs and completions, at most 8 bursts outstanding |
+| `irq` | 1 | level interrupt, active high |
+
+| Parameter | Default | Legal values |
+|---|---|---|
+| `NUM_ANT` | 64 | 16, 32, 64 (largest antenna count a job may use) |
+| `MAX_LAYERS` | 16 | 4, 8, 16 (largest layer count a job may use) |
+| `AXI_ADDR_W` | 40 | address width of the AXI4 master |
+
+The interface specification (`doc/interface.rst`) gives every port, register,
+descriptor field and error, and `doc/gsic_regs.h` is the register header
+for firmware.
+
+## Repository
 
 | Folder | Contents |
 |---|---|
@@ -71,7 +98,7 @@ image.
 | `make timing PNR_UNIT=gsic_rd` | one unit through synthesis and floorplan in the layout flow, timed without wires (not in CI) |
 | `make gate-netlist`, `make gate-reset`, `make gate-test` | the generic-gate netlist with its hierarchy kept (64x16, or the size `GATE_NUM_ANT` and `GATE_MAX_LAYERS` give), the reset check from X in Icarus on the RTL and on the netlist, and one top-level case on the netlist in Verilator (release steps, not in CI, run at 16x4 for the release) |
 
-## Features that work today
+## Features
 
 Every item below runs in `make test` at the top level against the
 transaction-level reference model, bit for bit, with every bound checker
@@ -124,20 +151,40 @@ channel.
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver, write bursts), each with concurrent twins run in `make test` | 5 of 5 pass, none bounded | all | `make formal` |
 | Mutants (30 deliberate one-line RTL faults) | 26 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16) | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size | +55 ps (gsic_ldl, a path to its output port), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
-| Layout, worst setup slack at WC after routing: gsic_recip, gsic_llr, gsic_sched, gsic_regs and gsic_wr at full size, gsic_order at `MAX_LAYERS 4` | +628 ps, +620 ps, +1,103 ps, +616 ps, +361 ps and +446 ps, no DRC violation, no negative hold slack | no negative slack | `make pnr` |
 | Reset from X in Icarus, 16x4 netlist: every control output known, every register at its reset value | pass | pass | `make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
 | One top-level case (r16x4_sic) on the 16x4 netlist, bit for bit against the model | pass | pass | `make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
 | Reset from X in Icarus, 64x16 netlist of the RTL before gsic_core and CAPS | pass | pass | `make gate-reset` |
-
-Layout runs unit by unit, because the block is far past the 40,000 cells
-that one layout run handles on our machines. Units under that size go at
-full size, and larger ones at their smallest legal size given in `PNR_PARAMS`. The
-implementation document lists the size of every run.
 
 Each cycle count is the cycles field of the job's completion, defined in
 the interface specification, section Rated modes. The per-stage word
 lengths and their mean absolute errors are in the numerics specification,
 section Measured accuracy.
+
+## Layout
+
+Layout runs unit by unit from one config and one SDC (`syn/orfs/`),
+because the block is far past the 40,000 cells that one layout run
+handles on our machines. A unit under that size goes at full size, and a
+larger one at its smallest legal size given in `PNR_PARAMS`, which keeps
+every pipeline stage, RAM wrapper and control path and cuts only antennas,
+lanes or layers. A pass means every net routed, no router DRC violation
+and no negative setup or hold slack at the slow (WC) and fast (BC)
+corners. The implementation document, section Layout, gives the cells,
+area and slack of every run at both corners.
+
+| Unit | Size laid out | Result of `make pnr` | WC setup slack |
+|---|---|---|---|
+| gsic_regs | full | PASS | +616 ps |
+| gsic_sched | full | PASS | +1,103 ps |
+| gsic_recip | full | PASS | +628 ps |
+| gsic_llr | full | PASS | +620 ps |
+| gsic_wr | full | PASS | +361 ps |
+| gsic_order | `MAX_LAYERS 4` | PASS | +446 ps |
+| gsic_rd | `NUM_ANT 16 MAX_LAYERS 4` | FAIL, hold repair in clock tree synthesis stops at its buffer limit | |
+| gsic_buf | `NUM_ANT 16 MAX_LAYERS 4` | FAIL, as gsic_rd | |
+| gsic_sic | not laid out, 67,084 cells at `MAX_LAYERS 4` | | |
+| gsic_ldl | not laid out, 72,623 cells at `MAX_LAYERS 4`; one lane (gsic_ldl_lane) PASS | | +33 ps |
+| gsic_array | not laid out, 125,280 cells at 16x4; one lane (gsic_array_lane) PASS | | +1,061 ps |
 
 ## Known issues
 
@@ -146,7 +193,7 @@ with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout | six of the eleven units pass `make pnr`: gsic_recip, gsic_llr, gsic_sched, gsic_regs and gsic_wr at full size and gsic_order at `MAX_LAYERS 4`. gsic_rd and gsic_buf at 16x4 (46,404 and 46,034 cells) fail in clock tree synthesis, because the SDC lets their wide inputs change 40 ps after an ideal clock edge while their own clock trees are four to six buffers deep, and the hold repair stops at its buffer limit with 221 and 218 ps still missing. That hold margin is not needed where both sides of a port share the block's clock tree, but modelling that changes the minimum port delays of the layout target. gsic_sic, gsic_ldl and gsic_array are over 40,000 cells at every legal size (67,084, 72,623 and 125,280 at the smallest) and were not laid out. One lane of gsic_array and one of gsic_ldl pass on their own (implementation document, section Layout) |
+| Layout | five units pass `make pnr` and gsic_order passes at `MAX_LAYERS 4` (section Layout). gsic_rd and gsic_buf at 16x4 fail in clock tree synthesis, because the SDC lets their wide inputs change 40 ps after an ideal clock edge while their own clock trees are four to six buffers deep, and the hold repair stops at its buffer limit with 221 and 218 ps still missing. That hold margin is not needed where both sides of a port share the block's clock tree, but modelling that changes the minimum port delays of the layout target, which we have not done. gsic_sic, gsic_ldl and gsic_array are over 40,000 cells at every legal size and were not laid out, so the release has no routed figure for them |
 | Timing margin | before layout, gsic_ldl keeps 55 ps to its `recip_req_data` output and gsic_array 93 ps from its `cfg_sigma2` input, both against the SDC's 781 ps port budget. The far side of each is a flop and a two-way mux, so within gsic_core the paths have several hundred ps more, but wires will take part of it (implementation document, section Pre-layout timing) |
 | Paths across units | each unit is timed with 781 ps of the period given to the far side of every port, so chains that run combinationally through more than one unit have not been timed end to end. There are two. `y_valid` of gsic_rd_ybuf (16-bit compares) feeds gsic_array's `op_ready` and H-bank read enable and then gsic_sched's `load_en`, and the LLR FIFO read of gsic_llr feeds the 128 byte-lane packers of gsic_wr. A register on the y-available flag in gsic_rd_ybuf and on gsic_wr's LLR input would cut them. gsic_sched also drops `arr_op_valid` without a ready when a read cut overtakes a queued op, which is safe only because gsic_array takes an op in the cycle it sees it |
 | Timing of changed RTL | the full-size timing of gsic_ldl comes from RTL before its file split and the index narrowing of the reduced builds, which leave its logic at full size as it was by the unit tests' cycle counts, and it was not timed again. gsic_sic, timed again after both changes (`make timing PNR_UNIT=gsic_sic`), kept its cells and slack |
