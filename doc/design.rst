@@ -60,13 +60,16 @@ Units
    * - gsic_wr
      - LLR byte packing, AXI4 writes and completion-entry writes.
 
-The top, gsic_top, instantiates the eleven units and connects them by
-name. Six of them (gsic_buf, gsic_array, gsic_ldl, gsic_recip, gsic_order
-and gsic_sic) sit one level down in gsic_core, which holds only their
-instances and the nets between them, so their hierarchical paths run
-through u_core (gsic_top.u_core.u_sic, for example). The read channels of
-the AXI4 master belong to gsic_rd and the write channels to gsic_wr, so
-the master needs no arbitration at the top.
+The top, gsic_top, holds the ports, the size check and five of the units
+(gsic_regs, gsic_rd, gsic_sched, gsic_llr and gsic_wr). The other six
+(gsic_buf, gsic_array, gsic_ldl, gsic_recip, gsic_order and gsic_sic) sit
+one level down in gsic_core, which holds only their instances and the nets
+between them, so their hierarchical paths run through u_core
+(gsic_top.u_core.u_sic, for example). The plan had every unit directly in
+the top. The split keeps gsic_top and gsic_core near 500 lines each, where
+one file with all eleven instances would be close to a thousand. The read
+channels of the AXI4 master belong to gsic_rd and the write channels to
+gsic_wr, so the master needs no arbitration at the top.
 
 .. code-block:: text
 
@@ -179,7 +182,7 @@ because enough cycles have gone by.
      - Becomes full
      - Becomes free
    * - H bank b
-     - h_land from gsic_rd (h_fill_start marks it taken)
+     - h_land_valid from gsic_rd (h_fill_start marks it taken)
      - the last z op of its PRB has read it
    * - Gram store
      - gram_done from gsic_array
@@ -189,16 +192,15 @@ because enough cycles have gone by.
      - set_release from gsic_sic after the PRB's last group
    * - z fill group slot r
      - z_re_done for slot r from gsic_array
-     - zf_take for slot r from the first pass of gsic_sic
+     - zf_take_valid for slot r from the first pass of gsic_sic
    * - reorder slot and scalar bank half
      - the last stage of the RE in gsic_sic
      - the RE's last layer accepted by gsic_llr
 
 The z slots and the reorder slots are handed over RE by RE, not per group.
-With one flag for the whole fill group the array would wait 16 cycles per
-group while the sic empties it, and the 64x4 slot would take 2,457 groups
-at 80 cycles. That is 196,560 cycles, over the limit of the interface
-specification, section Rated modes.
+With one flag for the whole fill group the array would wait for the sic
+on every group, and the 64x4 slot would miss its cycle limit (design
+review, DR-1).
 
 Folding the array
 -----------------
@@ -212,7 +214,7 @@ with s = h_i and v = h_j gives G_ij, and only i <= j is computed.
 
 gsic_sched switches between Gram and z at RE boundaries. Gram gets
 priority as soon as H(p+1) has landed and the Gram store and the target
-coefficient set are free, because it is short (L(L+1)/2 products plus L
+coefficient set are free, because it is short (L(L+1)/2 products and L - 1
 held-vector loads) and it starts the inverse chain. The diagonal runs
 first, so the block exponent of the PRB is known before any off-diagonal
 result leaves the array. At 16 or 32 antennas the unused lanes are held at
@@ -226,22 +228,26 @@ array produces z(p) already permuted, with layer pi(j) at position j
 of every z vector. In these coordinates stage s touches only positions s to
 L-1, so the coefficients of a PRB form one L x L matrix S:
 
-* on and above the diagonal, row s holds the filter row of stage s;
-* below the diagonal, in SIC column s holds the Gram column of stage s,
-  and in MMSE row s holds positions 0 to s-1 of its filter row, because
-  MMSE needs full rows and no Gram;
-* beside the matrix, each stage keeps its layer index pi(s), modulation,
+* On and above the diagonal, row s holds the filter row of stage s.
+* Below the diagonal, column s holds the Gram column of stage s in SIC.
+  In MMSE, row s holds positions 0 to s-1 of its own filter row instead,
+  because MMSE needs full rows and no Gram.
+* Beside the matrix, each stage keeps its layer index pi(s), modulation,
   post-detection SINR and an LLR-zero flag.
 
 gsic_order cannot write S stage by stage, because row s in permuted
 coordinates needs pi(s+1) to pi(L-1), which later stages decide. After the
-downdate of stage s, row pi(s) of the P working matrix is zero, so the
-stage's scaled filter row is parked there in layer order. The same
+downdate of stage s, row k = pi(s) of the P working matrix is zero, so
+the stage's scaled filter row is parked there in layer order. The same
 downdate leaves the scaled Gram entry G'[a][k]/sqrt(N_k) of each remaining
 layer a in column k of row a, which the downdate no longer needs. After the
 last stage one placement pass of L rows reads row pi(t) at positions
 pi(0) to pi(L-1), which gives row t of S(p+1) with the filter row on and
-above the diagonal and the Gram columns below it.
+above the diagonal and the Gram columns below it. The plan had the
+placement pass fetch the Gram columns from the Gram store. Writing them
+during the downdates instead means the pass reads the working matrix only,
+and the Gram reads go into command slots that the downdates leave free.
+The Gram store is still held until the pass ends (design review, DR-2).
 
 The sic slices and cancels on the odd-integer grid of each constellation
 (QPSK levels of plus or minus 1 up to 256-QAM levels of plus or minus 1 to
@@ -253,21 +259,22 @@ Gram column is then a sum of shifted copies and needs no multiplier.
 Inverse engine
 --------------
 
-The inverse engine turns the Gram matrix of a PRB into its coefficient set.
-It consists of three units. gsic_ldl owns 16 complex MAC lanes (three real
-multipliers each) and a 16 x 16 working matrix, and it runs the
-factorization and the inversion on its own. Its lane pipeline, matrix and
-registers sit in gsic_ldl_pipe, gsic_ldl_lane and gsic_ldl_mem, and
-gsic_ldl_seq holds the step sequence of one inverse with the pivot
-reciprocals. gsic_ldl itself keeps the Gram loader, the command port and
-the choice of the operation issued each cycle (the loader first, then the
-client, then the sequence). gsic_order then drives the same lanes through
-the command port for the ordering, the downdates and the placement, and
-gsic_recip is the shared reciprocal. Every step is a row operation: one
-scalar (or one value per lane) times one row of 16 entries, rounded, added
-to a destination row or to the lane accumulators, saturated and written
-back. The numerics specification fixes every product, shift and rounding,
-and this section describes how the hardware schedules them.
+The inverse engine turns the Gram matrix of a PRB into its coefficient
+set. It consists of three units. gsic_ldl owns 16 complex MAC lanes (three
+real multipliers each) and a 16 x 16 working matrix, and it runs the
+factorization and the inversion on its own. gsic_ldl_pipe holds the lane
+pipeline and its shared registers, with one gsic_ldl_lane per lane and the
+matrix in gsic_ldl_mem, and gsic_ldl_seq holds the step sequence of one
+inverse with the pivot reciprocals. gsic_ldl itself keeps the Gram loader,
+the command port and the choice of the operation issued each cycle (the
+loader first, then the client, then the sequence). gsic_order then drives
+the same lanes through the command port for the ordering, the downdates
+and the placement, and gsic_recip is the shared reciprocal. Every step is
+a row operation: one scalar (or one value per lane) times one row of 16
+entries, rounded, added to a destination row or to the lane accumulators,
+saturated and written back. The numerics specification fixes every
+product, shift and rounding, and this section describes how the hardware
+schedules them.
 
 Lane pipeline
 ~~~~~~~~~~~~~
@@ -383,6 +390,11 @@ back, and the chains between steps set the cycle count.
    conj(W[k][a]) from SV, row V[k] and a shift per lane, and a guard
    rounding into the upper triangle, and then one mirror operation per row.
 
+The plan gave P a single block exponent. P can span sixteen binary
+orders between layers (a zero channel beside a strong one, for example),
+so we keep one exponent per layer instead (numerics specification, section
+Inverse engine (gsic_ldl)).
+
 The lane maximum is a small pipeline beside the lanes. It captures the
 bit lengths of a probe in S5 or of a snapshot in S7, takes their maximum
 over the operation's mask in two stages, and feeds the dynamic shift of
@@ -414,29 +426,30 @@ repeats for each stage:
    returns the new diagonals, so the next tree starts at once and the
    SINR caps can be decided.
 4. One downdate per remaining row a also puts the Gram column entry
-   G'[a][k] / sqrt(N_k) into lane k of row a. The Gram reads fill the
-   command slots that nothing else uses, and the 1/sqrt(N) products are
+   G'[a][k] / sqrt(N_k) into lane k of row a. The 1/sqrt(N) products are
    CSD shift-adds in gsic_order.
 
 A filter unit (gsic_order_filter) follows the chain stage by stage. Its
-front half asks the engine for E = sigma2' Q[k][k] and requests 1/E and 1/mu. Its back half
-forms the SINR and gm = rnd(RM sqrt(N), 16) (a CSD product), probes the bit
-lengths of gm times row k, parks the scaled filter row in row k and writes
-the stage scalars with the SINR cap. The front runs up to two stages ahead
-of the back. In MMSE mode the order is the identity and only the filter
-unit runs.
+front half asks the engine for E = sigma2' Q[k][k] and requests 1/E and
+1/mu. Its back half forms the SINR and gm = rnd(RM sqrt(N), 16) (a CSD
+product), probes the bit lengths of gm times row k, parks the scaled filter
+row in row k and writes the stage scalars. The front runs up to two stages
+ahead of the back. In MMSE mode the order is the identity and only the
+filter unit runs.
 
-Row k no longer takes part after its stage, and column k of the remaining
-rows then holds the Gram column, so after the last stage the working
-matrix holds S in layer coordinates, with S[t][j] = P[pi(t)][pi(j)]. For
-example, with pi = (1, 0) at two layers, S[0][0] is the filter row of
-layer 1 at lane 1, S[0][1] its entry at lane 0, and S[1][0] the Gram
-column G'[0][1] / sqrt(N_1) that the downdate of stage 0 put into lane 1
-of row 0.
-The placement pass reads row pi(t) for t = 0 to L-1, permutes its words by
-pi and writes coefficient row t. Rows and stages at or above L are written
-as zero while the stages run. inv_done follows the last row, and the
-engine is released.
+Two rules of the stage scalars were added to the plan after its review.
+The LLR SINR of a layer whose diagonal a downdate cut by more than half is
+capped at that stage's SINR (design review, R2-1), and the LLR-zero flag is
+set only when mu is zero or 1/mu overflows (R2-2). The numerics
+specification, section Ordering and stages (gsic_order), gives both.
+
+After the last stage the working matrix holds S in layer coordinates,
+with S[t][j] = P[pi(t)][pi(j)]. For example, with pi = (1, 0) at two
+layers, S[0][0] is the filter row of layer 1 at lane 1, S[0][1] its entry
+at lane 0, and S[1][0] the Gram column G'[0][1] / sqrt(N_1) that the
+downdate of stage 0 put into lane 1 of row 0. Rows and stages at or above
+L are written as zero while the stages run. inv_done follows the last row
+of the placement pass, and the engine is released.
 
 Command port
 ~~~~~~~~~~~~
@@ -552,26 +565,26 @@ every modulation.
    * - Layers
      - Mean
      - Maximum
-     - Share of the period
+     - Period of the rated mode
    * - 4
      - 346
      - 371
-     - 586-cycle period
+     - 586
    * - 8
      - 666
      - 718
-     - 1,188-cycle period
+     - 1,188
    * - 16
      - 1,495
      - 1,644
-     - 2,440-cycle period
+     - 2,440
 
-Our first budget had the whole chain of PRB p+1 (H landing, Gram,
-inverse, stages and placement) ending about 400, 750 and 1,600 cycles into
-the period. The engine's part of the chain alone takes the maxima above,
-so the chain ends later than that budget. The engine stays inside the
-period at every rated layer count, with the smallest margin at 4 layers.
-The H landing and the Gram were not timed as one chain with it.
+The plan had the whole chain of PRB p+1 (H landing, Gram, inverse,
+stages and placement) ending about 400, 750 and 1,600 cycles into the
+period. The engine's part alone takes the maxima above, so the chain ends
+later than planned. The engine still fits the period at every rated layer
+count, with the smallest margin at 4 layers. We have not timed the H
+landing and the Gram as one chain with it.
 
 Verification
 ~~~~~~~~~~~~
@@ -626,10 +639,13 @@ the in-order tag FIFO. The H cursor and the H bank fills live in
 gsic_rd_issue, while the y cursor and the read-lead window live in
 gsic_rd_ywin, which also runs the serial divide floor(RD_LEAD / layers)
 during the 17 setup cycles after job_start. Both cursors cut their chunks
-with the same rule, kept in gsic_rd_burst, by which a burst takes
-min(4, beats left in the chunk, beats left in the 4 KB page) beats.
-gsic_rd_land routes each R beat by the tag of its burst and keeps the error cut, and
-gsic_rd_ybuf holds the y landing FIFO.
+with the same rule, kept in gsic_rd_burst, by which a burst takes min(4,
+beats left in the chunk, beats left in the 4 KB page) beats. gsic_rd_land
+routes each R beat by the tag of its burst and keeps the error cut, and
+gsic_rd_ybuf holds the y landing FIFO. The FIFO is a 24-beat 1R1W RAM. The
+array takes a whole RE in one transfer (two beats at 64 antennas, one at
+32 and half a beat at 16) while the RAM reads one beat a cycle, so beats
+are read ahead into four beat registers in front of the array.
 
 gsic_rd_land loads its antenna decode into two registers at job_start and
 hands them to gsic_rd_ybuf, so no logic path runs from the cfg_ant port
@@ -648,7 +664,21 @@ job's layer count, capped by the 16-burst limit (interface specification,
 section Read lead). R can therefore be back-pressured, but only while the
 array stalls. This order rules out deadlock, because every beat in R is
 either written to a free H bank or consumed by z of a PRB whose H and S are
-already on chip.
+already on chip. At 16 antennas R is also held for one cycle on an H beat
+whose second column is used, because the H bank takes one column a cycle
+(interface specification, section Reads).
+
+Writes
+------
+
+gsic_wr packs the LLR bytes into a 128-byte assembly register and moves
+each full beat into a four-beat FIFO. An AW is issued only when every beat
+of its burst is in the FIFO, so W never waits on gsic_llr. Bursts take 1
+to 4 beats and are aligned to 512 bytes, so none crosses 4 KB. The plan
+budgeted four beats for the write buffer. The assembly register is a fifth,
+and it keeps the demapper's 8 bytes a cycle flowing across burst
+boundaries. Completion entries go out on the same AW, W and B channels as
+one-beat bursts with 16 strobes.
 
 Errors and drain
 ----------------
@@ -661,13 +691,16 @@ the next job starts with no stale traffic. The queue reset of CTRL is a
 drain of the same kind. gsic_regs raises flush, gsic_rd and gsic_wr stop
 issuing and take back every outstanding R beat and B response, the
 compute units clear their control state, and the block then reports IDLE.
+The queue reset also discards the running, prefetched and waiting jobs,
+zeroes every ring index and restores the initial phase, which the plan
+left open (design review, R2-3).
 
 Build parameters
 ----------------
 
-gsic_top has two size parameters. The rated build uses the defaults, and
-the reduced build of 16 antennas and 4 layers is the size at which the
-largest units are laid out and the gate-level netlist is simulated.
+gsic_top has two size parameters. The rated build uses the defaults. The
+reduced build of 16 antennas and 4 layers serves the layout of the larger
+units and the gate-level simulations.
 
 .. list-table::
    :header-rows: 1
@@ -695,7 +728,7 @@ testbench cannot build it at an illegal size either. ``make lint`` and
 ``make elab`` run at 64x16, 32x8 and 16x4 and also check that 24x4 and
 16x6 are refused.
 
-MAX_LAYERS must be a power of two from 4 to 16. The column select of
+MAX_LAYERS is a power of two because the column select of
 gsic_sic_fetch and the filter sum of gsic_sic_loop work on groups of four
 lanes, and the stage-scalar flops of gsic_buf and the reorder buffer of
 gsic_sic form their addresses by placing the set or half bit above
@@ -732,8 +765,10 @@ Storage
 
 Every array that holds a working set sits behind a RAM wrapper
 (``gsic_ram_sp`` or ``gsic_ram_1r1w``), and these arrays are what the 160
-kbit RAM budget counts. In layout they become the platform's SRAM macros
-and register files. Flop FIFOs, pipeline registers and the per-layer scalar
-banks are logic like any other flop and do not count against the budget.
+kbit RAM budget counts. In layout a wrapper over 4,096 bits is tiled from
+the platform's SRAM macros and register files, and a smaller one becomes
+flops (implementation document, section Layout). Flop FIFOs, pipeline
+registers and the per-layer scalar banks are logic like any other flop and
+do not count against the budget.
 The implementation document, section Synthesis, gives the bits behind the
 wrappers at full size and, for information, those of the flop arrays.
