@@ -3,12 +3,11 @@ Grenaa-SIC design review
 
 The plan of the block was reviewed before design work by reviewers who
 had only the requirements and the plan, and later once more on the plan
-as fixed. Every finding below came with a concrete failing case, and the
-plan was changed for each one. The last column names the case of the case
-generator (``python3 -m gsic_model.cases --list``) or the run that would
-fail without the fix. Top-level cases run under ``make test``, the model
-self-checks under ``make test-model`` and the accuracy run under
-``make accuracy``.
+as fixed. Every finding came with a concrete failing case, and the plan
+was changed for each one. The last column names the case or run that
+would fail without the fix, with the make target that runs it. The cases
+are those of the case generator (``python3 -m gsic_model.cases --list``,
+run in dv/model).
 
 .. list-table::
    :header-rows: 1
@@ -27,8 +26,8 @@ self-checks under ``make test-model`` and the accuracy run under
      - high
      - The z fill group and the reorder buffer are handed over slot by
        slot, and a short FIFO decouples the array's output.
-     - sic_64x4_p273 and mmse_64x4_p273 with cycles_max 192,000, plus
-       rated_64x16_p51 and rated_64x8_p106 (``make test``)
+     - sic_64x4_p273 and mmse_64x4_p273 with their cycle counts checked,
+       plus rated_64x16_p51 and rated_64x8_p106 (``make test``)
    * - DR-2
      - SIC at L = 4 with P diagonals 0.30, 0.10, 0.20, 0.25: stage 0
        picks layer 1, but row 0 of S in permuted coordinates needs the
@@ -158,18 +157,17 @@ self-checks under ``make test-model`` and the accuracy run under
        test_completion_write_error_halts_until_queue_reset
        (``make test-model``)
 
-The Gram's held-vector loads from the single-port H bank of the next PRB
-cost about L cycles per PRB. The review kept them and they are counted in
-the cycle budget, so they are covered by the DR-1 cases.
+The review also noted that the Gram's held-vector loads from the
+single-port H bank of the next PRB cost about L cycles per PRB. They were
+kept and counted in the cycle budget, so the DR-1 cases cover them.
 
 Status of the runs
 ------------------
 
 Every case and model test named above runs in ``make test``, the
-top-level cases against the RTL. In the last full run (verification plan,
-section Status) all of them passed and ``make accuracy`` met both accuracy
-targets. The transaction-model self-checks in ``dv/model/test_txn.py``
-include the DR-11 cut and the queue reset of R2-3, and they also check
-that the order_change cases reorder the layers in the bit-accurate model.
-The cycle counts of the rated slots are in the README, section Measured
-results.
+top-level cases against the RTL, and ``make test`` also runs
+``make accuracy``. In the last full run (verification plan, section
+Status) all of them passed and both accuracy targets were met. The model
+self-checks also check that the order_change cases reorder the layers in
+the bit-accurate model. The cycle counts of the rated slots are in the
+README, section Measured results.
