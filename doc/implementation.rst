@@ -1,14 +1,15 @@
 Grenaa-SIC implementation
 =========================
 
-The block is implemented in ASAP7 with a single 384 MHz clock (period
-2,604 ps). The whole block is far too large for one layout run on our
-machines, so Yosys counts the multipliers and the storage of the full-size
-block (``make synth-count``), and OpenROAD-flow-scripts takes one unit at a
-time to routed layout, timed at the slow and fast corners (``make pnr``).
-The same flow stopped after the floorplan times each full-size unit
-without wires (``make timing``, and ``make synth-timing`` for every unit).
-``make synth`` runs the count and then the timing of every unit.
+The block is implemented in ASAP7 with a single 384 MHz clock. It is far
+too large for one layout run on our machines, so we work in three steps.
+Yosys counts the multipliers and the storage of the full-size block
+(``make synth-count``). The layout flow, stopped after the floorplan, times
+each full-size unit without wires (``make timing`` for one unit,
+``make synth-timing`` for all). OpenROAD-flow-scripts then takes one unit
+at a time to routed layout, timed at the slow and fast corners
+(``make pnr``). ``make synth`` runs the count and then the timing of every
+unit.
 
 Synthesis
 ---------
@@ -48,7 +49,7 @@ few constant tables.
      - 177,556
      -
 
-The wide multipliers are exactly the ones the design budgets for. The two
+The wide multipliers match the plan's budget unit for unit. The two
 narrow ones are 4-bit index products in ``gsic_ldl`` and ``gsic_ldl_pipe``.
 
 .. list-table:: Multipliers wider than 8x8 (``make synth-count``)
@@ -109,10 +110,11 @@ narrow ones are 4-bit index products in ``gsic_ldl`` and ``gsic_ldl_pipe``.
      - 4 x 1024
      - 4,096
 
-The first seven rows are the RAM wrappers. The remaining 25,000 bits or so
-are small flop arrays (pipeline stages, FIFOs, per-layer scalars) and
-constant tables. Note that the circulating z group of ``gsic_sic``
-(9,216 bits) is a flop vector and does not appear in either count.
+The first seven rows sit behind RAM wrappers. The last two, and about
+25,000 bits in smaller arrays, are flops (pipeline stages, FIFOs,
+per-layer scalars) or constant tables. Note that the circulating z group
+of ``gsic_sic`` (9,216 bits) is a flop vector and does not appear in
+either count.
 
 Gate-level netlist
 ------------------
@@ -315,7 +317,7 @@ read is enabled, whereas the wrapper's output holds. Simulation never
 defines ``GSIC_SYNTH_MACROS``, so it always runs the wrappers' behavioural
 bodies.
 
-.. list-table:: RAM macros at full size
+.. list-table:: RAM macros at full size (``make timing``)
    :header-rows: 1
    :widths: 35 20 25 15
 
@@ -419,17 +421,17 @@ under the build folder, and ``make pnr`` fails unless the line is ``PASS``.
      - PASS
 
 Cells and area count the standard cells and macros of the routed unit, not
-the tap and filler cells. In ``gsic_recip`` and ``gsic_llr`` the worst setup
-paths run from an input port to an output port through the handshake logic
-and keep about 620 ps of slack at the slow corner. In ``gsic_sched`` the
-worst runs from the ``arr_op_ready`` input to ``arr_op_j_reg`` (1,103 ps).
-The worst register-to-register paths of the first two end at a
-multiplier's output register, with 993 ps of slack in
-``gsic_recip`` (``seed_e_reg`` to ``p2_reg``) and 1,073 ps in ``gsic_llr``
-(``scale_reg`` to ``prod_im_reg``). In ``gsic_wr`` and ``gsic_order`` the
-worst setup paths run from ``rst_n`` to an output, ``cpl_req_ready`` (361 ps) and
-``stage_wr_layer`` (446 ps), and in ``gsic_order`` the worst register
-path keeps 1,175 ps (``u_filter.stage_wr_layer`` to ``u_filter.cap_reg``).
+the tap and filler cells. The worst setup paths of ``gsic_recip`` and
+``gsic_llr`` run from an input port to an output port through the
+handshake logic, and that of ``gsic_sched`` from the ``arr_op_ready``
+input to ``arr_op_j_reg``. In ``gsic_wr`` and ``gsic_order`` the worst
+run from ``rst_n`` to an output (``cpl_req_ready`` and
+``stage_wr_layer``). The worst register-to-register paths keep more
+slack at the slow corner: 993 ps in ``gsic_recip`` (``seed_e_reg`` to
+``p2_reg``) and 1,073 ps in ``gsic_llr`` (``scale_reg`` to
+``prod_im_reg``), both ending at a multiplier's output register, and
+1,175 ps in ``gsic_order`` (``u_filter.stage_wr_layer`` to
+``u_filter.cap_reg``).
 
 The other units are larger, and a unit over 40,000 cells goes through
 layout at a reduced size given in ``PNR_PARAMS``, keeping every pipeline
@@ -487,23 +489,24 @@ it in comments only.
 ``gsic_rd`` and ``gsic_buf`` fail for one reason, the SDC's minimum input
 delay. Both capture wide inputs straight into flops (``gsic_rd`` takes the
 1,024-bit R data into ``u_land.r0_data_reg``, ``gsic_buf`` its write data
-and selects into the flop arrays), and the SDC lets an input change 40 ps
+and selects into the flop arrays). The SDC lets such an input change just
 after an ideal clock edge, while the unit's own clock reaches its 9,500 to
 10,100 flops through four to six buffer levels. Every such input then
-needs a chain of hold buffers, and the repair gives up at its limit,
-about a fifth of the unit's cell count. Smaller units pay for the same rule in area:
-``gsic_wr`` took 3,207 hold buffers (5.6% more area) and ``gsic_order``
-1,784 (5.3%). In the block the flop on the far side of such a port hangs
-on the same balanced clock tree as the capturing flop, so this hold margin
-is not needed on the chip. Timing the ports against a virtual clock that
-carries the unit's own insertion delay would model that, but it changes
-the minimum port delays that the layout target is stated with, so it has
-not been done, and the two units are listed as misses.
+needs a chain of hold buffers, and the repair gives up at its limit, about
+a fifth of the unit's cell count. Smaller units pay for the same rule in
+area: ``gsic_wr`` took 3,207 hold buffers (5.6% more area) and
+``gsic_order`` 1,784 (5.3%). In the block the flop on the far side of such
+a port hangs on the same balanced clock tree as the capturing flop, so
+this hold margin is not needed on the chip. Timing the ports against a
+virtual clock that carries the unit's own insertion delay would model
+that, but it changes the minimum port delays that the layout target is
+stated with, so it has not been done, and the two units are listed as
+misses.
 
 Where no legal size of a unit is under 40,000 cells, its lane went through
 the same flow on its own, to show that the datapath routes at the clock.
 These are partial results: a lane's ports face the rest of its own unit,
-and the SDC gives them the same 781 ps budget as a unit port.
+and the SDC gives them the same port budget as a unit port.
 
 .. list-table:: Sub-block layout results (``make pnr``), slack in ps after routing
    :header-rows: 1
@@ -538,12 +541,12 @@ and the SDC gives them the same 781 ps budget as a unit port.
      - PASS
 
 In ``gsic_array_lane`` the worst setup path runs from the ``s_word`` input
-into the first product register ``b1_reg``. ``gsic_ldl_lane`` keeps only
-33 ps from its ``s7_final`` input to its ``s7_bitlen`` output, which the
-lane forms without a register. Inside ``gsic_ldl_pipe`` that input comes
+into the first product register ``b1_reg``. In ``gsic_ldl_lane`` it runs
+from the ``s7_final`` input to the ``s7_bitlen`` output, which the lane
+forms without a register. Inside ``gsic_ldl_pipe`` that input comes
 from the last op register through a two-way select, and the output goes
 through the response select into the response register, so the path is
-shorter on both sides than the two 781 ps port budgets assume, and the
+shorter on both sides than the two port budgets assume, and the
 full-size timing of ``gsic_ldl`` (section Pre-layout timing) covers it
 whole. The worst register path of the lane keeps 738 ps (``round_reg`` to
 ``acc_im_reg``).
@@ -686,52 +689,52 @@ flop-to-flop path at the slow corner.
      - 38d753b
      - PASS, 0 DRC
 
-The units are listed by size. Every unit meets 2,604 ps at the slow
-corner before layout, and ``make synth`` runs them all in turn after the
-multiplier and RAM counts and fails on a missing report or negative
-slack. Each row names the commit whose RTL was timed. ``gsic_sic`` was
-timed again on 9b77142, after the ``gsic_ldl`` split and the index
-narrowing that only reduced builds see, and gave the same cells and slack
-as on 70f12a3. The other units whose RTL has changed since their row were
-not timed again, because the synthesis of the two largest took over two
-hours each on our shared machine, most of it in technology mapping of the
-flattened unit. Those changes are the file splits of ``gsic_ldl`` and
-``gsic_top`` and the same index narrowing.
+The units are listed by size. Every unit meets the clock at the slow
+corner before layout, and ``make synth-timing`` fails on a missing report
+or negative slack. Each row names the commit whose RTL was timed. The RTL
+of every unit but ``gsic_ldl`` differs from its row's commit in comments
+only. ``gsic_sic`` was timed again on 9b77142, after the ``gsic_ldl``
+split and the index narrowing that only reduced builds see, and gave the
+same cells and slack as on 70f12a3. ``gsic_ldl`` itself was timed before
+its step sequence moved into ``gsic_ldl_seq`` and before the narrowing,
+and it has not been timed again, because the synthesis of each of the two
+largest units took over two hours on our shared machine, most of it in
+technology mapping of the flattened unit.
 
 In most units the worst path runs from an input port to an output port or
-to a flop through a little handshake logic, and with 781 ps of port delay
-at each end such a path keeps 480 to 1,220 ps. Two of the largest units
-have much less on a port path, and we looked at both.
+to a flop through a little handshake logic, with the full port budget at
+each end. Two of the largest units have much less on a port path, and we
+looked at both.
 
-``gsic_ldl`` keeps 55 ps from a lane accumulator through the pivot select
-and the clamp compare to its ``recip_req_data`` output. In gsic_core that
-output feeds a two-way request mux in front of ``input_reg`` of
-``gsic_recip`` (from reading its RTL), far less than the 781 ps that the
-SDC reserves for the far side, so the whole path has several hundred ps
-more than the unit figure shows. If wires take the margin, a register on
-the request costs one cycle per pivot reciprocal.
+In ``gsic_ldl`` the worst path runs from a lane accumulator through the
+pivot select and the clamp compare to the ``recip_req_data`` output. In
+gsic_core that output feeds a two-way request mux in front of
+``input_reg`` of ``gsic_recip`` (from reading its RTL), far less than the
+port budget that the SDC reserves for the far side, so the whole path has
+several hundred ps more than the unit figure shows. If wires take the
+margin, a register on the request costs one cycle per pivot reciprocal.
 
-``gsic_array`` keeps 93 ps from the ``cfg_sigma2`` input through the adder
+In ``gsic_array`` it runs from the ``cfg_sigma2`` input through the adder
 of the diagonal sum into ``diag_sum_reg``. The job settings come from
 flops in ``gsic_regs`` and hold for a whole job, so here too the far side
-is a flop, not 781 ps of logic. The remedy, if layout needs one, is the one
-used in ``gsic_rd``: a copy of the setting loaded at job start. Its worst
-register path is the adder tree of the imaginary part (450 ps), and that
-of ``gsic_ldl`` is the lane accumulator (525 ps).
+is a flop, not a port budget's worth of logic. The remedy, if layout needs
+one, is the one used in ``gsic_rd``: a copy of the setting loaded at job
+start. The worst register path of ``gsic_array`` is in the adder tree of
+the imaginary part, and that of ``gsic_ldl`` ends in a lane accumulator.
 
 ``gsic_rd`` used to have the least margin, with its worst path running
 from ``cfg_ant`` through about ten gates and a fanout of 24 into the
 landing count and write pointer of ``u_land.u_ybuf`` (221 ps at the last
 run before the change). The antenna decode is now a register loaded at
-job_start (design document, section Reads, flow control and ordering),
-and the worst path runs from ``cfg_layers`` through the 16-antenna H split
-check to ``m_axi_rready`` (489 ps). Its worst register path
-(``u_land.ant32_reg`` to ``u_land.u_ybuf.land_count_reg``) keeps 1,282 ps.
+job_start (design description, section Reads, flow control and
+ordering), and the worst path runs from ``cfg_layers`` through the
+16-antenna H split check to ``m_axi_rready``. The worst register path now
+runs from ``u_land.ant32_reg`` to ``u_land.u_ybuf.land_count_reg``.
 The negative BC hold figures of ``gsic_rd`` and the small ones elsewhere
 come before hold repair, which runs after clock tree synthesis.
 
 ``gsic_sic`` runs from the ``zf_rd_data`` input through the z sum into
-``u_loop.zsum_reg`` (479 ps), and its worst register path is the four-lane
-adder stage of ``u_loop`` (``lane_im_reg`` to ``quad_im_reg``, 534 ps).
-These are pre-layout figures, and wire delay in units of this size will
-take a good part of every margin.
+``u_loop.zsum_reg``, and its worst register path is the four-lane adder
+stage of ``u_loop`` (``lane_im_reg`` to ``quad_im_reg``). These are
+pre-layout figures, and wire delay in units of this size will take a good
+part of every margin.
