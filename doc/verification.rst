@@ -1,16 +1,116 @@
 Grenaa-SIC verification
 =======================
 
-We verify the block at the top level by running it, whole and unchanged,
-against files written by the transaction-level model. The case generator
-(``python3 -m gsic_model.cases``) builds a memory image of samples,
-channels and descriptors, a firmware program and the expected result,
-which is every LLR byte and every completion entry the model predicts. A
-SystemVerilog testbench plays the SRAM and the firmware around gsic_top,
-runs the program and compares memory and completions with the expectation
-byte for byte. Protocol checkers are bound to both ports of gsic_top and
-stop the run at the first broken AXI rule. The testbench never looks
-inside the block, so the same testbench serves every version of the RTL.
+We verify the block against one transaction-level reference model
+(dv/model/gsic_model), written from the interface and numerics
+specifications. Expected values come from the model, never from the RTL.
+Most of the checking happens at the top level. The case generator
+(``python3 -m gsic_model.cases``) writes a memory image of samples,
+channels and descriptors, a firmware program and every LLR byte and
+completion entry that the model predicts. A SystemVerilog testbench plays
+the SRAM and the firmware around gsic_top, runs the program and compares
+memory and completions with the prediction byte for byte. Units that are
+hard to reach from the ports have testbenches of their own, every unit
+carries bound assertions, and SymbiYosys proves the handoffs that a
+simulation is least likely to hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Level
+     - What it checks
+     - Run by
+   * - Model self-tests
+     - The transaction-level and numerics models against the rules of
+       the specifications (pytest in dv/model)
+     - ``make test-model``
+   * - Unit testbenches
+     - One unit, or a small group, against the model's vectors or a model
+       of its own (section Unit testbenches)
+     - ``make unit-NAME``
+   * - Top-level cases
+     - gsic_top against the model, every LLR byte and completion, with
+       every bound checker on (section Test plan)
+     - ``make top-CASE``
+   * - Bound checkers
+     - Concurrent SVA in dv/checkers on the ports of gsic_top and inside
+       the units, compiled into every build that holds the module
+     - every unit and top-level test
+   * - Formal proofs
+     - Buffer ownership, stream order and nothing lost or duplicated, at
+       small sizes (section Formal proofs)
+     - ``make formal``
+   * - Accuracy
+     - BER and hard-decision agreement of the bit-accurate model against
+       a double-precision MMSE-SIC
+     - ``make accuracy``
+   * - Coverage
+     - Line, branch and cover points of the RTL over every test (section
+       Coverage)
+     - ``make coverage``
+   * - Mutants
+     - One-line RTL faults of dv/mutants/table.tsv, each applied to a copy
+       and run against the test named for it
+     - ``make mutants``, ``make mutant-proofs``
+   * - Seed sweeps
+     - The random cases over ranges of seeds, outside CI (section Seed
+       sweeps)
+     - ``make sweep``
+   * - Gate-level
+     - Reset from X and one top-level case on the generic-gate netlist,
+       release only (section Gate-level and four-state checks)
+     - ``make gate-reset``, ``make gate-test``
+   * - Lint
+     - Verilator ``-Wall`` and slang on the RTL, ``-Wall`` on the
+       testbenches, Verible formatting (section Lint and formatting)
+     - ``make lint``
+
+``make test`` runs the model self-tests, every unit testbench and every
+case of dv/tests/top_tests.txt, and beside them the accuracy, formal,
+coverage and mutant checks. The measured figures are in the README,
+section Measured results.
+
+Unit testbenches
+----------------
+
+Each folder of dv/units holds one testbench, which ``make unit-NAME``
+builds with the unit's bound checkers and runs from a random initial
+state. A folder with a gen.py first writes its vectors from the model.
+The folders ending in _16x4 or _l4 run the same testbench at the size of
+the reduced build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Folders
+     - Unit and reference
+   * - regs, regs_16x4
+     - gsic_regs in directed and random sequences on the registers, the
+       descriptor queue and the completions
+   * - rd
+     - gsic_rd against its own model of the read interface, every AR
+       matched against the expected burst list
+   * - wr
+     - gsic_wr with random LLR streams against an AXI4 memory model
+   * - sched
+     - gsic_sched with behavioural stand-ins for gsic_rd, gsic_array, the
+       inverse engine, gsic_sic, gsic_llr and gsic_wr
+   * - buf, buf_16x4
+     - gsic_buf against a model of its stores, with random traffic that
+       keeps to the single-port rules
+   * - array, array_16x4
+     - gsic_array with gsic_buf against the model's G', z' and sigma2'
+   * - engine, engine_l4
+     - gsic_ldl, gsic_recip and gsic_order against the model's trace, with
+       random stalls on the command port
+   * - recip
+     - gsic_recip against the model over every 18-bit input
+   * - sic, sic_l4
+     - gsic_sic against the model's vectors
+   * - llr
+     - gsic_llr against the model's vectors
 
 The top-level testbench
 -----------------------
@@ -22,91 +122,82 @@ The top-level testbench
    * - File
      - Contents
    * - dv/tb/gsic_tb_top.sv
-     - Module gsic_tb_top: gsic_top with 40 address bits at the NUM_ANT
-       and MAX_LAYERS of its own parameters (64 and 16 unless the build
-       sets them), the clock, rst_n, the devices below and the cycle
-       watchdog. It reads the case folder given by ``+case=DIR`` and fails
-       a case written for another size.
+     - gsic_top with 40 address bits, at the NUM_ANT and MAX_LAYERS of
+       the testbench's own parameters (64 and 16 unless the build sets
+       them), the clock, rst_n, the models below and the cycle watchdog.
+       It reads the case folder given by ``+case=DIR`` and fails a case
+       written for another size.
    * - dv/tb/gsic_tb_pkg.sv
      - The parsed case files, the sparse memory, the random streams and
-       the failure report shared by the other files.
+       the failure report shared by the other files
    * - dv/tb/gsic_axi_mem.sv
-     - The AXI4 memory slave on the block's master port.
+     - The AXI4 memory slave on the block's master port
    * - dv/tb/gsic_fw_model.sv
-     - The firmware model on the AXI4-Lite port. It runs fw.txt.
+     - The firmware model on the AXI4-Lite port, which runs fw.txt
    * - dv/tb/gsic_slot_producer.sv
      - Loads memory.hex and poisons the writable regions before reset
-       ends.
+       ends
    * - dv/tb/gsic_scoreboard.sv
      - Checks completions as firmware reads them, every write the block
-       lands, and the final memory.
-   * - dv/checkers/gsic_axi4_checker.sv, gsic_axil_checker.sv
-     - Concurrent assertions of the AXI4 and AXI4-Lite rules, bound to
-       gsic_top by dv/checkers/gsic_top_bind.sv.
-   * - dv/checkers/gsic_cut_checker.sv
-     - The read-cut rule on the read ports of gsic_top, against the
-       ``rd_fence`` lines of the case.
-   * - dv/checkers/gsic_rready_checker.sv
-     - RREADY on the read ports of gsic_top, against the y stream that
-       gsic_rd hands the array, and the y beats waiting in memory against
-       the job's read lead window.
-   * - dv/checkers/gsic_irq_checker.sv
-     - The interrupt rules and the end of a queue reset, bound to the
-       ports of gsic_regs, where completions, faults and the queue reset
-       can be seen.
+       lands, and the final memory
+   * - dv/checkers/gsic_axi4_checker.sv, gsic_axil_checker.sv,
+       gsic_cut_checker.sv
+     - The port checkers, bound to gsic_top by gsic_top_bind.sv, which the
+       gate-level runs share
+   * - dv/checkers/gsic_rready_checker.sv, gsic_irq_checker.sv,
+       gsic_status_checker.sv
+     - The RREADY, interrupt and STATUS rules (section Protocol
+       checkers). The RREADY checker has its own bind
+       (gsic_rready_bind.sv), because it also watches nets inside
+       gsic_top. The irq checker is bound to gsic_regs.
    * - dv/checkers/gsic_fifo_checker.sv
-     - Bound to every gsic_fifo, in the top-level build and in each unit
-       build that holds one. The count stays within the depth and in step
-       with the two pointers, and the head is always the oldest word pushed
-       and not yet popped, so no word is lost, repeated or reordered.
+     - Bound to every gsic_fifo. The count stays within the depth and in
+       step with the pointers, and the head is the oldest word pushed and
+       not yet popped, so no word is lost, repeated or reordered.
    * - dv/checkers/gsic_core_checker.sv
-     - Bound to gsic_core, in the top-level build only. gsic_order writes
-       a coefficient set and its stage scalars only during the inverse
-       that gsic_sched started into that set, and inv_done comes only for
-       an inverse in flight. gsic_sic reads a set only between that
+     - Bound to gsic_core, top level only. gsic_order writes a
+       coefficient set and its stage scalars only during the inverse that
+       gsic_sched started into that set, and inv_done comes only for an
+       inverse in flight. gsic_sic reads a set only between that
        inverse's end and the set's release, and reads or takes a z slot
        only after the array's last write of the RE in it.
    * - dv/checkers/gsic_state_checker.sv
-     - Bound to the encoded state registers of gsic_array (exponent
-       sequence), gsic_ldl_seq, gsic_order (phase), gsic_regs (job state),
-       gsic_regs_cpl, gsic_regs_desc and gsic_sched (Gram phase), in the
-       top-level build and the unit builds that hold them. Out of reset
-       each register holds a code that its module names.
-   * - dv/checkers/gsic_status_checker.sv
-     - STATUS reads and the irq rise against the transfers on the AXI4
-       master, bound to the ports of gsic_top by its own bind.
+     - Bound to the encoded state registers of gsic_array, gsic_ldl_seq,
+       gsic_order, gsic_regs, gsic_regs_cpl, gsic_regs_desc and
+       gsic_sched. Out of reset each holds a code that its module names.
+   * - The other files of dv/checkers
+     - Each unit's own assertions, bound to the unit in its unit build
+       and in the top-level build
    * - dv/tb/top.f, dv/tb/run_top.sh
      - The file list (it includes rtl/gsic.f) and the script that
-       generates, builds and runs one case.
+       generates, builds and runs one case
 
 The memory model
 ~~~~~~~~~~~~~~~~
 
 The memory is a sparse array of 128-byte beats. A beat never written
 reads as zero, or as the case's poison byte inside a writable region. It
-accepts up to 32 read bursts and 32 write bursts at a time, more than the
-block may issue, so the checkers rather than the memory catch an excess.
-Every ready and valid it drives is held low in a cycle with the case's
-backpressure probability, drawn independently per channel and cycle from
-the seed. The first beat of a read burst can be taken ``rd_latency``
-cycles after its AR handshake, beats return in order, and a burst's B
-response comes ``wr_latency`` cycles after its last W beat. With
-``rd_latency_max`` the read latency is instead drawn per burst, uniformly
-from ``rd_latency`` to ``rd_latency_max``, from a stream of its own, so a
-case without it draws exactly as before. Bursts still return in order, so
-a short draw behind a long one waits for it. Written data
-lands in memory only when its B response is taken. We do this on purpose,
-because a block that shows a completion before its write response (design
-review DR-7) then lets firmware read a slot that still holds the old
-contents. A write burst with a beat inside a ``wr_slow`` window gets its B
-response after that window's latency instead. Responses still return in
-order, so the held response also holds back every later one.
+accepts up to 32 read and 32 write bursts at a time, more than the block
+may issue, so that the checkers and not the memory catch an excess. In
+every cycle, each ready and valid it drives is held low with the case's
+backpressure probability, drawn per channel from the seed. The first beat
+of a read burst can be taken ``rd_latency`` cycles after its AR
+handshake, or after a latency drawn per burst from ``rd_latency`` to
+``rd_latency_max`` from a stream of its own. A burst's B response comes
+``wr_latency`` cycles after its last W beat, or after the latency of a
+``wr_slow`` window that one of its beats falls in. Read beats and B
+responses return in order, so a short latency behind a long one waits
+for it.
 
-A read beat inside an ``rd_error`` window returns that response with
-inverted data. A write burst with any beat inside a ``wr_error`` window
-gets that response, and its beats in the window are not written. While
-rst_n is low the memory drops every outstanding transaction and keeps its
-contents. The memory fails the run at once on any of these:
+Written data lands in memory only when its B response is taken. We do
+this on purpose, because a block that shows a completion before its write
+response (design review DR-7) then lets firmware read a slot that still
+holds the old contents. A read beat inside an ``rd_error`` window returns
+that response with inverted data. A write burst with a beat inside a
+``wr_error`` window gets that response, and its beats in the window are
+not written. While rst_n is low the memory drops every outstanding
+transaction and keeps its contents. It fails the run at once on any of
+these:
 
 * a burst longer than 4 beats, a size other than 128 bytes, a burst type
   other than INCR, or a cache or prot field other than 0011 and 000
@@ -119,84 +210,110 @@ contents. The memory fails the run at once on any of these:
 The firmware model
 ~~~~~~~~~~~~~~~~~~
 
-A register write raises AWVALID and WVALID after independent random delays
-of 0 to 3 cycles, and BREADY 0 to 3 cycles after both were taken, so a
-response can be held off. A read does the same with ARVALID and RREADY. An
-access fails the run on a response other than OKAY or on a response before
-its request was taken. The command after ``reset`` starts with both valids
-high in the first cycle after rst_n rises, with no delay. Firmware keeps
-its own copy of the completion ring's base, size and tail and of the
-expected phase. These follow its own register writes and return to their
-reset values after ``reset`` and to tail 0 and phase 1 after a queue reset.
+A register write raises AWVALID and WVALID after independent random
+delays of 0 to 3 cycles, and BREADY 0 to 3 cycles after both were taken,
+so that a response can be held off. A read does the same with ARVALID and
+RREADY. An access fails the run on a response other than OKAY or on a
+response before its request was taken. Firmware keeps its own copies of
+the registers it writes, of the completion ring's base, size and tail and
+of the expected phase, which return to their reset values after ``reset``
+and to tail 0 and phase 1 after a queue reset. The commands of fw.txt run
+in order:
 
-``wait_cpl N`` reads CPL_HEAD until N new entries are posted, and fails
-if its bits 31:8 are not 0. With ``irq 1`` it waits for irq between reads
-and clears IRQ_STATUS.CPL, and it sets IRQ_ENABLE.CPL first if the
-program has not. With ``irq 0`` it polls
-every 16 to 31 cycles. It then reads each entry straight from memory,
-fails unless its phase is the expected one, hands it to the scoreboard and
-writes CPL_TAIL past it. ``qreset`` writes CTRL.QRESET with the current
-ENABLE, polls STATUS until IDLE and then fails if CTRL.QRESET still reads 1.
-``qreset_at_cpl`` watches the AXI4 write address channel and writes
-CTRL.QRESET as soon as a burst to the completion ring is taken. It fails
-unless the queue reset was written while that write's held response was
-still outstanding, and then goes on with the program, so that later lines
-run during the drain. ``qreset_at NAME`` waits for the checker event NAME
-to happen again and then runs ``qreset`` with no delay on AW and W, so
-that the queue reset lands while the traffic behind the event is still
-open (W beats owed in r16x4_qreset_w_owed). ``wait_idle`` and ``qreset``
-fail when STATUS.IDLE reads 1 while a held response is still outstanding.
-``wait_write_beats N`` waits until the memory has taken N more W beats,
-which lets a case reset the block in mid-job however fast the block runs.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
 
-A few commands serve the rules that need exact timing at the ports.
-``write_strb`` is a write with its own WSTRB, and firmware merges it into
-its own copies of the registers. ``read_keep`` remembers a register and
-``read_same`` fails unless it still reads the same. ``access_at_irq``
-waits for irq to rise and raises AWVALID, WVALID and ARVALID in the same
-time step, so that a write and a read reach the block in the first cycles
-after the event behind irq (the end of a queue reset in
-qreset_enable_first). ``write_stream`` writes one register back to back
-for a number of cycles, with no delay on AW and W. ``irq_poll_clear``
-reads IRQ_STATUS for a number of cycles and clears the bits under its
-mask that it finds set. ``poll OFF VALUE MASK`` reads one register back
-to back until it shows VALUE under MASK, and ``read_stream OFF CYCLES``
-reads one back to back for a number of cycles and checks nothing, which
-leaves the values to the checkers. The checkers count named events in
-``gsic_tb_pkg::cover_hits``, and ``covered NAME`` fails when NAME has not
-happened yet, so a case fails when it misses the collision it is
-written for.
+   * - Command
+     - Action
+   * - ``write OFF VALUE``, ``write_strb OFF VALUE STRB``
+     - A register write, with all strobes or with STRB
+   * - ``read OFF VALUE MASK``
+     - A register read that fails unless it shows VALUE under MASK
+   * - ``read_keep OFF``, ``read_same OFF``
+     - Remember a register, then fail unless it still reads the same
+   * - ``poll OFF VALUE MASK``
+     - Read back to back until VALUE shows under MASK
+   * - ``read_stream OFF CYCLES``
+     - Read back to back for CYCLES and check nothing, which leaves the
+       values to the checkers
+   * - ``write_stream OFF VALUE CYCLES``
+     - Write one register back to back, with no delay on AW and W
+   * - ``irq_poll_clear MASK CYCLES``
+     - Read IRQ_STATUS for CYCLES and clear the bits under MASK that are
+       set
+   * - ``zero BASE SIZE``, ``write_desc ADDR HEX128``
+     - Write memory as the CPU does, with zeros or with one descriptor
+   * - ``doorbell TAIL``
+     - Write DESC_TAIL
+   * - ``wait_cpl N``
+     - Read CPL_HEAD until N new entries are posted (failing if bits 31:8
+       are not 0), then read each entry from memory, fail unless its
+       phase is the expected one, hand it to the scoreboard and write
+       CPL_TAIL past it. With ``irq 1`` it waits for irq between reads and
+       clears IRQ_STATUS.CPL, setting IRQ_ENABLE.CPL first if the program
+       has not. With ``irq 0`` it polls every 16 to 31 cycles.
+   * - ``wait_idle``
+     - Poll STATUS until IDLE
+   * - ``wait_write_beats N``
+     - Wait until the memory has taken N more W beats, so that a case can
+       reset the block in mid-job however fast the block runs
+   * - ``delay N``, ``reset N``
+     - Wait N cycles, or hold rst_n low for N cycles. The next command
+       starts with both valids high in the first cycle after rst_n rises.
+   * - ``qreset``
+     - Write CTRL.QRESET with the current ENABLE, poll STATUS until IDLE,
+       then fail if CTRL.QRESET still reads 1
+   * - ``qreset_at NAME``
+     - Wait for checker event NAME to happen again, then run ``qreset``
+       with no delay on AW and W, so that the reset lands while the
+       traffic behind the event is still open
+   * - ``qreset_at_cpl``
+     - Write CTRL.QRESET as soon as a burst to the completion ring is
+       taken on AW, fail unless it was taken while that write's held
+       response was outstanding, and go on, so that later lines run during
+       the drain
+   * - ``access_at_irq WOFF WVALUE ROFF VALUE MASK``
+     - Wait for irq to rise, then raise AWVALID, WVALID and ARVALID in the
+       same time step, so that a write and a read reach the block in the
+       first cycles after the event behind irq
+   * - ``covered NAME``
+     - Fail unless checker event NAME has happened, so that a case fails
+       when it misses the collision it is written for
+
+``wait_idle`` and ``qreset`` also fail when STATUS.IDLE reads 1 while a
+held response is still outstanding. The checkers count their named events
+in ``gsic_tb_pkg::cover_hits``.
 
 The scoreboard
 ~~~~~~~~~~~~~~
 
 Completions are compared in the order of the ``cpl`` lines of expect.txt.
-The slot must match, and bits 95:0 of the entry must match exactly. The
-cycle count in bits 127:96 is printed, and a ``cycles_max`` line makes a
-larger count a failure. Next to it the scoreboard prints its own count,
-the cycles from the later of the last doorbell and the previous
-completion write to this completion write, which also includes the
-descriptor fetch. Every write the block issues is checked as it
-happens:
+The slot and bits 95:0 of the entry must match exactly. The cycle count
+in bits 127:96 is printed, and a ``cycles_max`` line makes a larger count
+a failure. Beside it the scoreboard prints its own count, from the later
+of the last doorbell and the previous completion write to this
+completion write, which includes the descriptor fetch. Every write the
+block issues is checked as it happens:
 
 * a completion write covers exactly one 16-byte slot, goes to the next
-  slot in ring order and never to an entry that firmware has not read
-  (no more than CPL_SIZE - 1 unread)
+  slot in ring order and never to an entry that firmware has not read (no
+  more than CPL_SIZE - 1 unread)
 * the LLR beats of one job rise strictly in address, so no beat is written
   twice and none out of order
 
 A job here runs from one completion write to the next, and a reset or a
-queue reset ends it. During a queue reset the drained completion and slot
-0 of the restarted ring are both in order, because firmware cannot see
-exactly when the reset ends.
+queue reset ends it. During a queue reset both the drained completion and
+slot 0 of the restarted ring count as in order, because firmware cannot
+see exactly when the reset ends.
 
 After the program, every ``llr`` line is compared byte by byte under its
-mask. Lines cover the LLR buffers and the completion ring, and bytes past
-the end of a stream keep the poison byte with mask 1, so an overrun fails.
-Any byte the block wrote that no ``llr`` line and no completion slot
-covers fails as a stray write. A mismatch prints the beat, the byte, both
-values and, from the ``# job`` comment above the line, the job and the RE
-index of the byte. Expected completions that never arrived fail the run.
+mask. The lines cover the LLR buffers and the completion ring, and bytes
+past the end of a stream keep the poison byte with mask 1, so an overrun
+fails. A byte that the block wrote and that no ``llr`` line or completion
+slot covers fails as a stray write. A mismatch prints the beat, the byte,
+both values and, from the ``# job`` comment above the line, the job and
+RE of the byte. Expected completions that never arrived fail the run.
 
 Protocol checkers
 ~~~~~~~~~~~~~~~~~
@@ -260,6 +377,12 @@ and the firmware model are checked too.
        STATUS reads IDLE 0 when an AXI4 transfer of the block was in flight
        for the whole read, and BUSY 1 when a descriptor fetch or a
        completion write was, outside queue resets.
+
+Note that the reset rule is checked at every clock edge with rst_n low,
+the first one included. Because the registers start random, the outputs
+must be gated by rst_n and not only reset by it. Verilator simulates two
+states, so the X properties can only fire in a four-state simulator. Under
+Verilator the random initial state stands in for X.
 
 The irq rise
 ~~~~~~~~~~~~
@@ -365,12 +488,6 @@ STATUS back to back for 400 cycles after each doorbell, so that these
 three rules meet the fetch, the completion write and the LLR writes of
 its small jobs.
 
-Note that the reset rule is checked at every clock edge with rst_n low,
-the first one included. Because the registers start random, the outputs
-must be gated by rst_n and not only reset by it. Verilator simulates two
-states, so the X properties can only fire in a four-state simulator. Under
-Verilator the random initial state stands in for X.
-
 Case files
 ----------
 
@@ -386,33 +503,24 @@ said otherwise, and lines starting with # are comments.
    * - setup.txt
      - ``build NxL`` (the NUM_ANT and MAX_LAYERS of gsic_top, decimal,
        64x16 without the line), ``seed N``, ``rd_latency N``,
-       ``rd_latency_max N`` (decimal, read latency drawn per burst),
-       ``wr_latency N``, ``backpressure N`` (percent), ``watchdog N``
-       (decimal cycles), ``poison BYTE``, ``irq 0|1``,
-       ``region BASE SIZE r|rw``, ``rd_error`` and
-       ``wr_error BASE SIZE slverr|decerr``, ``wr_slow BASE SIZE N`` (B
-       latency in decimal cycles), ``rd_fence BASE SIZE`` (bytes the block
-       must not read after its first read error). The watchdog, the
-       poison byte and at least one region are required.
+       ``rd_latency_max N`` (decimal), ``wr_latency N``,
+       ``backpressure N`` (percent), ``watchdog N`` (decimal cycles),
+       ``poison BYTE``, ``irq 0|1``, ``region BASE SIZE r|rw``,
+       ``rd_error`` and ``wr_error BASE SIZE slverr|decerr``,
+       ``wr_slow BASE SIZE N`` (B latency in decimal cycles), and
+       ``rd_fence BASE SIZE`` (bytes the block must not read after its
+       first read error). The watchdog, the poison byte and at least one
+       region are required.
    * - memory.hex
-     - ``ADDR DATA``: a 128-byte beat as one little-endian number of 256
+     - ``ADDR DATA``, a 128-byte beat as one little-endian number of 256
        digits. Beats not listed are zero, or poison in rw regions.
    * - fw.txt
-     - ``write OFF VALUE``, ``write_strb OFF VALUE STRB``,
-       ``read OFF VALUE MASK``, ``read_keep OFF``, ``read_same OFF``,
-       ``doorbell TAIL``, ``wait_cpl N``, ``wait_idle``,
-       ``wait_write_beats N``, ``delay N``, ``reset N``, ``qreset``,
-       ``qreset_at NAME``, ``qreset_at_cpl``,
-       ``access_at_irq WOFF WVALUE ROFF VALUE MASK``,
-       ``write_stream OFF VALUE CYCLES``, ``irq_poll_clear MASK CYCLES``,
-       ``poll OFF VALUE MASK``, ``read_stream OFF CYCLES``,
-       ``covered NAME``, ``zero BASE SIZE``, ``write_desc ADDR HEX128``,
-       run in order.
+     - The commands of the firmware model, one a line
    * - expect.txt
      - ``cpl SLOT HEX32``, ``cycles_max SLOT N`` (for the cpl line of that
        slot just above), ``llr BASE DATA MASK`` with one mask bit per
        byte, and ``# job ... llr BASE re_bytes N`` comments that locate
-       the RE of a wrong byte.
+       the RE of a wrong byte
 
 Regions must be declared in whole beats where the block reads them,
 because a read beat counts as touching all its 128 bytes.
@@ -424,21 +532,21 @@ Running a case
 
    dv/tb/run_top.sh sic_64x4_p17          # the case's own seed
    dv/tb/run_top.sh sic_64x4_p17 7        # seed 7 instead
+   make top-sic_64x4_p17                  # SEED, 1 unless given
 
-The script writes the case into build/top/cases/NAME and reads the
-case's build line. Every size has a testbench build of its own, made once
-(again when a file under rtl/ or in dv/tb/top.f is newer than the binary)
-with gsic_tb_top's NUM_ANT and MAX_LAYERS set by ``-G``. The 64x16 build
-is in build/top/obj and any other size in build/top_NxL/obj, for example
-build/top_16x4/obj. The script runs it with
-``+verilator+rand+reset+2``, so every flop starts random. Verilator builds
-with ``--binary --timing --assert --x-assign unique --x-initial unique``.
-The seed, the case's own unless one is given, sets the backpressure and
-firmware delay streams and the initial state. The case's data stays the
-same. The run prints
-``PASS NAME``, or ``FAIL NAME: reason`` followed by the seed, the cycle
-and the firmware line, and exits non-zero on failure. The full log is in
-build/top/cases/NAME.log.
+The script writes the case into build/top/cases/NAME and reads its
+``build`` line. Every size has a testbench build of its own, in
+build/top/obj for 64x16 and build/top_NxL/obj for any other size, made
+with gsic_tb_top's NUM_ANT and MAX_LAYERS set by ``-G`` and made again
+when a file under rtl/ or in dv/tb/top.f is newer than the binary.
+Verilator builds with ``--binary --timing --assert --x-assign unique
+--x-initial unique``, and the run starts with ``+verilator+rand+reset+2``,
+so every flop starts random. The seed sets the backpressure and firmware
+delay streams and the initial state, while the case's data stays the
+same. The run prints ``PASS NAME``, or ``FAIL NAME: reason`` followed by
+the seed, the cycle and the firmware line, and exits non-zero on a
+failure. The log is build/top/cases/NAME.log, or NAME.seedN.log when a
+seed is given.
 
 Test plan
 ---------
