@@ -551,12 +551,11 @@ seed is given.
 Test plan
 ---------
 
-Every case runs on the 64x16 build at 64 antennas unless named otherwise,
-with 100-cycle latency on reads and writes and 20% backpressure on every
-channel, from a random initial state, with assertions on and on fixed
-seeds. The CI list is dv/tests/top_tests.txt. The design-review column
-names the finding of the design review that the case would catch if its
-fix were missing.
+The CI list is dv/tests/top_tests.txt. Unless a case says otherwise it
+runs on the 64x16 build at 64 antennas, with 100-cycle latency on reads
+and writes and 20% backpressure on every channel, from a random initial
+state, with assertions on and on fixed seeds. The design-review column
+names the finding that the case would catch if its fix were missing.
 
 .. list-table::
    :header-rows: 1
@@ -569,15 +568,13 @@ fix were missing.
      - SIC and MMSE at 4 layers QPSK over 1, 2 and 17 PRBs at 12 symbols,
        and 1 and 14 symbols on 3 PRBs, bit-exact
      - DR-3 (MMSE)
-   * - sic_64x4_p273, mmse_64x4_p273
-     - The 273-PRB slot bit-exact, and its cycle count at most 192,000
-     - DR-1
-   * - rated_64x16_p51, rated_64x8_p106
-     - The other two rated modes within 192,000 cycles
+   * - sic_64x4_p273, mmse_64x4_p273, rated_64x16_p51, rated_64x8_p106
+     - The three rated modes, bit-exact, each within its ``cycles_max``
+       of 192,000 cycles
      - DR-1
    * - sic_64x4_p273_spread
-     - The 64x4 273-PRB slot with its read latency drawn per burst from 80
-       to 120 cycles, bit-exact and at most 192,000 cycles
+     - The 64x4 273-PRB slot with the read latency of each burst drawn
+       from 80 to 120 cycles
      - DR-1
    * - rated_mmse_64x16_p51, rated_mmse_64x8_p106
      - The same two modes as MMSE, with every layer 256-QAM and with
@@ -588,10 +585,10 @@ fix were missing.
        firmware
      - DR-7
    * - req_sequence, req_sequence_full
-     - The requirements' three calls: SIC 64x16 tag 7, MMSE 64x4, then
-       ant = 48 (ERR_DESC), in ring order on a completion ring with one
-       free slot. req_sequence cuts the first two jobs to 4 and 6 PRBs
-       for run time. req_sequence_full runs them at 51 and 273 PRBs.
+     - The requirements' three calls (SIC 64x16 tag 7, MMSE 64x4, then
+       ant = 48 with ERR_DESC) in ring order on a completion ring with one
+       free slot. req_sequence cuts the first two jobs to 4 and 6 PRBs for
+       run time, and req_sequence_full runs them at 51 and 273 PRBs.
      - DR-6
    * - reset_mid_job
      - rst_n after the first 32 LLR beats of a 360-beat job, a doorbell in
@@ -606,9 +603,9 @@ fix were missing.
        once in mid-job, each against its reset value
      - DR-9
    * - qreset_cpl_drain, qreset_cpl_error
-     - A queue reset written while a completion write waits 3,000 cycles for
-       OKAY (SLVERR): the entry is not posted, the queue does not halt and
-       the next job starts clean in slot 0 with phase 1
+     - A queue reset written while a completion write waits 3,000 cycles
+       for OKAY (SLVERR). The entry is not posted, the queue does not halt
+       and the next job starts clean in slot 0 with phase 1.
      - DR-9, R2-3
    * - doorbell_at_fetch
      - Doorbells as jobs start and prefetch on a two-slot completion ring
@@ -616,59 +613,66 @@ fix were missing.
    * - halted_doorbell
      - A doorbell while the queue is halted by a failed completion write
      -
-   * - regs_strobes, status_busy_idle
-     - Byte strobes on every kind of register field, and STATUS read
-       during jobs, between them and while a job waits for a slot
+   * - regs_access, regs_strobes, status_busy_idle, enable_toggle
+     - Reset values, masks, read-only and unmapped offsets, byte strobes
+       on every kind of field, STATUS during and between jobs and while a
+       job waits for a slot, and CTRL.ENABLE cleared during a job
      -
-   * - qreset_enable_first, irq_w1c_collision
-     - ENABLE written during a drain and an access in the first cycle
-       after it, and W1C writes that meet completions, each with the
-       checker events that show the collision was reached
+   * - qreset_enable_first, irq_w1c_collision, status_doorbell_fetch
+     - ENABLE written during a drain with an access in the first cycle
+       after it, W1C writes that meet completions, and STATUS right after
+       each of 20 doorbells and while the fetch, the completion write and
+       small jobs are in flight (sections The irq rise and STATUS around a
+       doorbell)
      -
    * - irq_read_bounds
      - CPL, FAULT and IDLE enabled while firmware polls JOB_COUNT after
        each of eight doorbells, STATUS until the queue halts on a failed
        completion write, and STATUS over one queue reset and CTRL over the
-       next, each cutting a job in mid-run so that the poll runs when the
-       drain ends. Each read is held against irq, and a clean job follows
+       next, each read held against irq, then a clean job
      - DR-7
-   * - status_doorbell_fetch
-     - STATUS read right after each of 20 doorbells on an idle queue,
-       before the fetch, then back to back while the fetch, the completion
-       write and four small jobs are in flight
+   * - cpl_err_next_job
+     - A completion write that fails while the next job runs
+     - DR-7
+   * - err_cpl_write
+     - A completion write answered with SLVERR under 400-cycle B latency,
+       with firmware reading each entry on the interrupt. Halt, FAULT,
+       queue reset, then a clean job.
+     - DR-7, R2-3
+   * - err_rd_h_mid, err_rd_y_beat, err_rd_first_prb
+     - SLVERR on the H of a PRB mid-job and of the first PRB, and DECERR
+       on a y beat at 16 antennas. ERR_RD and no LLR past the cut, and
+       after err_rd_h_mid a clean job.
+     -
+   * - err_rd_dr11
+     - SLVERR on the H of PRB p+1 and then on a y beat of PRB p. LLRs stop
+       exactly before the y error's RE.
+     - DR-11
+   * - err_wr_llr, err_rd_wr_both, err_fetch, err_desc_rules
+     - ERR_WR, ERR_RD over a write error, ERR_FETCH in ring order, and
+       one rejected descriptor per validation rule in ring order
      -
    * - cut_fence_h, cut_fence_y, flush_wstrb
      - No read at or past a read cut after its slack, and only produced
        data strobed while a queue reset drains
      -
-   * - stride_zero
-     - y_stride and h_stride of 0
-     -
    * - rready_stall, rready_window
-     - R held off by a stalled array at 64 antennas, and after the H beats
-       of 16 antennas, with a read lead of 4,000, 400-cycle write latency
-       and 50% backpressure. rready_window runs the same jobs at a read
-       lead of 320, so that R waits with the whole window requested
+     - R held off by a stalled array at 64 antennas and after the H beats
+       of 16 antennas, at a read lead of 4,000 with 400-cycle write
+       latency and 50% backpressure. rready_window runs the same jobs at a
+       read lead of 320, so that R waits with the whole window requested.
      -
-   * - cpl_err_next_job
-     - A completion write that fails while the next job runs
-     - DR-7
-   * - err_cpl_write
-     - A completion write answered with SLVERR under 400-cycle B latency:
-       halt, FAULT, queue reset, clean job. The firmware reads each entry
-       on the interrupt.
-     - DR-7, R2-3
-   * - err_rd_h_mid
-     - SLVERR on the H of a PRB mid-job: ERR_RD, no LLR past the last good
-       PRB, and the next job clean
-     -
-   * - err_rd_dr11
-     - SLVERR on the H of PRB p+1 and then on a y beat of PRB p: LLRs stop
-       exactly before the y error's RE
-     - DR-11
    * - dr5_ant16_y, dr5_layers3_h
      - Chunks next to 4 KB boundaries at ant = 16 and at layers = 3
      - DR-5
+   * - addr_hi, addr_wrap, stride_zero
+     - Rings and buffers above 4 GB, H wrapping over the top of the
+       40-bit space, and strides of 0
+     -
+   * - ring_wrap
+     - Nine jobs on a four-entry descriptor ring and a three-slot
+       completion ring, so that both wrap and the phase flips
+     -
    * - order_change_l4, order_change_l8
      - A downdate reorders the remaining layers
      - DR-2
@@ -678,10 +682,22 @@ fix were missing.
    * - mod_mix_64x4, mod_mix_64x16, mod_each_sic_64x2
      - Every modulation, mixed per layer and over many PRB boundaries
      - DR-4, DR-10
-   * - ident_sigma_small, ident_sigma_typical, zero_ch_l1, zero_ch_l16,
-       zero_user_l16
-     - Identical channels and all-zero channels: saturation without wrap
+   * - ant16_sic_l4, ant16_mmse_l16, ant32_sic_l8, ant32_mmse_l4,
+       ant64_sic_l16, layers1_sic, layers1_mmse, mod_mix_mmse_64x8
+     - 16, 32 and 64 antennas at 1 to 16 layers in SIC and MMSE, and MMSE
+       with modulations mixed per layer
+     -
+   * - ident_sigma_small, ident_sigma_typical, ident_mmse,
+       ident_l3_recip_sat, zero_ch_l1, zero_ch_l16, zero_user_l16
+     - Identical and all-zero channels, which saturate without wrapping
      - DR-8, R2-1, R2-2
+   * - sinr_tie_l4, sinr_tie_l16, rayleigh_snr_low, rayleigh_snr_high
+     - Exact SINR ties, and Rayleigh channels at -6 dB and at 35 dB with
+       256-QAM
+     -
+   * - stress_bp50
+     - 300-cycle latency, 50% backpressure and a read lead of 400
+     -
    * - caps_64x16, r16x4_caps
      - CAPS reads the build's NUM_ANT and MAX_LAYERS at reset, after a
        write, after a job at the build's limits and in the first cycle
@@ -692,10 +708,8 @@ fix were missing.
        a read error, a reset in mid-job, queue resets while W beats are
        owed, descriptors over the build's limits and a random session
      - DR-2, DR-9
-   * - the other cases of top_tests.txt
-     - Antenna counts, layer counts, ties, addresses above 4 GB and
-       wrapping, the other error kinds, ring wrap, ENABLE during a job,
-       the register map, and 50% backpressure at 300-cycle latency
+   * - rand_a to rand_e, and seeds of them kept as cases
+     - Random firmware sessions (section Random cases)
      -
 
 The reduced build
@@ -755,18 +769,21 @@ stopped at first.
 Colliding requests
 ~~~~~~~~~~~~~~~~~~
 
-The interface specification gives the outcome wherever two requests meet on
-one register or resource (section Requests that meet). The table gives the
-cases that bring each pair together. Most collisions of one exact cycle
-depend on the block's internal timing, which the testbench cannot see, so
-for those we name the cases that bring the requests close together many
-times and the check that fails if the outcome is wrong. Where a checker on
-the ports of gsic_regs can see both requests, it counts the cycles in
-which they meet, and the case fails with ``covered`` when they never do.
-The gsic_regs unit test (``make unit-regs``) sees inside gsic_regs. It
-counts the cycles in which a DESC_TAIL write meets a fetch start, a
-CPL_TAIL write meets a post, and a queue reset meets a completion response
-or a descriptor fetch, and it fails when any of the four is never reached.
+The interface specification gives the outcome wherever two requests meet
+on one register or resource (section Requests that meet). Most
+collisions of one exact cycle depend on internal timing that the
+testbench cannot see, so for those we name the cases that bring the
+requests close together many times and the check that fails if the
+outcome is wrong. Where a checker on the ports of gsic_regs can see both
+requests, it counts the cycles in which they meet, and the case fails
+with ``covered`` when they never do. ``make unit-regs`` sees inside
+gsic_regs. It counts the cycles in which a DESC_TAIL write meets a fetch
+start, a CPL_TAIL write meets a post, and a queue reset meets a
+completion response or a descriptor fetch, and it fails when any of the
+four is never reached. No case runs the requests whose outcome is
+undefined (base or size writes while ENABLE is 1 or IDLE is 0) or whose
+order is free (a pending descriptor rewritten), because the scoreboard
+takes one expected outcome.
 
 .. list-table::
    :header-rows: 1
@@ -780,12 +797,13 @@ or a descriptor fetch, and it fails when any of the four is never reached.
      - A lost descriptor misses its completion. Firmware writes each
        descriptor just before its doorbell, so a fetch past the tail reads
        a stale entry (zero, or the job eight indices back) and its
-       completion does not match. Exact cycle not shown.
+       completion does not match. The exact cycle is not shown at the top
+       level.
    * - A CPL_TAIL write in the cycle a completion is posted
      - doorbell_at_fetch, ring_wrap, req_sequence, unit-regs
      - A lost CPL_TAIL write leaves the waiting job waiting, and a lost
-       post leaves ``wait_cpl`` polling, so either trips the watchdog.
-       Exact cycle not shown.
+       post leaves ``wait_cpl`` polling, so either trips the watchdog. The
+       exact cycle is not shown at the top level.
    * - A register read in the cycle the register changes
      - every case that runs ``wait_cpl``
      - The firmware model checks the phase of every entry that CPL_HEAD
@@ -818,7 +836,7 @@ or a descriptor fetch, and it fails when any of the four is never reached.
      - The B response is held for 3,000 cycles. CPL_HEAD, JOB_COUNT and
        IRQ_STATUS are read during the drain and after it, IDLE before the
        response fails, and after an SLVERR STATUS, IRQ_STATUS.FAULT and
-       FAULT_INFO must stay clear
+       FAULT_INFO must stay clear.
    * - CTRL.QRESET written while a queue reset runs
      - qreset_cpl_drain
      - CTRL and IRQ_STATUS are read during and after the drain
@@ -832,22 +850,14 @@ or a descriptor fetch, and it fails when any of the four is never reached.
      - DESC_TAIL reads the new value, DESC_HEAD, CPL_HEAD and JOB_COUNT do
        not move, the LLR buffer of the posted job keeps the poison byte,
        and the queue reset zeroes DESC_TAIL
-   * - A read error and a write error in one job
-     - err_rd_wr_both
-     - The completion must report ERR_RD
-   * - Read errors on H of PRB p+1 and on y of PRB p
-     - err_rd_dr11
-     - LLRs must stop exactly before the y error's RE
-   * - Base or size writes while ENABLE is 1 or IDLE is 0
-     - none
-     - The outcome is undefined, so there is nothing to check
+   * - A read error and a write error in one job, or read errors on H of
+       PRB p+1 and on y of PRB p
+     - err_rd_wr_both, err_rd_dr11
+     - The completion must report ERR_RD, and LLRs must stop exactly
+       before the y error's RE
    * - rst_n asserted during traffic
      - reset_mid_job, reset_read_first
      - The cut job posts nothing and the next job runs clean
-   * - Firmware rewrites a pending descriptor
-     - none
-     - The order is free, and the scoreboard takes one expected outcome
-       only, so no case rewrites a pending descriptor
    * - The next job's first reads during the previous completion write,
        and descriptor fetches during a running job (section Writes)
      - back_to_back, req_sequence, doorbell_at_fetch
@@ -863,146 +873,107 @@ Random cases
 ~~~~~~~~~~~~
 
 The cases rand_a to rand_e each draw a whole firmware session from their
-seed (dv/model/gsic_model/random_jobs.py), and the model predicts it
-like any directed case. A session holds 3 to 16 valid jobs, as many as
-fit an estimate of simulated work that keeps one run to a few tens of
-seconds, and up to two rejected descriptors among them, each breaking
-one rule of the descriptor table. Every field of a valid job is drawn
-inside the specification's range: op, ant of 16, 32 or 64, 1 to 16
-layers with a modulation each, nsym of 1 to 14, prb_count mostly 1 to 3
-and at most 24, prb_first anywhere that fits (often 0 or the top of the
-band), and sigma2 either matched to an SNR between -5 and 35 dB or any
-nonzero 32-bit code, 1 and 0xFFFFFFFF included. The channels are
-Rayleigh, with a few of the corner kinds of the directed cases
-(identical columns, an all-zero layer, all zero, ties). The first chunk
-of each y, H and LLR buffer lies just below a 4 KB boundary or at a
-random beat of a page, below 4 GB, above it, or placed so that the
-buffer runs over the top of the 40-bit space to address 0. Strides are
-0, exactly one chunk, or one chunk plus a random number of beats. The
-rings have 2 to 256 entries at random bases (2 to 8 in rand_b), so they
-wrap and the phase flips within a session.
+seed (dv/model/gsic_model/random_jobs.py), and the model predicts it like
+any directed case. A session holds 3 to 16 valid jobs, as many as keep one
+run to a few tens of seconds by an estimate of the simulated work, and up
+to two rejected descriptors among them, each breaking one rule of the
+descriptor table. Every field of a valid job is drawn inside the
+specification's range:
+
+* op, ant of 16, 32 or 64, and 1 to 16 layers with a modulation each
+* nsym of 1 to 14, prb_count mostly 1 to 3 and at most 24, and prb_first
+  anywhere that fits (often 0 or the top of the band)
+* sigma2 matched to an SNR between -5 and 35 dB, or any nonzero 32-bit
+  code, 1 and 0xFFFFFFFF included
+* Rayleigh channels, with a few of the corner kinds of the directed cases
+  (identical columns, an all-zero layer, all zero, ties)
+* the first chunk of each y, H and LLR buffer just below a 4 KB boundary
+  or at a random beat of a page, below 4 GB, above it, or placed so that
+  the buffer runs over the top of the 40-bit space to address 0
+* strides of 0, exactly one chunk, or one chunk plus a random number of
+  beats
+* rings of 2 to 256 entries at random bases, so that they wrap and the
+  phase flips within a session
 
 Errors are placed at random: SLVERR or DECERR on one or two beats of a
 job's H or y, on one of its LLR write beats, on the beat that holds a
 descriptor (only on rings of 8 or more entries, because the error hits
 every pass through that beat), and on a completion ring beat past the
-first. A completion write error halts the queue. Firmware then reads the
-completions posted before it, waits out the halting job with a wide margin
+first. After a completion write error halts the queue, firmware reads the
+completions posted before it, waits out the halting job with a margin
 that also covers its reads at a short read lead (section Seed sweeps),
-checks STATUS.HALTED and FAULT and the fault registers, resets the queue
-and submits again from the first descriptor without a completion. Before
-the queue reset it reads STATUS in full, IDLE included. The memory's read
-latency is 1 to 1000 cycles, its write latency 1 to 400, its backpressure
-0% to 70%, RD_LEAD is left at reset or set to 0, 1, 0xFFFF or 2 to 1000,
-and firmware polls or runs on the interrupt. Firmware submits the
-descriptors in groups of random size with one doorbell each, sometimes with
-ENABLE cleared around the doorbell, and then waits for all, some or none of
-the outstanding completions or just idles. It writes a descriptor slot only
-after it has read the completion of the slot's previous descriptor. After a
-full wait it reads DESC_HEAD, CPL_HEAD and JOB_COUNT. In about a third of
-the sessions an rst_n pulse or a queue reset lands at a random time, after
-which firmware starts the rings again and submits the jobs it has not yet
-sent.
+reads STATUS in full and the fault registers, resets the queue and
+submits again from the first descriptor without a completion. The
+memory's read latency is 1 to 1000 cycles, its write latency 1 to 400 and
+its backpressure 0% to 70%. RD_LEAD is left at reset or set to 0, 1,
+0xFFFF or 2 to 1000, and firmware polls or runs on the interrupt.
 
-The checks are those of every case: each completion's bits 95:0 in ring
-order, every LLR byte, the poison of every byte that no job may write,
-the register reads, and the bound protocol checkers. Bytes that a job cut
-by a reset may or may not have written are left out. The profiles only
-shift the odds: rand_b keeps the rings small, rand_c draws errors more
-often, and rand_d places most buffers above 4 GB with longer read latency.
-rand_e instead runs 260 to 320 jobs of one PRB and one or two symbols on
-rings of 200 to 256 entries, half of them exactly 256, so that both ring
-indices wrap and the phase flips at full ring size, and it draws no
-reset.
+Firmware submits the descriptors in groups of random size with one
+doorbell each, sometimes with ENABLE cleared around the doorbell, and
+then waits for all, some or none of the outstanding completions or just
+idles. It writes a descriptor slot only after it has read the completion
+of the slot's previous descriptor, and after a full wait it reads
+DESC_HEAD, CPL_HEAD and JOB_COUNT. In about a third of the sessions an
+rst_n pulse or a queue reset lands at a random time, after which firmware
+starts the rings again and submits the jobs it has not yet sent. The
+checks are those of every case, except that bytes which a job cut by a
+reset may or may not have written are left out.
 
-To sweep, ``GSIC_CASE_SEED=N`` replaces the registered seed, for the
-drawing and (without a second argument) for the simulation:
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Case
+     - Profile
+   * - rand_a
+     - Mixed, as above
+   * - rand_b
+     - Rings of 2 to 8 entries
+   * - rand_c
+     - Read, write and fetch errors more often
+   * - rand_d
+     - Most buffers above 4 GB, longer read latency
+   * - rand_e
+     - 260 to 320 jobs of one PRB and one or two symbols on rings of 200
+       to 256 entries, half of them exactly 256, so that both ring indices
+       wrap and the phase flips at full ring size, with no reset
+   * - r16x4_rand
+     - Mixed, on the 16x4 build, with ant always 16 and 1 to 4 layers
+
+``GSIC_CASE_SEED=N`` replaces the registered seed, for the drawing and
+(without a second argument) for the simulation:
 
 .. code-block:: sh
 
    GSIC_CASE_SEED=2024 dv/tb/run_top.sh rand_c
-
-r16x4_rand draws the same kind of session on the 16x4 build, with ant
-always 16 and 1 to 4 layers.
-
-``make sweep`` runs such a sweep through dv/sweep.py, for example
-
-.. code-block:: sh
-
    make sweep SWEEP_FIRST=50000 SWEEP_COUNT=100 JOBS=3
 
-It runs every case of ``SWEEP_CASES`` (rand_a to rand_e and r16x4_rand
-unless given) on ``SWEEP_COUNT`` seeds from ``SWEEP_FIRST`` on (10 seeds
-from 1 unless given), ``JOBS`` runs at a time. Two seeds of one case never run at once,
-because run_top.sh writes every run of a case into the same folder. The
-script prints a line per run and a summary per case, and keeps every
-run's log in build/sweep. It fails when a run fails and when a run gives
-no verdict, which covers a failed build or generator, a crash and a run
-still going after an hour. The sweep is not part of CI.
-
-A seed that showed a fault is registered as a case of its own and listed
-in dv/tests/top_tests.txt, so that the fault stays fixed once it is.
-rand_c_s13086 and rand_b_s22016 are kept with their faults fixed. Of
-the nine seeds that failed in the sweep on commit 70f12a3, eight are kept
-with a checker fault fixed and the ninth, rand_c_s50147, with a fault of
-the case generator fixed, and rand_a_s60012 from the sweep on commit
-21535af with another fault of the generator fixed (section Seed sweeps).
-
-Cover points
-~~~~~~~~~~~~
-
-The checkers carry cover properties on the traffic shapes that the tests
-are meant to reach. They are counted only in the coverage build of
-``make coverage`` (``--coverage-user``), which runs every case of
-top_tests.txt on seed 1. The counts below are cycles in which the property
-held, summed over the 61 cases that top_tests.txt held when they were
-taken. They have not been taken again since.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 70 30
-
-   * - Cover point
-     - Count
-   * - 16 read bursts outstanding
-     - 43,183
-   * - R beat held off by the block (RVALID and not RREADY)
-     - 28,389
-   * - W beat held off by the memory
-     - 7,739
-   * - 1-beat read burst
-     - 353
-   * - read burst ending on a 4 KB boundary
-     - 11,806
-   * - last W beat of a burst with partial strobes
-     - 155
-   * - R beat with an error response
-     - 8
-   * - B response with an error
-     - 3
-   * - AXI4-Lite write with address and data taken in one cycle
-     - 221
-   * - AXI4-Lite B held off by the firmware
-     - 183
-   * - AXI4-Lite R held off by the firmware
-     - 9,083
+``make sweep`` runs every case of ``SWEEP_CASES`` (rand_a to rand_e and
+r16x4_rand unless given) on ``SWEEP_COUNT`` seeds from ``SWEEP_FIRST``
+(10 seeds from 1 unless given) through dv/sweep.py, ``JOBS`` runs at a
+time but never two seeds of one case at once, because run_top.sh writes
+every run of a case into the same folder. It prints a line per run and a
+summary per case, keeps every log in build/sweep, and fails when a run
+fails or gives no verdict (a failed build or generator, a crash, or a
+run still going after an hour). A seed that showed a fault is registered
+as a case of its own in dv/tests/top_tests.txt, so that the fault stays
+fixed (section Seed sweeps).
 
 Testbench self-test
 -------------------
 
-Before the RTL was complete we tested the testbench once against a
-stand-in gsic_top that was not kept, so this self-test cannot be run
-again. The mutants of ``make mutants`` now test the testbench against the
-real RTL. The stand-in answered the registers, fetched descriptors,
-copied beats of y to the LLR buffer and posted completions. Three
-hand-written cases (clean jobs with a 4 KB split, read and descriptor
-errors on a two-slot ring with 300-cycle B latency, and a reset, a
-completion SLVERR and a queue reset) passed with it on seeds 1 to 8, and
-so did a copy of the first at 80% backpressure. We then planted
-one fault at a time in the stand-in, and every one failed its case with
-the message below. The two handshake faults ran on the 80% copy, because
-at 20% a short case can see every address taken in its first cycle, and
-then there is nothing to drop or change.
+Before the RTL was complete we ran the testbench once against a stand-in
+gsic_top that answered the registers, fetched descriptors, copied beats
+of y to the LLR buffer and posted completions. The stand-in was not kept,
+so this self-test cannot be run again, and the mutants of ``make mutants``
+now test the testbench against the real RTL. Three hand-written cases
+(clean jobs with a 4 KB split, read and descriptor errors on a two-slot
+ring with 300-cycle B latency, and a reset, a completion SLVERR and a
+queue reset) passed on seeds 1 to 8, and so did a copy of the first at
+80% backpressure. We then planted one fault at a time in the stand-in,
+and each failed its case as below. The two handshake faults ran on the
+80% copy, because at 20% a short case can see every address taken in its
+first cycle, which leaves nothing to drop or change.
 
 .. list-table::
    :header-rows: 1
@@ -1028,17 +999,9 @@ then there is nothing to drop or change.
      - scoreboard, unread entry overwritten
    * - cycle count past its limit
      - scoreboard, cycles_max
-   * - read burst across 4 KB
-     - AXI4 checker
-   * - ARLEN 4, ARSIZE 6, ARID 1
-     - AXI4 checker
-   * - 17 read bursts outstanding
-     - AXI4 checker
-   * - AWADDR changed and ARVALID dropped before ready
-     - AXI4 checker
-   * - WLAST on the first beat of a 4-beat burst
-     - AXI4 checker
-   * - ARVALID high during reset
+   * - read burst across 4 KB; ARLEN 4, ARSIZE 6, ARID 1; 17 read bursts
+       outstanding; AWADDR changed and ARVALID dropped before ready; WLAST
+       on the first beat of a 4-beat burst; ARVALID high during reset
      - AXI4 checker
    * - BVALID without a register write
      - AXI4-Lite checker
@@ -1053,71 +1016,77 @@ then there is nothing to drop or change.
    * - no completion ever
      - watchdog
 
-Before the checkers went in we forced faults from a scratch testbench
-file that was not kept: irq held low fails irq_w1c_collision in
-gsic_irq_checker, irq held high fails its fall bound, ARCACHE 0000 and
-AWPROT 010 fail regs_strobes, a fence over a whole job's buffers fails
-cut_fence_h at the first read after the error beat, and RREADY pulled low
-for three cycles fails sic_64x4_p17 and stress_bp50 in
-gsic_rready_checker.
+The checkers that came after the RTL were tested by forcing faults into
+top-level runs from a scratch file that was not kept:
 
-The rise and STATUS rules were forced the same way, from a scratch file
-bound into a separate build. irq inside gsic_regs forced high for four
-cycles with no event fails irq_read_bounds in gsic_irq_checker, and
-gsic_top's irq alone forced the same way fails it in
-gsic_status_checker. irq held low from cycle 200 fails irq_read_bounds on
-the first JOB_COUNT read that shows a post. STATUS read data forced to 0
-fails status_doorbell_fetch on BUSY during a fetch, and forced to 0x2
-fails irq_read_bounds on IDLE during a transfer. Without the forcing both
-cases pass in that build.
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Forced fault
+     - Caught by
+   * - irq held low, irq held high
+     - irq_w1c_collision in gsic_irq_checker, and its fall bound
+   * - ARCACHE 0000, AWPROT 010
+     - regs_strobes
+   * - a fence over a whole job's buffers
+     - cut_fence_h, at the first read after the error beat
+   * - RREADY low for three cycles
+     - sic_64x4_p17 and stress_bp50 in gsic_rready_checker
+   * - irq inside gsic_regs high for four cycles with no event, and
+       gsic_top's irq alone the same way
+     - irq_read_bounds in gsic_irq_checker, and in gsic_status_checker
+   * - irq held low from cycle 200
+     - irq_read_bounds, at the first JOB_COUNT read that shows a post
+   * - STATUS read data 0, and 0x2
+     - status_doorbell_fetch on BUSY during a fetch, and irq_read_bounds
+       on IDLE during a transfer
+
+The last three rows ran in a separate build with the forcing file bound
+in, and without the forcing both cases pass in that build.
 
 Lint and formatting
 -------------------
 
-``make lint`` checks the testbench too. ``make lint-tb`` builds every unit
-testbench, and the top-level testbench with all its bound checkers, under
-Verilator ``-Wall``. The package dv/tb/gsic_tb_pkg.sv is shared by tb_rd
-and the top-level testbench, and each of them leaves part of it unused, so
+``make lint`` runs ``make lint-tb``, which builds every unit testbench
+and the top-level testbench with all its bound checkers under Verilator
+``-Wall``. The package dv/tb/gsic_tb_pkg.sv is shared by tb_rd and the
+top-level testbench, and each leaves part of it unused, so
 dv/checkers/lint_tb.vlt waives those warnings. Every waiver names the file
-and matches the whole text of one warning, for example ``Signal is not
-used: 'poison'`` under UNUSEDSIGNAL. A waiver therefore stays valid when
-lines of the package move, and it does not hide a new warning of the same
-rule on another signal. Only the DECLFILENAME waiver matches any class
-name, because the package is there to hold classes. With the waiver of
-``poison`` taken out, ``make lint-tb`` fails on that field again.
+and matches the whole text of one warning (``Signal is not used:
+'poison'`` under UNUSEDSIGNAL, for example), so it stays valid when lines
+move and does not hide a new warning of the same rule. Only the
+DECLFILENAME waiver matches any class name, because the package is there
+to hold classes. With the waiver of ``poison`` taken out, ``make
+lint-tb`` fails on that field again.
 
-``make format-check`` formats every file of rtl/, dv/checkers/, dv/tb/ and
-dv/units/ with verible-verilog-format at its default settings (100
-columns, two-space indent, alignment inferred from the file) into
-build/format, and it fails on any difference, on any message from the
-tool, on a missing tool and on an empty file list. We compare copies
-because ``--verify`` reports success for a file that does not parse. The
-formal harnesses, the gate-level files and the miters of the mutant
+``make format-check``, also run by ``make lint``, formats every file of
+rtl/, dv/checkers/, dv/tb/ and dv/units/ with verible-verilog-format at
+its default settings into build/format, and fails on any difference, on
+any message from the tool, on a missing tool and on an empty file list.
+We compare copies because ``--verify`` passes a file that does not parse.
+The formal harnesses, the gate-level files and the miters of the mutant
 proofs are outside the check.
 
-Where the formatter's layout was hard to read we changed the code instead
-of leaving the file out. Verible splits a function call inside a condition
-that it has to wrap, puts the body of a ``while`` or ``for`` on the next
-line without indent, splits every call in the body of a named property,
-and gives a group of declarations that mixes queues and packed ranges one
-wide column per part. Long conditions therefore call small functions
+Where the formatter's layout was hard to read we changed the code
+instead of leaving the file out. Long conditions call small functions
 (read_due in the memory model) or are nested, a nested call in the
-arguments of ``$sformatf`` is evaluated into a local string first,
-declaration groups with queues are written flush left, and such loop
-bodies have begin and end. In the checkers, payloads and sampled
-expressions are named wires, so that each assertion fits on a line:
-``held_until_ready`` in the AXI4 and AXI4-Lite checkers, ``ar_request``,
-``ar_free`` and ``cut_carried`` in gsic_rd_checker (which now takes its
-clock and reset from defaults, like gsic_regs_checker), and the expected
-next counts of the counter twins in gsic_regs_checker, which ``$past``
-samples whole. Each rewrite checks the same property as before. A long
-``$sformatf`` still gets one argument a line, and a ``$stable`` or
-``$past`` in a named property, or in an assertion longer than a line,
-still spreads over three lines.
+arguments of ``$sformatf`` is first evaluated into a local string,
+declaration groups that mix queues and packed ranges are written flush
+left, and loop bodies have begin and end. In the checkers, payloads and
+sampled expressions are named wires, so that each assertion fits on a
+line (``held_until_ready`` in the AXI4 and AXI4-Lite checkers,
+``ar_request``, ``ar_free`` and ``cut_carried`` in gsic_rd_checker, and
+the expected next counts of the counter twins in gsic_regs_checker, which
+``$past`` samples whole). Each rewrite checks the same property as
+before. A long ``$sformatf`` still gets one argument a line, and a
+``$stable`` or ``$past`` in a named property, or in an assertion longer
+than a line, still spreads over three lines.
 
-``verible-verilog-lint`` is not part of any target. With its default rules
-it reports the findings below on every file of rtl/ and on dv/checkers/,
-dv/tb/ and the unit testbenches. None of them is waived or fixed.
+``verible-verilog-lint`` is not part of any target. With its default
+rules it reports the findings below, run as ``verible-verilog-lint
+rtl/*.v`` and ``verible-verilog-lint dv/checkers/*.sv dv/tb/*.sv
+dv/units/*/*.sv``. None of them is waived or fixed.
 
 .. list-table::
    :header-rows: 1
@@ -1129,7 +1098,7 @@ dv/tb/ and the unit testbenches. None of them is waived or fixed.
      - What it asks for
    * - explicit-parameter-storage-type
      - 440
-     - 60
+     - 61
      - a type on every parameter and localparam
    * - unpacked-dimensions-range-ordering
      - 72
@@ -1145,12 +1114,12 @@ dv/tb/ and the unit testbenches. None of them is waived or fixed.
      - ``automatic`` or ``static`` on every function outside a class
    * - line-length
      - 24
-     - 65
+     - 76
      - no line over 100 columns, where these are expressions and format
        strings that the formatter leaves whole
    * - parameter-name-style
      - 11
-     - 137
+     - 170
      - typed constants in CamelCase or in capitals without inner
        underscores, where the project writes GRAM_MAX
    * - plusarg-assignment
