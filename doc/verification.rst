@@ -214,76 +214,72 @@ A register write raises AWVALID and WVALID after independent random
 delays of 0 to 3 cycles, and BREADY 0 to 3 cycles after both were taken,
 so that a response can be held off. A read does the same with ARVALID and
 RREADY. An access fails the run on a response other than OKAY or on a
-response before its request was taken. Firmware keeps its own copies of
-the registers it writes, of the completion ring's base, size and tail and
-of the expected phase, which return to their reset values after ``reset``
-and to tail 0 and phase 1 after a queue reset. The commands of fw.txt run
-in order:
+response before its request was taken. Firmware keeps copies of the
+registers it writes, of the completion ring's base, size and tail and of
+the expected phase. They return to their reset values after ``reset``,
+and to tail 0 and phase 1 after a queue reset. The commands of fw.txt
+run in order:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
+=============================================  ==============================
+Command                                        Action
+=============================================  ==============================
+``write OFF VALUE``                            Register write
+``write_strb OFF VALUE STRB``                  Register write with its own
+                                               WSTRB
+``read OFF VALUE MASK``                        Register read that fails
+                                               unless VALUE shows under MASK
+``read_keep OFF``, ``read_same OFF``           Remember a register, then fail
+                                               unless it still reads the same
+``poll OFF VALUE MASK``                        Read back to back until VALUE
+                                               shows under MASK
+``read_stream OFF CYCLES``                     Read back to back and check
+                                               nothing, which leaves the
+                                               values to the checkers
+``write_stream OFF VALUE CYCLES``              Write back to back, with no
+                                               delay on AW and W
+``irq_poll_clear MASK CYCLES``                 Read IRQ_STATUS and clear the
+                                               bits under MASK that are set
+``zero BASE SIZE``                             Zero memory, as the CPU would
+``write_desc ADDR HEX128``                     Write one descriptor to memory
+``doorbell TAIL``                              Write DESC_TAIL
+``wait_cpl N``                                 Wait for N new completions
+                                               (below)
+``wait_idle``                                  Poll STATUS until IDLE
+``wait_write_beats N``                         Wait until the memory has
+                                               taken N more W beats
+``delay N``                                    Wait N cycles
+``reset N``                                    Hold rst_n low for N cycles
+``qreset``                                     Write CTRL.QRESET with the
+                                               current ENABLE, poll STATUS
+                                               until IDLE, and fail if QRESET
+                                               still reads 1
+``qreset_at NAME``                             ``qreset`` with no delay on AW
+                                               and W, as soon as checker
+                                               event NAME happens again
+``qreset_at_cpl``                              Write CTRL.QRESET as soon as a
+                                               burst to the completion ring
+                                               is taken on AW, then go on
+                                               with the program during the
+                                               drain
+``access_at_irq WOFF WVALUE ROFF VALUE MASK``  When irq rises, raise AWVALID,
+                                               WVALID and ARVALID in the same
+                                               time step
+``covered NAME``                               Fail unless checker event NAME
+                                               has happened
+=============================================  ==============================
 
-   * - Command
-     - Action
-   * - ``write OFF VALUE``, ``write_strb OFF VALUE STRB``
-     - A register write, with all strobes or with STRB
-   * - ``read OFF VALUE MASK``
-     - A register read that fails unless it shows VALUE under MASK
-   * - ``read_keep OFF``, ``read_same OFF``
-     - Remember a register, then fail unless it still reads the same
-   * - ``poll OFF VALUE MASK``
-     - Read back to back until VALUE shows under MASK
-   * - ``read_stream OFF CYCLES``
-     - Read back to back for CYCLES and check nothing, which leaves the
-       values to the checkers
-   * - ``write_stream OFF VALUE CYCLES``
-     - Write one register back to back, with no delay on AW and W
-   * - ``irq_poll_clear MASK CYCLES``
-     - Read IRQ_STATUS for CYCLES and clear the bits under MASK that are
-       set
-   * - ``zero BASE SIZE``, ``write_desc ADDR HEX128``
-     - Write memory as the CPU does, with zeros or with one descriptor
-   * - ``doorbell TAIL``
-     - Write DESC_TAIL
-   * - ``wait_cpl N``
-     - Read CPL_HEAD until N new entries are posted (failing if bits 31:8
-       are not 0), then read each entry from memory, fail unless its
-       phase is the expected one, hand it to the scoreboard and write
-       CPL_TAIL past it. With ``irq 1`` it waits for irq between reads and
-       clears IRQ_STATUS.CPL, setting IRQ_ENABLE.CPL first if the program
-       has not. With ``irq 0`` it polls every 16 to 31 cycles.
-   * - ``wait_idle``
-     - Poll STATUS until IDLE
-   * - ``wait_write_beats N``
-     - Wait until the memory has taken N more W beats, so that a case can
-       reset the block in mid-job however fast the block runs
-   * - ``delay N``, ``reset N``
-     - Wait N cycles, or hold rst_n low for N cycles. The next command
-       starts with both valids high in the first cycle after rst_n rises.
-   * - ``qreset``
-     - Write CTRL.QRESET with the current ENABLE, poll STATUS until IDLE,
-       then fail if CTRL.QRESET still reads 1
-   * - ``qreset_at NAME``
-     - Wait for checker event NAME to happen again, then run ``qreset``
-       with no delay on AW and W, so that the reset lands while the
-       traffic behind the event is still open
-   * - ``qreset_at_cpl``
-     - Write CTRL.QRESET as soon as a burst to the completion ring is
-       taken on AW, fail unless it was taken while that write's held
-       response was outstanding, and go on, so that later lines run during
-       the drain
-   * - ``access_at_irq WOFF WVALUE ROFF VALUE MASK``
-     - Wait for irq to rise, then raise AWVALID, WVALID and ARVALID in the
-       same time step, so that a write and a read reach the block in the
-       first cycles after the event behind irq
-   * - ``covered NAME``
-     - Fail unless checker event NAME has happened, so that a case fails
-       when it misses the collision it is written for
-
-``wait_idle`` and ``qreset`` also fail when STATUS.IDLE reads 1 while a
-held response is still outstanding. The checkers count their named events
-in ``gsic_tb_pkg::cover_hits``.
+``wait_cpl`` reads CPL_HEAD until N new entries are posted and fails if
+its bits 31:8 are not 0. With ``irq 1`` it waits for irq between reads
+and clears IRQ_STATUS.CPL, after setting IRQ_ENABLE.CPL if the program
+has not. With ``irq 0`` it polls every 16 to 31 cycles. It then reads
+each entry from memory, fails unless its phase is the expected one, hands
+it to the scoreboard and writes CPL_TAIL past it. ``wait_idle`` and
+``qreset`` also fail when STATUS.IDLE reads 1 while a held response is
+still outstanding, and ``qreset_at_cpl`` fails unless CTRL.QRESET was
+taken while that response was outstanding. The command after ``reset``
+starts with both valids high in the first cycle after rst_n rises. The
+checkers count their named events in ``gsic_tb_pkg::cover_hits``, so that
+``covered`` fails a case that misses the collision it is written for.
 
 The scoreboard
 ~~~~~~~~~~~~~~
@@ -771,19 +767,17 @@ Colliding requests
 
 The interface specification gives the outcome wherever two requests meet
 on one register or resource (section Requests that meet). Most
-collisions of one exact cycle depend on internal timing that the
-testbench cannot see, so for those we name the cases that bring the
-requests close together many times and the check that fails if the
-outcome is wrong. Where a checker on the ports of gsic_regs can see both
-requests, it counts the cycles in which they meet, and the case fails
-with ``covered`` when they never do. ``make unit-regs`` sees inside
-gsic_regs. It counts the cycles in which a DESC_TAIL write meets a fetch
-start, a CPL_TAIL write meets a post, and a queue reset meets a
-completion response or a descriptor fetch, and it fails when any of the
-four is never reached. No case runs the requests whose outcome is
-undefined (base or size writes while ENABLE is 1 or IDLE is 0) or whose
-order is free (a pending descriptor rewritten), because the scoreboard
-takes one expected outcome.
+one-cycle collisions depend on internal timing that the testbench cannot
+see, so for those we name the cases that bring the requests close
+together many times and the check that fails on a wrong outcome. Where a
+checker on the ports of gsic_regs sees both requests, it counts the
+cycles in which they meet, and the case fails with ``covered`` when they
+never do. ``make unit-regs`` sees inside gsic_regs and fails unless a
+DESC_TAIL write meets a fetch start, a CPL_TAIL write meets a post, and a
+queue reset meets a completion response and a descriptor fetch. No case
+runs requests whose outcome is undefined (base or size writes while
+ENABLE is 1 or IDLE is 0) or whose order is free (a pending descriptor
+rewritten), because the scoreboard takes one expected outcome.
 
 .. list-table::
    :header-rows: 1
@@ -791,7 +785,7 @@ takes one expected outcome.
 
    * - Requests
      - Cases
-     - What fails if the outcome is wrong
+     - What fails on a wrong outcome
    * - A DESC_TAIL write in the cycle a descriptor fetch is issued
      - doorbell_at_fetch, ring_wrap, unit-regs
      - A lost descriptor misses its completion. Firmware writes each
@@ -806,8 +800,8 @@ takes one expected outcome.
        exact cycle is not shown at the top level.
    * - A register read in the cycle the register changes
      - every case that runs ``wait_cpl``
-     - The firmware model checks the phase of every entry that CPL_HEAD
-       shows, so an entry shown before it is in memory fails.
+     - The phase check fails an entry that CPL_HEAD shows before it is in
+       memory.
    * - A W1C write to IRQ_STATUS in the cycle the block sets the same bit
      - irq_w1c_collision
      - Firmware writes the W1C of CPL back to back while 44 completions
@@ -818,19 +812,19 @@ takes one expected outcome.
    * - A DESC_TAIL or CPL_TAIL write in the first cycle after a queue
        reset ends
      - qreset_enable_first
-     - The DESC_TAIL write starts the next job, so a write lost at the end
-       of the reset leaves ``wait_cpl`` waiting. The case fails unless the
-       write and a read of CTRL are taken in the first cycle in which the
-       flush port of gsic_regs reads 0.
+     - The DESC_TAIL write starts the next job, so a lost write leaves
+       ``wait_cpl`` waiting. The case fails unless the write and a read of
+       CTRL are taken in the first cycle in which the flush port of
+       gsic_regs reads 0.
    * - CTRL.ENABLE written 0 while a job runs
      - enable_toggle
-     - DESC_HEAD, CPL_HEAD and JOB_COUNT are read while ENABLE is 0
+     - DESC_HEAD, CPL_HEAD and JOB_COUNT are read while ENABLE is 0.
    * - A rejected descriptor or a failed fetch behind a running job
      - req_sequence, err_desc_rules, err_fetch
-     - Completions are compared in ring order
+     - Completions are compared in ring order.
    * - A job waiting for a completion slot while firmware reads entries
      - req_sequence, ring_wrap, doorbell_at_fetch
-     - The scoreboard fails a write to an unread slot
+     - The scoreboard fails a write to an unread slot.
    * - CTRL.QRESET written while a completion write is outstanding
      - qreset_cpl_drain, qreset_cpl_error
      - The B response is held for 3,000 cycles. CPL_HEAD, JOB_COUNT and
@@ -839,59 +833,58 @@ takes one expected outcome.
        FAULT_INFO must stay clear.
    * - CTRL.QRESET written while a queue reset runs
      - qreset_cpl_drain
-     - CTRL and IRQ_STATUS are read during and after the drain
+     - CTRL and IRQ_STATUS are read during and after the drain.
    * - A register write during a queue reset
      - qreset_cpl_drain, qreset_mid_job
      - DESC_TAIL and CPL_TAIL keep their values during the drain and read
        0 after it, RD_LEAD and IRQ_ENABLE take the written value, and an
-       ENABLE of 1 written during the drain starts the next job
+       ENABLE of 1 written during the drain starts the next job.
    * - A DESC_TAIL write while the queue is halted
      - halted_doorbell
      - DESC_TAIL reads the new value, DESC_HEAD, CPL_HEAD and JOB_COUNT do
-       not move, the LLR buffer of the posted job keeps the poison byte,
-       and the queue reset zeroes DESC_TAIL
-   * - A read error and a write error in one job, or read errors on H of
-       PRB p+1 and on y of PRB p
+       not move, the posted job's LLR buffer keeps the poison byte, and
+       the queue reset zeroes DESC_TAIL.
+   * - A read and a write error in one job, or read errors on H of PRB
+       p+1 and on y of PRB p
      - err_rd_wr_both, err_rd_dr11
-     - The completion must report ERR_RD, and LLRs must stop exactly
-       before the y error's RE
+     - The completion must report ERR_RD, and the LLRs must stop exactly
+       before the y error's RE.
    * - rst_n asserted during traffic
      - reset_mid_job, reset_read_first
-     - The cut job posts nothing and the next job runs clean
+     - The cut job posts nothing and the next job runs clean.
    * - The next job's first reads during the previous completion write,
        and descriptor fetches during a running job (section Writes)
      - back_to_back, req_sequence, doorbell_at_fetch
-     - Completions and LLR bytes are compared for every job
+     - Completions and LLR bytes are compared for every job.
    * - A queue reset while write bursts of the running job wait for their
        W data (section Queue reset)
      - qreset_mid_job
      - A burst left without its W data is never answered, so the drain
-       hangs (watchdog). The LLR bytes of the discarded job are not
-       compared, because the model cannot tell which of them landed.
+       hangs (watchdog). The discarded job's LLR bytes are not compared,
+       because the model cannot tell which of them landed.
 
 Random cases
 ~~~~~~~~~~~~
 
 The cases rand_a to rand_e each draw a whole firmware session from their
 seed (dv/model/gsic_model/random_jobs.py), and the model predicts it like
-any directed case. A session holds 3 to 16 valid jobs, as many as keep one
+any directed case. A session holds 3 to 16 valid jobs, as many as keep a
 run to a few tens of seconds by an estimate of the simulated work, and up
-to two rejected descriptors among them, each breaking one rule of the
-descriptor table. Every field of a valid job is drawn inside the
-specification's range:
+to two rejected descriptors that each break one rule of the descriptor
+table. Every field of a valid job is drawn inside the specification's
+range:
 
 * op, ant of 16, 32 or 64, and 1 to 16 layers with a modulation each
 * nsym of 1 to 14, prb_count mostly 1 to 3 and at most 24, and prb_first
   anywhere that fits (often 0 or the top of the band)
-* sigma2 matched to an SNR between -5 and 35 dB, or any nonzero 32-bit
-  code, 1 and 0xFFFFFFFF included
+* sigma2 matched to an SNR from -5 to 35 dB, or any nonzero 32-bit code,
+  1 and 0xFFFFFFFF included
 * Rayleigh channels, with a few of the corner kinds of the directed cases
   (identical columns, an all-zero layer, all zero, ties)
-* the first chunk of each y, H and LLR buffer just below a 4 KB boundary
-  or at a random beat of a page, below 4 GB, above it, or placed so that
-  the buffer runs over the top of the 40-bit space to address 0
-* strides of 0, exactly one chunk, or one chunk plus a random number of
-  beats
+* each y, H and LLR buffer starting just below a 4 KB boundary or at a
+  random beat of a page, below 4 GB, above it, or so that it runs over
+  the top of the 40-bit space to address 0
+* strides of 0, one chunk, or one chunk plus a random number of beats
 * rings of 2 to 256 entries at random bases, so that they wrap and the
   phase flips within a session
 
@@ -903,282 +896,629 @@ first. After a completion write error halts the queue, firmware reads the
 completions posted before it, waits out the halting job with a margin
 that also covers its reads at a short read lead (section Seed sweeps),
 reads STATUS in full and the fault registers, resets the queue and
-submits again from the first descriptor without a completion. The
-memory's read latency is 1 to 1000 cycles, its write latency 1 to 400 and
-its backpressure 0% to 70%. RD_LEAD is left at reset or set to 0, 1,
-0xFFFF or 2 to 1000, and firmware polls or runs on the interrupt.
+submits again from the first descriptor without a completion. The read
+latency is 1 to 1000 cycles, the write latency 1 to 400, the backpressure
+0% to 70%, RD_LEAD is left at reset or set to 0, 1, 0xFFFF or 2 to 1000,
+and firmware polls or runs on the interrupt.
 
 Firmware submits the descriptors in groups of random size with one
 doorbell each, sometimes with ENABLE cleared around the doorbell, and
-then waits for all, some or none of the outstanding completions or just
+then waits for all, some or none of the outstanding completions, or
 idles. It writes a descriptor slot only after it has read the completion
 of the slot's previous descriptor, and after a full wait it reads
 DESC_HEAD, CPL_HEAD and JOB_COUNT. In about a third of the sessions an
 rst_n pulse or a queue reset lands at a random time, after which firmware
-starts the rings again and submits the jobs it has not yet sent. The
-checks are those of every case, except that bytes which a job cut by a
-reset may or may not have written are left out.
+starts the rings again and submits the jobs it has not yet sent. Bytes
+that a job cut by a reset may or may not have written are left out of the
+compare.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
+=============  ===========================================================
+Case           Profile
+=============  ===========================================================
+rand_a         mixed, as above
+rand_b         rings of 2 to 8 entries
+rand_c         read, write and fetch errors more often
+rand_d         most buffers above 4 GB, longer read latency
+rand_e         260 to 320 jobs of one PRB and one or two symbols on rings
+               of 200 to 256 entries, half of them exactly 256, so that
+               both ring indices wrap and the phase flips at full size,
+               and no reset
+r16x4_rand     mixed, on the 16x4 build with ant 16 and 1 to 4 layers
+=============  ===========================================================
 
-   * - Case
-     - Profile
-   * - rand_a
-     - Mixed, as above
-   * - rand_b
-     - Rings of 2 to 8 entries
-   * - rand_c
-     - Read, write and fetch errors more often
-   * - rand_d
-     - Most buffers above 4 GB, longer read latency
-   * - rand_e
-     - 260 to 320 jobs of one PRB and one or two symbols on rings of 200
-       to 256 entries, half of them exactly 256, so that both ring indices
-       wrap and the phase flips at full ring size, with no reset
-   * - r16x4_rand
-     - Mixed, on the 16x4 build, with ant always 16 and 1 to 4 layers
-
-``GSIC_CASE_SEED=N`` replaces the registered seed, for the drawing and
-(without a second argument) for the simulation:
+``GSIC_CASE_SEED=N`` replaces the registered seed, for the drawing and,
+without a second argument, for the simulation. ``make sweep`` runs the
+cases of ``SWEEP_CASES`` (the six above unless given) on ``SWEEP_COUNT``
+seeds from ``SWEEP_FIRST`` (10 from 1 unless given) through dv/sweep.py,
+``JOBS`` at a time but never two seeds of one case at once, because
+run_top.sh writes every run of a case into the same folder. It keeps
+every log in build/sweep and fails when a run fails or gives no verdict
+(a failed build or generator, a crash, or a run still going after an
+hour). A seed that showed a fault is kept as a case of its own in
+dv/tests/top_tests.txt (section Seed sweeps).
 
 .. code-block:: sh
 
    GSIC_CASE_SEED=2024 dv/tb/run_top.sh rand_c
    make sweep SWEEP_FIRST=50000 SWEEP_COUNT=100 JOBS=3
 
-``make sweep`` runs every case of ``SWEEP_CASES`` (rand_a to rand_e and
-r16x4_rand unless given) on ``SWEEP_COUNT`` seeds from ``SWEEP_FIRST``
-(10 seeds from 1 unless given) through dv/sweep.py, ``JOBS`` runs at a
-time but never two seeds of one case at once, because run_top.sh writes
-every run of a case into the same folder. It prints a line per run and a
-summary per case, keeps every log in build/sweep, and fails when a run
-fails or gives no verdict (a failed build or generator, a crash, or a
-run still going after an hour). A seed that showed a fault is registered
-as a case of its own in dv/tests/top_tests.txt, so that the fault stays
-fixed (section Seed sweeps).
+Coverage
+--------
 
-Testbench self-test
--------------------
+``make coverage`` runs dv/coverage/coverage.py. It builds the top-level
+testbench and every unit testbench from their usual file lists with
+``--coverage-line --coverage-user`` added and dv/checkers/gsic_cover.sv
+bound to gsic_top, runs every case of dv/tests/top_tests.txt and every
+unit test on seed 1, ``JOBS`` at a time, and merges the data of the
+passing runs with ``verilator_coverage``. A case with a ``build NxL``
+line runs on a top-level build of that size in build/coverage/top_NxL,
+and its data is merged with the rest. A failing run writes no data and
+fails the target by itself. Everything lands in build/coverage, where
+uncovered.txt lists the missed points and annotate/ holds the annotated
+sources.
 
-Before the RTL was complete we ran the testbench once against a stand-in
-gsic_top that answered the registers, fetched descriptors, copied beats
-of y to the LLR buffer and posted completions. The stand-in was not kept,
-so this self-test cannot be run again, and the mutants of ``make mutants``
-now test the testbench against the real RTL. Three hand-written cases
-(clean jobs with a 4 KB split, read and descriptor errors on a two-slot
-ring with 300-cycle B latency, and a reset, a completion SLVERR and a
-queue reset) passed on seeds 1 to 8, and so did a copy of the first at
-80% backpressure. We then planted one fault at a time in the stand-in,
-and each failed its case as below. The two handshake faults ran on the
-80% copy, because at 20% a short case can see every address taken in its
-first cycle, which leaves nothing to drop or change.
+``make test`` runs every unit and top-level test once, in this coverage
+build, and takes each verdict from that run. coverage.py writes the
+verdicts to a file, and dv/run_tests.py judges each one against
+dv/tests/known_failures.txt like any other test, so a listed failure is
+not counted again as a coverage failure. The coverage check itself fails
+on a missed target, on an exclusion that is hit or matches nothing, on a
+build that fails and on a run of fewer tests than the full lists.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
+The target is 90% of the RTL's line points and 90% of its branch points,
+with every cover property hit. Verilator puts a line point on each block
+of statements (the body of an always block, or one arm of an if or a
+case) and a branch point on each arm of an if, a case and a ``?:``
+operator. A point is merged over every instance of its module and over
+the unit and top-level builds of every size, so it counts as covered when
+any instance reached it in any passing run. Only files under rtl/ enter
+the figures. gsic_top.v, gsic_core.v and gsic_rd.v hold only wiring,
+instances and constants, so they have no points, and neither does code
+in a generate branch that no build elaborates.
 
-   * - Planted fault
-     - Caught by
-   * - one LLR byte flipped
-     - scoreboard, LLR byte mismatch with job and RE
-   * - full strobes on the last partial beat
-     - scoreboard, poison byte overwritten
-   * - an extra write inside an rw region
-     - scoreboard, stray write
-   * - an LLR beat written again after later beats
-     - scoreboard, LLR beats out of address order
-   * - completion phase inverted
-     - firmware model, phase check
-   * - wrong tag in the completion
-     - scoreboard, completion mismatch
-   * - CPL_HEAD and the interrupt before the B response
-     - firmware model, phase check (the entry had not landed)
-   * - a job started with no free completion slot
-     - scoreboard, unread entry overwritten
-   * - cycle count past its limit
-     - scoreboard, cycles_max
-   * - read burst across 4 KB; ARLEN 4, ARSIZE 6, ARID 1; 17 read bursts
-       outstanding; AWADDR changed and ARVALID dropped before ready; WLAST
-       on the first beat of a 4-beat burst; ARVALID high during reset
-     - AXI4 checker
-   * - BVALID without a register write
-     - AXI4-Lite checker
-   * - read of the beat before a y region
-     - memory model, read outside the regions
-   * - LLR write 1 MB past its buffer
-     - memory model, write outside the rw regions
-   * - completion strobes on bytes past the end of the ring
-     - memory model, strobed byte outside the rw regions
-   * - wrong ID register value
-     - firmware model, register read check
-   * - no completion ever
-     - watchdog
+dv/coverage/exclusions.txt takes points out of the figures, one a line
+with its reason. Only points that no stimulus of the rated build can
+reach belong there. The script fails when an excluded point is hit and
+when an exclusion no longer matches a point, so the list can neither hide
+reachable code nor go stale. It holds five points: two default arms of
+fully decoded state registers, an engine mode that no client issues, and
+two conditions that the design rules out.
 
-The checkers that came after the RTL were tested by forcing faults into
-top-level runs from a scratch file that was not kept:
+Cover points
+~~~~~~~~~~~~
+
+The cover properties are counted only in the coverage build
+(``--coverage-user``). gsic_cover.sv holds cover properties only, on the
+inter-unit signals of gsic_top and gsic_core and on five queue signals
+inside gsic_regs, and shows that the situations the test plan aims at do
+occur inside the RTL:
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 22 78
 
-   * - Forced fault
-     - Caught by
-   * - irq held low, irq held high
-     - irq_w1c_collision in gsic_irq_checker, and its fall bound
-   * - ARCACHE 0000, AWPROT 010
-     - regs_strobes
-   * - a fence over a whole job's buffers
-     - cut_fence_h, at the first read after the error beat
-   * - RREADY low for three cycles
-     - sic_64x4_p17 and stress_bp50 in gsic_rready_checker
-   * - irq inside gsic_regs high for four cycles with no event, and
-       gsic_top's irq alone the same way
-     - irq_read_bounds in gsic_irq_checker, and in gsic_status_checker
-   * - irq held low from cycle 200
-     - irq_read_bounds, at the first JOB_COUNT read that shows a post
-   * - STATUS read data 0, and 0x2
-     - status_doorbell_fetch on BUSY during a fetch, and irq_read_bounds
-       on IDLE during a transfer
+   * - Group
+     - Cover properties
+   * - Job shapes
+     - A job starts at 16, 32 and 64 antennas, at 1 and 16 layers, in SIC
+       and in MMSE, with 1 and 14 symbols, with 273 PRBs, with each
+       modulation on layer 0, and with y above 4 GB
+   * - Results
+     - job_done with OK, ERR_RD and ERR_WR. Completion entries with
+       ERR_DESC, with ERR_FETCH and with phase 0. A completion write error
+       and a rising irq.
+   * - Queue (DR-6)
+     - A validated job waits for a completion slot. A validated descriptor
+       is held while a job runs. ENABLE is 0 while a job runs.
+   * - Resets (DR-9)
+     - A queue reset starts. flush is high with reads outstanding, with
+       writes outstanding, and while a completion response arrives.
+       rst_n falls with reads outstanding. A register write and a
+       register read are accepted in the first cycle after reset.
+   * - Read errors (DR-11)
+     - A descriptor fetch error, an H landing with an error, and a cut
+       that moves lower while set
+   * - Streams (DR-1, DR-5)
+     - The array holds off the y stream. The array writes a slot of the
+       next z group in the cycle the sic takes a higher slot of the
+       current group. A write burst of 1 to 3 beats ends on a 4 KB
+       boundary.
+   * - Numerics (DR-2, DR-8)
+     - A SIC stage whose layer is not its stage index, a stage with the
+       zero flag, a saturated reciprocal, and an estimate with zero scale
 
-The last three rows ran in a separate build with the forcing file bound
-in, and without the forcing both cases pass in that build.
+The AXI4 and AXI4-Lite checkers carry the other eleven, on the traffic
+shapes that the tests are meant to reach. The counts below are the cycles
+in which each held, summed over the 61 cases that top_tests.txt held when
+``make coverage`` took them. They have not been taken again since.
+
+========================================================  ======
+Cover point                                               Count
+========================================================  ======
+16 read bursts outstanding                                43,183
+R beat held off by the block (RVALID and not RREADY)      28,389
+W beat held off by the memory                              7,739
+1-beat read burst                                            353
+read burst ending on a 4 KB boundary                      11,806
+last W beat of a burst with partial strobes                  155
+R beat with an error response                                  8
+B response with an error                                       3
+AXI4-Lite write with address and data taken in one cycle     221
+AXI4-Lite B held off by the firmware                         183
+AXI4-Lite R held off by the firmware                       9,083
+========================================================  ======
+
+Results
+~~~~~~~
+
+The last full run (section Status) passed ``make coverage``, and its
+totals are in the README, section Measured results. Its per-file figures
+were not recorded. The figures below come from an earlier
+``make coverage`` run inside one ``make test`` on seed 1, when
+dv/tests/top_tests.txt held 74 cases and there were 10 unit tests, all of
+which passed. The line and branch targets were met and all 54 cover
+properties were hit. Every RTL file not in the table reached 100% of its
+line and branch points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - RTL file
+     - Line points
+     - Branch points
+   * - gsic_ldl.v, measured before gsic_ldl_seq.v was split from it
+     - 54 of 54
+     - 117 of 122 (95.9%)
+   * - gsic_order_chain.v
+     - 33 of 33
+     - 46 of 47 (97.9%)
+   * - gsic_order_filter.v
+     - 32 of 32
+     - 93 of 94 (98.9%)
+   * - All files with points
+     - 672 of 672 (100.0%)
+     - 1,079 of 1,086 (99.4%)
+
+None of the seven uncovered branch points below is excluded, because none
+is known to be unreachable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Missed point
+     - Why, and the stimulus that would reach it
+   * - gsic_ldl_seq.v lines 446, 466, 507 and 518 (else)
+     - The sequencer never stalls in the one-cycle states ST_LDL_HV,
+       ST_W_SV, ST_T_ACC and ST_Q_SV. flush holds issue_fire low, so a
+       queue reset that starts in one of those cycles reaches each of
+       them. An engine unit test that sweeps the flush cycle over one
+       inversion would.
+   * - gsic_ldl_seq.v line 552 (else)
+     - gsic_order always waits for the engine when it becomes ready. A
+       flush in that cycle lowers cmd_ready and reaches it, as above.
+   * - gsic_order_chain.v line 431 (cond_then)
+     - No selected P diagonal is negative. A downdate whose rounding takes
+       a small diagonal below zero would reach it. ident_l3_recip_sat
+       saturates the reciprocal of E through a diagonal that rounds to
+       zero, not below it.
+   * - gsic_order_filter.v line 523 (if)
+     - No est_shift above 63 is clamped. A layer with a channel of a few
+       LSB beside full-scale layers would need it.
+
+Not run: toggle, expression and FSM coverage, seeds other than 1, and any
+coverage of the gate-level netlist.
+
+Formal proofs
+-------------
+
+Four SymbiYosys proofs cover the handoffs where a simulation is least
+likely to land on the bad cycle: who owns a buffer, the order of a stream,
+and nothing lost or written twice. A fifth covers the two 32-bit counters
+of gsic_regs, whose saturation no simulation reaches. Each harness
+(dv/formal/gsic_fv_*.sv) instantiates one unit, plays its neighbours with
+small models driven by free inputs, and states the properties as immediate
+assertions, which is the form sby reads through read_slang. ``make
+formal`` runs every .sby file in dv/formal, leaves each log in
+build/formal and fails unless every proof ends in PASS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 18 12 12
+
+   * - Proof
+     - What it proves
+     - Size
+     - Engine and kind
+     - Result and CPU time (``make formal``)
+   * - regs_axil
+     - gsic_regs, AXI4-Lite slave. Nothing is accepted or answered in
+       reset. At most two requests of each kind are open, and every B or
+       R answers a request. Each write reaches the registers once with
+       its own address, data and strobes, and each read samples its own
+       address once, before its response. B and R hold until taken, carry
+       OKAY, and come within two cycles once their channel is free.
+     - Whole unit, register read data left free
+     - abc pdr, unbounded
+     - PASS, 3 s
+   * - regs_counters
+     - gsic_regs, cycle counters. BUSY_CYCLES grows by exactly one in
+       each cycle that follows a busy one until it is all ones, and then
+       holds, so only rst_n clears it and a queue reset keeps it. The
+       job's count is 0 after a start, grows by one in each running cycle
+       except the one in which the job ends, stops at all ones, holds
+       while no job runs, and is the cycles field of the completion entry
+       built from it.
+     - Whole unit with the harness of regs_axil, counters at 32 bits,
+       every input free, register read data left free
+     - smtbmc yices, k-induction at depth 3, unbounded
+     - PASS, 1 s
+   * - sched_handoff
+     - gsic_sched, PRB pipeline. An H bank is free only when no
+       unfinished PRB sits in it, and every Gram and z op reads the
+       landed, clean H and the coefficient set of its own PRB. The L ops
+       of each RE follow in detection order into the slot of that RE, and
+       the sic only takes a full slot holding the RE it expects. One Gram
+       or inverse uses the Gram store at a time, and a set is refilled
+       only after its release. Groups hold REs of one PRB in order.
+       llr_end and job_done come only when every RE before the cut has
+       gone through, with nothing outstanding and the right status. The
+       sched never idles more than one cycle while no neighbour owes it
+       anything.
+     - 4 layers, 1 to 3 PRBs, 1 or 2 data symbols
+     - smtbmc bitwuzla, k-induction at depth 4, unbounded
+     - PASS, 111 s
+   * - sic_reorder
+     - gsic_sic_reorder, RE interleaver. Every estimate written is popped
+       exactly once, in launch, slot and layer order, with its own
+       layer's scalars and est_last. No cell or scalar entry is read
+       before its write or written again before it is read, and the
+       stage loop never writes a half the reorder has let go.
+     - 4 layers, groups of 1 to 16 REs
+     - smtbmc bitwuzla, k-induction at depth 4, unbounded
+     - PASS, 17 s
+   * - wr_burst
+     - gsic_wr, AXI4 write channel. Every AW is an INCR burst of 1 to 4
+       beats of 128 bytes on ID 0, aligned and inside one 4 KB page. Each
+       W burst has exactly its AW's length with WLAST on its last beat, W
+       runs at most one burst ahead of AW, and AW and W hold until taken.
+     - 16-bit AXI address
+     - smtbmc bitwuzla, k-induction at depth 4, unbounded
+     - PASS, 4 s
+
+None of the proofs is bounded, because every one ends in a passing
+induction step or a pdr invariant. regs_counters needs no invariant,
+because each of its assertions follows from the counters' own next-state
+logic, and abc pdr, tried first, was still adding clauses after four
+minutes because it learns a 32-bit increment bit by bit. The other three
+smtbmc harnesses carry induction invariants in an ``ifndef
+FV_PROPERTIES_ONLY`` block ahead of the properties. They tie the harness
+records to the unit's registers so that the step cannot start from a
+state that reset never reaches.
+
+Two proofs bound progress. regs_axil limits the wait for a response.
+sched_handoff counts the cycles of a job in which nothing happens at the
+ports of gsic_sched although no neighbour owes it anything, and the count
+never passes one. Here gsic_rd owes a landing, and rd_done unless it
+waits for a free bank. The array owes an accept or a result unless its
+next result waits for a full slot, and the sic owes a take, a release or
+an LLR for what it was given. Because every kind of handshake happens a bounded number of
+times per job, a job of the proof's size whose neighbours answer always
+ends.
+
+The harnesses assume what they do not check about the neighbours they
+model, and these assumptions have no twin:
+
+* regs_axil: the master holds AW, W and AR with their payload until taken.
+* sched_handoff: the job's layers, PRB count and symbols stay fixed during
+  a job, each inverse delivers a permutation of the layers, and gsic_rd
+  sets the cut at or before any PRB whose H read failed. The models also
+  fill and land H in PRB order, finish array results in order and take
+  slots in order.
+* sic_reorder: the layer count stays fixed, and each group has 1 to 16
+  REs and a permutation of the layers.
+* wr_burst: LLR transfers of 1 to 8 bytes held until taken, a 128-byte
+  aligned LLR region fixed during a job, 16-byte aligned completion slots
+  requested only between jobs, and B held until taken.
+
+Every property is also written as concurrent SVA, which Verilator checks
+at full size. The twins of sched_handoff, sic_reorder and wr_burst are
+the gsic_*_formal_checker modules at the end of the sched, sic and wr
+checker files, and those of regs_axil and regs_counters close
+gsic_regs_checker. They rebuild the harness records from the ports and
+named registers, and where the harness follows one word or burst picked
+by the solver, the twin picks one with a private LFSR. A few properties
+of regs_axil and wr_burst were already in the unit checker, whose
+heading names them. The induction invariants of sched_handoff that rest
+only on gsic_sched's registers and the twin's records are twinned too,
+and the others, which refer to the harness models, are not.
+
+The twins run in ``make test`` through unit-regs, unit-regs_16x4,
+unit-sched, unit-sic, unit-wr and every top-level case. When they were
+bound, unit-regs, unit-sched, unit-sic, unit-wr and the 61 cases that
+top_tests.txt then held passed with no twin firing (run_top.sh, seed 1),
+and the later twins of regs_counters passed in unit-regs,
+unit-regs_16x4, regs_access, ring_wrap and err_desc_rules. A one-line
+change to either counter's increment makes a_busy_cycles_step or
+a_job_cycles_step fire in ``make unit-regs``, and leaves regs_counters
+undecided instead of PASS.
 
 Lint and formatting
 -------------------
 
-``make lint`` runs ``make lint-tb``, which builds every unit testbench
-and the top-level testbench with all its bound checkers under Verilator
-``-Wall``. The package dv/tb/gsic_tb_pkg.sv is shared by tb_rd and the
+``make lint`` also runs ``make lint-tb``, which builds every unit
+testbench and the top-level testbench with all its bound checkers under
+Verilator ``-Wall``. dv/tb/gsic_tb_pkg.sv is shared by tb_rd and the
 top-level testbench, and each leaves part of it unused, so
 dv/checkers/lint_tb.vlt waives those warnings. Every waiver names the file
 and matches the whole text of one warning (``Signal is not used:
-'poison'`` under UNUSEDSIGNAL, for example), so it stays valid when lines
-move and does not hide a new warning of the same rule. Only the
-DECLFILENAME waiver matches any class name, because the package is there
-to hold classes. With the waiver of ``poison`` taken out, ``make
-lint-tb`` fails on that field again.
+'poison'`` under UNUSEDSIGNAL, for example), so it does not hide a new
+warning of the same rule. Only the DECLFILENAME waiver matches any class
+name, because the package is there to hold classes. With the waiver of
+``poison`` taken out, ``make lint-tb`` fails on that field again.
 
 ``make format-check``, also run by ``make lint``, formats every file of
 rtl/, dv/checkers/, dv/tb/ and dv/units/ with verible-verilog-format at
-its default settings into build/format, and fails on any difference, on
+its default settings into build/format and fails on any difference, on
 any message from the tool, on a missing tool and on an empty file list.
-We compare copies because ``--verify`` passes a file that does not parse.
-The formal harnesses, the gate-level files and the miters of the mutant
-proofs are outside the check.
-
-Where the formatter's layout was hard to read we changed the code
-instead of leaving the file out. Long conditions call small functions
-(read_due in the memory model) or are nested, a nested call in the
-arguments of ``$sformatf`` is first evaluated into a local string,
-declaration groups that mix queues and packed ranges are written flush
-left, and loop bodies have begin and end. In the checkers, payloads and
-sampled expressions are named wires, so that each assertion fits on a
-line (``held_until_ready`` in the AXI4 and AXI4-Lite checkers,
-``ar_request``, ``ar_free`` and ``cut_carried`` in gsic_rd_checker, and
-the expected next counts of the counter twins in gsic_regs_checker, which
-``$past`` samples whole). Each rewrite checks the same property as
-before. A long ``$sformatf`` still gets one argument a line, and a
-``$stable`` or ``$past`` in a named property, or in an assertion longer
-than a line, still spreads over three lines.
+It compares copies because ``--verify`` passes a file that does not
+parse. The formal harnesses, the gate-level files and the miters of the
+mutant proofs are outside the check. Where the formatter's layout was hard
+to read we changed the code rather than leave the file out, for example
+by naming payloads and sampled expressions as wires in the checkers
+(``held_until_ready``), so that each assertion fits on a line. A long
+``$sformatf`` still gets one argument a line, and a ``$stable`` or
+``$past`` in a named property, or in an assertion longer than a line,
+still spreads over three lines.
 
 ``verible-verilog-lint`` is not part of any target. With its default
-rules it reports the findings below, run as ``verible-verilog-lint
-rtl/*.v`` and ``verible-verilog-lint dv/checkers/*.sv dv/tb/*.sv
-dv/units/*/*.sv``. None of them is waived or fixed.
+rules, ``verible-verilog-lint rtl/*.v`` and ``verible-verilog-lint
+dv/checkers/*.sv dv/tb/*.sv dv/units/*/*.sv`` report the findings below.
+None of them is waived or fixed.
+
+==================================  ===  =========  ==========================
+Rule                                RTL  Testbench  What it asks for
+==================================  ===  =========  ==========================
+explicit-parameter-storage-type     440  61         a type on every parameter
+                                                    and localparam
+unpacked-dimensions-range-ordering  72   8          ``[N]`` for ``[0:N-1]``,
+                                                    which Verilog-2005 lacks
+always-comb                         66   0          ``always_comb`` for
+                                                    ``always @*``,
+                                                    SystemVerilog only
+explicit-function-lifetime          26   0          ``automatic`` or
+                                                    ``static`` on every
+                                                    function outside a class
+line-length                         24   76         at most 100 columns, where
+                                                    the formatter leaves an
+                                                    expression or format
+                                                    string whole
+parameter-name-style                11   170        constants in CamelCase or
+                                                    in capitals without inner
+                                                    underscores, where we
+                                                    write GRAM_MAX
+plusarg-assignment                  0    1          ``$value$plusargs`` for
+                                                    ``$test$plusargs``
+                                                    (``+trace_axi`` in the
+                                                    memory model)
+==================================  ===  =========  ==========================
+
+Gate-level and four-state checks
+--------------------------------
+
+Two release checks run outside the per-landing CI on the generic-gate
+netlist of ``make gate-netlist``, which keeps the hierarchy and simulates
+the RAM wrappers from their bodies in rtl/ (implementation document,
+section Gate-level netlist). The release runs use the 16x4 build
+(``GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``).
+
+``make gate-reset`` runs dv/gate/gsic_gate_reset_tb.v in Icarus Verilog,
+where every flop starts at X, first on the RTL and then on the netlist.
+The harness drives every input of gsic_top to a known idle value, holds
+rst_n low for 8 cycles, idles for 32 cycles, reads the whole register map
+over AXI4-Lite and idles for 32 more, checking the outputs below at every
+falling edge. It fails on any X or Z on a control output, on a read
+without a response within 64 cycles, and when Icarus or the netlist is
+missing. The valids, readies and irq reach the rest of the SoC in every
+cycle, so they must always be known, and we hold the AXI4-Lite response
+codes to the same rule.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 8 10 52
+   :widths: 45 55
 
-   * - Rule
-     - RTL
-     - Testbench
-     - What it asks for
-   * - explicit-parameter-storage-type
-     - 440
-     - 61
-     - a type on every parameter and localparam
-   * - unpacked-dimensions-range-ordering
-     - 72
-     - 8
-     - ``[N]`` in place of ``[0:N-1]``, which Verilog-2005 does not have
-   * - always-comb
-     - 66
-     - 0
-     - ``always_comb`` in place of ``always @*``, SystemVerilog only
-   * - explicit-function-lifetime
-     - 26
-     - 0
-     - ``automatic`` or ``static`` on every function outside a class
-   * - line-length
-     - 24
-     - 76
-     - no line over 100 columns, where these are expressions and format
-       strings that the formatter leaves whole
-   * - parameter-name-style
-     - 11
-     - 170
-     - typed constants in CamelCase or in capitals without inner
-       underscores, where the project writes GRAM_MAX
-   * - plusarg-assignment
-     - 0
-     - 1
-     - ``$value$plusargs`` in place of ``$test$plusargs`` (the memory
-       model's ``+trace_axi``)
+   * - Outputs
+     - Check
+   * - Every valid and ready of the AXI4 master and the AXI4-Lite slave,
+       and irq
+     - Low while rst_n is low, and 0 or 1 at every edge after it rises
+   * - s_axil_bresp and s_axil_rresp
+     - 0 or 1 at every edge after rst_n rises
+   * - AR, AW and W payloads (IDs, addresses, lengths, attributes, WDATA,
+       WSTRB, WLAST) and s_axil_rdata
+     - Known while their valid is high. AXI defines a payload only with
+       its valid, so the harness only counts the cycles in which it is X
+       with the valid low.
+   * - s_axil_rdata with RVALID high
+     - The register's reset value from the interface specification, with
+       RRESP OKAY
+
+``make gate-test`` runs one top-level case of the netlist's size
+(``GATE_CASE``, by default r16x4_sic at 16x4 and small_smoke at 64x16)
+through dv/gate/gate_test.sh. It builds the testbench of dv/tb/ around
+dv/gate/gsic_gate_top.v in Verilator, with the memory and firmware
+models, the scoreboard and the port checkers of
+dv/checkers/gsic_top_bind.sv (AXI4, AXI4-Lite and read cut). The unit
+checkers and the RREADY and irq checkers watch nets inside gsic_top that
+the netlist no longer has, so they are left out. gsic_status_checker is
+not in dv/gate/gate_top.f either. As in the RTL runs every flop starts
+random, the seed is ``SEED``, and the case passes only when every
+completion and LLR byte matches the model.
+
+The release run on commit 40ba9bf, whose RTL differs from that of the
+last full CI run (commit 9b77142) in comments only, gave these results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Check
+     - Result
+     - Notes
+   * - ``make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``, RTL and
+       netlist
+     - pass
+     - 134 edges checked in each, every control output known, every
+       register (CAPS included) read back at its reset value
+   * - ``make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4`` (r16x4_sic,
+       seed 1)
+     - pass
+     - 1 completion and 17,916 LLR bytes match the model
+
+An earlier run, on RTL that carried the fixes for the 16x4 build (in
+gsic_buf, gsic_ldl, gsic_order, gsic_rd and gsic_sic) but neither CAPS
+nor gsic_core, passed the same two checks at 16x4 (131 edges) and gave
+the results below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Check
+     - Result
+     - Notes
+   * - ``make gate-reset`` (64x16), RTL and netlist
+     - pass
+     - 131 edges checked in each
+   * - ``dv/gate/gate_test.sh 16x4 NAME`` on r16x4_mmse, r16x4_mod_mix,
+       r16x4_mod_each, r16x4_order_change, r16x4_err_rd_h_mid,
+       r16x4_reset_mid_job and r16x4_rand, each on its own seed
+     - pass
+     - r16x4_rand with 16 completions
+   * - ``dv/gate/gate_test.sh 16x4 NAME`` on r16x4_caps and r16x4_limits
+     - fail
+     - That RTL has no CAPS register and no descriptor limits of the
+       build's size, so CAPS reads 0 and an oversized job is read.
+
+On the netlist, as on the RTL, the AR and W payloads of the AXI4 master
+stay X while their valids are low, which AXI allows, and no X came out of
+the netlist that the RTL had hidden. Both runs can fail. With the reset
+of ``bvalid_reg`` removed from gsic_regs_axil on a scratch copy of rtl/,
+the RTL run reported s_axil_bvalid as X at every edge after reset, and
+with the reset mux of ``bvalid_reg`` taken off ``gsic_regs_axil_netlist``
+on a scratch copy of the 16x4 netlist, the netlist run reported it as X
+at all 130 edges after reset.
+
+Not run: ``make gate-test`` on the 64x16 netlist. The release test is the
+16x4 one, whose Verilator build alone took long (implementation document,
+section Gate-level netlist), and the full-size netlist has about three
+times its cells.
+
+Testbench self-test
+-------------------
+
+Before the RTL was complete we ran the testbench against a stand-in
+gsic_top, not kept, that answered the registers, fetched descriptors,
+copied y beats to the LLR buffer and posted completions. Three
+hand-written cases passed with it on seeds 1 to 8, and so did a copy of
+the first at 80% backpressure. Each fault below was then planted alone
+and failed its case with the check named. The handshake faults ran on
+the 80% copy, because at 20% a short case can see every address taken in
+its first cycle, which leaves nothing to drop or change. The self-test
+cannot be run again, and ``make mutants`` now tests the testbench against
+the real RTL.
+
+==================  ======================================================
+Caught by           Planted faults
+==================  ======================================================
+scoreboard          one LLR byte flipped (mismatch with job and RE), full
+                    strobes on the last partial beat (poison overwritten),
+                    an extra write inside an rw region (stray write), an
+                    LLR beat written again after later beats (address
+                    order), a wrong tag (completion mismatch), a job
+                    started with no free completion slot (unread entry
+                    overwritten), a cycle count past its limit
+                    (``cycles_max``)
+firmware model      completion phase inverted, CPL_HEAD and the interrupt
+                    before the B response (phase check, the entry had not
+                    landed), a wrong ID register value
+AXI4 checker        a read burst across 4 KB, ARLEN 4, ARSIZE 6, ARID 1,
+                    17 read bursts outstanding, AWADDR changed and ARVALID
+                    dropped before ready, WLAST on the first beat of a
+                    4-beat burst, ARVALID high during reset
+AXI4-Lite checker   BVALID without a register write
+memory model        a read of the beat before a y region, an LLR write 1
+                    MB past its buffer, completion strobes on bytes past
+                    the end of the ring
+watchdog            no completion ever
+==================  ======================================================
+
+The checkers that came after the RTL were tested by forcing faults into
+top-level runs from a scratch file that was not kept:
+
+* irq held low fails irq_w1c_collision in gsic_irq_checker, and irq held
+  high fails its fall bound.
+* ARCACHE 0000 and AWPROT 010 fail regs_strobes.
+* A fence over a whole job's buffers fails cut_fence_h at the first read
+  after the error beat.
+* RREADY held low for three cycles fails sic_64x4_p17 and stress_bp50 in
+  gsic_rready_checker.
+
+The rise and STATUS rules were forced from a file bound into a separate
+build, in which both cases pass without the forcing. irq inside gsic_regs
+forced high for four cycles with no event fails irq_read_bounds in
+gsic_irq_checker, and gsic_top's irq forced the same way fails it in
+gsic_status_checker. irq held low from cycle 200 fails irq_read_bounds on
+the first JOB_COUNT read that shows a post. STATUS read data forced to 0
+fails status_doorbell_fetch on BUSY during a fetch, and forced to 0x2
+fails irq_read_bounds on IDLE during a transfer.
 
 Status
 ------
 
-Every case of dv/tests/top_tests.txt runs in ``make test`` against the
-RTL, in the coverage build since the tests and the coverage share one run
-(see Coverage), with seed 1 for the random initial state and the
-backpressure streams. In the last full run (``bash .ci/run`` in a clean
-clone with an empty HOME, on commit 9b77142) 131 of 132 passed: 111
-top-level cases at 64x16 and 16x4, 15 unit tests, the model tests and
-the accuracy, formal, coverage and mutant checks. The one failure,
-r16x4_qreset_w_owed, is known and listed (README, Known issues). The
-cycles of the rated slots, with 100-cycle read latency and 20%
-backpressure, are in the README, section Measured results.
+``make test`` runs every case with seed 1 for the random initial state
+and the backpressure streams. In the last full run (``bash .ci/run`` in a
+clean clone with an empty HOME, on commit 9b77142) it ran the 112 cases of
+dv/tests/top_tests.txt at 64x16 and 16x4, the 15 unit tests, the model
+tests and the accuracy, formal, coverage and mutant checks, and 131 of
+the 132 passed. The failure is r16x4_qreset_w_owed, described below and
+listed in dv/tests/known_failures.txt and in the README, section Known
+issues. The cycle counts of the rated slots are in the README, section
+Measured results.
 
 A real interconnect does not answer every read in exactly 100 cycles, so
-sic_64x4_p273_spread runs the same slot with each read burst's latency
-drawn from 80 to 120 cycles and 20% backpressure. On seed 1 it took 119
-cycles fewer than at a fixed 100 cycles, with the same count in
-``make top-sic_64x4_p273_spread`` and in the coverage build that
-``make test`` runs. Counted from the AR and R handshakes of a run with
+sic_64x4_p273_spread runs the 64x4 slot with each burst's latency drawn
+from 80 to 120 cycles. On seed 1 it took 119 cycles fewer than at a fixed
+100 cycles, with the same count in ``make top-sic_64x4_p273_spread`` and
+in ``make test``. Counted from the AR and R handshakes of a run with
 ``+trace_axi``, up to 16 read bursts were outstanding, and 12 to 16 in 96%
 of the cycles. With the same build ``make top-sic_64x4_p273`` kept its
 count, so the latency range leaves the fixed-latency cases as they were.
 
-Two cases came after that run, with the window bound of the RREADY checker
-and the strobe rule of the AXI4 checker, and each was run alone with
-``dv/tb/run_top.sh NAME`` on its own seed and with ``make top-NAME``.
+rready_window and r16x4_qreset_w_owed were also each run alone with
+``dv/tb/run_top.sh NAME`` on their own seed and with ``make top-NAME``.
 rready_window passes. On its seed 143 R was held by a stalled array in
 3,312 cycles, in three of them with the whole 16 beats that its window
 leaves above the landing FIFO waiting in memory (3,332 and four on seed
 1), and a copy of the checker (not kept) with the bound one beat lower
-fails it. rready_stall, run again, held R with at most 35 y beats waiting
-against its bound of 40.
+fails it. rready_stall, run again alone, held R with at most 35 y beats
+waiting against its bound of 40.
 
-r16x4_qreset_w_owed fails on ``checker event w_no_strobe never happened``
-and is listed in dv/tests/known_failures.txt. On seed 1, seven of its
-eight queue resets were answered while the block still owed 1 or 2 W
-beats (four of eight, with up to 3 beats, on the case's seed 412), and
-the block sent every one of them with its strobes set. Without the
-w_no_strobe line the case passes on seed 1, with every byte of the
-prefilled buffers and of the clean job matching, so those beats carried
-LLRs the block had produced. A port monitor that was not kept traced W in
-this case and in r16x4_sic, r16x4_mod_mix, r16x4_rand, sic_64x4_p2,
-qreset_mid_job and back_to_back. WVALID never fell inside a burst or
-between an AW and its first beat, so the block appears to issue AW only
-once the data of the whole burst is ready, and to keep that data through
-a queue reset. If so, the beat without strobes of section Queue reset
-cannot be reached from the ports.
-
-The four-state reset run and the gate-level case are described in
-section Gate-level and four-state checks.
+r16x4_qreset_w_owed fails on ``checker event w_no_strobe never
+happened``. On seed 1, seven of its eight queue resets were answered
+while the block still owed 1 or 2 W beats (four of eight, with up to 3
+beats, on the case's seed 412), and the block sent every one of them with
+its strobes set. Without the w_no_strobe line the case passes on seed 1,
+with every byte of the prefilled buffers and of the clean job matching,
+so those beats carried LLRs the block had produced. A port monitor that
+was not kept traced W in this case and in r16x4_sic, r16x4_mod_mix,
+r16x4_rand, sic_64x4_p2, qreset_mid_job and back_to_back. WVALID never
+fell inside a burst or between an AW and its first beat, so the block
+appears to issue AW only once the data of the whole burst is ready, and
+to keep that data through a queue reset. If so, the beat without strobes
+of the interface specification (section Queue reset) cannot be reached
+from the ports.
 
 Seed sweeps
 ~~~~~~~~~~~
@@ -1400,32 +1740,21 @@ CI run time
 
 CI must end well inside its two hours on a machine with as few as two
 cores. ``bash .ci/run`` runs ``make lint`` and ``make elab`` under bash's
-``time``, which prints their wall, user and system seconds, and then
-``make test`` with ``JOBS`` set to the number of cores. In ``make test``
-the unit and top-level tests run once, ``JOBS`` at a time, in the
-coverage build, while the model tests and the accuracy, formal and mutant
-checks run one after another beside them. Each unit and top-level test
-used to run twice, once in the plain builds of run_top.sh and of the
-Makefile's unit rule and once more for coverage, so the plain builds and
-the second runs are gone.
-
+``time``, and then ``make test`` with ``JOBS`` set to the number of
+cores. In ``make test`` the unit and top-level tests run once, ``JOBS``
+at a time, in the coverage build, while the model tests and the
+accuracy, formal and mutant checks run one after another beside them.
 dv/run_tests.py prints the wall and CPU time of every test and ends with
-a table of its steps: the tests (with their builds and the coverage
-report), the model tests and each check. CPU time is the user plus
-system time of a step's processes and of every child they waited for,
-which hardly depends on the number of cores. Two cores therefore need at
-least half the total CPU time. As long as the steps keep at least one
-core busy, which they do, the whole CPU time is an upper bound, to which
-the lint, elab and package install times are added. Every test keeps its
-own limit of 2,400 s wall. The tests step as a whole has none, because
-on two cores it runs far longer than that, and each other check has a
-limit of 5,400 s, because on two cores the mutants share the machine with
-the tests for most of their run.
+a table of its steps. CPU time is the user plus system time of a step's
+processes and of every child they waited for, which hardly depends on the
+number of cores. Every test has its own limit of 2,400 s wall, and every
+other check one of 5,400 s, because on two cores the mutants share the
+machine with the tests for most of their run. The tests step as a whole
+has no limit.
 
-The last full run took 32 minutes of wall time with ``JOBS=4`` on 8
-cores that four layout runs shared (``bash .ci/run`` under
-``/usr/bin/time``, commit 9b77142). The CPU time of its steps is given
-below as ``make test`` reported it.
+The last full run took 32 minutes of wall time with ``JOBS=4`` on 8 cores
+that four layout runs shared (``bash .ci/run`` under ``/usr/bin/time``,
+commit 9b77142). ``make test`` reported this CPU time:
 
 .. list-table::
    :header-rows: 1
@@ -1446,441 +1775,14 @@ below as ``make test`` reported it.
    * - ``make test`` in all
      - 6,773 s
 
-Lint and elab took another 104 s of wall time. On two cores that bounds
-the run to between 58 minutes and just under two hours of wall time, and
-since the tests and the mutants each keep both cores busy for most of
-their span we expect it near the lower end. The run has not been made
-under ``taskset`` on two cores.
-
-Gate-level and four-state checks
---------------------------------
-
-Two release checks run outside the per-landing CI, like ``make pnr``.
-Both use the netlist that ``make gate-netlist`` writes, at full size to
-build/gate/64x16/gsic_top_netlist.v and at a reduced size
-(``GATE_NUM_ANT``, ``GATE_MAX_LAYERS``) to a folder of its own. The release
-runs use the 16 x 4 build. Yosys maps gsic_top from rtl/gsic.f to generic
-gates and keeps the hierarchy and the RAM wrappers, which stay black boxes
-with their parameters, so every simulation of the netlist uses the
-wrappers' behavioural bodies from rtl/ (implementation document,
-section Gate-level netlist). The netlist is rebuilt whenever a file
-under rtl/ is newer, and is never committed.
-
-``make gate-reset`` runs dv/gate/gsic_gate_reset_tb.v in Icarus Verilog,
-where every flop starts at X, first on the RTL and then on the netlist.
-The harness drives every input of gsic_top to a known idle value, holds
-rst_n low for 8 cycles and releases it. It then idles for 32 cycles,
-reads the whole register map back over AXI4-Lite and idles for 32 more,
-and at every falling edge it checks the outputs below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Outputs
-     - Check
-   * - Every valid and ready of the AXI4 master and the AXI4-Lite slave,
-       and irq
-     - Low while rst_n is low, and 0 or 1 at every edge after it rises
-   * - s_axil_bresp and s_axil_rresp
-     - 0 or 1 at every edge after rst_n rises
-   * - AR, AW and W payloads (IDs, addresses, lengths, attributes, WDATA,
-       WSTRB, WLAST) and s_axil_rdata
-     - Known while their valid is high. AXI defines a payload only with
-       its valid, so it may stay X while the valid is low, and the harness
-       only counts those cycles
-   * - s_axil_rdata with RVALID high
-     - Equal to the register's reset value from the interface
-       specification, with RRESP OKAY
-
-The valids, readies and irq are sampled in every cycle, so an X on one of
-them reaches the rest of the SoC, and we hold the AXI4-Lite response codes
-to the same rule. A run fails on any X or Z on a control
-output, on a read without a response within 64 cycles, and when Icarus or
-the netlist is missing.
-
-``make gate-test`` runs one top-level case on the netlist with Verilator
-through dv/gate/gate_test.sh. The case must be of the netlist's build (its
-setup.txt line ``build 16x4``, or none at 64 x 16), and ``GATE_CASE``
-chooses it, by default ``r16x4_sic`` at 16 x 4 and ``small_smoke`` at
-64 x 16. The script builds into build/gate/<size>/ the testbench of dv/tb/
-at the same size, with the memory and firmware models, the scoreboard and
-the two port checkers, unchanged, around dv/gate/gsic_gate_top.v. The unit
-checkers look at signals inside the units, which the netlist no longer
-has, so they are left out. As in the RTL runs, every flop starts random,
-the seed is ``SEED`` and the case passes only when every completion and
-LLR byte matches the model. The port checkers are the AXI4, AXI4-Lite and
-read-cut checkers (dv/checkers/gsic_top_bind.sv, shared with the RTL runs). The RREADY checker of the
-RTL runs is left out, because it also watches the y stream inside
-gsic_top.
-
-The release run on commit 40ba9bf gave these results. Its RTL differs
-from that of the last full CI run (commit 9b77142) in comments only:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 45
-
-   * - Check
-     - Result
-     - Notes
-   * - ``make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``, RTL and
-       netlist
-     - pass
-     - 134 edges checked in each, every control output known, every
-       register (CAPS included) read back at its reset value
-   * - ``make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4`` (``r16x4_sic``,
-       seed 1)
-     - pass
-     - 1 completion and 17,916 LLR bytes match the model
-
-An earlier run, on RTL that carried the fixes for the 16 x 4 build (in
-gsic_buf, gsic_ldl, gsic_order, gsic_rd and gsic_sic) but neither CAPS
-nor gsic_core, gave the results below, the full-size reset check among
-them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 45
-
-   * - Check
-     - Result
-     - Notes
-   * - ``make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``, RTL
-     - pass
-     - 131 edges checked
-   * - ``make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``, netlist
-     - pass
-     - 131 edges checked, every control output known, every register read
-       back at its reset value
-   * - ``make gate-reset`` (64 x 16), RTL and netlist
-     - pass
-     - 131 edges checked in each
-   * - ``make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4`` (``r16x4_sic``,
-       seed 1)
-     - pass
-     - 1 completion and 17,916 LLR bytes match the model
-   * - ``dv/gate/gate_test.sh 16x4 NAME`` on seven more cases
-     - pass
-     - ``r16x4_mmse``, ``r16x4_mod_mix``, ``r16x4_mod_each``,
-       ``r16x4_order_change``, ``r16x4_err_rd_h_mid``,
-       ``r16x4_reset_mid_job`` and ``r16x4_rand`` (16 completions), each
-       with its own seed
-   * - ``dv/gate/gate_test.sh 16x4 NAME`` on ``r16x4_caps`` and
-       ``r16x4_limits``
-     - fail
-     - The RTL they ran on has no CAPS register and no descriptor limits
-       of the build's size, so CAPS reads 0 and an oversized job is read
-
-On the netlist, as on the RTL, the AR and W payloads of the AXI4 master
-stay X while their valids are low, which AXI allows. No X came out of the
-netlist that the RTL had hidden. The flops with an enable or a synchronous
-reset are plain flops behind muxes in the netlist, so an X condition
-reaches the flop there instead of keeping its old value.
-
-We checked that both runs can fail. With the reset of ``bvalid_reg``
-removed from gsic_regs_axil on a scratch copy of rtl/, the RTL run
-reported s_axil_bvalid as X at every edge after reset. With the reset mux
-of ``bvalid_reg`` taken off ``gsic_regs_axil_netlist`` on a scratch copy of
-the 16 x 4 netlist, the netlist run reported s_axil_bvalid as X at all
-130 edges after reset.
-
-Not run: ``make gate-test`` on the 64 x 16 netlist. The release test is the
-16 x 4 one, whose Verilator build alone took long (implementation document,
-section Gate-level netlist), and the full-size netlist has about three
-times its cells.
-
-Coverage
---------
-
-Coverage comes from Verilator's own instrumentation. ``make coverage``
-runs dv/coverage/coverage.py, which builds the top-level testbench and
-every unit testbench from their usual file lists with
-``--coverage-line --coverage-user`` added, runs every case of
-dv/tests/top_tests.txt and every unit test on seed 1, ``JOBS`` at a
-time, and merges the data of the passing runs with ``verilator_coverage``.
-A case whose setup.txt holds a ``build NxL`` line (NUM_ANT x MAX_LAYERS,
-for example ``build 16x4``) runs on a top-level build of that size, made
-with ``-GNUM_ANT=N -GMAX_LAYERS=L`` on gsic_tb_top into
-build/coverage/top_NxL when the first such case needs it, and its data is
-merged with the rest. A failing run writes no data, so it adds nothing to
-the figures and fails the target by itself. Everything lands in
-build/coverage, where uncovered.txt lists the missed points and
-annotate/ holds the annotated sources.
-
-``make test`` runs every unit and top-level test once, in this coverage
-build, and takes each test's pass or fail from that run. The script then
-writes the verdicts to a file instead of failing on them, and
-dv/run_tests.py judges each one against dv/tests/known_failures.txt like
-any other test, so a listed failure stays known and is not counted again
-as a coverage failure. The coverage check itself still fails on a missed
-target, on an exclusion that is hit or matches nothing, on a build that
-fails and on a run of fewer tests than the full lists.
-
-The target is 90% of the RTL's line points and 90% of its branch points,
-with every cover property hit. Verilator puts a line point on each block
-of statements (the body of an always block, or one arm of an if or a
-case) and a branch point on each arm of an if, a case and a ``?:``
-operator. We merge a point over every instance of its module and over
-the unit and top-level builds of every size, so it counts as covered
-when any instance reached it in any passing run. Only files under rtl/
-enter the figures. gsic_top.v, gsic_core.v and gsic_rd.v hold only
-wiring and instances, so they have no points, and code in a generate
-branch that no build elaborates has none
-either.
-
-dv/coverage/exclusions.txt takes points out of the figures, one point a
-line with its reason. Only points that no stimulus of the rated build can
-reach belong there. The script fails when an excluded point is hit and
-when an exclusion no longer matches a point, so the list can neither
-hide reachable code nor go stale. It holds five points. Two are default
-arms of fully decoded state registers, one is an engine mode that no
-client issues, and two are conditions that the design rules out.
-
-Cover points
-~~~~~~~~~~~~
-
-Next to the checker cover properties of the test plan, the coverage build
-binds dv/checkers/gsic_cover.sv to gsic_top. It holds cover properties
-only, on the inter-unit signals of gsic_top and gsic_core and on five
-queue signals inside gsic_regs, and shows that the situations the test
-plan aims at do occur inside the RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Group
-     - Cover properties
-   * - Job shapes
-     - A job starts at 16, 32 and 64 antennas, at 1 and 16 layers, in SIC
-       and in MMSE, with 1 and 14 symbols, with 273 PRBs, with each
-       modulation on layer 0, and with y above 4 GB
-   * - Results
-     - job_done with OK, ERR_RD and ERR_WR. Completion entries with
-       ERR_DESC, with ERR_FETCH and with phase 0. A completion write error
-       and a rising irq
-   * - Queue (DR-6)
-     - A validated job waits for a completion slot. A validated descriptor
-       is held while a job runs. ENABLE is 0 while a job runs
-   * - Resets (DR-9)
-     - A queue reset starts. flush is high with reads outstanding, with
-       writes outstanding, and while a completion response arrives.
-       rst_n falls with reads outstanding. A register write and a
-       register read are accepted in the first cycle after reset
-   * - Read errors (DR-11)
-     - A descriptor fetch error, an H landing with an error, and a cut
-       that moves lower while set
-   * - Streams (DR-1, DR-5)
-     - The array holds off the y stream. The array writes a slot of the
-       next z group in the cycle the sic takes a higher slot of the
-       current group. A write burst of 1 to 3 beats ends on a 4 KB
-       boundary
-   * - Numerics (DR-2, DR-8)
-     - A SIC stage whose layer is not its stage index, a stage with the
-       zero flag, a saturated reciprocal, and an estimate with zero scale
-
-Results
-~~~~~~~
-
-The last full run (section Status) passed ``make coverage``, and its
-totals are in the README, section Measured results. Its per-file figures
-were not recorded. The figures below come from an earlier
-``make coverage`` run inside one ``make test`` on seed 1, when
-dv/tests/top_tests.txt held 74 directed and random cases and there were
-10 unit tests, all of which passed. It took 25 minutes on 8 cores shared
-with the other checks. The line and branch targets were met and all 54
-cover properties were hit (11 in the checkers and 43 in gsic_cover.sv).
-Every RTL file not in the table reached 100% of its line and branch
-points.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 33 33
-
-   * - RTL file
-     - Line points
-     - Branch points
-   * - gsic_ldl.v, measured before gsic_ldl_seq.v was split from it
-     - 54 of 54
-     - 117 of 122 (95.9%)
-   * - gsic_order_chain.v
-     - 33 of 33
-     - 46 of 47 (97.9%)
-   * - gsic_order_filter.v
-     - 32 of 32
-     - 93 of 94 (98.9%)
-   * - All files with points
-     - 672 of 672 (100.0%)
-     - 1,079 of 1,086 (99.4%)
-
-The table gives each of the seven uncovered branch points with the
-stimulus that would reach it. None of them is excluded, because none is
-known to be unreachable.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Missed point
-     - Why, and the stimulus that would reach it
-   * - gsic_ldl_seq.v lines 446, 466, 507 and 518 (else)
-     - The sequencer never stalls in the one-cycle states ST_LDL_HV,
-       ST_W_SV, ST_T_ACC and ST_Q_SV. flush holds issue_fire low, so a
-       queue reset that starts in one of those cycles reaches each of
-       them. An engine unit test that sweeps the flush cycle over one
-       inversion would.
-   * - gsic_ldl_seq.v line 552 (else)
-     - gsic_order always waits for the engine when it becomes ready. A
-       flush in that cycle lowers cmd_ready and reaches it, as above.
-   * - gsic_order_chain.v line 431 (cond_then)
-     - No selected P diagonal is negative. A downdate whose rounding takes
-       a small diagonal below zero would reach it. ident_l3_recip_sat
-       saturates the reciprocal of E through a diagonal that rounds to
-       zero, not below it.
-   * - gsic_order_filter.v line 523 (if)
-     - No est_shift above 63 is clamped. A layer with a channel of a few
-       LSB beside full-scale layers would need it.
-
-Not run: toggle, expression and FSM coverage, seeds other than 1, and any
-coverage of the gate-level netlist.
-
-Formal proofs
--------------
-
-Four SymbiYosys proofs cover the handoffs where a simulation is least
-likely to land on the bad cycle: who owns a buffer, the order of a stream,
-and nothing lost or written twice. A fifth covers the two 32-bit counters
-of gsic_regs, whose saturation no simulation reaches. Each harness
-(dv/formal/gsic_fv_*.sv) instantiates one unit, plays its neighbours with
-small models driven by free inputs, and states the properties as immediate
-assertions, which is the form sby reads through read_slang. ``make
-formal`` runs every .sby file in dv/formal, leaves each log in
-build/formal and fails unless every proof ends in PASS.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 44 18 12 12
-
-   * - Proof
-     - What it proves
-     - Size
-     - Engine and kind
-     - Result and CPU time (``make formal``)
-   * - regs_axil
-     - gsic_regs, AXI4-Lite slave. Nothing is accepted or answered in
-       reset. At most two requests of each kind are open, and every B or
-       R answers a request. Each write reaches the registers once with
-       its own address, data and strobes, and each read samples its own
-       address once, before its response. B and R hold until taken, carry
-       OKAY, and come within two cycles once their channel is free.
-     - Whole unit, register read data left free
-     - abc pdr, unbounded
-     - PASS, 3 s
-   * - regs_counters
-     - gsic_regs, cycle counters. BUSY_CYCLES grows by exactly one in
-       each cycle that follows a busy one until it is all ones, and then
-       holds, so only rst_n clears it and a queue reset keeps it. The
-       job's count is 0 after a start, grows by one in each running cycle
-       except the one in which the job ends, stops at all ones, holds
-       while no job runs, and is the cycles field of the completion entry
-       built from it.
-     - Whole unit with the harness of regs_axil, counters at 32 bits,
-       every input free, register read data left free
-     - smtbmc yices, k-induction at depth 3, unbounded
-     - PASS, 1 s
-   * - sched_handoff
-     - gsic_sched, PRB pipeline. An H bank is free only when no
-       unfinished PRB sits in it, and every Gram and z op reads the
-       landed, clean H and the coefficient set of its own PRB. The L ops
-       of each RE follow in detection order into the slot of that RE, and
-       the sic only takes a full slot holding the RE it expects. One Gram
-       or inverse uses the Gram store at a time, and a set is refilled
-       only after its release. Groups hold REs of one PRB in order.
-       llr_end and job_done come only when every RE before the cut has
-       gone through, with nothing outstanding and the right status. The
-       sched never idles more than one cycle while no neighbour owes it
-       anything.
-     - 4 layers, 1 to 3 PRBs, 1 or 2 data symbols
-     - smtbmc bitwuzla, k-induction at depth 4, unbounded
-     - PASS, 111 s
-   * - sic_reorder
-     - gsic_sic_reorder, RE interleaver. Every estimate written is popped
-       exactly once, in launch, slot and layer order, with its own
-       layer's scalars and est_last. No cell or scalar entry is read
-       before its write or written again before it is read, and the
-       stage loop never writes a half the reorder has let go.
-     - 4 layers, groups of 1 to 16 REs
-     - smtbmc bitwuzla, k-induction at depth 4, unbounded
-     - PASS, 17 s
-   * - wr_burst
-     - gsic_wr, AXI4 write channel. Every AW is an INCR burst of 1 to 4
-       beats of 128 bytes on ID 0, aligned and inside one 4 KB page. Each
-       W burst has exactly its AW's length with WLAST on its last beat, W
-       runs at most one burst ahead of AW, and AW and W hold until taken.
-     - 16-bit AXI address
-     - smtbmc bitwuzla, k-induction at depth 4, unbounded
-     - PASS, 4 s
-
-None of the proofs is bounded, because every one ends in a passing
-induction step or a pdr invariant. regs_counters needs no invariant,
-because each of its assertions follows from the counters' own next-state
-logic, and it runs at depth 3. We tried abc pdr on it first, and pdr was
-still adding clauses after four minutes, because it has to learn a 32-bit
-increment bit by bit. The three other smtbmc harnesses carry induction
-invariants, which tie the harness records to the unit's registers so that
-the step cannot start from a state that reset never reaches. They sit in an
-``ifndef FV_PROPERTIES_ONLY`` block ahead of the properties. abc pdr finds
-its own invariant.
-
-Two of the proofs bound progress. regs_axil limits the wait for a
-response. sched_handoff counts the cycles of a job in which nothing
-happens at the ports of gsic_sched although no neighbour owes it
-anything. gsic_rd owes a landing, and rd_done unless it waits for a free
-bank. The array owes an accept or a result unless its next result waits
-for a full slot, and the sic owes a take, a release or an LLR for what it
-was given. The count never passes one. Because every kind of handshake
-happens a bounded number of times per job, a job of the proof's size
-whose neighbours answer always ends.
-
-The harnesses assume what they do not check about the neighbours they
-model, and these assumptions have no twin:
-
-- regs_axil: the master holds AW, W and AR with their payload until taken.
-- sched_handoff: the job's layers, PRB count and symbols stay fixed during
-  a job, each inverse delivers a permutation of the layers, and gsic_rd
-  sets the cut at or before any PRB whose H read failed. The models also
-  fill and land H in PRB order, finish array results in order and take
-  slots in order.
-- sic_reorder: the layer count stays fixed, and each group has 1 to 16
-  REs and a permutation of the layers.
-- wr_burst: LLR transfers of 1 to 8 bytes held until taken, a 128-byte
-  aligned LLR region fixed during a job, 16-byte aligned completion slots
-  requested only between jobs, and B held until taken.
-
-Each property also exists as concurrent SVA, which Verilator checks in
-simulation at full size. The twins are the gsic_*_formal_checker modules
-at the end of the unit checker files in dv/checkers (sched, sic and wr),
-each bound to its unit and stated on its ports and named registers. The
-twins of regs_axil and regs_counters sit in gsic_regs_checker itself,
-after its own assertions.
-They rebuild the harness records from the ports, and where the harness
-follows one word or burst picked by the solver, the twin picks one with a
-private LFSR. A few properties of regs_axil and wr_burst were already in
-the unit checker, and the module's heading names them. For sched_handoff
-the induction invariants that rest only on gsic_sched's registers and on
-the twin's own records are twinned too. The other induction invariants
-refer to the harness models and have none. The twins are compiled into
-every unit build and the top-level testbench, so they run in ``make test``
-through unit-regs, unit-sched, unit-sic, unit-wr and every top-level case.
-When the twins were bound, those four unit tests and the 61 cases that
-dv/tests/top_tests.txt then held passed (run_top.sh, seed 1) with no twin
-firing, and the twins have run in every ``make test`` since. The
-twins of regs_counters came later and have run in unit-regs,
-unit-regs_16x4, regs_access, ring_wrap and err_desc_rules, where none
-fires. A one-line change to either counter's increment makes
-a_busy_cycles_step or a_job_cycles_step fire in unit-regs, and leaves
-regs_counters undecided instead of PASS.
+Lint and elab took another 104 s of wall time. Two cores need at least
+half the CPU time, and as long as the steps keep at least one core busy,
+which they do, the whole CPU time is an upper bound, to which the lint,
+elab and package install times are added. That bounds a two-core run to
+between 58 minutes and just under two hours, and since the tests and the
+mutants each keep both cores busy for most of their span we expect it
+near the lower end. The run has not been made under ``taskset`` on two
+cores.
 
 Traceability
 ------------
