@@ -9,10 +9,9 @@ Most of the checking happens at the top level. The case generator
 channels and descriptors, a firmware program and every LLR byte and
 completion entry that the model predicts. A SystemVerilog testbench plays
 the SRAM and the firmware around gsic_top, runs the program and compares
-memory and completions with the prediction byte for byte. Units that are
-hard to reach from the ports have testbenches of their own, every unit
-carries bound assertions, and SymbiYosys proves the handoffs that a
-simulation is least likely to hit.
+memory and completions with the prediction byte for byte. Every unit
+also has a testbench of its own and carries bound assertions, and
+SymbiYosys proves the handoffs that a simulation is least likely to hit.
 
 .. list-table::
    :header-rows: 1
@@ -38,8 +37,9 @@ simulation is least likely to hit.
        the units, compiled into every build that holds the module
      - every unit and top-level test
    * - Formal proofs
-     - Buffer ownership, stream order and nothing lost or duplicated, at
-       small sizes (section Formal proofs)
+     - Buffer ownership, stream order, nothing lost or duplicated, the
+       AXI4-Lite slave and the cycle counters, at small sizes (section
+       Formal proofs)
      - ``make formal``
    * - Accuracy
      - BER and hard-decision agreement of the bit-accurate model against
@@ -484,6 +484,29 @@ STATUS back to back for 400 cycles after each doorbell, so that these
 three rules meet the fetch, the completion write and the LLR writes of
 its small jobs.
 
+Running a case
+--------------
+
+.. code-block:: sh
+
+   dv/tb/run_top.sh sic_64x4_p17          # the case's own seed
+   dv/tb/run_top.sh sic_64x4_p17 7        # seed 7 instead
+   make top-sic_64x4_p17                  # SEED, 1 unless given
+
+The script generates the case into build/top/cases/NAME (section Case
+files) and reads the ``build`` line of its setup.txt. Every size has a
+testbench build of its own, in build/top/obj for 64x16 and
+build/top_NxL/obj for any other size, made with gsic_tb_top's NUM_ANT and
+MAX_LAYERS set by ``-G`` and made again when a file under rtl/ or in
+dv/tb/top.f is newer than the binary. Verilator builds with ``--binary
+--timing --assert --x-assign unique --x-initial unique``, and the run
+starts with ``+verilator+rand+reset+2``, so every flop starts random. The
+seed sets the backpressure and firmware delay streams and the initial
+state, while the case's data stays the same. The run prints ``PASS NAME``,
+or ``FAIL NAME: reason`` followed by the seed, the cycle and the firmware
+line, and exits non-zero on a failure. The log is
+build/top/cases/NAME.log, or NAME.seedN.log when a seed is given.
+
 Case files
 ----------
 
@@ -520,29 +543,6 @@ said otherwise, and lines starting with # are comments.
 
 Regions must be declared in whole beats where the block reads them,
 because a read beat counts as touching all its 128 bytes.
-
-Running a case
---------------
-
-.. code-block:: sh
-
-   dv/tb/run_top.sh sic_64x4_p17          # the case's own seed
-   dv/tb/run_top.sh sic_64x4_p17 7        # seed 7 instead
-   make top-sic_64x4_p17                  # SEED, 1 unless given
-
-The script writes the case into build/top/cases/NAME and reads its
-``build`` line. Every size has a testbench build of its own, in
-build/top/obj for 64x16 and build/top_NxL/obj for any other size, made
-with gsic_tb_top's NUM_ANT and MAX_LAYERS set by ``-G`` and made again
-when a file under rtl/ or in dv/tb/top.f is newer than the binary.
-Verilator builds with ``--binary --timing --assert --x-assign unique
---x-initial unique``, and the run starts with ``+verilator+rand+reset+2``,
-so every flop starts random. The seed sets the backpressure and firmware
-delay streams and the initial state, while the case's data stays the
-same. The run prints ``PASS NAME``, or ``FAIL NAME: reason`` followed by
-the seed, the cycle and the firmware line, and exits non-zero on a
-failure. The log is build/top/cases/NAME.log, or NAME.seedN.log when a
-seed is given.
 
 Test plan
 ---------
@@ -610,16 +610,16 @@ names the finding that the case would catch if its fix were missing.
      - A doorbell while the queue is halted by a failed completion write
      -
    * - regs_access, regs_strobes, status_busy_idle, enable_toggle
-     - Reset values, masks, read-only and unmapped offsets, byte strobes
-       on every kind of field, STATUS during and between jobs and while a
-       job waits for a slot, and CTRL.ENABLE cleared during a job
+     - Reset values, masks, read-only and unmapped offsets, W1C and an
+       access in the first cycle after reset, byte strobes on every kind
+       of field, STATUS during and between jobs and while a job waits for
+       a slot, and CTRL.ENABLE cleared during a job
      -
    * - qreset_enable_first, irq_w1c_collision, status_doorbell_fetch
      - ENABLE written during a drain with an access in the first cycle
        after it, W1C writes that meet completions, and STATUS right after
-       each of 20 doorbells and while the fetch, the completion write and
-       small jobs are in flight (sections The irq rise and STATUS around a
-       doorbell)
+       doorbells and while the fetch, the completion write and small jobs
+       are in flight (sections The irq rise and STATUS around a doorbell)
      -
    * - irq_read_bounds
      - CPL, FAULT and IDLE enabled while firmware polls JOB_COUNT after
@@ -827,10 +827,9 @@ rewritten), because the scoreboard takes one expected outcome.
      - The scoreboard fails a write to an unread slot.
    * - CTRL.QRESET written while a completion write is outstanding
      - qreset_cpl_drain, qreset_cpl_error
-     - The B response is held for 3,000 cycles. CPL_HEAD, JOB_COUNT and
-       IRQ_STATUS are read during the drain and after it, IDLE before the
-       response fails, and after an SLVERR STATUS, IRQ_STATUS.FAULT and
-       FAULT_INFO must stay clear.
+     - CPL_HEAD, JOB_COUNT and IRQ_STATUS are read during the drain and
+       after it, IDLE before the held response fails, and after an SLVERR
+       STATUS, IRQ_STATUS.FAULT and FAULT_INFO must stay clear.
    * - CTRL.QRESET written while a queue reset runs
      - qreset_cpl_drain
      - CTRL and IRQ_STATUS are read during and after the drain.
@@ -962,8 +961,8 @@ build, and takes each verdict from that run. coverage.py writes the
 verdicts to a file, and dv/run_tests.py judges each one against
 dv/tests/known_failures.txt like any other test, so a listed failure is
 not counted again as a coverage failure. The coverage check itself fails
-on a missed target, on an exclusion that is hit or matches nothing, on a
-build that fails and on a run of fewer tests than the full lists.
+on a missed target, on a build that fails and on a run of fewer tests
+than the full lists.
 
 The target is 90% of the RTL's line points and 90% of its branch points,
 with every cover property hit. Verilator puts a line point on each block
@@ -1200,12 +1199,12 @@ state that reset never reaches.
 Two proofs bound progress. regs_axil limits the wait for a response.
 sched_handoff counts the cycles of a job in which nothing happens at the
 ports of gsic_sched although no neighbour owes it anything, and the count
-never passes one. Here gsic_rd owes a landing, and rd_done unless it
-waits for a free bank. The array owes an accept or a result unless its
-next result waits for a full slot, and the sic owes a take, a release or
-an LLR for what it was given. Because every kind of handshake happens a bounded number of
-times per job, a job of the proof's size whose neighbours answer always
-ends.
+never passes one. Here gsic_rd owes a landing, and rd_done unless it waits
+for a free bank. The array owes an accept or a result unless its next
+result waits for a full slot, and the sic owes a take, a release or an LLR
+for what it was given. Because every kind of handshake happens a bounded
+number of times per job, a job of the proof's size whose neighbours answer
+always ends.
 
 The harnesses assume what they do not check about the neighbours they
 model, and these assumptions have no twin:
@@ -1487,14 +1486,14 @@ listed in dv/tests/known_failures.txt and in the README, section Known
 issues. The cycle counts of the rated slots are in the README, section
 Measured results.
 
-A real interconnect does not answer every read in exactly 100 cycles, so
-sic_64x4_p273_spread runs the 64x4 slot with each burst's latency drawn
-from 80 to 120 cycles. On seed 1 it took 119 cycles fewer than at a fixed
-100 cycles, with the same count in ``make top-sic_64x4_p273_spread`` and
-in ``make test``. Counted from the AR and R handshakes of a run with
-``+trace_axi``, up to 16 read bursts were outstanding, and 12 to 16 in 96%
-of the cycles. With the same build ``make top-sic_64x4_p273`` kept its
-count, so the latency range leaves the fixed-latency cases as they were.
+A real interconnect does not answer every read after the same latency,
+which is why sic_64x4_p273_spread draws it per burst. On seed 1 it took
+119 cycles fewer than sic_64x4_p273, with the same count in ``make
+top-sic_64x4_p273_spread`` and in ``make test``. Counted from the AR and R
+handshakes of a run with ``+trace_axi``, up to 16 read bursts were
+outstanding, and 12 to 16 in 96% of the cycles. With the same build ``make
+top-sic_64x4_p273`` kept its count, so the latency range leaves the
+fixed-latency cases as they were.
 
 rready_window and r16x4_qreset_w_owed were also each run alone with
 ``dv/tb/run_top.sh NAME`` on their own seed and with ``make top-NAME``.
@@ -1741,9 +1740,8 @@ CI run time
 CI must end well inside its two hours on a machine with as few as two
 cores. ``bash .ci/run`` runs ``make lint`` and ``make elab`` under bash's
 ``time``, and then ``make test`` with ``JOBS`` set to the number of
-cores. In ``make test`` the unit and top-level tests run once, ``JOBS``
-at a time, in the coverage build, while the model tests and the
-accuracy, formal and mutant checks run one after another beside them.
+cores. In ``make test`` the model tests and the accuracy, formal and
+mutant checks run one after another beside the tests (section Coverage).
 dv/run_tests.py prints the wall and CPU time of every test and ends with
 a table of its steps. CPU time is the user plus system time of a step's
 processes and of every child they waited for, which hardly depends on the
@@ -1752,9 +1750,9 @@ other check one of 5,400 s, because on two cores the mutants share the
 machine with the tests for most of their run. The tests step as a whole
 has no limit.
 
-The last full run took 32 minutes of wall time with ``JOBS=4`` on 8 cores
-that four layout runs shared (``bash .ci/run`` under ``/usr/bin/time``,
-commit 9b77142). ``make test`` reported this CPU time:
+The last full run (section Status) took 32 minutes of wall time with
+``JOBS=4`` on 8 cores that four layout runs shared (``bash .ci/run``
+under ``/usr/bin/time``), and ``make test`` reported this CPU time:
 
 .. list-table::
    :header-rows: 1
