@@ -459,8 +459,9 @@ check no rule there. What is checked instead:
   fetch's AR handshake off. gsic_status_checker counts
   status_read_before_fetch for a read whose AR handshake follows the
   doorbell's B response and whose R beat comes before the next descriptor
-  fetch's AR handshake, and the case fails unless that happened. At the
-  case's seed it happened after 10 of the 20 doorbells
+  fetch's AR handshake, and the case fails unless that happened. It
+  happened 10 times on the case's seed (``dv/tb/run_top.sh
+  status_doorbell_fetch``) and 9 times on seed 1
   (``make top-status_doorbell_fetch``).
 * BUSY 1 during a fetch or a completion write. A STATUS read taken at
   least two cycles after the AR or AW handshake of a descriptor fetch or
