@@ -21,8 +21,8 @@ SymbiYosys proves the handoffs that a simulation is least likely to hit.
      - What it checks
      - Run by
    * - Model self-tests
-     - The transaction-level and numerics models against the rules of
-       the specifications (pytest in dv/model)
+     - Self-checks of the transaction-level and numerics models (pytest
+       in dv/model)
      - ``make test-model``
    * - Unit testbenches
      - One unit, or a small group, against the model's vectors or a model
