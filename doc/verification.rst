@@ -1,16 +1,116 @@
 Grenaa-SIC verification
 =======================
 
-We verify the block at the top level by running it, whole and unchanged,
-against files written by the transaction-level model. The case generator
-(``python3 -m gsic_model.cases``) builds a memory image of samples,
-channels and descriptors, a firmware program and the expected result,
-which is every LLR byte and every completion entry the model predicts. A
-SystemVerilog testbench plays the SRAM and the firmware around gsic_top,
-runs the program and compares memory and completions with the expectation
-byte for byte. Protocol checkers are bound to both ports of gsic_top and
-stop the run at the first broken AXI rule. The testbench never looks
-inside the block, so the same testbench serves every version of the RTL.
+We verify the block against one transaction-level reference model
+(dv/model/gsic_model), written from the interface and numerics
+specifications. Expected values come from the model, never from the RTL.
+Most of the checking happens at the top level. The case generator
+(``python3 -m gsic_model.cases``) writes a memory image of samples,
+channels and descriptors, a firmware program and every LLR byte and
+completion entry that the model predicts. A SystemVerilog testbench plays
+the SRAM and the firmware around gsic_top, runs the program and compares
+memory and completions with the prediction byte for byte. Every unit
+also has a testbench of its own and carries bound assertions, and
+SymbiYosys proves the handoffs that a simulation is least likely to hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Level
+     - What it checks
+     - Run by
+   * - Model self-tests
+     - Self-checks of the transaction-level and numerics models (pytest
+       in dv/model)
+     - ``make test-model``
+   * - Unit testbenches
+     - One unit, or a small group, against the model's vectors or a model
+       of its own (section Unit testbenches)
+     - ``make unit-NAME``
+   * - Top-level cases
+     - gsic_top against the model, every LLR byte and completion, with
+       every bound checker on (section Test plan)
+     - ``make top-CASE``
+   * - Bound checkers
+     - Concurrent SVA in dv/checkers on the ports of gsic_top and inside
+       the units, compiled into every build that holds the module
+     - every unit and top-level test
+   * - Formal proofs
+     - Buffer ownership, stream order, nothing lost or duplicated, the
+       AXI4-Lite slave and the cycle counters, at small sizes (section
+       Formal proofs)
+     - ``make formal``
+   * - Accuracy
+     - BER and hard-decision agreement of the bit-accurate model against
+       a double-precision MMSE-SIC
+     - ``make accuracy``
+   * - Coverage
+     - Line, branch and cover points of the RTL over every test (section
+       Coverage)
+     - ``make coverage``
+   * - Mutants
+     - One-line RTL faults of dv/mutants/table.tsv, each applied to a copy
+       and run against the test named for it
+     - ``make mutants``, ``make mutant-proofs``
+   * - Seed sweeps
+     - The random cases over ranges of seeds, outside CI (section Seed
+       sweeps)
+     - ``make sweep``
+   * - Gate-level
+     - Reset from X and one top-level case on the generic-gate netlist,
+       release only (section Gate-level and four-state checks)
+     - ``make gate-reset``, ``make gate-test``
+   * - Lint
+     - Verilator ``-Wall`` and slang on the RTL, ``-Wall`` on the
+       testbenches, Verible formatting (section Lint and formatting)
+     - ``make lint``
+
+``make test`` runs the model self-tests, every unit testbench and every
+case of dv/tests/top_tests.txt, and beside them the accuracy, formal,
+coverage and mutant checks. The measured figures are in the README,
+section Measured results.
+
+Unit testbenches
+----------------
+
+Each folder of dv/units holds one testbench, which ``make unit-NAME``
+builds with the unit's bound checkers and runs from a random initial
+state. A folder with a gen.py first writes its vectors from the model.
+The folders ending in _16x4 or _l4 run the same testbench at the size of
+the reduced build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Folders
+     - Unit and reference
+   * - regs, regs_16x4
+     - gsic_regs in directed and random sequences on the registers, the
+       descriptor queue and the completions
+   * - rd
+     - gsic_rd against its own model of the read interface, every AR
+       matched against the expected burst list
+   * - wr
+     - gsic_wr with random LLR streams against an AXI4 memory model
+   * - sched
+     - gsic_sched with behavioural stand-ins for gsic_rd, gsic_array, the
+       inverse engine, gsic_sic, gsic_llr and gsic_wr
+   * - buf, buf_16x4
+     - gsic_buf against a model of its stores, with random traffic that
+       keeps to the single-port rules
+   * - array, array_16x4
+     - gsic_array with gsic_buf against the model's G', z' and sigma2'
+   * - engine, engine_l4
+     - gsic_ldl, gsic_recip and gsic_order against the model's trace, with
+       random stalls on the command port
+   * - recip
+     - gsic_recip against the model over every 18-bit input
+   * - sic, sic_l4
+     - gsic_sic against the model's vectors
+   * - llr
+     - gsic_llr against the model's vectors
 
 The top-level testbench
 -----------------------
@@ -22,91 +122,82 @@ The top-level testbench
    * - File
      - Contents
    * - dv/tb/gsic_tb_top.sv
-     - Module gsic_tb_top: gsic_top with 40 address bits at the NUM_ANT
-       and MAX_LAYERS of its own parameters (64 and 16 unless the build
-       sets them), the clock, rst_n, the devices below and the cycle
-       watchdog. It reads the case folder given by ``+case=DIR`` and fails
-       a case written for another size.
+     - gsic_top with 40 address bits, at the NUM_ANT and MAX_LAYERS of
+       the testbench's own parameters (64 and 16 unless the build sets
+       them), the clock, rst_n, the models below and the cycle watchdog.
+       It reads the case folder given by ``+case=DIR`` and fails a case
+       written for another size.
    * - dv/tb/gsic_tb_pkg.sv
      - The parsed case files, the sparse memory, the random streams and
-       the failure report shared by the other files.
+       the failure report shared by the other files
    * - dv/tb/gsic_axi_mem.sv
-     - The AXI4 memory slave on the block's master port.
+     - The AXI4 memory slave on the block's master port
    * - dv/tb/gsic_fw_model.sv
-     - The firmware model on the AXI4-Lite port. It runs fw.txt.
+     - The firmware model on the AXI4-Lite port, which runs fw.txt
    * - dv/tb/gsic_slot_producer.sv
      - Loads memory.hex and poisons the writable regions before reset
-       ends.
+       ends
    * - dv/tb/gsic_scoreboard.sv
      - Checks completions as firmware reads them, every write the block
-       lands, and the final memory.
-   * - dv/checkers/gsic_axi4_checker.sv, gsic_axil_checker.sv
-     - Concurrent assertions of the AXI4 and AXI4-Lite rules, bound to
-       gsic_top by dv/checkers/gsic_top_bind.sv.
-   * - dv/checkers/gsic_cut_checker.sv
-     - The read-cut rule on the read ports of gsic_top, against the
-       ``rd_fence`` lines of the case.
-   * - dv/checkers/gsic_rready_checker.sv
-     - RREADY on the read ports of gsic_top, against the y stream that
-       gsic_rd hands the array, and the y beats waiting in memory against
-       the job's read lead window.
-   * - dv/checkers/gsic_irq_checker.sv
-     - The interrupt rules and the end of a queue reset, bound to the
-       ports of gsic_regs, where completions, faults and the queue reset
-       can be seen.
+       lands, and the final memory
+   * - dv/checkers/gsic_axi4_checker.sv, gsic_axil_checker.sv,
+       gsic_cut_checker.sv
+     - The port checkers, bound to gsic_top by gsic_top_bind.sv, which the
+       gate-level runs share
+   * - dv/checkers/gsic_rready_checker.sv, gsic_irq_checker.sv,
+       gsic_status_checker.sv
+     - The RREADY, interrupt and STATUS rules (section Protocol
+       checkers). The RREADY checker has its own bind
+       (gsic_rready_bind.sv), because it also watches nets inside
+       gsic_top. The irq checker is bound to gsic_regs.
    * - dv/checkers/gsic_fifo_checker.sv
-     - Bound to every gsic_fifo, in the top-level build and in each unit
-       build that holds one. The count stays within the depth and in step
-       with the two pointers, and the head is always the oldest word pushed
-       and not yet popped, so no word is lost, repeated or reordered.
+     - Bound to every gsic_fifo. The count stays within the depth and in
+       step with the pointers, and the head is the oldest word pushed and
+       not yet popped, so no word is lost, repeated or reordered.
    * - dv/checkers/gsic_core_checker.sv
-     - Bound to gsic_core, in the top-level build only. gsic_order writes
-       a coefficient set and its stage scalars only during the inverse
-       that gsic_sched started into that set, and inv_done comes only for
-       an inverse in flight. gsic_sic reads a set only between that
+     - Bound to gsic_core, top level only. gsic_order writes a
+       coefficient set and its stage scalars only during the inverse that
+       gsic_sched started into that set, and inv_done comes only for an
+       inverse in flight. gsic_sic reads a set only between that
        inverse's end and the set's release, and reads or takes a z slot
        only after the array's last write of the RE in it.
    * - dv/checkers/gsic_state_checker.sv
-     - Bound to the encoded state registers of gsic_array (exponent
-       sequence), gsic_ldl_seq, gsic_order (phase), gsic_regs (job state),
-       gsic_regs_cpl, gsic_regs_desc and gsic_sched (Gram phase), in the
-       top-level build and the unit builds that hold them. Out of reset
-       each register holds a code that its module names.
-   * - dv/checkers/gsic_status_checker.sv
-     - STATUS reads and the irq rise against the transfers on the AXI4
-       master, bound to the ports of gsic_top by its own bind.
+     - Bound to the encoded state registers of gsic_array, gsic_ldl_seq,
+       gsic_order, gsic_regs, gsic_regs_cpl, gsic_regs_desc and
+       gsic_sched. Out of reset each holds a code that its module names.
+   * - The other files of dv/checkers
+     - Each unit's own assertions, bound to the unit in its unit build
+       and in the top-level build
    * - dv/tb/top.f, dv/tb/run_top.sh
      - The file list (it includes rtl/gsic.f) and the script that
-       generates, builds and runs one case.
+       generates, builds and runs one case
 
 The memory model
 ~~~~~~~~~~~~~~~~
 
 The memory is a sparse array of 128-byte beats. A beat never written
 reads as zero, or as the case's poison byte inside a writable region. It
-accepts up to 32 read bursts and 32 write bursts at a time, more than the
-block may issue, so the checkers rather than the memory catch an excess.
-Every ready and valid it drives is held low in a cycle with the case's
-backpressure probability, drawn independently per channel and cycle from
-the seed. The first beat of a read burst can be taken ``rd_latency``
-cycles after its AR handshake, beats return in order, and a burst's B
-response comes ``wr_latency`` cycles after its last W beat. With
-``rd_latency_max`` the read latency is instead drawn per burst, uniformly
-from ``rd_latency`` to ``rd_latency_max``, from a stream of its own, so a
-case without it draws exactly as before. Bursts still return in order, so
-a short draw behind a long one waits for it. Written data
-lands in memory only when its B response is taken. We do this on purpose,
-because a block that shows a completion before its write response (design
-review DR-7) then lets firmware read a slot that still holds the old
-contents. A write burst with a beat inside a ``wr_slow`` window gets its B
-response after that window's latency instead. Responses still return in
-order, so the held response also holds back every later one.
+accepts up to 32 read and 32 write bursts at a time, more than the block
+may issue, so that the checkers and not the memory catch an excess. In
+every cycle, each ready and valid it drives is held low with the case's
+backpressure probability, drawn per channel from the seed. The first beat
+of a read burst can be taken ``rd_latency`` cycles after its AR
+handshake, or after a latency drawn per burst from ``rd_latency`` to
+``rd_latency_max`` from a stream of its own. A burst's B response comes
+``wr_latency`` cycles after its last W beat, or after the latency of a
+``wr_slow`` window that one of its beats falls in. Read beats and B
+responses return in order, so a short latency behind a long one waits
+for it.
 
-A read beat inside an ``rd_error`` window returns that response with
-inverted data. A write burst with any beat inside a ``wr_error`` window
-gets that response, and its beats in the window are not written. While
-rst_n is low the memory drops every outstanding transaction and keeps its
-contents. The memory fails the run at once on any of these:
+Written data lands in memory only when its B response is taken. We do
+this on purpose, because a block that shows a completion before its write
+response (design review DR-7) then lets firmware read a slot that still
+holds the old contents. A read beat inside an ``rd_error`` window returns
+that response with inverted data. A write burst with a beat inside a
+``wr_error`` window gets that response, and its beats in the window are
+not written. While rst_n is low the memory drops every outstanding
+transaction and keeps its contents. It fails the run at once on any of
+these:
 
 * a burst longer than 4 beats, a size other than 128 bytes, a burst type
   other than INCR, or a cache or prot field other than 0011 and 000
@@ -119,84 +210,106 @@ contents. The memory fails the run at once on any of these:
 The firmware model
 ~~~~~~~~~~~~~~~~~~
 
-A register write raises AWVALID and WVALID after independent random delays
-of 0 to 3 cycles, and BREADY 0 to 3 cycles after both were taken, so a
-response can be held off. A read does the same with ARVALID and RREADY. An
-access fails the run on a response other than OKAY or on a response before
-its request was taken. The command after ``reset`` starts with both valids
-high in the first cycle after rst_n rises, with no delay. Firmware keeps
-its own copy of the completion ring's base, size and tail and of the
-expected phase. These follow its own register writes and return to their
-reset values after ``reset`` and to tail 0 and phase 1 after a queue reset.
+A register write raises AWVALID and WVALID after independent random
+delays of 0 to 3 cycles, and BREADY 0 to 3 cycles after both were taken,
+so that a response can be held off. A read does the same with ARVALID and
+RREADY. An access fails the run on a response other than OKAY or on a
+response before its request was taken. Firmware keeps copies of the
+registers it writes, of the completion ring's base, size and tail and of
+the expected phase. They return to their reset values after ``reset``,
+and to tail 0 and phase 1 after a queue reset. The commands of fw.txt
+run in order:
 
-``wait_cpl N`` reads CPL_HEAD until N new entries are posted, and fails
-if its bits 31:8 are not 0. With ``irq 1`` it waits for irq between reads
-and clears IRQ_STATUS.CPL, and it sets IRQ_ENABLE.CPL first if the
-program has not. With ``irq 0`` it polls
-every 16 to 31 cycles. It then reads each entry straight from memory,
-fails unless its phase is the expected one, hands it to the scoreboard and
-writes CPL_TAIL past it. ``qreset`` writes CTRL.QRESET with the current
-ENABLE, polls STATUS until IDLE and then fails if CTRL.QRESET still reads 1.
-``qreset_at_cpl`` watches the AXI4 write address channel and writes
-CTRL.QRESET as soon as a burst to the completion ring is taken. It fails
-unless the queue reset was written while that write's held response was
-still outstanding, and then goes on with the program, so that later lines
-run during the drain. ``qreset_at NAME`` waits for the checker event NAME
-to happen again and then runs ``qreset`` with no delay on AW and W, so
-that the queue reset lands while the traffic behind the event is still
-open (W beats owed in r16x4_qreset_w_owed). ``wait_idle`` and ``qreset``
-fail when STATUS.IDLE reads 1 while a held response is still outstanding.
-``wait_write_beats N`` waits until the memory has taken N more W beats,
-which lets a case reset the block in mid-job however fast the block runs.
+=============================================  ==============================
+Command                                        Action
+=============================================  ==============================
+``write OFF VALUE``                            Register write
+``write_strb OFF VALUE STRB``                  Register write with its own
+                                               WSTRB
+``read OFF VALUE MASK``                        Register read that fails
+                                               unless VALUE shows under MASK
+``read_keep OFF``, ``read_same OFF``           Remember a register, then fail
+                                               unless it still reads the same
+``poll OFF VALUE MASK``                        Read back to back until VALUE
+                                               shows under MASK
+``read_stream OFF CYCLES``                     Read back to back and check
+                                               nothing, which leaves the
+                                               values to the checkers
+``write_stream OFF VALUE CYCLES``              Write back to back, with no
+                                               delay on AW and W
+``irq_poll_clear MASK CYCLES``                 Read IRQ_STATUS and clear the
+                                               bits under MASK that are set
+``zero BASE SIZE``                             Zero memory, as the CPU would
+``write_desc ADDR HEX128``                     Write one descriptor to memory
+``doorbell TAIL``                              Write DESC_TAIL
+``wait_cpl N``                                 Wait for N new completions
+                                               (below)
+``wait_idle``                                  Poll STATUS until IDLE
+``wait_write_beats N``                         Wait until the memory has
+                                               taken N more W beats
+``delay N``                                    Wait N cycles
+``reset N``                                    Hold rst_n low for N cycles
+``qreset``                                     Write CTRL.QRESET with the
+                                               current ENABLE, poll STATUS
+                                               until IDLE, and fail if QRESET
+                                               still reads 1
+``qreset_at NAME``                             ``qreset`` with no delay on AW
+                                               and W, as soon as checker
+                                               event NAME happens again
+``qreset_at_cpl``                              Write CTRL.QRESET as soon as a
+                                               burst to the completion ring
+                                               is taken on AW, then go on
+                                               with the program during the
+                                               drain
+``access_at_irq WOFF WVALUE ROFF VALUE MASK``  When irq rises, raise AWVALID,
+                                               WVALID and ARVALID in the same
+                                               time step
+``covered NAME``                               Fail unless checker event NAME
+                                               has happened
+=============================================  ==============================
 
-A few commands serve the rules that need exact timing at the ports.
-``write_strb`` is a write with its own WSTRB, and firmware merges it into
-its own copies of the registers. ``read_keep`` remembers a register and
-``read_same`` fails unless it still reads the same. ``access_at_irq``
-waits for irq to rise and raises AWVALID, WVALID and ARVALID in the same
-time step, so that a write and a read reach the block in the first cycles
-after the event behind irq (the end of a queue reset in
-qreset_enable_first). ``write_stream`` writes one register back to back
-for a number of cycles, with no delay on AW and W. ``irq_poll_clear``
-reads IRQ_STATUS for a number of cycles and clears the bits under its
-mask that it finds set. ``poll OFF VALUE MASK`` reads one register back
-to back until it shows VALUE under MASK, and ``read_stream OFF CYCLES``
-reads one back to back for a number of cycles and checks nothing, which
-leaves the values to the checkers. The checkers count named events in
-``gsic_tb_pkg::cover_hits``, and ``covered NAME`` fails when NAME has not
-happened yet, so a case fails when it misses the collision it is
-written for.
+``wait_cpl`` reads CPL_HEAD until N new entries are posted and fails if
+its bits 31:8 are not 0. With ``irq 1`` it waits for irq between reads
+and clears IRQ_STATUS.CPL, after setting IRQ_ENABLE.CPL if the program
+has not. With ``irq 0`` it polls every 16 to 31 cycles. It then reads
+each entry from memory, fails unless its phase is the expected one, hands
+it to the scoreboard and writes CPL_TAIL past it. ``wait_idle`` and
+``qreset`` also fail when STATUS.IDLE reads 1 while a held response is
+still outstanding, and ``qreset_at_cpl`` fails unless CTRL.QRESET was
+taken while that response was outstanding. The command after ``reset``
+starts with both valids high in the first cycle after rst_n rises. The
+checkers count their named events in ``gsic_tb_pkg::cover_hits``, so that
+``covered`` fails a case that misses the collision it is written for.
 
 The scoreboard
 ~~~~~~~~~~~~~~
 
 Completions are compared in the order of the ``cpl`` lines of expect.txt.
-The slot must match, and bits 95:0 of the entry must match exactly. The
-cycle count in bits 127:96 is printed, and a ``cycles_max`` line makes a
-larger count a failure. Next to it the scoreboard prints its own count,
-the cycles from the later of the last doorbell and the previous
-completion write to this completion write, which also includes the
-descriptor fetch. Every write the block issues is checked as it
-happens:
+The slot and bits 95:0 of the entry must match exactly. The cycle count
+in bits 127:96 is printed, and a ``cycles_max`` line makes a larger count
+a failure. Beside it the scoreboard prints its own count, from the later
+of the last doorbell and the previous completion write to this
+completion write, which includes the descriptor fetch. Every write the
+block issues is checked as it happens:
 
 * a completion write covers exactly one 16-byte slot, goes to the next
-  slot in ring order and never to an entry that firmware has not read
-  (no more than CPL_SIZE - 1 unread)
+  slot in ring order and never to an entry that firmware has not read (no
+  more than CPL_SIZE - 1 unread)
 * the LLR beats of one job rise strictly in address, so no beat is written
   twice and none out of order
 
 A job here runs from one completion write to the next, and a reset or a
-queue reset ends it. During a queue reset the drained completion and slot
-0 of the restarted ring are both in order, because firmware cannot see
-exactly when the reset ends.
+queue reset ends it. During a queue reset both the drained completion and
+slot 0 of the restarted ring count as in order, because firmware cannot
+see exactly when the reset ends.
 
 After the program, every ``llr`` line is compared byte by byte under its
-mask. Lines cover the LLR buffers and the completion ring, and bytes past
-the end of a stream keep the poison byte with mask 1, so an overrun fails.
-Any byte the block wrote that no ``llr`` line and no completion slot
-covers fails as a stray write. A mismatch prints the beat, the byte, both
-values and, from the ``# job`` comment above the line, the job and the RE
-index of the byte. Expected completions that never arrived fail the run.
+mask. The lines cover the LLR buffers and the completion ring, and bytes
+past the end of a stream keep the poison byte with mask 1, so an overrun
+fails. A byte that the block wrote and that no ``llr`` line or completion
+slot covers fails as a stray write. A mismatch prints the beat, the byte,
+both values and, from the ``# job`` comment above the line, the job and
+RE of the byte. Expected completions that never arrived fail the run.
 
 Protocol checkers
 ~~~~~~~~~~~~~~~~~
@@ -260,6 +373,12 @@ and the firmware model are checked too.
        STATUS reads IDLE 0 when an AXI4 transfer of the block was in flight
        for the whole read, and BUSY 1 when a descriptor fetch or a
        completion write was, outside queue resets.
+
+Note that the reset rule is checked at every clock edge with rst_n low,
+the first one included. Because the registers start random, the outputs
+must be gated by rst_n and not only reset by it. Verilator simulates two
+states, so the X properties can only fire in a four-state simulator. Under
+Verilator the random initial state stands in for X.
 
 The irq rise
 ~~~~~~~~~~~~
@@ -340,8 +459,9 @@ check no rule there. What is checked instead:
   fetch's AR handshake off. gsic_status_checker counts
   status_read_before_fetch for a read whose AR handshake follows the
   doorbell's B response and whose R beat comes before the next descriptor
-  fetch's AR handshake, and the case fails unless that happened. At the
-  case's seed it happened after 10 of the 20 doorbells
+  fetch's AR handshake, and the case fails unless that happened. It
+  happened 10 times on the case's seed (``dv/tb/run_top.sh
+  status_doorbell_fetch``) and 9 times on seed 1
   (``make top-status_doorbell_fetch``).
 * BUSY 1 during a fetch or a completion write. A STATUS read taken at
   least two cycles after the AR or AW handshake of a descriptor fetch or
@@ -365,11 +485,28 @@ STATUS back to back for 400 cycles after each doorbell, so that these
 three rules meet the fetch, the completion write and the LLR writes of
 its small jobs.
 
-Note that the reset rule is checked at every clock edge with rst_n low,
-the first one included. Because the registers start random, the outputs
-must be gated by rst_n and not only reset by it. Verilator simulates two
-states, so the X properties can only fire in a four-state simulator. Under
-Verilator the random initial state stands in for X.
+Running a case
+--------------
+
+.. code-block:: sh
+
+   dv/tb/run_top.sh sic_64x4_p17          # the case's own seed
+   dv/tb/run_top.sh sic_64x4_p17 7        # seed 7 instead
+   make top-sic_64x4_p17                  # SEED, 1 unless given
+
+The script generates the case into build/top/cases/NAME (section Case
+files) and reads the ``build`` line of its setup.txt. Every size has a
+testbench build of its own, in build/top/obj for 64x16 and
+build/top_NxL/obj for any other size, made with gsic_tb_top's NUM_ANT and
+MAX_LAYERS set by ``-G`` and made again when a file under rtl/ or in
+dv/tb/top.f is newer than the binary. Verilator builds with ``--binary
+--timing --assert --x-assign unique --x-initial unique``, and the run
+starts with ``+verilator+rand+reset+2``, so every flop starts random. The
+seed sets the backpressure and firmware delay streams and the initial
+state, while the case's data stays the same. The run prints ``PASS NAME``,
+or ``FAIL NAME: reason`` followed by the seed, the cycle and the firmware
+line, and exits non-zero on a failure. The log is
+build/top/cases/NAME.log, or NAME.seedN.log when a seed is given.
 
 Case files
 ----------
@@ -386,69 +523,36 @@ said otherwise, and lines starting with # are comments.
    * - setup.txt
      - ``build NxL`` (the NUM_ANT and MAX_LAYERS of gsic_top, decimal,
        64x16 without the line), ``seed N``, ``rd_latency N``,
-       ``rd_latency_max N`` (decimal, read latency drawn per burst),
-       ``wr_latency N``, ``backpressure N`` (percent), ``watchdog N``
-       (decimal cycles), ``poison BYTE``, ``irq 0|1``,
-       ``region BASE SIZE r|rw``, ``rd_error`` and
-       ``wr_error BASE SIZE slverr|decerr``, ``wr_slow BASE SIZE N`` (B
-       latency in decimal cycles), ``rd_fence BASE SIZE`` (bytes the block
-       must not read after its first read error). The watchdog, the
-       poison byte and at least one region are required.
+       ``rd_latency_max N`` (decimal), ``wr_latency N``,
+       ``backpressure N`` (percent), ``watchdog N`` (decimal cycles),
+       ``poison BYTE``, ``irq 0|1``, ``region BASE SIZE r|rw``,
+       ``rd_error`` and ``wr_error BASE SIZE slverr|decerr``,
+       ``wr_slow BASE SIZE N`` (B latency in decimal cycles), and
+       ``rd_fence BASE SIZE`` (bytes the block must not read after its
+       first read error). The watchdog, the poison byte and at least one
+       region are required.
    * - memory.hex
-     - ``ADDR DATA``: a 128-byte beat as one little-endian number of 256
+     - ``ADDR DATA``, a 128-byte beat as one little-endian number of 256
        digits. Beats not listed are zero, or poison in rw regions.
    * - fw.txt
-     - ``write OFF VALUE``, ``write_strb OFF VALUE STRB``,
-       ``read OFF VALUE MASK``, ``read_keep OFF``, ``read_same OFF``,
-       ``doorbell TAIL``, ``wait_cpl N``, ``wait_idle``,
-       ``wait_write_beats N``, ``delay N``, ``reset N``, ``qreset``,
-       ``qreset_at NAME``, ``qreset_at_cpl``,
-       ``access_at_irq WOFF WVALUE ROFF VALUE MASK``,
-       ``write_stream OFF VALUE CYCLES``, ``irq_poll_clear MASK CYCLES``,
-       ``poll OFF VALUE MASK``, ``read_stream OFF CYCLES``,
-       ``covered NAME``, ``zero BASE SIZE``, ``write_desc ADDR HEX128``,
-       run in order.
+     - The commands of the firmware model, one a line
    * - expect.txt
      - ``cpl SLOT HEX32``, ``cycles_max SLOT N`` (for the cpl line of that
        slot just above), ``llr BASE DATA MASK`` with one mask bit per
        byte, and ``# job ... llr BASE re_bytes N`` comments that locate
-       the RE of a wrong byte.
+       the RE of a wrong byte
 
 Regions must be declared in whole beats where the block reads them,
 because a read beat counts as touching all its 128 bytes.
 
-Running a case
---------------
-
-.. code-block:: sh
-
-   dv/tb/run_top.sh sic_64x4_p17          # the case's own seed
-   dv/tb/run_top.sh sic_64x4_p17 7        # seed 7 instead
-
-The script writes the case into build/top/cases/NAME and reads the
-case's build line. Every size has a testbench build of its own, made once
-(again when a file under rtl/ or in dv/tb/top.f is newer than the binary)
-with gsic_tb_top's NUM_ANT and MAX_LAYERS set by ``-G``. The 64x16 build
-is in build/top/obj and any other size in build/top_NxL/obj, for example
-build/top_16x4/obj. The script runs it with
-``+verilator+rand+reset+2``, so every flop starts random. Verilator builds
-with ``--binary --timing --assert --x-assign unique --x-initial unique``.
-The seed, the case's own unless one is given, sets the backpressure and
-firmware delay streams and the initial state. The case's data stays the
-same. The run prints
-``PASS NAME``, or ``FAIL NAME: reason`` followed by the seed, the cycle
-and the firmware line, and exits non-zero on failure. The full log is in
-build/top/cases/NAME.log.
-
 Test plan
 ---------
 
-Every case runs on the 64x16 build at 64 antennas unless named otherwise,
-with 100-cycle latency on reads and writes and 20% backpressure on every
-channel, from a random initial state, with assertions on and on fixed
-seeds. The CI list is dv/tests/top_tests.txt. The design-review column
-names the finding of the design review that the case would catch if its
-fix were missing.
+The CI list is dv/tests/top_tests.txt. Unless a case says otherwise it
+runs on the 64x16 build at 64 antennas, with 100-cycle latency on reads
+and writes and 20% backpressure on every channel, from a random initial
+state, with assertions on and on fixed seeds. The design-review column
+names the finding that the case would catch if its fix were missing.
 
 .. list-table::
    :header-rows: 1
@@ -461,15 +565,13 @@ fix were missing.
      - SIC and MMSE at 4 layers QPSK over 1, 2 and 17 PRBs at 12 symbols,
        and 1 and 14 symbols on 3 PRBs, bit-exact
      - DR-3 (MMSE)
-   * - sic_64x4_p273, mmse_64x4_p273
-     - The 273-PRB slot bit-exact, and its cycle count at most 192,000
-     - DR-1
-   * - rated_64x16_p51, rated_64x8_p106
-     - The other two rated modes within 192,000 cycles
+   * - sic_64x4_p273, mmse_64x4_p273, rated_64x16_p51, rated_64x8_p106
+     - The three rated modes, bit-exact, each within its ``cycles_max``
+       of 192,000 cycles
      - DR-1
    * - sic_64x4_p273_spread
-     - The 64x4 273-PRB slot with its read latency drawn per burst from 80
-       to 120 cycles, bit-exact and at most 192,000 cycles
+     - The 64x4 273-PRB slot with the read latency of each burst drawn
+       from 80 to 120 cycles
      - DR-1
    * - rated_mmse_64x16_p51, rated_mmse_64x8_p106
      - The same two modes as MMSE, with every layer 256-QAM and with
@@ -480,10 +582,10 @@ fix were missing.
        firmware
      - DR-7
    * - req_sequence, req_sequence_full
-     - The requirements' three calls: SIC 64x16 tag 7, MMSE 64x4, then
-       ant = 48 (ERR_DESC), in ring order on a completion ring with one
-       free slot. req_sequence cuts the first two jobs to 4 and 6 PRBs
-       for run time. req_sequence_full runs them at 51 and 273 PRBs.
+     - The requirements' three calls (SIC 64x16 tag 7, MMSE 64x4, then
+       ant = 48 with ERR_DESC) in ring order on a completion ring with one
+       free slot. req_sequence cuts the first two jobs to 4 and 6 PRBs for
+       run time, and req_sequence_full runs them at 51 and 273 PRBs.
      - DR-6
    * - reset_mid_job
      - rst_n after the first 32 LLR beats of a 360-beat job, a doorbell in
@@ -498,9 +600,9 @@ fix were missing.
        once in mid-job, each against its reset value
      - DR-9
    * - qreset_cpl_drain, qreset_cpl_error
-     - A queue reset written while a completion write waits 3,000 cycles for
-       OKAY (SLVERR): the entry is not posted, the queue does not halt and
-       the next job starts clean in slot 0 with phase 1
+     - A queue reset written while a completion write waits 3,000 cycles
+       for OKAY (SLVERR). The entry is not posted, the queue does not halt
+       and the next job starts clean in slot 0 with phase 1.
      - DR-9, R2-3
    * - doorbell_at_fetch
      - Doorbells as jobs start and prefetch on a two-slot completion ring
@@ -508,59 +610,66 @@ fix were missing.
    * - halted_doorbell
      - A doorbell while the queue is halted by a failed completion write
      -
-   * - regs_strobes, status_busy_idle
-     - Byte strobes on every kind of register field, and STATUS read
-       during jobs, between them and while a job waits for a slot
+   * - regs_access, regs_strobes, status_busy_idle, enable_toggle
+     - Reset values, masks, read-only and unmapped offsets, W1C and an
+       access in the first cycle after reset, byte strobes on every kind
+       of field, STATUS during and between jobs and while a job waits for
+       a slot, and CTRL.ENABLE cleared during a job
      -
-   * - qreset_enable_first, irq_w1c_collision
-     - ENABLE written during a drain and an access in the first cycle
-       after it, and W1C writes that meet completions, each with the
-       checker events that show the collision was reached
+   * - qreset_enable_first, irq_w1c_collision, status_doorbell_fetch
+     - ENABLE written during a drain with an access in the first cycle
+       after it, W1C writes that meet completions, and STATUS right after
+       doorbells and while the fetch, the completion write and small jobs
+       are in flight (sections The irq rise and STATUS around a doorbell)
      -
    * - irq_read_bounds
      - CPL, FAULT and IDLE enabled while firmware polls JOB_COUNT after
        each of eight doorbells, STATUS until the queue halts on a failed
        completion write, and STATUS over one queue reset and CTRL over the
-       next, each cutting a job in mid-run so that the poll runs when the
-       drain ends. Each read is held against irq, and a clean job follows
+       next, each read held against irq, then a clean job
      - DR-7
-   * - status_doorbell_fetch
-     - STATUS read right after each of 20 doorbells on an idle queue,
-       before the fetch, then back to back while the fetch, the completion
-       write and four small jobs are in flight
+   * - cpl_err_next_job
+     - A completion write that fails while the next job runs
+     - DR-7
+   * - err_cpl_write
+     - A completion write answered with SLVERR under 400-cycle B latency,
+       with firmware reading each entry on the interrupt. Halt, FAULT,
+       queue reset, then a clean job.
+     - DR-7, R2-3
+   * - err_rd_h_mid, err_rd_y_beat, err_rd_first_prb
+     - SLVERR on the H of a PRB mid-job and of the first PRB, and DECERR
+       on a y beat at 16 antennas. ERR_RD and no LLR past the cut, and
+       after err_rd_h_mid a clean job.
+     -
+   * - err_rd_dr11
+     - SLVERR on the H of PRB p+1 and then on a y beat of PRB p. LLRs stop
+       exactly before the y error's RE.
+     - DR-11
+   * - err_wr_llr, err_rd_wr_both, err_fetch, err_desc_rules
+     - ERR_WR, ERR_RD over a write error, ERR_FETCH in ring order, and
+       one rejected descriptor per validation rule in ring order
      -
    * - cut_fence_h, cut_fence_y, flush_wstrb
      - No read at or past a read cut after its slack, and only produced
        data strobed while a queue reset drains
      -
-   * - stride_zero
-     - y_stride and h_stride of 0
-     -
    * - rready_stall, rready_window
-     - R held off by a stalled array at 64 antennas, and after the H beats
-       of 16 antennas, with a read lead of 4,000, 400-cycle write latency
-       and 50% backpressure. rready_window runs the same jobs at a read
-       lead of 320, so that R waits with the whole window requested
+     - R held off by a stalled array at 64 antennas and after the H beats
+       of 16 antennas, at a read lead of 4,000 with 400-cycle write
+       latency and 50% backpressure. rready_window runs the same jobs at a
+       read lead of 320, so that R waits with the whole window requested.
      -
-   * - cpl_err_next_job
-     - A completion write that fails while the next job runs
-     - DR-7
-   * - err_cpl_write
-     - A completion write answered with SLVERR under 400-cycle B latency:
-       halt, FAULT, queue reset, clean job. The firmware reads each entry
-       on the interrupt.
-     - DR-7, R2-3
-   * - err_rd_h_mid
-     - SLVERR on the H of a PRB mid-job: ERR_RD, no LLR past the last good
-       PRB, and the next job clean
-     -
-   * - err_rd_dr11
-     - SLVERR on the H of PRB p+1 and then on a y beat of PRB p: LLRs stop
-       exactly before the y error's RE
-     - DR-11
    * - dr5_ant16_y, dr5_layers3_h
      - Chunks next to 4 KB boundaries at ant = 16 and at layers = 3
      - DR-5
+   * - addr_hi, addr_wrap, stride_zero
+     - Rings and buffers above 4 GB, H wrapping over the top of the
+       40-bit space, and strides of 0
+     -
+   * - ring_wrap
+     - Nine jobs on a four-entry descriptor ring and a three-slot
+       completion ring, so that both wrap and the phase flips
+     -
    * - order_change_l4, order_change_l8
      - A downdate reorders the remaining layers
      - DR-2
@@ -570,10 +679,22 @@ fix were missing.
    * - mod_mix_64x4, mod_mix_64x16, mod_each_sic_64x2
      - Every modulation, mixed per layer and over many PRB boundaries
      - DR-4, DR-10
-   * - ident_sigma_small, ident_sigma_typical, zero_ch_l1, zero_ch_l16,
-       zero_user_l16
-     - Identical channels and all-zero channels: saturation without wrap
+   * - ant16_sic_l4, ant16_mmse_l16, ant32_sic_l8, ant32_mmse_l4,
+       ant64_sic_l16, layers1_sic, layers1_mmse, mod_mix_mmse_64x8
+     - 16, 32 and 64 antennas at 1 to 16 layers in SIC and MMSE, and MMSE
+       with modulations mixed per layer
+     -
+   * - ident_sigma_small, ident_sigma_typical, ident_mmse,
+       ident_l3_recip_sat, zero_ch_l1, zero_ch_l16, zero_user_l16
+     - Identical and all-zero channels, which saturate without wrapping
      - DR-8, R2-1, R2-2
+   * - sinr_tie_l4, sinr_tie_l16, rayleigh_snr_low, rayleigh_snr_high
+     - Exact SINR ties, and Rayleigh channels at -6 dB and at 35 dB with
+       256-QAM
+     -
+   * - stress_bp50
+     - 300-cycle latency, 50% backpressure and a read lead of 400
+     -
    * - caps_64x16, r16x4_caps
      - CAPS reads the build's NUM_ANT and MAX_LAYERS at reset, after a
        write, after a job at the build's limits and in the first cycle
@@ -584,10 +705,8 @@ fix were missing.
        a read error, a reset in mid-job, queue resets while W beats are
        owed, descriptors over the build's limits and a random session
      - DR-2, DR-9
-   * - the other cases of top_tests.txt
-     - Antenna counts, layer counts, ties, addresses above 4 GB and
-       wrapping, the other error kinds, ring wrap, ENABLE during a job,
-       the register map, and 50% backpressure at 300-cycle latency
+   * - rand_a to rand_e, and seeds of them kept as cases
+     - Random firmware sessions (section Random cases)
      -
 
 The reduced build
@@ -647,18 +766,19 @@ stopped at first.
 Colliding requests
 ~~~~~~~~~~~~~~~~~~
 
-The interface specification gives the outcome wherever two requests meet on
-one register or resource (section Requests that meet). The table gives the
-cases that bring each pair together. Most collisions of one exact cycle
-depend on the block's internal timing, which the testbench cannot see, so
-for those we name the cases that bring the requests close together many
-times and the check that fails if the outcome is wrong. Where a checker on
-the ports of gsic_regs can see both requests, it counts the cycles in
-which they meet, and the case fails with ``covered`` when they never do.
-The gsic_regs unit test (``make unit-regs``) sees inside gsic_regs. It
-counts the cycles in which a DESC_TAIL write meets a fetch start, a
-CPL_TAIL write meets a post, and a queue reset meets a completion response
-or a descriptor fetch, and it fails when any of the four is never reached.
+The interface specification gives the outcome wherever two requests meet
+on one register or resource (section Requests that meet). Most
+one-cycle collisions depend on internal timing that the testbench cannot
+see, so for those we name the cases that bring the requests close
+together many times and the check that fails on a wrong outcome. Where a
+checker on the ports of gsic_regs sees both requests, it counts the
+cycles in which they meet, and the case fails with ``covered`` when they
+never do. ``make unit-regs`` sees inside gsic_regs and fails unless a
+DESC_TAIL write meets a fetch start, a CPL_TAIL write meets a post, and a
+queue reset meets a completion response and a descriptor fetch. No case
+runs requests whose outcome is undefined (base or size writes while
+ENABLE is 1 or IDLE is 0) or whose order is free (a pending descriptor
+rewritten), because the scoreboard takes one expected outcome.
 
 .. list-table::
    :header-rows: 1
@@ -666,22 +786,23 @@ or a descriptor fetch, and it fails when any of the four is never reached.
 
    * - Requests
      - Cases
-     - What fails if the outcome is wrong
+     - What fails on a wrong outcome
    * - A DESC_TAIL write in the cycle a descriptor fetch is issued
      - doorbell_at_fetch, ring_wrap, unit-regs
      - A lost descriptor misses its completion. Firmware writes each
        descriptor just before its doorbell, so a fetch past the tail reads
        a stale entry (zero, or the job eight indices back) and its
-       completion does not match. Exact cycle not shown.
+       completion does not match. The exact cycle is not shown at the top
+       level.
    * - A CPL_TAIL write in the cycle a completion is posted
      - doorbell_at_fetch, ring_wrap, req_sequence, unit-regs
      - A lost CPL_TAIL write leaves the waiting job waiting, and a lost
-       post leaves ``wait_cpl`` polling, so either trips the watchdog.
-       Exact cycle not shown.
+       post leaves ``wait_cpl`` polling, so either trips the watchdog. The
+       exact cycle is not shown at the top level.
    * - A register read in the cycle the register changes
      - every case that runs ``wait_cpl``
-     - The firmware model checks the phase of every entry that CPL_HEAD
-       shows, so an entry shown before it is in memory fails.
+     - The phase check fails an entry that CPL_HEAD shows before it is in
+       memory.
    * - A W1C write to IRQ_STATUS in the cycle the block sets the same bit
      - irq_w1c_collision
      - Firmware writes the W1C of CPL back to back while 44 completions
@@ -692,416 +813,712 @@ or a descriptor fetch, and it fails when any of the four is never reached.
    * - A DESC_TAIL or CPL_TAIL write in the first cycle after a queue
        reset ends
      - qreset_enable_first
-     - The DESC_TAIL write starts the next job, so a write lost at the end
-       of the reset leaves ``wait_cpl`` waiting. The case fails unless the
-       write and a read of CTRL are taken in the first cycle in which the
-       flush port of gsic_regs reads 0.
+     - The DESC_TAIL write starts the next job, so a lost write leaves
+       ``wait_cpl`` waiting. The case fails unless the write and a read of
+       CTRL are taken in the first cycle in which the flush port of
+       gsic_regs reads 0.
    * - CTRL.ENABLE written 0 while a job runs
      - enable_toggle
-     - DESC_HEAD, CPL_HEAD and JOB_COUNT are read while ENABLE is 0
+     - DESC_HEAD, CPL_HEAD and JOB_COUNT are read while ENABLE is 0.
    * - A rejected descriptor or a failed fetch behind a running job
      - req_sequence, err_desc_rules, err_fetch
-     - Completions are compared in ring order
+     - Completions are compared in ring order.
    * - A job waiting for a completion slot while firmware reads entries
      - req_sequence, ring_wrap, doorbell_at_fetch
-     - The scoreboard fails a write to an unread slot
+     - The scoreboard fails a write to an unread slot.
    * - CTRL.QRESET written while a completion write is outstanding
      - qreset_cpl_drain, qreset_cpl_error
-     - The B response is held for 3,000 cycles. CPL_HEAD, JOB_COUNT and
-       IRQ_STATUS are read during the drain and after it, IDLE before the
-       response fails, and after an SLVERR STATUS, IRQ_STATUS.FAULT and
-       FAULT_INFO must stay clear
+     - CPL_HEAD, JOB_COUNT and IRQ_STATUS are read during the drain and
+       after it, IDLE before the held response fails, and after an SLVERR
+       STATUS, IRQ_STATUS.FAULT and FAULT_INFO must stay clear.
    * - CTRL.QRESET written while a queue reset runs
      - qreset_cpl_drain
-     - CTRL and IRQ_STATUS are read during and after the drain
+     - CTRL and IRQ_STATUS are read during and after the drain.
    * - A register write during a queue reset
      - qreset_cpl_drain, qreset_mid_job
      - DESC_TAIL and CPL_TAIL keep their values during the drain and read
        0 after it, RD_LEAD and IRQ_ENABLE take the written value, and an
-       ENABLE of 1 written during the drain starts the next job
+       ENABLE of 1 written during the drain starts the next job.
    * - A DESC_TAIL write while the queue is halted
      - halted_doorbell
      - DESC_TAIL reads the new value, DESC_HEAD, CPL_HEAD and JOB_COUNT do
-       not move, the LLR buffer of the posted job keeps the poison byte,
-       and the queue reset zeroes DESC_TAIL
-   * - A read error and a write error in one job
-     - err_rd_wr_both
-     - The completion must report ERR_RD
-   * - Read errors on H of PRB p+1 and on y of PRB p
-     - err_rd_dr11
-     - LLRs must stop exactly before the y error's RE
-   * - Base or size writes while ENABLE is 1 or IDLE is 0
-     - none
-     - The outcome is undefined, so there is nothing to check
+       not move, the posted job's LLR buffer keeps the poison byte, and
+       the queue reset zeroes DESC_TAIL.
+   * - A read and a write error in one job, or read errors on H of PRB
+       p+1 and on y of PRB p
+     - err_rd_wr_both, err_rd_dr11
+     - The completion must report ERR_RD, and the LLRs must stop exactly
+       before the y error's RE.
    * - rst_n asserted during traffic
      - reset_mid_job, reset_read_first
-     - The cut job posts nothing and the next job runs clean
-   * - Firmware rewrites a pending descriptor
-     - none
-     - The order is free, and the scoreboard takes one expected outcome
-       only, so no case rewrites a pending descriptor
+     - The cut job posts nothing and the next job runs clean.
    * - The next job's first reads during the previous completion write,
        and descriptor fetches during a running job (section Writes)
      - back_to_back, req_sequence, doorbell_at_fetch
-     - Completions and LLR bytes are compared for every job
+     - Completions and LLR bytes are compared for every job.
    * - A queue reset while write bursts of the running job wait for their
        W data (section Queue reset)
      - qreset_mid_job
      - A burst left without its W data is never answered, so the drain
-       hangs (watchdog). The LLR bytes of the discarded job are not
-       compared, because the model cannot tell which of them landed.
+       hangs (watchdog). The discarded job's LLR bytes are not compared,
+       because the model cannot tell which of them landed.
 
 Random cases
 ~~~~~~~~~~~~
 
 The cases rand_a to rand_e each draw a whole firmware session from their
-seed (dv/model/gsic_model/random_jobs.py), and the model predicts it
-like any directed case. A session holds 3 to 16 valid jobs, as many as
-fit an estimate of simulated work that keeps one run to a few tens of
-seconds, and up to two rejected descriptors among them, each breaking
-one rule of the descriptor table. Every field of a valid job is drawn
-inside the specification's range: op, ant of 16, 32 or 64, 1 to 16
-layers with a modulation each, nsym of 1 to 14, prb_count mostly 1 to 3
-and at most 24, prb_first anywhere that fits (often 0 or the top of the
-band), and sigma2 either matched to an SNR between -5 and 35 dB or any
-nonzero 32-bit code, 1 and 0xFFFFFFFF included. The channels are
-Rayleigh, with a few of the corner kinds of the directed cases
-(identical columns, an all-zero layer, all zero, ties). The first chunk
-of each y, H and LLR buffer lies just below a 4 KB boundary or at a
-random beat of a page, below 4 GB, above it, or placed so that the
-buffer runs over the top of the 40-bit space to address 0. Strides are
-0, exactly one chunk, or one chunk plus a random number of beats. The
-rings have 2 to 256 entries at random bases (2 to 8 in rand_b), so they
-wrap and the phase flips within a session.
+seed (dv/model/gsic_model/random_jobs.py), and the model predicts it like
+any directed case. A session holds 3 to 16 valid jobs, as many as keep a
+run to a few tens of seconds by an estimate of the simulated work, and up
+to two rejected descriptors that each break one rule of the descriptor
+table. Every field of a valid job is drawn inside the specification's
+range:
+
+* op, ant of 16, 32 or 64, and 1 to 16 layers with a modulation each
+* nsym of 1 to 14, prb_count mostly 1 to 3 and at most 24, and prb_first
+  anywhere that fits (often 0 or the top of the band)
+* sigma2 matched to an SNR from -5 to 35 dB, or any nonzero 32-bit code,
+  1 and 0xFFFFFFFF included
+* Rayleigh channels, with a few of the corner kinds of the directed cases
+  (identical columns, an all-zero layer, all zero, ties)
+* each y, H and LLR buffer starting just below a 4 KB boundary or at a
+  random beat of a page, below 4 GB, above it, or so that it runs over
+  the top of the 40-bit space to address 0
+* strides of 0, one chunk, or one chunk plus a random number of beats
+* rings of 2 to 256 entries at random bases, so that they wrap and the
+  phase flips within a session
 
 Errors are placed at random: SLVERR or DECERR on one or two beats of a
 job's H or y, on one of its LLR write beats, on the beat that holds a
 descriptor (only on rings of 8 or more entries, because the error hits
 every pass through that beat), and on a completion ring beat past the
-first. A completion write error halts the queue. Firmware then reads the
-completions posted before it, waits out the halting job with a wide margin
+first. After a completion write error halts the queue, firmware reads the
+completions posted before it, waits out the halting job with a margin
 that also covers its reads at a short read lead (section Seed sweeps),
-checks STATUS.HALTED and FAULT and the fault registers, resets the queue
-and submits again from the first descriptor without a completion. Before
-the queue reset it reads STATUS in full, IDLE included. The memory's read
-latency is 1 to 1000 cycles, its write latency 1 to 400, its backpressure
+reads STATUS in full and the fault registers, resets the queue and
+submits again from the first descriptor without a completion. The read
+latency is 1 to 1000 cycles, the write latency 1 to 400, the backpressure
 0% to 70%, RD_LEAD is left at reset or set to 0, 1, 0xFFFF or 2 to 1000,
-and firmware polls or runs on the interrupt. Firmware submits the
-descriptors in groups of random size with one doorbell each, sometimes with
-ENABLE cleared around the doorbell, and then waits for all, some or none of
-the outstanding completions or just idles. It writes a descriptor slot only
-after it has read the completion of the slot's previous descriptor. After a
-full wait it reads DESC_HEAD, CPL_HEAD and JOB_COUNT. In about a third of
-the sessions an rst_n pulse or a queue reset lands at a random time, after
-which firmware starts the rings again and submits the jobs it has not yet
-sent.
+and firmware polls or runs on the interrupt.
 
-The checks are those of every case: each completion's bits 95:0 in ring
-order, every LLR byte, the poison of every byte that no job may write,
-the register reads, and the bound protocol checkers. Bytes that a job cut
-by a reset may or may not have written are left out. The profiles only
-shift the odds: rand_b keeps the rings small, rand_c draws errors more
-often, and rand_d places most buffers above 4 GB with longer read latency.
-rand_e instead runs 260 to 320 jobs of one PRB and one or two symbols on
-rings of 200 to 256 entries, half of them exactly 256, so that both ring
-indices wrap and the phase flips at full ring size, and it draws no
-reset.
+Firmware submits the descriptors in groups of random size with one
+doorbell each, sometimes with ENABLE cleared around the doorbell, and
+then waits for all, some or none of the outstanding completions, or
+idles. It writes a descriptor slot only after it has read the completion
+of the slot's previous descriptor, and after a full wait it reads
+DESC_HEAD, CPL_HEAD and JOB_COUNT. In about a third of the sessions an
+rst_n pulse or a queue reset lands at a random time, after which firmware
+starts the rings again and submits the jobs it has not yet sent. Bytes
+that a job cut by a reset may or may not have written are left out of the
+compare.
 
-To sweep, ``GSIC_CASE_SEED=N`` replaces the registered seed, for the
-drawing and (without a second argument) for the simulation:
+=============  ===========================================================
+Case           Profile
+=============  ===========================================================
+rand_a         mixed, as above
+rand_b         rings of 2 to 8 entries
+rand_c         read, write and fetch errors more often
+rand_d         most buffers above 4 GB, longer read latency
+rand_e         260 to 320 jobs of one PRB and one or two symbols on rings
+               of 200 to 256 entries, half of them exactly 256, so that
+               both ring indices wrap and the phase flips at full size,
+               and no reset
+r16x4_rand     mixed, on the 16x4 build with ant 16 and 1 to 4 layers
+=============  ===========================================================
+
+``GSIC_CASE_SEED=N`` replaces the registered seed, for the drawing and,
+without a second argument, for the simulation. ``make sweep`` runs the
+cases of ``SWEEP_CASES`` (the six above unless given) on ``SWEEP_COUNT``
+seeds from ``SWEEP_FIRST`` (10 from 1 unless given) through dv/sweep.py,
+``JOBS`` at a time but never two seeds of one case at once, because
+run_top.sh writes every run of a case into the same folder. It keeps
+every log in build/sweep and fails when a run fails or gives no verdict
+(a failed build or generator, a crash, or a run still going after an
+hour). A seed that showed a fault is kept as a case of its own in
+dv/tests/top_tests.txt (section Seed sweeps).
 
 .. code-block:: sh
 
    GSIC_CASE_SEED=2024 dv/tb/run_top.sh rand_c
-
-r16x4_rand draws the same kind of session on the 16x4 build, with ant
-always 16 and 1 to 4 layers.
-
-``make sweep`` runs such a sweep through dv/sweep.py, for example
-
-.. code-block:: sh
-
    make sweep SWEEP_FIRST=50000 SWEEP_COUNT=100 JOBS=3
 
-It runs every case of ``SWEEP_CASES`` (rand_a to rand_e and r16x4_rand
-unless given) on ``SWEEP_COUNT`` seeds from ``SWEEP_FIRST`` on (10 seeds
-from 1 unless given), ``JOBS`` runs at a time. Two seeds of one case never run at once,
-because run_top.sh writes every run of a case into the same folder. The
-script prints a line per run and a summary per case, and keeps every
-run's log in build/sweep. It fails when a run fails and when a run gives
-no verdict, which covers a failed build or generator, a crash and a run
-still going after an hour. The sweep is not part of CI.
+Coverage
+--------
 
-A seed that showed a fault is registered as a case of its own and listed
-in dv/tests/top_tests.txt, so that the fault stays fixed once it is.
-rand_c_s13086 and rand_b_s22016 are kept with their faults fixed. Of
-the nine seeds that failed in the sweep on commit 70f12a3, eight are kept
-with a checker fault fixed and the ninth, rand_c_s50147, with a fault of
-the case generator fixed, and rand_a_s60012 from the sweep on commit
-21535af with another fault of the generator fixed (section Seed sweeps).
+``make coverage`` runs dv/coverage/coverage.py. It builds the top-level
+testbench and every unit testbench from their usual file lists with
+``--coverage-line --coverage-user`` added and dv/checkers/gsic_cover.sv
+bound to gsic_top, runs every case of dv/tests/top_tests.txt and every
+unit test on seed 1, ``JOBS`` at a time, and merges the data of the
+passing runs with ``verilator_coverage``. A case with a ``build NxL``
+line runs on a top-level build of that size in build/coverage/top_NxL,
+and its data is merged with the rest. A failing run writes no data and
+fails the target by itself. Everything lands in build/coverage, where
+uncovered.txt lists the missed points and annotate/ holds the annotated
+sources.
+
+``make test`` runs every unit and top-level test once, in this coverage
+build, and takes each verdict from that run. coverage.py writes the
+verdicts to a file, and dv/run_tests.py judges each one against
+dv/tests/known_failures.txt like any other test, so a listed failure is
+not counted again as a coverage failure. The coverage check itself fails
+on a missed target, on a build that fails and on a run of fewer tests
+than the full lists.
+
+The target is 90% of the RTL's line points and 90% of its branch points,
+with every cover property hit. Verilator puts a line point on each block
+of statements (the body of an always block, or one arm of an if or a
+case) and a branch point on each arm of an if, a case and a ``?:``
+operator. A point is merged over every instance of its module and over
+the unit and top-level builds of every size, so it counts as covered when
+any instance reached it in any passing run. Only files under rtl/ enter
+the figures. gsic_top.v, gsic_core.v and gsic_rd.v hold only wiring,
+instances and constants, so they have no points, and neither does code
+in a generate branch that no build elaborates.
+
+dv/coverage/exclusions.txt takes points out of the figures, one a line
+with its reason. Only points that no stimulus of the rated build can
+reach belong there. The script fails when an excluded point is hit and
+when an exclusion no longer matches a point, so the list can neither hide
+reachable code nor go stale. It holds five points: two default arms of
+fully decoded state registers, an engine mode that no client issues, and
+two conditions that the design rules out.
 
 Cover points
 ~~~~~~~~~~~~
 
-The checkers carry cover properties on the traffic shapes that the tests
-are meant to reach. They are counted only in the coverage build of
-``make coverage`` (``--coverage-user``), which runs every case of
-top_tests.txt on seed 1. The counts below are cycles in which the property
-held, summed over the 61 cases that top_tests.txt held when they were
-taken. They have not been taken again since.
+The cover properties are counted only in the coverage build
+(``--coverage-user``). gsic_cover.sv holds cover properties only, on the
+inter-unit signals of gsic_top and gsic_core and on five queue signals
+inside gsic_regs, and shows that the situations the test plan aims at do
+occur inside the RTL:
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
+   :widths: 22 78
 
-   * - Cover point
-     - Count
-   * - 16 read bursts outstanding
-     - 43,183
-   * - R beat held off by the block (RVALID and not RREADY)
-     - 28,389
-   * - W beat held off by the memory
-     - 7,739
-   * - 1-beat read burst
-     - 353
-   * - read burst ending on a 4 KB boundary
-     - 11,806
-   * - last W beat of a burst with partial strobes
-     - 155
-   * - R beat with an error response
-     - 8
-   * - B response with an error
-     - 3
-   * - AXI4-Lite write with address and data taken in one cycle
-     - 221
-   * - AXI4-Lite B held off by the firmware
-     - 183
-   * - AXI4-Lite R held off by the firmware
-     - 9,083
+   * - Group
+     - Cover properties
+   * - Job shapes
+     - A job starts at 16, 32 and 64 antennas, at 1 and 16 layers, in SIC
+       and in MMSE, with 1 and 14 symbols, with 273 PRBs, with each
+       modulation on layer 0, and with y above 4 GB
+   * - Results
+     - job_done with OK, ERR_RD and ERR_WR. Completion entries with
+       ERR_DESC, with ERR_FETCH and with phase 0. A completion write error
+       and a rising irq.
+   * - Queue (DR-6)
+     - A validated job waits for a completion slot. A validated descriptor
+       is held while a job runs. ENABLE is 0 while a job runs.
+   * - Resets (DR-9)
+     - A queue reset starts. flush is high with reads outstanding, with
+       writes outstanding, and while a completion response arrives.
+       rst_n falls with reads outstanding. A register write and a
+       register read are accepted in the first cycle after reset.
+   * - Read errors (DR-11)
+     - A descriptor fetch error, an H landing with an error, and a cut
+       that moves lower while set
+   * - Streams (DR-1, DR-5)
+     - The array holds off the y stream. The array writes a slot of the
+       next z group in the cycle the sic takes a higher slot of the
+       current group. A write burst of 1 to 3 beats ends on a 4 KB
+       boundary.
+   * - Numerics (DR-2, DR-8)
+     - A SIC stage whose layer is not its stage index, a stage with the
+       zero flag, a saturated reciprocal, and an estimate with zero scale
 
-Testbench self-test
--------------------
+The AXI4 and AXI4-Lite checkers carry the other eleven, on the traffic
+shapes that the tests are meant to reach. The counts below are the cycles
+in which each held, summed over the 61 cases that top_tests.txt held when
+``make coverage`` took them. They have not been taken again since.
 
-Before the RTL was complete we tested the testbench once against a
-stand-in gsic_top that was not kept, so this self-test cannot be run
-again. The mutants of ``make mutants`` now test the testbench against the
-real RTL. The stand-in answered the registers, fetched descriptors,
-copied beats of y to the LLR buffer and posted completions. Three
-hand-written cases (clean jobs with a 4 KB split, read and descriptor
-errors on a two-slot ring with 300-cycle B latency, and a reset, a
-completion SLVERR and a queue reset) passed with it on seeds 1 to 8, and
-so did a copy of the first at 80% backpressure. We then planted
-one fault at a time in the stand-in, and every one failed its case with
-the message below. The two handshake faults ran on the 80% copy, because
-at 20% a short case can see every address taken in its first cycle, and
-then there is nothing to drop or change.
+========================================================  ======
+Cover point                                               Count
+========================================================  ======
+16 read bursts outstanding                                43,183
+R beat held off by the block (RVALID and not RREADY)      28,389
+W beat held off by the memory                              7,739
+1-beat read burst                                            353
+read burst ending on a 4 KB boundary                      11,806
+last W beat of a burst with partial strobes                  155
+R beat with an error response                                  8
+B response with an error                                       3
+AXI4-Lite write with address and data taken in one cycle     221
+AXI4-Lite B held off by the firmware                         183
+AXI4-Lite R held off by the firmware                       9,083
+========================================================  ======
+
+Results
+~~~~~~~
+
+The last full run (section Status) passed ``make coverage``, and its
+totals are in the README, section Measured results. Its per-file figures
+were not recorded. The figures below come from an earlier
+``make coverage`` run inside one ``make test`` on seed 1, when
+dv/tests/top_tests.txt held 74 cases and there were 10 unit tests, all of
+which passed. The line and branch targets were met and all 54 cover
+properties were hit. Every RTL file not in the table reached 100% of its
+line and branch points.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 34 33 33
 
-   * - Planted fault
-     - Caught by
-   * - one LLR byte flipped
-     - scoreboard, LLR byte mismatch with job and RE
-   * - full strobes on the last partial beat
-     - scoreboard, poison byte overwritten
-   * - an extra write inside an rw region
-     - scoreboard, stray write
-   * - an LLR beat written again after later beats
-     - scoreboard, LLR beats out of address order
-   * - completion phase inverted
-     - firmware model, phase check
-   * - wrong tag in the completion
-     - scoreboard, completion mismatch
-   * - CPL_HEAD and the interrupt before the B response
-     - firmware model, phase check (the entry had not landed)
-   * - a job started with no free completion slot
-     - scoreboard, unread entry overwritten
-   * - cycle count past its limit
-     - scoreboard, cycles_max
-   * - read burst across 4 KB
-     - AXI4 checker
-   * - ARLEN 4, ARSIZE 6, ARID 1
-     - AXI4 checker
-   * - 17 read bursts outstanding
-     - AXI4 checker
-   * - AWADDR changed and ARVALID dropped before ready
-     - AXI4 checker
-   * - WLAST on the first beat of a 4-beat burst
-     - AXI4 checker
-   * - ARVALID high during reset
-     - AXI4 checker
-   * - BVALID without a register write
-     - AXI4-Lite checker
-   * - read of the beat before a y region
-     - memory model, read outside the regions
-   * - LLR write 1 MB past its buffer
-     - memory model, write outside the rw regions
-   * - completion strobes on bytes past the end of the ring
-     - memory model, strobed byte outside the rw regions
-   * - wrong ID register value
-     - firmware model, register read check
-   * - no completion ever
-     - watchdog
+   * - RTL file
+     - Line points
+     - Branch points
+   * - gsic_ldl.v, measured before gsic_ldl_seq.v was split from it
+     - 54 of 54
+     - 117 of 122 (95.9%)
+   * - gsic_order_chain.v
+     - 33 of 33
+     - 46 of 47 (97.9%)
+   * - gsic_order_filter.v
+     - 32 of 32
+     - 93 of 94 (98.9%)
+   * - All files with points
+     - 672 of 672 (100.0%)
+     - 1,079 of 1,086 (99.4%)
 
-Before the checkers went in we forced faults from a scratch testbench
-file that was not kept: irq held low fails irq_w1c_collision in
-gsic_irq_checker, irq held high fails its fall bound, ARCACHE 0000 and
-AWPROT 010 fail regs_strobes, a fence over a whole job's buffers fails
-cut_fence_h at the first read after the error beat, and RREADY pulled low
-for three cycles fails sic_64x4_p17 and stress_bp50 in
-gsic_rready_checker.
+None of the seven uncovered branch points below is excluded, because none
+is known to be unreachable.
 
-The rise and STATUS rules were forced the same way, from a scratch file
-bound into a separate build. irq inside gsic_regs forced high for four
-cycles with no event fails irq_read_bounds in gsic_irq_checker, and
-gsic_top's irq alone forced the same way fails it in
-gsic_status_checker. irq held low from cycle 200 fails irq_read_bounds on
-the first JOB_COUNT read that shows a post. STATUS read data forced to 0
-fails status_doorbell_fetch on BUSY during a fetch, and forced to 0x2
-fails irq_read_bounds on IDLE during a transfer. Without the forcing both
-cases pass in that build.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Missed point
+     - Why, and the stimulus that would reach it
+   * - gsic_ldl_seq.v lines 446, 466, 507 and 518 (else)
+     - The sequencer never stalls in the one-cycle states ST_LDL_HV,
+       ST_W_SV, ST_T_ACC and ST_Q_SV. flush holds issue_fire low, so a
+       queue reset that starts in one of those cycles reaches each of
+       them. An engine unit test that sweeps the flush cycle over one
+       inversion would.
+   * - gsic_ldl_seq.v line 552 (else)
+     - gsic_order always waits for the engine when it becomes ready. A
+       flush in that cycle lowers cmd_ready and reaches it, as above.
+   * - gsic_order_chain.v line 431 (cond_then)
+     - No selected P diagonal is negative. A downdate whose rounding takes
+       a small diagonal below zero would reach it. ident_l3_recip_sat
+       saturates the reciprocal of E through a diagonal that rounds to
+       zero, not below it.
+   * - gsic_order_filter.v line 523 (if)
+     - No est_shift above 63 is clamped. A layer with a channel of a few
+       LSB beside full-scale layers would need it.
+
+Not run: toggle, expression and FSM coverage, seeds other than 1, and any
+coverage of the gate-level netlist.
+
+Formal proofs
+-------------
+
+Four SymbiYosys proofs cover the handoffs where a simulation is least
+likely to land on the bad cycle: who owns a buffer, the order of a stream,
+and nothing lost or written twice. A fifth covers the two 32-bit counters
+of gsic_regs, whose saturation no simulation reaches. Each harness
+(dv/formal/gsic_fv_*.sv) instantiates one unit, plays its neighbours with
+small models driven by free inputs, and states the properties as immediate
+assertions, which is the form sby reads through read_slang. ``make
+formal`` runs every .sby file in dv/formal, leaves each log in
+build/formal and fails unless every proof ends in PASS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 18 12 12
+
+   * - Proof
+     - What it proves
+     - Size
+     - Engine and kind
+     - Result and CPU time (``make formal``)
+   * - regs_axil
+     - gsic_regs, AXI4-Lite slave. Nothing is accepted or answered in
+       reset. At most two requests of each kind are open, and every B or
+       R answers a request. Each write reaches the registers once with
+       its own address, data and strobes, and each read samples its own
+       address once, before its response. B and R hold until taken, carry
+       OKAY, and come within two cycles once their channel is free.
+     - Whole unit, register read data left free
+     - abc pdr, unbounded
+     - PASS, 3 s
+   * - regs_counters
+     - gsic_regs, cycle counters. BUSY_CYCLES grows by exactly one in
+       each cycle that follows a busy one until it is all ones, and then
+       holds, so only rst_n clears it and a queue reset keeps it. The
+       job's count is 0 after a start, grows by one in each running cycle
+       except the one in which the job ends, stops at all ones, holds
+       while no job runs, and is the cycles field of the completion entry
+       built from it.
+     - Whole unit with the harness of regs_axil, counters at 32 bits,
+       every input free, register read data left free
+     - smtbmc yices, k-induction at depth 3, unbounded
+     - PASS, 1 s
+   * - sched_handoff
+     - gsic_sched, PRB pipeline. An H bank is free only when no
+       unfinished PRB sits in it, and every Gram and z op reads the
+       landed, clean H and the coefficient set of its own PRB. The L ops
+       of each RE follow in detection order into the slot of that RE, and
+       the sic only takes a full slot holding the RE it expects. One Gram
+       or inverse uses the Gram store at a time, and a set is refilled
+       only after its release. Groups hold REs of one PRB in order.
+       llr_end and job_done come only when every RE before the cut has
+       gone through, with nothing outstanding and the right status. The
+       sched never idles more than one cycle while no neighbour owes it
+       anything.
+     - 4 layers, 1 to 3 PRBs, 1 or 2 data symbols
+     - smtbmc bitwuzla, k-induction at depth 4, unbounded
+     - PASS, 111 s
+   * - sic_reorder
+     - gsic_sic_reorder, RE interleaver. Every estimate written is popped
+       exactly once, in launch, slot and layer order, with its own
+       layer's scalars and est_last. No cell or scalar entry is read
+       before its write or written again before it is read, and the
+       stage loop never writes a half the reorder has let go.
+     - 4 layers, groups of 1 to 16 REs
+     - smtbmc bitwuzla, k-induction at depth 4, unbounded
+     - PASS, 17 s
+   * - wr_burst
+     - gsic_wr, AXI4 write channel. Every AW is an INCR burst of 1 to 4
+       beats of 128 bytes on ID 0, aligned and inside one 4 KB page. Each
+       W burst has exactly its AW's length with WLAST on its last beat, W
+       runs at most one burst ahead of AW, and AW and W hold until taken.
+     - 16-bit AXI address
+     - smtbmc bitwuzla, k-induction at depth 4, unbounded
+     - PASS, 4 s
+
+None of the proofs is bounded, because every one ends in a passing
+induction step or a pdr invariant. regs_counters needs no invariant,
+because each of its assertions follows from the counters' own next-state
+logic, and abc pdr, tried first, was still adding clauses after four
+minutes because it learns a 32-bit increment bit by bit. The other three
+smtbmc harnesses carry induction invariants in an ``ifndef
+FV_PROPERTIES_ONLY`` block ahead of the properties. They tie the harness
+records to the unit's registers so that the step cannot start from a
+state that reset never reaches.
+
+Two proofs bound progress. regs_axil limits the wait for a response.
+sched_handoff counts the cycles of a job in which nothing happens at the
+ports of gsic_sched although no neighbour owes it anything, and the count
+never passes one. Here gsic_rd owes a landing, and rd_done unless it waits
+for a free bank. The array owes an accept or a result unless its next
+result waits for a full slot, and the sic owes a take, a release or an LLR
+for what it was given. Because every kind of handshake happens a bounded
+number of times per job, a job of the proof's size whose neighbours answer
+always ends.
+
+The harnesses assume what they do not check about the neighbours they
+model, and these assumptions have no twin:
+
+* regs_axil: the master holds AW, W and AR with their payload until taken.
+* sched_handoff: the job's layers, PRB count and symbols stay fixed during
+  a job, each inverse delivers a permutation of the layers, and gsic_rd
+  sets the cut at or before any PRB whose H read failed. The models also
+  fill and land H in PRB order, finish array results in order and take
+  slots in order.
+* sic_reorder: the layer count stays fixed, and each group has 1 to 16
+  REs and a permutation of the layers.
+* wr_burst: LLR transfers of 1 to 8 bytes held until taken, a 128-byte
+  aligned LLR region fixed during a job, 16-byte aligned completion slots
+  requested only between jobs, and B held until taken.
+
+Every property is also written as concurrent SVA, which Verilator checks
+at full size. The twins of sched_handoff, sic_reorder and wr_burst are
+the gsic_*_formal_checker modules at the end of the sched, sic and wr
+checker files, and those of regs_axil and regs_counters close
+gsic_regs_checker. They rebuild the harness records from the ports and
+named registers, and where the harness follows one word or burst picked
+by the solver, the twin picks one with a private LFSR. A few properties
+of regs_axil and wr_burst were already in the unit checker, whose
+heading names them. The induction invariants of sched_handoff that rest
+only on gsic_sched's registers and the twin's records are twinned too,
+and the others, which refer to the harness models, are not.
+
+The twins run in ``make test`` through unit-regs, unit-regs_16x4,
+unit-sched, unit-sic, unit-wr and every top-level case. When they were
+bound, unit-regs, unit-sched, unit-sic, unit-wr and the 61 cases that
+top_tests.txt then held passed with no twin firing (run_top.sh, seed 1),
+and the later twins of regs_counters passed in unit-regs,
+unit-regs_16x4, regs_access, ring_wrap and err_desc_rules. A one-line
+change to either counter's increment makes a_busy_cycles_step or
+a_job_cycles_step fire in ``make unit-regs``, and leaves regs_counters
+undecided instead of PASS.
 
 Lint and formatting
 -------------------
 
-``make lint`` checks the testbench too. ``make lint-tb`` builds every unit
-testbench, and the top-level testbench with all its bound checkers, under
-Verilator ``-Wall``. The package dv/tb/gsic_tb_pkg.sv is shared by tb_rd
-and the top-level testbench, and each of them leaves part of it unused, so
+``make lint`` also runs ``make lint-tb``, which builds every unit
+testbench and the top-level testbench with all its bound checkers under
+Verilator ``-Wall``. dv/tb/gsic_tb_pkg.sv is shared by tb_rd and the
+top-level testbench, and each leaves part of it unused, so
 dv/checkers/lint_tb.vlt waives those warnings. Every waiver names the file
-and matches the whole text of one warning, for example ``Signal is not
-used: 'poison'`` under UNUSEDSIGNAL. A waiver therefore stays valid when
-lines of the package move, and it does not hide a new warning of the same
-rule on another signal. Only the DECLFILENAME waiver matches any class
+and matches the whole text of one warning (``Signal is not used:
+'poison'`` under UNUSEDSIGNAL, for example), so it does not hide a new
+warning of the same rule. Only the DECLFILENAME waiver matches any class
 name, because the package is there to hold classes. With the waiver of
 ``poison`` taken out, ``make lint-tb`` fails on that field again.
 
-``make format-check`` formats every file of rtl/, dv/checkers/, dv/tb/ and
-dv/units/ with verible-verilog-format at its default settings (100
-columns, two-space indent, alignment inferred from the file) into
-build/format, and it fails on any difference, on any message from the
-tool, on a missing tool and on an empty file list. We compare copies
-because ``--verify`` reports success for a file that does not parse. The
-formal harnesses, the gate-level files and the miters of the mutant
-proofs are outside the check.
-
-Where the formatter's layout was hard to read we changed the code instead
-of leaving the file out. Verible splits a function call inside a condition
-that it has to wrap, puts the body of a ``while`` or ``for`` on the next
-line without indent, splits every call in the body of a named property,
-and gives a group of declarations that mixes queues and packed ranges one
-wide column per part. Long conditions therefore call small functions
-(read_due in the memory model) or are nested, a nested call in the
-arguments of ``$sformatf`` is evaluated into a local string first,
-declaration groups with queues are written flush left, and such loop
-bodies have begin and end. In the checkers, payloads and sampled
-expressions are named wires, so that each assertion fits on a line:
-``held_until_ready`` in the AXI4 and AXI4-Lite checkers, ``ar_request``,
-``ar_free`` and ``cut_carried`` in gsic_rd_checker (which now takes its
-clock and reset from defaults, like gsic_regs_checker), and the expected
-next counts of the counter twins in gsic_regs_checker, which ``$past``
-samples whole. Each rewrite checks the same property as before. A long
+``make format-check``, also run by ``make lint``, formats every file of
+rtl/, dv/checkers/, dv/tb/ and dv/units/ with verible-verilog-format at
+its default settings into build/format and fails on any difference, on
+any message from the tool, on a missing tool and on an empty file list.
+It compares copies because ``--verify`` passes a file that does not
+parse. The formal harnesses, the gate-level files and the miters of the
+mutant proofs are outside the check. Where the formatter's layout was hard
+to read we changed the code rather than leave the file out, for example
+by naming payloads and sampled expressions as wires in the checkers
+(``held_until_ready``), so that each assertion fits on a line. A long
 ``$sformatf`` still gets one argument a line, and a ``$stable`` or
 ``$past`` in a named property, or in an assertion longer than a line,
 still spreads over three lines.
 
-``verible-verilog-lint`` is not part of any target. With its default rules
-it reports the findings below on every file of rtl/ and on dv/checkers/,
-dv/tb/ and the unit testbenches. None of them is waived or fixed.
+``verible-verilog-lint`` is not part of any target. With its default
+rules, ``verible-verilog-lint rtl/*.v`` and ``verible-verilog-lint
+dv/checkers/*.sv dv/tb/*.sv dv/units/*/*.sv`` report the findings below.
+None of them is waived or fixed.
+
+==================================  ===  =========  ==========================
+Rule                                RTL  Testbench  What it asks for
+==================================  ===  =========  ==========================
+explicit-parameter-storage-type     440  61         a type on every parameter
+                                                    and localparam
+unpacked-dimensions-range-ordering  72   8          ``[N]`` for ``[0:N-1]``,
+                                                    which Verilog-2005 lacks
+always-comb                         66   0          ``always_comb`` for
+                                                    ``always @*``,
+                                                    SystemVerilog only
+explicit-function-lifetime          26   0          ``automatic`` or
+                                                    ``static`` on every
+                                                    function outside a class
+line-length                         24   76         at most 100 columns, where
+                                                    the formatter leaves an
+                                                    expression or format
+                                                    string whole
+parameter-name-style                11   170        constants in CamelCase or
+                                                    in capitals without inner
+                                                    underscores, where we
+                                                    write GRAM_MAX
+plusarg-assignment                  0    1          ``$value$plusargs`` for
+                                                    ``$test$plusargs``
+                                                    (``+trace_axi`` in the
+                                                    memory model)
+==================================  ===  =========  ==========================
+
+Gate-level and four-state checks
+--------------------------------
+
+Two release checks run outside the per-landing CI on the generic-gate
+netlist of ``make gate-netlist``, which keeps the hierarchy and simulates
+the RAM wrappers from their bodies in rtl/ (implementation document,
+section Gate-level netlist). The release runs use the 16x4 build
+(``GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``).
+
+``make gate-reset`` runs dv/gate/gsic_gate_reset_tb.v in Icarus Verilog,
+where every flop starts at X, first on the RTL and then on the netlist.
+The harness drives every input of gsic_top to a known idle value, holds
+rst_n low for 8 cycles, idles for 32 cycles, reads the whole register map
+over AXI4-Lite and idles for 32 more, checking the outputs below at every
+falling edge. It fails on any X or Z on a control output, on a read
+without a response within 64 cycles, and when Icarus or the netlist is
+missing. The valids, readies and irq reach the rest of the SoC in every
+cycle, so they must always be known, and we hold the AXI4-Lite response
+codes to the same rule.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 8 10 52
+   :widths: 45 55
 
-   * - Rule
-     - RTL
-     - Testbench
-     - What it asks for
-   * - explicit-parameter-storage-type
-     - 440
-     - 60
-     - a type on every parameter and localparam
-   * - unpacked-dimensions-range-ordering
-     - 72
-     - 8
-     - ``[N]`` in place of ``[0:N-1]``, which Verilog-2005 does not have
-   * - always-comb
-     - 66
-     - 0
-     - ``always_comb`` in place of ``always @*``, SystemVerilog only
-   * - explicit-function-lifetime
-     - 26
-     - 0
-     - ``automatic`` or ``static`` on every function outside a class
-   * - line-length
-     - 24
-     - 65
-     - no line over 100 columns, where these are expressions and format
-       strings that the formatter leaves whole
-   * - parameter-name-style
-     - 11
-     - 137
-     - typed constants in CamelCase or in capitals without inner
-       underscores, where the project writes GRAM_MAX
-   * - plusarg-assignment
-     - 0
-     - 1
-     - ``$value$plusargs`` in place of ``$test$plusargs`` (the memory
-       model's ``+trace_axi``)
+   * - Outputs
+     - Check
+   * - Every valid and ready of the AXI4 master and the AXI4-Lite slave,
+       and irq
+     - Low while rst_n is low, and 0 or 1 at every edge after it rises
+   * - s_axil_bresp and s_axil_rresp
+     - 0 or 1 at every edge after rst_n rises
+   * - AR, AW and W payloads (IDs, addresses, lengths, attributes, WDATA,
+       WSTRB, WLAST) and s_axil_rdata
+     - Known while their valid is high. AXI defines a payload only with
+       its valid, so the harness only counts the cycles in which it is X
+       with the valid low.
+   * - s_axil_rdata with RVALID high
+     - The register's reset value from the interface specification, with
+       RRESP OKAY
+
+``make gate-test`` runs one top-level case of the netlist's size
+(``GATE_CASE``, by default r16x4_sic at 16x4 and small_smoke at 64x16)
+through dv/gate/gate_test.sh. It builds the testbench of dv/tb/ around
+dv/gate/gsic_gate_top.v in Verilator, with the memory and firmware
+models, the scoreboard and the port checkers of
+dv/checkers/gsic_top_bind.sv (AXI4, AXI4-Lite and read cut). The unit
+checkers and the RREADY and irq checkers watch nets inside gsic_top that
+the netlist no longer has, so they are left out. gsic_status_checker is
+not in dv/gate/gate_top.f either. As in the RTL runs every flop starts
+random, the seed is ``SEED``, and the case passes only when every
+completion and LLR byte matches the model.
+
+The release run on commit 40ba9bf, whose RTL differs from that of the
+last full CI run (commit 9b77142) in comments only, gave these results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Check
+     - Result
+     - Notes
+   * - ``make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``, RTL and
+       netlist
+     - pass
+     - 134 edges checked in each, every control output known, every
+       register (CAPS included) read back at its reset value
+   * - ``make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4`` (r16x4_sic,
+       seed 1)
+     - pass
+     - 1 completion and 17,916 LLR bytes match the model
+
+An earlier run, on RTL that carried the fixes for the 16x4 build (in
+gsic_buf, gsic_ldl, gsic_order, gsic_rd and gsic_sic) but neither CAPS
+nor gsic_core, passed the same two checks at 16x4 (131 edges) and gave
+the results below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Check
+     - Result
+     - Notes
+   * - ``make gate-reset`` (64x16), RTL and netlist
+     - pass
+     - 131 edges checked in each
+   * - ``dv/gate/gate_test.sh 16x4 NAME`` on r16x4_mmse, r16x4_mod_mix,
+       r16x4_mod_each, r16x4_order_change, r16x4_err_rd_h_mid,
+       r16x4_reset_mid_job and r16x4_rand, each on its own seed
+     - pass
+     - r16x4_rand with 16 completions
+   * - ``dv/gate/gate_test.sh 16x4 NAME`` on r16x4_caps and r16x4_limits
+     - fail
+     - That RTL has no CAPS register and no descriptor limits of the
+       build's size, so CAPS reads 0 and an oversized job is read.
+
+On the netlist, as on the RTL, the AR and W payloads of the AXI4 master
+stay X while their valids are low, which AXI allows, and no X came out of
+the netlist that the RTL had hidden. Both runs can fail. With the reset
+of ``bvalid_reg`` removed from gsic_regs_axil on a scratch copy of rtl/,
+the RTL run reported s_axil_bvalid as X at every edge after reset, and
+with the reset mux of ``bvalid_reg`` taken off ``gsic_regs_axil_netlist``
+on a scratch copy of the 16x4 netlist, the netlist run reported it as X
+at all 130 edges after reset.
+
+Not run: ``make gate-test`` on the 64x16 netlist. The release test is the
+16x4 one, whose Verilator build alone took long (implementation document,
+section Gate-level netlist), and the full-size netlist has about three
+times its cells.
+
+Testbench self-test
+-------------------
+
+Before the RTL was complete we ran the testbench against a stand-in
+gsic_top, not kept, that answered the registers, fetched descriptors,
+copied y beats to the LLR buffer and posted completions. Three
+hand-written cases passed with it on seeds 1 to 8, and so did a copy of
+the first at 80% backpressure. Each fault below was then planted alone
+and failed its case with the check named. The handshake faults ran on
+the 80% copy, because at 20% a short case can see every address taken in
+its first cycle, which leaves nothing to drop or change. The self-test
+cannot be run again, and ``make mutants`` now tests the testbench against
+the real RTL.
+
+==================  ======================================================
+Caught by           Planted faults
+==================  ======================================================
+scoreboard          one LLR byte flipped (mismatch with job and RE), full
+                    strobes on the last partial beat (poison overwritten),
+                    an extra write inside an rw region (stray write), an
+                    LLR beat written again after later beats (address
+                    order), a wrong tag (completion mismatch), a job
+                    started with no free completion slot (unread entry
+                    overwritten), a cycle count past its limit
+                    (``cycles_max``)
+firmware model      completion phase inverted, CPL_HEAD and the interrupt
+                    before the B response (phase check, the entry had not
+                    landed), a wrong ID register value
+AXI4 checker        a read burst across 4 KB, ARLEN 4, ARSIZE 6, ARID 1,
+                    17 read bursts outstanding, AWADDR changed and ARVALID
+                    dropped before ready, WLAST on the first beat of a
+                    4-beat burst, ARVALID high during reset
+AXI4-Lite checker   BVALID without a register write
+memory model        a read of the beat before a y region, an LLR write 1
+                    MB past its buffer, completion strobes on bytes past
+                    the end of the ring
+watchdog            no completion ever
+==================  ======================================================
+
+The checkers that came after the RTL were tested by forcing faults into
+top-level runs from a scratch file that was not kept:
+
+* irq held low fails irq_w1c_collision in gsic_irq_checker, and irq held
+  high fails its fall bound.
+* ARCACHE 0000 and AWPROT 010 fail regs_strobes.
+* A fence over a whole job's buffers fails cut_fence_h at the first read
+  after the error beat.
+* RREADY held low for three cycles fails sic_64x4_p17 and stress_bp50 in
+  gsic_rready_checker.
+
+The rise and STATUS rules were forced from a file bound into a separate
+build, in which both cases pass without the forcing. irq inside gsic_regs
+forced high for four cycles with no event fails irq_read_bounds in
+gsic_irq_checker, and gsic_top's irq forced the same way fails it in
+gsic_status_checker. irq held low from cycle 200 fails irq_read_bounds on
+the first JOB_COUNT read that shows a post. STATUS read data forced to 0
+fails status_doorbell_fetch on BUSY during a fetch, and forced to 0x2
+fails irq_read_bounds on IDLE during a transfer.
 
 Status
 ------
 
-Every case of dv/tests/top_tests.txt runs in ``make test`` against the
-RTL, in the coverage build since the tests and the coverage share one run
-(see Coverage), with seed 1 for the random initial state and the
-backpressure streams. In the last full run (``bash .ci/run`` in a clean
-clone with an empty HOME, on commit 9b77142) 131 of 132 passed: 111
-top-level cases at 64x16 and 16x4, 15 unit tests, the model tests and
-the accuracy, formal, coverage and mutant checks. The one failure,
-r16x4_qreset_w_owed, is known and listed (README, Known issues). The
-cycles of the rated slots, with 100-cycle read latency and 20%
-backpressure, are in the README, section Measured results.
+``make test`` runs every case with seed 1 for the random initial state
+and the backpressure streams. In the last full run (``bash .ci/run`` in a
+clean clone with an empty HOME, on commit 9b77142) it ran the 112 cases of
+dv/tests/top_tests.txt at 64x16 and 16x4, the 15 unit tests, the model
+tests and the accuracy, formal, coverage and mutant checks, and 131 of
+the 132 passed. The failure is r16x4_qreset_w_owed, described below and
+listed in dv/tests/known_failures.txt and in the README, section Known
+issues. The cycle counts of the rated slots are in the README, section
+Measured results.
 
-A real interconnect does not answer every read in exactly 100 cycles, so
-sic_64x4_p273_spread runs the same slot with each read burst's latency
-drawn from 80 to 120 cycles and 20% backpressure. On seed 1 it took 119
-cycles fewer than at a fixed 100 cycles, with the same count in
-``make top-sic_64x4_p273_spread`` and in the coverage build that
-``make test`` runs. Counted from the AR and R handshakes of a run with
-``+trace_axi``, up to 16 read bursts were outstanding, and 12 to 16 in 96%
-of the cycles. With the same build ``make top-sic_64x4_p273`` kept its
-count, so the latency range leaves the fixed-latency cases as they were.
+A real interconnect does not answer every read after the same latency,
+which is why sic_64x4_p273_spread draws it per burst. On seed 1 it took
+119 cycles fewer than sic_64x4_p273, with the same count in ``make
+top-sic_64x4_p273_spread`` and in ``make test``. Counted from the AR and R
+handshakes of a run with ``+trace_axi``, up to 16 read bursts were
+outstanding, and 12 to 16 in 96% of the cycles. With the same build ``make
+top-sic_64x4_p273`` kept its count, so the latency range leaves the
+fixed-latency cases as they were.
 
-Two cases came after that run, with the window bound of the RREADY checker
-and the strobe rule of the AXI4 checker, and each was run alone with
-``dv/tb/run_top.sh NAME`` on its own seed and with ``make top-NAME``.
+rready_window and r16x4_qreset_w_owed were also each run alone with
+``dv/tb/run_top.sh NAME`` on their own seed and with ``make top-NAME``.
 rready_window passes. On its seed 143 R was held by a stalled array in
 3,312 cycles, in three of them with the whole 16 beats that its window
 leaves above the landing FIFO waiting in memory (3,332 and four on seed
 1), and a copy of the checker (not kept) with the bound one beat lower
-fails it. rready_stall, run again, held R with at most 35 y beats waiting
-against its bound of 40.
+fails it. rready_stall, run again alone, held R with at most 35 y beats
+waiting against its bound of 40.
 
-r16x4_qreset_w_owed fails on ``checker event w_no_strobe never happened``
-and is listed in dv/tests/known_failures.txt. On seed 1, seven of its
-eight queue resets were answered while the block still owed 1 or 2 W
-beats (four of eight, with up to 3 beats, on the case's seed 412), and
-the block sent every one of them with its strobes set. Without the
-w_no_strobe line the case passes on seed 1, with every byte of the
-prefilled buffers and of the clean job matching, so those beats carried
-LLRs the block had produced. A port monitor that was not kept traced W in
-this case and in r16x4_sic, r16x4_mod_mix, r16x4_rand, sic_64x4_p2,
-qreset_mid_job and back_to_back. WVALID never fell inside a burst or
-between an AW and its first beat, so the block appears to issue AW only
-once the data of the whole burst is ready, and to keep that data through
-a queue reset. If so, the beat without strobes of section Queue reset
-cannot be reached from the ports.
-
-The four-state reset run and the gate-level case are described in
-section Gate-level and four-state checks.
+r16x4_qreset_w_owed fails on ``checker event w_no_strobe never
+happened``. On seed 1, seven of its eight queue resets were answered
+while the block still owed 1 or 2 W beats (four of eight, with up to 3
+beats, on the case's seed 412), and the block sent every one of them with
+its strobes set. Without the w_no_strobe line the case passes on seed 1,
+with every byte of the prefilled buffers and of the clean job matching,
+so those beats carried LLRs the block had produced. A port monitor that
+was not kept traced W in this case and in r16x4_sic, r16x4_mod_mix,
+r16x4_rand, sic_64x4_p2, qreset_mid_job and back_to_back. WVALID never
+fell inside a burst or between an AW and its first beat, so the block
+appears to issue AW only once the data of the whole burst is ready, and
+to keep that data through a queue reset. If so, the beat without strobes
+of the interface specification (section Queue reset) cannot be reached
+from the ports.
 
 Seed sweeps
 ~~~~~~~~~~~
@@ -1323,32 +1740,20 @@ CI run time
 
 CI must end well inside its two hours on a machine with as few as two
 cores. ``bash .ci/run`` runs ``make lint`` and ``make elab`` under bash's
-``time``, which prints their wall, user and system seconds, and then
-``make test`` with ``JOBS`` set to the number of cores. In ``make test``
-the unit and top-level tests run once, ``JOBS`` at a time, in the
-coverage build, while the model tests and the accuracy, formal and mutant
-checks run one after another beside them. Each unit and top-level test
-used to run twice, once in the plain builds of run_top.sh and of the
-Makefile's unit rule and once more for coverage, so the plain builds and
-the second runs are gone.
-
+``time``, and then ``make test`` with ``JOBS`` set to the number of
+cores. In ``make test`` the model tests and the accuracy, formal and
+mutant checks run one after another beside the tests (section Coverage).
 dv/run_tests.py prints the wall and CPU time of every test and ends with
-a table of its steps: the tests (with their builds and the coverage
-report), the model tests and each check. CPU time is the user plus
-system time of a step's processes and of every child they waited for,
-which hardly depends on the number of cores. Two cores therefore need at
-least half the total CPU time. As long as the steps keep at least one
-core busy, which they do, the whole CPU time is an upper bound, to which
-the lint, elab and package install times are added. Every test keeps its
-own limit of 2,400 s wall. The tests step as a whole has none, because
-on two cores it runs far longer than that, and each other check has a
-limit of 5,400 s, because on two cores the mutants share the machine with
-the tests for most of their run.
+a table of its steps. CPU time is the user plus system time of a step's
+processes and of every child they waited for, which hardly depends on the
+number of cores. Every test has its own limit of 2,400 s wall, and every
+other check one of 5,400 s, because on two cores the mutants share the
+machine with the tests for most of their run. The tests step as a whole
+has no limit.
 
-The last full run took 32 minutes of wall time with ``JOBS=4`` on 8
-cores that four layout runs shared (``bash .ci/run`` under
-``/usr/bin/time``, commit 9b77142). The CPU time of its steps is given
-below as ``make test`` reported it.
+The last full run (section Status) took 32 minutes of wall time with
+``JOBS=4`` on 8 cores that four layout runs shared (``bash .ci/run``
+under ``/usr/bin/time``), and ``make test`` reported this CPU time:
 
 .. list-table::
    :header-rows: 1
@@ -1369,441 +1774,14 @@ below as ``make test`` reported it.
    * - ``make test`` in all
      - 6,773 s
 
-Lint and elab took another 104 s of wall time. On two cores that bounds
-the run to between 58 minutes and just under two hours of wall time, and
-since the tests and the mutants each keep both cores busy for most of
-their span we expect it near the lower end. The run has not been made
-under ``taskset`` on two cores.
-
-Gate-level and four-state checks
---------------------------------
-
-Two release checks run outside the per-landing CI, like ``make pnr``.
-Both use the netlist that ``make gate-netlist`` writes, at full size to
-build/gate/64x16/gsic_top_netlist.v and at a reduced size
-(``GATE_NUM_ANT``, ``GATE_MAX_LAYERS``) to a folder of its own. The release
-runs use the 16 x 4 build. Yosys maps gsic_top from rtl/gsic.f to generic
-gates and keeps the hierarchy and the RAM wrappers, which stay black boxes
-with their parameters, so every simulation of the netlist uses the
-wrappers' behavioural bodies from rtl/ (implementation document,
-section Gate-level netlist). The netlist is rebuilt whenever a file
-under rtl/ is newer, and is never committed.
-
-``make gate-reset`` runs dv/gate/gsic_gate_reset_tb.v in Icarus Verilog,
-where every flop starts at X, first on the RTL and then on the netlist.
-The harness drives every input of gsic_top to a known idle value, holds
-rst_n low for 8 cycles and releases it. It then idles for 32 cycles,
-reads the whole register map back over AXI4-Lite and idles for 32 more,
-and at every falling edge it checks the outputs below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Outputs
-     - Check
-   * - Every valid and ready of the AXI4 master and the AXI4-Lite slave,
-       and irq
-     - Low while rst_n is low, and 0 or 1 at every edge after it rises
-   * - s_axil_bresp and s_axil_rresp
-     - 0 or 1 at every edge after rst_n rises
-   * - AR, AW and W payloads (IDs, addresses, lengths, attributes, WDATA,
-       WSTRB, WLAST) and s_axil_rdata
-     - Known while their valid is high. AXI defines a payload only with
-       its valid, so it may stay X while the valid is low, and the harness
-       only counts those cycles
-   * - s_axil_rdata with RVALID high
-     - Equal to the register's reset value from the interface
-       specification, with RRESP OKAY
-
-The valids, readies and irq are sampled in every cycle, so an X on one of
-them reaches the rest of the SoC, and we hold the AXI4-Lite response codes
-to the same rule. A run fails on any X or Z on a control
-output, on a read without a response within 64 cycles, and when Icarus or
-the netlist is missing.
-
-``make gate-test`` runs one top-level case on the netlist with Verilator
-through dv/gate/gate_test.sh. The case must be of the netlist's build (its
-setup.txt line ``build 16x4``, or none at 64 x 16), and ``GATE_CASE``
-chooses it, by default ``r16x4_sic`` at 16 x 4 and ``small_smoke`` at
-64 x 16. The script builds into build/gate/<size>/ the testbench of dv/tb/
-at the same size, with the memory and firmware models, the scoreboard and
-the two port checkers, unchanged, around dv/gate/gsic_gate_top.v. The unit
-checkers look at signals inside the units, which the netlist no longer
-has, so they are left out. As in the RTL runs, every flop starts random,
-the seed is ``SEED`` and the case passes only when every completion and
-LLR byte matches the model. The port checkers are the AXI4, AXI4-Lite and
-read-cut checkers (dv/checkers/gsic_top_bind.sv, shared with the RTL runs). The RREADY checker of the
-RTL runs is left out, because it also watches the y stream inside
-gsic_top.
-
-The release run on commit 40ba9bf gave these results. Its RTL differs
-from that of the last full CI run (commit 9b77142) in comments only:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 45
-
-   * - Check
-     - Result
-     - Notes
-   * - ``make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``, RTL and
-       netlist
-     - pass
-     - 134 edges checked in each, every control output known, every
-       register (CAPS included) read back at its reset value
-   * - ``make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4`` (``r16x4_sic``,
-       seed 1)
-     - pass
-     - 1 completion and 17,916 LLR bytes match the model
-
-An earlier run, on RTL that carried the fixes for the 16 x 4 build (in
-gsic_buf, gsic_ldl, gsic_order, gsic_rd and gsic_sic) but neither CAPS
-nor gsic_core, gave the results below, the full-size reset check among
-them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 45
-
-   * - Check
-     - Result
-     - Notes
-   * - ``make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``, RTL
-     - pass
-     - 131 edges checked
-   * - ``make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``, netlist
-     - pass
-     - 131 edges checked, every control output known, every register read
-       back at its reset value
-   * - ``make gate-reset`` (64 x 16), RTL and netlist
-     - pass
-     - 131 edges checked in each
-   * - ``make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4`` (``r16x4_sic``,
-       seed 1)
-     - pass
-     - 1 completion and 17,916 LLR bytes match the model
-   * - ``dv/gate/gate_test.sh 16x4 NAME`` on seven more cases
-     - pass
-     - ``r16x4_mmse``, ``r16x4_mod_mix``, ``r16x4_mod_each``,
-       ``r16x4_order_change``, ``r16x4_err_rd_h_mid``,
-       ``r16x4_reset_mid_job`` and ``r16x4_rand`` (16 completions), each
-       with its own seed
-   * - ``dv/gate/gate_test.sh 16x4 NAME`` on ``r16x4_caps`` and
-       ``r16x4_limits``
-     - fail
-     - The RTL they ran on has no CAPS register and no descriptor limits
-       of the build's size, so CAPS reads 0 and an oversized job is read
-
-On the netlist, as on the RTL, the AR and W payloads of the AXI4 master
-stay X while their valids are low, which AXI allows. No X came out of the
-netlist that the RTL had hidden. The flops with an enable or a synchronous
-reset are plain flops behind muxes in the netlist, so an X condition
-reaches the flop there instead of keeping its old value.
-
-We checked that both runs can fail. With the reset of ``bvalid_reg``
-removed from gsic_regs_axil on a scratch copy of rtl/, the RTL run
-reported s_axil_bvalid as X at every edge after reset. With the reset mux
-of ``bvalid_reg`` taken off ``gsic_regs_axil_netlist`` on a scratch copy of
-the 16 x 4 netlist, the netlist run reported s_axil_bvalid as X at all
-130 edges after reset.
-
-Not run: ``make gate-test`` on the 64 x 16 netlist. The release test is the
-16 x 4 one, whose Verilator build alone took long (implementation document,
-section Gate-level netlist), and the full-size netlist has about three
-times its cells.
-
-Coverage
---------
-
-Coverage comes from Verilator's own instrumentation. ``make coverage``
-runs dv/coverage/coverage.py, which builds the top-level testbench and
-every unit testbench from their usual file lists with
-``--coverage-line --coverage-user`` added, runs every case of
-dv/tests/top_tests.txt and every unit test on seed 1, ``JOBS`` at a
-time, and merges the data of the passing runs with ``verilator_coverage``.
-A case whose setup.txt holds a ``build NxL`` line (NUM_ANT x MAX_LAYERS,
-for example ``build 16x4``) runs on a top-level build of that size, made
-with ``-GNUM_ANT=N -GMAX_LAYERS=L`` on gsic_tb_top into
-build/coverage/top_NxL when the first such case needs it, and its data is
-merged with the rest. A failing run writes no data, so it adds nothing to
-the figures and fails the target by itself. Everything lands in
-build/coverage, where uncovered.txt lists the missed points and
-annotate/ holds the annotated sources.
-
-``make test`` runs every unit and top-level test once, in this coverage
-build, and takes each test's pass or fail from that run. The script then
-writes the verdicts to a file instead of failing on them, and
-dv/run_tests.py judges each one against dv/tests/known_failures.txt like
-any other test, so a listed failure stays known and is not counted again
-as a coverage failure. The coverage check itself still fails on a missed
-target, on an exclusion that is hit or matches nothing, on a build that
-fails and on a run of fewer tests than the full lists.
-
-The target is 90% of the RTL's line points and 90% of its branch points,
-with every cover property hit. Verilator puts a line point on each block
-of statements (the body of an always block, or one arm of an if or a
-case) and a branch point on each arm of an if, a case and a ``?:``
-operator. We merge a point over every instance of its module and over
-the unit and top-level builds of every size, so it counts as covered
-when any instance reached it in any passing run. Only files under rtl/
-enter the figures. gsic_top.v, gsic_core.v and gsic_rd.v hold only
-wiring and instances, so they have no points, and code in a generate
-branch that no build elaborates has none
-either.
-
-dv/coverage/exclusions.txt takes points out of the figures, one point a
-line with its reason. Only points that no stimulus of the rated build can
-reach belong there. The script fails when an excluded point is hit and
-when an exclusion no longer matches a point, so the list can neither
-hide reachable code nor go stale. It holds five points. Two are default
-arms of fully decoded state registers, one is an engine mode that no
-client issues, and two are conditions that the design rules out.
-
-Cover points
-~~~~~~~~~~~~
-
-Next to the checker cover properties of the test plan, the coverage build
-binds dv/checkers/gsic_cover.sv to gsic_top. It holds cover properties
-only, on the inter-unit signals of gsic_top and gsic_core and on five
-queue signals inside gsic_regs, and shows that the situations the test
-plan aims at do occur inside the RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Group
-     - Cover properties
-   * - Job shapes
-     - A job starts at 16, 32 and 64 antennas, at 1 and 16 layers, in SIC
-       and in MMSE, with 1 and 14 symbols, with 273 PRBs, with each
-       modulation on layer 0, and with y above 4 GB
-   * - Results
-     - job_done with OK, ERR_RD and ERR_WR. Completion entries with
-       ERR_DESC, with ERR_FETCH and with phase 0. A completion write error
-       and a rising irq
-   * - Queue (DR-6)
-     - A validated job waits for a completion slot. A validated descriptor
-       is held while a job runs. ENABLE is 0 while a job runs
-   * - Resets (DR-9)
-     - A queue reset starts. flush is high with reads outstanding, with
-       writes outstanding, and while a completion response arrives.
-       rst_n falls with reads outstanding. A register write and a
-       register read are accepted in the first cycle after reset
-   * - Read errors (DR-11)
-     - A descriptor fetch error, an H landing with an error, and a cut
-       that moves lower while set
-   * - Streams (DR-1, DR-5)
-     - The array holds off the y stream. The array writes a slot of the
-       next z group in the cycle the sic takes a higher slot of the
-       current group. A write burst of 1 to 3 beats ends on a 4 KB
-       boundary
-   * - Numerics (DR-2, DR-8)
-     - A SIC stage whose layer is not its stage index, a stage with the
-       zero flag, a saturated reciprocal, and an estimate with zero scale
-
-Results
-~~~~~~~
-
-The last full run (section Status) passed ``make coverage``, and its
-totals are in the README, section Measured results. Its per-file figures
-were not recorded. The figures below come from an earlier
-``make coverage`` run inside one ``make test`` on seed 1, when
-dv/tests/top_tests.txt held 74 directed and random cases and there were
-10 unit tests, all of which passed. It took 25 minutes on 8 cores shared
-with the other checks. The line and branch targets were met and all 54
-cover properties were hit (11 in the checkers and 43 in gsic_cover.sv).
-Every RTL file not in the table reached 100% of its line and branch
-points.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 33 33
-
-   * - RTL file
-     - Line points
-     - Branch points
-   * - gsic_ldl.v, measured before gsic_ldl_seq.v was split from it
-     - 54 of 54
-     - 117 of 122 (95.9%)
-   * - gsic_order_chain.v
-     - 33 of 33
-     - 46 of 47 (97.9%)
-   * - gsic_order_filter.v
-     - 32 of 32
-     - 93 of 94 (98.9%)
-   * - All files with points
-     - 672 of 672 (100.0%)
-     - 1,079 of 1,086 (99.4%)
-
-The table gives each of the seven uncovered branch points with the
-stimulus that would reach it. None of them is excluded, because none is
-known to be unreachable.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Missed point
-     - Why, and the stimulus that would reach it
-   * - gsic_ldl_seq.v lines 446, 466, 507 and 518 (else)
-     - The sequencer never stalls in the one-cycle states ST_LDL_HV,
-       ST_W_SV, ST_T_ACC and ST_Q_SV. flush holds issue_fire low, so a
-       queue reset that starts in one of those cycles reaches each of
-       them. An engine unit test that sweeps the flush cycle over one
-       inversion would.
-   * - gsic_ldl_seq.v line 552 (else)
-     - gsic_order always waits for the engine when it becomes ready. A
-       flush in that cycle lowers cmd_ready and reaches it, as above.
-   * - gsic_order_chain.v line 431 (cond_then)
-     - No selected P diagonal is negative. A downdate whose rounding takes
-       a small diagonal below zero would reach it. ident_l3_recip_sat
-       saturates the reciprocal of E through a diagonal that rounds to
-       zero, not below it.
-   * - gsic_order_filter.v line 523 (if)
-     - No est_shift above 63 is clamped. A layer with a channel of a few
-       LSB beside full-scale layers would need it.
-
-Not run: toggle, expression and FSM coverage, seeds other than 1, and any
-coverage of the gate-level netlist.
-
-Formal proofs
--------------
-
-Four SymbiYosys proofs cover the handoffs where a simulation is least
-likely to land on the bad cycle: who owns a buffer, the order of a stream,
-and nothing lost or written twice. A fifth covers the two 32-bit counters
-of gsic_regs, whose saturation no simulation reaches. Each harness
-(dv/formal/gsic_fv_*.sv) instantiates one unit, plays its neighbours with
-small models driven by free inputs, and states the properties as immediate
-assertions, which is the form sby reads through read_slang. ``make
-formal`` runs every .sby file in dv/formal, leaves each log in
-build/formal and fails unless every proof ends in PASS.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 44 18 12 12
-
-   * - Proof
-     - What it proves
-     - Size
-     - Engine and kind
-     - Result and CPU time (``make formal``)
-   * - regs_axil
-     - gsic_regs, AXI4-Lite slave. Nothing is accepted or answered in
-       reset. At most two requests of each kind are open, and every B or
-       R answers a request. Each write reaches the registers once with
-       its own address, data and strobes, and each read samples its own
-       address once, before its response. B and R hold until taken, carry
-       OKAY, and come within two cycles once their channel is free.
-     - Whole unit, register read data left free
-     - abc pdr, unbounded
-     - PASS, 3 s
-   * - regs_counters
-     - gsic_regs, cycle counters. BUSY_CYCLES grows by exactly one in
-       each cycle that follows a busy one until it is all ones, and then
-       holds, so only rst_n clears it and a queue reset keeps it. The
-       job's count is 0 after a start, grows by one in each running cycle
-       except the one in which the job ends, stops at all ones, holds
-       while no job runs, and is the cycles field of the completion entry
-       built from it.
-     - Whole unit with the harness of regs_axil, counters at 32 bits,
-       every input free, register read data left free
-     - smtbmc yices, k-induction at depth 3, unbounded
-     - PASS, 1 s
-   * - sched_handoff
-     - gsic_sched, PRB pipeline. An H bank is free only when no
-       unfinished PRB sits in it, and every Gram and z op reads the
-       landed, clean H and the coefficient set of its own PRB. The L ops
-       of each RE follow in detection order into the slot of that RE, and
-       the sic only takes a full slot holding the RE it expects. One Gram
-       or inverse uses the Gram store at a time, and a set is refilled
-       only after its release. Groups hold REs of one PRB in order.
-       llr_end and job_done come only when every RE before the cut has
-       gone through, with nothing outstanding and the right status. The
-       sched never idles more than one cycle while no neighbour owes it
-       anything.
-     - 4 layers, 1 to 3 PRBs, 1 or 2 data symbols
-     - smtbmc bitwuzla, k-induction at depth 4, unbounded
-     - PASS, 111 s
-   * - sic_reorder
-     - gsic_sic_reorder, RE interleaver. Every estimate written is popped
-       exactly once, in launch, slot and layer order, with its own
-       layer's scalars and est_last. No cell or scalar entry is read
-       before its write or written again before it is read, and the
-       stage loop never writes a half the reorder has let go.
-     - 4 layers, groups of 1 to 16 REs
-     - smtbmc bitwuzla, k-induction at depth 4, unbounded
-     - PASS, 17 s
-   * - wr_burst
-     - gsic_wr, AXI4 write channel. Every AW is an INCR burst of 1 to 4
-       beats of 128 bytes on ID 0, aligned and inside one 4 KB page. Each
-       W burst has exactly its AW's length with WLAST on its last beat, W
-       runs at most one burst ahead of AW, and AW and W hold until taken.
-     - 16-bit AXI address
-     - smtbmc bitwuzla, k-induction at depth 4, unbounded
-     - PASS, 4 s
-
-None of the proofs is bounded, because every one ends in a passing
-induction step or a pdr invariant. regs_counters needs no invariant,
-because each of its assertions follows from the counters' own next-state
-logic, and it runs at depth 3. We tried abc pdr on it first, and pdr was
-still adding clauses after four minutes, because it has to learn a 32-bit
-increment bit by bit. The three other smtbmc harnesses carry induction
-invariants, which tie the harness records to the unit's registers so that
-the step cannot start from a state that reset never reaches. They sit in an
-``ifndef FV_PROPERTIES_ONLY`` block ahead of the properties. abc pdr finds
-its own invariant.
-
-Two of the proofs bound progress. regs_axil limits the wait for a
-response. sched_handoff counts the cycles of a job in which nothing
-happens at the ports of gsic_sched although no neighbour owes it
-anything. gsic_rd owes a landing, and rd_done unless it waits for a free
-bank. The array owes an accept or a result unless its next result waits
-for a full slot, and the sic owes a take, a release or an LLR for what it
-was given. The count never passes one. Because every kind of handshake
-happens a bounded number of times per job, a job of the proof's size
-whose neighbours answer always ends.
-
-The harnesses assume what they do not check about the neighbours they
-model, and these assumptions have no twin:
-
-- regs_axil: the master holds AW, W and AR with their payload until taken.
-- sched_handoff: the job's layers, PRB count and symbols stay fixed during
-  a job, each inverse delivers a permutation of the layers, and gsic_rd
-  sets the cut at or before any PRB whose H read failed. The models also
-  fill and land H in PRB order, finish array results in order and take
-  slots in order.
-- sic_reorder: the layer count stays fixed, and each group has 1 to 16
-  REs and a permutation of the layers.
-- wr_burst: LLR transfers of 1 to 8 bytes held until taken, a 128-byte
-  aligned LLR region fixed during a job, 16-byte aligned completion slots
-  requested only between jobs, and B held until taken.
-
-Each property also exists as concurrent SVA, which Verilator checks in
-simulation at full size. The twins are the gsic_*_formal_checker modules
-at the end of the unit checker files in dv/checkers (sched, sic and wr),
-each bound to its unit and stated on its ports and named registers. The
-twins of regs_axil and regs_counters sit in gsic_regs_checker itself,
-after its own assertions.
-They rebuild the harness records from the ports, and where the harness
-follows one word or burst picked by the solver, the twin picks one with a
-private LFSR. A few properties of regs_axil and wr_burst were already in
-the unit checker, and the module's heading names them. For sched_handoff
-the induction invariants that rest only on gsic_sched's registers and on
-the twin's own records are twinned too. The other induction invariants
-refer to the harness models and have none. The twins are compiled into
-every unit build and the top-level testbench, so they run in ``make test``
-through unit-regs, unit-sched, unit-sic, unit-wr and every top-level case.
-When the twins were bound, those four unit tests and the 61 cases that
-dv/tests/top_tests.txt then held passed (run_top.sh, seed 1) with no twin
-firing, and the twins have run in every ``make test`` since. The
-twins of regs_counters came later and have run in unit-regs,
-unit-regs_16x4, regs_access, ring_wrap and err_desc_rules, where none
-fires. A one-line change to either counter's increment makes
-a_busy_cycles_step or a_job_cycles_step fire in unit-regs, and leaves
-regs_counters undecided instead of PASS.
+Lint and elab took another 104 s of wall time. Two cores need at least
+half the CPU time, and as long as the steps keep at least one core busy,
+which they do, the whole CPU time is an upper bound, to which the lint,
+elab and package install times are added. That bounds a two-core run to
+between 58 minutes and just under two hours, and since the tests and the
+mutants each keep both cores busy for most of their span we expect it
+near the lower end. The run has not been made under ``taskset`` on two
+cores.
 
 Traceability
 ------------
