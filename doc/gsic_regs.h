@@ -69,7 +69,7 @@
 #define GSIC_RD_LEAD_MASK 0xFFFFu
 #define GSIC_RD_LEAD_RESET 160u
 
-/* Ring bases, sizes and indices */
+/* Ring bases (AXI_ADDR_W of 40), sizes and indices */
 #define GSIC_DESC_BASE_LO_MASK 0xFFFFFFC0u
 #define GSIC_CPL_BASE_LO_MASK 0xFFFFFFF0u
 #define GSIC_BASE_HI_MASK 0xFFu
@@ -182,7 +182,7 @@ struct gsic_cpl {
 typedef char gsic_desc_size_check[(sizeof(struct gsic_desc) == GSIC_DESC_BYTES) ? 1 : -1];
 typedef char gsic_cpl_size_check[(sizeof(struct gsic_cpl) == GSIC_CPL_BYTES) ? 1 : -1];
 
-/* LLR bytes per RE and per job */
+/* LLR bytes of a full job, where bits_per_re is the sum of Qm over its layers */
 #define GSIC_LLR_BYTES(nsym, prb_count, bits_per_re) \
     ((uint32_t)GSIC_RE_PER_PRB * (uint32_t)(nsym) * (uint32_t)(prb_count) * (uint32_t)(bits_per_re))
 
