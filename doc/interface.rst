@@ -109,24 +109,21 @@ error, and OKAY and EXOKAY are both success.
 Clock and reset
 ---------------
 
-The block has one clock and one reset. rst_n is sampled on the rising
-edge of clk and is the ARESETn of the AXI4-Lite slave and of the AXI4
-master, so the interconnect and the memory are reset together with the
-block. Because there is a single clock domain, no part of the block is
-ever reset alone, and rst_n resets the registers, the datapath and both
-ports together. While rst_n is low every valid and ready output of both
-AXI ports is low, so no port accepts or starts a transfer, and irq is
-low. The register slave accepts an access in the first cycle after rst_n
-rises, on any channel (AW and W together, or AR), and the access behaves
-as it would at any later time.
+The block has one clock and one reset, so no part of it is ever reset
+alone. rst_n is sampled on the rising edge of clk and is the ARESETn of
+the AXI4-Lite slave and of the AXI4 master, so the interconnect and the
+memory are reset together with the block. While rst_n is low every valid
+and ready output of both AXI ports is low, so no port accepts or starts a
+transfer, and irq is low. The register slave accepts an access in the
+first cycle after rst_n rises, on any channel (AW and W together, or AR),
+and the access behaves as it would at any later time.
 
 A reset returns every register to the reset value in the register map,
-which leaves the queue disabled with both ring indices at 0 and the
+which leaves the queue disabled with every ring index at 0 and the
 completion phase at 1. The rings in memory are not touched. Every
 outstanding AXI transaction is abandoned, and the block never accepts an R
-beat or B response of a transaction issued before the reset, which is why
-the memory side must be reset with the same signal. A job cut by the
-reset posts no completion and may have written any part of its LLR
+beat or B response of a transaction issued before the reset. A job cut by
+the reset posts no completion and may have written any part of its LLR
 stream. Firmware restarts by programming the rings as after power-on,
 zeroing the completion ring and enabling the queue.
 
@@ -362,9 +359,7 @@ at or above its ring's size gives an undefined result.
 
 irq is high while IRQ_STATUS & IRQ_ENABLE is nonzero. It rises at most
 one cycle after the status bit is set and falls at most one cycle after
-the write that clears the bit or its enable. When the block sets an
-IRQ_STATUS bit in the same cycle as a W1C write clears it, the set wins
-and the bit stays 1, so no event is lost.
+the write that clears the bit or its enable.
 
 Rings and job flow
 ------------------
@@ -385,12 +380,13 @@ oldest descriptor, and a completion slot is free, that is when
     (CPL_HEAD + reserved + 1) mod CPL_SIZE != CPL_TAIL
 
 where reserved is the number of started jobs that have not yet posted
-their completion. It can exceed 1, because the next job may start while
-the completion write of the previous one is outstanding. Starting a job
-reserves the slot and advances DESC_HEAD. Jobs run one at a time in ring
-order, and completions are posted in ring order whatever their status.
-A rejected descriptor or a failed fetch also waits for its turn and a
-free slot, and then completes at once.
+their completion. At a job start it is 0 or 1, and it is 1 when the
+previous job's completion write is still outstanding, because the next job
+may start before that write's response. Starting a job reserves the slot
+and advances DESC_HEAD. Jobs run one at a time in ring order, and
+completions are posted in ring order whatever their status. A rejected
+descriptor or a failed fetch also waits for its turn and a free slot, and
+then completes at once.
 
 A valid job reads its channel matrices and samples, writes its LLR stream
 and ends when every read has returned and every LLR write has its
@@ -483,9 +479,9 @@ Every rule is checked and the order of the checks does not matter. In
 the rated build the CAPS limits add nothing, and in the reduced build
 (16 antennas, 4 layers) an ant of 32 or 64, or layers of 5 to 16, is
 rejected. A descriptor that breaks any rule completes with ERR_DESC, its
-tag, an RE count of 0 and no access to y, H or the LLR buffer. The block does not
-check that a buffer fits in memory or that buffers do not overlap. A
-stride of 0 is legal.
+tag, an RE count of 0 and no access to y, H or the LLR buffer. The block
+does not check that a buffer fits in memory or that buffers do not
+overlap. A stride of 0 is legal.
 
 Completion entry
 ----------------
@@ -517,8 +513,9 @@ Completion entry
      - 0
    * - 79:64
      - re_count
-     - REs whose LLRs were written: the full count for OK and ERR_WR, the
-       REs before the cut for ERR_RD, 0 for ERR_DESC and ERR_FETCH.
+     - REs whose LLRs were written. That is the full count for OK and
+       ERR_WR, the REs before the cut for ERR_RD, and 0 for ERR_DESC and
+       ERR_FETCH.
    * - 88:80
      - fail_prb
      - The absolute PRB index of the cut for ERR_RD, otherwise 0.
@@ -556,6 +553,81 @@ Completion entry
    * - 4
      - ERR_WR
      - At least one LLR write returned an error. The job ran to its end.
+
+Firmware sequence
+-----------------
+
+The block has one queue, so the q of the requirements' calls only names
+the block. Bring-up zeroes the completion ring, programs both rings and
+enables the queue. The register header gsic_regs.h gives the names used
+here. desc_ring and cpl_ring point to the two rings, and desc_bus and
+cpl_bus are their addresses as the block sees them.
+
+.. code-block:: c
+
+   memset(cpl_ring, 0, 256 * GSIC_CPL_BYTES);
+   wr(GSIC_REG_DESC_BASE_LO, (uint32_t)desc_bus);
+   wr(GSIC_REG_DESC_BASE_HI, (uint32_t)(desc_bus >> 32));
+   wr(GSIC_REG_DESC_SIZE, 256);
+   wr(GSIC_REG_CPL_BASE_LO, (uint32_t)cpl_bus);
+   wr(GSIC_REG_CPL_BASE_HI, (uint32_t)(cpl_bus >> 32));
+   wr(GSIC_REG_CPL_SIZE, 256);
+   wr(GSIC_REG_IRQ_ENABLE, GSIC_IRQ_CPL | GSIC_IRQ_FAULT);
+   wr(GSIC_REG_CTRL, GSIC_CTRL_ENABLE);
+   tail = 0; head = 0; phase = 1;
+
+A submit fills the next descriptor, and the doorbell publishes every
+descriptor filled so far. A poll takes entries while their phase is the
+expected one and hands the slots back through CPL_TAIL.
+
+.. code-block:: c
+
+   void gsic_submit(const struct gsic_desc *d) {
+       desc_ring[tail] = *d;
+       tail = (tail + 1) % 256;
+   }
+
+   void gsic_doorbell(void) {
+       wr(GSIC_REG_DESC_TAIL, tail);
+   }
+
+   int gsic_poll(struct gsic_cpl *out) {
+       const volatile struct gsic_cpl *c = &cpl_ring[head];
+       if ((c->phase & GSIC_CPL_PHASE_MASK) != phase)
+           return 0;
+       *out = *c;
+       head = (head + 1) % 256;
+       if (head == 0)
+           phase ^= 1;
+       wr(GSIC_REG_CPL_TAIL, head);
+       return 1;
+   }
+
+The three calls of the requirements then look as follows, with the
+descriptor ring fetched in order and the completions posted in order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Submitted
+     - Completion
+   * - SIC, ant 64, layers 16, prb_first 0, prb_count 51, nsym 12, every
+       layer 16-QAM, sigma2 0.01 (code 10,737,418), y 0x200000,
+       h 0x600000, llr 0x800000, tag 7
+     - tag 7, OK, index 0, phase 1, re_count 7344; 470,016 LLR bytes from
+       0x800000
+   * - MMSE, ant 64, layers 4, prb_count 273, nsym 12, modulations 256-QAM,
+       256-QAM, 64-QAM, QPSK
+     - OK, index 1, re_count 39,312; 943,488 LLR bytes
+   * - SIC, ant 48
+     - ERR_DESC, index 2, re_count 0, no memory access
+
+The third descriptor is rejected when it is fetched, which may be while
+the second job runs, but its completion still comes after the second
+one's. With a completion ring of two slots (one unread entry at a time)
+the second job starts only after firmware has read the first entry, and
+the rejected one only after firmware has read the second.
 
 Memory formats
 --------------
@@ -669,7 +741,6 @@ The completion entry is written only after every LLR write of the job has
 its B response, as a 1-beat burst whose AWADDR is the entry's own
 (16-byte aligned) address and whose WSTRB has exactly the entry's 16 byte
 lanes set. A memory must therefore take the written bytes from WSTRB.
-CPL_HEAD and IRQ_STATUS.CPL change only after this write's OKAY.
 
 The next job may start as soon as the previous job has ended, so its
 first reads can overlap the previous completion write. Descriptor fetches
@@ -732,9 +803,8 @@ at most two bursts whose ARVALID rises within two cycles of the error
 beat's handshake, still go out, and their data is dropped. The block drops
 any data at or past the cut, writes LLRs for exactly the REs before it
 and ends the job when every outstanding read has returned and every write
-has its response. The
-completion has ERR_RD, re_count equal to the cut and fail_prb the absolute
-PRB of the cut RE.
+has its response. The completion has ERR_RD, re_count equal to the cut and
+fail_prb the absolute PRB of the cut RE.
 
 Example: a 64-antenna job with prb_first 10 and nsym 12 gets an SLVERR on
 the H of PRB 13, which cuts at RE 432, and then an SLVERR on the second
@@ -767,7 +837,9 @@ and IRQ_STATUS.FAULT is set. While the queue is halted no job starts and
 no completion is written. A job that started while the failed write was
 outstanding is never posted. It may have written any part of its LLR
 stream, and the queue reset discards it with the waiting descriptors.
-Firmware must reset the queue.
+Firmware recovers by reading FAULT_INFO and FAULT_ADDR, writing
+CTRL.QRESET, waiting for IRQ_STATUS.IDLE or STATUS.IDLE, zeroing the
+completion ring and posting the descriptors again from ring index 0.
 
 Queue reset
 -----------
@@ -814,8 +886,8 @@ firmware must not depend on it.
        start from the next cycle.
    * - A register read in the cycle the register changes (for example
        CPL_HEAD as a completion is posted)
-     - The order is free: the read returns the old or the new value. An
-       entry that CPL_HEAD shows is always in memory.
+     - The order is free, and the read returns the old or the new value.
+       An entry that CPL_HEAD shows is always in memory.
    * - A W1C write to IRQ_STATUS in the cycle the block sets the same bit
      - The set wins and the bit stays 1.
    * - CTRL.ENABLE written 0 while a job runs
@@ -871,83 +943,5 @@ firmware must not depend on it.
        reset with it.
    * - Firmware rewrites a pending descriptor (between DESC_HEAD and
        DESC_TAIL)
-     - The order is free: the block may already hold the old copy.
-
-Firmware sequence
------------------
-
-The block has one queue, so the q of the requirements' calls only names
-the block. Bring-up zeroes the completion ring, programs both rings and
-enables the queue. The register header gsic_regs.h gives the names used
-here.
-
-.. code-block:: c
-
-   memset(cpl_ring, 0, 256 * GSIC_CPL_BYTES);
-   wr(GSIC_REG_DESC_BASE_LO, (uint32_t)desc_ring);
-   wr(GSIC_REG_DESC_BASE_HI, (uint32_t)(desc_ring >> 32));
-   wr(GSIC_REG_DESC_SIZE, 256);
-   wr(GSIC_REG_CPL_BASE_LO, (uint32_t)cpl_ring);
-   wr(GSIC_REG_CPL_BASE_HI, (uint32_t)(cpl_ring >> 32));
-   wr(GSIC_REG_CPL_SIZE, 256);
-   wr(GSIC_REG_IRQ_ENABLE, GSIC_IRQ_CPL | GSIC_IRQ_FAULT);
-   wr(GSIC_REG_CTRL, GSIC_CTRL_ENABLE);
-   tail = 0; head = 0; phase = 1;
-
-A submit fills the next descriptor, and the doorbell publishes every
-descriptor filled so far. A poll takes entries while their phase is the
-expected one and hands the slots back through CPL_TAIL.
-
-.. code-block:: c
-
-   void gsic_submit(const struct gsic_desc *d) {
-       desc_ring[tail] = *d;
-       tail = (tail + 1) % 256;
-   }
-
-   void gsic_doorbell(void) {
-       wr(GSIC_REG_DESC_TAIL, tail);
-   }
-
-   int gsic_poll(struct gsic_cpl *out) {
-       const volatile struct gsic_cpl *c = &cpl_ring[head];
-       if ((c->phase & GSIC_CPL_PHASE_MASK) != phase)
-           return 0;
-       *out = *c;
-       head = (head + 1) % 256;
-       if (head == 0)
-           phase ^= 1;
-       wr(GSIC_REG_CPL_TAIL, head);
-       return 1;
-   }
-
-The three calls of the requirements then look as follows, with the
-descriptor ring fetched in order and the completions posted in order:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Submitted
-     - Completion
-   * - SIC, ant 64, layers 16, prb_first 0, prb_count 51, nsym 12, every
-       layer 16-QAM, sigma2 0.01 (code 10,737,418), y 0x200000,
-       h 0x600000, llr 0x800000, tag 7
-     - tag 7, OK, index 0, phase 1, re_count 7344; 470,016 LLR bytes from
-       0x800000
-   * - MMSE, ant 64, layers 4, prb_count 273, nsym 12, modulations 256-QAM,
-       256-QAM, 64-QAM, QPSK
-     - OK, index 1, re_count 39,312; 943,488 LLR bytes
-   * - SIC, ant 48
-     - ERR_DESC, index 2, re_count 0, no memory access
-
-The third descriptor is rejected when it is fetched, which may be while
-the second job runs, but its completion still comes after the second
-one's. With a completion ring of two slots (one unread entry at a time)
-the second job starts only after firmware has read the first entry, and
-the rejected one only after firmware has read the second.
-
-After a completion write error (IRQ_STATUS.FAULT), firmware reads
-FAULT_INFO and FAULT_ADDR, writes CTRL.QRESET, waits for IRQ_STATUS.IDLE
-or STATUS.IDLE, zeroes the completion ring, and posts the descriptors
-again from ring index 0.
+     - The order is free, because the block may already hold the old
+       copy.
