@@ -6,17 +6,30 @@ PRB gets a block exponent so that its Gram matrix, matched filters and noise
 variance fill their stored words, the inverse engine builds
 P = (G + sigma2 I)\ :sup:`-1` with one exponent per layer, and the stages
 then work on the odd-integer grid of each layer's constellation. This
-chapter gives every word length, rounding and clamp, so that the RTL and the
-Python model (``dv/model/gsic_model/numerics.py``) produce the same bits.
-Where the two disagree, this chapter decides.
+document gives every word length, rounding and clamp, so that the RTL and
+the Python model (``dv/model/gsic_model/numerics.py``) produce the same
+bits. Where the two disagree, this document decides.
 
 Formats between units
 ---------------------
 
+We size every word as in the reference document, *Implementation of Wavelet
+Transforms in Hardware* (diploma thesis, National Technical University of
+Athens, 2007, in Greek), chapter 3, sections *Non-integer numbers: scaling
+and word length* and *Scaling and word length in multipliers*. The largest
+magnitude a value can reach sets the weight of its top bit, and the
+fraction bits it keeps set the rest of the word. Where the range of a value
+depends on the channel, an exponent per PRB (G' and z'), per column (L),
+per row (W) or per layer (P) takes the place of a fixed scaling. Each stage
+is then checked against a floating-point model by mean absolute error, as
+in the reference's section *Simulation and extraction of results*, and
+section Measured accuracy below gives the figures.
+
 The table is the contract between units. The names are the localparams of
 ``rtl/gsic_defs.vh``. A format (n, p) has n bits of which p are fraction
-bits, so a code c stands for the value c / 2\ :sup:`p`. Complex words keep
-the real part in the low half.
+bits, so a code c stands for the value c / 2\ :sup:`p`. Note that the
+reference writes (n, p) with p as the weight of the top bit instead.
+Complex words keep the real part in the low half.
 
 .. list-table::
    :header-rows: 1
@@ -98,11 +111,6 @@ the real part in the low half.
      - LLR_W = 8, signed
      - (8, 2)
      - Saturated to +-127, one LSB is 0.25 (natural log units).
-
-The per-stage scalars of a coefficient set are the detected layer pi(s),
-its modulation, the LLR SINR, the zero flag and est_shift. The estimate
-shift travels with the other stage scalars from gsic_order through gsic_buf
-to gsic_sic.
 
 Conventions
 -----------
@@ -316,9 +324,12 @@ Q[a][a] in [0.25, 1.0). The diagonal Q[a][a] keeps its real part. Row a of
 the accumulation takes one row operation per k, with scalar conj(Wm[k][a]),
 row V[k] and a shift per lane. The inner rounding makes the sum independent
 of the order of k. By the bound above its partial sums stay near
-2\ :sup:`21`, and they never exceeded 21 bits (signed) in the accuracy,
-corner-case and correlated-channel runs. The W accumulation needed at most
-26 bits there. Lane accumulators of 24 and 28 bits leave margin. Every
+2\ :sup:`21`. They never exceeded 21 bits (signed) in the accuracy,
+corner-case and correlated-channel runs, and the W accumulation needed at
+most 26 bits there. No make target reports these two widths, which the
+model's trace holds as ``P_acc_peak_bits`` and ``W_acc_peak_bits``, except
+that ``make unit-engine`` prints the widest P accumulation of its own
+cases (21 bits). Lane accumulators of 24 and 28 bits leave margin. Every
 product in the engine is at most 18 x 18 bits.
 
 The upper triangle of A and the strict lower triangle of L share one 16 x 16
@@ -329,13 +340,16 @@ triangle, so the downdates can read whole rows.
 Ordering and stages (gsic_order)
 --------------------------------
 
-In SIC mode the stages run t = 0 .. L-1 on the remaining set, which starts
-with every layer. The caps cap[a] all start at 2\ :sup:`16` - 1.
+The stages run t = 0 .. L-1 on the remaining set, which starts with every
+layer, and the caps cap[a] all start at 2\ :sup:`16` - 1. In MMSE mode the
+order is the identity (pi(t) = t) and nothing is downdated, so every layer
+remains at every stage, no cap changes and every filter row covers all L
+layers.
 
-**Selection.** Stage t detects the remaining layer k with the smallest
-diagonal of P, compared exactly as the integer
+**Selection.** In SIC mode stage t detects the remaining layer k with the
+smallest diagonal of P, compared exactly as the integer
 max(Q[a][a], 0) * 2\ :sup:`2 s[a] + 2` (a 37-bit compare). On a tie the
-lowest layer index wins. pi(t) = k. In MMSE mode pi(t) = t.
+lowest layer index wins. pi(t) = k.
 
 **Stage scalars.** With Qc = max(Q[k][k], 0)::
 
@@ -350,8 +364,8 @@ reciprocal saturates and the SINR code is simply the largest one. That is
 not a failure and it does not set the zero flag.
 
 **Filter row.** The row of stage t is sqrt(N)/mu times row k of P, where N
-belongs to layer k. It is formed on the remaining layers b (every layer in
-MMSE mode) and stored as 18-bit mantissas with one shift for the stage::
+belongs to layer k. It is formed on the remaining layers b and stored as
+18-bit mantissas with one shift for the stage::
 
     (RM, nM) = recip(mu)
     gm       = rnd(RM * SQRT_N, 16)                  SQRT_N from the table below
@@ -405,8 +419,13 @@ holds the Gram column of stage t scaled by 1/sqrt(N) of layer pi(t)
     GC[j][t] = sat(rnd(G'[pi(j)][pi(t)] * ISQRT_N, 15), 18)      j > t
 
 **Constants.** sqrt(N) and 1/sqrt(N) (and 4/N in gsic_llr) are fixed
-integers, built as CSD shift-add multipliers from the digits below. The
-value is exact, so any adder arrangement gives the same bits.
+integers, built as CSD shift-add multipliers from the digits below, after
+the reference document's chapter 3, sections *Canonical signed digit
+representation (csd)* and *Fixed binary-tree multipliers*. The reference's
+trees truncate to a fixed word length at every adder, which it found to
+cost about two LSBs per product (section *Commentary on the errors*). Ours
+keep the full width and round once where the product is stored, so the
+product is exact and any adder arrangement gives the same bits.
 
 .. list-table::
    :header-rows: 1
@@ -452,9 +471,6 @@ value is exact, so any adder arrangement gives the same bits.
      - 1542
      - 2^11 - 2^9 + 2^3 - 2^1
 
-**MMSE mode.** The order is the identity, there are no downdates and no
-caps, and every filter row is full, covering all L layers.
-
 Coefficient set layout
 ----------------------
 
@@ -480,7 +496,8 @@ Row t of S, position j:
      - 0
 
 The stage scalars of row t are pi(t), qam[pi(t)], LSINR[t], the zero flag
-and est_shift[t].
+and est_shift[t]. They travel with the set from gsic_order through gsic_buf
+to gsic_sic.
 
 Detection (gsic_sic)
 --------------------
@@ -548,9 +565,9 @@ natural-log units for QPSK). This holds down to sigma2' of one LSB, where
 the second pivot is two LSBs. If a stage of such a pair is ever flagged, its
 LLR SINR of zero becomes the cap of the other layer, and both give zero
 LLRs. The other layers of the PRB keep their own exponents and are not
-affected. Note that exactly equal P diagonals in exact
-arithmetic need not tie in fixed point for a singular matrix, because the
-factorization treats the layers in index order.
+affected. Note that exactly equal P diagonals in exact arithmetic need not
+tie in fixed point for a singular matrix, because the factorization treats
+the layers in index order.
 
 Zero channel. A layer whose channel is all zero has G' = 0 in its row and
 column, so its diagonal of A is sigma2', its P diagonal is 1/sigma2', it is
@@ -573,11 +590,11 @@ the SINR rule above covers it.
 Storage
 -------
 
-The widths above set the size of the stores that scale with them. The
-table is the storage budget of the plan at these widths, worked out and not
-measured. It counts one bit per stored bit and every store, flops included,
-with the H banks, the y landing FIFO, the LLR write buffer and the
-descriptors at their fixed sizes.
+The widths above set the size of the stores that scale with them. The table
+is the storage budget at these widths, worked out and not measured. It
+counts one bit per stored bit and every store, flops included, with the H
+banks, the y landing FIFO, the LLR write buffer and the descriptors at
+their fixed sizes.
 
 .. list-table::
    :header-rows: 1
@@ -675,12 +692,12 @@ where the double-precision model reaches 10\ :sup:`-3`. The run takes about
      - 99.985 % of 884,736 bits
      - at least 99.5 %
 
-The stage errors are measured at the agreement SNR over 8 PRBs per case.
-The double-precision values start from the same quantized inputs and
-follow the bit-accurate model's order and decisions, so the table shows
+The same run measures the stage errors at the agreement SNR over 8 PRBs
+per case. The double-precision values start from the same quantized inputs
+and follow the bit-accurate model's order and decisions, so the table shows
 word-length error and no decision flips. Errors are mean absolute values in
 units of each value's own LSB, and the relative figure is the summed error
-over the summed magnitude of the reference.
+over the summed magnitude of the double-precision values.
 
 .. list-table::
    :header-rows: 1
@@ -798,9 +815,16 @@ over the summed magnitude of the reference.
 L shows about ten LSBs because its column mantissa is finer than the
 trailing matrix it is computed from, whose own LSB is 2\ :sup:`-16`.
 
-The SINR error at 64x8 follows the rounding of sigma2', which is only a few
-hundred LSBs there. It moves the LLR scale by about 0.2 % and leaves the
-decisions alone.
+The SINR error at 64x8 follows the rounding of sigma2', which is only
+about 166 LSBs there, so both carry the same relative error of 2.2e-3. It
+moves the LLR scale by about 0.2 % and leaves the decisions alone.
+
+V, E and mu, and the LLR scale c have no row of their own. Their errors
+show in P, in the filter row and SINR, and in the LLR. Note that
+``make accuracy`` prints the stage errors but fails on none of them. It
+fails only on the BER gap, the agreement and the corner cases below, so a
+word-length change that raises a stage error while keeping those figures
+would pass.
 
 The same run checks the corner cases on fixed seeds. An affected layer must
 average at most 16 LSBs (4 natural-log units) of LLR magnitude, every other
