@@ -55,6 +55,7 @@ module gsic_axi_mem #(
   localparam logic [1:0] INCR = 2'b01;
   localparam logic [3:0] CACHE = 4'b0011;
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_EXOKAY = 2'b01;
 
   typedef struct {
     logic [3:0]      id;
@@ -242,11 +243,13 @@ module gsic_axi_mem #(
         end
       end
       beat_resp = window_resp(setup.wr_errors, address);
-      if (beat_resp != RESP_OKAY && response.resp == RESP_OKAY) response.resp = beat_resp;
+      if (beat_resp == RESP_OKAY) beat_resp = window_resp(setup.exokay, address);
+      if (response.resp == RESP_OKAY || (response.resp == RESP_EXOKAY && beat_resp[1]))
+        response.resp = beat_resp;
       memory.log_write(address, beat.strobe, 0);
       response.data[b]   = beat.data;
       response.strobe[b] = beat.strobe;
-      response.land[b]   = (beat_resp == RESP_OKAY);
+      response.land[b]   = (beat_resp == RESP_OKAY || beat_resp == RESP_EXOKAY);
       foreach (setup.wr_slow[w]) begin
         if (address >= setup.wr_slow[w].base &&
             address < setup.wr_slow[w].base + setup.wr_slow[w].size) begin
@@ -389,13 +392,14 @@ module gsic_axi_mem #(
           beat_t data;
           address = read_queue[0].start + 64'(read_beat * BEAT_BYTES);
           resp = window_resp(setup.rd_errors, address);
+          if (resp == RESP_OKAY) resp = window_resp(setup.exokay, address);
           data = memory.read_beat(address);
           rvalid_reg  <= 1'b1;
           s_axi_rid   <= read_queue[0].id;
           s_axi_rresp <= resp;
           s_axi_rlast <= (read_beat == read_queue[0].beats - 1);
           // An error beat carries inverted data, so using it shows.
-          s_axi_rdata <= (resp == RESP_OKAY) ? data : ~data;
+          s_axi_rdata <= (resp == RESP_OKAY || resp == RESP_EXOKAY) ? data : ~data;
         end else begin
           rvalid_reg <= 1'b0;
         end

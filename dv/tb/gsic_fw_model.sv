@@ -78,6 +78,7 @@ module gsic_fw_model #(
     bit address_done = 0;
     bit data_done = 0;
     bit response_done = 0;
+    logic [11:0] register_offset = {offset[11:2], 2'b00};
     immediate = 0;
     m_axil_awaddr <= offset;
     m_axil_wdata  <= value;
@@ -104,7 +105,7 @@ module gsic_fw_model #(
     m_axil_awvalid <= 1'b0;
     m_axil_wvalid  <= 1'b0;
     m_axil_bready  <= 1'b0;
-    track_write(offset, merge_strobes(shadow_value(offset), value, strobe));
+    track_write(register_offset, merge_strobes(shadow_value(register_offset), value, strobe));
   endtask
 
   task automatic register_read(input logic [11:0] offset, output logic [31:0] value);
@@ -480,6 +481,12 @@ module gsic_fw_model #(
         if (count != 2) fail("fw.txt: expected 'covered NAME'");
         if (!cover_hits.exists(name)) fail($sformatf("checker event %s never happened", name));
         note($sformatf("checker event %s happened %0d times", name, cover_hits[name]));
+      end
+      "prot": begin
+        count = $sscanf(line, "%s %h", command, first);
+        if (count != 2 || first > 7) fail("fw.txt: expected 'prot P' with P of 0 to 7");
+        m_axil_awprot <= first[2:0];
+        m_axil_arprot <= first[2:0];
       end
       "delay": begin
         count = $sscanf(line, "%s %d", command, first);

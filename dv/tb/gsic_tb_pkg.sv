@@ -236,6 +236,8 @@ package gsic_tb_pkg;
     region_t regions[$];
     error_window_t rd_errors[$];
     error_window_t wr_errors[$];
+    // Successful beats answered with EXOKAY instead of OKAY
+    error_window_t exokay[$];
     slow_window_t wr_slow[$];
     region_t rd_fences[$];
 
@@ -306,6 +308,14 @@ package gsic_tb_pkg;
             window.resp = parse_resp(key, where);
             if (word == "rd_error") rd_errors.push_back(window);
             else wr_errors.push_back(window);
+          end
+          "exokay": begin
+            count = $sscanf(lines[i], "%s %h %h", word, base, size);
+            if (count != 3) fail($sformatf("%s: expected 'exokay BASE SIZE'", where));
+            window.base = base;
+            window.size = size;
+            window.resp = 2'b01;
+            exokay.push_back(window);
           end
           "wr_slow": begin
             count = $sscanf(lines[i], "%s %h %h %d", word, base, size, value);

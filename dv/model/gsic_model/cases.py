@@ -162,6 +162,7 @@ class Case:
         self.wr_errors = []
         self.wr_slow = []
         self.rd_fences = []
+        self.exokay_windows = []
         self.fw = []
         self.expect_cpl = []
         self.cycles_max = {}
@@ -205,6 +206,14 @@ class Case:
         """Writes into [base, base + size) get their B response after `latency` cycles."""
         self.wr_slow.append((base, size, latency))
         self.delay_cycles += latency
+
+    def exokay(self, base, size):
+        """Successful answers to beats in [base, base + size) are EXOKAY rather than OKAY."""
+        self.exokay_windows.append((base, size))
+
+    def prot(self, value):
+        """AWPROT and ARPROT of the register accesses that follow."""
+        self.fw.append(f"prot {value:x}")
 
     def rd_fence(self, base, size):
         """No read burst into [base, base + size) may be issued after the job's read error."""
@@ -492,6 +501,8 @@ class Case:
                 handle.write(f"wr_slow {base:x} {size:x} {latency}\n")
             for base, size in self.rd_fences:
                 handle.write(f"rd_fence {base:x} {size:x}\n")
+            for base, size in self.exokay_windows:
+                handle.write(f"exokay {base:x} {size:x}\n")
 
         with open(os.path.join(out, "fw.txt"), "w") as handle:
             handle.write(f"# case {self.name}\n")
@@ -948,6 +959,28 @@ def _err_desc(b):
     for number, (rule, _) in enumerate(rejected):
         b.comment(f"tag {0xD000 + number:x}: {rule}")
     b.run(sequence)
+    b.settle_checks()
+
+
+@case("err_desc_no_access", 147, "one rejected descriptor per validation rule, each with y, H and LLR "
+      "buffers in memory no region declares, so that any access to them fails the memory model")
+def _err_desc_no_access(b):
+    b.rings(desc_size=64, cpl_size=64)
+    b.declare_rings()
+    first = b.add_job(Job(layers=2, prb_count=1))
+    last = b.add_job(Job(layers=4, prb_count=1, prb_first=60))
+    # Valid in every field, and nowhere the case declares memory
+    unmapped = Descriptor(op=OP_SIC, ant=64, layers=3, nsym=2, prb_first=5, prb_count=2,
+                          qam=[QAM_16] * 3 + [0] * 13, sigma2=1000, y=0x70_0000_0000,
+                          y_stride=0x8000, h=0x71_0000_0000, h_stride=0x400, llr=0x72_0000_0000, tag=0xE0)
+    if txn.validate(unmapped):
+        raise ValueError(f"the unmapped base descriptor breaks {txn.validate(unmapped)}")
+    rejected = rejected_descriptors(unmapped)
+    b.start()
+    b.setup()
+    for number, (rule, _) in enumerate(rejected):
+        b.comment(f"tag {0xD000 + number:x}: {rule}")
+    b.run([first] + [desc for _, desc in rejected] + [last])
     b.settle_checks()
 
 
@@ -1845,6 +1878,51 @@ def _rated_mmse_16(b):
 def _rated_mmse_8(b):
     simple(b, [Job(op=OP_MMSE, layers=8, qam=[3, 2, 1, 0, 3, 2, 1, 0], prb_count=106)],
            cycles_max=RATED_CYCLES)
+
+
+@case("exokay_success", 145, "EXOKAY on every read beat and write response, descriptor fetches and "
+      "completion writes included: every job completes OK and the queue never halts")
+def _exokay_success(b):
+    b.exokay(0, 1 << txn.ADDR_W)
+    simple(b, [Job(layers=4, prb_count=3), Job(op=OP_MMSE, ant=16, layers=2, prb_count=2, prb_first=9),
+               Job(layers=8, qam=[QAM_64] * 8, prb_count=1, prb_first=40)])
+
+
+@case("regs_addr_low_bits", 146, "register accesses with address bits 1:0 set and AWPROT and ARPROT of 7 "
+      "reach the register of their word, and a job runs on rings programmed that way")
+def _regs_addr_low_bits(b):
+    b.declare_rings()
+    job = b.add_job(Job(layers=2, prb_count=2))
+    b.start()
+    b.prot(7)
+    for offset in (txn.REG_ID + 1, txn.REG_VERSION + 2, txn.REG_CAPS + 3, txn.REG_STATUS + 1):
+        b.read(offset)
+    b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    for offset, value in ((txn.REG_DESC_BASE_LO + 3, b.desc_base), (txn.REG_DESC_BASE_HI + 1, 0),
+                          (txn.REG_DESC_SIZE + 2, b.desc_size), (txn.REG_CPL_BASE_LO + 1, b.cpl_base),
+                          (txn.REG_CPL_BASE_HI + 2, 0), (txn.REG_CPL_SIZE + 3, b.cpl_size),
+                          (txn.REG_RD_LEAD + 1, 0x00A0), (txn.REG_IRQ_ENABLE + 2, txn.IRQ_CPL)):
+        b.write(offset, value)
+        b.read(offset ^ 0x3)
+
+    # A strobed write at an odd address still takes only its own lanes
+    strobed_write(b, txn.REG_RD_LEAD + 3, 0xFFFF0123, 0x2)
+    b.read(txn.REG_RD_LEAD + 2)
+    b.write(txn.REG_RD_LEAD + 2, 0xA0)
+    b.write(txn.REG_CTRL + 3, txn.CTRL_ENABLE)
+    b.read(txn.REG_CTRL + 1)
+
+    # Doorbell and completion handshake through odd addresses
+    b.write_desc(0, job)
+    b.next_index = 1
+    b.write(txn.REG_DESC_TAIL + 1, 1)
+    b.wait_cpl(1)
+    for offset in (txn.REG_DESC_HEAD + 2, txn.REG_CPL_HEAD + 3, txn.REG_JOB_COUNT + 1):
+        b.read(offset)
+    b.write(txn.REG_IRQ_STATUS + 3, txn.IRQ_CPL)
+    b.read(txn.REG_IRQ_STATUS + 2)
+    b.prot(0)
+    b.settle_checks()
 
 
 # Constrained-random sequences (GSIC_CASE_SEED replaces the seed for a sweep)

@@ -659,6 +659,7 @@ class Block:
         return (1 << (self.addr_w - 32)) - 1
 
     def write_reg(self, offset, value, strobe=0xF):
+        offset &= ~0x3
         byte_mask = 0
         for lane in range(4):
             if strobe >> lane & 1:
@@ -706,6 +707,7 @@ class Block:
 
     def read_reg(self, offset):
         """(value, mask): the bits of the register the model can predict now."""
+        offset &= ~0x3
         full = 0xFFFFFFFF
         if offset == REG_ID:
             return GSIC_ID, full
