@@ -7,3 +7,6 @@ bind gsic_top gsic_axil_checker axil_checker (.*);
 
 // The read cut on the ports alone
 bind gsic_top gsic_cut_checker #(.AXI_ADDR_W(AXI_ADDR_W)) cut_checker (.*);
+
+// Address and strobes of each write burst on the ports alone
+bind gsic_top gsic_wplace_checker #(.AXI_ADDR_W(AXI_ADDR_W)) wplace_checker (.*);

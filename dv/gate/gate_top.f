@@ -6,6 +6,7 @@ dv/tb/gsic_tb_pkg.sv
 dv/checkers/gsic_axi4_checker.sv
 dv/checkers/gsic_axil_checker.sv
 dv/checkers/gsic_cut_checker.sv
+dv/checkers/gsic_wplace_checker.sv
 dv/checkers/gsic_top_bind.sv
 dv/tb/gsic_axi_mem.sv
 dv/tb/gsic_fw_model.sv

@@ -6,6 +6,7 @@ dv/checkers/gsic_axil_checker.sv
 dv/checkers/gsic_top_bind.sv
 dv/checkers/gsic_rready_bind.sv
 dv/checkers/gsic_cut_checker.sv
+dv/checkers/gsic_wplace_checker.sv
 dv/checkers/gsic_rready_checker.sv
 dv/checkers/gsic_regs_checker.sv
 dv/checkers/gsic_irq_checker.sv
