@@ -1918,6 +1918,14 @@ Registers and interrupt
        a_fv_wr_match and a_fv_rd_match (gsic_regs_checker.sv). The
        firmware model fails on any other response
      -
+   * - AWPROT, ARPROT and address bits 1:0 are ignored
+     - regs_addr_low_bits, with AWPROT and ARPROT at 7 and bits 1:0 set
+       on every access: it reads the fixed registers, programs both
+       rings, RD_LEAD (one strobed write too), IRQ_ENABLE and CTRL,
+       reads each back through another low-bit offset, rings the
+       doorbell and clears IRQ_STATUS.CPL, and the job completes. tb_regs
+       draws AWPROT and ARPROT at random on every access
+     -
    * - irq is the OR of IRQ_STATUS and IRQ_ENABLE, rises at most one cycle
        after the bit is set and falls at most one cycle after the clearing
        write
@@ -1971,6 +1979,10 @@ Registers and interrupt
    * - FAULT_INFO, FAULT_ADDR, JOB_COUNT
      - err_cpl_write. tb_regs after the fault and after every queue reset
      -
+   * - JOB_COUNT wraps at 2\ :sup:`32`
+     - Nothing
+     - No run reaches 2\ :sup:`32` completions, and regs_counters.sby
+       leaves JOB_COUNT out
    * - BUSY_CYCLES counts busy cycles, saturates at 2\ :sup:`32` - 1
        and is kept by a queue reset
      - regs_counters.sby, with a_busy_cycles_step and
@@ -2028,6 +2040,13 @@ Rings, descriptors and completions
        where ant above 16 and layers above 4 are among the rules.
        test_each_rule_alone (``make test-model``)
      -
+   * - A rejected descriptor reads no y or H and writes no LLR
+     - err_desc_no_access breaks each rule once, as err_desc_rules does,
+       on a descriptor whose y, H and LLR buffers lie where no region is
+       declared, so the memory model fails any access to them. The
+       rejected descriptors of err_desc_rules share the buffers of a
+       valid job, where such an access would pass
+     -
    * - A reduced build rejects ant above NUM_ANT and layers above
        MAX_LAYERS with ERR_DESC
      - r16x4_limits, r16x4_rand. tb_regs at 16x4. test_reduced_build_limits and
@@ -2072,6 +2091,17 @@ Memory formats and the AXI4 master
      - gsic_axi4_checker.sv and the memory model in every case.
        wr_burst.sby for the write bursts
      -
+   * - OKAY and EXOKAY are both success
+     - exokay_success answers every read beat and write response with
+       EXOKAY (descriptor fetches, y, H, LLR and completion writes) and
+       expects every job OK with its LLRs. tb_regs answers fetches and
+       completion writes with OKAY or EXOKAY at random
+     -
+   * - The master ignores RID, BID and RLAST
+     - Nothing
+     - The memory model returns ID 0 and the RLAST of each burst, as AXI4
+       requires, and a master that used them would behave the same with
+       any memory that keeps to the protocol
    * - ARCACHE 0011 and ARPROT 000
      - a_ar_attributes (gsic_axi4_checker.sv) on every AR in every case
      -
@@ -2112,13 +2142,27 @@ Memory formats and the AXI4 master
    * - LLR writes in address order, each beat once, strobes only on the
        stream's bytes
      - The scoreboard (address order, poison bytes past the stream, stray
-       writes). ``make unit-wr`` checks every strobe lane
+       writes). ``make unit-wr`` checks every strobe lane.
+       a_w_partial_last and a_aw_entry_aligned (gsic_wplace_checker.sv)
+       in every case: a beat with only some strobes set holds one run of
+       lanes and ends its burst, and every AWADDR is 16-byte aligned
      -
    * - The completion write is one beat with exactly its 16 strobes, after
        every LLR write response
      - The scoreboard and ``make unit-wr``. tb_regs fails a completion
        before the job's end
      -
+   * - The completion write's AWADDR is the entry's own address
+     - a_w_first_lane (gsic_wplace_checker.sv) in every case fails a
+       burst whose first strobed lane is not the lane of its AWADDR, and
+       an AWADDR off a beat boundary that is not one beat with exactly the
+       entry's 16 lanes. cpl_entry_address runs ten completions through
+       every slot of a one-beat ring with the rule in full
+     - cpl_entry_address fails, because the block writes each entry at
+       the address of its beat with the entry's 16 lanes strobed. Until
+       that is fixed every other case lets such a beat pass, and only
+       cpl_entry_address (setup.txt line cpl_address_exact) holds the
+       completion write to its entry's address
 
 Errors, queue reset and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
