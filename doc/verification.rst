@@ -2135,12 +2135,10 @@ Memory formats and the AXI4 master
        burst whose first strobed lane is not the lane of its AWADDR, and
        an AWADDR off a beat boundary that is not one beat with exactly the
        entry's 16 lanes. cpl_entry_address runs ten completions through
-       every slot of a one-beat ring with the rule in full
-     - cpl_entry_address fails, because the block writes each entry at
-       the address of its beat with the entry's 16 lanes strobed. Until
-       that is fixed every other case lets such a beat pass, and only
-       cpl_entry_address (setup.txt line cpl_address_exact) holds the
-       completion write to its entry's address
+       every slot of a one-beat ring, and ``make unit-wr`` compares each
+       completion's AWADDR with the address it asked for
+     - cpl_entry_address found the block writing each entry at the
+       address of its beat. gsic_wr now issues the entry's own address
 
 Errors, queue reset and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

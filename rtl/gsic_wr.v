@@ -296,7 +296,7 @@ module gsic_wr #(
     end
     if (cpl_take) begin
       awvalid_next  = 1'b1;
-      awaddr_next   = {cpl_req_addr[AXI_ADDR_W-1:AXI_BEAT_SHIFT], {AXI_BEAT_SHIFT{1'b0}}};
+      awaddr_next   = {cpl_req_addr[AXI_ADDR_W-1:4], {4{1'b0}}};
       awlen_next    = {BURST_LEN_W{1'b0}};
       cpl_busy_next = 1'b1;
     end else if (llr_issue) begin

@@ -15,7 +15,6 @@ module gsic_wplace_checker #(
     input wire                  m_axi_wlast
 );
   import gsic_tb_pkg::fail;
-  import gsic_tb_pkg::setup;
   `include "gsic_defs.vh"
 
   localparam int LANE_W = AXI_BEAT_SHIFT;
@@ -52,20 +51,18 @@ module gsic_wplace_checker #(
 
   // A burst's first beat is whole, empty, or the run its address starts. An
   // address off a beat boundary is a completion entry: one beat, exactly the
-  // entry's 16 lanes. The block writes each entry at its beat's address (a
-  // known issue), so an entry-sized single beat at any 16-byte lane of a beat
-  // address passes unless setup.txt sets cpl_address_exact.
+  // entry's 16 lanes.
   function automatic bit entry_beat(logic [7:0] len, first_beat_t beat, logic [LANE_W:0] lane);
     return len == 8'd0 && beat.single && lane[ENTRY_SHIFT-1:0] == '0 &&
         beat.strobe == (ENTRY_LANES << lane);
   endfunction
 
-  function automatic bit placed(address_t address, first_beat_t beat, bit exact);
+  function automatic bit placed(address_t address, first_beat_t beat);
     logic [LANE_W:0] lane = lowest_lane(beat.strobe);
     if (beat.strobe == '0 || beat.strobe == '1) return address.lane == '0 || beat.strobe == '0;
     if (address.lane != '0)
       return lane == {1'b0, address.lane} && entry_beat(address.len, beat, lane);
-    return (lane == '0 && one_run(beat.strobe)) || (!exact && entry_beat(address.len, beat, lane));
+    return lane == '0 && one_run(beat.strobe);
   endfunction
 
   address_t addresses[$];
@@ -91,9 +88,7 @@ module gsic_wplace_checker #(
       // W may lead AW, so the two are paired in order
       misplaced_reg <= 1'b0;
       if (addresses.size() != 0 && first_beats.size() != 0) begin
-        misplaced_reg <= !placed(
-            addresses[0], first_beats[0], setup != null && setup.cpl_address_exact
-        );
+        misplaced_reg <= !placed(addresses[0], first_beats[0]);
         misplaced_address_reg <= addresses[0];
         misplaced_beat_reg <= first_beats[0];
         void'(addresses.pop_front());

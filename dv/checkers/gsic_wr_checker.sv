@@ -68,9 +68,10 @@ module gsic_wr_checker #(
       m_axi_wlast
   ));
 
-  // Burst shape: aligned, at most 4 beats, inside one 4 KB page
+  // Burst shape: on a beat, or one beat on an entry, inside one 4 KB page
   a_aw_shape :
-  assert property (m_axi_awvalid |-> (m_axi_awaddr[6:0] == 7'd0) && (m_axi_awlen <= 8'd3) &&
+  assert property (m_axi_awvalid |-> (m_axi_awaddr[6:0] == 7'd0 ||
+                   (m_axi_awaddr[3:0] == 4'd0 && m_axi_awlen == 8'd0)) && (m_axi_awlen <= 8'd3) &&
                    ({1'b0, m_axi_awaddr[11:7]} + m_axi_awlen[5:0] <= 6'd31));
 
   // Flush stops new bursts and new inputs

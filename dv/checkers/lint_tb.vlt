@@ -6,7 +6,6 @@ lint_off -rule PROCASSINIT -file "*dv/tb/gsic_tb_pkg.sv" -match "Procedural assi
 // Read only by the top-level testbench, so unused where tb_rd includes the package.
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Signal is not used: 'case_dir'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Signal is not used: 'doorbell_cycle'"
-lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Signal is not used: 'cpl_address_exact'"
 
 // The package holds the classes it shares, so their names differ from the file's.
 lint_off -rule DECLFILENAME -file "*dv/tb/gsic_tb_pkg.sv" -match "Filename 'gsic_tb_pkg' does not match CLASS name: *"

@@ -291,7 +291,7 @@ module gsic_fv_wr (
         assert (m_axi_awlen <= 8'd3);
         assert ((m_axi_awsize == 3'd7) && (m_axi_awburst == 2'b01) && (m_axi_awid == 4'd0));
         assert ({1'b0, m_axi_awaddr[11:7]} + {4'd0, m_axi_awlen[1:0]} <= 6'd31);
-        assert (m_axi_awaddr[6:0] == 7'd0);
+        assert ((m_axi_awaddr[6:0] == 7'd0) || ((m_axi_awaddr[3:0] == 4'd0) && (m_axi_awlen == 8'd0)));
       end
 
       // Each W burst has exactly the length of its AW, WLAST on the last beat

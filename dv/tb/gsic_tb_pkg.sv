@@ -233,8 +233,6 @@ package gsic_tb_pkg;
     logic [7:0] poison = 8'h00;
     bit has_poison = 0;
     bit irq_mode = 0;
-    // A completion write must carry its entry's own address, not its beat's
-    bit cpl_address_exact = 0;
     region_t regions[$];
     error_window_t rd_errors[$];
     error_window_t wr_errors[$];
@@ -263,8 +261,7 @@ package gsic_tb_pkg;
         where = $sformatf("setup.txt line %0d", i + 1);
         key   = first_word(lines[i]);
         case (key)
-          "seed", "rd_latency", "rd_latency_max", "wr_latency", "backpressure", "watchdog", "irq",
-              "cpl_address_exact": begin
+          "seed", "rd_latency", "rd_latency_max", "wr_latency", "backpressure", "watchdog", "irq": begin
             count = $sscanf(lines[i], "%s %d", word, value);
             if (count != 2) fail($sformatf("%s: expected '%s N'", where, key));
             case (key)
@@ -274,8 +271,7 @@ package gsic_tb_pkg;
               "wr_latency":     wr_latency = int'(value);
               "backpressure":   backpressure = int'(value);
               "watchdog":       watchdog = value;
-              "irq":            irq_mode = (value != 0);
-              default:          cpl_address_exact = (value != 0);
+              default:          irq_mode = (value != 0);
             endcase
           end
           "build": begin

@@ -163,7 +163,6 @@ class Case:
         self.wr_slow = []
         self.rd_fences = []
         self.exokay_windows = []
-        self.cpl_address_exact = False
         self.fw = []
         self.expect_cpl = []
         self.cycles_max = {}
@@ -492,8 +491,6 @@ class Case:
             handle.write(f"watchdog {self.watchdog()}\n")
             handle.write(f"poison {POISON:02x}\n")
             handle.write(f"irq {self.irq}\n")
-            if self.cpl_address_exact:
-                handle.write("cpl_address_exact 1\n")
             for base, size, mode in merge_regions(self.regions):
                 handle.write(f"region {base:x} {size:x} {mode}\n")
             for window in self.rd_errors:
@@ -1894,7 +1891,6 @@ def _exokay_success(b):
 @case("cpl_entry_address", 148, "ten one-PRB jobs on a completion ring of eight slots in one beat: each "
       "completion write carries its entry's own address and exactly its 16 strobes")
 def _cpl_entry_address(b):
-    b.cpl_address_exact = True
     simple(b, [Job(layers=1, nsym=1, prb_count=1, prb_first=number) for number in range(10)],
            batch=2, cpl_size=8)
 

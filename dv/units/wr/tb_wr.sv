@@ -172,15 +172,15 @@ module tb_wr;
     b_t b;
     bit is_cpl;
     is_cpl = in_cpl_region(aw.addr);
-    if (aw.addr % 64'(BEAT_BYTES) != 0) fail($sformatf("unaligned AWADDR %h", aw.addr));
+    if (!is_cpl && aw.addr % 64'(BEAT_BYTES) != 0) fail($sformatf("unaligned AWADDR %h", aw.addr));
     if (aw.len > 3) fail($sformatf("AWLEN %0d above 3", aw.len));
-    if ((aw.addr % 4096) + (longint'(aw.len) + 1) * BEAT_BYTES > 4096)
+    if ((aw.addr % 4096) / BEAT_BYTES + longint'(aw.len) + 1 > 4096 / BEAT_BYTES)
       fail($sformatf("burst at %h len %0d crosses 4 KB", aw.addr, aw.len + 1));
     b.is_cpl  = is_cpl;
     b.cpl_bad = 1'b0;
     for (int beat = 0; beat <= aw.len; beat++) begin
       w = w_q.pop_front();
-      beat_addr = (aw.addr + beat * BEAT_BYTES) & ADDR_MASK;
+      beat_addr = ((aw.addr & ~64'(BEAT_BYTES - 1)) + beat * BEAT_BYTES) & ADDR_MASK;
       if (w.last != (beat == aw.len))
         fail($sformatf("WLAST wrong on beat %0d of %0d", beat, aw.len + 1));
       if (is_cpl) begin
@@ -189,8 +189,7 @@ module tb_wr;
         if (aw.len != 0) fail("completion burst longer than one beat");
         if (cpl_addr_q.size() == 0) fail("completion write without a request");
         caddr = cpl_addr_q.pop_front();
-        if ((caddr & ~64'd127) != beat_addr)
-          fail($sformatf("completion at %h, expected %h", beat_addr, caddr));
+        if (caddr != aw.addr) fail($sformatf("completion at %h, expected %h", aw.addr, caddr));
         exp_strb = 128'hFFFF << ((caddr % 64'(BEAT_BYTES)) / 16 * 16);
         if (w.strb != exp_strb)
           fail($sformatf("completion strobes %h, expected %h", w.strb, exp_strb));

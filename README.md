@@ -205,7 +205,6 @@ with its reason.
 | Flop storage | beside the bits in RAM wrappers, Yosys sees 33,396 bits of flop arrays (FIFOs, pipeline and per-layer registers), which are logic and not counted against the RAM budget (`make synth-count`) |
 | Rules checked only in part | BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, sections Traceability, The irq rise and STATUS around a doorbell) |
 | WSTRB 0 beat of a queue reset | r16x4_qreset_w_owed fails (`make top-r16x4_qreset_w_owed`, listed in `dv/tests/known_failures.txt`). Its queue resets land while the block owes W beats, and it sends them with their strobes and the LLRs it had produced, so no beat without strobes is seen. At the ports the block issued AW only once a burst's data was ready, so the WSTRB 0 beat looks unreachable, and whether it writes nothing is not shown |
-| Completion write address | cpl_entry_address fails (`make top-cpl_entry_address`, listed in `dv/tests/known_failures.txt`). The block writes each completion entry with the AWADDR of its 128-byte beat and the entry's 16 lanes strobed, where the interface specification (section Writes) asks for the entry's own 16-byte aligned address. A memory takes the written bytes from WSTRB, so the entry still lands where it should, but the address on the bus is not the one the specification gives. Until the RTL is fixed, a_w_first_lane lets such a beat pass in every other case |
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests, while 32x8 is only linted and elaborated |
