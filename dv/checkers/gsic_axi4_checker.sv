@@ -49,7 +49,9 @@ module gsic_axi4_checker #(
     input wire [           3:0] m_axi_bid,
     input wire [           1:0] m_axi_bresp
 );
+  import gsic_tb_pkg::axil_write_t;
   import gsic_tb_pkg::fail;
+  import gsic_tb_pkg::gsic_axil_writes;
   `include "gsic_defs.vh"
 
   localparam PAGE_BEATS = (1 << AXI_PAGE_SHIFT) / AXI_BEAT_BYTES;
@@ -297,17 +299,14 @@ module gsic_axi4_checker #(
   localparam logic [11:2] CTRL_WORD = 10'h002;
   localparam int QRESET_BIT = 1;
 
-  logic [11:0] ctrl_addresses  [$];
-  logic [35:0] ctrl_data       [$];
-  bit          ctrl_qreset     [$];
-  int          w_owed_reg;
-  bit          w_unstrobed_reg;
+  gsic_axil_writes axil_writes = new();
+  int              w_owed_reg;
+  bit              w_unstrobed_reg;
 
   always @(posedge clk) begin
+    axil_write_t write;
     if (!rst_n) begin
-      ctrl_addresses.delete();
-      ctrl_data.delete();
-      ctrl_qreset.delete();
+      axil_writes.clear();
       w_owed_reg <= 0;
       w_unstrobed_reg <= 0;
     end else begin
@@ -324,20 +323,15 @@ module gsic_axi4_checker #(
         w_unstrobed_reg <= !m_axi_wlast && (w_unstrobed_reg || m_axi_wstrb == '0);
       end
 
-      if (s_axil_awvalid && s_axil_awready) ctrl_addresses.push_back(s_axil_awaddr);
-      if (s_axil_wvalid && s_axil_wready) ctrl_data.push_back({s_axil_wstrb, s_axil_wdata});
-      if (ctrl_addresses.size() != 0 && ctrl_data.size() != 0) begin
-        ctrl_qreset.push_back(
-            ctrl_addresses[0][11:2] == CTRL_WORD && ctrl_data[0][32] && ctrl_data[0][QRESET_BIT]);
-        void'(ctrl_addresses.pop_front());
-        void'(ctrl_data.pop_front());
-      end
-      if (s_axil_bvalid && s_axil_bready && ctrl_qreset.size() != 0) begin
-        if (ctrl_qreset[0] && w_owed_reg > 0) begin
+      if (s_axil_awvalid && s_axil_awready) axil_writes.take_address(s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) axil_writes.take_beat(s_axil_wdata, s_axil_wstrb);
+      void'(axil_writes.pair());
+      if (s_axil_bvalid && s_axil_bready && axil_writes.answer(write)) begin
+        if (write.offset[11:2] == CTRL_WORD && write.strobe[0] && write.data[QRESET_BIT] &&
+            w_owed_reg > 0) begin
           gsic_tb_pkg::hit("qreset_w_owed");
           gsic_tb_pkg::note($sformatf("CTRL.QRESET answered with %0d W beats owed", w_owed_reg));
         end
-        void'(ctrl_qreset.pop_front());
       end
     end
   end

@@ -31,7 +31,9 @@ module gsic_irq_checker (
     input wire [31:0] reg_wr_data,
     input wire [ 3:0] reg_wr_strb
 );
+  import gsic_tb_pkg::axil_write_t;
   import gsic_tb_pkg::fail;
+  import gsic_tb_pkg::gsic_axil_writes;
   import gsic_tb_pkg::hit;
 
   localparam logic [11:0] CTRL_OFFSET = 12'h008;
@@ -56,14 +58,6 @@ module gsic_irq_checker (
 
   typedef struct {
     logic [11:0] offset;
-    logic [31:0] data;
-    logic [3:0] strobe;
-    longint unsigned taken;
-    bit irq_high;
-  } write_t;
-
-  typedef struct {
-    logic [11:0] offset;
     bit disturbed;
     bit flushed;
     longint unsigned taken;
@@ -79,9 +73,7 @@ module gsic_irq_checker (
   wire fault = cpl_rsp_valid && cpl_rsp_err && !flush;
 
   longint unsigned now;
-  logic [11:0] aw_offsets[$];
-  logic [35:0] w_beats[$];
-  write_t writes[$];
+  gsic_axil_writes axil_writes = new();
   read_t reads[$];
   bit b_shown;
   bit r_shown;
@@ -110,19 +102,11 @@ module gsic_irq_checker (
 
   // A write to either register that is not yet answered
   function automatic bit irq_write_open();
-    foreach (aw_offsets[i]) begin
-      if (aw_offsets[i] == IRQ_STATUS_OFFSET || aw_offsets[i] == IRQ_ENABLE_OFFSET) return 1;
-    end
-    foreach (writes[i]) begin
-      if (writes[i].offset == IRQ_STATUS_OFFSET || writes[i].offset == IRQ_ENABLE_OFFSET) return 1;
-    end
-    return 0;
+    return axil_writes.pending(IRQ_STATUS_OFFSET) || axil_writes.pending(IRQ_ENABLE_OFFSET);
   endfunction
 
   function automatic bit enable_write_open();
-    foreach (aw_offsets[i]) if (aw_offsets[i] == IRQ_ENABLE_OFFSET) return 1;
-    foreach (writes[i]) if (writes[i].offset == IRQ_ENABLE_OFFSET) return 1;
-    return 0;
+    return axil_writes.pending(IRQ_ENABLE_OFFSET);
   endfunction
 
   task automatic note_event(logic [1:0] bit_index);
@@ -164,14 +148,12 @@ module gsic_irq_checker (
   // The model below updates its queues and flags in order within one edge
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
-    write_t write;
+    axil_write_t write;
     read_t read;
     logic [IRQ_BITS-1:0] cleared;
     if (!rst_n) begin
       now = 0;
-      aw_offsets.delete();
-      w_beats.delete();
-      writes.delete();
+      axil_writes.clear();
       reads.delete();
       b_shown = 0;
       r_shown = 0;
@@ -252,14 +234,9 @@ module gsic_irq_checker (
       if (fault) note_event(FAULT_BIT);
 
       // Requests as they are taken, paired in order
-      if (aw_fire) aw_offsets.push_back({s_axil_awaddr[11:2], 2'b00});
-      if (w_fire) w_beats.push_back({s_axil_wstrb, s_axil_wdata});
-      while (aw_offsets.size() != 0 && w_beats.size() != 0) begin
-        write.offset = aw_offsets.pop_front();
-        {write.strobe, write.data} = w_beats.pop_front();
-        write.taken = now;
-        write.irq_high = irq;
-        writes.push_back(write);
+      if (aw_fire) axil_writes.take_address(s_axil_awaddr);
+      if (w_fire) axil_writes.take_beat(s_axil_wdata, s_axil_wstrb);
+      if (axil_writes.pair(now, irq)) begin
         if (flush_before && !flush) hit("qreset_end_write");
         if (flush_ended) hit("qreset_end_write_next");
       end
@@ -278,8 +255,7 @@ module gsic_irq_checker (
       end
 
       // A write has taken effect once its response is shown
-      if (s_axil_bvalid && !b_shown && writes.size() != 0) begin
-        write   = writes[0];
+      if (s_axil_bvalid && !b_shown && axil_writes.oldest(write)) begin
         cleared = write.strobe[0] ? write.data[IRQ_BITS-1:0] : '0;
         if (write.offset == IRQ_ENABLE_OFFSET) begin
           for (int b = 0; b < IRQ_BITS; b++) if (write.strobe[0]) enable[b] = write.data[b];
@@ -299,7 +275,7 @@ module gsic_irq_checker (
         end
       end
       b_shown = s_axil_bvalid && !b_fire;
-      if (b_fire && writes.size() != 0) void'(writes.pop_front());
+      if (b_fire) void'(axil_writes.answer(write));
 
       // An enabled bit that a read shows set must have raised irq by now or
       // by the next edge

@@ -40,7 +40,9 @@ module gsic_rready_checker #(
     input wire                  y_valid,
     input wire                  y_ready
 );
+  import gsic_tb_pkg::axil_write_t;
   import gsic_tb_pkg::fail;
+  import gsic_tb_pkg::gsic_axil_writes;
   import gsic_tb_pkg::hit;
   import gsic_tb_pkg::merge_strobes;
 
@@ -71,23 +73,15 @@ module gsic_rready_checker #(
     longint unsigned address;
   } burst_t;
 
-  burst_t      bursts        [$];
-  int unsigned beat_in_burst;
-  int          y_held;
-  int          held_cycles;
-  bit          split_taken;
-  int          antennas;
-  int          re_halves;
+  burst_t             bursts           [$];
+  int unsigned        beat_in_burst;
+  int                 y_held;
+  int                 held_cycles;
+  bit                 split_taken;
+  int                 antennas;
+  int                 re_halves;
 
   // RD_LEAD as firmware writes it, and the window of the running job
-  typedef struct {
-    bit        lead;
-    bit [15:0] value;
-  } lead_write_t;
-
-  logic        [11:0] axil_addresses   [$];
-  logic        [35:0] axil_data        [$];
-  lead_write_t        axil_writes      [$];
   bit          [15:0] lead_latest;
   bit          [15:0] lead_answered;
   int                 window_halves;
@@ -157,29 +151,28 @@ module gsic_rready_checker #(
 
   // RD_LEAD from the register port. A write lands between its W and AW
   // handshakes and its B response.
+  gsic_axil_writes axil_writes = new();
+
   always @(posedge clk) begin
-    lead_write_t write;
+    axil_write_t write;
     if (!rst_n) begin
-      axil_addresses.delete();
-      axil_data.delete();
-      axil_writes.delete();
+      axil_writes.clear();
       lead_latest   <= 16'(RD_LEAD_RESET);
       lead_answered <= 16'(RD_LEAD_RESET);
     end else begin
-      if (s_axil_awvalid && s_axil_awready) axil_addresses.push_back(s_axil_awaddr);
-      if (s_axil_wvalid && s_axil_wready) axil_data.push_back({s_axil_wstrb, s_axil_wdata});
-      if (axil_addresses.size() != 0 && axil_data.size() != 0) begin
-        write.lead = axil_addresses[0][11:2] == RD_LEAD_WORD;
-        write.value =
-            16'(merge_strobes({16'b0, lead_latest}, axil_data[0][31:0], axil_data[0][35:32]));
-        if (write.lead) lead_latest <= write.value;
-        axil_writes.push_back(write);
-        void'(axil_addresses.pop_front());
-        void'(axil_data.pop_front());
+      if (s_axil_awvalid && s_axil_awready) axil_writes.take_address(s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) axil_writes.take_beat(s_axil_wdata, s_axil_wstrb);
+      if (axil_writes.pair()) begin
+        write = axil_writes.newest();
+        if (write.offset[11:2] == RD_LEAD_WORD)
+          lead_latest <= 16'(merge_strobes({16'b0, lead_latest}, write.data, write.strobe));
       end
-      if (s_axil_bvalid && s_axil_bready && axil_writes.size() != 0) begin
-        if (axil_writes[0].lead) lead_answered <= axil_writes[0].value;
-        void'(axil_writes.pop_front());
+
+      // Writes are answered in order, so every earlier RD_LEAD write has been
+      // answered by now and the answered lead merges as the latest one did.
+      if (s_axil_bvalid && s_axil_bready && axil_writes.answer(write)) begin
+        if (write.offset[11:2] == RD_LEAD_WORD)
+          lead_answered <= 16'(merge_strobes({16'b0, lead_answered}, write.data, write.strobe));
       end
     end
   end

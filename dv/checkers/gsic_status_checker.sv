@@ -38,7 +38,9 @@ module gsic_status_checker #(
 
     input wire irq
 );
+  import gsic_tb_pkg::axil_write_t;
   import gsic_tb_pkg::fail;
+  import gsic_tb_pkg::gsic_axil_writes;
   import gsic_tb_pkg::hit;
   import gsic_tb_pkg::merge_strobes;
 
@@ -77,12 +79,6 @@ module gsic_status_checker #(
     bit ring;
   } burst_t;
 
-  typedef struct {
-    logic [11:0] offset;
-    logic [31:0] data;
-    logic [3:0]  strobe;
-  } write_t;
-
   // One register read, with the youngest transfers of each kind that
   // were already in flight when it was taken
   typedef struct {
@@ -112,9 +108,7 @@ module gsic_status_checker #(
   wire master_b_fire = m_axi_bvalid && m_axi_bready;
 
   longint unsigned now;
-  logic [11:0] aw_offsets[$];
-  logic [35:0] w_beats[$];
-  write_t writes[$];
+  gsic_axil_writes axil_writes = new();
   read_t reads[$];
   burst_t read_bursts[$];
   burst_t write_bursts[$];
@@ -145,7 +139,7 @@ module gsic_status_checker #(
 
   // Base and size of one ring. A size outside 2 to 256 is ignored, and the
   // base's low bits read 0 below the entry size.
-  task automatic ring_write(int ring, int field, write_t write);
+  task automatic ring_write(int ring, int field, axil_write_t write);
     logic [31:0] merged;
     case (field)
       BASE_LO_FIELD: begin
@@ -170,9 +164,7 @@ module gsic_status_checker #(
   endfunction
 
   function automatic bit enable_write_open();
-    foreach (aw_offsets[i]) if (aw_offsets[i] == IRQ_ENABLE_OFFSET) return 1;
-    foreach (writes[i]) if (writes[i].offset == IRQ_ENABLE_OFFSET) return 1;
-    return 0;
+    return axil_writes.pending(IRQ_ENABLE_OFFSET);
   endfunction
 
   // The youngest bursts that were in flight FOLLOW_CYCLES before now, of
@@ -201,7 +193,7 @@ module gsic_status_checker #(
     return bursts.size() != 0 && bursts[0].serial <= serial;
   endfunction
 
-  task automatic apply_write(write_t write);
+  task automatic apply_write(axil_write_t write);
     if (write.offset[11:4] == DESC_BASE_LO_OFFSET[11:4])
       ring_write(DESC_RING, int'(write.offset[3:2]), write);
     if (write.offset[11:4] == CPL_BASE_LO_OFFSET[11:4])
@@ -220,14 +212,12 @@ module gsic_status_checker #(
   // The model below updates its queues and flags in order within one edge
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
-    write_t write;
-    read_t  read;
+    axil_write_t write;
+    read_t read;
     burst_t burst;
     if (!rst_n) begin
       now = 0;
-      aw_offsets.delete();
-      w_beats.delete();
-      writes.delete();
+      axil_writes.clear();
       reads.delete();
       read_bursts.delete();
       write_bursts.delete();
@@ -251,16 +241,10 @@ module gsic_status_checker #(
       now++;
 
       // Register writes as they are taken, paired in order
-      if (aw_fire) aw_offsets.push_back({s_axil_awaddr[11:2], 2'b00});
-      if (w_fire) w_beats.push_back({s_axil_wstrb, s_axil_wdata});
-      while (aw_offsets.size() != 0 && w_beats.size() != 0) begin
-        write.offset = aw_offsets.pop_front();
-        {write.strobe, write.data} = w_beats.pop_front();
-        apply_write(write);
-        writes.push_back(write);
-      end
-      if (b_fire && writes.size() != 0) begin
-        write = writes.pop_front();
+      if (aw_fire) axil_writes.take_address(s_axil_awaddr);
+      if (w_fire) axil_writes.take_beat(s_axil_wdata, s_axil_wstrb);
+      if (axil_writes.pair()) apply_write(axil_writes.newest());
+      if (b_fire && axil_writes.answer(write)) begin
         if (write.offset == DESC_TAIL_OFFSET) begin
           doorbells++;
           doorbell_answered = now;

@@ -7,6 +7,10 @@ lint_off -rule PROCASSINIT -file "*dv/tb/gsic_tb_pkg.sv" -match "Procedural assi
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Signal is not used: 'case_dir'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Signal is not used: 'doorbell_cycle'"
 
+// The slave ignores bits 1:0 of AWADDR, so the AXI4-Lite write monitor keeps
+// word offsets.
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Bits of function variable are not used: 'address'*"
+
 // The package holds the classes it shares, so their names differ from the file's.
 lint_off -rule DECLFILENAME -file "*dv/tb/gsic_tb_pkg.sv" -match "Filename 'gsic_tb_pkg' does not match CLASS name: *"
 

@@ -562,4 +562,75 @@ package gsic_tb_pkg;
     return merged;
   endfunction
 
+  // A write on the AXI4-Lite slave of gsic_top, with the cycle count and the
+  // irq level that its checker gave when AW and W were both taken
+  typedef struct {
+    logic [11:0]     offset;
+    logic [31:0]     data;
+    logic [3:0]      strobe;
+    longint unsigned taken;
+    bit              irq_high;
+  } axil_write_t;
+
+  // Writes on the AXI4-Lite slave from their AW and W handshakes to their B
+  // handshake. The checkers call these steps in the order their rules need
+  // within one edge, so each one decides how AW, W and B of the same cycle
+  // line up against its other events.
+  class gsic_axil_writes;
+    logic        [11:0] addresses[$];
+    logic        [35:0] beats    [$];
+    axil_write_t        open     [$];
+
+    function void clear();
+      addresses.delete();
+      beats.delete();
+      open.delete();
+    endfunction
+
+    function void take_address(logic [11:0] address);
+      addresses.push_back({address[11:2], 2'b00});
+    endfunction
+
+    function void take_beat(logic [31:0] data, logic [3:0] strobe);
+      beats.push_back({strobe, data});
+    endfunction
+
+    // AW and W pair in the order they are taken. One of the two queues is
+    // empty after every pairing, so at most one write completes per cycle.
+    function bit pair(longint unsigned now = 0, bit irq_high = 0);
+      axil_write_t write;
+      if (addresses.size() == 0 || beats.size() == 0) return 0;
+      write.offset = addresses.pop_front();
+      {write.strobe, write.data} = beats.pop_front();
+      write.taken = now;
+      write.irq_high = irq_high;
+      open.push_back(write);
+      return 1;
+    endfunction
+
+    function axil_write_t newest();
+      return open[open.size()-1];
+    endfunction
+
+    function bit oldest(output axil_write_t write);
+      if (open.size() == 0) return 0;
+      write = open[0];
+      return 1;
+    endfunction
+
+    // At the B handshake
+    function bit answer(output axil_write_t write);
+      if (open.size() == 0) return 0;
+      write = open.pop_front();
+      return 1;
+    endfunction
+
+    // An AW still waiting for its W counts as well
+    function bit pending(logic [11:0] offset);
+      foreach (addresses[i]) if (addresses[i] == offset) return 1;
+      foreach (open[i]) if (open[i].offset == offset) return 1;
+      return 0;
+    endfunction
+  endclass
+
 endpackage
