@@ -28,8 +28,9 @@ The top-level testbench
        watchdog. It reads the case folder given by ``+case=DIR`` and fails
        a case written for another size.
    * - dv/tb/gsic_tb_pkg.sv
-     - The parsed case files, the sparse memory, the random streams and
-       the failure report shared by the other files.
+     - The parsed case files, the sparse memory, the random streams, the
+       failure report and the AXI4-Lite write monitor shared by the other
+       files.
    * - dv/tb/gsic_axi_mem.sv
      - The AXI4 memory slave on the block's master port.
    * - dv/tb/gsic_fw_model.sv
@@ -260,6 +261,17 @@ and the firmware model are checked too.
        STATUS reads IDLE 0 when an AXI4 transfer of the block was in flight
        for the whole read, and BUSY 1 when a descriptor fetch or a
        completion write was, outside queue resets.
+
+The checkers of the irq, STATUS, RREADY and AXI4 rules follow register
+writes through one monitor, gsic_axil_writes in gsic_tb_pkg.sv. It pairs
+AW and W in the order they are taken, whichever comes first, and holds
+each write until its B handshake. A write counts as pending from its AW
+handshake, before its W has arrived. Each checker calls the monitor's
+steps (take, pair, answer) at its own point in the clock edge, so that a
+write taken or answered in the cycle of another event lines up against
+that event as the checker's rule needs. The monitor is emptied by rst_n
+only, because a queue reset leaves the AXI4-Lite port alone and every
+write taken before it is still answered.
 
 The irq rise
 ~~~~~~~~~~~~
