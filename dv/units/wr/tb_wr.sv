@@ -174,7 +174,7 @@ module tb_wr;
     is_cpl = in_cpl_region(aw.addr);
     if (!is_cpl && aw.addr % 64'(BEAT_BYTES) != 0) fail($sformatf("unaligned AWADDR %h", aw.addr));
     if (aw.len > 3) fail($sformatf("AWLEN %0d above 3", aw.len));
-    if ((aw.addr % 4096) / BEAT_BYTES + longint'(aw.len) + 1 > 4096 / BEAT_BYTES)
+    if ((aw.addr % 4096) / 64'(BEAT_BYTES) + longint'(aw.len) + 1 > 4096 / 64'(BEAT_BYTES))
       fail($sformatf("burst at %h len %0d crosses 4 KB", aw.addr, aw.len + 1));
     b.is_cpl  = is_cpl;
     b.cpl_bad = 1'b0;
