@@ -599,13 +599,13 @@ flop-to-flop path at the slow corner.
      - 70f12a3
      - not laid out, lane PASS
    * - ``gsic_ldl``
-     - 318,910
+     - 319,113
      - 0
-     - 55 / 0
+     - 89 / 0
      - 34.5
-     - ``u_pipe.g_lane[7].u_lane.acc_re_reg`` to ``recip_req_data``
-     - 525
-     - 70f12a3
+     - ``u_pipe.g_lane[2].u_lane.acc_re_reg`` to ``recip_req_data``
+     - 498
+     - 1faf936
      - not laid out, lane PASS
    * - ``gsic_sic``
      - 197,874
@@ -691,15 +691,15 @@ flop-to-flop path at the slow corner.
 
 The units are listed by size. Every unit meets the clock at the slow
 corner before layout, and ``make synth-timing`` fails on a missing report
-or negative slack. Each row names the commit whose RTL was timed. The RTL
-of every unit but ``gsic_ldl`` differs from its row's commit in comments
-only. ``gsic_sic`` was timed again on 9b77142, after the ``gsic_ldl``
-split and the index narrowing that only reduced builds see, and gave the
-same cells and slack as on 70f12a3. ``gsic_ldl`` itself was timed before
-its step sequence moved into ``gsic_ldl_seq`` and before the narrowing,
-and it has not been timed again, because the synthesis of each of the two
-largest units took over two hours on our shared machine, most of it in
-technology mapping of the flattened unit.
+or negative slack. Each row names the commit whose RTL was timed, and
+the RTL of every unit differs from its row's commit in comments only.
+``gsic_sic`` and ``gsic_ldl`` were timed again after the ``gsic_ldl``
+split and the index narrowing that only reduced builds see. ``gsic_sic``
+kept the cells and slack it had on 70f12a3. ``gsic_ldl`` had 318,910
+cells, 55 ps on its port path and 525 ps on its worst register path on
+70f12a3, and now has the figures of its row. Most of the 85 minutes that
+``make timing PNR_UNIT=gsic_ldl`` took went to technology mapping of the
+flattened unit.
 
 In most units the worst path runs from an input port to an output port or
 to a flop through a little handshake logic, with the full port budget at

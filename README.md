@@ -150,7 +150,7 @@ channel.
 | Test-plan cover points hit | 54 of 54 | all | `make coverage` |
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver, write bursts), each with concurrent twins run in `make test` | 5 of 5 pass, none bounded | all | `make formal` |
 | Mutants (30 deliberate one-line RTL faults) | 26 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16) | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
-| Worst WC setup slack before layout over all eleven units at full size | +55 ps (gsic_ldl, a path to its output port), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
+| Worst WC setup slack before layout over all eleven units at full size | +89 ps (gsic_ldl, a path to its output port), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Reset from X in Icarus, 16x4 netlist: every control output known, every register at its reset value | pass | pass | `make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
 | One top-level case (r16x4_sic) on the 16x4 netlist, bit for bit against the model | pass | pass | `make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
 | Reset from X in Icarus, 64x16 netlist of the RTL before gsic_core and CAPS | pass | pass | `make gate-reset` |
@@ -194,9 +194,8 @@ with its reason.
 | Item | Status and reason |
 |---|---|
 | Layout | five units pass `make pnr` and gsic_order passes at `MAX_LAYERS 4` (section Layout). gsic_rd and gsic_buf at 16x4 fail in clock tree synthesis, because the SDC lets their wide inputs change 40 ps after an ideal clock edge while their own clock trees are four to six buffers deep, and the hold repair stops at its buffer limit with 221 and 218 ps still missing. That hold margin is not needed where both sides of a port share the block's clock tree, but modelling that changes the minimum port delays of the layout target, which we have not done. gsic_sic, gsic_ldl and gsic_array are over 40,000 cells at every legal size and were not laid out, so the release has no routed figure for them |
-| Timing margin | before layout, gsic_ldl keeps 55 ps to its `recip_req_data` output and gsic_array 93 ps from its `cfg_sigma2` input, both against the SDC's 781 ps port budget. The far side of each is a flop and a two-way mux, so within gsic_core the paths have several hundred ps more, but wires will take part of it (implementation document, section Pre-layout timing) |
+| Timing margin | before layout, gsic_ldl keeps 89 ps to its `recip_req_data` output and gsic_array 93 ps from its `cfg_sigma2` input, both against the SDC's 781 ps port budget. The far side of each is a flop and a two-way mux, so within gsic_core the paths have several hundred ps more, but wires will take part of it (implementation document, section Pre-layout timing) |
 | Paths across units | each unit is timed with 781 ps of the period given to the far side of every port, so chains that run combinationally through more than one unit have not been timed end to end. There are two. `y_valid` of gsic_rd_ybuf (16-bit compares) feeds gsic_array's `op_ready` and H-bank read enable and then gsic_sched's `load_en`, and the LLR FIFO read of gsic_llr feeds the 128 byte-lane packers of gsic_wr. A register on the y-available flag in gsic_rd_ybuf and on gsic_wr's LLR input would cut them. gsic_sched also drops `arr_op_valid` without a ready when a read cut overtakes a queued op, which is safe only because gsic_array takes an op in the cycle it sees it |
-| Timing of changed RTL | the full-size timing of gsic_ldl comes from RTL before its file split and the index narrowing of the reduced builds, which leave its logic at full size as it was by the unit tests' cycle counts, and it was not timed again. gsic_sic, timed again after both changes (`make timing PNR_UNIT=gsic_sic`), kept its cells and slack |
 | Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it. Counted by the testbench from the doorbell to the completion landing in memory, the 64x4 slot took 173,680 cycles and the 64x16 slot 129,668 (`make test`) |
 | 64x4 margin | the 273-PRB slot is inside 192,000 cycles but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level one job has little descriptor traffic, and the 273-PRB 64x4 slot with that spread stays inside 192,000 cycles (results above) |
