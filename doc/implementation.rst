@@ -644,13 +644,13 @@ flop-to-flop path at the slow corner.
      - 38d753b
      - PASS at ``MAX_LAYERS 4``, 0 DRC
    * - ``gsic_wr``
-     - 28,732
+     - 28,713
      - 0
-     - 777 / 0
+     - 878 / 0
      - 46.9
      - ``flush`` to ``cpl_req_ready``
-     - 1,985
-     - 38d753b
+     - 1,996
+     - 131ef9d
      - PASS, 0 DRC
    * - ``gsic_llr``
      - 16,673
@@ -693,6 +693,8 @@ The units are listed by size. Every unit meets the clock at the slow
 corner before layout, and ``make synth-timing`` fails on a missing report
 or negative slack. Each row names the commit whose RTL was timed, and
 the RTL of every unit differs from its row's commit in comments only.
+``gsic_wr`` was timed again after the completion write moved to the
+entry's own address.
 ``gsic_sic`` and ``gsic_ldl`` were timed again after the ``gsic_ldl``
 split and the index narrowing that only reduced builds see. ``gsic_sic``
 kept the cells and slack it had on 70f12a3. ``gsic_ldl`` had 318,910
