@@ -75,7 +75,7 @@ class Run:
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--cases", default="rand_a rand_b rand_c rand_d rand_e r16x4_rand")
+    parser.add_argument("--cases", required=True, help="case names separated by spaces")
     parser.add_argument("--first", type=int, required=True)
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--jobs", type=int, default=2)
