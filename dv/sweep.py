@@ -82,6 +82,9 @@ def main():
     parser.add_argument("--out", default="build/sweep")
     parser.add_argument("--timeout", type=int, default=3600, help="wall seconds per run")
     args = parser.parse_args()
+    # A sweep that starts no run would otherwise end with status 0
+    if not args.cases.split() or args.count < 1 or args.jobs < 1:
+        parser.error("--cases must name a case, and --count and --jobs must be at least 1")
 
     out = ROOT / args.out
     out.mkdir(parents=True, exist_ok=True)
