@@ -1106,12 +1106,80 @@ section Gate-level and four-state checks.
 Seed sweeps
 ~~~~~~~~~~~
 
-The random cases were swept over consecutive seeds with
-``GSIC_CASE_SEED=N dv/tb/run_top.sh NAME``, the script behind
-``make top-NAME``, at most two runs at a time. Two faults of the block
-came up. Each is kept as a case of its own with the seed that showed it,
-and each is fixed in the RTL, with a unit-level check in tb_rd or tb_regs
-that fails on the old RTL.
+For the release, rand_a to rand_e and r16x4_rand each ran once on every
+seed from 60000 to 60199, 1,200 runs in all, through ``make sweep`` with
+``JOBS=2`` under ``nice -n 19`` on a machine shared with layout runs and
+other builds. It ran in the pieces below, all on the RTL of commit
+ae7f228. The later commits changed the testbench, the checkers and the
+case generator, but in rtl/ only comments, so with comments and white
+space removed every RTL file reads as it does on ae7f228.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Seeds
+     - SWEEP_FIRST
+     - SWEEP_COUNT
+     - Commit
+   * - 60000
+     - 60000
+     - 1
+     - 21535af
+   * - 60001 to 60100
+     - 60001
+     - 100
+     - 21535af
+   * - 60101 to 60120
+     - 60101
+     - 20
+     - 54bc60f
+   * - 60121 to 60130
+     - 60121
+     - 10
+     - 54bc60f
+   * - 60131 to 60139
+     - 60131
+     - 9
+     - 1faf936
+   * - 60140 to 60199
+     - 60140, 60150, 60160, 60170, 60173 and 60177
+     - 10, 10, 10, 3, 4 and 23
+     - 0b56560
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Case
+     - Runs
+     - Passed
+     - Failed
+   * - rand_a
+     - 200
+     - 199
+     - 1 (seed 60012)
+   * - rand_b, rand_c, rand_d, rand_e, r16x4_rand
+     - 200 each
+     - 200 each
+     - 0
+
+Every run gave a verdict. The one failure, rand_a on seed 60012 on
+commit 21535af, was a fault of the case generator, fixed in 54bc60f and
+kept as rand_a_s60012 (below). No run showed a fault of the RTL, so
+nothing was added to dv/tests/known_failures.txt. Seeds 60000 to 60130
+ran before the STATUS, FIFO, state-register and gsic_core checkers were
+bound and before the irq and RREADY checkers were tightened, and they
+were not run again with them. Seeds from 60131 ran with every checker of
+dv/tb/top.f.
+
+An earlier sweep ran rand_a to rand_e once on every seed from 50000 to
+50199 on commit 70f12a3, three runs at a time, and 991 of its 1,000 runs
+passed. Before ``make sweep`` existed, seeds were swept by hand with
+``GSIC_CASE_SEED=N dv/tb/run_top.sh NAME``. Every seed that failed in a
+sweep is kept as a case of its own in dv/tests/top_tests.txt, named after
+the case and seed, so that its fault stays fixed. None of them is in
+dv/tests/known_failures.txt.
 
 .. list-table::
    :header-rows: 1
@@ -1120,203 +1188,63 @@ that fails on the old RTL.
    * - Case
      - Fault and fix
    * - rand_c_s13086
-     - A completion write answered with DECERR halted the queue while the
-       next job had already started. That job ended but was never posted,
-       and STATUS.IDLE, which required no job at all, stayed 0 for good.
-       gsic_regs now derives IDLE from BUSY, which leaves out a job that
-       ended while halted, so a halted queue reads 0xE once nothing is in
-       flight.
+     - A fault of the RTL. A completion write answered with DECERR halted
+       the queue while the next job had already started. That job ended
+       but was never posted, and STATUS.IDLE stayed 0 for good. gsic_regs
+       now derives IDLE from BUSY, which leaves out a job that ended while
+       halted, so a halted queue reads 0xE once nothing is in flight. A
+       check in tb_regs fails on the old RTL.
    * - rand_b_s22016
-     - With RD_LEAD 0 at 64 antennas a y burst cut at 4 KB ended halfway
-       through an RE. That RE could not be consumed before the next burst,
-       and the next burst waited for an empty window, so the reads stopped
-       and the job hung. gsic_rd now lets one burst out whenever less than
-       one RE is waiting. Seed 23007 of rand_b hung the same way with
-       RD_LEAD 23 on a 10-layer job.
-
-With the read fix alone, rand_a seeds 13000 to 13010 and rand_b seeds
-23000 to 23020 passed. With the IDLE fix alone, rand_c seeds 13000 to
-13060 passed except seed 13029, which hung the rand_b_s22016 way, with
-RD_LEAD 0. With both fixes, rand_c seeds 13029, 13009, 13022, 13037 and
-13052 (the ones that draw a completion write error), rand_b seeds
-23001, 23002 and 23007, and seeds 41001 to 41004 of all five random
-cases passed.
-
-Before the fixes, an earlier sweep ran the final drawing code on seeds
-13000 to 13112 of rand_a and rand_c and 23000 to 23049 of rand_b, rand_d
-and rand_e, 376 runs in all, from a copy of the generator that draws 0xFFFF
-where the case would draw an RD_LEAD of 0 or 1, so that the known hang did
-not cost every tenth run. Five runs failed, all hangs of the rand_b_s22016
-kind with RD_LEAD 23 or 37 and nothing outstanding, and the other 371
-passed. Among the passing runs 17 had a completion write error and
-recovered, and 45 had an rst_n pulse under traffic.
-
-The sweep also found two slips of our own, now fixed. The model did not
-allow for the job that starts while a failing completion write waits for
-its response, so it expected poison where that job had written LLRs. The
-gsic_regs checker's BUSY_CYCLES assertion looked back into a one-cycle
-rst_n pulse.
-
-The first sweep through dv/sweep.py, the script of ``make sweep``, ran in a
-clean copy of commit 70f12a3, three runs at a time, first on 100 seeds
-from 50000 and then on 100 from 50100. So seeds 50000 to 50199 of each
-of rand_a to rand_e ran once, 1,000 runs in all. Every run gave a
-verdict, 991 passed and 9 failed. The failing seeds are kept as cases of
-their own, and each failed the same way on seed 1, the seed of
-``make test``. Eight of them came from a fault in the gsic_rd checker,
-now fixed, and the ninth from a fault of the case generator.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Case
-     - Failure and outcome
+     - A fault of the RTL. With RD_LEAD 0 at 64 antennas, a y burst cut at
+       4 KB ended halfway through an RE. That RE could not be consumed
+       before the next burst, which waited for an empty window, so the
+       reads stopped and the job hung (seed 23007 hung the same way at
+       RD_LEAD 23). gsic_rd now lets one burst out whenever less than one
+       RE is waiting. A check in tb_rd fails on the old RTL.
    * - rand_e_s50012, rand_e_s50050, rand_b_s50053, rand_a_s50057,
        rand_c_s50057, rand_e_s50111, rand_e_s50113, rand_c_s50139
-     - The gsic_rd checker stopped the run with "gsic_rd: y window above
-       its limit". In each, a 64-antenna job with RD_LEAD 0 or 1 was cut
-       by SLVERR or DECERR. At a window W of 0 the interface specification
-       still lets one burst out while less than one RE waits, so up to 5
-       beats (10 half-beats in the checker) can be requested but not
-       consumed at 64 antennas. In rand_a_s50057 the count stood at 10
-       half-beats after the cut. The beats past the cut are dropped and
-       never consumed, so the count stays there until the next job_start
-       clears it. In the job_start cycle the checker took its allowance
-       from cfg_ant, which already names the next job, and where that job
-       had fewer antennas (16 in rand_a_s50057) the allowance fell to 8
-       half-beats and the bound fired on the previous job's count. The
-       RTL kept within the limit of the job it was running. The checker
-       now keeps the antenna code, lead and layers from job_start, takes
-       W from them instead of from the RTL's register, and a new
-       assertion (window_limit_matches) checks that register against W on
-       every y burst. All eight cases pass with ``make top-NAME``. In
+     - A fault of the gsic_rd checker, which stopped each run with
+       "gsic_rd: y window above its limit" after a 64-antenna job at
+       RD_LEAD 0 or 1 was cut by SLVERR or DECERR. At a window W of 0 one
+       burst may still go out while less than one RE waits, so up to 10
+       half-beats can be requested and, past the cut, never consumed. They
+       stay counted until the next job_start, and in that cycle the
+       checker took its allowance from cfg_ant, which already names the
+       next job. Where that job had fewer antennas the bound fired on the
+       previous job's count. The checker now keeps the antenna code, lead
+       and layers from job_start, and its assertion window_limit_matches
+       checks the RTL's register against W on every y burst. In
        ``make unit-rd`` the job lead0_page_cut_64x1, followed by a
-       16-antenna job, repeats the fault, and the old checker fails on it.
-
-The ninth, rand_c_s50147, now passes on seed 1 (``make top-rand_c_s50147``)
-and on its own seed. It failed because STATUS read 0xD (BUSY, HALTED,
-FAULT) where firmware expected 0xE, because firmware waited 47,230 cycles
-for the job that would halt the queue, and at RD_LEAD 0 with 262-cycle read
-latency and 52% backpressure that job was still reading. The wait allowed
-four times the job's array work but nothing for a read stream slower than
-the array.
-
-The generator now adds the read stall whenever the read lead (160 at
-reset) is shorter than one read round trip, which is the read latency
-plus the AR handshake and four R beats at the drawn backpressure, because
-only a lead that long keeps the array fed. The y window W of the read
-lead rule then allows max(1, W / 4) bursts of 4 beats in flight, at most
-16. We count every y chunk as its beats in bursts of 4 plus one more for a
-4 KB cut, and one round trip for each PRB's H and for the descriptor
-fetch. For the halting job of rand_c_s50147 (SIC 64x10, 2 PRBs of 11
-symbols) that is 157 round trips of 272 cycles, and the wait becomes
-89,934 cycles. Run again alone after the queue reset, the same job
-reported 44,305 cycles in its completion. Every other registered random
-case draws case files identical to those of the old generator, so its
-wait is unchanged.
-
-The sweep was repeated on the RTL of commit ae7f228, which has the
-reduced builds, the register changes and the registered antenna decode
-of gsic_rd, on fresh seeds from 60000 and with r16x4_rand beside rand_a
-to rand_e. Every run went under ``nice -n 19``, two at a time, on a
-machine shared with four layout runs and other builds. To size it we
-first ran each case once on seed 60000 with
-``make sweep SWEEP_FIRST=60000 SWEEP_COUNT=1 JOBS=2`` on commit 21535af,
-whose RTL is that of ae7f228. Those runs took 7
-to 12 s, apart from the first run at each size, which built its
-testbench (rand_a, rand_b and r16x4_rand, 81 to 119 s). At that rate
-100 seeds of each case would take under an hour, so we ran
-``make sweep SWEEP_FIRST=60001 SWEEP_COUNT=100 JOBS=2`` on the same
-commit. It took 99 minutes, because for a while the layout runs held
-most of the machine and single runs took up to 259 s. With the generator
-fixed (see below), ``make sweep SWEEP_FIRST=60101 SWEEP_COUNT=20 JOBS=2``
-and ``make sweep SWEEP_FIRST=60121 SWEEP_COUNT=10 JOBS=2`` then ran on
-commit 54bc60f, whose RTL is the same. So every case ran once on each seed from
-60000 to 60130.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 30 14 14 14
-
-   * - Case
-     - Seeds
-     - Runs
-     - Passed
-     - Failed
-   * - rand_a
-     - 60000 to 60130
-     - 131
-     - 130
-     - 1 (seed 60012)
-   * - rand_b
-     - 60000 to 60130
-     - 131
-     - 131
-     - 0
-   * - rand_c
-     - 60000 to 60130
-     - 131
-     - 131
-     - 0
-   * - rand_d
-     - 60000 to 60130
-     - 131
-     - 131
-     - 0
-   * - rand_e
-     - 60000 to 60130
-     - 131
-     - 131
-     - 0
-   * - r16x4_rand
-     - 60000 to 60130
-     - 131
-     - 131
-     - 0
-
-Every run gave a verdict, and 785 of the 786 passed. The one failure,
-rand_a on seed 60012 in the first range, was a fault of the case
-generator, and the seed is kept as rand_a_s60012. No run showed a fault
-of the RTL, the testbench or the model, so nothing was added to
-dv/tests/known_failures.txt.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Case
-     - Failure and outcome
+       16-antenna job, fails on the old checker.
+   * - rand_c_s50147
+     - A fault of the case generator. STATUS read 0xD (BUSY, HALTED,
+       FAULT) where firmware expected 0xE, because its wait for the job
+       that halted the queue (47,230 cycles) allowed four times the job's
+       array work but nothing for reads slower than the array, and at
+       RD_LEAD 0 with 262-cycle read latency and 52% backpressure that job
+       was still reading. The generator now adds a read stall whenever
+       the read lead (160 at reset) is shorter than one read round trip,
+       the read latency plus the AR handshake and four R beats at the drawn
+       backpressure. The y window W then allows max(1, W / 4) bursts of 4
+       beats in flight, at most 16. We count every y chunk as its beats in
+       bursts of 4 plus one more for a 4 KB cut, and one round trip for
+       each PRB's H and for the descriptor fetch. Here that gives 157 round
+       trips of 272 cycles and a wait of 89,934 cycles, and the job alone
+       reported 44,305 cycles in its completion.
    * - rand_a_s60012
-     - The testbench's register compare stopped the run at cycle 59,180
-       on firmware line 57 with "FAIL rand_a: register 00c read 0000000d,
-       expected 0000000e under mask ffffffff". STATUS read BUSY, HALTED
-       and FAULT where firmware expected IDLE, HALTED and FAULT. The
-       completion write of a rejected descriptor (prb_count 274) was
-       answered with SLVERR and halted the queue. The MMSE 64x2 job
-       behind it, 3 PRBs of 4 symbols, had been submitted with it, started
-       while the write waited for its response, as the interface
-       specification allows, and at RD_LEAD 1 with 132-cycle read latency
-       it was still running. Firmware had waited out only the halting
-       entry, and a rejected one adds nothing to the margin of 8,960
-       cycles. Run again after the queue reset, the same job reported
-       11,284 cycles in its completion. This was a fault of the case
-       generator. Its wait now also covers the entry behind the halting
-       one when that was submitted, with the same allowance of four times
-       the array work plus the read stall, which gives 43,672 cycles
-       here. ``make top-rand_a_s60012`` (seed 1) now passes, and so does
-       ``dv/tb/run_top.sh rand_a_s60012 60012`` on the case's own seed. With the old generator it failed on
-       seed 1 the same way.
-
-The fix changes the waits of two registered cases and no other.
-rand_c_s13086 waits longer in five of its eight recoveries (the longest
-from 89,250 to 175,506 cycles), and in rand_c_s50147 the second wait
-grows from 89,934 to 392,606 cycles, because the SIC 32x12 job of 22
-PRBs behind its halting job also reads one burst at a time at RD_LEAD 0.
-``make top-rand_c_s13086`` and ``make top-rand_c_s50147`` both pass
-with the new waits. The model test
-test_halting_wait_covers_job_behind fails on the old generator and
-passes on the new one.
+     - A fault of the case generator. STATUS read 0xD where firmware
+       expected 0xE. The completion write of a rejected descriptor was
+       answered with SLVERR and halted the queue, and the MMSE 64x2 job
+       behind it had already started, as the interface specification
+       allows. At RD_LEAD 1 with 132-cycle read latency it was still
+       running, because the wait covered only the halting entry (8,960
+       cycles). The wait now also covers the entry behind the halting one
+       when it was submitted, with the same allowance, which gives 43,672
+       cycles here against the 11,284 the job reported. The model test
+       test_halting_wait_covers_job_behind fails on the old generator.
+       The fix lengthens the waits of rand_c_s13086 (the longest from
+       89,250 to 175,506 cycles) and rand_c_s50147 (from 89,934 to 392,606
+       cycles) and of no other registered case.
 
 CI run time
 ~~~~~~~~~~~
