@@ -75,13 +75,16 @@ class Run:
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--cases", default="rand_a rand_b rand_c rand_d rand_e r16x4_rand")
+    parser.add_argument("--cases", required=True, help="case names separated by spaces")
     parser.add_argument("--first", type=int, required=True)
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default="build/sweep")
     parser.add_argument("--timeout", type=int, default=3600, help="wall seconds per run")
     args = parser.parse_args()
+    # A sweep that starts no run would otherwise end with status 0
+    if not args.cases.split() or args.count < 1 or args.jobs < 1:
+        parser.error("--cases must name a case, and --count and --jobs must be at least 1")
 
     out = ROOT / args.out
     out.mkdir(parents=True, exist_ok=True)
