@@ -632,23 +632,32 @@ def test_case_files_round_trip(tmp_path):
     assert (entry.status, entry.tag, entry.phase, entry.re_count) == (ST_OK, desc.tag, 1, desc.re_total())
 
 
-def test_reduced_case_names_its_build(tmp_path):
+@pytest.mark.parametrize("name, size, statuses, rejected", [
+    ("r16x4_limits", (16, 4), "OEOEEOOEO", {(32, 3), (64, 3), (16, 5), (16, 16)}),
+    ("r32x8_limits", (32, 8), "OEOEOOEO", {(64, 7), (32, 9), (32, 16)}),
+])
+def test_reduced_case_names_its_build(tmp_path, name, size, statuses, rejected):
     """A reduced case carries its build line, a full-size case none, and the
     reduced model rejects what the full one would run."""
     from gsic_model import cases
     full = cases.build("caps_64x16", str(tmp_path / "full"))
-    reduced = cases.build("r16x4_limits", str(tmp_path / "reduced"))
+    reduced = cases.build(name, str(tmp_path / "reduced"))
     _, _, _, setup = parse_case(str(tmp_path / "full"))
     assert not [words for words in setup if words[0] == "build"]
     _, fw, expect, setup = parse_case(str(tmp_path / "reduced"))
-    assert [words for words in setup if words[0] == "build"] == [["build", "16x4"]]
+    assert [words for words in setup if words[0] == "build"] == [["build", f"{size[0]}x{size[1]}"]]
     assert (full.block.num_ant, full.block.max_layers) == (64, 16)
-    assert (reduced.block.num_ant, reduced.block.max_layers) == (16, 4)
-    statuses = [Completion.unpack(int(words[2], 16).to_bytes(16, "little")).status
-                for words in expect if words[0] == "cpl"]
-    assert statuses == [ST_OK, ST_ERR_DESC, ST_OK, ST_ERR_DESC, ST_ERR_DESC, ST_OK, ST_OK, ST_ERR_DESC, ST_OK]
+    assert (reduced.block.num_ant, reduced.block.max_layers) == size
+    found = [Completion.unpack(int(words[2], 16).to_bytes(16, "little")).status
+             for words in expect if words[0] == "cpl"]
+    assert found == [{"O": ST_OK, "E": ST_ERR_DESC}[letter] for letter in statuses]
     shapes = {(job.desc.ant, job.desc.layers) for job in reduced.block.jobs if job.status == ST_ERR_DESC}
-    assert shapes == {(32, 3), (64, 3), (16, 5), (16, 16)}
+    assert shapes == rejected
+
+
+def test_caps_of_each_build():
+    """CAPS is NUM_ANT in bits 7:0 and MAX_LAYERS in bits 15:8."""
+    assert [txn.caps_value(*size) for size in ((64, 16), (32, 8), (16, 4))] == [0x1040, 0x0820, 0x0410]
 
 
 def test_every_case_is_listed_with_a_summary():

@@ -1900,8 +1900,9 @@ def _sic_64x4_p273_spread(b):
 
 
 
-# The reduced build, NUM_ANT 16 and MAX_LAYERS 4
+# The reduced builds as (NUM_ANT, MAX_LAYERS)
 REDUCED = (16, 4)
+MIDSIZE = (32, 8)
 
 
 def over_limit_descriptors(base, num_ant, max_layers):
@@ -1944,12 +1945,6 @@ def caps_reads(b):
 
 @case("caps_64x16", 410, "CAPS reads 0x1040 at reset, after a write, after a 64x16 job and right after rst_n")
 def _caps_full(b):
-    caps_reads(b)
-
-
-@case("r16x4_caps", 411, "16x4 build: CAPS reads 0x0410 at reset, after a write, after a 16x4 job and right "
-      "after rst_n", build=REDUCED)
-def _caps_reduced(b):
     caps_reads(b)
 
 
@@ -2017,28 +2012,57 @@ def _reduced_qreset_w_owed(b):
     covered(b, "w_no_strobe")
 
 
-@case("r16x4_limits", 408, "16x4 build: ant 32 and 64, layers 5 and 16 between jobs at the build's limits: "
-      "ERR_DESC in ring order", build=REDUCED)
-def _reduced_limits(b):
+def limits_in_ring_order(b):
+    """Descriptors past the build's limits between jobs at its limits: ERR_DESC in ring order."""
     b.rings(desc_size=16, cpl_size=16)
     b.declare_rings()
-    good = [b.add_job(Job(op=number % 2, ant=16, layers=4 - number % 2, prb_count=2, nsym=3,
-                          prb_first=10 * number, qam=[number % 4] * (4 - number % 2)))
+    good = [b.add_job(Job(op=number % 2, ant=b.num_ant, layers=b.max_layers - number % 2, prb_count=2,
+                          nsym=3, prb_first=10 * number, qam=[number % 4] * (b.max_layers - number % 2)))
             for number in range(5)]
-    over = over_limit_descriptors(good[1], *REDUCED)
+    over = over_limit_descriptors(good[1], b.num_ant, b.max_layers)
     for number, (rule, desc) in enumerate(over):
         desc.tag = 0xB000 + number
         b.comment(f"tag {desc.tag:x}: {rule}")
     b.start()
     b.setup()
-    # a rejected one right behind a running job, two in a row, and one at the end
-    sequence = [good[0], over[0][1], good[1], over[1][1], over[2][1], good[2], good[3], over[3][1], good[4]]
+    # a rejected one right behind a running job, the middle ones in a row, and
+    # the last one just before the final job
+    rejected = [desc for _, desc in over]
+    sequence = [good[0], rejected[0], good[1]] + rejected[1:-1] + [good[2], good[3], rejected[-1], good[4]]
     b.run(sequence)
     b.settle_checks()
 
 
-case("r16x4_rand", 409, "16x4 build: random jobs behind random doorbells, profile mixed",
-     build=REDUCED)(random_case("mixed"))
+# Cases of every reduced build
+for _build, (_caps_seed, _limits_seed, _rand_seed) in ((REDUCED, (411, 408, 409)), (MIDSIZE, (413, 417, 418))):
+    _size = f"{_build[0]}x{_build[1]}"
+    case(f"r{_size}_caps", _caps_seed, f"{_size} build: CAPS reads {txn.caps_value(*_build):#06x} at reset, "
+         f"after a write, after a {_size} job and right after rst_n", build=_build)(caps_reads)
+    case(f"r{_size}_limits", _limits_seed, f"{_size} build: ant above {_build[0]} and layers above {_build[1]} "
+         "between jobs at the build's limits: ERR_DESC in ring order", build=_build)(limits_in_ring_order)
+    case(f"r{_size}_rand", _rand_seed, f"{_size} build: random jobs behind random doorbells, profile mixed",
+         build=_build)(random_case("mixed"))
+
+
+# The 32x8 build
+@case("r32x8_sic", 414, "32x8 build: SIC 32x8 with every modulation on two layers, 6 PRB", build=MIDSIZE)
+def _midsize_sic(b):
+    qam = [QAM_256, QAM_64, QAM_16, QAM_QPSK, QAM_QPSK, QAM_16, QAM_64, QAM_256]
+    simple(b, [Job(ant=32, layers=8, qam=qam, prb_count=6, prb_first=40)])
+
+
+@case("r32x8_mmse", 415, "32x8 build: MMSE 32x8 64-QAM, 3 PRB of 14 symbols", build=MIDSIZE)
+def _midsize_mmse(b):
+    simple(b, [Job(op=OP_MMSE, ant=32, layers=8, qam=[QAM_64] * 8, prb_count=3, nsym=14)])
+
+
+@case("r32x8_sizes", 416, "32x8 build: jobs below the build's limits at 16x8, 32x5, 16x1 and 32x2, SIC and "
+      "MMSE in turn", build=MIDSIZE)
+def _midsize_sizes(b):
+    simple(b, [Job(op=OP_SIC, ant=16, layers=8, qam=[QAM_16] * 8, prb_count=2),
+               Job(op=OP_MMSE, ant=32, layers=5, qam=[QAM_64] * 5, prb_count=2, nsym=5),
+               Job(op=OP_SIC, ant=16, layers=1, qam=[QAM_256], prb_count=3),
+               Job(op=OP_MMSE, ant=32, layers=2, qam=[QAM_QPSK] * 2, prb_count=2)])
 
 
 def build(name, out):
