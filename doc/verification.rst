@@ -590,16 +590,20 @@ fix were missing.
        the register map, and 50% backpressure at 300-cycle latency
      -
 
-The reduced build
-~~~~~~~~~~~~~~~~~
+The reduced builds
+~~~~~~~~~~~~~~~~~~
 
-Besides the rated 64x16 build we release gsic_top at NUM_ANT = 16 and
-MAX_LAYERS = 4. Its cases are named r16x4_* and carry ``build 16x4`` in
-setup.txt, so run_top.sh runs them on the 16x4 testbench build. The model
-runs at the same size. It predicts CAPS (0x0410 here, 0x1040 at 64x16)
-and completes a descriptor whose ant exceeds NUM_ANT or whose layers
-exceeds MAX_LAYERS with ERR_DESC, in ring order like any other rejected
-descriptor. The LLRs themselves do not depend on the build.
+Besides the rated 64x16 build we run gsic_top at NUM_ANT = 16 with
+MAX_LAYERS = 4, and at NUM_ANT = 32 with MAX_LAYERS = 8. Their cases are
+named r16x4_* and r32x8_* and carry ``build 16x4`` or ``build 32x8`` in
+setup.txt, so run_top.sh and the coverage build run each on the testbench
+build of its size. The model runs at the same size. It predicts CAPS
+(0x0410 and 0x0820, against 0x1040 at 64x16) and completes a descriptor
+whose ant exceeds NUM_ANT or whose layers exceeds MAX_LAYERS with
+ERR_DESC, in ring order like any other rejected descriptor. The LLRs
+themselves do not depend on the build. The CAPS, limits and random cases
+are written once in the case generator and registered for every reduced
+build, so a new size only adds its own directed jobs.
 
 Every r16x4 case but r16x4_qreset_w_owed (see Status), and caps_64x16,
 pass on the current RTL, each run once with ``make top-NAME`` (seed 1) and
@@ -643,6 +647,44 @@ stopped at first.
      - A random session of profile mixed (see Random cases) with every job
        drawn within the build, where a rejected descriptor may also be one
        over the build's limits
+
+The six r32x8 cases pass on the current RTL, each run with
+``make top-NAME`` (seed 1) and with ``dv/tb/run_top.sh NAME`` on its own
+seed. r32x8_rand also passed on seeds 70000 to 70019 under
+``make sweep SWEEP_CASES=r32x8_rand SWEEP_FIRST=70000 SWEEP_COUNT=20``.
+Copies of r32x8_sic with one expected LLR bit flipped and of r32x8_caps
+expecting 0x0410 both failed on the 32x8 build, so the compare does run at
+this size. Only gsic_top is run at 32x8, because no unit testbench has a
+32x8 variant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Jobs
+   * - r32x8_sic, r32x8_mmse
+     - SIC at 32x8 over 6 PRBs with the four modulations on two layers
+       each, MMSE at 32x8 64-QAM over 3 PRBs of 14 symbols
+   * - r32x8_sizes
+     - Jobs below the build's limits at 16x8, 32x5, 16x1 and 32x2, SIC and
+       MMSE in turn
+   * - r32x8_caps
+     - CAPS as in r16x4_caps, around a 32x8 job
+   * - r32x8_limits
+     - Descriptors with ant 64, layers 9 and layers 16 between five jobs
+       at 32x8 and 32x7, each ending in ERR_DESC in ring order
+   * - r32x8_rand
+     - A random session of profile mixed within the 32x8 build
+
+The 32x8 build adds one testbench build and six short cases to
+``make test``. We timed them with the script behind it,
+``python3 dv/coverage/coverage.py --units "" --top "..."``, on the six
+r32x8 cases with r16x4_sic, r16x4_limits and r16x4_caps and ``--jobs 2``.
+The 32x8 coverage build took 827 s of CPU time and the 16x4 one 274 s,
+and each r32x8 case 2 to 4 s. Note that the 32x8 build ran at a machine
+load of about 20 and the 16x4 one at about 13, which inflates CPU time,
+so the ratio likely overstates the difference.
 
 Colliding requests
 ~~~~~~~~~~~~~~~~~~

@@ -92,9 +92,10 @@ channel.
 * Constrained-random firmware sessions (rand_a to rand_e) that draw jobs,
   doorbells, ring sizes, buffer placements, read, write and fetch errors,
   resets, latency and backpressure from a fixed seed.
-* A reduced build of 16 antennas and 4 layers (`NUM_ANT`, `MAX_LAYERS`),
-  with its own top-level cases, a CAPS register that gives firmware the
-  build's size, and ERR_DESC for a descriptor beyond it.
+* Reduced builds of 16 antennas and 4 layers and of 32 antennas and 8
+  layers (`NUM_ANT`, `MAX_LAYERS`), each with its own top-level cases, a
+  CAPS register that gives firmware the build's size, and ERR_DESC for a
+  descriptor beyond it.
 * The corner cases of the requirements: identical channels at small and
   typical sigma2, an all-zero channel at 1 and 16 layers, exact SINR ties,
   one layer, and an SLVERR on a channel read in mid-job followed by a clean
@@ -159,7 +160,7 @@ with its reason.
 | Rules checked only in part | BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, sections Traceability, The irq rise and STATUS around a doorbell) |
 | WSTRB 0 beat of a queue reset | r16x4_qreset_w_owed fails (`make top-r16x4_qreset_w_owed`, listed in `dv/tests/known_failures.txt`). Its queue resets land while the block owes W beats, and it sends them with their strobes and the LLRs it had produced, so no beat without strobes is seen. At the ports the block issued AW only once a burst's data was ready, so the WSTRB 0 beat looks unreachable, and whether it writes nothing is not shown |
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports 639 findings on the RTL and 271 on the testbench, most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
-| Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests, while 32x8 is only linted and elaborated |
+| Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests, and 32x8 six top-level cases but no unit test and no gate-level run. The other six legal pairs (64x4, 64x8, 32x4, 32x16, 16x8 and 16x16) are neither linted nor run |
 | Gate-level test at full size | `make gate-test` has run on the 16x4 netlist only. The 64x16 netlist passed `make gate-reset`, but its Verilator build was not run |
 | Seed sweep | On the RTL of commit ae7f228, rand_a to rand_e and r16x4_rand each ran once on every seed from 60000 to 60130, 786 runs in all, under `make sweep SWEEP_FIRST=60000 SWEEP_COUNT=1` and `make sweep SWEEP_FIRST=60001 SWEEP_COUNT=100` on commit 21535af, then `make sweep SWEEP_FIRST=60101 SWEEP_COUNT=20` and `make sweep SWEEP_FIRST=60121 SWEEP_COUNT=10` on 54bc60f (`JOBS=2`). 785 passed. The failure, rand_a on seed 60012, was a fault of the case generator's wait after a failed completion write, now fixed, and the seed is kept as rand_a_s60012. No RTL fault showed, but these are 131 seeds of each case against the 200 of the earlier sweep (50000 to 50199 on commit 70f12a3), because the machine was shared with layout runs (verification document, section Seed sweeps) |
 | CI on two cores | `bash .ci/run` took 32 minutes with `JOBS=4` on 8 cores shared with four layout runs, and `make test` 6,773 s of CPU time, which bounds a two-core run to between 58 minutes and two hours, past the half-hour aim. It has not been run on two cores, and no wall time is recorded against the ten-minute aim of `make lint`, `make elab` and the tests alone |
