@@ -681,10 +681,10 @@ The 32x8 build adds one testbench build and six short cases to
 ``make test``. We timed them with the script behind it,
 ``python3 dv/coverage/coverage.py --units "" --top "..."``, on the six
 r32x8 cases with r16x4_sic, r16x4_limits and r16x4_caps and ``--jobs 2``.
-The 32x8 coverage build took 827 s of CPU time and the 16x4 one 274 s,
-and each r32x8 case 2 to 4 s. Note that the 32x8 build ran at a machine
-load of about 20 and the 16x4 one at about 13, which inflates CPU time,
-so the ratio likely overstates the difference.
+The 32x8 coverage build took 827 s of CPU time, and 694 s in a second
+run of the r32x8 cases alone, against 274 s for the 16x4 one. Each r32x8
+case took 1 to 4 s of CPU time. The machine was shared at a load of 10 to
+20 throughout, which inflates CPU time, so these are upper figures.
 
 Colliding requests
 ~~~~~~~~~~~~~~~~~~
