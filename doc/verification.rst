@@ -707,7 +707,7 @@ names the finding that the case would catch if its fix were missing.
    * - stress_bp50
      - 300-cycle latency, 50% backpressure and a read lead of 400
      -
-   * - caps_64x16, r16x4_caps
+   * - caps_64x16, r16x4_caps, r32x8_caps
      - CAPS reads the build's NUM_ANT and MAX_LAYERS at reset, after a
        write, after a job at the build's limits and in the first cycle
        after rst_n
@@ -715,7 +715,9 @@ names the finding that the case would catch if its fix were missing.
    * - r16x4_* (see below)
      - The 16x4 build: SIC, MMSE, every modulation, a reordering downdate,
        a read error, a reset in mid-job, queue resets while W beats are
-       owed, descriptors over the build's limits and a random session
+       owed, descriptors over the build's limits and a random session.
+       r32x8_* do the same for the 32x8 build, without the errors and
+       resets (section The reduced builds)
      - DR-2, DR-9
    * - rand_a to rand_e, and seeds of them kept as cases
      - Random firmware sessions (section Random cases)
@@ -978,11 +980,12 @@ rand_e         260 to 320 jobs of one PRB and one or two symbols on rings
                both ring indices wrap and the phase flips at full size,
                and no reset
 r16x4_rand     mixed, on the 16x4 build with ant 16 and 1 to 4 layers
+r32x8_rand     mixed, on the 32x8 build with ant 16 or 32 and 1 to 8 layers
 =============  ===========================================================
 
 ``GSIC_CASE_SEED=N`` replaces the registered seed, for the drawing and,
 without a second argument, for the simulation. ``make sweep`` runs the
-cases of ``SWEEP_CASES`` (the six above unless given) on ``SWEEP_COUNT``
+cases of ``SWEEP_CASES`` (the seven above unless given) on ``SWEEP_COUNT``
 seeds from ``SWEEP_FIRST`` (10 from 1 unless given) through dv/sweep.py,
 ``JOBS`` at a time but never two seeds of one case at once, because
 run_top.sh writes every run of a case into the same folder. It keeps
@@ -1858,8 +1861,8 @@ Registers and interrupt
      - regs_access. The reset-value and access-type sequences of tb_regs
      -
    * - CAPS holds NUM_ANT in bits 7:0 and MAX_LAYERS in bits 15:8
-     - caps_64x16, r16x4_caps
-     - Only the 64x16 and 16x4 builds are run
+     - caps_64x16, r16x4_caps, r32x8_caps
+     - Only the 64x16, 16x4 and 32x8 builds are run
    * - Byte strobes on RW registers, on W1C bits and on CTRL.QRESET
      - regs_strobes (RD_LEAD, both bases, IRQ_ENABLE, the merged ring
        sizes, DESC_TAIL, the W1C bits and QRESET, each lane alone and
@@ -1954,7 +1957,7 @@ Registers and interrupt
        ignores writes
      - The reset-value and access-type sequences of tb_regs at 64x16
        (``make unit-regs``) and at 16x4 (``make unit-regs_16x4``).
-       caps_64x16 and r16x4_caps at the top level
+       caps_64x16, r16x4_caps and r32x8_caps at the top level
      -
    * - RD_LEAD is taken when a job starts
      - tb_regs compares the job's read lead with RD_LEAD at every start

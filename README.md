@@ -209,5 +209,5 @@ with its reason.
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests, and 32x8 six top-level cases but no unit test and no gate-level run. The other six legal pairs (64x4, 64x8, 32x4, 32x16, 16x8 and 16x16) are neither linted nor run |
 | Gate-level test at full size | `make gate-test` has run on the 16x4 netlist only. The 64x16 netlist passed `make gate-reset`, but its Verilator build was not run |
-| Seed sweep | rand_a to rand_e and r16x4_rand each ran once on every seed from 60000 to 60199 on the RTL of commit ae7f228, 1,200 runs through `make sweep` with `JOBS=2` on commits 21535af, 54bc60f, 1faf936 and 0b56560, and 1,199 passed. The failure, rand_a on seed 60012, was a fault of the case generator, now fixed, and the seed is kept as rand_a_s60012. Seeds 60000 to 60130 ran before the STATUS, FIFO, state-register and gsic_core checkers were bound, and were not run again with them (verification document, section Seed sweeps) |
+| Seed sweep | rand_a to rand_e and r16x4_rand each ran once on every seed from 60000 to 60199 on the RTL of commit ae7f228, 1,200 runs through `make sweep` with `JOBS=2` on commits 21535af, 54bc60f, 1faf936 and 0b56560, and 1,199 passed. The failure, rand_a on seed 60012, was a fault of the case generator, now fixed, and the seed is kept as rand_a_s60012. Seeds 60000 to 60130 ran before the STATUS, FIFO, state-register and gsic_core checkers were bound, and were not run again with them. r32x8_rand, added to the sweep list later, ran on seeds 70000 to 70019 only (20 of 20 passed). The sweep RTL predates the move of the completion write to the entry's own address in gsic_wr, which `make test` covers (verification document, section Seed sweeps) |
 | CI on two cores | `bash .ci/run` took 32 minutes with `JOBS=4` on 8 cores shared with four layout runs, and `make test` 6,773 s of CPU time, which bounds a two-core run to between 58 minutes and two hours, past the half-hour aim. It has not been run on two cores, and no wall time is recorded against the ten-minute aim of `make lint`, `make elab` and the tests alone |
