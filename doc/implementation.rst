@@ -123,7 +123,7 @@ Gate-level netlist
 MUX and the like, and plain flops) and writes
 build/gate/<ant>x<layers>/gsic_top_netlist.v. The size is 64 x 16 unless
 ``GATE_NUM_ANT`` and ``GATE_MAX_LAYERS`` give another, and each size has
-its own folder. The release checks run on the 16 x 4 build.
+its own folder. The release checks run on the 16 x 4 and the 64 x 16 builds.
 
 The netlist keeps the RTL hierarchy. The slang front end
 (``read_slang --keep-hierarchy``) elaborates one module per instance, even
@@ -151,7 +151,7 @@ as an ``if``, and an ``if`` on an X condition keeps the old value in
 simulation, which would hide an X just as the RTL can. The mux passes the
 X on, as a gate does. The cell counts below include these muxes.
 
-.. list-table:: Largest modules of the 16 x 4 netlist, from a run on the RTL before gsic_core and CAPS (``make gate-netlist GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``)
+.. list-table:: Largest modules of the 16 x 4 netlist on commit 131ef9d (``make gate-netlist GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``)
    :header-rows: 1
    :widths: 44 14 21 21
 
@@ -165,104 +165,99 @@ X on, as a gate does. The cell counts below include these muxes.
      - 265
    * - ``gsic_sic_loop_netlist``
      - 1
-     - 44,832
+     - 44,886
      - 4,670
    * - ``gsic_ldl_lane_netlist_0`` to ``_3``
      - 1 each
-     - 16,020 to 16,078
+     - 16,014 to 16,084
      - 982
    * - ``gsic_rd_ybuf_netlist``
      - 1
-     - 12,075
+     - 12,071
      - 4,136
-   * - ``gsic_fifo_netlist_5`` (LLR beat FIFO of ``gsic_wr``)
+   * - ``gsic_fifo_netlist_2`` (LLR beat FIFO of ``gsic_wr``)
      - 1
      - 11,317
      - 4,105
-   * - ``gsic_fifo_netlist_1`` (output FIFO of ``gsic_array``)
+   * - ``gsic_fifo_netlist_6`` (output FIFO of ``gsic_array``)
      - 1
      - 9,126
      - 2,228
    * - ``gsic_rd_land_netlist``
      - 1
-     - 7,323
-     - 2,649
+     - 7,273
+     - 2,651
    * - ``gsic_recip_netlist``
      - 1
      - 6,658
      - 445
-   * - The other 47 modules
-     - 48
-     - 79,190 in all
-     - 13,945 in all
+   * - The other 52 modules
+     - 53
+     - 79,231 in all
+     - 13,948 in all
    * - Whole netlist, every instance counted
      -
-     - 338,655
-     - 40,346
+     - 338,695
+     - 40,351
 
-The whole netlist also counts the 15 RAM wrapper instances. Written once
-per module, it holds 238,351 cells. The release run of
-``make gate-netlist GATE_NUM_ANT=16 GATE_MAX_LAYERS=4`` on commit 40ba9bf
-gave 338,705 cells with every instance counted and 40,348 flops. Two
-syntheses of the same RTL can differ by a hundred cells or so (131 in one
-pair of runs), because the generic mapping is not deterministic.
+A module's cells include its submodule instances, so the whole netlist
+also counts the 15 RAM wrapper instances. Written once per module, it
+holds 238,391 cells. Two syntheses of the same RTL can differ by a hundred
+cells or so (131 in one pair of runs), because the generic mapping is not
+deterministic.
 
-.. list-table:: Run times at 16 x 4, release run on commit 40ba9bf
+.. list-table:: Gate-level runs for the release (one or two threads each, on 8 cores shared with other runs)
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 40 12 12 10 26
 
    * - Step
-     - Time
-     - Target
-   * - Netlist (elaboration, merge, synthesis)
-     - 480 s
-     - ``make gate-netlist``
-   * - Icarus compile of the reset harness and the netlist
-     - 163 s
-     - ``make gate-reset``
-   * - Icarus simulation of the reset check on the netlist
-     - 24 s
-     - ``make gate-reset``
-   * - Verilator build of the top-level testbench and the netlist
-     - 790 s
-     - ``make gate-test``
-   * - Verilator run of ``r16x4_sic``
-     - 2 s
-     - ``make gate-test``
-
-All of these ran with one or two threads on a machine whose 8 cores were
-shared with layout runs and other builds (a load average of about 25), so
-they are long. The full-size netlist was last built on the RTL before
-gsic_core and CAPS, with the results below.
-
-.. list-table:: The 64 x 16 netlist, on the RTL before gsic_core and CAPS
-   :header-rows: 1
-   :widths: 50 20 30
-
-   * - Figure
+     - 16 x 4
+     - 64 x 16
      - Result
-     - Target
+     - Measured by
    * - Netlist (elaboration, merge, synthesis)
-     - 939 s
+     - 357 s
+     - 910 s
+     - written
      - ``make gate-netlist``
-   * - Cells with every instance counted
-     - 1,088,288
+   * - Cells with every instance counted, flops
+     - 338,695, 40,351
+     - 1,088,740, 91,903
+     -
      - ``make gate-netlist``
    * - Cells written once per module
-     - 666,961
+     - 238,391
+     - 667,413
+     -
      - ``make gate-netlist``
-   * - Flops
-     - 91,898
-     - ``make gate-netlist``
-   * - Cells of the largest module, ``gsic_sic_loop_netlist``
-     - 184,548
+   * - Cells of ``gsic_sic_loop_netlist``, the largest module
+     - 44,886
+     - 184,368
+     -
      - ``make gate-netlist``
    * - Icarus compile of the reset harness and the netlist
-     - 1,441 s, about 4.3 GB
+     - 131 s
+     - GATE64_RESET_COMPILE
+     -
      - ``make gate-reset``
    * - Icarus simulation of the reset check on the netlist
-     - 74 s
+     - 23 s
+     - GATE64_RESET_SIM
+     - GATE64_RESET_RESULT
      - ``make gate-reset``
+   * - Verilator build of the top-level testbench and the netlist
+     - 699 s, 1.9 GB
+     - GATE64_TEST_BUILD
+     -
+     - ``make gate-test``
+   * - Verilator run of the case (``r16x4_sic`` and ``small_smoke``), bit for bit against the model
+     - 1 s
+     - GATE64_TEST_RUN
+     - GATE64_TEST_RESULT
+     - ``make gate-test``
+
+Both sizes ran on commit 131ef9d. The 16 x 4 reset check and case pass.
+GATE64_NOTE
 
 The earlier flattened netlists (``synth -flatten``) had 1,038,686 cells at
 64 x 16 and 307,559 at 16 x 4, and neither Icarus (58 and 15 minutes) nor

@@ -26,12 +26,12 @@ Ports and parameters
      - Meaning
    * - NUM_ANT
      - 64
-     - Antenna lanes of the array: 16, 32 or 64. The rated build has 64
-       and the reduced build 16.
+     - Antenna lanes of the array: 16, 32 or 64. The rated build has 64,
+       and the reduced builds 16 (16 x 4) and 32 (32 x 8).
    * - MAX_LAYERS
      - 16
-     - Largest layer count: 4, 8 or 16. The rated build has 16 and the
-       reduced build 4.
+     - Largest layer count: 4, 8 or 16. The rated build has 16, and the
+       reduced builds 4 and 8.
    * - AXI_ADDR_W
      - 40
      - Width of the AXI4 master's addresses. Every byte address the block
@@ -189,8 +189,8 @@ block does not check it.
      - CAPS
      - RO
      - 0x00001040
-     - NUM_ANT and MAX_LAYERS of the build (0x00000410 in the reduced
-       build)
+     - NUM_ANT and MAX_LAYERS of the build (0x00000410 at 16 x 4 and
+       0x00000820 at 32 x 8)
    * - 0x020
      - DESC_BASE_LO
      - RW
@@ -476,9 +476,9 @@ A descriptor is 64 bytes, little-endian. Bit n below is bit n of the
      - 0
 
 Every rule is checked and the order of the checks does not matter. In
-the rated build the CAPS limits add nothing, and in the reduced build
-(16 antennas, 4 layers) an ant of 32 or 64, or layers of 5 to 16, is
-rejected. A descriptor that breaks any rule completes with ERR_DESC, its
+the rated build the CAPS limits add nothing. A reduced build rejects an
+ant or a layer count above its own, so at 16 x 4 an ant of 32 or 64, or
+layers of 5 to 16, is rejected. A descriptor that breaks any rule completes with ERR_DESC, its
 tag, an RE count of 0 and no access to y, H or the LLR buffer. The block
 does not check that a buffer fits in memory or that buffers do not
 overlap. A stride of 0 is legal.
