@@ -241,7 +241,7 @@ timing:
 
 # Gate-level checks (release step, outside the per-landing CI). The netlist
 # is full size unless GATE_NUM_ANT and GATE_MAX_LAYERS say otherwise, and
-# gate-test takes a case of the same build (16x4 cases are named r16x4_*).
+# gate-test takes a case of the same build (r16x4_* and r32x8_* for the reduced ones).
 GATE_NUM_ANT ?= 64
 GATE_MAX_LAYERS ?= 16
 GATE_SIZE := $(GATE_NUM_ANT)x$(GATE_MAX_LAYERS)
@@ -249,6 +249,7 @@ GATE_DIR := build/gate/$(GATE_SIZE)
 GATE_NETLIST := $(GATE_DIR)/gsic_top_netlist.v
 GATE_CASE_64x16 := small_smoke
 GATE_CASE_16x4 := r16x4_sic
+GATE_CASE_32x8 := r32x8_sic
 GATE_CASE ?= $(GATE_CASE_$(GATE_SIZE))
 GATE_RAMS := rtl/gsic_ram_1r1w.v rtl/gsic_ram_sp.v
 
