@@ -1536,10 +1536,10 @@ Status
 
 ``make test`` runs every case with seed 1 for the random initial state
 and the backpressure streams. In the last full run (``bash .ci/run`` in a
-clean clone with an empty HOME, on commit 9b77142) it ran the 112 cases of
-dv/tests/top_tests.txt at 64x16 and 16x4, the 15 unit tests, the model
-tests and the accuracy, formal, coverage and mutant checks, and 131 of
-the 132 passed. The failure is r16x4_qreset_w_owed, described below and
+clean clone with an empty HOME, on commit 032a56c) it ran the 122 cases of
+dv/tests/top_tests.txt at 64x16, 16x4 and 32x8, the 15 unit tests, the
+model tests and the accuracy, formal, coverage and mutant checks, and 141
+of the 142 passed. The failure is r16x4_qreset_w_owed, described below and
 listed in dv/tests/known_failures.txt and in the README, section Known
 issues. The cycle counts of the rated slots are in the README, section
 Measured results.
