@@ -123,7 +123,8 @@ Gate-level netlist
 MUX and the like, and plain flops) and writes
 build/gate/<ant>x<layers>/gsic_top_netlist.v. The size is 64 x 16 unless
 ``GATE_NUM_ANT`` and ``GATE_MAX_LAYERS`` give another, and each size has
-its own folder. The release checks run on the 16 x 4 and the 64 x 16 builds.
+its own folder. The release checks run on the 16 x 4, 32 x 8 and 64 x 16
+builds.
 
 The netlist keeps the RTL hierarchy. The slang front end
 (``read_slang --keep-hierarchy``) elaborates one module per instance, even
@@ -206,58 +207,70 @@ holds 238,391 cells. Two syntheses of the same RTL can differ by a hundred
 cells or so (131 in one pair of runs), because the generic mapping is not
 deterministic.
 
-.. list-table:: Gate-level runs for the release (one or two threads each, on 8 cores shared with other runs)
+.. list-table:: Gate-level runs for the release, on the RTL of commit 131ef9d (one or two threads each, on 8 cores shared with other runs)
    :header-rows: 1
-   :widths: 40 12 12 10 26
+   :widths: 34 15 15 15 21
 
    * - Step
      - 16 x 4
+     - 32 x 8
      - 64 x 16
-     - Result
      - Measured by
    * - Netlist (elaboration, merge, synthesis)
      - 357 s
+     - 592 s
      - 910 s
-     - written
      - ``make gate-netlist``
-   * - Cells with every instance counted, flops
-     - 338,695, 40,351
-     - 1,088,740, 91,903
-     -
+   * - Instance modules before and after the merge
+     - 81, 65
+     - 101, 69
+     - 141, 77
+     - ``make gate-netlist``
+   * - Cells with every instance counted
+     - 338,695
+     - 582,430
+     - 1,088,740
      - ``make gate-netlist``
    * - Cells written once per module
      - 238,391
+     - 375,090
      - 667,413
-     -
+     - ``make gate-netlist``
+   * - Flops
+     - 40,351
+     - 57,592
+     - 91,903
      - ``make gate-netlist``
    * - Cells of ``gsic_sic_loop_netlist``, the largest module
      - 44,886
+     - 91,314
      - 184,368
-     -
      - ``make gate-netlist``
    * - Icarus compile of the reset harness and the netlist
      - 131 s
-     - GATE64_RESET_COMPILE
-     -
+     - 542 s, 2.4 GB
+     - 1,204 s, 4.5 GB
      - ``make gate-reset``
-   * - Icarus simulation of the reset check on the netlist
-     - 23 s
-     - GATE64_RESET_SIM
-     - GATE64_RESET_RESULT
+   * - Reset check from X on the RTL and on the netlist (134 edges each)
+     - pass, netlist in 23 s
+     - pass, 34 s
+     - pass, 58 s
      - ``make gate-reset``
    * - Verilator build of the top-level testbench and the netlist
      - 699 s, 1.9 GB
-     - GATE64_TEST_BUILD
-     -
+     - 1,205 s, 3.1 GB
+     - 2,957 s, 5.7 GB
      - ``make gate-test``
-   * - Verilator run of the case (``r16x4_sic`` and ``small_smoke``), bit for bit against the model
-     - 1 s
-     - GATE64_TEST_RUN
-     - GATE64_TEST_RESULT
+   * - The default case on the netlist, bit for bit against the model
+     - r16x4_sic pass, 1 s
+     - r32x8_sic pass, 27 s
+     - small_smoke pass, 6 s
      - ``make gate-test``
 
-Both sizes ran on commit 131ef9d. The 16 x 4 reset check and case pass.
-GATE64_NOTE
+The 32 x 8 run used commit f082faa, whose RTL is that of 131ef9d and
+which adds the default case of that size to the Makefile.
+``make gate-test`` on the 64 x 16 netlist had also passed on commit
+1faf936, before the completion write moved to the entry's own address.
 
 The earlier flattened netlists (``synth -flatten``) had 1,038,686 cells at
 64 x 16 and 307,559 at 16 x 4, and neither Icarus (58 and 15 minutes) nor

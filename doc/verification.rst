@@ -1402,19 +1402,22 @@ codes to the same rule.
        RRESP OKAY
 
 ``make gate-test`` runs one top-level case of the netlist's size
-(``GATE_CASE``, by default r16x4_sic at 16x4 and small_smoke at 64x16)
+(``GATE_CASE``, by default r16x4_sic at 16x4, r32x8_sic at 32x8 and
+small_smoke at 64x16)
 through dv/gate/gate_test.sh. It builds the testbench of dv/tb/ around
 dv/gate/gsic_gate_top.v in Verilator, with the memory and firmware
 models, the scoreboard and the port checkers of
-dv/checkers/gsic_top_bind.sv (AXI4, AXI4-Lite and read cut). The unit
+dv/checkers/gsic_top_bind.sv (AXI4, AXI4-Lite, read cut and write
+placement). The unit
 checkers and the RREADY and irq checkers watch nets inside gsic_top that
 the netlist no longer has, so they are left out. gsic_status_checker is
 not in dv/gate/gate_top.f either. As in the RTL runs every flop starts
 random, the seed is ``SEED``, and the case passes only when every
 completion and LLR byte matches the model.
 
-The release run on commit 40ba9bf, whose RTL differs from that of the
-last full CI run (commit 9b77142) in comments only, gave these results:
+The release runs on the RTL of commit 131ef9d gave these results
+(implementation document, section Gate-level netlist, gives the sizes
+and times):
 
 .. list-table::
    :header-rows: 1
@@ -1423,15 +1426,15 @@ last full CI run (commit 9b77142) in comments only, gave these results:
    * - Check
      - Result
      - Notes
-   * - ``make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``, RTL and
-       netlist
+   * - ``make gate-reset`` at 16x4, 32x8 and 64x16, RTL and netlist
      - pass
      - 134 edges checked in each, every control output known, every
        register (CAPS included) read back at its reset value
-   * - ``make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4`` (r16x4_sic,
-       seed 1)
+   * - ``make gate-test`` at 16x4 (r16x4_sic), 32x8 (r32x8_sic) and 64x16
+       (small_smoke), seed 1
      - pass
-     - 1 completion and 17,916 LLR bytes match the model
+     - 1 completion and 17,916, 38,652 and 4,348 LLR bytes match the
+       model
 
 An earlier run, on RTL that carried the fixes for the 16x4 build (in
 gsic_buf, gsic_ldl, gsic_order, gsic_rd and gsic_sic) but neither CAPS
@@ -1467,10 +1470,8 @@ with the reset mux of ``bvalid_reg`` taken off ``gsic_regs_axil_netlist``
 on a scratch copy of the 16x4 netlist, the netlist run reported it as X
 at all 130 edges after reset.
 
-Not run: ``make gate-test`` on the 64x16 netlist. The release test is the
-16x4 one, whose Verilator build alone took long (implementation document,
-section Gate-level netlist), and the full-size netlist has about three
-times its cells.
+Only the default case of each size has run on a netlist. Other cases of
+a size can run through ``make gate-test GATE_CASE=NAME``.
 
 Testbench self-test
 -------------------

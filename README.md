@@ -96,7 +96,7 @@ image.
 | `make format-check` | the RTL, the checkers and the testbenches against verible-verilog-format at its default settings, run by `make lint` |
 | `make pnr PNR_UNIT=gsic_recip` | one unit through the layout flow (release step, not in CI) |
 | `make timing PNR_UNIT=gsic_rd` | one unit through synthesis and floorplan in the layout flow, timed without wires (not in CI) |
-| `make gate-netlist`, `make gate-reset`, `make gate-test` | the generic-gate netlist with its hierarchy kept (64x16, or the size `GATE_NUM_ANT` and `GATE_MAX_LAYERS` give), the reset check from X in Icarus on the RTL and on the netlist, and one top-level case on the netlist in Verilator (release steps, not in CI, run at 16x4 for the release) |
+| `make gate-netlist`, `make gate-reset`, `make gate-test` | the generic-gate netlist with its hierarchy kept (64x16, or the size `GATE_NUM_ANT` and `GATE_MAX_LAYERS` give), the reset check from X in Icarus on the RTL and on the netlist, and one top-level case on the netlist in Verilator (release steps, not in CI, run at 16x4, 32x8 and 64x16 for the release) |
 
 ## Features
 
@@ -150,11 +150,10 @@ channel.
 | RTL branch coverage over all tests | 99.4% | at least 90% | `make coverage` |
 | Test-plan cover points hit | 54 of 54 | all | `make coverage` |
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver, write bursts), each with concurrent twins run in `make test` | 5 of 5 pass, none bounded | all | `make formal` |
-| Mutants (30 deliberate one-line RTL faults) | 26 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16) | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
+| Mutants (30 deliberate one-line RTL faults) | 26 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16); `make mutant-proofs` also proves M07 equivalent on the outputs, which an internal assertion kills | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size | +89 ps (gsic_ldl, a path to its output port), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
-| Reset from X in Icarus, 16x4 netlist: every control output known, every register at its reset value | pass | pass | `make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
-| One top-level case (r16x4_sic) on the 16x4 netlist, bit for bit against the model | pass | pass | `make gate-test GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` |
-| Reset from X in Icarus, 64x16 netlist of the RTL before gsic_core and CAPS | pass | pass | `make gate-reset` |
+| Reset from X in Icarus, 16x4, 32x8 and 64x16 netlists: every control output known, every register at its reset value | pass at each size | pass | `make gate-reset` (with `GATE_NUM_ANT` and `GATE_MAX_LAYERS` for the reduced sizes) |
+| One top-level case on the netlist, bit for bit against the model: r16x4_sic at 16x4, r32x8_sic at 32x8, small_smoke at 64x16 | pass at each size | pass | `make gate-test` (as above) |
 
 Each cycle count is the cycles field of the job's completion, defined in
 the interface specification, section Rated modes. The per-stage word
@@ -207,7 +206,6 @@ with its reason.
 | WSTRB 0 beat of a queue reset | r16x4_qreset_w_owed fails (`make top-r16x4_qreset_w_owed`, listed in `dv/tests/known_failures.txt`). Its queue resets land while the block owes W beats, and it sends them with their strobes and the LLRs it had produced, so no beat without strobes is seen. At the ports the block issued AW only once a burst's data was ready, so the WSTRB 0 beat looks unreachable, and whether it writes nothing is not shown |
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
-| Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests, and 32x8 six top-level cases but no unit test and no gate-level run. The other six legal pairs (64x4, 64x8, 32x4, 32x16, 16x8 and 16x16) are neither linted nor run |
-| Gate-level test at full size | `make gate-test` has run on the 16x4 netlist only. The 64x16 netlist passed `make gate-reset`, but its Verilator build was not run |
+| Reduced builds | NUM_ANT must be 16, 32 or 64 and MAX_LAYERS 4, 8 or 16, and elaboration stops otherwise. 16x4 runs unit and top-level tests, and 32x8 six top-level cases and the gate-level checks but no unit test. The other six legal pairs (64x4, 64x8, 32x4, 32x16, 16x8 and 16x16) are neither linted nor run |
 | Seed sweep | rand_a to rand_e and r16x4_rand each ran once on every seed from 60000 to 60199 on the RTL of commit ae7f228, 1,200 runs through `make sweep` with `JOBS=2` on commits 21535af, 54bc60f, 1faf936 and 0b56560, and 1,199 passed. The failure, rand_a on seed 60012, was a fault of the case generator, now fixed, and the seed is kept as rand_a_s60012. Seeds 60000 to 60130 ran before the STATUS, FIFO, state-register and gsic_core checkers were bound, and were not run again with them. r32x8_rand, added to the sweep list later, ran on seeds 70000 to 70019 only (20 of 20 passed). The sweep RTL predates the move of the completion write to the entry's own address in gsic_wr, which `make test` covers (verification document, section Seed sweeps) |
-| CI on two cores | `bash .ci/run` took 32 minutes with `JOBS=4` on 8 cores shared with four layout runs, and `make test` 6,773 s of CPU time, which bounds a two-core run to between 58 minutes and two hours, past the half-hour aim. It has not been run on two cores, and no wall time is recorded against the ten-minute aim of `make lint`, `make elab` and the tests alone |
+| CI time | `bash .ci/run` took 29 minutes on commit 032a56c with `JOBS=8` on 8 cores shared with layout and gate-level runs, 6,777 s of CPU time in `make test`, of which the tests took 27 minutes. Pinned to two cores with `taskset` (`JOBS=2`), it took 64 minutes on commit 390cef1, before the 32x8 build and ten new cases added about 800 s of CPU time. Both are past the half-hour aim of the full CI, and lint, elab and the tests alone are past the ten-minute aim. Most of the time goes to the Verilator builds of the coverage testbenches and to the mutants |
