@@ -448,7 +448,11 @@ layers. Each reduced size is a legal build that runs its unit tests (the
 ``_16x4`` and ``_l4`` unit folders) and the top-level cases of the 16 x 4
 build. ``gsic_order`` passed at ``MAX_LAYERS 4`` (table above). The
 passing runs used commit 3ae8ce0 for ``gsic_regs`` and ae7f228 for
-``gsic_wr`` and ``gsic_order``. The table below gives the units that have
+``gsic_wr`` and ``gsic_order``. Since that run, ``gsic_wr`` writes each
+completion entry at its own address instead of its beat's (one
+assignment to the AW address). ``make timing`` of the new RTL is in the
+pre-layout table, and its layout was not run again for this release.
+The table below gives the units that have
 not passed, each at its smallest legal size. Its runs and those of the
 sub-blocks below used commit ae7f228 or a later one whose RTL differs from
 it in comments only.
