@@ -194,7 +194,7 @@ with its reason.
 | Item | Status and reason |
 |---|---|
 | Layout | five units pass `make pnr` and gsic_order passes at `MAX_LAYERS 4` (section Layout). gsic_rd and gsic_buf at 16x4 fail in clock tree synthesis, because the SDC lets their wide inputs change 40 ps after an ideal clock edge while their own clock trees are four to six buffers deep, and the hold repair stops at its buffer limit with 221 and 218 ps still missing. That hold margin is not needed where both sides of a port share the block's clock tree, but modelling that changes the minimum port delays of the layout target, which we have not done. gsic_sic, gsic_ldl and gsic_array are over 40,000 cells at every legal size and were not laid out, so the release has no routed figure for them |
-| Layout of changed RTL | gsic_wr passed `make pnr` before its completion write moved from the address of the entry's 128-byte beat to the entry's own address, a change to one assignment of the AW address. It was timed again before layout (`make timing PNR_UNIT=gsic_wr`, 878 ps of slack against 777 before), but its layout was not run again for this release |
+| Layout of changed RTL | gsic_wr passed `make pnr` before its completion write moved from the address of the entry's 128-byte beat to the entry's own address, a change to one assignment of the AW address. It was timed again before layout with more slack than before (`make timing PNR_UNIT=gsic_wr`, implementation document, section Pre-layout timing), but its layout was not run again for this release |
 | Timing margin | before layout, gsic_ldl keeps 89 ps to its `recip_req_data` output and gsic_array 93 ps from its `cfg_sigma2` input, both against the SDC's 781 ps port budget. The far side of each is a flop and a two-way mux, so within gsic_core the paths have several hundred ps more, but wires will take part of it (implementation document, section Pre-layout timing) |
 | Paths across units | each unit is timed with 781 ps of the period given to the far side of every port, so chains that run combinationally through more than one unit have not been timed end to end. There are two. `y_valid` of gsic_rd_ybuf (16-bit compares) feeds gsic_array's `op_ready` and H-bank read enable and then gsic_sched's `load_en`, and the LLR FIFO read of gsic_llr feeds the 128 byte-lane packers of gsic_wr. A register on the y-available flag in gsic_rd_ybuf and on gsic_wr's LLR input would cut them. gsic_sched also drops `arr_op_valid` without a ready when a read cut overtakes a queued op, which is safe only because gsic_array takes an op in the cycle it sees it |
 | Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it. Counted by the testbench from the doorbell to the completion landing in memory, the 64x4 slot took 173,680 cycles and the 64x16 slot 129,668 (`make test`) |
