@@ -78,6 +78,11 @@ localparam DESC_LLR_LSB = 320;
 localparam DESC_TAG_LSB = 384;
 localparam DESC_RSV3_LSB = 416;
 localparam DESC_RSV3_W = 96;
+localparam DESC_PRIOR_LSB = 416;
+localparam DESC_PRIOR_EXP_LSB = 480;
+localparam DESC_PRIOR_EXP_W = 3;
+localparam DESC_RSV4_LSB = 483;
+localparam DESC_RSV4_W = 29;
 localparam DESC_ADDR_FIELD_W = 64;
 localparam DESC_STRIDE_W = 32;
 localparam ADDR_ALIGN_SHIFT = 7;
@@ -85,6 +90,7 @@ localparam ADDR_ALIGN_SHIFT = 7;
 // Operation and modulation codes
 localparam [3:0] OP_SIC = 4'd0;
 localparam [3:0] OP_MMSE = 4'd1;
+localparam [3:0] OP_SOFT = 4'd2;
 localparam [1:0] QAM_QPSK = 2'd0;
 localparam [1:0] QAM_16 = 2'd1;
 localparam [1:0] QAM_64 = 2'd2;
@@ -314,5 +320,34 @@ localparam ENG_RSP_DATA_LSB = 4;
 localparam ENG_RSP_S_LSB = 4 + ENG_LANES * COEF_W;
 localparam ENG_BITLEN_W = 6;
 localparam ENG_WIDE_W = 56;
+
+// Op SOFT: priors, soft symbols, weights and the group scale
+localparam CAPS_SOFT_BIT = 16;
+localparam PRIOR_W = 8;
+localparam PRIOR_EXP_W = 3;
+localparam PBUF_BEATS = 12;
+localparam TANH_IDX_W = 7;
+localparam TANH_W = 8;
+localparam XBAR_W = 6;
+localparam CPX_XBAR_W = 2 * XBAR_W;
+localparam XBAR_QUEUE_DEPTH = 8;
+localparam V_W = 8;
+localparam VSUM_W = 12;
+localparam WGT_W = 8;
+localparam WGT_EXP_W = 3;
+localparam WGT_ENTRY_W = WGT_W + WGT_EXP_W;
+localparam WSUM_W = 26;
+localparam D_W = 17;
+localparam [D_W-1:0] D_MIN = 17'd8192;
+localparam K_W = 20;
+localparam ISNR_W = 18;
+localparam ISNR_FRAC = 11;
+localparam EST_WIDE_W = 18;
+localparam ZF_W = 2 * Z_W + 2 * XBAR_W;
+localparam INV_N_FRAC = 16;
+localparam [15:0] INV_N_QPSK = 16'd32768;
+localparam [15:0] INV_N_16QAM = 16'd6554;
+localparam [15:0] INV_N_64QAM = 16'd1560;
+localparam [15:0] INV_N_256QAM = 16'd386;
 
 /* verilator lint_on UNUSEDPARAM */
