@@ -1,7 +1,8 @@
 // Compute datapath of the block: the H, Gram and coefficient stores, the MAC
 // array, the inverse engine with its reciprocal, the ordering and the SIC stage
-// loop. gsic_sched drives every unit here through the op, inverse and group
-// ports, and the estimates leave for gsic_llr.
+// loop, and gsic_soft, which turns the priors of op SOFT into soft symbols and
+// group scales. gsic_sched drives every unit here through the op, inverse and
+// group ports, and the estimates leave for gsic_llr.
 module gsic_core #(
     parameter NUM_ANT = 64,
     parameter MAX_LAYERS = 16
@@ -9,11 +10,15 @@ module gsic_core #(
     clk,
     rst_n,
     flush,
+    job_start,
     cfg_op,
     cfg_ant,
     cfg_layers,
     cfg_qam,
     cfg_sigma2,
+    cfg_nsym,
+    cfg_prb_count,
+    cfg_prior_exp,
     h_wr_valid,
     h_wr_bank,
     h_wr_col,
@@ -23,6 +28,11 @@ module gsic_core #(
     y_cut,
     y_ready,
     y_data,
+    pb_valid,
+    pb_ready,
+    pb_data,
+    rd_cut_valid,
+    rd_cut_re,
     arr_op_valid,
     arr_op_ready,
     arr_op_kind,
@@ -50,6 +60,8 @@ module gsic_core #(
     grp_prb_last,
     set_release,
     set_release_set,
+    soft_set_release,
+    soft_idle,
     est_valid,
     est_ready,
     est_re,
@@ -65,11 +77,13 @@ module gsic_core #(
   localparam LANE_DATA_W = NUM_ANT * CPX_SAMPLE_W;
   localparam H_SEG_W = AXI_DATA_W;
   localparam COEF_ROW_W = MAX_LAYERS * 2 * COEF_W;
-  localparam Z_VEC_W = MAX_LAYERS * 2 * Z_W;
+  localparam ZF_VEC_W = MAX_LAYERS * ZF_W;
+  localparam W_ROW_W = (MAX_LAYERS - 1) * WGT_ENTRY_W;
 
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire job_start;
 
   // Job configuration
   input wire [3:0] cfg_op;
@@ -77,6 +91,9 @@ module gsic_core #(
   input wire [LAYER_W-1:0] cfg_layers;
   input wire [DESC_QAM_W-1:0] cfg_qam;
   input wire [SIGMA2_W-1:0] cfg_sigma2;
+  input wire [NSYM_W-1:0] cfg_nsym;
+  input wire [PRB_W-1:0] cfg_prb_count;
+  input wire [PRIOR_EXP_W-1:0] cfg_prior_exp;
 
   // H fetch into the banks
   input wire h_wr_valid;
@@ -90,6 +107,13 @@ module gsic_core #(
   input wire y_cut;
   output wire y_ready;
   input wire [LANE_DATA_W-1:0] y_data;
+
+  // Prior beats and the read cut
+  input wire pb_valid;
+  output wire pb_ready;
+  input wire [AXI_DATA_W-1:0] pb_data;
+  input wire rd_cut_valid;
+  input wire [RE_W-1:0] rd_cut_re;
 
   // Array operations
   input wire arr_op_valid;
@@ -127,6 +151,8 @@ module gsic_core #(
   input wire grp_prb_last;
   output wire set_release;
   output wire set_release_set;
+  output wire soft_set_release;
+  output wire soft_idle;
 
   // Estimates to the demapper
   output wire est_valid;
@@ -159,10 +185,10 @@ module gsic_core #(
   wire                              zf_wr_en;
   wire [                SLOT_W-1:0] zf_wr_slot;
   wire [           LAYER_IDX_W-1:0] zf_wr_pos;
-  wire [                 2*Z_W-1:0] zf_wr_data;
+  wire [                  ZF_W-1:0] zf_wr_data;
   wire                              zf_rd_en;
   wire [                SLOT_W-1:0] zf_rd_slot;
-  wire [               Z_VEC_W-1:0] zf_rd_data;
+  wire [              ZF_VEC_W-1:0] zf_rd_data;
 
   // Coefficient sets and stage scalars
   wire                              coef_wr_en;
@@ -177,6 +203,7 @@ module gsic_core #(
   wire [                SINR_W-1:0] stage_wr_sinr;
   wire [           EST_SHIFT_W-1:0] stage_wr_shift;
   wire                              stage_wr_zero;
+  wire [                ISNR_W-1:0] stage_wr_isnr;
   wire                              coef_rd_en;
   wire                              coef_rd_set;
   wire [           LAYER_IDX_W-1:0] coef_rd_row;
@@ -187,6 +214,21 @@ module gsic_core #(
   wire [     MAX_LAYERS*SINR_W-1:0] stage_rd_sinr;
   wire [MAX_LAYERS*EST_SHIFT_W-1:0] stage_rd_shift;
   wire [            MAX_LAYERS-1:0] stage_rd_zero;
+  wire [     MAX_LAYERS*ISNR_W-1:0] stage_rd_isnr;
+
+  // Soft symbols, weights and group scales
+  wire                              xb_valid;
+  wire                              xb_ready;
+  wire [            CPX_XBAR_W-1:0] xb_data;
+  wire                              w_rd_set;
+  wire [           LAYER_IDX_W-1:0] w_rd_row;
+  wire [               W_ROW_W-1:0] w_rd_data;
+  wire                              soft_rd_set;
+  wire [     MAX_LAYERS*SINR_W-1:0] soft_rd_sinr;
+  wire                              sc_valid;
+  wire                              sc_ready;
+  wire [           LAYER_IDX_W-1:0] sc_layer;
+  wire [                SINR_W-1:0] sc_sinr;
 
   // Inverse engine internals
   wire                              eng_cmd_valid;
@@ -244,6 +286,7 @@ module gsic_core #(
       .stage_wr_sinr (stage_wr_sinr),
       .stage_wr_shift(stage_wr_shift),
       .stage_wr_zero (stage_wr_zero),
+      .stage_wr_isnr (stage_wr_isnr),
       .coef_rd_en    (coef_rd_en),
       .coef_rd_set   (coef_rd_set),
       .coef_rd_row   (coef_rd_row),
@@ -254,6 +297,9 @@ module gsic_core #(
       .stage_rd_sinr (stage_rd_sinr),
       .stage_rd_shift(stage_rd_shift),
       .stage_rd_zero (stage_rd_zero),
+      .stage_rd_isnr (stage_rd_isnr),
+      .soft_rd_set   (soft_rd_set),
+      .soft_rd_sinr  (soft_rd_sinr),
       .perm_rd_set   (perm_rd_set),
       .perm_rd_layer (perm_rd_layer)
   );
@@ -265,8 +311,10 @@ module gsic_core #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
+      .cfg_op       (cfg_op),
       .cfg_ant      (cfg_ant),
       .cfg_layers   (cfg_layers),
+      .cfg_qam      (cfg_qam),
       .cfg_sigma2   (cfg_sigma2),
       .op_valid     (arr_op_valid),
       .op_ready     (arr_op_ready),
@@ -282,6 +330,9 @@ module gsic_core #(
       .y_cut        (y_cut),
       .y_ready      (y_ready),
       .y_data       (y_data),
+      .xb_valid     (xb_valid),
+      .xb_ready     (xb_ready),
+      .xb_data      (xb_data),
       .hb_rd_en     (hb_rd_en),
       .hb_rd_bank   (hb_rd_bank),
       .hb_rd_col    (hb_rd_col),
@@ -379,7 +430,11 @@ module gsic_core #(
       .stage_wr_qam   (stage_wr_qam),
       .stage_wr_sinr  (stage_wr_sinr),
       .stage_wr_shift (stage_wr_shift),
-      .stage_wr_zero  (stage_wr_zero)
+      .stage_wr_zero  (stage_wr_zero),
+      .stage_wr_isnr  (stage_wr_isnr),
+      .w_rd_set       (w_rd_set),
+      .w_rd_row       (w_rd_row),
+      .w_rd_data      (w_rd_data)
   );
 
   gsic_sic #(
@@ -410,6 +465,11 @@ module gsic_core #(
       .stage_rd_sinr  (stage_rd_sinr),
       .stage_rd_shift (stage_rd_shift),
       .stage_rd_zero  (stage_rd_zero),
+      .stage_rd_isnr  (stage_rd_isnr),
+      .sc_valid       (sc_valid),
+      .sc_ready       (sc_ready),
+      .sc_layer       (sc_layer),
+      .sc_sinr        (sc_sinr),
       .set_release    (set_release),
       .set_release_set(set_release_set),
       .est_valid      (est_valid),
@@ -420,6 +480,52 @@ module gsic_core #(
       .est_sinr       (est_sinr),
       .est_zero       (est_zero),
       .est_last       (est_last)
+  );
+
+  gsic_soft #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_soft (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .job_start       (job_start),
+      .cfg_op          (cfg_op),
+      .cfg_layers      (cfg_layers),
+      .cfg_qam         (cfg_qam),
+      .cfg_nsym        (cfg_nsym),
+      .cfg_prb_count   (cfg_prb_count),
+      .cfg_prior_exp   (cfg_prior_exp),
+      .pb_valid        (pb_valid),
+      .pb_ready        (pb_ready),
+      .pb_data         (pb_data),
+      .rd_cut_valid    (rd_cut_valid),
+      .rd_cut_re       (rd_cut_re),
+      .xb_valid        (xb_valid),
+      .xb_ready        (xb_ready),
+      .xb_data         (xb_data),
+      .grp_valid       (grp_valid),
+      .grp_ready       (grp_ready),
+      .grp_count       (grp_count),
+      .grp_set         (grp_set),
+      .grp_prb_last    (grp_prb_last),
+      .w_rd_set        (w_rd_set),
+      .w_rd_row        (w_rd_row),
+      .w_rd_data       (w_rd_data),
+      .soft_rd_set     (soft_rd_set),
+      .soft_rd_sinr    (soft_rd_sinr),
+      .recip_req_valid (recip_req_valid[2]),
+      .recip_req_ready (recip_req_ready[2]),
+      .recip_req_data  (recip_req_data[2*RECIP_IN_W+:RECIP_IN_W]),
+      .recip_rsp_valid (recip_rsp_valid[2]),
+      .recip_rsp_data  (recip_rsp_data),
+      .recip_rsp_exp   (recip_rsp_exp),
+      .recip_rsp_sat   (recip_rsp_sat),
+      .sc_valid        (sc_valid),
+      .sc_ready        (sc_ready),
+      .sc_layer        (sc_layer),
+      .sc_sinr         (sc_sinr),
+      .soft_set_release(soft_set_release),
+      .soft_idle       (soft_idle)
   );
 
 endmodule
