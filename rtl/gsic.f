@@ -32,6 +32,12 @@ rtl/gsic_regs_cpl.v
 rtl/gsic_regs_desc.v
 rtl/gsic_regs_ring.v
 rtl/gsic_sched.v
+rtl/gsic_soft_tanh.v
+rtl/gsic_soft_unpack.v
+rtl/gsic_soft_symbol.v
+rtl/gsic_soft_queue.v
+rtl/gsic_soft_scale.v
+rtl/gsic_soft.v
 rtl/gsic_sic.v
 rtl/gsic_sic_fetch.v
 rtl/gsic_sic_lane.v

@@ -1,0 +1,222 @@
+// Soft symbols and group LLR scales of op SOFT. The unpacker takes the prior
+// bytes of each (RE, layer) from gsic_rd's beats, the soft-symbol pipeline
+// turns them into x6 and v, and the xbar queue hands x6 to the array while
+// the slot sums collect v per group. For each group handed over to gsic_sic,
+// the scale part forms D from the PRB's weights and sends SSINR per layer.
+module gsic_soft #(
+    parameter MAX_LAYERS = 16
+) (
+    clk,
+    rst_n,
+    flush,
+    job_start,
+    cfg_op,
+    cfg_layers,
+    cfg_qam,
+    cfg_nsym,
+    cfg_prb_count,
+    cfg_prior_exp,
+    pb_valid,
+    pb_ready,
+    pb_data,
+    rd_cut_valid,
+    rd_cut_re,
+    xb_valid,
+    xb_ready,
+    xb_data,
+    grp_valid,
+    grp_ready,
+    grp_count,
+    grp_set,
+    grp_prb_last,
+    w_rd_set,
+    w_rd_row,
+    w_rd_data,
+    soft_rd_set,
+    soft_rd_sinr,
+    recip_req_valid,
+    recip_req_ready,
+    recip_req_data,
+    recip_rsp_valid,
+    recip_rsp_data,
+    recip_rsp_exp,
+    recip_rsp_sat,
+    sc_valid,
+    sc_ready,
+    sc_layer,
+    sc_sinr,
+    soft_set_release,
+    soft_idle
+);
+
+  // Each unit uses only part of the shared header
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gsic_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SETS = 2;
+  localparam CODES_W = 8 * PRIOR_W;
+
+  generate
+    if ((MAX_LAYERS != 4) && (MAX_LAYERS != 8) && (MAX_LAYERS != 16)) begin : g_bad_max_layers
+      gsic_error_max_layers_must_be_4_8_or_16 u_error ();
+    end
+  endgenerate
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire job_start;
+  input wire [DESC_OP_W-1:0] cfg_op;
+  input wire [LAYER_W-1:0] cfg_layers;
+  input wire [DESC_QAM_W-1:0] cfg_qam;
+  input wire [NSYM_W-1:0] cfg_nsym;
+  input wire [PRB_W-1:0] cfg_prb_count;
+  input wire [PRIOR_EXP_W-1:0] cfg_prior_exp;
+  input wire pb_valid;
+  output wire pb_ready;
+  input wire [AXI_DATA_W-1:0] pb_data;
+  input wire rd_cut_valid;
+  input wire [RE_W-1:0] rd_cut_re;
+  output wire xb_valid;
+  input wire xb_ready;
+  output wire [CPX_XBAR_W-1:0] xb_data;
+  input wire grp_valid;
+  input wire grp_ready;
+  input wire [SLOT_W:0] grp_count;
+  input wire grp_set;
+  input wire grp_prb_last;
+  output wire w_rd_set;
+  output wire [LAYER_IDX_W-1:0] w_rd_row;
+  input wire [(MAX_LAYERS-1)*WGT_ENTRY_W-1:0] w_rd_data;
+  output wire soft_rd_set;
+  input wire [MAX_LAYERS*SINR_W-1:0] soft_rd_sinr;
+  output wire recip_req_valid;
+  input wire recip_req_ready;
+  output wire [RECIP_IN_W-1:0] recip_req_data;
+  input wire recip_rsp_valid;
+  input wire [RECIP_OUT_W-1:0] recip_rsp_data;
+  input wire [RECIP_EXP_W-1:0] recip_rsp_exp;
+  // D is at least D_MIN, so the reciprocal never saturates
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire recip_rsp_sat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire sc_valid;
+  input wire sc_ready;
+  output wire [LAYER_IDX_W-1:0] sc_layer;
+  output wire [SINR_W-1:0] sc_sinr;
+  output wire soft_set_release;
+  output wire soft_idle;
+
+  wire cfg_soft = (cfg_op == OP_SOFT);
+  wire clear = !rst_n || flush || job_start;
+
+  // Unpacker
+  wire queue_full;
+  wire unpack_valid;
+  wire [CODES_W-1:0] unpack_codes;
+  wire [QAM_W-1:0] unpack_qam;
+  wire unpack_first;
+
+  gsic_soft_unpack u_unpack (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .job_start    (job_start),
+      .cfg_soft     (cfg_soft),
+      .cfg_layers   (cfg_layers),
+      .cfg_qam      (cfg_qam),
+      .cfg_nsym     (cfg_nsym),
+      .cfg_prb_count(cfg_prb_count),
+      .pb_valid     (pb_valid),
+      .pb_ready     (pb_ready),
+      .pb_data      (pb_data),
+      .rd_cut_valid (rd_cut_valid),
+      .rd_cut_re    (rd_cut_re),
+      .enable       (!queue_full),
+      .out_valid    (unpack_valid),
+      .out_codes    (unpack_codes),
+      .out_qam      (unpack_qam),
+      .out_first    (unpack_first)
+  );
+
+  // Soft-symbol pipeline
+  wire symbol_valid;
+  wire [CPX_XBAR_W-1:0] symbol_x6;
+  wire [V_W-1:0] symbol_v;
+  wire symbol_first;
+
+  gsic_soft_symbol u_symbol (
+      .clk          (clk),
+      .clear        (clear),
+      .enable       (!queue_full),
+      .cfg_prior_exp(cfg_prior_exp),
+      .in_valid     (unpack_valid),
+      .in_codes     (unpack_codes),
+      .in_qam       (unpack_qam),
+      .in_first     (unpack_first),
+      .out_valid    (symbol_valid),
+      .out_x6       (symbol_x6),
+      .out_v        (symbol_v),
+      .out_first    (symbol_first)
+  );
+
+  // xbar queue and slot sums
+  wire set_free;
+  wire [SETS*MAX_LAYERS*VSUM_W-1:0] sums;
+
+  gsic_soft_queue #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_queue (
+      .clk       (clk),
+      .clear     (clear),
+      .cfg_layers(cfg_layers),
+      .in_valid  (symbol_valid),
+      .in_x6     (symbol_x6),
+      .in_v      (symbol_v),
+      .in_first  (symbol_first),
+      .full      (queue_full),
+      .xb_valid  (xb_valid),
+      .xb_ready  (xb_ready),
+      .xb_data   (xb_data),
+      .set_free  (set_free),
+      .sums      (sums)
+  );
+
+  // Group scales
+  gsic_soft_scale #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_scale (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .job_start       (job_start),
+      .cfg_soft        (cfg_soft),
+      .cfg_layers      (cfg_layers),
+      .grp_valid       (grp_valid),
+      .grp_ready       (grp_ready),
+      .grp_count       (grp_count),
+      .grp_set         (grp_set),
+      .grp_prb_last    (grp_prb_last),
+      .sums            (sums),
+      .set_free        (set_free),
+      .w_rd_set        (w_rd_set),
+      .w_rd_row        (w_rd_row),
+      .w_rd_data       (w_rd_data),
+      .soft_rd_set     (soft_rd_set),
+      .soft_rd_sinr    (soft_rd_sinr),
+      .recip_req_valid (recip_req_valid),
+      .recip_req_ready (recip_req_ready),
+      .recip_req_data  (recip_req_data),
+      .recip_rsp_valid (recip_rsp_valid),
+      .recip_rsp_data  (recip_rsp_data),
+      .recip_rsp_exp   (recip_rsp_exp),
+      .sc_valid        (sc_valid),
+      .sc_ready        (sc_ready),
+      .sc_layer        (sc_layer),
+      .sc_sinr         (sc_sinr),
+      .soft_set_release(soft_set_release),
+      .soft_idle       (soft_idle)
+  );
+
+endmodule
