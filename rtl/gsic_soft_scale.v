@@ -173,7 +173,7 @@ module gsic_soft_scale #(
 
   // rnd(Vsum, 4) is at most 128
   /* verilator lint_off UNUSEDSIGNAL */
-  function [V_W-1:0] group_u;
+  function automatic [V_W-1:0] group_u;
     input [VSUM_W-1:0] vsum;
     reg [VSUM_W-1:0] rounded;
     begin

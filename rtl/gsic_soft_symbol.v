@@ -52,7 +52,7 @@ module gsic_soft_symbol (
 
   // pm on magnitudes, rnd(a b, 7), which is at most 128
   /* verilator lint_off UNUSEDSIGNAL */
-  function [TANH_W-1:0] pm_mag;
+  function automatic [TANH_W-1:0] pm_mag;
     input [TANH_W-1:0] a;
     input [TANH_W-1:0] b;
     reg [PRODUCT_W-1:0] product;
@@ -63,7 +63,7 @@ module gsic_soft_symbol (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function signed [ES_W-1:0] signed_value;
+  function automatic signed [ES_W-1:0] signed_value;
     input sign;
     input [TANH_W-1:0] magnitude;
     begin
@@ -73,7 +73,7 @@ module gsic_soft_symbol (
   endfunction
 
   // Table index, min(127, rnd(abs(c), -(e + 2)))
-  function [TANH_IDX_W-1:0] table_index;
+  function automatic [TANH_IDX_W-1:0] table_index;
     input [PRIOR_W-1:0] magnitude;
     input [PRIOR_EXP_W-1:0] exponent;
     reg [SHIFTED_W-1:0] shifted;
@@ -149,23 +149,6 @@ module gsic_soft_symbol (
   end
 
   // Bit b of axis a is byte 2 b + a of the layer
-  function [TANH_W-1:0] mag_of;
-    input [BITS*TANH_W-1:0] mags;
-    input integer axis_index;
-    input integer axis_bit;
-    begin
-      mag_of = mags[(2*axis_bit+axis_index)*TANH_W+:TANH_W];
-    end
-  endfunction
-
-  function sign_of;
-    input [BITS-1:0] signs;
-    input integer axis_index;
-    input integer axis_bit;
-    begin
-      sign_of = signs[2*axis_bit+axis_index];
-    end
-  endfunction
 
   // Stage 2: p1 = pm(e0, e2), q1 = pm(e2, e4), q2 = pm(e4, e6)
   reg s2_valid_reg;
@@ -195,17 +178,17 @@ module gsic_soft_symbol (
       s2_qam_reg   <= s1_qam_reg;
       s2_first_reg <= s1_first_reg;
       for (axis = 0; axis < AXES; axis = axis + 1) begin
-        s2_p1_sign_reg[axis] <= sign_of(s1_sign_reg, axis, 0) ^ sign_of(s1_sign_reg, axis, 1);
-        s2_q1_sign_reg[axis] <= sign_of(s1_sign_reg, axis, 1) ^ sign_of(s1_sign_reg, axis, 2);
-        s2_q2_sign_reg[axis] <= sign_of(s1_sign_reg, axis, 2) ^ sign_of(s1_sign_reg, axis, 3);
+        s2_p1_sign_reg[axis] <= s1_sign_reg[0+axis] ^ s1_sign_reg[2+axis];
+        s2_q1_sign_reg[axis] <= s1_sign_reg[2+axis] ^ s1_sign_reg[4+axis];
+        s2_q2_sign_reg[axis] <= s1_sign_reg[4+axis] ^ s1_sign_reg[6+axis];
         s2_p1_reg[axis*TANH_W+:TANH_W] <= pm_mag(
-            mag_of(s1_mag_reg, axis, 0), mag_of(s1_mag_reg, axis, 1)
+            s1_mag_reg[(0+axis)*TANH_W+:TANH_W], s1_mag_reg[(2+axis)*TANH_W+:TANH_W]
         );
         s2_q1_reg[axis*TANH_W+:TANH_W] <= pm_mag(
-            mag_of(s1_mag_reg, axis, 1), mag_of(s1_mag_reg, axis, 2)
+            s1_mag_reg[(2+axis)*TANH_W+:TANH_W], s1_mag_reg[(4+axis)*TANH_W+:TANH_W]
         );
         s2_q2_reg[axis*TANH_W+:TANH_W] <= pm_mag(
-            mag_of(s1_mag_reg, axis, 2), mag_of(s1_mag_reg, axis, 3)
+            s1_mag_reg[(4+axis)*TANH_W+:TANH_W], s1_mag_reg[(6+axis)*TANH_W+:TANH_W]
         );
       end
     end
@@ -249,13 +232,13 @@ module gsic_soft_symbol (
       s3_q1_reg      <= s2_q1_reg;
       s3_q2_reg      <= s2_q2_reg;
       for (axis = 0; axis < AXES; axis = axis + 1) begin
-        s3_p2_sign_reg[axis] <= s2_p1_sign_reg[axis] ^ sign_of(s2_sign_reg, axis, 2);
-        s3_q3_sign_reg[axis] <= s2_q1_sign_reg[axis] ^ sign_of(s2_sign_reg, axis, 3);
+        s3_p2_sign_reg[axis] <= s2_p1_sign_reg[axis] ^ s2_sign_reg[4+axis];
+        s3_q3_sign_reg[axis] <= s2_q1_sign_reg[axis] ^ s2_sign_reg[6+axis];
         s3_p2_reg[axis*TANH_W+:TANH_W] <= pm_mag(
-            s2_p1_reg[axis*TANH_W+:TANH_W], mag_of(s2_mag_reg, axis, 2)
+            s2_p1_reg[axis*TANH_W+:TANH_W], s2_mag_reg[(4+axis)*TANH_W+:TANH_W]
         );
         s3_q3_reg[axis*TANH_W+:TANH_W] <= pm_mag(
-            s2_q1_reg[axis*TANH_W+:TANH_W], mag_of(s2_mag_reg, axis, 3)
+            s2_q1_reg[axis*TANH_W+:TANH_W], s2_mag_reg[(6+axis)*TANH_W+:TANH_W]
         );
       end
     end
@@ -305,9 +288,9 @@ module gsic_soft_symbol (
       s4_p2_reg      <= s3_p2_reg;
       s4_q3_reg      <= s3_q3_reg;
       for (axis = 0; axis < AXES; axis = axis + 1) begin
-        s4_p3_sign_reg[axis] <= s3_p2_sign_reg[axis] ^ sign_of(s3_sign_reg, axis, 3);
+        s4_p3_sign_reg[axis] <= s3_p2_sign_reg[axis] ^ s3_sign_reg[6+axis];
         s4_p3_reg[axis*TANH_W+:TANH_W] <= pm_mag(
-            s3_p2_reg[axis*TANH_W+:TANH_W], mag_of(s3_mag_reg, axis, 3)
+            s3_p2_reg[axis*TANH_W+:TANH_W], s3_mag_reg[(6+axis)*TANH_W+:TANH_W]
         );
       end
     end
@@ -339,10 +322,10 @@ module gsic_soft_symbol (
 
   always @* begin
     for (axis = 0; axis < AXES; axis = axis + 1) begin
-      e0 = signed_value(sign_of(s4_sign_reg, axis, 0), mag_of(s4_mag_reg, axis, 0));
-      e2 = signed_value(sign_of(s4_sign_reg, axis, 1), mag_of(s4_mag_reg, axis, 1));
-      e4 = signed_value(sign_of(s4_sign_reg, axis, 2), mag_of(s4_mag_reg, axis, 2));
-      e6 = signed_value(sign_of(s4_sign_reg, axis, 3), mag_of(s4_mag_reg, axis, 3));
+      e0 = signed_value(s4_sign_reg[0+axis], s4_mag_reg[(0+axis)*TANH_W+:TANH_W]);
+      e2 = signed_value(s4_sign_reg[2+axis], s4_mag_reg[(2+axis)*TANH_W+:TANH_W]);
+      e4 = signed_value(s4_sign_reg[4+axis], s4_mag_reg[(4+axis)*TANH_W+:TANH_W]);
+      e6 = signed_value(s4_sign_reg[6+axis], s4_mag_reg[(6+axis)*TANH_W+:TANH_W]);
       p1 = signed_value(s4_p1_sign_reg[axis], s4_p1_reg[axis*TANH_W+:TANH_W]);
       p2 = signed_value(s4_p2_sign_reg[axis], s4_p2_reg[axis*TANH_W+:TANH_W]);
       p3 = signed_value(s4_p3_sign_reg[axis], s4_p3_reg[axis*TANH_W+:TANH_W]);

@@ -93,9 +93,9 @@ module gsic_soft_unpack (
   wire bytes_ready = cur_valid_reg && (!need_next || nxt_valid_reg);
 
   // Stop at the job's last RE or at the cut
-  wire job_end = (prb_reg == cfg_prb_count);
+  wire job_end = (prb_reg >= cfg_prb_count);
   wire cut_hit = rd_cut_valid && (re_reg >= rd_cut_re);
-  wire issue = run_reg && !job_end && !cut_hit && bytes_ready && enable;
+  wire issue = run_reg && !job_start && !job_end && !cut_hit && bytes_ready && enable;
   wire advance = issue && beat_used;
   wire layer_last = ({1'b0, layer_reg} == cfg_layers - 1'b1);
   wire re_prb_end = (re_prb_reg == re_prb_last_reg);

@@ -29,10 +29,12 @@ ANT = 32
 WGT_ENTRY_W = 11
 OP_CODE = {"SIC": 0, "MMSE": 1, "SOFT": 2}
 NO_CUT = 0xFFFF
+MODE_CODE = {"run": 0, "clear": 0, "fast": 1, "flush": 2}
 
 # op, layers, qam ('mix' draws one per layer), nsym, PRBs, prior_exp,
 # a-priori information (None: all-zero priors), cut RE (None: no cut),
-# mode (run: to the end, clear: a job_start after about half the entries)
+# mode (run: to the end with random stalls, fast: no stalls on any port,
+# clear: a job_start after about half the entries, flush: a flush there)
 JOBS = [
     ("SOFT", 4, "mix", 1, 3, 0, 0.5, None, "run"),
     ("SOFT", 16, "mix", 1, 2, -2, 0.7, None, "run"),
@@ -47,6 +49,11 @@ JOBS = [
     ("SOFT", 16, [3] * 16, 1, 2, 2, 0.95, 12 + 9, "run"),
     ("SOFT", 16, "mix", 14, 1, 0, None, None, "run"),
     ("SOFT", 1, [0], 1, 4, -1, 0.3, None, "run"),
+    ("SOFT", 16, [3] * 16, 14, 1, 0, 0.9, None, "fast"),
+    ("SOFT", 1, [0], 1, 4, 2, 0.5, None, "fast"),
+    ("SOFT", 4, "mix", 5, 2, -2, 0.8, None, "fast"),
+    ("SOFT", 8, "mix", 2, 3, 0, 0.7, None, "flush"),
+    ("SOFT", 8, "mix", 2, 2, 0, 0.7, None, "run"),
 ]
 
 
@@ -141,10 +148,10 @@ def main():
         raw += bytes(int(b) for b in rng.integers(0, 256, pad))
         beats = [raw[i:i + BEAT_BYTES] for i in range(0, len(raw), BEAT_BYTES)] if soft else []
         n_x6 = len(x6_lines) if soft else 0
-        clear_at = n_x6 // 2 if mode == "clear" else 0
+        clear_at = n_x6 // 2 if mode in ("clear", "flush") else 0
         lines.append(f"JOB {OP_CODE[op]:x} {layers:x} {nsym:x} {prbs:x} {prior_exp & 7:x} {qam_word:08x} "
                      f"{(cut if cut is not None else NO_CUT):x} {int(info is None):x} {clear_at:x} "
-                     f"{len(beats):x} {n_x6:x} {len(group_lines):x}")
+                     f"{len(beats):x} {n_x6:x} {len(group_lines):x} {MODE_CODE[mode]:x}")
         for beat in beats:
             lines.append("B " + beat[::-1].hex())
         lines += prb_lines

@@ -57,7 +57,10 @@ module tb_soft;
   logic [USERS-1:0] req_valid;
   wire [USERS-1:0] req_ready;
   wire [USERS*RECIP_IN_W-1:0] req_data;
+  // The answers to the other users are not looked at
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [USERS-1:0] rsp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [RECIP_OUT_W-1:0] rsp_data;
   wire [RECIP_EXP_W-1:0] rsp_exp;
   wire rsp_sat;
@@ -146,6 +149,7 @@ module tb_soft;
   int job_x6_count[$];
   int job_group_first[$];
   int job_groups[$];
+  int job_fast[$];
   int job_prb_first[$];
   logic [AXI_DATA_W-1:0] beats[$];
   logic [ROW_W-1:0] weight_rows[$];
@@ -169,7 +173,7 @@ module tb_soft;
   task automatic load_vectors(input string path);
     int fd;
     string token;
-    int fields[12];
+    int fields[13];
     logic [AXI_DATA_W-1:0] beat;
     logic [ROW_W-1:0] row;
     logic [SINR_VEC_W-1:0] sinr;
@@ -186,7 +190,7 @@ module tb_soft;
       end
       if (token == "END") break;
       if (token == "JOB") begin
-        for (int i = 0; i < 12; i++) void'($fscanf(fd, "%h", fields[i]));
+        for (int i = 0; i < 13; i++) void'($fscanf(fd, "%h", fields[i]));
         job_op.push_back(fields[0]);
         job_layers.push_back(fields[1]);
         job_nsym.push_back(fields[2]);
@@ -202,6 +206,7 @@ module tb_soft;
         job_x6_count.push_back(fields[10]);
         job_group_first.push_back(group_count.size());
         job_groups.push_back(fields[11]);
+        job_fast.push_back(fields[12]);
         job_prb_first.push_back(weight_rows.size() / LAYERS_MAX);
       end else if (token == "B") begin
         void'($fscanf(fd, "%h", beat));
@@ -259,6 +264,14 @@ module tb_soft;
   longint cycle = 0;
   longint last_progress = 0;
   int ready_percent = 60;
+  int beat_percent = 70;
+  int grp_percent = 40;
+  int sc_percent = 70;
+  longint first_take_cycle = 0;
+  longint handoff_cycle[$];
+  longint first_scale_wait = 0;
+  longint last_scale_wait = 0;
+  longint last_take_cycle = 0;
 
   // gsic_order's weight rows and gsic_buf's LSINR of the PRB in each set
   int set_row[2] = '{-1, -1};
@@ -295,6 +308,8 @@ module tb_soft;
       int k;
       logic [SINR_VEC_W-1:0] lsinr;
       logic send_last;
+      logic group_ready;
+      int entry_end;
       logic next_valid;
 
       // Release pulses exactly one cycle after the event that frees the set
@@ -326,7 +341,7 @@ module tb_soft;
       // Prior beats
       if (pb_valid && pb_ready) beat_next++;
       if (!(pb_valid && !pb_ready)) begin
-        next_valid = !clearing && (beat_next < beat_end) && ($urandom_range(99) < 70);
+        next_valid = !clearing && (beat_next < beat_end) && ($urandom_range(99) < beat_percent);
         pb_valid <= next_valid;
         if (next_valid) pb_data <= beats[beat_next];
       end
@@ -343,6 +358,8 @@ module tb_soft;
             fail($sformatf("job %0d: x6 %0d nonzero, priors zero", cur_job, take_count));
           zero_checks++;
         end
+        if (take_count == 0) first_take_cycle = cycle;
+        last_take_cycle = cycle;
         take_count++;
         x6_checked++;
         last_progress = cycle;
@@ -354,23 +371,25 @@ module tb_soft;
       if (grp_valid && grp_ready) begin
         group = job_group_first[cur_job] + handed;
         if (!soft_job && group_last[group] != 0) release_due = 1'b1;
+        handoff_cycle.push_back(cycle);
         handed++;
         last_progress = cycle;
       end
       group = job_group_first[cur_job] + handed;
+      // A group goes over two cycles after its last take at the earliest, as
+      // gsic_sched does on the array's z_re_done, and only while its PRB
+      // holds the coefficient set
+      group_ready = handed < job_groups[cur_job] &&
+          prb_in_set[group_set[group]] == group_prb[group];
+      if (group_ready && soft_job) begin
+        entry_end   = group_end_entry(group);
+        group_ready = take_count >= entry_end && take_done_cycle[entry_end-1] + 1 <= int'(cycle);
+      end
       if (grp_valid && !grp_ready) begin
-        grp_ready <= ($urandom_range(99) < 50);
-      end else if (!clearing && handed < job_groups[cur_job] &&
-                   prb_in_set[group_set[group]] == group_prb[group] &&
-                   (!soft_job || (take_count >= group_end_entry(
-              group
-          ) && take_done_cycle[group_end_entry(
-              group
-          )-1] + 1 <= int'(cycle))) && ($urandom_range(
-              99
-          ) < 40)) begin
+        grp_ready <= ($urandom_range(99) < grp_percent + 10);
+      end else if (!clearing && group_ready && ($urandom_range(99) < grp_percent)) begin
         grp_valid    <= 1'b1;
-        grp_ready    <= ($urandom_range(99) < 50);
+        grp_ready    <= ($urandom_range(99) < grp_percent + 10);
         grp_count    <= group_count[group][SLOT_W:0];
         grp_set      <= group_set[group][0];
         grp_prb_last <= group_last[group][0];
@@ -410,6 +429,10 @@ module tb_soft;
                    ));
             zero_checks++;
           end
+          if (k == 0 && cycle - handoff_cycle[g] > first_scale_wait)
+            first_scale_wait = cycle - handoff_cycle[g];
+          if (k == layers - 1 && cycle - handoff_cycle[g] > last_scale_wait)
+            last_scale_wait = cycle - handoff_cycle[g];
           if (k == layers - 1) begin
             groups_done++;
             if (group_last[group] != 0) send_last = 1'b1;
@@ -420,7 +443,7 @@ module tb_soft;
         last_progress = cycle;
       end
       if (soft_job && send_last) release_due = 1'b1;
-      sc_ready <= ($urandom_range(99) < 70);
+      sc_ready <= ($urandom_range(99) < sc_percent);
     end else begin
       pb_valid  <= 1'b0;
       xb_ready  <= 1'b0;
@@ -462,18 +485,24 @@ module tb_soft;
     take_count = 0;
     take_limit = (job_clear_at[job] != 0) ? job_clear_at[job] : job_x6_count[job];
     take_done_cycle.delete();
-    handed        = 0;
-    groups_done   = 0;
-    scales_sent   = 0;
-    releases      = 0;
-    prb_in_set[0] = 0;
-    prb_in_set[1] = 1;
-    set_row[0]    = set_prb_index(0);
-    set_row[1]    = set_prb_index(1);
-    release_due   = 1'b0;
-    clearing      = 1'b0;
-    ready_percent = 40 + 15 * (job % 5);
-    last_progress = cycle;
+    handoff_cycle.delete();
+    first_scale_wait = 0;
+    last_scale_wait  = 0;
+    handed           = 0;
+    groups_done      = 0;
+    scales_sent      = 0;
+    releases         = 0;
+    prb_in_set[0]    = 0;
+    prb_in_set[1]    = 1;
+    set_row[0]       = set_prb_index(0);
+    set_row[1]       = set_prb_index(1);
+    release_due      = 1'b0;
+    clearing         = 1'b0;
+    ready_percent    = job_fast[job] == 1 ? 100 : 40 + 15 * (job % 5);
+    beat_percent     = job_fast[job] == 1 ? 100 : 70;
+    grp_percent      = job_fast[job] == 1 ? 100 : 40;
+    sc_percent       = job_fast[job] == 1 ? 100 : 70;
+    last_progress    = cycle;
     cfg_op        <= job_op[job][3:0];
     cfg_layers    <= job_layers[job][LAYER_W-1:0];
     cfg_qam       <= job_qam[job][DESC_QAM_W-1:0];
@@ -505,13 +534,23 @@ module tb_soft;
     for (int job = 0; job < job_op.size(); job++) begin
       start_job(job);
       if (job_clear_at[job] != 0) begin
-        // Half the entries, then a job_start clears the unit in mid-flight
+        // Half the entries, then a job_start or a flush clears the unit in
+        // mid-flight
         while (take_count < take_limit) @(posedge clk);
         clearing = 1'b1;
         repeat ($urandom_range(4)) @(posedge clk);
-        $display("tb_soft: job %0d cleared after %0d takes, %0d groups, %0d scales", job,
-                 take_count, handed, scales_sent);
+        $display("tb_soft: job %0d cleared by %0s after %0d takes, %0d groups, %0d scales", job,
+                 job_fast[job] == 2 ? "a flush" : "the next job_start", take_count, handed,
+                 scales_sent);
         running = 1'b0;
+        if (job_fast[job] == 2) begin
+          flush <= 1'b1;
+          repeat (2) @(posedge clk);
+          flush <= 1'b0;
+          @(posedge clk);
+          if (!soft_idle || xb_valid || sc_valid || soft_set_release || soft_req_valid)
+            fail($sformatf("job %0d: activity after the flush", job));
+        end
         continue;
       end
       while (handed < job_groups[job] || scales_sent < (soft_job ? job_groups[job] * layers : 0))
@@ -524,6 +563,20 @@ module tb_soft;
         fail($sformatf(
              "job %0d: %0d set releases, expected %0d", job, releases, job_prbs_with_groups(job)));
       if (!soft_idle) fail($sformatf("job %0d: soft_idle low at the end", job));
+      if (job_fast[job] == 1) begin
+        // With no stall anywhere the array gets one entry every cycle
+        $display("tb_soft: job %0d without stalls: %0d takes in %0d cycles", job, take_count,
+                 last_take_cycle - first_take_cycle + 1);
+        $display("tb_soft: job %0d handoff to first scale at most %0d cycles, to last %0d", job,
+                 first_scale_wait, last_scale_wait);
+        if (last_take_cycle - first_take_cycle + 1 != longint'(take_count))
+          fail($sformatf(
+               "job %0d: %0d takes over %0d cycles without stalls",
+               job,
+               take_count,
+               last_take_cycle - first_take_cycle + 1
+               ));
+      end
       $display("tb_soft: job %0d op %0d, %0d layers, nsym %0d: %0d x6, %0d groups, %0d releases",
                job, job_op[job], job_layers[job], job_nsym[job], take_count, handed, releases);
       if (errors != 0) break;
