@@ -1250,37 +1250,60 @@ bytes of the next (RE, layer) from them, which may straddle the two, and
 moves the next beat up once the current one is used up. It walks the REs
 in job order and the layers 0 to L-1, which is the order of the array's z
 results in SOFT (the order pi is the identity), and stops at the job's
-last RE or at the read cut.
+last RE or at the read cut. The last RE is found by counting PRBs against
+cfg_prb_count, an input that the unit needs beside cfg_nsym. A beat is
+taken into the next register whenever that register is empty, so a beat
+that has been used up is replaced while the current one is still being
+read, and a run that straddles the two never waits.
 
-**Soft-symbol pipeline.** One (RE, layer) a cycle through about eight
-stages: eight TANH lookups (a constant table in logic), the products p
-and q, the sums am and a2 per axis, the roundings x6 and x8, the squares of
-x8, the INV_N product and v. It uses 14 multipliers of 8 x 8 bits or less.
-Results go into an 8-entry queue of x6, v and a first-of-group flag
-(168 flop bits), which the array reads through xb_valid, xb_ready and
-xb_data. xb_valid comes from a flop.
+**Soft-symbol pipeline.** One (RE, layer) a cycle through nine stages
+behind the unpacker's output register: the eight TANH lookups (a constant
+table in logic, rtl/gsic_soft_tanh.v, written by
+dv/model/gen_tanh_table.py from the model), the products p1, q1 and q2,
+then p2 and q3, then p3, the sums am and a2 per axis, the roundings x6 and
+x8, the squares of x8 with vs, the INV_N product, and v. Every product
+works on magnitudes with a separate sign, so it is 8 x 8 bits, and the
+pipeline uses 14 multipliers of that size. Results go into an 8-entry
+queue of x6, v and a first-of-group flag (168 flop bits), which the array
+reads through xb_valid, xb_ready and xb_data. xb_valid comes from a flop.
+The unpacker and the whole pipeline stall together while the queue is
+full, so a (RE, layer) unpacked in cycle c raises xb_valid 11 cycles
+later at the earliest, and the array gets one entry every cycle for as
+long as it takes one every cycle (both measured by ``make unit-soft``).
 
 **Slot sums.** Two sets of 16 slot sums of 12 bits (384 flop bits), one
 per open group. When the array takes an entry, its v is added to the sum
 of its layer in its group's set. A set is taken by the first entry of a
-group and freed once the D sums of that group have been formed, and the
-array's take of a group's first entry waits while no set is free. Entries
-that the array never takes, past a read cut, never reach a sum, so the
-sums count exactly the REs that have a z.
+group and freed as soon as u of that group has been formed from it, the
+cycle after the group's handoff at the earliest, because u is kept in
+its own 16 registers of 8 bits for the D sums. The array's take of a
+group's first entry waits while no set is free. The groups use the two
+sets in turn, whatever their coefficient set (grp_set), and a take adds
+its v one cycle later, which is earlier than any handoff of its group.
+Entries that the array never takes, past a read cut, never reach a sum,
+so the sums count exactly the REs that have a z.
 
 **Group scales.** gsic_soft watches the group handoff of gsic_sched
 (grp_valid and grp_ready, with grp_count, grp_set and grp_prb_last).
 Groups reach it in the order of its slot sums. For each group it adds 128
 for every slot past grp_count, forms u, and then, for k = 0 to L-1, the
 sum over the weights with four 8 x 8 multipliers, each product shifted by
-its weight's exponent (L(L-1)/4 cycles for the group), D_k and a request
-to gsic_recip. It reads LSINR of the set's stage k from gsic_buf and forms
-SSINR_k = LSINR_k times RD with its one wide multiplier (16 x 17). The L
-results go to gsic_sic on a valid/ready port (sc_valid, sc_ready,
-sc_layer, sc_sinr), with a 16-entry holding register (256 flop bits) for
-the group. It releases a coefficient set once the last group of its PRB
-has been handed over and, in SOFT, once that group's scales have all been
-sent. It does so in every op. In SIC and MMSE no scales are formed, and
+its weight's exponent (ceil((L-1)/4) cycles per row and at least one, so
+64 cycles for a group at 16 layers), D_k and a request to gsic_recip. The
+D values wait in a 4-entry FIFO and a request register, and a request is
+made only when the holding FIFO has room for its answer, because the
+answers of gsic_recip cannot be held back. On the answer it reads LSINR
+of stage k of the group's set from gsic_buf and forms SSINR_k = LSINR_k
+times RD with its one wide multiplier (16 x 17). The L results go to
+gsic_sic on a valid/ready port (sc_valid, sc_ready, sc_layer, sc_sinr)
+through a 16-entry holding FIFO (16 x 17 flop bits, the SSINR and a flag
+for the set release), and sc_layer comes from a counter. With no stall on
+any port, the first scale of a group leaves 22 cycles after its handoff
+at 1 and 4 layers and 26 cycles after it at 16 layers, where the last one
+leaves 86 cycles after the handoff (``make unit-soft``).
+
+It releases a coefficient set once the last group of its PRB has been
+handed over and, in SOFT, once that group's scales have all been sent. It does so in every op. In SIC and MMSE no scales are formed, and
 the release follows the handoff by one cycle (subsection gsic_sched).
 
 **Clear and idle.** job_start and flush clear the whole unit: the beat
@@ -1290,7 +1313,10 @@ its reciprocal requests, the holding register and the release count.
 soft_idle is high when no group that gsic_sched has handed over still
 waits for its scales, no reciprocal or LSINR product is in flight, the
 holding register is empty, and every set whose last group has been handed
-over has been released. It does not look at the beat registers, the
+over has been released. A job_start that comes while reciprocals of the
+unit are still in gsic_recip (only a testbench does that) leaves their
+answers on their way, so the unit counts them and drops them, and
+soft_idle waits for them too. It does not look at the beat registers, the
 unpacker or the xbar queue. At the end of a job these can still hold
 priors of REs past a cut, or the unused rest of the stream's last beat,
 which never reach a z or a sum. Nothing takes them, so waiting for them
@@ -1307,8 +1333,8 @@ would hang the job, and the next job_start clears them instead.
      - 1 each
      - clock, reset, queue reset and job start (the last three clear the
        unit)
-   * - cfg_op, cfg_layers, cfg_qam, cfg_nsym, cfg_prior_exp
-     - 4, 5, 32, 4, 3
+   * - cfg_op, cfg_layers, cfg_qam, cfg_nsym, cfg_prb_count, cfg_prior_exp
+     - 4, 5, 32, 4, 9, 3
      - the job's configuration
    * - pb_valid, pb_ready, pb_data
      - 1, 1, 1024

@@ -268,6 +268,8 @@ module tb_soft;
   int grp_percent = 40;
   int sc_percent = 70;
   longint first_take_cycle = 0;
+  longint first_issue_cycle = -1;
+  longint first_valid_cycle = -1;
   longint handoff_cycle[$];
   longint first_scale_wait = 0;
   longint last_scale_wait = 0;
@@ -337,6 +339,10 @@ module tb_soft;
         fail($sformatf("job %0d: soft_idle high with group %0d waiting", cur_job, groups_done));
       if (!soft_job && (xb_valid || sc_valid || pb_ready))
         fail($sformatf("job %0d: xb_valid, sc_valid or pb_ready in SIC or MMSE", cur_job));
+
+      // Latency of the first entry, from the unpacker to xb_valid
+      if (u_dut.u_unpack.issue && first_issue_cycle < 0) first_issue_cycle = cycle;
+      if (xb_valid && first_valid_cycle < 0) first_valid_cycle = cycle;
 
       // Prior beats
       if (pb_valid && pb_ready) beat_next++;
@@ -486,23 +492,25 @@ module tb_soft;
     take_limit = (job_clear_at[job] != 0) ? job_clear_at[job] : job_x6_count[job];
     take_done_cycle.delete();
     handoff_cycle.delete();
-    first_scale_wait = 0;
-    last_scale_wait  = 0;
-    handed           = 0;
-    groups_done      = 0;
-    scales_sent      = 0;
-    releases         = 0;
-    prb_in_set[0]    = 0;
-    prb_in_set[1]    = 1;
-    set_row[0]       = set_prb_index(0);
-    set_row[1]       = set_prb_index(1);
-    release_due      = 1'b0;
-    clearing         = 1'b0;
-    ready_percent    = job_fast[job] == 1 ? 100 : 40 + 15 * (job % 5);
-    beat_percent     = job_fast[job] == 1 ? 100 : 70;
-    grp_percent      = job_fast[job] == 1 ? 100 : 40;
-    sc_percent       = job_fast[job] == 1 ? 100 : 70;
-    last_progress    = cycle;
+    first_scale_wait  = 0;
+    first_issue_cycle = -1;
+    first_valid_cycle = -1;
+    last_scale_wait   = 0;
+    handed            = 0;
+    groups_done       = 0;
+    scales_sent       = 0;
+    releases          = 0;
+    prb_in_set[0]     = 0;
+    prb_in_set[1]     = 1;
+    set_row[0]        = set_prb_index(0);
+    set_row[1]        = set_prb_index(1);
+    release_due       = 1'b0;
+    clearing          = 1'b0;
+    ready_percent     = job_fast[job] == 1 ? 100 : 40 + 15 * (job % 5);
+    beat_percent      = job_fast[job] == 1 ? 100 : 70;
+    grp_percent       = job_fast[job] == 1 ? 100 : 40;
+    sc_percent        = job_fast[job] == 1 ? 100 : 70;
+    last_progress     = cycle;
     cfg_op        <= job_op[job][3:0];
     cfg_layers    <= job_layers[job][LAYER_W-1:0];
     cfg_qam       <= job_qam[job][DESC_QAM_W-1:0];
@@ -567,6 +575,8 @@ module tb_soft;
         // With no stall anywhere the array gets one entry every cycle
         $display("tb_soft: job %0d without stalls: %0d takes in %0d cycles", job, take_count,
                  last_take_cycle - first_take_cycle + 1);
+        $display("tb_soft: job %0d first entry unpacked in cycle %0d, xb_valid %0d cycles later",
+                 job, first_issue_cycle, first_valid_cycle - first_issue_cycle);
         $display("tb_soft: job %0d handoff to first scale at most %0d cycles, to last %0d", job,
                  first_scale_wait, last_scale_wait);
         if (last_take_cycle - first_take_cycle + 1 != longint'(take_count))
