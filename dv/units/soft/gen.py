@@ -29,12 +29,14 @@ ANT = 32
 WGT_ENTRY_W = 11
 OP_CODE = {"SIC": 0, "MMSE": 1, "SOFT": 2}
 NO_CUT = 0xFFFF
-MODE_CODE = {"run": 0, "clear": 0, "fast": 1, "flush": 2}
+MODE_CODE = {"run": 0, "clear": 0, "fast": 1, "flush": 2, "late": 3}
 
 # op, layers, qam ('mix' draws one per layer), nsym, PRBs, prior_exp,
-# a-priori information (None: all-zero priors), cut RE (None: no cut),
+# a-priori information (None: all-zero priors), cut RE (None: no cut, or
+# ("beat", i) for an error on prior beat i, which cuts at F(i) = floor(128 i / B)),
 # mode (run: to the end with random stalls, fast: no stalls on any port,
-# clear: a job_start after about half the entries, flush: a flush there)
+# clear: a job_start after about half the entries, flush: a flush there,
+# late: the cut of a bad beat, raised only after the beats before it)
 JOBS = [
     ("SOFT", 4, "mix", 1, 3, 0, 0.5, None, "run"),
     ("SOFT", 16, "mix", 1, 2, -2, 0.7, None, "run"),
@@ -54,6 +56,9 @@ JOBS = [
     ("SOFT", 4, "mix", 5, 2, -2, 0.8, None, "fast"),
     ("SOFT", 8, "mix", 2, 3, 0, 0.7, None, "flush"),
     ("SOFT", 8, "mix", 2, 2, 0, 0.7, None, "run"),
+    ("SOFT", 8, "mix", 5, 2, 0, 0.7, ("beat", 7), "late"),
+    ("SOFT", 16, [3] * 16, 1, 3, -1, 0.9, ("beat", 20), "late"),
+    ("SOFT", 3, [2, 0, 1], 14, 1, 1, 0.5, ("beat", 9), "late"),
 ]
 
 
@@ -98,8 +103,12 @@ def main():
             qam = [int(q) for q in rng.integers(0, 4, layers)]
         n_prb = RE_PER_PRB * nsym
         total_re = n_prb * prbs
-        used_re = total_re if cut is None else min(cut, total_re)
         bytes_per_re = sum(QAM_BITS[q] for q in qam)
+        bad_beat = None
+        if isinstance(cut, tuple):
+            bad_beat = cut[1]
+            cut = BEAT_BYTES * bad_beat // bytes_per_re
+        used_re = total_re if cut is None else min(cut, total_re)
         qam_word = sum(q << (2 * j) for j, q in enumerate(qam))
         soft = op == "SOFT"
 
@@ -147,6 +156,8 @@ def main():
         pad = (-len(raw)) % BEAT_BYTES
         raw += bytes(int(b) for b in rng.integers(0, 256, pad))
         beats = [raw[i:i + BEAT_BYTES] for i in range(0, len(raw), BEAT_BYTES)] if soft else []
+        if bad_beat is not None:
+            beats = beats[:bad_beat]
         n_x6 = len(x6_lines) if soft else 0
         clear_at = n_x6 // 2 if mode in ("clear", "flush") else 0
         lines.append(f"JOB {OP_CODE[op]:x} {layers:x} {nsym:x} {prbs:x} {prior_exp & 7:x} {qam_word:08x} "

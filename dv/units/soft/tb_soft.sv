@@ -344,6 +344,13 @@ module tb_soft;
       if (u_dut.u_unpack.issue && first_issue_cycle < 0) first_issue_cycle = cycle;
       if (xb_valid && first_valid_cycle < 0) first_valid_cycle = cycle;
 
+      // The read cut, raised at once or, for a bad beat, only after the
+      // beats before it
+      rd_cut_re <= job_cut[cur_job][RE_W-1:0];
+      if (job_cut[cur_job] == int'(NO_CUT)) rd_cut_valid <= 1'b0;
+      else if (job_fast[cur_job] != 3 || (beat_next == beat_end && $urandom_range(99) < 5))
+        rd_cut_valid <= 1'b1;
+
       // Prior beats
       if (pb_valid && pb_ready) beat_next++;
       if (!(pb_valid && !pb_ready)) begin
@@ -451,8 +458,9 @@ module tb_soft;
       if (soft_job && send_last) release_due = 1'b1;
       sc_ready <= ($urandom_range(99) < sc_percent);
     end else begin
-      pb_valid  <= 1'b0;
-      xb_ready  <= 1'b0;
+      rd_cut_valid <= 1'b0;
+      pb_valid <= 1'b0;
+      xb_ready <= 1'b0;
       grp_valid <= 1'b0;
       grp_ready <= 1'b0;
     end
@@ -517,8 +525,6 @@ module tb_soft;
     cfg_nsym      <= job_nsym[job][NSYM_W-1:0];
     cfg_prb_count <= job_prbs[job][PRB_W-1:0];
     cfg_prior_exp <= job_exp[job][PRIOR_EXP_W-1:0];
-    rd_cut_valid  <= (job_cut[job] != int'(NO_CUT));
-    rd_cut_re     <= job_cut[job][RE_W-1:0];
     job_start     <= 1'b1;
     @(posedge clk);
     job_start <= 1'b0;
