@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Vectors for tb_soft from the bit-accurate model: usage gen.py BUILD_DIR.
+"""Vectors for tb_soft from the bit-accurate model: usage gen.py BUILD_DIR [MAX_LAYERS].
 
 Each SOFT job gets a prior stream from the model's prior generator, and
 every PRB is detected by gsic_model.numerics.detect_prb with op SOFT on a
 Rayleigh channel. The file holds the stream's beats, per PRB the weight
 rows and LSINR as gsic_order and gsic_buf leave them, the expected x6 of
 every (RE, layer) the array takes and, per group, the expected SSINR.
+With MAX_LAYERS, only the jobs of that many layers or fewer are written,
+for a run of tb_soft at a smaller size.
 """
 
 import math
@@ -94,11 +96,14 @@ def weight_row(wm, we, k, layers):
 
 def main():
     out_dir = sys.argv[1] if len(sys.argv) > 1 else "."
+    max_layers = int(sys.argv[2]) if len(sys.argv) > 2 else MAX_LAYERS
     os.makedirs(out_dir, exist_ok=True)
     rng = np.random.default_rng(20261)
     lines = []
     totals = {"jobs": 0, "prbs": 0, "x6": 0, "groups": 0, "scales": 0}
     for op, layers, qam, nsym, prbs, prior_exp, info, cut, mode in JOBS:
+        if layers > max_layers:
+            continue
         if qam == "mix":
             qam = [int(q) for q in rng.integers(0, 4, layers)]
         n_prb = RE_PER_PRB * nsym

@@ -1,15 +1,18 @@
 // Unit test of gsic_soft against the model's vectors (gen.py), with the real
 // gsic_recip as a three-user arbiter and random traffic on the other users.
 
-module tb_soft;
+module tb_soft #(
+    parameter MAX_LAYERS = 16
+);
 
   /* verilator lint_off UNUSEDPARAM */
   `include "gsic_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam LAYERS_MAX = 16;
-  localparam ROW_W = (LAYERS_MAX - 1) * WGT_ENTRY_W;
-  localparam SINR_VEC_W = LAYERS_MAX * SINR_W;
+  // The vector file always holds 16 rows, stages and scales per PRB or group
+  localparam FILE_LAYERS = 16;
+  localparam ROW_W = (MAX_LAYERS - 1) * WGT_ENTRY_W;
+  localparam SINR_VEC_W = MAX_LAYERS * SINR_W;
   localparam USERS = 3;
   localparam CYCLE_LIMIT = 2_000_000;
   localparam STALL_LIMIT = 20_000;
@@ -73,7 +76,7 @@ module tb_soft;
   assign req_data  = {soft_req_data, other_data};
 
   gsic_soft #(
-      .MAX_LAYERS(LAYERS_MAX)
+      .MAX_LAYERS(MAX_LAYERS)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -175,8 +178,8 @@ module tb_soft;
     string token;
     int fields[13];
     logic [AXI_DATA_W-1:0] beat;
-    logic [ROW_W-1:0] row;
-    logic [SINR_VEC_W-1:0] sinr;
+    logic [(FILE_LAYERS-1)*WGT_ENTRY_W-1:0] row;
+    logic [FILE_LAYERS*SINR_W-1:0] sinr;
     int value;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -207,7 +210,7 @@ module tb_soft;
         job_group_first.push_back(group_count.size());
         job_groups.push_back(fields[11]);
         job_fast.push_back(fields[12]);
-        job_prb_first.push_back(weight_rows.size() / LAYERS_MAX);
+        job_prb_first.push_back(weight_rows.size() / FILE_LAYERS);
       end else if (token == "B") begin
         void'($fscanf(fd, "%h", beat));
         beats.push_back(beat);
@@ -215,10 +218,10 @@ module tb_soft;
         void'($fscanf(fd, "%h", value));
       end else if (token == "W") begin
         void'($fscanf(fd, "%h", row));
-        weight_rows.push_back(row);
+        weight_rows.push_back(row[ROW_W-1:0]);
       end else if (token == "S") begin
         void'($fscanf(fd, "%h", sinr));
-        lsinr_rows.push_back(sinr);
+        lsinr_rows.push_back(sinr[SINR_VEC_W-1:0]);
       end else if (token == "X") begin
         void'($fscanf(fd, "%h", value));
         exp_x6.push_back(value);
@@ -228,7 +231,7 @@ module tb_soft;
         group_set.push_back(fields[1]);
         group_last.push_back(fields[2]);
         group_prb.push_back(fields[3]);
-        for (int k = 0; k < LAYERS_MAX; k++) begin
+        for (int k = 0; k < FILE_LAYERS; k++) begin
           void'($fscanf(fd, "%h", value));
           group_scale.push_back(value);
         end
@@ -279,7 +282,7 @@ module tb_soft;
   int set_row[2] = '{-1, -1};
 
   always @* begin
-    if (set_row[w_rd_set] >= 0) w_rd_data = weight_rows[set_row[w_rd_set]*LAYERS_MAX+w_rd_row];
+    if (set_row[w_rd_set] >= 0) w_rd_data = weight_rows[set_row[w_rd_set]*FILE_LAYERS+w_rd_row];
     else w_rd_data = '0;
     if (set_row[soft_rd_set] >= 0) soft_rd_sinr = lsinr_rows[set_row[soft_rd_set]];
     else soft_rd_sinr = '0;
@@ -420,7 +423,7 @@ module tb_soft;
         if (g >= handed) begin
           fail($sformatf("job %0d: scale of group %0d before its handoff", cur_job, g));
         end else begin
-          expected = group_scale[group*LAYERS_MAX+k];
+          expected = group_scale[group*FILE_LAYERS+k];
           lsinr = lsinr_rows[job_prb_first[cur_job]+group_prb[group]];
           if (int'(sc_layer) != k || int'(sc_sinr) != expected)
             fail($sformatf(
