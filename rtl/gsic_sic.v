@@ -3,7 +3,8 @@
 // the loop does one RE-stage per cycle and the next pass can start as soon as
 // the last one ends. The fetch side keeps the coefficients of the next two
 // passes ready, and the reorder buffer hands the estimates to gsic_llr in layer
-// order, with the modulation and SINR of each layer beside them.
+// order, with the modulation and SINR of each layer beside them. In SOFT that
+// SINR is the group's scale from gsic_soft, taken through the scale port.
 module gsic_sic #(
     parameter MAX_LAYERS = 16
 ) (
@@ -32,6 +33,11 @@ module gsic_sic #(
     stage_rd_sinr,
     stage_rd_zero,
     stage_rd_shift,
+    stage_rd_isnr,
+    sc_valid,
+    sc_ready,
+    sc_layer,
+    sc_sinr,
     set_release,
     set_release_set,
     est_valid,
@@ -49,7 +55,7 @@ module gsic_sic #(
   `include "gsic_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam Z_VEC_W = MAX_LAYERS * 2 * Z_W;
+  localparam ZF_VEC_W = MAX_LAYERS * ZF_W;
   localparam COEF_ROW_W = MAX_LAYERS * 2 * COEF_W;
   localparam CPX_EST_W = 2 * EST_W;
   localparam [SLOT_W-1:0] LAST_SLOT = {SLOT_W{1'b1}};
@@ -76,7 +82,7 @@ module gsic_sic #(
 
   output wire zf_rd_en;
   output wire [SLOT_W-1:0] zf_rd_slot;
-  input wire [Z_VEC_W-1:0] zf_rd_data;
+  input wire [ZF_VEC_W-1:0] zf_rd_data;
   output wire zf_take_valid;
   output wire [SLOT_W-1:0] zf_take_slot;
 
@@ -91,6 +97,12 @@ module gsic_sic #(
   input wire [MAX_LAYERS*SINR_W-1:0] stage_rd_sinr;
   input wire [MAX_LAYERS-1:0] stage_rd_zero;
   input wire [MAX_LAYERS*EST_SHIFT_W-1:0] stage_rd_shift;
+  input wire [MAX_LAYERS*ISNR_W-1:0] stage_rd_isnr;
+
+  input wire sc_valid;
+  output wire sc_ready;
+  input wire [LAYER_IDX_W-1:0] sc_layer;
+  input wire [SINR_W-1:0] sc_sinr;
 
   output wire set_release;
   output wire set_release_set;
@@ -105,6 +117,7 @@ module gsic_sic #(
   output wire est_last;
 
   wire cfg_sic = (cfg_op == OP_SIC);
+  wire cfg_soft = (cfg_op == OP_SOFT);
   wire [LAYER_IDX_W-1:0] last_stage = cfg_layers[LAYER_IDX_W-1:0] - 1'b1;
 
   // Fetch queue head
@@ -116,6 +129,7 @@ module gsic_sic #(
   wire [SINR_W-1:0] head_sinr;
   wire head_zero;
   wire [EST_SHIFT_W-1:0] head_shift;
+  wire [ISNR_W-1:0] head_isnr;
   wire [COEF_ROW_W-1:0] head_frow;
   wire [COEF_ROW_W-1:0] gcol_data;
   wire frow_pop;
@@ -130,6 +144,7 @@ module gsic_sic #(
   reg [QAM_W-1:0] qam_reg;
   reg zero_reg;
   reg [EST_SHIFT_W-1:0] shift_reg;
+  reg [ISNR_W-1:0] isnr_reg;
   reg half_reg;
   reg pass0_reg;
   reg last_reg;
@@ -172,6 +187,7 @@ module gsic_sic #(
       qam_reg   <= head_qam;
       zero_reg  <= head_zero;
       shift_reg <= head_shift;
+      isnr_reg  <= head_isnr;
       half_reg  <= load_half;
       pass0_reg <= (head_stage == {LAYER_IDX_W{1'b0}});
       last_reg  <= (head_stage == last_stage);
@@ -211,6 +227,7 @@ module gsic_sic #(
       .stage_rd_sinr  (stage_rd_sinr),
       .stage_rd_zero  (stage_rd_zero),
       .stage_rd_shift (stage_rd_shift),
+      .stage_rd_isnr  (stage_rd_isnr),
       .set_release    (set_release),
       .set_release_set(set_release_set),
       .head_launch_ok (head_launch_ok),
@@ -221,6 +238,7 @@ module gsic_sic #(
       .head_sinr      (head_sinr),
       .head_zero      (head_zero),
       .head_shift     (head_shift),
+      .head_isnr      (head_isnr),
       .head_frow      (head_frow),
       .gcol_data      (gcol_data),
       .frow_pop       (frow_pop),
@@ -241,6 +259,7 @@ module gsic_sic #(
       .rst_n        (rst_n),
       .flush        (flush),
       .cfg_sic      (cfg_sic),
+      .cfg_soft     (cfg_soft),
       .cfg_layers   (cfg_layers),
       .iss_valid    (iss_valid),
       .iss_first    (iss_first),
@@ -252,6 +271,7 @@ module gsic_sic #(
       .iss_qam      (qam_reg),
       .iss_zero     (zero_reg),
       .iss_shift    (shift_reg),
+      .iss_isnr     (isnr_reg),
       .iss_half     (half_reg),
       .zf_rd_data   (zf_rd_data),
       .zf_take_valid(zf_take_valid),
@@ -274,6 +294,7 @@ module gsic_sic #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
+      .cfg_soft     (cfg_soft),
       .last_layer   (last_stage),
       .launch_valid (launch),
       .launch_half  (launch_half),
@@ -285,6 +306,10 @@ module gsic_sic #(
       .bank_wr_qam  (head_qam),
       .bank_wr_sinr (head_sinr),
       .bank_wr_zero (head_zero),
+      .sc_valid     (sc_valid),
+      .sc_ready     (sc_ready),
+      .sc_layer     (sc_layer),
+      .sc_sinr      (sc_sinr),
       .est_wr_en    (est_wr_en),
       .est_wr_half  (est_wr_half),
       .est_wr_slot  (est_wr_slot),

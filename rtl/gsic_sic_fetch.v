@@ -26,6 +26,7 @@ module gsic_sic_fetch #(
     stage_rd_sinr,
     stage_rd_zero,
     stage_rd_shift,
+    stage_rd_isnr,
     set_release,
     set_release_set,
     head_launch_ok,
@@ -36,6 +37,7 @@ module gsic_sic_fetch #(
     head_sinr,
     head_zero,
     head_shift,
+    head_isnr,
     head_frow,
     gcol_data,
     frow_pop,
@@ -80,6 +82,7 @@ module gsic_sic_fetch #(
   input wire [MAX_LAYERS*SINR_W-1:0] stage_rd_sinr;
   input wire [MAX_LAYERS-1:0] stage_rd_zero;
   input wire [MAX_LAYERS*EST_SHIFT_W-1:0] stage_rd_shift;
+  input wire [MAX_LAYERS*ISNR_W-1:0] stage_rd_isnr;
 
   output wire set_release;
   output wire set_release_set;
@@ -92,6 +95,7 @@ module gsic_sic_fetch #(
   output wire [SINR_W-1:0] head_sinr;
   output wire head_zero;
   output wire [EST_SHIFT_W-1:0] head_shift;
+  output wire [ISNR_W-1:0] head_isnr;
   output wire [COEF_ROW_W-1:0] head_frow;
   output wire [COEF_ROW_W-1:0] gcol_data;
 
@@ -132,6 +136,7 @@ module gsic_sic_fetch #(
   reg [SINR_W-1:0] ent_sinr_reg[0:ENTRIES-1];
   reg ent_zero_reg[0:ENTRIES-1];
   reg [EST_SHIFT_W-1:0] ent_shift_reg[0:ENTRIES-1];
+  reg [ISNR_W-1:0] ent_isnr_reg[0:ENTRIES-1];
   reg [COEF_ROW_W-1:0] ent_frow_reg[0:ENTRIES-1];
   reg [COEF_ROW_W-1:0] ent_gcol_reg[0:ENTRIES-1];
 
@@ -184,6 +189,7 @@ module gsic_sic_fetch #(
   reg [SINR_W-1:0] start_sinr;
   reg start_zero;
   reg [EST_SHIFT_W-1:0] start_shift;
+  reg [ISNR_W-1:0] start_isnr;
   integer pick;
 
   always @* begin
@@ -192,6 +198,7 @@ module gsic_sic_fetch #(
     start_sinr  = {SINR_W{1'b0}};
     start_zero  = 1'b0;
     start_shift = {EST_SHIFT_W{1'b0}};
+    start_isnr  = {ISNR_W{1'b0}};
     for (pick = 0; pick < MAX_LAYERS; pick = pick + 1) begin
       if (f_stage_reg == pick[LAYER_IDX_W-1:0]) begin
         start_layer = stage_rd_layer[pick*LAYER_IDX_W+:LAYER_IDX_W];
@@ -199,6 +206,7 @@ module gsic_sic_fetch #(
         start_sinr  = stage_rd_sinr[pick*SINR_W+:SINR_W];
         start_zero  = stage_rd_zero[pick];
         start_shift = stage_rd_shift[pick*EST_SHIFT_W+:EST_SHIFT_W];
+        start_isnr  = stage_rd_isnr[pick*ISNR_W+:ISNR_W];
       end
     end
   end
@@ -365,6 +373,7 @@ module gsic_sic_fetch #(
       ent_sinr_reg[wr_ptr_reg]  <= start_sinr;
       ent_zero_reg[wr_ptr_reg]  <= start_zero;
       ent_shift_reg[wr_ptr_reg] <= start_shift;
+      ent_isnr_reg[wr_ptr_reg]  <= start_isnr;
     end
     if (match && spec_entry_live) begin
       ent_count_reg[spec_entry_idx] <= grp_count;
@@ -474,6 +483,7 @@ module gsic_sic_fetch #(
   assign head_sinr = ent_sinr_reg[head];
   assign head_zero = ent_zero_reg[head];
   assign head_shift = ent_shift_reg[head];
+  assign head_isnr = ent_isnr_reg[head];
   assign head_frow = ent_frow_reg[head];
   assign gcol_data = ent_gcol_reg[gcol_ptr_reg];
 

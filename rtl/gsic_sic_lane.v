@@ -2,7 +2,8 @@
 // loop. The lane forms its filter product with three multipliers, carries its
 // part of the z vectors through the 16 ring registers and, in SIC, cancels the
 // decision from its position when that position is later than the stage. The
-// index is a port, not a parameter, so one netlist serves every lane.
+// soft symbol x6 of the position rides the ring beside z unchanged. The index
+// is a port, not a parameter, so one netlist serves every lane.
 module gsic_sic_lane (
     clk,
     lane_index,
@@ -14,6 +15,7 @@ module gsic_sic_lane (
     frow_word,
     gcol_pop,
     gcol_word,
+    x6_word,
     cancel_stage,
     dec_zero,
     dec_re_neg,
@@ -30,6 +32,7 @@ module gsic_sic_lane (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CPX_Z_W = 2 * Z_W;
+  localparam RING_WORD_W = CPX_Z_W + CPX_XBAR_W;
   localparam CPX_COEF_W = 2 * COEF_W;
 
   // Filter widths: Gauss pre-adds, products and the lane sum
@@ -52,7 +55,7 @@ module gsic_sic_lane (
   // z registers 2..17 of the loop
   localparam RING_FIRST = 2;
   localparam RING_LAST = RING_FIRST + GROUP_RES - 1;
-  localparam RING_W = GROUP_RES * CPX_Z_W;
+  localparam RING_W = GROUP_RES * RING_WORD_W;
   localparam STAGE_CANCEL = 11;
 
   input wire clk;
@@ -61,7 +64,7 @@ module gsic_sic_lane (
   input wire [LAYER_W-1:0] cfg_layers;
 
   input wire z_pass0;
-  input wire [CPX_Z_W-1:0] zf_rd_word;
+  input wire [ZF_W-1:0] zf_rd_word;
 
   input wire frow_pop;
   input wire [CPX_COEF_W-1:0] frow_word;
@@ -74,6 +77,8 @@ module gsic_sic_lane (
   input wire dec_im_neg;
   input wire [LEVEL_W-1:0] dec_re_level;
   input wire [LEVEL_W-1:0] dec_im_level;
+
+  output wire [CPX_XBAR_W-1:0] x6_word;
 
   output wire [LANE_W-1:0] lane_re;
   output wire [LANE_W-1:0] lane_im;
@@ -99,35 +104,40 @@ module gsic_sic_lane (
   assign lane_im = lane_im_reg;
 
   // z ring
-  // One flat vector, z register k at [(k - RING_FIRST) * CPX_Z_W], so that the
-  // ring stays plain pipeline flops and is never collected into a memory
+  // One flat vector, ring register k at [(k - RING_FIRST) * RING_WORD_W] with z
+  // in its low bits and x6 above, so that the ring stays plain pipeline flops
+  // and is never collected into a memory
   reg [RING_W-1:0] z_ring_reg;
-  wire [CPX_Z_W-1:0] z_in;
-  wire [CPX_Z_W-1:0] z_new;
-  wire [CPX_Z_W-1:0] z_mult = z_ring_reg[(2-RING_FIRST)*CPX_Z_W+:CPX_Z_W];
-  wire [CPX_Z_W-1:0] z_cancel = z_ring_reg[(STAGE_CANCEL-RING_FIRST)*CPX_Z_W+:CPX_Z_W];
-  wire [CPX_Z_W-1:0] z_return = z_ring_reg[(RING_LAST-RING_FIRST)*CPX_Z_W+:CPX_Z_W];
+  wire [RING_WORD_W-1:0] z_in;
+  wire [RING_WORD_W-1:0] z_new;
+  wire [RING_WORD_W-1:0] z_mult = z_ring_reg[(2-RING_FIRST)*RING_WORD_W+:RING_WORD_W];
+  wire [RING_WORD_W-1:0] z_cancel = z_ring_reg[(STAGE_CANCEL-RING_FIRST)*RING_WORD_W+:RING_WORD_W];
+  wire [RING_WORD_W-1:0] z_return = z_ring_reg[(RING_LAST-RING_FIRST)*RING_WORD_W+:RING_WORD_W];
 
   integer ring;
   always @(posedge clk) begin
-    z_ring_reg[0+:CPX_Z_W] <= z_in;
+    z_ring_reg[0+:RING_WORD_W] <= z_in;
     for (ring = RING_FIRST + 1; ring <= RING_LAST; ring = ring + 1) begin
       if (ring == STAGE_CANCEL + 1) begin
-        z_ring_reg[(ring-RING_FIRST)*CPX_Z_W+:CPX_Z_W] <= z_new;
+        z_ring_reg[(ring-RING_FIRST)*RING_WORD_W+:RING_WORD_W] <= z_new;
       end else begin
-        z_ring_reg[(ring-RING_FIRST)*CPX_Z_W+:CPX_Z_W] <= z_ring_reg[(ring-RING_FIRST-1)*CPX_Z_W+:CPX_Z_W];
+        z_ring_reg[(ring-RING_FIRST)*RING_WORD_W+:RING_WORD_W] <=
+            z_ring_reg[(ring-RING_FIRST-1)*RING_WORD_W+:RING_WORD_W];
       end
     end
   end
 
-  // Stage 1: z in, lanes beyond L held at zero
+  // Stage 1: z and x6 in, lanes beyond L held at zero
   wire lane_used = ({1'b0, lane_index} < cfg_layers);
-  wire [CPX_Z_W-1:0] z_pick = z_pass0 ? zf_rd_word : z_return;
-  wire [CPX_Z_W-1:0] z_lane = lane_used ? z_pick : {CPX_Z_W{1'b0}};
+  wire [RING_WORD_W-1:0] z_pick = z_pass0 ? zf_rd_word : z_return;
+  wire [RING_WORD_W-1:0] z_lane = lane_used ? z_pick : {RING_WORD_W{1'b0}};
   wire signed [Z_W-1:0] z_re = z_lane[0+:Z_W];
   wire signed [Z_W-1:0] z_im = z_lane[Z_W+:Z_W];
 
   assign z_in = z_lane;
+
+  // x6 of the RE in stage 2
+  assign x6_word = z_mult[CPX_Z_W+:CPX_XBAR_W];
 
   always @(posedge clk) begin
     zsum_reg <= z_re + z_im;
@@ -251,7 +261,8 @@ module gsic_sic_lane (
     end
   endfunction
 
-  assign z_new[0+:Z_W]   = !lane_cancel ? z11_re : sat_z(new_re);
+  assign z_new[0+:Z_W] = !lane_cancel ? z11_re : sat_z(new_re);
   assign z_new[Z_W+:Z_W] = !lane_cancel ? z11_im : sat_z(new_im);
+  assign z_new[CPX_Z_W+:CPX_XBAR_W] = z_cancel[CPX_Z_W+:CPX_XBAR_W];
 
 endmodule

@@ -1,7 +1,9 @@
 // Stage loop datapath of gsic_sic. Each cycle one RE of the group does one
 // stage: the 16-lane complex filter with the stage's row, rounding to the
 // estimate grid, the slicer and, in SIC, the cancellation of the decision from
-// the later positions of z. Each gsic_sic_lane keeps its position of every z
+// the later positions of z. In SOFT the correction x6 ISNR of the stage's own
+// layer is formed beside the filter and taken off the wide estimate, which
+// reaches the reorder buffer at stage 9 in every op. Each gsic_sic_lane keeps its position of every z
 // vector in 16 pipeline registers, which bring it back to the input exactly
 // when the RE's next pass starts, so the loop needs no other storage and never
 // stalls. The control pipeline, the sum tree and the slicer are shared here.
@@ -12,6 +14,7 @@ module gsic_sic_loop #(
     rst_n,
     flush,
     cfg_sic,
+    cfg_soft,
     cfg_layers,
     iss_valid,
     iss_first,
@@ -23,6 +26,7 @@ module gsic_sic_loop #(
     iss_qam,
     iss_zero,
     iss_shift,
+    iss_isnr,
     iss_half,
     zf_rd_data,
     zf_take_valid,
@@ -44,8 +48,7 @@ module gsic_sic_loop #(
   `include "gsic_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CPX_Z_W = 2 * Z_W;
-  localparam Z_VEC_W = MAX_LAYERS * CPX_Z_W;
+  localparam ZF_VEC_W = MAX_LAYERS * ZF_W;
   localparam CPX_COEF_W = 2 * COEF_W;
   localparam COEF_ROW_W = MAX_LAYERS * CPX_COEF_W;
   localparam CPX_EST_W = 2 * EST_W;
@@ -58,6 +61,17 @@ module gsic_sic_loop #(
   localparam SHIFT_W = FILT_W + 1;
   localparam [EST_W-1:0] EST_MAX = {1'b0, {(EST_W - 1) {1'b1}}};
   localparam signed [SHIFT_W-1:0] ONE_SHIFT = 1;
+  localparam [EST_WIDE_W-1:0] WIDE_MAX = {1'b0, {(EST_WIDE_W - 1) {1'b1}}};
+
+  // Correction widths: x6 times ISNR, and the product rounded by f6 + 6 of at
+  // least 7 bits
+  localparam PROD_W = XBAR_W + ISNR_W;
+  localparam CORR_W = PROD_W - 7;
+  localparam DIFF_W = EST_WIDE_W + 1;
+  localparam signed [PROD_W:0] ROUND_QPSK = 512;
+  localparam signed [PROD_W:0] ROUND_16 = 256;
+  localparam signed [PROD_W:0] ROUND_64 = 128;
+  localparam signed [PROD_W:0] ROUND_256 = 64;
 
   // Slicer: the decision is sign * (2m + 1) with m below 8
   localparam LEVEL_W = 3;
@@ -65,7 +79,10 @@ module gsic_sic_loop #(
 
   // Control stages 1..11
   localparam PIPE = 11;
+  localparam STAGE_X6 = 2;
+  localparam STAGE_CORR = 4;
   localparam STAGE_X = 8;
+  localparam STAGE_EST = 9;
   localparam STAGE_GCOL = 8;
   localparam STAGE_CANCEL = 11;
 
@@ -85,6 +102,7 @@ module gsic_sic_loop #(
   input wire rst_n;
   input wire flush;
   input wire cfg_sic;
+  input wire cfg_soft;
   input wire [LAYER_W-1:0] cfg_layers;
 
   input wire iss_valid;
@@ -97,9 +115,10 @@ module gsic_sic_loop #(
   input wire [QAM_W-1:0] iss_qam;
   input wire iss_zero;
   input wire [EST_SHIFT_W-1:0] iss_shift;
+  input wire [ISNR_W-1:0] iss_isnr;
   input wire iss_half;
 
-  input wire [Z_VEC_W-1:0] zf_rd_data;
+  input wire [ZF_VEC_W-1:0] zf_rd_data;
   output wire zf_take_valid;
   output wire [SLOT_W-1:0] zf_take_slot;
 
@@ -151,6 +170,8 @@ module gsic_sic_loop #(
 
   wire ctl1_pass0 = ctl_reg[1][CTL_PASS0_BIT];
   wire [EST_SHIFT_W-1:0] ctl6_shift = ctl_reg[6][CTL_SHIFT_LSB+:EST_SHIFT_W];
+  wire [LAYER_IDX_W-1:0] ctl2_stage = ctl_reg[STAGE_X6][CTL_STAGE_LSB+:LAYER_IDX_W];
+  wire [QAM_W-1:0] ctl4_qam = ctl_reg[STAGE_CORR][CTL_QAM_LSB+:QAM_W];
   wire [QAM_W-1:0] ctl8_qam = ctl_reg[STAGE_X][CTL_QAM_LSB+:QAM_W];
   wire ctl8_zero = ctl_reg[STAGE_X][CTL_ZERO_BIT];
   wire [LAYER_IDX_W-1:0] ctl11_stage = ctl_reg[STAGE_CANCEL][CTL_STAGE_LSB+:LAYER_IDX_W];
@@ -165,6 +186,7 @@ module gsic_sic_loop #(
   // Lanes
   wire [MAX_LAYERS*LANE_W-1:0] lane_re;
   wire [MAX_LAYERS*LANE_W-1:0] lane_im;
+  wire [MAX_LAYERS*CPX_XBAR_W-1:0] lane_x6;
 
   // Decision of the RE in the cancel stages
   reg dec_zero_reg;
@@ -184,11 +206,12 @@ module gsic_sic_loop #(
           .cfg_sic     (cfg_sic),
           .cfg_layers  (cfg_layers),
           .z_pass0     (ctl1_pass0),
-          .zf_rd_word  (zf_rd_data[lane*CPX_Z_W+:CPX_Z_W]),
+          .zf_rd_word  (zf_rd_data[lane*ZF_W+:ZF_W]),
           .frow_pop    (frow_pop),
           .frow_word   (head_frow[lane*CPX_COEF_W+:CPX_COEF_W]),
           .gcol_pop    (gcol_pop),
           .gcol_word   (gcol_data[lane*CPX_COEF_W+:CPX_COEF_W]),
+          .x6_word     (lane_x6[lane*CPX_XBAR_W+:CPX_XBAR_W]),
           .cancel_stage(ctl11_stage),
           .dec_zero    (dec_zero_reg),
           .dec_re_neg  (dec_re_neg_reg),
@@ -200,6 +223,83 @@ module gsic_sic_loop #(
       );
     end
   endgenerate
+
+  // ISNR of the RE in stages 1 and 2
+  reg [ISNR_W-1:0] isnr1_reg;
+  reg [ISNR_W-1:0] isnr2_reg;
+
+  always @(posedge clk) begin
+    isnr1_reg <= iss_isnr;
+    isnr2_reg <= isnr1_reg;
+  end
+
+  // Stage 2: x6 of the stage's own lane. The stage is fixed for a pass, so
+  // the select moves only between passes. It is held at zero outside SOFT.
+  reg [CPX_XBAR_W-1:0] x6_pick;
+  integer pick;
+  always @* begin
+    x6_pick = {CPX_XBAR_W{1'b0}};
+    for (pick = 0; pick < MAX_LAYERS; pick = pick + 1) begin
+      if (ctl2_stage == pick[LAYER_IDX_W-1:0]) begin
+        x6_pick = lane_x6[pick*CPX_XBAR_W+:CPX_XBAR_W];
+      end
+    end
+  end
+
+  reg signed [XBAR_W-1:0] x6_re_reg;
+  reg signed [XBAR_W-1:0] x6_im_reg;
+  reg signed [  ISNR_W:0] isnr_reg;
+
+  always @(posedge clk) begin
+    x6_re_reg <= cfg_soft ? x6_pick[0+:XBAR_W] : {XBAR_W{1'b0}};
+    x6_im_reg <= cfg_soft ? x6_pick[XBAR_W+:XBAR_W] : {XBAR_W{1'b0}};
+    isnr_reg  <= {1'b0, isnr2_reg};
+  end
+
+  // Stage 3: correction products
+  reg signed [PROD_W-1:0] corr_prod_re_reg;
+  reg signed [PROD_W-1:0] corr_prod_im_reg;
+
+  always @(posedge clk) begin
+    corr_prod_re_reg <= x6_re_reg * isnr_reg;
+    corr_prod_im_reg <= x6_im_reg * isnr_reg;
+  end
+
+  // Stage 4: rnd(x6 ISNR, f6 + 6) with f6 = 4 - code, so 10 bits at QPSK and
+  // 7 at 256-QAM
+  function signed [CORR_W-1:0] corr_round;
+    input signed [PROD_W-1:0] value;
+    input [QAM_W-1:0] qam;
+    reg signed [PROD_W:0] wide;
+    // The bits above the result are copies of its sign
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [PROD_W:0] rounded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      wide = {value[PROD_W-1], value};
+      case (qam)
+        QAM_QPSK: rounded = (wide + ROUND_QPSK) >>> 10;
+        QAM_16:   rounded = (wide + ROUND_16) >>> 9;
+        QAM_64:   rounded = (wide + ROUND_64) >>> 8;
+        default:  rounded = (wide + ROUND_256) >>> 7;
+      endcase
+      corr_round = rounded[CORR_W-1:0];
+    end
+  endfunction
+
+  // Carried to stage 8 beside the filter sum
+  reg signed [CORR_W-1:0] corr_re_reg[STAGE_CORR:STAGE_X-1];
+  reg signed [CORR_W-1:0] corr_im_reg[STAGE_CORR:STAGE_X-1];
+
+  integer corr_stage;
+  always @(posedge clk) begin
+    corr_re_reg[STAGE_CORR] <= corr_round(corr_prod_re_reg, ctl4_qam);
+    corr_im_reg[STAGE_CORR] <= corr_round(corr_prod_im_reg, ctl4_qam);
+    for (corr_stage = STAGE_CORR + 1; corr_stage < STAGE_X; corr_stage = corr_stage + 1) begin
+      corr_re_reg[corr_stage] <= corr_re_reg[corr_stage-1];
+      corr_im_reg[corr_stage] <= corr_im_reg[corr_stage-1];
+    end
+  end
 
   // Stage 4: sums of four lanes
   reg signed [QUAD_W-1:0] quad_re_reg[0:QUADS-1];
@@ -271,11 +371,13 @@ module gsic_sic_loop #(
     shift_im_reg <= $signed({acc_im_reg, 1'b0}) >>> ctl6_shift;
   end
 
-  // Stage 7: round and saturate to the estimate
+  // Stage 7: round and saturate to the estimate for the slicer, and to X0
   wire signed [SHIFT_W-1:0] round_re = (shift_re_reg + ONE_SHIFT) >>> 1;
   wire signed [SHIFT_W-1:0] round_im = (shift_im_reg + ONE_SHIFT) >>> 1;
   reg [EST_W-1:0] x_re_reg;
   reg [EST_W-1:0] x_im_reg;
+  reg signed [EST_WIDE_W-1:0] wide_re_reg;
+  reg signed [EST_WIDE_W-1:0] wide_im_reg;
 
   function [EST_W-1:0] sat_est;
     input signed [SHIFT_W-1:0] value;
@@ -290,18 +392,52 @@ module gsic_sic_loop #(
     end
   endfunction
 
+  function signed [EST_WIDE_W-1:0] sat_wide;
+    input signed [SHIFT_W-1:0] value;
+    begin
+      if (value > $signed({{(SHIFT_W - EST_WIDE_W) {1'b0}}, WIDE_MAX})) begin
+        sat_wide = WIDE_MAX;
+      end else if (value < -$signed({{(SHIFT_W - EST_WIDE_W) {1'b0}}, WIDE_MAX})) begin
+        sat_wide = -WIDE_MAX;
+      end else begin
+        sat_wide = value[EST_WIDE_W-1:0];
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
-    x_re_reg <= sat_est(round_re);
-    x_im_reg <= sat_est(round_im);
+    x_re_reg    <= sat_est(round_re);
+    x_im_reg    <= sat_est(round_im);
+    wide_re_reg <= sat_wide(round_re);
+    wide_im_reg <= sat_wide(round_im);
   end
 
-  // Stage 8: estimate out and the slicer
-  assign est_wr_en = ctl_valid_reg[STAGE_X];
-  assign est_wr_half = ctl_reg[STAGE_X][CTL_HALF_BIT];
-  assign est_wr_slot = ctl_reg[STAGE_X][CTL_SLOT_LSB+:SLOT_W];
-  assign est_wr_layer = ctl_reg[STAGE_X][CTL_LAYER_LSB+:LAYER_IDX_W];
-  assign est_wr_last = ctl_reg[STAGE_X][CTL_LAST_BIT];
-  assign est_wr_data = {x_im_reg, x_re_reg};
+  // Stage 8: X = sat(X0 - corr, 12), which needs 19 bits before the saturation
+  wire signed [DIFF_W-1:0] corr8_re = {
+    {(DIFF_W - CORR_W) {corr_re_reg[STAGE_X-1][CORR_W-1]}}, corr_re_reg[STAGE_X-1]
+  };
+  wire signed [DIFF_W-1:0] corr8_im = {
+    {(DIFF_W - CORR_W) {corr_im_reg[STAGE_X-1][CORR_W-1]}}, corr_im_reg[STAGE_X-1]
+  };
+  wire signed [DIFF_W-1:0] diff_re = {wide_re_reg[EST_WIDE_W-1], wide_re_reg} - corr8_re;
+  wire signed [DIFF_W-1:0] diff_im = {wide_im_reg[EST_WIDE_W-1], wide_im_reg} - corr8_im;
+  reg [EST_W-1:0] est_re_reg;
+  reg [EST_W-1:0] est_im_reg;
+
+  always @(posedge clk) begin
+    est_re_reg <= sat_est({{(SHIFT_W - DIFF_W) {diff_re[DIFF_W-1]}}, diff_re});
+    est_im_reg <= sat_est({{(SHIFT_W - DIFF_W) {diff_im[DIFF_W-1]}}, diff_im});
+  end
+
+  // Stage 9: estimate out
+  assign est_wr_en = ctl_valid_reg[STAGE_EST];
+  assign est_wr_half = ctl_reg[STAGE_EST][CTL_HALF_BIT];
+  assign est_wr_slot = ctl_reg[STAGE_EST][CTL_SLOT_LSB+:SLOT_W];
+  assign est_wr_layer = ctl_reg[STAGE_EST][CTL_LAYER_LSB+:LAYER_IDX_W];
+  assign est_wr_last = ctl_reg[STAGE_EST][CTL_LAST_BIT];
+  assign est_wr_data = {est_im_reg, est_re_reg};
+
+  // Stage 8: the slicer, on the estimate before the correction
 
   function [LEVEL_W-1:0] slice_level;
     input [EST_W-1:0] value;

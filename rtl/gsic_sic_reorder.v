@@ -2,13 +2,16 @@
 // estimate at (half, RE slot, layer). The output side reads a slot in layer
 // order as soon as the slot's last stage is written, and hands a half back
 // once its last entry has been read. The per-layer scalar bank sits beside
-// each half, so the demapper keeps its scalars after the set is released.
+// each half, so the demapper keeps its scalars after the set is released. In
+// SOFT the SINR of the bank comes from the scale port, and a half is read only
+// once every layer's scale of its group has arrived.
 module gsic_sic_reorder #(
     parameter MAX_LAYERS = 16
 ) (
     clk,
     rst_n,
     flush,
+    cfg_soft,
     last_layer,
     launch_valid,
     launch_half,
@@ -20,6 +23,10 @@ module gsic_sic_reorder #(
     bank_wr_qam,
     bank_wr_sinr,
     bank_wr_zero,
+    sc_valid,
+    sc_ready,
+    sc_layer,
+    sc_sinr,
     est_wr_en,
     est_wr_half,
     est_wr_slot,
@@ -57,6 +64,7 @@ module gsic_sic_reorder #(
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire cfg_soft;
   input wire [LAYER_IDX_W-1:0] last_layer;
 
   input wire launch_valid;
@@ -70,6 +78,11 @@ module gsic_sic_reorder #(
   input wire [QAM_W-1:0] bank_wr_qam;
   input wire [SINR_W-1:0] bank_wr_sinr;
   input wire bank_wr_zero;
+
+  input wire sc_valid;
+  output wire sc_ready;
+  input wire [LAYER_IDX_W-1:0] sc_layer;
+  input wire [SINR_W-1:0] sc_sinr;
 
   input wire est_wr_en;
   input wire est_wr_half;
@@ -91,6 +104,7 @@ module gsic_sic_reorder #(
   reg [HALVES-1:0] busy_reg;
   reg [SLOT_W:0] count_reg[0:HALVES-1];
   reg [SLOT_W:0] ready_reg[0:HALVES-1];
+  reg [HALVES-1:0] scaled_reg;
 
   // Output walk
   reg out_half_reg;
@@ -111,7 +125,8 @@ module gsic_sic_reorder #(
   // A slot is readable once its last stage has been written
   wire [SLOT_W:0] out_ready = ready_reg[out_half_reg];
   wire [SLOT_W:0] out_count = count_reg[out_half_reg];
-  wire out_slot_ready = busy_reg[out_half_reg] && ({1'b0, out_slot_reg} < out_ready);
+  wire out_scaled = !cfg_soft || scaled_reg[out_half_reg];
+  wire out_slot_ready = busy_reg[out_half_reg] && out_scaled && ({1'b0, out_slot_reg} < out_ready);
   wire out_pop = est_valid && est_ready;
   wire rd_issue = out_slot_ready && (occ_reg < OUT_DEPTH) && !flush;
   wire layer_end = (out_layer_reg == last_layer);
@@ -119,11 +134,23 @@ module gsic_sic_reorder #(
 
   assign half_busy = busy_reg;
 
+  // Scales go to the oldest launched half still waiting for them. The output
+  // walk reads the halves in launch order, so that is the walk's half or the
+  // one after it.
+  wire [HALVES-1:0] sc_open = busy_reg & ~scaled_reg;
+  wire sc_half = sc_open[out_half_reg] ? out_half_reg : !out_half_reg;
+  wire sc_take = sc_valid && sc_ready;
+  wire sc_done = sc_take && (sc_layer == last_layer);
+
+  assign sc_ready = cfg_soft && (|sc_open) && rst_n && !flush;
+
   // Layer bits above the layer count stay unused in reduced builds
   generate
     if (LAYER_SEL_W < LAYER_IDX_W) begin : g_unused_layer
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_layer = |{bank_wr_layer[LAYER_IDX_W-1:LAYER_SEL_W], est_wr_layer[LAYER_IDX_W-1:LAYER_SEL_W]};
+      wire unused_layer = |{
+        bank_wr_layer[LAYER_IDX_W-1:LAYER_SEL_W], est_wr_layer[LAYER_IDX_W-1:LAYER_SEL_W], sc_layer[LAYER_IDX_W-1:LAYER_SEL_W]
+      };
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -164,6 +191,20 @@ module gsic_sic_reorder #(
     end
   end
 
+  // Scale flags, cleared at launch and set by the scale of the last layer
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      scaled_reg <= {HALVES{1'b0}};
+    end else begin
+      if (sc_done) begin
+        scaled_reg[sc_half] <= 1'b1;
+      end
+      if (launch_valid) begin
+        scaled_reg[launch_half] <= 1'b0;
+      end
+    end
+  end
+
   genvar half;
   generate
     for (half = 0; half < HALVES; half = half + 1) begin : g_half
@@ -183,12 +224,20 @@ module gsic_sic_reorder #(
     end
   endgenerate
 
-  // Scalar bank: written at each pass start, read beside the estimate
+  // Scalar bank: written at each pass start, read beside the estimate. In SOFT
+  // the SINR comes from the scale port instead.
+  wire [BANK_ADDR_W-1:0] bank_wr_addr = {bank_wr_half, bank_wr_layer[LAYER_SEL_W-1:0]};
+  wire [BANK_ADDR_W-1:0] sc_addr = {sc_half, sc_layer[LAYER_SEL_W-1:0]};
+
   always @(posedge clk) begin
     if (bank_wr_en) begin
-      bank_qam_reg[{bank_wr_half, bank_wr_layer[LAYER_SEL_W-1:0]}]  <= bank_wr_qam;
-      bank_sinr_reg[{bank_wr_half, bank_wr_layer[LAYER_SEL_W-1:0]}] <= bank_wr_sinr;
-      bank_zero_reg[{bank_wr_half, bank_wr_layer[LAYER_SEL_W-1:0]}] <= bank_wr_zero;
+      bank_qam_reg[bank_wr_addr]  <= bank_wr_qam;
+      bank_zero_reg[bank_wr_addr] <= bank_wr_zero;
+    end
+    if (bank_wr_en && !cfg_soft) begin
+      bank_sinr_reg[bank_wr_addr] <= bank_wr_sinr;
+    end else if (sc_take) begin
+      bank_sinr_reg[sc_addr] <= sc_sinr;
     end
   end
 

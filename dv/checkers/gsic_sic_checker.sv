@@ -196,7 +196,17 @@ module gsic_sic_reorder_checker (
     input logic [1:0] busy_reg,
     input logic       out_half_reg,
     input logic [1:0] occ_reg,
-    input logic [1:0] fifo_count
+    input logic [1:0] fifo_count,
+    input logic       cfg_soft,
+    input logic [1:0] scaled_reg,
+    input logic       sc_valid,
+    input logic       sc_ready,
+    input logic       sc_take,
+    input logic       sc_half,
+    input logic [3:0] sc_layer,
+    input logic [3:0] last_layer,
+    input logic       launch_valid,
+    input logic       launch_half
 );
 
   default clocking cb @(posedge clk);
@@ -210,6 +220,29 @@ module gsic_sic_reorder_checker (
   assert property (occ_reg == fifo_count + {1'b0, rd_pend_reg});
   a_read_owned :
   assert property (rd_issue |-> busy_reg[out_half_reg]);
+
+  // Scales: held until taken, layers in order, only for a launched half that
+  // still waits for them, and a SOFT half is read only once they are in
+  logic [3:0] sc_next;
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) sc_next <= '0;
+    else if (sc_take) sc_next <= (sc_layer == last_layer) ? 4'd0 : sc_layer + 4'd1;
+  end
+
+  a_sc_hold :
+  assert property (sc_valid && !sc_ready |=> sc_valid && $stable(sc_layer));
+  a_sc_layer_order :
+  assert property (sc_take |-> sc_layer == sc_next);
+  a_sc_soft_only :
+  assert property (sc_ready |-> cfg_soft);
+  a_sc_open_half :
+  assert property (sc_take |-> busy_reg[sc_half] && !scaled_reg[sc_half]);
+  a_sc_oldest :
+  assert property (sc_take && (sc_half != out_half_reg) |-> scaled_reg[out_half_reg] || !busy_reg[out_half_reg]);
+  a_read_scaled :
+  assert property (rd_issue && cfg_soft |-> scaled_reg[out_half_reg]);
+  a_launch_unscaled :
+  assert property (launch_valid |=> !scaled_reg[$past(launch_half)]);
 
 endmodule
 
@@ -289,17 +322,29 @@ bind gsic_sic_reorder gsic_sic_reorder_checker u_reorder_checker (
     .busy_reg     (busy_reg),
     .out_half_reg (out_half_reg),
     .occ_reg      (occ_reg),
-    .fifo_count   (fifo_count)
+    .fifo_count   (fifo_count),
+    .cfg_soft     (cfg_soft),
+    .scaled_reg   (scaled_reg),
+    .sc_valid     (sc_valid),
+    .sc_ready     (sc_ready),
+    .sc_take      (sc_take),
+    .sc_half      (sc_half),
+    .sc_layer     (sc_layer),
+    .last_layer   (last_layer),
+    .launch_valid (launch_valid),
+    .launch_half  (launch_half)
 );
 
 // ---------------------------------------------------------------------------
 // Concurrent twins of the interleaver proof (dv/formal/sic_reorder.sby). One
 // (RE, layer) is picked at random when its group is launched and followed to
-// the output, where the word at its position must be its own estimate.
+// the output, where the word at its position must be its own estimate. In
+// SOFT its SINR is the one the scale port wrote for its half and layer.
 module gsic_sic_reorder_formal_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        flush,
+    input logic        cfg_soft,
     input logic [ 3:0] last_layer,
     input logic        launch_valid,
     input logic        launch_half,
@@ -311,6 +356,10 @@ module gsic_sic_reorder_formal_checker (
     input logic [ 1:0] bank_wr_qam,
     input logic [15:0] bank_wr_sinr,
     input logic        bank_wr_zero,
+    input logic        sc_take,
+    input logic        sc_half,
+    input logic [ 3:0] sc_layer,
+    input logic [15:0] sc_sinr,
     input logic        est_wr_en,
     input logic        est_wr_half,
     input logic [ 3:0] est_wr_slot,
@@ -357,6 +406,7 @@ module gsic_sic_reorder_formal_checker (
   logic written;
   logic read;
   logic bank_seen;
+  logic scale_seen;
   logic half;
   logic [3:0] slot;
   logic [3:0] layer;
@@ -371,6 +421,7 @@ module gsic_sic_reorder_formal_checker (
   wire pick_ok = launch_valid && !armed && (lfsr[1:0] == 2'd0);
   wire tracked_bank = armed && !read && bank_wr_en && (bank_wr_half == half) && (bank_wr_layer == layer);
   wire new_bank = pick_ok && bank_wr_en && (bank_wr_half == launch_half) && (bank_wr_layer == pick_layer);
+  wire tracked_scale = armed && !read && sc_take && (sc_half == half) && (sc_layer == layer);
   wire tracked_write = armed && !read && est_wr_en && (est_wr_half == half) && (est_wr_slot == slot) &&
                        (est_wr_layer == layer);
   wire tracked_read = armed && !read && rd_issue && (out_half_reg == half) && (out_slot_reg == slot) &&
@@ -381,23 +432,28 @@ module gsic_sic_reorder_formal_checker (
     if (!active) begin
       armed <= 1'b0;
     end else if (pick_ok) begin
-      armed     <= 1'b1;
-      written   <= 1'b0;
-      read      <= 1'b0;
-      bank_seen <= new_bank;
-      half      <= launch_half;
-      slot      <= pick_slot;
-      layer     <= pick_layer;
-      ahead     <= pending - 10'(pop) + 10'(pick_slot) * 10'(layers) + 10'(pick_layer);
-      exp_qam   <= bank_wr_qam;
-      exp_sinr  <= bank_wr_sinr;
-      exp_zero  <= bank_wr_zero;
+      armed      <= 1'b1;
+      written    <= 1'b0;
+      read       <= 1'b0;
+      bank_seen  <= new_bank;
+      scale_seen <= 1'b0;
+      half       <= launch_half;
+      slot       <= pick_slot;
+      layer      <= pick_layer;
+      ahead      <= pending - 10'(pop) + 10'(pick_slot) * 10'(layers) + 10'(pick_layer);
+      exp_qam    <= bank_wr_qam;
+      exp_sinr   <= bank_wr_sinr;
+      exp_zero   <= bank_wr_zero;
     end else if (armed) begin
       if (tracked_bank) begin
         bank_seen <= 1'b1;
         exp_qam   <= bank_wr_qam;
-        exp_sinr  <= bank_wr_sinr;
-        exp_zero  <= bank_wr_zero;
+        if (!cfg_soft) exp_sinr <= bank_wr_sinr;
+        exp_zero <= bank_wr_zero;
+      end
+      if (tracked_scale) begin
+        scale_seen <= 1'b1;
+        exp_sinr   <= sc_sinr;
       end
       if (tracked_write) begin
         written <= 1'b1;
@@ -423,10 +479,11 @@ module gsic_sic_reorder_formal_checker (
 
   // The tracked cell is read only after its write and not written again first
   a_fv_read_after_write :
-  assert property (tracked_read |-> written && bank_seen)
+  assert property (tracked_read |-> written && bank_seen && (scale_seen || !cfg_soft))
   else $error("gsic_sic: reorder cell read before its estimate or scalars were written");
   a_fv_no_rewrite :
-  assert property (armed && !read |-> !(tracked_write && written) && !(tracked_bank && bank_seen))
+  assert property (armed && !read |-> !(tracked_write && written) && !(tracked_bank && bank_seen) &&
+                   !(tracked_scale && scale_seen))
   else $error("gsic_sic: reorder cell or scalar entry written twice before it was read");
 
   // At its position the stream carries exactly the tracked estimate
@@ -441,6 +498,7 @@ bind gsic_sic_reorder gsic_sic_reorder_formal_checker u_reorder_formal_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .flush        (flush),
+    .cfg_soft     (cfg_soft),
     .last_layer   (last_layer),
     .launch_valid (launch_valid),
     .launch_half  (launch_half),
@@ -452,6 +510,10 @@ bind gsic_sic_reorder gsic_sic_reorder_formal_checker u_reorder_formal_checker (
     .bank_wr_qam  (bank_wr_qam),
     .bank_wr_sinr (bank_wr_sinr),
     .bank_wr_zero (bank_wr_zero),
+    .sc_take      (sc_take),
+    .sc_half      (sc_half),
+    .sc_layer     (sc_layer),
+    .sc_sinr      (sc_sinr),
     .est_wr_en    (est_wr_en),
     .est_wr_half  (est_wr_half),
     .est_wr_slot  (est_wr_slot),
