@@ -2,10 +2,12 @@
 """Vectors for tb_sic from the bit-accurate model: usage gen.py BUILD_DIR.
 
 Every PRB is detected by gsic_model.numerics.detect_prb. The file holds, per
-PRB, the coefficient set and stage scalars as gsic_order leaves them, the
-permuted z of each RE as the array writes it, and the expected estimate
-stream in RE then layer order. Words the unit must not use (rows and
-stages past L, z and S positions past L) are filled with random bits.
+PRB, the coefficient set and stage scalars (ISNR included) as gsic_order
+leaves them, the permuted z of each RE as the array writes it (ztilde' and x6
+in SOFT), in SOFT the scale of every layer per group as gsic_soft sends it,
+and the expected estimate stream in RE then layer order. Words the unit must
+not use (rows and stages past L, z and S positions past L, x6 outside SOFT)
+are filled with random bits.
 dv/units/sic_l4 calls main() with a smaller MAX_LAYERS and its own job list.
 """
 
@@ -18,14 +20,20 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
-from gsic_model import numerics  # noqa: E402
+from gsic_model import numerics, priors  # noqa: E402
 from gsic_model.cases import (SIGMA2_ONE, Y_POWER, Job, make_channel,  # noqa: E402
                               modulate, quantize)
 
 RE_PER_PRB = 12
 WORD_BITS = 18
 WORD_MASK = (1 << WORD_BITS) - 1
-OP_CODE = {"SIC": 0, "MMSE": 1}
+X6_BITS = 6
+X6_MASK = (1 << X6_BITS) - 1
+Z_WORD_BITS = 2 * WORD_BITS + 2 * X6_BITS
+GROUP = 16
+OP_CODE = {"SIC": 0, "MMSE": 1, "SOFT": 2}
+# A-priori information of the SOFT priors, drawn per PRB: none, partial, perfect
+PRIOR_INFO = [0.0, 0.3, 0.6, 0.9, 1.0]
 
 # op, layers, qam per layer ('mix' draws one per layer), nsym, PRBs, channel,
 # SNR in dB (None: noise_var given), mode (stall: random stalls and late
@@ -53,6 +61,16 @@ JOBS = [
     ("MMSE", 7, "mix", 2, 2, "synthetic", None, "stall"),
     ("SIC", 4, "mix", 12, 2, "synthetic", None, "fast"),
     ("SIC", 11, "mix", 1, 2, "synthetic", None, "stall"),
+    ("SOFT", 4, [0, 1, 2, 3], 12, 3, "rayleigh", 3.0, "stall"),
+    ("SOFT", 16, "mix", 2, 2, "rayleigh", 6.0, "stall"),
+    ("SOFT", 1, [3], 4, 2, "rayleigh", 2.0, "stall"),
+    ("SOFT", 8, "mix", 4, 2, "rayleigh", 4.0, "fast"),
+    ("SOFT", 16, "mix", 2, 2, "synthetic", None, "stall"),
+    ("SOFT", 5, "mix", 12, 2, "synthetic", None, "fast"),
+    ("SOFT", 6, "mix", 12, 2, "rayleigh", 5.0, "flush"),
+    ("SOFT", 3, "mix", 1, 2, "rayleigh", 0.0, "stall"),
+    ("SOFT", 16, "mix", 1, 1, "zero_user", None, "stall"),
+    ("SOFT", 2, "mix", 3, 2, "synthetic", None, "stall"),
 ]
 
 # The same kinds of job for the reduced build, at 1 to 4 layers
@@ -77,6 +95,14 @@ JOBS_L4 = [
     ("MMSE", 3, "mix", 2, 2, "synthetic", None, "stall"),
     ("SIC", 4, "mix", 12, 2, "synthetic", None, "fast"),
     ("SIC", 2, "mix", 1, 2, "synthetic", None, "stall"),
+    ("SOFT", 4, [0, 1, 2, 3], 12, 3, "rayleigh", 3.0, "stall"),
+    ("SOFT", 1, [3], 4, 2, "rayleigh", 2.0, "stall"),
+    ("SOFT", 4, "mix", 4, 2, "rayleigh", 4.0, "fast"),
+    ("SOFT", 4, "mix", 2, 2, "synthetic", None, "stall"),
+    ("SOFT", 3, "mix", 12, 2, "synthetic", None, "fast"),
+    ("SOFT", 3, "mix", 12, 2, "rayleigh", 5.0, "flush"),
+    ("SOFT", 2, "mix", 1, 2, "rayleigh", 0.0, "stall"),
+    ("SOFT", 4, "mix", 1, 1, "zero_user", None, "stall"),
 ]
 
 JOBS_BY_MAX_LAYERS = {16: JOBS, 4: JOBS_L4}
@@ -84,6 +110,10 @@ JOBS_BY_MAX_LAYERS = {16: JOBS, 4: JOBS_L4}
 
 def word(re, im):
     return ((int(im) & WORD_MASK) << WORD_BITS) | (int(re) & WORD_MASK)
+
+
+def x6_field(re, im):
+    return (((int(im) & X6_MASK) << X6_BITS) | (int(re) & X6_MASK)) << (2 * WORD_BITS)
 
 
 def make_synthetic(rng, op, layers, qam, n_re):
@@ -108,8 +138,30 @@ def make_synthetic(rng, op, layers, qam, n_re):
     small = rng.random((layers, layers)) < 0.5
     s[small] >>= 6
     zp = rng.integers(-limit, limit + 1, (n_re, layers, 2)).astype(np.int64)
-    est = numerics.sic_detect(s, scalars, zp, op == "SIC", None)
-    return {"S": s, "scalars": scalars, "z": zp, "est": est}
+    if op != "SOFT":
+        est = numerics.sic_detect(s, scalars, zp, op == "SIC", None)
+        return {"S": s, "scalars": scalars, "z": zp, "est": est}
+
+    # SOFT: the identity order, full-range x6 and ISNR, so the correction
+    # reaches its 17-bit range and X0 - corr both saturations
+    scalars["layer"] = np.arange(layers, dtype=np.int64)
+    scalars["qam"] = np.array(qam, dtype=np.int64)
+    x6 = rng.integers(-32, 32, (n_re, layers, 2)).astype(np.int64)
+    isnr = rng.integers(0, 1 << numerics.ISNR_W, layers).astype(np.int64)
+    isnr[rng.random(layers) < 0.15] = (1 << numerics.ISNR_W) - 1
+    isnr[scalars["zero"]] = 0
+    corr = np.zeros_like(x6)
+    for t, code in enumerate(qam):
+        corr[:, t] = numerics.rnd_arr(x6[:, t] * isnr[t], numerics.X6_FRAC[code] + 6)
+    est = numerics.sic_detect(s, scalars, zp, False, None, corr=corr)
+    ssinr = np.zeros((n_re, layers), dtype=np.int64)
+    groups = []
+    for first in range(0, n_re, GROUP):
+        scale = rng.integers(0, 1 << 16, layers).astype(np.int64)
+        ssinr[first:first + GROUP] = scale[None, :]
+        groups.append({"first": first, "SSINR": scale})
+    return {"S": s, "scalars": scalars, "z": zp, "x6": x6, "ISNR": isnr, "corr": corr, "est": est,
+            "SSINR": ssinr, "groups": groups}
 
 
 def make_prb(rng, op, layers, qam, nsym, channel, snr_db):
@@ -128,10 +180,20 @@ def make_prb(rng, op, layers, qam, nsym, channel, snr_db):
     if channel == "identical":
         sigma2 = 1
     h = make_channel(rng, job, s_h, sigma2)
-    symbols = np.stack([modulate(rng, q, n_re)[1] for q in qam], axis=1)
+    drawn = [modulate(rng, q, n_re) for q in qam]
+    symbols = np.stack([sym for _, sym in drawn], axis=1)
     noise = (rng.standard_normal((n_re, ant)) + 1j * rng.standard_normal((n_re, ant))) * math.sqrt(noise_var / 2)
     y = symbols @ h.T + noise
-    _, tr = numerics.detect_prb(quantize(h), quantize(y), sigma2, op, qam, trace=True)
+    if op != "SOFT":
+        _, tr = numerics.detect_prb(quantize(h), quantize(y), sigma2, op, qam, trace=True)
+        return n_re, tr
+    bits = np.concatenate([b for b, _ in drawn], axis=1)
+    prior_exp = int(rng.integers(numerics.PRIOR_EXP_MIN, numerics.PRIOR_EXP_MAX + 1))
+    info = PRIOR_INFO[int(rng.integers(0, len(PRIOR_INFO)))]
+    codes = priors.quantize(priors.gaussian_priors(bits, info, rng), -prior_exp)
+    _, tr = numerics.detect_prb(quantize(h), quantize(y), sigma2, op, qam, trace=True, priors=codes,
+                                prior_exp=prior_exp)
+    tr["z"] = tr["ztilde"]
     return n_re, tr
 
 
@@ -140,7 +202,8 @@ def main(max_layers=16):
     os.makedirs(out_dir, exist_ok=True)
     rng = np.random.default_rng(20251)
     lines = []
-    totals = {"jobs": 0, "prbs": 0, "res": 0, "estimates": 0, "zero_stages": 0}
+    totals = {"jobs": 0, "prbs": 0, "res": 0, "estimates": 0, "zero_stages": 0, "soft_estimates": 0,
+              "corrected": 0}
     for op, layers, qam, nsym, prbs, channel, snr_db, mode in JOBS_BY_MAX_LAYERS[max_layers]:
         if qam == "mix":
             qam = [int(q) for q in rng.integers(0, 4, layers)]
@@ -150,7 +213,10 @@ def main(max_layers=16):
             n_re, tr = make_prb(rng, op, layers, qam, nsym, channel, snr_db)
             s = tr["S"]
             sc = tr["scalars"]
+            soft = op == "SOFT"
             perm = [int(v) for v in sc["layer"]]
+            if soft:
+                assert perm == list(range(layers))
             lines.append(f"PRB {n_re}")
             for row in range(max_layers):
                 words = []
@@ -161,31 +227,47 @@ def main(max_layers=16):
                         words.append(int(rng.integers(0, 1 << 36)))
                 lines.append("ROW " + " ".join(f"{w:09x}" for w in words))
             for stage in range(max_layers):
+                # ISNR outside SOFT is random, because no correction may use it
                 if stage < layers:
+                    isnr = int(tr["ISNR"][stage]) if soft else int(rng.integers(0, 1 << 18))
                     fields = (perm[stage], int(sc["qam"][stage]), int(sc["sinr"][stage]),
-                              int(sc["zero"][stage]), int(sc["est_shift"][stage]))
+                              int(sc["zero"][stage]), int(sc["est_shift"][stage]), isnr)
                     totals["zero_stages"] += int(sc["zero"][stage])
                 else:
-                    fields = tuple(int(v) for v in rng.integers(0, [16, 4, 65536, 2, 64]))
-                lines.append("STAGE {:x} {:x} {:x} {:x} {:x}".format(*fields))
+                    fields = tuple(int(v) for v in rng.integers(0, [16, 4, 65536, 2, 64, 1 << 18]))
+                lines.append("STAGE {:x} {:x} {:x} {:x} {:x} {:x}".format(*fields))
             z = tr["z"]
             for re_index in range(n_re):
                 words = []
                 for pos in range(max_layers):
                     if pos < layers:
                         layer = perm[pos]
-                        words.append(word(z[re_index, layer, 0], z[re_index, layer, 1]))
+                        w = word(z[re_index, layer, 0], z[re_index, layer, 1])
+                        if soft:
+                            w |= x6_field(tr["x6"][re_index, layer, 0], tr["x6"][re_index, layer, 1])
+                        else:
+                            w |= int(rng.integers(0, 1 << (2 * X6_BITS))) << (2 * WORD_BITS)
+                        words.append(w)
                     else:
-                        words.append(int(rng.integers(0, 1 << 36)))
-                lines.append("Z " + " ".join(f"{w:09x}" for w in words))
+                        words.append(int(rng.integers(0, 1 << Z_WORD_BITS)))
+                lines.append("Z " + " ".join(f"{w:012x}" for w in words))
+            if soft:
+                for group in tr["groups"]:
+                    scales = [int(v) for v in group["SSINR"]]
+                    scales += [int(v) for v in rng.integers(0, 1 << 16, max_layers - layers)]
+                    lines.append("SCALE " + " ".join(f"{v:04x}" for v in scales))
             est = tr["est"]
             stage_of = {perm[t]: t for t in range(layers)}
             for re_index in range(n_re):
                 for layer in range(layers):
                     t = stage_of[layer]
+                    sinr = int(tr["SSINR"][re_index, layer]) if soft else int(sc["sinr"][t])
                     lines.append("EST {:03x} {:03x} {:x} {:04x} {:x} {:x}".format(
                         int(est[re_index, layer, 0]) & 0xFFF, int(est[re_index, layer, 1]) & 0xFFF,
-                        qam[layer], int(sc["sinr"][t]), int(sc["zero"][t]), int(layer == layers - 1)))
+                        qam[layer], sinr, int(sc["zero"][t]), int(layer == layers - 1)))
+            if soft:
+                totals["soft_estimates"] += n_re * layers
+                totals["corrected"] += int(np.count_nonzero(np.any(tr["corr"] != 0, axis=-1)))
             totals["prbs"] += 1
             totals["res"] += n_re
             totals["estimates"] += n_re * layers
@@ -194,7 +276,8 @@ def main(max_layers=16):
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
     print("gen sic: {jobs} jobs, {prbs} PRBs, {res} REs, {estimates} estimates, "
-          "{zero_stages} flagged stages -> ".format(**totals) + path)
+          "{zero_stages} flagged stages, {soft_estimates} SOFT estimates, "
+          "{corrected} with a nonzero correction -> ".format(**totals) + path)
 
 
 if __name__ == "__main__":

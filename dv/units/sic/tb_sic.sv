@@ -8,6 +8,9 @@ module tb_sic #(
   localparam SLOTS = 16;
   localparam WORD_W = 36;
   localparam VEC_W = MAX_LAYERS * WORD_W;
+  localparam ZF_W = 48;
+  localparam ZVEC_W = MAX_LAYERS * ZF_W;
+  localparam OP_SOFT = 2;
   localparam ROW_SEL_W = $clog2(MAX_LAYERS);
   localparam CYCLE_LIMIT = 400000;
   localparam STALL_LIMIT = 20000;
@@ -30,7 +33,7 @@ module tb_sic #(
 
   wire zf_rd_en;
   wire [3:0] zf_rd_slot;
-  logic [VEC_W-1:0] zf_rd_data;
+  logic [ZVEC_W-1:0] zf_rd_data;
   wire zf_take_valid;
   wire [3:0] zf_take_slot;
 
@@ -45,6 +48,12 @@ module tb_sic #(
   logic [MAX_LAYERS*16-1:0] stage_rd_sinr;
   logic [MAX_LAYERS-1:0] stage_rd_zero;
   logic [MAX_LAYERS*6-1:0] stage_rd_shift;
+  logic [MAX_LAYERS*18-1:0] stage_rd_isnr;
+
+  logic sc_valid;
+  wire sc_ready;
+  logic [3:0] sc_layer;
+  logic [15:0] sc_sinr;
 
   wire set_release;
   wire set_release_set;
@@ -86,6 +95,11 @@ module tb_sic #(
       .stage_rd_sinr  (stage_rd_sinr),
       .stage_rd_zero  (stage_rd_zero),
       .stage_rd_shift (stage_rd_shift),
+      .stage_rd_isnr  (stage_rd_isnr),
+      .sc_valid       (sc_valid),
+      .sc_ready       (sc_ready),
+      .sc_layer       (sc_layer),
+      .sc_sinr        (sc_sinr),
       .set_release    (set_release),
       .set_release_set(set_release_set),
       .est_valid      (est_valid),
@@ -117,7 +131,9 @@ module tb_sic #(
   int st_sinr[$];
   int st_zero[$];
   int st_shift[$];
-  logic [VEC_W-1:0] zvec[$];
+  int st_isnr[$];
+  int scales[$];
+  logic [ZVEC_W-1:0] zvec[$];
   int exp_re[$];
   int exp_im[$];
   int exp_qam[$];
@@ -135,6 +151,7 @@ module tb_sic #(
 
   int errors = 0;
   int cycle = 0;
+  int soft_groups = 0;
   string fail_reason = "";
 
   task automatic fail(input string msg);
@@ -150,7 +167,9 @@ module tb_sic #(
     string mode;
     int a, b, c, d, e, f;
     logic [WORD_W-1:0] w;
+    logic [ZF_W-1:0] zw;
     logic [VEC_W-1:0] vec;
+    logic [ZVEC_W-1:0] zv;
     int n_prb = 0;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -184,20 +203,31 @@ module tb_sic #(
           job_groups[job_groups.size()-1]++;
         end
         prb_last_group.push_back(grp_size.size() - 1);
-      end else if (tok == "ROW" || tok == "Z") begin
+      end else if (tok == "ROW") begin
         for (int pos = 0; pos < MAX_LAYERS; pos++) begin
           code = $fscanf(fd, "%h", w);
           vec[pos*WORD_W+:WORD_W] = w;
         end
-        if (tok == "ROW") rows.push_back(vec);
-        else zvec.push_back(vec);
+        rows.push_back(vec);
+      end else if (tok == "Z") begin
+        for (int pos = 0; pos < MAX_LAYERS; pos++) begin
+          code = $fscanf(fd, "%h", zw);
+          zv[pos*ZF_W+:ZF_W] = zw;
+        end
+        zvec.push_back(zv);
+      end else if (tok == "SCALE") begin
+        for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+          code = $fscanf(fd, "%h", a);
+          scales.push_back(a);
+        end
       end else if (tok == "STAGE") begin
-        code = $fscanf(fd, "%h %h %h %h %h", a, b, c, d, e);
+        code = $fscanf(fd, "%h %h %h %h %h %h", a, b, c, d, e, f);
         st_layer.push_back(a);
         st_qam.push_back(b);
         st_sinr.push_back(c);
         st_zero.push_back(d);
         st_shift.push_back(e);
+        st_isnr.push_back(f);
       end else if (tok == "EST") begin
         code = $fscanf(fd, "%h %h %h %h %h %h", a, b, c, d, e, f);
         exp_re.push_back(a);
@@ -214,6 +244,12 @@ module tb_sic #(
     job_est_end.push_back(exp_re.size());
     $fclose(fd);
     n_prb = prb_res.size();
+    for (int job = 0; job < job_op.size(); job++) begin
+      if (job_op[job] == OP_SOFT) soft_groups += job_groups[job];
+    end
+    if (scales.size() != soft_groups * MAX_LAYERS) begin
+      fail($sformatf("%0d scales for %0d SOFT groups", scales.size(), soft_groups));
+    end
     $display("tb_sic: %0d jobs, %0d PRBs, %0d groups, %0d estimates", job_op.size(), n_prb,
              grp_size.size(), exp_re.size());
   endtask
@@ -225,6 +261,7 @@ module tb_sic #(
   int set_sinr[2][MAX_LAYERS];
   int set_zero[2][MAX_LAYERS];
   int set_shift[2][MAX_LAYERS];
+  int set_isnr[2][MAX_LAYERS];
   bit set_held[2];
   int set_prb[2];
   bit prb_loaded[int];
@@ -240,6 +277,7 @@ module tb_sic #(
       set_sinr[s][row]  = $urandom_range(65535);
       set_zero[s][row]  = $urandom_range(1);
       set_shift[s][row] = $urandom_range(63);
+      set_isnr[s][row]  = $urandom_range(262143);
     end
   endtask
 
@@ -250,11 +288,12 @@ module tb_sic #(
       stage_rd_sinr[s*16+:16] = set_sinr[stage_rd_set][s][15:0];
       stage_rd_zero[s] = set_zero[stage_rd_set][s][0];
       stage_rd_shift[s*6+:6] = set_shift[stage_rd_set][s][5:0];
+      stage_rd_isnr[s*18+:18] = set_isnr[stage_rd_set][s][17:0];
     end
   end
 
   // z fill group
-  logic [VEC_W-1:0] slot_data[SLOTS];
+  logic [ZVEC_W-1:0] slot_data[SLOTS];
   int slot_owner[SLOTS];
   int z_written[int];
 
@@ -289,7 +328,7 @@ module tb_sic #(
   task automatic reset_model();
     for (int r = 0; r < SLOTS; r++) begin
       slot_owner[r] = -1;
-      for (int k = 0; k < VEC_W / 32; k++) slot_data[r][k*32+:32] = $urandom;
+      for (int k = 0; k < ZVEC_W / 32; k++) slot_data[r][k*32+:32] = $urandom;
     end
     for (int s = 0; s < 2; s++) begin
       set_held[s] = 1'b0;
@@ -315,6 +354,7 @@ module tb_sic #(
         set_sinr[s][row]  = st_sinr[gp*MAX_LAYERS+row];
         set_zero[s][row]  = st_zero[gp*MAX_LAYERS+row];
         set_shift[s][row] = st_shift[gp*MAX_LAYERS+row];
+        set_isnr[s][row]  = st_isnr[gp*MAX_LAYERS+row];
       end
       set_held[s] = 1'b1;
       set_prb[s] = gp;
@@ -358,6 +398,46 @@ module tb_sic #(
     end
   endtask
 
+  // Scale driver in the place of gsic_soft: the scales of each group, layers in
+  // order, once the group is handed over and after a random delay, now and
+  // then long enough that the output walk has to wait for them
+  int scales_taken = 0;
+  int scale_waits = 0;
+  int long_delays = 0;
+
+  task automatic drive_scales(input int job);
+    int first_soft = 0;
+    for (int j = 0; j < job; j++) begin
+      if (job_op[j] == OP_SOFT) first_soft += job_groups[j];
+    end
+    if (job_op[job] != OP_SOFT) return;
+    for (int g = 0; g < job_groups[job]; g++) begin
+      int delay;
+      while (accepted <= g && !abort) @(negedge clk);
+      if (abort) return;
+      if (job_mode[job] == MODE_FAST) delay = $urandom_range(8);
+      else if ($urandom_range(9) == 0) begin
+        delay = 400 + $urandom_range(1600);
+        long_delays++;
+      end else if ($urandom_range(3) == 0) delay = 20 + $urandom_range(200);
+      else delay = $urandom_range(20);
+      repeat (delay) @(negedge clk);
+      for (int layer = 0; layer < job_layers[job]; layer++) begin
+        if (abort) return;
+        sc_valid = 1'b1;
+        sc_layer = layer[3:0];
+        sc_sinr  = scales[(first_soft+g)*MAX_LAYERS+layer][15:0];
+        while (!sc_ready && !abort) @(negedge clk);
+        @(negedge clk);
+        sc_valid = 1'b0;
+        sc_layer = 4'($urandom);
+        sc_sinr  = 16'($urandom);
+        if (job_mode[job] != MODE_FAST && $urandom_range(3) == 0)
+          repeat ($urandom_range(4)) @(negedge clk);
+      end
+    end
+  endtask
+
   // Monitors, evaluated at the falling edge for the coming rising edge.
   // Blocking updates are safe there, half a cycle away from the edge the
   // design samples on.
@@ -372,7 +452,7 @@ module tb_sic #(
         if (r != last_rd_slot || cycle != last_rd_cycle + 1)
           fail($sformatf("take of slot %0d not after its read", r));
         slot_owner[r] = -1;
-        for (int k = 0; k < VEC_W / 32; k++) slot_data[r][k*32+:32] = $urandom;
+        for (int k = 0; k < ZVEC_W / 32; k++) slot_data[r][k*32+:32] = $urandom;
       end
 
       if (zf_rd_en) begin
@@ -408,6 +488,13 @@ module tb_sic #(
         last_rd_slot  = r;
         last_rd_cycle = cycle;
       end
+
+      if (sc_ready && cfg_op != 4'(OP_SOFT)) fail("sc_ready high outside SOFT");
+      if (sc_valid && sc_ready) scales_taken++;
+      if (dut.u_reorder.cfg_soft && dut.u_reorder.busy_reg[dut.u_reorder.out_half_reg] &&
+          !dut.u_reorder.scaled_reg[dut.u_reorder.out_half_reg] &&
+          5'(dut.u_reorder.out_slot_reg) < dut.u_reorder.ready_reg[dut.u_reorder.out_half_reg])
+        scale_waits++;
 
       if (coef_rd_en && !set_held[coef_rd_set])
         fail($sformatf("read of set %0d while not held", coef_rd_set));
@@ -488,9 +575,11 @@ module tb_sic #(
     abort = 1'b1;
     flush = 1'b1;
     grp_valid = 1'b0;
+    sc_valid = 1'b0;
     repeat (2) begin
       @(negedge clk);
-      if (est_valid || grp_ready) fail("est_valid or grp_ready high during flush");
+      if (est_valid || grp_ready || sc_ready)
+        fail("est_valid, grp_ready or sc_ready high during flush");
     end
     repeat (3) @(negedge clk);
     flush = 1'b0;
@@ -516,6 +605,9 @@ module tb_sic #(
     grp_count = '0;
     grp_set = 1'b0;
     grp_prb_last = 1'b0;
+    sc_valid = 1'b0;
+    sc_layer = '0;
+    sc_sinr = '0;
     cfg_op = 4'd0;
     cfg_layers = 5'd1;
     est_ready = 1'b0;
@@ -548,6 +640,7 @@ module tb_sic #(
           load_sets(job);
           write_z(job);
           issue_groups(job);
+          drive_scales(job);
           flush_job(job);
         join
       end else begin
@@ -555,6 +648,7 @@ module tb_sic #(
           load_sets(job);
           write_z(job);
           issue_groups(job);
+          drive_scales(job);
         join
         while (out_idx < job_est_end[job]) @(negedge clk);
         repeat (30) @(negedge clk);
@@ -589,6 +683,11 @@ module tb_sic #(
              exp_re.size() - checked, releases);
     $display("tb_sic: fast jobs %0d group starts, %0d cycles in all, %0d not at 16 x layers",
              fast_groups, fast_cycles, fast_bad);
+    $display(
+        "tb_sic: %0d scales taken for %0d SOFT groups, %0d long scale delays, %0d cycles a slot waited for its scales",
+        scales_taken, soft_groups, long_delays, scale_waits);
+    if (soft_groups != 0 && (scale_waits == 0 || long_delays == 0))
+      fail("no estimate ever waited for its group's scales");
     if (fast_bad != 0)
       fail("a group in a fast job did not start 16 x layers cycles after the one before");
     if (errors == 0 && out_idx == exp_re.size()) begin
