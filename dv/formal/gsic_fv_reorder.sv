@@ -8,11 +8,17 @@
 // slot order, the last pass marked. Gaps between any two events are free.
 // We follow one (RE, layer) picked by the solver at its group's launch and
 // check the word popped at its position against what was written for it.
+//
+// With soft_in the harness runs op SOFT: a scale source sends the SINR of
+// every layer of each group, layers in order and groups in launch order, at
+// free times. The tracked word's SINR must then be the scale sent for its own
+// group and layer, and no word may be read before that scale has arrived.
 module gsic_fv_reorder #(
     parameter MAX_LAYERS = 4
 ) (
     input logic                        clk,
     input logic                        flush,
+    input logic                        soft_in,
     input logic [                 4:0] cfg_layers,
     input logic                        launch_in,
     input logic [                 4:0] count_in,
@@ -25,6 +31,8 @@ module gsic_fv_reorder #(
     input logic                        write_in,
     input logic [                23:0] data_in,
     input logic                        est_ready,
+    input logic                        sc_in,
+    input logic [                15:0] sc_sinr_in,
     input logic                        pick,
     input logic [                 3:0] pick_slot,
     input logic [                 3:0] pick_layer
@@ -37,6 +45,7 @@ module gsic_fv_reorder #(
   wire rst_n = started;
   wire active = rst_n && !flush;
   wire [3:0] last_layer = 4'(cfg_layers - 5'd1);
+  wire cfg_soft = soft_in;
 
   function automatic logic [3:0] layer_at(input logic [MAX_LAYERS*4-1:0] layers, input logic [3:0] pos);
     layer_at = 4'd0;
@@ -98,6 +107,28 @@ module gsic_fv_reorder #(
   wire slot_end = ({1'b0, wq_wr[0]} == wq_count[0] - 5'd1);
   wire head_done = est_wr_en && est_wr_last && slot_end;
 
+  // Scale source: the k-th complete run of layers is the scale of the k-th
+  // launched group. seq_idx and launch_idx count both modulo 8.
+  logic [3:0] sc_next;
+  logic [2:0] seq_idx;
+  logic [2:0] launch_idx;
+  wire sc_ready;
+  wire sc_valid = active && cfg_soft && sc_in;
+  wire sc_take = sc_valid && sc_ready;
+  wire sc_end = sc_take && (sc_next == last_layer);
+
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      sc_next    <= '0;
+      seq_idx    <= '0;
+      launch_idx <= '0;
+    end else begin
+      if (sc_take) sc_next <= sc_end ? 4'd0 : sc_next + 4'd1;
+      if (sc_end) seq_idx <= seq_idx + 3'd1;
+      if (launch_valid) launch_idx <= launch_idx + 3'd1;
+    end
+  end
+
   wire est_valid;
   wire [11:0] est_re;
   wire [11:0] est_im;
@@ -112,7 +143,7 @@ module gsic_fv_reorder #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
-      .cfg_soft     (1'b0),
+      .cfg_soft     (cfg_soft),
       .last_layer   (last_layer),
       .launch_valid (launch_valid),
       .launch_half  (launch_half),
@@ -124,10 +155,10 @@ module gsic_fv_reorder #(
       .bank_wr_qam  (qam_in),
       .bank_wr_sinr (sinr_in),
       .bank_wr_zero (zero_in),
-      .sc_valid     (1'b0),
-      .sc_ready     (),
-      .sc_layer     (4'd0),
-      .sc_sinr      (16'd0),
+      .sc_valid     (sc_valid),
+      .sc_ready     (sc_ready),
+      .sc_layer     (sc_next),
+      .sc_sinr      (sc_sinr_in),
       .est_wr_en    (est_wr_en),
       .est_wr_half  (est_wr_half),
       .est_wr_slot  (est_wr_slot),
@@ -206,6 +237,8 @@ module gsic_fv_reorder #(
   logic written;
   logic read;
   logic bank_seen;
+  logic scale_seen;
+  logic [2:0] t_idx;
   logic half;
   logic [3:0] slot;
   logic [3:0] layer;
@@ -233,6 +266,7 @@ module gsic_fv_reorder #(
   wire tracked_read = armed && !read && rd_issue && (out_half == half) && (out_slot == slot) &&
                       (out_layer == layer);
   wire tracked_pop = armed && pop && (ahead == 8'd0);
+  wire tracked_scale = armed && !read && sc_take && (seq_idx == t_idx) && (sc_next == layer);
 
   always_ff @(posedge clk) begin
     if (!active) begin
@@ -242,6 +276,8 @@ module gsic_fv_reorder #(
       written   <= 1'b0;
       read      <= 1'b0;
       bank_seen <= 1'b0;
+      scale_seen <= 1'b0;
+      t_idx     <= launch_idx;
       half      <= launch_half;
       slot      <= pick_slot;
       layer     <= pick_layer;
@@ -250,15 +286,19 @@ module gsic_fv_reorder #(
       if (bank_new_taken && (pick_stage == 3'd0)) begin
         bank_seen <= 1'b1;
         exp_qam   <= qam_in;
-        exp_sinr  <= sinr_in;
-        exp_zero  <= zero_in;
+        if (!cfg_soft) exp_sinr <= sinr_in;
+        exp_zero <= zero_in;
       end
     end else if (armed) begin
       if (tracked_bank) begin
         bank_seen <= 1'b1;
         exp_qam   <= qam_in;
-        exp_sinr  <= sinr_in;
-        exp_zero  <= zero_in;
+        if (!cfg_soft) exp_sinr <= sinr_in;
+        exp_zero <= zero_in;
+      end
+      if (tracked_scale) begin
+        scale_seen <= 1'b1;
+        exp_sinr   <= sc_sinr_in;
       end
       if (tracked_write) begin
         written <= 1'b1;
@@ -279,7 +319,7 @@ module gsic_fv_reorder #(
 
   logic past_valid = 1'b0;
   always_ff @(posedge clk) past_valid <= 1'b1;
-  always_ff @(posedge clk) if (past_valid) assume (cfg_layers == $past(cfg_layers));
+  always_ff @(posedge clk) if (past_valid) assume ((cfg_layers == $past(cfg_layers)) && (cfg_soft == $past(cfg_soft)));
 
 `ifndef FV_PROPERTIES_ONLY
   // Induction invariants: the writer model and the tracked estimate against
@@ -304,6 +344,16 @@ module gsic_fv_reorder #(
   wire [43:0] expect_word = {(layer == last_layer), exp_zero, exp_sinr, exp_qam, data};
   wire [6:0] ram_cell = {half, slot, layer[SEL_W-1:0]};
   wire [2:0] bank_cell = {half, layer[SEL_W-1:0]};
+
+  // Scale flags: the launched groups still waiting for scales are the newest
+  wire [1:0] scaled = u_reorder.scaled_reg;
+  wire [1:0] unscaled = busy & ~scaled;
+  wire [1:0] n_unscaled = 2'(unscaled[0]) + 2'(unscaled[1]);
+  wire [2:0] seq_gap = launch_idx - seq_idx;
+  wire [2:0] t_gap = t_idx - seq_idx;
+  wire [2:0] t_done = seq_idx - t_idx;
+  wire [2:0] t_age = launch_idx - t_idx;
+  wire t_newest = (nbusy == 2'd1) || (half != oh);
 
   // Where the tracked group stands in the writer model
   wire in_head = (wq_cnt != 2'd0) && (wq_half[0] == half);
@@ -339,6 +389,17 @@ module gsic_fv_reorder #(
           assert (is_perm(wq_perm[e], cfg_layers));
           if (e == 1) assert ((wq_wp[e] == 3'd0) && (wq_wr[e] == 4'd0));
         end
+      end
+
+      // Scale flags against the scale source
+      if (cfg_soft) begin
+        assert (seq_gap == 3'(n_unscaled));
+        assert (sc_next <= last_layer);
+        if (sc_next != 4'd0) assert (n_unscaled != 2'd0);
+        if ((n_unscaled == 2'd1) && (nbusy == 2'd2)) assert (!unscaled[oh]);
+        if (busy[oh] && ((out_slot != 4'd0) || (out_layer != 4'd0))) assert (scaled[oh]);
+      end else begin
+        assert (sc_next == 4'd0);
       end
 
       // Read pointer
@@ -381,8 +442,24 @@ module gsic_fv_reorder #(
           end
           if (written) assert (u_reorder.u_ram.g_model.mem[ram_cell] == data);
           if (bank_seen) begin
-            assert ((u_reorder.bank_qam_reg[bank_cell] == exp_qam) && (u_reorder.bank_sinr_reg[bank_cell] == exp_sinr));
+            assert (u_reorder.bank_qam_reg[bank_cell] == exp_qam);
             assert (u_reorder.bank_zero_reg[bank_cell] == exp_zero);
+            if (!cfg_soft) assert (u_reorder.bank_sinr_reg[bank_cell] == exp_sinr);
+          end
+
+          // Scales of the tracked group
+          if (cfg_soft) begin
+            assert (t_age == (t_newest ? 3'd1 : 3'd2));
+            if (scaled[half]) begin
+              assert (scale_seen);
+              assert (t_done == ((half == oh) && busy[!oh] && scaled[!oh] ? 3'd2 : 3'd1));
+            end else begin
+              assert (t_gap == (((n_unscaled == 2'd2) && (half != oh)) ? 3'd1 : 3'd0));
+              assert (scale_seen == ((t_gap == 3'd0) && (sc_next > layer)));
+            end
+            if (scale_seen) assert (u_reorder.bank_sinr_reg[bank_cell] == exp_sinr);
+          end else begin
+            assert (!scale_seen);
           end
         end
       end
@@ -401,10 +478,11 @@ module gsic_fv_reorder #(
 
       // The tracked cell is read only after its write, and its bank entry
       // and cell are not written again before that read
-      if (tracked_read) assert (written && bank_seen);
+      if (tracked_read) assert (written && bank_seen && (scale_seen || !cfg_soft));
       if (armed && !read) begin
         assert (!(tracked_write && written));
         assert (!(tracked_bank && bank_seen));
+        assert (!(tracked_scale && scale_seen));
       end
 
       // At its position the stream carries exactly the tracked estimate

@@ -1,4 +1,4 @@
-# Proves the RE interleaver of gsic_sic (rtl/gsic_sic_reorder.v) at four layers against a model of the stage loop: every estimate written is popped exactly once, in launch, slot and layer order, with its own layer's scalars and est_last, no cell or bank entry is read before its write or written again before it is read, and the writer never meets a half the reorder has let go.
+# Proves the RE interleaver of gsic_sic (rtl/gsic_sic_reorder.v) at four layers against a model of the stage loop: every estimate written is popped exactly once, in launch, slot and layer order, with its own layer's scalars and est_last, no cell or bank entry is read before its write or written again before it is read, and the writer never meets a half the reorder has let go; in op SOFT also that each word carries the scale sent for its own group and layer and is read only after that scale has arrived.
 [options]
 mode prove
 depth 4
