@@ -1392,7 +1392,16 @@ with z, and carries it in its 16 ring registers (12 bits more per register,
 3,072 flop bits over the 16 lanes). The fill slot is rewritten as soon as
 pass 0 has taken it (design review DR-1), so x6 cannot be read again
 later. In a SOFT stage t the loop takes x6 from lane t, whose select is
-constant for the whole pass.
+constant for the whole pass. The lane's fill word input (zf_rd_word) grows
+to 48 bits, and a new output (x6_word) gives the x6 of its first ring
+register, which holds the RE in stage 2. Outside SOFT the loop forces the
+selected x6 to zero, so the x6 bits of the fill word are never used in SIC
+and MMSE.
+
+ISNR is read with the other stage scalars. gsic_sic_fetch picks ISNR_t
+from stage_rd_isnr when it starts stage t and parks it in the queue entry
+(18 bits per entry), and the pass sequencer hands it to the loop with the
+stage. The loop carries it for two stages to the multipliers.
 
 .. list-table::
    :header-rows: 1
@@ -1401,12 +1410,16 @@ constant for the whole pass.
    * - Stage
      - Change in release 1.1
    * - 1
-     - the lane's x6 enters with z, and the loop selects lane t's x6
-   * - 2, 3
-     - the correction products x6 ISNR_t, real and imaginary part (two
-       6 x 18 multipliers, registered in and out)
+     - the lane's x6 enters with z
+   * - 2
+     - the loop selects lane t's x6 and registers it with ISNR_t, the
+       inputs of the two 6 x 18 multipliers
+   * - 3
+     - the correction products x6 ISNR_t, real and imaginary part,
+       registered
    * - 4
-     - the correction rounded, rnd(x6 ISNR, f6 + 6)
+     - the correction rounded, rnd(x6 ISNR, f6 + 6), 17 bits per part,
+       which then waits in stages 5 to 7 for X0
    * - 7
      - X0, the estimate saturated to 18 bits, beside the 12-bit estimate
        that the slicer still takes
@@ -1430,6 +1443,11 @@ whose flag is clear, so they never overwrite a half that gsic_llr is still
 reading. The first RE of a group is complete L - 1 passes after the group
 starts, while the scales take L(L-1)/4 cycles and a reciprocal, so the
 wait shows only at one layer.
+
+sc_ready depends only on flops, cfg_op, flush and rst_n, not on sc_valid.
+It is high in SOFT while a launched half waits for scales and stays low in
+SIC and MMSE, so a scale offered before its group is launched waits at the
+port.
 
 gsic_order and gsic_ldl
 ~~~~~~~~~~~~~~~~~~~~~~~
