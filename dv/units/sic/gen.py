@@ -153,7 +153,8 @@ def make_synthetic(rng, op, layers, qam, n_re):
     corr = np.zeros_like(x6)
     for t, code in enumerate(qam):
         corr[:, t] = numerics.rnd_arr(x6[:, t] * isnr[t], numerics.X6_FRAC[code] + 6)
-    est = numerics.sic_detect(s, scalars, zp, False, None, corr=corr)
+    trace = {}
+    est = numerics.sic_detect(s, scalars, zp, False, trace, corr=corr)
     ssinr = np.zeros((n_re, layers), dtype=np.int64)
     groups = []
     for first in range(0, n_re, GROUP):
@@ -161,7 +162,7 @@ def make_synthetic(rng, op, layers, qam, n_re):
         ssinr[first:first + GROUP] = scale[None, :]
         groups.append({"first": first, "SSINR": scale})
     return {"S": s, "scalars": scalars, "z": zp, "x6": x6, "ISNR": isnr, "corr": corr, "est": est,
-            "SSINR": ssinr, "groups": groups}
+            "est_wide_stage": trace["est_wide_stage"], "SSINR": ssinr, "groups": groups}
 
 
 def make_prb(rng, op, layers, qam, nsym, channel, snr_db):
@@ -203,7 +204,7 @@ def main(max_layers=16):
     rng = np.random.default_rng(20251)
     lines = []
     totals = {"jobs": 0, "prbs": 0, "res": 0, "estimates": 0, "zero_stages": 0, "soft_estimates": 0,
-              "corrected": 0}
+              "corrected": 0, "wide_sat": 0, "unsaturated": 0}
     for op, layers, qam, nsym, prbs, channel, snr_db, mode in JOBS_BY_MAX_LAYERS[max_layers]:
         if qam == "mix":
             qam = [int(q) for q in rng.integers(0, 4, layers)]
@@ -268,6 +269,11 @@ def main(max_layers=16):
             if soft:
                 totals["soft_estimates"] += n_re * layers
                 totals["corrected"] += int(np.count_nonzero(np.any(tr["corr"] != 0, axis=-1)))
+                # X0 at its 18-bit limit, and X0 past the 12-bit range with X inside it
+                wide = np.abs(tr["est_wide_stage"])
+                totals["wide_sat"] += int(np.count_nonzero(wide == (1 << (numerics.EST_WIDE_W - 1)) - 1))
+                inside = np.abs(tr["est"]) < (1 << (numerics.EST_W - 1)) - 1
+                totals["unsaturated"] += int(np.count_nonzero((wide > (1 << (numerics.EST_W - 1)) - 1) & inside))
             totals["prbs"] += 1
             totals["res"] += n_re
             totals["estimates"] += n_re * layers
@@ -277,7 +283,9 @@ def main(max_layers=16):
         handle.write("\n".join(lines) + "\n")
     print("gen sic: {jobs} jobs, {prbs} PRBs, {res} REs, {estimates} estimates, "
           "{zero_stages} flagged stages, {soft_estimates} SOFT estimates, "
-          "{corrected} with a nonzero correction -> ".format(**totals) + path)
+          "{corrected} with a nonzero correction, {wide_sat} X0 parts saturated, "
+          "{unsaturated} parts brought inside the estimate range by the correction -> ".format(**totals)
+          + path)
 
 
 if __name__ == "__main__":

@@ -299,7 +299,7 @@ module tb_sic #(
 
   always @(posedge clk) begin
     if (zf_rd_en) zf_rd_data <= slot_data[zf_rd_slot];
-    if (coef_rd_en) begin
+    if (coef_rd_en && rst_n) begin
       if (int'(coef_rd_row) >= MAX_LAYERS) fail($sformatf("coefficient row %0d read", coef_rd_row));
       coef_rd_data <= set_rows[coef_rd_set][coef_rd_row[ROW_SEL_W-1:0]];
     end
@@ -399,8 +399,9 @@ module tb_sic #(
   endtask
 
   // Scale driver in the place of gsic_soft: the scales of each group, layers in
-  // order, once the group is handed over and after a random delay, now and
-  // then long enough that the output walk has to wait for them
+  // order, once the group is handed over and after a random delay. In stall
+  // jobs the first group and about one in ten others wait long enough that
+  // the output walk has to wait for them.
   int scales_taken = 0;
   int scale_waits = 0;
   int long_delays = 0;
@@ -416,7 +417,7 @@ module tb_sic #(
       while (accepted <= g && !abort) @(negedge clk);
       if (abort) return;
       if (job_mode[job] == MODE_FAST) delay = $urandom_range(8);
-      else if ($urandom_range(9) == 0) begin
+      else if (g == 0 || $urandom_range(9) == 0) begin
         delay = 400 + $urandom_range(1600);
         long_delays++;
       end else if ($urandom_range(3) == 0) delay = 20 + $urandom_range(200);
@@ -598,6 +599,7 @@ module tb_sic #(
   initial begin
     string build_dir;
     int job_releases;
+    int job_scales;
     if (!$value$plusargs("build=%s", build_dir)) build_dir = ".";
     rst_n = 1'b0;
     flush = 1'b0;
@@ -631,6 +633,7 @@ module tb_sic #(
       job_gaps = 0;
       job_gap_cycles = 0;
       job_releases = releases;
+      job_scales = scales_taken;
       cfg_op = job_op[job][3:0];
       cfg_layers = job_layers[job][4:0];
       last_progress = cycle;
@@ -661,6 +664,9 @@ module tb_sic #(
           $display(
               "tb_sic: job %0d, %0d layers: %0d back-to-back group starts, %0d cycles per group",
               job, job_layers[job], job_gaps, job_gaps > 0 ? job_gap_cycles / job_gaps : 0);
+        end
+        if (scales_taken - job_scales != (job_op[job] == OP_SOFT ? job_groups[job] * job_layers[job] : 0)) begin
+          fail($sformatf("job %0d: %0d scales taken", job, scales_taken - job_scales));
         end
         if (set_held[0] || set_held[1])
           fail($sformatf("job %0d: a set is still held at the end", job));
