@@ -404,6 +404,7 @@ module tb_sic #(
   // the output walk has to wait for them.
   int scales_taken = 0;
   int scale_waits = 0;
+  int scale_holds = 0;
   int long_delays = 0;
 
   task automatic drive_scales(input int job);
@@ -492,6 +493,7 @@ module tb_sic #(
 
       if (sc_ready && cfg_op != 4'(OP_SOFT)) fail("sc_ready high outside SOFT");
       if (sc_valid && sc_ready) scales_taken++;
+      if (sc_valid && !sc_ready) scale_holds++;
       if (dut.u_reorder.cfg_soft && dut.u_reorder.busy_reg[dut.u_reorder.out_half_reg] &&
           !dut.u_reorder.scaled_reg[dut.u_reorder.out_half_reg] &&
           5'(dut.u_reorder.out_slot_reg) < dut.u_reorder.ready_reg[dut.u_reorder.out_half_reg])
@@ -690,10 +692,11 @@ module tb_sic #(
     $display("tb_sic: fast jobs %0d group starts, %0d cycles in all, %0d not at 16 x layers",
              fast_groups, fast_cycles, fast_bad);
     $display(
-        "tb_sic: %0d scales taken for %0d SOFT groups, %0d long scale delays, %0d cycles a slot waited for its scales",
-        scales_taken, soft_groups, long_delays, scale_waits);
+        "tb_sic: %0d scales taken for %0d SOFT groups, %0d long scale delays, %0d cycles a slot waited for its scales, %0d cycles a scale waited at the port",
+        scales_taken, soft_groups, long_delays, scale_waits, scale_holds);
     if (soft_groups != 0 && (scale_waits == 0 || long_delays == 0))
       fail("no estimate ever waited for its group's scales");
+    if (soft_groups != 0 && scale_holds == 0) fail("no scale ever waited for its group's launch");
     if (fast_bad != 0)
       fail("a group in a fast job did not start 16 x layers cycles after the one before");
     if (errors == 0 && out_idx == exp_re.size()) begin
