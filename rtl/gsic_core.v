@@ -437,27 +437,6 @@ module gsic_core #(
       .w_rd_data      (w_rd_data)
   );
 
-  // Temporary op SOFT hookup of gsic_sic: fill words widened by zero x6
-  // bits, no ISNR and no scales
-  localparam ZF_VEC_W = MAX_LAYERS * ZF_W;
-  wire [ZF_VEC_W-1:0] zf_rd_wide;
-  wire [MAX_LAYERS*ISNR_W-1:0] stage_rd_isnr = {(MAX_LAYERS * ISNR_W) {1'b0}};
-  wire sc_valid = 1'b0;
-  wire sc_ready;
-  wire [LAYER_IDX_W-1:0] sc_layer = {LAYER_IDX_W{1'b0}};
-  wire [SINR_W-1:0] sc_sinr = {SINR_W{1'b0}};
-
-  genvar zf_pos;
-  generate
-    for (zf_pos = 0; zf_pos < MAX_LAYERS; zf_pos = zf_pos + 1) begin : g_zf_wide
-      assign zf_rd_wide[zf_pos*ZF_W+:ZF_W] = {{CPX_XBAR_W{1'b0}}, zf_rd_data[zf_pos*2*Z_W+:2*Z_W]};
-    end
-  endgenerate
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_sc_ready = sc_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   gsic_sic #(
       .MAX_LAYERS(MAX_LAYERS)
   ) u_sic (
@@ -473,7 +452,7 @@ module gsic_core #(
       .grp_prb_last   (grp_prb_last),
       .zf_rd_en       (zf_rd_en),
       .zf_rd_slot     (zf_rd_slot),
-      .zf_rd_data     (zf_rd_wide),
+      .zf_rd_data     (zf_rd_data),
       .zf_take_valid  (zf_take_valid),
       .zf_take_slot   (zf_take_slot),
       .coef_rd_en     (coef_rd_en),
