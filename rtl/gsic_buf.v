@@ -2,7 +2,8 @@
 // coefficient sets with their per-stage scalars. Every store has exactly one
 // writer and one reader, and gsic_sched's handoff flags keep a single-port
 // store from being written and read in the same cycle. RAM reads take one
-// cycle, and the stage scalars are read straight from flops.
+// cycle, and the stage scalars are read straight from flops, the LSINR of a
+// whole set also through a third port for gsic_soft.
 module gsic_buf #(
     parameter NUM_ANT    = 64,
     parameter MAX_LAYERS = 16
@@ -45,6 +46,7 @@ module gsic_buf #(
     stage_wr_sinr,
     stage_wr_shift,
     stage_wr_zero,
+    stage_wr_isnr,
     coef_rd_en,
     coef_rd_set,
     coef_rd_row,
@@ -55,8 +57,11 @@ module gsic_buf #(
     stage_rd_sinr,
     stage_rd_shift,
     stage_rd_zero,
+    stage_rd_isnr,
     perm_rd_set,
-    perm_rd_layer
+    perm_rd_layer,
+    soft_rd_set,
+    soft_rd_sinr
 );
 
   // Each unit uses only part of the shared header
@@ -67,7 +72,7 @@ module gsic_buf #(
   localparam LANE_DATA_W = NUM_ANT * CPX_SAMPLE_W;
   localparam H_SEG_W = AXI_DATA_W;
   localparam COEF_ROW_W = MAX_LAYERS * 2 * COEF_W;
-  localparam Z_VEC_W = MAX_LAYERS * 2 * Z_W;
+  localparam Z_VEC_W = MAX_LAYERS * ZF_W;
 
   // One H segment is one bus beat of 32 antennas, or the whole column below
   localparam SEG_LANES = (NUM_ANT < 32) ? NUM_ANT : 32;
@@ -108,7 +113,7 @@ module gsic_buf #(
   input wire zf_wr_en;
   input wire [SLOT_W-1:0] zf_wr_slot;
   input wire [LAYER_IDX_W-1:0] zf_wr_pos;
-  input wire [2*Z_W-1:0] zf_wr_data;
+  input wire [ZF_W-1:0] zf_wr_data;
   input wire zf_rd_en;
   input wire [SLOT_W-1:0] zf_rd_slot;
   output wire [Z_VEC_W-1:0] zf_rd_data;
@@ -126,6 +131,7 @@ module gsic_buf #(
   input wire [SINR_W-1:0] stage_wr_sinr;
   input wire [EST_SHIFT_W-1:0] stage_wr_shift;
   input wire stage_wr_zero;
+  input wire [ISNR_W-1:0] stage_wr_isnr;
 
   input wire coef_rd_en;
   input wire coef_rd_set;
@@ -138,9 +144,13 @@ module gsic_buf #(
   output wire [MAX_LAYERS*SINR_W-1:0] stage_rd_sinr;
   output wire [MAX_LAYERS*EST_SHIFT_W-1:0] stage_rd_shift;
   output wire [MAX_LAYERS-1:0] stage_rd_zero;
+  output wire [MAX_LAYERS*ISNR_W-1:0] stage_rd_isnr;
 
   input wire perm_rd_set;
   output wire [MAX_LAYERS*LAYER_IDX_W-1:0] perm_rd_layer;
+
+  input wire soft_rd_set;
+  output wire [MAX_LAYERS*SINR_W-1:0] soft_rd_sinr;
 
   // rst_n is unused: the buffer holds data only, and the flags that say
   // what is valid live in gsic_sched.
@@ -258,7 +268,7 @@ module gsic_buf #(
   generate
     for (pos = 0; pos < MAX_LAYERS; pos = pos + 1) begin : g_zpos
       gsic_ram_1r1w #(
-          .WIDTH (2 * Z_W),
+          .WIDTH (ZF_W),
           .DEPTH (GROUP_RES),
           .ADDR_W(SLOT_W)
       ) u_ram (
@@ -268,7 +278,7 @@ module gsic_buf #(
           .wr_data(zf_wr_data),
           .rd_en  (zf_rd_en),
           .rd_addr(zf_rd_slot),
-          .rd_data(zf_rd_data[pos*2*Z_W+:2*Z_W])
+          .rd_data(zf_rd_data[pos*ZF_W+:ZF_W])
       );
     end
   endgenerate
@@ -312,6 +322,7 @@ module gsic_buf #(
   reg [SINR_W-1:0] stage_sinr_reg[0:2*MAX_LAYERS-1];
   reg [EST_SHIFT_W-1:0] stage_shift_reg[0:2*MAX_LAYERS-1];
   reg stage_zero_reg[0:2*MAX_LAYERS-1];
+  reg [ISNR_W-1:0] stage_isnr_reg[0:2*MAX_LAYERS-1];
 
   wire [LAYER_SEL_W:0] stage_wr_addr = {stage_wr_set, stage_wr_stage[LAYER_SEL_W-1:0]};
 
@@ -322,6 +333,7 @@ module gsic_buf #(
       stage_sinr_reg[stage_wr_addr]  <= stage_wr_sinr;
       stage_shift_reg[stage_wr_addr] <= stage_wr_shift;
       stage_zero_reg[stage_wr_addr]  <= stage_wr_zero;
+      stage_isnr_reg[stage_wr_addr]  <= stage_wr_isnr;
     end
   end
 
@@ -332,12 +344,15 @@ module gsic_buf #(
 
       wire [LAYER_SEL_W:0] stage_addr = {stage_rd_set, INDEX};
       wire [LAYER_SEL_W:0] perm_addr = {perm_rd_set, INDEX};
+      wire [LAYER_SEL_W:0] soft_addr = {soft_rd_set, INDEX};
 
       assign stage_rd_layer[stage*LAYER_IDX_W+:LAYER_IDX_W] = stage_layer_reg[stage_addr];
       assign stage_rd_qam[stage*QAM_W+:QAM_W] = stage_qam_reg[stage_addr];
       assign stage_rd_sinr[stage*SINR_W+:SINR_W] = stage_sinr_reg[stage_addr];
       assign stage_rd_shift[stage*EST_SHIFT_W+:EST_SHIFT_W] = stage_shift_reg[stage_addr];
       assign stage_rd_zero[stage] = stage_zero_reg[stage_addr];
+      assign stage_rd_isnr[stage*ISNR_W+:ISNR_W] = stage_isnr_reg[stage_addr];
+      assign soft_rd_sinr[stage*SINR_W+:SINR_W] = stage_sinr_reg[soft_addr];
       assign perm_rd_layer[stage*LAYER_IDX_W+:LAYER_IDX_W] = stage_layer_reg[perm_addr];
     end
   endgenerate

@@ -13,9 +13,11 @@ module tb_buf #(
   localparam int SLOTS = 16;
   localparam int GRAM_W = 18;
   localparam int Z_W = 18;
+  localparam int ZF_W = 48;
+  localparam int ISNR_W = 18;
   localparam int COEF_W = 18;
   localparam int ROW_W = MAX_LAYERS * 2 * COEF_W;
-  localparam int ZVEC_W = MAX_LAYERS * 2 * Z_W;
+  localparam int ZVEC_W = MAX_LAYERS * ZF_W;
   localparam int CYCLES = 20000;
 
   // Testbench state starts from its declared value at time 0
@@ -36,7 +38,7 @@ module tb_buf #(
   wire  [2*GRAM_W-1:0] gram_rd_data;
   logic zf_wr_en = 0, zf_rd_en = 0;
   logic [3:0] zf_wr_slot = 0, zf_wr_pos = 0, zf_rd_slot = 0;
-  logic [ 2*Z_W-1:0] zf_wr_data = 0;
+  logic [  ZF_W-1:0] zf_wr_data = 0;
   wire  [ZVEC_W-1:0] zf_rd_data;
   logic coef_wr_en = 0, coef_wr_set = 0, coef_rd_en = 0, coef_rd_set = 0;
   logic [3:0] coef_wr_row = 0, coef_rd_row = 0;
@@ -44,16 +46,19 @@ module tb_buf #(
   wire  [ROW_W-1:0] coef_rd_data;
   logic stage_wr_en = 0, stage_wr_set = 0, stage_wr_zero = 0;
   logic [3:0] stage_wr_stage = 0, stage_wr_layer = 0;
-  logic [ 1:0] stage_wr_qam = 0;
+  logic [1:0] stage_wr_qam = 0;
   logic [15:0] stage_wr_sinr = 0;
-  logic [ 5:0] stage_wr_shift = 0;
-  logic stage_rd_set = 0, perm_rd_set = 0;
+  logic [5:0] stage_wr_shift = 0;
+  logic [ISNR_W-1:0] stage_wr_isnr = 0;
+  logic stage_rd_set = 0, perm_rd_set = 0, soft_rd_set = 0;
   wire [MAX_LAYERS*4-1:0] stage_rd_layer;
   wire [MAX_LAYERS*2-1:0] stage_rd_qam;
   wire [MAX_LAYERS*16-1:0] stage_rd_sinr;
   wire [MAX_LAYERS*6-1:0] stage_rd_shift;
   wire [MAX_LAYERS-1:0] stage_rd_zero;
+  wire [MAX_LAYERS*ISNR_W-1:0] stage_rd_isnr;
   wire [MAX_LAYERS*4-1:0] perm_rd_layer;
+  wire [MAX_LAYERS*16-1:0] soft_rd_sinr;
 
   gsic_buf #(
       .NUM_ANT   (NUM_ANT),
@@ -97,6 +102,7 @@ module tb_buf #(
       .stage_wr_sinr (stage_wr_sinr),
       .stage_wr_shift(stage_wr_shift),
       .stage_wr_zero (stage_wr_zero),
+      .stage_wr_isnr (stage_wr_isnr),
       .coef_rd_en    (coef_rd_en),
       .coef_rd_set   (coef_rd_set),
       .coef_rd_row   (coef_rd_row),
@@ -107,20 +113,24 @@ module tb_buf #(
       .stage_rd_sinr (stage_rd_sinr),
       .stage_rd_shift(stage_rd_shift),
       .stage_rd_zero (stage_rd_zero),
+      .stage_rd_isnr (stage_rd_isnr),
       .perm_rd_set   (perm_rd_set),
-      .perm_rd_layer (perm_rd_layer)
+      .perm_rd_layer (perm_rd_layer),
+      .soft_rd_set   (soft_rd_set),
+      .soft_rd_sinr  (soft_rd_sinr)
   );
 
   // Reference stores, all filled before the random traffic
   logic [LANE_W-1:0] h_ref[2][MAX_LAYERS];
   logic [2*GRAM_W-1:0] gram_ref[MAX_LAYERS][MAX_LAYERS];
-  logic [2*Z_W-1:0] z_ref[SLOTS][MAX_LAYERS];
+  logic [ZF_W-1:0] z_ref[SLOTS][MAX_LAYERS];
   logic [ROW_W-1:0] coef_ref[2][MAX_LAYERS];
   logic [3:0] layer_ref[2][MAX_LAYERS];
   logic [1:0] qam_ref[2][MAX_LAYERS];
   logic [15:0] sinr_ref[2][MAX_LAYERS];
   logic [5:0] shift_ref[2][MAX_LAYERS];
   logic zero_ref[2][MAX_LAYERS];
+  logic [ISNR_W-1:0] isnr_ref[2][MAX_LAYERS];
 
   // Expected read data, captured when the read is issued
   logic [LANE_W-1:0] h_want;
@@ -129,6 +139,7 @@ module tb_buf #(
   logic [ROW_W-1:0] coef_want;
   bit h_check = 0, gram_check = 0, z_check = 0, coef_check = 0;
   int reads = 0;
+  int stage_reads = 0;
 
   task automatic fail(string msg);
     $display("FAIL %s: %s", NAME, msg);
@@ -139,6 +150,11 @@ module tb_buf #(
     logic [1023:0] v;
     for (int w = 0; w < 32; w++) v[w*32+:32] = $urandom;
     return v;
+  endfunction
+
+  // A fill group word: ztilde' and x6, every bit random
+  function automatic logic [ZF_W-1:0] rand_zword();
+    return {16'($urandom), $urandom};
   endfunction
 
   function automatic logic [ROW_W-1:0] rand_row();
@@ -158,7 +174,7 @@ module tb_buf #(
       automatic logic [1023:0] beat = rand_beat();
       automatic logic [ROW_W-1:0] crow = rand_row();
       automatic logic [2*GRAM_W-1:0] gword = 36'($urandom) ^ (36'($urandom) << 18);
-      automatic logic [2*Z_W-1:0] zword = 36'($urandom) ^ (36'($urandom) << 18);
+      automatic logic [ZF_W-1:0] zword = rand_zword();
       // Indices are kept as int and used through their low bits
       /* verilator lint_off UNUSEDSIGNAL */
       automatic int seg = n % NUM_SEG;
@@ -199,12 +215,14 @@ module tb_buf #(
       stage_wr_sinr <= 16'(n * 77);
       stage_wr_shift <= 6'(n);
       stage_wr_zero <= n[2];
+      stage_wr_isnr <= 18'(n * 1021 + 131000);
       if (set_fill) begin
         layer_ref[set][row] = row[3:0];
         qam_ref[set][row]   = 2'(n);
         sinr_ref[set][row]  = 16'(n * 77);
         shift_ref[set][row] = 6'(n);
         zero_ref[set][row]  = n[2];
+        isnr_ref[set][row]  = 18'(n * 1021 + 131000);
       end
       @(negedge clk);
     end
@@ -231,9 +249,13 @@ module tb_buf #(
             stage_rd_sinr[s*16+:16] !== sinr_ref[stage_rd_set][s] ||
             stage_rd_shift[s*6+:6] !== shift_ref[stage_rd_set][s] ||
             stage_rd_zero[s] !== zero_ref[stage_rd_set][s] ||
+            stage_rd_isnr[s*ISNR_W+:ISNR_W] !== isnr_ref[stage_rd_set][s] ||
             perm_rd_layer[s*4+:4] !== layer_ref[perm_rd_set][s])
           fail($sformatf("stage scalars of stage %0d, cycle %0d", s, cyc));
+        if (soft_rd_sinr[s*16+:16] !== sinr_ref[soft_rd_set][s])
+          fail($sformatf("LSINR of stage %0d on the soft port, cycle %0d", s, cyc));
       end
+      stage_reads++;
       h_check = 0;
       gram_check = 0;
       z_check = 0;
@@ -297,11 +319,11 @@ module tb_buf #(
       zf_wr_en <= zw;
       if (zr) begin
         zf_rd_slot <= slot[3:0];
-        for (int p = 0; p < MAX_LAYERS; p++) z_want[p*2*Z_W+:2*Z_W] = z_ref[slot][p];
+        for (int p = 0; p < MAX_LAYERS; p++) z_want[p*ZF_W+:ZF_W] = z_ref[slot][p];
         z_check = 1;
       end
       if (zw) begin
-        automatic logic [2*Z_W-1:0] word = 36'($urandom) ^ (36'($urandom) << 18);
+        automatic logic [ZF_W-1:0] word = rand_zword();
         automatic int wslot = zr ? (slot + 1 + $urandom_range(SLOTS - 2)) % SLOTS : slot;
         pos = $urandom_range(MAX_LAYERS - 1);
         zf_wr_slot <= wslot[3:0];
@@ -347,6 +369,7 @@ module tb_buf #(
         automatic logic [15:0] sinr = 16'($urandom);
         automatic logic [5:0] shift = 6'($urandom);
         automatic logic zero = 1'($urandom);
+        automatic logic [ISNR_W-1:0] isnr = 18'($urandom);
         stage_wr_set   <= ws[0];
         stage_wr_stage <= st[3:0];
         stage_wr_layer <= layer;
@@ -354,17 +377,21 @@ module tb_buf #(
         stage_wr_sinr  <= sinr;
         stage_wr_shift <= shift;
         stage_wr_zero  <= zero;
+        stage_wr_isnr  <= isnr;
         layer_ref[ws][st] = layer;
         qam_ref[ws][st]   = qam;
         sinr_ref[ws][st]  = sinr;
         shift_ref[ws][st] = shift;
         zero_ref[ws][st]  = zero;
+        isnr_ref[ws][st]  = isnr;
       end
       stage_rd_set <= 1'($urandom);
       perm_rd_set  <= 1'($urandom);
+      soft_rd_set  <= 1'($urandom);
       @(negedge clk);
     end
-    $display("tb_buf: %0d cycles of random traffic, %0d reads checked", CYCLES, reads);
+    $display("tb_buf: %0d cycles of random traffic, %0d reads checked, %0d stage reads", CYCLES,
+             reads, stage_reads);
     $display("PASS %s", NAME);
     $finish;
   end
