@@ -1354,6 +1354,15 @@ word becomes ztilde' and x6, 48 bits, and it is written three cycles later
 than in release 1.0.1, in every op. In SIC and MMSE the add is zero and
 the stages only delay.
 
+The four K_m pass through the CSD constant multiplier that gsic_order uses
+for 1/sqrt(N), which takes two cycles, so the last of them is ready nine
+cycles after the exponent sequence puts sigma2 into the normalizer. The
+PRB's first z result can leave the head L + 1 cycles after that, so in
+SOFT a z result also waits until the K_m of its PRB are complete. With
+fewer than eight layers this can hold the first z result of a PRB for up
+to 8 - L cycles, and only when the Gram of that PRB has not finished well
+ahead of its z results. SIC and MMSE never wait for K_m.
+
 z_re_done does not move with the write. It stays where release 1.0.1
 raises it, at the normalizer's output, three cycles before the write of
 the RE's last position. Had it moved, every group would start three

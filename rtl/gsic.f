@@ -3,6 +3,7 @@ rtl/gsic_ram_1r1w.v
 rtl/gsic_ram_sp.v
 rtl/gsic_fifo.v
 rtl/gsic_array.v
+rtl/gsic_array_add.v
 rtl/gsic_array_lane.v
 rtl/gsic_array_norm.v
 rtl/gsic_array_tree.v

@@ -5,7 +5,9 @@
 // normalized and written out. A z word waits in the FIFO until gsic_sic has
 // taken the previous occupant of its slot, so issue never stalls on that.
 // A pop that meets the end of the y stream at a read cut is taken and
-// dropped, so every op handed over is eventually accepted.
+// dropped, so every op handed over is eventually accepted. In SOFT each z
+// result also takes its soft symbol from gsic_soft at the head, and the add
+// stages behind the normalizer turn z' into ztilde' before the write.
 module gsic_array #(
     parameter NUM_ANT    = 64,
     parameter MAX_LAYERS = 16
@@ -16,6 +18,8 @@ module gsic_array #(
     cfg_ant,
     cfg_layers,
     cfg_sigma2,
+    cfg_op,
+    cfg_qam,
     op_valid,
     op_ready,
     op_kind,
@@ -47,7 +51,10 @@ module gsic_array #(
     z_re_done,
     z_re_slot,
     zf_take_valid,
-    zf_take_slot
+    zf_take_slot,
+    xb_valid,
+    xb_ready,
+    xb_data
 );
 
   // Each unit uses only part of the shared header
@@ -97,6 +104,8 @@ module gsic_array #(
   input wire [ANT_CODE_W-1:0] cfg_ant;
   input wire [LAYER_W-1:0] cfg_layers;
   input wire [SIGMA2_W-1:0] cfg_sigma2;
+  input wire [3:0] cfg_op;
+  input wire [DESC_QAM_W-1:0] cfg_qam;
 
   input wire op_valid;
   output wire op_ready;
@@ -129,14 +138,19 @@ module gsic_array #(
   output wire zf_wr_en;
   output wire [SLOT_W-1:0] zf_wr_slot;
   output wire [LAYER_IDX_W-1:0] zf_wr_pos;
-  output wire [2*Z_W-1:0] zf_wr_data;
+  output wire [ZF_W-1:0] zf_wr_data;
   output wire z_re_done;
   output wire [SLOT_W-1:0] z_re_slot;
 
   input wire zf_take_valid;
   input wire [SLOT_W-1:0] zf_take_slot;
 
+  input wire xb_valid;
+  output wire xb_ready;
+  input wire [CPX_XBAR_W-1:0] xb_data;
+
   wire clear = !rst_n || flush;
+  wire op_soft = (cfg_op == OP_SOFT);
 
   // Op acceptance
   reg [CREDIT_W-1:0] credit_reg;
@@ -382,12 +396,15 @@ module gsic_array #(
   wire diag_pop = head_valid && (head_kind == OPK_GRAM_DIAG) && exp_idle;
   wire gram_pop = head_valid && (head_kind == OPK_GRAM) && !exp_flush && exp_valid_reg[head_par];
   wire take_now = zf_take_valid && (zf_take_slot == head_i);
+  wire [1:0] k_ready;
+  wire soft_ok = !op_soft || (xb_valid && k_ready[head_par]);
   wire z_pop = head_valid && (head_kind == OPK_Z) && !exp_flush && exp_valid_reg[head_par] &&
-               (slot_open_reg[head_i] || take_now);
+               (slot_open_reg[head_i] || take_now) && soft_ok;
   wire diag_final = diag_pop && (diag_cnt_reg == last_layer);
   wire flush_end = exp_flush && !flush_sigma2_reg && (flush_cnt_reg == last_layer);
 
   assign head_pop = diag_pop || gram_pop || z_pop;
+  assign xb_ready = op_soft && z_pop;
 
   function [LEN_W-1:0] bit_length;
     input [ACC_W:0] value;
@@ -597,10 +614,6 @@ module gsic_array #(
   assign gram_wr_data = {norm_im[GRAM_W-1:0], norm_re[GRAM_W-1:0]};
   assign gram_done    = out_gram && n_last_reg[1];
 
-  assign zf_wr_en     = out_z;
-  assign zf_wr_slot   = n_i_reg[1];
-  assign zf_wr_pos    = n_j_reg[1];
-  assign zf_wr_data   = {norm_im[Z_W-1:0], norm_re[Z_W-1:0]};
   assign z_re_done    = out_z && n_last_reg[1];
   assign z_re_slot    = n_i_reg[1];
 
@@ -614,5 +627,40 @@ module gsic_array #(
       end
     end
   end
+
+  // ztilde add and the fill write, three cycles after the normalizer. The
+  // exponent sequence still holds the PRB's parity when sigma2' comes out.
+  wire [QAM_W-1:0] head_qam = cfg_qam[head_j*QAM_W+:QAM_W];
+  wire k_clear = diag_pop && (diag_cnt_reg == {LAYER_IDX_W{1'b0}});
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire zf_wr_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gsic_array_add u_add (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .op_soft    (op_soft),
+      .sigma2_load(out_sigma2),
+      .sigma2_par (exp_par_reg),
+      .sigma2     (gram_sigma2),
+      .k_clear    (k_clear),
+      .k_clear_par(head_par),
+      .k_ready    (k_ready),
+      .pop        (z_pop),
+      .pop_par    (head_par),
+      .pop_qam    (head_qam),
+      .pop_x6     (xb_data),
+      .z_valid    (out_z),
+      .z_slot     (n_i_reg[1]),
+      .z_pos      (n_j_reg[1]),
+      .z_last     (n_last_reg[1]),
+      .z_value    ({norm_im[Z_W-1:0], norm_re[Z_W-1:0]}),
+      .wr_en      (zf_wr_en),
+      .wr_slot    (zf_wr_slot),
+      .wr_pos     (zf_wr_pos),
+      .wr_last    (zf_wr_last),
+      .wr_data    (zf_wr_data)
+  );
 
 endmodule

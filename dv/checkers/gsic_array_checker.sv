@@ -1,5 +1,5 @@
 // Assertions on gsic_array: handshakes, the output FIFO credit, the
-// per-slot z write rule and the block exponent ordering.
+// per-slot z write rule, the block exponent ordering and the xbar take.
 module gsic_array_checker #(
     parameter int LANE_W = 2048
 ) (
@@ -7,6 +7,7 @@ module gsic_array_checker #(
     input logic rst_n,
     input logic flush,
     input logic [4:0] cfg_layers,
+    input logic [3:0] cfg_op,
     input logic op_valid,
     input logic op_ready,
     input logic [1:0] op_kind,
@@ -29,10 +30,15 @@ module gsic_array_checker #(
     input logic gram_done,
     input logic zf_wr_en,
     input logic [3:0] zf_wr_slot,
+    input logic zf_wr_last,
+    input logic [11:0] zf_wr_x6,
     input logic z_re_done,
     input logic [3:0] z_re_slot,
     input logic zf_take_valid,
     input logic [3:0] zf_take_slot,
+    input logic xb_valid,
+    input logic xb_ready,
+    input logic [1:0] k_ready,
     input logic [4:0] credit_reg,
     input logic fifo_in_valid,
     input logic fifo_in_ready,
@@ -45,6 +51,8 @@ module gsic_array_checker #(
 
   localparam int FIFO_DEPTH = 24;
   localparam logic [1:0] OPK_Z = 2'd3;
+  localparam logic [3:0] OP_SOFT = 4'd2;
+  localparam int ADD_STAGES = 3;
 
   wire active = rst_n && !flush;
 
@@ -115,8 +123,29 @@ module gsic_array_checker #(
   // Done pulses ride on their writes
   assert property (@(posedge clk) disable iff (!active) gram_done |-> gram_wr_en)
   else $error("gsic_array: gram_done without a Gram write");
-  assert property (@(posedge clk) disable iff (!active) z_re_done |-> zf_wr_en && (z_re_slot == zf_wr_slot))
-  else $error("gsic_array: z_re_done without the last z write of its slot");
+
+  // z_re_done leads the write of the RE's last position by the add stages
+  logic [ADD_STAGES-1:0] done_pipe;
+  logic [3:0] done_slot_pipe[ADD_STAGES];
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      done_pipe <= '0;
+    end else begin
+      done_pipe <= {done_pipe[ADD_STAGES-2:0], z_re_done};
+    end
+    done_slot_pipe[0] <= z_re_slot;
+    for (int n = 1; n < ADD_STAGES; n++) done_slot_pipe[n] <= done_slot_pipe[n-1];
+  end
+
+  a_z_done_ahead :
+  assert property (@(posedge clk) disable iff (!active)
+                   (zf_wr_en && zf_wr_last) == done_pipe[ADD_STAGES-1])
+  else $error("gsic_array: last z write not %0d cycles after its z_re_done", ADD_STAGES);
+
+  a_z_done_slot :
+  assert property (@(posedge clk) disable iff (!active) done_pipe[ADD_STAGES-1] |->
+                   zf_wr_slot == done_slot_pipe[ADD_STAGES-1])
+  else $error("gsic_array: last z write to slot %0d, z_re_done named another", zf_wr_slot);
   assert property (@(posedge clk) disable iff (!active) gram_wr_en |-> gram_wr_row <= gram_wr_col)
   else $error("gsic_array: Gram write below the diagonal");
 
@@ -127,12 +156,35 @@ module gsic_array_checker #(
     if (!active) begin
       held <= '0;
     end else begin
-      held <= (held | (16'(z_re_done) << z_re_slot)) & ~(16'(zf_take_valid) << zf_take_slot);
+      held <= (held | (16'(zf_wr_en && zf_wr_last) << zf_wr_slot)) &
+          ~(16'(zf_take_valid) << zf_take_slot);
     end
   end
 
   assert property (@(posedge clk) disable iff (!active) zf_wr_en |-> !held[zf_wr_slot])
   else $error("gsic_array: z write to slot %0d before the sic took it", zf_wr_slot);
+
+  // xbar entries: taken only in SOFT, one with each z result, and a SOFT z
+  // result waits for the K of its PRB
+  wire op_soft = (cfg_op == OP_SOFT);
+
+  a_xb_take :
+  assert property (@(posedge clk) disable iff (!active) xb_ready == (op_soft && z_pop))
+  else $error("gsic_array: xbar entry taken without its z result");
+
+  a_xb_ready_valid :
+  assert property (@(posedge clk) disable iff (!active) xb_ready |-> xb_valid)
+  else $error("gsic_array: xb_ready without xb_valid");
+
+  a_soft_pop_k :
+  assert property (@(posedge clk) disable iff (!active) z_pop && op_soft |-> k_ready[head_par])
+  else $error("gsic_array: SOFT z result popped before K of its PRB");
+
+  a_fill_x6_zero :
+  assert property (@(posedge clk) disable iff (!active) zf_wr_en && !op_soft |-> zf_wr_x6 == '0)
+  else $error("gsic_array: nonzero x6 in a fill word outside SOFT");
+
+  cover property (@(posedge clk) disable iff (!active) xb_valid && !xb_ready && op_soft);
 
 endmodule
 
@@ -143,6 +195,7 @@ bind gsic_array gsic_array_checker #(
     .rst_n        (rst_n),
     .flush        (flush),
     .cfg_layers   (cfg_layers),
+    .cfg_op       (cfg_op),
     .op_valid     (op_valid),
     .op_ready     (op_ready),
     .op_kind      (op_kind),
@@ -165,10 +218,15 @@ bind gsic_array gsic_array_checker #(
     .gram_done    (gram_done),
     .zf_wr_en     (zf_wr_en),
     .zf_wr_slot   (zf_wr_slot),
+    .zf_wr_last   (zf_wr_last),
+    .zf_wr_x6     (zf_wr_data[ZF_W-1-:CPX_XBAR_W]),
     .z_re_done    (z_re_done),
     .z_re_slot    (z_re_slot),
     .zf_take_valid(zf_take_valid),
     .zf_take_slot (zf_take_slot),
+    .xb_valid     (xb_valid),
+    .xb_ready     (xb_ready),
+    .k_ready      (k_ready),
     .credit_reg   (credit_reg),
     .fifo_in_valid(tag_valid_reg[PIPE_LAT-1]),
     .fifo_in_ready(fifo_in_ready),

@@ -5,6 +5,8 @@ rtl/gsic_ram_1r1w.v
 rtl/gsic_array_lane.v
 rtl/gsic_array_tree.v
 rtl/gsic_array_norm.v
+rtl/gsic_order_csd.v
+rtl/gsic_array_add.v
 rtl/gsic_array.v
 rtl/gsic_buf.v
 dv/checkers/gsic_array_checker.sv

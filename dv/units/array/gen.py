@@ -2,8 +2,10 @@
 """Vectors for tb_array: jobs of PRBs with Gram and z ops interleaved at random.
 
 Expected G', z' and sigma2' come from the reference model (gram_and_z and
-normalize in gsic_model.numerics). dv/units/array_16x4 calls main() with a
-reduced build size. Usage: gen.py BUILD_DIR
+normalize in gsic_model.numerics), and for SOFT jobs the xbar entries x6
+and the fill words ztilde' from its SOFT path (soft_symbols,
+soft_constants, ztilde). dv/units/array_16x4 calls main() with a reduced
+build size. Usage: gen.py BUILD_DIR
 """
 
 import os
@@ -13,12 +15,33 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from gsic_model.numerics import GRAM_W, gram_and_z, normalize, rnd, sat  # noqa: E402
+from gsic_model.numerics import (GRAM_W, gram_and_z, normalize, rnd, sat, soft_constants,  # noqa: E402
+                                 soft_symbols, ztilde)
 
 NUM_ANT = 64
 GROUP_RES = 16
 ANT_CODE = {16: 0, 32: 1, 64: 2}
 OPK_GRAM_LOAD, OPK_GRAM, OPK_GRAM_DIAG, OPK_Z = 0, 1, 2, 3
+OP_SIC, OP_MMSE, OP_SOFT = 0, 1, 2
+XBAR_W = 6
+
+
+def x6_word(x6):
+    """Packed soft symbol: real part in the low XBAR_W bits, both two's complement."""
+    mask = (1 << XBAR_W) - 1
+    return ((int(x6[1]) & mask) << XBAR_W) | (int(x6[0]) & mask)
+
+
+def make_priors(rng, n_re, qam, kind):
+    """Prior codes [n_re, sum of Qm] of one PRB, layers in order, bits b0 first."""
+    width = sum(2 * (code + 1) for code in qam)
+    if kind == "zero":
+        return np.zeros((n_re, width), dtype=np.int64)
+    if kind == "sure":
+        return rng.choice([-128, -127, 127], size=(n_re, width)).astype(np.int64)
+    if kind == "mild":
+        return np.clip(np.round(rng.normal(0, 12, size=(n_re, width))), -128, 127).astype(np.int64)
+    return rng.integers(-128, 128, size=(n_re, width)).astype(np.int64)
 
 
 def word(i_part, q_part):
@@ -112,9 +135,16 @@ def interleave(rng, grams, zs, layers, mix):
     return out
 
 
-def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT):
-    """prbs: list of (h kind, n_re, big y) per PRB; lanes is the build's NUM_ANT."""
+def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_SIC, soft=None):
+    """prbs: list of (h kind, n_re, big y) per PRB; lanes is the build's NUM_ANT.
+
+    A SOFT job passes soft = (qam per layer, prior_exp, prior kind per PRB);
+    its order is the identity, the xbar entries are the model's x6 and the
+    fill words its ztilde'. Other jobs expect x6 = 0 and z' in the fill word.
+    """
     grams, zs, hs, ys, expect_g, expect_z, expect_s = [], [], [], [], [], [], []
+    entries = []
+    qam = soft[0] if soft else [0] * layers
     for q, (kind, n_re, big) in enumerate(prbs):
         par = q % 2
         h = make_h(rng, ant, layers, kind)
@@ -122,6 +152,15 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT):
         perm = list(rng.permutation(layers))
         g_raw, z_raw = gram_and_z(h, y)
         _m, k, gfull, sigma2p, zp = normalize(g_raw, z_raw, sigma2)
+        x6 = np.zeros((n_re, layers, 2), dtype=np.int64)
+        if soft:
+            perm = list(range(layers))
+            priors = make_priors(rng, n_re, qam, soft[2][q])
+            edges = np.cumsum([0] + [2 * (code + 1) for code in qam])
+            for layer, code in enumerate(qam):
+                x6[:, layer], _v, _parts = soft_symbols(priors[:, edges[layer]:edges[layer + 1]], code, soft[1])
+            zp = ztilde(zp, x6, qam, soft_constants(sigma2p))
+            entries.extend(x6_word(x6[r, layer]) for r in range(n_re) for layer in range(layers))
         grams.append(gram_ops(layers, par))
         zs.append(z_ops(layers, par, perm, n_re))
         hs.append([lane_words(h[:, col, :], ant, rng, lanes) for col in range(layers)])
@@ -135,9 +174,11 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT):
         for r in range(n_re):
             for pos in range(layers):
                 col = perm[pos]
-                expect_z.append((r % GROUP_RES, pos, int(zp[r, col, 0]), int(zp[r, col, 1])))
+                expect_z.append((r % GROUP_RES, pos, int(zp[r, col, 0]), int(zp[r, col, 1]),
+                                 x6_word(x6[r, col])))
     seq = interleave(rng, grams, zs, layers, mix)
-    f.write(f"job {ANT_CODE[ant]} {layers} {sigma2} {len(prbs)} {note}\n")
+    qam_word = sum(code << (2 * layer) for layer, code in enumerate(qam))
+    f.write(f"job {ANT_CODE[ant]} {layers} {sigma2} {len(prbs)} {op} {qam_word:08x} {note}\n")
     for q, cols in enumerate(hs):
         for col, words in enumerate(cols):
             f.write(f"h {q} {col} " + " ".join(f"{w:08x}" for w in words) + "\n")
@@ -152,8 +193,10 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT):
         f.write(f"g {q} {row} {col} {re} {im}\n")
     for q, s2, k in expect_s:
         f.write(f"s {q} {s2} {k}\n")
-    for slot, pos, re, im in expect_z:
-        f.write(f"z {slot} {pos} {re} {im}\n")
+    for slot, pos, re, im, x6w in expect_z:
+        f.write(f"z {slot} {pos} {re} {im} {x6w}\n")
+    for word in entries:
+        f.write(f"x {word}\n")
     f.write("end\n")
 
 
@@ -188,8 +231,8 @@ def norm_vectors(f, rng):
 
 def reduced_jobs(f, rng, lanes, max_layers):
     """The same kinds of job for a reduced build of lanes antennas."""
-    def job(ant, layers, sigma2, prbs, mix, note):
-        emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes)
+    def job(ant, layers, sigma2, prbs, mix, note, **kwargs):
+        emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes, **kwargs)
 
     job(lanes, min(4, max_layers), 1 << 26, [("rand", 20, False), ("same", 18, False), ("rand", 9, False)],
         True, "identical_columns")
@@ -208,7 +251,7 @@ def reduced_jobs(f, rng, lanes, max_layers):
         kinds = ["rand", "rand", "rand", "zerocol", "same", "tiny"]
         prbs = [(kinds[int(rng.integers(0, len(kinds)))], int(rng.integers(1, 40)), bool(rng.random() < 0.3))
                 for _ in range(n_prb)]
-        job(ant, layers, sigma2, prbs, True, f"random_{index}")
+        job(ant, layers, sigma2, prbs, True, f"random_{index}", op=OP_MMSE if index % 2 else OP_SIC)
     job(lanes, min(4, max_layers), 1 << 24, [("rand", 144, False), ("rand", 144, False), ("rand", 144, False)],
         False, "rate")
     cut_jobs(job, lanes, max_layers)
@@ -222,6 +265,45 @@ def cut_jobs(job, lanes, max_layers):
         False, "cut_first")
 
 
+def soft_jobs(emit, lanes, max_layers):
+    """SOFT jobs, drawn from their own generator so that the other jobs keep
+    their vectors: modulation mixes, prior kinds and the corners of the add."""
+    rng = np.random.default_rng(20261221)
+
+    def job(layers, sigma2, prbs, qam, prior_exp, kinds, mix, note, ant=lanes):
+        emit(rng, ant, layers, sigma2, prbs, mix, note, op=OP_SOFT, soft=(qam, prior_exp, kinds))
+
+    mixed = [code % 4 for code in range(max_layers)]
+    job(min(4, max_layers), 1 << 26, [("rand", 20, False), ("rand", 18, False), ("rand", 9, False)],
+        [0, 1, 2, 3][:min(4, max_layers)], 0, ["rand", "sure", "mild"], True, "soft_mixed")
+    job(max_layers, 1 << 20, [("rand", 17, False), ("rand", 16, True)], mixed, 3, ["sure", "rand"], True,
+        f"soft_mixed_l{max_layers}")
+    job(1, 1 << 24, [("rand", 13, False), ("rand", 12, False), ("rand", 11, False)], [3], -4,
+        ["sure", "rand", "sure"], True, "soft_l1_256")
+    job(1, 1, [("tiny", 9, True), ("rand", 7, False)], [1], 2, ["rand", "sure"], True, "soft_l1_16")
+    job(min(2, max_layers), (1 << 32) - 1, [("rand", 12, True), ("full", 10, True)], [3, 3][:min(2, max_layers)],
+        1, ["sure", "sure"], True, "soft_saturate")
+    job(min(3, max_layers), 37, [("full", 8, True), ("same", 8, True)], [0, 0, 0][:min(3, max_layers)], -1,
+        ["sure", "rand"], False, "soft_qpsk_full")
+    job(min(4, max_layers), 1 << 22, [("rand", 10, False), ("zero", 6, False)], [2] * min(4, max_layers), 0,
+        ["zero", "rand"], True, "soft_zero_priors")
+    antennas = [ant for ant in (16, 32, 64) if ant <= lanes]
+    for index in range(6):
+        layers = int(rng.integers(1, max_layers + 1))
+        qam = [int(code) for code in rng.integers(0, 4, size=layers)]
+        sigma2 = int(rng.choice([1, 1 << 20, 1 << 26, int(rng.integers(1, 1 << 32))]))
+        n_prb = int(rng.integers(2, 5))
+        prbs = [(["rand", "rand", "zerocol", "same", "tiny"][int(rng.integers(0, 5))], int(rng.integers(1, 40)),
+                 bool(rng.random() < 0.3)) for _ in range(n_prb)]
+        kinds = [["rand", "sure", "mild", "zero"][int(rng.integers(0, 4))] for _ in range(n_prb)]
+        job(layers, sigma2, prbs, qam, int(rng.integers(-4, 4)), kinds, True, f"soft_random_{index}",
+            ant=antennas[index % len(antennas)])
+    job(min(4, max_layers), 1 << 24, [("rand", 20, False), ("rand", 20, False), ("rand", 20, False)],
+        [1, 2, 3, 0][:min(4, max_layers)], 0, ["rand", "rand", "rand"], False, "soft_cut")
+    job(min(4, max_layers), 1 << 24, [("rand", 144, False), ("rand", 144, False), ("rand", 144, False)],
+        [3, 2, 1, 0][:min(4, max_layers)], 0, ["rand", "rand", "rand"], False, "soft_rate")
+
+
 def main(num_ant=NUM_ANT, max_layers=16):
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
@@ -231,6 +313,7 @@ def main(num_ant=NUM_ANT, max_layers=16):
     with open(os.path.join(out_dir, "array_vectors.txt"), "w") as f:
         if (num_ant, max_layers) != (NUM_ANT, 16):
             reduced_jobs(f, rng, num_ant, max_layers)
+            soft_jobs(lambda *args, **kwargs: emit_job(f, *args, lanes=num_ant, **kwargs), num_ant, max_layers)
             return
         # Directed corners
         emit_job(f, rng, 64, 4, 1 << 26, [("rand", 20, False), ("same", 18, False), ("rand", 9, False)],
@@ -250,11 +333,13 @@ def main(num_ant=NUM_ANT, max_layers=16):
             kinds = ["rand", "rand", "rand", "zerocol", "same", "tiny"]
             prbs = [(kinds[int(rng.integers(0, len(kinds)))], int(rng.integers(1, 40)), bool(rng.random() < 0.3))
                     for _ in range(n_prb)]
-            emit_job(f, rng, ant, layers, sigma2, prbs, True, f"random_{index}")
+            emit_job(f, rng, ant, layers, sigma2, prbs, True, f"random_{index}",
+                     op=OP_MMSE if index % 2 else OP_SIC)
         # Long run for the issue rate
         emit_job(f, rng, 64, 4, 1 << 24, [("rand", 144, False), ("rand", 144, False), ("rand", 144, False)],
                  False, "rate")
         cut_jobs(lambda *args: emit_job(f, rng, *args), NUM_ANT, 16)
+        soft_jobs(lambda *args, **kwargs: emit_job(f, *args, **kwargs), NUM_ANT, 16)
 
 
 if __name__ == "__main__":

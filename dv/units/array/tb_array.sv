@@ -1,4 +1,5 @@
-// gsic_array with gsic_buf against the reference model's G', z' and sigma2'.
+// gsic_array with gsic_buf against the reference model's G', z' and sigma2',
+// and in SOFT jobs its ztilde' and x6, with xbar entries offered with gaps.
 
 module tb_array #(
     parameter int NUM_ANT = 64,
@@ -12,6 +13,12 @@ module tb_array #(
   localparam int NUM_SEG = NUM_ANT / SEG_LANES;
   localparam int GRAM_W = 18;
   localparam int Z_W = 18;
+  localparam int ZF_W = 48;
+  localparam int XB_W = 12;
+  localparam int OP_SOFT = 2;
+  // Head pop to z_re_done as in release 1.0.1, and to the write
+  localparam longint DONE_LAT = 2;
+  localparam longint WRITE_LAT = DONE_LAT + 3;
   localparam longint WATCHDOG = 200000;
 
   typedef struct {
@@ -40,7 +47,14 @@ module tb_array #(
     int pos;
     int re;
     int im;
+    int x6;
   } zword_t;
+
+  typedef struct {
+    longint cycle;
+    bit last;
+    int slot;
+  } zpop_t;
 
   typedef struct {
     int slot;
@@ -57,6 +71,8 @@ module tb_array #(
   logic [1:0] cfg_ant;
   logic [4:0] cfg_layers;
   logic [31:0] cfg_sigma2;
+  logic [3:0] cfg_op;
+  logic [31:0] cfg_qam;
 
   logic op_valid;
   wire op_ready;
@@ -89,13 +105,17 @@ module tb_array #(
   wire zf_wr_en;
   wire [3:0] zf_wr_slot;
   wire [3:0] zf_wr_pos;
-  wire [2*Z_W-1:0] zf_wr_data;
+  wire [ZF_W-1:0] zf_wr_data;
   wire z_re_done;
   wire [3:0] z_re_slot;
 
+  logic xb_valid;
+  wire xb_ready;
+  logic [XB_W-1:0] xb_data;
+
   logic zf_rd_en;
   logic [3:0] zf_rd_slot;
-  wire [MAX_LAYERS*2*Z_W-1:0] zf_rd_data;
+  wire [MAX_LAYERS*ZF_W-1:0] zf_rd_data;
   logic zf_take_valid;
   logic [3:0] zf_take_slot;
 
@@ -115,6 +135,8 @@ module tb_array #(
       .cfg_ant      (cfg_ant),
       .cfg_layers   (cfg_layers),
       .cfg_sigma2   (cfg_sigma2),
+      .cfg_op       (cfg_op),
+      .cfg_qam      (cfg_qam),
       .op_valid     (op_valid),
       .op_ready     (op_ready),
       .op_kind      (op_kind),
@@ -146,7 +168,10 @@ module tb_array #(
       .z_re_done    (z_re_done),
       .z_re_slot    (z_re_slot),
       .zf_take_valid(zf_take_valid),
-      .zf_take_slot (zf_take_slot)
+      .zf_take_slot (zf_take_slot),
+      .xb_valid     (xb_valid),
+      .xb_ready     (xb_ready),
+      .xb_data      (xb_data)
   );
 
   // The Gram store, coefficient sets and stage scalars are not used here
@@ -193,6 +218,7 @@ module tb_array #(
       .stage_wr_sinr (16'd0),
       .stage_wr_shift(6'd0),
       .stage_wr_zero (1'b0),
+      .stage_wr_isnr (18'd0),
       .coef_rd_en    (1'b0),
       .coef_rd_set   (1'b0),
       .coef_rd_row   (4'd0),
@@ -203,8 +229,11 @@ module tb_array #(
       .stage_rd_sinr (),
       .stage_rd_shift(),
       .stage_rd_zero (),
+      .stage_rd_isnr (),
       .perm_rd_set   (1'b0),
-      .perm_rd_layer ()
+      .perm_rd_layer (),
+      .soft_rd_set   (1'b0),
+      .soft_rd_sinr  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -265,6 +294,9 @@ module tb_array #(
   longint job_sigma2;
   int job_prbs;
   /* verilator lint_on UNUSEDSIGNAL */
+  int job_op;
+  logic [31:0] job_qam;
+  logic [XB_W-1:0] xb_q[$];
   string job_note;
   bit [31:0] h_words[int];
   logic [LANE_W-1:0] y_q[$];
@@ -282,6 +314,15 @@ module tb_array #(
   int take_count = 0;
   int jobs_run = 0;
   int pops_dropped = 0;
+  int xb_taken = 0;
+  int soft_words = 0;
+  int soft_nonzero = 0;
+  int k_held = 0;
+
+  // Head pops of z results and the z_re_done pulses not yet matched to
+  // their writes
+  zpop_t zpop_q[$];
+  zpop_t done_q[$];
 
   // Read cut of the current job: the y stream ends at RE y_limit
   int y_limit = 1 << 30;
@@ -289,11 +330,12 @@ module tb_array #(
   // Take model state
   take_t pending_q[$];
   bit [15:0] slot_full = '0;
-  logic [2*Z_W-1:0] slot_words[16][16];
+  logic [ZF_W-1:0] slot_words[16][16];
   bit accepting = 1'b0;
   int take_delay_max = 30;
   int op_gap_pct = 15;
   int y_stall_pct = 20;
+  int xb_gap_pct = 25;
 
   task automatic fail(string msg);
     $display("FAIL %s: %s (job %s, cycle %0d)", NAME, msg, job_note, cycle);
@@ -307,7 +349,7 @@ module tb_array #(
     string tag;
     // The row index of an H line is read past
     /* verilator lint_off UNUSEDSIGNAL */
-    int code, a, prb, col, r;
+    int code, a, prb, col, r, x6;
     /* verilator lint_on UNUSEDSIGNAL */
     bit [31:0] w;
     logic [LANE_W-1:0] vec;
@@ -319,6 +361,7 @@ module tb_array #(
     ops_q.delete();
     gram_q.delete();
     z_q.delete();
+    xb_q.delete();
     exp_s2.delete();
     exp_k.delete();
     code = $fscanf(fd, "%s", tag);
@@ -327,7 +370,17 @@ module tb_array #(
       $display("FAIL %s: vector file out of step at '%s'", NAME, tag);
       $fatal(1);
     end
-    code = $fscanf(fd, "%d %d %d %d %s", job_ant, job_layers, job_sigma2, job_prbs, job_note);
+    code = $fscanf(
+        fd,
+        "%d %d %d %d %d %h %s",
+        job_ant,
+        job_layers,
+        job_sigma2,
+        job_prbs,
+        job_op,
+        job_qam,
+        job_note
+    );
     forever begin
       code = $fscanf(fd, "%s", tag);
       if (tag == "end") break;
@@ -367,8 +420,12 @@ module tb_array #(
           code = $fscanf(fd, "%d %d", exp_s2[prb], exp_k[prb]);
         end
         "z": begin
-          code = $fscanf(fd, "%d %d %d %d", z.slot, z.pos, z.re, z.im);
+          code = $fscanf(fd, "%d %d %d %d %d", z.slot, z.pos, z.re, z.im, z.x6);
           z_q.push_back(z);
+        end
+        "x": begin
+          code = $fscanf(fd, "%d", x6);
+          xb_q.push_back(x6[XB_W-1:0]);
         end
         default: begin
           $display("FAIL %s: bad vector tag '%s'", NAME, tag);
@@ -490,6 +547,31 @@ module tb_array #(
     end
   end
 
+  // xbar entries of a SOFT job in order, with random gaps, valid held until
+  // taken. Other jobs offer a junk entry that must never be taken.
+  int xb_next = 0;
+  always @(posedge clk) begin
+    if (!rst_n || flush || !accepting) begin
+      xb_valid <= 1'b0;
+      if (!accepting) xb_next <= 0;
+    end else if (job_op != OP_SOFT) begin
+      if (!xb_valid) xb_data <= XB_W'($urandom);
+      xb_valid <= 1'b1;
+    end else begin
+      if (xb_valid && xb_ready) xb_next <= xb_next + 1;
+      if (!(xb_valid && !xb_ready)) begin
+        int idx;
+        idx = (xb_valid && xb_ready) ? xb_next + 1 : xb_next;
+        if (idx < xb_q.size() && !(xb_gap_pct > 0 && $urandom_range(99) < xb_gap_pct)) begin
+          xb_valid <= 1'b1;
+          xb_data  <= xb_q[idx];
+        end else begin
+          xb_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Signed I (imag 0) or Q (imag 1) of a Gram or z word, I in the low half.
   // The two words share one width.
   function automatic int part(logic [2*Z_W-1:0] word, bit imag);
@@ -499,7 +581,21 @@ module tb_array #(
   // Result monitor, which keeps its counters and slot state in blocking updates
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      zpop_q.delete();
+      done_q.delete();
+    end
     if (rst_n && !flush && accepting) begin
+      // Head pops, the reference for z_re_done and the write
+      if (u_array.z_pop) begin
+        zpop_q.push_back('{cycle: cycle, last: u_array.head_last, slot: int'(u_array.head_i)});
+      end
+      if (u_array.head_valid && u_array.head_kind == 2'd3 && !u_array.exp_flush &&
+          u_array.exp_valid_reg[u_array.head_par] && xb_valid && job_op == OP_SOFT &&
+          !u_array.k_ready[u_array.head_par])
+        k_held++;
+      if (xb_valid && xb_ready) xb_taken++;
+      if (xb_ready && job_op != OP_SOFT) fail("xbar entry taken outside SOFT");
       if (gram_wr_en) begin
         gram_t g;
         int got_re;
@@ -550,39 +646,72 @@ module tb_array #(
       end
       if (zf_wr_en) begin
         zword_t z;
+        zpop_t zp;
         int got_re;
         int got_im;
         if (z_q.size() == 0) fail("unexpected z write");
         z = z_q.pop_front();
-        got_re = part(zf_wr_data, 0);
-        got_im = part(zf_wr_data, 1);
+        got_re = part(zf_wr_data[2*Z_W-1:0], 0);
+        got_im = part(zf_wr_data[2*Z_W-1:0], 1);
         if (slot_full[zf_wr_slot])
           fail($sformatf("z write to slot %0d before the sic took it", zf_wr_slot));
         if (zf_wr_slot != z.slot[3:0] || zf_wr_pos != z.pos[3:0] ||
-            got_re != z.re || got_im != z.im)
+            got_re != z.re || got_im != z.im || zf_wr_data[ZF_W-1-:XB_W] != z.x6[XB_W-1:0])
           fail($sformatf(
-               "z slot %0d pos %0d: got (%0d,%0d) at (%0d,%0d), expected (%0d,%0d)",
+               "z slot %0d pos %0d: got (%0d,%0d) x6 %03h at (%0d,%0d), expected (%0d,%0d) x6 %03h",
                z.slot,
                z.pos,
                got_re,
                got_im,
+               zf_wr_data[ZF_W-1-:XB_W],
                zf_wr_slot,
                zf_wr_pos,
                z.re,
-               z.im
+               z.im,
+               z.x6[XB_W-1:0]
                ));
-        if (z_re_done != (z.pos == job_layers - 1) || (z_re_done && z_re_slot != zf_wr_slot))
-          fail($sformatf("z_re_done %0d slot %0d on pos %0d", z_re_done, z_re_slot, z.pos));
+        if (zpop_q.size() == 0) fail("z write without a head pop");
+        zp = zpop_q.pop_front();
+        if (cycle - zp.cycle != WRITE_LAT)
+          fail($sformatf(
+               "z write %0d cycles after its head pop, expected %0d", cycle - zp.cycle, WRITE_LAT));
+        if (zp.last != (z.pos == job_layers - 1)) fail($sformatf("last flag on pos %0d", z.pos));
+        if (zp.last) begin
+          zpop_t done;
+          if (done_q.size() == 0) fail("last z write of an RE without its z_re_done");
+          done = done_q.pop_front();
+          if (cycle - done.cycle != WRITE_LAT - DONE_LAT || done.slot != int'(zf_wr_slot))
+            fail($sformatf(
+                 "z_re_done of slot %0d %0d cycles ahead of the last write to slot %0d",
+                 done.slot,
+                 cycle - done.cycle,
+                 zf_wr_slot
+                 ));
+          slot_full[zf_wr_slot] = 1'b1;
+          pending_q.push_back('{slot: int'(zf_wr_slot),
+                              due: cycle + longint'($urandom_range(take_delay_max))});
+        end
+        if (job_op == OP_SOFT) begin
+          soft_words++;
+          if (zf_wr_data[ZF_W-1-:XB_W] != '0) soft_nonzero++;
+        end
         slot_words[zf_wr_slot][zf_wr_pos] = zf_wr_data;
         z_count++;
         last_progress <= cycle;
-      end else if (z_re_done) begin
-        fail("z_re_done without a z write");
       end
+      // z_re_done keeps its release 1.0.1 place, two cycles after the
+      // head pop of the RE's last position
       if (z_re_done) begin
-        slot_full[z_re_slot] = 1'b1;
-        pending_q.push_back('{slot: int'(z_re_slot),
-                            due: cycle + longint'($urandom_range(take_delay_max))});
+        bit found;
+        found = 0;
+        foreach (zpop_q[n])
+        if (zpop_q[n].cycle == cycle - DONE_LAT && zpop_q[n].last &&
+            zpop_q[n].slot == int'(z_re_slot))
+          found = 1;
+        if (!found)
+          fail($sformatf("z_re_done of slot %0d not %0d cycles after its pop", z_re_slot, DONE_LAT
+               ));
+        done_q.push_back('{cycle: cycle, last: 1'b1, slot: int'(z_re_slot)});
       end
     end
     if ((flush || !rst_n) && (op_ready || y_ready)) fail("ready while flushed or in reset");
@@ -618,12 +747,12 @@ module tb_array #(
           @(posedge clk);
           if (!rst_n || flush) continue;
           for (int pos = 0; pos < job_layers; pos++)
-          if (zf_rd_data[pos*2*Z_W+:2*Z_W] !== slot_words[t.slot][pos])
+          if (zf_rd_data[pos*ZF_W+:ZF_W] !== slot_words[t.slot][pos])
             fail($sformatf(
                  "slot %0d pos %0d read back %h, written %h",
                  t.slot,
                  pos,
-                 zf_rd_data[pos*2*Z_W+:2*Z_W],
+                 zf_rd_data[pos*ZF_W+:ZF_W],
                  slot_words[t.slot][pos]
                  ));
           zf_take_valid <= 1'b1;
@@ -637,7 +766,8 @@ module tb_array #(
 
   task automatic wait_drained();
     longint start = cycle;
-    while (gram_q.size() != 0 || z_q.size() != 0 || pending_q.size() != 0 || slot_full != 0) begin
+    while (gram_q.size() != 0 || z_q.size() != 0 || pending_q.size() != 0 || slot_full != 0 ||
+           zpop_q.size() != 0 || done_q.size() != 0) begin
       @(posedge clk);
       if (cycle - start > WATCHDOG) fail("job did not drain (watchdog)");
     end
@@ -692,6 +822,9 @@ module tb_array #(
     cfg_ant = 2;
     cfg_layers = 1;
     cfg_sigma2 = 1;
+    cfg_op = 0;
+    cfg_qam = 0;
+    xb_data = 0;
     if (!$value$plusargs("build=%s", path)) path = "build/unit/array";
     fd = $fopen({path, "/array_vectors.txt"}, "r");
     if (fd == 0) begin
@@ -707,16 +840,20 @@ module tb_array #(
       cfg_ant    <= job_ant[1:0];
       cfg_layers <= job_layers[4:0];
       cfg_sigma2 <= job_sigma2[31:0];
+      cfg_op     <= job_op[3:0];
+      cfg_qam    <= job_qam;
       repeat (3) @(posedge clk);
       accepting = 1'b1;
       abort_at  = -1;
-      if (job_note == "random_2" || job_note == "random_6") abort_at = ops_q.size() / 2;
-      if (job_note == "rate") begin
+      if (job_note == "random_2" || job_note == "random_6" || job_note == "soft_random_1")
+        abort_at = ops_q.size() / 2;
+      if (job_note == "rate" || job_note == "soft_rate") begin
         op_gap_pct = 0;
         y_stall_pct = 0;
         take_delay_max = 0;
+        xb_gap_pct = 0;
       end
-      if (job_note == "cut_wait" || job_note == "cut_first") begin
+      if (job_note == "cut_wait" || job_note == "cut_first" || job_note == "soft_cut") begin
         op_gap_pct = 15;
         y_stall_pct = 20;
         take_delay_max = 30;
@@ -730,11 +867,16 @@ module tb_array #(
       end else begin
         wait_drained();
       end
-      if (job_note == "rate") begin
+      if (job_op == OP_SOFT && abort_at < 0 &&
+          xb_taken != (y_limit < y_q.size() ? y_limit : y_q.size()) * job_layers)
+        fail($sformatf("%0d xbar entries taken for %0d z results", xb_taken, y_q.size() * job_layers
+             ));
+      xb_taken = 0;
+      if (job_note == "rate" || job_note == "soft_rate") begin
         int n_ops;
         n_ops = 0;
         foreach (ops_q[n]) if (!ops_q[n].is_load) n_ops++;
-        $display("tb_array: rate job issued %0d ops in %0d cycles (%0d loads of H)", n_ops,
+        $display("tb_array: %s job issued %0d ops in %0d cycles (%0d loads of H)", job_note, n_ops,
                  t1 - t0, ops_q.size() - n_ops);
         // Each bank load takes 2 cycles per column here and stops issue
         if (real'(n_ops) / real'(t1 - t0 - 2 * 4 * 3) < 0.97) fail("array issue rate under 97%");
@@ -745,9 +887,15 @@ module tb_array #(
       jobs_run++;
     end
     if (jobs_run < 10) fail("too few jobs in the vector file");
-    if (pops_dropped != 2) fail($sformatf("%0d pops dropped at a cut, expected 2", pops_dropped));
+    if (pops_dropped != 3) fail($sformatf("%0d pops dropped at a cut, expected 3", pops_dropped));
+    if (soft_words < 1000 || soft_nonzero < soft_words / 4)
+      fail($sformatf("too few SOFT fill words (%0d, %0d with x6 nonzero)", soft_words, soft_nonzero
+           ));
     $display("tb_array: %0d jobs, %0d Gram words, %0d z words, %0d slot takes, %0d pops dropped",
              jobs_run, gram_count, z_count, take_count, pops_dropped);
+    $display(
+        "tb_array: %0d SOFT fill words (%0d with x6 nonzero), %0d cycles a SOFT z waited for K",
+        soft_words, soft_nonzero, k_held);
     $display("PASS %s", NAME);
     $finish;
   end

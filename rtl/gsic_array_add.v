@@ -1,0 +1,302 @@
+// The ztilde add behind the array's normalizer. When a PRB's sigma2' is
+// formed, the four constants K_m = rnd(sigma2' ISQRT_N_m, 12) follow one a
+// cycle and are kept per PRB parity. Each z result takes its x6 at the head
+// pop, and three stages after the normalizer add rnd(x6 K_m, f6 + 6) to z'
+// with the 18-bit saturation. In SIC and MMSE x6 and K are held at zero, so
+// the stages only delay the write.
+module gsic_array_add (
+    clk,
+    rst_n,
+    flush,
+    op_soft,
+    sigma2_load,
+    sigma2_par,
+    sigma2,
+    k_clear,
+    k_clear_par,
+    k_ready,
+    pop,
+    pop_par,
+    pop_qam,
+    pop_x6,
+    z_valid,
+    z_slot,
+    z_pos,
+    z_last,
+    z_value,
+    wr_en,
+    wr_slot,
+    wr_pos,
+    wr_last,
+    wr_data
+);
+
+  // Each unit uses only part of the shared header
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gsic_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CSD_W = GRAM_W + 18;
+  localparam K_ROUND = 12;
+  localparam PROD_W = XBAR_W + K_W + 1;
+  localparam ADD_W = PROD_W - 7;
+  localparam SUM_W = ADD_W + 1;
+
+  localparam signed [SUM_W-1:0] Z_MAX = (1 <<< (Z_W - 1)) - 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire op_soft;
+
+  // sigma2' of a PRB: sigma2 holds it from the cycle after sigma2_load
+  input wire sigma2_load;
+  input wire sigma2_par;
+  input wire [GRAM_W-1:0] sigma2;
+  input wire k_clear;
+  input wire k_clear_par;
+  output reg [1:0] k_ready;
+
+  // Head pop of a z result
+  input wire pop;
+  input wire pop_par;
+  input wire [QAM_W-1:0] pop_qam;
+  input wire [CPX_XBAR_W-1:0] pop_x6;
+
+  // The same result at the normalizer's output, two cycles after its pop
+  input wire z_valid;
+  input wire [SLOT_W-1:0] z_slot;
+  input wire [LAYER_IDX_W-1:0] z_pos;
+  input wire z_last;
+  input wire [2*Z_W-1:0] z_value;
+
+  output wire wr_en;
+  output wire [SLOT_W-1:0] wr_slot;
+  output wire [LAYER_IDX_W-1:0] wr_pos;
+  output wire wr_last;
+  output wire [ZF_W-1:0] wr_data;
+
+  wire clear = !rst_n || flush;
+
+  // K sequence: one modulation a cycle through the CSD multiplier
+  reg seq_busy_reg;
+  reg [QAM_W-1:0] seq_step_reg;
+  reg seq_par_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      seq_busy_reg <= 1'b0;
+      seq_step_reg <= {QAM_W{1'b0}};
+    end else if (sigma2_load) begin
+      seq_busy_reg <= 1'b1;
+      seq_step_reg <= {QAM_W{1'b0}};
+    end else if (seq_busy_reg) begin
+      seq_step_reg <= seq_step_reg + 1'b1;
+      if (seq_step_reg == QAM_256) begin
+        seq_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sigma2_load) begin
+      seq_par_reg <= sigma2_par;
+    end
+  end
+
+  wire [CSD_W-1:0] csd_product;
+
+  gsic_order_csd #(
+      .IN_W(GRAM_W),
+      .SQRT(0)
+  ) u_csd (
+      .clk     (clk),
+      .in_value(sigma2),
+      .qam     (seq_step_reg),
+      .product (csd_product)
+  );
+
+  reg [1:0] csd_valid_reg;
+  reg [QAM_W-1:0] csd_step_reg[0:1];
+  reg csd_par_reg[0:1];
+
+  always @(posedge clk) begin
+    if (clear) begin
+      csd_valid_reg <= 2'b00;
+    end else begin
+      csd_valid_reg <= {csd_valid_reg[0], seq_busy_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    csd_step_reg[0] <= seq_step_reg;
+    csd_par_reg[0]  <= seq_par_reg;
+    csd_step_reg[1] <= csd_step_reg[0];
+    csd_par_reg[1]  <= csd_par_reg[0];
+  end
+
+  // sigma2' is positive and below 2^17, so K fits 20 bits unsigned
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CSD_W-1:0] k_rounded = csd_product + (1 << (K_ROUND - 1));
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire k_write = csd_valid_reg[1];
+  wire [2:0] k_write_addr = {csd_par_reg[1], csd_step_reg[1]};
+
+  reg [K_W-1:0] k_reg[0:7];
+
+  always @(posedge clk) begin
+    if (k_write) begin
+      k_reg[k_write_addr] <= k_rounded[K_ROUND+:K_W];
+    end
+  end
+
+  // A new PRB of a parity clears its K before the sequence refills it
+  always @(posedge clk) begin
+    if (clear) begin
+      k_ready <= 2'b00;
+    end else begin
+      if (k_write && (csd_step_reg[1] == QAM_256)) begin
+        k_ready[csd_par_reg[1]] <= 1'b1;
+      end
+      if (k_clear) begin
+        k_ready[k_clear_par] <= 1'b0;
+      end
+    end
+  end
+
+  // Side pipe from the head pop: x6 and the K operand of the position
+  reg [CPX_XBAR_W-1:0] a_x6_reg;
+  reg [2:0] a_k_addr_reg;
+  reg [QAM_W-1:0] a_qam_reg;
+
+  always @(posedge clk) begin
+    a_x6_reg     <= (op_soft && pop) ? pop_x6 : {CPX_XBAR_W{1'b0}};
+    a_k_addr_reg <= {pop_par, pop_qam};
+    a_qam_reg    <= pop_qam;
+  end
+
+  reg signed [XBAR_W-1:0] b_x6_re_reg;
+  reg signed [XBAR_W-1:0] b_x6_im_reg;
+  reg signed [K_W:0] b_k_reg;
+  reg [QAM_W-1:0] b_qam_reg;
+
+  always @(posedge clk) begin
+    b_x6_re_reg <= a_x6_reg[XBAR_W-1:0];
+    b_x6_im_reg <= a_x6_reg[CPX_XBAR_W-1:XBAR_W];
+    b_k_reg     <= op_soft ? {1'b0, k_reg[a_k_addr_reg]} : {(K_W + 1) {1'b0}};
+    b_qam_reg   <= a_qam_reg;
+  end
+
+  // Stage 1: the two products
+  reg c_valid_reg;
+  reg [SLOT_W-1:0] c_slot_reg;
+  reg [LAYER_IDX_W-1:0] c_pos_reg;
+  reg c_last_reg;
+  reg [2*Z_W-1:0] c_z_reg;
+  reg [CPX_XBAR_W-1:0] c_x6_reg;
+  reg [QAM_W-1:0] c_qam_reg;
+  reg signed [PROD_W-1:0] c_prod_re_reg;
+  reg signed [PROD_W-1:0] c_prod_im_reg;
+
+  always @(posedge clk) begin
+    c_slot_reg    <= z_slot;
+    c_pos_reg     <= z_pos;
+    c_last_reg    <= z_last;
+    c_z_reg       <= z_value;
+    c_x6_reg      <= {b_x6_im_reg, b_x6_re_reg};
+    c_qam_reg     <= b_qam_reg;
+    c_prod_re_reg <= b_x6_re_reg * b_k_reg;
+    c_prod_im_reg <= b_x6_im_reg * b_k_reg;
+  end
+
+  // Stage 2: rnd(x6 K, f6 + 6) with f6 = 4 - code
+  function signed [ADD_W-1:0] round_add;
+    input signed [PROD_W-1:0] product;
+    input [QAM_W-1:0] qam;
+    reg signed [PROD_W:0] wide;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [PROD_W:0] shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      wide = {product[PROD_W-1], product};
+      case (qam)
+        QAM_QPSK: shifted = (wide + (1 <<< 9)) >>> 10;
+        QAM_16:   shifted = (wide + (1 <<< 8)) >>> 9;
+        QAM_64:   shifted = (wide + (1 <<< 7)) >>> 8;
+        default:  shifted = (wide + (1 <<< 6)) >>> 7;
+      endcase
+      round_add = shifted[ADD_W-1:0];
+    end
+  endfunction
+
+  reg d_valid_reg;
+  reg [SLOT_W-1:0] d_slot_reg;
+  reg [LAYER_IDX_W-1:0] d_pos_reg;
+  reg d_last_reg;
+  reg [2*Z_W-1:0] d_z_reg;
+  reg [CPX_XBAR_W-1:0] d_x6_reg;
+  reg signed [ADD_W-1:0] d_add_re_reg;
+  reg signed [ADD_W-1:0] d_add_im_reg;
+
+  always @(posedge clk) begin
+    d_slot_reg   <= c_slot_reg;
+    d_pos_reg    <= c_pos_reg;
+    d_last_reg   <= c_last_reg;
+    d_z_reg      <= c_z_reg;
+    d_x6_reg     <= c_x6_reg;
+    d_add_re_reg <= round_add(c_prod_re_reg, c_qam_reg);
+    d_add_im_reg <= round_add(c_prod_im_reg, c_qam_reg);
+  end
+
+  // Stage 3: the add and the symmetric clamp to 18 bits
+  function [Z_W-1:0] add_sat;
+    input signed [Z_W-1:0] z;
+    input signed [ADD_W-1:0] add;
+    reg signed [SUM_W-1:0] sum;
+    begin
+      sum = $signed({{(SUM_W - Z_W) {z[Z_W-1]}}, z}) + $signed({add[ADD_W-1], add});
+      if (sum > Z_MAX) begin
+        add_sat = Z_MAX[Z_W-1:0];
+      end else if (sum < -Z_MAX) begin
+        add_sat = -Z_MAX[Z_W-1:0];
+      end else begin
+        add_sat = sum[Z_W-1:0];
+      end
+    end
+  endfunction
+
+  reg e_valid_reg;
+  reg [SLOT_W-1:0] e_slot_reg;
+  reg [LAYER_IDX_W-1:0] e_pos_reg;
+  reg e_last_reg;
+  reg [ZF_W-1:0] e_data_reg;
+
+  wire [Z_W-1:0] tilde_re = add_sat(d_z_reg[Z_W-1:0], d_add_re_reg);
+  wire [Z_W-1:0] tilde_im = add_sat(d_z_reg[2*Z_W-1:Z_W], d_add_im_reg);
+
+  always @(posedge clk) begin
+    e_slot_reg <= d_slot_reg;
+    e_pos_reg  <= d_pos_reg;
+    e_last_reg <= d_last_reg;
+    e_data_reg <= {d_x6_reg, tilde_im, tilde_re};
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      c_valid_reg <= 1'b0;
+      d_valid_reg <= 1'b0;
+      e_valid_reg <= 1'b0;
+    end else begin
+      c_valid_reg <= z_valid;
+      d_valid_reg <= c_valid_reg;
+      e_valid_reg <= d_valid_reg;
+    end
+  end
+
+  assign wr_en   = e_valid_reg;
+  assign wr_slot = e_slot_reg;
+  assign wr_pos  = e_pos_reg;
+  assign wr_last = e_last_reg;
+  assign wr_data = e_data_reg;
+
+endmodule
