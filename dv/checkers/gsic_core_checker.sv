@@ -2,7 +2,8 @@
 // unit checker sees whole. gsic_order fills a coefficient set only during
 // the inverse that gsic_sched started for it, gsic_sic reads a set only
 // between that inverse's end and the set's release, and the stage loop
-// reads a z slot only while the array's RE in it is complete.
+// reads a z slot only while the array's RE in it is complete and its last
+// write has left the array's add stages.
 module gsic_core_checker (
     input logic       clk,
     input logic       rst_n,
@@ -20,6 +21,10 @@ module gsic_core_checker (
     input logic       set_release_set,
     input logic       z_re_done,
     input logic [3:0] z_re_slot,
+    input logic [4:0] cfg_layers,
+    input logic       zf_wr_en,
+    input logic [3:0] zf_wr_slot,
+    input logic [3:0] zf_wr_pos,
     input logic       zf_rd_en,
     input logic [3:0] zf_rd_slot,
     input logic       zf_take_valid,
@@ -89,6 +94,28 @@ module gsic_core_checker (
   assert property (zf_rd_en |-> slot_full[zf_rd_slot])
   else $error("gsic_core: z slot %0d read before the array completed it", zf_rd_slot);
 
+  // z_re_done leads the write of the RE's last position, which is still in
+  // the add stages until it lands. A read in the cycle of the write returns
+  // the old word.
+  logic [15:0] slot_landing;
+  wire  [ 3:0] last_pos = 4'(cfg_layers - 5'd1);
+  wire         last_write = zf_wr_en && (zf_wr_pos == last_pos);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      slot_landing <= '0;
+    end else begin
+      slot_landing <= (slot_landing | (16'(z_re_done) << z_re_slot)) &
+          ~(16'(last_write) << zf_wr_slot);
+    end
+  end
+
+  a_z_read_landed :
+  assert property (zf_rd_en |-> !slot_landing[zf_rd_slot])
+  else $error("gsic_core: z slot %0d read while its write is in the add stages", zf_rd_slot);
+
+  cover property (zf_rd_en && $past(last_write) && ($past(zf_wr_slot) == zf_rd_slot));
+
   a_z_take_full :
   assert property (zf_take_valid |-> slot_full[zf_take_slot])
   else $error("gsic_core: z slot %0d taken while empty", zf_take_slot);
@@ -112,6 +139,10 @@ bind gsic_core gsic_core_checker u_gsic_core_checker (
     .set_release_set(set_release_set),
     .z_re_done      (arr_z_re_done),
     .z_re_slot      (arr_z_re_slot),
+    .cfg_layers     (cfg_layers),
+    .zf_wr_en       (zf_wr_en),
+    .zf_wr_slot     (zf_wr_slot),
+    .zf_wr_pos      (zf_wr_pos),
     .zf_rd_en       (zf_rd_en),
     .zf_rd_slot     (zf_rd_slot),
     .zf_take_valid  (zf_take_valid),
