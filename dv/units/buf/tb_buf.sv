@@ -12,7 +12,6 @@ module tb_buf #(
   localparam int NUM_SEG = LANE_W / SEG_W;
   localparam int SLOTS = 16;
   localparam int GRAM_W = 18;
-  localparam int Z_W = 18;
   localparam int ZF_W = 48;
   localparam int ISNR_W = 18;
   localparam int COEF_W = 18;
