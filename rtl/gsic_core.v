@@ -139,30 +139,46 @@ module gsic_core #(
   output wire est_last;
 
   // H bank reads by the array
-  wire                              hb_rd_en;
-  wire                              hb_rd_bank;
-  wire [           LAYER_IDX_W-1:0] hb_rd_col;
-  wire [           LANE_DATA_W-1:0] hb_rd_data;
+  wire                         hb_rd_en;
+  wire                         hb_rd_bank;
+  wire [      LAYER_IDX_W-1:0] hb_rd_col;
+  wire [      LANE_DATA_W-1:0] hb_rd_data;
 
   // Gram store
-  wire                              gram_wr_en;
-  wire [           LAYER_IDX_W-1:0] gram_wr_row;
-  wire [           LAYER_IDX_W-1:0] gram_wr_col;
-  wire [              2*GRAM_W-1:0] gram_wr_data;
-  wire                              gram_rd_en;
-  wire [           LAYER_IDX_W-1:0] gram_rd_row;
-  wire [           LAYER_IDX_W-1:0] gram_rd_col;
-  wire [              2*GRAM_W-1:0] gram_rd_data;
-  wire [                GRAM_W-1:0] gram_sigma2;
+  wire                         gram_wr_en;
+  wire [      LAYER_IDX_W-1:0] gram_wr_row;
+  wire [      LAYER_IDX_W-1:0] gram_wr_col;
+  wire [         2*GRAM_W-1:0] gram_wr_data;
+  wire                         gram_rd_en;
+  wire [      LAYER_IDX_W-1:0] gram_rd_row;
+  wire [      LAYER_IDX_W-1:0] gram_rd_col;
+  wire [         2*GRAM_W-1:0] gram_rd_data;
+  wire [           GRAM_W-1:0] gram_sigma2;
 
   // z fill group
-  wire                              zf_wr_en;
-  wire [                SLOT_W-1:0] zf_wr_slot;
-  wire [           LAYER_IDX_W-1:0] zf_wr_pos;
-  wire [                 2*Z_W-1:0] zf_wr_data;
-  wire                              zf_rd_en;
-  wire [                SLOT_W-1:0] zf_rd_slot;
-  wire [               Z_VEC_W-1:0] zf_rd_data;
+  wire                         zf_wr_en;
+  wire [           SLOT_W-1:0] zf_wr_slot;
+  wire [      LAYER_IDX_W-1:0] zf_wr_pos;
+  wire [             ZF_W-1:0] zf_wr_data;
+  wire                         zf_rd_en;
+  wire [           SLOT_W-1:0] zf_rd_slot;
+  wire [          Z_VEC_W-1:0] sic_zf_rd_data;
+
+  // Temporary hookup of the op SOFT ports until gsic_soft is in: no xbar
+  // entries, no ISNR, and gsic_sic reads the 36-bit z' words of the slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                         arr_xb_ready;
+  wire [  MAX_LAYERS*ZF_W-1:0] zf_rd_data;
+  wire [MAX_LAYERS*ISNR_W-1:0] stage_rd_isnr;
+  wire [MAX_LAYERS*SINR_W-1:0] soft_rd_sinr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar zf_pos;
+  generate
+    for (zf_pos = 0; zf_pos < MAX_LAYERS; zf_pos = zf_pos + 1) begin : g_zf_slice
+      assign sic_zf_rd_data[zf_pos*2*Z_W+:2*Z_W] = zf_rd_data[zf_pos*ZF_W+:2*Z_W];
+    end
+  endgenerate
 
   // Coefficient sets and stage scalars
   wire                              coef_wr_en;
@@ -244,6 +260,7 @@ module gsic_core #(
       .stage_wr_sinr (stage_wr_sinr),
       .stage_wr_shift(stage_wr_shift),
       .stage_wr_zero (stage_wr_zero),
+      .stage_wr_isnr ({ISNR_W{1'b0}}),
       .coef_rd_en    (coef_rd_en),
       .coef_rd_set   (coef_rd_set),
       .coef_rd_row   (coef_rd_row),
@@ -254,8 +271,11 @@ module gsic_core #(
       .stage_rd_sinr (stage_rd_sinr),
       .stage_rd_shift(stage_rd_shift),
       .stage_rd_zero (stage_rd_zero),
+      .stage_rd_isnr (stage_rd_isnr),
       .perm_rd_set   (perm_rd_set),
-      .perm_rd_layer (perm_rd_layer)
+      .perm_rd_layer (perm_rd_layer),
+      .soft_rd_set   (1'b0),
+      .soft_rd_sinr  (soft_rd_sinr)
   );
 
   gsic_array #(
@@ -268,6 +288,8 @@ module gsic_core #(
       .cfg_ant      (cfg_ant),
       .cfg_layers   (cfg_layers),
       .cfg_sigma2   (cfg_sigma2),
+      .cfg_op       (cfg_op),
+      .cfg_qam      (cfg_qam),
       .op_valid     (arr_op_valid),
       .op_ready     (arr_op_ready),
       .op_kind      (arr_op_kind),
@@ -299,7 +321,10 @@ module gsic_core #(
       .z_re_done    (arr_z_re_done),
       .z_re_slot    (arr_z_re_slot),
       .zf_take_valid(zf_take_valid),
-      .zf_take_slot (zf_take_slot)
+      .zf_take_slot (zf_take_slot),
+      .xb_valid     (1'b0),
+      .xb_ready     (arr_xb_ready),
+      .xb_data      ({CPX_XBAR_W{1'b0}})
   );
 
   gsic_ldl #(
@@ -397,7 +422,7 @@ module gsic_core #(
       .grp_prb_last   (grp_prb_last),
       .zf_rd_en       (zf_rd_en),
       .zf_rd_slot     (zf_rd_slot),
-      .zf_rd_data     (zf_rd_data),
+      .zf_rd_data     (sic_zf_rd_data),
       .zf_take_valid  (zf_take_valid),
       .zf_take_slot   (zf_take_slot),
       .coef_rd_en     (coef_rd_en),
