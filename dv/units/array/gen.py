@@ -170,7 +170,7 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
             for i in range(j):
                 gw.append((q, i, j, int(gfull[i, j, 0]), int(gfull[i, j, 1])))
         expect_g.extend(gw)
-        expect_s.append((q, int(sigma2p), int(k)))
+        expect_s.append((q, int(sigma2p), int(k), [int(c) for c in soft_constants(sigma2p)]))
         for r in range(n_re):
             for pos in range(layers):
                 col = perm[pos]
@@ -191,8 +191,8 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
             f.write("o " + " ".join(str(v) for v in item[1]) + "\n")
     for q, row, col, re, im in expect_g:
         f.write(f"g {q} {row} {col} {re} {im}\n")
-    for q, s2, k in expect_s:
-        f.write(f"s {q} {s2} {k}\n")
+    for q, s2, k, consts in expect_s:
+        f.write(f"s {q} {s2} {k} " + " ".join(str(c) for c in consts) + "\n")
     for slot, pos, re, im, x6w in expect_z:
         f.write(f"z {slot} {pos} {re} {im} {x6w}\n")
     for word in entries:

@@ -305,6 +305,7 @@ module tb_array #(
   zword_t z_q[$];
   int exp_s2[int];
   int exp_k[int];
+  int exp_kconst[int][4];
 
   int fd;
   longint cycle = 0;
@@ -318,6 +319,12 @@ module tb_array #(
   int soft_words = 0;
   int soft_nonzero = 0;
   int k_held = 0;
+  int k_checked = 0;
+
+  // K_m sets completed per parity in the current job, each for the next
+  // PRB of that parity
+  int k_sets[2] = '{0, 0};
+  bit [1:0] k_ready_last = 2'b00;
 
   // Head pops of z results and the z_re_done pulses not yet matched to
   // their writes
@@ -364,6 +371,7 @@ module tb_array #(
     xb_q.delete();
     exp_s2.delete();
     exp_k.delete();
+    exp_kconst.delete();
     code = $fscanf(fd, "%s", tag);
     if (code != 1) return 0;
     if (tag != "job") begin
@@ -418,6 +426,7 @@ module tb_array #(
         "s": begin
           code = $fscanf(fd, "%d", prb);
           code = $fscanf(fd, "%d %d", exp_s2[prb], exp_k[prb]);
+          for (int m = 0; m < 4; m++) code = $fscanf(fd, "%d", exp_kconst[prb][m]);
         end
         "z": begin
           code = $fscanf(fd, "%d %d %d %d %d", z.slot, z.pos, z.re, z.im, z.x6);
@@ -585,6 +594,7 @@ module tb_array #(
       zpop_q.delete();
       done_q.delete();
     end
+    k_ready_last <= u_array.k_ready;
     if (rst_n && !flush && accepting) begin
       // Head pops, the reference for z_re_done and the write
       if (u_array.z_pop) begin
@@ -595,6 +605,25 @@ module tb_array #(
           !u_array.k_ready[u_array.head_par])
         k_held++;
       if (xb_valid && xb_ready) xb_taken++;
+      // K_m of a PRB, in every op, once all four are formed
+      for (int p = 0; p < 2; p++) begin
+        if (u_array.k_ready[p] && !k_ready_last[p]) begin
+          int q;
+          q = 2 * k_sets[p] + p;
+          if (!exp_kconst.exists(q)) fail($sformatf("K_m formed for PRB %0d of no vector", q));
+          for (int m = 0; m < 4; m++)
+          if (int'(u_array.u_add.k_reg[p*4+m]) != exp_kconst[q][m])
+            fail($sformatf(
+                 "PRB %0d K_%0d %0d, expected %0d",
+                 q,
+                 m,
+                 u_array.u_add.k_reg[p*4+m],
+                 exp_kconst[q][m]
+                 ));
+          k_sets[p]++;
+          k_checked++;
+        end
+      end
       if (xb_ready && job_op != OP_SOFT) fail("xbar entry taken outside SOFT");
       if (gram_wr_en) begin
         gram_t g;
@@ -872,6 +901,7 @@ module tb_array #(
         fail($sformatf("%0d xbar entries taken for %0d z results", xb_taken, y_q.size() * job_layers
              ));
       xb_taken = 0;
+      k_sets   = '{0, 0};
       if (job_note == "rate" || job_note == "soft_rate") begin
         int n_ops;
         n_ops = 0;
@@ -896,6 +926,8 @@ module tb_array #(
     $display(
         "tb_array: %0d SOFT fill words (%0d with x6 nonzero), %0d cycles a SOFT z waited for K",
         soft_words, soft_nonzero, k_held);
+    if (k_checked < 40) fail($sformatf("K_m checked for only %0d PRBs", k_checked));
+    $display("tb_array: K_m of %0d PRBs matched", k_checked);
     $display("PASS %s", NAME);
     $finish;
   end
