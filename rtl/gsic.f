@@ -25,6 +25,8 @@ rtl/gsic_rd_issue.v
 rtl/gsic_rd_land.v
 rtl/gsic_rd_ybuf.v
 rtl/gsic_rd_ywin.v
+rtl/gsic_rd_pwin.v
+rtl/gsic_rd_pbuf.v
 rtl/gsic_recip.v
 rtl/gsic_regs.v
 rtl/gsic_regs_axil.v

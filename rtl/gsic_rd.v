@@ -1,8 +1,9 @@
-// AXI4 read master for descriptors, H matrices and y samples.
-// gsic_rd_issue walks the job's chunks and issues bursts in order with one
-// ARID, and pushes a tag per burst into an in-order FIFO. gsic_rd_land pops
-// the tags as the bursts return and routes every R beat to gsic_regs, the H
-// bank or the y landing FIFO, and keeps the error cut.
+// AXI4 read master for descriptors, H matrices, y samples and, in op SOFT,
+// the prior stream. gsic_rd_issue walks the job's chunks and the prior stream
+// and issues bursts in order with one ARID, and pushes a tag per burst into
+// an in-order FIFO. gsic_rd_land pops the tags as the bursts return and
+// routes every R beat to gsic_regs, the H bank, the y landing FIFO or the
+// prior buffer, and keeps the error cut.
 module gsic_rd #(
     parameter NUM_ANT = 64,
     // Column indices are LAYER_IDX_W wide, so the layer limit needs no logic
@@ -37,8 +38,10 @@ module gsic_rd #(
     desc_rsp_err,
     desc_rsp_data,
     job_start,
+    cfg_op,
     cfg_ant,
     cfg_layers,
+    cfg_qam,
     cfg_prb_first,
     cfg_prb_count,
     cfg_nsym,
@@ -47,6 +50,7 @@ module gsic_rd #(
     cfg_h_addr,
     cfg_h_stride,
     cfg_rd_lead,
+    cfg_prior_addr,
     h_bank_free,
     h_fill_start,
     h_fill_bank,
@@ -62,6 +66,9 @@ module gsic_rd #(
     y_cut,
     y_ready,
     y_data,
+    pb_valid,
+    pb_ready,
+    pb_data,
     rd_cut_valid,
     rd_cut_re,
     rd_cut_prb,
@@ -77,7 +84,13 @@ module gsic_rd #(
   localparam LEAD_W = 16;
   localparam LEN_W = 2;
   localparam POS_W = 17;
-  localparam TAG_FIFO_W = 2 + 1 + PRB_W + RE_W + POS_W + LEN_W;
+  localparam BURST_W = 3;
+  localparam SLOT_COUNT_W = 4;
+  localparam BYTE_W = 8;
+  localparam QUOT_W = 7;
+  localparam QP_W = 3;
+  localparam RE_PRB_W = 8;
+  localparam TAG_FIFO_W = 3 + 1 + PRB_W + RE_W + POS_W + LEN_W;
   localparam TAG_COUNT_W = 5;
 
   input wire clk;
@@ -114,8 +127,10 @@ module gsic_rd #(
   output wire [DESC_W-1:0] desc_rsp_data;
 
   input wire job_start;
+  input wire [3:0] cfg_op;
   input wire [ANT_CODE_W-1:0] cfg_ant;
   input wire [LAYER_W-1:0] cfg_layers;
+  input wire [DESC_QAM_W-1:0] cfg_qam;
   input wire [PRB_W-1:0] cfg_prb_first;
   input wire [PRB_W-1:0] cfg_prb_count;
   input wire [NSYM_W-1:0] cfg_nsym;
@@ -124,6 +139,7 @@ module gsic_rd #(
   input wire [AXI_ADDR_W-1:0] cfg_h_addr;
   input wire [DESC_STRIDE_W-1:0] cfg_h_stride;
   input wire [LEAD_W-1:0] cfg_rd_lead;
+  input wire [AXI_ADDR_W-1:0] cfg_prior_addr;
 
   input wire [1:0] h_bank_free;
   output wire h_fill_start;
@@ -142,6 +158,10 @@ module gsic_rd #(
   input wire y_ready;
   output wire [LANE_DATA_W-1:0] y_data;
 
+  output wire pb_valid;
+  input wire pb_ready;
+  output wire [AXI_DATA_W-1:0] pb_data;
+
   output wire rd_cut_valid;
   output wire [RE_W-1:0] rd_cut_re;
   output wire [PRB_W-1:0] rd_cut_prb;
@@ -152,6 +172,7 @@ module gsic_rd #(
   wire tag_push;
   wire tag_push_h;
   wire tag_push_y;
+  wire tag_push_p;
   wire tag_push_bank;
   wire [PRB_W-1:0] tag_push_prb;
   wire [RE_W-1:0] tag_push_re;
@@ -177,55 +198,79 @@ module gsic_rd #(
   wire ret_err;
   wire y_pop;
 
+  // Prior stream between the two sides
+  wire [SLOT_COUNT_W-1:0] pb_free_slots;
+  wire pb_reserve;
+  wire [BURST_W-1:0] pb_reserve_beats;
+  wire [BYTE_W-1:0] stream_bytes;
+  wire [QUOT_W-1:0] stream_q0;
+  wire [QUOT_W-1:0] stream_r0;
+  wire [QP_W-1:0] stream_qp;
+  wire [RE_PRB_W-1:0] stream_rp;
+  wire [RE_PRB_W-1:0] stream_res;
+
   gsic_rd_issue #(
       .AXI_ADDR_W(AXI_ADDR_W)
   ) u_issue (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .run           (rst_n),
-      .flush         (flush),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .desc_req_valid(desc_req_valid),
-      .desc_req_ready(desc_req_ready),
-      .desc_req_addr (desc_req_addr),
-      .job_start     (job_start),
-      .cfg_ant       (cfg_ant),
-      .cfg_layers    (cfg_layers),
-      .cfg_prb_first (cfg_prb_first),
-      .cfg_prb_count (cfg_prb_count),
-      .cfg_nsym      (cfg_nsym),
-      .cfg_y_addr    (cfg_y_addr),
-      .cfg_y_stride  (cfg_y_stride),
-      .cfg_h_addr    (cfg_h_addr),
-      .cfg_h_stride  (cfg_h_stride),
-      .cfg_rd_lead   (cfg_rd_lead),
-      .h_bank_free   (h_bank_free),
-      .h_fill_start  (h_fill_start),
-      .h_fill_bank   (h_fill_bank),
-      .h_land_valid  (h_land_valid),
-      .h_land_bank   (h_land_bank),
-      .h_land_err    (h_land_err),
-      .tag_push      (tag_push),
-      .tag_h         (tag_push_h),
-      .tag_y         (tag_push_y),
-      .tag_bank      (tag_push_bank),
-      .tag_prb       (tag_push_prb),
-      .tag_re        (tag_push_re),
-      .tag_pos       (tag_push_pos),
-      .tag_len       (tag_push_len),
-      .ret_valid     (ret_valid),
-      .ret_h         (ret_h),
-      .ret_job       (ret_job),
-      .ret_bank      (ret_bank),
-      .ret_err       (ret_err),
-      .y_pop         (y_pop),
-      .cut_valid     (rd_cut_valid),
-      .cut_re        (rd_cut_re),
-      .rd_done       (rd_done),
-      .rd_idle       (rd_idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (rst_n),
+      .flush           (flush),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .desc_req_valid  (desc_req_valid),
+      .desc_req_ready  (desc_req_ready),
+      .desc_req_addr   (desc_req_addr),
+      .job_start       (job_start),
+      .cfg_op          (cfg_op),
+      .cfg_ant         (cfg_ant),
+      .cfg_layers      (cfg_layers),
+      .cfg_qam         (cfg_qam),
+      .cfg_prb_first   (cfg_prb_first),
+      .cfg_prb_count   (cfg_prb_count),
+      .cfg_nsym        (cfg_nsym),
+      .cfg_y_addr      (cfg_y_addr),
+      .cfg_y_stride    (cfg_y_stride),
+      .cfg_h_addr      (cfg_h_addr),
+      .cfg_h_stride    (cfg_h_stride),
+      .cfg_rd_lead     (cfg_rd_lead),
+      .cfg_prior_addr  (cfg_prior_addr),
+      .h_bank_free     (h_bank_free),
+      .h_fill_start    (h_fill_start),
+      .h_fill_bank     (h_fill_bank),
+      .h_land_valid    (h_land_valid),
+      .h_land_bank     (h_land_bank),
+      .h_land_err      (h_land_err),
+      .tag_push        (tag_push),
+      .tag_h           (tag_push_h),
+      .tag_y           (tag_push_y),
+      .tag_p           (tag_push_p),
+      .tag_bank        (tag_push_bank),
+      .tag_prb         (tag_push_prb),
+      .tag_re          (tag_push_re),
+      .tag_pos         (tag_push_pos),
+      .tag_len         (tag_push_len),
+      .ret_valid       (ret_valid),
+      .ret_h           (ret_h),
+      .ret_job         (ret_job),
+      .ret_bank        (ret_bank),
+      .ret_err         (ret_err),
+      .y_pop           (y_pop),
+      .pb_free_slots   (pb_free_slots),
+      .pb_reserve      (pb_reserve),
+      .pb_reserve_beats(pb_reserve_beats),
+      .stream_bytes    (stream_bytes),
+      .stream_q0       (stream_q0),
+      .stream_r0       (stream_r0),
+      .stream_qp       (stream_qp),
+      .stream_rp       (stream_rp),
+      .stream_res      (stream_res),
+      .cut_valid       (rd_cut_valid),
+      .cut_re          (rd_cut_re),
+      .rd_done         (rd_done),
+      .rd_idle         (rd_idle)
   );
 
   gsic_fifo #(
@@ -239,7 +284,14 @@ module gsic_rd #(
       .in_valid(tag_push),
       .in_ready(tag_ready),
       .in_data({
-        tag_push_h, tag_push_y, tag_push_bank, tag_push_prb, tag_push_re, tag_push_pos, tag_push_len
+        tag_push_h,
+        tag_push_y,
+        tag_push_p,
+        tag_push_bank,
+        tag_push_prb,
+        tag_push_re,
+        tag_push_pos,
+        tag_push_len
       }),
       .out_valid(tag_valid),
       .out_ready(tag_pop),
@@ -250,47 +302,61 @@ module gsic_rd #(
   gsic_rd_land #(
       .NUM_ANT(NUM_ANT)
   ) u_land (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .run           (rst_n),
-      .flush         (flush),
-      .job_start     (job_start),
-      .cfg_ant       (cfg_ant),
-      .cfg_layers    (cfg_layers),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rresp   (m_axi_rresp),
-      .tag_valid     (tag_valid),
-      .tag_pop       (tag_pop),
-      .tag_h         (tag_head[TAG_FIFO_W-1]),
-      .tag_y         (tag_head[TAG_FIFO_W-2]),
-      .tag_bank      (tag_head[TAG_FIFO_W-3]),
-      .tag_prb       (tag_head[RE_W+POS_W+LEN_W+:PRB_W]),
-      .tag_re        (tag_head[POS_W+LEN_W+:RE_W]),
-      .tag_pos       (tag_head[LEN_W+:POS_W]),
-      .tag_len       (tag_head[LEN_W-1:0]),
-      .desc_rsp_valid(desc_rsp_valid),
-      .desc_rsp_err  (desc_rsp_err),
-      .desc_rsp_data (desc_rsp_data),
-      .h_wr_valid    (h_wr_valid),
-      .h_wr_bank     (h_wr_bank),
-      .h_wr_col      (h_wr_col),
-      .h_wr_seg      (h_wr_seg),
-      .h_wr_data     (h_wr_data),
-      .y_valid       (y_valid),
-      .y_cut         (y_cut),
-      .y_ready       (y_ready),
-      .y_data        (y_data),
-      .y_pop         (y_pop),
-      .ret_valid     (ret_valid),
-      .ret_h         (ret_h),
-      .ret_job       (ret_job),
-      .ret_bank      (ret_bank),
-      .ret_err       (ret_err),
-      .cut_valid     (rd_cut_valid),
-      .cut_re        (rd_cut_re),
-      .cut_prb       (rd_cut_prb)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (rst_n),
+      .flush           (flush),
+      .job_start       (job_start),
+      .cfg_ant         (cfg_ant),
+      .cfg_layers      (cfg_layers),
+      .cfg_prb_first   (cfg_prb_first),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .tag_valid       (tag_valid),
+      .tag_pop         (tag_pop),
+      .tag_h           (tag_head[TAG_FIFO_W-1]),
+      .tag_y           (tag_head[TAG_FIFO_W-2]),
+      .tag_p           (tag_head[TAG_FIFO_W-3]),
+      .tag_bank        (tag_head[TAG_FIFO_W-4]),
+      .tag_prb         (tag_head[RE_W+POS_W+LEN_W+:PRB_W]),
+      .tag_re          (tag_head[POS_W+LEN_W+:RE_W]),
+      .tag_pos         (tag_head[LEN_W+:POS_W]),
+      .tag_len         (tag_head[LEN_W-1:0]),
+      .desc_rsp_valid  (desc_rsp_valid),
+      .desc_rsp_err    (desc_rsp_err),
+      .desc_rsp_data   (desc_rsp_data),
+      .h_wr_valid      (h_wr_valid),
+      .h_wr_bank       (h_wr_bank),
+      .h_wr_col        (h_wr_col),
+      .h_wr_seg        (h_wr_seg),
+      .h_wr_data       (h_wr_data),
+      .y_valid         (y_valid),
+      .y_cut           (y_cut),
+      .y_ready         (y_ready),
+      .y_data          (y_data),
+      .y_pop           (y_pop),
+      .stream_bytes    (stream_bytes),
+      .stream_q0       (stream_q0),
+      .stream_r0       (stream_r0),
+      .stream_qp       (stream_qp),
+      .stream_rp       (stream_rp),
+      .stream_res      (stream_res),
+      .pb_reserve      (pb_reserve),
+      .pb_reserve_beats(pb_reserve_beats),
+      .pb_free_slots   (pb_free_slots),
+      .pb_valid        (pb_valid),
+      .pb_ready        (pb_ready),
+      .pb_data         (pb_data),
+      .ret_valid       (ret_valid),
+      .ret_h           (ret_h),
+      .ret_job         (ret_job),
+      .ret_bank        (ret_bank),
+      .ret_err         (ret_err),
+      .cut_valid       (rd_cut_valid),
+      .cut_re          (rd_cut_re),
+      .cut_prb         (rd_cut_prb)
   );
 
   assign m_axi_arid    = {AXI_ID_W{1'b0}};

@@ -2,8 +2,9 @@
 // At job start we form the first H chunk address by shift-add, while
 // gsic_rd_ywin forms the y window, then walk H(i) chunk by chunk and cut each
 // chunk into bursts that end at the chunk end and at every 4 KB boundary.
-// Descriptor fetches win the AR slot, then H, then y, and every burst pushes
-// its tag for the landing side.
+// Descriptor fetches win the AR slot, then H, then the prior stream of op
+// SOFT (gsic_rd_pwin), then y, and every burst pushes its tag for the
+// landing side.
 module gsic_rd_issue #(
     parameter AXI_ADDR_W = 40
 ) (
@@ -19,8 +20,10 @@ module gsic_rd_issue #(
     desc_req_ready,
     desc_req_addr,
     job_start,
+    cfg_op,
     cfg_ant,
     cfg_layers,
+    cfg_qam,
     cfg_prb_first,
     cfg_prb_count,
     cfg_nsym,
@@ -29,6 +32,7 @@ module gsic_rd_issue #(
     cfg_h_addr,
     cfg_h_stride,
     cfg_rd_lead,
+    cfg_prior_addr,
     h_bank_free,
     h_fill_start,
     h_fill_bank,
@@ -38,6 +42,7 @@ module gsic_rd_issue #(
     tag_push,
     tag_h,
     tag_y,
+    tag_p,
     tag_bank,
     tag_prb,
     tag_re,
@@ -49,6 +54,15 @@ module gsic_rd_issue #(
     ret_bank,
     ret_err,
     y_pop,
+    pb_free_slots,
+    pb_reserve,
+    pb_reserve_beats,
+    stream_bytes,
+    stream_q0,
+    stream_r0,
+    stream_qp,
+    stream_rp,
+    stream_res,
     cut_valid,
     cut_re,
     rd_done,
@@ -68,6 +82,10 @@ module gsic_rd_issue #(
   localparam STEP_W = 5;
   localparam LEAD_W = 16;
   localparam RE_PRB_W = 8;
+  localparam SLOT_COUNT_W = 4;
+  localparam BYTE_W = 8;
+  localparam QUOT_W = 7;
+  localparam QP_W = 3;
   localparam PAGE_BEAT_W = AXI_PAGE_SHIFT - AXI_BEAT_SHIFT;
   localparam BEAT_ADDR_W = AXI_ADDR_W - AXI_BEAT_SHIFT;
   localparam [STEP_W-1:0] SETUP_BASE = 5'd1;
@@ -89,8 +107,10 @@ module gsic_rd_issue #(
   input wire [AXI_ADDR_W-1:0] desc_req_addr;
 
   input wire job_start;
+  input wire [3:0] cfg_op;
   input wire [ANT_CODE_W-1:0] cfg_ant;
   input wire [LAYER_W-1:0] cfg_layers;
+  input wire [DESC_QAM_W-1:0] cfg_qam;
   input wire [PRB_W-1:0] cfg_prb_first;
   input wire [PRB_W-1:0] cfg_prb_count;
   input wire [NSYM_W-1:0] cfg_nsym;
@@ -99,6 +119,7 @@ module gsic_rd_issue #(
   input wire [AXI_ADDR_W-1:0] cfg_h_addr;
   input wire [DESC_STRIDE_W-1:0] cfg_h_stride;
   input wire [LEAD_W-1:0] cfg_rd_lead;
+  input wire [AXI_ADDR_W-1:0] cfg_prior_addr;
 
   input wire [1:0] h_bank_free;
   output wire h_fill_start;
@@ -110,6 +131,7 @@ module gsic_rd_issue #(
   output wire tag_push;
   output reg tag_h;
   output reg tag_y;
+  output reg tag_p;
   output reg tag_bank;
   output reg [PRB_W-1:0] tag_prb;
   output reg [RE_W-1:0] tag_re;
@@ -123,6 +145,16 @@ module gsic_rd_issue #(
   input wire ret_err;
 
   input wire y_pop;
+
+  input wire [SLOT_COUNT_W-1:0] pb_free_slots;
+  output wire pb_reserve;
+  output wire [BURST_W-1:0] pb_reserve_beats;
+  output wire [BYTE_W-1:0] stream_bytes;
+  output wire [QUOT_W-1:0] stream_q0;
+  output wire [QUOT_W-1:0] stream_r0;
+  output wire [QP_W-1:0] stream_qp;
+  output wire [RE_PRB_W-1:0] stream_rp;
+  output wire [RE_PRB_W-1:0] stream_res;
   input wire cut_valid;
   input wire [RE_W-1:0] cut_re;
 
@@ -219,6 +251,14 @@ module gsic_rd_issue #(
   wire [POS_W-1:0] y_beat;
   wire [PRB_W-1:0] y_prb_abs;
 
+  // Prior cursor
+  wire p_active;
+  wire p_ready;
+  wire p_issued_all;
+  wire [AXI_ADDR_W-1:0] p_cur_addr;
+  wire [LEN_W-1:0] p_arlen;
+  wire [RE_W-1:0] p_first_re;
+
   // H cursor: the next burst of H(h_prb)
   wire [AXI_ADDR_W-1:0] h_cur_addr = h_busy_reg ? h_addr_reg : h_base_reg;
   wire [CHUNK_W-1:0] h_cur_rem = h_busy_reg ? h_rem_reg : h_chunk_beats;
@@ -243,22 +283,26 @@ module gsic_rd_issue #(
   wire h_cut = cut_valid && (h_re_reg >= cut_re);
   wire h_bank_ok = h_bank_free[h_bank] && !claim_reg[h_bank] && !fill_active_reg[h_bank];
 
-  // Arbitration: descriptor, then H, then y
+  // Arbitration: descriptor, then H, then prior, then y
   wire ar_free = !ar_valid_reg || m_axi_arready;
   wire can_issue = run && !flush && ar_free && (out_count_reg != OUT_MAX);
   wire job_issue = job_active_reg && !setup_reg && !flush && !job_start;
   wire h_want = job_issue && h_pending && !h_cut && (h_busy_reg || h_bank_ok);
+  wire p_want = job_issue && p_ready;
   wire y_want = job_issue && y_ready;
   wire pick_desc = can_issue && desc_req_valid;
   wire pick_h = can_issue && !desc_req_valid && h_want;
-  wire pick_y = can_issue && !desc_req_valid && !h_want && y_want;
-  wire ar_load = pick_desc || pick_h || pick_y;
+  wire pick_p = can_issue && !desc_req_valid && !h_want && p_want;
+  wire pick_y = can_issue && !desc_req_valid && !h_want && !p_want && y_want;
+  wire pick_job = pick_h || pick_p || pick_y;
+  wire ar_load = pick_desc || pick_job;
   wire h_issued_all = !h_pending || h_cut;
 
   // Tag of the chosen burst
   always @* begin
     tag_h    = 1'b0;
     tag_y    = 1'b0;
+    tag_p    = 1'b0;
     tag_bank = 1'b0;
     tag_prb  = {PRB_W{1'b0}};
     tag_re   = {RE_W{1'b0}};
@@ -273,6 +317,9 @@ module gsic_rd_issue #(
       tag_re   = h_re_reg;
       tag_pos  = {{(POS_W - CHUNK_W) {1'b0}}, h_cur_pos};
       tag_len  = h_len[LEN_W-1:0] - 1'b1;
+    end else if (pick_p) begin
+      tag_p   = 1'b1;
+      tag_len = p_arlen;
     end else begin
       tag_y   = 1'b1;
       tag_prb = y_prb_abs;
@@ -298,6 +345,8 @@ module gsic_rd_issue #(
         ar_addr_next = {desc_req_addr[AXI_ADDR_W-1:AXI_BEAT_SHIFT], {AXI_BEAT_SHIFT{1'b0}}};
       end else if (pick_h) begin
         ar_addr_next = h_cur_addr;
+      end else if (pick_p) begin
+        ar_addr_next = p_cur_addr;
       end else begin
         ar_addr_next = y_cur_addr;
       end
@@ -313,9 +362,9 @@ module gsic_rd_issue #(
     end else if (!ar_load && ret_valid) begin
       out_count_next = out_count_reg - 1'b1;
     end
-    if ((pick_h || pick_y) && !(ret_valid && ret_job)) begin
+    if (pick_job && !(ret_valid && ret_job)) begin
       job_out_next = job_out_reg + 1'b1;
-    end else if (!(pick_h || pick_y) && ret_valid && ret_job) begin
+    end else if (!pick_job && ret_valid && ret_job) begin
       job_out_next = job_out_reg - 1'b1;
     end
   end
@@ -471,6 +520,8 @@ module gsic_rd_issue #(
       .cfg_y_stride (cfg_y_stride),
       .cfg_rd_lead  (cfg_rd_lead),
       .h_prb        (h_prb_reg),
+      .p_active     (p_active),
+      .p_first_re   (p_first_re),
       .y_pop        (y_pop),
       .cut_valid    (cut_valid),
       .cut_re       (cut_re),
@@ -483,9 +534,45 @@ module gsic_rd_issue #(
       .y_prb_abs    (y_prb_abs)
   );
 
+  gsic_rd_pwin #(
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_pwin (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .job_start     (job_start),
+      .setup         (setup_reg),
+      .step          (step_reg),
+      .cfg_op        (cfg_op),
+      .cfg_layers    (cfg_layers),
+      .cfg_qam       (cfg_qam),
+      .cfg_nsym      (cfg_nsym),
+      .cfg_prb_count (cfg_prb_count),
+      .cfg_prior_addr(cfg_prior_addr),
+      .free_slots    (pb_free_slots),
+      .cut_valid     (cut_valid),
+      .cut_re        (cut_re),
+      .pick_p        (pick_p),
+      .p_active      (p_active),
+      .p_ready       (p_ready),
+      .p_issued_all  (p_issued_all),
+      .p_addr        (p_cur_addr),
+      .p_arlen       (p_arlen),
+      .p_first_re    (p_first_re),
+      .stream_bytes  (stream_bytes),
+      .stream_q0     (stream_q0),
+      .stream_r0     (stream_r0),
+      .stream_qp     (stream_qp),
+      .stream_rp     (stream_rp),
+      .stream_res    (stream_res)
+  );
+
+  assign pb_reserve       = pick_p;
+  assign pb_reserve_beats = {1'b0, p_arlen} + 1'b1;
+
   // Job end and bus idle
   always @* begin
-    rd_done_next = job_active_reg && !setup_reg && h_issued_all && y_issued_all &&
+    rd_done_next = job_active_reg && !setup_reg && h_issued_all && y_issued_all && p_issued_all &&
         (job_out_reg == {OUT_W{1'b0}}) && (fill_active_reg == 2'b00);
     if (flush || job_start) begin
       rd_done_next = 1'b0;

@@ -1,8 +1,10 @@
 // Read landing side of gsic_rd: routes each R beat by the tag of its burst.
 // An input register takes the beat, and the current tag sends it to gsic_regs
 // (descriptor half), into the H bank (one column and segment per write, two
-// writes for a 16-antenna beat) or into the y landing FIFO. An error beat sets
-// the cut, the lowest so far wins, and nothing at or past it is passed on.
+// writes for a 16-antenna beat), into the y landing FIFO or, in op SOFT, into
+// the prior buffer. An error beat sets the cut, the lowest so far wins, and
+// nothing at or past it is passed on. A prior beat has no RE in its tag, so
+// we step F, the first RE of each prior beat, with its PRB as beats land.
 module gsic_rd_land #(
     parameter NUM_ANT = 64
 ) (
@@ -13,6 +15,7 @@ module gsic_rd_land #(
     job_start,
     cfg_ant,
     cfg_layers,
+    cfg_prb_first,
     m_axi_rvalid,
     m_axi_rready,
     m_axi_rdata,
@@ -21,6 +24,7 @@ module gsic_rd_land #(
     tag_pop,
     tag_h,
     tag_y,
+    tag_p,
     tag_bank,
     tag_prb,
     tag_re,
@@ -39,6 +43,18 @@ module gsic_rd_land #(
     y_ready,
     y_data,
     y_pop,
+    stream_bytes,
+    stream_q0,
+    stream_r0,
+    stream_qp,
+    stream_rp,
+    stream_res,
+    pb_reserve,
+    pb_reserve_beats,
+    pb_free_slots,
+    pb_valid,
+    pb_ready,
+    pb_data,
     ret_valid,
     ret_h,
     ret_job,
@@ -58,6 +74,12 @@ module gsic_rd_land #(
   localparam POS_W = 17;
   localparam HALF_W = AXI_DATA_W / 2;
   localparam LANE_DATA_W = NUM_ANT * CPX_SAMPLE_W;
+  localparam BURST_W = 3;
+  localparam SLOT_COUNT_W = 4;
+  localparam BYTE_W = 8;
+  localparam QUOT_W = 7;
+  localparam QP_W = 3;
+  localparam RE_PRB_W = 8;
 
   input wire clk;
   input wire rst_n;
@@ -66,6 +88,7 @@ module gsic_rd_land #(
   input wire job_start;
   input wire [ANT_CODE_W-1:0] cfg_ant;
   input wire [LAYER_W-1:0] cfg_layers;
+  input wire [PRB_W-1:0] cfg_prb_first;
 
   input wire m_axi_rvalid;
   output wire m_axi_rready;
@@ -76,6 +99,7 @@ module gsic_rd_land #(
   output wire tag_pop;
   input wire tag_h;
   input wire tag_y;
+  input wire tag_p;
   input wire tag_bank;
   input wire [PRB_W-1:0] tag_prb;
   input wire [RE_W-1:0] tag_re;
@@ -98,6 +122,19 @@ module gsic_rd_land #(
   output wire [LANE_DATA_W-1:0] y_data;
   output wire y_pop;
 
+  input wire [BYTE_W-1:0] stream_bytes;
+  input wire [QUOT_W-1:0] stream_q0;
+  input wire [QUOT_W-1:0] stream_r0;
+  input wire [QP_W-1:0] stream_qp;
+  input wire [RE_PRB_W-1:0] stream_rp;
+  input wire [RE_PRB_W-1:0] stream_res;
+  input wire pb_reserve;
+  input wire [BURST_W-1:0] pb_reserve_beats;
+  output wire [SLOT_COUNT_W-1:0] pb_free_slots;
+  output wire pb_valid;
+  input wire pb_ready;
+  output wire [AXI_DATA_W-1:0] pb_data;
+
   output wire ret_valid;
   output wire ret_h;
   output wire ret_job;
@@ -117,6 +154,8 @@ module gsic_rd_land #(
   reg cur_h_next;
   reg cur_y_reg;
   reg cur_y_next;
+  reg cur_p_reg;
+  reg cur_p_next;
   reg cur_bank_reg;
   reg cur_bank_next;
   reg [LEN_W-1:0] cur_len_reg;
@@ -143,6 +182,14 @@ module gsic_rd_land #(
   reg ant16_next;
   reg ant32_reg;
   reg ant32_next;
+  reg [RE_W-1:0] pf_reg;
+  reg [RE_W-1:0] pf_next;
+  reg [QUOT_W-1:0] pf_rem_reg;
+  reg [QUOT_W-1:0] pf_rem_next;
+  reg [PRB_W-1:0] p_prb_reg;
+  reg [PRB_W-1:0] p_prb_next;
+  reg [RE_PRB_W-1:0] p_re_reg;
+  reg [RE_PRB_W-1:0] p_re_next;
 
   // Datapath state
   reg [AXI_DATA_W-1:0] r0_data_reg;
@@ -161,7 +208,7 @@ module gsic_rd_land #(
   wire ybuf_full;
   wire beat_here = r0_valid_reg && cur_valid_reg;
   wire beat_last = (cur_beat_reg == cur_len_reg);
-  wire is_desc = !cur_h_reg && !cur_y_reg;
+  wire is_desc = !cur_h_reg && !cur_y_reg && !cur_p_reg;
 
   // Antenna decode, loaded at job_start and held for the job. It takes
   // effect one cycle after job_start, which is safe because no H or y beat
@@ -205,13 +252,25 @@ module gsic_rd_land #(
     end
   end
 
-  // A 16-antenna H beat holds two columns and takes two cycles
+  // Prior beat placement: F and the PRB of F step one beat at a time
+  wire p_keep = !flush && !r0_err_reg && !(cut_valid_reg && (pf_reg >= cut_re_reg));
+  wire [BYTE_W-1:0] pf_rem_sum = {1'b0, pf_rem_reg} + {1'b0, stream_r0};
+  wire pf_carry = (pf_rem_sum >= stream_bytes);
+  wire [QUOT_W-1:0] pf_rem_wrapped = pf_rem_sum[QUOT_W-1:0] - stream_bytes[QUOT_W-1:0];
+  wire [RE_PRB_W:0] p_re_sum = {1'b0, p_re_reg} + {1'b0, stream_rp};
+  wire [RE_PRB_W:0] p_re_sum_carry = {1'b0, p_re_reg} + {1'b0, stream_rp} + 1'b1;
+  wire [RE_PRB_W:0] p_re_step = pf_carry ? p_re_sum_carry : p_re_sum;
+  wire p_re_wrap = (p_re_step >= {1'b0, stream_res});
+  wire [RE_PRB_W-1:0] p_re_wrapped = p_re_step[RE_PRB_W-1:0] - stream_res;
+
+  // A 16-antenna H beat holds two columns and takes two cycles. A prior beat
+  // always has its slot, so it never waits.
   reg take;
 
   always @* begin
     if (!beat_here) begin
       take = 1'b0;
-    end else if (flush || is_desc) begin
+    end else if (flush || is_desc || cur_p_reg) begin
       take = 1'b1;
     end else if (cur_h_reg) begin
       take = !h_split || split_reg;
@@ -222,6 +281,8 @@ module gsic_rd_land #(
 
   wire retire = take && beat_last;
   wire y_write = take && cur_y_reg && y_keep;
+  wire p_land = take && cur_p_reg;
+  wire p_write = p_land && p_keep;
 
   assign m_axi_rready = run && (!r0_valid_reg || take);
   assign tag_pop = tag_valid && (!cur_valid_reg || retire);
@@ -232,6 +293,7 @@ module gsic_rd_land #(
     cur_valid_next = cur_valid_reg;
     cur_h_next     = cur_h_reg;
     cur_y_next     = cur_y_reg;
+    cur_p_next     = cur_p_reg;
     cur_bank_next  = cur_bank_reg;
     cur_len_next   = cur_len_reg;
     cur_beat_next  = cur_beat_reg;
@@ -260,6 +322,7 @@ module gsic_rd_land #(
       cur_valid_next = 1'b1;
       cur_h_next     = tag_h;
       cur_y_next     = tag_y;
+      cur_p_next     = tag_p;
       cur_bank_next  = tag_bank;
       cur_len_next   = tag_len;
       cur_beat_next  = {LEN_W{1'b0}};
@@ -272,8 +335,43 @@ module gsic_rd_land #(
     end
   end
 
+  // F, and the PRB and RE within the PRB of F, of the next prior beat
+  always @* begin
+    pf_next     = pf_reg;
+    pf_rem_next = pf_rem_reg;
+    p_prb_next  = p_prb_reg;
+    p_re_next   = p_re_reg;
+    if (p_land) begin
+      pf_next = pf_reg + {{(RE_W - QUOT_W) {1'b0}}, stream_q0} + {{(RE_W - 1) {1'b0}}, pf_carry};
+      pf_rem_next = pf_carry ? pf_rem_wrapped : pf_rem_sum[QUOT_W-1:0];
+      p_prb_next  = p_prb_reg + {{(PRB_W - QP_W) {1'b0}}, stream_qp} +
+          {{(PRB_W - 1) {1'b0}}, p_re_wrap};
+      p_re_next = p_re_wrap ? p_re_wrapped : p_re_step[RE_PRB_W-1:0];
+    end
+    if (job_start) begin
+      pf_next     = {RE_W{1'b0}};
+      pf_rem_next = {QUOT_W{1'b0}};
+      p_prb_next  = cfg_prb_first;
+      p_re_next   = {RE_PRB_W{1'b0}};
+    end
+  end
+
   // Cut: the lowest RE of any error beat so far
-  wire [RE_W-1:0] cut_candidate = cur_h_reg ? cur_re_reg : y_first_re;
+  reg [ RE_W-1:0] cut_candidate;
+  reg [PRB_W-1:0] cut_candidate_prb;
+
+  always @* begin
+    if (cur_p_reg) begin
+      cut_candidate     = pf_reg;
+      cut_candidate_prb = p_prb_reg;
+    end else if (cur_h_reg) begin
+      cut_candidate     = cur_re_reg;
+      cut_candidate_prb = cur_prb_reg;
+    end else begin
+      cut_candidate     = y_first_re;
+      cut_candidate_prb = cur_prb_reg;
+    end
+  end
 
   always @* begin
     cut_valid_next = cut_valid_reg;
@@ -283,7 +381,7 @@ module gsic_rd_land #(
         (!cut_valid_reg || (cut_candidate < cut_re_reg))) begin
       cut_valid_next = 1'b1;
       cut_re_next    = cut_candidate;
-      cut_prb_next   = cur_prb_reg;
+      cut_prb_next   = cut_candidate_prb;
     end
     if (flush || job_start) begin
       cut_valid_next = 1'b0;
@@ -302,6 +400,7 @@ module gsic_rd_land #(
       cur_valid_reg  <= 1'b0;
       cur_h_reg      <= 1'b0;
       cur_y_reg      <= 1'b0;
+      cur_p_reg      <= 1'b0;
       cur_bank_reg   <= 1'b0;
       cur_len_reg    <= {LEN_W{1'b0}};
       cur_beat_reg   <= {LEN_W{1'b0}};
@@ -320,6 +419,7 @@ module gsic_rd_land #(
       cur_valid_reg  <= cur_valid_next;
       cur_h_reg      <= cur_h_next;
       cur_y_reg      <= cur_y_next;
+      cur_p_reg      <= cur_p_next;
       cur_bank_reg   <= cur_bank_next;
       cur_len_reg    <= cur_len_next;
       cur_beat_reg   <= cur_beat_next;
@@ -343,6 +443,10 @@ module gsic_rd_land #(
     end
     cur_prb_reg <= cur_prb_next;
     cur_re_reg  <= cur_re_next;
+    pf_reg      <= pf_next;
+    pf_rem_reg  <= pf_rem_next;
+    p_prb_reg   <= p_prb_next;
+    p_re_reg    <= p_re_next;
     if (take && is_desc) begin
       desc_err_reg  <= r0_err_reg;
       desc_data_reg <= pos_reg[0] ? r0_data_reg[AXI_DATA_W-1:HALF_W] : r0_data_reg[HALF_W-1:0];
@@ -380,6 +484,32 @@ module gsic_rd_land #(
       .y_ready       (y_ready),
       .y_data        (y_data),
       .y_pop         (y_pop)
+  );
+
+  // Prior buffer. The counts are held empty through a flush, so beats that
+  // return during it are dropped.
+  // Occupancy counts go to the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_COUNT_W-1:0] pb_reserved;
+  wire [SLOT_COUNT_W-1:0] pb_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gsic_rd_pbuf u_pbuf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (flush || job_start),
+      .stop         (flush || job_start || !run),
+      .reserve      (pb_reserve),
+      .reserve_beats(pb_reserve_beats),
+      .wr_en        (p_write),
+      .wr_data      (r0_data_reg),
+      .drop         (p_land && !p_keep),
+      .free_slots   (pb_free_slots),
+      .reserved     (pb_reserved),
+      .held         (pb_held),
+      .pb_valid     (pb_valid),
+      .pb_ready     (pb_ready),
+      .pb_data      (pb_data)
   );
 
   assign desc_rsp_valid = desc_valid_reg && run;

@@ -2,7 +2,8 @@
 // During job setup we form the first y chunk address from prb_first * 3 and
 // the window W = min(b * floor(lead / layers), 64 beats) by a serial divide.
 // The cursor then walks y(prb, sym) chunk by chunk, and a burst is offered
-// only for a PRB whose H is fully issued and while the window has room.
+// only for a PRB whose H is fully issued and while the window has room. In op
+// SOFT a burst also waits until the prior beats of its last RE are issued.
 module gsic_rd_ywin #(
     parameter AXI_ADDR_W = 40
 ) (
@@ -22,6 +23,8 @@ module gsic_rd_ywin #(
     cfg_y_stride,
     cfg_rd_lead,
     h_prb,
+    p_active,
+    p_first_re,
     y_pop,
     cut_valid,
     cut_re,
@@ -70,6 +73,8 @@ module gsic_rd_ywin #(
   input wire [LEAD_W-1:0] cfg_rd_lead;
 
   input wire [PRB_W-1:0] h_prb;
+  input wire p_active;
+  input wire [RE_W-1:0] p_first_re;
   input wire y_pop;
   input wire cut_valid;
   input wire [RE_W-1:0] cut_re;
@@ -182,6 +187,21 @@ module gsic_rd_ywin #(
   // is never consumed until its second beat is read. So we let one burst out
   // whenever less than a whole RE is waiting, not only when the window is empty.
   wire win_ok = (win_after <= {1'b0, win_limit_reg}) || (win_reg < re_units);
+  // Order rule: F of the next prior beat must pass the burst's last RE. Once
+  // F has reached the cut, the beats of every RE before it are issued and no
+  // more are, so a burst that straddles the cut goes without them.
+  wire [POS_W-1:0] y_last_beat = y_beat_reg + {{(POS_W - BURST_W) {1'b0}}, y_len} - 1'b1;
+  reg [RE_W-1:0] y_last_re;
+
+  always @* begin
+    case (cfg_ant)
+      ANT_16:  y_last_re = {y_last_beat[RE_W-2:0], 1'b1};
+      ANT_32:  y_last_re = y_last_beat[RE_W-1:0];
+      default: y_last_re = y_last_beat[POS_W-1:1];
+    endcase
+  end
+
+  wire prior_ok = !p_active || (p_first_re > y_last_re) || (cut_valid && (p_first_re >= cut_re));
   wire y_sym_last = (y_sym_reg == cfg_nsym - 1'b1);
   wire y_prb_last = (y_prb_reg == cfg_prb_count - 1'b1);
 
@@ -325,7 +345,7 @@ module gsic_rd_ywin #(
     y_addr_reg    <= y_addr_next;
   end
 
-  assign y_ready      = !y_end_reg && !y_cut && (y_prb_reg < h_prb) && win_ok;
+  assign y_ready      = !y_end_reg && !y_cut && (y_prb_reg < h_prb) && win_ok && prior_ok;
   assign y_issued_all = y_end_reg || y_cut;
   assign y_addr       = y_cur_addr;
   assign y_arlen      = y_len[LEN_W-1:0] - 1'b1;
