@@ -279,6 +279,13 @@ module gsic_top #(
       .wr_idle       (wr_idle)
   );
 
+  // Prior stream of op SOFT, held off until gsic_soft is wired in: no prior
+  // address, and every prior beat is taken and dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  pb_valid;
+  wire [AXI_DATA_W-1:0] pb_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   gsic_rd #(
       .NUM_ANT   (NUM_ANT),
       .MAX_LAYERS(MAX_LAYERS),
@@ -310,8 +317,10 @@ module gsic_top #(
       .desc_rsp_err  (desc_rsp_err),
       .desc_rsp_data (desc_rsp_data),
       .job_start     (job_start),
+      .cfg_op        (cfg_op),
       .cfg_ant       (cfg_ant),
       .cfg_layers    (cfg_layers),
+      .cfg_qam       (cfg_qam),
       .cfg_prb_first (cfg_prb_first),
       .cfg_prb_count (cfg_prb_count),
       .cfg_nsym      (cfg_nsym),
@@ -320,6 +329,7 @@ module gsic_top #(
       .cfg_h_addr    (cfg_h_addr),
       .cfg_h_stride  (cfg_h_stride),
       .cfg_rd_lead   (cfg_rd_lead),
+      .cfg_prior_addr({AXI_ADDR_W{1'b0}}),
       .h_bank_free   (h_bank_free),
       .h_fill_start  (h_fill_start),
       .h_fill_bank   (h_fill_bank),
@@ -335,6 +345,9 @@ module gsic_top #(
       .y_cut         (y_cut),
       .y_ready       (y_ready),
       .y_data        (y_data),
+      .pb_valid      (pb_valid),
+      .pb_ready      (1'b1),
+      .pb_data       (pb_data),
       .rd_cut_valid  (rd_cut_valid),
       .rd_cut_re     (rd_cut_re),
       .rd_cut_prb    (rd_cut_prb),
