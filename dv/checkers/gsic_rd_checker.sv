@@ -45,6 +45,10 @@ module gsic_rd_checker #(
     input logic [          15:0] rd_cut_re,
     input logic                  rd_done,
     input logic                  rd_idle,
+    input logic [           3:0] cfg_op,
+    input logic                  pb_valid,
+    input logic                  pb_ready,
+    input logic [        1023:0] pb_data,
 
     // Internal state
     input logic [ 4:0] out_count,
@@ -73,7 +77,16 @@ module gsic_rd_checker #(
     input logic [ 2:0] beat_count,
     input logic [15:0] out_re,
     input logic        ant16,
-    input logic        ant32
+    input logic        ant32,
+
+    // Prior stream
+    input logic       tag_push_p,
+    input logic       cur_p,
+    input logic       pb_reserve,
+    input logic [2:0] pb_reserve_beats,
+    input logic [3:0] pb_free,
+    input logic [3:0] pb_reserved,
+    input logic [3:0] pb_held
 );
 
   import gsic_tb_pkg::fail;
@@ -350,11 +363,64 @@ module gsic_rd_checker #(
   assert property (rd_idle |-> out_count == 0 && !m_axi_arvalid)
   else fail("gsic_rd: rd_idle with a burst outstanding");
 
+  // Prior buffer: every slot is free, reserved or held, a burst reserves
+  // only free slots, and job_start or flush leaves every slot free
+  localparam int PRIOR_SLOTS = 12;
+  localparam logic [3:0] OP_CODE_SOFT = 4'd2;
+
+  pbuf_slots_add_up :
+  assert property (int'(pb_free) + int'(pb_reserved) + int'(pb_held) == PRIOR_SLOTS)
+  else
+    fail($sformatf(
+         "gsic_rd: prior slots %0d free, %0d reserved, %0d held", pb_free, pb_reserved, pb_held));
+
+  pbuf_reserve_free :
+  assert property (pb_reserve |-> pb_reserve_beats != 0 && pb_reserve_beats <= pb_free)
+  else fail("gsic_rd: prior burst issued without room for all its beats");
+
+  pbuf_cleared :
+  assert property (job_start || flush |=> int'(pb_free) == PRIOR_SLOTS && !pb_valid)
+  else fail("gsic_rd: prior buffer not empty after job_start or flush");
+
+  pb_held_until_taken :
+  assert property (disable iff (!rst_n || flush || job_start)
+      pb_valid && !pb_ready |=> pb_valid && $stable(
+      pb_data
+  ))
+  else fail("gsic_rd: prior beat dropped or changed before it was taken");
+
+  pb_from_buffer :
+  assert property (pb_valid |-> pb_held != 0)
+  else fail("gsic_rd: prior beat offered from an empty buffer");
+
+  pb_quiet_in_flush :
+  assert property (flush || job_start |-> !pb_valid)
+  else fail("gsic_rd: prior beat offered during flush or job_start");
+
+  prior_never_refused :
+  assert property (r0_valid && cur_p |-> take)
+  else fail("gsic_rd: a prior beat held R");
+
+  // The prior stream runs only in op SOFT, and rd_done waits for all of it
+  logic job_soft;
+  always_ff @(posedge clk) begin
+    if (!rst_n) job_soft <= 1'b0;
+    else if (job_start) job_soft <= (cfg_op == OP_CODE_SOFT);
+  end
+
+  prior_only_in_soft :
+  assert property (tag_push_p |-> job_soft)
+  else fail("gsic_rd: prior burst issued in a SIC or MMSE job");
+
+  done_prior_returned :
+  assert property (rd_done |-> pb_reserved == 0)
+  else fail("gsic_rd: rd_done with a prior beat still to land");
+
   // Nothing is offered or accepted in reset
   quiet_in_reset :
   assert property (disable iff (1'b0)
       !rst_n |-> !m_axi_arvalid && !m_axi_rready && !desc_req_ready && !desc_rsp_valid &&
-      !h_fill_start && !h_wr_valid && !h_land_valid && !y_valid)
+      !h_fill_start && !h_wr_valid && !h_land_valid && !y_valid && !pb_valid)
   else fail("gsic_rd: a valid or ready output is high in reset");
 
 endmodule
@@ -401,6 +467,10 @@ bind gsic_rd gsic_rd_checker #(
     .rd_cut_re(rd_cut_re),
     .rd_done(rd_done),
     .rd_idle(rd_idle),
+    .cfg_op(cfg_op),
+    .pb_valid(pb_valid),
+    .pb_ready(pb_ready),
+    .pb_data(pb_data),
     .out_count(u_issue.out_count_reg),
     .job_out(u_issue.job_out_reg),
     .fill_active(u_issue.fill_active_reg),
@@ -427,5 +497,12 @@ bind gsic_rd gsic_rd_checker #(
     .beat_count(u_land.u_ybuf.out_count_reg),
     .out_re(u_land.u_ybuf.out_re_reg),
     .ant16(u_land.ant16_reg),
-    .ant32(u_land.ant32_reg)
+    .ant32(u_land.ant32_reg),
+    .tag_push_p(tag_push_p),
+    .cur_p(u_land.cur_p_reg),
+    .pb_reserve(pb_reserve),
+    .pb_reserve_beats(pb_reserve_beats),
+    .pb_free(pb_free_slots),
+    .pb_reserved(u_land.pb_reserved),
+    .pb_held(u_land.pb_held)
 );

@@ -32,6 +32,10 @@ module tb_rd;
   localparam int KIND_DESC = 0;
   localparam int KIND_H = 1;
   localparam int KIND_Y = 2;
+  localparam int KIND_P = 3;
+
+  localparam int PRIOR_SLOTS = 12;
+  localparam logic [3:0] OP_SOFT = 4'd2;
 
   typedef struct {
     string           name;
@@ -62,6 +66,16 @@ module tb_rd;
     bit              cut_short_check;
     bit              lowered_check;
     bit              allowance_check;
+    // Op SOFT: modulation codes per layer, the prior stream, one prior error
+    // beat, and gsic_soft's stand-in (greedy, or paced by the REs taken)
+    bit              is_soft;
+    int              qam[16];
+    longint unsigned prior;
+    int              prior_err_beat;
+    bit              pb_greedy;
+    int              pb_stall;
+    int              expect_cut_re;
+    int              expect_cut_prb;
   } job_t;
 
   typedef struct {
@@ -107,6 +121,12 @@ module tb_rd;
   logic [AXI_ADDR_W-1:0] cfg_h_addr = '0;
   logic [          31:0] cfg_h_stride = '0;
   logic [          15:0] cfg_rd_lead = 16'd160;
+  logic [           3:0] cfg_op = '0;
+  logic [          31:0] cfg_qam = '0;
+  logic [AXI_ADDR_W-1:0] cfg_prior_addr = '0;
+  wire                   pb_valid;
+  logic                  pb_ready = 1'b0;
+  wire  [        1023:0] pb_data;
   logic [           1:0] h_bank_free;
   wire                   h_fill_start;
   wire                   h_fill_bank;
@@ -181,8 +201,10 @@ module tb_rd;
       .desc_rsp_err  (desc_rsp_err),
       .desc_rsp_data (desc_rsp_data),
       .job_start     (job_start),
+      .cfg_op        (cfg_op),
       .cfg_ant       (cfg_ant),
       .cfg_layers    (cfg_layers),
+      .cfg_qam       (cfg_qam),
       .cfg_prb_first (cfg_prb_first),
       .cfg_prb_count (cfg_prb_count),
       .cfg_nsym      (cfg_nsym),
@@ -191,6 +213,7 @@ module tb_rd;
       .cfg_h_addr    (cfg_h_addr),
       .cfg_h_stride  (cfg_h_stride),
       .cfg_rd_lead   (cfg_rd_lead),
+      .cfg_prior_addr(cfg_prior_addr),
       .h_bank_free   (h_bank_free),
       .h_fill_start  (h_fill_start),
       .h_fill_bank   (h_fill_bank),
@@ -206,6 +229,9 @@ module tb_rd;
       .y_cut         (y_cut),
       .y_ready       (y_ready),
       .y_data        (y_data),
+      .pb_valid      (pb_valid),
+      .pb_ready      (pb_ready),
+      .pb_data       (pb_data),
       .rd_cut_valid  (rd_cut_valid),
       .rd_cut_re     (rd_cut_re),
       .rd_cut_prb    (rd_cut_prb),
@@ -311,6 +337,41 @@ module tb_rd;
     return beat / 2;
   endfunction
 
+  // Prior stream (interface specification, Prior stream): B bytes per RE,
+  // whole beats from prior to the beat of the last byte, beat i first holding
+  // RE floor(128 i / B)
+  function automatic int prior_re_bytes(job_t j);
+    int bytes = 0;
+    for (int l = 0; l < j.layers; l++) bytes += 2 * (j.qam[l] + 1);
+    return bytes;
+  endfunction
+
+  function automatic int prior_beats(job_t j);
+    longint bytes = longint'(prb_res(j)) * j.prb_count * prior_re_bytes(j);
+    return int'((bytes + BEAT_BYTES - 1) / BEAT_BYTES);
+  endfunction
+
+  function automatic int prior_first_re(job_t j, int beat);
+    return int'(longint'(beat) * BEAT_BYTES / prior_re_bytes(j));
+  endfunction
+
+  function automatic longint unsigned prior_address(job_t j, int beat);
+    return wrap(j.prior + longint'(beat) * BEAT_BYTES);
+  endfunction
+
+  // Beats gsic_soft must have before it can unpack every byte of RE re
+  function automatic int prior_beats_for(job_t j, int re);
+    return int'((longint'(re + 1) * prior_re_bytes(j) - 1) / BEAT_BYTES) + 1;
+  endfunction
+
+  // Last RE read by a y burst
+  function automatic int burst_last_re(job_t j, rd_burst_t burst);
+    int last = burst.first_beat + burst.beats - 1;
+    if (j.ant == 16) return 2 * last + 1;
+    if (j.ant == 32) return last;
+    return last / 2;
+  endfunction
+
   // Bursts of one chunk: at most 4 beats, ending at the chunk end and at
   // every 4 KB page end
   function automatic void cut_chunk(ref rd_burst_t list[$], input job_t j, input int kind,
@@ -329,7 +390,9 @@ module tb_rd;
       burst.kind = kind;
       burst.prb = prb;
       burst.first_beat = first_beat + done;
-      burst.first_re = (kind == KIND_H) ? prb * prb_res(j) : beat_first_re(j, first_beat + done);
+      if (kind == KIND_H) burst.first_re = prb * prb_res(j);
+      else if (kind == KIND_P) burst.first_re = prior_first_re(j, first_beat + done);
+      else burst.first_re = beat_first_re(j, first_beat + done);
       burst.first_of_prb = (kind == KIND_H) && (done == 0);
       list.push_back(burst);
       done += length;
@@ -352,6 +415,14 @@ module tb_rd;
         valid = 1;
         re    = first;
         prb   = j.prb_first + j.y_err_re / prb_res(j);
+      end
+    end
+    if (j.is_soft && j.prior_err_beat >= 0) begin
+      int first = prior_first_re(j, j.prior_err_beat);
+      if (!valid || first < re) begin
+        valid = 1;
+        re    = first;
+        prb   = j.prb_first + first / prb_res(j);
       end
     end
   endfunction
@@ -438,27 +509,27 @@ module tb_rd;
   job_t                  job;
   bit                    job_running = 0;
   longint unsigned       job_start_cycle = 0;
-  rd_burst_t             h_expect             [ $];
-  rd_burst_t             y_expect             [ $];
-  rd_burst_t             in_flight            [ $];
+  rd_burst_t             h_expect               [ $];
+  rd_burst_t             y_expect               [ $];
+  rd_burst_t             in_flight              [ $];
   int                    r_beat = 0;
   int                    out_all = 0;
   int                    out_job = 0;
 
-  int                    h_bursts_total       [];
-  int                    h_bursts_issued      [];
-  int                    h_beats_issued       [];
-  int                    h_beats_back         [];
-  bit                    h_err_sent           [];
-  bit                    landed               [];
-  int                    popped_in_prb        [];
-  bit                    written              [];
+  int                    h_bursts_total         [];
+  int                    h_bursts_issued        [];
+  int                    h_beats_issued         [];
+  int                    h_beats_back           [];
+  bit                    h_err_sent             [];
+  bit                    landed                 [];
+  int                    popped_in_prb          [];
+  bit                    written                [];
   int                    fills = 0;
   int                    lands = 0;
-  int                    bank_prb             [ 2];
-  bit                    bank_busy            [ 2];
-  longint unsigned       free_at              [ 2];
-  bit                    free_pending         [ 2];
+  int                    bank_prb               [ 2];
+  bit                    bank_busy              [ 2];
+  longint unsigned       free_at                [ 2];
+  bit                    free_pending           [ 2];
   logic            [1:0] free_prev = 2'b11;
 
   bit                    tb_cut_valid = 0;
@@ -489,8 +560,8 @@ module tb_rd;
 
   bit                    desc_enable = 1;
   int                    desc_rate = 2;
-  longint unsigned       desc_ar_expect       [ $];
-  desc_rsp_t             desc_rsp_expect      [ $];
+  longint unsigned       desc_ar_expect         [ $];
+  desc_rsp_t             desc_rsp_expect        [ $];
   int                    desc_requests = 0;
   int                    desc_responses = 0;
 
@@ -501,6 +572,18 @@ module tb_rd;
   logic                  ar_valid_prev = 1'b0;
   logic                  ar_ready_prev = 1'b0;
   bit                    release_pending = 0;
+
+  // Prior stream state: beats issued on AR, kept at landing (in stream
+  // order), dropped at landing, and taken on the pb port
+  rd_burst_t             p_expect               [ $];
+  int                    p_kept                 [ $];
+  int                    p_issued = 0;
+  int                    p_dropped = 0;
+  int                    p_delivered = 0;
+  int                    p_max_held = 0;
+  longint                total_prior_beats = 0;
+  longint                total_order_checks = 0;
+  int                    soft_jobs = 0;
 
   // Totals for the summary
   int                    jobs_done = 0;
@@ -519,6 +602,12 @@ module tb_rd;
     job = j;
     h_expect.delete();
     y_expect.delete();
+    p_expect.delete();
+    p_kept.delete();
+    p_issued    = 0;
+    p_dropped   = 0;
+    p_delivered = 0;
+    p_max_held  = 0;
     job_regions.delete();
     memory.beats.delete();
     fill_beats(DESC_AREA, DESC_SLOTS * 64 / BEAT_BYTES);
@@ -551,6 +640,11 @@ module tb_rd;
         add_region(y_chunk_address(j, p, t), 64'(y_chunk_bytes(j)));
       end
     end
+    if (j.is_soft) begin
+      cut_chunk(p_expect, j, KIND_P, j.prior, prior_beats(j), 0, 0);
+      fill_beats(j.prior, prior_beats(j));
+      add_region(j.prior, longint'(prior_beats(j)) * BEAT_BYTES);
+    end
     memory.regions = desc_regions;
     foreach (job_regions[r]) memory.regions.push_back(job_regions[r]);
 
@@ -559,7 +653,18 @@ module tb_rd;
     if (j.y_err_re >= 0)
       add_error(re_address(j, j.y_err_re) + ((j.ant == 64) ? j.y_err_half * BEAT_BYTES : 0),
                 RESP_DECERR);
+    if (j.is_soft && j.prior_err_beat >= 0)
+      add_error(prior_address(j, j.prior_err_beat), RESP_SLVERR);
     expected_cut(j, cut_valid, cut_re, cut_prb);
+    // The worked examples of the interface specification
+    if (j.expect_cut_re >= 0)
+      check(cut_valid && cut_re == j.expect_cut_re && cut_prb == j.expect_cut_prb, $sformatf(
+            "reference cut %0d at PRB %0d, the specification's example has %0d at PRB %0d",
+            cut_re,
+            cut_prb,
+            j.expect_cut_re,
+            j.expect_cut_prb
+            ));
     want_cut_valid     = cut_valid;
     want_cut_re        = cut_re;
     want_cut_prb       = cut_prb;
@@ -590,16 +695,20 @@ module tb_rd;
     u_mem.rd_latency   = j.latency;
     u_mem.backpressure = j.backpressure;
 
-    cfg_ant       <= (j.ant == 16) ? 2'd0 : (j.ant == 32) ? 2'd1 : 2'd2;
-    cfg_layers    <= 5'(j.layers);
-    cfg_prb_first <= 9'(j.prb_first);
-    cfg_prb_count <= 9'(j.prb_count);
-    cfg_nsym      <= 4'(j.nsym);
-    cfg_y_addr    <= AXI_ADDR_W'(j.y);
-    cfg_y_stride  <= 32'(j.y_stride);
-    cfg_h_addr    <= AXI_ADDR_W'(j.h);
-    cfg_h_stride  <= 32'(j.h_stride);
-    cfg_rd_lead   <= 16'(j.lead);
+    cfg_ant        <= (j.ant == 16) ? 2'd0 : (j.ant == 32) ? 2'd1 : 2'd2;
+    cfg_layers     <= 5'(j.layers);
+    cfg_prb_first  <= 9'(j.prb_first);
+    cfg_prb_count  <= 9'(j.prb_count);
+    cfg_nsym       <= 4'(j.nsym);
+    cfg_y_addr     <= AXI_ADDR_W'(j.y);
+    cfg_y_stride   <= 32'(j.y_stride);
+    cfg_h_addr     <= AXI_ADDR_W'(j.h);
+    cfg_h_stride   <= 32'(j.h_stride);
+    cfg_rd_lead    <= 16'(j.lead);
+    cfg_op         <= j.is_soft ? OP_SOFT : 4'(j.prb_first % 2);
+    cfg_prior_addr <= j.is_soft ? AXI_ADDR_W'(j.prior) : '0;
+    for (int l = 0; l < 16; l++) cfg_qam[2*l+:2] <= 2'(j.qam[l]);
+    if (j.is_soft) soft_jobs++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -643,14 +752,38 @@ module tb_rd;
       check(fits || waiting < longint'(re_units(job.ant)), $sformatf(
             "y at %h issued past the window with %0d half-beats waiting", burst.addr, waiting));
       units_issued += 2 * burst.beats;
+      if (job.is_soft) begin
+        // Order rule: every prior beat of the burst's last RE is issued, or the
+        // prior stream has reached the cut
+        int f = prior_first_re(job, p_issued);
+        check(f > burst_last_re(job, burst) || (tb_cut_valid && f >= tb_cut_re), $sformatf(
+              "y at %h (last RE %0d) issued with %0d prior beats issued (F %0d)",
+              burst.addr,
+              burst_last_re(
+                  job, burst
+              ),
+              p_issued,
+              f
+              ));
+        total_order_checks++;
+      end
+    end else if (p_expect.size() != 0 && burst_matches(p_expect[0])) begin
+      burst = p_expect.pop_front();
+      check(p_issued - p_delivered - p_dropped + burst.beats <= PRIOR_SLOTS, $sformatf(
+            "prior burst at %h issued with %0d beats reserved or held",
+            burst.addr,
+            p_issued - p_delivered - p_dropped
+            ));
+      p_issued += burst.beats;
     end else begin
       fail($sformatf(
-           "job %s: unexpected AR address %h ARLEN %0d (next H %h, next y %h)",
+           "job %s: unexpected AR address %h ARLEN %0d (next H %h, next y %h, next prior %h)",
            job.name,
            m_axi_araddr,
            m_axi_arlen,
            h_expect.size() != 0 ? h_expect[0].addr : 0,
-           y_expect.size() != 0 ? y_expect[0].addr : 0
+           y_expect.size() != 0 ? y_expect[0].addr : 0,
+           p_expect.size() != 0 ? p_expect[0].addr : 0
            ));
     end
     if (tb_cut_valid && burst.first_re >= tb_cut_re)
@@ -686,6 +819,9 @@ module tb_rd;
           candidate = burst.prb * prb_res(job);
         end
       end
+      KIND_P: begin
+        if (err) candidate = prior_first_re(job, burst.first_beat + r_beat);
+      end
       default: begin
         if (err) candidate = beat_first_re(job, burst.first_beat + r_beat);
       end
@@ -695,6 +831,14 @@ module tb_rd;
       tb_cut_valid = 1;
       tb_cut_re    = candidate;
       tb_cut_cycle = cycle;
+    end
+    // A prior beat is kept unless it is an error beat or starts at or past the cut
+    if (burst.kind == KIND_P) begin
+      int index = burst.first_beat + r_beat;
+      if (!flush && !err && !(tb_cut_valid && prior_first_re(job, index) >= tb_cut_re))
+        p_kept.push_back(index);
+      else p_dropped++;
+      total_prior_beats++;
     end
     r_beat++;
     if (r_beat == burst.beats) begin
@@ -718,6 +862,27 @@ module tb_rd;
       check(desc_rsp_data[32*w+:32] == pattern_word(rsp.addr + 4 * w), $sformatf(
             "descriptor at %h: word %0d wrong", rsp.addr, w));
     end
+  endfunction
+
+  function automatic void on_pb();
+    int              index;
+    longint unsigned address;
+    check(job.is_soft && !flush, "prior beat delivered outside a SOFT job");
+    check(p_kept.size() != 0, "prior beat delivered that was never kept");
+    if (p_kept.size() == 0) return;
+    index   = p_kept.pop_front();
+    address = prior_address(job, index);
+    for (int w = 0; w < 32; w++)
+    check(pb_data[32*w+:32] == pattern_word(address + 4 * w), $sformatf(
+          "prior beat %0d word %0d: %h, expected %h",
+          index,
+          w,
+          pb_data[32*w+:32],
+          pattern_word(
+              address + 4 * w
+          )
+          ));
+    p_delivered++;
   endfunction
 
   function automatic void on_fill_start();
@@ -898,6 +1063,29 @@ module tb_rd;
       end
       if (desc_rsp_valid) on_desc_rsp();
 
+      // Prior beats: taken on pb, never more than the buffer reserved or held,
+      // and nothing at all outside a SOFT job
+      if (pb_valid && pb_ready) on_pb();
+      if (flush) check(!pb_valid, "prior beat offered during flush");
+      if (job_running && !job.is_soft && cycle > job_start_cycle)
+        check(!pb_valid, "prior beat offered in a SIC or MMSE job");
+      if (job.is_soft) begin
+        int held;
+        held = p_issued - p_delivered - p_dropped;
+        check(held <= PRIOR_SLOTS, $sformatf("%0d prior beats reserved or held", held));
+        if (held > p_max_held) p_max_held = held;
+      end
+      if (job_running && !flush && job.is_soft) begin
+        // gsic_soft holds the beat in use and the next one
+        int used;
+        bit room;
+        used = int'(longint'(re_popped) * prior_re_bytes(job) / BEAT_BYTES);
+        room = job.pb_greedy || (p_delivered - used < 2);
+        pb_ready <= room && ($urandom_range(0, 99) >= job.pb_stall);
+      end else begin
+        pb_ready <= !job.is_soft && $urandom_range(0, 1) == 1;
+      end
+
       // y consumer: one RE per `layers` cycles, random stalls, never before H landed
       if (job_running && !flush && y_ready && re_popped > 0 && re_popped < want_res) begin
         wanted++;
@@ -914,6 +1102,8 @@ module tb_rd;
         bit h_ok;
         next_prb = re_popped / prb_res(job);
         h_ok     = next_prb < job.prb_count && landed[next_prb];
+        // The array takes an RE only with the soft symbols of its layers
+        if (job.is_soft) h_ok = h_ok && p_delivered >= prior_beats_for(job, re_popped);
         for (int b = 0; b < 2; b++) begin
           if (free_pending[b] && cycle >= free_at[b]) begin
             free_pending[b]   = 0;
@@ -959,6 +1149,9 @@ module tb_rd;
         foreach (h_expect[i])
         check(tb_cut_valid && h_expect[i].first_re >= tb_cut_re, $sformatf(
               "rd_done with H of PRB %0d never read", h_expect[i].prb));
+        foreach (p_expect[i])
+        check(tb_cut_valid && p_expect[i].first_re >= tb_cut_re, $sformatf(
+              "rd_done with prior at %h never read", p_expect[i].addr));
         foreach (y_expect[i])
         check(tb_cut_valid && y_expect[i].first_re >= tb_cut_re, $sformatf(
               "rd_done with y at %h never read", y_expect[i].addr));
@@ -995,7 +1188,8 @@ module tb_rd;
     longint unsigned limit = cycle + JOB_LIMIT;
     int window = window_units(job);
     int window_limit = window_bound(job);
-    while (!(rd_done_seen && re_popped == want_res && lands == fills && out_job == 0)) begin
+    while (!(rd_done_seen && re_popped == want_res && lands == fills && out_job == 0 &&
+             !(job.is_soft && job.pb_greedy && p_kept.size() != 0))) begin
       @(posedge clk);
       check(cycle < limit, $sformatf(
             "no end after %0d cycles (rd_done %0d, %0d of %0d REs, %0d of %0d lands)",
@@ -1029,6 +1223,22 @@ module tb_rd;
       check(window_max + 6 >= longint'(window), $sformatf(
             "y window only reached %0d half-beats of %0d", window_max, window));
     if (job.cut_short_check) check(job_cut_short > 0, "no H fill was cut short by the cut");
+    if (job.is_soft) begin
+      int before_cut = 0;
+      for (int b = 0; b < prior_beats(job); b++)
+      if (!want_cut_valid || prior_first_re(job, b) < want_cut_re) before_cut++;
+      if (!want_cut_valid) begin
+        check(p_expect.size() == 0 && p_issued == prior_beats(job), $sformatf(
+              "%0d of %0d prior beats read", p_issued, prior_beats(job)));
+      end
+      if (job.pb_greedy)
+        check(p_delivered >= before_cut, $sformatf(
+              "%0d prior beats delivered, %0d lie before the cut", p_delivered, before_cut));
+      $display(
+          "[%0d] job %s: B %0d, %0d of %0d prior beats read, %0d delivered, %0d dropped, %0d held at most, %0d left",
+          cycle, job.name, prior_re_bytes(job), p_issued, prior_beats(job), p_delivered, p_dropped,
+          p_max_held, p_kept.size());
+    end
     if (job.lowered_check) check(cut_lowered > 0, "the later y error did not lower the cut");
     if (job.allowance_check)
       check(window_max == longint'(window_limit), $sformatf(
@@ -1063,6 +1273,7 @@ module tb_rd;
     repeat (20) begin
       @(posedge clk);
       check(!y_valid, "y offered after flush");
+      check(!pb_valid, "prior beat offered after flush");
     end
     jobs_done++;
   endtask
@@ -1151,6 +1362,14 @@ module tb_rd;
     j.cut_short_check  = 0;
     j.lowered_check    = 0;
     j.allowance_check  = 0;
+    j.is_soft          = 0;
+    foreach (j.qam[l]) j.qam[l] = 0;
+    j.prior          = 0;
+    j.prior_err_beat = -1;
+    j.pb_greedy      = 1;
+    j.pb_stall       = 0;
+    j.expect_cut_re  = -1;
+    j.expect_cut_prb = -1;
     return j;
   endfunction
 
@@ -1244,9 +1463,134 @@ module tb_rd;
     if ($urandom_range(0, 99) < 10) j.flush_at = $urandom_range(20, 1500);
     return j;
   endfunction
-  /* verilator lint_on WIDTHEXPAND */
 
   job_t jobs[$];
+
+  // Op SOFT. Layers above the job's count get other codes, which must not
+  // count towards B.
+  function automatic job_t soft_job(string name, int ant, int layers, int prb_first, int prb_count,
+                                    int nsym, int code);
+    job_t j = base_job(name, ant, layers, prb_first, prb_count, nsym);
+    j.is_soft = 1;
+    foreach (j.qam[l]) j.qam[l] = (l < layers) ? code : 3 - code;
+    j.prior = 64'h00_4000_0000;
+    return j;
+  endfunction
+
+  function automatic job_t with_prior_error(job_t j, int beat);
+    j.prior_err_beat = beat;
+    return j;
+  endfunction
+
+  // gsic_soft's stand-in takes a beat only while it holds fewer than two
+  function automatic job_t paced(job_t j, int stall);
+    j.pb_greedy = 0;
+    j.pb_stall  = stall;
+    return j;
+  endfunction
+
+  function automatic job_t random_soft_job(int index);
+    job_t j = random_job(index);
+    j.name = $sformatf("random_soft%0d", index - 100);
+    j.is_soft = 1;
+    foreach (j.qam[l]) j.qam[l] = $urandom_range(0, 3);
+    j.prior = near_page(64'h0004_0000 + $urandom_range(0, 4095), $urandom_range(0, 8));
+    if ($urandom_range(0, 99) < 50) j = paced(j, $urandom_range(0, 60));
+    else j.pb_stall = $urandom_range(0, 80);
+    if ($urandom_range(0, 99) < 30) j.prior_err_beat = $urandom_range(0, prior_beats(j) - 1);
+    return j;
+  endfunction
+  /* verilator lint_on WIDTHEXPAND */
+
+  function automatic void build_soft_jobs();
+    job_t j;
+    int   b24[4] = '{3, 3, 2, 0};
+
+    // The interface specification's examples: one QPSK layer at nsym 1 (B = 2,
+    // 64 REs a beat) with an error on beat 1, and B = 24 with an error on
+    // beat 7 and an H error on the second PRB that loses to it
+    j = with_prior_error(soft_job("soft_ex_qpsk_nsym1", 32, 1, 3, 8, 1, 0), 1);
+    j.expect_cut_re = 64;
+    j.expect_cut_prb = 8;
+    jobs.push_back(j);
+    j = with_h_error(soft_job("soft_ex_b24", 64, 4, 20, 2, 12, 0), 1, 0);
+    foreach (b24[l]) j.qam[l] = b24[l];
+    j = paced(with_prior_error(j, 7), 10);
+    j.expect_cut_re = 37;
+    j.expect_cut_prb = 20;
+    jobs.push_back(j);
+
+    // B = 24 next to 4 KB boundaries, greedy with heavy backpressure on pb
+    j = soft_job("soft_b24_page", 32, 4, 7, 3, 4, 0);
+    foreach (b24[l]) j.qam[l] = b24[l];
+    j.prior = near_page(64'h0004_0100, 2);
+    j.y = near_page(64'h0002_0100, 1);
+    j.pb_stall = 70;
+    jobs.push_back(j);
+    j = paced(soft_job("soft_qpsk1_nsym1_page", 16, 1, 0, 40, 1, 0), 30);
+    j.prior = near_page(64'h0004_0200, 1);
+    jobs.push_back(j);
+
+    // 16 layers of 256-QAM (B = 128, one RE a beat) and of 64-QAM (a 12-RE
+    // chunk over 10 beats), paced by the REs taken
+    j = paced(soft_job("soft_16x256_ant16", 16, 16, 0, 2, 6, 3), 10);
+    j.prior = near_page(64'h0004_0300, 1);
+    jobs.push_back(j);
+    j = paced(soft_job("soft_16x256_ant64", 64, 16, 50, 2, 3, 3), 20);
+    j.prior = near_page(64'h0004_0400, 3);
+    jobs.push_back(j);
+    j = paced(soft_job("soft_16x64_ant16_lead1000", 16, 16, 9, 2, 4, 2), 0);
+    j.lead = 1000;
+    j.prior = near_page(64'h0004_0500, 2);
+    jobs.push_back(j);
+    j = paced(soft_job("soft_16x256_ant32_lead1000", 32, 16, 0, 1, 12, 3), 0);
+    j.lead = 1000;
+    jobs.push_back(j);
+    j = paced(soft_job("soft_8x256_ant64_lead0", 64, 8, 0, 2, 2, 3), 5);
+    j.lead = 0;
+    jobs.push_back(j);
+
+    // A prior cut inside a y burst at 16 antennas: the burst straddles the
+    // cut and must go without the priors past it
+    jobs.push_back(paced(
+                   with_prior_error(soft_job("soft_cut_ant16_b128", 16, 16, 2, 2, 2, 3), 37), 0));
+    // A y error below the prior error, and a prior error below a y error. The
+    // first leaves kept beats past the cut in the buffer at the next job_start,
+    // and the next job reads other addresses, so a stale beat shows.
+    j = with_prior_error(with_y_error(soft_job("soft_y_below_prior", 32, 4, 0, 3, 6, 1), 30, 0),
+                         20);
+    j.prior = 64'h00_4300_0000;
+    jobs.push_back(paced(j, 0));
+    jobs.push_back(with_prior_error(
+                   with_y_error(soft_job("soft_prior_below_y", 64, 2, 0, 3, 2, 2), 60, 1), 3));
+
+    // A stream of one beat that is never used up, left in the buffer
+    jobs.push_back(paced(soft_job("soft_one_beat_72", 16, 3, 30, 1, 1, 0), 0));
+    jobs.push_back(soft_job("soft_after_one_beat", 32, 2, 0, 2, 2, 1));
+
+    // A cut with beats buffered past it, then a job_start: the next SOFT job
+    // must see only its own beats, and an MMSE job none
+    jobs.push_back(paced(with_prior_error(soft_job("soft_cut_buffered", 32, 4, 0, 3, 6, 3), 20), 0
+                   ));
+    j = soft_job("soft_after_cut", 32, 4, 0, 2, 2, 3);
+    j.prior = 64'h00_4100_0000;
+    jobs.push_back(j);
+    jobs.push_back(base_job("mmse_after_soft", 32, 4, 1, 2, 2));
+
+    // A queue reset with prior bursts outstanding, and one with the buffer full
+    j = soft_job("soft_flush_early", 64, 8, 0, 4, 12, 3);
+    j.flush_at = 150;
+    jobs.push_back(j);
+    j = paced(soft_job("soft_after_flush", 64, 8, 0, 2, 2, 3), 0);
+    j.prior = 64'h00_4200_0000;
+    jobs.push_back(j);
+    j = paced(soft_job("soft_flush_full", 32, 16, 0, 4, 12, 3), 95);
+    j.flush_at = 900;
+    jobs.push_back(j);
+    jobs.push_back(soft_job("soft_after_flush_full", 16, 5, 3, 3, 3, 2));
+
+    for (int i = 0; i < 24; i++) jobs.push_back(random_soft_job(100 + i));
+  endfunction
 
   function automatic void build_jobs();
     job_t j;
@@ -1369,6 +1713,8 @@ module tb_rd;
     // Random configurations
     for (int i = 0; i < 40; i++) jobs.push_back(random_job(i));
 
+    build_soft_jobs();
+
     // The three rated modes
     jobs.push_back(rated_job("rated_64x16", 16, 51));
     jobs.push_back(rated_job("rated_64x8", 8, 106));
@@ -1386,7 +1732,7 @@ module tb_rd;
     wait_cycles(2);
     foreach (jobs[i]) begin
       run_job(jobs[i]);
-      if (!release_pending) wait_cycles($urandom_range(1, 20));
+      if (!release_pending) wait_cycles($urandom_range(3, 20));
     end
     // Let the descriptor traffic drain, then check that nothing was lost
     desc_enable = 0;
@@ -1397,6 +1743,9 @@ module tb_rd;
     $display(
         "%0d jobs, %0d REs, %0d job bursts, %0d descriptor fetches (%0d with errors), %0d H cut short",
         jobs_done, total_res, total_bursts, desc_responses, desc_errors_seen, cut_short);
+    $display("%0d SOFT jobs, %0d prior beats landed, %0d y bursts checked against the order rule",
+             soft_jobs, total_prior_beats, total_order_checks);
+    check(total_order_checks > 0, "no y burst of a SOFT job was checked");
     check(desc_requests == desc_responses, $sformatf(
           "%0d descriptor requests taken, %0d answered", desc_requests, desc_responses));
     check(desc_errors_seen > 0, "no descriptor fetch met an error");
