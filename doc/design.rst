@@ -1105,7 +1105,10 @@ number of REs whose prior bytes lie wholly in beats 0 to i - 1. Both the
 issue side and the landing side step F one beat at a time, F(i + 1) =
 F(i) + q0, plus one when the running remainder reaches B. The issue side
 may lag up to three cycles behind a 4-beat burst, which only delays the y
-bursts waiting on it.
+bursts waiting on it. The next prior burst waits until F has caught up, so
+that the cut test of the cursor uses the F of the burst's own first beat.
+After a 4-beat burst the next one can go four cycles later, far sooner
+than the 64 cycles that 256-QAM on every layer takes to use four beats.
 
 **Beat to PRB.** An H or y burst carries its PRB in its tag, but a prior
 beat can span several PRBs and has no PRB of its own. The landing side
@@ -1135,6 +1138,14 @@ halved at 64 antennas, as is at 32, and doubled plus one at 16. At 64
 antennas a burst cut at a 4 KB boundary ends in the middle of an RE, and
 that RE counts for both bursts. The rule is per y burst, never per chunk.
 
+A prior cut can fall inside a y burst that is still waiting, because a 4-beat
+y burst at 16 antennas reads 8 REs and one beat holds a single RE at B = 128.
+The cursor stops before the beats past the cut, so that burst would never
+go and the REs before the cut would never reach the array. The rule is
+therefore also met once F has reached the cut. By then every prior beat of
+the REs before the cut has been issued, and the REs at or past it are
+dropped anyway.
+
 **Landing.** gsic_rd_land routes a prior beat into gsic_rd_pbuf at the
 slot reserved for it and steps its own F. An error beat sets a cut
 candidate at F(i), with prb_first plus the PRB of F(i) as the cut's PRB,
@@ -1147,6 +1158,12 @@ never waits on a prior beat.
 **Buffer.** gsic_rd_pbuf is a 12 x 1024 gsic_ram_1r1w with a beat port to
 gsic_soft (pb_valid, pb_ready, pb_data). A slot is freed when its beat
 moves into gsic_soft's beat registers, not when its last byte is used.
+Beats land in stream order, so the slot reserved for a beat is simply the
+next write address, and a dropped beat frees its reservation instead of
+taking a slot. The head beat is read ahead into the RAM's output register,
+which drives pb_data. pb_valid comes from a flop and rises three cycles
+after the beat's R handshake at the earliest, and a beat can leave every
+cycle.
 rd_done also waits for every prior burst to return, and the flush of a
 queue reset empties the buffer and drops returning prior beats.
 
