@@ -375,7 +375,7 @@ module gsic_rd_checker #(
          "gsic_rd: prior slots %0d free, %0d reserved, %0d held", pb_free, pb_reserved, pb_held));
 
   pbuf_reserve_free :
-  assert property (pb_reserve |-> pb_reserve_beats != 0 && pb_reserve_beats <= pb_free)
+  assert property (pb_reserve |-> pb_reserve_beats != 0 && int'(pb_reserve_beats) <= int'(pb_free))
   else fail("gsic_rd: prior burst issued without room for all its beats");
 
   pbuf_cleared :

@@ -347,12 +347,12 @@ module tb_rd;
   endfunction
 
   function automatic int prior_beats(job_t j);
-    longint bytes = longint'(prb_res(j)) * j.prb_count * prior_re_bytes(j);
-    return int'((bytes + BEAT_BYTES - 1) / BEAT_BYTES);
+    longint bytes = longint'(prb_res(j)) * longint'(j.prb_count) * longint'(prior_re_bytes(j));
+    return int'((bytes + longint'(BEAT_BYTES) - 1) / longint'(BEAT_BYTES));
   endfunction
 
   function automatic int prior_first_re(job_t j, int beat);
-    return int'(longint'(beat) * BEAT_BYTES / prior_re_bytes(j));
+    return int'(longint'(beat) * longint'(BEAT_BYTES) / longint'(prior_re_bytes(j)));
   endfunction
 
   function automatic longint unsigned prior_address(job_t j, int beat);
@@ -361,7 +361,7 @@ module tb_rd;
 
   // Beats gsic_soft must have before it can unpack every byte of RE re
   function automatic int prior_beats_for(job_t j, int re);
-    return int'((longint'(re + 1) * prior_re_bytes(j) - 1) / BEAT_BYTES) + 1;
+    return int'(((longint'(re) + 1) * longint'(prior_re_bytes(j)) - 1) / longint'(BEAT_BYTES)) + 1;
   endfunction
 
   // Last RE read by a y burst
@@ -1079,7 +1079,7 @@ module tb_rd;
         // gsic_soft holds the beat in use and the next one
         int used;
         bit room;
-        used = int'(longint'(re_popped) * prior_re_bytes(job) / BEAT_BYTES);
+        used = int'(longint'(re_popped) * longint'(prior_re_bytes(job)) / longint'(BEAT_BYTES));
         room = job.pb_greedy || (p_delivered - used < 2);
         pb_ready <= room && ($urandom_range(0, 99) >= job.pb_stall);
       end else begin
