@@ -76,6 +76,8 @@ module tb_rd;
     int              pb_stall;
     int              expect_cut_re;
     int              expect_cut_prb;
+    // 1: a flush with prior beats outstanding, 2: with prior beats landed
+    int              flush_prior_check;
   } job_t;
 
   typedef struct {
@@ -1257,6 +1259,14 @@ module tb_rd;
 
   task automatic drain_flush();
     longint unsigned limit = cycle + JOB_LIMIT;
+    int in_flight_prior = p_issued - p_kept.size() - p_delivered - p_dropped;
+    if (job.is_soft) begin
+      $display("[%0d] job %s: flush with %0d prior beats outstanding and %0d landed", cycle,
+               job.name, in_flight_prior, p_kept.size());
+      if (job.flush_prior_check == 1)
+        check(in_flight_prior > 0, "flush with no prior beat outstanding");
+      if (job.flush_prior_check == 2) check(p_kept.size() > 0, "flush with no prior beat landed");
+    end
     flush <= 1'b1;
     flush_first = cycle + 1;
     @(posedge clk);
@@ -1364,12 +1374,13 @@ module tb_rd;
     j.allowance_check  = 0;
     j.is_soft          = 0;
     foreach (j.qam[l]) j.qam[l] = 0;
-    j.prior          = 0;
-    j.prior_err_beat = -1;
-    j.pb_greedy      = 1;
-    j.pb_stall       = 0;
-    j.expect_cut_re  = -1;
-    j.expect_cut_prb = -1;
+    j.prior             = 0;
+    j.prior_err_beat    = -1;
+    j.pb_greedy         = 1;
+    j.pb_stall          = 0;
+    j.expect_cut_re     = -1;
+    j.expect_cut_prb    = -1;
+    j.flush_prior_check = 0;
     return j;
   endfunction
 
@@ -1580,12 +1591,14 @@ module tb_rd;
     // A queue reset with prior bursts outstanding, and one with the buffer full
     j = soft_job("soft_flush_early", 64, 8, 0, 4, 12, 3);
     j.flush_at = 150;
+    j.flush_prior_check = 1;
     jobs.push_back(j);
     j = paced(soft_job("soft_after_flush", 64, 8, 0, 2, 2, 3), 0);
     j.prior = 64'h00_4200_0000;
     jobs.push_back(j);
     j = paced(soft_job("soft_flush_full", 32, 16, 0, 4, 12, 3), 95);
     j.flush_at = 900;
+    j.flush_prior_check = 2;
     jobs.push_back(j);
     jobs.push_back(soft_job("soft_after_flush_full", 16, 5, 3, 3, 3, 2));
 
