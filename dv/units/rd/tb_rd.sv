@@ -1515,7 +1515,8 @@ module tb_rd;
 
   function automatic void build_soft_jobs();
     job_t j;
-    int   b24[4] = '{3, 3, 2, 0};
+    int   b24 [4] = '{3, 3, 2, 0};
+    int   ants[3] = '{16, 32, 64};
 
     // The interface specification's examples: one QPSK layer at nsym 1 (B = 2,
     // 64 REs a beat) with an error on beat 1, and B = 24 with an error on
@@ -1601,6 +1602,22 @@ module tb_rd;
     j.flush_prior_check = 2;
     jobs.push_back(j);
     jobs.push_back(soft_job("soft_after_flush_full", 16, 5, 3, 3, 3, 2));
+
+    // Every modulation on 16 layers at every antenna count, with the widest
+    // y window, so that y bursts wait on the priors at every chunk size
+    foreach (ants[a]) begin
+      for (int code = 0; code < 4; code++) begin
+        j = paced(
+            soft_job(
+                $sformatf("soft_sweep_%0dx16_q%0d", ants[a], code), ants[a], 16, 1, 1, 3, code
+            ),
+            25 * (code % 2)
+        );
+        j.lead = 1000;
+        j.prior = near_page(64'h0004_0600 + 64'(4 * code), 1 + code);
+        jobs.push_back(j);
+      end
+    end
 
     for (int i = 0; i < 24; i++) jobs.push_back(random_soft_job(100 + i));
   endfunction
