@@ -5,7 +5,7 @@
 #include <stdint.h>
 
 #define GSIC_ID_VALUE 0x47534943u
-#define GSIC_VERSION_VALUE 0x00010001u
+#define GSIC_VERSION_VALUE 0x00010100u
 #define GSIC_REG_SPACE 0x1000u
 
 /* Register offsets */
@@ -33,7 +33,7 @@
 #define GSIC_REG_JOB_COUNT 0x070u
 #define GSIC_REG_BUSY_CYCLES 0x074u
 
-/* VERSION, release 1.0.1 */
+/* VERSION, release 1.1 */
 #define GSIC_VERSION_PATCH_SHIFT 0
 #define GSIC_VERSION_PATCH_MASK (0xFFu << GSIC_VERSION_PATCH_SHIFT)
 #define GSIC_VERSION_MINOR_SHIFT 8
@@ -49,6 +49,7 @@
 #define GSIC_CAPS_NUM_ANT_MASK (0xFFu << GSIC_CAPS_NUM_ANT_SHIFT)
 #define GSIC_CAPS_MAX_LAYERS_SHIFT 8
 #define GSIC_CAPS_MAX_LAYERS_MASK (0xFFu << GSIC_CAPS_MAX_LAYERS_SHIFT)
+#define GSIC_CAPS_SOFT (1u << 16)
 #define GSIC_CAPS_NUM_ANT(caps) (((caps) & GSIC_CAPS_NUM_ANT_MASK) >> GSIC_CAPS_NUM_ANT_SHIFT)
 #define GSIC_CAPS_MAX_LAYERS(caps) (((caps) & GSIC_CAPS_MAX_LAYERS_MASK) >> GSIC_CAPS_MAX_LAYERS_SHIFT)
 
@@ -101,6 +102,7 @@
 /* Operations and modulations */
 #define GSIC_OP_SIC 0u
 #define GSIC_OP_MMSE 1u
+#define GSIC_OP_SOFT 2u
 #define GSIC_QAM_QPSK 0u
 #define GSIC_QAM_16 1u
 #define GSIC_QAM_64 2u
@@ -131,7 +133,9 @@ struct gsic_desc {
     uint32_t h_stride;
     uint64_t llr;
     uint32_t tag;
-    uint32_t reserved[3];
+    uint32_t prior_lo;  /* prior is not 8-byte aligned in the descriptor, as h is not */
+    uint32_t prior_hi;
+    uint32_t prior_cfg; /* bits 2:0 prior_exp, bits 31:3 reserved */
 };
 
 #define GSIC_DESC_BYTES 64u
@@ -139,6 +143,10 @@ struct gsic_desc {
 #define GSIC_DESC_PRB_MASK 0x1FFu
 #define GSIC_DESC_QAM_SHIFT(layer) (2u * (layer))
 #define GSIC_DESC_QAM(layer, code) ((uint32_t)(code) << GSIC_DESC_QAM_SHIFT(layer))
+#define GSIC_DESC_PRIOR_EXP_MASK 0x7u
+#define GSIC_DESC_PRIOR_EXP(e) ((uint32_t)(e) & 0x7u)
+#define GSIC_PRIOR_EXP_MIN (-4)
+#define GSIC_PRIOR_EXP_MAX 3
 
 /* Byte offsets of the descriptor fields */
 #define GSIC_DESC_OFF_OP 0u
@@ -155,7 +163,8 @@ struct gsic_desc {
 #define GSIC_DESC_OFF_H_STRIDE 36u
 #define GSIC_DESC_OFF_LLR 40u
 #define GSIC_DESC_OFF_TAG 48u
-#define GSIC_DESC_OFF_RESERVED 52u
+#define GSIC_DESC_OFF_PRIOR 52u
+#define GSIC_DESC_OFF_PRIOR_CFG 60u
 
 /* Completion entry, 16 bytes */
 struct gsic_cpl {

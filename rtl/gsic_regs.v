@@ -54,6 +54,8 @@ module gsic_regs #(
     output wire [AXI_ADDR_W-1:0] cfg_h_addr,
     output wire [          31:0] cfg_h_stride,
     output wire [AXI_ADDR_W-1:0] cfg_llr_addr,
+    output wire [AXI_ADDR_W-1:0] cfg_prior_addr,
+    output wire [           2:0] cfg_prior_exp,
     output wire [          15:0] cfg_rd_lead,
 
     input wire        job_done,
@@ -86,7 +88,8 @@ module gsic_regs #(
   localparam [AXIL_ADDR_W-1:0] REG_CAPS = 12'h01C;
   localparam CAPS_FIELD_W = 8;
   localparam [AXIL_DATA_W-1:0] CAPS_VALUE = {
-    {(AXIL_DATA_W - 2 * CAPS_FIELD_W) {1'b0}},
+    {(AXIL_DATA_W - CAPS_SOFT_BIT - 1) {1'b0}},
+    1'b1,
     MAX_LAYERS[CAPS_FIELD_W-1:0],
     NUM_ANT[CAPS_FIELD_W-1:0]
   };
@@ -126,6 +129,8 @@ module gsic_regs #(
   wire [         DESC_STRIDE_W-1:0] slot_h_stride;
   wire [            AXI_ADDR_W-1:0] slot_llr_addr;
   wire [                 TAG_W-1:0] slot_tag;
+  wire [            AXI_ADDR_W-1:0] slot_prior_addr;
+  wire [           PRIOR_EXP_W-1:0] slot_prior_exp;
 
   // Control and status registers
   reg                               enable_reg;
@@ -186,6 +191,8 @@ module gsic_regs #(
   reg  [            AXI_ADDR_W-1:0] cfg_h_addr_reg;
   reg  [         DESC_STRIDE_W-1:0] cfg_h_stride_reg;
   reg  [            AXI_ADDR_W-1:0] cfg_llr_addr_reg;
+  reg  [            AXI_ADDR_W-1:0] cfg_prior_addr_reg;
+  reg  [           PRIOR_EXP_W-1:0] cfg_prior_exp_reg;
   reg  [                      15:0] cfg_rd_lead_reg;
 
   // Completion ring
@@ -231,31 +238,33 @@ module gsic_regs #(
       .MAX_LAYERS(MAX_LAYERS),
       .AXI_ADDR_W(AXI_ADDR_W)
   ) u_desc (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (qreset_reg),
-      .desc_rsp_valid(desc_rsp_valid),
-      .desc_rsp_err  (desc_rsp_err),
-      .desc_rsp_data (desc_rsp_data),
-      .slot_take     (slot_take),
-      .slot_empty    (slot_empty),
-      .slot_checking (slot_checking),
-      .slot_valid    (slot_valid),
-      .slot_status   (slot_status),
-      .slot_op       (slot_op),
-      .slot_ant      (slot_ant),
-      .slot_layers   (slot_layers),
-      .slot_nsym     (slot_nsym),
-      .slot_prb_first(slot_prb_first),
-      .slot_prb_count(slot_prb_count),
-      .slot_qam      (slot_qam),
-      .slot_sigma2   (slot_sigma2),
-      .slot_y_addr   (slot_y_addr),
-      .slot_y_stride (slot_y_stride),
-      .slot_h_addr   (slot_h_addr),
-      .slot_h_stride (slot_h_stride),
-      .slot_llr_addr (slot_llr_addr),
-      .slot_tag      (slot_tag)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (qreset_reg),
+      .desc_rsp_valid (desc_rsp_valid),
+      .desc_rsp_err   (desc_rsp_err),
+      .desc_rsp_data  (desc_rsp_data),
+      .slot_take      (slot_take),
+      .slot_empty     (slot_empty),
+      .slot_checking  (slot_checking),
+      .slot_valid     (slot_valid),
+      .slot_status    (slot_status),
+      .slot_op        (slot_op),
+      .slot_ant       (slot_ant),
+      .slot_layers    (slot_layers),
+      .slot_nsym      (slot_nsym),
+      .slot_prb_first (slot_prb_first),
+      .slot_prb_count (slot_prb_count),
+      .slot_qam       (slot_qam),
+      .slot_sigma2    (slot_sigma2),
+      .slot_y_addr    (slot_y_addr),
+      .slot_y_stride  (slot_y_stride),
+      .slot_h_addr    (slot_h_addr),
+      .slot_h_stride  (slot_h_stride),
+      .slot_llr_addr  (slot_llr_addr),
+      .slot_tag       (slot_tag),
+      .slot_prior_addr(slot_prior_addr),
+      .slot_prior_exp (slot_prior_exp)
   );
 
   // Ring index increment modulo the ring size
@@ -508,35 +517,39 @@ module gsic_regs #(
   // Job configuration, loaded when a valid job starts
   always @(posedge clk) begin
     if (!rst_n) begin
-      cfg_op_reg        <= OP_SIC;
-      cfg_ant_reg       <= ANT_64;
-      cfg_layers_reg    <= {LAYER_W{1'b0}};
-      cfg_prb_first_reg <= {PRB_W{1'b0}};
-      cfg_prb_count_reg <= {PRB_W{1'b0}};
-      cfg_nsym_reg      <= {NSYM_W{1'b0}};
-      cfg_qam_reg       <= {DESC_QAM_W{1'b0}};
-      cfg_sigma2_reg    <= {SIGMA2_W{1'b0}};
-      cfg_y_addr_reg    <= {AXI_ADDR_W{1'b0}};
-      cfg_y_stride_reg  <= {DESC_STRIDE_W{1'b0}};
-      cfg_h_addr_reg    <= {AXI_ADDR_W{1'b0}};
-      cfg_h_stride_reg  <= {DESC_STRIDE_W{1'b0}};
-      cfg_llr_addr_reg  <= {AXI_ADDR_W{1'b0}};
-      cfg_rd_lead_reg   <= RD_LEAD_DEFAULT;
+      cfg_op_reg         <= OP_SIC;
+      cfg_ant_reg        <= ANT_64;
+      cfg_layers_reg     <= {LAYER_W{1'b0}};
+      cfg_prb_first_reg  <= {PRB_W{1'b0}};
+      cfg_prb_count_reg  <= {PRB_W{1'b0}};
+      cfg_nsym_reg       <= {NSYM_W{1'b0}};
+      cfg_qam_reg        <= {DESC_QAM_W{1'b0}};
+      cfg_sigma2_reg     <= {SIGMA2_W{1'b0}};
+      cfg_y_addr_reg     <= {AXI_ADDR_W{1'b0}};
+      cfg_y_stride_reg   <= {DESC_STRIDE_W{1'b0}};
+      cfg_h_addr_reg     <= {AXI_ADDR_W{1'b0}};
+      cfg_h_stride_reg   <= {DESC_STRIDE_W{1'b0}};
+      cfg_llr_addr_reg   <= {AXI_ADDR_W{1'b0}};
+      cfg_prior_addr_reg <= {AXI_ADDR_W{1'b0}};
+      cfg_prior_exp_reg  <= {PRIOR_EXP_W{1'b0}};
+      cfg_rd_lead_reg    <= RD_LEAD_DEFAULT;
     end else if (start_valid_job) begin
-      cfg_op_reg        <= slot_op;
-      cfg_ant_reg       <= slot_ant;
-      cfg_layers_reg    <= slot_layers;
-      cfg_prb_first_reg <= slot_prb_first;
-      cfg_prb_count_reg <= slot_prb_count;
-      cfg_nsym_reg      <= slot_nsym;
-      cfg_qam_reg       <= slot_qam;
-      cfg_sigma2_reg    <= slot_sigma2;
-      cfg_y_addr_reg    <= slot_y_addr;
-      cfg_y_stride_reg  <= slot_y_stride;
-      cfg_h_addr_reg    <= slot_h_addr;
-      cfg_h_stride_reg  <= slot_h_stride;
-      cfg_llr_addr_reg  <= slot_llr_addr;
-      cfg_rd_lead_reg   <= rd_lead_reg;
+      cfg_op_reg         <= slot_op;
+      cfg_ant_reg        <= slot_ant;
+      cfg_layers_reg     <= slot_layers;
+      cfg_prb_first_reg  <= slot_prb_first;
+      cfg_prb_count_reg  <= slot_prb_count;
+      cfg_nsym_reg       <= slot_nsym;
+      cfg_qam_reg        <= slot_qam;
+      cfg_sigma2_reg     <= slot_sigma2;
+      cfg_y_addr_reg     <= slot_y_addr;
+      cfg_y_stride_reg   <= slot_y_stride;
+      cfg_h_addr_reg     <= slot_h_addr;
+      cfg_h_stride_reg   <= slot_h_stride;
+      cfg_llr_addr_reg   <= slot_llr_addr;
+      cfg_prior_addr_reg <= slot_prior_addr;
+      cfg_prior_exp_reg  <= slot_prior_exp;
+      cfg_rd_lead_reg    <= rd_lead_reg;
     end
   end
 
@@ -580,6 +593,8 @@ module gsic_regs #(
   assign cfg_h_addr     = cfg_h_addr_reg;
   assign cfg_h_stride   = cfg_h_stride_reg;
   assign cfg_llr_addr   = cfg_llr_addr_reg;
+  assign cfg_prior_addr = cfg_prior_addr_reg;
+  assign cfg_prior_exp  = cfg_prior_exp_reg;
   assign cfg_rd_lead    = cfg_rd_lead_reg;
 
 endmodule

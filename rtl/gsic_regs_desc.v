@@ -35,7 +35,9 @@ module gsic_regs_desc #(
     output wire [AXI_ADDR_W-1:0] slot_h_addr,
     output wire [          31:0] slot_h_stride,
     output wire [AXI_ADDR_W-1:0] slot_llr_addr,
-    output wire [          31:0] slot_tag
+    output wire [          31:0] slot_tag,
+    output wire [AXI_ADDR_W-1:0] slot_prior_addr,
+    output wire [           2:0] slot_prior_exp
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -76,6 +78,8 @@ module gsic_regs_desc #(
   reg [DESC_STRIDE_W-1:0] h_stride_reg;
   reg [AXI_ADDR_W-1:0] llr_addr_reg;
   reg [TAG_W-1:0] tag_reg;
+  reg [AXI_ADDR_W-1:0] prior_addr_reg;
+  reg [DESC_PRIOR_EXP_W-1:0] prior_exp_reg;
   reg addr_high_nz_reg;
 
   wire capture = desc_rsp_valid && !flush && (state_reg == SLOT_EMPTY);
@@ -85,17 +89,22 @@ module gsic_regs_desc #(
   wire [DESC_ADDR_FIELD_W-1:0] in_y = desc_rsp_data[DESC_Y_LSB+:DESC_ADDR_FIELD_W];
   wire [DESC_ADDR_FIELD_W-1:0] in_h = desc_rsp_data[DESC_H_LSB+:DESC_ADDR_FIELD_W];
   wire [DESC_ADDR_FIELD_W-1:0] in_llr = desc_rsp_data[DESC_LLR_LSB+:DESC_ADDR_FIELD_W];
+  wire [DESC_ADDR_FIELD_W-1:0] in_prior = desc_rsp_data[DESC_PRIOR_LSB+:DESC_ADDR_FIELD_W];
   wire in_reserved_nz = (desc_rsp_data[DESC_RSV0_LSB+:DESC_RSV0_W] != {DESC_RSV0_W{1'b0}}) ||
       (desc_rsp_data[DESC_RSV1_LSB+:DESC_RSV1_W] != {DESC_RSV1_W{1'b0}}) ||
       (desc_rsp_data[DESC_RSV2_LSB+:DESC_RSV2_W] != {DESC_RSV2_W{1'b0}}) ||
-      (desc_rsp_data[DESC_RSV3_LSB+:DESC_RSV3_W] != {DESC_RSV3_W{1'b0}});
+      (desc_rsp_data[DESC_RSV4_LSB+:DESC_RSV4_W] != {DESC_RSV4_W{1'b0}});
+  // High prior bits are refused in every op, as prior_range in SOFT and as
+  // an unused field in SIC and MMSE, so they join the other address checks.
   wire in_addr_high_nz = (in_y[DESC_ADDR_FIELD_W-1:AXI_ADDR_W] != {ADDR_HIGH_W{1'b0}}) ||
       (in_h[DESC_ADDR_FIELD_W-1:AXI_ADDR_W] != {ADDR_HIGH_W{1'b0}}) ||
-      (in_llr[DESC_ADDR_FIELD_W-1:AXI_ADDR_W] != {ADDR_HIGH_W{1'b0}});
+      (in_llr[DESC_ADDR_FIELD_W-1:AXI_ADDR_W] != {ADDR_HIGH_W{1'b0}}) ||
+      (in_prior[DESC_ADDR_FIELD_W-1:AXI_ADDR_W] != {ADDR_HIGH_W{1'b0}});
 
   // Rule checks on the captured fields
   wire [PRB_SUM_W-1:0] prb_end = {1'b0, prb_first_reg} + {1'b0, prb_count_reg};
-  wire bad_op = (op_reg != OP_SIC) && (op_reg != OP_MMSE);
+  wire op_soft = (op_reg == OP_SOFT);
+  wire bad_op = (op_reg != OP_SIC) && (op_reg != OP_MMSE) && !op_soft;
   // A reduced build also refuses an ant or layers above its own size
   wire bad_ant = ((ant_reg != 8'd16) && (ant_reg != 8'd32) && (ant_reg != 8'd64)) ||
       (ant_reg > ANT_LIMIT);
@@ -108,6 +117,12 @@ module gsic_regs_desc #(
       (llr_addr_reg[ADDR_ALIGN_SHIFT-1:0] != {ADDR_ALIGN_SHIFT{1'b0}}) ||
       (y_stride_reg[ADDR_ALIGN_SHIFT-1:0] != {ADDR_ALIGN_SHIFT{1'b0}}) ||
       (h_stride_reg[ADDR_ALIGN_SHIFT-1:0] != {ADDR_ALIGN_SHIFT{1'b0}});
+
+  // Prior fields: a nonzero aligned prior in SOFT, both fields zero otherwise
+  wire prior_zero = (prior_addr_reg == {AXI_ADDR_W{1'b0}});
+  wire bad_prior = op_soft ? (prior_zero ||
+      (prior_addr_reg[ADDR_ALIGN_SHIFT-1:0] != {ADDR_ALIGN_SHIFT{1'b0}})) :
+      (!prior_zero || (prior_exp_reg != {DESC_PRIOR_EXP_W{1'b0}}));
 
   // Codes of unused layers must be zero
   reg bad_qam;
@@ -122,7 +137,7 @@ module gsic_regs_desc #(
   end
 
   wire rule_broken = reserved_nz_reg || addr_high_nz_reg || bad_op || bad_ant || bad_layers ||
-      bad_nsym || bad_prb || bad_sigma2 || bad_align || bad_qam;
+      bad_nsym || bad_prb || bad_sigma2 || bad_align || bad_qam || bad_prior;
 
   always @* begin
     state_next  = state_reg;
@@ -184,6 +199,8 @@ module gsic_regs_desc #(
       h_stride_reg     <= desc_rsp_data[DESC_H_STRIDE_LSB+:DESC_STRIDE_W];
       llr_addr_reg     <= in_llr[AXI_ADDR_W-1:0];
       tag_reg          <= desc_rsp_err ? {TAG_W{1'b0}} : desc_rsp_data[DESC_TAG_LSB+:TAG_W];
+      prior_addr_reg   <= in_prior[AXI_ADDR_W-1:0];
+      prior_exp_reg    <= desc_rsp_data[DESC_PRIOR_EXP_LSB+:DESC_PRIOR_EXP_W];
     end
   end
 
@@ -197,23 +214,25 @@ module gsic_regs_desc #(
     endcase
   end
 
-  assign slot_empty     = (state_reg == SLOT_EMPTY);
-  assign slot_checking  = (state_reg == SLOT_CHECK);
-  assign slot_valid     = (state_reg == SLOT_READY);
-  assign slot_status    = status_reg;
-  assign slot_op        = op_reg;
-  assign slot_ant       = ant_code;
-  assign slot_layers    = layers_reg[LAYER_W-1:0];
-  assign slot_nsym      = nsym_reg[NSYM_W-1:0];
-  assign slot_prb_first = prb_first_reg;
-  assign slot_prb_count = prb_count_reg;
-  assign slot_qam       = qam_reg;
-  assign slot_sigma2    = sigma2_reg;
-  assign slot_y_addr    = y_addr_reg;
-  assign slot_y_stride  = y_stride_reg;
-  assign slot_h_addr    = h_addr_reg;
-  assign slot_h_stride  = h_stride_reg;
-  assign slot_llr_addr  = llr_addr_reg;
-  assign slot_tag       = tag_reg;
+  assign slot_empty      = (state_reg == SLOT_EMPTY);
+  assign slot_checking   = (state_reg == SLOT_CHECK);
+  assign slot_valid      = (state_reg == SLOT_READY);
+  assign slot_status     = status_reg;
+  assign slot_op         = op_reg;
+  assign slot_ant        = ant_code;
+  assign slot_layers     = layers_reg[LAYER_W-1:0];
+  assign slot_nsym       = nsym_reg[NSYM_W-1:0];
+  assign slot_prb_first  = prb_first_reg;
+  assign slot_prb_count  = prb_count_reg;
+  assign slot_qam        = qam_reg;
+  assign slot_sigma2     = sigma2_reg;
+  assign slot_y_addr     = y_addr_reg;
+  assign slot_y_stride   = y_stride_reg;
+  assign slot_h_addr     = h_addr_reg;
+  assign slot_h_stride   = h_stride_reg;
+  assign slot_llr_addr   = llr_addr_reg;
+  assign slot_tag        = tag_reg;
+  assign slot_prior_addr = prior_addr_reg;
+  assign slot_prior_exp  = prior_exp_reg;
 
 endmodule

@@ -29,7 +29,7 @@ module gsic_regs_checker #(
     input logic                        flush,
     input logic                        rd_idle,
     input logic                        wr_idle,
-    input logic [177+3*AXI_ADDR_W-1:0] cfg_bundle,
+    input logic [180+4*AXI_ADDR_W-1:0] cfg_bundle,
     input logic [                 1:0] job_state_reg,
     input logic                        cpl_waiting,
     input logic                        fetch_wait_reg,
@@ -283,6 +283,8 @@ bind gsic_regs gsic_regs_checker #(
       cfg_h_addr,
       cfg_h_stride,
       cfg_llr_addr,
+      cfg_prior_addr,
+      cfg_prior_exp,
       cfg_rd_lead
     }),
     .job_state_reg(job_state_reg),

@@ -34,8 +34,9 @@ module tb_regs #(
   localparam logic [11:0] A_JOB_COUNT = 12'h070;
   localparam logic [11:0] A_BUSY_CYCLES = 12'h074;
 
-  // CAPS as the register map gives it for this build
-  localparam logic [31:0] CAPS_EXPECTED = {16'd0, 8'(MAX_LAYERS), 8'(NUM_ANT)};
+  // CAPS and VERSION of release 1.1, read from the model's case file
+  logic [31:0] caps_expected;
+  logic [31:0] version_expected;
 
   localparam int ST_OK = 0;
   localparam int ST_ERR_DESC = 1;
@@ -91,6 +92,8 @@ module tb_regs #(
   logic [AXI_ADDR_W-1:0] cfg_h_addr;
   logic [          31:0] cfg_h_stride;
   logic [AXI_ADDR_W-1:0] cfg_llr_addr;
+  logic [AXI_ADDR_W-1:0] cfg_prior_addr;
+  logic [           2:0] cfg_prior_exp;
   logic [          15:0] cfg_rd_lead;
   logic                  job_done;
   logic [           3:0] job_status;
@@ -154,6 +157,8 @@ module tb_regs #(
       .cfg_h_addr    (cfg_h_addr),
       .cfg_h_stride  (cfg_h_stride),
       .cfg_llr_addr  (cfg_llr_addr),
+      .cfg_prior_addr(cfg_prior_addr),
+      .cfg_prior_exp (cfg_prior_exp),
       .cfg_rd_lead   (cfg_rd_lead),
       .job_done      (job_done),
       .job_status    (job_status),
@@ -233,10 +238,41 @@ module tb_regs #(
     return (a[6:0] == 0) && ((a >> AXI_ADDR_W) == 0);
   endfunction
 
-  // The validation rules, checked independently of the RTL
+  // Release 1.1 fields in bits 511:416: prior, prior_exp and reserved
+  function automatic bit [63:0] prior_of(desc_t d);
+    return d.rsv3[63:0];
+  endfunction
+
+  function automatic bit [2:0] prior_exp_of(desc_t d);
+    return d.rsv3[66:64];
+  endfunction
+
+  function automatic desc_t with_prior(desc_t d, bit [63:0] prior, bit [2:0] prior_exp);
+    d.rsv3[63:0]  = prior;
+    d.rsv3[66:64] = prior_exp;
+    return d;
+  endfunction
+
+  function automatic desc_t as_soft(desc_t d, bit [63:0] prior);
+    d.op = 4'd2;
+    return with_prior(d, prior, 3'($urandom));
+  endfunction
+
+  function automatic bit [63:0] random_prior();
+    bit [63:0] prior;
+    do prior = {24'd0, 8'($urandom), $urandom} & ~64'h7F; while (prior == 0);
+    return prior;
+  endfunction
+
+  // The validation rules of release 1.1, checked independently of the RTL
   function automatic bit desc_valid(desc_t d);
-    if (d.op > 1) return 0;
-    if (d.rsv0 != 0 || d.rsv1 != 0 || d.rsv2 != 0 || d.rsv3 != 0) return 0;
+    if (d.op > 2) return 0;
+    if (d.rsv0 != 0 || d.rsv1 != 0 || d.rsv2 != 0 || d.rsv3[95:67] != 0) return 0;
+    if (d.op == 2) begin
+      if (prior_of(d) == 0 || !addr_ok(prior_of(d))) return 0;
+    end else if (d.rsv3[66:0] != 0) begin
+      return 0;
+    end
     if (!(d.ant == 16 || d.ant == 32 || d.ant == 64)) return 0;
     if (d.layers < 1 || d.layers > 16 || d.layers > d.ant) return 0;
     if (int'(d.ant) > NUM_ANT || int'(d.layers) > MAX_LAYERS) return 0;
@@ -256,7 +292,7 @@ module tb_regs #(
     desc_t d;
     int ants[3] = '{16, 32, 64};
     d = '{default: 0};
-    d.op = 4'($urandom_range(1));
+    d.op = 4'($urandom_range(2));
     d.ant = 8'(ants[$urandom_range(ANT_CHOICES-1)]);
     d.layers = 8'($urandom_range(MAX_LAYERS, 1));
     d.nsym = 8'($urandom_range(14, 1));
@@ -270,10 +306,11 @@ module tb_regs #(
     d.y_stride = {$urandom} & ~32'h7F;
     d.h_stride = {$urandom} & ~32'h7F;
     d.tag = $urandom;
+    if (d.op == 2) d = with_prior(d, random_prior(), 3'($urandom));
     return d;
   endfunction
 
-  localparam int NUM_RULES = 25;
+  localparam int NUM_RULES = 29;
   localparam int ANT_CHOICES = (NUM_ANT >= 64) ? 3 : (NUM_ANT >= 32) ? 2 : 1;
   // The first ant code above the build, a supported count where one exists
   localparam int ANT_ABOVE = (NUM_ANT < 64) ? 2 * NUM_ANT : NUM_ANT + 1;
@@ -290,6 +327,7 @@ module tb_regs #(
     d.nsym      = 12;
     d.qam       = qam;
     d.tag       = tag;
+    d.rsv3      = '0;
     return d;
   endfunction
 
@@ -298,9 +336,9 @@ module tb_regs #(
     int bad_ants[5] = '{0, 8, 48, 128, 255};
     if (at_limit) begin
       case (rule)
-        0: d.op = 4'd2;
-        1: d.rsv0 = 4'd8;
-        2: d.ant = 8'(($urandom_range(1) == 0) ? 63 : 65);
+        0:  d.op = 4'd3;
+        1:  d.rsv0 = 4'd8;
+        2:  d.ant = 8'(($urandom_range(1) == 0) ? 63 : 65);
         3: begin
           d.layers = 0;
           d.qam = 0;
@@ -309,9 +347,9 @@ module tb_regs #(
           d.layers = 17;
           d.ant = 64;
         end
-        5: d.nsym = 0;
-        6: d.nsym = 15;
-        7: d.prb_count = 0;
+        5:  d.nsym = 0;
+        6:  d.nsym = 15;
+        7:  d.prb_count = 0;
         8: begin
           d.prb_first = 0;
           d.prb_count = 274;
@@ -335,24 +373,32 @@ module tb_regs #(
         19: d.h_stride[0] = 1'b1;
         20: d.llr[0] = 1'b1;
         21: d.llr[63] = 1'b1;
-        22: d.rsv3[($urandom_range(1)==0)?0 : 95] = 1'b1;
+        22: d.rsv3[($urandom_range(1)==0)?67 : 95] = 1'b1;
         23: d.ant = 8'(ANT_ABOVE);
-        default: d.layers = 8'(MAX_LAYERS + 1);
+        24: d.layers = 8'(MAX_LAYERS + 1);
+        25: d = as_soft(d, 64'd0);
+        26: d = as_soft(d, random_prior() | 64'h40);
+        27: d = as_soft(d, random_prior() | (64'd1 << AXI_ADDR_W));
+        default: begin
+          d.op = 4'($urandom_range(1));
+          d.rsv3 = '0;
+          d.rsv3[($urandom_range(1)==0)?0 : 66] = 1'b1;
+        end
       endcase
       return d;
     end
     case (rule)
-      0: d.op = 4'($urandom_range(15, 2));
-      1: d.rsv0 = 4'($urandom_range(15, 1));
-      2: d.ant = 8'(bad_ants[$urandom_range(4)]);
+      0:  d.op = 4'($urandom_range(15, 3));
+      1:  d.rsv0 = 4'($urandom_range(15, 1));
+      2:  d.ant = 8'(bad_ants[$urandom_range(4)]);
       3: begin
         d.layers = 0;
         d.qam = 0;
       end
-      4: d.layers = 8'($urandom_range(255, 17));
-      5: d.nsym = 0;
-      6: d.nsym = 8'($urandom_range(255, 15));
-      7: d.prb_count = 0;
+      4:  d.layers = 8'($urandom_range(255, 17));
+      5:  d.nsym = 0;
+      6:  d.nsym = 8'($urandom_range(255, 15));
+      7:  d.prb_count = 0;
       8: begin
         d.prb_first = 0;
         d.prb_count = 9'($urandom_range(511, 274));
@@ -376,13 +422,24 @@ module tb_regs #(
       19: d.h_stride[6:0] = 7'($urandom_range(127, 1));
       20: d.llr[6:0] = 7'(1 << $urandom_range(6));
       21: d.llr[AXI_ADDR_W] = 1'b1;
-      22: d.rsv3[$urandom_range(95)] = 1'b1;
+      22: d.rsv3[$urandom_range(95, 67)] = 1'b1;
       23: begin
         if (NUM_ANT == 16) d.ant = ($urandom_range(1) == 0) ? 8'd32 : 8'd64;
         else if (NUM_ANT == 32) d.ant = 8'd64;
         else d.ant = 8'($urandom_range(255, NUM_ANT + 1));
       end
-      default: d.layers = 8'($urandom_range(255, MAX_LAYERS + 1));
+      24: d.layers = 8'($urandom_range(255, MAX_LAYERS + 1));
+      25: d = as_soft(d, 64'd0);
+      26: d = as_soft(d, random_prior() | 64'(7'($urandom_range(127, 1))));
+      27: begin
+        bit [63:0] high;
+        high = 64'(24'($urandom_range(32'hFF_FFFF, 1))) << AXI_ADDR_W;
+        d = as_soft(d, random_prior() | high);
+      end
+      default: begin
+        d.op = 4'($urandom_range(1));
+        d.rsv3[$urandom_range(66)] = 1'b1;
+      end
     endcase
     return d;
   endfunction
@@ -390,8 +447,10 @@ module tb_regs #(
   // A copy of d that keeps the rule, with its field just inside the limit
   function automatic desc_t edge_of_rule(desc_t d, int rule);
     case (rule)
-      0: d.op = 4'd1;
-      1: d.op = 4'd1;
+      0, 1: begin
+        d.op   = 4'd1;
+        d.rsv3 = '0;
+      end
       2, 23: begin
         d.ant = 8'(NUM_ANT);
         d.layers = 8'(MAX_LAYERS);
@@ -434,6 +493,15 @@ module tb_regs #(
       19: d.h_stride = 32'hFFFF_FF80;
       20: d.llr = 64'h80;
       21: d.llr = ADDR_MASK & ~64'h7F;
+      25, 26: d = as_soft(d, (rule == 25) ? 64'h80 : random_prior());
+      27: begin
+        d.op = 4'd2;
+        d = with_prior(d, ADDR_MASK & ~64'h7F, 3'd3);
+      end
+      28: begin
+        d.op   = 4'($urandom_range(1));
+        d.rsv3 = '0;
+      end
       default: d.tag = 32'hFFFF_FFFF;
     endcase
     return d;
@@ -601,7 +669,7 @@ module tb_regs #(
   bit sched_busy = 1'b0;
   int sched_job = -1;
   // Every cfg_* port the job holds, op first
-  localparam int CFG_W = 4 + 2 + 5 + 9 + 9 + 4 + 32 + 32 + 3 * AXI_ADDR_W;
+  localparam int CFG_W = 4 + 2 + 5 + 9 + 9 + 4 + 32 + 32 + 4 * AXI_ADDR_W + 3;
 
   longint sched_start_cycle;
   longint sched_due;
@@ -619,7 +687,9 @@ module tb_regs #(
       cfg_sigma2,
       cfg_y_addr,
       cfg_h_addr,
-      cfg_llr_addr
+      cfg_llr_addr,
+      cfg_prior_addr,
+      cfg_prior_exp
     };
   endfunction
 
@@ -646,6 +716,21 @@ module tb_regs #(
             cfg_y_addr != d.y[AXI_ADDR_W-1:0] || cfg_y_stride != d.y_stride || cfg_h_addr != d.h[
             AXI_ADDR_W-1:0] || cfg_h_stride != d.h_stride || cfg_llr_addr != d.llr[AXI_ADDR_W-1:0])
       fail($sformatf("cfg of job %0d does not match descriptor", k));
+    if (64'(cfg_prior_addr) != prior_of(d) || cfg_prior_exp != prior_exp_of(d))
+      fail($sformatf(
+           "cfg_prior_addr %h, cfg_prior_exp %0d of job %0d, expected %h, %0d",
+           cfg_prior_addr,
+           cfg_prior_exp,
+           k,
+           prior_of(
+               d
+           ),
+           prior_exp_of(
+               d
+           )
+           ));
+    if (d.op != 2 && (cfg_prior_addr != 0 || cfg_prior_exp != 0))
+      fail($sformatf("prior fields nonzero in SIC or MMSE job %0d", k));
     if (cfg_rd_lead != m_rd_lead[15:0]) fail("cfg_rd_lead differs from RD_LEAD");
     if (!m_enable && cycle > m_enable_cycle + 4) fail("job started while ENABLE is 0");
     if (m_halted && cycle >= m_halted_cycle + 2) fail("job started while halted");
@@ -1063,6 +1148,64 @@ module tb_regs #(
     posted.push_back(p);
   endfunction
 
+  // As post_desc, with the verdict of the model, which must agree with ours
+  task automatic post_model_desc(desc_t d, bit valid);
+    if (desc_valid(d) != valid)
+      fail($sformatf("testbench rules say %0d, model %0d for %h", desc_valid(d), valid, pack_desc(d)
+           ));
+    post_desc(d, 1'b0);
+    posted[$].valid = valid;
+  endtask
+
+  function automatic desc_t unpack_desc(bit [511:0] image);
+    desc_t d;
+    d.op        = image[3:0];
+    d.rsv0      = image[7:4];
+    d.ant       = image[15:8];
+    d.layers    = image[23:16];
+    d.nsym      = image[31:24];
+    d.prb_first = image[40:32];
+    d.rsv1      = image[47:41];
+    d.prb_count = image[56:48];
+    d.rsv2      = image[63:57];
+    d.qam       = image[95:64];
+    d.sigma2    = image[127:96];
+    d.y         = image[191:128];
+    d.y_stride  = image[223:192];
+    d.h         = image[287:224];
+    d.h_stride  = image[319:288];
+    d.llr       = image[383:320];
+    d.tag       = image[415:384];
+    d.rsv3      = image[511:416];
+    return d;
+  endfunction
+
+  // The model's release 1.1 cases from gen.py
+  desc_t model_desc[$];
+  bit model_valid[$];
+  task automatic load_model_cases();
+    string build;
+    int fd;
+    bit [511:0] image;
+    int valid;
+    if (!$value$plusargs("build=%s", build))
+      build = {"build/unit/", NAME.substr(3, NAME.len() - 1)};
+    fd = $fopen({build, "/soft_desc.txt"}, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", build, "/soft_desc.txt"});
+      return;
+    end
+    if ($fscanf(fd, " %h %h", caps_expected, version_expected) != 2) fail("bad case file header");
+    while ($fscanf(
+        fd, " %h %d", image, valid
+    ) == 2) begin
+      model_desc.push_back(unpack_desc(image));
+      model_valid.push_back(valid != 0);
+    end
+    $fclose(fd);
+    if (model_desc.size() < 100) fail($sformatf("only %0d model cases", model_desc.size()));
+  endtask
+
   function automatic int posted_pending();
     return posted.size() - rung_count;
   endfunction
@@ -1215,6 +1358,7 @@ module tb_regs #(
     s_axil_wstrb   = '0;
     s_axil_awprot  = '0;
     s_axil_arprot  = '0;
+    load_model_cases();
     repeat (4) @(negedge clk);
 
     // Doorbell in the first cycle after reset, AW and W together
@@ -1222,8 +1366,8 @@ module tb_regs #(
 
     // Reset values; the doorbell has landed but ENABLE is 0
     expect_reg(A_ID, 32'h4753_4943);
-    expect_reg(A_VERSION, 32'h0001_0001);
-    expect_reg(A_CAPS, CAPS_EXPECTED);
+    expect_reg(A_VERSION, version_expected);
+    expect_reg(A_CAPS, caps_expected);
     expect_reg(A_CTRL, 32'd0);
     expect_reg(A_STATUS, 32'h2);
     expect_reg(A_IRQ_STATUS, 32'd0);
@@ -1299,8 +1443,8 @@ module tb_regs #(
       axil_write(A_DESC_SIZE, pat);
       axil_write(A_CPL_SIZE, pat);
       expect_reg(A_ID, 32'h4753_4943);
-      expect_reg(A_VERSION, 32'h0001_0001);
-      expect_reg(A_CAPS, CAPS_EXPECTED);
+      expect_reg(A_VERSION, version_expected);
+      expect_reg(A_CAPS, caps_expected);
       expect_reg(A_IRQ_ENABLE, pat & 32'h7);
       expect_reg(A_RD_LEAD, pat & 32'hFFFF);
       expect_reg(A_DESC_BASE_LO, pat & 32'hFFFF_FFC0);
@@ -1421,6 +1565,30 @@ module tb_regs #(
     wait_quiet();
     check_status_regs();
     consume_all();
+
+    // Release 1.1 cases of the model, as room allows
+    begin
+      int model_ok;
+      int model_jobs;
+      model_ok   = posted_ok + model_desc.size();
+      model_jobs = 0;
+      foreach (model_desc[i]) begin
+        while (desc_room() <= 0) begin
+          if (posted_pending() > 0) doorbell();
+          @(negedge clk);
+          if (m_cpl_head != m_cpl_tail) consume_all();
+        end
+        post_model_desc(model_desc[i], model_valid[i]);
+        model_jobs += int'(model_valid[i]);
+      end
+      doorbell();
+      wait_posted(model_ok);
+      wait_quiet();
+      check_status_regs();
+      consume_all();
+      $display("%s: %0d release 1.1 descriptors of the model, %0d of them jobs", NAME,
+               model_desc.size(), model_jobs);
+    end
 
     // The requirements' three calls with one free completion slot
     axil_write(A_CTRL, 32'h0);
