@@ -1,5 +1,5 @@
-// Bound assertions for gsic_recip: grant, request holding, and one answer
-// per accepted request exactly 11 cycles later.
+// Bound assertions for gsic_recip: grant, request holding, no starvation,
+// and one answer per accepted request exactly 11 cycles later.
 module gsic_recip_checker #(
     parameter USERS = 2
 ) (
@@ -20,6 +20,7 @@ module gsic_recip_checker #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LATENCY = 11;
+  localparam WAIT_W = $clog2(USERS + 1);
 
   // Accepted requests, aged until their answer is due; a flush drops them
   logic [USERS-1:0] due[LATENCY];
@@ -59,6 +60,18 @@ module gsic_recip_checker #(
   genvar user;
   generate
     for (user = 0; user < USERS; user++) begin : g_user
+      // Cycles this request has waited so far. The round robin passes every
+      // other user at most once, so a request waits at most USERS - 1 cycles.
+      logic [WAIT_W-1:0] wait_cnt;
+      always_ff @(posedge clk) begin
+        if (!rst_n || flush || !req_valid[user] || req_ready[user]) wait_cnt <= '0;
+        else if (wait_cnt != WAIT_W'(USERS)) wait_cnt <= wait_cnt + 1'b1;
+      end
+
+      a_no_starvation :
+      assert property (@(posedge clk) disable iff (!rst_n || flush)
+                       req_valid[user] && !req_ready[user] |-> wait_cnt < WAIT_W'(USERS - 1));
+
       a_request_held :
       assert property (@(posedge clk) disable iff (!rst_n || flush)
                        req_valid[user] && !req_ready[user] |=> req_valid[user] &&

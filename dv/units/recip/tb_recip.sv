@@ -1,5 +1,7 @@
 // gsic_recip against the reference model over every 18-bit input, with three
-// users requesting at random and one flush in mid-traffic.
+// users requesting at random and one flush in mid-traffic. For the first
+// SATURATE cycles every user requests in every cycle, and the grants must be
+// shared out equally.
 
 module tb_recip;
 
@@ -11,6 +13,7 @@ module tb_recip;
   localparam INPUTS = 1 << RECIP_IN_W;
   localparam WATCHDOG = 2_000_000;
   localparam FLUSH_AT = 100_000;
+  localparam SATURATE = 30_000;
 
   // Testbench state starts from its declared value at time 0
   /* verilator lint_off PROCASSINIT */
@@ -57,6 +60,11 @@ module tb_recip;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Grants in the saturated window, and the longest wait of any request
+  int sat_grants[USERS];
+  int wait_now[USERS];
+  int wait_max = 0;
+
   // The monitor keeps its counters in blocking updates
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
@@ -84,11 +92,17 @@ module tb_recip;
         if (req_valid[u] && req_ready[u]) begin
           in_flight[u].push_back(todo[u].pop_front());
           req_valid[u] <= 1'b0;
+          if (cycle < SATURATE) sat_grants[u]++;
+          wait_now[u] = 0;
+        end else if (req_valid[u]) begin
+          wait_now[u]++;
+          if (wait_now[u] > wait_max) wait_max = wait_now[u];
         end
         // the head of the work list is offered until it is taken
-        if ((!req_valid[u] || req_ready[u]) && (todo[u].size() > 0) && $urandom_range(
+        if ((!req_valid[u] || req_ready[u]) && (todo[u].size() > 0) &&
+            ((cycle < SATURATE) || ($urandom_range(
                 99
-            ) < 70) begin
+            ) < 70))) begin
           req_valid[u] <= 1'b1;
           req_data[u*RECIP_IN_W+:RECIP_IN_W] <= RECIP_IN_W'(todo[u][0]);
         end
@@ -134,6 +148,23 @@ module tb_recip;
     end
     repeat (20) @(posedge clk);
     $display("tb_recip: %0d inputs answered in %0d cycles", answered, cycle);
+    $display("tb_recip: saturated grants %0d, %0d, %0d, longest wait %0d cycles", sat_grants[0],
+             sat_grants[1], sat_grants[2], wait_max);
+    for (int u = 1; u < USERS; u++) begin
+      if (sat_grants[u] > sat_grants[0] + 1 || sat_grants[0] > sat_grants[u] + 1) begin
+        $display("FAIL tb_recip: unequal grants while every user requests");
+        errors++;
+      end
+    end
+    if (sat_grants[0] < SATURATE / USERS - 10) begin
+      $display("FAIL tb_recip: %0d grants to user 0 in %0d saturated cycles", sat_grants[0],
+               SATURATE);
+      errors++;
+    end
+    if (wait_max > USERS - 1) begin
+      $display("FAIL tb_recip: a request waited %0d cycles", wait_max);
+      errors++;
+    end
     if (errors == 0 && answered == INPUTS) begin
       $display("PASS tb_recip");
       $finish;
