@@ -3,7 +3,7 @@
 // at an RE boundary as soon as its H bank, the Gram store and its coefficient
 // set are ready. Every handoff (H banks, Gram store, coefficient sets, z
 // slots, groups) is an explicit flag or count here, and the job ends once
-// reads, LLRs, writes and the inverse engine have all drained.
+// reads, LLRs, writes, gsic_soft and the inverse engine have all drained.
 module gsic_sched #(
     parameter MAX_LAYERS = 16
 ) (
@@ -57,6 +57,8 @@ module gsic_sched #(
     grp_prb_last,
     set_release,
     set_release_set,
+    soft_set_release,
+    soft_idle,
     llr_re_done,
     llr_end,
     wr_done,
@@ -138,6 +140,8 @@ module gsic_sched #(
   output reg grp_prb_last;
   input wire set_release;
   input wire set_release_set;
+  input wire soft_set_release;
+  input wire soft_idle;
 
   input wire llr_re_done;
   output reg llr_end;
@@ -184,6 +188,7 @@ module gsic_sched #(
   // Coefficient sets, counted in PRBs
   reg [PRB_CNT_W-1:0] s_cnt_reg;
   reg [PRB_CNT_W-1:0] rel_cnt_reg;
+  reg [PRB_CNT_W-1:0] soft_rel_cnt_reg;
   reg [PRB_CNT_W-1:0] last_grp_cnt_reg;
 
   // z issue position
@@ -209,6 +214,7 @@ module gsic_sched #(
   reg [REC_CNT_W-1:0] rec_cnt_reg;
   reg open_valid_reg;
   reg [DONE_W-1:0] done_cnt_reg;
+  reg [1:0] z_done_hist_reg;
   reg [GROUP_RES-1:0] slot_full_reg;
 
   // RE counts
@@ -228,10 +234,14 @@ module gsic_sched #(
   wire acc_pop = op_take && pop_pending;
   wire load_en = !arr_op_valid || arr_op_ready;
 
+  // A set is free once gsic_sic and gsic_soft have both released it, and
+  // both release in set order, so the smaller count says how many are free
+  wire [PRB_CNT_W-1:0] free_cnt = (soft_rel_cnt_reg < rel_cnt_reg) ? soft_rel_cnt_reg : rel_cnt_reg;
+
   // Gram readiness for the next PRB
   wire gram_h_ok = (gram_prb_reg < landed_cnt_reg) && !(h_err_reg && (gram_prb_reg >= h_err_prb_reg));
   wire gram_cut_ok = !(rd_cut_valid && (gram_re_base_reg >= rd_cut_re));
-  wire gram_set_ok = (gram_prb_reg < rel_cnt_reg + {{(PRB_CNT_W - 2) {1'b0}}, 2'd2});
+  wire gram_set_ok = (gram_prb_reg < free_cnt + {{(PRB_CNT_W - 2) {1'b0}}, 2'd2});
   wire gram_ready = run_reg && !gram_busy_reg && (gram_prb_reg < prb_count) && gram_h_ok &&
                     gram_cut_ok && gram_set_ok;
 
@@ -469,16 +479,20 @@ module gsic_sched #(
   // Coefficient sets and RE counts
   always @(posedge clk) begin
     if (clear || job_start) begin
-      s_cnt_reg      <= {PRB_CNT_W{1'b0}};
-      rel_cnt_reg    <= {PRB_CNT_W{1'b0}};
-      re_acc_cnt_reg <= {RE_W{1'b0}};
-      llr_cnt_reg    <= {RE_W{1'b0}};
+      s_cnt_reg        <= {PRB_CNT_W{1'b0}};
+      rel_cnt_reg      <= {PRB_CNT_W{1'b0}};
+      soft_rel_cnt_reg <= {PRB_CNT_W{1'b0}};
+      re_acc_cnt_reg   <= {RE_W{1'b0}};
+      llr_cnt_reg      <= {RE_W{1'b0}};
     end else begin
       if (inv_done) begin
         s_cnt_reg <= s_cnt_reg + 1'b1;
       end
       if (set_release) begin
         rel_cnt_reg <= rel_cnt_reg + 1'b1;
+      end
+      if (soft_set_release) begin
+        soft_rel_cnt_reg <= soft_rel_cnt_reg + 1'b1;
       end
       if (acc_pop) begin
         re_acc_cnt_reg <= re_acc_cnt_reg + 1'b1;
@@ -496,8 +510,14 @@ module gsic_sched #(
   // z_re_done, each to save a cycle before the sic can start the group.
   wire stop_close = open_valid_reg && ((op_accept && pop_cut) || (z_stop_reg && !pop_pending));
   wire [DONE_W-1:0] done_now = done_cnt_reg + {{(DONE_W - 1) {1'b0}}, arr_z_re_done};
+  // z_re_done runs three cycles ahead of the fill write. A group of three
+  // or more REs is still read after its last write, but one of one or two
+  // REs is loaded only after three cycles without a z_re_done.
+  wire rec_head_short = (rec_count_reg[rec_head_reg] < {{(GROUP_W - 2) {1'b0}}, 2'd3});
+  wire z_done_recent = arr_z_re_done || (z_done_hist_reg != 2'b00);
   wire rec_head_ready = (rec_cnt_reg != {REC_CNT_W{1'b0}}) && rec_closed_reg[rec_head_reg] &&
-                        ({{(DONE_W - GROUP_W) {1'b0}}, rec_count_reg[rec_head_reg]} <= done_now);
+                        ({{(DONE_W - GROUP_W) {1'b0}}, rec_count_reg[rec_head_reg]} <= done_now) &&
+                        !(rec_head_short && z_done_recent);
   wire grp_load = rec_head_ready && (!grp_valid || grp_ready);
   wire rec_new = acc_pop && (arr_op_i == {SLOT_W{1'b0}});
   wire [DONE_W-1:0] done_sub = grp_load ?
@@ -511,11 +531,13 @@ module gsic_sched #(
       rec_cnt_reg    <= {REC_CNT_W{1'b0}};
       open_valid_reg <= 1'b0;
       done_cnt_reg   <= {DONE_W{1'b0}};
+      z_done_hist_reg <= 2'b00;
       for (rec = 0; rec < REC_DEPTH; rec = rec + 1) begin
         rec_closed_reg[rec] <= 1'b0;
       end
     end else begin
       done_cnt_reg <= done_now - done_sub;
+      z_done_hist_reg <= {z_done_hist_reg[0], arr_z_re_done};
 
       if (rec_new) begin
         if (open_valid_reg) begin
@@ -591,12 +613,12 @@ module gsic_sched #(
   end
 
   // Job end: every read back, every issued RE through the LLR path, the
-  // inverse engine idle and every set handed back
+  // inverse engine and gsic_soft idle and every set handed back by both
   wire issue_done = z_stop_reg || (z_prb_reg == prb_count);
   wire drained = issue_done && !arr_op_valid && !gram_run_reg && !gram_wait_reg && !inv_busy_reg &&
                  (rec_cnt_reg == {REC_CNT_W{1'b0}}) && !grp_valid &&
                  (slot_full_reg == {GROUP_RES{1'b0}}) && (llr_cnt_reg == re_acc_cnt_reg) &&
-                 (last_grp_cnt_reg == rel_cnt_reg);
+                 (last_grp_cnt_reg == free_cnt) && soft_idle;
   wire llr_fire = run_reg && !wait_wr_reg && rd_done && drained;
 
   always @(posedge clk) begin

@@ -46,6 +46,8 @@ module gsic_sched_checker (
     input logic grp_prb_last,
     input logic set_release,
     input logic set_release_set,
+    input logic soft_set_release,
+    input logic soft_idle,
     input logic llr_end,
     input logic [15:0] op_re_reg
 );
@@ -165,20 +167,31 @@ module gsic_sched_checker (
   else $error("gsic_sched: op on bank %0d, which holds no landed H", arr_op_bank);
 
   // Coefficient sets: full from inv_done until the sic releases them; z ops
-  // and groups use only full sets, and an inverse fills only a released set
+  // and groups use only full sets, and an inverse fills only a set that
+  // both the sic and gsic_soft have released. gsic_soft releases in set
+  // order, so its next release is of the set after its last one.
   logic [1:0] set_full;
+  logic [1:0] soft_held;
+  logic soft_next_set;
   logic inv_out;
   logic gram_out;
   logic gram_complete;
   always_ff @(posedge clk) begin
     if (!active || job_start) begin
       set_full <= 2'b00;
+      soft_held <= 2'b00;
+      soft_next_set <= 1'b0;
       inv_out <= 1'b0;
       gram_out <= 1'b0;
       gram_complete <= 1'b0;
     end else begin
       if (inv_done) set_full[inv_set] <= 1'b1;
       if (set_release) set_full[set_release_set] <= 1'b0;
+      if (inv_done) soft_held[inv_set] <= 1'b1;
+      if (soft_set_release) begin
+        soft_held[soft_next_set] <= 1'b0;
+        soft_next_set <= !soft_next_set;
+      end
       if (inv_start) inv_out <= 1'b1;
       else if (inv_done) inv_out <= 1'b0;
       if (op_accept && (arr_op_kind == OPK_GRAM_DIAG) && (arr_op_i == 4'd0)) gram_out <= 1'b1;
@@ -197,8 +210,14 @@ module gsic_sched_checker (
     $error(
         "gsic_sched: inverse into set %0d before its release, or without a finished Gram", inv_set
     );
+  assert property (@(posedge clk) disable iff (!active) inv_start |-> !soft_held[inv_set])
+  else $error("gsic_sched: inverse into set %0d before gsic_soft released it", inv_set);
   assert property (@(posedge clk) disable iff (!active) set_release |-> set_full[set_release_set])
   else $error("gsic_sched: release of a set that was not in use");
+  assert property (@(posedge clk) disable iff (!active) soft_set_release |-> soft_held[soft_next_set])
+  else $error("gsic_sched: gsic_soft released set %0d, which was not in use", soft_next_set);
+  assert property (@(posedge clk) disable iff (!active) llr_end |-> $past(soft_idle))
+  else $error("gsic_sched: job drained while gsic_soft was busy");
 
   // Gram store: a new Gram starts only after the last inverse has let go of
   // the store (or was skipped because the cut passed its PRB)
@@ -287,53 +306,55 @@ module gsic_sched_checker (
 endmodule
 
 bind gsic_sched gsic_sched_checker u_gsic_sched_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .flush          (flush),
-    .job_start      (job_start),
-    .cfg_prb_count  (cfg_prb_count),
-    .cfg_nsym       (cfg_nsym),
-    .job_done       (job_done),
-    .job_status     (job_status),
-    .job_re_count   (job_re_count),
-    .job_fail_prb   (job_fail_prb),
-    .h_bank_free    (h_bank_free),
-    .h_fill_start   (h_fill_start),
-    .h_fill_bank    (h_fill_bank),
-    .h_land_valid   (h_land_valid),
-    .h_land_bank    (h_land_bank),
-    .h_land_err     (h_land_err),
-    .rd_cut_valid   (rd_cut_valid),
-    .rd_cut_re      (rd_cut_re),
-    .rd_cut_prb     (rd_cut_prb),
-    .rd_done        (rd_done),
-    .arr_op_valid   (arr_op_valid),
-    .arr_op_ready   (arr_op_ready),
-    .arr_op_kind    (arr_op_kind),
-    .arr_op_bank    (arr_op_bank),
-    .arr_op_col     (arr_op_col),
-    .arr_op_i       (arr_op_i),
-    .arr_op_j       (arr_op_j),
-    .arr_op_pop     (arr_op_pop),
-    .arr_op_par     (arr_op_par),
-    .arr_op_last    (arr_op_last),
-    .arr_gram_done  (arr_gram_done),
-    .arr_z_re_done  (arr_z_re_done),
-    .arr_z_re_slot  (arr_z_re_slot),
-    .inv_start      (inv_start),
-    .inv_set        (inv_set),
-    .inv_done       (inv_done),
-    .zf_take_valid  (zf_take_valid),
-    .zf_take_slot   (zf_take_slot),
-    .grp_valid      (grp_valid),
-    .grp_ready      (grp_ready),
-    .grp_count      (grp_count),
-    .grp_set        (grp_set),
-    .grp_prb_last   (grp_prb_last),
-    .set_release    (set_release),
-    .set_release_set(set_release_set),
-    .llr_end        (llr_end),
-    .op_re_reg      (op_re_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (flush),
+    .job_start       (job_start),
+    .cfg_prb_count   (cfg_prb_count),
+    .cfg_nsym        (cfg_nsym),
+    .job_done        (job_done),
+    .job_status      (job_status),
+    .job_re_count    (job_re_count),
+    .job_fail_prb    (job_fail_prb),
+    .h_bank_free     (h_bank_free),
+    .h_fill_start    (h_fill_start),
+    .h_fill_bank     (h_fill_bank),
+    .h_land_valid    (h_land_valid),
+    .h_land_bank     (h_land_bank),
+    .h_land_err      (h_land_err),
+    .rd_cut_valid    (rd_cut_valid),
+    .rd_cut_re       (rd_cut_re),
+    .rd_cut_prb      (rd_cut_prb),
+    .rd_done         (rd_done),
+    .arr_op_valid    (arr_op_valid),
+    .arr_op_ready    (arr_op_ready),
+    .arr_op_kind     (arr_op_kind),
+    .arr_op_bank     (arr_op_bank),
+    .arr_op_col      (arr_op_col),
+    .arr_op_i        (arr_op_i),
+    .arr_op_j        (arr_op_j),
+    .arr_op_pop      (arr_op_pop),
+    .arr_op_par      (arr_op_par),
+    .arr_op_last     (arr_op_last),
+    .arr_gram_done   (arr_gram_done),
+    .arr_z_re_done   (arr_z_re_done),
+    .arr_z_re_slot   (arr_z_re_slot),
+    .inv_start       (inv_start),
+    .inv_set         (inv_set),
+    .inv_done        (inv_done),
+    .zf_take_valid   (zf_take_valid),
+    .zf_take_slot    (zf_take_slot),
+    .grp_valid       (grp_valid),
+    .grp_ready       (grp_ready),
+    .grp_count       (grp_count),
+    .grp_set         (grp_set),
+    .grp_prb_last    (grp_prb_last),
+    .set_release     (set_release),
+    .set_release_set (set_release_set),
+    .soft_set_release(soft_set_release),
+    .soft_idle       (soft_idle),
+    .llr_end         (llr_end),
+    .op_re_reg       (op_re_reg)
 );
 
 // ---------------------------------------------------------------------------
@@ -397,6 +418,8 @@ module gsic_sched_formal_checker #(
     input logic                    grp_prb_last,
     input logic                    set_release,
     input logic                    set_release_set,
+    input logic                    soft_set_release,
+    input logic                    soft_idle,
     input logic                    llr_re_done,
     input logic                    llr_end,
     input logic                    wr_done,
@@ -413,6 +436,8 @@ module gsic_sched_formal_checker #(
     input logic                    inv_busy_reg,
     input logic [             9:0] s_cnt_reg,
     input logic [             9:0] rel_cnt_reg,
+    input logic [             9:0] soft_rel_cnt_reg,
+    input logic [             1:0] z_done_hist_reg,
     input logic [             9:0] z_prb_reg,
     input logic [            15:0] z_re_reg,
     input logic [            15:0] z_re_in_prb_reg,
@@ -520,11 +545,15 @@ module gsic_sched_formal_checker #(
   // Inverses done and sets released
   logic [9:0] filled;
   logic [9:0] released;
+  logic [9:0] soft_released;
+  logic [1:0] soft_held;
 
   // Groups, released sets, LLRs and the write-back
   logic [15:0] grp_base;
   logic [9:0] grp_prb;
   logic [9:0] rel_pend;
+  logic [9:0] soft_pend;
+  logic [1:0] z_done_prev;
   logic [15:0] llr_cnt;
   logic wr_pend;
   logic wr_seen;
@@ -534,33 +563,37 @@ module gsic_sched_formal_checker #(
 
   always_ff @(posedge clk) begin
     if (clear) begin
-      popped      <= '0;
-      z_pos       <= '0;
-      z_prb       <= '0;
-      z_in_prb    <= '0;
-      gram_cnt    <= '0;
-      filled      <= '0;
-      released    <= '0;
-      fill_cnt    <= '0;
-      land_cnt    <= '0;
-      bank_live   <= '0;
-      bank_landed <= '0;
-      bank_err    <= '0;
-      gram_out    <= 1'b0;
-      gram_ready  <= 1'b0;
-      inv_pend    <= 1'b0;
-      set_full    <= '0;
-      set_filling <= '0;
-      z_done_cnt  <= '0;
-      taken       <= '0;
-      slot_full   <= '0;
-      arr_out     <= '0;
-      grp_base    <= '0;
-      grp_prb     <= '0;
-      rel_pend    <= '0;
-      llr_cnt     <= '0;
-      wr_pend     <= 1'b0;
-      wr_seen     <= 1'b0;
+      popped        <= '0;
+      z_pos         <= '0;
+      z_prb         <= '0;
+      z_in_prb      <= '0;
+      gram_cnt      <= '0;
+      filled        <= '0;
+      released      <= '0;
+      soft_released <= '0;
+      soft_held     <= '0;
+      soft_pend     <= '0;
+      z_done_prev   <= '0;
+      fill_cnt      <= '0;
+      land_cnt      <= '0;
+      bank_live     <= '0;
+      bank_landed   <= '0;
+      bank_err      <= '0;
+      gram_out      <= 1'b0;
+      gram_ready    <= 1'b0;
+      inv_pend      <= 1'b0;
+      set_full      <= '0;
+      set_filling   <= '0;
+      z_done_cnt    <= '0;
+      taken         <= '0;
+      slot_full     <= '0;
+      arr_out       <= '0;
+      grp_base      <= '0;
+      grp_prb       <= '0;
+      rel_pend      <= '0;
+      llr_cnt       <= '0;
+      wr_pend       <= 1'b0;
+      wr_seen       <= 1'b0;
     end else begin
       // H fills and landings
       fill_cnt <= fill_cnt + 10'(h_fill_start);
@@ -610,12 +643,16 @@ module gsic_sched_formal_checker #(
         set_full[inv_pend_set]    <= 1'b1;
       end
       if (set_release) set_full[set_release_set] <= 1'b0;
-      filled     <= filled + 10'(inv_done);
-      released   <= released + 10'(set_release);
+      filled   <= filled + 10'(inv_done);
+      released <= released + 10'(set_release);
+      if (inv_done) soft_held[inv_pend_set] <= 1'b1;
+      if (soft_set_release) soft_held[soft_released[0]] <= 1'b0;
+      soft_released <= soft_released + 10'(soft_set_release);
+      z_done_prev   <= {z_done_prev[0], arr_z_re_done};
 
       // z slots
-      z_done_cnt <= z_done_cnt + 16'(arr_z_re_done);
-      taken      <= taken + 16'(zf_take_valid);
+      z_done_cnt    <= z_done_cnt + 16'(arr_z_re_done);
+      taken         <= taken + 16'(zf_take_valid);
       for (int r = 0; r < 16; r++) begin
         if (arr_z_re_done && (arr_z_re_slot == 4'(r))) begin
           slot_full[r] <= 1'b1;
@@ -629,8 +666,9 @@ module gsic_sched_formal_checker #(
         grp_base <= grp_end;
         if (grp_prb_last) grp_prb <= grp_prb + 10'd1;
       end
-      rel_pend <= rel_pend + 10'(grp_accept && grp_prb_last) - 10'(set_release);
-      llr_cnt  <= llr_cnt + 16'(llr_re_done);
+      rel_pend  <= rel_pend + 10'(grp_accept && grp_prb_last) - 10'(set_release);
+      soft_pend <= soft_pend + 10'(grp_accept && grp_prb_last) - 10'(soft_set_release);
+      llr_cnt   <= llr_cnt + 16'(llr_re_done);
       if (llr_end) wr_pend <= 1'b1;
       else if (wr_done) wr_pend <= 1'b0;
       if (wr_done) begin
@@ -661,6 +699,9 @@ module gsic_sched_formal_checker #(
   logic cut_valid_prev;
   logic [15:0] cut_re_prev;
   logic [3:0] stall;
+  // A group of one or two REs waits until three cycles have passed without
+  // a z_re_done, so the two cycles after one count as progress
+  wire short_hold = z_done_prev != 2'b00;
   wire fill_more = (fill_cnt < 10'(cfg_prb_count)) && !(rd_cut_valid && (prb_base(
       fill_cnt
   ) >= rd_cut_re));
@@ -670,11 +711,13 @@ module gsic_sched_formal_checker #(
                     ((arr_out != 16'd0) && !(arr_head[4] && slot_full[arr_head[3:0]]));
   wire sic_owes = (grp_valid && !grp_ready) || (taken != grp_base) || (rel_pend != 10'd0) ||
                   (llr_cnt != taken);
-  wire owed = rd_owes || array_owes || inv_pend || sic_owes || wr_pend;
+  wire soft_owes = (soft_pend != 10'd0) || !soft_idle;
+  wire owed = rd_owes || array_owes || inv_pend || sic_owes || soft_owes || wr_pend;
   wire cut_moved = rd_cut_valid && (!cut_valid_prev || (rd_cut_re != cut_re_prev));
   wire moved = h_fill_start || h_land_valid || op_accept || arr_gram_done || arr_z_re_done ||
                inv_start || inv_done || zf_take_valid || grp_accept || set_release || llr_re_done ||
-               llr_end || wr_done || job_done || (rd_done && !rd_done_prev) || cut_moved;
+               llr_end || wr_done || job_done || (rd_done && !rd_done_prev) || cut_moved ||
+               soft_set_release || short_hold;
 
   always_ff @(posedge clk) begin
     rd_done_prev   <= rd_done;
@@ -772,7 +815,7 @@ module gsic_sched_formal_checker #(
   else $error("gsic_sched: Gram started while the Gram store was in use");
   a_fv_inv_start :
   assert property (inv_start |-> gram_ready && !inv_pend && !set_full[inv_set] &&
-                   !set_filling[inv_set] &&
+                   !set_filling[inv_set] && !soft_held[inv_set] &&
                    (inv_set == !gram_cnt[0]))
   else $error("gsic_sched: inverse started into set %0d out of turn", inv_set);
 
@@ -829,7 +872,7 @@ module gsic_sched_formal_checker #(
     );
   a_fv_done_drained :
   assert property (job_done |-> (arr_out == 16'd0) && !inv_pend && (taken == grp_base) &&
-                   (rel_pend == 10'd0))
+                   (rel_pend == 10'd0) && (soft_pend == 10'd0))
   else $error("gsic_sched: job_done with work outstanding");
   a_fv_done_status :
   assert property (job_done |-> (job_re_count == expect_res) &&
@@ -856,6 +899,7 @@ module gsic_sched_formal_checker #(
   a_fv_inv_counts :
   assert property (job_on |-> (landed_cnt_reg == land_cnt) && (re_acc_cnt_reg == popped) &&
                    (s_cnt_reg == filled) && (rel_cnt_reg == released) && (llr_cnt_reg == llr_cnt) &&
+                   (soft_rel_cnt_reg == soft_released) && (z_done_hist_reg == z_done_prev) &&
                    (slot_full_reg == slot_full))
   else $error("gsic_sched: internal counts differ from the handshakes seen at the ports");
   a_fv_inv_banks :
@@ -939,6 +983,8 @@ bind gsic_sched gsic_sched_formal_checker #(
     .grp_prb_last    (grp_prb_last),
     .set_release     (set_release),
     .set_release_set (set_release_set),
+    .soft_set_release(soft_set_release),
+    .soft_idle       (soft_idle),
     .llr_re_done     (llr_re_done),
     .llr_end         (llr_end),
     .wr_done         (wr_done),
@@ -955,6 +1001,8 @@ bind gsic_sched gsic_sched_formal_checker #(
     .inv_busy_reg    (inv_busy_reg),
     .s_cnt_reg       (s_cnt_reg),
     .rel_cnt_reg     (rel_cnt_reg),
+    .soft_rel_cnt_reg(soft_rel_cnt_reg),
+    .z_done_hist_reg (z_done_hist_reg),
     .z_prb_reg       (z_prb_reg),
     .z_re_reg        (z_re_reg),
     .z_re_in_prb_reg (z_re_in_prb_reg),

@@ -1,5 +1,5 @@
 // gsic_sched with behavioural stand-ins for gsic_rd, gsic_array, the inverse
-// engine, gsic_sic, gsic_llr and gsic_wr. The stand-ins run on the falling
+// engine, gsic_sic, gsic_soft, gsic_llr and gsic_wr. The stand-ins run on the falling
 // edge, so every handshake they see is the one the scheduler sees at the
 // next rising edge.
 module tb_sched;
@@ -8,6 +8,9 @@ module tb_sched;
   localparam int CREDITS = 24;
   localparam longint WATCHDOG = 100000;
   localparam longint RATED_BUDGET = 192000;
+  // Extra delay of a set release that gsic_sic holds back, three times
+  // that for gsic_soft, which otherwise releases long before gsic_sic
+  localparam longint HOLD_CYCLES = 600;
 
   localparam logic [1:0] OPK_GRAM_LOAD = 2'd0;
   localparam logic [1:0] OPK_GRAM = 2'd1;
@@ -31,6 +34,9 @@ module tb_sched;
     int inv_delay;
     int flush_at;
     bit rated;
+    int op;
+    bit hold;
+    int short_cut;
   } job_t;
 
   typedef struct {
@@ -110,6 +116,8 @@ module tb_sched;
   wire grp_prb_last;
   logic set_release = 0;
   logic set_release_set = 0;
+  logic soft_set_release = 0;
+  logic soft_idle = 1;
   logic llr_re_done = 0;
   wire llr_end;
   logic wr_done = 0;
@@ -120,60 +128,62 @@ module tb_sched;
   gsic_sched #(
       .MAX_LAYERS(MAX_LAYERS)
   ) u_sched (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (flush),
-      .job_start      (job_start),
-      .cfg_op         (cfg_op),
-      .cfg_layers     (cfg_layers),
-      .cfg_prb_first  (cfg_prb_first),
-      .cfg_prb_count  (cfg_prb_count),
-      .cfg_nsym       (cfg_nsym),
-      .job_done       (job_done),
-      .job_status     (job_status),
-      .job_re_count   (job_re_count),
-      .job_fail_prb   (job_fail_prb),
-      .h_bank_free    (h_bank_free),
-      .h_fill_start   (h_fill_start),
-      .h_fill_bank    (h_fill_bank),
-      .h_land_valid   (h_land_valid),
-      .h_land_bank    (h_land_bank),
-      .h_land_err     (h_land_err),
-      .rd_cut_valid   (rd_cut_valid),
-      .rd_cut_re      (rd_cut_re),
-      .rd_cut_prb     (rd_cut_prb),
-      .rd_done        (rd_done),
-      .arr_op_valid   (arr_op_valid),
-      .arr_op_ready   (arr_op_ready),
-      .arr_op_kind    (arr_op_kind),
-      .arr_op_bank    (arr_op_bank),
-      .arr_op_col     (arr_op_col),
-      .arr_op_i       (arr_op_i),
-      .arr_op_j       (arr_op_j),
-      .arr_op_pop     (arr_op_pop),
-      .arr_op_par     (arr_op_par),
-      .arr_op_last    (arr_op_last),
-      .arr_gram_done  (arr_gram_done),
-      .arr_z_re_done  (arr_z_re_done),
-      .arr_z_re_slot  (arr_z_re_slot),
-      .perm_rd_set    (perm_rd_set),
-      .perm_rd_layer  (perm_rd_layer),
-      .inv_start      (inv_start),
-      .inv_set        (inv_set),
-      .inv_done       (inv_done),
-      .zf_take_valid  (zf_take_valid),
-      .zf_take_slot   (zf_take_slot),
-      .grp_valid      (grp_valid),
-      .grp_ready      (grp_ready),
-      .grp_count      (grp_count),
-      .grp_set        (grp_set),
-      .grp_prb_last   (grp_prb_last),
-      .set_release    (set_release),
-      .set_release_set(set_release_set),
-      .llr_re_done    (llr_re_done),
-      .llr_end        (llr_end),
-      .wr_done        (wr_done),
-      .wr_err         (wr_err)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .job_start       (job_start),
+      .cfg_op          (cfg_op),
+      .cfg_layers      (cfg_layers),
+      .cfg_prb_first   (cfg_prb_first),
+      .cfg_prb_count   (cfg_prb_count),
+      .cfg_nsym        (cfg_nsym),
+      .job_done        (job_done),
+      .job_status      (job_status),
+      .job_re_count    (job_re_count),
+      .job_fail_prb    (job_fail_prb),
+      .h_bank_free     (h_bank_free),
+      .h_fill_start    (h_fill_start),
+      .h_fill_bank     (h_fill_bank),
+      .h_land_valid    (h_land_valid),
+      .h_land_bank     (h_land_bank),
+      .h_land_err      (h_land_err),
+      .rd_cut_valid    (rd_cut_valid),
+      .rd_cut_re       (rd_cut_re),
+      .rd_cut_prb      (rd_cut_prb),
+      .rd_done         (rd_done),
+      .arr_op_valid    (arr_op_valid),
+      .arr_op_ready    (arr_op_ready),
+      .arr_op_kind     (arr_op_kind),
+      .arr_op_bank     (arr_op_bank),
+      .arr_op_col      (arr_op_col),
+      .arr_op_i        (arr_op_i),
+      .arr_op_j        (arr_op_j),
+      .arr_op_pop      (arr_op_pop),
+      .arr_op_par      (arr_op_par),
+      .arr_op_last     (arr_op_last),
+      .arr_gram_done   (arr_gram_done),
+      .arr_z_re_done   (arr_z_re_done),
+      .arr_z_re_slot   (arr_z_re_slot),
+      .perm_rd_set     (perm_rd_set),
+      .perm_rd_layer   (perm_rd_layer),
+      .inv_start       (inv_start),
+      .inv_set         (inv_set),
+      .inv_done        (inv_done),
+      .zf_take_valid   (zf_take_valid),
+      .zf_take_slot    (zf_take_slot),
+      .grp_valid       (grp_valid),
+      .grp_ready       (grp_ready),
+      .grp_count       (grp_count),
+      .grp_set         (grp_set),
+      .grp_prb_last    (grp_prb_last),
+      .set_release     (set_release),
+      .set_release_set (set_release_set),
+      .soft_set_release(soft_set_release),
+      .soft_idle       (soft_idle),
+      .llr_re_done     (llr_re_done),
+      .llr_end         (llr_end),
+      .wr_done         (wr_done),
+      .wr_err          (wr_err)
   );
 
   // Current job and its derived sizes
@@ -244,6 +254,20 @@ module tb_sched;
   int take_slot[$];
   longint rel_at[$];
   int rel_set[$];
+  int rel_prb;
+  longint soft_rel_at[$];
+  int soft_rel_set[$];
+  bit soft_owed[2];
+  longint soft_busy_until;
+  bit set_freed_by_soft[2];
+  int refills_after_sic;
+  int refills_after_soft;
+  int z_done_res;
+  longint last_z_done_at;
+  bit grp_shown;
+  bit grp_shown_taken;
+  int short_groups;
+  int short_delay_max;
   int llr_pending;
   longint llr_next_at;
   int llr_count;
@@ -289,6 +313,20 @@ module tb_sched;
     set_filled = '{0, 0};
     rel_at.delete();
     rel_set.delete();
+    rel_prb = 0;
+    soft_rel_at.delete();
+    soft_rel_set.delete();
+    soft_owed = '{0, 0};
+    soft_busy_until = 0;
+    set_freed_by_soft = '{0, 0};
+    refills_after_sic = 0;
+    refills_after_soft = 0;
+    z_done_res = 0;
+    last_z_done_at = -100;
+    grp_shown = 0;
+    grp_shown_taken = 0;
+    short_groups = 0;
+    short_delay_max = 0;
     llr_pending = 0;
     llr_count = 0;
     wr_pending = 0;
@@ -314,13 +352,16 @@ module tb_sched;
     inv_done <= 0;
     zf_take_valid <= 0;
     set_release <= 0;
+    soft_set_release <= 0;
     llr_re_done <= 0;
     wr_done <= 0;
     if (running && rst_n && !flush) begin
       stand_in_rd();
       stand_in_array();
       stand_in_engine();
+      check_short_group();
       stand_in_sic();
+      stand_in_soft();
       stand_in_llr_wr();
       if (cycle - last_progress > WATCHDOG) fail("no progress (watchdog)");
     end
@@ -348,7 +389,7 @@ module tb_sched;
       if (err && first_re(f.prb) < cut) set_cut(first_re(f.prb));
     end
     if (y_avail < total_re && y_avail < cut && (y_avail / re_per_prb) < h_next &&
-        y_avail - y_popped < window && chance(
+        y_avail - y_popped < window && y_avail != job.short_cut && chance(
             70
         )) begin
       if (y_avail == job.y_err_re && !y_err_done) begin
@@ -428,6 +469,10 @@ module tb_sched;
         arr_z_re_done <= 1;
         arr_z_re_slot <= 4'(r.slot);
         slot_full[r.slot] = 1;
+        last_z_done_at = cycle;
+        z_done_res++;
+        // A cut right after the z_re_done of the RE before it
+        if (z_done_res == job.short_cut && cut > job.short_cut) set_cut(job.short_cut);
       end
       if (r.gram_last) arr_gram_done <= 1;
     end
@@ -556,6 +601,12 @@ module tb_sched;
       if (inv_set != inv_prb[0]) fail($sformatf("inv_set %0d for PRB %0d", inv_set, inv_prb));
       if (set_filled[inv_set] || sic_set_groups[inv_set] != 0)
         fail($sformatf("set %0d refilled before the sic released it", inv_set));
+      if (soft_owed[inv_set])
+        fail($sformatf("set %0d refilled before gsic_soft released it", inv_set));
+      if (inv_prb >= 2) begin
+        if (set_freed_by_soft[inv_set]) refills_after_soft++;
+        else refills_after_sic++;
+      end
       inv_busy = 1;
       inv_target = inv_set;
       inv_due = cycle +
@@ -591,10 +642,14 @@ module tb_sched;
       set_release_set <= set[0];
       sic_set_groups[set] = 0;
       set_filled[set] = 0;
+      if (!soft_owed[set]) begin
+        set_freed_by_soft[set] = 0;
+      end
     end
     if (sic_busy && sic_free_at <= cycle) sic_busy = 0;
     ready = !sic_busy && chance(80);
     grp_ready <= ready;
+    grp_shown_taken = grp_valid && ready;
     if (grp_valid && ready) begin
       group_t g = '{count: int'(grp_count), set: int'(grp_set), last: int'(grp_prb_last)};
       if (grp_count == 0 || grp_count > 16) fail($sformatf("group of %0d REs", grp_count));
@@ -613,10 +668,20 @@ module tb_sched;
           longint'(int'(chance(90) ? 0 : $urandom_range(150)));
       llr_pending += int'(grp_count);
       if (grp_prb_last) begin
+        // With hold, gsic_sic holds back the release of even PRBs and
+        // gsic_soft that of odd ones
         longint at = sic_free_at + longint'(int'(chance(70) ? 0 : $urandom_range(400)));
+        longint soft_at = cycle + 1 + longint'(int'(chance(70) ? 0 : $urandom_range(300)));
+        if (job.hold && rel_prb % 2 == 0) at += HOLD_CYCLES;
+        if (job.hold && rel_prb % 2 == 1) soft_at += 3 * HOLD_CYCLES;
         if (rel_at.size() != 0 && rel_at[$] > at) at = rel_at[$];
+        if (soft_rel_at.size() != 0 && soft_rel_at[$] > soft_at) soft_at = soft_rel_at[$];
         rel_at.push_back(at);
         rel_set.push_back(int'(grp_set));
+        soft_rel_at.push_back(soft_at);
+        soft_rel_set.push_back(int'(grp_set));
+        soft_owed[grp_set] = 1;
+        rel_prb++;
       end
       last_progress = cycle;
     end
@@ -633,6 +698,46 @@ module tb_sched;
     end
   endtask
 
+  // gsic_soft: one release per PRB in set order, from one cycle after the
+  // handoff of the PRB's last group, and busy for a while after it
+  task automatic stand_in_soft();
+    if (soft_rel_at.size() != 0 && soft_rel_at[0] <= cycle) begin
+      // A set index is an int used through its low bit
+      /* verilator lint_off UNUSEDSIGNAL */
+      int set = soft_rel_set.pop_front();
+      /* verilator lint_on UNUSEDSIGNAL */
+      void'(soft_rel_at.pop_front());
+      soft_set_release <= 1;
+      soft_owed[set] = 0;
+      if (!set_filled[set] && sic_set_groups[set] == 0) begin
+        set_freed_by_soft[set] = 1;
+      end
+      soft_busy_until = cycle + longint'(int'(chance(80) ? 0 : $urandom_range(60)));
+    end
+    soft_idle <= (soft_rel_at.size() == 0) && (soft_busy_until <= cycle);
+  endtask
+
+  // A group of one or two REs is shown at least four cycles after the last
+  // z_re_done, that is loaded three cycles after it, and exactly then when
+  // the group register is free
+  task automatic check_short_group();
+    bit fresh = grp_valid && (!grp_shown || grp_shown_taken);
+    if (fresh && grp_count <= 2) begin
+      int delay = int'(cycle - last_z_done_at);
+      short_groups++;
+      if (delay > short_delay_max) short_delay_max = delay;
+      if (delay < 4)
+        fail($sformatf("group of %0d REs shown %0d cycles after a z_re_done", grp_count, delay));
+      if (job.short_cut >= 0 && delay != 4)
+        fail($sformatf(
+             "group of %0d REs shown %0d cycles after its last z_re_done, expected 4",
+             grp_count,
+             delay
+             ));
+    end
+    grp_shown = grp_valid;
+  endtask
+
   // gsic_llr at one (RE, layer) per cycle, and gsic_wr's write responses
   task automatic stand_in_llr_wr();
     if (llr_pending > 0 && llr_next_at <= cycle && chance(90)) begin
@@ -644,6 +749,8 @@ module tb_sched;
     end
     if (llr_end) begin
       llr_end_count++;
+      if (!soft_idle || soft_rel_at.size() != 0 || rel_at.size() != 0)
+        fail("llr_end before gsic_soft is idle and every set is released");
       if (llr_pending != 0 || llr_count != (cut < total_re ? cut : total_re))
         fail($sformatf("llr_end with %0d REs done and %0d pending", llr_count, llr_pending));
       wr_pending = 1;
@@ -708,6 +815,7 @@ module tb_sched;
     if (llr_end_count != 1) fail($sformatf("llr_end pulsed %0d times", llr_end_count));
     if (pops_dropped > 1 || (job.y_err_hold && pops_dropped != 1))
       fail($sformatf("%0d pops dropped at the cut", pops_dropped));
+    if (job.short_cut >= 0 && short_groups == 0) fail("no group of one or two REs");
     if (cut < total_re) begin
       if (seen_status != ST_ERR_RD || seen_re_count != cut || seen_fail_prb != job.prb_first + cut / re_per_prb)
         fail($sformatf(
@@ -742,7 +850,7 @@ module tb_sched;
     cfg_nsym <= 4'(j.nsym);
     cfg_prb_first <= 9'(j.prb_first);
     cfg_prb_count <= 9'(j.prb_count);
-    cfg_op <= 4'($urandom_range(1));
+    cfg_op <= 4'((j.op >= 0) ? j.op : $urandom_range(2));
     @(posedge clk);
     job_start <= 1;
     @(posedge clk);
@@ -773,6 +881,17 @@ module tb_sched;
         "tb_sched: %-22s %0dx%0d %3d PRB nsym %2d: %6d REs, status %0d, %0d cycles, %0d pop dropped",
         j.note, 64, j.layers, j.prb_count, j.nsym, seen_re_count, seen_status, cycles,
         pops_dropped);
+    if (j.hold || j.short_cut >= 0)
+      $display(
+          "tb_sched: %-22s refills after sic %0d, after soft %0d, short groups %0d at %0d",
+          j.note,
+          refills_after_sic,
+          refills_after_soft,
+          short_groups,
+          short_delay_max
+      );
+    if (j.hold && (refills_after_sic == 0 || refills_after_soft == 0))
+      fail("a held-back release never came last before a refill");
     if (j.rated && cycles > RATED_BUDGET)
       fail($sformatf("%0d cycles, over the %0d budget", cycles, RATED_BUDGET));
     repeat (3) @(posedge clk);
@@ -795,8 +914,22 @@ module tb_sched;
     j.inv_delay = ideal ? 400 : 600;
     j.flush_at = flush_at;
     j.rated = 0;
+    j.op = -1;
+    j.hold = 0;
+    j.short_cut = -1;
     return j;
   endfunction
+
+  // Layers, nsym and the cut of each short group case: groups of 1 and 2
+  // REs in the first, second and last group of a PRB
+  int short_cuts[6][3] = '{
+      '{4, 4, 17},
+      '{4, 4, 66},
+      '{1, 1, 13},
+      '{2, 1, 26},
+      '{3, 12, 289},
+      '{16, 3, 34}
+  };
 
   initial begin
     job_t j;
@@ -831,6 +964,29 @@ module tb_sched;
     j = mk("y_error_pending_l1", 1, 2, 3, 0, -1, 47);
     j.y_err_hold = 1;
     run_job(j);
+    // sched_set_release: jobs of four PRBs in every op, gsic_sic holding back
+    // the release of PRB 0 and 2 and gsic_soft that of PRB 1 and 3
+    for (int op = 0; op < 3; op++) begin
+      j = mk($sformatf("set_release_op%0d", op), 4, 4, 4);
+      j.op = op;
+      j.hold = 1;
+      run_job(j);
+      j = mk($sformatf("set_release_op%0d_l1", op), 1, 2, 4, 1);
+      j.op = op;
+      j.hold = 1;
+      run_job(j);
+    end
+    // sched_short_group: groups of one and two REs closed by a cut right
+    // after their last z_re_done
+    foreach (short_cuts[n]) begin
+      j = mk($sformatf("short_group_%0d", n), short_cuts[n][0], short_cuts[n][1], 3, 1);
+      j.short_cut = short_cuts[n][2];
+      j.op = n % 3;
+      run_job(j);
+      j = mk($sformatf("short_group_%0d_stall", n), short_cuts[n][0], short_cuts[n][1], 3);
+      j.short_cut = short_cuts[n][2];
+      run_job(j);
+    end
     // Rated modes with ideal stand-ins: the cycle count of the schedule
     j = mk("rated_64x4", 4, 12, 273, 1);
     j.prb_first = 0;
