@@ -9,7 +9,8 @@
 // later, writing a z slot only after the sic has taken it. The inverse
 // engine answers each inv_start once. The sic takes the slots of each group
 // in order, releases a PRB's set after its last group and finishes REs in
-// order. The harness keeps its own record of what every H bank, coefficient
+// order. gsic_soft releases each set too, in order and on its own time after
+// the PRB's last group, and says when it is idle. The harness keeps its own record of what every H bank, coefficient
 // set and z slot holds, and checks every op and group against it.
 module gsic_fv_sched #(
     parameter MAX_LAYERS  = 4,
@@ -36,6 +37,8 @@ module gsic_fv_sched #(
     input logic                    grp_ready_in,
     input logic                    take_in,
     input logic                    release_in,
+    input logic                    soft_release_in,
+    input logic                    soft_idle_in,
     input logic                    llr_in,
     input logic                    wr_done_in,
     input logic                    wr_err
@@ -98,6 +101,8 @@ module gsic_fv_sched #(
   wire grp_prb_last;
   logic set_release;
   logic set_release_set;
+  logic soft_set_release;
+  logic soft_idle;
   logic llr_re_done;
   wire llr_end;
   logic wr_done;
@@ -155,6 +160,8 @@ module gsic_fv_sched #(
       .grp_prb_last   (grp_prb_last),
       .set_release    (set_release),
       .set_release_set(set_release_set),
+      .soft_set_release(soft_set_release),
+      .soft_idle      (soft_idle),
       .llr_re_done    (llr_re_done),
       .llr_end        (llr_end),
       .wr_done        (wr_done),
@@ -338,6 +345,8 @@ module gsic_fv_sched #(
   logic [6:0] taken;
   logic [1:0] rel_pend;
   logic [2:0] rel_cnt;
+  logic [1:0] soft_pend;
+  logic [2:0] soft_rel_cnt;
   logic [6:0] llr_cnt;
   logic wr_pend;
   logic wr_seen;
@@ -351,6 +360,9 @@ module gsic_fv_sched #(
     zf_take_slot    = take_idx;
     set_release     = job_on && release_in && (rel_pend != 2'd0);
     set_release_set = rel_cnt[0];
+    soft_set_release = job_on && soft_release_in && (soft_pend != 2'd0);
+    // gsic_soft has nothing left once the job has drained
+    soft_idle       = soft_idle_in || wr_pend || llr_end;
     llr_re_done     = job_on && llr_in && (llr_cnt < taken);
     wr_done         = wr_pend && wr_done_in;
   end
@@ -365,6 +377,8 @@ module gsic_fv_sched #(
       taken    <= '0;
       rel_pend <= '0;
       rel_cnt  <= '0;
+      soft_pend <= '0;
+      soft_rel_cnt <= '0;
       llr_cnt  <= '0;
       wr_pend  <= 1'b0;
       wr_seen  <= 1'b0;
@@ -384,6 +398,8 @@ module gsic_fv_sched #(
       taken    <= taken + 7'(zf_take_valid);
       rel_pend <= rel_pend + 2'(grp_accept && grp_prb_last) - 2'(set_release);
       rel_cnt  <= rel_cnt + 3'(set_release);
+      soft_pend <= soft_pend + 2'(grp_accept && grp_prb_last) - 2'(soft_set_release);
+      soft_rel_cnt <= soft_rel_cnt + 3'(soft_set_release);
       llr_cnt  <= llr_cnt + 7'(llr_re_done);
       if (llr_end) wr_pend <= 1'b1;
       else if (wr_done) wr_pend <= 1'b0;
@@ -415,6 +431,7 @@ module gsic_fv_sched #(
   logic gram_out;
   logic gram_ready;
   logic [1:0] set_full;
+  logic [1:0] soft_held;
   logic [1:0] set_filling;
   logic [2:0] set_prb[0:1];
 
@@ -435,6 +452,7 @@ module gsic_fv_sched #(
       gram_out    <= 1'b0;
       gram_ready  <= 1'b0;
       set_full    <= '0;
+      soft_held   <= '0;
       set_filling <= '0;
       slot_full   <= '0;
       grp_base    <= '0;
@@ -489,6 +507,8 @@ module gsic_fv_sched #(
         set_full[inv_pend_set]    <= 1'b1;
       end
       if (set_release) set_full[set_release_set] <= 1'b0;
+      if (inv_done) soft_held[inv_pend_set] <= 1'b1;
+      if (soft_set_release) soft_held[soft_rel_cnt[0]] <= 1'b0;
 
       for (int r = 0; r < 16; r++) begin
         if (arr_z_re_done && (arr_z_re_slot == 4'(r))) begin
@@ -511,16 +531,22 @@ module gsic_fv_sched #(
   logic cut_valid_prev;
   logic [6:0] cut_re_prev;
   logic [3:0] stall;
+  // A group of one or two REs waits until three cycles have passed without
+  // a z_re_done, so the two cycles after one count as progress
+  logic [1:0] z_done_prev;
   wire rd_owes = (fill_cnt != land_cnt) || (!rd_done && !(fill_more && !h_bank_free[fill_cnt[0]]));
   wire array_owes = (arr_op_valid && !arr_op_ready) || ((aq_cnt != 2'd0) && !(aq_z[0] && slot_full[aq_slot[0]]));
   wire sic_owes = (grp_valid && !grp_ready) || (taken != grp_base) || (rel_pend != 2'd0) || (llr_cnt != taken);
-  wire owed = rd_owes || array_owes || inv_pend || sic_owes || wr_pend;
+  wire soft_owes = (soft_pend != 2'd0) || !soft_idle;
+  wire owed = rd_owes || array_owes || inv_pend || sic_owes || soft_owes || wr_pend;
   wire cut_moved = rd_cut_valid && (!cut_valid_prev || (cut_re != cut_re_prev));
   wire moved = h_fill_start || h_land_valid || op_accept || arr_gram_done || arr_z_re_done || inv_start ||
                inv_done || zf_take_valid || grp_accept || set_release || llr_re_done || llr_end || wr_done ||
-               job_done || (rd_done && !rd_done_prev) || cut_moved;
+               job_done || (rd_done && !rd_done_prev) || cut_moved || soft_set_release ||
+               (z_done_prev != 2'b00);
 
   always_ff @(posedge clk) begin
+    z_done_prev    <= clear ? 2'b00 : {z_done_prev[0], arr_z_re_done};
     rd_done_prev   <= rd_done;
     cut_valid_prev <= rd_cut_valid;
     cut_re_prev    <= cut_re;
@@ -713,6 +739,7 @@ module gsic_fv_sched #(
         assert ((u_sched.rec_cnt_reg == 3'd0) && !u_sched.open_valid_reg && (u_sched.slot_full_reg == 16'd0));
         assert (!u_sched.gram_run_reg && !u_sched.gram_wait_reg && !u_sched.gram_busy_reg && !u_sched.inv_busy_reg);
         assert ((aq_cnt == 2'd0) && !inv_pend && (sq_cnt == 2'd0) && (rel_pend == 2'd0) && !wr_pend && !gram_ready);
+        assert (soft_pend == 2'd0);
       end
     end
     if (active && job_on) begin
@@ -837,11 +864,17 @@ module gsic_fv_sched #(
       // Coefficient sets
       assert (u_sched.s_cnt_reg == 10'(filled));
       assert (u_sched.rel_cnt_reg == 10'(rel_cnt));
+      assert (u_sched.soft_rel_cnt_reg == 10'(soft_rel_cnt));
+      assert ((soft_rel_cnt + 3'(soft_pend) == rel_cnt + 3'(rel_pend)) && (soft_pend <= 2'd2));
+      assert ((soft_rel_cnt <= filled) && (filled <= soft_rel_cnt + 3'd2) && (gram_taken <= soft_rel_cnt + 3'd2));
+      assert (u_sched.z_done_hist_reg == z_done_prev);
       assert ((rel_cnt <= filled) && (filled <= rel_cnt + 3'd2) && (gram_taken <= rel_cnt + 3'd2));
       assert (rel_cnt + 3'(rel_pend) <= filled);
       for (int s = 0; s < 2; s++) begin
         assert (set_filling[s] == (inv_pend && (inv_pend_set == 1'(s))));
         assert (set_full[s] == (((filled > rel_cnt) && (rel_cnt[0] == 1'(s))) || (filled > rel_cnt + 3'd1)));
+        assert (soft_held[s] == (((filled > soft_rel_cnt) && (soft_rel_cnt[0] == 1'(s))) ||
+                                 (filled > soft_rel_cnt + 3'd1)));
         if (set_full[s]) assert (set_prb[s] == ((rel_cnt[0] == 1'(s)) ? rel_cnt : rel_cnt + 3'd1));
       end
       assert (u_sched.last_grp_cnt_reg == 10'(rel_cnt) + 10'(rel_pend) + 10'(grp_valid && grp_prb_last));
@@ -890,6 +923,7 @@ module gsic_fv_sched #(
 
       // Job end
       if (u_sched.wait_wr_reg) begin
+        assert (soft_pend == 2'd0);
         assert (u_sched.drained && rd_done && (popped == expect_res) && (taken == popped) && (llr_cnt == popped));
         assert ((aq_cnt == 2'd0) && (sq_cnt == 2'd0) && (rel_pend == 2'd0) && !inv_pend && !gram_ready);
       end
@@ -950,7 +984,7 @@ module gsic_fv_sched #(
       if (gram_first) assert (!gram_out && !gram_ready && !inv_pend);
       if (inv_start) begin
         assert (gram_ready && !inv_pend);
-        assert (!set_full[inv_set] && !set_filling[inv_set]);
+        assert (!set_full[inv_set] && !set_filling[inv_set] && !soft_held[inv_set]);
         assert (inv_set == gram_cnt[0] ^ 1'b1);
       end
 
@@ -966,6 +1000,7 @@ module gsic_fv_sched #(
         end
       end
       if (set_release) assert (set_full[set_release_set]);
+      if (soft_set_release) assert (soft_held[soft_rel_cnt[0]]);
 
       // Job end: every RE before the cut went through the LLR path, and
       // nothing is left outstanding
