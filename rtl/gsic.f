@@ -19,6 +19,7 @@ rtl/gsic_order_chain.v
 rtl/gsic_order_csd.v
 rtl/gsic_order_filter.v
 rtl/gsic_order_tree.v
+rtl/gsic_order_weight.v
 rtl/gsic_rd.v
 rtl/gsic_rd_burst.v
 rtl/gsic_rd_issue.v

@@ -40,7 +40,11 @@ module gsic_order #(
     stage_wr_qam,
     stage_wr_sinr,
     stage_wr_shift,
-    stage_wr_zero
+    stage_wr_zero,
+    stage_wr_isnr,
+    w_rd_set,
+    w_rd_row,
+    w_rd_data
 );
 
   // Each unit uses only part of the shared header
@@ -92,6 +96,12 @@ module gsic_order #(
   output wire [SINR_W-1:0] stage_wr_sinr;
   output wire [EST_SHIFT_W-1:0] stage_wr_shift;
   output wire stage_wr_zero;
+  output wire [ISNR_W-1:0] stage_wr_isnr;
+
+  // Weight rows of SOFT
+  input wire w_rd_set;
+  input wire [LAYER_IDX_W-1:0] w_rd_row;
+  output wire [(MAX_LAYERS-1)*WGT_ENTRY_W-1:0] w_rd_data;
 
   localparam LANES = MAX_LAYERS;
   localparam WORD_W = 2 * COEF_W;
@@ -113,6 +123,7 @@ module gsic_order #(
   localparam [2:0] TAG_E = 3'd3;
   localparam [2:0] TAG_PROBE = 3'd4;
   localparam [2:0] TAG_ROW = 3'd5;
+  localparam [2:0] TAG_WEIGHT = 3'd6;
   localparam [1:0] RTAG_Q = 2'd0;
   localparam [1:0] RTAG_E = 2'd1;
   localparam [1:0] RTAG_M = 2'd2;
@@ -131,6 +142,7 @@ module gsic_order #(
   reg  [                 2:0] phase_reg;
   reg  [         LAYER_W-1:0] layers_reg;
   reg                         sic_reg;
+  reg                         soft_reg;
   reg  [      DESC_QAM_W-1:0] qam_reg;
   reg  [          GRAM_W-1:0] sigma2_reg;
   wire [           LANES-1:0] layer_mask = lanes_below(layers_reg);
@@ -198,6 +210,7 @@ module gsic_order #(
   wire                         e_rsp = rsp_valid && (rsp_kind == TAG_E);
   wire                         probe_rsp = rsp_valid && (rsp_kind == TAG_PROBE);
   wire                         row_rsp = rsp_valid && (rsp_kind == TAG_ROW);
+  wire                         weight_rsp = rsp_valid && (rsp_kind == TAG_WEIGHT);
 
   // ---------------------------------------------------------------------
   // Selection chain
@@ -280,6 +293,19 @@ module gsic_order #(
   wire [     SINR_W-1:0] fi_sinr;
   wire [EST_SHIFT_W-1:0] fi_shift;
   wire                   fi_zero;
+  wire [     ISNR_W-1:0] fi_isnr;
+  wire                   wt_take_hold;
+  wire                   wt_park_hold;
+  wire                   wt_row_begin;
+  wire [LAYER_IDX_W-1:0] wt_row_layer;
+  wire [RECIP_OUT_W-1:0] wt_rm_mant;
+  wire [RECIP_EXP_W-1:0] wt_rm_exp;
+  wire [RECIP_OUT_W-1:0] wt_re_mant;
+  wire [RECIP_EXP_W-1:0] wt_re_exp;
+  wire                   wt_mu_zero;
+  wire                   wt_e_zero;
+  wire                   wt_flag_known;
+  wire                   wt_flag;
 
   gsic_order_filter #(
       .LANES(LANES)
@@ -321,7 +347,62 @@ module gsic_order #(
       .stage_wr_qam  (fi_qam),
       .stage_wr_sinr (fi_sinr),
       .stage_wr_shift(fi_shift),
-      .stage_wr_zero (fi_zero)
+      .stage_wr_zero (fi_zero),
+      .stage_wr_isnr (fi_isnr),
+      .take_hold     (wt_take_hold),
+      .park_hold     (wt_park_hold),
+      .row_begin     (wt_row_begin),
+      .row_layer     (wt_row_layer),
+      .row_rm_mant   (wt_rm_mant),
+      .row_rm_exp    (wt_rm_exp),
+      .row_re_mant   (wt_re_mant),
+      .row_re_exp    (wt_re_exp),
+      .row_mu_zero   (wt_mu_zero),
+      .row_e_zero    (wt_e_zero),
+      .row_flag_known(wt_flag_known),
+      .row_flag      (wt_flag)
+  );
+
+  // ---------------------------------------------------------------------
+  // Weight unit, SOFT only
+  wire                 wt_want;
+  wire [ENG_CMD_W-1:0] wt_cmd;
+  wire                 wt_go;
+  wire                 wt_done;
+
+  gsic_order_weight #(
+      .LANES(LANES)
+  ) u_weight (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .start         (acq_rsp),
+      .soft_job      (soft_reg),
+      .layers        (layers_reg),
+      .sigma2        (sigma2_reg),
+      .pexp          (pexp_reg),
+      .inv_set       (inv_set),
+      .row_begin     (wt_row_begin),
+      .row_layer     (wt_row_layer),
+      .row_rm_mant   (wt_rm_mant),
+      .row_rm_exp    (wt_rm_exp),
+      .row_re_mant   (wt_re_mant),
+      .row_re_exp    (wt_re_exp),
+      .row_mu_zero   (wt_mu_zero),
+      .row_e_zero    (wt_e_zero),
+      .row_flag_known(wt_flag_known),
+      .row_flag      (wt_flag),
+      .take_hold     (wt_take_hold),
+      .park_hold     (wt_park_hold),
+      .cmd_want      (wt_want),
+      .cmd_word      (wt_cmd),
+      .cmd_go        (wt_go),
+      .rsp_valid     (weight_rsp),
+      .rsp_row       (rsp_row),
+      .done          (wt_done),
+      .w_rd_set      (w_rd_set),
+      .w_rd_row      (w_rd_row),
+      .w_rd_data     (w_rd_data)
   );
 
   // ---------------------------------------------------------------------
@@ -351,7 +432,7 @@ module gsic_order #(
         main_cmd[ENG_RSP_LSB+:2] = ENG_RSP_ROW;
       end
       PH_RELEASE: begin
-        main_want = (place_written_reg == layers_reg);
+        main_want = (place_written_reg == layers_reg) && wt_done;
         main_cmd[ENG_OP_LSB+:ENG_OP_W] = ENG_OP_RELEASE;
       end
       default: begin
@@ -366,6 +447,7 @@ module gsic_order #(
   localparam [2:0] SRC_CHAIN = 3'd1;
   localparam [2:0] SRC_FILTER = 3'd2;
   localparam [2:0] SRC_GRAM = 3'd3;
+  localparam [2:0] SRC_WEIGHT = 3'd4;
   reg [          2:0] source;
   reg [          2:0] held_source_reg;
   reg                 held_reg;
@@ -383,6 +465,8 @@ module gsic_order #(
       source = SRC_CHAIN;
     end else if (fi_want) begin
       source = SRC_FILTER;
+    end else if (wt_want) begin
+      source = SRC_WEIGHT;
     end else if (ch_want) begin
       source = SRC_CHAIN;
     end else begin
@@ -403,6 +487,12 @@ module gsic_order #(
         out_want   = fi_want;
         out_tagged = (fi_tag != 2'd0);
         out_tag    = {(fi_tag == 2'd2) ? TAG_PROBE : TAG_E, {LAYER_IDX_W{1'b0}}};
+      end
+      SRC_WEIGHT: begin
+        out_cmd    = wt_cmd;
+        out_want   = wt_want;
+        out_tagged = 1'b1;
+        out_tag    = {TAG_WEIGHT, {LAYER_IDX_W{1'b0}}};
       end
       SRC_GRAM: begin
         out_cmd    = gram_cmd;
@@ -430,6 +520,7 @@ module gsic_order #(
   assign gram_go = accept && (source == SRC_GRAM);
 
   assign fi_go   = accept && (source == SRC_FILTER);
+  assign wt_go   = accept && (source == SRC_WEIGHT);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -517,6 +608,7 @@ module gsic_order #(
   assign stage_wr_sinr  = fi_stage_en ? fi_sinr : {SINR_W{1'b0}};
   assign stage_wr_shift = fi_stage_en ? fi_shift : {EST_SHIFT_W{1'b0}};
   assign stage_wr_zero  = fi_stage_en && fi_zero;
+  assign stage_wr_isnr  = fi_stage_en ? fi_isnr : {ISNR_W{1'b0}};
 
   reg inv_done_reg;
   assign inv_done = inv_done_reg && rst_n;
@@ -573,6 +665,7 @@ module gsic_order #(
     if (acq_rsp) begin
       layers_reg <= cfg_layers;
       sic_reg    <= (cfg_op == OP_SIC);
+      soft_reg   <= (cfg_op == OP_SOFT);
       qam_reg    <= cfg_qam;
       sigma2_reg <= gram_sigma2;
       pexp_reg   <= rsp[ENG_RSP_S_LSB+:LANES*ENG_PEXP_W];

@@ -43,7 +43,20 @@ module gsic_order_filter #(
     stage_wr_qam,
     stage_wr_sinr,
     stage_wr_shift,
-    stage_wr_zero
+    stage_wr_zero,
+    stage_wr_isnr,
+    take_hold,
+    park_hold,
+    row_begin,
+    row_layer,
+    row_rm_mant,
+    row_rm_exp,
+    row_re_mant,
+    row_re_exp,
+    row_mu_zero,
+    row_e_zero,
+    row_flag_known,
+    row_flag
 );
 
   // Each unit uses only part of the shared header
@@ -97,13 +110,28 @@ module gsic_order_filter #(
   output wire [SINR_W-1:0] stage_wr_sinr;
   output wire [EST_SHIFT_W-1:0] stage_wr_shift;
   output wire stage_wr_zero;
+  output wire [ISNR_W-1:0] stage_wr_isnr;
+
+  // Weight unit: it holds the next take and the park until it has read row k
+  input wire take_hold;
+  input wire park_hold;
+  output wire row_begin;
+  output wire [LAYER_IDX_W-1:0] row_layer;
+  output wire [RECIP_OUT_W-1:0] row_rm_mant;
+  output wire [RECIP_EXP_W-1:0] row_rm_exp;
+  output wire [RECIP_OUT_W-1:0] row_re_mant;
+  output wire [RECIP_EXP_W-1:0] row_re_exp;
+  output wire row_mu_zero;
+  output wire row_e_zero;
+  output wire row_flag_known;
+  output wire row_flag;
 
   localparam WORD_W = 2 * COEF_W;
   localparam LANE_SEL_W = $clog2(LANES);
   localparam [MU_W-1:0] MU_ONE = 18'd131072;
   localparam [SINR_W-1:0] SINR_MAX = 16'hFFFF;
   localparam RECIP_W = RECIP_OUT_W + RECIP_EXP_W;
-  localparam INFO_W = LAYER_IDX_W + 1;
+  localparam INFO_W = LAYER_IDX_W + 2;
   localparam E_W = 8;
 
   localparam [1:0] FF_IDLE = 2'd0;
@@ -183,7 +211,7 @@ module gsic_order_filter #(
       .flush    (flush),
       .in_valid (info_push),
       .in_ready (info_in_ready),
-      .in_data  ({mu == {MU_W{1'b0}}, ff_layer_reg}),
+      .in_data  ({e_reg == {MU_W{1'b0}}, mu == {MU_W{1'b0}}, ff_layer_reg}),
       .out_valid(info_out_valid),
       .out_ready(info_pop),
       .out_data (info_head),
@@ -285,6 +313,7 @@ module gsic_order_filter #(
   reg [1:0] fb_count_reg;
   reg [LAYER_IDX_W-1:0] fb_layer_reg;
   reg fb_mu_zero_reg;
+  reg fb_e_zero_reg;
   reg [RECIP_OUT_W-1:0] re_mant_reg;
   reg [RECIP_EXP_W-1:0] re_exp_reg;
   reg [RECIP_OUT_W-1:0] rm_mant_reg;
@@ -299,7 +328,7 @@ module gsic_order_filter #(
   reg [LANES*SINR_W-1:0] cap_reg;
 
   wire fb_ready = info_out_valid && re_out_valid && (info_head[LAYER_IDX_W] || rm_out_valid);
-  wire fb_take = (fb_state_reg == FB_IDLE) && fb_ready;
+  wire fb_take = (fb_state_reg == FB_IDLE) && fb_ready && !take_hold;
 
   assign info_pop = fb_take;
   assign re_pop   = fb_take;
@@ -324,6 +353,24 @@ module gsic_order_filter #(
   always @(posedge clk) begin
     sinr_sum_reg    <= sinr_scaled + sinr_half;
     sinr_amount_reg <= sinr_amount;
+  end
+
+  // ISNR = satu(rnd(RM, nM - 12) - 2^11, 0, 2^18 - 1), 1/SINR1 = 1/mu - 1
+  localparam ISNR_SUM_W = RECIP_OUT_W + 12;
+  localparam [ISNR_SUM_W-1:0] ISNR_ONE = 1 << ISNR_FRAC;
+  localparam [ISNR_SUM_W-1:0] ISNR_TOP = (1 << ISNR_W) - 1;
+  reg [ISNR_W-1:0] isnr_reg;
+  wire [ISNR_SUM_W-1:0] isnr_wide = {{(ISNR_SUM_W - RECIP_OUT_W) {1'b0}}, rm_mant_reg};
+  wire [ISNR_SUM_W-1:0] isnr_scaled = (rm_exp_reg > 5'd12) ?
+      (((isnr_wide >> (rm_exp_reg - 5'd13)) + 1'b1) >> 1) : (isnr_wide << (5'd12 - rm_exp_reg));
+  wire [ISNR_W-1:0] isnr_value = (isnr_scaled <= ISNR_ONE) ? {ISNR_W{1'b0}} :
+      (isnr_scaled - ISNR_ONE > ISNR_TOP) ? ISNR_TOP[ISNR_W-1:0] :
+      isnr_scaled[ISNR_W-1:0] - ISNR_ONE[ISNR_W-1:0];
+
+  always @(posedge clk) begin
+    if ((fb_state_reg == FB_SCALE) && (fb_count_reg == 2'd1)) begin
+      isnr_reg <= isnr_value;
+    end
   end
 
   // gm = rnd(RM SQRT_N, 16)
@@ -491,6 +538,7 @@ module gsic_order_filter #(
       if (fb_take) begin
         fb_layer_reg   <= info_head[LAYER_IDX_W-1:0];
         fb_mu_zero_reg <= info_head[LAYER_IDX_W];
+        fb_e_zero_reg  <= info_head[LAYER_IDX_W+1];
         re_mant_reg    <= re_head[RECIP_OUT_W-1:0];
         re_exp_reg     <= re_head[RECIP_OUT_W+:RECIP_EXP_W];
         rm_mant_reg    <= rm_head[RECIP_OUT_W-1:0];
@@ -547,7 +595,8 @@ module gsic_order_filter #(
     cmd_word[ENG_OP_LSB+:ENG_OP_W] = ENG_OP_LANE;
     cmd_word[ENG_YSEL_LSB+:2] = ENG_Y_MEM;
     cmd_word[ENG_XSEL_LSB+:2] = ENG_X_IMM;
-    cmd_back = ((fb_state_reg == FB_PROBE) || (fb_state_reg == FB_PARK)) && !front_held_reg;
+    cmd_back = ((fb_state_reg == FB_PROBE) || ((fb_state_reg == FB_PARK) && !park_hold)) &&
+        !front_held_reg;
     cmd_want = cmd_back || ff_may_start;
     cmd_tag = 2'd1;
     if (cmd_back) begin
@@ -584,5 +633,17 @@ module gsic_order_filter #(
   assign stage_wr_sinr  = lsinr;
   assign stage_wr_shift = est_shift_reg;
   assign stage_wr_zero  = zero_reg;
+  assign stage_wr_isnr  = zero_reg ? {ISNR_W{1'b0}} : isnr_reg;
+
+  assign row_begin      = (fb_state_reg == FB_SCALE) && (fb_count_reg == 2'd0);
+  assign row_layer      = fb_layer_reg;
+  assign row_rm_mant    = rm_mant_reg;
+  assign row_rm_exp     = rm_exp_reg;
+  assign row_re_mant    = re_mant_reg;
+  assign row_re_exp     = re_exp_reg;
+  assign row_mu_zero    = fb_mu_zero_reg;
+  assign row_e_zero     = fb_e_zero_reg;
+  assign row_flag_known = (fb_state_reg == FB_PARK);
+  assign row_flag       = zero_reg;
 
 endmodule

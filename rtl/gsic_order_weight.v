@@ -1,0 +1,428 @@
+// Weight rows of a SOFT job, one per stage, into the w set of the
+// coefficient set being written. For each stage the unit reads sigma2' times
+// row k of P from the engine before the filter row is parked over it, forms
+// the row scale from 1/mu and 1/E and then runs the L - 1 entries, one a
+// cycle, through a pipeline that rounds every weight to its own exponent.
+module gsic_order_weight #(
+    parameter LANES = 16
+) (
+    clk,
+    rst_n,
+    flush,
+    start,
+    soft_job,
+    layers,
+    sigma2,
+    pexp,
+    inv_set,
+    row_begin,
+    row_layer,
+    row_rm_mant,
+    row_rm_exp,
+    row_re_mant,
+    row_re_exp,
+    row_mu_zero,
+    row_e_zero,
+    row_flag_known,
+    row_flag,
+    take_hold,
+    park_hold,
+    cmd_want,
+    cmd_word,
+    cmd_go,
+    rsp_valid,
+    rsp_row,
+    done,
+    w_rd_set,
+    w_rd_row,
+    w_rd_data
+);
+
+  // Each unit uses only part of the shared header
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gsic_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WORD_W = 2 * COEF_W;
+  localparam VEC_W = LANES * WORD_W;
+  localparam ENTRIES = LANES - 1;
+  localparam ROW_W = ENTRIES * WGT_ENTRY_W;
+  localparam MAG_W = COEF_W;
+  localparam MAG_LEN_W = 5;
+  localparam SQ_W = 2 * WGT_W;
+  localparam SUM_W = SQ_W + 1;
+  localparam Y_W = RECIP_OUT_W + 1;
+  localparam C_W = 8;
+  localparam [WGT_W-1:0] WGT_MAX = {WGT_W{1'b1}};
+  localparam [WGT_EXP_W-1:0] WGT_EXP_TOP = {WGT_EXP_W{1'b1}};
+  localparam DEPTH = 8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+
+  // Job, latched by the parent when P is handed over
+  input wire start;
+  input wire soft_job;
+  input wire [LAYER_W-1:0] layers;
+  input wire [GRAM_W-1:0] sigma2;
+  input wire [LANES*ENG_PEXP_W-1:0] pexp;
+  input wire inv_set;
+
+  // Stage taken by the filter's back half, its registers stable until the
+  // next take
+  input wire row_begin;
+  input wire [LAYER_IDX_W-1:0] row_layer;
+  input wire [RECIP_OUT_W-1:0] row_rm_mant;
+  input wire [RECIP_EXP_W-1:0] row_rm_exp;
+  input wire [RECIP_OUT_W-1:0] row_re_mant;
+  input wire [RECIP_EXP_W-1:0] row_re_exp;
+  input wire row_mu_zero;
+  input wire row_e_zero;
+  input wire row_flag_known;
+  input wire row_flag;
+  output wire take_hold;
+  output wire park_hold;
+
+  // Engine command and its response
+  output wire cmd_want;
+  output reg [ENG_CMD_W-1:0] cmd_word;
+  input wire cmd_go;
+  input wire rsp_valid;
+  input wire [VEC_W-1:0] rsp_row;
+  output wire done;
+
+  // Weight row read
+  input wire w_rd_set;
+  input wire [LAYER_IDX_W-1:0] w_rd_row;
+  output wire [ROW_W-1:0] w_rd_data;
+
+  function [MAG_LEN_W-1:0] bit_length;
+    input [MAG_W-1:0] value;
+    integer bit_index;
+    begin
+      bit_length = {MAG_LEN_W{1'b0}};
+      for (bit_index = 0; bit_index < MAG_W; bit_index = bit_index + 1) begin
+        if (value[bit_index]) begin
+          bit_length = bit_index[MAG_LEN_W-1:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function [MAG_W-1:0] magnitude;
+    input [COEF_W-1:0] value;
+    begin
+      magnitude = value[COEF_W-1] ? (~value + 1'b1) : value;
+    end
+  endfunction
+
+  // Part to 8 bits, min(255, rnd(value, shift)), exact left shift for shift <= 0
+  function [WGT_W-1:0] part8;
+    input [MAG_W-1:0] value;
+    input signed [5:0] shift;
+    reg [MAG_W:0] rounded;
+    reg [5:0] amount;
+    begin
+      if (shift > 0) begin
+        amount  = shift - 1'b1;
+        rounded = (({1'b0, value} >> amount) + 1'b1) >> 1;
+        part8   = (|rounded[MAG_W:WGT_W]) ? WGT_MAX : rounded[WGT_W-1:0];
+      end else begin
+        amount = -shift;
+        part8  = value[WGT_W-1:0] << amount;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Row control
+  localparam [1:0] W_IDLE = 2'd0;
+  localparam [1:0] W_CMD = 2'd1;
+  localparam [1:0] W_WAIT = 2'd2;
+
+  reg [1:0] state_reg;
+  reg rsp_kept_reg;
+  reg flag_known_reg;
+  reg flag_reg;
+  reg scale_step_reg;
+  reg pass_active_reg;
+  reg [LAYER_W-1:0] pass_entry_reg;
+  reg [LAYER_IDX_W-1:0] pass_row_reg;
+  reg [RECIP_EXP_W-1:0] pass_low_reg;
+  reg [MAG_LEN_W-1:0] pass_hr_reg;
+  reg [WGT_W-1:0] pass_r8_reg;
+  reg [VEC_W-1:0] a_row_reg;
+  reg [DEPTH-1:0] pipe_valid_reg;
+  reg [RECIP_EXP_W-1:0] low_reg;
+  reg [MAG_LEN_W-1:0] hr_reg;
+  reg [WGT_W-1:0] r8_reg;
+
+  // The flag of the stage is final once the filter's back half parks its row
+  wire flag_now = row_flag_known ? row_flag : flag_reg;
+  wire row_zero = flag_now || row_mu_zero || row_e_zero || (layers == 1);
+  wire row_ready = (state_reg == W_WAIT) && rsp_kept_reg && (flag_known_reg || row_flag_known);
+  wire pass_start = row_ready && !row_zero;
+  wire last_entry = pass_active_reg && (pass_entry_reg + 5'd2 >= layers);
+
+  assign take_hold = (state_reg != W_IDLE);
+  assign park_hold = (state_reg == W_CMD);
+  assign cmd_want  = (state_reg == W_CMD) && !pass_active_reg && !flush && rst_n;
+  assign done      = (state_reg == W_IDLE) && !pass_active_reg && (pipe_valid_reg == {DEPTH{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      state_reg       <= W_IDLE;
+      rsp_kept_reg    <= 1'b0;
+      flag_known_reg  <= 1'b0;
+      scale_step_reg  <= 1'b0;
+      pass_active_reg <= 1'b0;
+    end else begin
+      case (state_reg)
+        W_IDLE: begin
+          if (row_begin && soft_job) begin
+            state_reg <= W_CMD;
+          end
+        end
+        W_CMD: begin
+          if (cmd_go) begin
+            state_reg <= W_WAIT;
+          end
+        end
+        default: begin
+          if (row_ready) begin
+            state_reg <= W_IDLE;
+          end
+        end
+      endcase
+      scale_step_reg <= row_begin && soft_job;
+      if (rsp_valid) begin
+        rsp_kept_reg <= 1'b1;
+      end else if (row_ready) begin
+        rsp_kept_reg <= 1'b0;
+      end
+      if (state_reg == W_IDLE) begin
+        flag_known_reg <= 1'b0;
+      end else if (row_flag_known) begin
+        flag_known_reg <= 1'b1;
+      end
+      if (pass_start) begin
+        pass_active_reg <= 1'b1;
+      end else if (last_entry) begin
+        pass_active_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (row_flag_known) begin
+      flag_reg <= row_flag;
+    end
+    if (rsp_valid) begin
+      a_row_reg <= rsp_row;
+    end
+    if (pass_start) begin
+      pass_entry_reg <= {LAYER_W{1'b0}};
+      pass_row_reg   <= row_layer;
+      pass_low_reg   <= low_reg;
+      pass_hr_reg    <= hr_reg;
+      pass_r8_reg    <= r8_reg;
+    end else if (pass_active_reg) begin
+      pass_entry_reg <= pass_entry_reg + 1'b1;
+    end
+  end
+
+  // sigma2' row k at 15 - s[k] - s[j] per lane, the product of E
+  wire [ENG_PEXP_W-1:0] row_pexp = pexp[row_layer*ENG_PEXP_W+:ENG_PEXP_W];
+
+  always @* begin
+    cmd_word = {ENG_CMD_W{1'b0}};
+    cmd_word[ENG_OP_LSB+:ENG_OP_W] = ENG_OP_LANE;
+    cmd_word[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = row_layer;
+    cmd_word[ENG_YSEL_LSB+:2] = ENG_Y_MEM;
+    cmd_word[ENG_XSEL_LSB+:2] = ENG_X_IMM;
+    cmd_word[ENG_IMM_LSB+:WORD_W] = {{COEF_W{1'b0}}, sigma2};
+    cmd_word[ENG_SHIFT_LSB+:ENG_SHIFT_W] = 7'd15 - {{(ENG_SHIFT_W - ENG_PEXP_W) {row_pexp[ENG_PEXP_W-1]}}, row_pexp};
+    cmd_word[ENG_SHLANE_LSB+:2] = ENG_SH_MINUS;
+    cmd_word[ENG_RSP_LSB+:2] = ENG_RSP_ROW;
+  end
+
+  // ---------------------------------------------------------------------
+  // Row scale: Y = rnd(RM, nM - m) + rnd(RE, nE - m), r8 = min(255, rnd(Y, hr - 8))
+  reg [Y_W-1:0] y_reg;
+
+  wire mu_low = (row_rm_exp <= row_re_exp);
+  wire [RECIP_EXP_W-1:0] scale_gap = mu_low ? (row_re_exp - row_rm_exp) : (row_rm_exp - row_re_exp);
+  wire [RECIP_OUT_W-1:0] scale_keep = mu_low ? row_rm_mant : row_re_mant;
+  wire [RECIP_OUT_W-1:0] scale_move = mu_low ? row_re_mant : row_rm_mant;
+  wire [RECIP_OUT_W:0] scale_moved = (scale_gap == 0) ? {1'b0, scale_move} :
+      ((({1'b0, scale_move} >> (scale_gap - 1'b1)) + 1'b1) >> 1);
+  wire [MAG_LEN_W-1:0] y_length = bit_length(y_reg);
+  wire [Y_W-1:0] r8_rounded = ((y_reg >> (y_length - 5'd9)) + 1'b1) >> 1;
+
+  always @(posedge clk) begin
+    if (row_begin) begin
+      low_reg <= mu_low ? row_rm_exp : row_re_exp;
+      y_reg   <= {1'b0, scale_keep} + scale_moved;
+    end
+    if (scale_step_reg) begin
+      hr_reg <= y_length;
+      r8_reg <= (|r8_rounded[Y_W-1:WGT_W]) ? WGT_MAX : r8_rounded[WGT_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Entry pipeline, entry e of row k is layer e, or e + 1 from k on
+  wire [LAYER_IDX_W-1:0] pass_lane = (pass_entry_reg[LAYER_IDX_W-1:0] < pass_row_reg) ?
+      pass_entry_reg[LAYER_IDX_W-1:0] : pass_entry_reg[LAYER_IDX_W-1:0] + 1'b1;
+  wire [WORD_W-1:0] pass_word = a_row_reg[pass_lane*WORD_W+:WORD_W];
+
+  reg [LAYER_IDX_W-1:0] entry_reg[0:DEPTH-1];
+  reg [LAYER_IDX_W-1:0] row_reg[0:DEPTH-1];
+  reg [RECIP_EXP_W-1:0] low_pipe_reg[0:DEPTH-1];
+  reg [MAG_LEN_W-1:0] hr_pipe_reg[0:DEPTH-1];
+  reg [WGT_W-1:0] r8_pipe_reg[0:DEPTH-1];
+  reg signed [5:0] g_reg[1:DEPTH-1];
+
+  // 1: part magnitudes
+  reg [MAG_W-1:0] mag_re_reg;
+  reg [MAG_W-1:0] mag_im_reg;
+  // 2: g = bitlen(max) - 8
+  reg [MAG_W-1:0] len_re_reg;
+  reg [MAG_W-1:0] len_im_reg;
+  // 3: parts to 8 bits
+  reg [WGT_W-1:0] a8_reg;
+  reg [WGT_W-1:0] b8_reg;
+  // 4: squares
+  reg [SQ_W-1:0] sq_a_reg;
+  reg [SQ_W-1:0] sq_b_reg;
+  // 5: S
+  reg [SUM_W-1:0] s_reg;
+  // 6: S8 and s
+  reg [WGT_W-1:0] s8_reg;
+  reg signed [5:0] s_shift_reg;
+  // 7: T and c
+  reg [SQ_W-1:0] t_reg;
+  reg signed [C_W-1:0] c_reg;
+  // 8: we
+  reg [SQ_W-1:0] t_out_reg;
+  reg signed [C_W-1:0] c_out_reg;
+  reg [WGT_EXP_W-1:0] we_reg;
+
+  wire signed [5:0] g_value = $signed({1'b0, bit_length(mag_re_reg | mag_im_reg)}) - 6'sd8;
+  wire [MAG_LEN_W-1:0] s_length = bit_length({{(MAG_W - SUM_W) {1'b0}}, s_reg});
+  wire signed [5:0] s_value = $signed({1'b0, s_length}) - 6'sd8;
+  wire [SUM_W:0] s8_rounded = (s_value > 0) ?
+      ((({1'b0, s_reg} >> (s_value - 1'b1)) + 1'b1) >> 1) : {(SUM_W + 1) {1'b0}};
+
+  // c = m + 33 - hr - 2 g - s
+  wire signed [C_W-1:0] c_value = $signed(
+      {3'b000, low_pipe_reg[5]}
+  ) + 8'sd33 - $signed(
+      {3'b000, hr_pipe_reg[5]}
+  ) - $signed(
+      {g_reg[5][5], g_reg[5], 1'b0}
+  ) - $signed(
+      {{(C_W - 6) {s_shift_reg[5]}}, s_shift_reg}
+  );
+  wire [MAG_LEN_W-1:0] t_length = bit_length({{(MAG_W - SQ_W) {1'b0}}, t_reg});
+  wire signed [C_W-1:0] we_full = c_reg + 8'sd8 - $signed({3'b000, t_length});
+  wire [WGT_EXP_W-1:0] we_value = (we_full < 0) ? {WGT_EXP_W{1'b0}} : (we_full > $signed(
+      {5'd0, WGT_EXP_TOP}
+  )) ? WGT_EXP_TOP : we_full[WGT_EXP_W-1:0];
+
+  // wm = min(255, rnd(T, c - we)), a right shift past 17 leaves 0
+  wire signed [C_W-1:0] wm_shift = c_out_reg - $signed({5'd0, we_reg});
+  wire [4:0] wm_right = (wm_shift > 8'sd17) ? 5'd16 : wm_shift[4:0] - 1'b1;
+  wire [SQ_W:0] wm_rounded = (({1'b0, t_out_reg} >> wm_right) + 1'b1) >> 1;
+  wire signed [C_W-1:0] wm_negated = -wm_shift;
+  wire [3:0] wm_left = (wm_negated > 8'sd8) ? 4'd8 : wm_negated[3:0];
+  wire [SQ_W+8:0] wm_raised = {9'd0, t_out_reg} << wm_left;
+  wire [WGT_W-1:0] wm_value = (wm_shift > 8'sd17) ? {WGT_W{1'b0}} : (wm_shift > 0) ?
+      ((|wm_rounded[SQ_W:WGT_W]) ? WGT_MAX : wm_rounded[WGT_W-1:0]) :
+      ((|wm_raised[SQ_W+8:WGT_W]) ? WGT_MAX : wm_raised[WGT_W-1:0]);
+
+  integer stage;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      pipe_valid_reg <= {DEPTH{1'b0}};
+    end else begin
+      pipe_valid_reg <= {pipe_valid_reg[DEPTH-2:0], pass_active_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_reg[0]    <= pass_entry_reg[LAYER_IDX_W-1:0];
+    row_reg[0]      <= pass_row_reg;
+    low_pipe_reg[0] <= pass_low_reg;
+    hr_pipe_reg[0]  <= pass_hr_reg;
+    r8_pipe_reg[0]  <= pass_r8_reg;
+    for (stage = 1; stage < DEPTH; stage = stage + 1) begin
+      entry_reg[stage]    <= entry_reg[stage-1];
+      row_reg[stage]      <= row_reg[stage-1];
+      low_pipe_reg[stage] <= low_pipe_reg[stage-1];
+      hr_pipe_reg[stage]  <= hr_pipe_reg[stage-1];
+      r8_pipe_reg[stage]  <= r8_pipe_reg[stage-1];
+    end
+    g_reg[1] <= g_value;
+    for (stage = 2; stage < DEPTH; stage = stage + 1) begin
+      g_reg[stage] <= g_reg[stage-1];
+    end
+
+    mag_re_reg <= magnitude(pass_word[COEF_W-1:0]);
+    mag_im_reg <= magnitude(pass_word[WORD_W-1:COEF_W]);
+    len_re_reg <= mag_re_reg;
+    len_im_reg <= mag_im_reg;
+    a8_reg <= part8(len_re_reg, g_reg[1]);
+    b8_reg <= part8(len_im_reg, g_reg[1]);
+    sq_a_reg <= a8_reg * a8_reg;
+    sq_b_reg <= b8_reg * b8_reg;
+    s_reg <= {1'b0, sq_a_reg} + {1'b0, sq_b_reg};
+    // S is either 0 or at least 2^14
+    s8_reg <= (|s8_rounded[SUM_W:WGT_W]) ? WGT_MAX : s8_rounded[WGT_W-1:0];
+    s_shift_reg <= s_value;
+    t_reg <= s8_reg * r8_pipe_reg[5];
+    c_reg <= c_value;
+    t_out_reg <= t_reg;
+    c_out_reg <= c_reg;
+    we_reg <= we_value;
+  end
+
+  // ---------------------------------------------------------------------
+  // Two w sets, cleared when the inverse of their coefficient set starts
+  wire wr_en = pipe_valid_reg[DEPTH-1] && !flush && rst_n;
+  wire [WGT_ENTRY_W-1:0] wr_entry = {we_reg, wm_value};
+  wire [2*LANES*ROW_W-1:0] w_rows;
+
+  genvar row;
+  genvar entry;
+  generate
+    for (row = 0; row < 2 * LANES; row = row + 1) begin : g_row
+      localparam ROW_SET = (row >= LANES) ? 1'b1 : 1'b0;
+      localparam integer ROW_NUMBER = row % LANES;
+      localparam [LAYER_IDX_W-1:0] ROW_INDEX = ROW_NUMBER[LAYER_IDX_W-1:0];
+      wire row_hit = wr_en && (inv_set == ROW_SET) && (row_reg[DEPTH-1] == ROW_INDEX);
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
+        localparam integer ENTRY_NUMBER = entry;
+        localparam [LAYER_IDX_W-1:0] ENTRY_INDEX = ENTRY_NUMBER[LAYER_IDX_W-1:0];
+        reg [WGT_ENTRY_W-1:0] value_reg;
+
+        always @(posedge clk) begin
+          if (start && (inv_set == ROW_SET)) begin
+            value_reg <= {WGT_ENTRY_W{1'b0}};
+          end else if (row_hit && (entry_reg[DEPTH-1] == ENTRY_INDEX)) begin
+            value_reg <= wr_entry;
+          end
+        end
+
+        assign w_rows[(row*ENTRIES+entry)*WGT_ENTRY_W+:WGT_ENTRY_W] = value_reg;
+      end
+    end
+  endgenerate
+
+  wire [LAYER_IDX_W:0] read_index = {1'b0, w_rd_row} + (w_rd_set ? LANES[LAYER_IDX_W:0] : {(LAYER_IDX_W + 1) {1'b0}});
+
+  assign w_rd_data = w_rows[read_index*ROW_W+:ROW_W];
+
+endmodule
