@@ -1,6 +1,7 @@
 // Bound assertions for gsic_order: the command and reciprocal handshakes,
-// the response-tag and Gram-column queues, the filter's result queues, and
-// the selection rule: every stage takes the smallest remaining diagonal key,
+// the response-tag and Gram-column queues, the filter's result queues, the
+// weight unit's place between a stage's reciprocals and its park, and the
+// selection rule: every stage takes the smallest remaining diagonal key,
 // lowest layer index on ties, computed here independently of the tree.
 module gsic_order_checker #(
     parameter LANES = 16
@@ -41,7 +42,15 @@ module gsic_order_checker #(
     input logic [     LAYER_IDX_W-1:0] tree_winner,
     input logic [           LANES-1:0] remaining,
     input logic [    LANES*COEF_W-1:0] diag,
-    input logic [LANES*ENG_PEXP_W-1:0] pexp
+    input logic [LANES*ENG_PEXP_W-1:0] pexp,
+    input logic                        soft_job,
+    input logic                        weight_go,
+    input logic                        weight_park_hold,
+    input logic                        weight_take_hold,
+    input logic                        weight_done,
+    input logic                        weight_wr_en,
+    input logic                        filter_go,
+    input logic                        filter_take
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -132,6 +141,23 @@ module gsic_order_checker #(
       inv_set
   ));
 
+  a_weight_soft_only :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) weight_go |-> soft_job);
+
+  // The park overwrites row k, so it must wait for the weight command of the stage
+  a_park_after_weight :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   filter_go && weight_park_hold |-> cmd[ENG_DEST_LSB+:2] != ENG_DEST_MEM);
+
+  a_take_after_weight :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) weight_take_hold |-> !filter_take);
+
+  a_weights_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) inv_done |-> weight_done);
+
+  a_no_weight_write_in_flush :
+  assert property (@(posedge clk) flush |-> !weight_wr_en);
+
   a_smallest_remaining :
   assert property (@(posedge clk) disable iff (!rst_n || flush) tree_done |-> selection_ok);
 
@@ -140,41 +166,49 @@ endmodule
 bind gsic_order gsic_order_checker #(
     .LANES(MAX_LAYERS)
 ) u_gsic_order_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .flush          (flush),
-    .phase          (phase_reg),
-    .inv_set        (inv_set),
-    .inv_done       (inv_done),
-    .cmd_valid      (cmd_valid),
-    .cmd_ready      (cmd_ready),
-    .cmd            (cmd),
-    .rsp_valid      (rsp_valid),
-    .rsp_op         (rsp[ENG_RSP_OP_LSB+:ENG_OP_W]),
-    .rsp_kind       (rsp_kind),
-    .tag_push       (tag_push),
-    .tag_in_ready   (tag_in_ready),
-    .tag_out_valid  (tag_out_valid),
-    .recip_req_valid(recip_req_valid),
-    .recip_req_ready(recip_req_ready),
-    .recip_req_data (recip_req_data),
-    .recip_rsp_valid(recip_rsp_valid),
-    .rtag_out_valid (rtag_out_valid),
-    .gc_push        (u_chain.gc_valid_reg[2]),
-    .gc_in_ready    (u_chain.gc_in_ready),
-    .gc_pop         (u_chain.gc_pop),
-    .gc_out_valid   (u_chain.gc_out_valid),
-    .info_push      (u_filter.info_push),
-    .info_in_ready  (u_filter.info_in_ready),
-    .re_push        (u_filter.re_valid),
-    .re_in_ready    (u_filter.re_in_ready),
-    .rm_push        (u_filter.rm_valid),
-    .rm_in_ready    (u_filter.rm_in_ready),
-    .coef_wr_en     (coef_wr_en),
-    .stage_wr_en    (stage_wr_en),
-    .tree_done      (u_chain.tree_done),
-    .tree_winner    (u_chain.tree_winner),
-    .remaining      (u_chain.remaining_reg),
-    .diag           (u_chain.diag_reg),
-    .pexp           (pexp_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (flush),
+    .phase           (phase_reg),
+    .inv_set         (inv_set),
+    .inv_done        (inv_done),
+    .cmd_valid       (cmd_valid),
+    .cmd_ready       (cmd_ready),
+    .cmd             (cmd),
+    .rsp_valid       (rsp_valid),
+    .rsp_op          (rsp[ENG_RSP_OP_LSB+:ENG_OP_W]),
+    .rsp_kind        (rsp_kind),
+    .tag_push        (tag_push),
+    .tag_in_ready    (tag_in_ready),
+    .tag_out_valid   (tag_out_valid),
+    .recip_req_valid (recip_req_valid),
+    .recip_req_ready (recip_req_ready),
+    .recip_req_data  (recip_req_data),
+    .recip_rsp_valid (recip_rsp_valid),
+    .rtag_out_valid  (rtag_out_valid),
+    .gc_push         (u_chain.gc_valid_reg[2]),
+    .gc_in_ready     (u_chain.gc_in_ready),
+    .gc_pop          (u_chain.gc_pop),
+    .gc_out_valid    (u_chain.gc_out_valid),
+    .info_push       (u_filter.info_push),
+    .info_in_ready   (u_filter.info_in_ready),
+    .re_push         (u_filter.re_valid),
+    .re_in_ready     (u_filter.re_in_ready),
+    .rm_push         (u_filter.rm_valid),
+    .rm_in_ready     (u_filter.rm_in_ready),
+    .coef_wr_en      (coef_wr_en),
+    .stage_wr_en     (stage_wr_en),
+    .tree_done       (u_chain.tree_done),
+    .tree_winner     (u_chain.tree_winner),
+    .remaining       (u_chain.remaining_reg),
+    .diag            (u_chain.diag_reg),
+    .pexp            (pexp_reg),
+    .soft_job        (soft_reg),
+    .weight_go       (wt_go),
+    .weight_park_hold(wt_park_hold),
+    .weight_take_hold(wt_take_hold),
+    .weight_done     (wt_done),
+    .weight_wr_en    (u_weight.wr_en),
+    .filter_go       (fi_go),
+    .filter_take     (u_filter.fb_take)
 );
