@@ -8,6 +8,7 @@ rtl/gsic_ldl_pipe.v
 rtl/gsic_ldl_seq.v
 rtl/gsic_ldl.v
 rtl/gsic_order_tree.v
+rtl/gsic_order_weight.v
 rtl/gsic_order_csd.v
 rtl/gsic_order_filter.v
 rtl/gsic_order_chain.v

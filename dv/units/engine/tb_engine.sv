@@ -1,6 +1,7 @@
 // Inverse engine testbench: gsic_ldl, gsic_recip and gsic_order against the
 // reference model's trace, with a Gram store model, a coefficient-set sink,
-// random stalls on the command port and a third reciprocal user.
+// the weight rows of SOFT read back from both w sets, random stalls on the
+// command port and a third reciprocal user.
 module tb_engine #(
     parameter MAX_LAYERS = 16,
     parameter string NAME = "tb_engine"
@@ -123,6 +124,11 @@ module tb_engine #(
   wire [           SINR_W-1:0] stage_wr_sinr;
   wire [      EST_SHIFT_W-1:0] stage_wr_shift;
   wire                         stage_wr_zero;
+  wire [           ISNR_W-1:0] stage_wr_isnr;
+  localparam ENTRIES = MAX_LAYERS - 1;
+  logic                           w_rd_set = 1'b0;
+  logic [        LAYER_IDX_W-1:0] w_rd_row = '0;
+  wire  [ENTRIES*WGT_ENTRY_W-1:0] w_rd_data;
 
   gsic_ldl #(
       .MAX_LAYERS(MAX_LAYERS)
@@ -201,7 +207,11 @@ module tb_engine #(
       .stage_wr_qam   (stage_wr_qam),
       .stage_wr_sinr  (stage_wr_sinr),
       .stage_wr_shift (stage_wr_shift),
-      .stage_wr_zero  (stage_wr_zero)
+      .stage_wr_zero  (stage_wr_zero),
+      .stage_wr_isnr  (stage_wr_isnr),
+      .w_rd_set       (w_rd_set),
+      .w_rd_row       (w_rd_row),
+      .w_rd_data      (w_rd_data)
   );
 
   // Bookkeeping
@@ -228,7 +238,9 @@ module tb_engine #(
 
   // Expected trace of the current case
   int L;
+  int op;
   int sic;
+  int soft_op;
   logic [DESC_QAM_W-1:0] qam_word;
   int sigma2p;
   int p_re[MAX_LAYERS][MAX_LAYERS];
@@ -239,6 +251,10 @@ module tb_engine #(
   int st_zero[MAX_LAYERS];
   int st_shift[MAX_LAYERS];
   int st_qam[MAX_LAYERS];
+  int st_isnr[MAX_LAYERS];
+  int w_wm[MAX_LAYERS][MAX_LAYERS];
+  int w_we[MAX_LAYERS][MAX_LAYERS];
+  bit w_seen[MAX_LAYERS][MAX_LAYERS];
   int stage_of_layer[MAX_LAYERS];
   int after_re[MAX_LAYERS][MAX_LAYERS][MAX_LAYERS];
   int after_im[MAX_LAYERS][MAX_LAYERS][MAX_LAYERS];
@@ -257,6 +273,7 @@ module tb_engine #(
   int got_sinr[INDEX_SPAN];
   int got_shift[INDEX_SPAN];
   int got_zero[INDEX_SPAN];
+  int got_isnr[INDEX_SPAN];
   int q_rows_seen;
   int downdate_rows_seen = 0;
 
@@ -282,6 +299,7 @@ module tb_engine #(
       got_sinr[stage_wr_stage]  <= int'(stage_wr_sinr);
       got_shift[stage_wr_stage] <= int'(stage_wr_shift);
       got_zero[stage_wr_stage]  <= int'(stage_wr_zero);
+      got_isnr[stage_wr_stage]  <= int'(stage_wr_isnr);
     end
   end
 
@@ -465,12 +483,15 @@ module tb_engine #(
     for (int i = 0; i < MAX_LAYERS; i++) begin
       for (int j = 0; j < MAX_LAYERS; j++) begin
         for (int t = 0; t < MAX_LAYERS; t++) after_valid[t][i][j] = 1'b0;
+        w_seen[i][j]   = 1'b0;
         gram_mem[i][j] = (2 * GRAM_W)'({$urandom, $urandom});
       end
     end
     ok = 1'b0;
     if ($fscanf(fd, " %s", tag) != 1 || tag != "case") return;
-    if ($fscanf(fd, " %d %d %d %d %s", L, sic, qam_word, sigma2p, case_name) != 5) return;
+    if ($fscanf(fd, " %d %d %d %d %s", L, op, qam_word, sigma2p, case_name) != 5) return;
+    sic = (op == 1) ? 1 : 0;
+    soft_op = (op == 2) ? 1 : 0;
     forever begin
       if ($fscanf(fd, " %s", tag) != 1) return;
       case (tag)
@@ -488,7 +509,9 @@ module tb_engine #(
           pexp_expected[a] = b;
         end
         "t": begin
-          void'($fscanf(fd, " %d %d %d %d %d %d", a, b, c, d, e, f));
+          int isnr;
+          void'($fscanf(fd, " %d %d %d %d %d %d %d", a, b, c, d, e, f, isnr));
+          st_isnr[a] = isnr;
           st_layer[a] = b;
           st_sinr[a] = c;
           st_zero[a] = d;
@@ -511,6 +534,16 @@ module tb_engine #(
           void'($fscanf(fd, " %d %d %d %d", a, b, c, d));
           s_re[a][b] = c;
           s_im[a][b] = d;
+        end
+        "w": begin
+          void'($fscanf(fd, " %d %d %d %d", a, b, c, d));
+          if (a >= MAX_LAYERS || b >= ENTRIES) begin
+            fail($sformatf("weight (%0d, %0d) in the vector file", a, b));
+            return;
+          end
+          w_wm[a][b]   = c;
+          w_we[a][b]   = d;
+          w_seen[a][b] = 1'b1;
         end
         "end": begin
           ok = 1'b1;
@@ -574,14 +607,82 @@ module tb_engine #(
       end else if (got_layer[t] != 0 || got_sinr[t] != 0 || got_shift[t] != 0 || got_zero[t] != 0) begin
         fail($sformatf("stage %0d beyond the layers is not zero", t));
       end
+      checks++;
+      if (got_isnr[t] != ((t < L) ? st_isnr[t] : 0)) begin
+        fail($sformatf("stage %0d ISNR %0d, model %0d", t, got_isnr[t], (t < L) ? st_isnr[t] : 0));
+      end
     end
     if (q_rows_seen != L) fail($sformatf("%0d rows of P written, expected %0d", q_rows_seen, L));
   endtask
 
-  // Cycle budget per layer count
-  longint cycles_sum[MAX_LAYERS+1];
-  longint cycles_max[MAX_LAYERS+1];
-  int cycles_count[MAX_LAYERS+1];
+  // Both w sets: what each should hold after its last PRB, zero after SIC
+  // and MMSE, read back row by row through the read port
+  int set_wm              [2]                 [MAX_LAYERS][MAX_LAYERS];
+  int set_we              [2]                 [MAX_LAYERS][MAX_LAYERS];
+  int set_L               [2];
+  bit set_soft            [2];
+  bit set_known           [2] = '{1'b0, 1'b0};
+  int weights_checked = 0;
+
+  task automatic expect_set(input bit set);
+    set_L[set] = L;
+    set_soft[set] = (soft_op != 0);
+    set_known[set] = 1'b1;
+    for (int k = 0; k < MAX_LAYERS; k++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (soft_op != 0 && k < L && e < L - 1) begin
+          if (!w_seen[k][e]) fail($sformatf("weight (%0d, %0d) missing in the vector file", k, e));
+          set_wm[set][k][e] = w_wm[k][e];
+          set_we[set][k][e] = w_we[k][e];
+        end else begin
+          set_wm[set][k][e] = 0;
+          set_we[set][k][e] = 0;
+        end
+      end
+    end
+  endtask
+
+  task automatic check_w_set(input bit set, input string what);
+    for (int k = 0; k < MAX_LAYERS; k++) begin
+      w_rd_set = set;
+      w_rd_row = LAYER_IDX_W'(k);
+      @(negedge clk);
+      for (int e = 0; e < ENTRIES; e++) begin
+        automatic logic [WGT_ENTRY_W-1:0] entry = w_rd_data[e*WGT_ENTRY_W+:WGT_ENTRY_W];
+        checks++;
+        if (set_soft[set] && k < set_L[set] && e < set_L[set] - 1) weights_checked++;
+        if (int'(entry[WGT_W-1:0]) != set_wm[set][k][e] ||
+            int'(entry[WGT_ENTRY_W-1:WGT_W]) != set_we[set][k][e]) begin
+          fail($sformatf(
+               "%s w set %0d row %0d entry %0d = (wm %0d, we %0d), model (%0d, %0d)",
+               what,
+               set,
+               k,
+               e,
+               entry[WGT_W-1:0],
+               entry[WGT_ENTRY_W-1:WGT_W],
+               set_wm[set][k][e],
+               set_we[set][k][e]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Cycle budget per op (MMSE 0, SIC 1, SOFT 2) and layer count
+  longint cycles_sum[3][MAX_LAYERS+1];
+  longint cycles_max[3][MAX_LAYERS+1];
+  int cycles_count[3][MAX_LAYERS+1];
+
+  task automatic clear_cycles();
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int l = 0; l <= MAX_LAYERS; l++) begin
+        cycles_sum[kind][l]   = 0;
+        cycles_max[kind][l]   = 0;
+        cycles_count[kind][l] = 0;
+      end
+    end
+  endtask
 
   // abort: 0 runs the case, 1 cuts it with a flush, 2 with a reset
   task automatic run_case(input bit set, input int abort);
@@ -594,7 +695,7 @@ module tb_engine #(
     q_rows_seen = 0;
     downdate_rows_seen = 0;
     cfg_layers = LAYER_W'(L);
-    cfg_op = (sic != 0) ? OP_SIC : OP_MMSE;
+    cfg_op = (soft_op != 0) ? OP_SOFT : (sic != 0) ? OP_SIC : OP_MMSE;
     cfg_qam = DESC_QAM_W'(qam_word);
     if (sigma2p < 1 || sigma2p >= (1 << GRAM_W)) begin
       fail($sformatf("sigma2' %0d out of range", sigma2p));
@@ -642,10 +743,14 @@ module tb_engine #(
     end
     @(posedge clk);
     case_active = 1'b0;
-    cycles_sum[L] += cycle - start_cycle;
-    cycles_count[L]++;
-    if (cycle - start_cycle > cycles_max[L]) cycles_max[L] = cycle - start_cycle;
+    cycles_sum[op][L] += cycle - start_cycle;
+    cycles_count[op][L]++;
+    if (cycle - start_cycle > cycles_max[op][L]) cycles_max[op][L] = cycle - start_cycle;
     check_set();
+    // the w set just written, then the other one, which this PRB must not touch
+    expect_set(set);
+    check_w_set(set, "");
+    if (set_known[!set]) check_w_set(!set, "other set:");
     if ((sic != 0) && downdate_rows_seen != L * (L - 1) / 2) begin
       fail($sformatf("%0d downdated rows, expected %0d", downdate_rows_seen, L * (L - 1) / 2));
     end
@@ -665,11 +770,7 @@ module tb_engine #(
       $fatal(1);
     end
     void'($fscanf(fd, " cases %d", case_total));
-    for (int l = 0; l <= MAX_LAYERS; l++) begin
-      cycles_sum[l]   = 0;
-      cycles_max[l]   = 0;
-      cycles_count[l] = 0;
-    end
+    clear_cycles();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -687,11 +788,7 @@ module tb_engine #(
     $fclose(fd);
     // Budget pass: the rated layer counts again, with no stalls and no
     // competing reciprocal requests
-    for (int l = 0; l <= MAX_LAYERS; l++) begin
-      cycles_sum[l]   = 0;
-      cycles_max[l]   = 0;
-      cycles_count[l] = 0;
-    end
+    clear_cycles();
     stalls_on = 1'b0;
     repeat (30) @(posedge clk);
     fd = $fopen({build, "/engine_budget.txt"}, "r");
@@ -707,12 +804,29 @@ module tb_engine #(
       index++;
     end
     if (probe_done < 100) fail($sformatf("only %0d reciprocal probes answered", probe_done));
-    $display("tb_engine: %0d cases, %0d checks, %0d reciprocal probes", index, checks, probe_done);
+    if (weights_checked == 0) fail("no SOFT weight checked");
+    $display("tb_engine: %0d cases, %0d checks, %0d weights, %0d reciprocal probes", index, checks,
+             weights_checked, probe_done);
+    // SIC and MMSE together first, the figures of the engine's timing table
     $display("tb_engine: inverse chain cycles per PRB, inv_start to inv_done, no stalls");
     for (int l = 1; l <= MAX_LAYERS; l++) begin
-      if (cycles_count[l] > 0) begin
-        $display("  layers %2d: mean %5.0f max %5d over %0d PRBs", l,
-                 real'(cycles_sum[l]) / cycles_count[l], cycles_max[l], cycles_count[l]);
+      if (cycles_count[0][l] + cycles_count[1][l] > 0) begin
+        $display(
+            "  layers %2d: mean %5.0f max %5d over %0d PRBs", l,
+            real'(cycles_sum[0][l] + cycles_sum[1][l]) / (cycles_count[0][l] + cycles_count[1][l]),
+            (cycles_max[0][l] > cycles_max[1][l]) ? cycles_max[0][l] : cycles_max[1][l],
+            cycles_count[0][l] + cycles_count[1][l]);
+      end
+    end
+    for (int kind = 0; kind < 3; kind++) begin
+      automatic string op_name = (kind == 0) ? "MMSE" : (kind == 1) ? "SIC" : "SOFT";
+      $display("tb_engine: %s alone", op_name);
+      for (int l = 1; l <= MAX_LAYERS; l++) begin
+        if (cycles_count[kind][l] > 0) begin
+          $display("  layers %2d: mean %5.0f max %5d over %0d PRBs", l,
+                   real'(cycles_sum[kind][l]) / cycles_count[kind][l], cycles_max[kind][l],
+                   cycles_count[kind][l]);
+        end
       end
     end
     if (errors == 0) begin
