@@ -344,6 +344,12 @@ module gsic_core #(
       .rsp_sat  (recip_rsp_sat)
   );
 
+  // ISNR and the weight rows wait for gsic_buf and gsic_soft
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ISNR_W-1:0] order_stage_wr_isnr;
+  wire [(MAX_LAYERS-1)*WGT_ENTRY_W-1:0] order_w_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   gsic_order #(
       .MAX_LAYERS(MAX_LAYERS)
   ) u_order (
@@ -379,7 +385,11 @@ module gsic_core #(
       .stage_wr_qam   (stage_wr_qam),
       .stage_wr_sinr  (stage_wr_sinr),
       .stage_wr_shift (stage_wr_shift),
-      .stage_wr_zero  (stage_wr_zero)
+      .stage_wr_zero  (stage_wr_zero),
+      .stage_wr_isnr  (order_stage_wr_isnr),
+      .w_rd_set       (1'b0),
+      .w_rd_row       ({LAYER_IDX_W{1'b0}}),
+      .w_rd_data      (order_w_rd_data)
   );
 
   gsic_sic #(
