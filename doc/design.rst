@@ -1451,19 +1451,33 @@ squares, S8, the product with r8 and the rounding to wm with the weight's
 own exponent. It uses three multipliers of 8 x 8 bits. Every weight is
 rounded relative to itself and never to the row's largest, so the
 roundings of many small weights no longer add up against D (design
-review DR-19). A row takes about L + 8 cycles instead of the 2L + 8 of a
-unit with a pass for the row maximum, and it overlaps the next stage, so
-at 16 layers it adds no more than the up to about 250 cycles of that unit
-to the inverse chain, which still ends inside the 2,440-cycle period
-(section Timing gives 1,658 cycles at most for the engine). inv_done waits
-for the last row.
+review DR-19). A row takes L + 8 cycles (an 8-stage pipeline and one
+entry a cycle) instead of the 2L + 8 of a unit with a pass for the row
+maximum, and it overlaps the next stage.
+
+The unit keeps one response and reads the stage's layer and reciprocals
+from the back half's registers, so the back half does not take the next
+stage until the current row's pass has started or the row has been
+skipped, and its park waits until the weight command has been accepted.
+The pass also waits for the
+stage's flag, which is final only when the back half reaches the park (a
+negative est_shift flags the stage there), so the row of a flagged stage
+is never written. The front half passes E = 0 to the back half with the
+stage, because the reciprocal of a zero E equals that of E = 1. In the
+budget pass of ``make unit-engine`` the SOFT chain takes 326, 622 and
+1,431 cycles at 4, 8 and 16 layers, against 326, 622 and 1,367 for MMSE,
+well inside the 2,440-cycle period. The RELEASE command, and so inv_done,
+waits for the last row.
 
 The two w sets (2 x 16 x 15 x 11 = 5,280 flop bits, as two arrays of 2,640
 bits) follow the coefficient sets: set s is written with coefficient set s
-and becomes free with it. The plan kept them apart in gsic_order and
-gsic_ldl. Tying them to the coefficient sets needs no new flag, and a set
-is freed only when gsic_soft has released it too (subsection gsic_sched),
-so neither LSINR nor the weights change under gsic_soft.
+and becomes free with it. The ACQUIRE response clears set inv_set in one
+cycle, in every op, so the rows of flagged stages, zero E or one layer
+and every entry of a layer at or above L read 0. The plan kept them apart
+in gsic_order and gsic_ldl. Tying them to the coefficient sets needs no
+new flag, and a set is freed only when gsic_soft has released it too
+(subsection gsic_sched), so neither LSINR nor the weights change under
+gsic_soft.
 
 gsic_sched
 ~~~~~~~~~~
