@@ -46,8 +46,9 @@ module tb_engine #(
   logic [   2*GRAM_W-1:0] gram_rd_data;
   logic [   2*GRAM_W-1:0] gram_mem         [INDEX_SPAN][INDEX_SPAN];
 
+  // Before the first edge in reset the engine's outputs hold random state
   always @(posedge clk) begin
-    if (gram_rd_en) begin
+    if (gram_rd_en && rst_n) begin
       gram_rd_data <= gram_mem[gram_rd_row][gram_rd_col];
       if (gram_rd_row > gram_rd_col) begin
         fail($sformatf("Gram store read below the diagonal (%0d, %0d)", gram_rd_row, gram_rd_col));
