@@ -1099,7 +1099,12 @@ include the prior bursts. Beside the rules of section Reads:
 
 * a y burst is issued only after the AR handshake of every prior burst
   that holds a byte of an RE the y burst reads (at 64 antennas an RE cut
-  at a 4 KB boundary is read by two bursts and counts for both);
+  at a 4 KB boundary is read by two bursts and counts for both). Once a
+  prior read error has set a cut (subsection Prior read errors), only the
+  REs before the cut count, because no prior burst past the cut is
+  issued. A y burst that reads REs on both sides of the cut, for example
+  a 4-beat burst of 8 REs at 16 antennas with one RE in each prior beat,
+  then waits only for the prior bursts of its REs before the cut;
 * a prior burst is issued only when the block has room for all its beats,
   so the block never holds RREADY low because of a prior beat;
 * the order of prior bursts against H bursts and against y bursts that do
