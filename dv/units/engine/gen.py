@@ -143,6 +143,17 @@ def soft_cases(rng, max_layers):
             h = channel(rng, 64, layers, 1.0)
             sig = sigma2_code(1.0, 6.0 + 6 * qam_code)
             out.append(build_case(f"rated_L{layers}_SOFT_q{qam_code}", h, sig, "SOFT", [qam_code] * layers))
+    # correlated columns, so that weights near one and every exponent occur
+    for index in range(40):
+        layers = int(rng.integers(2, top + 1))
+        ant = int(rng.choice([16, 32]))
+        rho = float(rng.choice([0.3, 0.6, 0.8, 0.95]))
+        base = channel(rng, ant, 1, 1.0)
+        h = channel(rng, ant, layers, 1.0)
+        h = np.clip(np.rint(rho * base + np.sqrt(1 - rho * rho) * h), -32768, 32767).astype(np.int64)
+        snr_db = float(rng.uniform(0.0, 40.0))
+        out.append(build_case(f"correlated_{index}_SOFT", h, sigma2_code(1.0, snr_db), "SOFT",
+                              random_qam(rng, layers)))
     # random SOFT PRBs with a SIC or MMSE PRB in between now and then
     for index in range(60):
         out.append(random_case(rng, top, f"random_soft_{index}_{{op}}",
