@@ -163,7 +163,8 @@ module gsic_soft_scale #(
     if (u_load) begin
       for (layer = 0; layer < ENTRIES_PAD; layer = layer + 1) begin
         if (layer < MAX_LAYERS) begin
-          u_reg[layer] <= group_u(sums[(sum_set_reg*MAX_LAYERS+layer)*VSUM_W+:VSUM_W] + missing);
+          u_reg[layer] <= group_u((sum_set_reg ? sums[(MAX_LAYERS+layer)*VSUM_W+:VSUM_W] :
+                                                 sums[layer*VSUM_W+:VSUM_W]) + missing);
         end else begin
           u_reg[layer] <= {V_W{1'b0}};
         end
