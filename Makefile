@@ -192,7 +192,7 @@ mutant-proofs:
 # every unit through the layout flow's synthesis and timed before layout
 # (several hours on two cores, outside CI)
 SYNTH_UNITS := gsic_regs gsic_rd gsic_array gsic_sched gsic_buf gsic_ldl \
-	gsic_recip gsic_order gsic_sic gsic_llr gsic_wr
+	gsic_recip gsic_order gsic_sic gsic_llr gsic_wr gsic_soft
 
 synth: synth-count synth-timing
 
