@@ -1,0 +1,218 @@
+// Handshakes, scale groups, set releases and idle of gsic_soft, from its ports
+module gsic_soft_port_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire job_start,
+
+    input wire [3:0] cfg_op,
+    input wire [4:0] cfg_layers,
+
+    input wire          pb_valid,
+    input wire          pb_ready,
+    input wire [1023:0] pb_data,
+
+    input wire        xb_valid,
+    input wire        xb_ready,
+    input wire [11:0] xb_data,
+
+    input wire grp_valid,
+    input wire grp_ready,
+    input wire grp_prb_last,
+
+    input wire recip_req_valid,
+
+    input wire        sc_valid,
+    input wire        sc_ready,
+    input wire [ 3:0] sc_layer,
+    input wire [15:0] sc_sinr,
+
+    input wire soft_set_release,
+    input wire soft_idle
+);
+  import gsic_tb_pkg::fail;
+  import gsic_tb_pkg::hit;
+  `include "gsic_defs.vh"
+
+  // job_start clears every state, and soft_idle may follow that clear
+  // through one register of its own
+  localparam int IDLE_SETTLE = 2;
+
+  // A handoff reaches gsic_soft's registers at the edge after the
+  // handshake, so soft_idle may still be high in the cycle that follows it
+  localparam int HANDOFF_SEEN = 1;
+
+  wire clear = flush || job_start;
+  wire pb_take = pb_valid && pb_ready;
+  wire xb_take = xb_valid && xb_ready;
+  wire sc_take = sc_valid && sc_ready;
+  wire handoff = grp_valid && grp_ready;
+
+  // The job's op from its job_start, and what the unit owes since then
+  logic job_seen;
+  logic [3:0] op_reg;
+  int unsigned handoffs;
+  int unsigned last_handoffs;
+  int unsigned scale_groups;
+  int unsigned scale_layer;
+  int unsigned releases;
+  int unsigned settle;
+  int unsigned since_handoff;
+
+  wire soft_job = job_seen && op_reg == OP_SOFT;
+  wire first_pass = job_seen && op_reg != OP_SOFT;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      job_seen <= rst_n && (job_seen || job_start);
+      op_reg <= !rst_n ? OP_SIC : (job_start ? cfg_op : op_reg);
+      handoffs <= 0;
+      last_handoffs <= 0;
+      scale_groups <= 0;
+      scale_layer <= 0;
+      releases <= 0;
+      settle <= 0;
+      since_handoff <= HANDOFF_SEEN + 1;
+    end else begin
+      if (settle < IDLE_SETTLE) settle <= settle + 1;
+      if (handoff) since_handoff <= 1;
+      else if (since_handoff <= HANDOFF_SEEN) since_handoff <= since_handoff + 1;
+      if (handoff) handoffs <= handoffs + 1;
+      if (handoff && grp_prb_last) last_handoffs <= last_handoffs + 1;
+      if (soft_set_release) releases <= releases + 1;
+      if (sc_take) begin
+        if (scale_layer + 1 >= int'(cfg_layers)) begin
+          scale_layer  <= 0;
+          scale_groups <= scale_groups + 1;
+          hit("soft_scale_group");
+        end else begin
+          scale_layer <= scale_layer + 1;
+        end
+      end
+    end
+  end
+
+  // Valid held with its data until ready, apart from the clear
+  property held_until_ready(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready && !clear |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  a_pb_held :
+  assert property (held_until_ready(pb_valid, pb_ready, pb_data))
+  else fail("gsic_soft pb: pb_valid dropped or pb_data changed before pb_ready");
+  a_xb_held :
+  assert property (held_until_ready(xb_valid, xb_ready, xb_data))
+  else
+    fail(
+        $sformatf(
+        "gsic_soft xb: xb_valid dropped or xb_data changed before xb_ready (was %h)", $past(xb_data)
+        ));
+  a_sc_held :
+  assert property (held_until_ready(sc_valid, sc_ready, {sc_layer, sc_sinr}))
+  else
+    fail($sformatf(
+         "gsic_soft sc: sc_valid dropped or sc_layer/sc_sinr changed before sc_ready (was layer %0d SINR %h)",
+         $past(
+             sc_layer
+         ),
+         $past(
+             sc_sinr
+         )
+         ));
+
+  // The array's xb_ready is its take, so it needs an entry
+  a_xb_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) xb_ready |-> xb_valid)
+  else fail("gsic_soft xb: xb_ready (the array's take) high while xb_valid is low");
+
+  // Inert in SIC and MMSE: no soft symbol and no scale
+  a_first_pass_inert :
+  assert property (@(posedge clk) disable iff (!rst_n) first_pass |-> !xb_valid && !xb_ready && !sc_valid)
+  else
+    fail($sformatf(
+         "gsic_soft inert in op %0d: xb_valid %0d, xb_ready %0d, sc_valid %0d",
+         op_reg,
+         xb_valid,
+         xb_ready,
+         sc_valid
+         ));
+
+  // Scales of a group: layers 0 to L-1 in order, only for a group handed over
+  a_sc_layer_order :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_take |-> int'(sc_layer) == scale_layer &&
+                   {1'b0, sc_layer} < cfg_layers)
+  else
+    fail($sformatf(
+         "gsic_soft sc layers in order: scale of layer %0d taken, layer %0d of group %0d (of %0d layers) is next",
+         sc_layer,
+         scale_layer,
+         scale_groups,
+         cfg_layers
+         ));
+  a_sc_group_handed :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_take |-> scale_groups < handoffs)
+  else
+    fail($sformatf(
+         "gsic_soft sc one group each: scale of layer %0d of group %0d taken after %0d handoffs",
+         sc_layer,
+         scale_groups,
+         handoffs
+         ));
+
+  // Set releases follow handoffs of a PRB's last group, in every op
+  a_release_count :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_set_release |-> releases < last_handoffs)
+  else
+    fail($sformatf(
+         "gsic_soft set release: release %0d with %0d handoffs of a PRB's last group since job_start",
+         releases + 1,
+         last_handoffs
+         ));
+
+  // Idle only with nothing owed, and idle once the clear has settled
+  a_idle_owes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_idle && since_handoff > HANDOFF_SEEN |->
+                   releases == last_handoffs && (!soft_job || scale_groups == handoffs) &&
+                   scale_layer == 0)
+  else
+    fail($sformatf(
+         "gsic_soft idle: soft_idle high with %0d of %0d last-group handoffs released, %0d of %0d groups with their scales, layer %0d next",
+         releases,
+         last_handoffs,
+         scale_groups,
+         handoffs,
+         scale_layer
+         ));
+  a_idle_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) settle >= IDLE_SETTLE && handoffs == 0 &&
+                   !clear |-> soft_idle)
+  else
+    fail(
+        "gsic_soft idle: soft_idle low after job_start or flush settled, with no group handed over");
+
+  // Nothing leaves the unit in the cycle after a clear
+  a_quiet_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      clear
+  ) && $past(
+      rst_n
+  ) |-> !xb_valid && !sc_valid && !soft_set_release && !recip_req_valid)
+  else
+    fail($sformatf(
+         "gsic_soft clear: xb_valid %0d, sc_valid %0d, soft_set_release %0d, recip_req_valid %0d in the cycle after %s",
+         xb_valid,
+         sc_valid,
+         soft_set_release,
+         recip_req_valid,
+         $past(
+             flush
+         ) ? "flush" : "job_start"
+         ));
+
+  cover property (@(posedge clk) disable iff (!rst_n) pb_take);
+  cover property (@(posedge clk) disable iff (!rst_n) xb_take);
+  cover property (@(posedge clk) disable iff (!rst_n) sc_valid && !sc_ready);
+
+endmodule
