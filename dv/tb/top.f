@@ -5,8 +5,11 @@ dv/checkers/gsic_axi4_checker.sv
 dv/checkers/gsic_axil_checker.sv
 dv/checkers/gsic_top_bind.sv
 dv/checkers/gsic_rready_bind.sv
+dv/checkers/gsic_soft_bind.sv
 dv/checkers/gsic_cut_checker.sv
 dv/checkers/gsic_wplace_checker.sv
+dv/checkers/gsic_prior_checker.sv
+dv/checkers/gsic_soft_port_checker.sv
 dv/checkers/gsic_rready_checker.sv
 dv/checkers/gsic_regs_checker.sv
 dv/checkers/gsic_irq_checker.sv
