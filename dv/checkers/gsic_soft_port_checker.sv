@@ -208,7 +208,7 @@ module gsic_soft_port_checker (
          recip_req_valid,
          $past(
              flush
-         ) ? "flush" : "job_start"
+         ) ? string'("flush") : string'("job_start")
          ));
 
   cover property (@(posedge clk) disable iff (!rst_n) pb_take);
