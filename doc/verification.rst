@@ -399,6 +399,120 @@ that event as the checker's rule needs. The monitor is emptied by rst_n
 only, because a queue reset leaves the AXI4-Lite port alone and every
 write taken before it is still answered.
 
+Checkers of op SOFT (release 1.1)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two checkers watch op SOFT, and both are bound in dv/checkers/gsic_soft_bind.sv,
+which only the RTL runs list. gsic_prior_checker.sv needs nothing but the
+ports of gsic_top. It learns the descriptor ring from the writes of
+DESC_BASE_LO, DESC_BASE_HI and DESC_SIZE and the completion ring from those
+of CPL_BASE_LO, CPL_BASE_HI and CPL_SIZE. A 1-beat read of the beat that
+holds the next ring entry is a descriptor fetch, and the 64 bytes at the
+entry's offset in its R beat are the descriptor. The checker judges each
+descriptor with the rules of release 1.1, and one that breaks a rule, or
+whose fetch failed, is expected to read nothing. The others run in fetch
+order. A job ends at its completion write, the next write to the
+completion ring, or earlier when the next job's first read comes once the
+running job has issued, and received, every read it owes. Each read of a
+job is then sorted into the next prior burst, the next y burst in job
+order, an H burst of one of its PRBs, or a stray.
+
+The checker keeps its own read cut per job, the lowest of the first RE of
+the PRB for an H error beat, the first RE that a y beat holds for a y
+error, and floor(128 i / B) for an error on prior beat i.
+
+.. list-table:: Rules of gsic_prior_checker
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Rule (message prefix)
+     - What is asserted
+   * - prior burst inside the stream
+     - A prior burst lies within the beats from prior to the beat that
+       holds byte 12 nsym prb_count B - 1 of the stream.
+   * - prior beats once each, prior bursts in address order
+     - Each prior burst starts at the beat after the last one requested,
+       so no beat is requested twice and none is skipped.
+   * - prior burst cut
+     - A prior burst has min(4, beats left in the stream, beats to the
+       next 4 KB boundary) beats.
+   * - y after its priors
+     - At the AR handshake of a y burst, the prior beats requested so far
+       hold every byte of every RE the burst reads. The REs come from the
+       burst's place in its chunk, so at 64 antennas an RE that a 4 KB
+       boundary cuts counts for both of its bursts. A y burst whose ARVALID
+       rose more than two cycles after the error beat that set the cut
+       needs only the priors of its REs below the cut, because the priors
+       past the cut are never requested.
+   * - prior stream complete
+     - At the job's end every beat of the stream has been requested, or,
+       after a read error, every beat that holds a byte of an RE below the
+       cut.
+   * - prior stop at the cut
+     - Once an error beat (H, y or prior) has set or lowered the cut, no
+       prior burst whose first beat lies wholly at or past the cut is
+       issued, except the bursts already chosen for issue: at most
+       LATE_BURSTS (2) whose ARVALID rose within LATE_CYCLES (2) cycles of
+       the error beat, the figures of section Read errors of the interface
+       specification.
+   * - read IDs
+     - A prior burst has ARID 0, and its R beats return RID 0.
+   * - y reads in job order, y burst cut
+     - A y burst is the next one in job order and has min(4, beats left in
+       the chunk, beats to the next 4 KB boundary) beats. Once a cut is set
+       it may be shorter.
+   * - job areas
+     - A SIC or MMSE job reads only its H chunks and its y rows, beside the
+       descriptor fetches. Every read needs a job that can run.
+
+gsic_soft_port_checker.sv binds to gsic_soft by module name and reads only
+the ports of the unit's contract. Until the RTL has gsic_soft the bind is
+left out, because Verilator skips a bind whose target module is not
+elaborated, so the file builds with the release 1.0.1 RTL too. The job's op
+is taken at job_start, and job_start and flush clear every count.
+
+.. list-table:: Rules of gsic_soft_port_checker
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Rule (message prefix)
+     - What is asserted
+   * - gsic_soft pb, xb, sc
+     - pb_valid, xb_valid and sc_valid stay high with their data until
+       their ready, except across flush or job_start. xb_ready, the
+       array's take, is never high while xb_valid is low.
+   * - gsic_soft inert
+     - In SIC and MMSE xb_valid, xb_ready and sc_valid stay low.
+   * - gsic_soft sc layers in order, sc one group each
+     - The scales of a group are taken for layers 0 to cfg_layers - 1 in
+       order, and a group's first scale is taken only for a group that
+       has been handed over (grp_valid and grp_ready) in an earlier cycle.
+   * - gsic_soft set release
+     - soft_set_release never counts more pulses than handoffs with
+       grp_prb_last in earlier cycles, in every op.
+   * - gsic_soft idle
+     - soft_idle is high from the second cycle after job_start or flush
+       until the first handoff, and from the second cycle after a handoff
+       on it is high only when every last-group handoff has its release
+       and, in SOFT, every group handed over has all its scales.
+   * - gsic_soft clear
+     - In the cycle after flush or job_start none of xb_valid, sc_valid,
+       soft_set_release and recip_req_valid is high.
+
+Both checkers have trace testbenches in dv/checkers/tests. ``dv/checkers/tests/run.sh
+prior_checker`` drives the ports of gsic_top with the traffic of a SIC job
+and two SOFT jobs (B = 24 with a 4 KB boundary inside an RE of y and near
+the start of the priors, and one QPSK layer at 16 antennas) and runs 14
+traces. The three legal ones (no error, a prior error, a prior error with
+one late burst) must pass, and each of the other 11 breaks one rule and
+must stop on it: a y burst ahead of its last prior burst, a skipped y
+burst, a prior burst across 4 KB, a beat read twice, a skipped beat, a
+short last burst, a SOFT job with no reads, a burst past the stream's end,
+a prior burst after the cut, an ARID of 1 and a SIC read of its LLR
+buffer. ``dv/checkers/tests/run.sh soft_port_checker`` runs a legal SOFT
+and SIC sequence and 15 traces that each break one rule of the table
+above.
+
 The irq rise
 ~~~~~~~~~~~~
 
