@@ -293,10 +293,9 @@ module gsic_prior_checker #(
 
   // The PRB whose H chunk holds the burst, searched from the lowest PRB whose
   // H is not yet read in full, so that overlapping strides stay in order
-  function automatic bit h_prb(job_c job, longint unsigned address, int unsigned beats,
-                               output int unsigned prb);
+  function automatic int h_prb(job_c job, longint unsigned address, int unsigned beats);
     for (int unsigned step = 0; step < job.prb_count; step++) begin
-      prb = (job.h_low + step) % job.prb_count;
+      int unsigned prb = (job.h_low + step) % job.prb_count;
       if (inside_area(
               address,
               beats,
@@ -305,9 +304,9 @@ module gsic_prior_checker #(
               ),
               longint'(job.h_chunk_beats) * BEAT
           ))
-        return 1;
+        return int'(prb);
     end
-    return 0;
+    return -1;
   endfunction
 
   // First RE with a byte in prior beat i, and the beats that hold every byte
@@ -378,12 +377,11 @@ module gsic_prior_checker #(
   // A burst in the job's areas, or in the few beats past its prior stream
   // where an overrun would land
   function automatic bit job_area(job_c job, longint unsigned address, int unsigned beats);
-    int unsigned prb;
     if (job.op == OP_SOFT && inside_area(
-            address, beats, job.prior, longint'(job.prior_beats + AXI_BURST_MAX_BEATS) * BEAT
+            address, beats, job.prior, (longint'(job.prior_beats) + AXI_BURST_MAX_BEATS) * BEAT
         ))
       return 1;
-    return in_y_area(job, address, beats) || h_prb(job, address, beats, prb);
+    return in_y_area(job, address, beats) || h_prb(job, address, beats) >= 0;
   endfunction
 
   task automatic start_job(longint unsigned address);
@@ -573,17 +571,17 @@ module gsic_prior_checker #(
                            ref burst_t burst);
     job_c job;
     job_c following;
-    int unsigned prb;
+    bit   stays;
+    bit   at_prior_cursor;
+    int   prb;
 
     // Once the running job owes no read, a burst starts the next job unless
     // it lies only in the running job's areas
     if (current != null && reads_over(current, rise)) begin
       following = next_job();
-      if (following != null && !(job_area(
-              current, address, beats
-          ) && !job_area(
-              following, address, beats
-          ))) begin
+      stays = following == null ||
+          (job_area(current, address, beats) && !job_area(following, address, beats));
+      if (!stays) begin
         current.ended = 1;
         current = null;
       end
@@ -594,13 +592,14 @@ module gsic_prior_checker #(
     burst.job = job;
     job.open_bursts++;
 
-    if (job.op == OP_SOFT && job.prior_next < job.prior_beats && address == masked(
-            job.prior + longint'(job.prior_next) * BEAT
-        )) begin
+    at_prior_cursor = job.op == OP_SOFT && job.prior_next < job.prior_beats &&
+        address == masked(job.prior + longint'(job.prior_next) * BEAT);
+    prb = h_prb(job, address, beats);
+    if (at_prior_cursor) begin
       take_prior(job, address, beats, rise, burst);
     end else if (!job.y_done && address == y_next_address(job)) begin
       take_y(job, address, beats, rise, burst);
-    end else if (h_prb(job, address, beats, prb)) begin
+    end else if (prb >= 0) begin
       burst.kind = BURST_H;
       burst.prb  = prb;
       job.h_taken[prb] += beats;
