@@ -17,6 +17,15 @@ module gsic_prior_checker #(
     input wire [ 3:0] s_axil_wstrb,
     input wire        s_axil_bvalid,
     input wire        s_axil_bready,
+    input wire        s_axil_arvalid,
+    input wire        s_axil_arready,
+    // Reads are told apart by word offset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [11:0] s_axil_araddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire        s_axil_rvalid,
+    input wire        s_axil_rready,
+    input wire [31:0] s_axil_rdata,
 
     input wire                  m_axi_arvalid,
     input wire                  m_axi_arready,
@@ -38,6 +47,7 @@ module gsic_prior_checker #(
   import gsic_tb_pkg::gsic_axil_writes;
   import gsic_tb_pkg::hit;
   import gsic_tb_pkg::merge_strobes;
+  import gsic_tb_pkg::note;
   `include "gsic_defs.vh"
 
   localparam longint unsigned BEAT = 128;
@@ -60,6 +70,10 @@ module gsic_prior_checker #(
   localparam logic [11:0] CPL_BASE_HI_OFFSET = 12'h044;
   localparam logic [11:0] CPL_SIZE_OFFSET = 12'h048;
   localparam int QRESET_BIT = 1;
+  localparam logic [11:0] VERSION_OFFSET = 12'h004;
+  localparam logic [11:0] CAPS_OFFSET = 12'h01C;
+  localparam logic [31:0] VERSION_1_0_1 = 32'h0001_0001;
+  localparam int CAPS_SOFT_FLAG = 16;
   localparam longint unsigned SIZE_RESET = 256;
 
   // Descriptor fields with the address rule and with the stride rule
@@ -101,6 +115,7 @@ module gsic_prior_checker #(
     int unsigned h_chunk_beats;
 
     bit started;
+    bit passed_over;
     bit ended;
     int unsigned open_bursts;
     int unsigned prior_next;
@@ -140,6 +155,8 @@ module gsic_prior_checker #(
   longint unsigned cpl_size;
   int unsigned fetch_index;
   bit resetting;
+  bit soft_build;
+  logic [11:0] register_reads[$];
 
   job_c fetched[$];
   job_c current;
@@ -148,6 +165,9 @@ module gsic_prior_checker #(
   longint unsigned now;
   longint unsigned offered;
   bit ar_waiting;
+  int unsigned jobs_followed;
+  int unsigned soft_jobs_followed;
+  int unsigned prior_bursts_seen;
 
   function automatic longint unsigned masked(longint unsigned address);
     return address & ADDRESS_MASK;
@@ -213,7 +233,8 @@ module gsic_prior_checker #(
     job_c job = new();
     logic [31:0] qam = desc[DESC_QAM_LSB+:DESC_QAM_W];
     job.index = index;
-    job.runs = fetch_ok && desc_runs(desc);
+    job.runs = fetch_ok && desc_runs(desc) &&
+        (soft_build || desc[DESC_OP_LSB+:DESC_OP_W] != OP_SOFT);
     job.op = desc[DESC_OP_LSB+:DESC_OP_W];
     job.ant = int'(desc[DESC_ANT_LSB+:DESC_ANT_W]);
     job.layers = int'(desc[DESC_LAYERS_LSB+:DESC_LAYERS_W]);
@@ -345,7 +366,7 @@ module gsic_prior_checker #(
 
   // At the job's end the stream is read in full, or up to the read cut
   function automatic void check_stream_done(job_c job, string when);
-    if (!job.runs || job.op != OP_SOFT) return;
+    if (!job.runs || job.op != OP_SOFT || job.passed_over) return;
     a_prior_complete :
     assert (job.prior_next >= prior_needed(job))
     else
@@ -367,13 +388,6 @@ module gsic_prior_checker #(
            ));
   endfunction
 
-  function automatic job_c next_job();
-    foreach (fetched[i]) begin
-      if (fetched[i].runs && !fetched[i].started) return fetched[i];
-    end
-    return null;
-  endfunction
-
   // A burst in the job's areas, or in the few beats past its prior stream
   // where an overrun would land
   function automatic bit job_area(job_c job, longint unsigned address, int unsigned beats);
@@ -384,8 +398,23 @@ module gsic_prior_checker #(
     return in_y_area(job, address, beats) || h_prb(job, address, beats) >= 0;
   endfunction
 
-  task automatic start_job(longint unsigned address);
-    current = next_job();
+  // The job a read starts: the oldest that can run and whose areas hold
+  // the read, or the oldest that can run
+  function automatic job_c next_job(longint unsigned address, int unsigned beats);
+    job_c oldest = null;
+    foreach (fetched[i]) begin
+      if (fetched[i].runs && !fetched[i].started && !fetched[i].passed_over) begin
+        if (oldest == null) oldest = fetched[i];
+        if (job_area(fetched[i], address, beats)) return fetched[i];
+      end
+    end
+    return oldest;
+  endfunction
+
+  // A job passed over by a later one never read, as release 1.0.1 does
+  // with a SOFT descriptor, and is followed no further
+  task automatic start_job(longint unsigned address, int unsigned beats);
+    current = next_job(address, beats);
     a_read_has_job :
     assert (current != null)
     else
@@ -395,8 +424,16 @@ module gsic_prior_checker #(
            fetched.size()
            ));
     if (current == null) return;
+    foreach (fetched[i]) begin
+      if (fetched[i] == current) break;
+      if (fetched[i].runs && !fetched[i].started) fetched[i].passed_over = 1;
+    end
     current.started = 1;
-    if (current.op == OP_SOFT) hit("prior_job");
+    jobs_followed++;
+    if (current.op == OP_SOFT) begin
+      soft_jobs_followed++;
+      hit("prior_job");
+    end
   endtask
 
   task automatic take_prior(job_c job, longint unsigned address, int unsigned beats,
@@ -498,7 +535,8 @@ module gsic_prior_checker #(
     if (beats < AXI_BURST_MAX_BEATS && beats < left) hit("prior_page_cut");
 
     job.prior_next = first + beats;
-    burst.kind = BURST_PRIOR;
+    prior_bursts_seen++;
+    burst.kind  = BURST_PRIOR;
     burst.first = first;
   endtask
 
@@ -578,7 +616,7 @@ module gsic_prior_checker #(
     // Once the running job owes no read, a burst starts the next job unless
     // it lies only in the running job's areas
     if (current != null && reads_over(current, rise)) begin
-      following = next_job();
+      following = next_job(address, beats);
       stays = following == null ||
           (job_area(current, address, beats) && !job_area(following, address, beats));
       if (!stays) begin
@@ -586,7 +624,7 @@ module gsic_prior_checker #(
         current = null;
       end
     end
-    if (current == null) start_job(address);
+    if (current == null) start_job(address, beats);
     if (current == null) return;
     job = current;
     burst.job = job;
@@ -770,6 +808,8 @@ module gsic_prior_checker #(
     longint unsigned rise;
     if (!rst_n) begin
       axil_writes.clear();
+      soft_build = 1;
+      register_reads.delete();
       desc_base = '0;
       desc_size = SIZE_RESET;
       cpl_base = '0;
@@ -783,6 +823,9 @@ module gsic_prior_checker #(
       now = 0;
       offered = 0;
       ar_waiting = 0;
+      jobs_followed = 0;
+      soft_jobs_followed = 0;
+      prior_bursts_seen = 0;
     end else begin
       now++;
       rise = ar_waiting ? offered : now;
@@ -797,11 +840,29 @@ module gsic_prior_checker #(
           ) && write.offset == CTRL_OFFSET && write.strobe[0] && write.data[QRESET_BIT])
         queue_reset();
 
+      // A build that reads CAPS.SOFT 0 or VERSION 1.0.1 refuses op SOFT
+      if (s_axil_rvalid && s_axil_rready && register_reads.size() != 0) begin
+        case (register_reads.pop_front())
+          CAPS_OFFSET: soft_build = s_axil_rdata[CAPS_SOFT_FLAG];
+          VERSION_OFFSET: soft_build = s_axil_rdata != VERSION_1_0_1;
+          default: ;
+        endcase
+      end
+      if (s_axil_arvalid && s_axil_arready) register_reads.push_back({s_axil_araddr[11:2], 2'b00});
+
       if (r_fire) take_beat();
       if (ar_fire) take_address(masked(longint'(m_axi_araddr)), int'(m_axi_arlen) + 1, rise);
       if (aw_fire && m_axi_awlen == 8'd0 && in_cpl_ring(longint'(m_axi_awaddr))) take_completion();
     end
   end
   /* verilator lint_on BLKSEQ */
+
+  final
+    note($sformatf(
+         "prior checker: %0d jobs followed from their reads, %0d of them SOFT with %0d prior bursts",
+         jobs_followed,
+         soft_jobs_followed,
+         prior_bursts_seen
+         ));
 
 endmodule

@@ -23,6 +23,12 @@ module tb_prior_checker;
   logic [           3:0] s_axil_wstrb = 0;
   logic                  s_axil_bvalid = 0;
   logic                  s_axil_bready = 0;
+  logic                  s_axil_arvalid = 0;
+  logic                  s_axil_arready = 0;
+  logic [          11:0] s_axil_araddr = 0;
+  logic                  s_axil_rvalid = 0;
+  logic                  s_axil_rready = 0;
+  logic [          31:0] s_axil_rdata = 0;
   logic                  m_axi_arvalid = 0;
   logic                  m_axi_arready = 0;
   logic [           3:0] m_axi_arid = 0;
@@ -85,6 +91,21 @@ module tb_prior_checker;
     tick();
     s_axil_bvalid = 0;
     s_axil_bready = 0;
+  endtask
+
+  task automatic reg_read(logic [11:0] offset, logic [31:0] data);
+    s_axil_arvalid = 1;
+    s_axil_arready = 1;
+    s_axil_araddr  = offset;
+    tick();
+    s_axil_arvalid = 0;
+    s_axil_arready = 0;
+    s_axil_rvalid  = 1;
+    s_axil_rready  = 1;
+    s_axil_rdata   = data;
+    tick();
+    s_axil_rvalid = 0;
+    s_axil_rready = 0;
   endtask
 
   // One burst, its R beats right behind it; error_beat gets SLVERR
@@ -335,15 +356,21 @@ module tb_prior_checker;
     reg_write(12'h040, 32'(CPL_BASE));
     reg_write(12'h044, 32'(CPL_BASE >> 32));
     reg_write(12'h048, RING_SIZE);
+    reg_read(12'h01C, trace == "release_101" ? 32'h0000_1040 : 32'h0001_1040);
 
     fetch(0, jobs[0]);
     fetch(1, jobs[1]);
     run_job(jobs[0], trace == "sic_outside");
     completion(0);
     fetch(2, jobs[2]);
-    if (trace != "soft_no_reads") run_job(jobs[1], 1, error_prior_beat);
-    completion(1);
-    run_job(jobs[2], 0);
+    if (trace == "soft_passed_over") begin
+      run_job(jobs[2], 0);
+      completion(1);
+    end else begin
+      if (trace != "soft_no_reads" && trace != "release_101") run_job(jobs[1], 1, error_prior_beat);
+      completion(1);
+      if (trace != "release_101") run_job(jobs[2], 0);
+    end
     completion(2);
     repeat (4) tick();
     $display("PASS %s: no rule broken, %0d y bursts waited for priors, %0d late prior bursts",
