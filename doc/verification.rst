@@ -410,12 +410,17 @@ of CPL_BASE_LO, CPL_BASE_HI and CPL_SIZE. A 1-beat read of the beat that
 holds the next ring entry is a descriptor fetch, and the 64 bytes at the
 entry's offset in its R beat are the descriptor. The checker judges each
 descriptor with the rules of release 1.1, and one that breaks a rule, or
-whose fetch failed, is expected to read nothing. The others run in fetch
-order. A job ends at its completion write, the next write to the
-completion ring, or earlier when the next job's first read comes once the
-running job has issued, and received, every read it owes. Each read of a
-job is then sorted into the next prior burst, the next y burst in job
-order, an H burst of one of its PRBs, or a stray.
+whose fetch failed, is expected to read nothing. A build that reads
+CAPS.SOFT 0 or VERSION 0x00010001 in a register read refuses op SOFT as
+well. The other descriptors run in fetch order. The first read of a job
+starts the oldest of them whose H, y or prior areas hold it, and an older
+one passed over that way has read nothing and is followed no further (the
+scoreboard judges its completion). A job ends at its completion write,
+the next write to the completion ring, or earlier when the next job's
+first read comes once the running job has issued, and received, every
+read it owes. Each read of a job is then sorted into the next prior
+burst, the next y burst in job order, an H burst of one of its PRBs, or a
+stray.
 
 The checker keeps its own read cut per job, the lowest of the first RE of
 the PRB for an H error beat, the first RE that a y beat holds for a y
@@ -447,7 +452,7 @@ error, and floor(128 i / B) for an error on prior beat i.
    * - prior stream complete
      - At the job's end every beat of the stream has been requested, or,
        after a read error, every beat that holds a byte of an RE below the
-       cut.
+       cut. A SOFT job that no later job passed over must read.
    * - prior stop at the cut
      - Once an error beat (H, y or prior) has set or lowered the cut, no
        prior burst whose first beat lies wholly at or past the cut is
@@ -502,10 +507,11 @@ is taken at job_start, and job_start and flush clear every count.
 Both checkers have trace testbenches in dv/checkers/tests. ``dv/checkers/tests/run.sh
 prior_checker`` drives the ports of gsic_top with the traffic of a SIC job
 and two SOFT jobs (B = 24 with a 4 KB boundary inside an RE of y and near
-the start of the priors, and one QPSK layer at 16 antennas) and runs 14
-traces. The three legal ones (no error, a prior error, a prior error with
-one late burst) must pass, and each of the other 11 breaks one rule and
-must stop on it: a y burst ahead of its last prior burst, a skipped y
+the start of the priors, and one QPSK layer at 16 antennas) and runs 16
+traces. Five must pass: no error, a prior error, a prior error with one
+late burst, a build that reads CAPS.SOFT 0 and runs no SOFT job, and a
+SOFT job passed over by the next one. Each of the other 11 breaks one rule
+and must stop on it: a y burst ahead of its last prior burst, a skipped y
 burst, a prior burst across 4 KB, a beat read twice, a skipped beat, a
 short last burst, a SOFT job with no reads, a burst past the stream's end,
 a prior burst after the cut, an ARID of 1 and a SIC read of its LLR
