@@ -402,9 +402,9 @@ write taken before it is still answered.
 Checkers of op SOFT (release 1.1)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two checkers watch op SOFT, and both are bound in dv/checkers/gsic_soft_bind.sv,
-which only the RTL runs list. gsic_prior_checker.sv needs nothing but the
-ports of gsic_top. It learns the descriptor ring from the writes of
+Two checkers watch op SOFT, and both are bound in
+dv/checkers/gsic_soft_bind.sv, which only the RTL runs list.
+gsic_prior_checker.sv needs nothing but the ports of gsic_top. It learns the descriptor ring from the writes of
 DESC_BASE_LO, DESC_BASE_HI and DESC_SIZE and the completion ring from those
 of CPL_BASE_LO, CPL_BASE_HI and CPL_SIZE. A 1-beat read of the beat that
 holds the next ring entry is a descriptor fetch, and the 64 bytes at the
@@ -504,8 +504,8 @@ is taken at job_start, and job_start and flush clear every count.
      - In the cycle after flush or job_start none of xb_valid, sc_valid,
        soft_set_release and recip_req_valid is high.
 
-Both checkers have trace testbenches in dv/checkers/tests. ``dv/checkers/tests/run.sh
-prior_checker`` drives the ports of gsic_top with the traffic of a SIC job
+Both checkers have trace testbenches in dv/checkers/tests.
+``dv/checkers/tests/run.sh prior_checker`` drives the ports of gsic_top with the traffic of a SIC job
 and two SOFT jobs (B = 24 with a 4 KB boundary inside an RE of y and near
 the start of the priors, and one QPSK layer at 16 antennas) and runs 16
 traces. Five must pass: no error, a prior error, a prior error with one
