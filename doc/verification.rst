@@ -445,10 +445,9 @@ error, and floor(128 i / B) for an error on prior beat i.
      - At the AR handshake of a y burst, the prior beats requested so far
        hold every byte of every RE the burst reads. The REs come from the
        burst's place in its chunk, so at 64 antennas an RE that a 4 KB
-       boundary cuts counts for both of its bursts. A y burst whose ARVALID
-       rose more than two cycles after the error beat that set the cut
-       needs only the priors of its REs below the cut, because the priors
-       past the cut are never requested.
+       boundary cuts counts for both of its bursts. Once a prior error
+       beat has been taken, only the REs below the cut count, because the
+       priors past the cut are never requested.
    * - prior stream complete
      - At the job's end every beat of the stream has been requested, or,
        after a read error, every beat that holds a byte of an RE below the

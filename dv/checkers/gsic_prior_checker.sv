@@ -126,6 +126,7 @@ module gsic_prior_checker #(
     int unsigned h_taken[];
     int unsigned h_low;
     bit cut_set;
+    bit prior_cut;
     int unsigned cut;
     longint unsigned cut_cycle;
     int unsigned late_bursts;
@@ -541,10 +542,9 @@ module gsic_prior_checker #(
   endtask
 
   // Every prior beat that holds a byte of an RE of the y burst has had its
-  // AR handshake. Past a cut that a later error set, the REs at or past it
-  // are never used, and the priors they would need are not issued.
-  task automatic take_y(job_c job, longint unsigned address, int unsigned beats,
-                        longint unsigned rise, ref burst_t burst);
+  // AR handshake. Once a prior error has set a cut, only the REs before it
+  // count, because no prior burst past it is issued.
+  task automatic take_y(job_c job, longint unsigned address, int unsigned beats, ref burst_t burst);
     int unsigned expected = y_next_beats(job);
     int unsigned first_re = y_next_re(job);
     int unsigned last_re = re_of(
@@ -563,8 +563,7 @@ module gsic_prior_checker #(
            beats,
            expected
            ));
-    if (job.cut_set && rise > job.cut_cycle + LATE_CYCLES && last_re >= job.cut)
-      used_re = job.cut - 1;
+    if (job.prior_cut && last_re >= job.cut) used_re = job.cut - 1;
     if (job.op == OP_SOFT && used_re >= first_re && used_re < job.res) begin
       a_y_after_prior :
       assert (longint'(job.prior_next) * BEAT >= (longint'(used_re) + 1) * longint'(job.re_bytes))
@@ -636,7 +635,7 @@ module gsic_prior_checker #(
     if (at_prior_cursor) begin
       take_prior(job, address, beats, rise, burst);
     end else if (!job.y_done && address == y_next_address(job)) begin
-      take_y(job, address, beats, rise, burst);
+      take_y(job, address, beats, burst);
     end else if (prb >= 0) begin
       burst.kind = BURST_H;
       burst.prb  = prb;
@@ -714,6 +713,7 @@ module gsic_prior_checker #(
                   ));
         BURST_PRIOR: begin
           lower_cut(job, prior_first_re(job, burst.first + beat_in_burst));
+          job.prior_cut = 1;
           hit("prior_error_beat");
         end
         default: ;
