@@ -1105,7 +1105,10 @@ number of REs whose prior bytes lie wholly in beats 0 to i - 1. Both the
 issue side and the landing side step F one beat at a time, F(i + 1) =
 F(i) + q0, plus one when the running remainder reaches B. The issue side
 may lag up to three cycles behind a 4-beat burst, which only delays the y
-bursts waiting on it.
+bursts waiting on it. The next prior burst waits until F has caught up, so
+that the cut test of the cursor uses the F of the burst's own first beat.
+After a 4-beat burst the next one can go four cycles later, far sooner
+than the 64 cycles that 256-QAM on every layer takes to use four beats.
 
 **Beat to PRB.** An H or y burst carries its PRB in its tag, but a prior
 beat can span several PRBs and has no PRB of its own. The landing side
@@ -1135,6 +1138,14 @@ halved at 64 antennas, as is at 32, and doubled plus one at 16. At 64
 antennas a burst cut at a 4 KB boundary ends in the middle of an RE, and
 that RE counts for both bursts. The rule is per y burst, never per chunk.
 
+A prior cut can fall inside a y burst that is still waiting, because a 4-beat
+y burst at 16 antennas reads 8 REs and one beat holds a single RE at B = 128.
+The cursor stops before the beats past the cut, so that burst would never
+go and the REs before the cut would never reach the array. The rule is
+therefore also met once F has reached the cut. By then every prior beat of
+the REs before the cut has been issued, and the REs at or past it are
+dropped anyway.
+
 **Landing.** gsic_rd_land routes a prior beat into gsic_rd_pbuf at the
 slot reserved for it and steps its own F. An error beat sets a cut
 candidate at F(i), with prb_first plus the PRB of F(i) as the cut's PRB,
@@ -1147,6 +1158,12 @@ never waits on a prior beat.
 **Buffer.** gsic_rd_pbuf is a 12 x 1024 gsic_ram_1r1w with a beat port to
 gsic_soft (pb_valid, pb_ready, pb_data). A slot is freed when its beat
 moves into gsic_soft's beat registers, not when its last byte is used.
+Beats land in stream order, so the slot reserved for a beat is simply the
+next write address, and a dropped beat frees its reservation instead of
+taking a slot. The head beat is read ahead into the RAM's output register,
+which drives pb_data. pb_valid comes from a flop and rises three cycles
+after the beat's R handshake at the earliest, and a beat can leave every
+cycle.
 rd_done also waits for every prior burst to return, and the flush of a
 queue reset empties the buffer and drops returning prior beats.
 
@@ -1250,37 +1267,60 @@ bytes of the next (RE, layer) from them, which may straddle the two, and
 moves the next beat up once the current one is used up. It walks the REs
 in job order and the layers 0 to L-1, which is the order of the array's z
 results in SOFT (the order pi is the identity), and stops at the job's
-last RE or at the read cut.
+last RE or at the read cut. The last RE is found by counting PRBs against
+cfg_prb_count, an input that the unit needs beside cfg_nsym. A beat is
+taken into the next register whenever that register is empty, so a beat
+that has been used up is replaced while the current one is still being
+read, and a run that straddles the two never waits.
 
-**Soft-symbol pipeline.** One (RE, layer) a cycle through about eight
-stages: eight TANH lookups (a constant table in logic), the products p
-and q, the sums am and a2 per axis, the roundings x6 and x8, the squares of
-x8, the INV_N product and v. It uses 14 multipliers of 8 x 8 bits or less.
-Results go into an 8-entry queue of x6, v and a first-of-group flag
-(168 flop bits), which the array reads through xb_valid, xb_ready and
-xb_data. xb_valid comes from a flop.
+**Soft-symbol pipeline.** One (RE, layer) a cycle through nine stages
+behind the unpacker's output register: the eight TANH lookups (a constant
+table in logic, rtl/gsic_soft_tanh.v, written by
+dv/model/gen_tanh_table.py from the model), the products p1, q1 and q2,
+then p2 and q3, then p3, the sums am and a2 per axis, the roundings x6 and
+x8, the squares of x8 with vs, the INV_N product, and v. Every product
+works on magnitudes with a separate sign, so it is 8 x 8 bits, and the
+pipeline uses 14 multipliers of that size. Results go into an 8-entry
+queue of x6, v and a first-of-group flag (168 flop bits), which the array
+reads through xb_valid, xb_ready and xb_data. xb_valid comes from a flop.
+The unpacker and the whole pipeline stall together while the queue is
+full, so a (RE, layer) unpacked in cycle c raises xb_valid 11 cycles
+later at the earliest, and the array gets one entry every cycle for as
+long as it takes one every cycle (both measured by ``make unit-soft``).
 
 **Slot sums.** Two sets of 16 slot sums of 12 bits (384 flop bits), one
 per open group. When the array takes an entry, its v is added to the sum
 of its layer in its group's set. A set is taken by the first entry of a
-group and freed once the D sums of that group have been formed, and the
-array's take of a group's first entry waits while no set is free. Entries
-that the array never takes, past a read cut, never reach a sum, so the
-sums count exactly the REs that have a z.
+group and freed as soon as u of that group has been formed from it, the
+cycle after the group's handoff at the earliest, because u is kept in
+its own 16 registers of 8 bits for the D sums. The array's take of a
+group's first entry waits while no set is free. The groups use the two
+sets in turn, whatever their coefficient set (grp_set), and a take adds
+its v one cycle later, which is earlier than any handoff of its group.
+Entries that the array never takes, past a read cut, never reach a sum,
+so the sums count exactly the REs that have a z.
 
 **Group scales.** gsic_soft watches the group handoff of gsic_sched
 (grp_valid and grp_ready, with grp_count, grp_set and grp_prb_last).
 Groups reach it in the order of its slot sums. For each group it adds 128
 for every slot past grp_count, forms u, and then, for k = 0 to L-1, the
 sum over the weights with four 8 x 8 multipliers, each product shifted by
-its weight's exponent (L(L-1)/4 cycles for the group), D_k and a request
-to gsic_recip. It reads LSINR of the set's stage k from gsic_buf and forms
-SSINR_k = LSINR_k times RD with its one wide multiplier (16 x 17). The L
-results go to gsic_sic on a valid/ready port (sc_valid, sc_ready,
-sc_layer, sc_sinr), with a 16-entry holding register (256 flop bits) for
-the group. It releases a coefficient set once the last group of its PRB
-has been handed over and, in SOFT, once that group's scales have all been
-sent. It does so in every op. In SIC and MMSE no scales are formed, and
+its weight's exponent (ceil((L-1)/4) cycles per row and at least one, so
+64 cycles for a group at 16 layers), D_k and a request to gsic_recip. The
+D values wait in a 4-entry FIFO and a request register, and a request is
+made only when the holding FIFO has room for its answer, because the
+answers of gsic_recip cannot be held back. On the answer it reads LSINR
+of stage k of the group's set from gsic_buf and forms SSINR_k = LSINR_k
+times RD with its one wide multiplier (16 x 17). The L results go to
+gsic_sic on a valid/ready port (sc_valid, sc_ready, sc_layer, sc_sinr)
+through a 16-entry holding FIFO (16 x 17 flop bits, the SSINR and a flag
+for the set release), and sc_layer comes from a counter. With no stall on
+any port, the first scale of a group leaves 22 cycles after its handoff
+at 1 and 4 layers and 26 cycles after it at 16 layers, where the last one
+leaves 86 cycles after the handoff (``make unit-soft``).
+
+It releases a coefficient set once the last group of its PRB has been
+handed over and, in SOFT, once that group's scales have all been sent. It does so in every op. In SIC and MMSE no scales are formed, and
 the release follows the handoff by one cycle (subsection gsic_sched).
 
 **Clear and idle.** job_start and flush clear the whole unit: the beat
@@ -1290,7 +1330,10 @@ its reciprocal requests, the holding register and the release count.
 soft_idle is high when no group that gsic_sched has handed over still
 waits for its scales, no reciprocal or LSINR product is in flight, the
 holding register is empty, and every set whose last group has been handed
-over has been released. It does not look at the beat registers, the
+over has been released. A job_start that comes while reciprocals of the
+unit are still in gsic_recip (only a testbench does that) leaves their
+answers on their way, so the unit counts them and drops them, and
+soft_idle waits for them too. It does not look at the beat registers, the
 unpacker or the xbar queue. At the end of a job these can still hold
 priors of REs past a cut, or the unused rest of the stream's last beat,
 which never reach a z or a sum. Nothing takes them, so waiting for them
@@ -1307,8 +1350,8 @@ would hang the job, and the next job_start clears them instead.
      - 1 each
      - clock, reset, queue reset and job start (the last three clear the
        unit)
-   * - cfg_op, cfg_layers, cfg_qam, cfg_nsym, cfg_prior_exp
-     - 4, 5, 32, 4, 3
+   * - cfg_op, cfg_layers, cfg_qam, cfg_nsym, cfg_prb_count, cfg_prior_exp
+     - 4, 5, 32, 4, 9, 3
      - the job's configuration
    * - pb_valid, pb_ready, pb_data
      - 1, 1, 1024
@@ -1354,6 +1397,15 @@ word becomes ztilde' and x6, 48 bits, and it is written three cycles later
 than in release 1.0.1, in every op. In SIC and MMSE the add is zero and
 the stages only delay.
 
+The four K_m pass through the CSD constant multiplier that gsic_order uses
+for 1/sqrt(N), which takes two cycles, so the last of them is ready nine
+cycles after the exponent sequence puts sigma2 into the normalizer. The
+PRB's first z result can leave the head L + 1 cycles after that, so in
+SOFT a z result also waits until the K_m of its PRB are complete. With
+fewer than eight layers this can hold the first z result of a PRB for up
+to 8 - L cycles, and only when the Gram of that PRB has not finished well
+ahead of its z results. SIC and MMSE never wait for K_m.
+
 z_re_done does not move with the write. It stays where release 1.0.1
 raises it, at the normalizer's output, three cycles before the write of
 the RE's last position. Had it moved, every group would start three
@@ -1392,7 +1444,16 @@ with z, and carries it in its 16 ring registers (12 bits more per register,
 3,072 flop bits over the 16 lanes). The fill slot is rewritten as soon as
 pass 0 has taken it (design review DR-1), so x6 cannot be read again
 later. In a SOFT stage t the loop takes x6 from lane t, whose select is
-constant for the whole pass.
+constant for the whole pass. The lane's fill word input (zf_rd_word) grows
+to 48 bits, and a new output (x6_word) gives the x6 of its first ring
+register, which holds the RE in stage 2. Outside SOFT the loop forces the
+selected x6 to zero, so the x6 bits of the fill word are never used in SIC
+and MMSE.
+
+ISNR is read with the other stage scalars. gsic_sic_fetch picks ISNR_t
+from stage_rd_isnr when it starts stage t and parks it in the queue entry
+(18 bits per entry), and the pass sequencer hands it to the loop with the
+stage. The loop carries it for two stages to the multipliers.
 
 .. list-table::
    :header-rows: 1
@@ -1401,12 +1462,16 @@ constant for the whole pass.
    * - Stage
      - Change in release 1.1
    * - 1
-     - the lane's x6 enters with z, and the loop selects lane t's x6
-   * - 2, 3
-     - the correction products x6 ISNR_t, real and imaginary part (two
-       6 x 18 multipliers, registered in and out)
+     - the lane's x6 enters with z
+   * - 2
+     - the loop selects lane t's x6 and registers it with ISNR_t, the
+       inputs of the two 6 x 18 multipliers
+   * - 3
+     - the correction products x6 ISNR_t, real and imaginary part,
+       registered
    * - 4
-     - the correction rounded, rnd(x6 ISNR, f6 + 6)
+     - the correction rounded, rnd(x6 ISNR, f6 + 6), 17 bits per part,
+       which then waits in stages 5 to 7 for X0
    * - 7
      - X0, the estimate saturated to 18 bits, beside the 12-bit estimate
        that the slicer still takes
@@ -1431,6 +1496,11 @@ reading. The first RE of a group is complete L - 1 passes after the group
 starts, while the scales take L(L-1)/4 cycles and a reciprocal, so the
 wait shows only at one layer.
 
+sc_ready depends only on flops, cfg_op, flush and rst_n, not on sc_valid.
+It is high in SOFT while a launched half waits for scales and stays low in
+SIC and MMSE, so a scale offered before its group is launched waits at the
+port.
+
 gsic_order and gsic_ldl
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1451,19 +1521,33 @@ squares, S8, the product with r8 and the rounding to wm with the weight's
 own exponent. It uses three multipliers of 8 x 8 bits. Every weight is
 rounded relative to itself and never to the row's largest, so the
 roundings of many small weights no longer add up against D (design
-review DR-19). A row takes about L + 8 cycles instead of the 2L + 8 of a
-unit with a pass for the row maximum, and it overlaps the next stage, so
-at 16 layers it adds no more than the up to about 250 cycles of that unit
-to the inverse chain, which still ends inside the 2,440-cycle period
-(section Timing gives 1,658 cycles at most for the engine). inv_done waits
-for the last row.
+review DR-19). A row takes L + 8 cycles (an 8-stage pipeline and one
+entry a cycle) instead of the 2L + 8 of a unit with a pass for the row
+maximum, and it overlaps the next stage.
+
+The unit keeps one response and reads the stage's layer and reciprocals
+from the back half's registers, so the back half does not take the next
+stage until the current row's pass has started or the row has been
+skipped, and its park waits until the weight command has been accepted.
+The pass also waits for the
+stage's flag, which is final only when the back half reaches the park (a
+negative est_shift flags the stage there), so the row of a flagged stage
+is never written. The front half passes E = 0 to the back half with the
+stage, because the reciprocal of a zero E equals that of E = 1. In the
+budget pass of ``make unit-engine`` the SOFT chain takes 326, 622 and
+1,431 cycles at 4, 8 and 16 layers, against 326, 622 and 1,367 for MMSE,
+well inside the 2,440-cycle period. The RELEASE command, and so inv_done,
+waits for the last row.
 
 The two w sets (2 x 16 x 15 x 11 = 5,280 flop bits, as two arrays of 2,640
 bits) follow the coefficient sets: set s is written with coefficient set s
-and becomes free with it. The plan kept them apart in gsic_order and
-gsic_ldl. Tying them to the coefficient sets needs no new flag, and a set
-is freed only when gsic_soft has released it too (subsection gsic_sched),
-so neither LSINR nor the weights change under gsic_soft.
+and becomes free with it. The ACQUIRE response clears set inv_set in one
+cycle, in every op, so the rows of flagged stages, zero E or one layer
+and every entry of a layer at or above L read 0. The plan kept them apart
+in gsic_order and gsic_ldl. Tying them to the coefficient sets needs no
+new flag, and a set is freed only when gsic_soft has released it too
+(subsection gsic_sched), so neither LSINR nor the weights change under
+gsic_soft.
 
 gsic_sched
 ~~~~~~~~~~
