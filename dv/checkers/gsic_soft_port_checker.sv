@@ -32,6 +32,7 @@ module gsic_soft_port_checker (
 );
   import gsic_tb_pkg::fail;
   import gsic_tb_pkg::hit;
+  import gsic_tb_pkg::note;
   `include "gsic_defs.vh"
 
   // job_start clears every state, and soft_idle may follow that clear
@@ -58,6 +59,13 @@ module gsic_soft_port_checker (
   int unsigned releases;
   int unsigned settle;
   int unsigned since_handoff;
+
+  // Totals since reset, for the note at the end of the run
+  int unsigned total_pb;
+  int unsigned total_xb;
+  int unsigned total_handoffs;
+  int unsigned total_scale_groups;
+  int unsigned total_releases;
 
   wire soft_job = job_seen && op_reg == OP_SOFT;
   wire first_pass = job_seen && op_reg != OP_SOFT;
@@ -209,6 +217,33 @@ module gsic_soft_port_checker (
          $past(
              flush
          ) ? string'("flush") : string'("job_start")
+         ));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      total_pb <= 0;
+      total_xb <= 0;
+      total_handoffs <= 0;
+      total_scale_groups <= 0;
+      total_releases <= 0;
+    end else begin
+      total_pb <= total_pb + (pb_take ? 1 : 0);
+      total_xb <= total_xb + (xb_take ? 1 : 0);
+      total_handoffs <= total_handoffs + (handoff ? 1 : 0);
+      total_scale_groups <= total_scale_groups +
+          ((sc_take && int'(sc_layer) + 1 >= int'(cfg_layers)) ? 1 : 0);
+      total_releases <= total_releases + (soft_set_release ? 1 : 0);
+    end
+  end
+
+  final
+    note($sformatf(
+         "gsic_soft port checker: %0d prior beats, %0d x6 entries, %0d handoffs, %0d groups of scales, %0d set releases",
+         total_pb,
+         total_xb,
+         total_handoffs,
+         total_scale_groups,
+         total_releases
          ));
 
   cover property (@(posedge clk) disable iff (!rst_n) pb_take);
