@@ -10,12 +10,12 @@ RTL_F := rtl/gsic.f
 UNITS := $(sort $(notdir $(wildcard dv/units/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt 2>/dev/null)
 # Checks that run beside the tests in make test
-CHECKS ?= accuracy formal coverage mutants
+CHECKS ?= accuracy formal coverage mutants checkers
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
 .PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-soft formal coverage sweep synth synth-count synth-timing pnr pnr-hier timing mutants mutant-proofs \
-	gate gate-netlist gate-reset gate-test clean sizes
+	gate gate-netlist gate-reset gate-test clean sizes checkers
 
 all: lint elab test
 
@@ -151,6 +151,15 @@ formal:
 		result=$$(cat $(BUILD)/formal/$$name/status 2>/dev/null || echo "no status"); \
 		echo "formal $$name: $$result"; \
 		case "$$result" in PASS*) ;; *) status=1 ;; esac; \
+	done; exit $$status
+
+# The bus checker of the prior stream and the port checker of gsic_soft, each
+# against traces that keep its rules and traces that break one each
+CHECKER_TESTS := prior_checker soft_port_checker
+
+checkers:
+	@status=0; for name in $(CHECKER_TESTS); do \
+		JOBS=$(JOBS) dv/checkers/tests/run.sh $$name || status=1; \
 	done; exit $$status
 
 # Line, branch and cover-point coverage over every unit and top-level test
