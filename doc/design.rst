@@ -11,7 +11,7 @@ active-low reset. The registers, rings and memory formats are specified in
 the interface specification, and every word length and rounding in the
 numerics specification. This document explains how the block is built.
 The last section describes the second pass with soft-symbol cancellation
-(op SOFT) of release 1.1, which the RTL of release 1.0.1 does not have.
+(op SOFT), which release 1.1 adds.
 
 We work PRB by PRB. For PRB *p* the array forms the Gram matrix
 G = H\ :sup:`H` H once and the matched filter z = H\ :sup:`H` y for every
@@ -965,8 +965,8 @@ wrappers at full size and, for information, those of the flop arrays.
 Second pass with soft-symbol cancellation (op SOFT)
 ---------------------------------------------------
 
-This section is the design of release 1.1. The RTL of release 1.0.1 has
-none of it. The interface specification, section Op SOFT (release 1.1),
+This section is the design of release 1.1, which the RTL implements. The
+interface specification, section Op SOFT (release 1.1),
 gives what is seen at the ports, and the numerics specification, section
 Second pass with soft-symbol cancellation (op SOFT), every word length.
 

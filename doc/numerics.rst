@@ -9,8 +9,8 @@ then work on the odd-integer grid of each layer's constellation. This
 document gives every word length, rounding and clamp, so that the RTL and
 the Python model (``dv/model/gsic_model/numerics.py``) produce the same
 bits. Where the two disagree, this document decides. The last chapter
-specifies the second pass with soft-symbol cancellation (op SOFT) of
-release 1.1, which the RTL of release 1.0.1 does not have.
+specifies the second pass with soft-symbol cancellation (op SOFT), which
+release 1.1 adds.
 
 Formats between units
 ---------------------
@@ -884,10 +884,9 @@ LLRs leave at +-127 with the right signs.
 Second pass with soft-symbol cancellation (op SOFT)
 ---------------------------------------------------
 
-This chapter belongs to release 1.1. The RTL of release 1.0.1 does not
-implement it. The model does (``numerics.py`` with op ``SOFT``, section
-Reference model), and it fixes every word length, scale and rounding of
-the pass so that model and RTL give the same bits.
+This chapter belongs to release 1.1. It fixes every word length, scale
+and rounding of the pass, so that the RTL and the model (``numerics.py``
+with op ``SOFT``, section Reference model) give the same bits.
 
 The pass runs the MMSE op of the chapters above (the order pi is the
 identity, so position j is layer j, and nothing is downdated) and adds
@@ -1496,8 +1495,8 @@ Measured accuracy of the pass
 against the double-precision one, with 442,368 bits per SNR point, and
 the perfect-prior comparison on 192 PRBs at 64x16 and 384 PRBs at 64x8,
 0.5 dB either side of the MMSE op's crossing, with its sampling error
-from 400 paired resamples of the PRBs. These are figures of the model.
-The RTL of release 1.0.1 has no SOFT pass.
+from 400 paired resamples of the PRBs. These are figures of the model,
+and the top-level SOFT cases check that the RTL gives the model's bits.
 
 .. list-table:: SOFT accuracy of the bit-accurate model (``make accuracy-soft``)
    :header-rows: 1
