@@ -480,14 +480,14 @@ holds under the final config.
      - PASS
    * - ``gsic_llr``
      - full
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run again (below)
+     - 16,437
+     - 2,351
+     - 771.2 / 0.0
+     - 58.0
+     - 922.8 / 0.0
+     - 38.9
+     - 0
+     - PASS
    * - ``gsic_wr``
      - full
      - 30,169
@@ -616,7 +616,7 @@ real path is much shorter than the two port budgets assume.
 of its 3 hours 32 minutes.
 
 Six runs did not complete in this release, for machine time and memory,
-and two units were not laid out again. Their best figures come from the
+and one unit was not laid out again. Their best figures come from the
 stage each reached. No stopped run had failed a step.
 
 * ``gsic_rd`` at 16 x 4 passed clock tree synthesis, which stopped at the
@@ -649,13 +649,9 @@ stage each reached. No stopped run had failed a step.
   WC +946 ps and hold +27.5 ps, BC +1,295 ps, 0 DRC). Its second run,
   with the 40 ps margin and the stock limit, stopped in clock tree
   synthesis at the limit (1,392 buffers) with +28.4 ps of hold slack.
-* ``gsic_llr`` and ``gsic_order`` were not laid out again. ``gsic_llr``
-  passed in an earlier run under the port reference that repaired hold to
-  0 ps instead of 40 ps (16,153 cells, WC +771.4 ps and hold +31.7 ps, BC
-  +923.1 ps and hold +24.4 ps, 0 DRC), and ``gsic_order`` passed at
-  ``MAX_LAYERS 4`` in release 1.0 with the ports timed against the ideal
-  clock edge (19,272 cells, WC +446 ps, 0 DRC). Neither RTL has changed
-  since.
+* ``gsic_order`` was not laid out again. It passed at ``MAX_LAYERS 4`` in
+  release 1.0 with the ports timed against the ideal clock edge (19,272
+  cells, WC +446 ps, 0 DRC), and release 1.1 adds its weight unit.
 
 Hold repair margin
 ~~~~~~~~~~~~~~~~~~
@@ -707,6 +703,12 @@ reference.
      - 61.7 and 77.1
      - 62.2 and 68.2
      - ``t2_reg[12]``
+   * - ``gsic_llr``
+     - 150.2 and 174.8
+     - 151.8 and 162.7
+     - 86.5 and 101.5
+     - 86.9 and 92.9
+     - ``g_slot[0].u_re.hc_high_s5_reg[14]``
    * - ``gsic_wr``
      - 209.6 and 247.8
      - 210.1 and 221.6

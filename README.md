@@ -195,7 +195,7 @@ stage each unfinished run reached.
 | gsic_sched | full | flat | PASS | +933.9 ps |
 | gsic_recip | full | flat | PASS | +660.0 ps |
 | gsic_wr | full | flat | PASS | +686.4 ps |
-| gsic_llr | full | flat | PASS in an earlier run that repaired hold to 0 ps, not run again | +771.4 ps (earlier run) |
+| gsic_llr | full | flat | PASS | +771.2 ps |
 | gsic_order | `MAX_LAYERS 4` | flat | PASS in release 1.0 (ports against the ideal clock), not run again | +446 ps (release 1.0) |
 | gsic_rd | `NUM_ANT 16 MAX_LAYERS 4` | flat | clock tree synthesis and global routing pass, detailed routing not finished | +398.1 ps after global routing |
 | gsic_buf | `NUM_ANT 16 MAX_LAYERS 4` | flat | clock tree synthesis passes, routing not finished |  |
@@ -215,7 +215,7 @@ with its reason.
 | Item | Status and reason |
 |---|---|
 | Op SOFT (release 1.1) | the second pass with soft-symbol cancellation is specified (interface specification, section Op SOFT; numerics specification, last chapter; design description, section Op SOFT; design review DR-12 to DR-22) and modelled bit for bit in `dv/model` with its model tests (`make test-model`), but the RTL does not run it: release 1.0.1 answers op 2 with ERR_DESC and reads CAPS.SOFT as 0. On the model, the pass meets its accuracy targets against the double-precision pass, but at 64 antennas it gains little over the MMSE op, because it keeps the MMSE filter: with perfect priors, +0.046 dB at 64x16 16-QAM and +0.0006 dB at 64x8 64-QAM on the same draws. At 64x8 that gain is below the 0.0020 dB sampling error of the run, so the perfect-prior target is not met there (`make accuracy-soft`, numerics specification, section Measured accuracy of the pass) |
-| Layout | seven runs pass `make pnr` under the final config: gsic_regs, gsic_sched, gsic_recip and gsic_wr (on its current RTL) at full size, and the lanes gsic_array_lane, gsic_ldl_lane and gsic_sic_lane (section Layout). The rest did not finish in this release, for machine time and memory, and each row gives the stage it reached. gsic_rd and gsic_buf at 16x4, which failed clock tree synthesis in release 1.0, pass it now (6,175 and 33 hold buffers), and gsic_rd passes global routing at +398.1 ps. The three hierarchical units pass clock tree synthesis and global routing: gsic_array at 16x4 with 16 lane macros (+207.7 ps; its detailed routing needed more than 15 GB and was stopped), gsic_sic at `MAX_LAYERS 4` (+226.6 ps) and gsic_ldl at `MAX_LAYERS 4` (+54.5 ps, second run; the first missed setup by 49.5 ps into its `recip_req_data` output, which is now registered). The H bank segment routed completely in its first run but missed BC hold by 28.4 ps; with the 40 ps hold margin its second run stopped at the hold repair's buffer limit, and its third, with the limit raised, was still repairing hold after global routing. gsic_llr (passed under the port reference before the hold margin) and gsic_order (passed in release 1.0) were not laid out again. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off (implementation document, section Layout) |
+| Layout | eight runs pass `make pnr` under the final config: gsic_regs, gsic_sched, gsic_recip, gsic_llr and gsic_wr (on its current RTL) at full size, and the lanes gsic_array_lane, gsic_ldl_lane and gsic_sic_lane (section Layout). The rest did not finish in this release, for machine time and memory, and each row gives the stage it reached. gsic_rd and gsic_buf at 16x4, which failed clock tree synthesis in release 1.0, pass it now (6,175 and 33 hold buffers), and gsic_rd passes global routing at +398.1 ps. The three hierarchical units pass clock tree synthesis and global routing: gsic_array at 16x4 with 16 lane macros (+207.7 ps; its detailed routing needed more than 15 GB and was stopped), gsic_sic at `MAX_LAYERS 4` (+226.6 ps) and gsic_ldl at `MAX_LAYERS 4` (+54.5 ps, second run; the first missed setup by 49.5 ps into its `recip_req_data` output, which is now registered). The H bank segment routed completely in its first run but missed BC hold by 28.4 ps; with the 40 ps hold margin its second run stopped at the hold repair's buffer limit, and its third, with the limit raised, was still repairing hold after global routing. gsic_order (passed in release 1.0) was not laid out again. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off (implementation document, section Layout) |
 | Timing margin | before layout, gsic_array keeps 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). gsic_ldl has not been timed again since. Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs keeps at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures
 | Paths across units | the two chains that ran combinationally through more than one unit now start or end at flops: `y_valid` and the new `y_cut` of gsic_rd_ybuf are registers, and gsic_wr takes its LLR input into a two-entry skid buffer with a registered ready. The rated cycle counts moved by at most one cycle (`make test`). gsic_sched holds every array op until it is taken, and gsic_array takes and drops a pop that a read cut has overtaken, with the valid/ready rule asserted in both units' checkers and in the sched_handoff proof. gsic_top timed whole at 16x4 before layout (416,130 cells) keeps +426.3 ps at WC, and its worst path from one unit to another kept +666.8 ps before gsic_ldl registered its reciprocal request (gsic_ldl to gsic_recip, `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`). gsic_top was not laid out, so these figures have no wires
 | Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it. Counted by the testbench from the doorbell to the completion landing in memory, the 64x4 slot took 173,685 cycles, the 64x8 slot 132,276 and the 64x16 slot 129,682 (`make test`) |
