@@ -161,6 +161,8 @@ module gsic_axi_mem #(
            burst.start,
            burst.start + burst.beats * BEAT_BYTES - 1
            ));
+    for (int unsigned b = 0; b < burst.beats; b++)
+      memory.count_read(burst.start + 64'(b * BEAT_BYTES));
     read_queue.push_back(burst);
     if (trace) note($sformatf("AR %h beats %0d", address, burst.beats));
   endfunction
@@ -183,6 +185,7 @@ module gsic_axi_mem #(
              b,
              burst.start + b * BEAT_BYTES
              ));
+      memory.check_in_place_write(burst.start + 64'(b * BEAT_BYTES), address);
     end
     write_queue.push_back(burst);
     if (watch_write_address) write_addresses.push_back(address);
@@ -288,6 +291,7 @@ module gsic_axi_mem #(
            read_queue.size(),
            write_queue.size() + response_queue.size()
            ));
+    if (memory != null) memory.forget_reads_in_flight();
     read_queue.delete();
     write_queue.delete();
     wdata_queue.delete();
@@ -337,6 +341,7 @@ module gsic_axi_mem #(
     longint unsigned address = read_queue[0].start + 64'(read_beat * BEAT_BYTES);
     string last = s_axi_rlast ? string'(" last") : string'("");
     if (trace) note($sformatf("R %h resp %0d%s", address, s_axi_rresp, last));
+    memory.take_read(address);
     read_beat++;
     if (read_beat == read_queue[0].beats) begin
       void'(read_queue.pop_front());

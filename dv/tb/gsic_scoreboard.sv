@@ -218,6 +218,7 @@ module gsic_scoreboard #(
     longint unsigned ring_end = ring_base + longint'(ring_size) * CPL_BYTES;
     longint unsigned address;
     int unsigned     compared = 0;
+    int unsigned     counted;
     foreach (expected.llrs[i]) begin
       actual = memory.read_beat(expected.llrs[i].address);
       expected_beat[expected.llrs[i].address] = 1;
@@ -257,11 +258,13 @@ module gsic_scoreboard #(
            expected.cpls[next_cpl].slot,
            expected.cpls[next_cpl].line
            ));
+    counted = memory.check_read_counts();
     note($sformatf(
-         "scoreboard: %0d completions and %0d LLR bytes in %0d beats match",
+         "scoreboard: %0d completions and %0d LLR bytes in %0d beats match, %0d prior beats read as often as expected",
          next_cpl,
          compared,
-         expected.llrs.size()
+         expected.llrs.size(),
+         counted
          ));
   endfunction
 

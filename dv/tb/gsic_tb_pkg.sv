@@ -28,6 +28,15 @@ package gsic_tb_pkg;
     int unsigned     latency;
   } slow_window_t;
 
+  // Reads of each beat in the window, over the whole case, lie in
+  // [least, most]
+  typedef struct {
+    longint unsigned base;
+    longint unsigned size;
+    int unsigned     least;
+    int unsigned     most;
+  } read_count_t;
+
   // A write beat of the block, logged once when its burst's data is
   // complete (issued) and again when its B response lands it in memory
   typedef struct {
@@ -240,6 +249,11 @@ package gsic_tb_pkg;
     error_window_t exokay[$];
     slow_window_t wr_slow[$];
     region_t rd_fences[$];
+    // Release of the specification the case was written for
+    string spec_release = "1.0.1";
+    read_count_t rd_counts[$];
+    // Prior streams that a SOFT job overwrites in place
+    region_t in_place[$];
 
     function void parse(string path);
       string           lines  [$];
@@ -255,6 +269,8 @@ package gsic_tb_pkg;
       region_t         region;
       error_window_t   window;
       slow_window_t    slow;
+      read_count_t     counted;
+      longint unsigned least;
       read_lines(path, lines, 0);
       foreach (lines[i]) begin
         if (lines[i] == "") continue;
@@ -333,6 +349,31 @@ package gsic_tb_pkg;
             region.size     = size;
             region.writable = 0;
             rd_fences.push_back(region);
+          end
+          "release": begin
+            count = $sscanf(lines[i], "%s %s", word, key);
+            if (count != 2 || !(key == "1.0.1" || key == "1.1"))
+              fail($sformatf("%s: expected 'release 1.0.1|1.1'", where));
+            spec_release = key;
+          end
+          "rd_count": begin
+            count = $sscanf(lines[i], "%s %h %h %d %d", word, base, size, least, value);
+            if (count != 5 || least > value || base % BEAT_BYTES != 0 || size % BEAT_BYTES != 0)
+              fail($sformatf("%s: expected 'rd_count BASE SIZE LEAST MOST' in whole beats", where));
+            counted.base  = base;
+            counted.size  = size;
+            counted.least = int'(least);
+            counted.most  = int'(value);
+            rd_counts.push_back(counted);
+          end
+          "in_place": begin
+            count = $sscanf(lines[i], "%s %h %h", word, base, size);
+            if (count != 3 || base % BEAT_BYTES != 0 || size % BEAT_BYTES != 0)
+              fail($sformatf("%s: expected 'in_place BASE SIZE' in whole beats", where));
+            region.base     = base;
+            region.size     = size;
+            region.writable = 1;
+            in_place.push_back(region);
           end
           default: fail($sformatf("%s: unknown key '%s'", where, key));
         endcase
@@ -432,10 +473,85 @@ package gsic_tb_pkg;
     region_t regions[$];
     logic [7:0] poison;
     write_record_t write_log[$];
+    read_count_t rd_counts[$];
+    region_t in_place[$];
+    // Beats of rd_count windows issued on AR, by beat address
+    int unsigned reads_issued[longint unsigned];
+    // Beats of in-place streams whose R beat was taken and that no AW has
+    // covered since
+    bit read_not_written[longint unsigned];
 
     function void configure(gsic_setup setup);
-      regions = setup.regions;
-      poison  = setup.poison;
+      regions   = setup.regions;
+      poison    = setup.poison;
+      rd_counts = setup.rd_counts;
+      in_place  = setup.in_place;
+    endfunction
+
+    function bit counted(longint unsigned address);
+      foreach (rd_counts[w])
+        if (address >= rd_counts[w].base && address < rd_counts[w].base + rd_counts[w].size) return 1;
+      return 0;
+    endfunction
+
+    function bit overwritten_in_place(longint unsigned address);
+      foreach (in_place[w])
+        if (address >= in_place[w].base && address < in_place[w].base + in_place[w].size) return 1;
+      return 0;
+    endfunction
+
+    // On the AR handshake, beat by beat
+    function void count_read(longint unsigned address);
+      if (!counted(address)) return;
+      if (reads_issued.exists(address)) reads_issued[address]++;
+      else reads_issued[address] = 1;
+    endfunction
+
+    // On the R handshake
+    function void take_read(longint unsigned address);
+      if (overwritten_in_place(address)) read_not_written[address] = 1;
+    endfunction
+
+    // On the AW handshake: an LLR beat written over the priors needs the R
+    // data of that beat taken first (interface specification, In place).
+    function void check_in_place_write(longint unsigned address, longint unsigned burst);
+      if (!overwritten_in_place(address)) return;
+      if (!read_not_written.exists(address) || !read_not_written[address])
+        fail($sformatf(
+             "write burst at %h: AW for beat %h of an in-place prior stream before its prior beat was read",
+             burst,
+             address
+             ));
+      read_not_written[address] = 0;
+    endfunction
+
+    // rst_n abandons the reads in flight, and the memory with it
+    function void forget_reads_in_flight();
+      read_not_written.delete();
+    endfunction
+
+    // Read counts of the rd_count windows against their bounds
+    function int unsigned check_read_counts();
+      int unsigned checked = 0;
+      int unsigned reads;
+      foreach (rd_counts[w]) begin
+        for (longint unsigned beat = rd_counts[w].base; beat < rd_counts[w].base + rd_counts[w].size;
+             beat += 64'(BEAT_BYTES)) begin
+          reads = reads_issued.exists(beat) ? reads_issued[beat] : 0;
+          checked++;
+          if (reads < rd_counts[w].least || reads > rd_counts[w].most)
+            fail($sformatf(
+                 "prior beat %h read %0d times, expected %0d to %0d (setup.txt rd_count %h %h)",
+                 beat,
+                 reads,
+                 rd_counts[w].least,
+                 rd_counts[w].most,
+                 rd_counts[w].base,
+                 rd_counts[w].size
+                 ));
+        end
+      end
+      return checked;
     endfunction
 
     function beat_t initial_beat(longint unsigned address);

@@ -307,11 +307,12 @@ module gsic_tb_top #(
     if ($value$plusargs("seed=%d", seed_override)) run_seed = seed_override;
     mode = setup.irq_mode ? string'("interrupt") : string'("polling");
     note($sformatf(
-         "case %s seed %0d, build %0dx%0d: read latency %0d, write latency %0d, backpressure %0d%%, watchdog %0d, %s",
+         "case %s seed %0d, build %0dx%0d, release %s: read latency %0d, write latency %0d, backpressure %0d%%, watchdog %0d, %s",
          case_name,
          run_seed,
          NUM_ANT,
          MAX_LAYERS,
+         setup.spec_release,
          setup.rd_latency,
          setup.wr_latency,
          setup.backpressure,

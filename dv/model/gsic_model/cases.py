@@ -158,7 +158,7 @@ def modulate(rng, qam, count):
 
 class Case:
     def __init__(self, name, seed, rd_latency=100, wr_latency=100, backpressure=20, irq=0,
-                 build=FULL_BUILD, release=txn.RELEASE_1_0_1):
+                 build=FULL_BUILD, release=txn.RELEASE_1_1):
         if tuple(build) not in BUILDS:
             raise ValueError(f"case {name}: {build[0]}x{build[1]} is not a legal build")
         self.name = name
@@ -553,8 +553,7 @@ class Case:
                 handle.write(f"# {note}\n")
             if (self.num_ant, self.max_layers) != FULL_BUILD:
                 handle.write(f"build {self.num_ant}x{self.max_layers}\n")
-            if self.release != txn.RELEASE_1_0_1:
-                handle.write(f"release {self.release}\n")
+            handle.write(f"release {self.release}\n")
             handle.write(f"seed {self.seed}\n")
             handle.write(f"rd_latency {self.rd_latency}\n")
             if self.rd_latency_max:
@@ -576,6 +575,10 @@ class Case:
                 handle.write(f"rd_fence {base:x} {size:x}\n")
             for base, size in self.exokay_windows:
                 handle.write(f"exokay {base:x} {size:x}\n")
+            for base, size, least, most in self.prior_read_counts():
+                handle.write(f"rd_count {base:x} {size:x} {least} {most}\n")
+            for base, size in self.in_place_streams():
+                handle.write(f"in_place {base:x} {size:x}\n")
 
         with open(os.path.join(out, "fw.txt"), "w") as handle:
             handle.write(f"# case {self.name}\n")
@@ -616,6 +619,52 @@ class Case:
                     mask = sum(1 << i for i in range(BEAT_BYTES) if known[i])
                     data = bytes(b if k else 0 for b, k in zip(data, known))
                     handle.write(f"llr {beat:x} {data[::-1].hex()} {mask:032x}\n")
+
+    def soft_jobs(self):
+        return [job for job in self.block.jobs
+                if job.result is not None and job.desc is not None and job.desc.op == OP_SOFT]
+
+    def prior_read_counts(self):
+        """(base, bytes, least, most) runs of prior beats with the number of
+        times the block reads each over the case. A job reads every beat of
+        its stream once. Past a read cut, or in a job cut by a reset, a beat
+        is read at most once, and the beats that hold priors of REs before
+        the cut exactly once."""
+        jobs = self.soft_jobs()
+        if jobs and any(window.hits(beat) for window in self.wr_errors
+                        for beat in txn.beats_of(self.cpl_base, self.cpl_size * CPL_BYTES)):
+            # A job may then run behind the failing completion write without a
+            # record of its own (Block._overlapped_start).
+            raise ValueError(f"case {self.name}: prior reads are not predicted behind a failing completion write")
+        bounds = {}
+        for job in jobs:
+            desc = job.desc
+            stream = txn.prior_beats(desc)
+            used = set()
+            if not job.cut_by_reset:
+                used = set(txn.beats_of(desc.prior, job.result.re_count * desc.llr_bytes_per_re()))
+            full = not job.cut_by_reset and job.result.re_count == desc.re_total()
+            for beat in stream:
+                least, most = bounds.get(beat, (0, 0))
+                bounds[beat] = (least + (1 if full or beat in used else 0), most + 1)
+        runs = []
+        for beat in sorted(bounds):
+            least, most = bounds[beat]
+            if runs and runs[-1][0] + runs[-1][1] == beat and runs[-1][2:] == (least, most):
+                runs[-1] = (runs[-1][0], runs[-1][1] + BEAT_BYTES, least, most)
+            else:
+                runs.append((beat, BEAT_BYTES, least, most))
+        return runs
+
+    def in_place_streams(self):
+        """(base, bytes) of every prior stream that a SOFT job overwrites in place."""
+        streams = set()
+        for job in self.soft_jobs():
+            desc = job.desc
+            if desc.llr == desc.prior:
+                beats = txn.prior_beats(desc)
+                streams.add((beats[0], len(beats) * BEAT_BYTES))
+        return sorted(streams)
 
     @staticmethod
     def job_text(job):
@@ -1019,6 +1068,9 @@ def rejected_descriptors(base):
         # prb_count 274 also breaks the range rule; every other variant breaks one rule only
         if key not in broken or len(broken) > (2 if key == "prb_count" else 1):
             raise ValueError(f"variant '{rule}' breaks {broken}")
+        # op 2 is SOFT with prior 0 in release 1.1, refused all the same
+        if not txn.validate(desc, release=txn.RELEASE_1_1):
+            raise ValueError(f"variant '{rule}' runs in release 1.1")
         out.append((rule, desc))
     return out
 
@@ -1132,10 +1184,11 @@ def _req_full(b):
     requirements_sequence(b, 51, 273)
 
 
-def reset_in_mid_job(b, ant):
+def reset_in_mid_job(b, ant, op=OP_SIC, code=QAM_QPSK, prior_info=0.0):
     b.declare_rings()
-    long_job = b.add_job(Job(ant=ant, layers=4, prb_count=40))
-    clean = b.add_job(Job(ant=ant, layers=4, prb_count=2, prb_first=100))
+    long_job = b.add_job(Job(op=op, ant=ant, layers=4, qam=[code] * 4, prb_count=40, prior_info=prior_info))
+    clean = b.add_job(Job(op=op, ant=ant, layers=4, qam=[code] * 4, prb_count=2, prb_first=100,
+                          prior_info=prior_info))
     b.start()
     b.setup()
     b.submit([long_job])
@@ -1162,10 +1215,14 @@ def _reset(b):
 @case("qreset_mid_job", 104, "queue reset in mid-job with a job waiting; DESC_TAIL ignored while it drains; "
       "then a clean job (DR-9)")
 def _qreset(b):
+    qreset_in_mid_job(b)
+
+
+def qreset_in_mid_job(b, op=OP_SIC, code=QAM_QPSK, prior_info=0.0):
     b.declare_rings()
-    long_job = b.add_job(Job(layers=4, prb_count=40))
-    waiting = b.add_job(Job(layers=2, prb_count=2))
-    clean = b.add_job(Job(layers=4, prb_count=2, prb_first=200))
+    long_job = b.add_job(Job(op=op, layers=4, qam=[code] * 4, prb_count=40, prior_info=prior_info))
+    waiting = b.add_job(Job(op=op, layers=2, qam=[code] * 2, prb_count=2, prior_info=prior_info))
+    clean = b.add_job(Job(op=op, layers=4, qam=[code] * 4, prb_count=2, prb_first=200, prior_info=prior_info))
     b.start()
     b.setup()
     b.submit([long_job, waiting])
@@ -2109,7 +2166,7 @@ def caps_reads(b):
     b.settle_checks()
 
 
-@case("caps_64x16", 410, "CAPS reads 0x1040 at reset, after a write, after a 64x16 job and right after rst_n")
+@case("caps_64x16", 410, "CAPS reads 0x11040 at reset, after a write, after a 64x16 job and right after rst_n")
 def _caps_full(b):
     caps_reads(b)
 
@@ -2215,7 +2272,7 @@ REDUCED_SEEDS = {
 # Cases of every reduced build
 for _build, (_caps_seed, _limits_seed, _rand_seed) in REDUCED_SEEDS.items():
     _size = f"{_build[0]}x{_build[1]}"
-    case(f"r{_size}_caps", _caps_seed, f"{_size} build: CAPS reads {txn.caps_value(*_build):#06x} at reset, "
+    case(f"r{_size}_caps", _caps_seed, f"{_size} build: CAPS reads {txn.caps_value(*_build, release=txn.RELEASE_1_1):#07x} at reset, "
          f"after a write, after a {_size} job and right after rst_n", build=_build)(caps_reads)
     _over = [f"{field} above {limit}" for field, limit, top in zip(("ant", "layers"), _build, FULL_BUILD)
              if limit < top]
@@ -2266,9 +2323,7 @@ def _midsize_sizes(b):
                Job(op=OP_MMSE, ant=32, layers=2, qam=[QAM_QPSK] * 2, prb_count=2)])
 
 
-# Op SOFT of release 1.1. The RTL of release 1.0.1 does not run it, so these
-# cases are for the model only and stay out of dv/tests/top_tests.txt. Their
-# setup.txt carries a release line.
+# Op SOFT of release 1.1, the release of every case but soft_on_release_101
 SOFT_RELEASE = dict(release=txn.RELEASE_1_1)
 MOD_MIX4 = [QAM_256, QAM_64, QAM_16, QAM_QPSK]
 
@@ -2285,6 +2340,15 @@ def first_and_second_pass(b, job, information, prior_exp=0, in_place=False, llr=
     return first, second
 
 
+def same_llrs(b, mmse, soft, re_count=None):
+    """The model's SOFT LLR bytes with all-zero priors equal its MMSE bytes, so
+    the case's bit-exact comparison of both jobs holds the RTL's SOFT output to
+    the MMSE op's (DR-16)."""
+    size = (mmse.re_total() if re_count is None else re_count) * mmse.llr_bytes_per_re()
+    if b.block.mem.read(mmse.llr, size) != b.block.mem.read(soft.llr, size):
+        raise ValueError(f"case {b.name}: the model's SOFT LLRs with zero priors differ from its MMSE LLRs")
+
+
 def prior_error(b, desc, beat_index, resp="slverr"):
     """An error on beat i of desc's prior stream."""
     b.rd_error(txn.prior_beats(desc)[beat_index], BEAT_BYTES, resp)
@@ -2292,8 +2356,9 @@ def prior_error(b, desc, beat_index, resp="slverr"):
 
 for _nsym, _seed in ((1, 500), (5, 501), (14, 502)):
     def _build(b, nsym=_nsym):
-        first_and_second_pass(b, Job(op=OP_MMSE, layers=4, qam=MOD_MIX4, prb_count=3, prb_first=20,
-                                     nsym=nsym), 0.0)
+        first, second = first_and_second_pass(b, Job(op=OP_MMSE, layers=4, qam=MOD_MIX4, prb_count=3,
+                                                     prb_first=20, nsym=nsym), 0.0)
+        same_llrs(b, first, second)
     case(f"soft_zero_nsym{_nsym}", _seed, f"MMSE 64x4 with every modulation over 3 PRB of {_nsym} symbol(s), "
          "then SOFT with all-zero priors on the same slot: the same LLR bytes (DR-16)", **SOFT_RELEASE)(_build)
 
@@ -2316,6 +2381,7 @@ def _soft_err_prior_midgroup(b):
     b.setup()
     b.run([first, zero, confident, clean])
     b.settle_checks()
+    same_llrs(b, first, zero, 83)
 
 
 def soft_straddle_job(b, **changes):
@@ -2499,7 +2565,7 @@ def _soft_caps(b):
 
 
 @case("soft_on_release_101", 521, "release 1.0.1: a descriptor that release 1.1 runs as SOFT, buffers unmapped, "
-      "between MMSE jobs: ERR_DESC with no memory access, and CAPS.SOFT reads 0")
+      "between MMSE jobs: ERR_DESC with no memory access, and CAPS.SOFT reads 0", release=txn.RELEASE_1_0_1)
 def _soft_on_release_101(b):
     b.declare_rings()
     jobs = [b.add_job(Job(op=OP_MMSE, layers=3, qam=[QAM_16] * 3, prb_count=1, prb_first=first))
@@ -2637,8 +2703,104 @@ def _soft_inplace_err_repost(b):
     b.settle_checks()
 
 
+@case("soft_chunk_16x16_q64", 530, "SOFT 16x16 64-QAM, priors at I_A 0.5: 1,152 prior bytes per y chunk of "
+      "192 bytes, 4 PRB (DR-13)", **SOFT_RELEASE)
+def _soft_chunk_16_q64(b):
+    simple(b, [Job(op=OP_SOFT, ant=16, layers=16, qam=[QAM_64] * 16, prb_count=4, nsym=4, snr_db=25.0,
+                   prb_first=90, prior_info=0.5)])
+
+
+@case("soft_prior_4k", 531, "SOFT 64x4 with every modulation, three jobs whose prior streams start 1, 2 and 3 "
+      "beats below a 4 KB boundary, and 64x2 QPSK whose 12-beat stream ends on one: prior bursts cut at 4 KB",
+      **SOFT_RELEASE)
+def _soft_prior_4k(b):
+    b.declare_rings()
+    jobs = []
+    for number, below in enumerate((1, 2, 3)):
+        base = b.alloc(2 * PAGE) + PAGE - below * BEAT_BYTES
+        jobs.append(b.add_job(Job(op=OP_SOFT, layers=4, qam=MOD_MIX4, prb_count=2, nsym=3,
+                                  prb_first=30 + 5 * number, prior_info=0.9, prior=base)))
+    # 64x2 QPSK at nsym 4 and 8 PRB: B = 4, 1,536 bytes, exactly 12 beats
+    base = b.alloc(2 * PAGE) + PAGE - 12 * BEAT_BYTES
+    jobs.append(b.add_job(Job(op=OP_SOFT, layers=2, prb_count=8, nsym=4, prb_first=80, prior_info=0.5,
+                              prior=base)))
+    b.start()
+    b.setup()
+    b.run(jobs)
+    b.settle_checks()
+
+
+@case("soft_sic_order", 532, "SIC 64x8 64-QAM, then SOFT on its slot, then SIC 64x4 and MMSE 64x16 16-QAM, "
+      "then SOFT again, behind one doorbell: each op after the other", **SOFT_RELEASE)
+def _soft_sic_order(b):
+    b.declare_rings()
+    first = b.add_job(Job(layers=8, qam=[QAM_64] * 8, prb_count=3, prb_first=12))
+    soft = b.second_pass(first, 0.9)
+    sic = b.add_job(Job(layers=4, qam=MOD_MIX4, prb_count=2, prb_first=60))
+    mmse = b.add_job(Job(op=OP_MMSE, layers=16, qam=[QAM_16] * 16, prb_count=1, prb_first=70))
+    again = b.add_job(Job(op=OP_SOFT, layers=3, qam=[QAM_256] * 3, prb_count=2, prb_first=80, prior_info=0.5))
+    b.start()
+    b.setup()
+    b.run([first, soft, sic, mmse, again])
+    b.settle_checks()
+
+
+@case("soft_info_64x8", 533, "SIC 64x8 with every modulation, then SOFT on its slot with priors at I_A 0.5 "
+      "and at I_A 0.9", **SOFT_RELEASE)
+def _soft_info(b):
+    b.declare_rings()
+    first = b.add_job(Job(layers=8, qam=MOD_MIX4 * 2, prb_count=3, prb_first=140))
+    half = b.second_pass(first, 0.5)
+    most = b.second_pass(first, 0.9)
+    b.start()
+    b.setup()
+    b.run([first, half, most])
+    b.settle_checks()
+
+
+@case("soft_err_prior_decerr", 534, "SOFT 16x8 64-QAM at nsym 5 (B = 48): DECERR on prior beat 20, cut at "
+      "RE 53 of PRB 0 (ERR_RD, re_count 53, fail_prb prb_first), then a clean SOFT job", **SOFT_RELEASE)
+def _soft_err_prior_decerr(b):
+    b.declare_rings()
+    bad = b.add_job(Job(op=OP_SOFT, ant=16, layers=8, qam=[QAM_64] * 8, nsym=5, prb_count=4, prb_first=40,
+                        prior_info=0.9))
+    good = b.add_job(Job(op=OP_SOFT, ant=16, layers=8, qam=[QAM_64] * 8, nsym=5, prb_count=1, prb_first=100,
+                         prior_info=0.5))
+    prior_error(b, bad, 20, "decerr")
+    b.start()
+    b.setup()
+    b.run([bad, good], batch=1)
+    b.settle_checks()
+
+
+# 256-QAM on every layer, so prior reads run ahead during the whole long job
+SOFT_Q256 = dict(code=QAM_256, prior_info=0.9)
+
+
+@case("soft_qreset_mid_job", 535, "queue reset in mid-job of SOFT 64x4 256-QAM with prior reads outstanding "
+      "and a SOFT job waiting, then a clean SOFT job that must not see the dropped priors", **SOFT_RELEASE)
+def _soft_qreset(b):
+    qreset_in_mid_job(b, OP_SOFT, **SOFT_Q256)
+
+
+@case("soft_reset_mid_job", 536, "rst_n in mid-job of SOFT 64x4 256-QAM with prior reads outstanding, a "
+      "doorbell in the first cycle after reset, then a clean SOFT job", **SOFT_RELEASE)
+def _soft_reset(b):
+    reset_in_mid_job(b, 64, OP_SOFT, **SOFT_Q256)
+
+
+# GSIC_CASE_RELEASE=1.0.1 writes a case for the other release, so that the
+# RTL of release 1.0.1 can still run the SIC and MMSE cases.
+RELEASE_VARIABLE = "GSIC_CASE_RELEASE"
+
+
 def build(name, out):
     function, seed, summary, options = CASES[name]
+    release = os.environ.get(RELEASE_VARIABLE, "").strip()
+    if release:
+        if release not in txn.RELEASES:
+            raise ValueError(f"{RELEASE_VARIABLE}={release}: expected one of {', '.join(txn.RELEASES)}")
+        options = dict(options, release=release)
     b = Case(name, seed, **options)
     function(b)
     b.write_files(out)
