@@ -207,6 +207,18 @@ these:
 * a write beat outside the writable regions, a strobed byte outside them,
   or WSTRB set below the start of an unaligned burst
 * WLAST on the wrong beat
+* the AW of a write burst with a beat inside an ``in_place`` window whose
+  R beat has not been taken since that beat was last written, because a
+  SOFT job in place must take the prior beat at A before it issues the
+  LLR beat at A
+
+The memory also counts, for every beat inside an ``rd_count`` window, the
+read bursts that cover it at their AR handshake. The scoreboard checks
+the counts at the end of the case. rst_n clears the record of beats read
+and not yet written, so a job after a reset must read each in-place beat
+again before it writes it. A beat that was read past a read cut and never
+written keeps its mark, so the in-place rule is weaker for a job posted
+again over such a stream. The read counts still hold it.
 
 The firmware model
 ~~~~~~~~~~~~~~~~~~
@@ -311,6 +323,8 @@ fails. A byte that the block wrote and that no ``llr`` line or completion
 slot covers fails as a stray write. A mismatch prints the beat, the byte,
 both values and, from the ``# job`` comment above the line, the job and
 RE of the byte. Expected completions that never arrived fail the run.
+Last, every beat of each ``rd_count`` window must have been read at least
+and at most the window's number of times.
 
 Protocol checkers
 ~~~~~~~~~~~~~~~~~
@@ -546,10 +560,14 @@ said otherwise, and lines starting with # are comments.
        ``backpressure N`` (percent), ``watchdog N`` (decimal cycles),
        ``poison BYTE``, ``irq 0|1``, ``region BASE SIZE r|rw``,
        ``rd_error`` and ``wr_error BASE SIZE slverr|decerr``,
-       ``wr_slow BASE SIZE N`` (B latency in decimal cycles), and
+       ``wr_slow BASE SIZE N`` (B latency in decimal cycles),
        ``rd_fence BASE SIZE`` (bytes the block must not read after its
-       first read error). The watchdog, the poison byte and at least one
-       region are required.
+       first read error), ``release 1.0.1|1.1`` (the release the case was
+       written for, printed in the log), ``rd_count BASE SIZE LEAST MOST``
+       (whole beats, each read LEAST to MOST times over the case, decimal
+       counts) and ``in_place BASE SIZE`` (a prior stream that a SOFT job
+       overwrites, in whole beats). The watchdog, the poison byte and at
+       least one region are required.
    * - memory.hex
      - ``ADDR DATA``, a 128-byte beat as one little-endian number of 256
        digits. Beats not listed are zero, or poison in rw regions.
@@ -729,6 +747,121 @@ names the finding that the case would catch if its fix were missing.
    * - rand_a to rand_e, and seeds of them kept as cases
      - Random firmware sessions (section Random cases)
      -
+   * - soft_rated_64x4_p273, soft_rated_64x16_p51, soft_rated_64x8_p106
+       and the same three with _q256
+     - The three rated modes as SOFT jobs at the requirements' example
+       modulations (QPSK, 16-QAM, 64-QAM) and with every layer 256-QAM,
+       priors at I_A 0.5, bit-exact and each within its ``cycles_max`` of
+       192,000 cycles
+     - DR-14
+   * - soft_perfect_mod_mix_64x4, soft_perfect_64x16
+     - Perfect priors (+-127) at 256-, 64-, 16-QAM and QPSK mixed per
+       layer, and at 16 layers of 16-QAM
+     - DR-12
+   * - soft_zero_nsym1, soft_zero_nsym5, soft_zero_nsym14
+     - MMSE, then SOFT with all-zero priors on the same slot at 1, 5 and 14
+       symbols, both bit-exact. The generator refuses to write the case
+       unless the model's two LLR streams are equal, so the RTL's SOFT
+       bytes must equal the MMSE op's.
+     - DR-16
+   * - soft_info_64x8, soft_prior_exp
+     - SIC 64x8 with every modulation, then SOFT on its slot at I_A 0.5 and
+       0.9, and priors coded at prior_exp -4, -1, 0 and 3
+     -
+   * - soft_layers1, soft_ident_perfect, soft_zero_ch_l16
+     - One layer (D of 1), two layers with identical channels and perfect
+       priors (D at its clamp of 1/8), and an all-zero channel at 16 layers
+       (every LLR zero)
+     - DR-8
+   * - soft_chunk_64x16_q64, soft_chunk_64x16_q256, soft_chunk_16x16_q64,
+       soft_chunk_16x16_q256
+     - 16 layers of 64-QAM and 256-QAM at 64 and 16 antennas, whose priors
+       for one y chunk exceed the 12-beat prior buffer, under the cycle
+       watchdog. soft_chunk_16x16_q256 also places y across 4 KB and the
+       prior stream one beat below a 4 KB boundary.
+     - DR-13, DR-5
+   * - soft_prior_4k
+     - Prior streams starting 1, 2 and 3 beats below a 4 KB boundary, and
+       a 12-beat stream that ends on one
+     - DR-5
+   * - soft_b6_twice
+     - A 72-byte prior stream in one beat whose other 56 bytes are not
+       zero, twice back to back
+     - DR-17
+   * - soft_in_place, soft_inplace_err_repost
+     - SIC, then SOFT with llr equal to prior one beat below 4 KB, and an
+       in-place job cut by an H error, its priors restored by firmware and
+       posted again. The memory after each is the model's, and every LLR
+       beat follows the read of its prior beat.
+     - DR-22
+   * - soft_sic_order
+     - SIC, SOFT, SIC, MMSE and SOFT behind one doorbell
+     -
+   * - soft_err_prior_straddle, soft_err_prior_midgroup,
+       soft_err_prior_decerr
+     - SLVERR on a prior beat whose first RE began in the beat before, on a
+       beat that cuts in mid-group with zero priors and at I_A 0.9, and
+       DECERR on a prior beat at 16 antennas. ERR_RD, re_count and
+       fail_prb of the cut RE, LLRs for exactly the REs before it, and a
+       clean SOFT job next.
+     - DR-16
+   * - soft_err_prior_and_h, soft_err_prior_b2
+     - A prior error and an H error in one job, each cut winning once, and
+       one QPSK layer at nsym 1 (B = 2) cut at RE 64 and 192
+     - DR-11, DR-21
+   * - soft_err_y_then_soft, soft_err_h_then_soft
+     - A SOFT job cut by a y or an H error with priors read past the cut,
+       and a SOFT job at once behind it
+     - DR-17
+   * - soft_qreset_mid_job, soft_reset_mid_job
+     - A queue reset and an rst_n pulse after the first 32 LLR beats of a
+       40-PRB SOFT job at 256-QAM, whose prior reads run ahead during the
+       whole job, then a clean SOFT job
+     - DR-9, DR-17
+   * - soft_desc_rules, soft_caps
+     - One rejected SOFT descriptor per rule of release 1.1 with no memory
+       access, and CAPS and VERSION of release 1.1
+     -
+
+Op SOFT
+~~~~~~~
+
+Every case is written for release 1.1, so the firmware program expects
+VERSION 0x00010100 and CAPS.SOFT set, and the model validates descriptors
+under the rules of release 1.1. setup.txt names the release in a
+``release`` line. ``GSIC_CASE_RELEASE=1.0.1 dv/tb/run_top.sh NAME`` writes
+the same case for release 1.0.1, which is how the SIC and MMSE cases still
+run on RTL of that release. The two releases agree on every SIC and MMSE
+descriptor, so such a case differs only in the VERSION and CAPS values it
+reads. soft_on_release_101 is written for release 1.0.1 (a valid SOFT
+descriptor completing with ERR_DESC) and stays out of the CI list, because
+the RTL of release 1.1 runs that descriptor.
+
+A SOFT case places the priors of each job in memory as a stream of its own
+(a read region), drawn by priors.py from the job's transmitted bits at the
+case's a-priori information I_A and coded at its prior_exp. A second pass
+uses the slot of an earlier SIC or MMSE job and its bits. A prior read
+error is an ``rd_error`` window on one beat of the stream, like an H or y
+error. In place, the stream is written into the LLR buffer (a writable
+region whose beats start with the priors), and the expected memory after
+the job is the model's, priors included wherever the block does not write.
+
+The generator writes an ``rd_count`` window for every beat of every prior
+stream that a job reads. A job that writes all its LLRs reads each beat of
+its stream exactly once. After a read cut, the beats that hold priors of
+REs before the cut are read exactly once and the rest at most once, and a
+job cut by a queue reset or rst_n reads each beat at most once. Windows of
+several jobs on one stream add up, so soft_inplace_err_repost expects 2
+reads of the restored beats and 1 or 2 of the rest. The generator refuses
+a SOFT case with a failing completion write, because the model does not
+record the job that may then run behind it. Each in-place stream is also
+an ``in_place`` window (section The memory model).
+
+The six rated SOFT cases all run in CI. The rated SIC and MMSE cases took
+about 20 s of wall time each, generation included (sic_64x4_p273 20 s and
+rated_64x8_p106 19 s with ``dv/tb/run_top.sh`` on RTL of release 1.0.1),
+and generating each rated SOFT case takes 8 s to 16 s, so the six add
+a few minutes to ``make test``.
 
 The reduced builds
 ~~~~~~~~~~~~~~~~~~
@@ -737,8 +870,9 @@ gsic_top takes NUM_ANT of 16, 32 or 64 and MAX_LAYERS of 4, 8 or 16, so
 there are nine legal builds, of which 64x16 is the rated one. A case for
 any other build carries ``build NxL`` in setup.txt, so run_top.sh and the
 coverage build run it on the testbench build of its size. The model runs
-at the same size. It predicts CAPS as NUM_ANT in bits 7:0 and MAX_LAYERS
-in bits 15:8 (0x0410 at 16x4, 0x0820 at 32x8, 0x1010 at 16x16) and
+at the same size. It predicts CAPS as NUM_ANT in bits 7:0, MAX_LAYERS
+in bits 15:8 and CAPS.SOFT in bit 16 (0x10410 at 16x4, 0x10820 at 32x8,
+0x11010 at 16x16) and
 completes a descriptor whose ant exceeds NUM_ANT or whose layers exceeds
 MAX_LAYERS with ERR_DESC, in ring order like any other rejected
 descriptor. The LLRs themselves do not depend on the build.

@@ -1901,6 +1901,10 @@ def fence_past_cut(b, desc):
         for beat in range(0, size, BEAT_BYTES):
             if base_re + symbol * RE_PER_PRB + beat // re_size >= cut:
                 fences.append((addr + beat, BEAT_BYTES))
+    if desc.op == OP_SOFT:
+        for index, beat in enumerate(txn.prior_beats(desc)):
+            if index * BEAT_BYTES >= cut * desc.llr_bytes_per_re():
+                fences.append((beat, BEAT_BYTES))
     for base, size, _ in merge_regions([(base, size, "fence") for base, size in fences]):
         b.rd_fence(base, size)
 
@@ -2394,16 +2398,13 @@ def soft_straddle_job(b, **changes):
 
 
 @case("soft_err_prior_straddle", 504, "SOFT 64x4 with B = 24: SLVERR on prior beat 7, whose first RE 37 began in "
-      "beat 6: ERR_RD, re_count 37, LLR bytes 0 to 887 written, then a clean SOFT job", **SOFT_RELEASE)
+      "beat 6: ERR_RD, re_count 37, LLR bytes 0 to 887 written, no read at or past the cut later than two cycles "
+      "after the error beat, then a clean SOFT job", **SOFT_RELEASE)
 def _soft_err_prior_straddle(b):
     b.declare_rings()
     bad = soft_straddle_job(b)
     good = soft_straddle_job(b, prb_count=1, prb_first=100)
-    prior_error(b, bad, 7)
-    b.start()
-    b.setup()
-    b.run([bad, good], batch=1)
-    b.settle_checks()
+    fenced_error(b, bad, good, txn.prior_beats(bad)[7], "slverr")
 
 
 @case("soft_err_prior_and_h", 505, "SOFT 64x4 with B = 24: a prior error at RE 37 and an H error on the second "
@@ -2759,18 +2760,15 @@ def _soft_info(b):
 
 
 @case("soft_err_prior_decerr", 534, "SOFT 16x8 64-QAM at nsym 5 (B = 48): DECERR on prior beat 20, cut at "
-      "RE 53 of PRB 0 (ERR_RD, re_count 53, fail_prb prb_first), then a clean SOFT job", **SOFT_RELEASE)
+      "RE 53 of PRB 0 (ERR_RD, re_count 53, fail_prb prb_first), no read at or past the cut later than two "
+      "cycles after the error beat, then a clean SOFT job", **SOFT_RELEASE)
 def _soft_err_prior_decerr(b):
     b.declare_rings()
     bad = b.add_job(Job(op=OP_SOFT, ant=16, layers=8, qam=[QAM_64] * 8, nsym=5, prb_count=4, prb_first=40,
                         prior_info=0.9))
     good = b.add_job(Job(op=OP_SOFT, ant=16, layers=8, qam=[QAM_64] * 8, nsym=5, prb_count=1, prb_first=100,
                          prior_info=0.5))
-    prior_error(b, bad, 20, "decerr")
-    b.start()
-    b.setup()
-    b.run([bad, good], batch=1)
-    b.settle_checks()
+    fenced_error(b, bad, good, txn.prior_beats(bad)[20], "decerr")
 
 
 # 256-QAM on every layer, so prior reads run ahead during the whole long job
