@@ -1304,11 +1304,17 @@ rand_e         260 to 320 jobs of one PRB and one or two symbols on rings
                and no reset
 r16x4_rand     mixed, on the 16x4 build with ant 16 and 1 to 4 layers
 r32x8_rand     mixed, on the 32x8 build with ant 16 or 32 and 1 to 8 layers
+rand_f         mixed, with half the jobs SOFT at a drawn I_A and prior_exp
+               (a quarter of them in place, the others with a prior stream
+               placed like the other buffers but never over the top of the
+               address space), half their read errors on a prior beat, and
+               no completion write error, because the prior read counts do
+               not follow the job that may run behind one
 =============  ===========================================================
 
 ``GSIC_CASE_SEED=N`` replaces the registered seed, for the drawing and,
 without a second argument, for the simulation. ``make sweep`` runs the
-cases of ``SWEEP_CASES`` (the seven above unless given) on ``SWEEP_COUNT``
+cases of ``SWEEP_CASES`` (the seven above without rand_f unless given) on ``SWEEP_COUNT``
 seeds from ``SWEEP_FIRST`` (10 from 1 unless given) through dv/sweep.py,
 ``JOBS`` at a time but never two seeds of one case at once, because
 run_top.sh writes every run of a case into the same folder. It keeps

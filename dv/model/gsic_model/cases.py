@@ -2086,7 +2086,7 @@ def random_case(profile):
 
 for _name, _seed, _profile in (("rand_a", 301, "mixed"), ("rand_b", 302, "rings"),
                                ("rand_c", 303, "errors"), ("rand_d", 304, "far"),
-                               ("rand_e", 305, "long")):
+                               ("rand_e", 305, "long"), ("rand_f", 306, "soft")):
     case(_name, _seed, f"random jobs behind random doorbells, profile {_profile}")(random_case(_profile))
 
 # Sweep seeds that show a design fault

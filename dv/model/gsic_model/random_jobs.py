@@ -6,7 +6,8 @@ import os
 import numpy as np
 
 from gsic_model import txn
-from gsic_model.txn import BEAT_BYTES, CPL_BYTES, DESC_BYTES, MAX_PRB, OP_MMSE, OP_SIC, QAM_BITS, RE_PER_PRB
+from gsic_model.txn import (BEAT_BYTES, CPL_BYTES, DESC_BYTES, MAX_PRB, OP_MMSE, OP_SIC, OP_SOFT, QAM_BITS,
+                            RE_PER_PRB)
 
 PAGE = 4096
 ADDR_SPACE = 1 << txn.ADDR_W
@@ -31,6 +32,9 @@ PROFILES = {
     # hundreds of one-PRB jobs, so that rings of up to 256 entries wrap
     "long": dict(small_rings=0.0, error_rate=0.05, high=0.3, wrap=0.1, slow=0.1, reset=0.0,
                  tiny=True, jobs=(260, 320)),
+    # half the jobs SOFT, a quarter of those in place; no completion write
+    # errors, whose recovery the prior read counts do not follow
+    "soft": dict(small_rings=0.4, error_rate=0.4, high=0.3, wrap=0.1, slow=0.3, reset=0.3, soft=0.5),
 }
 
 # Read rules of the AXI4 master
@@ -170,17 +174,37 @@ def draw_job(rng, placer, style, num_ant, max_layers):
     llr = placer.take(placer.zone(style, llr_span), llr_span)
 
     tie_scale = [int(scale) for scale in rng.integers(1, 3, layers)]
-    return Job(op=op, ant=ant, layers=layers, nsym=nsym, prb_first=prb_first, prb_count=prb_count,
-               qam=qam, snr_db=snr_db, sigma2=sigma2, channel=channel, zero_layer=zero_layer,
-               tie_scale=tie_scale,
-               y=(y_first - y_skip) % ADDR_SPACE, y_stride=y_stride,
-               h=(h_first - h_skip) % ADDR_SPACE, h_stride=h_stride, llr=llr, gaps=False,
-               tag=int(rng.integers(0, 1 << 32)))
+    job = Job(op=op, ant=ant, layers=layers, nsym=nsym, prb_first=prb_first, prb_count=prb_count,
+              qam=qam, snr_db=snr_db, sigma2=sigma2, channel=channel, zero_layer=zero_layer,
+              tie_scale=tie_scale,
+              y=(y_first - y_skip) % ADDR_SPACE, y_stride=y_stride,
+              h=(h_first - h_skip) % ADDR_SPACE, h_stride=h_stride, llr=llr, gaps=False,
+              tag=int(rng.integers(0, 1 << 32)))
+    if style.get("soft") and rng.random() < style["soft"]:
+        draw_soft(rng, placer, style, job, llr_span)
+    return job
+
+
+def draw_soft(rng, placer, style, job, span):
+    """Make `job` SOFT, with its priors in place or in a stream of their own
+    (never across the top of the address space)."""
+    job.op = OP_SOFT
+    job.prior_info = float(rng.choice([0.0, 0.5, 0.9, 1.0, rng.uniform(0.0, 1.0)]))
+    job.prior_exp = int(rng.integers(txn.PRIOR_EXP_MIN, txn.PRIOR_EXP_MAX + 1))
+    if rng.random() < 0.25 and job.llr + span <= ADDR_SPACE:
+        job.in_place = True
+    else:
+        job.prior = placer.take("high" if rng.random() < style["high"] else "low", span)
 
 
 def draw_read_error(rng, b, desc):
     """An SLVERR or DECERR on one beat of the job's H or y."""
     resp = "slverr" if rng.random() < 0.5 else "decerr"
+    if desc.op == OP_SOFT and rng.random() < 0.5:
+        beats = txn.prior_beats(desc)
+        beat = int(rng.integers(0, len(beats)))
+        b.rd_error(beats[beat], BEAT_BYTES, resp)
+        return f"{resp} on prior beat {beat} (cut at RE {txn.prior_beat_first_re(desc, beat)})"
     prb = desc.prb_first + int(rng.integers(0, desc.prb_count))
     if rng.random() < 0.4:
         addr, size = txn.h_chunk(desc, prb)
@@ -206,14 +230,14 @@ def draw_write_error(rng, b, desc):
 def draw_rejected(rng, valid, num_ant, max_layers):
     """One of the rule-breaking variants of a valid descriptor, with a fresh tag.
     A reduced build adds the variants that only its own limits reject."""
-    from gsic_model.cases import FULL_BUILD, over_limit_descriptors, rejected_descriptors
+    from gsic_model.cases import FULL_BUILD, over_limit_descriptors, rejected_descriptors, soft_rejected_descriptors
 
     # the unused-layer rule needs a free layer, so a 16-layer base drops one
     base = txn.Descriptor(**{**valid.__dict__, "qam": list(valid.qam)})
     if base.layers == txn.MAX_LAYERS:
         base.layers -= 1
         base.qam[-1] = 0
-    variants = rejected_descriptors(base)
+    variants = soft_rejected_descriptors(base) if base.op == OP_SOFT else rejected_descriptors(base)
     if (num_ant, max_layers) != FULL_BUILD:
         variants += over_limit_descriptors(valid, num_ant, max_layers)
     rule, desc = variants[int(rng.integers(0, len(variants)))]
@@ -293,7 +317,8 @@ def build_random(b, profile):
         b.comment(f"job {len(entries) - 1}: op {desc.op} ant {desc.ant} layers {desc.layers} "
                   f"nsym {desc.nsym} prb {desc.prb_first}+{desc.prb_count} qam {desc.layer_qam()} "
                   f"sigma2 {desc.sigma2} channel {job.channel} y {desc.y:x}/{desc.y_stride:x} "
-                  f"h {desc.h:x}/{desc.h_stride:x} llr {desc.llr:x} tag {desc.tag:x}")
+                  f"h {desc.h:x}/{desc.h_stride:x} llr {desc.llr:x} tag {desc.tag:x}"
+                  + (f" prior {desc.prior:x} prior_exp {desc.prior_exp}" if desc.op == OP_SOFT else ""))
     valid = list(entries)
     for _ in range(int(rng.integers(0, 3))):
         rule, rejected = draw_rejected(rng, valid[int(rng.integers(0, len(valid)))], b.num_ant,
@@ -322,7 +347,7 @@ def build_random(b, profile):
 
     # a completion write error halts the queue; slot 0 stays clean so that
     # every recovery makes progress
-    if cpl_size >= 16 and len(entries) > 8 and rng.random() < style["error_rate"] / 3:
+    if not style.get("soft") and cpl_size >= 16 and len(entries) > 8 and rng.random() < style["error_rate"] / 3:
         slot = int(rng.integers(8, min(cpl_size, len(entries))))
         beat = (cpl_base + slot * CPL_BYTES) & ~(BEAT_BYTES - 1)
         resp = "slverr" if rng.random() < 0.5 else "decerr"
