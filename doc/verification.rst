@@ -606,6 +606,11 @@ names the finding that the case would catch if its fix were missing.
      - The three rated modes, bit-exact, each within its ``cycles_max``
        of 192,000 cycles
      - DR-1
+   * - dr18_sic_64x4_p273, dr18_mmse_64x4_p273
+     - The same 64x4 slot as sic_64x4_p273 and mmse_64x4_p273 with
+       ``cycles_max`` at 1 % over the counts of release 1.0.1 (175,305 and
+       175,257 cycles), so that the release 1.1 RTL keeps their timing
+     - DR-18
    * - sic_64x4_p273_spread
      - The 64x4 273-PRB slot with the read latency of each burst drawn
        from 80 to 120 cycles
@@ -803,7 +808,9 @@ names the finding that the case would catch if its fix were missing.
        beat that cuts in mid-group with zero priors and at I_A 0.9, and
        DECERR on a prior beat at 16 antennas. ERR_RD, re_count and
        fail_prb of the cut RE, LLRs for exactly the REs before it, and a
-       clean SOFT job next.
+       clean SOFT job next. soft_err_prior_straddle and
+       soft_err_prior_decerr also fence the y, H and prior beats wholly
+       at or past the cut, as cut_fence_h does.
      - DR-16
    * - soft_err_prior_and_h, soft_err_prior_b2
      - A prior error and an H error in one job, each cut winning once, and

@@ -736,6 +736,15 @@ for _op, _name in ((OP_SIC, "sic"), (OP_MMSE, "mmse")):
              f"{_name.upper()} 64x4 QPSK, 3 PRB, {_nsym} symbol(s)")(_build)
 
 
+# The rated 64x4 slot of release 1.0.1 may not slow down by more than 1 % on
+# the RTL of release 1.1 (DR-18), from 173,570 cycles (SIC) and 173,522 (MMSE)
+for _op, _name, _seed, _count in ((OP_SIC, "sic", 14, 173_570), (OP_MMSE, "mmse", 114, 173_522)):
+    def _build(b, op=_op, limit=_count * 101 // 100):
+        simple(b, [Job(op=op, prb_count=273)], cycles_max=limit)
+    case(f"dr18_{_name}_64x4_p273", _seed, f"{_name.upper()} 64x4 QPSK, 273 PRB, 12 symbols, cycle count "
+         f"checked against {_count * 101 // 100:,}, 1 % over release 1.0.1's {_count:,} (DR-18)")(_build)
+
+
 @case("rated_64x16_p51", 31, "rated mode 64x16 SIC 16-QAM, 51 PRB, cycle count checked against 192,000")
 def _rated_16(b):
     simple(b, [Job(layers=16, qam=[QAM_16] * 16, prb_count=51)], cycles_max=RATED_CYCLES)
