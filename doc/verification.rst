@@ -2590,3 +2590,75 @@ Requests that meet
        overlapping buffers, register reads as the register changes)
      - Nothing to check
      -
+
+Op SOFT (release 1.1)
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Rule
+     - Checked by
+     - Gaps
+   * - CAPS.SOFT 1 and VERSION 0x00010100
+     - soft_caps, caps_64x16, r16x4_caps, r32x8_caps, and the VERSION read
+       of every case
+     -
+   * - ERR_DESC rules of release 1.1, no access for a rejected SOFT
+       descriptor
+     - soft_desc_rules (buffers unmapped, so any access fails the memory
+       model), err_desc_rules
+     -
+   * - LLRs of a SOFT job, the arithmetic of the numerics specification
+     - Every SOFT case, byte for byte against the model
+     - The model is the only reference. test_soft_extrinsic and
+       test_soft_d_bound check it (``make test-model``)
+   * - All-zero priors give the MMSE op's LLR bytes
+     - soft_zero_nsym1, soft_zero_nsym5, soft_zero_nsym14,
+       soft_err_prior_midgroup (the generator compares the model's two
+       streams)
+     -
+   * - Prior stream layout, prior_exp
+     - soft_prior_exp, soft_b6_twice, soft_err_prior_b2 and every SOFT case
+     -
+   * - Each prior beat read exactly once, the rest of the last beat ignored
+     - ``rd_count`` of every SOFT case, checked by the scoreboard
+     - A read of a beat is counted at its AR handshake, and its timing is
+       not checked
+   * - Prior bursts of 1 to 4 beats, never across 4 KB
+     - The memory model's burst checks, soft_prior_4k,
+       soft_chunk_16x16_q256
+     - That the prior stream is cut into the largest bursts the rule
+       allows is not checked
+   * - A y burst only after the AR of the prior bursts of its REs, room
+       for a prior burst before it is issued, 16 outstanding bursts with
+       the prior bursts
+     - The 16-burst limit of gsic_axi4_checker.sv
+     - The order and room rules are not checked by the scoreboard or the
+       memory model
+   * - In place: the R beat of the prior at A taken before the AW of the
+       LLR beat at A, and the memory after the job
+     - ``in_place`` windows in the memory model, soft_in_place,
+       soft_inplace_err_repost, rand_f
+     -
+   * - Prior read error: cut at floor(128 i / B), lowest cut wins, re_count,
+       fail_prb, LLRs for exactly the REs before the cut
+     - soft_err_prior_straddle, soft_err_prior_midgroup,
+       soft_err_prior_and_h, soft_err_prior_b2, soft_err_prior_decerr,
+       rand_f
+     -
+   * - No prior burst wholly past the cut after the error beat
+     - ``rd_fence`` of soft_err_prior_straddle and soft_err_prior_decerr
+       (gsic_cut_checker.sv), ``rd_count`` of every cut job
+     -
+   * - Priors read but not used are dropped at the end of a job
+     - soft_err_y_then_soft, soft_err_h_then_soft, soft_b6_twice
+     -
+   * - Queue reset and rst_n with prior reads outstanding
+     - soft_qreset_mid_job, soft_reset_mid_job, rand_f
+     - That prior reads are outstanding at the reset is likely at that
+       point of a 256-QAM job but not checked
+   * - SOFT in the rated modes within 192,000 cycles
+     - ``cycles_max`` of the six soft_rated cases
+     -
