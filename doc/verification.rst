@@ -1857,6 +1857,12 @@ top-level runs from a scratch file that was not kept:
   after the error beat.
 * RREADY held low for three cycles fails sic_64x4_p17 and stress_bp50 in
   gsic_rready_checker.
+* The read counts and the in-place rule were tested on copies of the
+  case folder of sic_64x4_p2 (release 1.0.1) with lines added to
+  setup.txt. ``rd_count`` over one y chunk with 1 read each passes (48
+  beats), 2 reads each fails with the beat and its count, and
+  ``in_place`` over the job's LLR buffer fails at the AW of the first LLR
+  beat, because the SIC job never reads it.
 
 The rise and STATUS rules were forced from a file bound into a separate
 build, in which both cases pass without the forcing. irq inside gsic_regs
