@@ -148,7 +148,7 @@ localparam [AXIL_ADDR_W-1:0] REG_JOB_COUNT = 12'h070;
 localparam [AXIL_ADDR_W-1:0] REG_BUSY_CYCLES = 12'h074;
 
 localparam [31:0] GSIC_ID = 32'h4753_4943;
-localparam [31:0] GSIC_VERSION = 32'h0001_0001;
+localparam [31:0] GSIC_VERSION = 32'h0001_0100;
 localparam [15:0] RD_LEAD_DEFAULT = 16'd160;
 
 // Register fields
@@ -232,7 +232,7 @@ localparam [1:0] OPK_Z = 2'd3;
 localparam ENG_LANES = 16;
 localparam ENG_CMD_W = 117;
 localparam ENG_RSP_W = 580;
-localparam RECIP_USERS = 2;
+localparam RECIP_USERS = 3;
 localparam RECIP_IN_W = 18;
 localparam RECIP_OUT_W = 17;
 localparam RECIP_EXP_W = 5;
