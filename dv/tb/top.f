@@ -21,6 +21,7 @@ dv/checkers/gsic_recip_checker.sv
 dv/checkers/gsic_order_checker.sv
 dv/checkers/gsic_sic_checker.sv
 dv/checkers/gsic_llr_checker.sv
+dv/checkers/gsic_soft_checker.sv
 dv/checkers/gsic_fifo_checker.sv
 dv/checkers/gsic_state_checker.sv
 dv/checkers/gsic_core_checker.sv
