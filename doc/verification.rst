@@ -864,11 +864,43 @@ a SOFT case with a failing completion write, because the model does not
 record the job that may then run behind it. Each in-place stream is also
 an ``in_place`` window (section The memory model).
 
-The six rated SOFT cases all run in CI. The rated SIC and MMSE cases took
-about 20 s of wall time each, generation included (sic_64x4_p273 20 s and
-rated_64x8_p106 19 s with ``dv/tb/run_top.sh`` on RTL of release 1.0.1),
-and generating each rated SOFT case takes 8 s to 16 s, so the six add
-a few minutes to ``make test``.
+The six rated SOFT cases all run in CI, because none is slow. With
+``dv/tb/run_top.sh NAME`` (the case's own seed) on the release 1.1 RTL of
+this commit, each took 17 s to 28 s of wall time, generation included, on
+8 cores shared with other runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Case
+     - Cycles
+     - Limit
+     - Wall time
+   * - soft_rated_64x4_p273
+     - 173,529
+     - 192,000
+     - 19 s
+   * - soft_rated_64x16_p51
+     - 129,343
+     - 192,000
+     - 17 s
+   * - soft_rated_64x8_p106
+     - 132,136
+     - 192,000
+     - 18 s
+   * - soft_rated_64x4_p273_q256
+     - 173,528
+     - 192,000
+     - 28 s
+   * - soft_rated_64x16_p51_q256
+     - 129,339
+     - 192,000
+     - 20 s
+   * - soft_rated_64x8_p106_q256
+     - 132,088
+     - 192,000
+     - 19 s
 
 The reduced builds
 ~~~~~~~~~~~~~~~~~~
