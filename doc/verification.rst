@@ -866,7 +866,7 @@ an ``in_place`` window (section The memory model).
 
 The six rated SOFT cases all run in CI, because none is slow. With
 ``dv/tb/run_top.sh NAME`` (the case's own seed) on the release 1.1 RTL of
-this commit, each took 17 s to 28 s of wall time, generation included, on
+this commit, each took 13 s to 24 s of wall time, generation included, on
 8 cores shared with other runs:
 
 .. list-table::
@@ -880,27 +880,27 @@ this commit, each took 17 s to 28 s of wall time, generation included, on
    * - soft_rated_64x4_p273
      - 173,529
      - 192,000
-     - 19 s
+     - 15 s
    * - soft_rated_64x16_p51
      - 129,343
      - 192,000
-     - 17 s
+     - 13 s
    * - soft_rated_64x8_p106
      - 132,136
      - 192,000
-     - 18 s
+     - 15 s
    * - soft_rated_64x4_p273_q256
      - 173,528
      - 192,000
-     - 28 s
+     - 24 s
    * - soft_rated_64x16_p51_q256
      - 129,339
      - 192,000
-     - 20 s
+     - 14 s
    * - soft_rated_64x8_p106_q256
      - 132,088
      - 192,000
-     - 19 s
+     - 13 s
 
 The reduced builds
 ~~~~~~~~~~~~~~~~~~
