@@ -207,6 +207,18 @@ these:
 * a write beat outside the writable regions, a strobed byte outside them,
   or WSTRB set below the start of an unaligned burst
 * WLAST on the wrong beat
+* the AW of a write burst with a beat inside an ``in_place`` window whose
+  R beat has not been taken since that beat was last written, because a
+  SOFT job in place must take the prior beat at A before it issues the
+  LLR beat at A
+
+The memory also counts, for every beat inside an ``rd_count`` window, the
+read bursts that cover it at their AR handshake. The scoreboard checks
+the counts at the end of the case. rst_n clears the record of beats read
+and not yet written, so a job after a reset must read each in-place beat
+again before it writes it. A beat that was read past a read cut and never
+written keeps its mark, so the in-place rule is weaker for a job posted
+again over such a stream. The read counts still hold it.
 
 The firmware model
 ~~~~~~~~~~~~~~~~~~
@@ -311,6 +323,8 @@ fails. A byte that the block wrote and that no ``llr`` line or completion
 slot covers fails as a stray write. A mismatch prints the beat, the byte,
 both values and, from the ``# job`` comment above the line, the job and
 RE of the byte. Expected completions that never arrived fail the run.
+Last, every beat of each ``rd_count`` window must have been read at least
+and at most the window's number of times.
 
 Protocol checkers
 ~~~~~~~~~~~~~~~~~
@@ -665,10 +679,14 @@ said otherwise, and lines starting with # are comments.
        ``backpressure N`` (percent), ``watchdog N`` (decimal cycles),
        ``poison BYTE``, ``irq 0|1``, ``region BASE SIZE r|rw``,
        ``rd_error`` and ``wr_error BASE SIZE slverr|decerr``,
-       ``wr_slow BASE SIZE N`` (B latency in decimal cycles), and
+       ``wr_slow BASE SIZE N`` (B latency in decimal cycles),
        ``rd_fence BASE SIZE`` (bytes the block must not read after its
-       first read error). The watchdog, the poison byte and at least one
-       region are required.
+       first read error), ``release 1.0.1|1.1`` (the release the case was
+       written for, printed in the log), ``rd_count BASE SIZE LEAST MOST``
+       (whole beats, each read LEAST to MOST times over the case, decimal
+       counts) and ``in_place BASE SIZE`` (a prior stream that a SOFT job
+       overwrites, in whole beats). The watchdog, the poison byte and at
+       least one region are required.
    * - memory.hex
      - ``ADDR DATA``, a 128-byte beat as one little-endian number of 256
        digits. Beats not listed are zero, or poison in rw regions.
@@ -707,6 +725,11 @@ names the finding that the case would catch if its fix were missing.
      - The three rated modes, bit-exact, each within its ``cycles_max``
        of 192,000 cycles
      - DR-1
+   * - dr18_sic_64x4_p273, dr18_mmse_64x4_p273
+     - The same 64x4 slot as sic_64x4_p273 and mmse_64x4_p273 with
+       ``cycles_max`` at 1 % over the counts of release 1.0.1 (175,305 and
+       175,257 cycles), so that the release 1.1 RTL keeps their timing
+     - DR-18
    * - sic_64x4_p273_spread
      - The 64x4 273-PRB slot with the read latency of each burst drawn
        from 80 to 120 cycles
@@ -848,6 +871,155 @@ names the finding that the case would catch if its fix were missing.
    * - rand_a to rand_e, and seeds of them kept as cases
      - Random firmware sessions (section Random cases)
      -
+   * - soft_rated_64x4_p273, soft_rated_64x16_p51, soft_rated_64x8_p106
+       and the same three with _q256
+     - The three rated modes as SOFT jobs at the requirements' example
+       modulations (QPSK, 16-QAM, 64-QAM) and with every layer 256-QAM,
+       priors at I_A 0.5, bit-exact and each within its ``cycles_max`` of
+       192,000 cycles
+     - DR-14
+   * - soft_perfect_mod_mix_64x4, soft_perfect_64x16
+     - Perfect priors (+-127) at 256-, 64-, 16-QAM and QPSK mixed per
+       layer, and at 16 layers of 16-QAM
+     - DR-12
+   * - soft_zero_nsym1, soft_zero_nsym5, soft_zero_nsym14
+     - MMSE, then SOFT with all-zero priors on the same slot at 1, 5 and 14
+       symbols, both bit-exact. The generator refuses to write the case
+       unless the model's two LLR streams are equal, so the RTL's SOFT
+       bytes must equal the MMSE op's.
+     - DR-16
+   * - soft_info_64x8, soft_prior_exp
+     - SIC 64x8 with every modulation, then SOFT on its slot at I_A 0.5 and
+       0.9, and priors coded at prior_exp -4, -1, 0 and 3
+     -
+   * - soft_layers1, soft_ident_perfect, soft_zero_ch_l16
+     - One layer (D of 1), two layers with identical channels and perfect
+       priors (D at its clamp of 1/8), and an all-zero channel at 16 layers
+       (every LLR zero)
+     - DR-8
+   * - soft_chunk_64x16_q64, soft_chunk_64x16_q256, soft_chunk_16x16_q64,
+       soft_chunk_16x16_q256
+     - 16 layers of 64-QAM and 256-QAM at 64 and 16 antennas, whose priors
+       for one y chunk exceed the 12-beat prior buffer, under the cycle
+       watchdog. soft_chunk_16x16_q256 also places y across 4 KB and the
+       prior stream one beat below a 4 KB boundary.
+     - DR-13, DR-5
+   * - soft_prior_4k
+     - Prior streams starting 1, 2 and 3 beats below a 4 KB boundary, and
+       a 12-beat stream that ends on one
+     - DR-5
+   * - soft_b6_twice
+     - A 72-byte prior stream in one beat whose other 56 bytes are not
+       zero, twice back to back
+     - DR-17
+   * - soft_in_place, soft_inplace_err_repost
+     - SIC, then SOFT with llr equal to prior one beat below 4 KB, and an
+       in-place job cut by an H error, its priors restored by firmware and
+       posted again. The memory after each is the model's, and every LLR
+       beat follows the read of its prior beat.
+     - DR-22
+   * - soft_sic_order
+     - SIC, SOFT, SIC, MMSE and SOFT behind one doorbell
+     -
+   * - soft_err_prior_straddle, soft_err_prior_midgroup,
+       soft_err_prior_decerr
+     - SLVERR on a prior beat whose first RE began in the beat before, on a
+       beat that cuts in mid-group with zero priors and at I_A 0.9, and
+       DECERR on a prior beat at 16 antennas. ERR_RD, re_count and
+       fail_prb of the cut RE, LLRs for exactly the REs before it, and a
+       clean SOFT job next. soft_err_prior_straddle and
+       soft_err_prior_decerr also fence the y, H and prior beats wholly
+       at or past the cut, as cut_fence_h does.
+     - DR-16
+   * - soft_err_prior_and_h, soft_err_prior_b2
+     - A prior error and an H error in one job, each cut winning once, and
+       one QPSK layer at nsym 1 (B = 2) cut at RE 64 and 192
+     - DR-11, DR-21
+   * - soft_err_y_then_soft, soft_err_h_then_soft
+     - A SOFT job cut by a y or an H error with priors read past the cut,
+       and a SOFT job at once behind it
+     - DR-17
+   * - soft_qreset_mid_job, soft_reset_mid_job
+     - A queue reset and an rst_n pulse after the first 32 LLR beats of a
+       40-PRB SOFT job at 256-QAM, whose prior reads run ahead during the
+       whole job, then a clean SOFT job
+     - DR-9, DR-17
+   * - soft_desc_rules, soft_caps
+     - One rejected SOFT descriptor per rule of release 1.1 with no memory
+       access, and CAPS and VERSION of release 1.1
+     -
+
+Op SOFT
+~~~~~~~
+
+Every case is written for release 1.1, so the firmware program expects
+VERSION 0x00010100 and CAPS.SOFT set, and the model validates descriptors
+under the rules of release 1.1. setup.txt names the release in a
+``release`` line. ``GSIC_CASE_RELEASE=1.0.1 dv/tb/run_top.sh NAME`` writes
+the same case for release 1.0.1, which is how the SIC and MMSE cases still
+run on RTL of that release. The two releases agree on every SIC and MMSE
+descriptor, so such a case differs only in the VERSION and CAPS values it
+reads. soft_on_release_101 is written for release 1.0.1 (a valid SOFT
+descriptor completing with ERR_DESC) and stays out of the CI list, because
+the RTL of release 1.1 runs that descriptor.
+
+A SOFT case places the priors of each job in memory as a stream of its own
+(a read region), drawn by priors.py from the job's transmitted bits at the
+case's a-priori information I_A and coded at its prior_exp. A second pass
+uses the slot of an earlier SIC or MMSE job and its bits. A prior read
+error is an ``rd_error`` window on one beat of the stream, like an H or y
+error. In place, the stream is written into the LLR buffer (a writable
+region whose beats start with the priors), and the expected memory after
+the job is the model's, priors included wherever the block does not write.
+
+The generator writes an ``rd_count`` window for every beat of every prior
+stream that a job reads. A job that writes all its LLRs reads each beat of
+its stream exactly once. After a read cut, the beats that hold priors of
+REs before the cut are read exactly once and the rest at most once, and a
+job cut by a queue reset or rst_n reads each beat at most once. Windows of
+several jobs on one stream add up, so soft_inplace_err_repost expects 2
+reads of the restored beats and 1 or 2 of the rest. The generator refuses
+a SOFT case with a failing completion write, because the model does not
+record the job that may then run behind it. Each in-place stream is also
+an ``in_place`` window (section The memory model).
+
+The six rated SOFT cases all run in CI, because none is slow. With
+``dv/tb/run_top.sh NAME`` (the case's own seed) on the release 1.1 RTL of
+this commit, each took 13 s to 24 s of wall time, generation included, on
+8 cores shared with other runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Case
+     - Cycles
+     - Limit
+     - Wall time
+   * - soft_rated_64x4_p273
+     - 173,529
+     - 192,000
+     - 15 s
+   * - soft_rated_64x16_p51
+     - 129,343
+     - 192,000
+     - 13 s
+   * - soft_rated_64x8_p106
+     - 132,136
+     - 192,000
+     - 15 s
+   * - soft_rated_64x4_p273_q256
+     - 173,528
+     - 192,000
+     - 24 s
+   * - soft_rated_64x16_p51_q256
+     - 129,339
+     - 192,000
+     - 14 s
+   * - soft_rated_64x8_p106_q256
+     - 132,088
+     - 192,000
+     - 13 s
 
 The reduced builds
 ~~~~~~~~~~~~~~~~~~
@@ -856,8 +1028,9 @@ gsic_top takes NUM_ANT of 16, 32 or 64 and MAX_LAYERS of 4, 8 or 16, so
 there are nine legal builds, of which 64x16 is the rated one. A case for
 any other build carries ``build NxL`` in setup.txt, so run_top.sh and the
 coverage build run it on the testbench build of its size. The model runs
-at the same size. It predicts CAPS as NUM_ANT in bits 7:0 and MAX_LAYERS
-in bits 15:8 (0x0410 at 16x4, 0x0820 at 32x8, 0x1010 at 16x16) and
+at the same size. It predicts CAPS as NUM_ANT in bits 7:0, MAX_LAYERS
+in bits 15:8 and CAPS.SOFT in bit 16 (0x10410 at 16x4, 0x10820 at 32x8,
+0x11010 at 16x16) and
 completes a descriptor whose ant exceeds NUM_ANT or whose layers exceeds
 MAX_LAYERS with ERR_DESC, in ring order like any other rejected
 descriptor. The LLRs themselves do not depend on the build.
@@ -1289,11 +1462,17 @@ rand_e         260 to 320 jobs of one PRB and one or two symbols on rings
                and no reset
 r16x4_rand     mixed, on the 16x4 build with ant 16 and 1 to 4 layers
 r32x8_rand     mixed, on the 32x8 build with ant 16 or 32 and 1 to 8 layers
+rand_f         mixed, with half the jobs SOFT at a drawn I_A and prior_exp
+               (a quarter of them in place, the others with a prior stream
+               placed like the other buffers but never over the top of the
+               address space), half their read errors on a prior beat, and
+               no completion write error, because the prior read counts do
+               not follow the job that may run behind one
 =============  ===========================================================
 
 ``GSIC_CASE_SEED=N`` replaces the registered seed, for the drawing and,
 without a second argument, for the simulation. ``make sweep`` runs the
-cases of ``SWEEP_CASES`` (the seven above unless given) on ``SWEEP_COUNT``
+cases of ``SWEEP_CASES`` (the seven above without rand_f unless given) on ``SWEEP_COUNT``
 seeds from ``SWEEP_FIRST`` (10 from 1 unless given) through dv/sweep.py,
 ``JOBS`` at a time but never two seeds of one case at once, because
 run_top.sh writes every run of a case into the same folder. It keeps
@@ -1829,6 +2008,12 @@ top-level runs from a scratch file that was not kept:
   after the error beat.
 * RREADY held low for three cycles fails sic_64x4_p17 and stress_bp50 in
   gsic_rready_checker.
+* The read counts and the in-place rule were tested on copies of the
+  case folder of sic_64x4_p2 (release 1.0.1) with lines added to
+  setup.txt. ``rd_count`` over one y chunk with 1 read each passes (48
+  beats), 2 reads each fails with the beat and its count, and
+  ``in_place`` over the job's LLR buffer fails at the AW of the first LLR
+  beat, because the SIC job never reads it.
 
 The rise and STATUS rules were forced from a file bound into a separate
 build, in which both cases pass without the forcing. irq inside gsic_regs
@@ -2561,4 +2746,76 @@ Requests that meet
        enabled, pending descriptors rewritten, tails moved backwards,
        overlapping buffers, register reads as the register changes)
      - Nothing to check
+     -
+
+Op SOFT (release 1.1)
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Rule
+     - Checked by
+     - Gaps
+   * - CAPS.SOFT 1 and VERSION 0x00010100
+     - soft_caps, caps_64x16, r16x4_caps, r32x8_caps, and the VERSION read
+       of every case
+     -
+   * - ERR_DESC rules of release 1.1, no access for a rejected SOFT
+       descriptor
+     - soft_desc_rules (buffers unmapped, so any access fails the memory
+       model), err_desc_rules
+     -
+   * - LLRs of a SOFT job, the arithmetic of the numerics specification
+     - Every SOFT case, byte for byte against the model
+     - The model is the only reference. test_soft_extrinsic and
+       test_soft_d_bound check it (``make test-model``)
+   * - All-zero priors give the MMSE op's LLR bytes
+     - soft_zero_nsym1, soft_zero_nsym5, soft_zero_nsym14,
+       soft_err_prior_midgroup (the generator compares the model's two
+       streams)
+     -
+   * - Prior stream layout, prior_exp
+     - soft_prior_exp, soft_b6_twice, soft_err_prior_b2 and every SOFT case
+     -
+   * - Each prior beat read exactly once, the rest of the last beat ignored
+     - ``rd_count`` of every SOFT case, checked by the scoreboard
+     - A read of a beat is counted at its AR handshake, and its timing is
+       not checked
+   * - Prior bursts of 1 to 4 beats, never across 4 KB
+     - The memory model's burst checks, soft_prior_4k,
+       soft_chunk_16x16_q256
+     - That the prior stream is cut into the largest bursts the rule
+       allows is not checked
+   * - A y burst only after the AR of the prior bursts of its REs, room
+       for a prior burst before it is issued, 16 outstanding bursts with
+       the prior bursts
+     - The 16-burst limit of gsic_axi4_checker.sv
+     - The order and room rules are not checked by the scoreboard or the
+       memory model
+   * - In place: the R beat of the prior at A taken before the AW of the
+       LLR beat at A, and the memory after the job
+     - ``in_place`` windows in the memory model, soft_in_place,
+       soft_inplace_err_repost, rand_f
+     -
+   * - Prior read error: cut at floor(128 i / B), lowest cut wins, re_count,
+       fail_prb, LLRs for exactly the REs before the cut
+     - soft_err_prior_straddle, soft_err_prior_midgroup,
+       soft_err_prior_and_h, soft_err_prior_b2, soft_err_prior_decerr,
+       rand_f
+     -
+   * - No prior burst wholly past the cut after the error beat
+     - ``rd_fence`` of soft_err_prior_straddle and soft_err_prior_decerr
+       (gsic_cut_checker.sv), ``rd_count`` of every cut job
+     -
+   * - Priors read but not used are dropped at the end of a job
+     - soft_err_y_then_soft, soft_err_h_then_soft, soft_b6_twice
+     -
+   * - Queue reset and rst_n with prior reads outstanding
+     - soft_qreset_mid_job, soft_reset_mid_job, rand_f
+     - That prior reads are outstanding at the reset is likely at that
+       point of a 256-QAM job but not checked
+   * - SOFT in the rated modes within 192,000 cycles
+     - ``cycles_max`` of the six soft_rated cases
      -
