@@ -224,7 +224,8 @@ def test_caps_and_version_of_each_release():
             block.write_reg(offset, 0)
         block.reset()
         assert block.read_reg(txn.REG_CAPS)[0] == caps and block.read_reg(txn.REG_VERSION)[0] == version
-    assert Block(Memory()).read_reg(txn.REG_VERSION)[0] == txn.GSIC_VERSION == 0x00010001
+    assert Block(Memory()).read_reg(txn.REG_VERSION)[0] == txn.VERSIONS[txn.RELEASE_1_0_1] == 0x00010001
+    assert txn.GSIC_VERSION == 0x00010100
     for build in ((16, 4), (32, 8), (64, 4)):
         caps = Block(Memory(), num_ant=build[0], max_layers=build[1], release=RELEASE_1_1).read_reg(txn.REG_CAPS)[0]
         assert caps == build[0] | build[1] << 8 | 1 << 16
@@ -598,7 +599,12 @@ def review_rows():
     return rows[1:]
 
 
-def test_soft_cases_of_the_design_review_exist_and_stay_model_only():
+# Runs a descriptor that release 1.1 takes as SOFT against release 1.0.1, so
+# only the model can run it
+MODEL_ONLY = {"soft_on_release_101"}
+
+
+def test_soft_cases_of_the_design_review_exist_and_run_at_the_top_level():
     """Every soft_ name in the last column, where the review names its cases
     and runs. The other columns also name signals such as soft_idle."""
     rows = review_rows()
@@ -613,7 +619,8 @@ def test_soft_cases_of_the_design_review_exist_and_stay_model_only():
     release_11 = {name for name, (_, _, _, options) in cases.CASES.items()
                   if options.get("release") == RELEASE_1_1}
     assert named <= release_11
-    assert not listed & release_11
+    assert named - MODEL_ONLY <= listed, sorted(named - MODEL_ONLY - listed)
+    assert not listed & MODEL_ONLY
 
 
 def test_model_tests_of_the_design_review_exist():

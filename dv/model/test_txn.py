@@ -165,8 +165,10 @@ def test_header_matches_model():
     for field, macro in (("ant", "ANT"), ("layers", "LAYERS"), ("nsym", "NSYM"), ("prb_first", "PRB_FIRST"),
                          ("prb_count", "PRB_COUNT"), ("sigma2", "SIGMA2"), ("y", "Y"), ("y_stride", "Y_STRIDE"),
                          ("h", "H"), ("h_stride", "H_STRIDE"), ("llr", "LLR"), ("tag", "TAG"),
-                         ("rsv3", "RESERVED")):
+                         ("rsv3", "PRIOR")):
         assert defines["GSIC_DESC_OFF_" + macro] * 8 == lsb[field], field
+    assert defines["GSIC_DESC_OFF_PRIOR_CFG"] * 8 == lsb["rsv3"] + Descriptor.PRIOR_BITS
+    assert "GSIC_DESC_OFF_RESERVED" not in defines
 
 
 def test_descriptor_round_trip():

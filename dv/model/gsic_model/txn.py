@@ -60,14 +60,15 @@ REG_JOB_COUNT = 0x070
 REG_BUSY_CYCLES = 0x074
 
 GSIC_ID = 0x47534943
-GSIC_VERSION = 0x00010001
 RD_LEAD_DEFAULT = 160
 
-# The RTL is release 1.0.1. Release 1.1 adds op SOFT and is a model option.
+# The RTL is release 1.1, which adds op SOFT. The model runs release 1.0.1
+# unless asked for 1.1, and the case generator asks for 1.1.
 RELEASE_1_0_1 = "1.0.1"
 RELEASE_1_1 = "1.1"
 RELEASES = (RELEASE_1_0_1, RELEASE_1_1)
-VERSIONS = {RELEASE_1_0_1: GSIC_VERSION, RELEASE_1_1: 0x00010100}
+VERSIONS = {RELEASE_1_0_1: 0x00010001, RELEASE_1_1: 0x00010100}
+GSIC_VERSION = VERSIONS[RELEASE_1_1]
 CAPS_SOFT = 1 << 16
 PRIOR_EXP_MIN, PRIOR_EXP_MAX = -4, 3
 
