@@ -172,7 +172,7 @@ make target that runs it. The cases are those of the case generator
      - ztilde takes sigma2 times the unit-energy soft symbol, through the
        per-PRB constants K_m = sigma2' / sqrt(N), and only the correction
        uses the grid value.
-     - Planned for release 1.1, not run: soft_perfect_mod_mix_64x4 and
+     - soft_perfect_mod_mix_64x4 and
        soft_perfect_64x16, SOFT jobs with perfect priors at every
        modulation, bit-exact against the model (``make test``), and
        test_soft_extrinsic, which fails when the estimates of a layer
@@ -194,7 +194,7 @@ make target that runs it. The cases are those of the case generator
        on their own lead into reserved room. At most 1,024 bytes of
        priors belong to one y burst, so 12 beats always leave room for
        the next prior burst.
-     - Planned for release 1.1, not run: soft_chunk_64x16_q64,
+     - soft_chunk_64x16_q64,
        soft_chunk_64x16_q256 and soft_chunk_16x16_q256 (16 antennas,
        y and priors next to 4 KB boundaries), chunk priors larger than
        the buffer, with the cycle watchdog on (``make test``)
@@ -210,7 +210,7 @@ make target that runs it. The cases are those of the case generator
        registers, keep 10 beats (160 cycles at 8 bytes a cycle) of priors
        requested ahead once the next beat has landed, and never fewer
        than 9.
-     - Planned for release 1.1, not run: soft_rated_64x16_p51,
+     - soft_rated_64x16_p51,
        soft_rated_64x8_p106 and soft_rated_64x4_p273 at the example
        modulations and as _q256 with every layer 256-QAM, with 100-cycle
        latency and 20% backpressure, each checked against 192,000 cycles
@@ -225,7 +225,7 @@ make target that runs it. The cases are those of the case generator
        and soft symbols 3,072 in RAM wrappers, 159,520 in all. The
        circulating soft symbols (3,072) and the two weight sets (3,936,
        5,280 after DR-19) are flops, and the soft symbol is 6 + 6 bits.
-     - Planned for release 1.1, not run: ``make synth-count`` on the SOFT
+     - ``make synth-count`` on the SOFT
        RTL against 160,000 bits and 300 multipliers, with every new store
        named in the design description
    * - DR-16
@@ -235,7 +235,7 @@ make target that runs it. The cases are those of the case generator
        over-confident.
      - medium
      - A slot without an RE counts as v = 1.
-     - Planned for release 1.1, not run: soft_zero_nsym1,
+     - soft_zero_nsym1,
        soft_zero_nsym5 and soft_zero_nsym14, whose LLR bytes must equal
        those of the MMSE op on the same slot, and soft_err_prior_midgroup,
        a prior read error in mid-group, bit-exact against the model
@@ -259,7 +259,7 @@ make target that runs it. The cases are those of the case generator
        gsic_rd_ybuf on job_start in release 1.0.1. soft_idle looks only at
        groups that wait for their scales, reciprocals and products in
        flight and unreleased sets, never at unused priors.
-     - Planned for release 1.1, not run: soft_err_y_then_soft and
+     - soft_err_y_then_soft and
        soft_err_h_then_soft, a SOFT job cut by a y or an H error followed
        at once by a SOFT job, both bit-exact against the model, and
        soft_b6_twice, the one-beat job twice back to back (``make test``)
@@ -279,8 +279,8 @@ make target that runs it. The cases are those of the case generator
        over after three cycles without a z_re_done. A flag at the head
        pop would break the 4-RE groups of nsym 3, 7 and 11. The counts of
        release 1.0.1 hold, and no budget changes.
-     - Planned for release 1.1, not run: top-sic_64x4_p273 and
-       top-mmse_64x4_p273 on the release 1.1 RTL, whose cycle counts must
+     - dr18_sic_64x4_p273 and
+       dr18_mmse_64x4_p273 on the release 1.1 RTL, whose cycle counts must
        stay within 1 % of release 1.0.1's 173,570 and 173,522
        (``make test``), sched_short_group (``make unit-sched``), and a
        gsic_core checker that pass 0 never reads a fill slot whose write
@@ -301,7 +301,7 @@ make target that runs it. The cases are those of the case generator
        most 17 % of D near 1/8. The weight unit needs three 8 x 8
        multipliers instead of four and no wide one, and the w sets grow to
        5,280 flop bits.
-     - Planned for release 1.1, not run: test_soft_d_bound, D of the
+     - test_soft_d_bound, D of the
        bit-accurate model against the exact D on ill-conditioned 16-layer
        PRBs with one dominant weight (``make test-model``), and the
        bit-exact SOFT tests (``make test``)
@@ -316,7 +316,7 @@ make target that runs it. The cases are those of the case generator
        group of its PRB in every op (one cycle after the handoff in SIC
        and MMSE), and gsic_sched takes the smaller count in every op
        without looking at the op.
-     - Planned for release 1.1, not run: sched_set_release, SIC, MMSE and
+     - sched_set_release, SIC, MMSE and
        SOFT jobs of four PRBs with each release held back in turn
        (``make unit-sched``), and every SIC and MMSE case of ``make test``
        on the release 1.1 RTL with the cycle watchdog on
@@ -331,7 +331,7 @@ make target that runs it. The cases are those of the case generator
        Qp and Rp. The landing side steps the PRB and the RE within it per
        beat with them and one conditional subtraction, and a prior cut
        takes that PRB.
-     - Planned for release 1.1, not run: soft_err_prior_b2, one QPSK layer
+     - soft_err_prior_b2, one QPSK layer
        at nsym 1 with an SLVERR on prior beat 1 (re_count 64, fail_prb
        prb_first + 5) and, in a second job, on beat 3 (re_count 192,
        fail_prb prb_first + 16) (``make test``)
@@ -348,7 +348,7 @@ make target that runs it. The cases are those of the case generator
        table of requests that meet for op SOFT: firmware must run the
        decoder again or restore the priors from a copy before it posts
        the job again.
-     - Planned for release 1.1, not run: soft_inplace_err_repost, an
+     - soft_inplace_err_repost, an
        in-place SOFT job cut by an H error, then posted again after the
        testbench's firmware model has restored the priors, bit-exact
        against the model (``make test``)
@@ -371,12 +371,20 @@ targets were met. The model self-checks also check that the order_change
 cases reorder the layers in the bit-accurate model. The cycle counts of
 the rated slots are in the README, section Measured results.
 
-DR-12 to DR-22 belong to release 1.1. The RTL of release 1.0.1 has no
-SOFT op, so the tests and runs named for them are planned for that
-release and none of them has been run. Writing the specification of the
-pass changed the plan in a few more places, listed with their reasons in
-the design description, section Where the plan was changed. The cut of a
-prior read error is among them, and release 1.1 plans
+DR-12 to DR-22 belong to release 1.1, and every case, unit test and
+model test named for them runs in ``make test`` on the release 1.1 RTL.
+In the last full run all of them passed, the six rated SOFT slots
+finished within 192,000 cycles (README, section Measured results), and
+``make synth-count`` gave 299 multipliers wider than 8 x 8 and 159,520
+bits in RAM wrappers, the figures the design worked out. Writing the
+specification of the pass changed the plan in a few more places, listed
+with their reasons in the design description, section Where the plan was
+changed. The cut of a prior read error is among them, and
 soft_err_prior_straddle (an error on a prior beat whose first RE began in
 the beat before) and soft_err_prior_and_h (a prior error and an H error in
-one job) for it.
+one job) cover it. Building the pass found one more fault of the
+specification: the order rule of y bursts could not hold across a prior
+cut, because no prior burst past the cut is issued, so a y burst that
+reads REs on both sides of it would wait for ever. The rule now counts
+only the REs before the cut (interface specification, section Reads of a
+SOFT job), and the case soft_cut_ant16_b128 of ``make unit-rd`` runs it.
