@@ -162,7 +162,7 @@ module gsic_axi_mem #(
            burst.start + burst.beats * BEAT_BYTES - 1
            ));
     for (int unsigned b = 0; b < burst.beats; b++)
-      memory.count_read(burst.start + 64'(b * BEAT_BYTES));
+    memory.count_read(burst.start + 64'(b * BEAT_BYTES));
     read_queue.push_back(burst);
     if (trace) note($sformatf("AR %h beats %0d", address, burst.beats));
   endfunction

@@ -256,7 +256,7 @@ package gsic_tb_pkg;
     region_t in_place[$];
 
     function void parse(string path);
-      string           lines  [$];
+      string           lines   [$];
       string           key;
       string           word;
       string           where;
@@ -490,13 +490,13 @@ package gsic_tb_pkg;
 
     function bit counted(longint unsigned address);
       foreach (rd_counts[w])
-        if (address >= rd_counts[w].base && address < rd_counts[w].base + rd_counts[w].size) return 1;
+      if (address >= rd_counts[w].base && address < rd_counts[w].base + rd_counts[w].size) return 1;
       return 0;
     endfunction
 
     function bit overwritten_in_place(longint unsigned address);
       foreach (in_place[w])
-        if (address >= in_place[w].base && address < in_place[w].base + in_place[w].size) return 1;
+      if (address >= in_place[w].base && address < in_place[w].base + in_place[w].size) return 1;
       return 0;
     endfunction
 
@@ -535,8 +535,11 @@ package gsic_tb_pkg;
       int unsigned checked = 0;
       int unsigned reads;
       foreach (rd_counts[w]) begin
-        for (longint unsigned beat = rd_counts[w].base; beat < rd_counts[w].base + rd_counts[w].size;
-             beat += 64'(BEAT_BYTES)) begin
+        for (
+            longint unsigned beat = rd_counts[w].base;
+            beat < rd_counts[w].base + rd_counts[w].size;
+            beat += 64'(BEAT_BYTES)
+        ) begin
           reads = reads_issued.exists(beat) ? reads_issued[beat] : 0;
           checked++;
           if (reads < rd_counts[w].least || reads > rd_counts[w].most)
