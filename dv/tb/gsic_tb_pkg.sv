@@ -249,8 +249,11 @@ package gsic_tb_pkg;
     error_window_t exokay[$];
     slow_window_t wr_slow[$];
     region_t rd_fences[$];
-    // Release of the specification the case was written for
+    // Release of the specification the case was written for, printed by the
+    // top-level testbench only
+    /* verilator lint_off UNUSEDSIGNAL */
     string spec_release = "1.0.1";
+    /* verilator lint_on UNUSEDSIGNAL */
     read_count_t rd_counts[$];
     // Prior streams that a SOFT job overwrites in place
     region_t in_place[$];
@@ -358,7 +361,7 @@ package gsic_tb_pkg;
           end
           "rd_count": begin
             count = $sscanf(lines[i], "%s %h %h %d %d", word, base, size, least, value);
-            if (count != 5 || least > value || base % BEAT_BYTES != 0 || size % BEAT_BYTES != 0)
+            if (count != 5 || least > value || base % 64'(BEAT_BYTES) != 0 || size % 64'(BEAT_BYTES) != 0)
               fail($sformatf("%s: expected 'rd_count BASE SIZE LEAST MOST' in whole beats", where));
             counted.base  = base;
             counted.size  = size;
@@ -368,7 +371,7 @@ package gsic_tb_pkg;
           end
           "in_place": begin
             count = $sscanf(lines[i], "%s %h %h", word, base, size);
-            if (count != 3 || base % BEAT_BYTES != 0 || size % BEAT_BYTES != 0)
+            if (count != 3 || base % 64'(BEAT_BYTES) != 0 || size % 64'(BEAT_BYTES) != 0)
               fail($sformatf("%s: expected 'in_place BASE SIZE' in whole beats", where));
             region.base     = base;
             region.size     = size;
