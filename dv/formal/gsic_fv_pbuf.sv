@@ -70,24 +70,27 @@ module gsic_fv_pbuf (
   end
 
   // The tracked beat
-  logic armed;
-  logic [3:0] ahead;
-  logic [1023:0] t_data;
-  wire pick_ok = write && pick && !armed;
-  wire tracked_take = armed && take && (ahead == 4'd0);
+  wire armed;
+  wire [3:0] ahead;
+  wire [1023:0] t_data;
+  wire tracked_take;
 
-  always_ff @(posedge clk) begin
-    if (!active) begin
-      armed <= 1'b0;
-    end else if (pick_ok) begin
-      armed  <= 1'b1;
-      ahead  <= held_left;
-      t_data <= wr_data;
-    end else if (armed) begin
-      if (take) ahead <= ahead - 4'd1;
-      if (tracked_take) armed <= 1'b0;
-    end
-  end
+  gsic_fv_track #(
+      .WIDTH  (1024),
+      .COUNT_W(4)
+  ) u_track (
+      .clk    (clk),
+      .active (active),
+      .push   (write),
+      .pick   (pick),
+      .left   (held_left),
+      .data_in(wr_data),
+      .take   (take),
+      .armed  (armed),
+      .ahead  (ahead),
+      .data   (t_data),
+      .hit    (tracked_take)
+  );
 
 `ifdef FORMAL
   // Environment

@@ -155,24 +155,27 @@ module gsic_fv_soft #(
   end
 
   // The tracked entry
-  logic armed;
-  logic [3:0] ahead;
-  logic [11:0] t_x6;
-  wire pick_ok = push && pick && !armed;
-  wire tracked_take = armed && take && (ahead == 4'd0);
+  wire armed;
+  wire [3:0] ahead;
+  wire [11:0] t_x6;
+  wire tracked_take;
 
-  always_ff @(posedge clk) begin
-    if (!active) begin
-      armed <= 1'b0;
-    end else if (pick_ok) begin
-      armed <= 1'b1;
-      ahead <= ref_left;
-      t_x6  <= in_x6;
-    end else if (armed) begin
-      if (take) ahead <= ahead - 4'd1;
-      if (tracked_take) armed <= 1'b0;
-    end
-  end
+  gsic_fv_track #(
+      .WIDTH  (12),
+      .COUNT_W(4)
+  ) u_track (
+      .clk    (clk),
+      .active (active),
+      .push   (push),
+      .pick   (pick),
+      .left   (ref_left),
+      .data_in(in_x6),
+      .take   (take),
+      .armed  (armed),
+      .ahead  (ahead),
+      .data   (t_x6),
+      .hit    (tracked_take)
+  );
 
 `ifdef FORMAL
   // Environment
