@@ -1359,9 +1359,9 @@ coverage of the gate-level netlist.
 Formal proofs
 -------------
 
-Four SymbiYosys proofs cover the handoffs where a simulation is least
+Six SymbiYosys proofs cover the handoffs where a simulation is least
 likely to land on the bad cycle: who owns a buffer, the order of a stream,
-and nothing lost or written twice. A fifth covers the two 32-bit counters
+and nothing lost or written twice. A seventh covers the two 32-bit counters
 of gsic_regs, whose saturation no simulation reaches. Each harness
 (dv/formal/gsic_fv_*.sv) instantiates one unit, plays its neighbours with
 small models driven by free inputs, and states the properties as immediate
@@ -1415,6 +1415,15 @@ build/formal and fails unless every proof ends in PASS.
      - 4 layers, 1 to 3 PRBs, 1 or 2 data symbols
      - smtbmc bitwuzla, k-induction at depth 4, unbounded
      - PASS, 111 s
+   * - rd_pbuf
+     - gsic_rd_pbuf, prior buffer. Every slot is free, reserved or held,
+       and free_slots, reserved and held give those counts. Every beat
+       written leaves exactly once, in order and with its own data, and
+       pb_valid is high only while a landed beat waits and never while
+       the buffer is stopped.
+     - 12 slots of 1,024 bits
+     - smtbmc bitwuzla, k-induction at depth 4, unbounded
+     - PASS, 6 s
    * - sic_reorder
      - gsic_sic_reorder, RE interleaver. Every estimate written is popped
        exactly once, in launch, slot and layer order, with its own
@@ -1424,6 +1433,18 @@ build/formal and fails unless every proof ends in PASS.
      - 4 layers, groups of 1 to 16 REs
      - smtbmc bitwuzla, k-induction at depth 4, unbounded
      - PASS, 17 s
+   * - soft_queue
+     - gsic_soft_queue, xbar queue and slot sums. Every entry pushed is
+       taken exactly once, in order and with its own x6. xb_valid is high
+       only with an entry, and nothing is pushed into a full queue. A
+       group's first entry is taken only while a set is free, and at most
+       two sets are free. Every slot sum equals the sum, modulo 2^12, of
+       the v taken into its set and layer since its group's first entry,
+       one cycle after the take, from a shadow in which the groups take
+       the two sets in turn (design document, subsection gsic_soft).
+     - 4 layers, the whole queue and both sets
+     - smtbmc bitwuzla, k-induction at depth 4, unbounded
+     - PASS, 5 s
    * - wr_burst
      - gsic_wr, AXI4 write channel. Every AW is an INCR burst of 1 to 4
        beats of 128 bytes on ID 0, aligned and inside one 4 KB page. Each
@@ -1437,7 +1458,7 @@ None of the proofs is bounded, because every one ends in a passing
 induction step or a pdr invariant. regs_counters needs no invariant,
 because each of its assertions follows from the counters' own next-state
 logic, and abc pdr, tried first, was still adding clauses after four
-minutes because it learns a 32-bit increment bit by bit. The other three
+minutes because it learns a 32-bit increment bit by bit. The other five
 smtbmc harnesses carry induction invariants in an ``ifndef
 FV_PROPERTIES_ONLY`` block ahead of the properties. They tie the harness
 records to the unit's registers so that the step cannot start from a
@@ -1462,13 +1483,21 @@ model, and these assumptions have no twin:
   sets the cut at or before any PRB whose H read failed. The models also
   fill and land H in PRB order, finish array results in order and take
   slots in order.
+* rd_pbuf: a burst of 1 to 4 beats is reserved only when that many
+  slots are free, and a beat lands or is dropped only against a
+  reservation, one at a time.
 * sic_reorder: the layer count stays fixed, and each group has 1 to 16
   REs and a permutation of the layers.
+* soft_queue: the layer count stays fixed, entries come in RE order with
+  layers 0 to L-1 and a group's first entry on layer 0, and a set is
+  freed only while one is held. Groups are not bounded to 16 REs, so the
+  sums are compared modulo 2^12.
 * wr_burst: LLR transfers of 1 to 8 bytes held until taken, a 128-byte
   aligned LLR region fixed during a job, 16-byte aligned completion slots
   requested only between jobs, and B held until taken.
 
-Every property is also written as concurrent SVA, which Verilator checks
+Every property of regs_axil, regs_counters, sched_handoff, sic_reorder
+and wr_burst is also written as concurrent SVA, which Verilator checks
 at full size. The twins of sched_handoff, sic_reorder and wr_burst are
 the gsic_*_formal_checker modules at the end of the sched, sic and wr
 checker files, and those of regs_axil and regs_counters close
@@ -1489,6 +1518,284 @@ unit-regs_16x4, regs_access, ring_wrap and err_desc_rules. A one-line
 change to either counter's increment makes a_busy_cycles_step or
 a_job_cycles_step fire in ``make unit-regs``, and leaves regs_counters
 undecided instead of PASS.
+
+soft_queue and rd_pbuf have no twins of their own. Part of what they
+prove is already asserted in the unit checkers: the queue count, no push
+into a full queue, xb_valid only with an entry, a first take only with a
+free set and at most two free sets in gsic_soft_checker, and the slot
+counts adding up to 12 in gsic_rd_checker. The tracked x6 and beat and the
+slot-sum shadow are not twinned. In simulation, tb_soft compares every x6
+taken with the model, which the slot sums reach only through SSINR, and
+tb_rd compares every prior beat delivered with memory.
+
+Both harnesses were checked for teeth on copies of the RTL that were not
+kept. Each of these faults, planted alone, makes the proof fail or stay
+undecided, and a bounded run finds a counterexample to it within 15
+cycles. In gsic_soft_queue: the free count growing on a first take
+(mutant M34), a first entry summed into the open group's set, the v
+subtracted from its sum, x6 read one entry ahead, and the free test on
+the old count. In gsic_rd_pbuf: a pop without pb_ready (mutant M37), a
+dropped beat that keeps its slot, a read ahead into a full output
+register, and the write pointer wrapping at 13. A cover run of each
+harness, with cover statements that were not kept, reached a full queue with xb_valid high, a
+first take with one set held, a stall with both sets held, sums in both
+sets, the tracked entry taken from a full queue, and in the prior buffer
+a drop, no slot free and the tracked beat taken after the pointers
+wrapped.
+
+Mutants
+-------
+
+A mutant is a deliberate one-line fault in the RTL. Each row of
+dv/mutants/table.tsv gives the file, the line number, the text of the line,
+its replacement and the make target that must kill it. ``make mutants``
+runs dv/mutants/run.py, which applies each row to its own copy of rtl/ and
+dv/ under build/mutants and runs the target there. A mutant is killed when
+the target fails, and a failure of the testbench's cycle watchdog counts.
+A build error or a wall-clock time-out does not. Because an edit above a
+line moves it, run.py changes the line with the row's text that is
+nearest to the row's line number. A mutant that survives must be proved
+equivalent (dv/mutants/proved.txt, rerun by ``make mutant-proofs``) or
+waived with a written reason (dv/mutants/waivers.txt, at most two rows).
+
+When op SOFT was merged, we moved the line numbers of 17 rows to the
+lines of their faults in the merged files. For two of them the nearest
+line with the same text had become another fault: M14 would have hit the
+reset branch of inv_done_reg in gsic_order instead of its default
+assignment, and M16 the new FB_SCALE branch of f_shift_reg in
+gsic_order_filter instead of the one taken when erow_any_reg is low.
+Every row now names the line of the fault it was written for.
+
+Nine rows test the logic of op SOFT, each on a line whose change the
+specification constrains:
+
+* M32 changes the unpacker's cut test from ``>=`` to ``>``, so the RE at
+  the cut is unpacked.
+* M33 drops the rounding of x6 at 16-QAM in the symbol pipeline.
+* M34 makes a first take of the xbar queue add a free set instead of
+  taking one.
+* M35 truncates rnd(Vsum, 4) in the group scales.
+* M36 no longer rounds the prior stream's length up to whole beats in
+  gsic_rd_pwin, so the last partial beat is never read.
+* M37 lets the head beat of the prior buffer leave without pb_ready.
+* M38 drops the rounding of x6 K_m at 64-QAM in the ztilde add.
+* M39 truncates instead of rounding in part8 of the weight unit.
+* M40 drops the rounding of x6 ISNR at 16-QAM in the sic correction.
+
+Every row ran on the merged RTL with ``JOBS=1 python3 dv/mutants/run.py
+--jobs 2``, and the run ended with no mutant that is neither killed,
+proved nor waived:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 8 16 42
+
+   * - Row
+     - File and line
+     - Change
+     - Test
+     - Result (``python3 dv/mutants/run.py --jobs 2``)
+   * - M01
+     - gsic_rd_issue.v:449
+     - drop-not
+     - unit-rd
+     - killed
+   * - M02
+     - gsic_array_norm.v:62
+     - drop-not
+     - unit-array
+     - killed
+   * - M03
+     - gsic_wr.v:292
+     - or-to-and
+     - unit-wr
+     - killed
+   * - M05
+     - gsic_rd_land.v:399
+     - zero-to-one
+     - unit-rd
+     - killed
+   * - M06
+     - gsic_ldl_seq.v:173
+     - eq-to-ne
+     - unit-engine
+     - killed
+   * - M07
+     - gsic_sched.v:532
+     - zero-to-one
+     - unit-sched
+     - killed
+   * - M08
+     - gsic_sched.v:293
+     - or-to-and
+     - unit-sched
+     - killed
+   * - M09
+     - gsic_rd_ybuf.v:133
+     - eq-to-ne
+     - unit-rd
+     - killed
+   * - M10
+     - gsic_rd_issue.v:436
+     - and-to-or
+     - unit-rd
+     - killed
+   * - M11
+     - gsic_rd_land.v:414
+     - zero-to-one
+     - unit-rd
+     - killed
+   * - M12
+     - gsic_ldl_seq.v:187
+     - one-to-zero
+     - unit-engine
+     - killed
+   * - M13
+     - gsic_sic_fetch.v:257
+     - drop-not
+     - unit-sic
+     - killed
+   * - M14
+     - gsic_order.v:623
+     - zero-to-one
+     - unit-engine
+     - killed
+   * - M15
+     - gsic_array.v:481
+     - eq-to-ne
+     - unit-array
+     - killed
+   * - M16
+     - gsic_order_filter.v:564
+     - zero-to-one
+     - unit-engine
+     - survived, waived (dv/mutants/waivers.txt)
+   * - M17
+     - gsic_ldl_seq.v:325
+     - one-to-zero
+     - unit-engine
+     - killed
+   * - M18
+     - gsic_ldl_pipe.v:170
+     - zero-to-one
+     - unit-engine
+     - killed
+   * - M19
+     - gsic_order.v:522
+     - and-to-or
+     - unit-engine
+     - killed
+   * - M20
+     - gsic_rd_issue.v:462
+     - zero-to-one
+     - unit-rd
+     - killed
+   * - M21
+     - gsic_ldl_seq.v:391
+     - one-to-zero
+     - unit-engine
+     - killed
+   * - M22
+     - gsic_ldl_pipe.v:183
+     - and-to-or
+     - unit-engine
+     - killed
+   * - M23
+     - gsic_order.v:543
+     - drop-not
+     - unit-engine
+     - killed
+   * - M24
+     - gsic_rd_land.v:405
+     - zero-to-one
+     - unit-rd
+     - survived, listed as proved (see below)
+   * - M25
+     - gsic_ldl_seq.v:496
+     - one-to-zero
+     - unit-engine
+     - killed
+   * - M26
+     - gsic_ldl_pipe.v:234
+     - sub-to-add
+     - unit-engine
+     - survived, proved equivalent
+   * - M27
+     - gsic_order.v:667
+     - eq-to-ne
+     - unit-engine
+     - killed
+   * - M28
+     - gsic_ldl_seq.v:324
+     - one-to-zero
+     - unit-engine
+     - killed
+   * - M29
+     - gsic_ldl_lane.v:135
+     - zero-to-one
+     - unit-engine
+     - killed
+   * - M30
+     - gsic_ldl_pipe.v:281
+     - add-to-sub
+     - unit-engine
+     - killed (the simulation aborts with std::bad_alloc under run.py's 6 GB limit)
+   * - M31
+     - gsic_order_chain.v:116
+     - sub-to-add
+     - unit-engine
+     - survived, proved equivalent
+   * - M32
+     - gsic_soft_unpack.v:97
+     - ge-to-gt
+     - unit-soft
+     - killed by a_unpack_before_cut in gsic_soft_checker
+   * - M33
+     - gsic_soft_symbol.v:412
+     - drop-round
+     - unit-soft
+     - killed by tb_soft, x6 against the model
+   * - M34
+     - gsic_soft_queue.v:68
+     - sub-to-add
+     - unit-soft
+     - killed by a_free_count in gsic_soft_checker
+   * - M35
+     - gsic_soft_scale.v:180
+     - drop-round
+     - unit-soft
+     - killed by tb_soft, SSINR against the model
+   * - M36
+     - gsic_rd_pwin.v:184
+     - drop-round
+     - unit-rd
+     - killed by tb_rd, AR length against the expected burst
+   * - M37
+     - gsic_rd_pbuf.v:66
+     - drop-term
+     - unit-rd
+     - killed by tb_rd, a prior beat dropped before it was taken
+   * - M38
+     - gsic_array_add.v:225
+     - drop-round
+     - unit-array
+     - killed by tb_array, ztilde' against the model
+   * - M39
+     - gsic_order_weight.v:129
+     - drop-round
+     - unit-engine
+     - killed by tb_engine, w sets against the model
+   * - M40
+     - gsic_sic_loop.v:282
+     - drop-round
+     - unit-sic
+     - killed by tb_sic, estimates against the model
+
+M24 counts as proved because proved.txt names its proof, but that proof
+was written before the prior stream was added to gsic_rd_land.
+``python3 dv/mutants/proofs/prove.py M24`` now stops at elaboration,
+because gsic_rd_land instantiates gsic_rd_pbuf and the proof does not read
+it, so the equivalence of M24 has not been shown again on this RTL.
 
 Lint and formatting
 -------------------
