@@ -29,28 +29,42 @@ before flattening. We give the bits of the RAM wrappers (``gsic_ram_sp`` and
 The second figure also covers the flop arrays of FIFOs and pipelines and a
 few constant tables.
 
-.. list-table:: Full-size synthesis on commit b0de42a (``make synth-count``)
+.. list-table:: Full-size synthesis of release 1.1 on commit 1dbb398, and of release 1.0.1 on commit b0de42a (``make synth-count``)
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 44 18 18 20
 
    * - Figure
-     - Result
+     - Release 1.1
+     - Release 1.0.1
      - Target
    * - ``$mul`` cells with an operand wider than 8 bits
+     - 299
      - 294
      - at most 300
    * - ``$mul`` cells of any width
+     - 322
      - 296
      -
    * - Bits behind the RAM wrappers
+     - 159,520
      - 144,160
      - at most 160 kbit
    * - Bits of every array Yosys sees as a memory
+     - 197,327
      - 171,380
      -
 
-The wide multipliers match the plan's budget unit for unit. The two
-narrow ones are 4-bit index products in ``gsic_ldl`` and ``gsic_ldl_pipe``.
+The wide multipliers match the plan's budget unit for unit, and release
+1.1 adds exactly the five that the design description (section Op SOFT,
+Storage and multipliers) works out. The narrow ones are two 4-bit index
+products in ``gsic_ldl`` and ``gsic_ldl_pipe`` and, in release 1.1, the 8 x
+8 products of the soft symbols, the D sums and the weight unit. A first
+count of release 1.1 gave 314, because an index into the slot sums of
+``gsic_soft`` was written as a product of the set bit and the layer count,
+which Yosys kept as 15 multipliers by a 32-bit constant. The index is a
+select of the two sets now, and the count is 299. The RAM bits are the
+release 1.0.1 figure plus the 12-beat prior buffer (12,288) and the soft
+symbols in the z fill group (3,072), 480 bits under the target.
 
 .. list-table:: Multipliers wider than 8x8 (``make synth-count``)
    :header-rows: 1
@@ -74,6 +88,15 @@ narrow ones are 4-bit index products in ``gsic_ldl`` and ``gsic_ldl_pipe``.
    * - ``gsic_llr``
      - 19 x 12
      - 2
+   * - ``gsic_array_add`` (release 1.1), x6 times K_m
+     - 6 x 20
+     - 2
+   * - ``gsic_sic_loop`` (release 1.1), x6 times ISNR
+     - 6 x 18
+     - 2
+   * - ``gsic_soft_scale`` (release 1.1), LSINR times 1/D
+     - 16 x 17
+     - 1
 
 .. list-table:: Largest storage arrays (``make synth-count``)
    :header-rows: 1
@@ -94,9 +117,12 @@ narrow ones are 4-bit index products in ``gsic_ldl`` and ``gsic_ldl_pipe``.
    * - Reorder buffer (``gsic_sic``)
      - 512 x 24
      - 12,288
-   * - z fill group (``gsic_buf``)
-     - 16 x 16 x 36
-     - 9,216
+   * - z fill group (``gsic_buf``), ztilde' and x6 in release 1.1
+     - 16 x 16 x 48
+     - 12,288
+   * - Prior buffer (``gsic_rd``, release 1.1)
+     - 12 x 1024
+     - 12,288
    * - P working rows (``gsic_ldl``)
      - 16 x 16 x 36
      - 9,216
@@ -110,9 +136,15 @@ narrow ones are 4-bit index products in ``gsic_ldl`` and ``gsic_ldl_pipe``.
      - 4 x 1024
      - 4,096
 
-The first seven rows sit behind RAM wrappers. The last two, and about
+The first eight rows sit behind RAM wrappers. The last two, and about
 19,000 bits in smaller arrays, are flops (pipeline stages, FIFOs,
-per-layer scalars) or constant tables, 27,220 bits in all. Note that the
+per-layer scalars) or constant tables, 27,220 bits in all in release
+1.0.1 and 37,807 in release 1.1, which adds the w sets of
+``gsic_order_weight`` (5,280 bits), the slot sums and xbar queue of
+``gsic_soft`` and smaller FIFOs. The two prior beat registers of
+``gsic_soft`` (2,048 bits) and the x6 ring registers of the
+``gsic_sic_lane`` instances (3,072 bits) are plain registers and appear in
+neither count. Note that the
 circulating z group of ``gsic_sic`` (9,216 bits) is a flop vector and
 does not appear in either count. Neither do most per-layer registers of
 the SIC stage loop since they moved into ``gsic_sic_lane``, where each

@@ -7,7 +7,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top gsic_miter_m24 gsic_miter_m24.sv gsic_rd_land.v gsic_rd_land_mutant.v gsic_rd_ybuf.v gsic_ram_1r1w.v
+read_slang -I . --top gsic_miter_m24 gsic_miter_m24.sv gsic_rd_land.v gsic_rd_land_mutant.v gsic_rd_ybuf.v gsic_rd_pbuf.v gsic_ram_1r1w.v
 prep -flatten -top gsic_miter_m24
 memory_map
 # Unreset registers of both copies start from the same value
@@ -18,5 +18,6 @@ gsic_defs.vh
 gsic_rd_land.v
 gsic_rd_land_mutant.v
 gsic_rd_ybuf.v
+gsic_rd_pbuf.v
 gsic_ram_1r1w.v
 gsic_miter_m24.sv

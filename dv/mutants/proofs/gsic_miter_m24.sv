@@ -18,7 +18,18 @@ module gsic_miter_m24 (
     tag_re,
     tag_pos,
     tag_len,
-    y_ready
+    y_ready,
+    cfg_prb_first,
+    tag_p,
+    stream_bytes,
+    stream_q0,
+    stream_r0,
+    stream_qp,
+    stream_rp,
+    stream_res,
+    pb_reserve,
+    pb_reserve_beats,
+    pb_ready
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -28,6 +39,12 @@ module gsic_miter_m24 (
   localparam LEN_W = 2;
   localparam POS_W = 17;
   localparam LANE_DATA_W = NUM_ANT * CPX_SAMPLE_W;
+  localparam BURST_W = 3;
+  localparam SLOT_COUNT_W = 4;
+  localparam BYTE_W = 8;
+  localparam QUOT_W = 7;
+  localparam QP_W = 3;
+  localparam RE_PRB_W = 8;
 
   input wire clk;
   input wire rst_in;
@@ -48,6 +65,17 @@ module gsic_miter_m24 (
   input wire [POS_W-1:0] tag_pos;
   input wire [LEN_W-1:0] tag_len;
   input wire y_ready;
+  input wire [PRB_W-1:0] cfg_prb_first;
+  input wire tag_p;
+  input wire [BYTE_W-1:0] stream_bytes;
+  input wire [QUOT_W-1:0] stream_q0;
+  input wire [QUOT_W-1:0] stream_r0;
+  input wire [QP_W-1:0] stream_qp;
+  input wire [RE_PRB_W-1:0] stream_rp;
+  input wire [RE_PRB_W-1:0] stream_res;
+  input wire pb_reserve;
+  input wire [BURST_W-1:0] pb_reserve_beats;
+  input wire pb_ready;
 
   // Reset in the first cycle, free afterwards
   reg started = 1'b0;
@@ -76,6 +104,9 @@ module gsic_miter_m24 (
   wire gold_cut_valid;
   wire [RE_W-1:0] gold_cut_re;
   wire [PRB_W-1:0] gold_cut_prb;
+  wire [SLOT_COUNT_W-1:0] gold_pb_free_slots;
+  wire gold_pb_valid;
+  wire [AXI_DATA_W-1:0] gold_pb_data;
 
   wire mutant_m_axi_rready;
   wire mutant_tag_pop;
@@ -99,6 +130,9 @@ module gsic_miter_m24 (
   wire mutant_cut_valid;
   wire [RE_W-1:0] mutant_cut_re;
   wire [PRB_W-1:0] mutant_cut_prb;
+  wire [SLOT_COUNT_W-1:0] mutant_pb_free_slots;
+  wire mutant_pb_valid;
+  wire [AXI_DATA_W-1:0] mutant_pb_data;
 
   gsic_rd_land #(
       .NUM_ANT(NUM_ANT)
@@ -143,7 +177,21 @@ module gsic_miter_m24 (
       .ret_err(gold_ret_err),
       .cut_valid(gold_cut_valid),
       .cut_re(gold_cut_re),
-      .cut_prb(gold_cut_prb)
+      .cut_prb(gold_cut_prb),
+      .cfg_prb_first(cfg_prb_first),
+      .tag_p(tag_p),
+      .stream_bytes(stream_bytes),
+      .stream_q0(stream_q0),
+      .stream_r0(stream_r0),
+      .stream_qp(stream_qp),
+      .stream_rp(stream_rp),
+      .stream_res(stream_res),
+      .pb_reserve(pb_reserve),
+      .pb_reserve_beats(pb_reserve_beats),
+      .pb_free_slots(gold_pb_free_slots),
+      .pb_valid(gold_pb_valid),
+      .pb_ready(pb_ready),
+      .pb_data(gold_pb_data)
   );
 
   gsic_rd_land_mutant #(
@@ -189,7 +237,21 @@ module gsic_miter_m24 (
       .ret_err(mutant_ret_err),
       .cut_valid(mutant_cut_valid),
       .cut_re(mutant_cut_re),
-      .cut_prb(mutant_cut_prb)
+      .cut_prb(mutant_cut_prb),
+      .cfg_prb_first(cfg_prb_first),
+      .tag_p(tag_p),
+      .stream_bytes(stream_bytes),
+      .stream_q0(stream_q0),
+      .stream_r0(stream_r0),
+      .stream_qp(stream_qp),
+      .stream_rp(stream_rp),
+      .stream_res(stream_res),
+      .pb_reserve(pb_reserve),
+      .pb_reserve_beats(pb_reserve_beats),
+      .pb_free_slots(mutant_pb_free_slots),
+      .pb_valid(mutant_pb_valid),
+      .pb_ready(pb_ready),
+      .pb_data(mutant_pb_data)
   );
 
   // Every output equal in every cycle
@@ -216,6 +278,9 @@ module gsic_miter_m24 (
     assert (gold_cut_valid == mutant_cut_valid);
     assert (gold_cut_re == mutant_cut_re);
     assert (gold_cut_prb == mutant_cut_prb);
+    assert (gold_pb_free_slots == mutant_pb_free_slots);
+    assert (gold_pb_valid == mutant_pb_valid);
+    assert (gold_pb_data == mutant_pb_data);
   end
 
   // Induction strengthening: the two copies hold the same state, except that
@@ -249,6 +314,19 @@ module gsic_miter_m24 (
     assert (u_gold.h_wr_col_reg == u_mutant.h_wr_col_reg);
     assert (u_gold.h_wr_seg_reg == u_mutant.h_wr_seg_reg);
     assert (u_gold.h_wr_data_reg == u_mutant.h_wr_data_reg);
+    assert (u_gold.cur_p_reg == u_mutant.cur_p_reg);
+    assert (u_gold.pf_reg == u_mutant.pf_reg);
+    assert (u_gold.pf_rem_reg == u_mutant.pf_rem_reg);
+    assert (u_gold.p_prb_reg == u_mutant.p_prb_reg);
+    assert (u_gold.p_re_reg == u_mutant.p_re_reg);
+    assert (u_gold.u_pbuf.free_reg == u_mutant.u_pbuf.free_reg);
+    assert (u_gold.u_pbuf.reserved_reg == u_mutant.u_pbuf.reserved_reg);
+    assert (u_gold.u_pbuf.stored_reg == u_mutant.u_pbuf.stored_reg);
+    assert (u_gold.u_pbuf.wr_ptr_reg == u_mutant.u_pbuf.wr_ptr_reg);
+    assert (u_gold.u_pbuf.rd_ptr_reg == u_mutant.u_pbuf.rd_ptr_reg);
+    assert (u_gold.u_pbuf.out_valid_reg == u_mutant.u_pbuf.out_valid_reg);
+    assert (u_gold.u_pbuf.rd_ptr_reg < PBUF_BEATS);
+    assert (u_gold.u_pbuf.wr_ptr_reg < PBUF_BEATS);
     assert (u_gold.u_ybuf.wr_ptr_reg == u_mutant.u_ybuf.wr_ptr_reg);
     assert (u_gold.u_ybuf.rd_ptr_reg == u_mutant.u_ybuf.rd_ptr_reg);
     assert (u_gold.u_ybuf.land_count_reg == u_mutant.u_ybuf.land_count_reg);
@@ -269,5 +347,9 @@ module gsic_miter_m24 (
       assert (u_gold.u_ybuf.u_land_ram.g_model.mem[word] == u_mutant.u_ybuf.u_land_ram.g_model.mem[word]);
     end
     assert (u_gold.u_ybuf.u_land_ram.g_model.rd_data_reg == u_mutant.u_ybuf.u_land_ram.g_model.rd_data_reg);
+    for (word = 0; word < PBUF_BEATS; word = word + 1) begin
+      assert (u_gold.u_pbuf.u_ram.g_model.mem[word] == u_mutant.u_pbuf.u_ram.g_model.mem[word]);
+    end
+    assert (u_gold.u_pbuf.u_ram.g_model.rd_data_reg == u_mutant.u_pbuf.u_ram.g_model.rd_data_reg);
   end
 endmodule

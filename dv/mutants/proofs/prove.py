@@ -20,7 +20,7 @@ TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 
 PROOFS = {
     "M07": ("sby", ["gsic_sched.v"], ["gsic_miter_m07.sv"]),
-    "M24": ("sby", ["gsic_rd_land.v", "gsic_rd_ybuf.v", "gsic_ram_1r1w.v"],
+    "M24": ("sby", ["gsic_rd_land.v", "gsic_rd_ybuf.v", "gsic_rd_pbuf.v", "gsic_ram_1r1w.v"],
             ["gsic_miter_m24.sv"]),
     "M26": ("ys", ["gsic_ldl_pipe.v", "gsic_ldl_mem.v", "gsic_ldl_lane.v",
                     "gsic_ram_1r1w.v"], []),
