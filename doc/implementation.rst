@@ -991,6 +991,75 @@ cells, 55 ps on its port path and 525 ps on its worst register path on
 ``make timing PNR_UNIT=gsic_ldl`` took went to technology mapping of the
 flattened unit.
 
+Release 1.1 changes or adds eight units. The table gives those timed again
+on the release 1.1 RTL, with the same flow and columns. ``gsic_soft`` was
+timed on commit 8baa2d6, before its slot-sum set became a select, which
+only removes logic; the others on bca6562, whose RTL is that of this
+release.
+
+.. list-table:: Unit timing of release 1.1 before layout (``make timing``), slack in ps, full size
+   :header-rows: 1
+   :widths: 14 10 8 12 9 35 12
+
+   * - Unit
+     - Cells
+     - Macros
+     - WC setup WNS / TNS
+     - BC hold WNS
+     - Worst WC setup path
+     - Worst WC register path
+   * - ``gsic_sic``
+     - 203,164
+     - 4
+     - 296.0 / 0
+     - 7.3
+     - ``cfg_layers`` to ``u_loop.g_lane[4].u_lane.zsum_reg``
+     - 811.8
+   * - ``gsic_order``
+     - 94,397
+     - 0
+     - 445.5 / 0
+     - 34.5
+     - ``flush`` to ``cmd``
+     - 1,263.8
+   * - ``gsic_rd``
+     - 60,657
+     - 46
+     - 433.2 / 0
+     - 2.0
+     - ``cfg_layers`` to ``m_axi_rready``
+     - 683.9
+   * - ``gsic_soft``
+     - 44,401
+     - 0
+     - 763.3 / 0
+     - 36.7
+     - ``rd_cut_re`` to ``u_unpack.re_reg``
+     - 1,236.3
+   * - ``gsic_regs``
+     - 6,534
+     - 0
+     - 1,067.0 / 0
+     - 47.2
+     - ``cpl_rsp_err`` to ``u_cpl.job_count_reg``
+     - 1,709.9
+   * - ``gsic_sched``
+     - 2,548
+     - 0
+     - 1,124.3 / 0
+     - 46.9
+     - ``rd_cut_re`` to ``re_acc_cnt_reg``
+     - 1,700.4
+
+``gsic_sic`` keeps 296 ps on a port path against 479 ps in release 1.0.1,
+from the ``cfg_layers`` input into a lane's z sum, and its worst register
+path is in a lane (811.8 ps). ``gsic_order`` nearly doubles in cells, most
+of them the two w sets of 5,280 flop bits with their read mux and the
+weight unit. ``gsic_rd`` gains the 12 prior-buffer macros (46 in all) and
+its worst register path now ends in the prior buffer's slot count.
+``gsic_array`` and ``gsic_buf`` were not timed again on the release 1.1 RTL
+when this was written.
+
 In most units the worst path runs from an input port to an output port or
 to a flop through a little handshake logic, with the full port budget at
 each end. Two of the largest units have much less on a port path, and we
