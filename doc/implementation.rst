@@ -1055,7 +1055,7 @@ release.
 from the ``cfg_layers`` input into a lane's z sum, and its worst register
 path is in a lane (811.8 ps). ``gsic_order`` nearly doubles in cells, most
 of them the two w sets of 5,280 flop bits with their read mux and the
-weight unit. ``gsic_rd`` gains the 12 prior-buffer macros (46 in all) and
+weight unit. The prior buffer doubles the RAM macros of ``gsic_rd`` to 46, and
 its worst register path now ends in the prior buffer's slot count.
 ``gsic_array`` and ``gsic_buf`` were not timed again on the release 1.1 RTL
 when this was written.
