@@ -9,16 +9,17 @@ one interrupt. All data moves over one AXI4 master with a 1024-bit data bus.
 The RTL is Verilog-2005 on one clock (384 MHz target in ASAP7), the
 testbench is SystemVerilog, and the reference model is Python with NumPy.
 
-This is release 1.0.1 of the block. Its VERSION register reads 0x00010001,
-as `doc/gsic_regs.h` and the interface specification give it. The release
-has every feature of the requirements' first release and no known data
-corruption or hang. Beside release 1.0 it times unit ports against the
-unit's own clock tree in layout, lays out the largest units from lane
-macros, registers the two paths that ran combinationally through more than
-one unit and the reciprocal request of the inverse engine, times the whole
-block at 16x4, holds the array's op handshake to its valid/ready rule, restates
-the write side of a queue reset to what the block does, and checks every
-legal build size. What it misses is in the known-issues list at the end.
+This is release 1.1 of the block. Its VERSION register reads 0x00010100
+and CAPS.SOFT is set, as `doc/gsic_regs.h` and the interface specification
+give them. Release 1.1 adds op SOFT, the first item of the requirements'
+later work: after the LDPC decoder has run on a job's LLRs, firmware posts
+the slot again with the decoder's LLRs as priors, and the block cancels
+every other layer's interference with soft symbols formed from them, keeps
+the first pass's per-PRB MMSE filter and writes new, extrinsic LLRs. SIC
+and MMSE jobs give the bytes of release 1.0.1 and keep its cycle counts to
+within a few cycles. Release 1.0.1 had every feature of the requirements'
+first release and no known data corruption or hang. What release 1.1
+misses is in the known-issues list at the end.
 
 ```
             AXI4-Lite                                      AXI4 master
@@ -38,6 +39,11 @@ legal build size. What it misses is in the known-issues list at the end.
           | gsic_sic  |----------->| gsic_llr |-------->|  gsic_wr  |
           +-----------+            +----------+         +-----------+
 ```
+
+In op SOFT gsic_rd also reads the prior stream into a 12-beat buffer, and
+gsic_soft (beside gsic_array in gsic_core) turns it into a soft symbol
+per RE and layer for the array, which adds it to z, and a scale per group
+and layer for gsic_sic, which also subtracts one correction per estimate.
 
 ## Ports and parameters
 
@@ -133,6 +139,18 @@ channel.
   and ERR_DESC for a descriptor beyond it. 16x4 and 32x8 have their own
   top-level cases in `make test`, and `make sizes` runs one case at each of
   the nine builds.
+* Op SOFT (release 1.1): the second pass with soft-symbol cancellation at
+  each rated mode with the example modulations and with every layer at
+  256-QAM, perfect priors at every modulation, all-zero priors whose LLR
+  bytes equal the MMSE op's, priors at a-priori information 0.5 and 0.9,
+  every prior_exp, 16 layers of 64-QAM and 256-QAM whose chunk priors
+  exceed the prior buffer, prior streams next to 4 KB boundaries, one
+  layer, identical and all-zero channels, in place (llr equal to prior),
+  SOFT beside SIC and MMSE jobs, prior read errors (the cut at the first RE
+  of the bad beat, the lowest cut winning over H and y), a queue reset and
+  rst_n with prior reads outstanding, and the new descriptor rules. A bus
+  checker holds the prior stream to its read rules at the AXI ports, and a
+  port checker holds gsic_soft to its handshakes.
 * The corner cases of the requirements: identical channels at small and
   typical sigma2, an all-zero channel at 1 and 16 layers, exact SINR ties,
   one layer, and an SLVERR on a channel read in mid-job followed by a clean
