@@ -2089,11 +2089,12 @@ proved nor waived:
      - unit-sic
      - killed by tb_sic, estimates against the model
 
-M24 counts as proved because proved.txt names its proof, but that proof
-was written before the prior stream was added to gsic_rd_land.
-``python3 dv/mutants/proofs/prove.py M24`` now stops at elaboration,
-because gsic_rd_land instantiates gsic_rd_pbuf and the proof does not read
-it, so the equivalence of M24 has not been shown again on this RTL.
+The proof of M24 was written before the prior stream was added to
+gsic_rd_land. Its miter now drives the new inputs of both copies freely,
+compares the prior-beat outputs, and holds the state of the prior buffer
+equal in both copies for the induction, with its pointers inside the 12
+slots. ``python3 dv/mutants/proofs/prove.py M24`` proves it again on the
+release 1.1 RTL.
 
 Lint and formatting
 -------------------
