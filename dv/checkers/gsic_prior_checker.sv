@@ -156,6 +156,8 @@ module gsic_prior_checker #(
   longint unsigned cpl_size;
   int unsigned fetch_index;
   bit resetting;
+  // Cycle of the last queue reset write, and no AR offered by then is new
+  longint unsigned reset_start;
   bit soft_build;
   logic [11:0] register_reads[$];
 
@@ -734,8 +736,9 @@ module gsic_prior_checker #(
     burst.job = null;
     burst.beats = beats;
     burst.address = address;
-    if (resetting) begin
-      // Reads issued while a queue reset takes effect belong to no job
+    if (resetting || rise <= reset_start) begin
+      // Reads issued while a queue reset takes effect, or offered before it
+      // began and taken after, belong to no job
     end else if (beats == 1 && address == masked(
             (desc_base + longint'(fetch_index) * DESC_ENTRY) & ~(BEAT - 1)
         )) begin
@@ -783,7 +786,11 @@ module gsic_prior_checker #(
         size = 9'(merge_strobes(32'(cpl_size), write.data, write.strobe));
         if (size >= 9'd2 && size <= 9'd256) cpl_size = longint'(size);
       end
-      CTRL_OFFSET: if (write.strobe[0] && write.data[QRESET_BIT]) resetting = 1;
+      CTRL_OFFSET:
+      if (write.strobe[0] && write.data[QRESET_BIT]) begin
+        resetting   = 1;
+        reset_start = now;
+      end
       default: ;
     endcase
   endtask
@@ -816,6 +823,7 @@ module gsic_prior_checker #(
       cpl_size = SIZE_RESET;
       fetch_index = 0;
       resetting = 0;
+      reset_start = 0;
       fetched.delete();
       current = null;
       bursts.delete();

@@ -100,9 +100,10 @@ module gsic_soft_port_checker (
     end
   end
 
-  // Valid held with its data until ready, apart from the clear
+  // Valid held with its data until ready. A flush or job_start abandons
+  // the transfer, in its own cycle too, because gsic_rd drops pb_valid there.
   property held_until_ready(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready && !clear |=> valid && $stable(
+    @(posedge clk) disable iff (!rst_n) valid && !ready && !clear |=> clear || valid && $stable(
         payload
     );
   endproperty
