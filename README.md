@@ -160,20 +160,24 @@ channel.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| 64x4, 273 PRBs, 12 symbols, SIC | 173,574 cycles | 192,000 | `make test` (top-sic_64x4_p273) |
+| 64x4, 273 PRBs, 12 symbols, SIC | 173,575 cycles | 192,000 | `make test` (top-sic_64x4_p273) |
 | 64x4, 273 PRBs, 12 symbols, MMSE | 173,527 cycles | 192,000 | `make test` (top-mmse_64x4_p273) |
-| 64x4, 273 PRBs, SIC, read latency drawn per burst from 80 to 120 cycles | 173,451 cycles | 192,000 | `make test` (top-sic_64x4_p273_spread) |
-| 64x16, 51 PRBs, 16-QAM, SIC | 129,572 cycles | 192,000 | `make test` (top-rated_64x16_p51) |
-| 64x8, 106 PRBs, 64-QAM, SIC | 132,166 cycles | 192,000 | `make test` (top-rated_64x8_p106) |
-| 64x16, 51 PRBs, 256-QAM, MMSE | 129,275 cycles | 192,000 | `make test` (top-rated_mmse_64x16_p51) |
-| 64x8, 106 PRBs, mixed modulations, MMSE | 132,058 cycles | 192,000 | `make test` (top-rated_mmse_64x8_p106) |
-| Inverse chain per PRB at 4, 8 and 16 layers (largest) | 375, 725, 1,658 cycles | within the periods of 586, 1,188 and 2,440 cycles | `make unit-engine` |
+| 64x4, 273 PRBs, SIC, read latency drawn per burst from 80 to 120 cycles | 173,454 cycles | 192,000 | `make test` (top-sic_64x4_p273_spread) |
+| 64x16, 51 PRBs, 16-QAM, SIC | 129,573 cycles | 192,000 | `make test` (top-rated_64x16_p51) |
+| 64x8, 106 PRBs, 64-QAM, SIC | 132,167 cycles | 192,000 | `make test` (top-rated_64x8_p106) |
+| 64x16, 51 PRBs, 256-QAM, MMSE | 129,276 cycles | 192,000 | `make test` (top-rated_mmse_64x16_p51) |
+| 64x8, 106 PRBs, mixed modulations, MMSE | 132,059 cycles | 192,000 | `make test` (top-rated_mmse_64x8_p106) |
+| 64x4, 273 PRBs, QPSK, SOFT | 173,527 cycles | 192,000 | `make test` (top-soft_rated_64x4_p273) |
+| 64x16, 51 PRBs, 16-QAM, SOFT | 129,339 cycles | 192,000 | `make test` (top-soft_rated_64x16_p51) |
+| 64x8, 106 PRBs, 64-QAM, SOFT | 132,050 cycles | 192,000 | `make test` (top-soft_rated_64x8_p106) |
+| The same three SOFT slots with every layer at 256-QAM | 173,526, 129,339 and 132,050 cycles | 192,000 | `make test` (top-soft_rated_*_q256) |
+| Inverse chain per PRB at 4, 8 and 16 layers (largest) | 375, 725, 1,658 cycles; in SOFT, with the weight rows, 326, 622 and 1,431 on the budget PRBs | within the periods of 586, 1,188 and 2,440 cycles | `make unit-engine` |
 | SNR gap at BER 1e-2, 64x16 16-QAM | +0.008 dB | at most 0.3 dB | `make accuracy` |
 | SNR gap at BER 1e-2, 64x8 64-QAM | -0.001 dB | at most 0.3 dB | `make accuracy` |
 | Hard-decision agreement at float BER 1e-3, 64x16 16-QAM | 99.984% | at least 99.5% | `make accuracy` |
 | Hard-decision agreement at float BER 1e-3, 64x8 64-QAM | 99.985% | at least 99.5% | `make accuracy` |
-| Multipliers wider than 8x8 | 294 | at most 300 | `make synth-count` (commit b0de42a) |
-| Bits in RAM wrappers | 144,160 | at most 160 kbit | `make synth-count` (commit b0de42a) |
+| Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (commit 1dbb398) |
+| Bits in RAM wrappers | 159,520 (144,160 in release 1.0.1) | at most 160 kbit | `make synth-count` (commit 1dbb398) |
 | RTL line coverage over all tests | 99.9% | at least 90% | `make coverage` |
 | RTL branch coverage over all tests | 99.5% | at least 90% | `make coverage` |
 | Test-plan cover points hit | 56 of 56 | all | `make coverage` |
