@@ -138,7 +138,7 @@ accuracy:
 	$(PYTHON) dv/model/accuracy.py
 
 # The SOFT targets on the bit-accurate model against the double-precision
-# one, outside CI until the RTL runs SOFT
+# one, outside CI for its length
 accuracy-soft:
 	@mkdir -p $(BUILD)/accuracy
 	$(PYTHON) dv/model/accuracy_soft.py

@@ -1428,8 +1428,11 @@ Accuracy targets of the pass
 
 These are the targets of the plan. ``make accuracy-soft`` measures them
 on the bit-accurate model against the double-precision one (section
-Measured accuracy of the pass). Once the RTL runs SOFT, ``make accuracy``
-takes this part over and fails on a missed target. The channels, SNR sweep, quantization and bit counts are those
+Measured accuracy of the pass). It runs outside CI for its length, and the
+bit-exact SOFT cases of ``make test`` tie the RTL to the model it
+measures, so its figures are those of the RTL. The plan had ``make
+accuracy`` take these targets over once the RTL ran SOFT, which has not
+been done (README, Known issues). The channels, SNR sweep, quantization and bit counts are those
 of section Measured accuracy, at 64x16 16-QAM and 64x8 64-QAM. The priors
 come from the consistent-Gaussian model of a decoder at a-priori mutual
 information 0.5 and 0.9: lambda = (sigma_A\ :sup:`2` / 2)(1 - 2 b) +
