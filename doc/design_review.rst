@@ -387,4 +387,5 @@ specification: the order rule of y bursts could not hold across a prior
 cut, because no prior burst past the cut is issued, so a y burst that
 reads REs on both sides of it would wait for ever. The rule now counts
 only the REs before the cut (interface specification, section Reads of a
-SOFT job), and the case soft_cut_ant16_b128 of ``make unit-rd`` runs it.
+SOFT job), and ``make unit-rd`` runs it with a SOFT job at 16 antennas,
+16 layers of 256-QAM (B = 128) and a prior error.

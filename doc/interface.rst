@@ -858,8 +858,10 @@ Queue reset
 -----------
 
 Writing 1 to CTRL.QRESET starts a queue reset. The block stops issuing new
-reads and writes at once and finishes the W data of the write bursts it
-has already issued. Each of their beats carries exactly the bytes and
+reads and writes at once, two cycles after the W handshake of the CTRL
+write, and finishes the W data of the write bursts it has already issued.
+A burst whose valid rose by then completes its handshake as AXI4
+requires and counts as already issued. Each of their beats carries exactly the bytes and
 strobes it would have carried without the reset (section Writes), so a
 burst issued before the reset writes the whole of its data. The block
 then takes every outstanding R beat and B response and clears its

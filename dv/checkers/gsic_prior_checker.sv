@@ -63,6 +63,9 @@ module gsic_prior_checker #(
   localparam int unsigned LATE_BURSTS = 2;
 
   localparam logic [11:0] CTRL_OFFSET = 12'h008;
+  // A queue reset stops the issue of reads two cycles after the W handshake
+  // of its CTRL write (interface specification, section Queue reset)
+  localparam int QRESET_REACH = 2;
   localparam logic [11:0] DESC_BASE_LO_OFFSET = 12'h020;
   localparam logic [11:0] DESC_BASE_HI_OFFSET = 12'h024;
   localparam logic [11:0] DESC_SIZE_OFFSET = 12'h028;
@@ -158,6 +161,7 @@ module gsic_prior_checker #(
   bit resetting;
   // Cycle of the last queue reset write, and no AR offered by then is new
   longint unsigned reset_start;
+  longint unsigned last_rise;
   bit soft_build;
   logic [11:0] register_reads[$];
 
@@ -422,9 +426,11 @@ module gsic_prior_checker #(
     assert (current != null)
     else
       fail($sformatf(
-           "job areas: read burst at %h with no job left to run (descriptors fetched and not completed %0d)",
+           "job areas: read burst at %h with no job left to run (descriptors fetched and not completed %0d, ARVALID from cycle %0d, last queue reset written in cycle %0d)",
            address,
-           fetched.size()
+           fetched.size(),
+           last_rise,
+           reset_start
            ));
     if (current == null) return;
     foreach (fetched[i]) begin
@@ -736,9 +742,10 @@ module gsic_prior_checker #(
     burst.job = null;
     burst.beats = beats;
     burst.address = address;
-    if (resetting || rise <= reset_start) begin
+    last_rise = rise;
+    if (resetting || rise <= reset_start + QRESET_REACH) begin
       // Reads issued while a queue reset takes effect, or offered before it
-      // began and taken after, belong to no job
+      // stopped the issue and taken after, belong to no job
     end else if (beats == 1 && address == masked(
             (desc_base + longint'(fetch_index) * DESC_ENTRY) & ~(BEAT - 1)
         )) begin
