@@ -994,8 +994,8 @@ flattened unit.
 Release 1.1 changes or adds eight units. The table gives those timed again
 on the release 1.1 RTL, with the same flow and columns. ``gsic_soft`` was
 timed on commit 8baa2d6, before its slot-sum set became a select, which
-only removes logic; the others on bca6562, whose RTL is that of this
-release.
+only removes logic, ``gsic_buf`` on edcc3ce and the others on bca6562,
+whose RTL is that of this release.
 
 .. list-table:: Unit timing of release 1.1 before layout (``make timing``), slack in ps, full size
    :header-rows: 1
@@ -1022,6 +1022,13 @@ release.
      - 34.5
      - ``flush`` to ``cmd``
      - 1,263.8
+   * - ``gsic_buf``
+     - 100,435
+     - 24
+     - 799.4 / 0
+     - 3.4
+     - ``stage_rd_set`` to ``stage_rd_shift``
+     - 2,230.6
    * - ``gsic_rd``
      - 60,657
      - 46
@@ -1057,8 +1064,10 @@ path is in a lane (811.8 ps). ``gsic_order`` nearly doubles in cells, most
 of them the two w sets of 5,280 flop bits with their read mux and the
 weight unit. The prior buffer doubles the RAM macros of ``gsic_rd`` to 46, and
 its worst register path now ends in the prior buffer's slot count.
-``gsic_array`` and ``gsic_buf`` were not timed again on the release 1.1 RTL
-when this was written.
+``gsic_buf`` grows from 80,236 cells with the 48-bit fill words, the ISNR
+scalars and the LSINR read port, and keeps 799.4 ps. ``gsic_array`` was
+not timed again on the release 1.1 RTL (its run was stopped to give the
+machine to CI).
 
 In most units the worst path runs from an input port to an output port or
 to a flop through a little handshake logic, with the full port budget at
