@@ -236,16 +236,20 @@ with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Op SOFT (release 1.1) | the second pass with soft-symbol cancellation is specified (interface specification, section Op SOFT; numerics specification, last chapter; design description, section Op SOFT; design review DR-12 to DR-22) and modelled bit for bit in `dv/model` with its model tests (`make test-model`), but the RTL does not run it: release 1.0.1 answers op 2 with ERR_DESC and reads CAPS.SOFT as 0. On the model, the pass meets its accuracy targets against the double-precision pass, but at 64 antennas it gains little over the MMSE op, because it keeps the MMSE filter: with perfect priors, +0.046 dB at 64x16 16-QAM and +0.0006 dB at 64x8 64-QAM on the same draws. At 64x8 that gain is below the 0.0020 dB sampling error of the run, so the perfect-prior target is not met there (`make accuracy-soft`, numerics specification, section Measured accuracy of the pass) |
+| Op SOFT gain at 64 antennas | the pass meets its accuracy targets against the double-precision pass, but at 64 antennas it gains little over the MMSE op, because it keeps the MMSE filter: with perfect priors, +0.046 dB at 64x16 16-QAM and +0.0006 dB at 64x8 64-QAM on the same draws. At 64x8 that gain is below the 0.0020 dB sampling error of the run, so the perfect-prior target is not met there (`make accuracy-soft` on the model, numerics specification, section Measured accuracy of the pass). The requirements set no gain figure, and the pass pays off only when the layers approach the antennas (+5.5 dB at 16x16 in the same study) |
+| Op SOFT accuracy outside CI | `make accuracy-soft` measures the SOFT targets on the bit-accurate model and runs outside CI for its length. The plan had `make accuracy` take them over once the RTL ran SOFT, and that was not done. The RTL gives the model's bytes in every top-level SOFT case of `make test`, so the model's figures hold for the RTL, but no CI run checks them |
+| Op SOFT layout | none of the units that release 1.1 changes has been laid out on its RTL. gsic_soft (44,401 cells before layout) passed clock tree synthesis with 387 hold buffers and global routing in its first run and was in detailed routing at the close (`make pnr PNR_UNIT=gsic_soft`). gsic_sic_lane now carries the soft symbols in its ring registers, so its macro and the gsic_sic run of the Layout section are of release 1.0.1, as are the rows of gsic_rd, gsic_buf, gsic_array, gsic_order, gsic_sched and gsic_regs. Before layout every changed unit but gsic_array meets timing at full size on the release 1.1 RTL, the least margin +296.0 ps in gsic_sic (`make timing`, implementation document, section Pre-layout timing); gsic_array was not timed again |
+| Op SOFT beyond `make test` | the gate-level checks (`make gate-reset`, `make gate-test`), `make sizes` and the seed sweep of the earlier cases were not run on the release 1.1 RTL. rand_f, the random SOFT profile, passed on case seeds 1 to 60 on the integration RTL, before it landed |
+| Checks of op SOFT that are weaker than their rule | the in-place check of the memory model fires at the AW handshake of an LLR beat over priors, not when AWVALID rises. soft_qreset_mid_job and soft_reset_mid_job make prior reads outstanding at the reset very likely but do not check it. The two new proofs (soft_queue, rd_pbuf) have no concurrent copy run in `make test`, though about half of their properties are also asserted in gsic_soft_checker and gsic_rd_checker. Mutant M30 is killed by the simulator running out of its 6 GB limit (`std::bad_alloc`), not by a check (verification document, section Mutants) |
 | Layout | eight runs pass `make pnr` under the final config: gsic_regs, gsic_sched, gsic_recip, gsic_llr and gsic_wr (on its current RTL) at full size, and the lanes gsic_array_lane, gsic_ldl_lane and gsic_sic_lane (section Layout). The rest did not finish in this release, for machine time and memory, and each row gives the stage it reached. gsic_rd and gsic_buf at 16x4, which failed clock tree synthesis in release 1.0, pass it now (6,175 and 33 hold buffers), and gsic_rd passes global routing at +398.1 ps. The three hierarchical units pass clock tree synthesis and global routing: gsic_array at 16x4 with 16 lane macros (+207.7 ps; its detailed routing needed more than 15 GB and was stopped), gsic_sic at `MAX_LAYERS 4` (+226.6 ps) and gsic_ldl at `MAX_LAYERS 4` (+54.5 ps, second run; the first missed setup by 49.5 ps into its `recip_req_data` output, which is now registered). The H bank segment routed completely in its first run but missed BC hold by 28.4 ps; with the 40 ps hold margin its second run stopped at the hold repair's buffer limit, and its third, with the limit raised, was still repairing hold after global routing. gsic_order (passed in release 1.0) was not laid out again. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off (implementation document, section Layout) |
 | Timing margin | before layout, gsic_array keeps 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). gsic_ldl has not been timed again since. Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs keeps at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures
 | Paths across units | the two chains that ran combinationally through more than one unit now start or end at flops: `y_valid` and the new `y_cut` of gsic_rd_ybuf are registers, and gsic_wr takes its LLR input into a two-entry skid buffer with a registered ready. The rated cycle counts moved by at most one cycle (`make test`). gsic_sched holds every array op until it is taken, and gsic_array takes and drops a pop that a read cut has overtaken, with the valid/ready rule asserted in both units' checkers and in the sched_handoff proof. gsic_top timed whole at 16x4 before layout (416,130 cells) keeps +426.3 ps at WC, and its worst path from one unit to another kept +666.8 ps before gsic_ldl registered its reciprocal request (gsic_ldl to gsic_recip, `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`). gsic_top was not laid out, so these figures have no wires
-| Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it. Counted by the testbench from the doorbell to the completion landing in memory, the 64x4 slot took 173,685 cycles, the 64x8 slot 132,276 and the 64x16 slot 129,682 (`make test`) |
+| Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it. Counted by the testbench from the doorbell to the completion landing in memory, the 64x4 slot took 173,685 cycles, the 64x8 slot 132,278 and the 64x16 slot 129,684 (`make test`) |
 | 64x4 margin | the 273-PRB slot is inside 192,000 cycles but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level one job has little descriptor traffic, and the 273-PRB 64x4 slot with that spread stays inside 192,000 cycles (results above) |
 | RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle. The interface specification states it, and the port-level checks allow exactly that |
 | Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries, and its LLR input skid buffer adds 136 flop bits |
-| Flop storage | beside the bits in RAM wrappers, Yosys sees 27,220 bits of flop arrays (FIFOs, pipeline and per-layer registers), which are logic and not counted against the RAM budget (`make synth-count` on commit b0de42a). It saw 33,396 before the SIC loop's per-layer registers moved into gsic_sic_lane as plain registers, which Yosys does not count as arrays (implementation document, section Synthesis) |
+| Flop storage | beside the bits in RAM wrappers, Yosys sees 37,807 bits of flop arrays in release 1.1 (FIFOs, pipeline and per-layer registers, and the w sets of op SOFT), 27,220 in release 1.0.1, which are logic and not counted against the RAM budget (`make synth-count` on commits 1dbb398 and b0de42a). It saw 33,396 before the SIC loop's per-layer registers moved into gsic_sic_lane as plain registers, which Yosys does not count as arrays (implementation document, section Synthesis) |
 | Rules checked only in part | BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, sections Traceability, The irq rise and STATUS around a doorbell) |
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
