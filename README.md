@@ -254,5 +254,5 @@ with its reason.
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine, at ant = NUM_ANT and layers = MAX_LAYERS. Beyond that, 16x4 runs unit and top-level tests, and 32x8 six top-level cases and the gate-level checks but no unit test. The other six builds have no unit test, no random case in CI and no seed sweep |
-| Seed sweep | rand_a to rand_e, r16x4_rand and r32x8_rand each ran once on every seed from 61000 to 61014 on commit b0de42a, 105 runs through `make sweep SWEEP_FIRST=61000 SWEEP_COUNT=15 JOBS=2`, and all 105 passed. Fifteen seeds a case is the only sweep on the RTL of this release. Release 1.0's sweep, seeds 60000 to 60199 of the first six cases (1,199 of 1,200 passed, the failure a fault of the case generator, kept as rand_a_s60012) and seeds 70000 to 70019 of r32x8_rand (20 of 20), ran on RTL from before the registered y flags, the held array op, the LLR skid buffer, gsic_sic_lane and the lane port of gsic_ldl_lane, and was not run again (verification document, section Seed sweeps) |
+| Seed sweep | rand_a to rand_e, r16x4_rand and r32x8_rand each ran once on every seed from 61000 to 61014 on commit b0de42a, 105 runs through `make sweep SWEEP_FIRST=61000 SWEEP_COUNT=15 JOBS=2`, and all 105 passed. That RTL is release 1.0.1, and the sweep was not run on release 1.1. Release 1.0's sweep, seeds 60000 to 60199 of the first six cases (1,199 of 1,200 passed, the failure a fault of the case generator, kept as rand_a_s60012) and seeds 70000 to 70019 of r32x8_rand (20 of 20), ran on RTL from before the registered y flags, the held array op, the LLR skid buffer, gsic_sic_lane and the lane port of gsic_ldl_lane, and was not run again (verification document, section Seed sweeps) |
 | CI time | `bash .ci/run` on a clean clone of commit 6ad9b3a with an empty HOME and `JOBS=6`, on 8 cores shared with three layout runs for part of the time, took 33 minutes and passed: lint and elab at all nine sizes, then `make test` with 142 of 142 tests in 1,899 s wall and 7,755 s of CPU time, of which the mutants took 921 s wall. On commit 2ac9c37 with `JOBS=6` it took 38 minutes. Both are past the half-hour aim of the full CI, and lint, elab and the tests alone are past the ten-minute aim. Most of the time goes to the Verilator builds of the coverage testbenches and to the mutants |
