@@ -65,7 +65,7 @@ module gsic_prior_checker #(
   localparam logic [11:0] CTRL_OFFSET = 12'h008;
   // A queue reset stops the issue of reads two cycles after the W handshake
   // of its CTRL write (interface specification, section Queue reset)
-  localparam int QRESET_REACH = 2;
+  localparam longint unsigned QRESET_REACH = 2;
   localparam logic [11:0] DESC_BASE_LO_OFFSET = 12'h020;
   localparam logic [11:0] DESC_BASE_HI_OFFSET = 12'h024;
   localparam logic [11:0] DESC_SIZE_OFFSET = 12'h028;
