@@ -181,9 +181,10 @@ channel.
 | RTL line coverage over all tests | 99.9% | at least 90% | `make coverage` |
 | RTL branch coverage over all tests | 99.5% | at least 90% | `make coverage` |
 | Test-plan cover points hit | 56 of 56 | all | `make coverage` |
-| Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver, write bursts), each with concurrent twins run in `make test` | 5 of 5 pass, none bounded | all | `make formal` |
-| Mutants (30 deliberate one-line RTL faults) | 26 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16); `make mutant-proofs` also proves M07 equivalent on the outputs, which an internal assertion kills | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
-| Worst WC setup slack before layout over all eleven units at full size | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
+| Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass, none bounded; the first five have concurrent twins run in `make test`, the two new ones do not | all | `make formal` |
+| Mutants (39 deliberate one-line RTL faults, nine of them in the logic of op SOFT) | 35 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16); `make mutant-proofs` also proves M07 equivalent on the outputs, which an internal assertion kills. The proof of M24 was updated for the prior buffer and proved again on the release 1.1 RTL | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
+| Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
+| Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of gsic_top at 16x4, and of its worst path from one unit to another | +426.3 ps (inside gsic_array), +666.8 ps (gsic_ldl to gsic_recip, timed before gsic_ldl registered its request) | no negative slack | `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` |
 | Reset from X in Icarus, 16x4, 32x8 and 64x16 netlists: every control output known, every register at its reset value | pass at each size with the harness of commit b4db96a; on b0de42a itself the 16x4 run failed on the VERSION read alone, because the harness still expected release 1.0's 0x00010000 | pass | `make gate-reset` (with `GATE_NUM_ANT` and `GATE_MAX_LAYERS` for the reduced sizes) on the RTL of commit b0de42a |
 | One top-level case on the netlist, bit for bit against the model: r16x4_sic at 16x4, r32x8_sic at 32x8, small_smoke at 64x16 | pass at each size | pass | `make gate-test` (as above) on commit b0de42a |
