@@ -99,7 +99,8 @@ image.
 | `make sizes` | one short top-level case at each of the nine legal sizes, each on its own testbench build (release step, outside CI) |
 | `make sweep` | the random cases over a range of seeds (`SWEEP_CASES`, `SWEEP_FIRST`, `SWEEP_COUNT`), `JOBS` runs at a time (outside CI) |
 | `make accuracy` | the bit-accurate model against the double-precision MMSE-SIC |
-| `make accuracy-soft` | the op SOFT targets on the bit-accurate model against the double-precision SOFT pass (release 1.1, model only, outside CI) |
+| `make accuracy-soft` | the op SOFT targets on the bit-accurate model against the double-precision SOFT pass (outside CI) |
+| `make checkers` | the bus checker of the prior stream and the port checker of gsic_soft against traces that keep their rules and traces that break one each, run by `make test` |
 | `make pnr`, `make pnr-hier` | one unit through the layout flow (`PNR_UNIT`, `PNR_PARAMS`), and a unit whose lanes are placed as macros from an earlier lane run (`PNR_BLOCK`, `PNR_BLOCK_BUILD`), outside CI |
 | `make timing` | one unit through synthesis and the floorplan repair, timed before layout at both corners, outside CI |
 | `make synth` | the full-size block: multiplier and RAM counts from Yosys (`make synth-count`), then every unit through the layout flow's synthesis and timed before layout (`make synth-timing`, several hours, not in CI) |
