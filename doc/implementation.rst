@@ -681,6 +681,12 @@ stage each reached. No stopped run had failed a step.
   WC +946 ps and hold +27.5 ps, BC +1,295 ps, 0 DRC). Its second run,
   with the 40 ps margin and the stock limit, stopped in clock tree
   synthesis at the limit (1,392 buffers) with +28.4 ps of hold slack.
+* A third run of ``gsic_ldl`` at ``MAX_LAYERS 4`` on the same RTL reached
+  the third iteration of detailed routing, with 841 violations left early
+  in it, and stopped there when the shell that ran it was restarted.
+* ``gsic_soft``, new in release 1.1, passed clock tree synthesis with 387
+  hold buffers (666 endpoints) and global routing at +355.6 ps WC in its
+  first run, which stopped in detailed routing the same way.
 * ``gsic_order`` was not laid out again. It passed at ``MAX_LAYERS 4`` in
   release 1.0 with the ports timed against the ideal clock edge (19,272
   cells, WC +446 ps, 0 DRC), and release 1.1 adds its weight unit.

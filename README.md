@@ -240,7 +240,7 @@ with its reason.
 |---|---|
 | Op SOFT gain at 64 antennas | the pass meets its accuracy targets against the double-precision pass, but at 64 antennas it gains little over the MMSE op, because it keeps the MMSE filter: with perfect priors, +0.046 dB at 64x16 16-QAM and +0.0006 dB at 64x8 64-QAM on the same draws. At 64x8 that gain is below the 0.0020 dB sampling error of the run, so the perfect-prior target is not met there (`make accuracy-soft` on the model, numerics specification, section Measured accuracy of the pass). The requirements set no gain figure, and the pass pays off only when the layers approach the antennas (+5.5 dB at 16x16 in the same study) |
 | Op SOFT accuracy outside CI | `make accuracy-soft` measures the SOFT targets on the bit-accurate model and runs outside CI for its length. The plan had `make accuracy` take them over once the RTL ran SOFT, and that was not done. The RTL gives the model's bytes in every top-level SOFT case of `make test`, so the model's figures hold for the RTL, but no CI run checks them |
-| Op SOFT layout | none of the units that release 1.1 changes has been laid out on its RTL. gsic_soft (44,401 cells before layout) passed clock tree synthesis with 387 hold buffers and global routing in its first run and was in detailed routing at the close (`make pnr PNR_UNIT=gsic_soft`). gsic_sic_lane now carries the soft symbols in its ring registers, so its macro and the gsic_sic run of the Layout section are of release 1.0.1, as are the rows of gsic_rd, gsic_buf, gsic_array, gsic_order, gsic_sched and gsic_regs. Before layout every changed unit but gsic_array meets timing at full size on the release 1.1 RTL, the least margin +296.0 ps in gsic_sic (`make timing`, implementation document, section Pre-layout timing); gsic_array was not timed again |
+| Op SOFT layout | none of the units that release 1.1 changes has been laid out on its RTL. gsic_soft (44,401 cells before layout) passed clock tree synthesis with 387 hold buffers and global routing at +355.6 ps WC in its first run, which stopped in detailed routing when the shell that ran it was restarted (`make pnr PNR_UNIT=gsic_soft`). gsic_sic_lane now carries the soft symbols in its ring registers, so its macro and the gsic_sic run of the Layout section are of release 1.0.1, as are the rows of gsic_rd, gsic_buf, gsic_array, gsic_order, gsic_sched and gsic_regs. Before layout every changed unit but gsic_array meets timing at full size on the release 1.1 RTL, the least margin +296.0 ps in gsic_sic (`make timing`, implementation document, section Pre-layout timing); gsic_array was not timed again |
 | Op SOFT beyond `make test` | the gate-level checks (`make gate-reset`, `make gate-test`), `make sizes` and the seed sweep of the earlier cases were not run on the release 1.1 RTL. rand_f, the random SOFT profile, passed on case seeds 1 to 60 on the integration RTL, before it landed |
 | Checks of op SOFT that are weaker than their rule | the in-place check of the memory model fires at the AW handshake of an LLR beat over priors, not when AWVALID rises. soft_qreset_mid_job and soft_reset_mid_job make prior reads outstanding at the reset very likely but do not check it. The two new proofs (soft_queue, rd_pbuf) have no concurrent copy run in `make test`, though about half of their properties are also asserted in gsic_soft_checker and gsic_rd_checker. Mutant M30 is killed by the simulator running out of its 6 GB limit (`std::bad_alloc`), not by a check (verification document, section Mutants) |
 | Layout | eight runs pass `make pnr` under the final config: gsic_regs, gsic_sched, gsic_recip, gsic_llr and gsic_wr (on its current RTL) at full size, and the lanes gsic_array_lane, gsic_ldl_lane and gsic_sic_lane (section Layout). The rest did not finish in this release, for machine time and memory, and each row gives the stage it reached. gsic_rd and gsic_buf at 16x4, which failed clock tree synthesis in release 1.0, pass it now (6,175 and 33 hold buffers), and gsic_rd passes global routing at +398.1 ps. The three hierarchical units pass clock tree synthesis and global routing: gsic_array at 16x4 with 16 lane macros (+207.7 ps; its detailed routing needed more than 15 GB and was stopped), gsic_sic at `MAX_LAYERS 4` (+226.6 ps) and gsic_ldl at `MAX_LAYERS 4` (+54.5 ps, second run; the first missed setup by 49.5 ps into its `recip_req_data` output, which is now registered). The H bank segment routed completely in its first run but missed BC hold by 28.4 ps; with the 40 ps hold margin its second run stopped at the hold repair's buffer limit, and its third, with the limit raised, was still repairing hold after global routing. gsic_order (passed in release 1.0) was not laid out again. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off (implementation document, section Layout) |
