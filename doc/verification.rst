@@ -2337,13 +2337,15 @@ Status
 
 ``make test`` runs every case with seed 1 for the random initial state
 and the backpressure streams. In the last full run (``bash .ci/run`` in a
-clean clone with an empty HOME, on commit 6ad9b3a with ``JOBS=6``) it ran
-the 122 cases of dv/tests/top_tests.txt at 64x16, 16x4 and 32x8, the 15
-unit tests, the model tests (333, the SOFT model's included) and the
-accuracy, formal, coverage and mutant checks, and all 142 passed,
-r16x4_qreset_w_owed included, so no known failure is listed. Coverage was
-99.9% of lines (690 of 691) and 99.5% of branches (1,099 of 1,105), and
-all 56 cover properties were hit. The
+clean clone with an empty HOME, on commit 47634e8 of release 1.1 with
+``JOBS=6``) it ran the 161 cases of dv/tests/top_tests.txt at 64x16, 16x4
+and 32x8 (the SOFT cases included), the 16 unit tests, the model tests
+(333) and the accuracy, formal, coverage, mutant and checker checks, and
+all 183 passed, so no known failure is listed. Coverage was
+99.9% of lines (1,054 of 1,055) and 99.5% of branches (1,446 of 1,453), and
+all 61 cover properties were hit. The run before it, on the same tree
+with two layout runs beside it, lost its top-level testbench build to the
+machine's memory limit and was not counted. The
 cycle counts of the rated slots are in the README, section Measured
 results.
 

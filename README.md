@@ -181,7 +181,7 @@ channel.
 | Bits in RAM wrappers | 159,520 (144,160 in release 1.0.1) | at most 160 kbit | `make synth-count` (commit 1dbb398) |
 | RTL line coverage over all tests | 99.9% | at least 90% | `make coverage` |
 | RTL branch coverage over all tests | 99.5% | at least 90% | `make coverage` |
-| Test-plan cover points hit | 56 of 56 | all | `make coverage` |
+| Test-plan cover points hit | 61 of 61 | all | `make coverage` |
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass, none bounded; the first five have concurrent twins run in `make test`, the two new ones do not | all | `make formal` |
 | Mutants (39 deliberate one-line RTL faults, nine of them in the logic of op SOFT) | 35 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16); the proof of M24 was updated for the prior buffer and proved again on the release 1.1 RTL, while the proof that M07 (which an internal assertion kills) is equivalent on the outputs no longer completes its induction on the release 1.1 gsic_sched and was left as it is | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
@@ -257,4 +257,4 @@ with its reason.
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine, at ant = NUM_ANT and layers = MAX_LAYERS. Beyond that, 16x4 runs unit and top-level tests, and 32x8 six top-level cases and the gate-level checks but no unit test. The other six builds have no unit test, no random case in CI and no seed sweep |
 | Seed sweep | rand_a to rand_e, r16x4_rand and r32x8_rand each ran once on every seed from 61000 to 61014 on commit b0de42a, 105 runs through `make sweep SWEEP_FIRST=61000 SWEEP_COUNT=15 JOBS=2`, and all 105 passed. That RTL is release 1.0.1, and the sweep was not run on release 1.1. Release 1.0's sweep, seeds 60000 to 60199 of the first six cases (1,199 of 1,200 passed, the failure a fault of the case generator, kept as rand_a_s60012) and seeds 70000 to 70019 of r32x8_rand (20 of 20), ran on RTL from before the registered y flags, the held array op, the LLR skid buffer, gsic_sic_lane and the lane port of gsic_ldl_lane, and was not run again (verification document, section Seed sweeps) |
-| CI time | `bash .ci/run` on a clean clone of commit 6ad9b3a with an empty HOME and `JOBS=6`, on 8 cores shared with three layout runs for part of the time, took 33 minutes and passed: lint and elab at all nine sizes, then `make test` with 142 of 142 tests in 1,899 s wall and 7,755 s of CPU time, of which the mutants took 921 s wall. On commit 2ac9c37 with `JOBS=6` it took 38 minutes. Both are past the half-hour aim of the full CI, and lint, elab and the tests alone are past the ten-minute aim. Most of the time goes to the Verilator builds of the coverage testbenches and to the mutants |
+| CI time | `bash .ci/run` on a clean clone of commit 47634e8 (release 1.1) with an empty HOME and `JOBS=6`, with nothing else on the 8 cores, took 35 minutes and passed: lint and elab at all nine sizes, then `make test` with 183 of 183 tests in 2,023 s wall and 13,704 s of CPU time, of which the mutants took 1,704 s wall. That is past the half-hour aim of the full CI, and lint, elab and the tests alone are past the ten-minute aim. Most of the time goes to the Verilator builds of the coverage testbenches and to the mutants |
