@@ -100,26 +100,28 @@ module gsic_soft_port_checker (
     end
   end
 
-  // Valid held with its data until ready. A flush or job_start abandons
-  // the transfer, in its own cycle too, because gsic_rd drops pb_valid there.
-  property held_until_ready(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready && !clear |=> clear || valid && $stable(
+  // Valid held with its data until ready, apart from the clear. gsic_rd
+  // drops pb_valid in the cycle of a flush or job_start itself, so only pb
+  // may abandon its transfer there; xb and sc come from gsic_soft's flops.
+  property held_until_ready(valid, ready, payload, abandon);
+    @(posedge clk) disable iff (!rst_n) valid && !ready && !clear |=>
+        abandon && clear || valid && $stable(
         payload
     );
   endproperty
 
   a_pb_held :
-  assert property (held_until_ready(pb_valid, pb_ready, pb_data))
+  assert property (held_until_ready(pb_valid, pb_ready, pb_data, 1'b1))
   else fail("gsic_soft pb: pb_valid dropped or pb_data changed before pb_ready");
   a_xb_held :
-  assert property (held_until_ready(xb_valid, xb_ready, xb_data))
+  assert property (held_until_ready(xb_valid, xb_ready, xb_data, 1'b0))
   else
     fail(
         $sformatf(
         "gsic_soft xb: xb_valid dropped or xb_data changed before xb_ready (was %h)", $past(xb_data)
         ));
   a_sc_held :
-  assert property (held_until_ready(sc_valid, sc_ready, {sc_layer, sc_sinr}))
+  assert property (held_until_ready(sc_valid, sc_ready, {sc_layer, sc_sinr}, 1'b0))
   else
     fail($sformatf(
          "gsic_soft sc: sc_valid dropped or sc_layer/sc_sinr changed before sc_ready (was layer %0d SINR %h)",
