@@ -182,6 +182,19 @@ def test_reduced_build_refuses_soft_over_its_limits():
     assert txn.validate(desc, num_ant=32, max_layers=4, release=RELEASE_1_1) == []
 
 
+@pytest.mark.parametrize("build", [(16, 4), (32, 8)])
+def test_soft_over_limit_variants_break_only_the_build_rule(build):
+    """The random SOFT sessions of a reduced build draw these variants of a
+    valid SOFT descriptor, each of which that build alone refuses."""
+    base = soft_desc(ant=build[0], layers=3, qam=[Q16] * 3 + [0] * 13)
+    variants = cases.over_limit_descriptors(base, *build)
+    assert variants
+    for rule, desc in variants:
+        assert desc.op == OP_SOFT and txn.validate(desc, release=RELEASE_1_1) == [], rule
+        broken = txn.validate(desc, num_ant=build[0], max_layers=build[1], release=RELEASE_1_1)
+        assert broken == ["ant_build" if rule.startswith("ant") else "layers_build"], rule
+
+
 def test_releases_agree_except_on_a_valid_soft_descriptor():
     """Random descriptors, biased towards one broken field: release 1.0.1 and 1.1
     accept the same ones, apart from valid SOFT descriptors, which only 1.1 takes."""

@@ -2154,9 +2154,12 @@ def over_limit_descriptors(base, num_ant, max_layers):
     for layers in sorted(layer_counts):
         qam = [QAM_16] * layers + [0] * (txn.MAX_LAYERS - layers)
         variants.append((f"layers {layers}", variant(layers=layers, qam=qam)))
+    # only release 1.1 has a valid SOFT descriptor to start from
+    release = txn.RELEASE_1_1 if base.op == OP_SOFT else txn.RELEASE_1_0_1
     for rule, desc in variants:
         key = "ant_build" if rule.startswith("ant") else "layers_build"
-        if txn.validate(desc) or txn.validate(desc, num_ant=num_ant, max_layers=max_layers) != [key]:
+        if (txn.validate(desc, release=release)
+                or txn.validate(desc, num_ant=num_ant, max_layers=max_layers, release=release) != [key]):
             raise ValueError(f"variant '{rule}' is not rejected by the build alone")
     return variants
 
