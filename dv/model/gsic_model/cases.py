@@ -2799,6 +2799,122 @@ def _soft_reset(b):
     reset_in_mid_job(b, 64, OP_SOFT, **SOFT_Q256)
 
 
+# Op SOFT at the 16x4 and 32x8 builds
+def build_mix(b):
+    """256-QAM, 64-QAM, 16-QAM and QPSK over the build's layers in turn."""
+    return [MOD_MIX4[layer % 4] for layer in range(b.max_layers)]
+
+
+def reduced_soft_priors(b):
+    """At the build's limits: MMSE, then SOFT with all-zero priors on its slot;
+    SOFT with perfect priors at every modulation; SIC, then SOFT at I_A 0.5 and
+    0.9 on its slot. A build below 64 antennas adds a 16-antenna SOFT job."""
+    ant, layers, qam = b.num_ant, b.max_layers, build_mix(b)
+    b.declare_rings()
+    mmse = b.add_job(Job(op=OP_MMSE, ant=ant, layers=layers, qam=qam, prb_count=3, prb_first=20, nsym=5))
+    zero = b.second_pass(mmse, 0.0)
+    perfect = [b.add_job(Job(op=OP_SOFT, ant=ant, layers=layers, qam=qam[::-1], prb_count=3, prb_first=60,
+                             prior_info=1.0)),
+               b.add_job(Job(op=OP_SOFT, ant=ant, layers=layers, qam=[QAM_256] * layers, prb_count=1,
+                             prb_first=90, prior_info=1.0))]
+    sic = b.add_job(Job(ant=ant, layers=layers, qam=qam, prb_count=2, prb_first=140))
+    half = b.second_pass(sic, 0.5)
+    most = b.second_pass(sic, 0.9, prior_exp=-1)
+    narrow = []
+    if ant > 16:
+        narrow.append(b.add_job(Job(op=OP_SOFT, ant=16, layers=layers, qam=qam, prb_count=2, prb_first=200,
+                                    prior_info=0.5)))
+    b.start()
+    b.setup()
+    b.run([mmse, zero] + perfect + [sic, half, most] + narrow)
+    b.settle_checks()
+    same_llrs(b, mmse, zero)
+
+
+def reduced_soft_stream(b):
+    """SOFT at the build's limits with every layer 256-QAM, its prior stream
+    starting one beat below a 4 KB boundary, then SIC and SOFT in place over
+    an LLR buffer that starts one beat below a 4 KB boundary."""
+    ant, layers = b.num_ant, b.max_layers
+    b.declare_rings()
+    busy = Job(op=OP_SOFT, ant=ant, layers=layers, qam=[QAM_256] * layers, prb_count=24 // layers,
+               prb_first=100, prior_info=0.5)
+    size = RE_PER_PRB * busy.nsym * busy.prb_count * QAM_BITS[QAM_256] * layers
+    busy.prior = b.alloc(size + PAGE) + PAGE - BEAT_BYTES
+    busy = b.add_job(busy)
+    first = b.add_job(Job(ant=ant, layers=layers, qam=build_mix(b), prb_count=3, prb_first=50, tag=7))
+    size = round_up(first.llr_bytes_total(), BEAT_BYTES)
+    llr = b.alloc(size + PAGE) + PAGE - BEAT_BYTES
+    second = b.second_pass(first, 0.9, in_place=True, llr=llr)
+    b.start()
+    b.setup()
+    b.run([busy])
+    b.run([first, second])
+    b.settle_checks()
+
+
+def reduced_soft_err_prior(b, beat, resp, cut):
+    """An error on prior beat `beat` of a SOFT job at the build's limits with
+    B = 6 layers (256-, 256-, 64-QAM and QPSK repeated), which must cut at RE
+    `cut` of its second PRB. Reads wholly past the cut are fenced, and a clean
+    SOFT job follows."""
+    ant, layers = b.num_ant, b.max_layers
+    qam = [(QAM_256, QAM_256, QAM_64, QAM_QPSK)[layer % 4] for layer in range(layers)]
+    b.declare_rings()
+    bad = b.add_job(Job(op=OP_SOFT, ant=ant, layers=layers, qam=qam, prb_count=3, prb_first=30, prior_info=0.9))
+    good = b.add_job(Job(op=OP_SOFT, ant=ant, layers=layers, qam=qam, prb_count=1, prb_first=100,
+                         prior_info=0.5))
+    if txn.prior_beat_first_re(bad, beat) != cut or cut * bad.llr_bytes_per_re() % BEAT_BYTES == 0:
+        raise ValueError(f"case {b.name}: prior beat {beat} does not cut at RE {cut} in mid-RE")
+    fenced_error(b, bad, good, txn.prior_beats(bad)[beat], resp)
+    if (b.expect_cpl[0].re_count, b.expect_cpl[0].fail_prb) != (cut, bad.prb_first + 1):
+        raise ValueError(f"case {b.name}: the model does not cut at RE {cut} of the second PRB")
+
+
+def reduced_soft_limits(b):
+    """SOFT descriptors over the build's ant and layers limits, with buffers
+    where no region is declared, between SOFT jobs at the limits: ERR_DESC in
+    ring order with no memory access."""
+    ant, layers = b.num_ant, b.max_layers
+    b.rings(desc_size=16, cpl_size=16)
+    b.declare_rings()
+    good = [b.add_job(Job(op=OP_SOFT, ant=ant, layers=layers - number % 2, qam=build_mix(b)[:layers - number % 2],
+                          prb_count=2, nsym=3, prb_first=10 * number, prior_info=(0.5, 0.9, 1.0, 0.0)[number]))
+            for number in range(4)]
+    base = unmapped_soft_descriptor()
+    base.ant, base.layers, base.qam = ant, 3, [QAM_16] * 3 + [0] * 13
+    if b.rejects(base):
+        raise ValueError(f"case {b.name}: the unmapped SOFT descriptor breaks {b.rejects(base)}")
+    over = over_limit_descriptors(base, ant, layers)
+    for number, (rule, desc) in enumerate(over):
+        desc.tag = 0xB100 + number
+        b.comment(f"tag {desc.tag:x}: SOFT with {rule}")
+    rejected = [desc for _, desc in over]
+    b.start()
+    b.setup()
+    b.run([good[0], rejected[0], good[1]] + rejected[1:-1] + [good[2], rejected[-1], good[3]])
+    b.settle_checks()
+
+
+for _build, _seed, _beat, _resp, _cut in ((REDUCED, 540, 40, "slverr", 213), (MIDSIZE, 545, 70, "decerr", 186)):
+    _size = f"{_build[0]}x{_build[1]}"
+    case(f"r{_size}_soft", _seed, f"{_size} build: MMSE then SOFT with all-zero priors (the same LLR bytes), "
+         "SOFT with perfect priors at every modulation, SIC then SOFT at I_A 0.5 and 0.9", build=_build,
+         **SOFT_RELEASE)(reduced_soft_priors)
+    case(f"r{_size}_soft_stream", _seed + 1, f"{_size} build: SOFT {_size} with every layer 256-QAM, the prior "
+         "stream one beat below 4 KB, then SIC and SOFT in place one beat below 4 KB", build=_build,
+         **SOFT_RELEASE)(reduced_soft_stream)
+    case(f"r{_size}_soft_err_prior", _seed + 2, f"{_size} build: {_resp.upper()} on prior beat {_beat}, cut at RE "
+         f"{_cut} of the second PRB: ERR_RD, LLRs for exactly the REs before it, no read past the cut after the "
+         "error beat, then a clean SOFT job", build=_build, **SOFT_RELEASE)(
+        lambda b, beat=_beat, resp=_resp, cut=_cut: reduced_soft_err_prior(b, beat, resp, cut))
+    case(f"r{_size}_soft_limits", _seed + 3, f"{_size} build: SOFT descriptors over the build's ant and layers "
+         "limits, buffers unmapped, between SOFT jobs: ERR_DESC in ring order with no memory access",
+         build=_build, **SOFT_RELEASE)(reduced_soft_limits)
+    case(f"r{_size}_rand_f", _seed + 4, f"{_size} build: random jobs behind random doorbells, profile soft",
+         build=_build)(random_case("soft"))
+
+
 # GSIC_CASE_RELEASE=1.0.1 writes a case for the other release, so that the
 # RTL of release 1.0.1 can still run the SIC and MMSE cases.
 RELEASE_VARIABLE = "GSIC_CASE_RELEASE"
