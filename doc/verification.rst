@@ -864,10 +864,12 @@ names the finding that the case would catch if its fix were missing.
    * - r16x4_* (see below)
      - The 16x4 build: SIC, MMSE, every modulation, a reordering downdate,
        a read error, a reset in mid-job, queue resets while W beats are
-       owed, descriptors over the build's limits and a random session.
-       r32x8_* do the same for the 32x8 build, without the errors and
-       resets (section The reduced builds)
-     - DR-2, DR-9
+       owed, descriptors over the build's limits, SOFT jobs with zero,
+       perfect and partial priors, in place, with a prior read error and
+       over the build's limits, and two random sessions. r32x8_* do the
+       same for the 32x8 build, without the H read error and the resets
+       (section The reduced builds)
+     - DR-2, DR-9, DR-12, DR-16
    * - rand_a to rand_e, and seeds of them kept as cases
      - Random firmware sessions (section Random cases)
      -
@@ -1259,6 +1261,35 @@ build, which caps_64x16, r16x4_caps and r16x4_limits stopped at first.
      - A random session of profile mixed (see Random cases) with every job
        drawn within the build, where a rejected descriptor may also be one
        over the build's limits
+   * - r16x4_soft
+     - MMSE at 16x4 with 256-QAM, 64-QAM, 16-QAM and QPSK over 3 PRBs of 5
+       symbols, then SOFT on its slot with all-zero priors, whose LLR bytes
+       the generator holds equal to the MMSE job's. SOFT with perfect
+       priors at the four modulations over 3 PRBs and at 256-QAM on every
+       layer over 1 PRB. SIC, then SOFT on its slot at I_A 0.5 and at I_A
+       0.9 (prior_exp -1)
+   * - r16x4_soft_stream
+     - SOFT with every layer 256-QAM (32 prior bytes per RE) over 6 PRBs,
+       its 216-beat prior stream starting one beat below a 4 KB boundary,
+       then SIC and SOFT in place on the SIC job's slot, with the LLR
+       buffer one beat below a 4 KB boundary
+   * - r16x4_soft_err_prior
+     - SLVERR on prior beat 40 of a SOFT job with 256-QAM, 256-QAM, 64-QAM
+       and QPSK (B = 24) over 3 PRBs. The beat's first RE 213, the 70th of
+       the job's second PRB, began in beat 39, so the completion has
+       ERR_RD, re_count 213 and fail_prb prb_first + 1, and LLRs are
+       written for REs 0 to 212 only. Every y, H and prior beat wholly at
+       or past the cut is fenced as in cut_fence_h, and a clean SOFT job
+       follows.
+   * - r16x4_soft_limits
+     - SOFT descriptors with ant 32, ant 64, layers 5 and layers 16, valid
+       at 64x16 and with every buffer where no region is declared,
+       between four SOFT jobs at 16x4 and 16x3. Each must end in ERR_DESC
+       in ring order with no memory access, which the memory model and
+       gsic_prior_checker both check.
+   * - r16x4_rand_f
+     - A random session of profile soft (see Random cases) within the
+       build
 
 The six r32x8 cases pass on the current RTL, each run with
 ``make top-NAME`` (seed 1) and with ``dv/tb/run_top.sh NAME`` on its own
@@ -1290,6 +1321,20 @@ this size. Only gsic_top is run at 32x8, because no unit testbench has a
        at 32x8 and 32x7, each ending in ERR_DESC in ring order
    * - r32x8_rand
      - A random session of profile mixed within the 32x8 build
+   * - r32x8_soft, r32x8_soft_stream
+     - The jobs of r16x4_soft and r16x4_soft_stream at 32x8, with the four
+       modulations twice over the eight layers, plus a SOFT job at 16x8 in
+       r32x8_soft. The all-256-QAM job has 64 prior bytes per RE over 3
+       PRBs.
+   * - r32x8_soft_err_prior
+     - DECERR on prior beat 70 of a SOFT job with the modulations of
+       r16x4_soft_err_prior twice over (B = 48). The cut is at RE 186, the
+       43rd of the second PRB, which began in beat 69.
+   * - r32x8_soft_limits
+     - SOFT descriptors with ant 64, layers 9 and layers 16, buffers
+       unmapped, between SOFT jobs at 32x8 and 32x7
+   * - r32x8_rand_f
+     - A random session of profile soft within the 32x8 build
 
 The 32x8 build adds one testbench build and six short cases to
 ``make test``. We timed them with the script behind it,
@@ -1299,6 +1344,85 @@ The 32x8 coverage build took 827 s of CPU time, and 694 s in a second
 run of the r32x8 cases alone, against 274 s for the 16x4 one. Each r32x8
 case took 1 to 4 s of CPU time. The machine was shared at a load of 10 to
 20 throughout, which inflates CPU time, so these are upper figures.
+
+Ten cases run op SOFT at these two builds, five at each (tables above):
+zero, perfect and partial priors, a prior stream next to a 4 KB boundary,
+in place, a prior read error with its fences, SOFT descriptors over the
+build's limits and a random session of profile soft. The case of design
+review DR-13, a y chunk whose priors exceed the 12-beat prior buffer,
+cannot arise here. Twelve REs of 256-QAM on every layer take 384 prior
+bytes (3 beats) at 16x4 and 768 bytes (6 beats) at 32x8. r16x4_soft_stream
+and r32x8_soft_stream therefore run that largest prior rate of each build
+over a 216-beat stream instead, under the cycle watchdog, and
+soft_chunk_16x16_q64 and soft_chunk_16x16_q256 keep DR-13 at 16 antennas
+on the rated build.
+
+Each of the eight directed SOFT cases passed with
+``dv/tb/run_top.sh NAME N`` on seeds 1, 2 and 3 (24 runs), and
+r16x4_rand_f and r32x8_rand_f each passed on case seeds 1 to 10 with
+``make sweep SWEEP_CASES=NAME SWEEP_COUNT=10``, all on the RTL of commit
+a9e8fbd. The 20 random runs posted 293 completions (180 OK, 62 ERR_RD, 29
+ERR_WR and 22 ERR_DESC), and 1,123,318 LLR bytes and the read counts of
+5,115 prior beats matched the model. In seeds 2 and 7 of r16x4_rand_f a
+queue reset lands after the session's only doorbell, so every job is cut
+and no completion is posted, and those two runs check little beyond the
+reset. A copy of r16x4_soft with one expected LLR bit of its zero-prior
+SOFT job flipped, and a copy of r16x4_soft_err_prior expecting every fully
+used prior beat to be read twice, both failed on the 16x4 build.
+
+The ten cases run on the 16x4 and 32x8 testbench builds that the other
+cases of these sizes already need, in ``make test`` as under run_top.sh,
+so they add no build, only their own runs. We timed each one with
+``/usr/bin/time dv/tb/run_top.sh NAME 1`` on the ordinary builds, and the
+five r16x4 cases also with ``python3 dv/coverage/coverage.py --units ""
+--top "..." --jobs 2`` on the coverage build of ``make test``. CPU time is
+user plus system time, case generation included:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - CPU time, run_top.sh
+     - CPU time, coverage build
+   * - r16x4_soft
+     - 2.7 s
+     - 3 s
+   * - r16x4_soft_stream
+     - 2.3 s
+     - 2 s
+   * - r16x4_soft_err_prior
+     - 1.7 s
+     - 2 s
+   * - r16x4_soft_limits
+     - 2.2 s
+     - 2 s
+   * - r16x4_rand_f
+     - 4.6 s
+     - 6 s
+   * - r32x8_soft
+     - 3.1 s
+     - not measured
+   * - r32x8_soft_stream
+     - 2.3 s
+     - not measured
+   * - r32x8_soft_err_prior
+     - 1.8 s
+     - not measured
+   * - r32x8_soft_limits
+     - 2.4 s
+     - not measured
+   * - r32x8_rand_f
+     - 5.9 s
+     - not measured
+
+That is 29 s of CPU time for the ten cases under run_top.sh and 15 s for
+the five r16x4 cases in the coverage build. The 32x8 coverage build of
+the same run was killed by the machine's memory limit while it compiled,
+beside layout runs, and it was not run again, so the r32x8 cases have no
+coverage-build figure. The machine ran at a load of 16 to 29, and the wall
+times (7 to 31 s a case under run_top.sh, 16 to 96 s in the coverage run)
+say little about an unloaded one.
 
 Colliding requests
 ~~~~~~~~~~~~~~~~~~
@@ -1468,11 +1592,13 @@ rand_f         mixed, with half the jobs SOFT at a drawn I_A and prior_exp
                address space), half their read errors on a prior beat, and
                no completion write error, because the prior read counts do
                not follow the job that may run behind one
+r16x4_rand_f   soft, on the 16x4 build with ant 16 and 1 to 4 layers
+r32x8_rand_f   soft, on the 32x8 build with ant 16 or 32 and 1 to 8 layers
 =============  ===========================================================
 
 ``GSIC_CASE_SEED=N`` replaces the registered seed, for the drawing and,
 without a second argument, for the simulation. ``make sweep`` runs the
-cases of ``SWEEP_CASES`` (the seven above without rand_f unless given) on ``SWEEP_COUNT``
+cases of ``SWEEP_CASES`` (every case of the table above unless given) on ``SWEEP_COUNT``
 seeds from ``SWEEP_FIRST`` (10 from 1 unless given) through dv/sweep.py,
 ``JOBS`` at a time but never two seeds of one case at once, because
 run_top.sh writes every run of a case into the same folder. It keeps
@@ -2799,10 +2925,13 @@ Rings, descriptors and completions
      -
    * - A reduced build rejects ant above NUM_ANT and layers above
        MAX_LAYERS with ERR_DESC
-     - r16x4_limits, r16x4_rand. tb_regs at 16x4. test_reduced_build_limits and
+     - r16x4_limits, r16x4_rand, r32x8_limits, r32x8_rand, and for SOFT
+       descriptors r16x4_soft_limits, r32x8_soft_limits, r16x4_rand_f and
+       r32x8_rand_f. tb_regs at 16x4. test_reduced_build_limits,
        test_over_limit_descriptor_completes_in_ring_order_on_a_reduced_build
+       and test_soft_over_limit_variants_break_only_the_build_rule
        (``make test-model``)
-     - Only the 16x4 build is run
+     - Only the 16x4 and 32x8 builds are run in CI
    * - Boundary values are accepted, strides of 0 included
      - test_boundaries_accepted (``make test-model``). stride_zero runs
        y_stride and h_stride of 0 at 64 and 32 antennas
@@ -3075,7 +3204,9 @@ Op SOFT (release 1.1)
    * - ERR_DESC rules of release 1.1, no access for a rejected SOFT
        descriptor
      - soft_desc_rules (buffers unmapped, so any access fails the memory
-       model), err_desc_rules
+       model), err_desc_rules. The ant and layers limits of a reduced build
+       in r16x4_soft_limits and r32x8_soft_limits, also with buffers
+       unmapped
      -
    * - LLRs of a SOFT job, the arithmetic of the numerics specification
      - Every SOFT case, byte for byte against the model
@@ -3083,8 +3214,8 @@ Op SOFT (release 1.1)
        test_soft_d_bound check it (``make test-model``)
    * - All-zero priors give the MMSE op's LLR bytes
      - soft_zero_nsym1, soft_zero_nsym5, soft_zero_nsym14,
-       soft_err_prior_midgroup (the generator compares the model's two
-       streams)
+       soft_err_prior_midgroup, r16x4_soft, r32x8_soft (the generator
+       compares the model's two streams)
      -
    * - Prior stream layout, prior_exp
      - soft_prior_exp, soft_b6_twice, soft_err_prior_b2 and every SOFT case
@@ -3095,7 +3226,7 @@ Op SOFT (release 1.1)
        not checked
    * - Prior bursts of 1 to 4 beats, never across 4 KB
      - The memory model's burst checks, soft_prior_4k,
-       soft_chunk_16x16_q256
+       soft_chunk_16x16_q256, r16x4_soft_stream, r32x8_soft_stream
      - That the prior stream is cut into the largest bursts the rule
        allows is not checked
    * - A y burst only after the AR of the prior bursts of its REs, room
@@ -3107,17 +3238,20 @@ Op SOFT (release 1.1)
    * - In place: the R beat of the prior at A taken before the AW of the
        LLR beat at A, and the memory after the job
      - ``in_place`` windows in the memory model, soft_in_place,
-       soft_inplace_err_repost, rand_f
+       soft_inplace_err_repost, r16x4_soft_stream, r32x8_soft_stream,
+       rand_f, r16x4_rand_f, r32x8_rand_f
      -
    * - Prior read error: cut at floor(128 i / B), lowest cut wins, re_count,
        fail_prb, LLRs for exactly the REs before the cut
      - soft_err_prior_straddle, soft_err_prior_midgroup,
        soft_err_prior_and_h, soft_err_prior_b2, soft_err_prior_decerr,
-       rand_f
+       r16x4_soft_err_prior, r32x8_soft_err_prior, rand_f, r16x4_rand_f,
+       r32x8_rand_f
      -
    * - No prior burst wholly past the cut after the error beat
-     - ``rd_fence`` of soft_err_prior_straddle and soft_err_prior_decerr
-       (gsic_cut_checker.sv), ``rd_count`` of every cut job
+     - ``rd_fence`` of soft_err_prior_straddle, soft_err_prior_decerr,
+       r16x4_soft_err_prior and r32x8_soft_err_prior (gsic_cut_checker.sv),
+       ``rd_count`` of every cut job
      -
    * - Priors read but not used are dropped at the end of a job
      - soft_err_y_then_soft, soft_err_h_then_soft, soft_b6_twice
