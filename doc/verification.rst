@@ -1360,8 +1360,9 @@ on the rated build.
 Each of the eight directed SOFT cases passed with
 ``dv/tb/run_top.sh NAME N`` on seeds 1, 2 and 3 (24 runs), and
 r16x4_rand_f and r32x8_rand_f each passed on case seeds 1 to 10 with
-``make sweep SWEEP_CASES=NAME SWEEP_COUNT=10``, all on the RTL of commit
-a9e8fbd. The 20 random runs posted 293 completions (180 OK, 62 ERR_RD, 29
+``make sweep SWEEP_CASES=NAME SWEEP_COUNT=10``. All ten also passed once
+on their own seed with ``dv/tb/run_top.sh NAME``, every run on the RTL of
+commit a9e8fbd. The 20 random runs posted 293 completions (180 OK, 62 ERR_RD, 29
 ERR_WR and 22 ERR_DESC), and 1,123,318 LLR bytes and the read counts of
 5,115 prior beats matched the model. In seeds 2 and 7 of r16x4_rand_f a
 queue reset lands after the session's only doorbell, so every job is cut
