@@ -104,7 +104,7 @@ module gsic_array #(
   input wire [ANT_CODE_W-1:0] cfg_ant;
   input wire [LAYER_W-1:0] cfg_layers;
   input wire [SIGMA2_W-1:0] cfg_sigma2;
-  input wire [3:0] cfg_op;
+  input wire [DESC_OP_W-1:0] cfg_op;
   input wire [DESC_QAM_W-1:0] cfg_qam;
 
   input wire op_valid;

@@ -86,7 +86,7 @@ module gsic_core #(
   input wire job_start;
 
   // Job configuration
-  input wire [3:0] cfg_op;
+  input wire [DESC_OP_W-1:0] cfg_op;
   input wire [ANT_CODE_W-1:0] cfg_ant;
   input wire [LAYER_W-1:0] cfg_layers;
   input wire [DESC_QAM_W-1:0] cfg_qam;

@@ -56,7 +56,7 @@ module gsic_order #(
   input wire rst_n;
   input wire flush;
 
-  input wire [3:0] cfg_op;
+  input wire [DESC_OP_W-1:0] cfg_op;
   input wire [LAYER_W-1:0] cfg_layers;
   input wire [DESC_QAM_W-1:0] cfg_qam;
   input wire [GRAM_W-1:0] gram_sigma2;

@@ -127,7 +127,7 @@ module gsic_rd #(
   output wire [DESC_W-1:0] desc_rsp_data;
 
   input wire job_start;
-  input wire [3:0] cfg_op;
+  input wire [DESC_OP_W-1:0] cfg_op;
   input wire [ANT_CODE_W-1:0] cfg_ant;
   input wire [LAYER_W-1:0] cfg_layers;
   input wire [DESC_QAM_W-1:0] cfg_qam;

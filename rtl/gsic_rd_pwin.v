@@ -78,7 +78,7 @@ module gsic_rd_pwin #(
   input wire setup;
   input wire [STEP_W-1:0] step;
 
-  input wire [3:0] cfg_op;
+  input wire [DESC_OP_W-1:0] cfg_op;
   input wire [LAYER_W-1:0] cfg_layers;
   input wire [DESC_QAM_W-1:0] cfg_qam;
   input wire [NSYM_W-1:0] cfg_nsym;

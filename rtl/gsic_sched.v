@@ -87,7 +87,7 @@ module gsic_sched #(
   input wire flush;
 
   input wire job_start;
-  input wire [3:0] cfg_op;
+  input wire [DESC_OP_W-1:0] cfg_op;
   input wire [LAYER_W-1:0] cfg_layers;
   input wire [PRB_W-1:0] cfg_prb_first;
   input wire [PRB_W-1:0] cfg_prb_count;

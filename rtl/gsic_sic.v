@@ -71,7 +71,7 @@ module gsic_sic #(
   input wire clk;
   input wire rst_n;
   input wire flush;
-  input wire [3:0] cfg_op;
+  input wire [DESC_OP_W-1:0] cfg_op;
   input wire [LAYER_W-1:0] cfg_layers;
 
   input wire grp_valid;

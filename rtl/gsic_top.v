@@ -91,7 +91,7 @@ module gsic_top #(
   // Current job configuration, stable from job_start to job_done
   wire                              job_start;
   wire                              flush;
-  wire [                       3:0] cfg_op;
+  wire [             DESC_OP_W-1:0] cfg_op;
   wire [            ANT_CODE_W-1:0] cfg_ant;
   wire [               LAYER_W-1:0] cfg_layers;
   wire [                 PRB_W-1:0] cfg_prb_first;
