@@ -38,6 +38,9 @@ module gsic_array_add (
 
   localparam CSD_W = GRAM_W + 18;
   localparam K_ROUND = 12;
+  localparam PARITIES = 2;
+  localparam K_ADDR_W = 1 + QAM_W;
+  localparam K_ENTRIES = PARITIES << QAM_W;
   localparam PROD_W = XBAR_W + K_W + 1;
   localparam ADD_W = PROD_W - 7;
   localparam SUM_W = ADD_W + 1;
@@ -55,7 +58,7 @@ module gsic_array_add (
   input wire [GRAM_W-1:0] sigma2;
   input wire k_clear;
   input wire k_clear_par;
-  output reg [1:0] k_ready;
+  output reg [PARITIES-1:0] k_ready;
 
   // Head pop of a z result
   input wire pop;
@@ -140,9 +143,9 @@ module gsic_array_add (
   wire [CSD_W-1:0] k_rounded = csd_product + (1 << (K_ROUND - 1));
   /* verilator lint_on UNUSEDSIGNAL */
   wire k_write = csd_valid_reg[1];
-  wire [2:0] k_write_addr = {csd_par_reg[1], csd_step_reg[1]};
+  wire [K_ADDR_W-1:0] k_write_addr = {csd_par_reg[1], csd_step_reg[1]};
 
-  reg [K_W-1:0] k_reg[0:7];
+  reg [K_W-1:0] k_reg[0:K_ENTRIES-1];
 
   always @(posedge clk) begin
     if (k_write) begin
@@ -153,7 +156,7 @@ module gsic_array_add (
   // A new PRB of a parity clears its K before the sequence refills it
   always @(posedge clk) begin
     if (clear) begin
-      k_ready <= 2'b00;
+      k_ready <= {PARITIES{1'b0}};
     end else begin
       if (k_write && (csd_step_reg[1] == QAM_256)) begin
         k_ready[csd_par_reg[1]] <= 1'b1;
@@ -166,7 +169,7 @@ module gsic_array_add (
 
   // Side pipe from the head pop: x6 and the K operand of the position
   reg [CPX_XBAR_W-1:0] a_x6_reg;
-  reg [2:0] a_k_addr_reg;
+  reg [K_ADDR_W-1:0] a_k_addr_reg;
   reg [QAM_W-1:0] a_qam_reg;
 
   always @(posedge clk) begin

@@ -53,9 +53,14 @@ module gsic_order_weight #(
   localparam SUM_W = SQ_W + 1;
   localparam Y_W = RECIP_OUT_W + 1;
   localparam C_W = 8;
+  localparam SHIFT_W = 6;
+  localparam WM_RIGHT_W = 5;
+  localparam WM_LEFT_W = 4;
   localparam [WGT_W-1:0] WGT_MAX = {WGT_W{1'b1}};
   localparam [WGT_EXP_W-1:0] WGT_EXP_TOP = {WGT_EXP_W{1'b1}};
   localparam DEPTH = 8;
+  // Side-pipe entry read where T and c are formed
+  localparam STAGE_T = 5;
 
   input wire clk;
   input wire rst_n;
@@ -120,9 +125,9 @@ module gsic_order_weight #(
   // Part to 8 bits, min(255, rnd(value, shift)), exact left shift for shift <= 0
   function [WGT_W-1:0] part8;
     input [MAG_W-1:0] value;
-    input signed [5:0] shift;
+    input signed [SHIFT_W-1:0] shift;
     reg [MAG_W:0] rounded;
-    reg [5:0] amount;
+    reg [SHIFT_W-1:0] amount;
     begin
       if (shift > 0) begin
         amount  = shift - 1'b1;
@@ -135,7 +140,6 @@ module gsic_order_weight #(
     end
   endfunction
 
-  // ---------------------------------------------------------------------
   // Row control
   localparam [1:0] W_IDLE = 2'd0;
   localparam [1:0] W_CMD = 2'd1;
@@ -247,7 +251,6 @@ module gsic_order_weight #(
     cmd_word[ENG_RSP_LSB+:2] = ENG_RSP_ROW;
   end
 
-  // ---------------------------------------------------------------------
   // Row scale: Y = rnd(RM, nM - m) + rnd(RE, nE - m), r8 = min(255, rnd(Y, hr - 8))
   reg [Y_W-1:0] y_reg;
 
@@ -271,7 +274,6 @@ module gsic_order_weight #(
     end
   end
 
-  // ---------------------------------------------------------------------
   // Entry pipeline, entry e of row k is layer e, or e + 1 from k on
   wire [LAYER_IDX_W-1:0] pass_lane = (pass_entry_reg[LAYER_IDX_W-1:0] < pass_row_reg) ?
       pass_entry_reg[LAYER_IDX_W-1:0] : pass_entry_reg[LAYER_IDX_W-1:0] + 1'b1;
@@ -282,7 +284,7 @@ module gsic_order_weight #(
   reg [RECIP_EXP_W-1:0] low_pipe_reg[0:DEPTH-1];
   reg [MAG_LEN_W-1:0] hr_pipe_reg[0:DEPTH-1];
   reg [WGT_W-1:0] r8_pipe_reg[0:DEPTH-1];
-  reg signed [5:0] g_reg[1:DEPTH-1];
+  reg signed [SHIFT_W-1:0] g_reg[1:DEPTH-1];
 
   // 1: part magnitudes
   reg [MAG_W-1:0] mag_re_reg;
@@ -300,7 +302,7 @@ module gsic_order_weight #(
   reg [SUM_W-1:0] s_reg;
   // 6: S8 and s
   reg [WGT_W-1:0] s8_reg;
-  reg signed [5:0] s_shift_reg;
+  reg signed [SHIFT_W-1:0] s_shift_reg;
   // 7: T and c
   reg [SQ_W-1:0] t_reg;
   reg signed [C_W-1:0] c_reg;
@@ -309,21 +311,21 @@ module gsic_order_weight #(
   reg signed [C_W-1:0] c_out_reg;
   reg [WGT_EXP_W-1:0] we_reg;
 
-  wire signed [5:0] g_value = $signed({1'b0, bit_length(mag_re_reg | mag_im_reg)}) - 6'sd8;
+  wire signed [SHIFT_W-1:0] g_value = $signed({1'b0, bit_length(mag_re_reg | mag_im_reg)}) - 6'sd8;
   wire [MAG_LEN_W-1:0] s_length = bit_length({{(MAG_W - SUM_W) {1'b0}}, s_reg});
-  wire signed [5:0] s_value = $signed({1'b0, s_length}) - 6'sd8;
+  wire signed [SHIFT_W-1:0] s_value = $signed({1'b0, s_length}) - 6'sd8;
   wire [SUM_W:0] s8_rounded = (s_value > 0) ?
       ((({1'b0, s_reg} >> (s_value - 1'b1)) + 1'b1) >> 1) : {(SUM_W + 1) {1'b0}};
 
   // c = m + 33 - hr - 2 g - s
   wire signed [C_W-1:0] c_value = $signed(
-      {3'b000, low_pipe_reg[5]}
+      {3'b000, low_pipe_reg[STAGE_T]}
   ) + 8'sd33 - $signed(
-      {3'b000, hr_pipe_reg[5]}
+      {3'b000, hr_pipe_reg[STAGE_T]}
   ) - $signed(
-      {g_reg[5][5], g_reg[5], 1'b0}
+      {g_reg[STAGE_T][SHIFT_W-1], g_reg[STAGE_T], 1'b0}
   ) - $signed(
-      {{(C_W - 6) {s_shift_reg[5]}}, s_shift_reg}
+      {{(C_W - SHIFT_W) {s_shift_reg[SHIFT_W-1]}}, s_shift_reg}
   );
   wire [MAG_LEN_W-1:0] t_length = bit_length({{(MAG_W - SQ_W) {1'b0}}, t_reg});
   wire signed [C_W-1:0] we_full = c_reg + 8'sd8 - $signed({3'b000, t_length});
@@ -333,10 +335,10 @@ module gsic_order_weight #(
 
   // wm = min(255, rnd(T, c - we)), a right shift past 17 leaves 0
   wire signed [C_W-1:0] wm_shift = c_out_reg - $signed({5'd0, we_reg});
-  wire [4:0] wm_right = (wm_shift > 8'sd17) ? 5'd16 : wm_shift[4:0] - 1'b1;
+  wire [WM_RIGHT_W-1:0] wm_right = (wm_shift > 8'sd17) ? 5'd16 : wm_shift[WM_RIGHT_W-1:0] - 1'b1;
   wire [SQ_W:0] wm_rounded = (({1'b0, t_out_reg} >> wm_right) + 1'b1) >> 1;
   wire signed [C_W-1:0] wm_negated = -wm_shift;
-  wire [3:0] wm_left = (wm_negated > 8'sd8) ? 4'd8 : wm_negated[3:0];
+  wire [WM_LEFT_W-1:0] wm_left = (wm_negated > 8'sd8) ? 4'd8 : wm_negated[WM_LEFT_W-1:0];
   wire [SQ_W+8:0] wm_raised = {9'd0, t_out_reg} << wm_left;
   wire [WGT_W-1:0] wm_value = (wm_shift > 8'sd17) ? {WGT_W{1'b0}} : (wm_shift > 0) ?
       ((|wm_rounded[SQ_W:WGT_W]) ? WGT_MAX : wm_rounded[WGT_W-1:0]) :
@@ -382,14 +384,13 @@ module gsic_order_weight #(
     // S is either 0 or at least 2^14
     s8_reg <= (|s8_rounded[SUM_W:WGT_W]) ? WGT_MAX : s8_rounded[WGT_W-1:0];
     s_shift_reg <= s_value;
-    t_reg <= s8_reg * r8_pipe_reg[5];
+    t_reg <= s8_reg * r8_pipe_reg[STAGE_T];
     c_reg <= c_value;
     t_out_reg <= t_reg;
     c_out_reg <= c_reg;
     we_reg <= we_value;
   end
 
-  // ---------------------------------------------------------------------
   // Two w sets, cleared when the inverse of their coefficient set starts
   wire wr_en = pipe_valid_reg[DEPTH-1] && !flush && rst_n;
   wire [WGT_ENTRY_W-1:0] wr_entry = {we_reg, wm_value};

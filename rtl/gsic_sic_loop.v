@@ -2,11 +2,10 @@
 // stage: the 16-lane complex filter with the stage's row, rounding to the
 // estimate grid, the slicer and, in SIC, the cancellation of the decision from
 // the later positions of z. In SOFT the correction x6 ISNR of the stage's own
-// layer is formed beside the filter and taken off the wide estimate, which
-// reaches the reorder buffer at stage 9 in every op. Each gsic_sic_lane keeps its position of every z
-// vector in 16 pipeline registers, which bring it back to the input exactly
-// when the RE's next pass starts, so the loop needs no other storage and never
-// stalls. The control pipeline, the sum tree and the slicer are shared here.
+// layer is taken off the wide estimate, which reaches the reorder buffer at
+// stage 9 in every op. Each gsic_sic_lane carries its position of every z
+// vector round a ring of 16 registers, so the loop needs no other storage and
+// never stalls.
 module gsic_sic_loop #(
     parameter MAX_LAYERS = 16
 ) (

@@ -27,8 +27,8 @@ module gsic_soft_queue #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam DEPTH = XBAR_QUEUE_DEPTH;
-  localparam PTR_W = 3;
-  localparam COUNT_W = 4;
+  localparam PTR_W = $clog2(DEPTH);
+  localparam COUNT_W = $clog2(DEPTH + 1);
   localparam SETS = 2;
   localparam FREE_W = 2;
 

@@ -47,6 +47,7 @@ module gsic_soft_scale #(
   localparam SETS = 2;
   localparam GROUP_W = SLOT_W + 1;
   localparam LANES = 4;
+  localparam LANE_IDX_W = 2;
   localparam ENTRIES = MAX_LAYERS - 1;
   localparam ENTRIES_PAD = 16;
   localparam CHUNK_W = 2;
@@ -63,6 +64,8 @@ module gsic_soft_scale #(
   localparam HOLD_COUNT_W = 5;
   localparam HOLD_W = SINR_W + 1;
   localparam PEND_W = GROUP_W + 2;
+  localparam PEND_DEPTH = 2;
+  localparam PEND_COUNT_W = 2;
   localparam SSINR_PRODUCT_W = SINR_W + RECIP_OUT_W;
   localparam OUTSTANDING_W = 5;
 
@@ -105,7 +108,7 @@ module gsic_soft_scale #(
   // FIFO status that only the bound checker reads
   /* verilator lint_off UNUSEDSIGNAL */
   wire pend_ready;
-  wire [1:0] pend_count;
+  wire [PEND_COUNT_W-1:0] pend_count;
   wire d_in_ready;
   wire [D_COUNT_W-1:0] d_count;
   wire tag_valid;
@@ -126,8 +129,8 @@ module gsic_soft_scale #(
 
   gsic_fifo #(
       .WIDTH  (PEND_W),
-      .DEPTH  (2),
-      .COUNT_W(2)
+      .DEPTH  (PEND_DEPTH),
+      .COUNT_W(PEND_COUNT_W)
   ) u_pend (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -259,7 +262,7 @@ module gsic_soft_scale #(
 
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      entry = {seq_chunk_reg, lane[1:0]};
+      entry = {seq_chunk_reg, lane[LANE_IDX_W-1:0]};
       if (entry < seq_row_reg) entry_layer = entry;
       else entry_layer = entry + 1'b1;
       if ({1'b0, entry} < layer_last) begin

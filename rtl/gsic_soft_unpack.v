@@ -31,8 +31,10 @@ module gsic_soft_unpack (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BYTES_MAX = 8;
+  localparam BYTES_W = 4;
   localparam CODES_W = BYTES_MAX * PRIOR_W;
-  localparam OFFSET_W = 7;
+  localparam BEAT_BYTES = AXI_DATA_W / PRIOR_W;
+  localparam OFFSET_W = $clog2(BEAT_BYTES);
   localparam RE_PRB_W = 8;
 
   input wire clk;
@@ -84,11 +86,11 @@ module gsic_soft_unpack (
   assign out_qam   = out_qam_reg;
   assign out_first = out_first_reg;
 
-  // Bytes of the layer
+  // Bytes of the layer, Qm = 2 (code + 1)
   wire [QAM_W-1:0] layer_qam = cfg_qam[layer_reg*QAM_W+:QAM_W];
-  wire [3:0] layer_bytes = {1'b0, layer_qam, 1'b0} + 4'd2;
-  wire [OFFSET_W:0] offset_sum = {1'b0, offset_reg} + {4'd0, layer_bytes};
-  wire need_next = offset_sum > 8'd128;
+  wire [BYTES_W-1:0] layer_bytes = {1'b0, layer_qam, 1'b0} + 4'd2;
+  wire [OFFSET_W:0] offset_sum = {1'b0, offset_reg} + {{(OFFSET_W + 1 - BYTES_W) {1'b0}}, layer_bytes};
+  wire need_next = offset_sum > BEAT_BYTES[OFFSET_W:0];
   wire beat_used = offset_sum[OFFSET_W];
   wire bytes_ready = cur_valid_reg && (!need_next || nxt_valid_reg);
 
@@ -162,6 +164,7 @@ module gsic_soft_unpack (
     end
   end
 
+  // Last RE of a PRB, 12 nsym - 1
   always @(posedge clk) begin
     re_prb_last_reg <= {1'b0, cfg_nsym, 3'b000} + {2'b00, cfg_nsym, 2'b00} - 8'd1;
   end
