@@ -26,7 +26,12 @@ module gsic_soft_checker (
     input logic [ 1:0] free_count,
     input logic [ 1:0] free_next,
     input logic        set_free,
+    input logic        next_set,
+    input logic        add_valid,
+    input logic        add_set,
     // group scales
+    input logic        u_load,
+    input logic        sum_set,
     input logic        handoff_soft,
     input logic        pend_ready,
     input logic [ 1:0] pend_count,
@@ -105,6 +110,15 @@ module gsic_soft_checker (
   a_free_only_held :
   assert property (set_free |-> groups_open > 0);
 
+  // Each group waiting for its u holds a set, and u is formed from the set
+  // that the oldest open group took, with every add of that group done
+  a_pend_holds_set :
+  assert property (int'(pend_count) <= groups_open);
+  a_u_oldest_set :
+  assert property (u_load |-> sum_set == ((groups_open == 2) ? next_set : !next_set));
+  a_u_after_adds :
+  assert property (u_load |-> !(add_valid && add_set == sum_set));
+
   // Group scales: every FIFO is pushed only with room
   a_pend_room :
   assert property (handoff_soft |-> pend_ready);
@@ -155,6 +169,11 @@ bind gsic_soft gsic_soft_checker u_soft_checker (
     .free_count      (u_queue.free_reg),
     .free_next       (u_queue.free_next),
     .set_free        (u_queue.set_free),
+    .next_set        (u_queue.next_set_reg),
+    .add_valid       (u_queue.add_valid_reg),
+    .add_set         (u_queue.add_set_reg),
+    .u_load          (u_scale.u_load),
+    .sum_set         (u_scale.sum_set_reg),
     .handoff_soft    (u_scale.handoff && u_scale.cfg_soft),
     .pend_ready      (u_scale.pend_ready),
     .pend_count      (u_scale.pend_count),
