@@ -68,6 +68,14 @@ def test_tanh_table_matches_the_printed_table():
     assert nm.TANH.index(128) == 100 and all(value == 128 for value in nm.TANH[100:])
 
 
+def test_committed_tanh_rtl_is_the_generator_output():
+    import gen_tanh_table
+
+    with open(os.path.join(REPO, "rtl", "gsic_soft_tanh.v")) as handle:
+        committed = handle.read()
+    assert committed == gen_tanh_table.render(), "rtl/gsic_soft_tanh.v is stale, run dv/model/gen_tanh_table.py"
+
+
 def test_inverse_norm_constants_match_the_printed_digits():
     rows = re.findall(r"\* - INV_N_(\w+)(?: \(x 2\\ :sup:`-16`\))?\n\s+- (\d+)\n\s+- ([-+ 2^\d]+)\n", doc_text())
     assert [name for name, _, _ in rows] == ["QPSK", "16QAM", "64QAM", "256QAM"]
