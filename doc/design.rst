@@ -1666,8 +1666,8 @@ wrappers, and only they count against the 160,000-bit RAM budget.
      - flops
    * - Group scales
      - gsic_soft
-     - 16 x 16
-     - 256
+     - 16 x 17
+     - 272
      - flops
    * - xbar queue
      - gsic_soft
@@ -1685,7 +1685,7 @@ wrappers, and only they count against the 160,000-bit RAM budget.
      - 86
      - flops
 
-The flop stores add 12,606 bits, which the RAM budget does not count, as
+The flop stores add 12,622 bits, which the RAM budget does not count, as
 it counts none of the flop arrays of release 1.0.1. The TANH table is a
 constant in logic, eight copies of 128 entries of 8 bits.
 
