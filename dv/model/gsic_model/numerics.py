@@ -67,6 +67,11 @@ def rnd(x, s):
 def rnd_arr(x, s):
     """rnd() on int64 arrays, s a scalar or an array broadcast against x."""
     x = np.asarray(x, dtype=np.int64)
+    if np.ndim(s) == 0:
+        s = np.int64(s)
+        if s > 0:
+            return np.asarray((x + (np.int64(1) << (s - 1))) >> s)
+        return np.asarray(x << -s)
     s = np.broadcast_to(np.asarray(s, dtype=np.int64), x.shape)
     pos = np.maximum(s, 1)
     right = (x + (np.int64(1) << (pos - 1))) >> pos
@@ -77,13 +82,13 @@ def rnd_arr(x, s):
 def sat(x, n):
     limit = (1 << (n - 1)) - 1
     if isinstance(x, np.ndarray):
-        return np.clip(x, -limit, limit)
+        return np.minimum(np.maximum(x, -limit), limit)
     return max(-limit, min(limit, int(x)))
 
 
 def satu(x, lo, hi):
     if isinstance(x, np.ndarray):
-        return np.clip(x, lo, hi)
+        return np.minimum(np.maximum(x, lo), hi)
     return max(lo, min(hi, int(x)))
 
 
@@ -91,15 +96,15 @@ def bitlen(x):
     return int(x).bit_length()
 
 
+POWERS = np.int64(1) << np.arange(63, dtype=np.int64)
+
+
 def bitlen_arr(x):
+    """bitlen() of non-negative int64 values, as the count of powers of two
+    at or below each."""
     x = np.asarray(x, dtype=np.int64)
-    out = np.zeros(x.shape, dtype=np.int64)
-    v = x.copy()
-    while np.any(v):
-        nz = v != 0
-        out[nz] += 1
-        v = v >> 1
-    return out
+    assert not np.any(x < 0)
+    return np.asarray(np.count_nonzero(x[..., None] >= POWERS, axis=-1), dtype=np.int64)
 
 
 def cmul(ar, ai, br, bi):
@@ -122,24 +127,58 @@ def recip(x):
     return satu(y2, 1 << 16, (1 << 17) - 1), n, saturated
 
 
+def recip_arr(x):
+    """recip() of every value of an int64 array, in arrays."""
+    x = np.asarray(x, dtype=np.int64)
+    saturated = x == 0
+    x = np.where(saturated, 1, x)
+    n = bitlen_arr(x)
+    mant = np.where(n <= 18, x << np.maximum(18 - n, 0), x >> np.maximum(n - 18, 0))
+    y0 = np.asarray(RECIP_SEED, dtype=np.int64)[(mant >> 12) & 31]
+    t1 = rnd_arr((1 << 28) - mant * y0, 11)
+    y1 = rnd_arr(y0 * t1, 8)
+    t2 = rnd_arr((1 << 36) - mant * y1, 18)
+    y2 = rnd_arr(y1 * t2, 18)
+    return satu(y2, 1 << 16, (1 << 17) - 1), n, saturated
+
+
 # Array and block exponent
 
 def gram_and_z(h, y):
     """Raw G (upper triangle used) and z, exact in int64."""
+    return gram(h), matched_filter(h, y)
+
+
+def gram(h):
+    hr = h[..., 0].astype(np.int64)
+    hi = h[..., 1].astype(np.int64)
+    # conj(h_i) h_j = (hr_i hr_j + hi_i hi_j) + j (hr_i hi_j - hi_i hr_j)
+    g_re = hr.T @ hr + hi.T @ hi
+    g_im = hr.T @ hi - hi.T @ hr
+    return np.stack([g_re, g_im], -1)
+
+
+def matched_filter(h, y):
     hr = h[..., 0].astype(np.int64)
     hi = h[..., 1].astype(np.int64)
     yr = y[..., 0].astype(np.int64)
     yi = y[..., 1].astype(np.int64)
-    # conj(h_i) h_j = (hr_i hr_j + hi_i hi_j) + j (hr_i hi_j - hi_i hr_j)
-    g_re = hr.T @ hr + hi.T @ hi
-    g_im = hr.T @ hi - hi.T @ hr
     # conj(h_j) y = (hr yr + hi yi) + j (hr yi - hi yr)
     z_re = yr @ hr + yi @ hi
     z_im = yi @ hr - yr @ hi
-    return np.stack([g_re, g_im], -1), np.stack([z_re, z_im], -1)
+    return np.stack([z_re, z_im], -1)
 
 
 def normalize(g_raw, z_raw, sigma2_code):
+    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code)
+    return m, k, gfull, sigma2p, normalize_z(z_raw, k)
+
+
+def normalize_z(z_raw, k):
+    return sat(rnd_arr(z_raw, k + 2), Z_W)
+
+
+def normalize_gram(g_raw, sigma2_code):
     layers = g_raw.shape[0]
     diag_max = max(int(g_raw[i, i, 0]) for i in range(layers))
     m = diag_max + int(sigma2_code)
@@ -153,8 +192,7 @@ def normalize(g_raw, z_raw, sigma2_code):
             gfull[i, j, 0] = gp[j, i, 0]
             gfull[i, j, 1] = -gp[j, i, 1]
     sigma2p = max(1, rnd(sigma2_code, k))
-    zp = sat(rnd_arr(z_raw, k + 2), Z_W)
-    return m, k, gfull, sigma2p, zp
+    return m, k, gfull, sigma2p
 
 
 # Inverse engine
@@ -186,12 +224,15 @@ def ldl_inverse(gfull, sigma2p, trace):
         xl[j] = 16 + n - shift
         lm[j + 1:, j, 0] = sat(rnd_arr(xr, shift), COEF_W)
         lm[j + 1:, j, 1] = sat(rnd_arr(xi, shift), COEF_W)
-        # trailing update of the upper triangle
-        for i in range(j + 1, layers):
-            pr, pi = cmul(lm[i, j, 0], lm[i, j, 1], a[j, i:, 0], a[j, i:, 1])
-            a[i, i:, 0] = sat(a[i, i:, 0] - rnd_arr(pr, xl[j]), COEF_W)
-            a[i, i:, 1] = sat(a[i, i:, 1] - rnd_arr(pi, xl[j]), COEF_W)
-            a[i, i, 1] = 0
+        # trailing update of the upper triangle, every row at once
+        pr, pi = cmul(lm[j + 1:, j, 0][:, None], lm[j + 1:, j, 1][:, None],
+                      a[j, j + 1:, 0][None, :], a[j, j + 1:, 1][None, :])
+        trail = a[j + 1:, j + 1:]
+        upper = np.triu(np.ones(pr.shape, dtype=bool))
+        trail[..., 0] = np.where(upper, sat(trail[..., 0] - rnd_arr(pr, xl[j]), COEF_W), trail[..., 0])
+        trail[..., 1] = np.where(upper, sat(trail[..., 1] - rnd_arr(pi, xl[j]), COEF_W), trail[..., 1])
+        diagonal = np.arange(j + 1, layers)
+        a[diagonal, diagonal, 1] = 0
     trace["d"] = d
     trace["recip_d"] = (rd, nd, rd_sat)
     trace["L"] = lm
@@ -202,13 +243,10 @@ def ldl_inverse(gfull, sigma2p, trace):
     ew = np.zeros(layers, dtype=np.int64)
     peak = 0
     for i in range(layers):
-        acc_r = np.zeros(layers, dtype=np.int64)
-        acc_i = np.zeros(layers, dtype=np.int64)
-        for m in range(i):
-            pr, pi = cmul(lm[i, m, 0], lm[i, m, 1], w[m, :, 0], w[m, :, 1])
-            shift = xl[m] - ew[m] - W_GUARD_SHIFT
-            acc_r += rnd_arr(pr, shift)
-            acc_i += rnd_arr(pi, shift)
+        pr, pi = cmul(lm[i, :i, 0][:, None], lm[i, :i, 1][:, None], w[:i, :, 0], w[:i, :, 1])
+        shift = (xl[:i] - ew[:i] - W_GUARD_SHIFT)[:, None]
+        acc_r = rnd_arr(pr, shift).sum(axis=0)
+        acc_i = rnd_arr(pi, shift).sum(axis=0)
         acc_r[i] = -(1 << W_GRID)
         acc_r[i + 1:] = 0
         acc_i[i:] = 0
@@ -221,35 +259,31 @@ def ldl_inverse(gfull, sigma2p, trace):
     trace["wexp"] = ew
     trace["W_acc_peak_bits"] = bitlen(peak) + 1
 
-    v = np.zeros_like(w)
-    for k in range(layers):
-        v[k, :k + 1, :] = sat(rnd_arr(w[k, :k + 1, :] * rd[k], 17), COEF_W)
+    lower = np.tril(np.ones((layers, layers), dtype=bool))[..., None]
+    v = np.where(lower, sat(rnd_arr(w * rd[:, None, None], 17), COEF_W), 0)
     trace["V"] = v
 
     # diagonal pass and layer exponents
-    t = np.zeros(layers, dtype=np.int64)
-    for k in range(layers):
-        dr = w[k, :, 0] * v[k, :, 0] + w[k, :, 1] * v[k, :, 1]
-        t += rnd_arr(dr, nd[k] - 2 * ew[k])
+    dr = w[..., 0] * v[..., 0] + w[..., 1] * v[..., 1]
+    t = rnd_arr(dr, (nd - 2 * ew)[:, None]).sum(axis=0)
     pexp = np.array([(bitlen(t[i]) - 12) // 2 for i in range(layers)], dtype=np.int64)
     trace["T"] = t
     trace["pexp"] = pexp
 
-    # rank-one accumulation with guard bits
-    acc_r = np.zeros((layers, layers), dtype=np.int64)
-    acc_i = np.zeros((layers, layers), dtype=np.int64)
+    # rank-one accumulation with guard bits, all k at once and summed in
+    # order of k, so that the peak is that of every partial sum
     exp_sum = pexp[:, None] + pexp[None, :]
-    peak = 0
-    for k in range(layers):
-        wr = w[k, :, 0][:, None]
-        wi = -w[k, :, 1][:, None]
-        vr = v[k, :, 0][None, :]
-        vi = v[k, :, 1][None, :]
-        pr, pi = cmul(wr, wi, vr, vi)
-        shift = nd[k] - 2 * ew[k] + exp_sum - 3 - P_GUARD
-        acc_r += rnd_arr(pr, shift)
-        acc_i += rnd_arr(pi, shift)
-        peak = max(peak, int(np.abs(acc_r).max()), int(np.abs(acc_i).max()))
+    wr = w[:, :, 0][:, :, None]
+    wi = -w[:, :, 1][:, :, None]
+    vr = v[:, :, 0][:, None, :]
+    vi = v[:, :, 1][:, None, :]
+    pr, pi = cmul(wr, wi, vr, vi)
+    shift = (nd - 2 * ew)[:, None, None] + exp_sum[None] - 3 - P_GUARD
+    partial_r = np.cumsum(rnd_arr(pr, shift), axis=0)
+    partial_i = np.cumsum(rnd_arr(pi, shift), axis=0)
+    acc_r = partial_r[-1]
+    acc_i = partial_i[-1]
+    peak = max(0, int(np.abs(partial_r).max()), int(np.abs(partial_i).max()))
     q = np.zeros_like(a)
     q[..., 0] = sat(rnd_arr(acc_r, P_GUARD), COEF_W)
     q[..., 1] = sat(rnd_arr(acc_i, P_GUARD), COEF_W)
@@ -403,42 +437,46 @@ def sic_detect(s, scalars, zp, sic, trace, corr=None):
     dec_stage = np.zeros((n_re, layers, 2), dtype=np.int64)
     wide_stage = np.zeros((n_re, layers, 2), dtype=np.int64)
     z_trace = [] if trace is not None else None
-    for t in range(layers):
-        lo = t if sic else 0
-        pr, pi = cmul(s[t, lo:, 0][None, :], s[t, lo:, 1][None, :], z[:, lo:, 0], z[:, lo:, 1])
-        acc_r = pr.sum(axis=1)
-        acc_i = pi.sum(axis=1)
-        sh = int(scalars["est_shift"][t])
-        x_r = sat(rnd_arr(acc_r, sh), EST_W)
-        x_i = sat(rnd_arr(acc_i, sh), EST_W)
-        if corr is None:
-            est_stage[:, t, 0] = x_r
-            est_stage[:, t, 1] = x_i
-        else:
-            # The slicer keeps the uncorrected 12-bit estimate, as gsic_sic does.
-            # No decision of an MMSE stage reaches an output.
-            wide_r = sat(rnd_arr(acc_r, sh), EST_WIDE_W)
-            wide_i = sat(rnd_arr(acc_i, sh), EST_WIDE_W)
-            wide_stage[:, t, 0] = wide_r
-            wide_stage[:, t, 1] = wide_i
-            est_stage[:, t, 0] = sat(wide_r - corr[:, t, 0], EST_W)
-            est_stage[:, t, 1] = sat(wide_i - corr[:, t, 1], EST_W)
-        if scalars["zero"][t]:
-            d_r = np.zeros(n_re, dtype=np.int64)
-            d_i = np.zeros(n_re, dtype=np.int64)
-        else:
-            d_r = slice_levels(x_r, int(scalars["qam"][t]))
-            d_i = slice_levels(x_i, int(scalars["qam"][t]))
-        dec_stage[:, t, 0] = d_r
-        dec_stage[:, t, 1] = d_i
-        if sic and t + 1 < layers:
-            g_r = s[t + 1:, t, 0][None, :]
-            g_i = s[t + 1:, t, 1][None, :]
-            cr, ci = cmul(g_r, g_i, d_r[:, None], d_i[:, None])
-            z[:, t + 1:, 0] = sat(z[:, t + 1:, 0] - rnd_arr(cr, 3), Z_W)
-            z[:, t + 1:, 1] = sat(z[:, t + 1:, 1] - rnd_arr(ci, 3), Z_W)
+    if not sic:
+        est_stage, dec_stage, wide_stage = mmse_stages(s, scalars, z, corr)
         if z_trace is not None:
-            z_trace.append(z.copy())
+            z_trace = [z.copy() for _ in range(layers)]
+    else:
+        for t in range(layers):
+            pr, pi = cmul(s[t, t:, 0][None, :], s[t, t:, 1][None, :], z[:, t:, 0], z[:, t:, 1])
+            acc_r = pr.sum(axis=1)
+            acc_i = pi.sum(axis=1)
+            sh = int(scalars["est_shift"][t])
+            x_r = sat(rnd_arr(acc_r, sh), EST_W)
+            x_i = sat(rnd_arr(acc_i, sh), EST_W)
+            if corr is None:
+                est_stage[:, t, 0] = x_r
+                est_stage[:, t, 1] = x_i
+            else:
+                # The slicer keeps the uncorrected 12-bit estimate, as gsic_sic does.
+                # No decision of an MMSE stage reaches an output.
+                wide_r = sat(rnd_arr(acc_r, sh), EST_WIDE_W)
+                wide_i = sat(rnd_arr(acc_i, sh), EST_WIDE_W)
+                wide_stage[:, t, 0] = wide_r
+                wide_stage[:, t, 1] = wide_i
+                est_stage[:, t, 0] = sat(wide_r - corr[:, t, 0], EST_W)
+                est_stage[:, t, 1] = sat(wide_i - corr[:, t, 1], EST_W)
+            if scalars["zero"][t]:
+                d_r = np.zeros(n_re, dtype=np.int64)
+                d_i = np.zeros(n_re, dtype=np.int64)
+            else:
+                d_r = slice_levels(x_r, int(scalars["qam"][t]))
+                d_i = slice_levels(x_i, int(scalars["qam"][t]))
+            dec_stage[:, t, 0] = d_r
+            dec_stage[:, t, 1] = d_i
+            if t + 1 < layers:
+                g_r = s[t + 1:, t, 0][None, :]
+                g_i = s[t + 1:, t, 1][None, :]
+                cr, ci = cmul(g_r, g_i, d_r[:, None], d_i[:, None])
+                z[:, t + 1:, 0] = sat(z[:, t + 1:, 0] - rnd_arr(cr, 3), Z_W)
+                z[:, t + 1:, 1] = sat(z[:, t + 1:, 1] - rnd_arr(ci, 3), Z_W)
+            if z_trace is not None:
+                z_trace.append(z.copy())
     est = np.zeros_like(est_stage)
     est[:, perm, :] = est_stage
     if trace is not None:
@@ -449,6 +487,28 @@ def sic_detect(s, scalars, zp, sic, trace, corr=None):
         if corr is not None:
             trace["est_wide_stage"] = wide_stage
     return est
+
+
+def mmse_stages(s, scalars, z, corr):
+    """sic_detect's stages without cancellation, where z stays as it is, so
+    every stage runs at once. Returns est_stage, dec_stage and wide_stage."""
+    pr, pi = cmul(s[None, :, :, 0], s[None, :, :, 1], z[:, None, :, 0], z[:, None, :, 1])
+    acc_r = pr.sum(axis=2)
+    acc_i = pi.sum(axis=2)
+    shift = scalars["est_shift"][None, :]
+    x_r = sat(rnd_arr(acc_r, shift), EST_W)
+    x_i = sat(rnd_arr(acc_i, shift), EST_W)
+    wide_stage = np.zeros(x_r.shape + (2,), dtype=np.int64)
+    if corr is None:
+        est_stage = np.stack([x_r, x_i], -1)
+    else:
+        wide_stage[..., 0] = sat(rnd_arr(acc_r, shift), EST_WIDE_W)
+        wide_stage[..., 1] = sat(rnd_arr(acc_i, shift), EST_WIDE_W)
+        est_stage = sat(wide_stage - corr, EST_W)
+    top = np.array([TABLES[int(code)].levels - 1 for code in scalars["qam"]], dtype=np.int64)
+    live = ~np.asarray(scalars["zero"], dtype=bool)
+    dec_stage = np.stack([np.where(live, np.clip(2 * (x >> 6) + 1, -top, top), 0) for x in (x_r, x_i)], -1)
+    return est_stage, dec_stage, wide_stage
 
 
 # Demapper
@@ -462,18 +522,16 @@ def llr_scale_arr(lsinr, qam):
 
 
 def bit_metrics(x, qam):
-    """Max-log metrics [n, Qm] in 2^-5 grid units for estimates x [n, 2]."""
+    """Max-log metrics [..., Qm] in 2^-5 grid units for estimates x [..., 2]."""
     table = TABLES[qam]
-    out = np.zeros((x.shape[0], table.qm), dtype=np.int64)
-    for b in range(table.qm):
-        xa = x[:, b % 2][:, None]
-        zero, one = table.level_sets[b]
-        d0 = (xa - 32 * zero[None, :]) ** 2
-        d1 = (xa - 32 * one[None, :]) ** 2
-        diff = d1.min(axis=1) - d0.min(axis=1)
-        assert np.all(diff % 128 == 0)
-        out[:, b] = diff // 128
-    return out
+    zero = np.stack([levels[0] for levels in table.level_sets])
+    one = np.stack([levels[1] for levels in table.level_sets])
+    xa = x[..., np.arange(table.qm) % 2][..., None]
+    d0 = ((xa - 32 * zero) ** 2).min(axis=-1)
+    d1 = ((xa - 32 * one) ** 2).min(axis=-1)
+    diff = d1 - d0
+    assert np.all(diff % 128 == 0)
+    return diff // 128
 
 
 def demap(est, lsinr_by_layer, qam):
@@ -483,16 +541,24 @@ def demap(est, lsinr_by_layer, qam):
     The scales come back in the same shape.
     """
     per_re = np.ndim(lsinr_by_layer) == 2
-    cols = []
     scales = []
     for layer, code in enumerate(qam):
         if per_re:
-            c = llr_scale_arr(lsinr_by_layer[:, layer], code)[:, None]
+            scales.append(llr_scale_arr(lsinr_by_layer[:, layer], code)[:, None])
         else:
-            c = llr_scale(lsinr_by_layer[layer], code)
-        scales.append(c)
-        metric = bit_metrics(est[:, layer, :], code)
-        cols.append(sat(rnd_arr(c * metric, 11), LLR_W))
+            scales.append(llr_scale(lsinr_by_layer[layer], code))
+
+    # The layers of one modulation at once
+    cols = [None] * len(qam)
+    for code in sorted(set(qam)):
+        layers = [layer for layer, each in enumerate(qam) if each == code]
+        if per_re:
+            c = np.stack([scales[layer] for layer in layers], 1)
+        else:
+            c = np.array([scales[layer] for layer in layers], dtype=np.int64)[None, :, None]
+        llr = sat(rnd_arr(c * bit_metrics(est[:, layers, :], code), 11), LLR_W)
+        for index, layer in enumerate(layers):
+            cols[layer] = llr[:, index]
     if per_re:
         scales = np.concatenate(scales, axis=1)
     return np.concatenate(cols, axis=1).astype(np.int8), scales
@@ -588,40 +654,46 @@ def soft_weights(q, pexp, sigma2p, stages):
     layers = q.shape[0]
     wm = np.zeros((layers, layers), dtype=np.int64)
     we = np.zeros((layers, layers), dtype=np.int64)
-    rows = []
-    for st in stages:
-        k = st["layer"]
-        row = {"layer": k}
-        rows.append(row)
-        if st["zero"] or st["E"] == 0 or layers == 1:
-            continue
+    rows = [{"layer": st["layer"]} for st in stages]
+    live = [index for index, st in enumerate(stages) if not (st["zero"] or st["E"] == 0 or layers == 1)]
+    if not live:
+        return wm, we, rows
 
-        # Row scale, 1/mu + 1/E with one aligned add
-        rm, n_mu = st["recip_mu"]
-        re_, n_e, _ = st["recip_E"]
+    # Row scale, 1/mu + 1/E with one aligned add
+    scale = []
+    for index in live:
+        rm, n_mu = stages[index]["recip_mu"]
+        re_, n_e, _ = stages[index]["recip_E"]
         low = min(n_mu, n_e)
         y = rnd(rm, n_mu - low) + rnd(re_, n_e - low)
         h_r = bitlen(y)
-        r8 = min(255, rnd(y, h_r - 8))
+        scale.append((y, h_r, min(255, rnd(y, h_r - 8)), low))
+    low = np.array([row[3] for row in scale], dtype=np.int64)[:, None]
+    h_r = np.array([row[1] for row in scale], dtype=np.int64)[:, None]
+    r8 = np.array([row[2] for row in scale], dtype=np.int64)[:, None]
 
-        # Each weight with its own exponent
-        others = np.array([j for j in range(layers) if j != k])
-        shift = 15 - pexp[k] - pexp[others]
-        a_re = sat(rnd_arr(sigma2p * q[k, others, 0], shift), COEF_W)
-        a_im = sat(rnd_arr(sigma2p * q[k, others, 1], shift), COEF_W)
-        g = bitlen_arr(np.maximum(np.abs(a_re), np.abs(a_im))) - 8
-        s = (np.minimum(255, rnd_arr(np.abs(a_re), g)) ** 2
-             + np.minimum(255, rnd_arr(np.abs(a_im), g)) ** 2)
-        s_shift = bitlen_arr(s) - 8
-        s8 = np.minimum(255, rnd_arr(s, s_shift))
-        t = s8 * r8
-        c = low + 33 - h_r - 2 * g - s_shift
-        exponent = satu(c + 8 - bitlen_arr(t), 0, WGT_EXP_MAX)
-        # A zero A_j takes the same steps, with g and s of -8, to wm = 0 and we = 7
-        wm[k, others] = np.minimum(255, rnd_arr(t, c - exponent))
-        we[k, others] = exponent
-        row.update({"A": np.stack([a_re, a_im], -1), "Y": y, "hr": h_r, "r8": r8, "m": low, "g": g,
-                    "S": s, "s": s_shift, "S8": s8, "T": t, "c": c})
+    # Each weight with its own exponent, every live row at once
+    k = np.array([stages[index]["layer"] for index in live], dtype=np.int64)[:, None]
+    others = np.array([[j for j in range(layers) if j != layer] for layer in k[:, 0]], dtype=np.int64)
+    shift = 15 - pexp[k] - pexp[others]
+    a_re = sat(rnd_arr(sigma2p * q[k, others, 0], shift), COEF_W)
+    a_im = sat(rnd_arr(sigma2p * q[k, others, 1], shift), COEF_W)
+    g = bitlen_arr(np.maximum(np.abs(a_re), np.abs(a_im))) - 8
+    s = (np.minimum(255, rnd_arr(np.abs(a_re), g)) ** 2
+         + np.minimum(255, rnd_arr(np.abs(a_im), g)) ** 2)
+    s_shift = bitlen_arr(s) - 8
+    s8 = np.minimum(255, rnd_arr(s, s_shift))
+    t = s8 * r8
+    c = low + 33 - h_r - 2 * g - s_shift
+    exponent = satu(c + 8 - bitlen_arr(t), 0, WGT_EXP_MAX)
+    # A zero A_j takes the same steps, with g and s of -8, to wm = 0 and we = 7
+    wm[k, others] = np.minimum(255, rnd_arr(t, c - exponent))
+    we[k, others] = exponent
+    for at, index in enumerate(live):
+        y, h_r_row, r8_row, low_row = scale[at]
+        rows[index].update({"A": np.stack([a_re[at], a_im[at]], -1), "Y": y, "hr": h_r_row, "r8": r8_row,
+                            "m": low_row, "g": g[at], "S": s[at], "s": s_shift[at], "S8": s8[at], "T": t[at],
+                            "c": c[at]})
     return wm, we, rows
 
 
@@ -640,12 +712,9 @@ def group_scales(v, wm, we, lsinr):
         u = V_ONE - rnd_arr(vsum, 4)
         total = ((wm * u[None, :]) << (WGT_EXP_MAX - we)).sum(axis=1)
         d = np.maximum(D_MIN, D_ONE - rnd_arr(total, 6))
-        scale = np.zeros(layers, dtype=np.int64)
-        recips = []
-        for k in range(layers):
-            rd, nd, _ = recip(d[k])
-            recips.append((rd, nd))
-            scale[k] = min(SINR_MAX, rnd(int(lsinr[k]) * rd, nd))
+        rd, nd, _ = recip_arr(d)
+        recips = list(zip(rd.tolist(), nd.tolist()))
+        scale = np.minimum(SINR_MAX, rnd_arr(np.asarray(lsinr, dtype=np.int64) * rd, nd))
         ssinr[start:stop] = scale[None, :]
         groups.append({"first": start, "count": stop - start, "Vsum": vsum, "u": u, "Sum": total,
                        "D": d, "recip_D": recips, "SSINR": scale})
@@ -684,7 +753,35 @@ def soft_pass(zp, sigma2p, q, pexp, stages, s, scalars, qam, priors, prior_exp, 
 
 # Per-PRB entry point
 
-def detect_prb(h, y, sigma2_code, op, qam, trace=False, priors=None, prior_exp=0):
+def prepare_prb(h, sigma2_code, op, qam):
+    """The steps of detect_prb that depend on the channel alone, from the
+    Gram matrix to the coefficient set. The MMSE op and SOFT take the same
+    steps, so one result serves both on the same h, sigma2_code and qam."""
+    h = np.asarray(h, dtype=np.int64)
+    layers = h.shape[1]
+    qam = [int(q) for q in qam]
+    assert len(qam) == layers and 1 <= layers <= MAX_LAYERS and h.shape[0] <= 64
+    assert op in ("SIC", "MMSE", "SOFT") and int(sigma2_code) > 0
+    sic = op == "SIC"
+    tr = {}
+
+    g_raw = gram(h)
+    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code)
+    tr.update({"G_raw": g_raw, "m": m, "k": k, "G": gfull, "sigma2p": sigma2p})
+
+    q, pexp = ldl_inverse(gfull, sigma2p, tr)
+    stages = order_stages(q, pexp, sigma2p, qam, sic, tr)
+    s, scalars = place(stages, gfull, qam, sic)
+    tr["S"] = s
+    rows = np.zeros((MAX_LAYERS, MAX_LAYERS, 2), dtype=np.int64)
+    rows[:layers, :layers] = s
+    tr["S_rows"] = rows
+    tr["scalars"] = scalars
+    return {"h": h, "sigma2_code": int(sigma2_code), "sic": sic, "qam": qam, "k": k, "sigma2p": sigma2p,
+            "q": q, "pexp": pexp, "stages": stages, "s": s, "scalars": scalars, "trace": tr}
+
+
+def detect_prb(h, y, sigma2_code, op, qam, trace=False, priors=None, prior_exp=0, front=None):
     """Detect the REs of one PRB bit-exactly.
 
     h: int array [ant, layers, 2], Q1.15 (I, Q) channel matrix of the PRB.
@@ -698,6 +795,8 @@ def detect_prb(h, y, sigma2_code, op, qam, trace=False, priors=None, prior_exp=0
     groups of 16 slots from its first RE, so a call must start at the
     first RE of a PRB, and a short call is a PRB cut by a read error.
     prior_exp: SOFT only, the descriptor's prior_exp (-4 to 3).
+    front: prepare_prb() of the same h, sigma2_code and qam, for an op
+    that takes the same steps (SIC alone, or MMSE and SOFT), or None.
 
     Returns (llr, tr). llr is int8 [n_re, sum of Qm]: per RE, layers in
     ascending order, bits b0 first, positive when bit 0 is more likely.
@@ -758,28 +857,23 @@ def detect_prb(h, y, sigma2_code, op, qam, trace=False, priors=None, prior_exp=0
                           recip_D, SSINR
       SSINR [n, L]        LLR SINR of the pass per RE and layer
     """
-    h = np.asarray(h, dtype=np.int64)
+    if front is None:
+        front = prepare_prb(h, sigma2_code, op, qam)
+    else:
+        assert op in ("SIC", "MMSE", "SOFT") and front["sic"] == (op == "SIC")
+        assert front["sigma2_code"] == int(sigma2_code) and front["qam"] == [int(code) for code in qam]
+        assert np.array_equal(front["h"], np.asarray(h, dtype=np.int64))
+    h = front["h"]
+    qam = front["qam"]
+    layers = len(qam)
+    sic = front["sic"]
     y = np.asarray(y, dtype=np.int64)
-    layers = h.shape[1]
-    qam = [int(q) for q in qam]
-    assert len(qam) == layers and 1 <= layers <= MAX_LAYERS and h.shape[0] <= 64
-    assert op in ("SIC", "MMSE", "SOFT") and int(sigma2_code) > 0
-    sic = op == "SIC"
-    tr = {}
+    sigma2p, q, pexp = front["sigma2p"], front["q"], front["pexp"]
+    stages, s, scalars = front["stages"], front["s"], front["scalars"]
 
-    g_raw, z_raw = gram_and_z(h, y)
-    m, k, gfull, sigma2p, zp = normalize(g_raw, z_raw, sigma2_code)
-    tr.update({"G_raw": g_raw, "z_raw": z_raw, "m": m, "k": k, "G": gfull,
-               "sigma2p": sigma2p, "z": zp})
-
-    q, pexp = ldl_inverse(gfull, sigma2p, tr)
-    stages = order_stages(q, pexp, sigma2p, qam, sic, tr)
-    s, scalars = place(stages, gfull, qam, sic)
-    tr["S"] = s
-    rows = np.zeros((MAX_LAYERS, MAX_LAYERS, 2), dtype=np.int64)
-    rows[:layers, :layers] = s
-    tr["S_rows"] = rows
-    tr["scalars"] = scalars
+    z_raw = matched_filter(h, y)
+    zp = normalize_z(z_raw, front["k"])
+    tr = dict(front["trace"], z_raw=z_raw, z=zp)
 
     if op == "SOFT":
         priors = np.asarray(priors, dtype=np.int64)
