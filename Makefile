@@ -10,7 +10,7 @@ RTL_F := rtl/gsic.f
 UNITS := $(sort $(notdir $(wildcard dv/units/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt 2>/dev/null)
 # Checks that run beside the tests in make test
-CHECKS ?= accuracy formal coverage mutants checkers
+CHECKS ?= accuracy accuracy-perfect-64x8 formal coverage mutants checkers
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
@@ -133,15 +133,28 @@ test:
 	@$(PYTHON) dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) \
 		--units "$(UNITS)" --top "$(TOP_TESTS)" --make "$(CHECKS)"
 
+# The targets of the SIC op, then those of op SOFT, each on the bit-accurate
+# model against its double-precision twin, with the SNR points spread over
+# JOBS worker processes. A missed target fails. The perfect-prior gain at
+# 64x8 64-QAM is left to a check of its own, so that its known failure
+# hides no other.
 accuracy:
-	@mkdir -p $(BUILD)/accuracy
-	$(PYTHON) dv/model/accuracy.py
+	@status=0; \
+	$(PYTHON) dv/model/accuracy.py --jobs $(JOBS) || status=1; \
+	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --skip-gain 64x8 || status=1; \
+	exit $$status
 
-# The SOFT targets on the bit-accurate model against the double-precision
-# one, outside CI for its length
+# The perfect-prior gain of op SOFT at one size (64x16 or 64x8) alone
+accuracy-perfect-%:
+	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --perfect $*
+
+# The perfect-prior gain at 64x8 64-QAM on SOFT_PERFECT_PRBS PRBs per
+# point, new draws in chunks of 256, to resolve a gain that the 384 PRBs of
+# its check cannot (outside CI, about 45 minutes of CPU time at 38,400)
+SOFT_PERFECT_PRBS ?= 38400
+
 accuracy-soft:
-	@mkdir -p $(BUILD)/accuracy
-	$(PYTHON) dv/model/accuracy_soft.py
+	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --perfect 64x8 --perfect-prbs $(SOFT_PERFECT_PRBS)
 
 # SymbiYosys proofs at small sizes; every one must end in PASS
 formal:

@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Accuracy of the bit-accurate detector against double-precision MMSE-SIC."""
 
+import argparse
+import concurrent.futures
 import os
 import sys
 import time
 
-# One core: the run is budgeted for a single thread.
+# One core per worker process
 for _var in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
     os.environ.setdefault(_var, "1")
 
@@ -259,19 +261,56 @@ def run_corner(name, h, qam, sigma2_rel, amp, affected, op="SIC"):
     return ok, worst_affected, worst_agree, pinned, tr
 
 
-def main():
+def parallel(function, tasks, jobs):
+    """function(*task) for every task, in up to jobs worker processes, and the
+    results in task order. A worker that fails fails the run."""
+    if jobs <= 1 or len(tasks) <= 1:
+        return [function(*task) for task in tasks]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=min(jobs, len(tasks))) as pool:
+        futures = [pool.submit(function, *task) for task in tasks]
+        return [future.result() for future in futures]
+
+
+def sweep_task(index, snr, stream):
+    cfg = CONFIGS[index]
+    return run_point(cfg, snr, cfg["prbs"], stream)
+
+
+def agree_task(index, snr):
+    """The agreement point, with the stage errors of its first PRBs."""
+    r = run_point(CONFIGS[index], snr, CONFIGS[index]["agree_prbs"], 1000, keep=8)
+    mae = Mae()
+    for hq, yq, code, qam, tr in r["kept"]:
+        stage_errors(mae, hq, yq, code, qam, tr)
+    r["mae"] = mae
+    r["kept"] = len(r["kept"])
+    return r
+
+
+def corner_task(index):
+    ok, near, agree, pinned, _ = run_corner(*corner_cases()[index])
+    return ok, near, agree, pinned
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Accuracy of the bit-accurate model against double precision.")
+    parser.add_argument("--jobs", type=int, default=1, help="worker processes")
+    args = parser.parse_args(argv)
     start = time.time()
     failures = []
     print("Grenaa-SIC accuracy: bit-accurate model against double-precision MMSE-SIC")
     print(f"i.i.d. Rayleigh, {RE_PER_PRB} REs per PRB, per-antenna SNR per layer, "
           f"receive rms {Y_RMS} of full scale, uncoded hard decisions from LLR signs\n")
+    sweeps = parallel(sweep_task, [(index, snr, stream) for index, cfg in enumerate(CONFIGS)
+                                   for stream, snr in enumerate(cfg["snr_db"])], args.jobs)
     summary = []
+    agree_snrs = []
     for cfg in CONFIGS:
         print(f"{cfg['name']} SIC, seed {cfg['seed']}, {cfg['prbs']} PRBs per point")
         print(f"  {'SNR dB':>7}{'BER fixed':>12}{'BER float':>12}{'agree':>10}{'bits':>10}")
         bers_fixed, bers_float = [], []
-        for index, snr in enumerate(cfg["snr_db"]):
-            r = run_point(cfg, snr, cfg["prbs"], index)
+        for snr in cfg["snr_db"]:
+            r = sweeps.pop(0)
             bers_fixed.append(r["fixed"])
             bers_float.append(r["float"])
             print(f"  {snr:7.1f}{r['fixed']:12.3e}{r['float']:12.3e}{r['agree']:10.5f}{r['bits']:10d}")
@@ -289,29 +328,37 @@ def main():
                 failures.append(f"{cfg['name']}: gap {gap:+.3f} dB over {GAP_LIMIT_DB} dB")
         if snr_agree is None:
             failures.append(f"{cfg['name']}: float BER {AGREE_BER:g} not bracketed by the sweep")
-            agree = None
-        else:
-            r = run_point(cfg, snr_agree, cfg["agree_prbs"], 1000, keep=8)
+        summary.append([cfg["name"], gap, None])
+        agree_snrs.append(snr_agree)
+        print()
+
+    # Agreement points and corner cases in one round
+    cases = corner_cases()
+    agree_tasks = [(index, snr) for index, snr in enumerate(agree_snrs) if snr is not None]
+    results = parallel(run_named, [(agree_task, task) for task in agree_tasks]
+                       + [(corner_task, (index,)) for index in range(len(cases))], args.jobs)
+    agree_results = dict(zip([index for index, _ in agree_tasks], results))
+    corner_results = results[len(agree_tasks):]
+    for index, (cfg, snr_agree) in enumerate(zip(CONFIGS, agree_snrs)):
+        if index in agree_results:
+            print(f"{cfg['name']} SIC")
+            r = agree_results[index]
             agree = r["agree"]
             print(f"  float BER {AGREE_BER:g} at {snr_agree:.3f} dB: agreement {agree:.5f} over "
                   f"{r['bits']} bits (BER fixed {r['fixed']:.3e}, float {r['float']:.3e}, "
                   f"limit {AGREE_LIMIT})")
             if agree < AGREE_LIMIT:
                 failures.append(f"{cfg['name']}: agreement {agree:.5f} under {AGREE_LIMIT}")
-            mae = Mae()
-            for hq, yq, code, qam, tr in r["kept"]:
-                stage_errors(mae, hq, yq, code, qam, tr)
-            print(f"  stage errors over {len(r['kept'])} PRBs at {snr_agree:.3f} dB, same quantized "
+            print(f"  stage errors over {r['kept']} PRBs at {snr_agree:.3f} dB, same quantized "
                   "inputs, same order and decisions:")
-            print(mae.table())
-        summary.append((cfg["name"], gap, agree))
-        print(f"  ({time.time() - start:.0f} s)\n")
+            print(r["mae"].table())
+            summary[index][2] = agree
+    print(f"  ({time.time() - start:.0f} s)\n")
 
     print("Corner cases (near zero: mean |LLR| <= 16 LSB on affected layers; others agree "
           f">= {AGREE_LIMIT} with double precision; no estimate pinned at full scale)")
     print(f"  {'case':<38}{'affected |LLR|':>15}{'others agree':>14}{'pinned':>8}  result")
-    for name, h, qam, sigma2_rel, amp, affected in corner_cases():
-        ok, near, agree, pinned, _ = run_corner(name, h, qam, sigma2_rel, amp, affected)
+    for (name, *_), (ok, near, agree, pinned) in zip(cases, corner_results):
         print(f"  {name:<38}{near:15.2f}{agree:14.4f}{pinned:8d}  {'ok' if ok else 'FAIL'}")
         if not ok:
             failures.append(f"corner case {name}")
@@ -322,6 +369,10 @@ def main():
         agree_s = "n/a" if agree is None else f"{100 * agree:.3f} %"
         print(f"{name}: gap {gap_s}, agreement {agree_s}")
     return verdict(failures, start)
+
+
+def run_named(function, task):
+    return function(*task)
 
 
 def verdict(failures, start):

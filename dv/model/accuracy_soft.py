@@ -6,7 +6,7 @@ import os
 import sys
 import time
 
-# One core per run, as in accuracy.py
+# One core per worker, as in accuracy.py
 for _var in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
     os.environ.setdefault(_var, "1")
 
@@ -31,15 +31,20 @@ SWEEP = INFORMATION + (1.0,)
 # Resamples of the PRBs for the sampling error of an SNR difference
 BOOTSTRAP = 400
 
+# A perfect-prior run larger than perfect_prbs is drawn in chunks of this
+# many PRBs, each from a stream of its own, so that workers share it.
+STUDY_CHUNK = 256
+
 # The channels, quantization and bit counts of accuracy.py, the sweeps
 # widened downwards for the gain of the pass. The perfect-prior run takes
 # perfect_prbs at 0.5 dB either side of the MMSE op's SNR at BER 1e-2.
 CONFIGS = [
-    {"name": "64x16 16-QAM", "seed": 1616, "ant": 64, "layers": 16, "qam": 1,
+    {"name": "64x16 16-QAM", "key": "64x16", "seed": 1616, "ant": 64, "layers": 16, "qam": 1,
      "snr_db": np.arange(-9.0, 1.0, 1.0), "prbs": 48, "agree_prbs": 128, "perfect_prbs": 192},
-    {"name": "64x8 64-QAM", "seed": 864, "ant": 64, "layers": 8, "qam": 2,
+    {"name": "64x8 64-QAM", "key": "64x8", "seed": 864, "ant": 64, "layers": 8, "qam": 2,
      "snr_db": np.arange(-2.0, 8.0, 1.0), "prbs": 64, "agree_prbs": 128, "perfect_prbs": 384},
 ]
+KEYS = [cfg["key"] for cfg in CONFIGS]
 
 
 def prior_codes(bits, information, rng):
@@ -50,28 +55,42 @@ def double_priors(codes):
     return priors.dequantize(codes, -PRIOR_EXP)
 
 
-def run_point(cfg, snr_db, prbs, stream, information=SWEEP, mmse=True):
+def draw(cfg, rng, snr_db):
+    """One PRB for both models, and the bit-accurate model's steps that the
+    MMSE op and every SOFT run of the PRB share."""
+    h, y, sigma2, bits = accuracy.draw_prb(rng, cfg["ant"], cfg["layers"], cfg["qam"], snr_db)
+    hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
+    front = numerics.prepare_prb(hq, code, "MMSE", [cfg["qam"]] * cfg["layers"])
+    return h, y, sigma2, bits, (hq, yq, code), front
+
+
+def run_point(cfg, snr_db, prbs, stream, information=SWEEP, mmse=True, soft=True):
     """Bit errors of both models of the MMSE op and of the pass at each prior
-    quality, and the hard-decision agreement of the pass."""
+    quality, and the hard-decision agreement of the pass. Without soft, only
+    the bit-accurate MMSE op runs, on the same draws."""
     rng = np.random.default_rng([cfg["seed"], 0x50F7, stream])
     qam = [cfg["qam"]] * cfg["layers"]
-    names = (["mmse fixed", "mmse double"] if mmse else []) + [
-        f"{kind} {value}" for value in information for kind in ("soft fixed", "soft double", "agree")]
+    names = ((["mmse fixed"] + (["mmse double"] if soft else [])) if mmse else []) + (
+        [f"{kind} {value}" for value in information for kind in ("soft fixed", "soft double", "agree")]
+        if soft else [])
     counts = dict.fromkeys(names, 0)
     d_error = []
     total = 0
     for _ in range(prbs):
-        h, y, sigma2, bits = accuracy.draw_prb(rng, cfg["ant"], cfg["layers"], cfg["qam"], snr_db)
-        hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
-        first = floatref.mmse_sic(h, y, sigma2, "MMSE", qam)
+        h, y, sigma2, bits, fixed, front = draw(cfg, rng, snr_db)
+        first = floatref.mmse_sic(h, y, sigma2, "MMSE", qam) if soft else None
         if mmse:
-            llr, _ = numerics.detect_prb(hq, yq, code, "MMSE", qam)
+            llr, _ = numerics.detect_prb(*fixed, "MMSE", qam, front=front)
             counts["mmse fixed"] += int(np.sum((llr < 0) != bits))
-            counts["mmse double"] += int(np.sum((first["llr"] < 0) != bits))
+            if soft:
+                counts["mmse double"] += int(np.sum((first["llr"] < 0) != bits))
         for value in information:
+            # The priors are drawn without soft too, to keep the draws.
             codes = prior_codes(bits, value, rng)
-            llr, tr = numerics.detect_prb(hq, yq, code, "SOFT", qam, trace=True, priors=codes,
-                                          prior_exp=PRIOR_EXP)
+            if not soft:
+                continue
+            llr, tr = numerics.detect_prb(*fixed, "SOFT", qam, trace=True, priors=codes, prior_exp=PRIOR_EXP,
+                                          front=front)
             ref = floatref.soft_pass(h, y, sigma2, qam, double_priors(codes), first=first)
             counts[f"soft fixed {value}"] += int(np.sum((llr < 0) != bits))
             counts[f"soft double {value}"] += int(np.sum((ref["llr"] < 0) != bits))
@@ -80,7 +99,7 @@ def run_point(cfg, snr_db, prbs, stream, information=SWEEP, mmse=True):
             d_error.append(np.abs(fixed_d - ref["D"]).ravel())
         total += bits.size
     rates = {name: count / total for name, count in counts.items()}
-    d_error = np.concatenate(d_error)
+    d_error = np.concatenate(d_error) if d_error else np.zeros(1)
     return rates, total, (d_error.mean(), d_error.max())
 
 
@@ -88,8 +107,9 @@ def perfect_draws(cfg, snr_db, prbs, stream, squared=False):
     """Perfect priors (+-127) against the MMSE op on the same draws: bit errors
     of both per PRB and the bits of a PRB, and with squared the squared error
     of the estimates against the transmitted grid levels, also of the double
-    models and of the double model with the grid value added to z (DR-12)."""
-    rng = np.random.default_rng([cfg["seed"], 0x50F7, stream])
+    models and of the double model with the grid value added to z (DR-12).
+    stream is a number or a tuple of them."""
+    rng = np.random.default_rng([cfg["seed"], 0x50F7, *(stream if isinstance(stream, tuple) else (stream,))])
     qam = [cfg["qam"]] * cfg["layers"]
     table = TABLES[cfg["qam"]]
     root = np.sqrt(table.norm)
@@ -97,12 +117,11 @@ def perfect_draws(cfg, snr_db, prbs, stream, squared=False):
     wrong = {name: np.zeros(prbs, dtype=np.int64) for name in ("soft", "mmse")}
     symbols = 0
     for index in range(prbs):
-        h, y, sigma2, bits = accuracy.draw_prb(rng, cfg["ant"], cfg["layers"], cfg["qam"], snr_db)
-        hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
+        h, y, sigma2, bits, fixed, front = draw(cfg, rng, snr_db)
         codes = prior_codes(bits, 1.0, rng)
-        soft_llr, soft = numerics.detect_prb(hq, yq, code, "SOFT", qam, trace=squared, priors=codes,
-                                             prior_exp=PRIOR_EXP)
-        mmse_llr, mmse = numerics.detect_prb(hq, yq, code, "MMSE", qam, trace=squared)
+        soft_llr, soft = numerics.detect_prb(*fixed, "SOFT", qam, trace=squared, priors=codes,
+                                             prior_exp=PRIOR_EXP, front=front)
+        mmse_llr, mmse = numerics.detect_prb(*fixed, "MMSE", qam, trace=squared, front=front)
         wrong["soft"][index] = np.sum((soft_llr < 0) != bits)
         wrong["mmse"][index] = np.sum((mmse_llr < 0) != bits)
         if not squared:
@@ -120,6 +139,42 @@ def perfect_draws(cfg, snr_db, prbs, stream, squared=False):
         symbols += sent.size
     bits_per_prb = cfg["layers"] * table.qm * accuracy.RE_PER_PRB
     return wrong, bits_per_prb, ({name: value / symbols for name, value in error.items()} if squared else None)
+
+
+# Worker tasks, by configuration index so that little is pickled
+
+def sweep_task(index, snr, stream, soft):
+    return run_point(CONFIGS[index], snr, CONFIGS[index]["prbs"], stream, soft=soft)
+
+
+def agree_task(index, value, snr):
+    cfg = CONFIGS[index]
+    return run_point(cfg, snr, cfg["agree_prbs"], 1000 + int(10 * value), (value,), mmse=False)
+
+
+def perfect_task(index, snr, prbs, stream):
+    return perfect_draws(CONFIGS[index], snr, prbs, stream)
+
+
+def squared_task(index, snr):
+    cfg = CONFIGS[index]
+    return perfect_draws(cfg, snr, cfg["perfect_prbs"] // 4, 999, squared=True)[2]
+
+
+def perfect_snrs(mmse_snr):
+    # Points 0.5 dB from the MMSE op's crossing keep both crossings, and
+    # those of every resample, well inside the interval.
+    return np.array([mmse_snr - 0.5, mmse_snr + 0.5])
+
+
+def perfect_tasks(index, mmse_snr, prbs):
+    """The runs of the perfect-prior gain: the two points of perfect_prbs as
+    drawn since the target was set, or a larger run in chunks."""
+    snrs = perfect_snrs(mmse_snr)
+    if prbs == CONFIGS[index]["perfect_prbs"]:
+        return [(index, snr, prbs, 2000 + number) for number, snr in enumerate(snrs)]
+    return [(index, snr, min(STUDY_CHUNK, prbs - start), (3000 + number, start // STUDY_CHUNK))
+            for number, snr in enumerate(snrs) for start in range(0, prbs, STUDY_CHUNK)]
 
 
 def ber_crossings(snrs, mmse, soft, bits):
@@ -144,63 +199,62 @@ def sampling_error(snrs, mmse, soft, bits, seed):
     return (float(np.std(gains)) if len(gains) > 1 else None), len(gains)
 
 
-def perfect_run(cfg, mmse_snr, failures, known, log):
+def perfect_gain(cfg, mmse_snr, runs, failures, log):
     """The perfect-prior target: on the same draws at 0.5 dB either side of
     mmse_snr, the pass's SNR at BER 1e-2 must be below the MMSE op's by more
-    than the sampling error of the difference. The squared error at mmse_snr
-    is the additional check."""
-    # Points 0.5 dB from the MMSE op's crossing keep both crossings, and
-    # those of every resample, well inside the interval.
-    snrs = np.array([mmse_snr - 0.5, mmse_snr + 0.5])
-    prbs = cfg["perfect_prbs"]
-    runs = [perfect_draws(cfg, snr, prbs, 2000 + number) for number, snr in enumerate(snrs)]
+    than the sampling error of the difference. runs holds the results of
+    perfect_tasks in order, one or more chunks per point."""
+    snrs = perfect_snrs(mmse_snr)
+    per_point = len(runs) // len(snrs)
     bits = runs[0][1]
-    mmse = np.stack([wrong["mmse"] for wrong, _, _ in runs])
-    soft = np.stack([wrong["soft"] for wrong, _, _ in runs])
+    mmse, soft = (np.stack([np.concatenate([wrong[name] for wrong, _, _ in runs[at:at + per_point]])
+                            for at in range(0, len(runs), per_point)]) for name in ("mmse", "soft"))
+    prbs = mmse.shape[1]
     low, high = ber_crossings(snrs, mmse, soft, bits)
     log(f"  perfect priors, {prbs} PRBs at each of {snrs[0]:.3f} and {snrs[1]:.3f} dB ({2 * prbs * bits} bits):")
     result = {"gain": None, "error": None, "verdict": "not bracketed"}
     if low is None or high is None:
         failures.append(f"{cfg['name']}: perfect-prior BER {BER_TARGET:g} not bracketed by {snrs} dB")
+        return result
+    gain = low - high
+    error, used = sampling_error(snrs, mmse, soft, bits, [cfg["seed"], 0xB00])
+    result.update(gain=gain, error=error)
+    log(f"    BER {BER_TARGET:g}: MMSE op at {low:.4f} dB, pass at {high:.4f} dB, gain {gain:+.4f} dB, "
+        f"sampling error {error:.4f} dB ({used} of {BOOTSTRAP} resamples)")
+    if used < BOOTSTRAP:
+        failures.append(f"{cfg['name']}: {BOOTSTRAP - used} resamples of the perfect-prior run do not bracket "
+                        f"BER {BER_TARGET:g}")
+    elif gain > error:
+        result["verdict"] = "met"
+    elif gain > -error:
+        result["verdict"] = "not met"
+        failures.append(f"{cfg['name']}: perfect-prior gain {gain:+.4f} dB is within its sampling error "
+                        f"{error:.4f} dB, so the run does not show that the pass beats the MMSE op")
     else:
-        gain = low - high
-        error, used = sampling_error(snrs, mmse, soft, bits, [cfg["seed"], 0xB00])
-        result.update(gain=gain, error=error)
-        log(f"    BER {BER_TARGET:g}: MMSE op at {low:.4f} dB, pass at {high:.4f} dB, gain {gain:+.4f} dB, "
-            f"sampling error {error:.4f} dB ({used} of {BOOTSTRAP} resamples)")
-        if used < BOOTSTRAP:
-            result["verdict"] = "not bracketed"
-            failures.append(f"{cfg['name']}: {BOOTSTRAP - used} resamples of the perfect-prior run do not bracket "
-                            f"BER {BER_TARGET:g}")
-        elif gain > error:
-            result["verdict"] = "met"
-        elif gain > -error:
-            result["verdict"] = "known issue"
-            known.append(f"{cfg['name']}: perfect-prior gain {gain:+.4f} dB is within its sampling error "
-                         f"{error:.4f} dB, so the run does not show that the pass beats the MMSE op")
-        else:
-            result["verdict"] = "missed"
-            failures.append(f"{cfg['name']}: with perfect priors the pass is {-gain:.4f} dB behind the MMSE op "
-                            f"(sampling error {error:.4f} dB)")
-    _, _, squared = perfect_draws(cfg, mmse_snr, prbs // 4, 999, squared=True)
-    result["squared"] = squared
-    log(f"    squared error per symbol (grid units) at {mmse_snr:.3f} dB over {prbs // 4} PRBs: pass "
-        f"{squared['soft']:.4f}, MMSE op {squared['mmse']:.4f}; double {squared['soft double']:.4f} and "
-        f"{squared['mmse double']:.4f}, grid value in z {squared['grid double']:.4f}")
-    if not squared["soft"] < squared["mmse"]:
-        failures.append(f"{cfg['name']}: perfect priors do not beat the MMSE op's squared error")
+        result["verdict"] = "missed"
+        failures.append(f"{cfg['name']}: with perfect priors the pass is {-gain:.4f} dB behind the MMSE op "
+                        f"(sampling error {error:.4f} dB)")
     return result
 
 
-def run_config(cfg, failures, known, log):
-    start = time.time()
+def perfect_squared(cfg, mmse_snr, squared, failures, log):
+    """The additional check: at mmse_snr the pass's squared error must be
+    below the MMSE op's."""
+    log(f"  perfect priors, squared error per symbol (grid units) at {mmse_snr:.3f} dB over "
+        f"{cfg['perfect_prbs'] // 4} PRBs: pass {squared['soft']:.4f}, MMSE op {squared['mmse']:.4f}; double "
+        f"{squared['soft double']:.4f} and {squared['mmse double']:.4f}, grid value in z {squared['grid double']:.4f}")
+    if not squared["soft"] < squared["mmse"]:
+        failures.append(f"{cfg['name']}: perfect priors do not beat the MMSE op's squared error")
+
+
+def sweep_report(cfg, results, failures, log):
+    """The sweep table and its crossings, gaps and gains."""
     log(f"{cfg['name']}, seed {cfg['seed']}, {cfg['prbs']} PRBs per point, priors at prior_exp {PRIOR_EXP}")
     columns = ["mmse fixed", "mmse double"] + [f"soft {kind} {value}" for value in SWEEP
                                                 for kind in ("fixed", "double")]
     log(f"  {'SNR dB':>7}" + "".join(f"{name:>18}" for name in columns) + f"{'bits':>10}")
     rows = []
-    for stream, snr in enumerate(cfg["snr_db"]):
-        rates, bits, _ = run_point(cfg, snr, cfg["prbs"], stream)
+    for snr, (rates, bits, _) in zip(cfg["snr_db"], results):
         rows.append([rates[name] for name in columns])
         log(f"  {snr:7.1f}" + "".join(f"{rates[name]:18.3e}" for name in columns) + f"{bits:10d}")
     rows = np.array(rows)
@@ -224,28 +278,109 @@ def run_config(cfg, failures, known, log):
             mmse, soft = crossing[f"mmse {kind}"], crossing[f"soft {kind} {value}"]
             if mmse is not None and soft is not None:
                 summary[f"gain {kind} {value}"] = mmse - soft
+    summary["agree snr"] = {}
     for value in INFORMATION:
         agree_snr = accuracy.crossing(cfg["snr_db"], rows[:, columns.index(f"soft double {value}")], AGREE_BER)
         if agree_snr is None:
             failures.append(f"{cfg['name']} I_A {value}: double BER {AGREE_BER:g} not bracketed by the sweep")
-            continue
-        rates, bits, d_error = run_point(cfg, agree_snr, cfg["agree_prbs"], 1000 + int(10 * value), (value,),
-                                         mmse=False)
-        agree = rates[f"agree {value}"]
-        summary[f"agree {value}"] = (agree_snr, agree, bits)
-        log(f"  I_A {value}: double BER {AGREE_BER:g} at {agree_snr:.3f} dB: agreement {agree:.5f} over {bits} "
-            f"bits (BER fixed {rates[f'soft fixed {value}']:.3e}, double {rates[f'soft double {value}']:.3e}, "
-            f"limit {AGREE_LIMIT}); D error mean {d_error[0]:.2e}, max {d_error[1]:.2e}")
-        if agree < AGREE_LIMIT:
-            failures.append(f"{cfg['name']} I_A {value}: agreement {agree:.5f} under {AGREE_LIMIT}")
-
-    mmse_snr = crossing["mmse fixed"]
-    if mmse_snr is None:
-        failures.append(f"{cfg['name']}: no SNR for the perfect-prior run")
-    else:
-        summary["perfect"] = perfect_run(cfg, mmse_snr, failures, known, log)
-    log(f"  ({time.time() - start:.0f} s)\n")
+        else:
+            summary["agree snr"][value] = agree_snr
     return summary
+
+
+def agree_report(cfg, summary, value, result, failures, log):
+    rates, bits, d_error = result
+    agree_snr = summary["agree snr"][value]
+    agree = rates[f"agree {value}"]
+    summary[f"agree {value}"] = (agree_snr, agree, bits)
+    log(f"  I_A {value}: double BER {AGREE_BER:g} at {agree_snr:.3f} dB: agreement {agree:.5f} over {bits} "
+        f"bits (BER fixed {rates[f'soft fixed {value}']:.3e}, double {rates[f'soft double {value}']:.3e}, "
+        f"limit {AGREE_LIMIT}); D error mean {d_error[0]:.2e}, max {d_error[1]:.2e}")
+    if agree < AGREE_LIMIT:
+        failures.append(f"{cfg['name']} I_A {value}: agreement {agree:.5f} under {AGREE_LIMIT}")
+
+
+def mmse_crossing(cfg, results, failures, log):
+    """The MMSE op's SNR at BER 1e-2 from a sweep run without soft."""
+    bers = [rates["mmse fixed"] for rates, _, _ in results]
+    log(f"{cfg['name']}, seed {cfg['seed']}, MMSE op over the sweep of {cfg['prbs']} PRBs per point: BER "
+        + ", ".join(f"{ber:.3e}" for ber in bers))
+    snr = accuracy.crossing(cfg["snr_db"], bers, BER_TARGET)
+    if snr is None:
+        failures.append(f"{cfg['name']}: BER {BER_TARGET:g} of the MMSE op not bracketed by the sweep")
+    else:
+        log(f"  MMSE op: BER {BER_TARGET:g} at {snr:.3f} dB")
+    return snr
+
+
+def soft_accuracy(keys, gain_keys, jobs, log=print):
+    """Every SOFT figure of the configurations in keys, with the perfect-prior
+    gain only for those in gain_keys. Returns (summaries, failures)."""
+    failures = []
+    chosen = [index for index, cfg in enumerate(CONFIGS) if cfg["key"] in keys]
+    sweeps = accuracy.parallel(sweep_task, [(index, snr, stream, True) for index in chosen
+                                            for stream, snr in enumerate(CONFIGS[index]["snr_db"])], jobs)
+    summaries = []
+    tasks = {}
+    for index in chosen:
+        cfg = CONFIGS[index]
+        results, sweeps = sweeps[:len(cfg["snr_db"])], sweeps[len(cfg["snr_db"]):]
+        summary = sweep_report(cfg, results, failures, log)
+        summaries.append(summary)
+        for value, snr in summary["agree snr"].items():
+            tasks[(index, "agree", value)] = (agree_task, [(index, value, snr)])
+        mmse_snr = summary["crossing"]["mmse fixed"]
+        if mmse_snr is None:
+            failures.append(f"{cfg['name']}: no SNR for the perfect-prior run")
+            continue
+        tasks[(index, "squared")] = (squared_task, [(index, mmse_snr)])
+        if cfg["key"] in gain_keys:
+            tasks[(index, "gain")] = (perfect_task, perfect_tasks(index, mmse_snr, cfg["perfect_prbs"]))
+
+    done = run_groups(tasks, jobs)
+    for index, summary in zip(chosen, summaries):
+        cfg = CONFIGS[index]
+        log(f"{cfg['name']}, second round")
+        for value in INFORMATION:
+            if (index, "agree", value) in done:
+                agree_report(cfg, summary, value, done[(index, "agree", value)][0], failures, log)
+        mmse_snr = summary["crossing"]["mmse fixed"]
+        if (index, "gain") in done:
+            summary["perfect"] = perfect_gain(cfg, mmse_snr, done[(index, "gain")], failures, log)
+        elif mmse_snr is not None:
+            summary["perfect"] = {"gain": None, "error": None, "verdict": "separate run"}
+        if (index, "squared") in done:
+            squared = done[(index, "squared")][0]
+            summary.setdefault("perfect", {})["squared"] = squared
+            perfect_squared(cfg, mmse_snr, squared, failures, log)
+        log("")
+    return summaries, failures
+
+
+def perfect_only(key, prbs, jobs, log=print):
+    """The perfect-prior gain of one configuration alone, from an MMSE-only
+    sweep on the draws of the full one. Returns (result, failures)."""
+    failures = []
+    index = KEYS.index(key)
+    cfg = CONFIGS[index]
+    sweeps = accuracy.parallel(sweep_task, [(index, snr, stream, False)
+                                            for stream, snr in enumerate(cfg["snr_db"])], jobs)
+    mmse_snr = mmse_crossing(cfg, sweeps, failures, log)
+    if mmse_snr is None:
+        return None, failures
+    runs = accuracy.parallel(perfect_task, perfect_tasks(index, mmse_snr, prbs), jobs)
+    return perfect_gain(cfg, mmse_snr, runs, failures, log), failures
+
+
+def run_groups(groups, jobs):
+    """Run every task of every group in one pool, and return the results by group."""
+    flat = [(name, task) for name, (_, tasks) in groups.items() for task in tasks]
+    functions = {name: function for name, (function, _) in groups.items()}
+    results = accuracy.parallel(accuracy.run_named, [(functions[name], task) for name, task in flat], jobs)
+    done = {}
+    for (name, _), result in zip(flat, results):
+        done.setdefault(name, []).append(result)
+    return done
 
 
 def summary_table(summaries):
@@ -273,7 +408,7 @@ def summary_table(summaries):
 
     def perfect(s, key, form):
         result = s.get("perfect")
-        return "n/a" if result is None or result[key] is None else form(result[key])
+        return "n/a" if result is None or result.get(key) is None else form(result[key])
 
     row("perfect priors: gain over MMSE op at BER 1e-2", [perfect(s, "gain", lambda v: f"{v:+.4f} dB")
                                                           for s in summaries], "> sampling error")
@@ -287,38 +422,33 @@ def summary_table(summaries):
     return "\n".join(lines)
 
 
-def soft_accuracy(names=None, log=print):
-    """Run the SOFT figures of the named configurations (all by default) and
-    return (summaries, failures, known issues)."""
-    failures = []
-    known = []
-    summaries = []
-    for cfg in CONFIGS:
-        if names and cfg["name"] not in names:
-            continue
-        summaries.append(run_config(cfg, failures, known, log))
-    return summaries, failures, known
-
-
 def main(argv=None):
     parser = argparse.ArgumentParser(description="SOFT accuracy of the bit-accurate model.")
-    parser.add_argument("--config", action="append", choices=[cfg["name"] for cfg in CONFIGS],
+    parser.add_argument("--config", action="append", choices=KEYS,
                         help="run only this configuration (repeatable)")
+    parser.add_argument("--skip-gain", action="append", choices=KEYS, default=[],
+                        help="leave out the perfect-prior gain of this configuration (repeatable)")
+    parser.add_argument("--perfect", choices=KEYS,
+                        help="run only the perfect-prior gain of this configuration")
+    parser.add_argument("--perfect-prbs", type=int,
+                        help="with --perfect, PRBs per point (the configuration's own by default)")
+    parser.add_argument("--jobs", type=int, default=1, help="worker processes")
     args = parser.parse_args(argv)
     start = time.time()
     print("Grenaa-SIC SOFT accuracy: bit-accurate pass against the double-precision pass")
     print(f"i.i.d. Rayleigh, {accuracy.RE_PER_PRB} REs per PRB, per-antenna SNR per layer, receive rms "
           f"{accuracy.Y_RMS} of full scale, consistent-Gaussian priors, uncoded hard decisions from LLR signs\n")
-    summaries, failures, known = soft_accuracy(args.config)
+    if args.perfect:
+        cfg = CONFIGS[KEYS.index(args.perfect)]
+        _, failures = perfect_only(args.perfect, args.perfect_prbs or cfg["perfect_prbs"], args.jobs)
+        return accuracy.verdict(failures, start)
+    if args.perfect_prbs:
+        parser.error("--perfect-prbs needs --perfect")
+    keys = args.config or KEYS
+    summaries, failures = soft_accuracy(keys, [key for key in keys if key not in args.skip_gain], args.jobs)
     print(summary_table(summaries))
-    # A known issue is a target that the run could not show as met. It is
-    # listed and never counted as met, and it does not fail the run.
-    for issue in known:
-        print("NOT MET, KNOWN ISSUE:", issue)
-    if known and not failures:
-        print(f"run time {time.time() - start:.0f} s")
-        print(f"PASS, apart from {len(known)} target(s) not met and listed as known issues")
-        return 0
+    for key in args.skip_gain:
+        print(f"The perfect-prior gain of {CONFIGS[KEYS.index(key)]['name']} was left out (--perfect {key} runs it).")
     return accuracy.verdict(failures, start)
 
 
