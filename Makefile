@@ -150,7 +150,7 @@ accuracy-perfect-%:
 
 # The perfect-prior gain at 64x8 64-QAM on SOFT_PERFECT_PRBS PRBs per
 # point, new draws in chunks of 256, to resolve a gain that the 384 PRBs of
-# its check cannot (outside CI, about 45 minutes of CPU time at 38,400)
+# its check cannot (outside CI, 35 minutes of CPU time at 38,400)
 SOFT_PERFECT_PRBS ?= 38400
 
 accuracy-soft:

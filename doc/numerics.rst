@@ -641,6 +641,10 @@ bytes in memory order, and with ``trace`` set every intermediate value
 named here (raw and stored G and z, k, sigma2', A, d, L, W, V, T, s, Q,
 every stage's scalars, filter row, downdate and cap, the coefficient set as
 stored, every estimate and decision). Its docstring lists the fields.
+``prepare_prb`` runs the steps that depend on the channel alone, from the
+Gram matrix to the coefficient set, and ``detect_prb`` takes its result
+as ``front``. The MMSE op and SOFT take the same steps, so the accuracy
+runs make them once per PRB for the MMSE op and every SOFT run of it.
 ``floatref.py`` is the separate double-precision MMSE-SIC with the same
 ordering, cap and flag rules, used only for the error bounds. With op
 ``SOFT`` and the prior codes of the PRB (``priors``, ``prior_exp``),
@@ -666,8 +670,8 @@ unquantized values, so the gap includes the input quantization. Hard
 decisions are the signs of the LLRs. The SNR at BER 10\ :sup:`-2` is
 interpolated linearly in log BER between the sweep points (1 dB apart,
 442,368 bits per point and model), and the agreement is measured at the SNR
-where the double-precision model reaches 10\ :sup:`-3`. The run takes about
-1.5 minutes on one core.
+where the double-precision model reaches 10\ :sup:`-3`. The run times are
+in section Measured accuracy of the pass.
 
 .. list-table::
    :header-rows: 1
@@ -1426,16 +1430,18 @@ reciprocal unit.
 Accuracy targets of the pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These are the targets of the plan. ``make accuracy-soft`` measures them
-on the bit-accurate model against the double-precision one (section
-Measured accuracy of the pass). It runs outside CI for its length, and the
-bit-exact SOFT cases of ``make test`` tie the RTL to the model it
-measures, so its figures are those of the RTL. The plan had ``make
-accuracy`` take these targets over once the RTL ran SOFT, which has not
-been done (README, Known issues). The channels, SNR sweep, quantization and bit counts are those
-of section Measured accuracy, at 64x16 16-QAM and 64x8 64-QAM. The priors
-come from the consistent-Gaussian model of a decoder at a-priori mutual
-information 0.5 and 0.9: lambda = (sigma_A\ :sup:`2` / 2)(1 - 2 b) +
+These are the targets of the plan. ``make accuracy`` checks them on the
+bit-accurate model against the double-precision one, after the targets
+of the SIC op, and fails when one is missed. The one exception is the
+perfect-prior gain at 64x8 64-QAM, which ``make accuracy-perfect-64x8``
+checks on its own. It is not met today (section Measured accuracy of the
+pass), and as a known failure inside ``make accuracy`` it could hide any
+other. Both checks run in ``make test``, and the bit-exact SOFT cases of
+``make test`` tie the RTL to the model they measure, so their figures are
+those of the RTL. The channels, SNR sweep, quantization and bit counts
+are those of section Measured accuracy, at 64x16 16-QAM and 64x8 64-QAM.
+The priors come from the consistent-Gaussian model of a decoder at
+a-priori mutual information 0.5 and 0.9: lambda = (sigma_A\ :sup:`2` / 2)(1 - 2 b) +
 sigma_A n with n standard normal and sigma_A chosen so that the mutual
 information J(sigma_A) of that LLR distribution is 0.5 or 0.9. Each
 lambda becomes a code at prior_exp 0, 4 lambda rounded to the nearest
@@ -1463,8 +1469,9 @@ pass, run outside ``make accuracy``, measured about +0.05 dB at 64x16
 dB on a loaded 16x16 16-QAM channel. The perfect-prior run must therefore
 be large enough that the sampling error of the SNR difference, with both
 ops on the same draws, is below the gain. Where a case cannot be run that
-large, its measured difference and sampling error are reported and the
-case is listed as a known issue, never as met. As an additional check,
+large in CI, its check fails and reports the measured difference and
+sampling error, and the case is listed as a known failure, never as met.
+As an additional check,
 the same run compares the mean squared error of the estimates against the
 transmitted grid levels, at the SNR where the MMSE op reaches BER
 10\ :sup:`-2`, and the pass's must be the smaller. The squared error shows
@@ -1494,14 +1501,18 @@ op's bytes. ``make test-model`` adds two checks of the model itself:
 Measured accuracy of the pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make accuracy-soft`` runs the targets above on the bit-accurate model
+``make accuracy`` runs the targets above on the bit-accurate model
 against the double-precision one, with 442,368 bits per SNR point, and
-the perfect-prior comparison on 192 PRBs at 64x16 and 384 PRBs at 64x8,
-0.5 dB either side of the MMSE op's crossing, with its sampling error
-from 400 paired resamples of the PRBs. These are figures of the model,
-and the top-level SOFT cases check that the RTL gives the model's bits.
+the perfect-prior comparison on 192 PRBs at 64x16, 0.5 dB either side of
+the MMSE op's crossing, with its sampling error from 400 paired resamples
+of the PRBs. ``make accuracy-perfect-64x8`` runs the same comparison at
+64x8 64-QAM on 384 PRBs. It first runs the MMSE op alone over the draws
+of the sweep, so it finds the same crossing and compares at the same SNRs
+as a run of the whole set would. The squared error at 64x8 is checked in
+``make accuracy``. These are figures of the model, and the top-level SOFT
+cases check that the RTL gives the model's bits.
 
-.. list-table:: SOFT accuracy of the bit-accurate model (``make accuracy-soft``)
+.. list-table:: SOFT accuracy of the bit-accurate model (``make accuracy``, and ``make accuracy-perfect-64x8`` for the perfect-prior gain at 64x8)
    :header-rows: 1
    :widths: 46 18 18 18
 
@@ -1531,5 +1542,66 @@ and the top-level SOFT cases check that the RTL gives the model's bits.
      - pass below the MMSE op
 
 At 64x8 64-QAM the perfect-prior gain is below its sampling error, so that
-target is not met and is a known issue. The run would need many times
-more PRBs to resolve a gain of a few thousandths of a dB.
+target is not met, and ``make accuracy-perfect-64x8`` fails with this
+line::
+
+    FAIL: 64x8 64-QAM: perfect-prior gain +0.0006 dB is within its sampling error 0.0020 dB, so the run does not show that the pass beats the MMSE op
+
+dv/tests/known_failures.txt lists exactly that line, so ``make test``
+reports the failure as known, and any other outcome of the check (a gain
+that is negative beyond its sampling error, a crossing that is not
+bracketed, or a changed figure) fails ``make test``. Every other SOFT
+target is met.
+
+The sampling error falls as one over the square root of the PRB count,
+so a gain of 0.0006 dB needs about 4,300 PRBs per point to match its
+sampling error and about 17,000 to reach twice it. ``make accuracy-soft``
+runs the 64x8 comparison outside CI on SOFT_PERFECT_PRBS PRBs per point
+(38,400 by default, a sampling error of about 0.0002 dB), on new draws
+in chunks of 256 PRBs with a stream each. Run once at the default, on
+530,841,600 bits, it measured the MMSE op at 2.2547 dB and the pass at
+2.2522 dB, a gain of +0.0024 dB with a sampling error of 0.0002 dB, so on
+that run the pass beats the MMSE op at 64x8 64-QAM. It took 2,100 s of CPU
+time (1,094 s of wall time at ``JOBS=2``), which is why it stays outside
+CI, and the check in ``make test`` keeps its 384 PRBs and its known
+failure.
+
+Both checks spread their SNR points over ``JOBS`` worker processes, and
+then the agreement, perfect-prior and squared-error runs, which need the
+sweep's crossings. The model makes each PRB's channel steps once for the
+MMSE op and every SOFT run of it (section Reference model), and its inner
+loops run on whole arrays. That gives the same bits as before: the LLR
+bytes and D values of every call in both runs matched those of commit
+a9e8fbd, and so did every case file of the top-level tests and every
+vector file of the unit testbenches. The CPU times below
+are user plus system time on one machine while layout runs shared it, so
+the wall times are not those of an idle machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Run
+     - Covers
+     - CPU time
+     - Wall time
+   * - ``make accuracy`` on commit a9e8fbd, one process
+     - the SIC op
+     - 84 s
+     -
+   * - ``make accuracy-soft`` on commit a9e8fbd, one process
+     - every SOFT target
+     - 635 s
+     -
+   * - ``make accuracy JOBS=2``
+     - the SIC op and every SOFT target but one
+     - 201 s
+     - 482 s
+   * - ``make accuracy-perfect-64x8 JOBS=2``
+     - the perfect-prior gain at 64x8
+     - 35 s
+     - 115 s
+   * - ``make accuracy-soft JOBS=2``
+     - the same gain on 38,400 PRBs per point
+     - 2,100 s
+     - 1,094 s

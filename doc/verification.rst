@@ -43,8 +43,10 @@ SymbiYosys proves the handoffs that a simulation is least likely to hit.
      - ``make formal``
    * - Accuracy
      - BER and hard-decision agreement of the bit-accurate model against
-       a double-precision MMSE-SIC
-     - ``make accuracy``
+       a double-precision MMSE-SIC, and of its SOFT pass against a
+       double-precision SOFT pass, with the pass's gain over the MMSE op
+       (numerics specification, section Measured accuracy of the pass)
+     - ``make accuracy``, ``make accuracy-perfect-64x8``
    * - Coverage
      - Line, branch and cover points of the RTL over every test (section
        Coverage)
@@ -67,8 +69,9 @@ SymbiYosys proves the handoffs that a simulation is least likely to hit.
      - ``make lint``
 
 ``make test`` runs the model self-tests, every unit testbench and every
-case of dv/tests/top_tests.txt, and beside them the accuracy, formal,
-coverage and mutant checks. The measured figures are in the README,
+case of dv/tests/top_tests.txt, and beside them the accuracy (with the
+perfect-prior gain at 64x8 as a check of its own), formal, coverage,
+mutant and checker checks. The measured figures are in the README,
 section Measured results.
 
 Unit testbenches
