@@ -94,6 +94,7 @@ module gsic_axi_mem #(
   logic awready_reg;
   logic wready_reg;
   logic bvalid_reg;
+  logic aw_wait_reg;
 
   gsic_random ar_random;
   gsic_random r_random;
@@ -185,11 +186,19 @@ module gsic_axi_mem #(
              b,
              burst.start + b * BEAT_BYTES
              ));
-      memory.check_in_place_write(burst.start + 64'(b * BEAT_BYTES), address);
     end
     write_queue.push_back(burst);
     if (watch_write_address) write_addresses.push_back(address);
     if (trace) note($sformatf("AW %h beats %0d", address, burst.beats));
+  endfunction
+
+  // In-place rule when AWVALID rises, before an R beat of the same cycle
+  // counts. Checked here and not at the handshake, so that AW backpressure
+  // cannot hide an AW issued too early.
+  function automatic void issue_write_address();
+    longint unsigned address = longint'(s_axi_awaddr);
+    for (int unsigned b = 0; b <= int'(s_axi_awlen); b++)
+    memory.check_in_place_write(beat_of(address) + 64'(b * BEAT_BYTES), address);
   endfunction
 
   // One region check for the usual run of strobes, byte by byte otherwise
@@ -376,6 +385,7 @@ module gsic_axi_mem #(
       awready_reg <= 1'b0;
       wready_reg  <= 1'b0;
       bvalid_reg  <= 1'b0;
+      aw_wait_reg <= 1'b0;
       s_axi_rid   <= '0;
       s_axi_rdata <= '0;
       s_axi_rresp <= '0;
@@ -384,6 +394,8 @@ module gsic_axi_mem #(
       s_axi_bresp <= '0;
     end else begin
       if (ar_random == null) fail("memory model left reset before the case was loaded");
+
+      if (s_axi_awvalid && !aw_wait_reg) issue_write_address();
 
       // read address
       if (s_axi_arvalid && s_axi_arready) accept_read();
@@ -434,6 +446,7 @@ module gsic_axi_mem #(
       publish_traffic();
 
       // ready for the next cycle
+      aw_wait_reg <= s_axi_awvalid && !s_axi_awready;
       arready_reg <= (read_queue.size() < READ_LIMIT) && !ar_random.chance(backpressure);
       awready_reg <= (writes_held() < WRITE_LIMIT) && !aw_random.chance(backpressure);
       wready_reg  <= (wdata_queue.size() < WDATA_LIMIT) && !w_random.chance(backpressure);

@@ -515,13 +515,13 @@ package gsic_tb_pkg;
       if (overwritten_in_place(address)) read_not_written[address] = 1;
     endfunction
 
-    // On the AW handshake: an LLR beat written over the priors needs the R
+    // When AWVALID rises: an LLR beat written over the priors needs the R
     // data of that beat taken first (interface specification, In place).
     function void check_in_place_write(longint unsigned address, longint unsigned burst);
       if (!overwritten_in_place(address)) return;
       if (!read_not_written.exists(address) || !read_not_written[address])
         fail($sformatf(
-             "write burst at %h: AW for beat %h of an in-place prior stream before its prior beat was read",
+             "write burst at %h: AWVALID rose for beat %h of an in-place prior stream before the R data of its prior beat was taken",
              burst,
              address
              ));
