@@ -165,6 +165,7 @@ module gsic_axi_mem #(
     for (int unsigned b = 0; b < burst.beats; b++)
     memory.count_read(burst.start + 64'(b * BEAT_BYTES));
     read_queue.push_back(burst);
+    if (in_open_window(burst)) reads_open_issued++;
     if (trace) note($sformatf("AR %h beats %0d", address, burst.beats));
   endfunction
 
@@ -199,6 +200,46 @@ module gsic_axi_mem #(
     longint unsigned address = longint'(s_axi_awaddr);
     for (int unsigned b = 0; b <= int'(s_axi_awlen); b++)
     memory.check_in_place_write(beat_of(address) + 64'(b * BEAT_BYTES), address);
+  endfunction
+
+  function automatic bit in_open_window(burst_t burst);
+    return burst.start < reads_open_base + reads_open_size &&
+        reads_open_base < burst.start + 64'(burst.beats * BEAT_BYTES);
+  endfunction
+
+  // At a queue reset or rst_n armed by reads_open_at_reset, some burst into
+  // the window has had its AR handshake and not yet its last R beat
+  function automatic void check_reads_open(string when);
+    int unsigned open = 0;
+    string last;
+    foreach (read_queue[i]) if (in_open_window(read_queue[i])) open++;
+    last = (reads_open_issued == 0) ? string'("none returned") :
+        $sformatf("the last R beat of one at cycle %0d", reads_open_returned);
+    if (open == 0)
+      fail($sformatf(
+           "%s with no read burst into %h..%h open (%0d issued into it since reads_open_at_reset, %s)",
+           when,
+           reads_open_base,
+           reads_open_base + reads_open_size - 1,
+           reads_open_issued,
+           last
+           ));
+    note($sformatf(
+         "%s with %0d of %0d read bursts into %h..%h open",
+         when,
+         open,
+         reads_open_issued,
+         reads_open_base,
+         reads_open_base + reads_open_size - 1
+         ));
+    reads_open_armed = 0;
+  endfunction
+
+  // A queue reset stops the issue of reads two cycles after its CTRL write
+  // is taken (interface specification, section Queue reset)
+  function automatic void queue_reset_stops();
+    qreset_stop_pending = 0;
+    if (reads_open_armed) check_reads_open("queue reset");
   endfunction
 
   // One region check for the usual run of strobes, byte by byte otherwise
@@ -305,10 +346,12 @@ module gsic_axi_mem #(
     write_queue.delete();
     wdata_queue.delete();
     response_queue.delete();
-    read_beat        = 0;
-    reads_open       = 0;
-    writes_open      = 0;
-    held_writes_open = 0;
+    read_beat           = 0;
+    reads_open          = 0;
+    writes_open         = 0;
+    held_writes_open    = 0;
+
+    qreset_stop_pending = 0;
   endfunction
 
   function automatic bit read_due();
@@ -353,6 +396,7 @@ module gsic_axi_mem #(
     memory.take_read(address);
     read_beat++;
     if (read_beat == read_queue[0].beats) begin
+      if (in_open_window(read_queue[0])) reads_open_returned = cycle;
       void'(read_queue.pop_front());
       read_beat = 0;
     end
@@ -378,6 +422,7 @@ module gsic_axi_mem #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      if (reads_open_armed) check_reads_open("rst_n asserted");
       drop_outstanding();
       start_streams();
       arready_reg <= 1'b0;
@@ -442,6 +487,8 @@ module gsic_axi_mem #(
           bvalid_reg <= 1'b0;
         end
       end
+
+      if (qreset_stop_pending && cycle >= qreset_stop_cycle) queue_reset_stops();
 
       publish_traffic();
 

@@ -46,6 +46,9 @@ module gsic_fw_model #(
 
   localparam int MAX_DELAY = 4;
   localparam int POLL_GAP = 16;
+  // A queue reset stops the issue of reads two cycles after its CTRL write
+  // is taken (interface specification, section Queue reset)
+  localparam longint unsigned QRESET_REACH = 2;
 
   gsic_random random;
   string lines[$];
@@ -78,6 +81,7 @@ module gsic_fw_model #(
     bit address_done = 0;
     bit data_done = 0;
     bit response_done = 0;
+    bit taken = 0;
     logic [11:0] register_offset = {offset[11:2], 2'b00};
     immediate = 0;
     m_axil_awaddr <= offset;
@@ -90,6 +94,13 @@ module gsic_fw_model #(
       @(posedge clk);
       if (m_axil_awvalid && m_axil_awready) address_done = 1;
       if (m_axil_wvalid && m_axil_wready) data_done = 1;
+      if (address_done && data_done && !taken) begin
+        taken = 1;
+        if (register_offset == REG_CTRL && strobe[0] && value[CTRL_QRESET_BIT]) begin
+          qreset_stop_pending = 1;
+          qreset_stop_cycle   = cycle + QRESET_REACH;
+        end
+      end
       if (m_axil_bvalid && m_axil_bready) begin
         if (!address_done || !data_done)
           fail($sformatf(
@@ -502,7 +513,18 @@ module gsic_fw_model #(
         reset_shadows();
         immediate = 1;
       end
-      "qreset": queue_reset();
+      "reads_open_at_reset": begin
+        count = $sscanf(line, "%s %h %h", command, first, second);
+        if (count != 3 || second == 0)
+          fail("fw.txt: expected 'reads_open_at_reset BASE SIZE' with SIZE of 1 or more");
+        if (reads_open_armed) fail("fw.txt: reads_open_at_reset again before a reset checked it");
+        reads_open_armed    = 1;
+        reads_open_base     = first;
+        reads_open_size     = second;
+        reads_open_issued   = 0;
+        reads_open_returned = 0;
+      end
+      "qreset":        queue_reset();
       "qreset_at": begin
         count = $sscanf(line, "%s %s", command, name);
         if (count != 2) fail("fw.txt: expected 'qreset_at NAME'");
@@ -518,7 +540,7 @@ module gsic_fw_model #(
         if (count != 3) fail("fw.txt: expected 'write_desc ADDR HEX128'");
         for (int b = 0; b < DESC_BYTES; b++) memory.write_byte(first + 64'(b), descriptor[8*b+:8]);
       end
-      default: fail($sformatf("fw.txt: unknown command '%s'", command));
+      default:         fail($sformatf("fw.txt: unknown command '%s'", command));
     endcase
   endtask
 
@@ -558,6 +580,8 @@ module gsic_fw_model #(
       run_line(lines[i]);
     end
     fw_command = "end of program";
+    if (reads_open_armed)
+      fail("reads_open_at_reset: no queue reset or rst_n came after it to check the open reads");
     program_done <= 1'b1;
   end
 

@@ -97,6 +97,21 @@ package gsic_tb_pkg;
   int unsigned held_writes_open = 0;
   int unsigned held_writes_answered = 0;
 
+  // Set by reads_open_at_reset: at the next queue reset or rst_n some read
+  // burst into the window has had its AR handshake and not its last R beat.
+  // The memory counts the bursts into the window and the cycle of the last
+  // one's last R beat for the report.
+  bit reads_open_armed = 0;
+  longint unsigned reads_open_base = 0;
+  longint unsigned reads_open_size = 0;
+  int unsigned reads_open_issued = 0;
+  longint unsigned reads_open_returned = 0;
+
+  // The cycle in which a queue reset written by firmware stops the issue of
+  // reads, for the memory to check at
+  bit qreset_stop_pending = 0;
+  longint unsigned qreset_stop_cycle = 0;
+
   // Byte lane of an address in its beat, and the address of the beat
   function automatic int unsigned lane_of(longint unsigned address);
     return int'(address % 64'(BEAT_BYTES));

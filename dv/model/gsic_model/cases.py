@@ -475,6 +475,15 @@ class Case:
         """Wait until the block has written `count` more beats (LLR or completion)."""
         self.fw.append(f"wait_write_beats {count}")
 
+    def reads_open_at_reset(self, base, size):
+        """At the next queue reset or rst_n, a read burst into [base, base + size)
+        must have had its AR handshake and not yet its last R beat."""
+        self.fw.append(f"reads_open_at_reset {base:x} {size:x}")
+
+    def prior_reads_open_at_reset(self, desc):
+        """reads_open_at_reset over the prior stream of desc."""
+        self.reads_open_at_reset(desc.prior, len(txn.prior_beats(desc)) * BEAT_BYTES)
+
     def qreset_at_cpl(self):
         """Write CTRL.QRESET as soon as a completion write is issued, then go on
         without waiting for the queue reset to finish (wait_idle does that)."""
@@ -1201,6 +1210,8 @@ def reset_in_mid_job(b, ant, op=OP_SIC, code=QAM_QPSK, prior_info=0.0):
     b.start()
     b.setup()
     b.submit([long_job])
+    if op == OP_SOFT:
+        b.prior_reads_open_at_reset(long_job)
     # 32 of the job's 360 LLR beats, so the reset lands mid-job however fast the block is
     b.wait_write_beats(32)
     b.reset(20)
@@ -1235,6 +1246,8 @@ def qreset_in_mid_job(b, op=OP_SIC, code=QAM_QPSK, prior_info=0.0):
     b.start()
     b.setup()
     b.submit([long_job, waiting])
+    if op == OP_SOFT:
+        b.prior_reads_open_at_reset(long_job)
     b.wait_write_beats(32)
     b.write(txn.REG_CTRL, txn.CTRL_ENABLE | txn.CTRL_QRESET)
     b.doorbell(5)
