@@ -210,10 +210,15 @@ these:
 * a write beat outside the writable regions, a strobed byte outside them,
   or WSTRB set below the start of an unaligned burst
 * WLAST on the wrong beat
-* the AW of a write burst with a beat inside an ``in_place`` window whose
-  R beat has not been taken since that beat was last written, because a
-  SOFT job in place must take the prior beat at A before it issues the
-  LLR beat at A
+* AWVALID rising for a write burst with a beat inside an ``in_place``
+  window whose R beat has not been taken since that beat was last
+  written, because a SOFT job in place must take the prior beat at A
+  before it issues the LLR beat at A. The rule is checked in the cycle in
+  which AWVALID rises, and an R beat taken in that same cycle is too late,
+  so AW backpressure cannot hide an AW that was issued early
+* a queue reset or an rst_n pulse armed by ``reads_open_at_reset`` at
+  which no read burst into the command's window has had its AR handshake
+  without its last R beat (section The firmware model)
 
 The memory also counts, for every beat inside an ``rd_count`` window, the
 read bursts that cover it at their AR handshake. The scoreboard checks
@@ -277,6 +282,10 @@ Command                                        Action
                                                is taken on AW, then go on
                                                with the program during the
                                                drain
+``reads_open_at_reset BASE SIZE``              Require a read burst into
+                                               [BASE, BASE + SIZE) to be open
+                                               at the next queue reset or
+                                               rst_n (below)
 ``access_at_irq WOFF WVALUE ROFF VALUE MASK``  When irq rises, raise AWVALID,
                                                WVALID and ARVALID in the same
                                                time step
@@ -296,6 +305,15 @@ taken while that response was outstanding. The command after ``reset``
 starts with both valids high in the first cycle after rst_n rises. The
 checkers count their named events in ``gsic_tb_pkg::cover_hits``, so that
 ``covered`` fails a case that misses the collision it is written for.
+
+``reads_open_at_reset`` arms a check in the memory model. A read burst is
+open from its AR handshake to its last R beat. At the first cycle of the
+next rst_n pulse, or two cycles after the next CTRL write with QRESET set
+has been taken on both AW and W (where the specification has the queue
+reset stop the issue of reads), at least one open burst must overlap the
+window, or the run fails with the number of bursts issued into it and the
+cycle of the last one's last R beat. The program also fails if it ends
+with the check still armed.
 
 The scoreboard
 ~~~~~~~~~~~~~~
@@ -947,7 +965,9 @@ names the finding that the case would catch if its fix were missing.
    * - soft_qreset_mid_job, soft_reset_mid_job
      - A queue reset and an rst_n pulse after the first 32 LLR beats of a
        40-PRB SOFT job at 256-QAM, whose prior reads run ahead during the
-       whole job, then a clean SOFT job
+       whole job, then a clean SOFT job. ``reads_open_at_reset`` over the
+       job's prior stream fails the case unless a prior burst is open at
+       the reset.
      - DR-9, DR-17
    * - soft_desc_rules, soft_caps
      - One rejected SOFT descriptor per rule of release 1.1 with no memory
@@ -2167,7 +2187,8 @@ proved nor waived:
      - gsic_ldl_pipe.v:281
      - add-to-sub
      - unit-engine
-     - killed (the simulation aborts with std::bad_alloc under run.py's 6 GB limit)
+     - counted as killed by run.py, but no check fails: the simulator
+       aborts with std::bad_alloc in the first clock edge (see below)
    * - M31
      - gsic_order_chain.v:116
      - sub-to-add
@@ -2218,6 +2239,22 @@ proved nor waived:
      - drop-round
      - unit-sic
      - killed by tb_sic, estimates against the model
+
+M30 changes the step of a for loop from ``stage + 1`` to ``stage - 1``,
+so the loop never ends. The simulator runs it inside the first
+evaluation of the clocked process that holds it, at the first rising edge
+of tb_engine's clock while rst_n is still low, and queues one
+non-blocking array write per pass until an allocation fails. A debugger
+on the mutant's binary shows std::bad_alloc thrown from Verilator's
+non-blocking commit queue (``VlNBACommitQueue::enqueue``) in the first
+call of the design's non-blocking process. Simulated time never passes
+that edge, so nothing in tb_engine grows, and none of its checks, no
+bound on its queues and not its cycle watchdog can run before the abort.
+run.py counts the row as killed only because the target exits non-zero.
+Yosys refuses the mutated file: read_slang on gsic_ldl_pipe and the
+modules below it reports ``unroll limit of 4000 exhausted`` at
+gsic_ldl_pipe.v:281, where the unmutated file elaborates. ``make elab``
+was not run on the mutant, and run.py runs only the row's test.
 
 The proof of M24 was written before the prior stream was added to
 gsic_rd_land. Its miter now drives the new inputs of both copies freely,
@@ -2452,6 +2489,22 @@ top-level runs from a scratch file that was not kept:
   beats), 2 reads each fails with the beat and its count, and
   ``in_place`` over the job's LLR buffer fails at the AW of the first LLR
   beat, because the SIC job never reads it.
+* With the in-place rule checked when AWVALID rises, a copy of the case
+  folder of soft_in_place with a second ``in_place`` window over the
+  SIC job's LLR buffer, which the block never reads, fails at the first
+  LLR burst of that job: ``write burst at 0000000001201000: AWVALID rose
+  for beat 0000000001201000 of an in-place prior stream before the R data
+  of its prior beat was taken``. In soft_in_place itself the R beat of
+  each in-place prior beat comes 543 to 1,208 cycles before the AW
+  handshake of its LLR beat (``+trace_axi``).
+* ``reads_open_at_reset`` was tested on copies of the case folders of
+  soft_qreset_mid_job and soft_reset_mid_job in which the reset waits for
+  1,439 LLR write beats instead of 32, so that the job's 360 prior bursts
+  have all returned. Both fail at the reset, for example ``queue reset
+  with no read burst into 00000000011a2000..00000000011cefff open (360
+  issued into it since reads_open_at_reset, the last R beat of one at
+  cycle 25823)``. With the 32 beats of the cases, seeds 1 to 5 of both
+  reach the reset with 1 of 13 prior bursts open.
 
 The rise and STATUS rules were forced from a file bound into a separate
 build, in which both cases pass without the forcing. irq inside gsic_regs
@@ -3241,10 +3294,12 @@ Op SOFT (release 1.1)
        memory model
    * - In place: the R beat of the prior at A taken before the AW of the
        LLR beat at A, and the memory after the job
-     - ``in_place`` windows in the memory model, soft_in_place,
-       soft_inplace_err_repost, r16x4_soft_stream, r32x8_soft_stream,
-       rand_f, r16x4_rand_f, r32x8_rand_f
-     -
+     - ``in_place`` windows in the memory model, checked when AWVALID
+       rises, soft_in_place, soft_inplace_err_repost, r16x4_soft_stream,
+       r32x8_soft_stream, rand_f, r16x4_rand_f, r32x8_rand_f
+     - A beat read past a read cut and never written keeps its mark, so
+       a job posted again over that stream is held only by the read
+       counts (section The memory model)
    * - Prior read error: cut at floor(128 i / B), lowest cut wins, re_count,
        fail_prb, LLRs for exactly the REs before the cut
      - soft_err_prior_straddle, soft_err_prior_midgroup,
@@ -3261,9 +3316,9 @@ Op SOFT (release 1.1)
      - soft_err_y_then_soft, soft_err_h_then_soft, soft_b6_twice
      -
    * - Queue reset and rst_n with prior reads outstanding
-     - soft_qreset_mid_job, soft_reset_mid_job, rand_f
-     - That prior reads are outstanding at the reset is likely at that
-       point of a 256-QAM job but not checked
+     - soft_qreset_mid_job, soft_reset_mid_job (``reads_open_at_reset``),
+       rand_f
+     - rand_f does not check that a prior read is open at its resets
    * - SOFT in the rated modes within 192,000 cycles
      - ``cycles_max`` of the six soft_rated cases
      -
