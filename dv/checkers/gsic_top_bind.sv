@@ -10,3 +10,10 @@ bind gsic_top gsic_cut_checker #(.AXI_ADDR_W(AXI_ADDR_W)) cut_checker (.*);
 
 // Address and strobes of each write burst on the ports alone
 bind gsic_top gsic_wplace_checker #(.AXI_ADDR_W(AXI_ADDR_W)) wplace_checker (.*);
+
+// Prior stream and read areas of every job, on the ports alone
+bind gsic_top gsic_prior_checker #(
+    .NUM_ANT(NUM_ANT),
+    .MAX_LAYERS(MAX_LAYERS),
+    .AXI_ADDR_W(AXI_ADDR_W)
+) prior_checker (.*);

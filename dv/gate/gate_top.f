@@ -7,6 +7,7 @@ dv/checkers/gsic_axi4_checker.sv
 dv/checkers/gsic_axil_checker.sv
 dv/checkers/gsic_cut_checker.sv
 dv/checkers/gsic_wplace_checker.sv
+dv/checkers/gsic_prior_checker.sv
 dv/checkers/gsic_top_bind.sv
 dv/tb/gsic_axi_mem.sv
 dv/tb/gsic_fw_model.sv
