@@ -166,7 +166,7 @@ The netlist keeps the RTL hierarchy. The slang front end
 (``read_slang --keep-hierarchy``) elaborates one module per instance, even
 for instances with the same parameters, so dv/gate/merge_modules.py merges
 the instances whose modules are equal before synthesis. A module used many times is then
-synthesized and compiled once. At 16 x 4 the 85 instance modules become 69.
+synthesized and compiled once. At 16 x 4 the 108 instance modules become 92.
 The lanes of ``gsic_array`` (16 or 64) share one module, while the LLR
 slicers and the FIFOs differ in their parameters and stay apart. The
 lanes of ``gsic_ldl`` and ``gsic_sic`` take their position as a port, so
@@ -192,7 +192,7 @@ as an ``if``, and an ``if`` on an X condition keeps the old value in
 simulation, which would hide an X just as the RTL can. The mux passes the
 X on, as a gate does. The cell counts below include these muxes.
 
-.. list-table:: Largest modules of the 16 x 4 netlist on commit b0de42a (``make gate-netlist GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``)
+.. list-table:: Largest modules of the 16 x 4 netlist on commit a9e8fbd (``make gate-netlist GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``)
    :header-rows: 1
    :widths: 44 14 21 21
 
@@ -206,12 +206,12 @@ X on, as a gate does. The cell counts below include these muxes.
      - 265
    * - ``gsic_ldl_lane_netlist_0`` to ``_3``
      - 1 each
-     - 16,057
+     - 16,015
      - 982
    * - ``gsic_sic_lane_netlist_0`` to ``_3``
      - 1 each
-     - 11,213
-     - 1,119
+     - 11,427
+     - 1,311
    * - ``gsic_rd_ybuf_netlist``
      - 1
      - 12,177
@@ -220,37 +220,44 @@ X on, as a gate does. The cell counts below include these muxes.
      - 1
      - 11,317
      - 4,105
+   * - ``gsic_soft_symbol_netlist``
+     - 1
+     - 11,239
+     - 749
+   * - ``gsic_soft_unpack_netlist``
+     - 1
+     - 9,786
+     - 2,168
    * - ``gsic_fifo_netlist_6`` (output FIFO of ``gsic_array``)
      - 1
      - 9,126
      - 2,228
    * - ``gsic_rd_land_netlist``
      - 1
-     - 7,275
-     - 2,651
+     - 7,762
+     - 2,692
    * - ``gsic_recip_netlist``
      - 1
-     - 6,657
-     - 445
-   * - The other 56 modules
-     - 57
-     - 82,361 in all
-     - 14,563 in all
+     - 6,787
+     - 457
+   * - The other 77 modules
+     - 78
+     - 107,191 in all
+     - 18,078 in all
    * - Whole netlist, every instance counted
      -
-     - 341,961
-     - 40,774
+     - 389,121
+     - 48,027
 
 The cells of a module are its gates and flops and its RAM wrapper
-instances, one cell each, so the whole netlist also counts its 15 RAM
-wrapper instances. Written once per module, it holds 241,657 cells. The
-shared part of the SIC loop (``gsic_sic_loop_netlist``, 2,679 cells) is
-now small beside its lanes; before they were split out it was the largest
-module at 44,886 cells. Two syntheses of the same RTL can differ by a
+instances, one cell each, so the whole netlist also counts its 16 RAM
+wrapper instances. Written once per module, it holds 288,817 cells. The
+shared part of the SIC loop (``gsic_sic_loop_netlist``, 4,997 cells) is
+small beside its lanes. Two syntheses of the same RTL can differ by a
 hundred cells or so (131 in one pair of runs), because the generic
 mapping is not deterministic.
 
-.. list-table:: Gate-level runs for the release, on the RTL of commit b0de42a (one or two threads each, on 8 cores shared with layout runs)
+.. list-table:: Gate-level runs of release 1.1 on commit a9e8fbd (one or two threads each, on 8 cores shared with layout runs)
    :header-rows: 1
    :widths: 34 15 15 15 21
 
@@ -259,67 +266,75 @@ mapping is not deterministic.
      - 32 x 8
      - 64 x 16
      - Measured by
-   * - Netlist (elaboration, merge, synthesis)
-     - 239 s
-     - 356 s
-     - 825 s
+   * - Netlist (elaboration, merge, synthesis), and its peak memory
+     - 670 s, 1.0 GB
+     - not run
+     - not run
      - ``make gate-netlist``
    * - Instance modules before and after the merge
-     - 85, 69
-     - 109, 77
-     - 157, 93
+     - 108, 92
+     - not run
+     - not run
      - ``make gate-netlist``
    * - Cells with every instance counted
-     - 341,961
-     - 585,524
-     - 1,091,942
+     - 389,121
+     - not run
+     - not run
      - ``make gate-netlist``
    * - Cells written once per module
-     - 241,657
-     - 378,184
-     - 670,615
+     - 288,817
+     - not run
+     - not run
      - ``make gate-netlist``
    * - Flops
-     - 40,774
-     - 58,015
-     - 92,326
+     - 48,027
+     - not run
+     - not run
      - ``make gate-netlist``
    * - Largest module and its cells
-     - ``gsic_ldl_lane_netlist_*``, 16,057
-     - ``gsic_ldl_lane_netlist_*``, 16,020
-     - ``gsic_rd_ybuf_netlist``, 22,781
+     - ``gsic_ldl_lane_netlist_*``, 16,015
+     - not run
+     - not run
      - ``make gate-netlist``
    * - Icarus compile of the reset harness and the netlist
-     - 55 s, 1.5 GB
-     - 153 s, 2.5 GB
-     - 645 s, 4.5 GB
+     - 424 s, 1.7 GB
+     - not run
+     - not run
      - ``make gate-reset``
    * - Reset check from X on the RTL and on the netlist (134 edges each)
-     - pass, netlist in 22 s
-     - pass, 24 s
-     - pass, 68 s
+     - pass, netlist in 57 s
+     - not run
+     - not run
      - ``make gate-reset``
    * - Verilator build of the top-level testbench and the netlist
-     - 760 s, 1.9 GB
-     - 2,024 s, 3.1 GB
-     - 3,238 s, 5.8 GB
+     - stopped by the out-of-memory killer
+     - not run
+     - not run
      - ``make gate-test``
    * - The default case on the netlist, bit for bit against the model
-     - r16x4_sic pass, 2 s
-     - r32x8_sic pass, 30 s
-     - small_smoke pass, 8 s
+     - not run
+     - not run
+     - not run
      - ``make gate-test``
+   * - A case of op SOFT on the netlist
+     - not run
+     - not run
+     - not run
+     - ``make gate-test GATE_CASE=NAME``
 
-The reset checks that pass used the harness of commit b4db96a, which
-differs from b0de42a only in the VERSION value it expects. On b0de42a
-itself the 16 x 4 check failed on that one read in both runs
-(verification document, section Gate-level and four-state checks), and
-the 55 s compile is from that run. At 32 x 8 the out-of-memory killer
-stopped the Verilator front end while the C++ compiler was still at work,
-because layout runs filled the machine's memory. Its make went on to link
-the testbench, and ``make gate-test`` run again took that binary, so the
-build time given runs to the link. Release 1.0 passed the same checks on
-commit 131ef9d.
+The times are longer than those of release 1.0.1 (239 s for the 16 x 4
+netlist and 55 s for its Icarus compile) mostly because the machine was
+loaded three to four times over by layout runs and other builds. The
+16 x 4 Verilator build passed its front end and was compiling the C++
+when the machine ran out of memory. The kernel stopped the Verilator
+front end at 2.2 GB and, later, one C++ compiler of the make that it had
+left running, so no binary was linked. The memory of the layout runs then
+left under 5 GB free, so the 32 x 8 and 64 x 16 runs were not started.
+Release 1.0.1 passed the same checks at the three sizes on commit
+b0de42a, with netlists of 341,961, 585,524 and 1,091,942 cells and
+40,774, 58,015 and 92,326 flops, a 64 x 16 Icarus compile of 645 s and
+4.5 GB, and a 64 x 16 Verilator build of 3,238 s and 5.8 GB. Release 1.0
+passed them on commit 131ef9d.
 
 The earlier flattened netlists (``synth -flatten``) had 1,038,686 cells at
 64 x 16 and 307,559 at 16 x 4, and neither Icarus (58 and 15 minutes) nor

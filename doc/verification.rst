@@ -145,7 +145,7 @@ The top-level testbench
      - Checks completions as firmware reads them, every write the block
        lands, and the final memory
    * - dv/checkers/gsic_axi4_checker.sv, gsic_axil_checker.sv,
-       gsic_cut_checker.sv
+       gsic_cut_checker.sv, gsic_wplace_checker.sv, gsic_prior_checker.sv
      - The port checkers, bound to gsic_top by gsic_top_bind.sv, which the
        gate-level runs share
    * - dv/checkers/gsic_rready_checker.sv, gsic_irq_checker.sv,
@@ -437,9 +437,12 @@ write taken before it is still answered.
 Checkers of op SOFT (release 1.1)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two checkers watch op SOFT, and both are bound in
-dv/checkers/gsic_soft_bind.sv, which only the RTL runs list.
-gsic_prior_checker.sv needs nothing but the ports of gsic_top. It learns the descriptor ring from the writes of
+Two checkers watch op SOFT. gsic_prior_checker.sv needs nothing but the
+ports of gsic_top, so it is bound with the other port checkers in
+dv/checkers/gsic_top_bind.sv and runs on the netlist as well.
+gsic_soft_port_checker.sv is bound to gsic_soft in
+dv/checkers/gsic_soft_bind.sv, which only the RTL runs list. The prior
+checker learns the descriptor ring from the writes of
 DESC_BASE_LO, DESC_BASE_HI and DESC_SIZE and the completion ring from those
 of CPL_BASE_LO, CPL_BASE_HI and CPL_SIZE. A 1-beat read of the beat that
 holds the next ring entry is a descriptor fetch, and the 64 bytes at the
@@ -2370,16 +2373,20 @@ small_smoke at 64x16)
 through dv/gate/gate_test.sh. It builds the testbench of dv/tb/ around
 dv/gate/gsic_gate_top.v in Verilator, with the memory and firmware
 models, the scoreboard and the port checkers of
-dv/checkers/gsic_top_bind.sv (AXI4, AXI4-Lite, read cut and write
-placement). The unit
-checkers and the RREADY and irq checkers watch nets inside gsic_top that
-the netlist no longer has, so they are left out. gsic_status_checker is
-not in dv/gate/gate_top.f either. As in the RTL runs every flop starts
-random, the seed is ``SEED``, and the case passes only when every
-completion and LLR byte matches the model.
+dv/checkers/gsic_top_bind.sv (AXI4, AXI4-Lite, read cut, write
+placement and the prior stream of op SOFT). The unit checkers, the port
+checker of gsic_soft and the RREADY and irq checkers watch nets inside
+gsic_top that the netlist no longer has, so they are left out.
+gsic_status_checker is not in dv/gate/gate_top.f either. As in the RTL
+runs every flop starts random, the seed is ``SEED``, and the case passes
+only when every completion and LLR byte matches the model.
 
-The release runs on commit b0de42a gave these results (implementation
-document, section Gate-level netlist, gives the sizes and times):
+Release 1.1 was run on commit a9e8fbd (its RTL is that of 1dbb398) with
+the harness of that commit, which expects VERSION 0x00010100 and CAPS
+with its SOFT bit set (0x00010410 at 16x4, 0x00010820 at 32x8 and
+0x00011040 at 64x16). Release 1.1 adds no register. The runs gave these
+results (implementation document, section Gate-level netlist, gives the
+sizes and times):
 
 .. list-table::
    :header-rows: 1
@@ -2388,51 +2395,52 @@ document, section Gate-level netlist, gives the sizes and times):
    * - Check
      - Result
      - Notes
-   * - ``make gate-reset`` at 16x4 on b0de42a, RTL and netlist
-     - fail
-     - The VERSION read returned 0x00010001 against 0x00010000 in the
-       harness. The harness still held the value of release 1.0, while
-       the interface specification, doc/gsic_regs.h and the RTL give
-       0x00010001 since VERSION 1.0.1. Nothing else was reported in the
-       134 edges of either run. A fault of the harness, not of the RTL.
-   * - ``make gate-reset`` at 16x4, 32x8 and 64x16, RTL and netlist, with
-       the harness expecting 0x00010001 (commit b4db96a, RTL of b0de42a)
+   * - ``make gate-reset`` at 16x4, RTL and netlist
      - pass
      - 134 edges checked in each, every control output known, every
-       register (CAPS and VERSION included) read back at its reset value
-   * - ``make gate-test`` at 16x4 (r16x4_sic), 32x8 (r32x8_sic) and 64x16
-       (small_smoke), seed 1, on b0de42a
-     - pass
-     - 1 completion and 17,916, 38,652 and 4,348 LLR bytes match the
-       model
+       register (CAPS and VERSION included) read back at its release 1.1
+       reset value
+   * - ``make gate-reset`` at 32x8 and 64x16
+     - not run
+     - Layout runs held all but 0 to 2 GB of the machine's memory, and a
+       build starts only with 5 GB free, so neither was started
+   * - ``make gate-test`` at 16x4 (r16x4_sic), seed 1
+     - not run
+     - The out-of-memory killer stopped the testbench build, first the
+       Verilator front end (2.2 GB at its peak) and then a C++ compile of
+       the make that it left running, so no binary was linked
+   * - ``make gate-test`` at 32x8 (r32x8_sic) and 64x16 (small_smoke)
+     - not run
+     - As for ``make gate-reset`` at these sizes
+   * - Op SOFT on the netlist, ``make gate-test GATE_CASE=r16x4_soft`` at
+       16x4, ``r32x8_soft`` at 32x8 and ``soft_zero_nsym1`` at 64x16
+     - not run
+     - Each needs its size's testbench build, and none was built
 
-Verilator warns of circular logic (UNOPTFLAT) on 21, 20 and 24 signals
-of the three netlists, ``seq_op`` of ``gsic_ldl`` among them. It judges
-whole vectors. ``make elab``, which reads the design flat and stops on a
-combinational loop at the bit level, finds none on b0de42a at these three
-sizes, so the warning costs only simulation speed.
+Verilator warns of circular logic (UNOPTFLAT) on 24 signals of the 16x4
+netlist, ``seq_op`` of ``gsic_ldl`` among them (21 on release 1.0.1). It
+judges whole vectors. ``make elab``, which reads the design flat and stops
+on a combinational loop at the bit level, passed at every size in the CI
+run of release 1.1, so the warning costs only simulation speed.
 
-Release 1.0 passed both checks at the three sizes on the RTL of commit
-131ef9d. An earlier run, on RTL without CAPS and gsic_core, passed
-``make gate-reset`` at 16x4 and 64x16 and seven 16x4 cases on the
-netlist through ``dv/gate/gate_test.sh 16x4 NAME`` (r16x4_mmse,
-r16x4_mod_mix, r16x4_mod_each, r16x4_order_change, r16x4_err_rd_h_mid,
-r16x4_reset_mid_job and r16x4_rand). r16x4_caps and r16x4_limits failed
-there, because that RTL had no CAPS register and no descriptor limits of
-the build's size.
+At 16x4 both runs counted an X payload behind a low valid at all 134
+edges, which AXI allows, and the netlist showed no X that the RTL had
+hidden. Both runs can still fail on a read.
+With VERSION expected at 0x00010001 and CAPS without its SOFT bit on a
+scratch copy of the harness, the 16x4 runs on the RTL and on the netlist
+each reported exactly those two reads (0x00010100 and 0x00010410 read
+back) and failed. For release 1.0 we had also removed the reset of
+``bvalid_reg`` from gsic_regs_axil on a scratch copy of rtl/, and taken its
+reset mux off ``gsic_regs_axil_netlist`` on a scratch copy of the 16x4
+netlist, and each run reported s_axil_bvalid as X at every edge after
+reset.
 
-On the netlist, as on the RTL, the AR and W payloads of the AXI4 master
-stay X while their valids are low, which AXI allows, and no X came out of
-the netlist that the RTL had hidden. Both runs can fail. With the reset
-of ``bvalid_reg`` removed from gsic_regs_axil on a scratch copy of rtl/,
-the RTL run reported s_axil_bvalid as X at every edge after reset, and
-with the reset mux of ``bvalid_reg`` taken off ``gsic_regs_axil_netlist``
-on a scratch copy of the 16x4 netlist, the netlist run reported it as X
-at all 130 edges after reset. The VERSION failure above shows the read
-compare at work on the current RTL.
-
-Only the default case of each size has run on a netlist. Other cases of
-a size can run through ``make gate-test GATE_CASE=NAME``.
+Release 1.0.1 passed both checks at the three sizes on the RTL of commit
+b0de42a, once the harness expected its VERSION of 0x00010001 (commit
+b4db96a), and release 1.0 passed them on commit 131ef9d. An earlier run,
+on RTL without CAPS, also passed seven more 16x4 cases on the netlist
+through ``dv/gate/gate_test.sh 16x4 NAME``. Other cases of a size can run
+through ``make gate-test GATE_CASE=NAME``.
 
 Testbench self-test
 -------------------
