@@ -2402,7 +2402,7 @@ sizes and times):
        reset value
    * - ``make gate-reset`` at 32x8 and 64x16
      - not run
-     - Layout runs held all but 0 to 2 GB of the machine's memory, and a
+     - Layout runs held all but 0 to 3 GB of the machine's memory, and a
        build starts only with 5 GB free, so neither was started
    * - ``make gate-test`` at 16x4 (r16x4_sic), seed 1
      - not run
