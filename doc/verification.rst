@@ -2003,7 +2003,7 @@ its replacement and the make target that must kill it. ``make mutants``
 runs dv/mutants/run.py, which applies each row to its own copy of rtl/ and
 dv/ under build/mutants and runs the target there. A mutant is killed when
 the target fails, and a failure of the testbench's cycle watchdog counts.
-A build error or a wall-clock time-out does not. Because an edit above a
+A build error, a wall-clock time-out or a simulator abort does not. Because an edit above a
 line moves it, run.py changes the line with the row's text that is
 nearest to the row's line number. A mutant that survives must be proved
 equivalent (dv/mutants/proved.txt, rerun by ``make mutant-proofs``) or
@@ -2190,8 +2190,8 @@ proved nor waived:
      - gsic_ldl_pipe.v:281
      - add-to-sub
      - unit-engine
-     - counted as killed by run.py, but no check fails: the simulator
-       aborts with std::bad_alloc in the first clock edge (see below)
+     - not killed: the simulator aborts with std::bad_alloc in the first
+       clock edge, before any check runs (see below, known failure)
    * - M31
      - gsic_order_chain.v:116
      - sub-to-add
@@ -2253,7 +2253,13 @@ non-blocking commit queue (``VlNBACommitQueue::enqueue``) in the first
 call of the design's non-blocking process. Simulated time never passes
 that edge, so nothing in tb_engine grows, and none of its checks, no
 bound on its queues and not its cycle watchdog can run before the abort.
-run.py counts the row as killed only because the target exits non-zero.
+run.py counted the row as killed in earlier releases, because the target
+exits non-zero. It now classes a run whose log shows the simulator dying
+(an uncaught exception, a segmentation fault or an abort) as a simulator
+abort, which is not a kill, like a build error or a time-out. M30 is
+therefore the one row of the table that is neither killed, proved nor
+waived, and ``make mutants`` fails on it as a listed known failure. No
+other row of the last full run died this way.
 Yosys refuses the mutated file: read_slang on gsic_ldl_pipe and the
 modules below it reports ``unroll limit of 4000 exhausted`` at
 gsic_ldl_pipe.v:281, where the unmutated file elaborates. ``make elab``

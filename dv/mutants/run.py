@@ -3,9 +3,10 @@
 
 These faults are deliberate test bugs. Each runs in its own copy under
 build/mutants/, never in the product tree. A mutant is killed when its test
-fails, including by the testbench's cycle watchdog; a build error or a
-wall-clock time-out is not a kill. Rows named in dv/mutants/proved.txt (proved
-equivalent by make mutant-proofs) or dv/mutants/waivers.txt may survive.
+fails, including by the testbench's cycle watchdog; a build error, a
+wall-clock time-out or a simulator abort is not a kill. Rows named in
+dv/mutants/proved.txt (proved equivalent by make mutant-proofs) or
+dv/mutants/waivers.txt may survive.
 """
 import argparse
 import concurrent.futures
@@ -82,6 +83,9 @@ def run_one(row, out_dir, timeout):
         return ident, "survived", test
     if re.search(r"FAIL \S+: build$|FAIL \S+: testbench build failed", text, re.M):
         return ident, "build error (not a kill)", test
+    # A simulator that dies before a check fails has caught nothing
+    if re.search(r"terminate called|std::bad_alloc|Segmentation fault|\bAborted\b", text):
+        return ident, "simulator abort (not a kill)", test
     return ident, "killed", test
 
 
