@@ -1169,73 +1169,104 @@ fails when any size fails. size_NxL reads CAPS, then runs one SIC job at
 ant = NUM_ANT and layers = MAX_LAYERS over PRBs 269 to 272 of 6 symbols,
 with 256-QAM, 64-QAM, 16-QAM and QPSK on the layers in turn, and checks
 every LLR byte, the completion and the queue registers against the model
-with every bound checker on. The last run passed at every size:
+with every bound checker on. No SOFT job runs in it.
+
+On release 1.1, ``make sizes JOBS=2`` ran on commit a9e8fbd, whose rtl/
+last changed in 1dbb398, with every testbench built afresh. It passed at
+the five sizes it reached. We stopped it during the 32x4 build, because
+the machine had less than 1 GB of memory left beside four layout runs,
+and the memory did not come back above 5 GB before this was written, so
+32x4, 16x16, 16x8 and 16x4 were not run on release 1.1. The last column
+is the earlier run on commit ca56bcc (release 1.0.1), which passed at
+every size.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 24 24 22
+   :widths: 11 11 15 16 14 15 18
 
    * - Build
      - Result
      - Wall time of the size
      - Of which the Verilator build
      - Cycles of the job
+     - Release 1.0.1 result
+     - Release 1.0.1 cycles
    * - 64x16
      - PASS
-     - 152 s
-     - 149 s
+     - 507 s
+     - 504 s
+     - 9,254
+     - PASS
      - 9,195
    * - 64x8
      - PASS
-     - 136 s
-     - 133 s
+     - 415 s
+     - 410 s
+     - 4,364
+     - PASS
      - 4,336
    * - 64x4
      - PASS
-     - 103 s
-     - 101 s
+     - 417 s
+     - 412 s
+     - 2,465
+     - PASS
      - 2,449
    * - 32x16
      - PASS
-     - 118 s
-     - 115 s
+     - 633 s
+     - 614 s
+     - 9,242
+     - PASS
      - 9,183
    * - 32x8
      - PASS
-     - 93 s
-     - 90 s
+     - 1,605 s
+     - 1,566 s
+     - 4,243
+     - PASS
      - 4,224
    * - 32x4
+     - not run
+     -
+     -
+     -
      - PASS
-     - 83 s
-     - 82 s
      - 2,357
    * - 16x16
+     - not run
+     -
+     -
+     -
      - PASS
-     - 169 s
-     - 167 s
      - 9,588
    * - 16x8
+     - not run
+     -
+     -
+     -
      - PASS
-     - 113 s
-     - 110 s
      - 4,217
    * - 16x4
+     - not run
+     -
+     -
+     -
      - PASS
-     - 110 s
-     - 108 s
      - 2,276
 
-These are from ``make sizes JOBS=2`` on commit ca56bcc, with every
-testbench built afresh one after another, on 8 cores shared with layout
-runs and other builds at a load of 13 to 16. The cycles are the cycles
-field of the job's completion.
+The release 1.1 run shared the 8 cores with layout runs and other builds
+at a load of 9 to 30, and the release 1.0.1 run at 13 to 16. The build
+time is the Walltime line of the size's build.log, and the cycles are the
+cycles field of the job's completion. Release 1.1 takes 16 to 59 cycles
+more for the same job at every size it ran.
 
-The time of a size is nearly all its Verilator build, and the simulation
-itself took under half a second at every size. Copies of size_16x16 and
-size_64x4 that expect another build's CAPS, and copies with one expected
-LLR bit flipped, each failed, and size_16x16 run on the 64x4 testbench
-stopped on its build line, so the compare does run at these sizes.
+The time of a size is nearly all its Verilator build. In the release
+1.0.1 run the simulation itself took under half a second at every size.
+On that release, copies of size_16x16 and size_64x4 that expect another
+build's CAPS, and copies with one expected LLR bit flipped, each failed,
+and size_16x16 run on the 64x4 testbench stopped on its build line, so
+the compare does run at these sizes.
 
 The CAPS, limits and random cases of the six builds outside the CI list
 (r64x8_*, r64x4_*, r32x16_*, r32x4_*, r16x16_* and r16x8_*) each passed
@@ -1321,7 +1352,8 @@ The six r32x8 cases pass on the current RTL, each run with
 ``make top-NAME`` (seed 1) and with ``dv/tb/run_top.sh NAME`` on its own
 seed. r32x8_rand also passed on seeds 70000 to 70019 under
 ``make sweep SWEEP_CASES=r32x8_rand SWEEP_FIRST=70000 SWEEP_COUNT=20``,
-and on seeds 61000 to 61014 of the release sweep on commit b0de42a
+on seeds 61000 to 61014 of the release 1.0.1 sweep on commit b0de42a,
+and on seeds 62000 to 62009 of the release 1.1 sweep on commit a9e8fbd
 (section Seed sweeps).
 Copies of r32x8_sic with one expected LLR bit flipped and of r32x8_caps
 expecting 0x0410 both failed on the 32x8 build, so the compare does run at
@@ -2592,6 +2624,59 @@ Writes) gives it, and keeps that data through a queue reset.
 Seed sweeps
 ~~~~~~~~~~~
 
+For release 1.1 the random cases ran once on every seed from 62000 to
+62009 on commit a9e8fbd, whose rtl/ last changed in 1dbb398, with every
+checker of dv/tb/top.f bound, gsic_soft_bind.sv included. They ran as
+``make sweep SWEEP_FIRST=62000 SWEEP_COUNT=10`` in pieces by
+``SWEEP_CASES``: rand_a to rand_f with ``JOBS=1`` beside the ``make
+sizes`` builds (1,196 s), then r32x8_rand on the 32x8 testbench that
+``make sizes`` had built (about 5 minutes). r16x4_rand did not run,
+because its testbench was never built. ``make sizes`` was stopped before
+16x4 for the machine's memory (section The reduced builds), and the
+memory stayed below the 5 GB that we wait for before a testbench build
+on this shared machine. rand_f
+then ran on seeds 62010 to 62039 as well
+(``make sweep SWEEP_CASES=rand_f SWEEP_FIRST=62010 SWEEP_COUNT=30``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 16 16 16
+
+   * - Case
+     - Seeds
+     - Runs
+     - Passed
+     - Failed
+   * - rand_a, rand_b, rand_c, rand_d, rand_e
+     - 62000 to 62009
+     - 10 each
+     - 10 each
+     - 0
+   * - rand_f
+     - 62000 to 62039
+     - 40
+     - 40
+     - 0
+   * - r32x8_rand
+     - 62000 to 62009
+     - 10
+     - 10
+     - 0
+   * - r16x4_rand
+     - 62000 to 62009
+     - not run
+     -
+     -
+
+Every run gave a verdict, and the longest took 337 s (rand_f on seed
+62014). The 100 runs held 4,361 completions (3,651 OK, 428 ERR_RD, 171
+ERR_WR, 86 ERR_DESC and 25 ERR_FETCH), 11,035,488 LLR bytes matched the
+model, and 18,352 prior beats were read as often as their ``rd_count``
+windows allow. Of the 640 jobs that rand_f drew on its 40 seeds, 324 were
+SOFT, 76 of them in place, and 36 prior read errors were placed. rand_f
+runs on the 64x16 build only, so no random SOFT job has run on a reduced
+build.
+
 For release 1.0.1 the seven random cases each ran once on every seed
 from 61000 to 61014 on commit b0de42a, 105 runs through
 ``make sweep SWEEP_FIRST=61000 SWEEP_COUNT=15 JOBS=2``, with every
@@ -2618,7 +2703,7 @@ layout runs, the three testbench builds included.
 Every run gave a verdict. The runs held 5,768 completions (5,028 OK,
 453 ERR_RD, 166 ERR_WR, 99 ERR_DESC and 22 ERR_FETCH), and
 10,064,754 LLR bytes matched the model. Fifteen seeds a case is a short
-sweep, and it is the only one on the RTL of this release.
+sweep, and it is the only one on the RTL of release 1.0.1.
 
 For release 1.0, rand_a to rand_e and r16x4_rand each ran once on every
 seed from 60000 to 60199 on the RTL of commit ae7f228, 1,200 runs through
