@@ -136,21 +136,25 @@ test:
 # The targets of the SIC op, then those of op SOFT, each on the bit-accurate
 # model against its double-precision twin, with the SNR points spread over
 # JOBS worker processes. A missed target fails. The perfect-prior gain at
-# 64x8 64-QAM is left to a check of its own, so that its known failure
-# hides no other.
+# 64x8 64-QAM needs ten times the PRBs of the sweep's draws to rise above
+# its sampling error, so it is a check of its own.
 accuracy:
 	@status=0; \
 	$(PYTHON) dv/model/accuracy.py --jobs $(JOBS) || status=1; \
 	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --skip-gain 64x8 || status=1; \
 	exit $$status
 
-# The perfect-prior gain of op SOFT at one size (64x16 or 64x8) alone
+# The perfect-prior gain of op SOFT at one size (64x16 or 64x8) alone, at
+# 64x8 on 3,840 PRBs per point of new draws in chunks of 256
+PERFECT_PRBS_64x8 := 3840
+
 accuracy-perfect-%:
-	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --perfect $*
+	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --perfect $* \
+		$(if $(PERFECT_PRBS_$*),--perfect-prbs $(PERFECT_PRBS_$*))
 
 # The perfect-prior gain at 64x8 64-QAM on SOFT_PERFECT_PRBS PRBs per
-# point, new draws in chunks of 256, to resolve a gain that the 384 PRBs of
-# its check cannot (outside CI, 35 minutes of CPU time at 38,400)
+# point, new draws in chunks of 256 (outside CI, 35 minutes of CPU time at
+# 38,400)
 SOFT_PERFECT_PRBS ?= 38400
 
 accuracy-soft:

@@ -1434,9 +1434,9 @@ These are the targets of the plan. ``make accuracy`` checks them on the
 bit-accurate model against the double-precision one, after the targets
 of the SIC op, and fails when one is missed. The one exception is the
 perfect-prior gain at 64x8 64-QAM, which ``make accuracy-perfect-64x8``
-checks on its own. It is not met today (section Measured accuracy of the
-pass), and as a known failure inside ``make accuracy`` it could hide any
-other. Both checks run in ``make test``, and the bit-exact SOFT cases of
+checks on its own, on ten times the PRBs of the others, because the gain
+there is a few thousandths of a dB (section Measured accuracy of the
+pass). Both checks run in ``make test``, and the bit-exact SOFT cases of
 ``make test`` tie the RTL to the model they measure, so their figures are
 those of the RTL. The channels, SNR sweep, quantization and bit counts
 are those of section Measured accuracy, at 64x16 16-QAM and 64x8 64-QAM.
@@ -1506,7 +1506,8 @@ against the double-precision one, with 442,368 bits per SNR point, and
 the perfect-prior comparison on 192 PRBs at 64x16, 0.5 dB either side of
 the MMSE op's crossing, with its sampling error from 400 paired resamples
 of the PRBs. ``make accuracy-perfect-64x8`` runs the same comparison at
-64x8 64-QAM on 384 PRBs. It first runs the MMSE op alone over the draws
+64x8 64-QAM on 3,840 PRBs per point, new draws in chunks of 256 PRBs
+with a stream each. It first runs the MMSE op alone over the draws
 of the sweep, so it finds the same crossing and compares at the same SNRs
 as a run of the whole set would. The squared error at 64x8 is checked in
 ``make accuracy``. These are figures of the model, and the top-level SOFT
@@ -1534,37 +1535,30 @@ cases check that the RTL gives the model's bits.
      - reported
    * - Perfect priors, gain on the same draws and its sampling error
      - +0.0463 dB, 0.0043 dB
-     - +0.0006 dB, 0.0020 dB
+     - +0.0021 dB, 0.0006 dB
      - gain above its sampling error
    * - Perfect priors, mean squared error of the pass and of the MMSE op
      - 0.3967 and 0.4008
      - 0.4425 and 0.4429
      - pass below the MMSE op
 
-At 64x8 64-QAM the perfect-prior gain is below its sampling error, so that
-target is not met, and ``make accuracy-perfect-64x8`` fails with this
-line::
-
-    FAIL: 64x8 64-QAM: perfect-prior gain +0.0006 dB is within its sampling error 0.0020 dB, so the run does not show that the pass beats the MMSE op
-
-dv/tests/known_failures.txt lists exactly that line, so ``make test``
-reports the failure as known, and any other outcome of the check (a gain
-that is negative beyond its sampling error, a crossing that is not
-bracketed, or a changed figure) fails ``make test``. Every other SOFT
+At 64x8 64-QAM the gain is small, because at 64 antennas the MMSE op
+leaves little interference for the priors to remove. On the 384 PRBs per
+point that the sweep's draws give, the check measured +0.0006 dB with a
+sampling error of 0.0020 dB and did not show the gain. The sampling error
+falls as one over the square root of the PRB count, so the check now
+runs 3,840 PRBs per point (53,084,160 bits at the two SNRs), where it
+measured the MMSE op at 2.2568 dB and the pass at 2.2547 dB, a gain of
++0.0021 dB with a sampling error of 0.0006 dB, and passes. Every SOFT
 target is met.
 
-The sampling error falls as one over the square root of the PRB count,
-so a gain of 0.0006 dB needs about 4,300 PRBs per point to match its
-sampling error and about 17,000 to reach twice it. ``make accuracy-soft``
-runs the 64x8 comparison outside CI on SOFT_PERFECT_PRBS PRBs per point
-(38,400 by default, a sampling error of about 0.0002 dB), on new draws
-in chunks of 256 PRBs with a stream each. Run once at the default, on
+``make accuracy-soft`` runs the same 64x8 comparison outside CI on
+SOFT_PERFECT_PRBS PRBs per point (38,400 by default, a sampling error of
+about 0.0002 dB), on other draws. Run once at the default, on
 530,841,600 bits, it measured the MMSE op at 2.2547 dB and the pass at
-2.2522 dB, a gain of +0.0024 dB with a sampling error of 0.0002 dB, so on
-that run the pass beats the MMSE op at 64x8 64-QAM. It took 2,100 s of CPU
-time (1,094 s of wall time at ``JOBS=2``), which is why it stays outside
-CI, and the check in ``make test`` keeps its 384 PRBs and its known
-failure.
+2.2522 dB, a gain of +0.0024 dB with a sampling error of 0.0002 dB. It
+took 2,100 s of CPU time (1,094 s of wall time at ``JOBS=2``), which is
+why it stays outside CI.
 
 Both checks spread their SNR points over ``JOBS`` worker processes, and
 then the agreement, perfect-prior and squared-error runs, which need the
@@ -1597,10 +1591,14 @@ the wall times are not those of an idle machine.
      - the SIC op and every SOFT target but one
      - 201 s
      - 482 s
-   * - ``make accuracy-perfect-64x8 JOBS=2``
+   * - ``make accuracy-perfect-64x8 JOBS=2``, 384 PRBs per point
      - the perfect-prior gain at 64x8
      - 35 s
      - 115 s
+   * - ``make accuracy-perfect-64x8 JOBS=3``, 3,840 PRBs per point
+     - the perfect-prior gain at 64x8
+     - 261 s
+     - 93 s
    * - ``make accuracy-soft JOBS=2``
      - the same gain on 38,400 PRBs per point
      - 2,100 s
