@@ -82,8 +82,8 @@ Python packages it needs (numpy, py3gpp, pytest) and then runs `make lint`,
 `make elab` and `make test` with `JOBS` set to the number of cores.
 `make test` runs every unit and top-level test once, in the coverage
 build, so the same run gives the verdicts and `make coverage`. Beside it
-the model tests and `make accuracy`, `make formal` and `make mutants` run
-as checks. A failure listed in `dv/tests/known_failures.txt` is reported
+the model tests and `make accuracy`, `make accuracy-perfect-64x8`,
+`make formal`, `make mutants` and `make checkers` run as checks. A failure listed in `dv/tests/known_failures.txt` is reported
 without failing the run. The run ends with the wall and CPU time of
 each step. Verilator, slang, Yosys and SymbiYosys come with the machine
 image.
@@ -98,8 +98,9 @@ image.
 | `make top-CASE` | one top-level case from the case generator |
 | `make sizes` | one short top-level case at each of the nine legal sizes, each on its own testbench build (release step, outside CI) |
 | `make sweep` | the random cases over a range of seeds (`SWEEP_CASES`, `SWEEP_FIRST`, `SWEEP_COUNT`), `JOBS` runs at a time (outside CI) |
-| `make accuracy` | the bit-accurate model against the double-precision MMSE-SIC |
-| `make accuracy-soft` | the op SOFT targets on the bit-accurate model against the double-precision SOFT pass (outside CI) |
+| `make accuracy` | the bit-accurate model against the double-precision MMSE-SIC, and its op SOFT pass against the double-precision SOFT pass, the SNR points over `JOBS` worker processes |
+| `make accuracy-perfect-64x8` | the perfect-prior gain of op SOFT over the MMSE op at 64x8 64-QAM, on 3,840 PRBs per point, a check of its own because it needs ten times the draws of the others |
+| `make accuracy-soft` | the same gain on 38,400 PRBs per point (`SOFT_PERFECT_PRBS`), outside CI for its 35 minutes of CPU time |
 | `make checkers` | the bus checker of the prior stream and the port checker of gsic_soft against traces that keep their rules and traces that break one each, run by `make test` |
 | `make pnr`, `make pnr-hier` | one unit through the layout flow (`PNR_UNIT`, `PNR_PARAMS`), and a unit whose lanes are placed as macros from an earlier lane run (`PNR_BLOCK`, `PNR_BLOCK_BUILD`), outside CI |
 | `make timing` | one unit through synthesis and the floorplan repair, timed before layout at both corners, outside CI |
@@ -138,8 +139,10 @@ channel.
 * Every legal build (`NUM_ANT` of 16, 32 or 64 and `MAX_LAYERS` of 4, 8
   or 16), each with a CAPS register that gives firmware the build's size
   and ERR_DESC for a descriptor beyond it. 16x4 and 32x8 have their own
-  top-level cases in `make test`, and `make sizes` runs one case at each of
-  the nine builds.
+  top-level cases in `make test`, op SOFT among them (priors, the prior
+  stream next to 4 KB boundaries, in place, prior read errors, SOFT
+  descriptors over the build's limits and a random SOFT session at each),
+  and `make sizes` runs one case at each of the nine builds.
 * Op SOFT (release 1.1): the second pass with soft-symbol cancellation at
   each rated mode with the example modulations and with every layer at
   256-QAM, perfect priors at every modulation, all-zero priors whose LLR
@@ -177,6 +180,10 @@ channel.
 | SNR gap at BER 1e-2, 64x8 64-QAM | -0.001 dB | at most 0.3 dB | `make accuracy` |
 | Hard-decision agreement at float BER 1e-3, 64x16 16-QAM | 99.984% | at least 99.5% | `make accuracy` |
 | Hard-decision agreement at float BER 1e-3, 64x8 64-QAM | 99.985% | at least 99.5% | `make accuracy` |
+| Op SOFT, SNR gap to the double-precision pass at BER 1e-2, priors at a-priori information 0.5 and 0.9 | +0.011 and +0.008 dB at 64x16 16-QAM, +0.007 and -0.001 dB at 64x8 64-QAM | at most 0.3 dB | `make accuracy` |
+| Op SOFT, hard-decision agreement where the double-precision pass reaches BER 1e-3, I_A 0.5 and 0.9 | 99.984 and 99.984% at 64x16, 99.985 and 99.985% at 64x8 | at least 99.5% | `make accuracy` |
+| Op SOFT, gain over the MMSE op at BER 1e-2, I_A 0.5, 0.9 and perfect priors | +0.013, +0.037 and +0.037 dB at 64x16, +0.002, +0.003 and +0.007 dB at 64x8 | reported | `make accuracy` |
+| Op SOFT with perfect priors, gain over the MMSE op on the same draws and its sampling error | +0.0463 dB and 0.0043 dB at 64x16 16-QAM (192 PRBs per point); +0.0021 dB and 0.0006 dB at 64x8 64-QAM (3,840 PRBs per point) | gain above its sampling error | `make accuracy`, `make accuracy-perfect-64x8` |
 | Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (commit 1dbb398) |
 | Bits in RAM wrappers | 159,520 (144,160 in release 1.0.1) | at most 160 kbit | `make synth-count` (commit 1dbb398) |
 | RTL line coverage over all tests | 99.9% | at least 90% | `make coverage` |
@@ -187,8 +194,8 @@ channel.
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of gsic_top at 16x4, and of its worst path from one unit to another | +426.3 ps (inside gsic_array), +666.8 ps (gsic_ldl to gsic_recip, timed before gsic_ldl registered its request) | no negative slack | `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` |
-| Reset from X in Icarus, 16x4, 32x8 and 64x16 netlists: every control output known, every register at its reset value | pass at each size with the harness of commit b4db96a; on b0de42a itself the 16x4 run failed on the VERSION read alone, because the harness still expected release 1.0's 0x00010000 | pass | `make gate-reset` (with `GATE_NUM_ANT` and `GATE_MAX_LAYERS` for the reduced sizes) on the RTL of commit b0de42a |
-| One top-level case on the netlist, bit for bit against the model: r16x4_sic at 16x4, r32x8_sic at 32x8, small_smoke at 64x16 | pass at each size | pass | `make gate-test` (as above) on commit b0de42a |
+| Reset from X in Icarus on the netlist: every control output known, every register at its reset value | release 1.1: pass at 16x4, 32x8 and 64x16 not run (known issues); release 1.0.1: pass at all three | pass | `make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` on the RTL of commit a9e8fbd; release 1.0.1 on b0de42a |
+| One top-level case on the netlist, bit for bit against the model | release 1.1: not run (known issues); release 1.0.1: r16x4_sic, r32x8_sic and small_smoke pass | pass | `make gate-test` (release 1.0.1 on commit b0de42a) |
 
 Each cycle count is the cycles field of the job's completion, defined in
 the interface specification, section Rated modes. The per-stage word
@@ -238,11 +245,11 @@ with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Op SOFT gain at 64 antennas | the pass meets its accuracy targets against the double-precision pass, but at 64 antennas it gains little over the MMSE op, because it keeps the MMSE filter: with perfect priors, +0.046 dB at 64x16 16-QAM and +0.0006 dB at 64x8 64-QAM on the same draws. At 64x8 that gain is below the 0.0020 dB sampling error of the run, so the perfect-prior target is not met there (`make accuracy-soft` on the model, numerics specification, section Measured accuracy of the pass). The requirements set no gain figure, and the pass pays off only when the layers approach the antennas (+5.5 dB at 16x16 in the same study) |
-| Op SOFT accuracy outside CI | `make accuracy-soft` measures the SOFT targets on the bit-accurate model and runs outside CI for its length. The plan had `make accuracy` take them over once the RTL ran SOFT, and that was not done. The RTL gives the model's bytes in every top-level SOFT case of `make test`, so the model's figures hold for the RTL, but no CI run checks them |
+| Op SOFT gain at 64 antennas | the pass meets every accuracy target, but at 64 antennas it gains little over the MMSE op, because it keeps the MMSE filter: with perfect priors, +0.046 dB at 64x16 16-QAM and +0.0021 dB at 64x8 64-QAM on the same draws. The 64x8 gain shows above its sampling error only on 3,840 PRBs per point (0.0006 dB), ten times the draws of the other figures, so it is a check of its own (`make accuracy-perfect-64x8`); on the sweep's 384 PRBs it measured +0.0006 dB against a 0.0020 dB sampling error. The requirements set no gain figure, and the pass pays off when the layers approach the antennas (+5.5 dB at 16x16 in a double-precision study, numerics specification, section Measured accuracy of the pass) |
 | Op SOFT layout | none of the units that release 1.1 changes has been laid out on its RTL. gsic_soft (44,401 cells before layout) passed clock tree synthesis with 387 hold buffers and global routing at +355.6 ps WC in its first run, which stopped in detailed routing when the shell that ran it was restarted (`make pnr PNR_UNIT=gsic_soft`). gsic_sic_lane now carries the soft symbols in its ring registers, so its macro and the gsic_sic run of the Layout section are of release 1.0.1, as are the rows of gsic_rd, gsic_buf, gsic_array, gsic_order, gsic_sched and gsic_regs. Before layout every changed unit but gsic_array meets timing at full size on the release 1.1 RTL, the least margin +296.0 ps in gsic_sic (`make timing`, implementation document, section Pre-layout timing); gsic_array was not timed again |
-| Op SOFT beyond `make test` | the gate-level checks (`make gate-reset`, `make gate-test`), `make sizes` and the seed sweep of the earlier cases were not run on the release 1.1 RTL. rand_f, the random SOFT profile, passed on case seeds 1 to 60 on the integration RTL, before it landed |
-| Checks of op SOFT that are weaker than their rule | the in-place check of the memory model fires at the AW handshake of an LLR beat over priors, not when AWVALID rises. soft_qreset_mid_job and soft_reset_mid_job make prior reads outstanding at the reset very likely but do not check it. The two new proofs (soft_queue, rd_pbuf) have no concurrent copy run in `make test`, though about half of their properties are also asserted in gsic_soft_checker and gsic_rd_checker. Mutant M30 is killed by the simulator running out of its 6 GB limit (`std::bad_alloc`), not by a check (verification document, section Mutants) |
+| Release checks of release 1.1 | run on the release 1.1 RTL (commit a9e8fbd) only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, and the 32x8 and 64x16 gate-level checks did not start. `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at 32x4, 16x16, 16x8 and 16x4; it runs SIC jobs only. `make sweep` passed 70 of 70 runs (rand_a to rand_f and r32x8_rand on seeds 62000 to 62009), rand_f on seeds 62010 to 62039 as well, and r16x4_rand_f and r32x8_rand_f on case seeds 1 to 10; r16x4_rand was not swept on release 1.1 (verification document, sections Gate-level and four-state checks, The reduced builds and Seed sweeps). Release 1.0.1 passed every one of these at every size |
+| Checks of op SOFT that are weaker than their rule | the two new proofs (soft_queue, rd_pbuf) have no concurrent copy run in `make test`, though about half of their properties are also asserted in gsic_soft_checker and gsic_rd_checker. The in-place check now fires when AWVALID rises, and soft_qreset_mid_job and soft_reset_mid_job now fail unless a prior read is open at the reset (verification document, section The memory model) |
+| Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
 | Layout | eight runs pass `make pnr` under the final config: gsic_regs, gsic_sched, gsic_recip, gsic_llr and gsic_wr (on its current RTL) at full size, and the lanes gsic_array_lane, gsic_ldl_lane and gsic_sic_lane (section Layout). The rest did not finish in this release, for machine time and memory, and each row gives the stage it reached. gsic_rd and gsic_buf at 16x4, which failed clock tree synthesis in release 1.0, pass it now (6,175 and 33 hold buffers), and gsic_rd passes global routing at +398.1 ps. The three hierarchical units pass clock tree synthesis and global routing: gsic_array at 16x4 with 16 lane macros (+207.7 ps; its detailed routing needed more than 15 GB and was stopped), gsic_sic at `MAX_LAYERS 4` (+226.6 ps) and gsic_ldl at `MAX_LAYERS 4` (+54.5 ps, second run; the first missed setup by 49.5 ps into its `recip_req_data` output, which is now registered). The H bank segment routed completely in its first run but missed BC hold by 28.4 ps; with the 40 ps hold margin its second run stopped at the hold repair's buffer limit, and its third, with the limit raised, was still repairing hold after global routing. gsic_order (passed in release 1.0) was not laid out again. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off (implementation document, section Layout) |
 | Timing margin | before layout, gsic_array keeps 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). gsic_ldl has not been timed again since. Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs keeps at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures
 | Paths across units | the two chains that ran combinationally through more than one unit now start or end at flops: `y_valid` and the new `y_cut` of gsic_rd_ybuf are registers, and gsic_wr takes its LLR input into a two-entry skid buffer with a registered ready. The rated cycle counts moved by at most one cycle (`make test`). gsic_sched holds every array op until it is taken, and gsic_array takes and drops a pop that a read cut has overtaken, with the valid/ready rule asserted in both units' checkers and in the sched_handoff proof. gsic_top timed whole at 16x4 before layout (416,130 cells) keeps +426.3 ps at WC, and its worst path from one unit to another kept +666.8 ps before gsic_ldl registered its reciprocal request (gsic_ldl to gsic_recip, `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`). gsic_top was not laid out, so these figures have no wires
@@ -255,6 +262,6 @@ with its reason.
 | Rules checked only in part | BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, sections Traceability, The irq rise and STATUS around a doorbell) |
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
-| Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine, at ant = NUM_ANT and layers = MAX_LAYERS. Beyond that, 16x4 runs unit and top-level tests, and 32x8 six top-level cases and the gate-level checks but no unit test. The other six builds have no unit test, no random case in CI and no seed sweep |
-| Seed sweep | rand_a to rand_e, r16x4_rand and r32x8_rand each ran once on every seed from 61000 to 61014 on commit b0de42a, 105 runs through `make sweep SWEEP_FIRST=61000 SWEEP_COUNT=15 JOBS=2`, and all 105 passed. That RTL is release 1.0.1, and the sweep was not run on release 1.1. Release 1.0's sweep, seeds 60000 to 60199 of the first six cases (1,199 of 1,200 passed, the failure a fault of the case generator, kept as rand_a_s60012) and seeds 70000 to 70019 of r32x8_rand (20 of 20), ran on RTL from before the registered y flags, the held array op, the LLR skid buffer, gsic_sic_lane and the lane port of gsic_ldl_lane, and was not run again (verification document, section Seed sweeps) |
+| Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine, at ant = NUM_ANT and layers = MAX_LAYERS. Beyond that, 16x4 runs unit and top-level tests, and 32x8 eleven top-level cases (five of them op SOFT) but no unit test. The other six builds have no unit test, no random case in CI and no seed sweep |
+| Seed sweep | on release 1.1 (commit a9e8fbd), rand_a to rand_f and r32x8_rand each ran once on every seed from 62000 to 62009 through `make sweep SWEEP_FIRST=62000 SWEEP_COUNT=10`, and all 70 passed, as did rand_f on seeds 62010 to 62039; r16x4_rand was not swept on release 1.1. On release 1.0.1 (commit b0de42a), rand_a to rand_e, r16x4_rand and r32x8_rand each ran on every seed from 61000 to 61014, and all 105 passed. Release 1.0's sweep, seeds 60000 to 60199 of the first six cases (1,199 of 1,200 passed, the failure a fault of the case generator, kept as rand_a_s60012) and seeds 70000 to 70019 of r32x8_rand (20 of 20), ran on RTL from before the registered y flags, the held array op, the LLR skid buffer, gsic_sic_lane and the lane port of gsic_ldl_lane, and was not run again (verification document, section Seed sweeps) |
 | CI time | `bash .ci/run` on a clean clone of commit 47634e8 (release 1.1) with an empty HOME and `JOBS=6`, with nothing else on the 8 cores, took 35 minutes and passed: lint and elab at all nine sizes, then `make test` with 183 of 183 tests in 2,023 s wall and 13,704 s of CPU time, of which the mutants took 1,704 s wall. That is past the half-hour aim of the full CI, and lint, elab and the tests alone are past the ten-minute aim. Most of the time goes to the Verilator builds of the coverage testbenches and to the mutants |
