@@ -29,6 +29,8 @@ module gsic_miter_m07 (
     grp_ready,
     set_release,
     set_release_set,
+    soft_set_release,
+    soft_idle,
     llr_re_done,
     wr_done,
     wr_err
@@ -69,6 +71,8 @@ module gsic_miter_m07 (
   input wire grp_ready;
   input wire set_release;
   input wire set_release_set;
+  input wire soft_set_release;
+  input wire soft_idle;
   input wire llr_re_done;
   input wire wr_done;
   input wire wr_err;
@@ -156,6 +160,8 @@ module gsic_miter_m07 (
       .grp_ready(grp_ready),
       .set_release(set_release),
       .set_release_set(set_release_set),
+      .soft_set_release(soft_set_release),
+      .soft_idle(soft_idle),
       .llr_re_done(llr_re_done),
       .wr_done(wr_done),
       .wr_err(wr_err),
@@ -215,6 +221,8 @@ module gsic_miter_m07 (
       .grp_ready(grp_ready),
       .set_release(set_release),
       .set_release_set(set_release_set),
+      .soft_set_release(soft_set_release),
+      .soft_idle(soft_idle),
       .llr_re_done(llr_re_done),
       .wr_done(wr_done),
       .wr_err(wr_err),
@@ -307,6 +315,7 @@ module gsic_miter_m07 (
     assert (u_gold.inv_busy_reg == u_mutant.inv_busy_reg);
     assert (u_gold.s_cnt_reg == u_mutant.s_cnt_reg);
     assert (u_gold.rel_cnt_reg == u_mutant.rel_cnt_reg);
+    assert (u_gold.soft_rel_cnt_reg == u_mutant.soft_rel_cnt_reg);
     assert (u_gold.last_grp_cnt_reg == u_mutant.last_grp_cnt_reg);
     assert (u_gold.z_prb_reg == u_mutant.z_prb_reg);
     assert (u_gold.z_re_reg == u_mutant.z_re_reg);
@@ -321,6 +330,7 @@ module gsic_miter_m07 (
     assert (u_gold.rec_tail_reg == u_mutant.rec_tail_reg);
     assert (u_gold.rec_cnt_reg == u_mutant.rec_cnt_reg);
     assert (u_gold.done_cnt_reg == u_mutant.done_cnt_reg);
+    assert (u_gold.z_done_hist_reg == u_mutant.z_done_hist_reg);
     assert (u_gold.slot_full_reg == u_mutant.slot_full_reg);
     assert (u_gold.re_acc_cnt_reg == u_mutant.re_acc_cnt_reg);
     assert (u_gold.llr_cnt_reg == u_mutant.llr_cnt_reg);

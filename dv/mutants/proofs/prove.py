@@ -95,10 +95,17 @@ def prove(ident, row, build, timeout):
     log = (work / "prove.log").read_text(errors="replace")
     if kind == "sby":
         proved = result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", log)
+        design_log = work / ident / "model" / "design.log"
     else:
         log = (work / "yosys.log").read_text(errors="replace")
         proved = (result.returncode == 0 and
                   "Equivalence successfully proven!" in log)
+        design_log = work / "yosys.log"
+    # An input port left open is undriven in each copy on its own, so the
+    # two copies would see different inputs
+    if proved and (not design_log.exists() or
+                   "unconnected-input-port" in design_log.read_text(errors="replace")):
+        return "not proved (an input port of a copy is unconnected, or no design log)"
     return "proved" if proved else f"not proved (rc={result.returncode})"
 
 
