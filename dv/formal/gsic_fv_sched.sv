@@ -11,7 +11,9 @@
 // in order, releases a PRB's set after its last group and finishes REs in
 // order. gsic_soft releases each set too, in order and on its own time after
 // the PRB's last group, and says when it is idle. The harness keeps its own record of what every H bank, coefficient
-// set and z slot holds, and checks every op and group against it.
+// set and z slot holds, and checks every op and group against it. The op is
+// free among SIC, MMSE and SOFT and fixed during a job. gsic_sched does not
+// read it, so every op gets the same proof.
 module gsic_fv_sched #(
     parameter MAX_LAYERS  = 4,
     parameter STALL_LIMIT = 4'd1
@@ -19,6 +21,7 @@ module gsic_fv_sched #(
     input logic                    clk,
     input logic                    flush,
     input logic                    start_in,
+    input logic [             3:0] cfg_op,
     input logic [             4:0] cfg_layers,
     input logic [             8:0] cfg_prb_count,
     input logic [             3:0] cfg_nsym,
@@ -46,6 +49,7 @@ module gsic_fv_sched #(
 
   localparam [1:0] OPK_GRAM_DIAG = 2'd2;
   localparam [1:0] OPK_Z = 2'd3;
+  localparam [3:0] OP_SOFT = 4'd2;
   localparam [3:0] ST_OK = 4'd0;
   localparam [3:0] ST_ERR_RD = 4'd3;
   localparam [3:0] ST_ERR_WR = 4'd4;
@@ -114,7 +118,7 @@ module gsic_fv_sched #(
       .rst_n          (rst_n),
       .flush          (flush),
       .job_start      (job_start),
-      .cfg_op         (4'd0),
+      .cfg_op         (cfg_op),
       .cfg_layers     (cfg_layers),
       .cfg_prb_first  (9'd0),
       .cfg_prb_count  (cfg_prb_count),
@@ -568,6 +572,7 @@ module gsic_fv_sched #(
 `ifdef FORMAL
   // Environment
   always_comb begin
+    assume (cfg_op <= OP_SOFT);
     assume ((cfg_layers >= 5'd1) && (cfg_layers <= 5'(MAX_LAYERS)));
     assume ((cfg_prb_count >= 9'd1) && (cfg_prb_count <= 9'd3));
     assume ((cfg_nsym >= 4'd1) && (cfg_nsym <= 4'd2));
@@ -581,6 +586,7 @@ module gsic_fv_sched #(
 
   always_ff @(posedge clk) begin
     if (past_valid && $past(job_on) && job_on) begin
+      assume (cfg_op == $past(cfg_op));
       assume (cfg_layers == $past(cfg_layers));
       assume (cfg_prb_count == $past(cfg_prb_count));
       assume (cfg_nsym == $past(cfg_nsym));
