@@ -506,3 +506,144 @@ bind gsic_rd gsic_rd_checker #(
     .pb_reserved(u_land.pb_reserved),
     .pb_held(u_land.pb_held)
 );
+
+// ---------------------------------------------------------------------------
+// Concurrent twins of the prior buffer proof (dv/formal/rd_pbuf.sby). We
+// count reserved and landed beats from the ports of gsic_rd_pbuf and follow
+// one written beat, picked by a private LFSR, to its take. gsic_rd stops the
+// buffer exactly in reset, flush and job_start, where these twins are off,
+// so no beat while stopped is pb_quiet_in_flush and quiet_in_reset above.
+// The last two properties are the proof's assumptions about the cursor and
+// the landing side of gsic_rd.
+// The formal twins bind beside gsic_rd_checker and share this file
+/* verilator lint_off DECLFILENAME */
+module gsic_rd_pbuf_formal_checker (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          clear,
+    input logic          reserve,
+    input logic [   2:0] reserve_beats,
+    input logic          wr_en,
+    input logic [1023:0] wr_data,
+    input logic          drop,
+    input logic [   3:0] free_slots,
+    input logic [   3:0] reserved,
+    input logic [   3:0] held,
+    input logic          pb_valid,
+    input logic          pb_ready,
+    input logic [1023:0] pb_data
+);
+
+  localparam int SLOTS = 12;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  wire active = rst_n && !clear;
+  wire take = active && pb_valid && pb_ready;
+  wire write = active && wr_en;
+
+  // Reserved beats and landed beats not yet taken, as in the proof
+  wire [3:0] beats_reserved;
+  wire [3:0] beats_held;
+  wire [3:0] held_left;
+
+  gsic_fv_pbuf_ref u_ref (
+      .clk          (clk),
+      .active       (active),
+      .reserve      (reserve),
+      .reserve_beats(reserve_beats),
+      .wr_en        (wr_en),
+      .drop         (drop),
+      .take         (take),
+      .reserved     (beats_reserved),
+      .held         (beats_held),
+      .held_left    (held_left)
+  );
+
+  // The tracked beat, picked with a private LFSR so that the testbench's
+  // random stream is the same with and without this checker
+  logic [15:0] lfsr;
+  always_ff @(posedge clk) begin
+    if (!active) lfsr <= 16'hB400;
+    else lfsr <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tracked_armed;
+  wire [3:0] tracked_ahead;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1023:0] tracked_data;
+  wire tracked_take;
+
+  gsic_fv_track #(
+      .WIDTH  (1024),
+      .COUNT_W(4)
+  ) u_track (
+      .clk    (clk),
+      .active (active),
+      .push   (write),
+      .pick   (lfsr[1:0] == 2'd0),
+      .left   (held_left),
+      .data_in(wr_data),
+      .take   (take),
+      .armed  (tracked_armed),
+      .ahead  (tracked_ahead),
+      .data   (tracked_data),
+      .hit    (tracked_take)
+  );
+
+  // Every slot is free, reserved or held, and the counts at the ports are
+  // the ones counted here
+  a_fv_slot_counts :
+  assert property ((int'(free_slots) + int'(beats_reserved) + int'(beats_held) == SLOTS) &&
+                   (reserved == beats_reserved) && (held == beats_held))
+  else
+    $error(
+        "gsic_rd_pbuf: %0d free, %0d reserved and %0d held at the ports, %0d reserved and %0d held counted",
+        free_slots,
+        reserved,
+        held,
+        beats_reserved,
+        beats_held
+    );
+
+  // A beat only while one has landed and is not yet taken, and every beat
+  // with its own data at its position
+  a_fv_valid_held :
+  assert property (pb_valid |-> beats_held != 4'd0)
+  else $error("gsic_rd_pbuf: prior beat offered with none landed and not taken");
+  a_fv_beat_in_order :
+  assert property (tracked_take |-> pb_data == tracked_data)
+  else $error("gsic_rd_pbuf: prior beat taken out of order or with other data");
+
+  // The proof's assumptions: a burst of 1 to 4 beats reserves free slots
+  // only, and a beat lands or is dropped only against a reservation, one a
+  // cycle
+  a_fv_reserve_room :
+  assert property (reserve |-> (reserve_beats >= 3'd1) && (reserve_beats <= 3'd4) &&
+                   ({1'b0, reserve_beats} <= free_slots))
+  else $error("gsic_rd_pbuf: %0d beats reserved with %0d free", reserve_beats, free_slots);
+  a_fv_land_reserved :
+  assert property (wr_en || drop |-> !(wr_en && drop) && (beats_reserved != 4'd0))
+  else $error("gsic_rd_pbuf: prior beat landed or dropped without a reservation");
+
+endmodule
+
+bind gsic_rd_pbuf gsic_rd_pbuf_formal_checker u_pbuf_formal_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .reserve      (reserve),
+    .reserve_beats(reserve_beats),
+    .wr_en        (wr_en),
+    .wr_data      (wr_data),
+    .drop         (drop),
+    .free_slots   (free_slots),
+    .reserved     (reserved),
+    .held         (held),
+    .pb_valid     (pb_valid),
+    .pb_ready     (pb_ready),
+    .pb_data      (pb_data)
+);

@@ -195,3 +195,178 @@ bind gsic_soft gsic_soft_checker u_soft_checker (
     .hold_count      (u_scale.hold_count),
     .hold_reserve    (u_scale.hold_reserve_reg)
 );
+
+// ---------------------------------------------------------------------------
+// Concurrent twins of the xbar queue proof (dv/formal/soft_queue.sby). We
+// keep the harness's reference queue of v, first flags and layers, count the
+// held sets, and follow one entry, picked by a private LFSR at its push, to
+// its take. The slot sums are checked against the same shadow as in the
+// proof. A first take only while a set is free, at most two free sets and a
+// set freed only while one is held are a_first_take_needs_set,
+// a_sets_held, a_free_count and a_free_only_held above. The last two
+// properties here are the proof's assumptions about the rest of gsic_soft.
+// The formal twins bind beside gsic_soft_checker and share this file
+/* verilator lint_off DECLFILENAME */
+module gsic_soft_queue_formal_checker #(
+    parameter int MAX_LAYERS = 16
+) (
+    input logic                       clk,
+    input logic                       clear,
+    input logic [                4:0] cfg_layers,
+    input logic                       in_valid,
+    input logic [               11:0] in_x6,
+    input logic [                7:0] in_v,
+    input logic                       in_first,
+    input logic                       full,
+    input logic                       xb_valid,
+    input logic                       xb_ready,
+    input logic [               11:0] xb_data,
+    input logic                       set_free,
+    input logic [2*MAX_LAYERS*12-1:0] sums
+);
+
+  localparam int DEPTH = 8;
+  localparam int SETS = 2;
+  localparam int SUM_W = 12;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (clear);
+
+  wire active = !clear;
+  wire [3:0] last_layer = 4'(cfg_layers - 5'd1);
+  wire push = active && in_valid && !full;
+  wire take = active && xb_valid && xb_ready;
+
+  // Reference queue, held sets and slot-sum shadow, as in the proof
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] ref_count;
+  wire [3:0] ref_left;
+  wire [3:0] push_layer;
+  wire [DEPTH*8-1:0] entry_v;
+  wire [DEPTH-1:0] entry_first;
+  wire [DEPTH*4-1:0] entry_layer;
+  wire [1:0] held;
+  wire next_set;
+  wire group_set;
+  wire take_first;
+  wire add_valid;
+  wire add_first;
+  wire add_set;
+  wire [3:0] add_layer;
+  wire [7:0] add_v;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SETS*MAX_LAYERS*SUM_W-1:0] shadow;
+
+  gsic_fv_soft_ref #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_ref (
+      .clk        (clk),
+      .active     (active),
+      .last_layer (last_layer),
+      .push       (push),
+      .in_v       (in_v),
+      .in_first   (in_first),
+      .take       (take),
+      .set_free   (set_free),
+      .count      (ref_count),
+      .left       (ref_left),
+      .push_layer (push_layer),
+      .entry_v    (entry_v),
+      .entry_first(entry_first),
+      .entry_layer(entry_layer),
+      .held       (held),
+      .next_set   (next_set),
+      .group_set  (group_set),
+      .take_first (take_first),
+      .add_valid  (add_valid),
+      .add_first  (add_first),
+      .add_set    (add_set),
+      .add_layer  (add_layer),
+      .add_v      (add_v),
+      .shadow     (shadow)
+  );
+
+  // The tracked entry, picked with a private LFSR so that the testbench's
+  // random stream is the same with and without this checker
+  logic [15:0] lfsr;
+  always_ff @(posedge clk) begin
+    if (!active) lfsr <= 16'h5A3C;
+    else lfsr <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tracked_armed;
+  wire [3:0] tracked_ahead;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [11:0] tracked_x6;
+  wire tracked_take;
+
+  gsic_fv_track #(
+      .WIDTH  (12),
+      .COUNT_W(4)
+  ) u_track (
+      .clk    (clk),
+      .active (active),
+      .push   (push),
+      .pick   (lfsr[1:0] == 2'd0),
+      .left   (ref_left),
+      .data_in(in_x6),
+      .take   (take),
+      .armed  (tracked_armed),
+      .ahead  (tracked_ahead),
+      .data   (tracked_x6),
+      .hit    (tracked_take)
+  );
+
+  // Every entry is taken at its own position with its own x6
+  a_fv_x6_in_order :
+  assert property (tracked_take |-> xb_data == tracked_x6)
+  else $error("gsic_soft_queue: x6 %0h taken where %0h was pushed", xb_data, tracked_x6);
+
+  // xb_valid only with an entry, and full exactly at eight entries
+  a_fv_xb_valid_entry :
+  assert property (xb_valid |-> ref_count != 4'd0)
+  else $error("gsic_soft_queue: xb_valid with no entry pushed and not taken");
+  a_fv_queue_count :
+  assert property ((ref_count <= 4'(DEPTH)) && (full == (ref_count == 4'(DEPTH))))
+  else $error("gsic_soft_queue: full is %0b with %0d entries", full, ref_count);
+
+  // Every slot sum is the sum of the v taken into its set and layer since
+  // its group's first entry
+  a_fv_slot_sums :
+  assert property (sums == shadow)
+  else $error("gsic_soft_queue: a slot sum differs from the v taken into it");
+
+  // The proof's assumptions: a fixed layer count in range while entries
+  // move, and a group's first entry on layer 0
+  logic [4:0] layers_last;
+  always_ff @(posedge clk) layers_last <= cfg_layers;
+  wire layers_in_range = (cfg_layers >= 5'd1) && (cfg_layers <= 5'(MAX_LAYERS));
+
+  a_fv_layers_fixed :
+  assert property ((cfg_layers == layers_last) && (layers_in_range || !(push || take)))
+  else $error("gsic_soft_queue: layer count %0d changed or out of range in a job", cfg_layers);
+  a_fv_first_on_layer0 :
+  assert property (push && in_first |-> push_layer == 4'd0)
+  else $error("gsic_soft_queue: a group's first entry pushed on layer %0d", push_layer);
+
+endmodule
+
+bind gsic_soft_queue gsic_soft_queue_formal_checker #(
+    .MAX_LAYERS(MAX_LAYERS)
+) u_queue_formal_checker (
+    .clk       (clk),
+    .clear     (clear),
+    .cfg_layers(cfg_layers),
+    .in_valid  (in_valid),
+    .in_x6     (in_x6),
+    .in_v      (in_v),
+    .in_first  (in_first),
+    .full      (full),
+    .xb_valid  (xb_valid),
+    .xb_ready  (xb_ready),
+    .xb_data   (xb_data),
+    .set_free  (set_free),
+    .sums      (sums)
+);

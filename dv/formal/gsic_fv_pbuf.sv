@@ -53,21 +53,24 @@ module gsic_fv_pbuf (
   );
 
   // Reserved beats and landed beats not yet taken
-  logic [3:0] h_reserved;
-  logic [3:0] h_held;
+  wire [3:0] h_reserved;
+  wire [3:0] h_held;
+  wire [3:0] held_left;
   wire take = active && pb_valid && pb_ready;
   wire write = active && wr_en;
-  wire [3:0] held_left = h_held - 4'(take);
 
-  always_ff @(posedge clk) begin
-    if (!active) begin
-      h_reserved <= '0;
-      h_held     <= '0;
-    end else begin
-      h_reserved <= h_reserved + (reserve ? 4'(reserve_beats) : 4'd0) - 4'(wr_en || drop);
-      h_held     <= held_left + 4'(wr_en);
-    end
-  end
+  gsic_fv_pbuf_ref u_ref (
+      .clk          (clk),
+      .active       (active),
+      .reserve      (reserve),
+      .reserve_beats(reserve_beats),
+      .wr_en        (wr_en),
+      .drop         (drop),
+      .take         (take),
+      .reserved     (h_reserved),
+      .held         (h_held),
+      .held_left    (held_left)
+  );
 
   // The tracked beat
   wire armed;

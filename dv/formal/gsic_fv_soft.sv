@@ -66,93 +66,52 @@ module gsic_fv_soft #(
   wire push = active && in_valid && !full;
   wire take = active && xb_valid && xb_ready;
 
-  // Reference queue, head at 0: v, first flag and layer of each entry
-  logic [3:0] ref_count;
-  logic [7:0] ref_v[0:DEPTH-1];
-  logic ref_first[0:DEPTH-1];
-  logic [3:0] ref_layer[0:DEPTH-1];
-  logic [3:0] push_layer;
-  wire [3:0] ref_left = ref_count - 4'(take);
-  wire head_first = ref_first[0];
+  // Reference queue, held sets and slot-sum shadow
+  wire [3:0] ref_count;
+  wire [3:0] ref_left;
+  wire [3:0] push_layer;
+  wire [DEPTH*8-1:0] entry_v;
+  wire [DEPTH-1:0] entry_first;
+  wire [DEPTH*4-1:0] entry_layer;
+  wire [1:0] held;
+  wire next_set;
+  wire group_set;
+  wire take_first;
+  wire add_valid;
+  wire add_first;
+  wire add_set;
+  wire [3:0] add_layer;
+  wire [7:0] add_v;
+  wire [SETS*MAX_LAYERS*SUM_W-1:0] shadow;
 
-  always_ff @(posedge clk) begin
-    if (!active) begin
-      ref_count  <= '0;
-      push_layer <= '0;
-    end else begin
-      ref_count <= ref_left + 4'(push);
-      if (push) push_layer <= layer_after(push_layer, last_layer);
-      for (int e = 0; e < DEPTH; e++) begin
-        if (take && (e < DEPTH - 1)) begin
-          ref_v[e]     <= ref_v[e+1];
-          ref_first[e] <= ref_first[e+1];
-          ref_layer[e] <= ref_layer[e+1];
-        end
-      end
-      if (push) begin
-        ref_v[ref_left[2:0]]     <= in_v;
-        ref_first[ref_left[2:0]] <= in_first;
-        ref_layer[ref_left[2:0]] <= push_layer;
-      end
-    end
-  end
-
-  // Sets: held count, the set of the next group and of the open one
-  logic [1:0] held;
-  logic next_set;
-  logic group_set;
-  wire take_first = take && head_first;
-  wire take_set = head_first ? next_set : group_set;
-
-  always_ff @(posedge clk) begin
-    if (!active) begin
-      held      <= '0;
-      next_set  <= 1'b0;
-      group_set <= 1'b0;
-    end else begin
-      held <= held + 2'(take_first) - 2'(set_free);
-      if (take_first) begin
-        next_set  <= !next_set;
-        group_set <= next_set;
-      end
-    end
-  end
-
-  // Shadow of the slot sums: a take adds its v one cycle later, and a
-  // group's first entry starts its set afresh
-  logic add_valid;
-  logic add_first;
-  logic add_set;
-  logic [3:0] add_layer;
-  logic [7:0] add_v;
-  logic [SUM_W-1:0] shadow[0:SETS-1][0:MAX_LAYERS-1];
-
-  always_ff @(posedge clk) begin
-    if (!active) begin
-      add_valid <= 1'b0;
-    end else begin
-      add_valid <= take;
-    end
-    if (take) begin
-      add_first <= head_first;
-      add_set   <= take_set;
-      add_layer <= ref_layer[0];
-      add_v     <= ref_v[0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < SETS; s++) begin
-      for (int k = 0; k < MAX_LAYERS; k++) begin
-        if (!active) begin
-          shadow[s][k] <= '0;
-        end else if (add_valid && (add_set == 1'(s))) begin
-          if (add_first) shadow[s][k] <= (add_layer == 4'(k)) ? SUM_W'(add_v) : '0;
-          else if (add_layer == 4'(k)) shadow[s][k] <= shadow[s][k] + SUM_W'(add_v);
-        end
-      end
-    end
-  end
+  gsic_fv_soft_ref #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_ref (
+      .clk        (clk),
+      .active     (active),
+      .last_layer (last_layer),
+      .push       (push),
+      .in_v       (in_v),
+      .in_first   (in_first),
+      .take       (take),
+      .set_free   (set_free),
+      .count      (ref_count),
+      .left       (ref_left),
+      .push_layer (push_layer),
+      .entry_v    (entry_v),
+      .entry_first(entry_first),
+      .entry_layer(entry_layer),
+      .held       (held),
+      .next_set   (next_set),
+      .group_set  (group_set),
+      .take_first (take_first),
+      .add_valid  (add_valid),
+      .add_first  (add_first),
+      .add_set    (add_set),
+      .add_layer  (add_layer),
+      .add_v      (add_v),
+      .shadow     (shadow)
+  );
 
   // The tracked entry
   wire armed;
@@ -204,17 +163,17 @@ module gsic_fv_soft #(
       assert (free_count == 2'd2 - held);
       assert (u_queue.next_set_reg == next_set);
       assert (u_queue.group_set_reg == group_set);
-      assert (u_queue.layer_reg == ((ref_count == 4'd0) ? push_layer : ref_layer[0]));
+      assert (u_queue.layer_reg == ((ref_count == 4'd0) ? push_layer : entry_layer[3:0]));
       assert (push_layer <= last_layer);
-      assert (u_queue.xb_valid_reg == ((ref_count != 4'd0) && (!head_first || (free_count != 2'd0))));
+      assert (u_queue.xb_valid_reg == ((ref_count != 4'd0) && (!entry_first[0] || (free_count != 2'd0))));
       for (int e = 0; e < DEPTH; e++) begin
         if (e < ref_count) begin
-          assert (u_queue.v_mem[rd_ptr+3'(e)] == ref_v[e]);
-          assert (u_queue.first_mem[rd_ptr+3'(e)] == ref_first[e]);
-          assert (ref_layer[e] <= last_layer);
-          if (ref_first[e]) assert (ref_layer[e] == 4'd0);
-          if (e + 1 < ref_count) assert (ref_layer[e+1] == layer_after(ref_layer[e], last_layer));
-          if (e + 1 == ref_count) assert (push_layer == layer_after(ref_layer[e], last_layer));
+          assert (u_queue.v_mem[rd_ptr+3'(e)] == entry_v[e*8+:8]);
+          assert (u_queue.first_mem[rd_ptr+3'(e)] == entry_first[e]);
+          assert (entry_layer[e*4+:4] <= last_layer);
+          if (entry_first[e]) assert (entry_layer[e*4+:4] == 4'd0);
+          if (e + 1 < ref_count) assert (entry_layer[(e+1)*4+:4] == layer_after(entry_layer[e*4+:4], last_layer));
+          if (e + 1 == ref_count) assert (push_layer == layer_after(entry_layer[e*4+:4], last_layer));
         end
       end
       assert (u_queue.add_valid_reg == add_valid);
@@ -254,7 +213,7 @@ module gsic_fv_soft #(
       // since its group's first entry
       for (int s = 0; s < SETS; s++) begin
         for (int k = 0; k < MAX_LAYERS; k++) begin
-          assert (sums[(s*MAX_LAYERS+k)*SUM_W+:SUM_W] == shadow[s][k]);
+          assert (sums[(s*MAX_LAYERS+k)*SUM_W+:SUM_W] == shadow[(s*MAX_LAYERS+k)*SUM_W+:SUM_W]);
         end
       end
     end

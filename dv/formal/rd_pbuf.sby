@@ -7,7 +7,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top gsic_fv_pbuf gsic_ram_1r1w.v gsic_rd_pbuf.v gsic_fv_track.sv gsic_fv_pbuf.sv
+read_slang -D FORMAL --top gsic_fv_pbuf gsic_ram_1r1w.v gsic_rd_pbuf.v gsic_fv_track.sv gsic_fv_pbuf_ref.sv gsic_fv_pbuf.sv
 prep -top gsic_fv_pbuf
 setundef -anyseq
 
@@ -15,5 +15,6 @@ setundef -anyseq
 rtl/gsic_defs.vh
 rtl/gsic_ram_1r1w.v
 rtl/gsic_rd_pbuf.v
-dv/formal/gsic_fv_track.sv
+dv/checkers/gsic_fv_track.sv
+dv/checkers/gsic_fv_pbuf_ref.sv
 dv/formal/gsic_fv_pbuf.sv

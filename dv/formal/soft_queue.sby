@@ -7,12 +7,13 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top gsic_fv_soft gsic_soft_queue.v gsic_fv_track.sv gsic_fv_soft.sv
+read_slang -D FORMAL --top gsic_fv_soft gsic_soft_queue.v gsic_fv_track.sv gsic_fv_soft_ref.sv gsic_fv_soft.sv
 prep -top gsic_fv_soft
 setundef -anyseq
 
 [files]
 rtl/gsic_defs.vh
 rtl/gsic_soft_queue.v
-dv/formal/gsic_fv_track.sv
+dv/checkers/gsic_fv_track.sv
+dv/checkers/gsic_fv_soft_ref.sv
 dv/formal/gsic_fv_soft.sv

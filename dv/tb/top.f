@@ -14,6 +14,9 @@ dv/checkers/gsic_rready_checker.sv
 dv/checkers/gsic_regs_checker.sv
 dv/checkers/gsic_irq_checker.sv
 dv/checkers/gsic_status_checker.sv
+dv/checkers/gsic_fv_track.sv
+dv/checkers/gsic_fv_soft_ref.sv
+dv/checkers/gsic_fv_pbuf_ref.sv
 dv/checkers/gsic_rd_checker.sv
 dv/checkers/gsic_wr_checker.sv
 dv/checkers/gsic_sched_checker.sv

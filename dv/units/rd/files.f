@@ -10,6 +10,8 @@ rtl/gsic_rd_pbuf.v
 rtl/gsic_rd_issue.v
 rtl/gsic_rd.v
 dv/tb/gsic_tb_pkg.sv
+dv/checkers/gsic_fv_track.sv
+dv/checkers/gsic_fv_pbuf_ref.sv
 dv/checkers/gsic_rd_checker.sv
 dv/checkers/gsic_fifo_checker.sv
 dv/tb/gsic_axi_mem.sv

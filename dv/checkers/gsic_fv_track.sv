@@ -1,5 +1,6 @@
-// One queue entry followed by a formal harness: armed at a push picked by
-// the solver, with the count of entries ahead of it, and hit at its take.
+// One queue entry followed by a formal harness or its concurrent twin: armed
+// at a push picked by the solver or an LFSR, with the count of entries ahead
+// of it, and hit at its take.
 module gsic_fv_track #(
     parameter WIDTH   = 12,
     parameter COUNT_W = 4
