@@ -1870,7 +1870,7 @@ build/formal and fails unless every proof ends in PASS.
        OKAY, and come within two cycles once their channel is free.
      - Whole unit, register read data left free
      - abc pdr, unbounded
-     - PASS, 3 s
+     - PASS, 2 s
    * - regs_counters
      - gsic_regs, cycle counters. BUSY_CYCLES grows by exactly one in
        each cycle that follows a busy one until it is all ones, and then
@@ -1895,9 +1895,10 @@ build/formal and fails unless every proof ends in PASS.
        gone through, with nothing outstanding and the right status. The
        sched never idles more than one cycle while no neighbour owes it
        anything.
-     - 4 layers, 1 to 3 PRBs, 1 or 2 data symbols
+     - 4 layers, 1 to 3 PRBs, 1 or 2 data symbols, op SIC, MMSE or
+       SOFT
      - smtbmc bitwuzla, k-induction at depth 4, unbounded
-     - PASS, 111 s
+     - PASS, 93 s
    * - rd_pbuf
      - gsic_rd_pbuf, prior buffer. Every slot is free, reserved or held,
        and free_slots, reserved and held give those counts. Every beat
@@ -1906,7 +1907,7 @@ build/formal and fails unless every proof ends in PASS.
        the buffer is stopped.
      - 12 slots of 1,024 bits
      - smtbmc bitwuzla, k-induction at depth 4, unbounded
-     - PASS, 6 s
+     - PASS, 8 s
    * - sic_reorder
      - gsic_sic_reorder, RE interleaver. Every estimate written is popped
        exactly once, in launch, slot and layer order, with its own
@@ -1915,7 +1916,7 @@ build/formal and fails unless every proof ends in PASS.
        stage loop never writes a half the reorder has let go.
      - 4 layers, groups of 1 to 16 REs
      - smtbmc bitwuzla, k-induction at depth 4, unbounded
-     - PASS, 17 s
+     - PASS, 22 s
    * - soft_queue
      - gsic_soft_queue, xbar queue and slot sums. Every entry pushed is
        taken exactly once, in order and with its own x6. xb_valid is high
@@ -1927,7 +1928,7 @@ build/formal and fails unless every proof ends in PASS.
        the two sets in turn (design document, subsection gsic_soft).
      - 4 layers, the whole queue and both sets
      - smtbmc bitwuzla, k-induction at depth 4, unbounded
-     - PASS, 5 s
+     - PASS, 4 s
    * - wr_burst
      - gsic_wr, AXI4 write channel. Every AW is an INCR burst of 1 to 4
        beats of 128 bytes on ID 0, aligned and inside one 4 KB page. Each
@@ -1935,7 +1936,7 @@ build/formal and fails unless every proof ends in PASS.
        runs at most one burst ahead of AW, and AW and W hold until taken.
      - 16-bit AXI address
      - smtbmc bitwuzla, k-induction at depth 4, unbounded
-     - PASS, 4 s
+     - PASS, 5 s
 
 None of the proofs is bounded, because every one ends in a passing
 induction step or a pdr invariant. regs_counters needs no invariant,
@@ -1946,6 +1947,17 @@ smtbmc harnesses carry induction invariants in an ``ifndef
 FV_PROPERTIES_ONLY`` block ahead of the properties. They tie the harness
 records to the unit's registers so that the step cannot start from a
 state that reset never reaches.
+
+The requirement that each job writes exactly layers times REs LLRs rests
+on sic_reorder and sched_handoff, and both include op SOFT. sic_reorder
+runs SOFT whenever its free input soft_in is high, with a scale source
+that sends the SINR of every layer of each group in order at free times.
+sched_handoff takes the op as a free input among SIC, MMSE and SOFT,
+fixed during a job, and models the set releases and soft_idle of
+gsic_soft in every op. gsic_sched does not
+read the op, so the proof is the same for all three. The twins of both
+proofs are on in every job whatever its op, so they also run in the SOFT
+cases of the top-level list.
 
 Two proofs bound progress. regs_axil limits the wait for a response.
 sched_handoff counts the cycles of a job in which nothing happens at the
@@ -1958,7 +1970,8 @@ number of times per job, a job of the proof's size whose neighbours answer
 always ends.
 
 The harnesses assume what they do not check about the neighbours they
-model, and these assumptions have no twin:
+model. Those of rd_pbuf and soft_queue that show at the unit's ports are
+also asserted in simulation (below), and the others have no twin:
 
 * regs_axil: the master holds AW, W and AR with their payload until taken.
 * sched_handoff: the job's layers, PRB count and symbols stay fixed during
@@ -1979,11 +1992,11 @@ model, and these assumptions have no twin:
   aligned LLR region fixed during a job, 16-byte aligned completion slots
   requested only between jobs, and B held until taken.
 
-Every property of regs_axil, regs_counters, sched_handoff, sic_reorder
-and wr_burst is also written as concurrent SVA, which Verilator checks
-at full size. The twins of sched_handoff, sic_reorder and wr_burst are
-the gsic_*_formal_checker modules at the end of the sched, sic and wr
-checker files, and those of regs_axil and regs_counters close
+Every property of the seven proofs is also written as concurrent SVA,
+which Verilator checks at full size. The twins of sched_handoff,
+sic_reorder, soft_queue, rd_pbuf and wr_burst are the
+gsic_*_formal_checker modules at the end of the sched, sic, soft, rd and
+wr checker files, and those of regs_axil and regs_counters close
 gsic_regs_checker. They rebuild the harness records from the ports and
 named registers, and where the harness follows one word or burst picked
 by the solver, the twin picks one with a private LFSR. A few properties
@@ -2002,14 +2015,111 @@ change to either counter's increment makes a_busy_cycles_step or
 a_job_cycles_step fire in ``make unit-regs``, and leaves regs_counters
 undecided instead of PASS.
 
-soft_queue and rd_pbuf have no twins of their own. Part of what they
-prove is already asserted in the unit checkers: the queue count, no push
-into a full queue, xb_valid only with an entry, a first take only with a
-free set and at most two free sets in gsic_soft_checker, and the slot
-counts adding up to 12 in gsic_rd_checker. The tracked x6 and beat and the
-slot-sum shadow are not twinned. In simulation, tb_soft compares every x6
-taken with the model, which the slot sums reach only through SSINR, and
-tb_rd compares every prior beat delivered with memory.
+The twins of soft_queue and rd_pbuf bind to gsic_soft_queue and
+gsic_rd_pbuf themselves, so they run at the build's own MAX_LAYERS
+wherever gsic_soft or gsic_rd is built: in unit-soft, unit-rd and every
+top-level case. The reference records of each proof (the queue's v, first
+flags and layers, the held sets and the slot-sum shadow, or the reserved
+and landed beats of the prior buffer) sit in modules of their own in
+dv/checkers (gsic_fv_soft_ref and gsic_fv_pbuf_ref). The harness and its
+twin both instantiate them, and both follow one entry or beat with the
+tracker gsic_fv_track. In a twin the tracker's pick comes from a private
+LFSR instead of the solver. Three properties of soft_queue were already
+asserted in gsic_soft_checker and are not repeated: a first take
+only while a set is free (a_first_take_needs_set, with a_sets_held), at
+most two free sets (a_free_count), and a set freed only while one is
+held (a_free_only_held, which is also one of the proof's assumptions).
+rd_pbuf's rule that no beat is offered while the buffer is stopped is
+left to pb_quiet_in_flush and quiet_in_reset of gsic_rd_checker, because
+gsic_rd stops the buffer exactly in reset, flush and job_start, which are
+the cycles in which the twin is off.
+
+Unlike the older twins, these two also assert the assumptions of their
+proofs on the real neighbours. Every assertion was shown to fail on a
+scratch copy of the repository, not kept, with one line of the RTL
+changed. The table gives the first message of the twin in each run of
+``make unit-soft`` or ``make unit-rd`` (seed 1 unless it says otherwise),
+and a second run with ``+verilator+error+limit+8`` showed what failed
+after it. A fault that another checker also catches is named with it. One
+fault with a 5-beat reservation was tried for a_fv_reserve_room and
+dropped, because no 4-beat prior burst came before the job ended and
+done_prior_returned caught it instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 32 48
+
+   * - Assertion
+     - What it checks
+     - Planted fault and first message
+   * - a_fv_x6_in_order
+     - The tracked entry leaves at its own position with its own x6
+     - xb_data read one entry ahead in gsic_soft_queue: "x6 bab taken
+       where 677 was pushed"
+   * - a_fv_xb_valid_entry
+     - xb_valid only while an entry pushed is not yet taken
+     - count_reg cleared to 1 instead of 0: "xb_valid with no entry pushed
+       and not taken"
+   * - a_fv_queue_count
+     - full exactly when eight entries wait
+     - full at seven entries: "full is 1 with 7 entries"
+   * - a_fv_slot_sums
+     - Every slot sum against the shadow
+     - v subtracted from its slot sum: "a slot sum differs from the v
+       taken into it"
+   * - a_fv_layers_fixed
+     - Assumption: the layer count changes only in a clear, and is
+       between 1 and MAX_LAYERS at each push and take
+     - The queue's cfg_layers raised by xb_ready in gsic_soft: "layer
+       count 5 changed or out of range in a job"
+   * - a_fv_first_on_layer0
+     - Assumption: a group's first entry is pushed on layer 0
+     - The queue's in_first taken from the unpacker instead of the
+       symbol pipeline: "a group's first entry pushed on layer 3"
+   * - a_fv_slot_counts
+     - Every slot of the prior buffer free, reserved or held, and reserved
+       and held at the ports equal to the beats counted here
+     - A dropped beat counted into stored_reg instead of freeing its slot:
+       "10 free, 0 reserved and 1 held at the ports, 0 reserved and 1
+       held counted", then pbuf_slots_add_up
+   * - a_fv_valid_held
+     - pb_valid only while a beat has landed and is not yet taken
+     - The RAM read without the test for a stored beat: "prior beat
+       offered with none landed and not taken", then pb_from_buffer
+   * - a_fv_beat_in_order
+     - The tracked beat leaves at its own position with its own data
+     - The write pointer wrapping at 11 while the read pointer wraps at
+       12: "prior beat taken out of order or with other data" with
+       ``+verilator+seed+3`` and 6. On seed 1 the beat that tb_rd
+       compares first is not the tracked one, and tb_rd reports "prior
+       beat 11 word 0" first
+   * - a_fv_reserve_room
+     - Assumption: a burst of 1 to 4 beats reserves only free slots
+     - gsic_rd_pwin issuing a prior burst without room: "4 beats reserved
+       with 0 free", then pbuf_reserve_free
+   * - a_fv_land_reserved
+     - Assumption: one beat lands or is dropped at a time, and only
+       against a reservation
+     - gsic_rd_land dropping every prior beat, kept ones included, so a
+       write and a drop come together: "prior beat landed or dropped
+       without a reservation"
+
+The soft faults and the dropped beat counted as stored were planted
+before the reference records moved out of the twins into
+gsic_fv_soft_ref and gsic_fv_pbuf_ref, which kept their logic as it
+was. With the twins bound, unit-soft and unit-rd passed, and so did these
+top-level cases (``dv/tb/run_top.sh``, seed 1): soft_b6_twice,
+soft_zero_nsym1, soft_perfect_mod_mix_64x4, soft_prior_4k, soft_layers1,
+soft_chunk_64x16_q256, soft_rated_64x16_p51, rand_f, sic_64x4_p2,
+reset_mid_job, qreset_mid_job and err_rd_h_mid. In rand_f, gsic_rd's
+prior buffer delivered 345 beats to gsic_soft over seven SOFT jobs. Those
+cases ran before the records moved into the shared modules. After the
+move, unit-soft and unit-rd passed again and ``verilator --lint-only
+-Wall`` read dv/tb/top.f cleanly at 64x16 and 16x4, but no top-level case
+was run again, because less than 5 GB of memory was free for the
+top-level testbench build while layout runs shared the machine. The other cases of top_tests.txt, the
+16x4 and 32x8 builds and a full ``make test`` have not yet run with these
+twins.
 
 Both harnesses were checked for teeth on copies of the RTL that were not
 kept. Each of these faults, planted alone, makes the proof fail or stay
@@ -2019,7 +2129,10 @@ cycles. In gsic_soft_queue: the free count growing on a first take
 subtracted from its sum, x6 read one entry ahead, and the free test on
 the old count. In gsic_rd_pbuf: a pop without pb_ready (mutant M37), a
 dropped beat that keeps its slot, a read ahead into a full output
-register, and the write pointer wrapping at 13. A cover run of each
+register, and the write pointer wrapping at 13. After the reference
+records moved into gsic_fv_soft_ref and gsic_fv_pbuf_ref, bounded runs of
+15 cycles again found counterexamples with the v subtracted from its sum
+(at step 4) and with a pop without pb_ready (at step 5). A cover run of each
 harness, with cover statements that were not kept, reached a full queue with xb_valid high, a
 first take with one set held, a stall with both sets held, sums in both
 sets, the tracked entry taken from a full queue, and in the prior buffer
@@ -2107,7 +2220,8 @@ proved nor waived:
      - gsic_sched.v:532
      - zero-to-one
      - unit-sched
-     - killed
+     - killed by a_fv_inv_idle in gsic_sched_checker, and proved
+       equivalent at the outputs (see below)
    * - M08
      - gsic_sched.v:293
      - or-to-and
@@ -2202,7 +2316,7 @@ proved nor waived:
      - gsic_ldl_pipe.v:234
      - sub-to-add
      - unit-engine
-     - survived, proved equivalent
+     - survived, proved equivalent on release 1.1
    * - M27
      - gsic_order.v:667
      - eq-to-ne
@@ -2228,7 +2342,7 @@ proved nor waived:
      - gsic_order_chain.v:116
      - sub-to-add
      - unit-engine
-     - survived, proved equivalent
+     - survived, proved equivalent on release 1.1
    * - M32
      - gsic_soft_unpack.v:97
      - ge-to-gt
@@ -2258,7 +2372,9 @@ proved nor waived:
      - gsic_rd_pbuf.v:66
      - drop-term
      - unit-rd
-     - killed by tb_rd, a prior beat dropped before it was taken
+     - killed by tb_rd, a prior beat dropped before it was taken. With
+       the twin of rd_pbuf bound, ``make unit-rd`` on a copy with this
+       fault stops first at a_fv_slot_counts
    * - M38
      - gsic_array_add.v:225
      - drop-round
@@ -2303,6 +2419,43 @@ compares the prior-beat outputs, and holds the state of the prior buffer
 equal in both copies for the induction, with its pointers inside the 12
 slots. ``python3 dv/mutants/proofs/prove.py M24`` proves it again on the
 release 1.1 RTL.
+
+M07 is killed in unit-sched by a_fv_inv_idle, which finds open_valid_reg
+set between jobs, and ``make mutant-proofs`` also proves that it cannot
+change an output of gsic_sched. Release 1.1 gave gsic_sched two inputs
+from gsic_soft (soft_set_release and soft_idle) and two registers
+(soft_rel_cnt_reg and z_done_hist_reg). The miter left the new inputs
+unconnected, so Yosys made each copy's inputs free on their own, and the
+induction invariants did not hold the new registers equal, so the
+induction step failed on a state that reset never reaches. The miter now
+drives both inputs into both copies and holds both registers equal in the
+two copies, and the proof closes by k-induction at depth 3. prove.py now
+also refuses a proof whose log reports an unconnected input port.
+
+M26 and M31 were proved again on the release 1.1 RTL, with their proof
+files as they were. The last run of each proof:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Row
+     - Proof
+     - Result (``python3 dv/mutants/proofs/prove.py``)
+   * - M07
+     - Miter of gsic_sched, smtbmc bitwuzla, k-induction at depth 3
+     - proved, 3 s of process time
+   * - M24
+     - Miter of gsic_rd_land, smtbmc bitwuzla, k-induction
+     - Not run to its end: in the last run of prove.py its prep
+       step was killed (signal 9) while the machine was out of memory,
+       so the last result is the one above
+   * - M26
+     - Yosys equivalence of gsic_ldl_pipe at full size
+     - proved, 1,196 s of CPU time
+   * - M31
+     - Miter of gsic_order_chain, smtbmc bitwuzla, k-induction at depth 2
+     - proved, 50 s of process time
 
 Lint and formatting
 -------------------
@@ -2883,8 +3036,10 @@ Requirements
        or duplicated
      - Every top-level case (scoreboard byte compare, poison past the
        stream, address-order check). Proofs sched_handoff.sby and
-       sic_reorder.sby, with their concurrent twins a_fv_pop_owed,
-       a_fv_in_order and a_fv_no_rewrite in gsic_sic_checker.sv
+       sic_reorder.sby, both with op SOFT, and their concurrent twins
+       a_fv_llr_end and a_fv_done_counts in gsic_sched_checker.sv and
+       a_fv_pop_owed, a_fv_in_order and a_fv_no_rewrite in
+       gsic_sic_checker.sv
      - The proofs run at 4 layers and up to 3 PRBs
    * - Each stage picks the smallest remaining diagonal, lowest index on
        ties
