@@ -189,8 +189,8 @@ channel.
 | RTL line coverage over all tests | 99.9% | at least 90% | `make coverage` |
 | RTL branch coverage over all tests | 99.5% | at least 90% | `make coverage` |
 | Test-plan cover points hit | 61 of 61 | all | `make coverage` |
-| Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass, none bounded; the first five have concurrent twins run in `make test`, the two new ones do not | all | `make formal` |
-| Mutants (39 deliberate one-line RTL faults, nine of them in the logic of op SOFT) | 35 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16); the proof of M24 was updated for the prior buffer and proved again on the release 1.1 RTL, while the proof that M07 (which an internal assertion kills) is equivalent on the outputs no longer completes its induction on the release 1.1 gsic_sched and was left as it is | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
+| Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass, none bounded; every one has a concurrent twin run in `make test`, those of the xbar queue and the prior buffer also asserting the proofs' assumptions on the real neighbours; the PRB handoff and RE interleaver proofs take every op, SOFT included | all | `make formal` |
+| Mutants (39 deliberate one-line RTL faults, nine of them in the logic of op SOFT) | 34 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M26 and M31 were proved again on the release 1.1 RTL, and so was the proof that M07 (which an internal assertion kills) is equivalent on the outputs; M24 was proved on the release 1.1 prior buffer during integration and its last rerun was stopped by the machine's memory | every mutant killed, or proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of gsic_top at 16x4, and of its worst path from one unit to another | +426.3 ps (inside gsic_array), +666.8 ps (gsic_ldl to gsic_recip, timed before gsic_ldl registered its request) | no negative slack | `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` |
@@ -248,7 +248,6 @@ with its reason.
 | Op SOFT gain at 64 antennas | the pass meets every accuracy target, but at 64 antennas it gains little over the MMSE op, because it keeps the MMSE filter: with perfect priors, +0.046 dB at 64x16 16-QAM and +0.0021 dB at 64x8 64-QAM on the same draws. The 64x8 gain shows above its sampling error only on 3,840 PRBs per point (0.0006 dB), ten times the draws of the other figures, so it is a check of its own (`make accuracy-perfect-64x8`); on the sweep's 384 PRBs it measured +0.0006 dB against a 0.0020 dB sampling error. The requirements set no gain figure, and the pass pays off when the layers approach the antennas (+5.5 dB at 16x16 in a double-precision study, numerics specification, section Measured accuracy of the pass) |
 | Op SOFT layout | none of the units that release 1.1 changes has been laid out on its RTL. gsic_soft (44,401 cells before layout) passed clock tree synthesis with 387 hold buffers and global routing at +355.6 ps WC in its first run, which stopped in detailed routing when the shell that ran it was restarted (`make pnr PNR_UNIT=gsic_soft`). gsic_sic_lane now carries the soft symbols in its ring registers, so its macro and the gsic_sic run of the Layout section are of release 1.0.1, as are the rows of gsic_rd, gsic_buf, gsic_array, gsic_order, gsic_sched and gsic_regs. Before layout every changed unit but gsic_array meets timing at full size on the release 1.1 RTL, the least margin +296.0 ps in gsic_sic (`make timing`, implementation document, section Pre-layout timing); gsic_array was not timed again |
 | Release checks of release 1.1 | run on the release 1.1 RTL (commit a9e8fbd) only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, and the 32x8 and 64x16 gate-level checks did not start. `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at 32x4, 16x16, 16x8 and 16x4; it runs SIC jobs only. `make sweep` passed 70 of 70 runs (rand_a to rand_f and r32x8_rand on seeds 62000 to 62009), rand_f on seeds 62010 to 62039 as well, and r16x4_rand_f and r32x8_rand_f on case seeds 1 to 10; r16x4_rand was not swept on release 1.1 (verification document, sections Gate-level and four-state checks, The reduced builds and Seed sweeps). Release 1.0.1 passed every one of these at every size |
-| Checks of op SOFT that are weaker than their rule | the two new proofs (soft_queue, rd_pbuf) have no concurrent copy run in `make test`, though about half of their properties are also asserted in gsic_soft_checker and gsic_rd_checker. The in-place check now fires when AWVALID rises, and soft_qreset_mid_job and soft_reset_mid_job now fail unless a prior read is open at the reset (verification document, section The memory model) |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
 | Layout | eight runs pass `make pnr` under the final config: gsic_regs, gsic_sched, gsic_recip, gsic_llr and gsic_wr (on its current RTL) at full size, and the lanes gsic_array_lane, gsic_ldl_lane and gsic_sic_lane (section Layout). The rest did not finish in this release, for machine time and memory, and each row gives the stage it reached. gsic_rd and gsic_buf at 16x4, which failed clock tree synthesis in release 1.0, pass it now (6,175 and 33 hold buffers), and gsic_rd passes global routing at +398.1 ps. The three hierarchical units pass clock tree synthesis and global routing: gsic_array at 16x4 with 16 lane macros (+207.7 ps; its detailed routing needed more than 15 GB and was stopped), gsic_sic at `MAX_LAYERS 4` (+226.6 ps) and gsic_ldl at `MAX_LAYERS 4` (+54.5 ps, second run; the first missed setup by 49.5 ps into its `recip_req_data` output, which is now registered). The H bank segment routed completely in its first run but missed BC hold by 28.4 ps; with the 40 ps hold margin its second run stopped at the hold repair's buffer limit, and its third, with the limit raised, was still repairing hold after global routing. gsic_order (passed in release 1.0) was not laid out again. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off (implementation document, section Layout) |
 | Timing margin | before layout, gsic_array keeps 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). gsic_ldl has not been timed again since. Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs keeps at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures
