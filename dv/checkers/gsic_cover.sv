@@ -59,6 +59,31 @@ module gsic_cover #(
     input wire                  est_ready,
     input wire                  est_zero,
 
+    input wire [AXI_ADDR_W-1:0] cfg_llr_addr,
+    input wire [AXI_ADDR_W-1:0] cfg_prior_addr,
+    input wire                  pb_valid,
+    input wire                  pb_ready,
+    input wire [        1023:0] pb_data,
+    input wire                  grp_valid,
+    input wire                  grp_ready,
+    input wire [           4:0] grp_count,
+    input wire                  p_active,
+    input wire                  p_issued_all,
+    input wire [AXI_ADDR_W-1:0] p_addr,
+    input wire [          15:0] p_first_re,
+    input wire [           3:0] pb_free_slots,
+    input wire                  pb_reserve,
+    input wire [           2:0] pb_reserve_beats,
+    input wire [           3:0] pb_reserved,
+    input wire [           3:0] pb_held,
+    input wire                  pb_drop,
+    input wire                  y_issued_all,
+    input wire [          16:0] y_beat,
+    input wire [           1:0] y_arlen,
+    input wire                  d_req_valid,
+    input wire                  d_req_ready,
+    input wire [          17:0] d_req_data,
+
     input wire run_ok,
     input wire slot_valid,
     input wire slot_free,
@@ -76,6 +101,80 @@ module gsic_cover #(
   wire axil_write = s_axil_awvalid && s_axil_awready;
   wire axil_read = s_axil_arvalid && s_axil_arready;
   wire est_take = est_valid && est_ready;
+
+  // Op SOFT
+  localparam [LAYER_W-1:0] LAYERS_FULL = 5'd16;
+  localparam [D_W-1:0] D_ONE = 17'h10000;
+  localparam [SLOT_W:0] GROUP_FULL = 5'd16;
+
+  wire job_soft = cfg_op == OP_SOFT;
+  wire soft_start = job_start && job_soft;
+  wire pb_take = pb_valid && pb_ready;
+  wire grp_take = grp_valid && grp_ready;
+  wire d_take = d_req_valid && d_req_ready;
+  wire [D_W-1:0] d_value = d_req_data[D_W-1:0];
+  wire prior_page_end = pb_reserve &&
+      p_addr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT] + {2'b00, pb_reserve_beats} == 5'd0;
+  wire prior_no_room = p_active && !p_issued_all && pb_free_slots < {1'b0, pb_reserve_beats};
+
+  // A PRB's last group holds 12 nsym mod 16 REs, or 16 when that is 0, so
+  // any other count below 16 is a group closed by the cut
+  wire [SLOT_W-1:0] prb_tail = {cfg_nsym[1:0], 2'b00} + {cfg_nsym[0], 3'b000};
+  wire [SLOT_W:0] group_tail = (prb_tail == 0) ? GROUP_FULL : {1'b0, prb_tail};
+  wire group_cut = grp_count != GROUP_FULL && grp_count != group_tail;
+
+  // First and last RE of the y burst on offer, as gsic_rd_ywin forms them
+  wire [16:0] y_last_beat = y_beat + {15'd0, y_arlen};
+  reg [RE_W-1:0] y_first_re;
+  reg [RE_W-1:0] y_last_re;
+
+  always @* begin
+    case (cfg_ant)
+      ANT_16: begin
+        y_first_re = {y_beat[RE_W-2:0], 1'b0};
+        y_last_re  = {y_last_beat[RE_W-2:0], 1'b1};
+      end
+      ANT_32: begin
+        y_first_re = y_beat[RE_W-1:0];
+        y_last_re  = y_last_beat[RE_W-1:0];
+      end
+      default: begin
+        y_first_re = y_beat[16:1];
+        y_last_re  = y_last_beat[16:1];
+      end
+    endcase
+  end
+
+  // The order rule holds a y burst until F passes its last RE or reaches the cut
+  wire y_open = p_active && !y_issued_all;
+  wire prior_at_cut = rd_cut_valid && p_first_re >= rd_cut_re;
+  wire y_waits_prior = y_open && p_first_re <= y_last_re && !prior_at_cut;
+  wire y_freed_by_cut = y_open && p_first_re <= y_last_re && prior_at_cut;
+
+  // Every byte of a prior beat at +127 or -127
+  function automatic beat_saturated(input [1023:0] beat);
+    integer i;
+    begin
+      beat_saturated = 1'b1;
+      for (i = 0; i < 128; i = i + 1) begin
+        if (beat[8*i+:8] != 8'h7f && beat[8*i+:8] != 8'h81) beat_saturated = 1'b0;
+      end
+    end
+  endfunction
+
+  // Whether a job has started since reset, so that $past(cfg_op) at a
+  // job_start is the op of the job before it
+  reg job_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_seen_reg <= 1'b0;
+    end else if (job_start) begin
+      job_seen_reg <= 1'b1;
+    end
+  end
+
+  wire job_after_job = job_start && job_seen_reg;
 
   default clocking @(posedge clk);
   endclocking
@@ -181,6 +280,76 @@ module gsic_cover #(
   cover_estimate_zero_scale :
   cover property (est_take && est_zero);
 
+  // Op SOFT jobs (DR-12, DR-13, DR-16)
+  cover_soft_start :
+  cover property (soft_start);
+  cover_soft_ant16 :
+  cover property (soft_start && cfg_ant == ANT_16);
+  cover_soft_ant64 :
+  cover property (soft_start && cfg_ant == ANT_64);
+  cover_soft_layers1 :
+  cover property (soft_start && cfg_layers == 1);
+  cover_soft_layers16 :
+  cover property (soft_start && cfg_layers == LAYERS_FULL);
+  cover_soft_layers16_qam256 :
+  cover property (soft_start && cfg_layers == LAYERS_FULL && (&cfg_qam));
+  cover_soft_nsym1 :
+  cover property (soft_start && cfg_nsym == 1);
+  cover_soft_in_place :
+  cover property (soft_start && cfg_llr_addr == cfg_prior_addr);
+  cover_soft_after_sic :
+  cover property (job_after_job && job_soft && $past(cfg_op) == OP_SIC);
+  cover_sic_after_soft :
+  cover property (job_after_job && cfg_op == OP_SIC && $past(cfg_op) == OP_SOFT);
+  cover_soft_done_ok :
+  cover property (job_done && job_soft && job_status == ST_OK);
+  cover_soft_done_err_rd :
+  cover property (job_done && job_soft && job_status == ST_ERR_RD);
+
+  // Prior stream (DR-5, DR-13)
+  cover_prior_burst1 :
+  cover property (pb_reserve && pb_reserve_beats == 1);
+  cover_prior_burst2 :
+  cover property (pb_reserve && pb_reserve_beats == 2);
+  cover_prior_burst3 :
+  cover property (pb_reserve && pb_reserve_beats == 3);
+  cover_prior_burst4 :
+  cover property (pb_reserve && pb_reserve_beats == 4);
+  cover_prior_page_end :
+  cover property (prior_page_end);
+  cover_prior_no_room :
+  cover property (prior_no_room);
+  cover_y_waits_prior_room :
+  cover property (y_waits_prior && prior_no_room);
+  cover_y_freed_by_prior_cut :
+  cover property (y_freed_by_cut);
+  cover_prior_beat_held :
+  cover property (pb_valid && !pb_ready);
+
+  // Prior contents and D (DR-8, DR-12, DR-16)
+  cover_prior_beat_zero :
+  cover property (pb_take && pb_data == 0);
+  cover_prior_beat_saturated :
+  cover property (pb_take && beat_saturated(pb_data));
+  cover_d_one :
+  cover property (d_take && d_value == D_ONE);
+  cover_d_clamp :
+  cover property (d_take && d_value == D_MIN);
+
+  // Prior errors, cuts and resets (DR-9, DR-11, DR-16, DR-17)
+  cover_prior_cut_set :
+  cover property ($past(pb_drop) && $rose(rd_cut_valid));
+  cover_prior_cut_lowered :
+  cover property ($past(pb_drop && rd_cut_valid) && rd_cut_re < $past(rd_cut_re));
+  cover_soft_group_cut :
+  cover property (grp_take && job_soft && rd_cut_valid && group_cut);
+  cover_flush_prior_open :
+  cover property (flush && pb_reserved != 0);
+  cover_start_prior_left :
+  cover property (job_start && pb_held != 0);
+  cover_reset_prior_open :
+  cover property (disable iff (1'b0) $fell(rst_n) && $past(pb_reserved != 0));
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
@@ -239,6 +408,32 @@ bind gsic_top gsic_cover #(
     .est_valid(est_valid),
     .est_ready(est_ready),
     .est_zero(est_zero),
+    .cfg_llr_addr(cfg_llr_addr),
+    .cfg_prior_addr(cfg_prior_addr),
+    .pb_valid(pb_valid),
+    .pb_ready(pb_ready),
+    .pb_data(pb_data),
+    .grp_valid(grp_valid),
+    .grp_ready(grp_ready),
+    .grp_count(grp_count),
+    // The prior cursor, y cursor and prior buffer nets are internal to gsic_rd
+    .p_active(u_rd.u_issue.p_active),
+    .p_issued_all(u_rd.u_issue.p_issued_all),
+    .p_addr(u_rd.u_issue.p_cur_addr),
+    .p_first_re(u_rd.u_issue.p_first_re),
+    .pb_free_slots(u_rd.pb_free_slots),
+    .pb_reserve(u_rd.pb_reserve),
+    .pb_reserve_beats(u_rd.pb_reserve_beats),
+    .pb_reserved(u_rd.u_land.pb_reserved),
+    .pb_held(u_rd.u_land.pb_held),
+    .pb_drop(u_rd.u_land.u_pbuf.drop),
+    .y_issued_all(u_rd.u_issue.y_issued_all),
+    .y_beat(u_rd.u_issue.y_beat),
+    .y_arlen(u_rd.u_issue.y_arlen),
+    // D goes from gsic_soft to its own port of gsic_recip
+    .d_req_valid(u_core.recip_req_valid[2]),
+    .d_req_ready(u_core.recip_req_ready[2]),
+    .d_req_data(u_core.recip_req_data[2*RECIP_IN_W+:RECIP_IN_W]),
     // The queue state lives inside gsic_regs and has no port
     .run_ok(u_regs.run_ok),
     .slot_valid(u_regs.slot_valid),
