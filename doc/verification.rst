@@ -1717,10 +1717,15 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover properties are counted only in the coverage build
-(``--coverage-user``). gsic_cover.sv holds cover properties only, on the
-inter-unit signals of gsic_top and gsic_core and on five queue signals
-inside gsic_regs, and shows that the situations the test plan aims at do
-occur inside the RTL:
+(``--coverage-user``). gsic_cover.sv holds cover properties and the few
+decode wires they need, on the inter-unit signals of gsic_top and
+gsic_core, on the nets that join the prior cursor, the y cursor, the
+landing side and the prior buffer inside gsic_rd, and on five queue
+signals inside gsic_regs. It shows that the situations the test plan aims
+at do occur inside the RTL. Its one flop records whether a job has
+started since reset, so that the op of the job before a job_start is
+known. The first and last RE of the y burst on offer are decoded from
+y_beat and y_arlen as gsic_rd_ywin does it.
 
 .. list-table::
    :header-rows: 1
@@ -1755,11 +1760,35 @@ occur inside the RTL:
    * - Numerics (DR-2, DR-8)
      - A SIC stage whose layer is not its stage index, a stage with the
        zero flag, a saturated reciprocal, and an estimate with zero scale
+   * - SOFT jobs (DR-12, DR-13, DR-16)
+     - A SOFT job starts at 16 and 64 antennas, at 1 and 16 layers, at 16
+       layers with every layer 256-QAM, with 1 symbol, and in place (llr
+       equal to prior). A SOFT job starts straight after a SIC job, and a
+       SIC job straight after a SOFT job. A SOFT job ends with OK and with
+       ERR_RD.
+   * - Prior stream (DR-5, DR-13)
+     - gsic_rd_pwin issues prior bursts of 1, 2, 3 and 4 beats and one
+       that ends on a 4 KB boundary. The prior cursor waits for room in
+       the prior buffer, alone and while the order rule holds back the y
+       burst on offer. A y burst is let go only because F has reached the cut.
+       gsic_soft holds off a prior beat.
+   * - Priors and D (DR-8, DR-12, DR-16)
+     - gsic_soft takes a prior beat of all zeros and one whose every byte
+       is +127 or -127, and it asks gsic_recip for 1/D with D of 1 and
+       with D at its clamp of 1/8.
+   * - Prior errors and resets (DR-9, DR-11, DR-16, DR-17)
+     - A prior error beat sets the cut, and one lowers it. A SOFT group
+       is handed over with an RE count that only a cut can give (a cut in
+       mid-group). A queue reset starts and rst_n falls with prior beats
+       reserved in the buffer (prior reads outstanding). A job starts
+       with prior beats of the job before still in the buffer.
 
 The AXI4 and AXI4-Lite checkers carry the other eleven, on the traffic
 shapes that the tests are meant to reach. The counts below are the cycles
 in which each held, summed over the 61 cases that top_tests.txt held when
-``make coverage`` took them. They have not been taken again since.
+``make coverage`` took them, before op SOFT. They have not been taken
+again since, and neither have those of the other groups of gsic_cover.sv
+before the SOFT ones.
 
 ========================================================  ======
 Cover point                                               Count
@@ -1776,6 +1805,78 @@ AXI4-Lite write with address and data taken in one cycle     221
 AXI4-Lite B held off by the firmware                         183
 AXI4-Lite R held off by the firmware                       9,083
 ========================================================  ======
+
+The 31 points of the four SOFT groups were added later. Each is aimed at
+by the cases below (on the 64x16 build unless the name says otherwise),
+and rand_f, r16x4_rand_f and r32x8_rand_f can reach most of them too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover properties
+     - Cases aimed at them
+   * - cover_soft_start, cover_soft_done_ok, cover_prior_burst4,
+       cover_prior_beat_held
+     - every SOFT case that runs a job
+   * - cover_soft_ant16
+     - soft_chunk_16x16_q64, soft_chunk_16x16_q256, soft_err_prior_decerr,
+       r16x4_soft and the other r16x4 SOFT cases
+   * - cover_soft_ant64, cover_soft_layers16
+     - soft_rated_64x16_p51, soft_perfect_64x16, soft_zero_ch_l16,
+       soft_chunk_64x16_q64, soft_chunk_64x16_q256
+   * - cover_soft_layers16_qam256
+     - soft_chunk_64x16_q256, soft_chunk_16x16_q256,
+       soft_rated_64x16_p51_q256
+   * - cover_soft_layers1
+     - soft_layers1
+   * - cover_soft_nsym1
+     - soft_zero_nsym1, soft_err_prior_b2
+   * - cover_soft_in_place
+     - soft_in_place, soft_inplace_err_repost, r16x4_soft_stream,
+       r32x8_soft_stream
+   * - cover_soft_after_sic, cover_sic_after_soft
+     - soft_sic_order (SIC, SOFT, SIC), soft_info_64x8, soft_in_place
+   * - cover_soft_done_err_rd, cover_prior_cut_set
+     - soft_err_prior_straddle, soft_err_prior_midgroup,
+       soft_err_prior_b2, soft_err_prior_decerr, r16x4_soft_err_prior,
+       r32x8_soft_err_prior
+   * - cover_prior_cut_lowered
+     - soft_err_prior_and_h, when the H error beat lands before the prior
+       error beat
+   * - cover_prior_burst1 to cover_prior_burst3, cover_prior_page_end
+     - soft_prior_4k (streams 1, 2 and 3 beats below 4 KB and one that
+       ends on it), soft_chunk_16x16_q256, r16x4_soft_stream,
+       r32x8_soft_stream
+   * - cover_prior_no_room, cover_y_waits_prior_room
+     - soft_chunk_64x16_q64, soft_chunk_64x16_q256, soft_chunk_16x16_q64,
+       soft_chunk_16x16_q256, the _q256 soft_rated cases
+   * - cover_y_freed_by_prior_cut
+     - none written for it (see below)
+   * - cover_prior_beat_zero, cover_d_one
+     - soft_zero_nsym1, soft_zero_nsym5, soft_zero_nsym14,
+       soft_err_prior_midgroup, soft_layers1 (D is 1 at one layer)
+   * - cover_prior_beat_saturated
+     - soft_perfect_mod_mix_64x4, soft_perfect_64x16, soft_ident_perfect
+   * - cover_d_clamp
+     - soft_ident_perfect
+   * - cover_soft_group_cut
+     - soft_err_prior_midgroup (cut at RE 83, slot 7 of a group of a
+       60-RE PRB)
+   * - cover_flush_prior_open, cover_reset_prior_open
+     - soft_qreset_mid_job, soft_reset_mid_job
+   * - cover_start_prior_left
+     - soft_err_y_then_soft, soft_err_h_then_soft
+
+cover_y_freed_by_prior_cut needs F to stop at the cut inside the RE span
+of the y burst on offer, which only a prior error on one of the last
+beats issued while the order rule holds y back can give (16 layers of
+256-QAM at 16 antennas, one prior beat per RE). No case sets that up, so
+unless a random session reaches it, ``make coverage`` fails on it until
+such a case is added.
+
+The counts of the SOFT points have not been taken. No coverage build with
+them has run, so it is not yet shown that every one of them is reached.
 
 Results
 ~~~~~~~
@@ -3545,7 +3646,9 @@ Op SOFT (release 1.1)
        the prior bursts
      - The 16-burst limit of gsic_axi4_checker.sv
      - The order and room rules are not checked by the scoreboard or the
-       memory model
+       memory model. cover_prior_no_room and cover_y_waits_prior_room are
+       written for the waits, and their counts have not been taken
+       (section Cover points)
    * - In place: the R beat of the prior at A taken before the AW of the
        LLR beat at A, and the memory after the job
      - ``in_place`` windows in the memory model, checked when AWVALID
@@ -3571,8 +3674,14 @@ Op SOFT (release 1.1)
      -
    * - Queue reset and rst_n with prior reads outstanding
      - soft_qreset_mid_job, soft_reset_mid_job (``reads_open_at_reset``),
-       rand_f
+       rand_f, and the cover points cover_flush_prior_open and
+       cover_reset_prior_open
      - rand_f does not check that a prior read is open at its resets
    * - SOFT in the rated modes within 192,000 cycles
      - ``cycles_max`` of the six soft_rated cases
      -
+   * - Coverage with op SOFT: 90% of the RTL's lines and branches, and
+       the SOFT cover points of the test plan
+     - ``make coverage`` (section Coverage), with the four SOFT groups of
+       gsic_cover.sv (section Cover points)
+     - See section Cover points for the runs that took the counts
