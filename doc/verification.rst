@@ -1866,17 +1866,137 @@ and rand_f, r16x4_rand_f and r32x8_rand_f can reach most of them too.
    * - cover_flush_prior_open, cover_reset_prior_open
      - soft_qreset_mid_job, soft_reset_mid_job
    * - cover_start_prior_left
-     - soft_err_y_then_soft, soft_err_h_then_soft
+     - none that reaches it (soft_err_y_then_soft and
+       soft_err_h_then_soft were meant to, see below)
 
-cover_y_freed_by_prior_cut needs F to stop at the cut inside the RE span
-of the y burst on offer, which only a prior error on one of the last
-beats issued while the order rule holds y back can give (16 layers of
-256-QAM at 16 antennas, one prior beat per RE). No case sets that up, so
-unless a random session reaches it, ``make coverage`` fails on it until
-such a case is added.
+The counts below are the cycles in which each SOFT point held, summed
+over two runs of ``python3 dv/coverage/coverage.py --units "" --top
+"CASES"`` on seed 1, one on 20 SOFT cases of the 64x16 build
+(soft_prior_4k, soft_chunk_64x16_q256, soft_chunk_16x16_q256,
+soft_zero_nsym1, soft_perfect_mod_mix_64x4, soft_layers1,
+soft_ident_perfect, soft_in_place, soft_sic_order,
+soft_err_prior_midgroup, soft_err_prior_and_h, soft_err_prior_decerr,
+soft_qreset_mid_job, soft_reset_mid_job, soft_err_y_then_soft,
+soft_err_h_then_soft, soft_b6_twice, soft_err_prior_straddle,
+soft_err_prior_b2 and soft_rated_64x16_p51_q256) and one on r16x4_soft,
+r16x4_soft_stream, r16x4_soft_err_prior and r16x4_rand_f. Every case of
+both runs passed. The other SOFT cases, rand_f and the r32x8 SOFT cases
+were not run with these points, and neither was the full
+``make coverage``.
 
-The counts of the SOFT points have not been taken. No coverage build with
-them has run, so it is not yet shown that every one of them is reached.
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Cover property
+     - 20 cases, 64x16
+     - 4 cases, 16x4
+   * - cover_soft_start
+     - 38
+     - 14
+   * - cover_soft_ant16
+     - 3
+     - 14
+   * - cover_soft_ant64
+     - 35
+     - 0
+   * - cover_soft_layers1
+     - 4
+     - 0
+   * - cover_soft_layers16
+     - 3
+     - 0
+   * - cover_soft_layers16_qam256
+     - 3
+     - 0
+   * - cover_soft_nsym1
+     - 6
+     - 0
+   * - cover_soft_in_place
+     - 1
+     - 2
+   * - cover_soft_after_sic
+     - 2
+     - 3
+   * - cover_sic_after_soft
+     - 2
+     - 2
+   * - cover_soft_done_ok
+     - 26
+     - 10
+   * - cover_soft_done_err_rd
+     - 10
+     - 2
+   * - cover_prior_burst1
+     - 6
+     - 8
+   * - cover_prior_burst2
+     - 8
+     - 2
+   * - cover_prior_burst3
+     - 8
+     - 5
+   * - cover_prior_burst4
+     - 2,553
+     - 179
+   * - cover_prior_page_end
+     - 311
+     - 23
+   * - cover_prior_no_room
+     - 195,221
+     - 28,088
+   * - cover_y_waits_prior_room
+     - 52,225
+     - 952
+   * - cover_y_freed_by_prior_cut
+     - 0
+     - 0
+   * - cover_prior_beat_held
+     - 197,553
+     - 32,406
+   * - cover_prior_beat_zero
+     - 19
+     - 49
+   * - cover_prior_beat_saturated
+     - 180
+     - 146
+   * - cover_d_one
+     - 91
+     - 80
+   * - cover_d_clamp
+     - 36
+     - 0
+   * - cover_prior_cut_set
+     - 6
+     - 2
+   * - cover_prior_cut_lowered
+     - 1
+     - 0
+   * - cover_soft_group_cut
+     - 7
+     - 2
+   * - cover_flush_prior_open
+     - 1
+     - 0
+   * - cover_start_prior_left
+     - 0
+     - 0
+   * - cover_reset_prior_open
+     - 1
+     - 0
+
+Two points were not hit. cover_y_freed_by_prior_cut needs F to stop at
+the cut inside the RE span of the y burst on offer, which only a prior
+error on one of the last beats issued while the order rule holds y back
+can give (for example 16 layers of 256-QAM at 16 antennas, one prior beat
+per RE). cover_start_prior_left needs a job cut by a y or H error while
+the prior buffer holds beats of REs past the cut, which needs the priors
+to run further ahead than y (a small B, such as one QPSK layer). In
+soft_err_y_then_soft and soft_err_h_then_soft the prior buffer held no
+beat at the next job_start, although both cut a job with priors read
+past the cut. We have not looked at where their left-over priors were.
+No case is written for either point, so ``make coverage`` fails on them
+unless a random session reaches them.
 
 Results
 ~~~~~~~
@@ -3646,9 +3766,8 @@ Op SOFT (release 1.1)
        the prior bursts
      - The 16-burst limit of gsic_axi4_checker.sv
      - The order and room rules are not checked by the scoreboard or the
-       memory model. cover_prior_no_room and cover_y_waits_prior_room are
-       written for the waits, and their counts have not been taken
-       (section Cover points)
+       memory model. cover_prior_no_room and cover_y_waits_prior_room
+       show that both waits happen (section Cover points)
    * - In place: the R beat of the prior at A taken before the AW of the
        LLR beat at A, and the memory after the job
      - ``in_place`` windows in the memory model, checked when AWVALID
@@ -3675,7 +3794,7 @@ Op SOFT (release 1.1)
    * - Queue reset and rst_n with prior reads outstanding
      - soft_qreset_mid_job, soft_reset_mid_job (``reads_open_at_reset``),
        rand_f, and the cover points cover_flush_prior_open and
-       cover_reset_prior_open
+       cover_reset_prior_open, hit once each in the two cases
      - rand_f does not check that a prior read is open at its resets
    * - SOFT in the rated modes within 192,000 cycles
      - ``cycles_max`` of the six soft_rated cases
@@ -3684,4 +3803,6 @@ Op SOFT (release 1.1)
        the SOFT cover points of the test plan
      - ``make coverage`` (section Coverage), with the four SOFT groups of
        gsic_cover.sv (section Cover points)
-     - See section Cover points for the runs that took the counts
+     - Counted on 24 SOFT cases only, with two points not hit, and the
+       full ``make coverage`` has not run with them (section Cover
+       points)
