@@ -470,9 +470,19 @@ control path and cuts only lanes, antennas or layers. Each reduced size is
 a legal build that runs its unit tests (the ``_16x4`` and ``_l4`` unit
 folders) and the top-level cases of the 16 x 4 build. The three units that
 are over 40,000 cells even there are laid out from lane macros (section
-Units laid out from lane macros below). Every run used the RTL of commit
-b0de42a, except the second run of ``gsic_ldl``, which used that of
-a0b2df4 with its registered reciprocal request. The config grew in two
+Units laid out from lane macros below). The runs of release 1.0.1 used
+the RTL of commit b0de42a, except the second run of ``gsic_ldl``, which
+used that of a0b2df4 with its registered reciprocal request. Release 1.1
+changes seven of the units and adds ``gsic_soft``, and the rows of
+``gsic_regs``, ``gsic_sched``, ``gsic_order``, ``gsic_soft`` and
+``gsic_sic_lane`` come from runs on the RTL of commit a9e8fbd (that of
+3b7a980 for ``gsic_soft``, the same RTL) under the final config. Later
+commits change that RTL in comments and width names only, and Yosys gives
+the same netlists for it. The rows of ``gsic_recip``, ``gsic_llr`` and
+``gsic_wr`` are release 1.0.1 runs. Release 1.1 leaves ``gsic_llr`` and
+``gsic_wr`` as they were, but ``gsic_core`` now builds ``gsic_recip``
+with three users (``USERS 3``) where that run had two, and
+``gsic_recip`` was not laid out again. The config grew in two
 steps during the runs. Commit 9ed716c changed it for units with lane
 macros only, and those ran on it. Commit 7a99d36 raised the limit of hold
 buffers in the repair after clock tree synthesis from 20% to 40% of a
@@ -497,22 +507,22 @@ holds under the final config.
      - Result
    * - ``gsic_regs``
      - full
-     - 7,018
-     - 1,011
-     - 713.2 / 0.0
-     - 62.7
-     - 876.7 / 0.0
-     - 47.6
+     - 7,306
+     - 1,064
+     - 754.5 / 0.0
+     - 56.0
+     - 905.3 / 0.0
+     - 46.5
      - 0
      - PASS
    * - ``gsic_sched``
      - full
-     - 2,554
-     - 348
-     - 933.9 / 0.0
-     - 73.5
-     - 1,419.2 / 0.0
-     - 51.5
+     - 2,643
+     - 358
+     - 918.2 / 0.0
+     - 77.5
+     - 1,417.4 / 0.0
+     - 51.0
      - 0
      - PASS
    * - ``gsic_recip``
@@ -535,6 +545,16 @@ holds under the final config.
      - 38.9
      - 0
      - PASS
+   * - ``gsic_soft``
+     - full
+     - 43,897
+     - 5,615
+     - 375.7 / 0.0
+     - 62.7
+     - 1,138.1 / 0.0
+     - 38.5
+     - 0
+     - PASS
    * - ``gsic_wr``
      - full
      - 30,169
@@ -547,14 +567,14 @@ holds under the final config.
      - PASS
    * - ``gsic_order``
      - ``MAX_LAYERS 4``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run again (below)
+     - 23,651
+     - 3,249
+     - 202.7 / 0.0
+     - 48.4
+     - 663.9 / 0.0
+     - 37.2
+     - 0
+     - PASS
    * - ``gsic_rd``
      - 16 x 4
      - 
@@ -627,12 +647,12 @@ holds under the final config.
      - PASS
    * - ``gsic_sic_lane``
      - one lane
-     - 11,595
-     - 1,620
-     - 373.2 / 0.0
-     - 75.4
-     - 1,159.8 / 0.0
-     - 37.3
+     - 12,141
+     - 1,718
+     - 464.3 / 0.0
+     - 76.7
+     - 1,207.4 / 0.0
+     - 37.9
      - 0
      - PASS
    * - H bank segment
@@ -662,9 +682,9 @@ real path is much shorter than the two port budgets assume.
 3,207 in release 1.0, and its detailed routing took 2 hours 54 minutes
 of its 3 hours 32 minutes.
 
-Six runs did not complete in this release, for machine time and memory,
-and one unit was not laid out again. Their best figures come from the
-stage each reached. No stopped run had failed a step.
+The runs of release 1.0.1 that did not complete, for machine time and
+memory, are these. Their best figures come from the stage each reached,
+and no stopped run had failed a step.
 
 * ``gsic_rd`` at 16 x 4 passed clock tree synthesis, which stopped at the
   repair's buffer limit in release 1.0. The repair fixed 1,231 hold
@@ -685,26 +705,57 @@ stage each reached. No stopped run had failed a step.
 * The second run of ``gsic_ldl`` at ``MAX_LAYERS 4``, with the registered
   reciprocal request, passed clock tree synthesis with 1,118 hold buffers
   and no setup violation, and global routing with +54.5 ps of WC setup
-  slack, and was in detailed routing when the runs of this release were closed.
+  slack, and was in detailed routing when the runs were closed. A third
+  run on the same RTL reached the third iteration of detailed routing,
+  with 841 violations left early in it, and stopped there when the shell
+  that ran it was restarted.
 * The H bank segment repaired hold to 40 ps after clock tree synthesis
   with 1,949 buffers under the raised limit. After global routing its
   write data into the third macro missed hold by up to 51 ps at the
   routed parasitics, and the repair of that stage was still adding
-  buffers (701 so far, worst -48.8 ps) when the runs of this release were closed. Its
+  buffers (701 so far, worst -48.8 ps) when the runs were closed. Its
   first run, which repaired hold to 0 ps, routed completely and missed
   only BC hold, by 28.4 ps on the same pins (4 macros and 5,982 cells,
   WC +946 ps and hold +27.5 ps, BC +1,295 ps, 0 DRC). Its second run,
   with the 40 ps margin and the stock limit, stopped in clock tree
   synthesis at the limit (1,392 buffers) with +28.4 ps of hold slack.
-* A third run of ``gsic_ldl`` at ``MAX_LAYERS 4`` on the same RTL reached
-  the third iteration of detailed routing, with 841 violations left early
-  in it, and stopped there when the shell that ran it was restarted.
-* ``gsic_soft``, new in release 1.1, passed clock tree synthesis with 387
-  hold buffers (666 endpoints) and global routing at +355.6 ps WC in its
-  first run, which stopped in detailed routing the same way.
-* ``gsic_order`` was not laid out again. It passed at ``MAX_LAYERS 4`` in
-  release 1.0 with the ports timed against the ideal clock edge (19,272
-  cells, WC +446 ps, 0 DRC), and release 1.1 adds its weight unit.
+
+The runs of release 1.1 shared the machine with simulation and proof
+work and ran short of memory. We paused the steps of the smaller runs
+when memory ran out and stopped the rest, keeping the ``gsic_soft`` run
+going, and resumed two of them from the last stage they had finished.
+
+* ``gsic_order`` at ``MAX_LAYERS 4`` passes with its new weight unit
+  (23,651 cells against 19,272 in release 1.0). Its worst WC setup path
+  runs from the ``rst_n`` input to the ``cmd`` output through a little
+  reset logic, with the full port budget at both ends, and keeps
+  202.7 ps. Its worst register-to-register path keeps 945.0 ps.
+* ``gsic_regs`` passes. Its detailed routing was paused for memory, then
+  stopped, and the run was resumed from its global routing result.
+* ``gsic_sched`` and ``gsic_sic_lane`` pass. The lane's ring now carries
+  the soft symbols, which grows it from 11,595 to 12,141 cells.
+* ``gsic_soft``, new in release 1.1 (44,401 cells before layout), passed
+  clock tree synthesis with 387 hold buffers (666 endpoints) and global
+  routing at +355.6 ps WC in its first run, which stopped in detailed
+  routing when the shell that ran it was restarted. Its second run
+  resumed from that global routing result, on the same RTL and config,
+  and passes. Its detailed routing took 3 hours 38 minutes and 13.2 GB
+  and ended with no violation. The disk of the machine filled while it
+  ran, so the write of its log failed and the flow stopped after the
+  routed database had been written, and we went on from that database.
+  The worst WC setup path runs from an input port into a register and
+  keeps 375.7 ps, the worst register-to-register path 926.7 ps.
+* ``gsic_sic`` at ``MAX_LAYERS 4`` with 4 macros of the release 1.1 lane
+  passed clock tree synthesis with 423 hold buffers (408 endpoints) and
+  global routing at +75.2 ps of WC clock slack. We stopped its detailed
+  routing after 24 minutes, at 7.7 GB, to free memory for CI.
+* ``gsic_rd`` at 16 x 4, now with the prior buffer and its 23 more
+  macros, passed clock tree synthesis with 6,568 hold buffers (2,611
+  endpoints) and no setup violation, and was stopped in global routing
+  to free memory for the ``gsic_soft`` run.
+* ``gsic_buf`` at 16 x 4, ``gsic_array`` with its lane macros and
+  ``gsic_recip`` with three users were not laid out on the release 1.1
+  RTL. ``gsic_array_lane`` is unchanged by the release, so its row holds.
 
 Hold repair margin
 ~~~~~~~~~~~~~~~~~~
@@ -739,17 +790,23 @@ reference.
      - BC reference, early and late
      - Reference sink
    * - ``gsic_regs``
-     - 118.2 and 140.1
-     - 120.4 and 133.0
-     - 64.3 and 79.2
-     - 66.8 and 73.2
-     - ``cfg_layers[0]$_SDFFE_PN0P_``
+     - 121.3 and 145.7
+     - 121.4 and 135.2
+     - 67.2 and 83.3
+     - 67.3 and 74.3
+     - ``u_cpl.cpl_req_data[21]$_SDFFE_PN0P_``
    * - ``gsic_sched``
-     - 120.1 and 137.5
-     - 120.1 and 131.8
-     - 60.8 and 70.0
-     - 60.8 and 64.9
-     - ``op_re_reg[7]``
+     - 121.0 and 139.0
+     - 121.4 and 133.4
+     - 61.7 and 71.2
+     - 61.9 and 65.3
+     - ``arr_op_last$_DFFE_PP_``
+   * - ``gsic_order``
+     - 171.5 and 203.2
+     - 171.5 and 181.8
+     - 101.5 and 122.8
+     - 101.5 and 107.6
+     - ``pexp_reg[0]$_DFFE_PP_``
    * - ``gsic_recip``
      - 113.6 and 135.4
      - 114.0 and 125.7
@@ -762,6 +819,12 @@ reference.
      - 86.5 and 101.5
      - 86.9 and 92.9
      - ``g_slot[0].u_re.hc_high_s5_reg[14]``
+   * - ``gsic_soft``
+     - 212.5 and 250.9
+     - 212.6 and 224.3
+     - 127.6 and 154.6
+     - 127.7 and 134.9
+     - ``u_symbol.s4_q2_reg[13]$_DFFE_PN_``
    * - ``gsic_wr``
      - 209.6 and 247.8
      - 210.1 and 221.6
@@ -781,11 +844,11 @@ reference.
      - 71.5 and 77.3
      - ``shifted_im_reg[27]``
    * - ``gsic_sic_lane``
-     - 137.7 and 169.7
-     - 141.1 and 151.3
-     - 77.7 and 96.0
-     - 79.1 and 84.7
-     - ``zsum_reg[15]``
+     - 138.1 and 166.4
+     - 141.1 and 149.9
+     - 76.7 and 93.5
+     - 77.1 and 81.6
+     - ``frow_re_reg[6]$_DFFE_PP_``
 
 Units laid out from lane macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

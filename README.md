@@ -222,20 +222,21 @@ stage each unfinished run reached.
 
 | Unit | Size laid out | How | Result | WC setup slack |
 |---|---|---|---|---|
-| gsic_regs | full | flat | PASS | +713.2 ps |
-| gsic_sched | full | flat | PASS | +933.9 ps |
-| gsic_recip | full | flat | PASS | +660.0 ps |
+| gsic_regs | full | flat | PASS (release 1.1) | +754.5 ps |
+| gsic_sched | full | flat | PASS (release 1.1) | +918.2 ps |
+| gsic_soft | full | flat | PASS (release 1.1, 43,897 cells) | +375.7 ps |
+| gsic_recip | full, two users | flat | PASS (release 1.0.1; release 1.1 builds it with three users, not laid out) | +660.0 ps |
 | gsic_wr | full | flat | PASS | +686.4 ps |
 | gsic_llr | full | flat | PASS | +771.2 ps |
-| gsic_order | `MAX_LAYERS 4` | flat | PASS in release 1.0 (ports against the ideal clock), not run again | +446 ps (release 1.0) |
-| gsic_rd | `NUM_ANT 16 MAX_LAYERS 4` | flat | clock tree synthesis and global routing pass, detailed routing not finished | +398.1 ps after global routing |
-| gsic_buf | `NUM_ANT 16 MAX_LAYERS 4` | flat | clock tree synthesis passes, routing not finished |  |
-| gsic_array | `NUM_ANT 16 MAX_LAYERS 4` | hierarchical, 16 gsic_array_lane macros | clock tree synthesis and global routing pass, detailed routing not finished | +207.7 ps after global routing |
+| gsic_order | `MAX_LAYERS 4` | flat | PASS (release 1.1, with the weight unit) | +202.7 ps |
+| gsic_rd | `NUM_ANT 16 MAX_LAYERS 4` | flat | release 1.1: clock tree synthesis passes (6,568 hold buffers), stopped in global routing for memory; release 1.0.1: global routing passes, detailed routing not finished | +398.1 ps after global routing (release 1.0.1) |
+| gsic_buf | `NUM_ANT 16 MAX_LAYERS 4` | flat | release 1.0.1: clock tree synthesis passes, routing not finished; not run on release 1.1 |  |
+| gsic_array | `NUM_ANT 16 MAX_LAYERS 4` | hierarchical, 16 gsic_array_lane macros | release 1.0.1: clock tree synthesis and global routing pass, detailed routing not finished; not run on release 1.1 | +207.7 ps after global routing (release 1.0.1) |
 | gsic_ldl | `MAX_LAYERS 4` | hierarchical, 4 gsic_ldl_lane macros | clock tree synthesis and global routing pass (second run, request registered), detailed routing not finished | +54.5 ps after global routing |
-| gsic_sic | `MAX_LAYERS 4` | hierarchical, 4 gsic_sic_lane macros | clock tree synthesis and global routing pass, detailed routing not finished | +226.6 ps after global routing |
+| gsic_sic | `MAX_LAYERS 4` | hierarchical, 4 gsic_sic_lane macros | release 1.1: clock tree synthesis and global routing pass, detailed routing stopped for memory | +75.2 ps after global routing (release 1.1), +226.6 ps (release 1.0.1) |
 | gsic_array_lane | one lane | lane of gsic_array | PASS | +972.7 ps |
 | gsic_ldl_lane | one lane | lane of gsic_ldl | PASS | +38.4 ps |
-| gsic_sic_lane | one lane | lane of gsic_sic | PASS | +373.2 ps |
+| gsic_sic_lane | one lane | lane of gsic_sic | PASS (release 1.1) | +464.3 ps |
 | H bank segment | gsic_ram_sp `WIDTH 1024 DEPTH 16 ADDR_W 4` | one H bank store of the full-size gsic_buf, 4 fakeram7_64x256 | first run routed, BC hold -28.4 ps; third run in hold repair after global routing, not finished | +946 ps (first run) |
 
 ## Known issues
@@ -246,11 +247,11 @@ with its reason.
 | Item | Status and reason |
 |---|---|
 | Op SOFT gain at 64 antennas | the pass meets every accuracy target, but at 64 antennas it gains little over the MMSE op, because it keeps the MMSE filter: with perfect priors, +0.046 dB at 64x16 16-QAM and +0.0021 dB at 64x8 64-QAM on the same draws. The 64x8 gain shows above its sampling error only on 3,840 PRBs per point (0.0006 dB), ten times the draws of the other figures, so it is a check of its own (`make accuracy-perfect-64x8`); on the sweep's 384 PRBs it measured +0.0006 dB against a 0.0020 dB sampling error. The requirements set no gain figure, and the pass pays off when the layers approach the antennas (+5.5 dB at 16x16 in a double-precision study, numerics specification, section Measured accuracy of the pass) |
-| Op SOFT layout | none of the units that release 1.1 changes has been laid out on its RTL. gsic_soft (44,401 cells before layout) passed clock tree synthesis with 387 hold buffers and global routing at +355.6 ps WC in its first run, which stopped in detailed routing when the shell that ran it was restarted (`make pnr PNR_UNIT=gsic_soft`). gsic_sic_lane now carries the soft symbols in its ring registers, so its macro and the gsic_sic run of the Layout section are of release 1.0.1, as are the rows of gsic_rd, gsic_buf, gsic_array, gsic_order, gsic_sched and gsic_regs. Before layout every changed unit but gsic_array meets timing at full size on the release 1.1 RTL, the least margin +296.0 ps in gsic_sic (`make timing`, implementation document, section Pre-layout timing); gsic_array was not timed again |
+| Op SOFT layout | on the release 1.1 RTL (commit a9e8fbd), gsic_regs, gsic_sched and gsic_sic_lane pass `make pnr` at full size and gsic_order at `MAX_LAYERS 4`, and gsic_soft, new in release 1.1, passes at full size with 43,897 cells (section Layout). The rest were stopped or not started because the machine ran short of memory with four layout runs, the helpers' simulations and CI on it: gsic_sic at `MAX_LAYERS 4` with the new lane as 4 macros passed clock tree synthesis (423 hold buffers) and global routing at +75.2 ps WC and was stopped 24 minutes into detailed routing, gsic_rd at 16x4 passed clock tree synthesis (6,568 hold buffers, no setup violation) and was stopped in global routing, and gsic_buf at 16x4, gsic_array with its lane macros and gsic_recip with the three users of release 1.1 were not laid out. gsic_array, the one changed unit not timed at full size on release 1.1, was not timed either: its run was stopped for CI in the previous attempt and held back for memory in this one (`make timing PNR_UNIT=gsic_array`). Every other changed unit meets timing at full size before layout, the least margin +296.0 ps in gsic_sic (`make timing`, implementation document, section Pre-layout timing) |
 | Release checks of release 1.1 | run on the release 1.1 RTL (commit a9e8fbd) only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, and the 32x8 and 64x16 gate-level checks did not start. `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at 32x4, 16x16, 16x8 and 16x4; it runs SIC jobs only. `make sweep` passed 70 of 70 runs (rand_a to rand_f and r32x8_rand on seeds 62000 to 62009), rand_f on seeds 62010 to 62039 as well, and r16x4_rand_f and r32x8_rand_f on case seeds 1 to 10; r16x4_rand was not swept on release 1.1 (verification document, sections Gate-level and four-state checks, The reduced builds and Seed sweeps). Release 1.0.1 passed every one of these at every size |
 | Cover points of op SOFT | gsic_cover.sv has 31 cover points of op SOFT (92 in the plan in all). Two are reached by no case yet, so `make coverage` fails on them and lists them as a known failure: a y burst let go by the cut clause of the order rule, which needs a prior error on one of the last prior beats issued while y is held back, and a job start with the previous job's priors still in the prior buffer (DR-17), which soft_err_y_then_soft and soft_err_h_then_soft aim at but reach with the buffer empty. Whether the second can occur at the ports between units was not settled (verification document, section Cover points) |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
-| Layout | eight runs pass `make pnr` under the final config: gsic_regs, gsic_sched, gsic_recip, gsic_llr and gsic_wr (on its current RTL) at full size, and the lanes gsic_array_lane, gsic_ldl_lane and gsic_sic_lane (section Layout). The rest did not finish in this release, for machine time and memory, and each row gives the stage it reached. gsic_rd and gsic_buf at 16x4, which failed clock tree synthesis in release 1.0, pass it now (6,175 and 33 hold buffers), and gsic_rd passes global routing at +398.1 ps. The three hierarchical units pass clock tree synthesis and global routing: gsic_array at 16x4 with 16 lane macros (+207.7 ps; its detailed routing needed more than 15 GB and was stopped), gsic_sic at `MAX_LAYERS 4` (+226.6 ps) and gsic_ldl at `MAX_LAYERS 4` (+54.5 ps, second run; the first missed setup by 49.5 ps into its `recip_req_data` output, which is now registered). The H bank segment routed completely in its first run but missed BC hold by 28.4 ps; with the 40 ps hold margin its second run stopped at the hold repair's buffer limit, and its third, with the limit raised, was still repairing hold after global routing. gsic_order (passed in release 1.0) was not laid out again. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off (implementation document, section Layout) |
+| Layout of release 1.0.1 | the runs of release 1.0.1 that did not finish, for machine time and memory, are in the implementation document, section Layout: gsic_rd and gsic_buf at 16x4 passed clock tree synthesis (6,175 and 33 hold buffers) and gsic_rd global routing at +398.1 ps; the three hierarchical units passed clock tree synthesis and global routing (gsic_array +207.7 ps, its detailed routing needing more than 15 GB; gsic_sic +226.6 ps; gsic_ldl +54.5 ps in its second run, after the first missed setup into its `recip_req_data` output, which is now registered), and the H bank segment routed completely in its first run but missed BC hold by 28.4 ps. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off |
 | Timing margin | before layout, gsic_array keeps 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). gsic_ldl has not been timed again since. Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs keeps at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures
 | Paths across units | the two chains that ran combinationally through more than one unit now start or end at flops: `y_valid` and the new `y_cut` of gsic_rd_ybuf are registers, and gsic_wr takes its LLR input into a two-entry skid buffer with a registered ready. The rated cycle counts moved by at most one cycle (`make test`). gsic_sched holds every array op until it is taken, and gsic_array takes and drops a pop that a read cut has overtaken, with the valid/ready rule asserted in both units' checkers and in the sched_handoff proof. gsic_top timed whole at 16x4 before layout (416,130 cells) keeps +426.3 ps at WC, and its worst path from one unit to another kept +666.8 ps before gsic_ldl registered its reciprocal request (gsic_ldl to gsic_recip, `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`). gsic_top was not laid out, so these figures have no wires
 | Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it. Counted by the testbench from the doorbell to the completion landing in memory, the 64x4 slot took 173,685 cycles, the 64x8 slot 132,278 and the 64x16 slot 129,684 (`make test`) |
