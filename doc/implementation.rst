@@ -474,15 +474,15 @@ Units laid out from lane macros below). The runs of release 1.0.1 used
 the RTL of commit b0de42a, except the second run of ``gsic_ldl``, which
 used that of a0b2df4 with its registered reciprocal request. Release 1.1
 changes seven of the units and adds ``gsic_soft``, and the rows of
-``gsic_regs``, ``gsic_sched``, ``gsic_order``, ``gsic_soft`` and
-``gsic_sic_lane`` come from runs on the RTL of commit a9e8fbd (that of
-3b7a980 for ``gsic_soft``, the same RTL) under the final config. Later
+``gsic_regs``, ``gsic_sched``, ``gsic_order``, ``gsic_soft``,
+``gsic_recip`` and ``gsic_sic_lane`` come from runs on the RTL of commit
+a9e8fbd (that of 3b7a980 for ``gsic_soft``, the same RTL) under the final
+config. Later
 commits change that RTL in comments and width names only, and Yosys gives
-the same netlists for it. The rows of ``gsic_recip``, ``gsic_llr`` and
-``gsic_wr`` are release 1.0.1 runs. Release 1.1 leaves ``gsic_llr`` and
-``gsic_wr`` as they were, but ``gsic_core`` now builds ``gsic_recip``
-with three users (``USERS 3``) where that run had two, and
-``gsic_recip`` was not laid out again. The config grew in two
+the same netlists for it. ``gsic_core`` now builds ``gsic_recip`` with
+three users, so it ran with ``USERS 3``. The rows of ``gsic_llr`` and
+``gsic_wr`` are release 1.0.1 runs, and release 1.1 leaves both units as
+they were. The config grew in two
 steps during the runs. Commit 9ed716c changed it for units with lane
 macros only, and those ran on it. Commit 7a99d36 raised the limit of hold
 buffers in the repair after clock tree synthesis from 20% to 40% of a
@@ -526,13 +526,13 @@ holds under the final config.
      - 0
      - PASS
    * - ``gsic_recip``
-     - full
-     - 7,139
-     - 924
-     - 660.0 / 0.0
-     - 65.1
-     - 876.0 / 0.0
-     - 39.8
+     - full, ``USERS 3``
+     - 7,294
+     - 948
+     - 619.4 / 0.0
+     - 78.1
+     - 853.0 / 0.0
+     - 40.4
      - 0
      - PASS
    * - ``gsic_llr``
@@ -753,9 +753,9 @@ going, and resumed two of them from the last stage they had finished.
   macros, passed clock tree synthesis with 6,568 hold buffers (2,611
   endpoints) and no setup violation, and was stopped in global routing
   to free memory for the ``gsic_soft`` run.
-* ``gsic_buf`` at 16 x 4, ``gsic_array`` with its lane macros and
-  ``gsic_recip`` with three users were not laid out on the release 1.1
-  RTL. ``gsic_array_lane`` is unchanged by the release, so its row holds.
+* ``gsic_recip`` with its three users (``PNR_PARAMS="USERS 3"``) passes.
+* ``gsic_buf`` at 16 x 4 and ``gsic_array`` with its lane macros were not
+  laid out on the release 1.1 RTL. ``gsic_array_lane`` is unchanged by the release, so its row holds.
 
 Hold repair margin
 ~~~~~~~~~~~~~~~~~~
@@ -808,11 +808,11 @@ reference.
      - 101.5 and 107.6
      - ``pexp_reg[0]$_DFFE_PP_``
    * - ``gsic_recip``
-     - 113.6 and 135.4
-     - 114.0 and 125.7
-     - 61.7 and 77.1
-     - 62.2 and 68.2
-     - ``t2_reg[12]``
+     - 111.2 and 139.6
+     - 111.3 and 121.5
+     - 59.5 and 82.0
+     - 59.8 and 64.9
+     - ``mantissa_f_reg[1]$_DFF_P_``
    * - ``gsic_llr``
      - 150.2 and 174.8
      - 151.8 and 162.7

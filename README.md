@@ -225,7 +225,7 @@ stage each unfinished run reached.
 | gsic_regs | full | flat | PASS (release 1.1) | +754.5 ps |
 | gsic_sched | full | flat | PASS (release 1.1) | +918.2 ps |
 | gsic_soft | full | flat | PASS (release 1.1, 43,897 cells) | +375.7 ps |
-| gsic_recip | full, two users | flat | PASS (release 1.0.1; release 1.1 builds it with three users, not laid out) | +660.0 ps |
+| gsic_recip | full, three users (`USERS 3`) | flat | PASS (release 1.1) | +619.4 ps |
 | gsic_wr | full | flat | PASS | +686.4 ps |
 | gsic_llr | full | flat | PASS | +771.2 ps |
 | gsic_order | `MAX_LAYERS 4` | flat | PASS (release 1.1, with the weight unit) | +202.7 ps |
@@ -247,7 +247,7 @@ with its reason.
 | Item | Status and reason |
 |---|---|
 | Op SOFT gain at 64 antennas | the pass meets every accuracy target, but at 64 antennas it gains little over the MMSE op, because it keeps the MMSE filter: with perfect priors, +0.046 dB at 64x16 16-QAM and +0.0021 dB at 64x8 64-QAM on the same draws. The 64x8 gain shows above its sampling error only on 3,840 PRBs per point (0.0006 dB), ten times the draws of the other figures, so it is a check of its own (`make accuracy-perfect-64x8`); on the sweep's 384 PRBs it measured +0.0006 dB against a 0.0020 dB sampling error. The requirements set no gain figure, and the pass pays off when the layers approach the antennas (+5.5 dB at 16x16 in a double-precision study, numerics specification, section Measured accuracy of the pass) |
-| Op SOFT layout | on the release 1.1 RTL (commit a9e8fbd), gsic_regs, gsic_sched and gsic_sic_lane pass `make pnr` at full size and gsic_order at `MAX_LAYERS 4`, and gsic_soft, new in release 1.1, passes at full size with 43,897 cells (section Layout). The rest were stopped or not started because the machine ran short of memory with four layout runs, the helpers' simulations and CI on it: gsic_sic at `MAX_LAYERS 4` with the new lane as 4 macros passed clock tree synthesis (423 hold buffers) and global routing at +75.2 ps WC and was stopped 24 minutes into detailed routing, gsic_rd at 16x4 passed clock tree synthesis (6,568 hold buffers, no setup violation) and was stopped in global routing, and gsic_buf at 16x4, gsic_array with its lane macros and gsic_recip with the three users of release 1.1 were not laid out. gsic_array, the one changed unit not timed at full size on release 1.1, was not timed either: its run was stopped for CI in the previous attempt and held back for memory in this one (`make timing PNR_UNIT=gsic_array`). Every other changed unit meets timing at full size before layout, the least margin +296.0 ps in gsic_sic (`make timing`, implementation document, section Pre-layout timing) |
+| Op SOFT layout | on the release 1.1 RTL (commit a9e8fbd), gsic_regs, gsic_sched and gsic_sic_lane pass `make pnr` at full size and gsic_recip with its three users and gsic_order at `MAX_LAYERS 4`, and gsic_soft, new in release 1.1, passes at full size with 43,897 cells (section Layout). The rest were stopped or not started because the machine ran short of memory with four layout runs, the helpers' simulations and CI on it: gsic_sic at `MAX_LAYERS 4` with the new lane as 4 macros passed clock tree synthesis (423 hold buffers) and global routing at +75.2 ps WC and was stopped 24 minutes into detailed routing, gsic_rd at 16x4 passed clock tree synthesis (6,568 hold buffers, no setup violation) and was stopped in global routing, and gsic_buf at 16x4 and gsic_array with its lane macros were not laid out. gsic_array, the one changed unit not timed at full size on release 1.1, was not timed either: its run was stopped for CI in the previous attempt and held back for memory in this one (`make timing PNR_UNIT=gsic_array`). Every other changed unit meets timing at full size before layout, the least margin +296.0 ps in gsic_sic (`make timing`, implementation document, section Pre-layout timing) |
 | Release checks of release 1.1 | run on the release 1.1 RTL (commit a9e8fbd) only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, and the 32x8 and 64x16 gate-level checks did not start. `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at 32x4, 16x16, 16x8 and 16x4; it runs SIC jobs only. `make sweep` passed 70 of 70 runs (rand_a to rand_f and r32x8_rand on seeds 62000 to 62009), rand_f on seeds 62010 to 62039 as well, and r16x4_rand_f and r32x8_rand_f on case seeds 1 to 10; r16x4_rand was not swept on release 1.1 (verification document, sections Gate-level and four-state checks, The reduced builds and Seed sweeps). Release 1.0.1 passed every one of these at every size |
 | Cover points of op SOFT | gsic_cover.sv has 31 cover points of op SOFT (92 in the plan in all). Two are reached by no case yet, so `make coverage` fails on them and lists them as a known failure: a y burst let go by the cut clause of the order rule, which needs a prior error on one of the last prior beats issued while y is held back, and a job start with the previous job's priors still in the prior buffer (DR-17), which soft_err_y_then_soft and soft_err_h_then_soft aim at but reach with the buffer empty. Whether the second can occur at the ports between units was not settled (verification document, section Cover points) |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
