@@ -1995,8 +1995,12 @@ to run further ahead than y (a small B, such as one QPSK layer). In
 soft_err_y_then_soft and soft_err_h_then_soft the prior buffer held no
 beat at the next job_start, although both cut a job with priors read
 past the cut. We have not looked at where their left-over priors were.
-No case is written for either point, so ``make coverage`` fails on them
-unless a random session reaches them.
+No case is written for either point. In the full ``make coverage`` of
+``bash .ci/run`` on commit da160fd, over every case of make test,
+cover_start_prior_left was hit once and cover_y_freed_by_prior_cut was
+not, so ``make coverage`` fails on that one point, and
+dv/tests/known_failures.txt lists it with the exact line of that run's
+log.
 
 Results
 ~~~~~~~
@@ -2939,12 +2943,23 @@ Status
 ------
 
 ``make test`` runs every case with seed 1 for the random initial state
-and the backpressure streams. In the last full run (``bash .ci/run`` in a
-clean clone with an empty HOME, on commit 47634e8 of release 1.1 with
-``JOBS=6``) it ran the 161 cases of dv/tests/top_tests.txt at 64x16, 16x4
+and the backpressure streams. The last full run of release 1.1
+(``bash .ci/run`` in a clean clone with an empty HOME, on commit da160fd
+with ``JOBS=4``, on 8 cores shared with two layout runs) ran the 171
+cases of dv/tests/top_tests.txt, the 16 unit tests, the model tests and
+the accuracy, formal, coverage, mutant and checker checks in 65 minutes.
+192 of 194 passed. make-mutants failed on M30, listed in
+dv/tests/known_failures.txt, and make-coverage on
+cover_y_freed_by_prior_cut, listed afterwards with that run's line, so
+both now class as known. The run was not repeated after that change.
+Coverage was 99.9% of lines (1,054 of 1,055) and 99.6% of branches
+(1,447 of 1,453), with 91 of 92 cover properties hit. An earlier run of
+this release failed when the machine's disk filled. Before the additions
+of this release's last changes, ``bash .ci/run`` on commit 47634e8 (in a
+clean clone with an empty HOME and ``JOBS=6``) ran the 161 cases of dv/tests/top_tests.txt at 64x16, 16x4
 and 32x8 (the SOFT cases included), the 16 unit tests, the model tests
 (333) and the accuracy, formal, coverage, mutant and checker checks, and
-all 183 passed, so no known failure is listed. Coverage was
+all 183 passed. Coverage was
 99.9% of lines (1,054 of 1,055) and 99.5% of branches (1,446 of 1,453), and
 all 61 cover properties were hit. The run before it, on the same tree
 with two layout runs beside it, lost its top-level testbench build to the
@@ -3803,6 +3818,6 @@ Op SOFT (release 1.1)
        the SOFT cover points of the test plan
      - ``make coverage`` (section Coverage), with the four SOFT groups of
        gsic_cover.sv (section Cover points)
-     - Counted on 24 SOFT cases only, with two points not hit, and the
-       full ``make coverage`` has not run with them (section Cover
-       points)
+     - In the full ``make coverage`` on commit da160fd, 91 of the 92
+       cover points were hit, and cover_y_freed_by_prior_cut was not
+       (a listed known failure, section Cover points)

@@ -186,9 +186,9 @@ channel.
 | Op SOFT with perfect priors, gain over the MMSE op on the same draws and its sampling error | +0.0463 dB and 0.0043 dB at 64x16 16-QAM (192 PRBs per point); +0.0021 dB and 0.0006 dB at 64x8 64-QAM (3,840 PRBs per point) | gain above its sampling error | `make accuracy`, `make accuracy-perfect-64x8` |
 | Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (commit 1dbb398) |
 | Bits in RAM wrappers | 159,520 (144,160 in release 1.0.1) | at most 160 kbit | `make synth-count` (commit 1dbb398) |
-| RTL line coverage over all tests | 99.9% | at least 90% | `make coverage` |
-| RTL branch coverage over all tests | 99.5% | at least 90% | `make coverage` |
-| Test-plan cover points hit | 61 of 61 | all | `make coverage` |
+| RTL line coverage over all tests | 99.9% (1,054 of 1,055) | at least 90% | `make coverage` (in `bash .ci/run` on commit da160fd) |
+| RTL branch coverage over all tests | 99.6% (1,447 of 1,453) | at least 90% | `make coverage` (as above) |
+| Test-plan cover points hit | 91 of 92, the 31 of op SOFT included; cover_y_freed_by_prior_cut is hit by no case (known issues) | all | `make coverage` (as above) |
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass, none bounded; every one has a concurrent twin run in `make test`, those of the xbar queue and the prior buffer also asserting the proofs' assumptions on the real neighbours; the PRB handoff and RE interleaver proofs take every op, SOFT included | all | `make formal` |
 | Mutants (39 deliberate one-line RTL faults, nine of them in the logic of op SOFT) | 34 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M26 and M31 were proved again on the release 1.1 RTL, and so was the proof that M07 (which an internal assertion kills) is equivalent on the outputs; M24 was proved on the release 1.1 prior buffer during integration and its last rerun was stopped by the machine's memory | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
@@ -249,7 +249,7 @@ with its reason.
 | Op SOFT gain at 64 antennas | the pass meets every accuracy target, but at 64 antennas it gains little over the MMSE op, because it keeps the MMSE filter: with perfect priors, +0.046 dB at 64x16 16-QAM and +0.0021 dB at 64x8 64-QAM on the same draws. The 64x8 gain shows above its sampling error only on 3,840 PRBs per point (0.0006 dB), ten times the draws of the other figures, so it is a check of its own (`make accuracy-perfect-64x8`); on the sweep's 384 PRBs it measured +0.0006 dB against a 0.0020 dB sampling error. The requirements set no gain figure, and the pass pays off when the layers approach the antennas (+5.5 dB at 16x16 in a double-precision study, numerics specification, section Measured accuracy of the pass) |
 | Op SOFT layout | on the release 1.1 RTL (commit a9e8fbd), gsic_regs, gsic_sched and gsic_sic_lane pass `make pnr` at full size and gsic_recip with its three users and gsic_order at `MAX_LAYERS 4`, and gsic_soft, new in release 1.1, passes at full size with 43,897 cells (section Layout). The rest were stopped or not started because the machine ran short of memory with four layout runs, the helpers' simulations and CI on it: gsic_sic at `MAX_LAYERS 4` with the new lane as 4 macros passed clock tree synthesis (423 hold buffers) and global routing at +75.2 ps WC and was stopped 24 minutes into detailed routing, gsic_rd at 16x4 passed clock tree synthesis (6,568 hold buffers, no setup violation) and was stopped in global routing, and gsic_buf at 16x4 and gsic_array with its lane macros were not laid out. gsic_array, the one changed unit not timed at full size on release 1.1, was not timed either: its run was stopped for CI in the previous attempt and held back for memory in this one (`make timing PNR_UNIT=gsic_array`). Every other changed unit meets timing at full size before layout, the least margin +296.0 ps in gsic_sic (`make timing`, implementation document, section Pre-layout timing) |
 | Release checks of release 1.1 | run on the release 1.1 RTL (commit a9e8fbd) only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, and the 32x8 and 64x16 gate-level checks did not start. `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at 32x4, 16x16, 16x8 and 16x4; it runs SIC jobs only. `make sweep` passed 70 of 70 runs (rand_a to rand_f and r32x8_rand on seeds 62000 to 62009), rand_f on seeds 62010 to 62039 as well, and r16x4_rand_f and r32x8_rand_f on case seeds 1 to 10; r16x4_rand was not swept on release 1.1 (verification document, sections Gate-level and four-state checks, The reduced builds and Seed sweeps). Release 1.0.1 passed every one of these at every size |
-| Cover points of op SOFT | gsic_cover.sv has 31 cover points of op SOFT (92 in the plan in all). Two are reached by no case yet, so `make coverage` fails on them and lists them as a known failure: a y burst let go by the cut clause of the order rule, which needs a prior error on one of the last prior beats issued while y is held back, and a job start with the previous job's priors still in the prior buffer (DR-17), which soft_err_y_then_soft and soft_err_h_then_soft aim at but reach with the buffer empty. Whether the second can occur at the ports between units was not settled (verification document, section Cover points) |
+| Cover points of op SOFT | gsic_cover.sv has 31 cover points of op SOFT (92 in the plan in all). One is reached by no case yet, so `make coverage` fails on it and lists it as a known failure: a y burst let go by the cut clause of the order rule, which needs a prior error on one of the last prior beats issued while y is held back. A job start with the previous job's priors still in the prior buffer (DR-17) is reached once in the whole run (verification document, section Cover points) |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
 | Layout of release 1.0.1 | the runs of release 1.0.1 that did not finish, for machine time and memory, are in the implementation document, section Layout: gsic_rd and gsic_buf at 16x4 passed clock tree synthesis (6,175 and 33 hold buffers) and gsic_rd global routing at +398.1 ps; the three hierarchical units passed clock tree synthesis and global routing (gsic_array +207.7 ps, its detailed routing needing more than 15 GB; gsic_sic +226.6 ps; gsic_ldl +54.5 ps in its second run, after the first missed setup into its `recip_req_data` output, which is now registered), and the H bank segment routed completely in its first run but missed BC hold by 28.4 ps. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off |
 | Timing margin | before layout, gsic_array keeps 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). gsic_ldl has not been timed again since. Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs keeps at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures
@@ -265,4 +265,4 @@ with its reason.
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine, at ant = NUM_ANT and layers = MAX_LAYERS. Beyond that, 16x4 runs unit and top-level tests, and 32x8 eleven top-level cases (five of them op SOFT) but no unit test. The other six builds have no unit test, no random case in CI and no seed sweep |
 | Seed sweep | on release 1.1 (commit a9e8fbd), rand_a to rand_f and r32x8_rand each ran once on every seed from 62000 to 62009 through `make sweep SWEEP_FIRST=62000 SWEEP_COUNT=10`, and all 70 passed, as did rand_f on seeds 62010 to 62039; r16x4_rand was not swept on release 1.1. On release 1.0.1 (commit b0de42a), rand_a to rand_e, r16x4_rand and r32x8_rand each ran on every seed from 61000 to 61014, and all 105 passed. Release 1.0's sweep, seeds 60000 to 60199 of the first six cases (1,199 of 1,200 passed, the failure a fault of the case generator, kept as rand_a_s60012) and seeds 70000 to 70019 of r32x8_rand (20 of 20), ran on RTL from before the registered y flags, the held array op, the LLR skid buffer, gsic_sic_lane and the lane port of gsic_ldl_lane, and was not run again (verification document, section Seed sweeps) |
-| CI time | `bash .ci/run` on a clean clone of commit 47634e8 (release 1.1) with an empty HOME and `JOBS=6`, with nothing else on the 8 cores, took 35 minutes and passed: lint and elab at all nine sizes, then `make test` with 183 of 183 tests in 2,023 s wall and 13,704 s of CPU time, of which the mutants took 1,704 s wall. That is past the half-hour aim of the full CI, and lint, elab and the tests alone are past the ten-minute aim. Most of the time goes to the Verilator builds of the coverage testbenches and to the mutants |
+| CI time | the last `bash .ci/run` of this release ran on a clean clone of commit da160fd with an empty HOME and `JOBS=4`, on 8 cores shared with two layout runs, and took 65 minutes: lint and elab at all nine sizes, then `make test` with 192 of 194 tests passing in 3,786 s wall and 16,010 s of CPU time, of which the mutants took 2,161 s wall. Its two failures were make-mutants (M30, listed) and make-coverage, whose one unhit cover point was listed afterwards with the exact line of that run's log, so a rerun classes both as known; the full CI was not run again after that change to dv/tests/known_failures.txt. On 47634e8, with nothing else on the 8 cores, `JOBS=6` took 35 minutes for 13,704 s of CPU time; at that rate the 16,010 s of CPU time of this release come to about 40 minutes, an estimate, not a measurement. That is past the half-hour aim, and most of the time goes to the Verilator builds of the coverage testbenches and to the mutants |
