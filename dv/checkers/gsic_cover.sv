@@ -78,8 +78,7 @@ module gsic_cover #(
     input wire [           3:0] pb_held,
     input wire                  pb_drop,
     input wire                  y_issued_all,
-    input wire [          16:0] y_beat,
-    input wire [           1:0] y_arlen,
+    input wire [          15:0] y_last_re,
     input wire                  d_req_valid,
     input wire                  d_req_ready,
     input wire [          17:0] d_req_data,
@@ -122,28 +121,6 @@ module gsic_cover #(
   wire [SLOT_W-1:0] prb_tail = {cfg_nsym[1:0], 2'b00} + {cfg_nsym[0], 3'b000};
   wire [SLOT_W:0] group_tail = (prb_tail == 0) ? GROUP_FULL : {1'b0, prb_tail};
   wire group_cut = grp_count != GROUP_FULL && grp_count != group_tail;
-
-  // First and last RE of the y burst on offer, as gsic_rd_ywin forms them
-  wire [16:0] y_last_beat = y_beat + {15'd0, y_arlen};
-  reg [RE_W-1:0] y_first_re;
-  reg [RE_W-1:0] y_last_re;
-
-  always @* begin
-    case (cfg_ant)
-      ANT_16: begin
-        y_first_re = {y_beat[RE_W-2:0], 1'b0};
-        y_last_re  = {y_last_beat[RE_W-2:0], 1'b1};
-      end
-      ANT_32: begin
-        y_first_re = y_beat[RE_W-1:0];
-        y_last_re  = y_last_beat[RE_W-1:0];
-      end
-      default: begin
-        y_first_re = y_beat[16:1];
-        y_last_re  = y_last_beat[16:1];
-      end
-    endcase
-  end
 
   // The order rule holds a y burst until F passes its last RE or reaches the cut
   wire y_open = p_active && !y_issued_all;
@@ -428,8 +405,8 @@ bind gsic_top gsic_cover #(
     .pb_held(u_rd.u_land.pb_held),
     .pb_drop(u_rd.u_land.u_pbuf.drop),
     .y_issued_all(u_rd.u_issue.y_issued_all),
-    .y_beat(u_rd.u_issue.y_beat),
-    .y_arlen(u_rd.u_issue.y_arlen),
+    // Last RE of the y burst on offer, as the order rule of gsic_rd_ywin uses it
+    .y_last_re(u_rd.u_issue.u_ywin.y_last_re),
     // D goes from gsic_soft to its own port of gsic_recip
     .d_req_valid(u_core.recip_req_valid[2]),
     .d_req_ready(u_core.recip_req_ready[2]),
