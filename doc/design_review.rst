@@ -8,8 +8,10 @@ release 1.1) had its own review in the same way, which hunted ordinary
 operation, limits and errors, and the budgets at once (DR-12 to DR-16).
 The specification of the pass was then reviewed once by working cases
 through it, by a reviewer who had no part in writing it (DR-17 to DR-22).
-Every finding came with a concrete failing case, and the plan, or for
-DR-17 to DR-22 the specification, was changed for each one. The last
+Release 1.2 builds the filter of op SOFT from the priors, and its plan
+was reviewed once more in the same way (DR-23 to DR-27). Every finding
+came with a concrete failing case, and the plan, or for DR-17 to DR-22
+the specification, was changed for each one. The last
 column names the case or run that would fail without the fix, with the
 make target that runs it. The cases are those of the case generator
 (``python3 -m gsic_model.cases --list``, run in dv/model).
@@ -352,6 +354,68 @@ make target that runs it. The cases are those of the case generator
        in-place SOFT job cut by an H error, then posted again after the
        testbench's firmware model has restored the priors, bit-exact
        against the model (``make test``)
+   * - DR-23
+     - 64x4, 273 PRBs, all 256-QAM. The vbar set of PRB p was freed after
+       its placement pass and refilled by the estimate of PRB p + 2 at
+       about the start of period p, while gsic_soft still needed PRB p's
+       variance estimate for D_k of its groups. The LLR scales then
+       depended on read latency.
+     - high
+     - The estimate of the PRB travels with its coefficient set: gsic_soft
+       copies vc_j into a per-set copy when the vbar set is freed, so the
+       set can be freed early.
+     - soft_vbar_per_prb, SOFT at 64x4 with a prior quality that changes
+       from PRB to PRB, read latency drawn from 80 to 120 cycles and 20%
+       backpressure, bit-exact against the model (``make test``)
+   * - DR-24
+     - 64x16 16-QAM, 12 symbols, four code blocks per layer of about three
+       symbols each. Block 0 decoded and blocks 1 to 3 failed. An estimate
+       from the first symbol alone loads the filter for near-perfect
+       priors, and on symbols 3 to 11 the SINR fell from 12.2 dB (MMSE
+       op) to 9.0 dB at sigma2 = 3.
+     - high
+     - The 12 sample REs are min(nsym, 4) runs spread over the PRB's
+       symbols, covering every subcarrier once.
+     - ``make accuracy`` with priors shaped as code blocks, a quarter and
+       three quarters of the symbols perfect: the pass no worse than the
+       MMSE op
+   * - DR-25
+     - Prologue at 64x16 256-QAM, perfect priors, sigma2 = 3. The block
+       exponent was fixed from G's diagonal at about cycle 156 and the
+       loads came after the estimate at about cycle 400. A_jj was 5.7
+       times the diagonal that set the exponent and saturated.
+     - high
+     - The loads are formed as soon as a vbar set fills, the Gram of a
+       PRB waits for them, and the exponent comes from G_jj + lambda_j.
+     - soft_load_exp_64x16 and soft_load_exp_16x16, perfect priors at a
+       large sigma2 with the first PRB included, bit-exact, and the
+       gsic_sched checker's assertion that a SOFT Gram never starts
+       before its set is full (``make test``)
+   * - DR-26
+     - nsym 3 (groups of 16, 16 and 4 REs), 64x16, sigma2 = 3,
+       vbar = 0.01, no priors on symbol 2. Padding the empty slots with
+       vbar_j scales a group's deviation by n / 16, and the 4-RE group
+       reported 10.5 dB against a true 6.9 dB.
+     - medium
+     - The group mean is over the REs the group holds, and the deviation
+       is scaled by 16 / n from a 16-entry constant table.
+     - soft_symshape_n1, soft_symshape_n3, soft_symshape_n5 and
+       soft_symshape_n14, priors that differ between symbols, bit-exact,
+       and the cover points of D_k above and below 1 (``make test``,
+       ``make coverage``)
+   * - DR-27
+     - The plan's RAM table listed small flop stores while the SOFT budget
+       counted only RAM wrappers, and put a new 4,096-bit flop store at
+       the threshold. Counted the first way the total is about 170,400
+       bits. gsic_wr's write buffer of 5,120 flop bits broke the rule.
+     - medium
+     - One rule: the budget counts stores behind RAM wrappers, a store of
+       at most 4,096 bits may be flops and is reported beside it, and a
+       larger one sits behind a wrapper. gsic_wr's buffer is brought
+       under the limit.
+     - ``make synth-count``, which reports the RAM-wrapper bits, the total
+       of flop stores and the largest one, and fails on a flop store over
+       4,096 bits
 
 The review also noted that the Gram's held-vector loads from the
 single-port H bank of the next PRB cost about L cycles per PRB. They were

@@ -15,7 +15,9 @@ lengths and roundings behind each LLR value are in the numerics
 specification. The document describes release 1.0.1, the RTL it ships
 with. The second pass with soft-symbol cancellation (op SOFT) belongs to
 release 1.1, and every part of it is marked so, most of it in section Op
-SOFT (release 1.1).
+SOFT. Release 1.2 builds the filter of op SOFT from the priors and adds
+one read per PRB for it (subsection Estimate read). The RTL shipped with
+this document is release 1.2.
 
 Ports and parameters
 --------------------
@@ -161,7 +163,8 @@ block does not check it.
      - VERSION
      - RO
      - 0x00010001
-     - Interface version, release 1.0.1 (0x00010100 in release 1.1)
+     - Interface version, release 1.0.1 (0x00010100 in release 1.1,
+       0x00010200 in release 1.2)
    * - 0x008
      - CTRL
      - RW
@@ -283,11 +286,11 @@ Unused bits of every register read 0.
    * - VERSION.PATCH
      - 7:0
      - RO
-     - Patch release number, 1 (0 in release 1.1).
+     - Patch release number, 1 (0 in releases 1.1 and 1.2).
    * - VERSION.MINOR
      - 15:8
      - RO
-     - Minor release number, 0 (1 in release 1.1).
+     - Minor release number, 0 (1 in release 1.1, 2 in release 1.2).
    * - VERSION.MAJOR
      - 31:16
      - RO
@@ -303,7 +306,8 @@ Unused bits of every register read 0.
    * - CAPS.SOFT
      - 16
      - RO
-     - 1 when the build runs op SOFT. Release 1.1 sets it in every build.
+     - 1 when the build runs op SOFT. Releases 1.1 and 1.2 set it in every
+       build.
        Release 1.0.1 reads 0.
    * - CTRL.ENABLE
      - 0
@@ -964,14 +968,15 @@ firmware must not depend on it.
      - The order is free, because the block may already hold the old
        copy.
 
-Op SOFT (release 1.1)
----------------------
+Op SOFT
+-------
 
 Release 1.1 adds a second pass with soft-symbol cancellation. After the
 LDPC decoder has run on a job's LLRs, firmware can post the same slot
 again with op SOFT and the address of the decoder's output LLRs, the
-priors. The block reads H and y again and builds the MMSE filter of every
-PRB exactly as the MMSE op does. It then cancels the interference of the
+priors. The block reads H and y again. For every PRB it estimates how
+much each layer's priors still leave unknown, builds an MMSE filter for
+the interference that the priors leave, cancels the interference of the
 other layers with soft symbols formed from the priors and writes new LLRs
 in the format of section Memory formats. The estimate of a layer cancels
 the other layers only, so its LLRs are extrinsic, apart from the rounding
@@ -983,8 +988,12 @@ numerics specification, section Second pass with soft-symbol cancellation
 (op SOFT), gives the arithmetic. All-zero priors give exactly the LLR
 bytes of the MMSE op with the same descriptor fields.
 
-Everything in this section is release 1.1. Subsection Release 1.0.1 says
-what the RTL shipped with this document does with the same descriptors.
+Release 1.2 builds each PRB's filter from the priors' variances, read
+per PRB by the estimate read, where release 1.1 kept the MMSE op's
+filter. The descriptor, the prior stream, its errors and the rules of
+release 1.1 are unchanged. Subsection Release 1.1 says what differs, and
+subsection Release 1.0.1 what the RTL of that release does with the same
+descriptors.
 
 Descriptor fields
 ~~~~~~~~~~~~~~~~~
@@ -1066,6 +1075,68 @@ the block has read but not used when a job ends, past a cut or in the
 rest of the stream's last beat, are dropped, and the next job starts with
 none of them.
 
+Estimate read
+~~~~~~~~~~~~~
+
+Before the filter of a PRB is built, the block reads the priors of 12
+sample REs of that PRB a second time. They are spread over the PRB's
+data symbols, because a decoder's code blocks fill whole symbols and the
+quality of the priors can change from one symbol to the next. With
+n_s = min(nsym, 4), the samples of PRB p (counted from 0 within the job)
+are n_s runs of 12 / n_s consecutive REs. Run i, for i from 0 to n_s - 1,
+starts at data symbol t_i = floor(i * nsym / n_s) and subcarrier
+k_i = 12 i / n_s, which is the job's RE
+
+    R_i = 12 * nsym * p + 12 * t_i + k_i
+
+and it holds the bytes prior + R_i * B to prior + (R_i + 12 / n_s) * B - 1
+of the prior stream. The runs of a PRB cover every subcarrier once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - nsym
+     - n_s
+     - REs of the runs within the PRB
+   * - 1
+     - 1
+     - 0 to 11
+   * - 2
+     - 2
+     - 0 to 5 and 18 to 23
+   * - 3
+     - 3
+     - 0 to 3, 16 to 19 and 32 to 35
+   * - 12
+     - 4
+     - 0 to 2, 39 to 41, 78 to 80 and 117 to 119
+   * - 14
+     - 4
+     - 0 to 2, 39 to 41, 90 to 92 and 129 to 131
+
+For each run the block reads the whole beats that hold its bytes, from
+the beat at prior + R_i * B rounded down to 128 bytes to the beat that
+holds the run's last byte, in bursts of min(4, beats left in the run,
+beats left before the next 4 KB boundary) beats. The runs of a PRB are
+read in order of i and the PRBs in job order. Two runs whose bytes share
+a beat each read it, so that beat is read twice. Every beat of the
+estimate read lies within the prior stream's own beats. A PRB has 12 * B
+bytes of samples, at most 1,536, which is 16 beats or fewer at four runs
+and at most 13 at one.
+
+The block issues the estimate read of PRB p as soon as it has room for
+the PRB's results, which is at the job's start for PRBs 0 and 1, and for
+a later PRB once the filter of PRB p - 2 has been built. A burst is
+issued only when the block has room for all its beats, so RREADY is
+never held low for an estimate beat. The estimate bursts count toward the
+16 outstanding bursts. Their order against H, y and prior-stream bursts
+is free, and a test may assume no more than this: every estimate burst
+obeys the burst rule above, the estimate read of PRB p is issued at the
+earliest when the job starts (p of 0 or 1) or after every beat of PRB
+p - 2's channel matrix has been read, and every estimate beat of PRB p has
+been read before the first LLR of PRB p is written.
+
 In place
 ~~~~~~~~
 
@@ -1074,7 +1145,8 @@ byte. The two streams have the same layout and length, so the bytes of the
 beat at address A belong to the same REs in both. The block writes the LLR
 beat at A only once every LLR byte in it has been formed, and an LLR of an
 RE is formed only after every prior byte of that RE has been read and
-used. The R data of the prior beat at A has therefore been taken before
+used, by the prior stream and, for a sample RE, by the estimate read of
+its PRB, which lands before the PRB's filter is built. The R data of the prior beat at A has therefore been taken before
 the AW of the LLR beat at A is issued, and the block never reads that beat
 again. Any other overlap of the LLR buffer with the prior stream, or of
 either with y, H or the rings, stays undefined as in section Requests that
@@ -1110,7 +1182,10 @@ include the prior bursts. Beside the rules of section Reads:
 * a prior burst is issued only when the block has room for all its beats,
   so the block never holds RREADY low because of a prior beat;
 * the order of prior bursts against H bursts and against y bursts that do
-  not wait for them is free.
+  not wait for them is free;
+* from release 1.2, the estimate read of each PRB (subsection Estimate
+  read) runs beside these, under its own rules, and its order against
+  every other burst is free.
 
 The prior stream needs at most 8 bytes per cycle of array work (256-QAM
 on every layer). The block requests prior bursts as early as its 12-beat
@@ -1153,14 +1228,30 @@ REs, more than five PRBs. An SLVERR on beat 1 (bytes 128 to 255) cuts at
 RE 64, the fifth RE of the job's PRB 5, and the completion has ERR_RD,
 re_count 64 and fail_prb = prb_first + 5.
 
+An estimate beat of PRB p answered with SLVERR or DECERR sets a cut at
+the first RE of PRB p, 12 * nsym * p, as an H error of that PRB does,
+because the PRB's filter depends on every sample. The lowest cut so far
+wins over H, y, prior and estimate errors. No estimate burst of a PRB at
+or past the cut is issued, and estimate data of such a PRB is dropped.
+A beat that both reads touch is answered separately on each read, and
+each read that returns an error sets its own cut. When the memory
+answers every read of a beat with an error, the job's cut is therefore
+the lower of the two, because the prior stream reads every beat whose
+first RE lies before the cut. For example, with B = 24 and nsym 12, beat
+27 of the stream (bytes 3,456 to 3,583, REs 144 to 149) holds the first
+sample run of PRB 1. An error on every read of it cuts at RE 144 from
+the estimate read and at RE floor(3456 / 24) = 144 from the prior
+stream, and the completion has re_count 144 and fail_prb = prb_first + 1.
+
 Queue reset and rst_n
 ~~~~~~~~~~~~~~~~~~~~~
 
-A queue reset with prior reads outstanding takes their R beats like every
-other outstanding beat, drops them, and empties the block's prior buffer
-with the rest of the pipeline (section Queue reset). rst_n abandons
-outstanding prior reads like any other read, and the memory must be reset
-with it (section Clock and reset).
+A queue reset with prior or estimate reads outstanding takes their R
+beats like every other outstanding beat, drops them, and empties the
+block's prior and estimate buffers with the rest of the pipeline (section
+Queue reset). rst_n abandons outstanding prior and estimate reads like
+any other read, and the memory must be reset with it (section Clock and
+reset).
 
 SOFT in the rated modes
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1173,9 +1264,21 @@ and with every layer at 256-QAM.
 CAPS and VERSION
 ~~~~~~~~~~~~~~~~
 
-In release 1.1 CAPS.SOFT (bit 16) reads 1 in every build, so CAPS reads
-0x00011040 in the rated build, and VERSION reads 0x00010100 (MAJOR 1,
-MINOR 1, PATCH 0). Firmware posts op SOFT only when CAPS.SOFT is 1.
+In releases 1.1 and 1.2 CAPS.SOFT (bit 16) reads 1 in every build, so
+CAPS reads 0x00011040 in the rated build. VERSION reads 0x00010200
+(MAJOR 1, MINOR 2, PATCH 0) in release 1.2 and 0x00010100 in release 1.1.
+Firmware posts op SOFT only when CAPS.SOFT is 1.
+
+Release 1.1
+~~~~~~~~~~~
+
+The RTL of release 1.1 runs op SOFT with the same descriptor, prior
+stream and errors. It keeps the MMSE op's filter for every PRB instead of
+building one from the priors, has no estimate read, and forms the LLR
+scale of a group against a reference variance of 1, counting a slot
+without an RE as a variance of 1. Its LLR bytes therefore differ from
+release 1.2's wherever the priors are not all zero. All-zero priors give
+the MMSE op's bytes in both releases.
 
 Release 1.0.1
 ~~~~~~~~~~~~~
@@ -1196,8 +1299,8 @@ SOFT job in 1.1.
 Register header
 ~~~~~~~~~~~~~~~
 
-gsic_regs.h stays as shipped with release 1.0.1. Release 1.1 changes or
-adds these names:
+gsic_regs.h stays as shipped with release 1.0.1. Releases 1.1 and 1.2
+change or add these names:
 
 .. list-table::
    :header-rows: 1
@@ -1206,7 +1309,7 @@ adds these names:
    * - Name
      - Value
    * - GSIC_VERSION_VALUE
-     - 0x00010100u (changed)
+     - 0x00010200u (changed; 0x00010100u in release 1.1)
    * - GSIC_CAPS_SOFT
      - (1u << 16)
    * - GSIC_OP_SOFT
@@ -1247,8 +1350,8 @@ bytes each) would then hold the new LLRs and the rest the decoder's
 output. Before it posts the SOFT job again, firmware runs the decoder
 again on the LLRs of tag 7 at 0x800000 (subsection In place).
 
-Requests that meet (release 1.1)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Requests that meet (op SOFT)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1273,3 +1376,9 @@ Requests that meet (release 1.1)
    * - A prior burst and an H burst, or a y burst that does not wait for
        it
      - The order in which they are issued is free.
+   * - An estimate burst and any other read burst (release 1.2)
+     - The order in which they are issued is free (subsection Estimate
+       read).
+   * - An estimate read error and an H, y or prior read error in one job,
+       in either order, or two reads of one beat that both return an error
+     - The lowest cut wins (subsection Prior read errors).

@@ -10,7 +10,8 @@ document gives every word length, rounding and clamp, so that the RTL and
 the Python model (``dv/model/gsic_model/numerics.py``) produce the same
 bits. Where the two disagree, this document decides. The last chapter
 specifies the second pass with soft-symbol cancellation (op SOFT), which
-release 1.1 adds.
+release 1.1 adds and release 1.2 rebuilds around a filter made from the
+priors.
 
 Formats between units
 ---------------------
@@ -888,15 +889,18 @@ LLRs leave at +-127 with the right signs.
 Second pass with soft-symbol cancellation (op SOFT)
 ---------------------------------------------------
 
-This chapter belongs to release 1.1. It fixes every word length, scale
-and rounding of the pass, so that the RTL and the model (``numerics.py``
-with op ``SOFT``, section Reference model) give the same bits.
+This chapter belongs to releases 1.1 and 1.2. It fixes every word
+length, scale and rounding of the pass, so that the RTL and the model
+(``numerics.py`` with op ``SOFT``, section Reference model) give the same
+bits. It describes release 1.2, and section Release 1.1 at its end says
+what that release did differently.
 
 The pass runs the MMSE op of the chapters above (the order pi is the
-identity, so position j is layer j, and nothing is downdated) and adds
-four things: soft symbols from the priors, the sum ztilde at the array's
-output, a correction of each estimate, and a new LLR scale per group of 16
-RE slots and layer. Every quantity of the MMSE op keeps its format. Note
+identity, so position j is layer j, and nothing is downdated) with one
+change to the inverse, a diagonal load per layer formed from the priors,
+and adds four things: soft symbols from the priors, the sum ztilde at the
+array's output, a correction of each estimate, and a new LLR scale per
+group and layer. Every quantity of the MMSE op keeps its format. Note
 that the pass uses two scales for the soft symbol. ztilde is formed in
 the unit-energy domain of z, and only the correction works on the odd-
 integer grid of the estimate (design review DR-12).
@@ -904,35 +908,51 @@ integer grid of the estimate (design review DR-12).
 The model
 ~~~~~~~~~
 
-Symbols have unit energy. For the PRB, P = (G + sigma2 I)\ :sup:`-1`,
-E_k = sigma2 P_kk, mu_k = 1 - E_k and SINR1_k = mu_k / E_k, as in the
-first pass. The priors of RE r and layer j give the soft symbol xbar_j =
-E[x_j] and the residual variance v_j, the mean of the squared magnitude of
-x_j - xbar_j. Cancelling every other layer's soft symbol from y and
-filtering with row k of P gives::
+Symbols have unit energy. The priors of RE r and layer j give the soft
+symbol xbar_j = E[x_j] and the residual variance v_j, the mean of the
+squared magnitude of x_j - xbar_j (0 for a certain symbol, 1 for no
+information). For PRB p and layer j, vbar_j is the mean of v_j over 12
+sample REs of the PRB (section Sample runs and loads), clamped to
+[v_min, 1]. The pass loads the diagonal of the Gram matrix with
+lambda_j = sigma2 / vbar_j and inverts::
 
-    xhat_k = [P z]_k + sigma2 * sum over j != k of P_kj xbar_j
-           = [P ztilde]_k - E_k xbar_k,          ztilde = z + sigma2 xbar
+    Q = (G + diag(lambda))^-1,   E_k = lambda_k Q_kk,   mu_k = 1 - E_k
 
-because P G = I - sigma2 P. One vector ztilde per RE serves every layer,
-and each layer needs one scalar correction. xhat_k = mu_k x_k + e_k, and
-the error e_k has the variance::
+The MMSE filter for the interference that the priors leave,
+(H Vbar H^H + sigma2 I)^-1 h_k, is proportional to row k of Q in the
+layer domain whatever vbar_k is, because a rank-one change along h_k only
+rescales it. So one inverse per PRB serves every layer. Cancelling every
+other layer's soft symbol and filtering with row k of Q gives::
 
-    var(e_k) = mu_k E_k - sigma2^2 * sum over j != k of |P_kj|^2 (1 - v_j)
+    xhat_k = [Q ztilde]_k - E_k xbar_k,       ztilde = z + diag(lambda) xbar
 
-so the post-detection SINR is SINR1_k / D_k with::
+because Q G = I - Q diag(lambda). One vector ztilde per RE serves every
+layer, and each layer needs one scalar correction. xhat_k = mu_k x_k +
+e_k, and with every v_j equal to vbar_j the post-detection SINR is::
 
-    D_k  = 1 - sum over j != k of w_kj (1 - v_j)
-    w_kj = sigma2^2 |P_kj|^2 / (mu_k E_k)
+    SINR_k = mu_k / (sigma2 Q_kk)
 
-The noise part of var(e_k) is at least zero, so every w_kj lies in [0, 1]
-and so does their sum. Unbiased and on the grid, the estimate
-is X_k = sqrt(N_k) xhat_k / mu_k, and the correction there is the grid
-value of xbar_k times E_k / mu_k = 1 / SINR1_k. xhat_k uses no prior of
-layer k, so the LLRs are extrinsic (in the fixed-point pass up to one
-rounding, section Estimate and correction). The LLR scale uses v_j averaged over
-the 16 RE slots of the stage loop's group, so it is set per group and
-layer.
+If the variances of a group of REs differ from the PRB's estimate, the
+SINR of layer k in the group is SINR_k / D_k with::
+
+    D_k  = 1 - sum over j != k of w_kj (vbar_j - vbar^g_j)
+    w_kj = |Q_kj|^2 lambda_j^2 / (sigma2 Q_kk mu_k)
+
+where vbar^g_j is the mean of v_j over the REs that the group holds. The
+weights are at least zero, and the sum over j != k of w_kj vbar_j is at
+most 1, so D_k is at least zero. It exceeds 1 when the group is worse
+than the PRB's estimate, and it is at most 1 + 1/v_min. Unbiased and on
+the grid, the estimate is X_k = sqrt(N_k) xhat_k / mu_k, and the
+correction there is the grid value of xbar_k times E_k / mu_k. xhat_k
+and SINR_k use no prior of layer k (its soft symbol enters ztilde and
+leaves by the correction, and vbar_k only scales row k), so the LLRs are
+extrinsic, in the fixed-point pass up to the rounding of section
+Estimate and correction.
+
+All-zero priors give xbar = 0, v = 1, vbar = 1, lambda = sigma2, Q = P,
+E = sigma2 P_kk and D = 1, which is the MMSE op. Perfect priors give
+vbar = v_min, a heavy load, and a filter near the matched filter, so the
+pass comes near the matched-filter bound (section Choice of v_min).
 
 With bits independent, each axis of an NR Gray-mapped constellation is a
 nested product of s_b = 1 - 2 b_b over the bits of that axis (the I axis
@@ -956,8 +976,9 @@ s_b\ :sup:`2` = 1, its second moment is linear in products of them::
 Formats
 ~~~~~~~
 
-The names are those that release 1.1 adds to ``rtl/gsic_defs.vh``. Every
-other value keeps its format from section Formats between units.
+The names are those that releases 1.1 and 1.2 add to
+``rtl/gsic_defs.vh``. Every other value keeps its format from section
+Formats between units.
 
 .. list-table::
    :header-rows: 1
@@ -1003,38 +1024,66 @@ other value keeps its format from section Formats between units.
      - V_W = 8, unsigned
      - (8, 7)
      - 0 to 128 (0 to 1).
-   * - Slot sum Vsum
-     - 12, unsigned
-     - (12, 11) as a mean
-     - Sum of 16 slots, at most 2048.
-   * - Prior weight u
-     - V_W, unsigned
-     - (8, 7)
-     - 1 - vbar, 0 to 128.
-   * - Row A = sigma2' P_k
+   * - Sample sum vsum
+     - VBAR_SUM_W = 11, unsigned
+     - 1536 is 1
+     - Sum of v over 12 sample REs, 0 to 1536.
+   * - Clamped estimate vc
+     - VBAR_SUM_W, unsigned
+     - 1536 is 1
+     - VC_MIN to 1536 (VC_ONE), vbar_j = vc_j / 1536.
+   * - Inverse estimate IB
+     - IB_W = 17, unsigned
+     - (17, 10)
+     - 1 / vbar_j, 1024 to 1024 * 1536 / VC_MIN.
+   * - Load lam
+     - LAM_W = 38, unsigned
+     - (38, 30)
+     - sigma2 / vbar_j in the units of the descriptor's sigma2.
+   * - Shifted load lambda'
+     - GRAM_W, unsigned
+     - (18, 16)
+     - sigma2' to 65536, one per layer.
+   * - Row A = sigma2' Q_k
      - COEF_W, signed
      - (18, 17)
      - From the engine, like E.
+   * - Es = sigma2' Q_kk
+     - MU_W, unsigned
+     - (18, 17)
+     - Stage scalar of the SINR, 0 to 2\ :sup:`17`.
    * - Weight mantissa wm
      - WGT_W = 8, unsigned
-     - x 2\ :sup:`-(8+we)`
-     - Exponent we per weight, WGT_EXP_W = 3 bits, 0 to 7.
+     - x 2\ :sup:`WGT_OFF-8-we`
+     - Exponent we per weight, WGT_EXP_W = 4 bits, 0 to 15, WGT_OFF = 6.
+   * - Group deviation dev
+     - DEV_W = 16, signed
+     - 12 x 128 x n is 1
+     - n vc_j - 12 Vsum_j over the n REs of a group.
+   * - Deviation d
+     - 9, signed
+     - (9, 7)
+     - vbar_j - vbar^g_j, -128 to 128.
+   * - Table TN[n]
+     - TN_W = 13, unsigned
+     - (13, 16)
+     - 2\ :sup:`16` / (12 n), n = 1 to 16.
    * - Weighted sum Sum
-     - 26, unsigned
-     - (26, 22)
-     - Sum of w u over the other layers, exact.
+     - WSUM_W = 35, signed
+     - (35, 24)
+     - Sum of w d over the other layers, exact.
    * - D
-     - D_W = 17, unsigned
-     - (17, 16)
-     - D_MIN = 8192 (1/8) to 65536.
+     - D_W = 18, unsigned
+     - (18, 12)
+     - D_MIN = 512 (1/8) to D_MAX = 2\ :sup:`18` - 1.
    * - LLR SINR of the pass, SSINR
      - SINR_W, unsigned
      - (16, 5)
      - Per group and layer.
-   * - Constant K_m
+   * - Constant K_j
      - K_W = 20, unsigned
      - see below
-     - sigma2' / sqrt(N), four per PRB.
+     - lambda'_j / sqrt(N_j), one per layer and PRB.
    * - Inverse SINR ISNR
      - ISNR_W = 18, unsigned
      - (18, 11)
@@ -1132,9 +1181,10 @@ Ordering and stages:
 
 v is clamped to 1. A prior can make the residual variance of a symbol
 larger than a symbol's energy (a 256-QAM prior sure of the outer level
-and unsure of the sign), but the clamp keeps D at or below one, so the
-pass never gives a smaller LLR scale than the MMSE op. Rounding can make
-vs slightly negative, and the clamp at zero covers that.
+and unsure of the sign). Such a symbol then counts as one with no
+information, both in the PRB's estimate and in a group's mean, so the
+load never falls below sigma2. Rounding can make vs slightly negative,
+and the clamp at zero covers that.
 
 Why x6 holds the grid value: the plan kept xbar on the unit-energy scale
 in 6 + 6 bits. A fixed unit-energy format needs a step of 1/16 to reach
@@ -1142,136 +1192,206 @@ the 256-QAM corner at 1.15, which is 2/5 of that constellation's level
 spacing, and it cannot hold a constellation point exactly. The grid value
 in a format per modulation holds every level exactly in the same 12 bits,
 with a step of about 0.04 in unit energy for every modulation, and the
-factor 1/sqrt(N) moves into the constants K_m below.
+factor 1/sqrt(N) moves into the constants K_j below.
 
-Matched filter with priors (gsic_array)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Sample runs and loads (gsic_soft)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When a PRB's sigma2' is formed (section Array and block exponent), the
-array also forms one constant per modulation with the CSD digits of
-ISQRT_N::
+The variance estimate of PRB p comes from 12 sample REs, read a second
+time by the estimate read of the interface specification (section Op
+SOFT, subsection Estimate read). With n_s = min(nsym, 4) they are n_s
+runs of 12 / n_s consecutive REs, run i at data symbol floor(i nsym / n_s)
+and subcarriers 12 i / n_s onward, so the runs cover every subcarrier
+once and follow the symbols where code blocks change. gsic_soft forms v
+of every sample (RE, layer) with the formula of section Soft symbols and
+sums it per layer::
 
-    K_m = rnd(sigma2' * ISQRT_N_m, 12)          m = QPSK .. 256-QAM, at most 741,456
+    vsum_j = sum over the 12 sample REs of v_j            0 .. 1536
+    vc_j   = max(VC_MIN, vsum_j)                          vbar_j = vc_j / 1536
+    (R_j, n_j) = recip(vc_j)
+    IB_j   = rnd(3 R_j, n_j - 3)                          1 / vbar_j, (17, 10)
 
-and keeps the four of each PRB parity. Each z entry of the PRB, at
-position j (layer j), then gets::
+1536 stands for 1, so vc_j needs no divide by 12, and 1 / vbar_j =
+1536 / vc_j = 3 R_j 2\ :sup:`-7-n_j`. The factor 3 is R + 2R. VC_MIN is
+1536 v_min (section Choice of v_min). At vc_j = 1536 the reciprocal has
+n = 11 and R within one LSB of 87381.3, so 3R lies within 3 of
+2\ :sup:`18` and IB_j is exactly 1024. IB_j is at most
+1024 * 1536 / VC_MIN, which fits 17 bits down to VC_MIN = 24.
 
-    add_j     = rnd(x6_j * K_qam[j], f6 + 6)        per part
+The load of layer j is formed in the raw units of the descriptor's
+sigma2, because the block exponent of the PRB depends on it::
+
+    se    = max(0, bitlen(sigma2) - 16)
+    sm    = sigma2 >> se                       16-bit mantissa, truncated
+    t_j   = sm * (IB_j - 1024)
+    lam_j = sigma2 + rnd(t_j, 10 - se)         (a negative shift is exact)
+
+The product is 16 x 17 bits on gsic_soft's multiplier of the LLR scale.
+lam_j is exactly sigma2 when IB_j is 1024, so a layer whose estimate is 1
+gets the MMSE op's load bit for bit, and lam_j is never below sigma2.
+It is below 2\ :sup:`38`.
+
+Example: sigma2 = 2\ :sup:`26` + 5 (bitlen 27, se = 11, sm = 32768) and a
+PRB whose 12 sample REs of layer j have v = 32 each (vbar 0.25). Then
+vsum = 384, recip(384) gives n = 9 and R = 87382, IB = rnd(262146, 6) =
+4096 (4.0), t = 32768 * 3072 and lam = sigma2 + t * 2 = 2\ :sup:`28` + 5,
+which is 4 sigma2 up to the five LSBs that the mantissa drops.
+
+Block exponent and ztilde (gsic_array)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The Gram matrix of a SOFT PRB starts only when the loads of its PRB are
+formed (design review DR-25), and the block exponent comes from the
+largest diagonal of G + diag(lambda)::
+
+    m         = max over i < L of (G[i][i] + lam_i)
+    k         = bitlen(m) - 16                              -15 .. 23
+    sigma2'   = max(1, rnd(sigma2, k))
+    lambda'_i = max(sigma2', rnd(lam_i, k))                 (18, 16)
+
+G', z' and sigma2' are then formed exactly as in section Array and block
+exponent. In SIC and MMSE every lam_i is sigma2, so m, k and sigma2' are
+those of that section, and every lambda'_i is sigma2'. Because each
+G[i][i] + lam_i is at most m, G'[i][i] + lambda'_i is at most
+2\ :sup:`16` + 1, as before. For every layer the array also forms::
+
+    K_j = rnd(lambda'_j * ISQRT_N(qam[j]), 12)              at most 741,456
+
+with the CSD digits of ISQRT_N of section Ordering and stages, and keeps
+them per PRB parity. Each z entry of the PRB at position j (layer j) then
+gets::
+
+    add_j     = rnd(x6_j * K_j, f6 + 6)        per part
     ztilde'_j = sat(z'_j + add_j, 18)
 
-In z' units (2\ :sup:`-14`) the add is sigma2'' xbar_j with xbar_j =
-x6 2\ :sup:`-f6` / sqrt(N) on the unit-energy scale, where sigma2'' is
-sigma2' at the PRB's block exponent, the same scale as z' (x6 K_m /
-2\ :sup:`f6 + 6` = sigma2' x6 2\ :sup:`-2-f6` / sqrt(N)). ztilde' takes
-the place of z' in the z fill group, and x6 is stored beside it.
+In z' units (2\ :sup:`-14`) the add is lambda''_j xbar_j with xbar_j =
+x6 2\ :sup:`-f6` / sqrt(N) on the unit-energy scale, where lambda''_j is
+lambda'_j at the PRB's block exponent, the same scale as z'
+(x6 K_j / 2\ :sup:`f6 + 6` = lambda'_j x6 2\ :sup:`-2-f6` / sqrt(N)).
+ztilde' takes the place of z' in the z fill group, and x6 is stored
+beside it.
+
+Inverse and stage scalars (gsic_ldl, gsic_order)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine factors A with A[i][i] = G'[i][i] + lambda'_i, and every other
+step of section Inverse engine is unchanged, the pivot clamp at sigma2'
+included. Every lambda'_i is at least sigma2', so the clamp still holds
+in exact arithmetic. The inverse Q then stands for (G + diag(lambda))\
+:sup:`-1` with the layer exponents of that section. The stages of SOFT
+are MMSE stages (section Ordering and stages) with the load of the
+stage's own layer in E, and one more product for the SINR::
+
+    E      = satu(rnd(lambda'_k * Qc, 15 - 2 s[k]), 0, 2^17)     (18, 17)
+    mu     = 2^17 - E
+    Es     = satu(rnd(sigma2' * Qc, 15 - 2 s[k]), 0, 2^17)       (18, 17)
+    (RS, nS) = recip(Es)
+    SINR   = satu(rnd(RS, nS - 6) - rnd(IB_k, 5), 0, 2^16 - 1)   (16, 5)
+
+E is lambda_k Q_kk and Es is sigma2 Q_kk. The filter row, est_shift, the
+zero flag and ISNR follow section Ordering and stages and section
+Estimate and correction from this mu. SINR_k = mu_k / (sigma2 Q_kk) =
+1 / Es - lambda_k / sigma2, and IB_k / 1024 stands for lambda_k / sigma2.
+When vbar_k is 1, IB_k is 1024, lambda'_k is sigma2', Es equals E and the
+formula is that of section Ordering and stages, so the MMSE op's SINR
+is kept bit for bit. An Es of zero saturates its reciprocal and gives
+the largest code, as a zero E does. SIC and MMSE stages do not form Es.
+LSINR is SINR, or 0 for a flagged stage.
+
+Because Es and the loads are rounded separately, SINR can differ from
+mu / Es by up to the rounding of lambda'_k / sigma2', that is by up to
+0.5 / sigma2' in absolute terms, which matters only for a sigma2' of a
+few LSBs, where the SINR is already large.
 
 Weights (gsic_order)
 ~~~~~~~~~~~~~~~~~~~~
 
-For each MMSE stage k of a SOFT job, gsic_order forms the weights w_kj of
-the other layers j < L of the PRB. A row whose stage is flagged, whose E
-is zero, or which has no other layer (L = 1) gets wm = 0 and we = 0.
-Otherwise, with (RM, nM) = recip(mu) and (RE, nE) = recip(E) of the
-stage (section Ordering and stages), the row's scale is formed first::
-
-    m    = min(nM, nE)
-    Y    = rnd(RM, nM - m) + rnd(RE, nE - m)
-    hr   = bitlen(Y)
-    r8   = min(255, rnd(Y, hr - 8))
-
-and then each weight on its own, for j != k::
+For each stage k of a SOFT job, gsic_order forms the weights w_kj of the
+other layers j < L of the PRB. A row whose stage is flagged, whose E or
+Es is zero, or which has no other layer (L = 1) gets wm = 0 and we = 0.
+The weights use the reciprocals of mu and Es of the stage and the
+estimates IB_j of the PRB::
 
     A_j  = sat(rnd(sigma2' * Q[k][j], 15 - s[k] - s[j]), 18)   per part
     g_j  = bitlen(max(|Re A_j|, |Im A_j|)) - 8
     S_j  = min(255, rnd(|Re A_j|, g_j))^2 + min(255, rnd(|Im A_j|, g_j))^2
     s_j  = bitlen(S_j) - 8
     S8_j = min(255, rnd(S_j, s_j))
-    T_j  = S8_j * r8
-    c_j  = m + 33 - hr - 2 g_j - s_j
-    we_j = satu(c_j + 8 - bitlen(T_j), 0, 7)
+
+    eb_j  = bitlen(IB_j) - 8
+    ib8_j = min(255, rnd(IB_j, eb_j))
+    Cq_j  = ib8_j^2,   cq_j = bitlen(Cq_j) - 8,   C8_j = min(255, rnd(Cq_j, cq_j))
+
+    rm8  = min(255, rnd(RM, 9)),   rs8 = min(255, rnd(RS, 9))
+    Yp   = rm8 * rs8,   hr = bitlen(Yp),   r8 = min(255, rnd(Yp, hr - 8))
+
+    P_j  = S8_j * C8_j,   p_j = bitlen(P_j) - 8,   P8_j = min(255, rnd(P_j, p_j))
+    T_j  = P8_j * r8
+    c_j  = 40 + nM + nS - p_j - s_j - 2 g_j - cq_j - 2 eb_j - hr
+    we_j = satu(c_j + 8 - bitlen(T_j), 0, 15)
     wm_j = min(255, rnd(T_j, c_j - we_j))
 
-A_j is sigma2 P_kj at the (18, 17) scale of E, formed by the engine with
-the same product as E, and w_kj = wm_j 2\ :sup:`-(8 + we_j)`. mu is
-exactly 2\ :sup:`17` - E, so 1/(mu E) = 1/mu + 1/E, and Y 2\ :sup:`1-m`
-is that sum without a product (1/mu = RM 2\ :sup:`1 - nM` and likewise
-for E). Y lies in [2\ :sup:`16`, 2\ :sup:`18`). A negative g_j or s_j is
-an exact left shift, so the larger part of every nonzero A_j lands in
-[128, 255], S_j in [2\ :sup:`14`, 130050], s_j in 7 to 9 and S8_j in
-[128, 255]. A_j = 0 gives S_j = 0 and wm_j = 0 (and we_j = 7 from the
-formulas, which no sum can see). The weight at j = k is not formed.
+and w_kj = wm_j 2\ :sup:`WGT_OFF - 8 - we_j` with WGT_OFF = 6. A_j is
+sigma2 Q_kj at the (18, 17) scale of E, so the squared magnitude of A_j is
+S8_j 2\ :sup:`s_j + 2 g_j - 34`. C8_j 2\ :sup:`cq_j + 2 eb_j - 20` is
+(1 / vbar_j)\ :sup:`2`, the column factor lambda_j\ :sup:`2` /
+sigma2\ :sup:`2`. With 1/mu = RM 2\ :sup:`1 - nM` and 1/Es = RS
+2\ :sup:`1 - nS`, r8 2\ :sup:`hr + 12 - nM - nS` is 1 / (Es mu), the
+row factor. So::
 
-Every rounding above is relative to the weight itself, never to the row's
-largest weight. A row with one large weight and many small ones therefore
-keeps the small ones to the same relative precision, and their roundings
-do not add up to a sizeable part of the large one (design review DR-19).
-The errors of one weight, against w_kj formed exactly from the engine's
-A_j, are at most:
+    w_kj = |A_j|^2 (1 / vbar_j)^2 / (Es mu) = |Q_kj|^2 lambda_j^2 / (sigma2 Q_kk mu_k)
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Step
-     - Error of w_kj
-   * - the parts of A_j to 8 bits
-     - 0.95 %, the largest of (abs(a) + abs(b) + 1/2) / (a\ :sup:`2` +
-       b\ :sup:`2`) with the larger part a in [128, 256)
-   * - S8_j, r8 and wm_j, each to 8 bits
-     - 2\ :sup:`-8` (0.39 %) each
-   * - Y
-     - below 2\ :sup:`-15`
-   * - wm_j when we_j is clamped at 7 (w_kj below 2\ :sup:`-8`)
-     - 2\ :sup:`-16` absolute instead of 2\ :sup:`-8` relative
-
-So every weight of at least 2\ :sup:`-8` is within 2.2 % of itself, and
-the row's weights together add at most 15 x 2\ :sup:`-16` beyond that.
-The engine's own rounding of A_j to its 18-bit grid adds less than
-sqrt(30 x 2\ :sup:`-34` / (mu E)) + 2\ :sup:`-31` / (mu E) to the sum of
-a row's weights, which is below 0.0014 for mu E of 2\ :sup:`-10` or more
-(E and mu both above about 0.001).
+T_j 2\ :sup:`-(c_j + 2)` is that product, and wm_j keeps its top eight
+bits. A negative g_j, s_j, p_j or c_j - we_j is an exact left shift. The
+weights reach 1 / v_min, which wm 2\ :sup:`WGT_OFF - 8` covers up to
+63.75, and the smallest exponent step is 2\ :sup:`-17`. Every product is
+8 x 8 bits. Each rounding is relative to the weight itself, never to the
+row's largest weight (design review DR-19). The roundings of the parts
+of A_j (0.95 %), of S8, ib8 (twice, through the square), C8, P8, rm8, rs8,
+r8 and wm (0.39 % each) bound the error of one weight of at least
+2\ :sup:`-11` by about 4.5 % of itself, and smaller weights by
+2\ :sup:`-17` absolute.
 
 Group mean and LLR scale (gsic_soft)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A group of the stage loop has 16 RE slots, and a slot without an RE (the
-short last group of a PRB, or a group closed by a read cut) counts as v =
-128, so the mean stays a shift, all-zero priors still give D = 1, and a
-short group is never more confident than a full one (design review
-DR-16). For each layer j and group, and then for each layer k::
+A group of the stage loop holds n REs, 16 except for the last group of a
+PRB whose 12 nsym REs are not a multiple of 16 (4, 8 or 12 REs) and a
+group closed by a read cut (any n from 1). The group mean is over the n
+REs it holds (design review DR-26). For each layer j of the group::
 
-    Vsum_j = sum over the 16 slots of v_j (128 for a slot without an RE)
-    u_j    = 128 - rnd(Vsum_j, 4)
-    Sum_k  = sum over j != k, j < L of wm_kj u_j 2^(7 - we_kj)  (26, 22)
-    D_k    = max(D_MIN, 2^16 - rnd(Sum_k, 6))                  (17, 16)
+    Vsum_j = sum over the n REs of v_j
+    dev_j  = n vc_j - 12 Vsum_j                         16 bits, signed
+    d_j    = sat(rndm(dev_j * TN[n], 16), 9)             vbar_j - vbar^g_j, (9, 7)
+
+    TN[n] = rnd(2^16 / (12 n)),  n = 1 .. 16:
+      5461  2731  1820  1365  1092   910   780   683
+       607   546   496   455   420   390   364   341
+
+vc_j is the clamped estimate of the group's own PRB, which gsic_soft keeps
+with the PRB's coefficient set (design review DR-23). dev_j / (12 n) is
+vbar_j - vbar^g_j in units of 2\ :sup:`-7`, so the table holds 16 / n and
+the mean's 1/12 in one constant. dev_j is also the sum over the group's
+REs of vc_j - 12 v_j, which the unit can accumulate per RE. Then, for
+each layer k::
+
+    Sum_k  = sum over j != k, j < L of sign(d_j) wm_kj |d_j| 2^(15 - we_kj)   (35, 24)
+    D_k    = satu(4096 - rnd(Sum_k, 12), D_MIN, D_MAX)                        (18, 12)
     (RD, nD) = recip(D_k)
-    SSINR_k = min(2^16 - 1, rnd(LSINR_k * RD, nD))           (16, 5)
+    SSINR_k = min(2^16 - 1, rnd(LSINR_k * RD, nD + 4))                        (16, 5)
 
-LSINR_k is the LLR SINR of stage k (section Ordering and stages), which is
-0 for a flagged stage, so SSINR is 0 there as well. D_MIN = 2\ :sup:`13`
-keeps D at 1/8 or more, as the pivots are clamped in the first pass, so a
-perfect prior on an ill-conditioned PRB raises the LLR scale by at most 8
-instead of dividing by a D that the 8-bit weights cannot resolve. Rounding
-can push 2\ :sup:`16` - rnd(Sum_k, 6) below zero, and the clamp covers
-that too. D_k is at most 2\ :sup:`16`, so its reciprocal never
-saturates. Sum_k is exact, because every product wm u fits 15 bits and
-the shift by 7 - we aligns it without loss.
+Sum_k is exact, and its rounding rounds half up, negative values
+included. D_MIN = 512 keeps D at 1/8 or more, as in release 1.1, so a
+group much better than the PRB's estimate raises the LLR scale by at most
+8. D_k is at most 1 + 1/v_min, 17 at a v_min of 1/16, well inside
+D_MAX. The products dev_j * TN[n] (15 x 13 bits) and LSINR * RD (16 x
+17 bits) share gsic_soft's one wide multiplier with the loads of section
+Sample runs and loads.
 
-D is a difference of numbers near one when it is small, so its relative
-error grows as 1/D. Against the D formed exactly from the engine's A_j,
-the errors of section Weights give::
-
-    |D_k - D exact| <= 0.022 (1 - D exact) + 15 x 2^-16 + the engine's part
-
-At mu E of 2\ :sup:`-10` or more that is at most 0.021 at D = 1/8 (17 %
-of D), 0.013 at D = 1/2 (2.5 %) and 0.0016 near D = 1. The LLR scale
-follows 1/D, so near the bound it is at most 20 % high or 14 % low, and
-the bound at 1/8 keeps it there. For example, the row of design review
-DR-19 (16 layers, perfect priors, one weight of about 0.69 and 14 small
-ones) has an exact D of 0.1252. Rounded to the row's largest weight, as
-a first version of this specification did, it came out at 0.1641, 31 %
-too large, because the roundings of the 14 small weights added up. Under
-the rules above it is within 0.021 of 0.1252.
+D_k = 4096 stands for 1. Its reciprocal is RD = 2\ :sup:`17` - 1 with
+nD = 13, and rnd(LSINR (2\ :sup:`17` - 1), 17) = LSINR for every LSINR
+below 2\ :sup:`16`, so a group whose variances match the PRB's estimate
+gets the stage's own SINR.
 
 gsic_llr then demaps every (RE, layer) of the group with SSINR_k in place
 of LSINR_k, with the formulas of section Demapping (gsic_llr).
@@ -1279,10 +1399,9 @@ of LSINR_k, with the formulas of section Demapping (gsic_llr).
 Estimate and correction (gsic_sic)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each stage gets one more scalar, the inverse of the first pass's SINR on
-the (18, 11) grid. It comes from the reciprocal of mu that the filter row
-already uses, because 1 / SINR1 = 1 / mu - 1 and 1/mu = RM 2\ :sup:`1 -
-nM`::
+Each stage gets one more scalar, E / mu on the (18, 11) grid, which is
+1 / mu - 1. It comes from the reciprocal of mu that the filter row already
+uses, because 1/mu = RM 2\ :sup:`1 - nM`::
 
     ISNR = 0                                          flagged stage
          = satu(rnd(RM, nM - 12) - 2^11, 0, 2^18 - 1) otherwise
@@ -1332,17 +1451,21 @@ the MMSE op with the same descriptor fields. Step by step:
   x6 = x8 = 0 and a2 = (N/2) 128 per axis. Then vs = N 2\ :sup:`F2` and
   v = rnd(N INV_N, 9) = 128 for every modulation (N INV_N is 65536, 65540,
   65520 and 65620).
+* Every sample gives v = 128, so vsum = 1536 = vc, IB = 1024 and
+  lam = sigma2 for every layer. m, k, sigma2' and every lambda'_j are
+  then those of the MMSE op, and K_j = rnd(sigma2' ISQRT_N, 12).
 * add_j = rnd(0, f6 + 6) = 0, so ztilde' = sat(z', 18) = z', and the
   fill group holds the MMSE op's z'.
-* The MMSE filter rows, est_shift and LSINR are those of the MMSE op,
-  because the weights are formed beside them and change nothing.
+* A is G' + sigma2' I, so Q, E, mu, the filter rows, est_shift and ISNR
+  are those of the MMSE op. Es = E and rnd(IB, 5) = 32, so LSINR is the
+  MMSE op's. The weights are formed beside them and change nothing.
 * corr = 0, so X = sat(sat(rnd(acc, est_shift), 18), 12) =
   sat(rnd(acc, est_shift), 12), the MMSE estimate.
-* Every slot has v = 128, present or not, so Vsum = 2048, u = 0, Sum = 0
-  and D = 2\ :sup:`16` whatever the weights. recip(2\ :sup:`16`) gives RD
-  = 2\ :sup:`17` - 1 and nD = 17, and rnd(LSINR (2\ :sup:`17` - 1), 17) =
-  LSINR + floor((2\ :sup:`16` - LSINR) / 2\ :sup:`17`) = LSINR for every
-  LSINR below 2\ :sup:`16`. So SSINR = LSINR.
+* Every RE of a group has v = 128, so dev_j = 1536 n - 12 (128 n) = 0,
+  d = 0, Sum = 0 and D = 4096 whatever the weights. recip(4096) gives
+  RD = 2\ :sup:`17` - 1 and nD = 13, and rnd(LSINR (2\ :sup:`17` - 1),
+  17) = LSINR + floor((2\ :sup:`16` - LSINR) / 2\ :sup:`17`) = LSINR
+  for every LSINR below 2\ :sup:`16`. So SSINR = LSINR.
 * gsic_llr gets the same estimate and the same SINR and writes the same
   bytes.
 
@@ -1352,20 +1475,23 @@ Perfect priors and the two scales
 A prior of plus or minus 127 with prior_exp of -2 or more has index 127
 and es = plus or minus 128, exactly 1. Every product is then exact, am is
 the transmitted level times 128, a2 its square times 128, x6 and x8 are
-exact and v = 0. ztilde adds sigma2'' x_j on the unit-energy scale of z',
-up to the rounding of K_m and of the add, and the correction removes
+exact and v = 0. Every vsum is 0, so vc = VC_MIN and every load is
+sigma2 / v_min. ztilde adds lambda''_j x_j on the unit-energy scale of
+z', up to the rounding of K_j and of the add, and the correction removes
 E_k x_k / mu_k on the grid, so the estimate is the symbol plus the
-filtered noise alone. The MMSE op's estimate carries the same noise and
-the interference sigma2 sum over j != k of P_kj x_j / mu_k on top, so the
-pass has the smaller error.
+filtered noise alone, and the filter, loaded with sigma2 / v_min, is
+near the matched filter. The MMSE op's estimate carries the MMSE
+filter's residual interference on top of its noise, so the pass has the
+smaller error and comes near the matched-filter bound (section Choice of
+v_min).
 
-Each scale appears once. K_m carries 1/sqrt(N) for the add, and the
+Each scale appears once. K_j carries 1/sqrt(N) for the add, and the
 correction, which lives on the grid, uses x6 directly. Had the grid value
 of xbar been added to z (design review DR-12), the add would be sqrt(N)
 times too large. With perfect priors the estimate of layer k would then
 carry (sqrt(N) - 1) times the interference that the MMSE op leaves (2.16
 times at 16-QAM and 12 times at 256-QAM), and also
-sigma2 (sqrt(N) - 1) P_kk x_k, part of layer k's own prior, which the
+lambda_k (sqrt(N) - 1) Q_kk x_k, part of layer k's own prior, which the
 correction no longer removes. The second term adds to the symbol, so the
 fault does not always lose to the MMSE op. A double-precision model of
 the pass, run outside ``make accuracy``, found that it still beats the
@@ -1380,7 +1506,8 @@ Products of the pass
 ~~~~~~~~~~~~~~~~~~~~
 
 The pass adds five multipliers wider than 8 x 8, which makes 299 of the
-300 allowed. Every other product works on 8-bit operands or is a CSD
+300 allowed, and release 1.2 adds none. Every other product works on
+8-bit operands or is a CSD
 constant.
 
 .. list-table::
@@ -1391,7 +1518,7 @@ constant.
      - Unit
      - Operands
      - Counted
-   * - x6 * K_m, real and imaginary part
+   * - x6 * K_j, real and imaginary part
      - gsic_array
      - 6 x 20
      - 2
@@ -1399,10 +1526,10 @@ constant.
      - gsic_sic
      - 6 x 18
      - 2
-   * - LSINR * RD
+   * - LSINR * RD, and in turn sm * (IB - 1024) and dev * TN
      - gsic_soft
      - 16 x 17
-     - 1
+     - 1 (one multiplier, shared)
    * - pm products, up to 12 per (RE, layer), and x8 squares
      - gsic_soft
      - 8 x 8 and 7 x 7 magnitudes
@@ -1411,92 +1538,87 @@ constant.
      - gsic_soft
      - 8 x 8
      - no
-   * - Squares of the parts of A, and S8 * r8
+   * - Squares of the parts of A and of ib8, rm8 * rs8, S8 * C8 and P8 * r8
      - gsic_order
      - 8 x 8
      - no
-   * - sigma2' * Q[k][j] (the row A)
+   * - sigma2' * Q[k][j] (the row A), lambda'_k * Q[k][k] (E) and
+       sigma2' * Q[k][k] (Es)
      - gsic_ldl lanes
      - 18 x 19
      - already counted in the engine's 48
-   * - vs * INV_N and sigma2' * ISQRT_N
+   * - vs * INV_N, 3 R and lambda' * ISQRT_N
      - gsic_soft, gsic_array
      - CSD constants
      - no
 
-The reciprocal of D goes through gsic_recip, so the pass adds no
-reciprocal unit.
+The reciprocals of D, of the estimates vc and of Es go through
+gsic_recip, so the pass adds no reciprocal unit.
 
 Accuracy targets of the pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These are the targets of the plan. ``make accuracy`` checks them on the
-bit-accurate model against the double-precision one, after the targets
-of the SIC op, and fails when one is missed. The one exception is the
-perfect-prior gain at 64x8 64-QAM, which ``make accuracy-perfect-64x8``
-checks on its own, on ten times the PRBs of the others, because the gain
-there is a few thousandths of a dB (section Measured accuracy of the
-pass). Both checks run in ``make test``, and the bit-exact SOFT cases of
-``make test`` tie the RTL to the model they measure, so their figures are
+bit-accurate model, after the targets of the SIC op, and fails when one
+is missed. It runs in ``make test``, and the bit-exact SOFT cases of
+``make test`` tie the RTL to the model it measures, so its figures are
 those of the RTL. The channels, SNR sweep, quantization and bit counts
 are those of section Measured accuracy, at 64x16 16-QAM and 64x8 64-QAM.
-The priors come from the consistent-Gaussian model of a decoder at
-a-priori mutual information 0.5 and 0.9: lambda = (sigma_A\ :sup:`2` / 2)(1 - 2 b) +
-sigma_A n with n standard normal and sigma_A chosen so that the mutual
-information J(sigma_A) of that LLR distribution is 0.5 or 0.9. Each
-lambda becomes a code at prior_exp 0, 4 lambda rounded to the nearest
-integer and saturated to plus or minus 127, and the double-precision
-model of the same algorithm gets the same codes as LLRs c / 4. It follows
-the model above in double precision on the unquantized H and y, with
-exact tanh, v clamped to [0, 1], the same slot rule for vbar and the same
-D_MIN.
+Three kinds of prior are used:
+
+* consistent-Gaussian priors of a decoder at a-priori mutual information
+  0.5 and 0.9: lambda = (sigma_A\ :sup:`2` / 2)(1 - 2 b) + sigma_A n with
+  n standard normal and sigma_A chosen so that the mutual information
+  J(sigma_A) of that LLR distribution is 0.5 or 0.9. Each lambda becomes
+  a code at prior_exp 0, 4 lambda rounded to the nearest integer and
+  saturated to plus or minus 127;
+* perfect priors, the transmitted bits at plus or minus 127;
+* priors shaped as code blocks: each layer's data symbols are split into
+  code blocks of whole symbols, as NR maps a layer's coded bits
+  frequency-first over the allocation, and the symbols of decoded blocks
+  get perfect priors and the rest none (code 0). The run takes a quarter
+  of the symbols perfect and three quarters none, and the reverse.
+
+The double-precision model of the same algorithm gets the same codes as
+LLRs c / 4. It follows the model above in double precision on the
+unquantized H and y, with exact tanh, v clamped to [0, 1], the same
+sample runs, v_min and D_MIN. The matched-filter bound is each layer's
+BER with every other layer removed exactly and the filter h_k\ :sup:`H`,
+on the same draws.
 
 * The uncoded BER of the pass is within 0.3 dB of the double-precision
   model at BER 10\ :sup:`-2`, at both prior qualities.
 * Hard decisions agree on at least 99.5 % of bits at the SNR where the
   double-precision model reaches 10\ :sup:`-3`.
+* With perfect priors the bit-accurate pass is within 0.3 dB of the
+  matched-filter bound at BER 10\ :sup:`-2`, at both modes.
+* With priors shaped as code blocks, both ways, the pass's uncoded BER
+  over the slot is no worse than the MMSE op's at the SNR where the MMSE
+  op reaches BER 10\ :sup:`-2`.
 * The gain of the pass over the MMSE op, the MMSE op's SNR at BER
   10\ :sup:`-2` minus the pass's, is reported at each prior quality.
-* With perfect priors (plus or minus 127 at prior_exp 0) the pass beats
-  the MMSE op: its SNR at BER 10\ :sup:`-2` is below the MMSE op's on the
-  same draws, at 64x16 16-QAM and at 64x8 64-QAM.
-
-The gain with perfect priors is expected to be small at 64 antennas. The
-pass keeps the MMSE filter, and at 64 antennas the MMSE op leaves little
-interference for the priors to remove. A double-precision model of the
-pass, run outside ``make accuracy``, measured about +0.05 dB at 64x16
-16-QAM and about +0.004 dB at 64x8 64-QAM with perfect priors, and +5.5
-dB on a loaded 16x16 16-QAM channel. The perfect-prior run must therefore
-be large enough that the sampling error of the SNR difference, with both
-ops on the same draws, is below the gain. Where a case cannot be run that
-large in CI, its check fails and reports the measured difference and
-sampling error, and the case is listed as a known failure, never as met.
-As an additional check,
-the same run compares the mean squared error of the estimates against the
-transmitted grid levels, at the SNR where the MMSE op reaches BER
-10\ :sup:`-2`, and the pass's must be the smaller. The squared error shows
-the removed interference directly.
 
 The BER targets do not see every fault of the pass. The LLR scale does
 not change a hard decision, so they do not test D, and the fault of
-design review DR-12 still beats the MMSE op at 64x16 16-QAM (section
-Perfect priors and the two scales). The bit-exact tests against the model
-cover both, and so does the all-zero-prior case, which must give the MMSE
-op's bytes. ``make test-model`` adds two checks of the model itself:
+design review DR-12 can still beat the MMSE op (section Perfect priors and
+the two scales). The bit-exact tests against the model cover both, and
+so does the all-zero-prior case, which must give the MMSE op's bytes.
+``make test-model`` adds checks of the model itself: the all-zero-prior
+identity at several nsym and layer counts, the extrinsic property (the
+estimates of layer k may move only by the rounding bound of section
+Estimate and correction when layer k's own priors change), and a bound
+on D_k against the D formed in double precision from the engine's own
+values.
 
-* test_soft_extrinsic. At every modulation, on loaded channels at low
-  SNR, the priors of one layer k go from all zero to perfect while the
-  other layers' priors stay fixed. In the double-precision model the
-  LLRs of layer k must not change beyond floating-point rounding. In the
-  bit-accurate model its estimates X must change by less than a quarter
-  of the leak that the fault of DR-12 would add, (sqrt(N_k) - 1) x_k /
-  SINR1_k on the grid, and the draws are chosen so that this leak is at
-  least one grid unit. D_k leaves out layer k, so the estimate is the
-  only path from a layer's priors to its own LLRs.
-* test_soft_d_bound. On ill-conditioned 16-layer PRBs with one dominant
-  weight and perfect priors, D_k of the bit-accurate model must lie
-  within the bound of section Group mean and LLR scale of the D formed
-  exactly from the engine's A_j.
+Choice of v_min
+~~~~~~~~~~~~~~~
+
+v_min bounds the load at sigma2 / v_min. A smaller v_min lets perfect
+priors come closer to the matched-filter bound, but the load then sets
+the block exponent and takes precision from G', and the weights and D
+need more range. The choice comes from a model study of the perfect-prior
+gap to the matched-filter bound against v_min, in double precision and
+with the stored word lengths applied (``dv/model/soft_study.py``).
 
 Measured accuracy of the pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1603,3 +1725,20 @@ the wall times are not those of an idle machine.
      - the same gain on 38,400 PRBs per point
      - 2,100 s
      - 1,094 s
+
+Release 1.1
+~~~~~~~~~~~
+
+Release 1.1 ran the same soft symbols, ztilde add and correction on the
+MMSE op's filter, with P = (G + sigma2 I)\ :sup:`-1` and no estimate read.
+Its ztilde constants were four per PRB, K_m = rnd(sigma2' ISQRT_N_m,
+12), and its LLR scale measured each group against a variance of 1: it
+counted a slot without an RE as v = 128, formed u_j = 128 - rnd(Vsum_j,
+4) over the 16 slots, and D_k = max(8192, 2\ :sup:`16` - rnd(Sum_k, 6))
+in (17, 16) from weights sigma2\ :sup:`2` abs(P_kj)\ :sup:`2` / (mu_k
+E_k) with a 3-bit exponent. At 64 antennas that filter already removes
+nearly all the interference, and with perfect priors the model measured
+a gain over the MMSE op of +0.046 dB at 64x16 16-QAM and +0.002 dB at
+64x8 64-QAM, where the matched-filter bound is about 1 dB away. Release
+1.2 replaces it for that reason. All-zero priors give the MMSE op's
+bytes in both releases.
