@@ -222,15 +222,23 @@ SYNTH_UNITS := gsic_regs gsic_rd gsic_array gsic_sched gsic_buf gsic_ldl \
 
 synth: synth-count synth-timing
 
-# Multipliers wider than 8x8 (target 300) and storage bits (target 160 kbit)
+# Multipliers wider than 8x8, the bits behind the RAM wrappers and the flop
+# stores outside them, each against its limit
+SYNTH_MUL_LIMIT := 300
+SYNTH_RAM_LIMIT := 160000
+SYNTH_FLOP_LIMIT := 4096
+SYNTH_REPORTS := $(addprefix build/syn/,mul_wide.txt mul_all.txt mem_stat.txt mem_list.txt mem_write.txt)
+
 synth-count:
 	@mkdir -p build/syn
-	yosys -q -l build/syn/synth.log syn/synth.ys
-	@awk '/objects/ {print "multipliers wider than 8x8: " $$1}' build/syn/mul_wide.txt
-	@awk '/^=== design hierarchy/ {done = 1} /^=== / {ram = ($$2 ~ /^gsic_ram_/)} \
-		!done && / memory bits/ {all += $$1; if (ram) wrapped += $$1} \
-		END {print "RAM wrapper bits: " wrapped; print "all storage-array bits: " all}' \
-		build/syn/mem_stat.txt
+	@rm -f $(SYNTH_REPORTS)
+	@yosys -q -l build/syn/synth.log syn/synth.ys || \
+		{ echo "FAIL synth-count: Yosys failed, see build/syn/synth.log"; exit 1; }
+	@for report in $(SYNTH_REPORTS); do \
+		[ -s $$report ] || { echo "FAIL synth-count: no $$report"; exit 1; }; \
+	done
+	@awk -v mul_limit=$(SYNTH_MUL_LIMIT) -v ram_limit=$(SYNTH_RAM_LIMIT) -v flop_limit=$(SYNTH_FLOP_LIMIT) \
+		-f syn/synth_count.awk $(SYNTH_REPORTS)
 
 # Worst slow-corner setup slack of every unit at full size
 synth-timing:

@@ -5,6 +5,10 @@ proc
 opt_clean
 tee -q -o build/syn/mem_stat.txt stat -top gsic_top
 
+# Every array by module with its shape, and the arrays that have a write port
+tee -q -o build/syn/mem_list.txt dump m:*
+tee -q -o build/syn/mem_write.txt dump t:$memwr_v2
+
 # Multipliers are counted before alumacc, which folds them into $macc cells
 flatten
 opt_expr
