@@ -1,10 +1,10 @@
-// LLR write master: packs the LLR byte stream into 128-byte beats and writes
-// them out in bursts of 1 to 4 beats, aligned to 512 bytes so that no burst
-// crosses 4 KB. The LLR input lands in a two-entry skid buffer with a
-// registered ready, so the packers see flops and not gsic_llr's FIFO read.
-// An AW is issued only when all of its beats sit in the beat FIFO, so W never
-// waits on upstream data. Completion entries share the same AW/W/B channels as
-// 1-beat bursts with 16 strobes.
+// LLR write master: packs the LLR byte stream straight into a four-beat
+// buffer of 128-byte beats and writes them out in bursts of 1 or 2 beats,
+// aligned to 256 bytes so that no burst crosses 4 KB. The LLR input lands in
+// a two-entry skid buffer with a registered ready, so the packers see flops
+// and not gsic_llr's FIFO read. An AW is issued only when all of its beats
+// are complete in the buffer, so W never waits on upstream data. Completion
+// entries share the same AW/W/B channels as 1-beat bursts with 16 strobes.
 module gsic_wr #(
     parameter AXI_ADDR_W = 40
 ) (
@@ -69,9 +69,11 @@ module gsic_wr #(
 
   localparam BEAT_ADDR_W = AXI_ADDR_W - AXI_BEAT_SHIFT;
   localparam FILL_W = AXI_BEAT_SHIFT;
-  localparam BEAT_FIFO_DEPTH = AXI_BURST_MAX_BEATS;
-  localparam BEAT_COUNT_W = 3;
-  localparam BURST_LEN_W = 2;
+  localparam BUFFER_BEATS = 4;
+  localparam BUFFER_SLOT_W = 2;
+  localparam BUFFER_HELD_W = 3;
+  localparam BURST_SHIFT = 1;
+  localparam BURST_LEN_W = BURST_SHIFT;
   localparam BURST_ENTRY_W = 1 + BURST_LEN_W;
   localparam OUTSTANDING_W = 4;
   localparam PEND_W = 3;
@@ -95,10 +97,16 @@ module gsic_wr #(
   reg [LLR_DATA_W-1:0] skid_data_reg;
   reg [LLR_BYTES_W-1:0] skid_bytes_reg;
 
+  // Beat buffer. The packers write each byte into its lane of the beat being
+  // filled, or of the next slot when the transfer completes the beat.
+  reg [AXI_DATA_W-1:0] buffer_store[0:BUFFER_BEATS-1];
+  reg [FILL_W-1:0] buffer_fill[0:BUFFER_BEATS-1];
+  reg [BUFFER_SLOT_W-1:0] fill_slot_reg;
+  reg [BUFFER_SLOT_W-1:0] send_slot_reg;
+  reg [BUFFER_HELD_W-1:0] held_reg;
+  reg [BUFFER_HELD_W-1:0] held_next;
+
   // Byte packing
-  reg [AXI_DATA_W-1:0] asm_data_reg;
-  reg [AXI_DATA_W-1:0] asm_data_next;
-  reg [AXI_DATA_W-1:0] beat_full_data;
   reg [FILL_W-1:0] fill_reg;
   reg [FILL_W-1:0] fill_next;
   reg ending_reg;
@@ -144,23 +152,9 @@ module gsic_wr #(
   reg wr_done_reg;
   reg wr_done_next;
 
-  // FIFO ports. The W queue never holds more than the B queue, and the
+  // Queue ports. The W queue never holds more than the B queue, and the
   // counts are only watched by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire beat_in_valid;
-  wire beat_in_ready;
-  wire [AXI_DATA_W-1:0] beat_in_data;
-  wire [FILL_W-1:0] beat_in_fill;
-  wire beat_out_valid;
-  wire beat_out_ready;
-  wire [AXI_DATA_W-1:0] beat_out_data;
-  wire [FILL_W-1:0] beat_out_fill;
-  wire fill_out_valid;
-  wire fill_in_ready;
-  wire [BEAT_COUNT_W-1:0] beat_count;
-  wire [BEAT_COUNT_W-1:0] fill_count;
-  wire beat_fifo_flush;
-
   wire wq_in_valid;
   wire wq_in_ready;
   wire [BURST_ENTRY_W-1:0] wq_in_data;
@@ -180,7 +174,9 @@ module gsic_wr #(
 
   // Handshakes
   wire llr_take = llr_valid && llr_ready;
-  wire pack_room = beat_in_ready || (fill_reg < FILL_ROOM_LIMIT);
+  wire fill_slot_free = (held_reg < BUFFER_BEATS[BUFFER_HELD_W-1:0]);
+  wire next_slot_free = (held_reg < BUFFER_BEATS[BUFFER_HELD_W-1:0] - 1'b1);
+  wire pack_room = next_slot_free || (fill_slot_free && (fill_reg < FILL_ROOM_LIMIT));
   wire pack_take = head_valid_reg && pack_room && !flush;
   wire cpl_take = cpl_req_valid && cpl_req_ready;
   wire aw_fire = m_axi_awvalid && m_axi_awready;
@@ -238,6 +234,7 @@ module gsic_wr #(
   // Head bytes land at lanes fill .. fill+bytes-1, modulo one beat
   wire [FILL_W:0] fill_sum = {1'b0, fill_reg} + {{(FILL_W - 3) {1'b0}}, head_bytes_reg};
   wire beat_complete = pack_take && fill_sum[FILL_W];
+  wire [BUFFER_SLOT_W-1:0] spill_slot = fill_slot_reg + 1'b1;
   // Head bytes, first byte at index 0
   wire [LLR_W-1:0] llr_byte[0:LLR_MAX_BYTES-1];
   genvar byte_index;
@@ -247,40 +244,52 @@ module gsic_wr #(
     end
   endgenerate
 
-
-  integer              lane;
-  reg     [FILL_W-1:0] lane_offset;
-  reg                  lane_hit;
+  // Lanes at or above fill belong to the beat being filled, lanes below it
+  // to the next slot
+  integer                      lane;
+  reg     [        FILL_W-1:0] lane_offset;
+  reg     [    AXI_DATA_W-1:0] lane_data;
+  reg     [AXI_BEAT_BYTES-1:0] fill_lane_write;
+  reg     [AXI_BEAT_BYTES-1:0] spill_lane_write;
   always @* begin
-    asm_data_next  = asm_data_reg;
-    beat_full_data = asm_data_reg;
     for (lane = 0; lane < AXI_BEAT_BYTES; lane = lane + 1) begin
       lane_offset = lane[FILL_W-1:0] - fill_reg;
-      lane_hit    = pack_take && (lane_offset[FILL_W-1:3] == {(FILL_W - 3) {1'b0}}) &&
-          ({1'b0, lane_offset[2:0]} < head_bytes_reg);
-      if (lane_hit) begin
-        asm_data_next[lane*LLR_W+:LLR_W] = llr_byte[lane_offset[2:0]];
-        if (lane[FILL_W-1:0] >= fill_reg) begin
-          beat_full_data[lane*LLR_W+:LLR_W] = llr_byte[lane_offset[2:0]];
-        end
+      lane_data[lane*LLR_W+:LLR_W] = llr_byte[lane_offset[2:0]];
+      fill_lane_write[lane] = pack_take && (lane_offset[FILL_W-1:3] == {(FILL_W - 3) {1'b0}}) &&
+          ({1'b0, lane_offset[2:0]} < head_bytes_reg) && (lane[FILL_W-1:0] >= fill_reg);
+      spill_lane_write[lane] = pack_take && (lane_offset[FILL_W-1:3] == {(FILL_W - 3) {1'b0}}) &&
+          ({1'b0, lane_offset[2:0]} < head_bytes_reg) && (lane[FILL_W-1:0] < fill_reg);
+    end
+  end
+
+  integer write_lane;
+  always @(posedge clk) begin
+    for (write_lane = 0; write_lane < AXI_BEAT_BYTES; write_lane = write_lane + 1) begin
+      if (fill_lane_write[write_lane]) begin
+        buffer_store[fill_slot_reg][write_lane*LLR_W+:LLR_W] <= lane_data[write_lane*LLR_W+:LLR_W];
+      end
+      if (spill_lane_write[write_lane]) begin
+        buffer_store[spill_slot][write_lane*LLR_W+:LLR_W] <= lane_data[write_lane*LLR_W+:LLR_W];
       end
     end
   end
 
   // Beat push: a completed beat, or the partial last beat once llr_end has
-  // come and the skid buffer is empty
+  // come and the skid buffer is empty. Either way the beat stays in its slot.
   wire stage_empty = !head_valid_reg;
-  wire flush_partial = ending_reg && stage_empty && (fill_reg != {FILL_W{1'b0}});
-  assign beat_in_valid = beat_complete || flush_partial;
-  assign beat_in_data = beat_complete ? beat_full_data : asm_data_reg;
-  assign beat_in_fill = beat_complete ? {FILL_W{1'b0}} : fill_reg;
+  wire flush_partial = ending_reg && stage_empty && (fill_reg != {FILL_W{1'b0}}) && !flush;
+  wire buffer_push = beat_complete || (flush_partial && fill_slot_free);
 
-  // The FIFO keeps beats owed to accepted AWs through a flush and drops the
-  // rest once W has drained them.
-  assign beat_fifo_flush = flush && !wq_out_valid;
+  // The buffer keeps beats owed to accepted AWs through a flush and drops
+  // the rest once W has drained them.
+  wire buffer_flush = flush && !wq_out_valid;
+  wire beat_out_valid = (held_reg != {BUFFER_HELD_W{1'b0}});
+  wire [AXI_DATA_W-1:0] beat_out_data = buffer_store[send_slot_reg];
+  wire [FILL_W-1:0] beat_out_fill = buffer_fill[send_slot_reg];
+  wire beat_out_ready;
 
   // Burst decision
-  wire [PEND_W-1:0] to_boundary = {1'b0, ~beat_addr_reg[BURST_LEN_W-1:0]} + 1'b1;
+  wire [PEND_W-1:0] to_boundary = {{(PEND_W - BURST_SHIFT) {1'b0}}, ~beat_addr_reg[BURST_SHIFT-1:0]} + 1'b1;
   wire pend_reach = (pend_reg >= to_boundary);
   wire llr_burst_ready = !flush && (pend_reg != {PEND_W{1'b0}}) && (pend_reach || ended_reg);
   wire [PEND_W-1:0] burst_beats = pend_reach ? to_boundary : pend_reg;
@@ -349,7 +358,7 @@ module gsic_wr #(
     if (llr_end) begin
       ending_next = 1'b1;
     end
-    if (ending_reg && stage_empty && (!flush_partial || beat_in_ready)) begin
+    if (ending_reg && stage_empty && (!flush_partial || fill_slot_free)) begin
       fill_next   = {FILL_W{1'b0}};
       ending_next = 1'b0;
       ended_next  = 1'b1;
@@ -370,8 +379,10 @@ module gsic_wr #(
       awlen_next     = burst_beats[BURST_LEN_W-1:0] - 1'b1;
       beat_addr_next = beat_addr_reg + {{(BEAT_ADDR_W - PEND_W) {1'b0}}, burst_beats};
     end
-    pend_next = pend_reg + {{(PEND_W - 1) {1'b0}}, (beat_in_valid && beat_in_ready)} -
+    pend_next = pend_reg + {{(PEND_W - 1) {1'b0}}, buffer_push} -
         (llr_issue ? burst_beats : {PEND_W{1'b0}});
+    held_next = held_reg + {{(BUFFER_HELD_W - 1) {1'b0}}, buffer_push} -
+        {{(BUFFER_HELD_W - 1) {1'b0}}, (beat_out_valid && beat_out_ready)};
 
     // Write data
     if (w_fire) begin
@@ -456,50 +467,37 @@ module gsic_wr #(
     end
   end
 
-  // Datapath registers
+  // Buffer slots
   always @(posedge clk) begin
-    asm_data_reg <= asm_data_next;
+    if (!rst_n || buffer_flush) begin
+      fill_slot_reg <= {BUFFER_SLOT_W{1'b0}};
+      send_slot_reg <= {BUFFER_SLOT_W{1'b0}};
+      held_reg      <= {BUFFER_HELD_W{1'b0}};
+    end else begin
+      if (buffer_push) begin
+        fill_slot_reg <= fill_slot_reg + 1'b1;
+      end
+      if (beat_out_valid && beat_out_ready) begin
+        send_slot_reg <= send_slot_reg + 1'b1;
+      end
+      held_reg <= held_next;
+    end
+  end
+
+  // A full beat is sent with every strobe set, a partial one up to its fill
+  always @(posedge clk) begin
+    if (buffer_push) begin
+      buffer_fill[fill_slot_reg] <= beat_complete ? {FILL_W{1'b0}} : fill_reg;
+    end
+  end
+
+  // Completion entry
+  always @(posedge clk) begin
     if (cpl_take) begin
       cpl_data_reg <= cpl_req_data;
       cpl_slot_reg <= cpl_req_addr[AXI_BEAT_SHIFT-1:4];
     end
   end
-
-  // Beat data and fill counts move in lockstep. Keeping them apart holds the
-  // data array at 4,096 bits, within the limit for flops outside a RAM wrapper.
-  gsic_fifo #(
-      .WIDTH  (AXI_DATA_W),
-      .DEPTH  (BEAT_FIFO_DEPTH),
-      .COUNT_W(BEAT_COUNT_W)
-  ) u_beat_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (beat_fifo_flush),
-      .in_valid (beat_in_valid),
-      .in_ready (beat_in_ready),
-      .in_data  (beat_in_data),
-      .out_valid(beat_out_valid),
-      .out_ready(beat_out_ready),
-      .out_data (beat_out_data),
-      .count    (beat_count)
-  );
-
-  gsic_fifo #(
-      .WIDTH  (FILL_W),
-      .DEPTH  (BEAT_FIFO_DEPTH),
-      .COUNT_W(BEAT_COUNT_W)
-  ) u_fill_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (beat_fifo_flush),
-      .in_valid (beat_in_valid),
-      .in_ready (fill_in_ready),
-      .in_data  (beat_in_fill),
-      .out_valid(fill_out_valid),
-      .out_ready(beat_out_ready),
-      .out_data (beat_out_fill),
-      .count    (fill_count)
-  );
 
   gsic_fifo #(
       .WIDTH  (BURST_ENTRY_W),

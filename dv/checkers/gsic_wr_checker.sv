@@ -24,11 +24,12 @@ module gsic_wr_checker #(
     input logic                  cpl_req_ready,
     input logic                  cpl_rsp_valid,
     input logic                  beat_complete,
-    input logic                  beat_in_ready,
+    input logic                  buffer_push,
     input logic                  beat_out_valid,
-    input logic                  fill_out_valid,
-    input logic [           2:0] fill_count,
-    input logic [           2:0] beat_count,
+    input logic [           2:0] held_reg,
+    input logic [           1:0] fill_slot_reg,
+    input logic [           1:0] send_slot_reg,
+    input logic [           6:0] fill_reg,
     input logic                  wq_in_valid,
     input logic                  wq_in_ready,
     input logic                  wq_out_valid,
@@ -84,25 +85,43 @@ module gsic_wr_checker #(
                    (m_axi_awaddr[3:0] == 4'd0 && m_axi_awlen == 8'd0)) && (m_axi_awlen <= 8'd3) &&
                    ({1'b0, m_axi_awaddr[11:7]} + m_axi_awlen[5:0] <= 6'd31));
 
+  // A burst never needs more beats than the buffer holds: at most two,
+  // inside one 256-byte block
+  a_aw_block :
+  assert property (m_axi_awvalid |-> 9'(m_axi_awaddr[7]) + 9'(m_axi_awlen) <= 9'd1);
+
   // Flush stops new bursts and new inputs
   a_flush_no_new_aw :
   assert property (aw_new |-> !$past(flush));
   a_flush_no_input :
   assert property (flush |-> !llr_ready && !cpl_req_ready);
 
+  // The beat buffer never overflows. The packers write only the slot being
+  // filled and, for the bytes past a completed beat, the slot after it, and
+  // both must be free.
+  wire [7:0] fill_sum = {1'b0, fill_reg} + 8'(head_bytes_reg);
+  a_buffer_bound :
+  assert property (held_reg <= 3'd4);
+  a_buffer_room :
+  assert property (buffer_push |-> held_reg != 3'd4);
+  a_buffer_fill_free :
+  assert property (pack_take || fill_reg != 7'd0 |-> held_reg != 3'd4);
+  a_buffer_spill_free :
+  assert property (pack_take && fill_sum > 8'd128 |-> held_reg <= 3'd2);
+  a_buffer_complete :
+  assert property (beat_complete |-> pack_take && fill_sum >= 8'd128);
+  a_buffer_slots :
+  assert property (fill_slot_reg - send_slot_reg == held_reg[1:0]);
+
   // Queues never overflow and W data is always present
-  a_beat_fifo_room :
-  assert property (beat_complete |-> beat_in_ready);
   a_w_queue_room :
   assert property (wq_in_valid |-> wq_in_ready && bq_in_ready);
   a_w_within_b :
   assert property (wq_count <= bq_count);
   a_w_data_ready :
   assert property (wq_out_valid && !w_is_cpl |-> beat_out_valid);
-  a_fill_lockstep :
-  assert property (fill_count == beat_count && fill_out_valid == beat_out_valid);
-  a_pending_in_fifo :
-  assert property (pend_reg <= beat_count);
+  a_pending_held :
+  assert property (pend_reg <= held_reg);
   a_llr_within_b :
   assert property (llr_out_reg <= bq_count);
 
@@ -185,11 +204,12 @@ bind gsic_wr gsic_wr_checker #(
     .cpl_req_ready (cpl_req_ready),
     .cpl_rsp_valid (cpl_rsp_valid),
     .beat_complete (beat_complete),
-    .beat_in_ready (beat_in_ready),
+    .buffer_push   (buffer_push),
     .beat_out_valid(beat_out_valid),
-    .fill_out_valid(fill_out_valid),
-    .fill_count    (fill_count),
-    .beat_count    (beat_count),
+    .held_reg      (held_reg),
+    .fill_slot_reg (fill_slot_reg),
+    .send_slot_reg (send_slot_reg),
+    .fill_reg      (fill_reg),
     .wq_in_valid   (wq_in_valid),
     .wq_in_ready   (wq_in_ready),
     .wq_out_valid  (wq_out_valid),

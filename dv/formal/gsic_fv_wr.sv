@@ -217,20 +217,24 @@ module gsic_fv_wr (
 `ifndef FV_PROPERTIES_ONLY
   // Induction invariants: the harness records against the AW register,
   // the W and B queues and the W beat counter of gsic_wr
+  // W queue entries are {completion, AWLEN}, with LLR bursts of 1 or 2 beats
   wire aw_loaded = u_wr.awvalid_reg;
-  wire [1:0] aw_len_reg = u_wr.awlen_reg;
+  wire [1:0] aw_len_reg = {1'b0, u_wr.awlen_reg};
   wire [3:0] wq_count = u_wr.u_w_queue.count_reg;
   wire [2:0] wq_rd = u_wr.u_w_queue.rd_ptr_reg;
   wire [2:0] wq_wr = u_wr.u_w_queue.wr_ptr_reg;
   wire [3:0] bq_count = u_wr.u_b_queue.count_reg;
   wire [2:0] bq_rd = u_wr.u_b_queue.rd_ptr_reg;
   wire [2:0] bq_wr = u_wr.u_b_queue.wr_ptr_reg;
-  wire [2:0] wq_head = u_wr.u_w_queue.store[wq_rd];
-  wire [2:0] wq_tail = u_wr.u_w_queue.store[wq_wr-3'd1];
-  wire [2:0] wq_tracked = u_wr.u_w_queue.store[wq_rd+tracked_ahead[2:0]];
-  wire [2:0] beat_count = u_wr.u_beat_fifo.count_reg;
-  wire [1:0] beat_rd = u_wr.u_beat_fifo.rd_ptr_reg;
-  wire [1:0] beat_wr = u_wr.u_beat_fifo.wr_ptr_reg;
+  wire [1:0] wq_head_entry = u_wr.u_w_queue.store[wq_rd];
+  wire [1:0] wq_tail_entry = u_wr.u_w_queue.store[wq_wr-3'd1];
+  wire [1:0] wq_tracked_entry = u_wr.u_w_queue.store[wq_rd+tracked_ahead[2:0]];
+  wire [2:0] wq_head = {wq_head_entry[1], 1'b0, wq_head_entry[0]};
+  wire [2:0] wq_tail = {wq_tail_entry[1], 1'b0, wq_tail_entry[0]};
+  wire [2:0] wq_tracked = {wq_tracked_entry[1], 1'b0, wq_tracked_entry[0]};
+  wire [2:0] held = u_wr.held_reg;
+  wire [1:0] send_slot = u_wr.send_slot_reg;
+  wire [1:0] fill_slot = u_wr.fill_slot_reg;
 
   // Completion entries in the B queue, and whether each W queue entry
   // agrees with the B queue entry of the same burst
@@ -241,7 +245,7 @@ module gsic_fv_wr (
     queues_agree = 1'b1;
     for (int e = 0; e < 8; e++) begin
       if ((e < bq_count) && u_wr.u_b_queue.store[bq_rd+3'(e)][0]) bq_cpl = bq_cpl + 4'd1;
-      if ((e < wq_count) && (u_wr.u_w_queue.store[wq_rd+3'(e)][2] !=
+      if ((e < wq_count) && (u_wr.u_w_queue.store[wq_rd+3'(e)][1] !=
                              u_wr.u_b_queue.store[bq_rd+bursts_done[2:0]+3'(e)][0])) begin
         queues_agree = 1'b0;
       end
@@ -254,11 +258,11 @@ module gsic_fv_wr (
       assert (bq_cpl == 4'(u_wr.cpl_busy_reg));
       assert (queues_agree);
 
-      // The beat data and fill FIFOs move in lockstep
-      assert (beat_count <= 3'd4);
-      assert (beat_count[1:0] == beat_wr - beat_rd);
-      assert ((u_wr.u_fill_fifo.count_reg == beat_count) && (u_wr.u_fill_fifo.rd_ptr_reg == beat_rd) &&
-              (u_wr.u_fill_fifo.wr_ptr_reg == beat_wr));
+      // The beat buffer holds at most its four slots, and the slot being
+      // filled is free
+      assert (held <= 3'd4);
+      assert (held[1:0] == fill_slot - send_slot);
+      if (u_wr.fill_reg != 7'd0) assert (held != 3'd4);
       assert (wq_count <= 4'd8);
       assert (wq_count[2:0] == wq_wr - wq_rd);
       assert (bq_count <= 4'd8);
@@ -278,7 +282,7 @@ module gsic_fv_wr (
         assert (tracked_ahead < aw_open);
         assert (wq_tracked[1:0] == tracked_len);
       end
-      if (aw_loaded) assert ({1'b0, u_wr.awaddr_reg[8:7]} + {1'b0, aw_len_reg} <= 3'd3);
+      if (aw_loaded) assert ({1'b0, u_wr.awaddr_reg[7]} + aw_len_reg <= 2'd1);
     end
   end
 

@@ -8,6 +8,8 @@ module tb_wr;
   localparam longint unsigned CPL_REGION_SIZE = 64'h10_0000;
   localparam int BEAT_BYTES = 128;
   localparam int MAX_OUTSTANDING = 8;
+  localparam int BUFFER_BEATS = 4;
+  localparam int BURST_BEATS = 2;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
 
   // Testbench state starts from its declared value at time 0
@@ -176,6 +178,8 @@ module tb_wr;
     if (aw.len > 3) fail($sformatf("AWLEN %0d above 3", aw.len));
     if ((aw.addr % 4096) / 64'(BEAT_BYTES) + longint'(aw.len) + 1 > 4096 / 64'(BEAT_BYTES))
       fail($sformatf("burst at %h len %0d crosses 4 KB", aw.addr, aw.len + 1));
+    if (!is_cpl && (aw.addr / 64'(BEAT_BYTES)) % 64'(BURST_BEATS) + longint'(aw.len) + 1 > 64'(BURST_BEATS))
+      fail($sformatf("LLR burst at %h of %0d beats crosses 256 bytes", aw.addr, aw.len + 1));
     b.is_cpl  = is_cpl;
     b.cpl_bad = 1'b0;
     for (int beat = 0; beat <= aw.len; beat++) begin
@@ -565,9 +569,9 @@ module tb_wr;
     end
 
     // W held until the last transfer waits in the input stage behind a full
-    // beat FIFO, so llr_end must wait for the stage to drain
+    // beat buffer, so llr_end must wait for the stage to drain
     set_bus(0, 100, 5, 20, 0);
-    start_job(64'h30_0000_2000, 5 * BEAT_BYTES);
+    start_job(64'h30_0000_2000, BUFFER_BEATS * BEAT_BYTES);
     feed(0, 8, -1, sent);
     fork
       end_stream_and_check(0);
@@ -615,9 +619,10 @@ module tb_wr;
     // Flush rises just as a stalled AW is taken while the next burst waits
     set_bus(100, 0, 5, 20, 0);
     start_job(64'h30_0000_0000, 3000);
-    feed(0, 8, 128, sent);
+    feed(0, 8, (BURST_BEATS + BUFFER_BEATS - 1) * BEAT_BYTES / 8, sent);
     repeat (4) @(negedge clk);
-    if (!m_axi_awvalid || dut.pend_reg != 3'd4) fail("directed flush setup not reached");
+    if (!m_axi_awvalid || dut.pend_reg != 3'(BUFFER_BEATS - 1))
+      fail("directed flush setup not reached");
     aw_ready_at = cycle + 1;
     @(negedge clk);
     flush = 1'b1;
@@ -641,8 +646,9 @@ module tb_wr;
     wait_idle();
     repeat (2) @(negedge clk);
     flush = 1'b0;
-    if (job_written.num() != 512)
-      fail($sformatf("%0d owed bytes written, expected 512", job_written.num()));
+    if (job_written.num() != BURST_BEATS * BEAT_BYTES)
+      fail($sformatf(
+           "%0d owed bytes written, expected %0d", job_written.num(), BURST_BEATS * BEAT_BYTES));
     full_job(random_llr_addr(), 900, 10, 8, 1'b0);
     jobs_done += 2;
 
