@@ -832,40 +832,150 @@ Writes
 ------
 
 gsic_wr takes each LLR transfer of gsic_llr (1 to 8 bytes) into a
-two-entry skid buffer, packs the bytes into a 128-byte assembly register
-and moves each full beat into a four-beat FIFO. An AW is issued only when
-every beat of its burst is in the FIFO, so W never waits on gsic_llr.
-Bursts take 1 to 4 beats and are aligned to 512 bytes, so none crosses 4
-KB. Completion entries go out on the same AW, W and B channels as one-beat
-bursts with 16 strobes.
+two-entry skid buffer and packs the bytes straight into a write buffer of
+four 128-byte beats, 4 x 1024 flop bits in one array. The packers write
+each byte into its lane of the slot being filled. A transfer that
+completes a beat puts the bytes past the end of the beat into lanes 0
+upward of the next slot in the same cycle. An AW is issued only when every
+beat of its burst is complete in the buffer, so W never waits on
+gsic_llr, and a beat leaves the buffer when W takes it. Bursts take 1 or 2
+beats and are aligned to 256 bytes, so none crosses 4 KB. Completion
+entries go out on the same AW, W and B channels as one-beat bursts with 16
+strobes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Store
+     - Bits
+     - Contents
+   * - Write buffer
+     - 4,096
+     - Four beats of 128 bytes, written by byte lane, read by W
+   * - Slot fills
+     - 28
+     - The byte count of a partial last beat in each slot, for WSTRB
+   * - Skid buffer
+     - 136
+     - Two entries of 64 data bits and a 4-bit byte count
+   * - W and B queues
+     - 24
+     - Eight bursts each, the W entry with its length and whether it is a
+       completion
+
+The packers take a transfer only if the slots it writes are free. A
+transfer that cannot complete the beat (fill below 120 bytes) needs only
+the slot being filled, and any other needs that slot and the next. So the
+packers stall only while three slots hold complete beats and the fill has
+reached 120 bytes, or while all four do.
+
+Write rate
+~~~~~~~~~~
+
+The demapper hands over at most 8 bytes a cycle, so a beat takes at least
+16 cycles to fill and a 256-byte block at least 32. Take the block of
+beats n-1 and n. Its burst is issued the cycle after beat n completes, and
+the packers then fill beats n+1 and n+2 in the other two slots. They need
+the slot of beat n-1 again only for the bytes past the end of beat n+2, so
+W has at least 32 cycles to take the first beat of the burst. W takes two
+beats in about three cycles at 20% backpressure, and it has nothing else to
+send in that time, because a burst is issued at most every 32 cycles. The
+AW register has the same 32 cycles to hand its burst over. A burst is
+outstanding from its AW handshake until its B response, about the write
+response latency. At 100 cycles that makes about four bursts, and the
+limit of eight covers a latency of about 250 cycles before the stream
+slows. The 8-byte rate therefore holds in every rated mode, whatever its
+modulations.
+``make unit-wr`` sees no stall cycle in a run of 8,192 transfers of 8 bytes
+under 20% AW and W backpressure and 100-cycle B latency.
+
+The two other ways to keep within the storage rule (section Storage) cost
+rate or RAM. With bursts of four beats the buffer is full as soon as a
+burst is ready, and the packers stall until W takes its first beat, at
+least two cycles in every 64 (3% of the 8-byte rate). The SOFT job at 64x4
+with every layer at 256-QAM (soft_rated_64x4_p273_q256) writes 1,262,076
+bytes in 173,525 cycles, 7.3 bytes a cycle on average, so the demapper
+runs close to its peak there. A
+RAM wrapper cannot take the buffer either, because the wrappers hold
+159,520 of the 160,000 bits and four beats would take them to 163,616.
+Release 1.1 packed into a separate 128-byte assembly register in front of
+a four-beat FIFO, five beats (5,120 bits) in all, and wrote bursts of up
+to four beats aligned to 512 bytes. The shorter bursts double the AW and B
+traffic and change no rated cycle count by more than three cycles
+(``make top-<case>`` for each case below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Rated case
+     - Release 1.1
+     - Four-beat buffer
+     - Limit
+   * - sic_64x4_p273, SIC 64x4 QPSK
+     - 173,575
+     - 173,575
+     - 192,000
+   * - rated_64x8_p106, SIC 64x8 64-QAM
+     - 132,167
+     - 132,165
+     - 192,000
+   * - rated_64x16_p51, SIC 64x16 16-QAM
+     - 129,573
+     - 129,570
+     - 192,000
+   * - rated_mmse_64x16_p51, MMSE 64x16 256-QAM
+     - 129,276
+     - 129,274
+     - 192,000
+   * - soft_rated_64x4_p273, SOFT 64x4 QPSK
+     - 173,527
+     - 173,527
+     - 192,000
+   * - soft_rated_64x4_p273_q256, SOFT 64x4 256-QAM
+     - 173,526
+     - 173,525
+     - 192,000
+   * - soft_rated_64x8_p106_q256, SOFT 64x8 256-QAM
+     - 132,050
+     - 132,049
+     - 192,000
+   * - soft_rated_64x16_p51_q256, SOFT 64x16 256-QAM
+     - 129,339
+     - 129,337
+     - 192,000
+
+The counts are the cycles field of each completion, with seed 1.
+
+Input stage and job end
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The skid buffer is there for timing. The packers read only its head
 entry, and llr_ready comes from a flop that is high while the second entry
 is free and the job has not ended. The read of gsic_llr's output queue
 therefore ends at a register in gsic_wr instead of running on into the 128
 byte-lane packers, and the ready seen by gsic_llr does not depend on the
-packers in the same cycle. When the packers stall on a full beat FIFO, the
+packers in the same cycle. When the packers stall on a full buffer, the
 head waits, the second entry takes the transfer that gsic_llr had already
 handed over, and ready is low from the next cycle. Two entries are what a
-registered ready needs to keep 8 bytes a cycle, and ``make unit-wr`` sees
-no stall cycle in a stream of 8-byte transfers under 20% AW and W
-backpressure. The stage adds one cycle of latency to the stream. The
-completion counts of the rated slots grew by two cycles at most (``make
+registered ready needs to keep 8 bytes a cycle. The stage adds one cycle
+of latency to the stream. When it came in, the completion counts of the
+rated slots grew by two cycles at most (``make
 top-rated_mmse_64x16_p51``), and those of the 64x4 and 64x8 slots did not
 change (``make top-sic_64x4_p273``, ``make top-rated_64x8_p106``).
 
 gsic_sched raises llr_end once every RE has left gsic_llr, and the last
 transfers may then still sit in the skid buffer. The partial last beat is
-pushed, and the job ends, only after the stage has drained into the
-packers. A queue reset empties the stage in its first cycle, as it empties
-the output queue of gsic_llr. The bound checker of gsic_wr keeps its own
+marked complete in its slot, and the job ends, only after the stage has
+drained into the packers. A queue reset empties the stage in its first
+cycle, as it empties the output queue of gsic_llr. The buffer keeps the
+beats that accepted AWs still owe to W through a queue reset and drops the
+rest once W has sent them. The bound checker of gsic_wr keeps its own
 queue of the transfers taken at the port and fails on a transfer that the
-packers lose, take twice or take out of order.
-
-The plan budgeted four beats for the write buffer. The assembly register
-is a fifth, and it keeps the demapper's 8 bytes a cycle flowing across
-burst boundaries. Beside the five beats, the skid buffer holds 136 bits of
-flops in its two entries (64 data bits and a 4-bit byte count each).
+packers lose, take twice or take out of order, and it asserts that the
+packers never write a held slot and that the buffer never holds more than
+four beats.
 
 Errors and drain
 ----------------
@@ -956,11 +1066,15 @@ Every array that holds a working set sits behind a RAM wrapper
 (``gsic_ram_sp`` or ``gsic_ram_1r1w``), and these arrays are what the 160
 kbit RAM budget counts. In layout a wrapper over 4,096 bits is tiled from
 the platform's SRAM macros and register files, and a smaller one becomes
-flops (implementation document, section Layout). Flop FIFOs, pipeline
-registers and the per-layer scalar banks are logic like any other flop and
-do not count against the budget.
+flops (implementation document, section Layout). A store of at most 4,096
+bits may be flops outside a wrapper. It is then logic like any other flop
+and does not count against the budget, and a larger store must sit behind
+a wrapper. Flop FIFOs, pipeline registers and the per-layer scalar banks
+fall under the first case. The largest flop stores are the write buffer of
+gsic_wr and the y output beats of gsic_rd, 4,096 bits each.
 The implementation document, section Synthesis, gives the bits behind the
-wrappers at full size and, for information, those of the flop arrays.
+wrappers at full size and the total of the flop stores beside them, and
+``make synth-count`` fails on a flop array over 4,096 bits.
 
 Second pass with soft-symbol cancellation (op SOFT)
 ---------------------------------------------------

@@ -23,11 +23,80 @@ then a real multiplier with its final operand widths, and one counts
 against the target when either operand is wider than 8 bits. Constant
 multipliers are written as shifts and adds, so they never reach this count.
 
-Storage is counted from the ``memory bits`` of Yosys ``stat`` per module,
-before flattening. We give the bits of the RAM wrappers (``gsic_ram_sp`` and
-``gsic_ram_1r1w``) and the bits of every array that Yosys sees as a memory.
-The second figure also covers the flop arrays of FIFOs and pipelines and a
-few constant tables.
+Storage is counted from the arrays that Yosys sees as memories after
+``proc``, before flattening. ``dump m:*`` lists every array with its module,
+width and depth, ``dump t:$memwr_v2`` tells which of them have a write
+port, and the script checks its sum against the ``memory bits`` of
+``stat``. An array in a RAM wrapper (a module named ``gsic_ram_*``, so
+``gsic_ram_sp`` or ``gsic_ram_1r1w``) counts against the 160 kbit budget.
+An array outside the wrappers with a write port is a flop store, and one
+without is a constant table that ``proc`` turned into a ROM (the TANH
+table, the LLR slicer tables and the like). The rule is the one of the
+design description, section Storage: a store of at most 4,096 bits may be
+flops, and a larger one must sit behind a wrapper.
+
+``make synth-count`` prints each figure with its limit and fails, with a
+``FAIL synth-count`` line and a non-zero exit, when there are more than 300
+wide multipliers, more than 160,000 bits behind the wrappers, or an array
+outside them over 4,096 bits (constant tables included, because the layout
+flow refuses any memory over 4,096 bits). It also fails when Yosys fails,
+when a report is missing, when a line of the array list does not parse,
+when the array list and ``stat`` disagree, and when it finds no array
+behind the wrappers or none outside them, so a lost report never reads as
+zero.
+
+Note that the count sees arrays only. A store written as a plain register
+vector is not an array to Yosys and escapes it, as did the 128-byte
+assembly register of release 1.1's ``gsic_wr``, which sat in front of a
+4,096-bit beat FIFO and made the write buffer 5,120 bits while the largest
+array stayed at 4,096. The circulating z group of ``gsic_sic`` (9,216
+bits) is a register vector as well, and the count does not see it either.
+The design description names every store with its bits, and the count
+checks the arrays among them.
+
+.. list-table:: Full-size synthesis of release 1.2, before and after the four-beat write buffer of ``gsic_wr`` (``make synth-count`` on commits 696483d and 6c270c9)
+   :header-rows: 1
+   :widths: 44 18 18 20
+
+   * - Figure
+     - Five-beat buffer (696483d)
+     - Four-beat buffer (6c270c9)
+     - Limit
+   * - ``$mul`` cells with an operand wider than 8 bits
+     - 299
+     - 299
+     - at most 300
+   * - ``$mul`` cells of any width
+     - 322
+     - 322
+     -
+   * - Bits behind the RAM wrappers, in 42 arrays
+     - 159,520
+     - 159,520
+     - at most 160,000
+   * - Bits of flop stores, in 110 arrays outside the wrappers
+     - 26,927
+     - 26,919
+     -
+   * - Largest flop store
+     - 4,096 (``gsic_wr`` beat FIFO and ``gsic_rd`` y output beats)
+     - 4,096 (``gsic_wr`` write buffer and ``gsic_rd`` y output beats)
+     - at most 4,096
+   * - Bits of constant tables, in 17 arrays
+     - 10,880
+     - 10,880
+     -
+   * - Bits of every array Yosys sees as a memory
+     - 197,327
+     - 197,319
+     -
+
+The four-beat buffer keeps the array at 4,096 bits and removes the
+1,024-bit assembly register, which the count never saw. The 8 bits fewer
+are the W queue of ``gsic_wr``, whose entries lost a length bit with the
+shorter bursts. The release 1.1 and 1.0.1 figures of the next table were
+counted by the earlier form of the target, which reported the wide
+multipliers, the wrapped bits and the total only.
 
 .. list-table:: Full-size synthesis of release 1.1 on commit 1dbb398, and of release 1.0.1 on commit b0de42a (``make synth-count``)
    :header-rows: 1
@@ -129,7 +198,7 @@ symbols in the z fill group (3,072), 480 bits under the target.
    * - Gram store (``gsic_buf``)
      - 136 x 36
      - 4,896
-   * - LLR beat FIFO, flops (``gsic_wr``)
+   * - LLR write buffer, flops (``gsic_wr``)
      - 4 x 1024
      - 4,096
    * - y output beats, flops (``gsic_rd``)
@@ -139,7 +208,8 @@ symbols in the z fill group (3,072), 480 bits under the target.
 The first eight rows sit behind RAM wrappers. The last two, and about
 19,000 bits in smaller arrays, are flops (pipeline stages, FIFOs,
 per-layer scalars) or constant tables, 27,220 bits in all in release
-1.0.1 and 37,807 in release 1.1, which adds the w sets of
+1.0.1, 37,807 in release 1.1 and 37,799 in release 1.2 (26,919 of flop
+stores and 10,880 of tables). Release 1.1 adds the w sets of
 ``gsic_order_weight`` (5,280 bits), the slot sums and xbar queue of
 ``gsic_soft`` and smaller FIFOs. The two prior beat registers of
 ``gsic_soft`` (2,048 bits) and the x6 ring registers of the
@@ -482,8 +552,11 @@ commits change that RTL in comments and width names only, and Yosys gives
 the same netlists for it. ``gsic_core`` now builds ``gsic_recip`` with
 three users, so it ran with ``USERS 3``. The rows of ``gsic_llr`` and
 ``gsic_wr`` are release 1.0.1 runs, and release 1.1 leaves both units as
-they were. The config grew in two
-steps during the runs. Commit 9ed716c changed it for units with lane
+they were. Release 1.2 replaces the assembly register and beat FIFO of
+``gsic_wr`` with the four-beat write buffer (commit 6c270c9), which has
+4,547 flops against 5,590 in a Yosys ``synth -top gsic_wr`` of the unit
+alone, and ``gsic_wr`` has not been timed or laid out on it. The config
+grew in two steps during the runs. Commit 9ed716c changed it for units with lane
 macros only, and those ran on it. Commit 7a99d36 raised the limit of hold
 buffers in the repair after clock tree synthesis from 20% to 40% of a
 unit's instances, and the H bank segment and the second ``gsic_ldl`` run
@@ -1062,9 +1135,10 @@ flop-to-flop path at the slow corner.
 The units are listed by size. Every unit meets the clock at the slow
 corner before layout, and ``make synth-timing`` fails on a missing report
 or negative slack. Each row names the commit whose RTL was timed, and
-the RTL of every unit but ``gsic_ldl`` differs from its row's commit in
-comments only. ``gsic_ldl`` has since registered its reciprocal request
-(below) and has not been timed again.
+the RTL of every unit but ``gsic_ldl`` and ``gsic_wr`` differs from its
+row's commit in comments only. ``gsic_ldl`` has since registered its
+reciprocal request (below) and has not been timed again, and neither has
+``gsic_wr`` since its four-beat write buffer (commit 6c270c9).
 ``gsic_wr`` was timed again after the completion write moved to the
 entry's own address.
 ``gsic_sic`` and ``gsic_ldl`` were timed again after the ``gsic_ldl``

@@ -2159,6 +2159,8 @@ build/formal and fails unless every proof ends in PASS.
        beats of 128 bytes on ID 0, aligned and inside one 4 KB page. Each
        W burst has exactly its AW's length with WLAST on its last beat, W
        runs at most one burst ahead of AW, and AW and W hold until taken.
+       The induction invariants follow the four-beat write buffer of
+       release 1.2 and its LLR bursts of 1 or 2 beats inside 256 bytes.
      - 16-bit AXI address
      - smtbmc bitwuzla, k-induction at depth 4, unbounded
      - PASS, 5 s
@@ -2427,7 +2429,7 @@ proved nor waived:
      - unit-array
      - killed
    * - M03
-     - gsic_wr.v:292
+     - gsic_wr.v:301
      - or-to-and
      - unit-wr
      - killed

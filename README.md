@@ -104,7 +104,7 @@ image.
 | `make checkers` | the bus checker of the prior stream and the port checker of gsic_soft against traces that keep their rules and traces that break one each, run by `make test` |
 | `make pnr`, `make pnr-hier` | one unit through the layout flow (`PNR_UNIT`, `PNR_PARAMS`), and a unit whose lanes are placed as macros from an earlier lane run (`PNR_BLOCK`, `PNR_BLOCK_BUILD`), outside CI |
 | `make timing` | one unit through synthesis and the floorplan repair, timed before layout at both corners, outside CI |
-| `make synth` | the full-size block: multiplier and RAM counts from Yosys (`make synth-count`), then every unit through the layout flow's synthesis and timed before layout (`make synth-timing`, several hours, not in CI) |
+| `make synth` | the full-size block: multiplier, RAM-wrapper and flop-store counts from Yosys, each against its limit (`make synth-count`), then every unit through the layout flow's synthesis and timed before layout (`make synth-timing`, several hours, not in CI) |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test |
 | `make mutants` | the deliberate one-line RTL faults of `dv/mutants/table.tsv`, each on a copy against its test |
@@ -186,6 +186,7 @@ channel.
 | Op SOFT with perfect priors, gain over the MMSE op on the same draws and its sampling error | +0.0463 dB and 0.0043 dB at 64x16 16-QAM (192 PRBs per point); +0.0021 dB and 0.0006 dB at 64x8 64-QAM (3,840 PRBs per point) | gain above its sampling error | `make accuracy`, `make accuracy-perfect-64x8` |
 | Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (commit 1dbb398) |
 | Bits in RAM wrappers | 159,520 (144,160 in release 1.0.1) | at most 160 kbit | `make synth-count` (commit 1dbb398) |
+| Largest flop store outside the RAM wrappers | 4,096 bits (the write buffer of gsic_wr and the y output beats of gsic_rd), 26,919 bits of flop stores in all | at most 4,096 bits each | `make synth-count` (commit 6c270c9) |
 | RTL line coverage over all tests | 99.9% (1,054 of 1,055) | at least 90% | `make coverage` (in `bash .ci/run` on commit da160fd) |
 | RTL branch coverage over all tests | 99.6% (1,447 of 1,453) | at least 90% | `make coverage` (as above) |
 | Test-plan cover points hit | 91 of 92, the 31 of op SOFT included; cover_y_freed_by_prior_cut is hit by no case (known issues) | all | `make coverage` (as above) |
@@ -258,8 +259,7 @@ with its reason.
 | 64x4 margin | the 273-PRB slot is inside 192,000 cycles but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level one job has little descriptor traffic, and the 273-PRB 64x4 slot with that spread stays inside 192,000 cycles (results above) |
 | RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle. The interface specification states it, and the port-level checks allow exactly that |
-| Write buffer | gsic_wr holds five beats in flops instead of the four first budgeted, to keep 8 bytes per cycle across burst boundaries, and its LLR input skid buffer adds 136 flop bits |
-| Flop storage | beside the bits in RAM wrappers, Yosys sees 37,807 bits of flop arrays in release 1.1 (FIFOs, pipeline and per-layer registers, and the w sets of op SOFT), 27,220 in release 1.0.1, which are logic and not counted against the RAM budget (`make synth-count` on commits 1dbb398 and b0de42a). It saw 33,396 before the SIC loop's per-layer registers moved into gsic_sic_lane as plain registers, which Yosys does not count as arrays (implementation document, section Synthesis) |
+| Flop storage | `make synth-count` checks the 4,096-bit limit on the arrays that Yosys sees, and a store written as a plain register vector escapes it, as release 1.1's 1,024-bit assembly register in gsic_wr did (five beats, 5,120 bits, now four). The design description names every store with its bits, and the count checks the arrays among them. Beside the RAM wrappers Yosys sees 26,919 bits of flop stores and 10,880 of constant tables in release 1.2, 37,807 bits of arrays in release 1.1 and 27,220 in release 1.0.1 (implementation document, section Synthesis) |
 | Rules checked only in part | BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, sections Traceability, The irq rise and STATUS around a doorbell) |
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
