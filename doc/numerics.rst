@@ -1037,8 +1037,8 @@ Formats between units.
      - (17, 10)
      - 1 / vbar_j, 1024 to 1024 * 1536 / VC_MIN.
    * - Load lam
-     - LAM_W = 38, unsigned
-     - (38, 30)
+     - LAM_W = 39, unsigned
+     - (39, 30)
      - sigma2 / vbar_j in the units of the descriptor's sigma2.
    * - Shifted load lambda'
      - GRAM_W, unsigned
@@ -1229,7 +1229,8 @@ sigma2, because the block exponent of the PRB depends on it::
 The product is 16 x 17 bits on gsic_soft's multiplier of the LLR scale.
 lam_j is exactly sigma2 when IB_j is 1024, so a layer whose estimate is 1
 gets the MMSE op's load bit for bit, and lam_j is never below sigma2.
-It is below 2\ :sup:`38`.
+It is below 2\ :sup:`39` (at sigma2 = 2\ :sup:`32` - 1 and vc_j = 24 it
+is 274,877,972,415, just above 2\ :sup:`38`).
 
 Example: sigma2 = 2\ :sup:`26` + 5 (bitlen 27, se = 11, sm = 32768) and a
 PRB whose 12 sample REs of layer j have v = 32 each (vbar 0.25). Then
