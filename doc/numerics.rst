@@ -1384,8 +1384,12 @@ each layer k::
 Sum_k is exact, and its rounding rounds half up, negative values
 included. D_MIN = 512 keeps D at 1/8 or more, as in release 1.1, so a
 group much better than the PRB's estimate raises the LLR scale by at most
-8. D_k is at most 1 + 1/v_min, 17 at a v_min of 1/16, well inside
-D_MAX. The products dev_j * TN[n] (15 x 13 bits) and LSINR * RD (16 x
+8. D_k is at most 1 + 1/v_min, 65 at the v_min of 1/64, and D_MAX,
+just below 64, clamps the few larger values. Such a D needs every other
+layer's estimate at v_min with weights summing to about 64 and a group
+with no information at all, which the spread of the sample runs over the
+symbols makes rare, and the clamp then leaves the LLR scale at most 2 %
+high. The products dev_j * TN[n] (15 x 13 bits) and LSINR * RD (16 x
 17 bits) share gsic_soft's one wide multiplier with the loads of section
 Sample runs and loads.
 
