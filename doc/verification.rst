@@ -71,7 +71,9 @@ SymbiYosys proves the handoffs that a simulation is least likely to hit.
 ``make test`` runs the model self-tests, every unit testbench and every
 case of dv/tests/top_tests.txt, and beside them the accuracy (with the
 perfect-prior gain at 64x8 as a check of its own), formal, coverage,
-mutant and checker checks. The measured figures are in the README,
+mutant and checker checks. A failure whose every failing line is listed
+in dv/tests/known_failures.txt is reported as known and does not fail the
+run (section Known failures). The measured figures are in the README,
 section Measured results.
 
 Unit testbenches
@@ -1689,8 +1691,8 @@ sources.
 ``make test`` runs every unit and top-level test once, in this coverage
 build, and takes each verdict from that run. coverage.py writes the
 verdicts to a file, and dv/run_tests.py judges each one against
-dv/tests/known_failures.txt like any other test, so a listed failure is
-not counted again as a coverage failure. The coverage check itself fails
+dv/tests/known_failures.txt like any other test (section Known failures),
+so a listed failure is not counted again as a coverage failure. The coverage check itself fails
 on a missed target, on a build that fails and on a run of fewer tests
 than the full lists.
 
@@ -2941,6 +2943,89 @@ the first JOB_COUNT read that shows a post. STATUS read data forced to 0
 fails status_doorbell_fetch on BUSY during a fetch, and forced to 0x2
 fails irq_read_bounds on IDLE during a transfer.
 
+The known-failure rule of dv/run_tests.py has a self-test of its own,
+dv/model/test_known_failures.py, which ``make test-model`` runs in CI
+(section Known failures).
+
+Known failures
+--------------
+
+dv/tests/known_failures.txt lists the tests and checks that fail today,
+one row per failing line: ``NAME | failing line | reason``. A listed
+test or check still runs in ``make test``. dv/run_tests.py reports its
+failure as known, and does not fail the run, only when its log holds at
+least one failing line and every failing line of the log is listed for
+that name. A name that fails in two ways therefore needs two rows, and a
+new failure beside a listed one fails the run. Lines are compared with
+each run of blanks taken as one space. What a failing line is depends on
+the log that the runner reads:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Log
+     - Failing lines
+     - The log must also hold
+   * - unit-NAME, top-NAME (the run's log in the coverage build)
+     - Lines that begin with FAIL or ERROR (the testbench's verdict and
+       error reports) and every ``%Error`` or ``%Fatal`` report of
+       Verilator, such as a failed assertion of a bound checker. The
+       ``Verilog $stop`` echo and the testbench's own ``$fatal`` after its
+       FAIL line (no message of its own, or ``test failed``) only repeat
+       that line and do not count.
+     -
+   * - model (pytest)
+     - Each FAILED or ERROR line of pytest's short summary, cut before
+       `` - ``
+     - pytest's closing count line
+   * - make-accuracy, make-accuracy-perfect-64x8
+     - Each ``FAIL: ...`` line
+     - The bare PASS or FAIL verdict of each script the target runs (two
+       for make-accuracy, one for the other)
+   * - make-formal
+     - Each ``formal NAME: STATUS`` line whose status is not PASS
+     - A line for every proof of dv/formal
+   * - make-coverage
+     - Each item of the ``FAIL coverage: A; B`` line, written as
+       ``FAIL coverage: A``, so that every missed point or target is a
+       line of its own
+     - That line, or ``PASS coverage``
+   * - make-mutants
+     - The result row of each mutant that the summary line names as
+       neither killed, proved nor waived (for example ``M30  simulator
+       abort (not a kill) unit-engine``), and ``no mutant ran``
+     - The summary line, and a row for every mutant it names
+   * - make-checkers
+     - Lines that begin with FAIL
+     - The closing count, or the build failure, of every checker test of
+       dv/checkers/tests
+
+A failure is never known when its log holds no failing line at all (an
+empty log, a build error or a crash with other wording), when the log
+lacks the line its kind must hold (the check did not run to its end),
+when the log shows a crash (a Python traceback, an uncaught C++
+exception, a segmentation fault), when the run hit its wall-clock limit
+or was killed by a signal, or when the check has a name not in the table.
+
+dv/model/test_known_failures.py tests the rule in ``make test-model``. It
+writes logs of every kind with the producers' own line formats
+(coverage.py's verdict line, run.py's mutant rows, accuracy.py's verdict)
+and checks that a log with one listed and one unlisted failing line
+fails, that a log of listed lines only is known, and that an empty log, a
+log cut short, a crash, a time-out and a signal fail. It also checks that
+every row of dv/tests/known_failures.txt is a line that its kind of log
+can show, so that a row in a form the runner never produces is caught.
+Under the earlier rule, where one listed line was enough, 10 of its 28
+tests fail.
+
+The two rows of today could not be checked against real logs, because no
+log of a full ``make test`` was kept. They were checked on the lines they
+quote, in logs written as above. The make-mutants row became the result
+row of M30 (``M30 simulator abort (not a kill) unit-engine``), and the
+make-coverage row stayed the line that report() of coverage.py prints for
+the one missed point.
+
 Status
 ------
 
@@ -2952,8 +3037,9 @@ cases of dv/tests/top_tests.txt, the 16 unit tests, the model tests and
 the accuracy, formal, coverage, mutant and checker checks in 65 minutes.
 192 of 194 passed. make-mutants failed on M30, listed in
 dv/tests/known_failures.txt, and make-coverage on
-cover_y_freed_by_prior_cut, listed afterwards with that run's line, so
-both now class as known. The run was not repeated after that change.
+cover_y_freed_by_prior_cut, listed afterwards with that run's line. Its
+logs were not kept, and the run was not repeated after the rule of
+section Known failures replaced the one-line rule of that time.
 Coverage was 99.9% of lines (1,054 of 1,055) and 99.6% of branches
 (1,447 of 1,453), with 91 of 92 cover properties hit. An earlier run of
 this release failed when the machine's disk filled. Before the additions

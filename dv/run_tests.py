@@ -2,13 +2,49 @@
 """Run the model tests, the checks and every unit and top-level test, and summarize them.
 
 Every unit and top-level test runs once, in the coverage build of
-dv/coverage/coverage.py, and takes its verdict from that run. A test listed
-in dv/tests/known_failures.txt still runs. Its failure is reported as known,
-and does not fail the run, only when its log holds the line given in the
-list, so a time-out or any other failure still fails.
+dv/coverage/coverage.py, and takes its verdict from that run. A test or
+check listed in dv/tests/known_failures.txt still runs. Its failure is
+reported as known, and does not fail the run, only when its log holds at
+least one failing line and every failing line of the log is listed for its
+name. Lines are compared with each run of blanks taken as one space.
+
+What counts as a failing line depends on the log:
+
+  unit-NAME, top-NAME  a line that begins with FAIL or ERROR (the
+                       testbench's verdict and its error reports), and every
+                       %Error or %Fatal report of Verilator (a failed
+                       assertion of a bound checker, a runtime error), but
+                       not the "Verilog $stop" echo and not the testbench's
+                       own $fatal after its FAIL line (no message of its
+                       own, or "test failed")
+  model                each FAILED or ERROR line of pytest's short summary,
+                       cut before " - "
+  make-accuracy,       each "FAIL: ..." line; the log must hold the bare PASS
+  make-accuracy-*      or FAIL verdict of every script the target runs (two
+                       for make-accuracy, one for the others)
+  make-formal          each "formal NAME: STATUS" line whose status is not
+                       PASS; the log must hold a line for every proof of
+                       dv/formal
+  make-coverage        each item of the "FAIL coverage: A; B" line, written
+                       "FAIL coverage: A"; the log must hold that line or
+                       "PASS coverage"
+  make-mutants         the row of each mutant that the summary line names as
+                       neither killed, proved nor waived, and "no mutant
+                       ran"; the log must hold the summary and a row for
+                       every mutant it names
+  make-checkers        each line that begins with FAIL; the log must hold the
+                       closing count (or the build failure) of every checker
+                       test of dv/checkers/tests
+
+A log that lacks the closing line its kind needs, or that shows a crash (a
+Python traceback, an uncaught C++ exception, a segmentation fault), has no
+failing lines that can be trusted, and neither has a run stopped by the
+wall-clock limit or killed by a signal, or a check of any other name. Such
+a failure, like one whose log holds no failing line at all, is never known.
 """
 import argparse
 import pathlib
+import re
 import sys
 import threading
 import time
@@ -19,24 +55,121 @@ sys.path.insert(0, str(ROOT / "dv" / "coverage"))
 from process import run_timed  # noqa: E402
 
 
-def known_failures():
-    """NAME | line the failing log must hold | reason"""
+def known_failures(path=KNOWN):
+    """NAME | failing line | reason, several rows for a name with several lines.
+    Returns {name: {failing line: reason}}."""
     known = {}
-    if KNOWN.exists():
-        for line in KNOWN.read_text().splitlines():
+    if path.exists():
+        for line in path.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 fields = [field.strip() for field in line.split("|")]
                 if len(fields) != 3 or not all(fields):
-                    raise SystemExit(f"{KNOWN.relative_to(ROOT)}: bad line: {line}")
-                known[fields[0]] = (fields[1], fields[2])
+                    raise SystemExit(f"{path.name}: bad line: {line}")
+                rows = known.setdefault(fields[0], {})
+                failing = squeeze(fields[1])
+                if failing in rows:
+                    raise SystemExit(f"{path.name}: {fields[0]} lists a line twice: {fields[1]}")
+                rows[failing] = fields[2]
     return known
 
 
-def is_known(known, name, ok, log):
-    if ok or name not in known or not log.exists():
-        return False
-    lines = log.read_text(errors="replace").splitlines()
-    return any(line.strip() == known[name][0] for line in lines)
+def squeeze(line):
+    return " ".join(line.split())
+
+
+# Failing lines of each kind of log
+CRASH = re.compile(r"Traceback \(most recent call last\)|terminate called|Segmentation fault|core dumped")
+VERILATOR_REPORT = re.compile(r"(\[\d+\] )?%(Error|Fatal)")
+STOP_ECHO = re.compile(r"(\[\d+\] )?(%Error: \S+: Verilog \$stop|%Fatal: \S+: Assertion failed in \S+(: test failed)?)")
+PYTEST_COUNT = re.compile(r"\b\d+ (failed|passed|errors?|skipped)\b.* in [0-9.]+s\b")
+CHECKER_END = re.compile(r"\d+ passed, \d+ failed|FAIL tb_\S+: build")
+
+
+def simulator_lines(lines):
+    return [line for line in lines if line.startswith(("FAIL ", "ERROR")) or
+            (VERILATOR_REPORT.match(line) and not STOP_ECHO.fullmatch(line))]
+
+
+def pytest_lines(lines):
+    if not any(PYTEST_COUNT.search(line) for line in lines):
+        return None
+    summary = lines[next((i for i, line in enumerate(lines) if "short test summary info" in line),
+                         len(lines)):]
+    return [line.split(" - ", 1)[0] for line in summary if line.startswith(("FAILED ", "ERROR "))]
+
+
+def accuracy_lines(lines, scripts):
+    if sum(line in ("PASS", "FAIL") for line in lines) != scripts:
+        return None
+    return [line for line in lines if line.startswith("FAIL: ")]
+
+
+def formal_lines(lines):
+    status = dict(match.groups() for match in map(re.compile(r"formal (\S+): (.*)").fullmatch, lines)
+                  if match)
+    proofs = [path.stem for path in (ROOT / "dv" / "formal").glob("*.sby")]
+    if not proofs or any(proof not in status for proof in proofs):
+        return None
+    return [f"formal {name}: {result}" for name, result in status.items() if not result.startswith("PASS")]
+
+
+def coverage_lines(lines):
+    verdicts = [line for line in lines if line.startswith("FAIL coverage: ") or line == "PASS coverage"]
+    if not verdicts:
+        return None
+    items = verdicts[-1][len("FAIL coverage: "):].split("; ") if verdicts[-1] != "PASS coverage" else []
+    return [f"FAIL coverage: {item}" for item in items]
+
+
+def mutant_lines(lines):
+    prefix = "mutants neither killed, proved nor waived: "
+    summary = [line[len(prefix):] for line in lines if line.startswith(prefix)]
+    if len(summary) != 1:
+        return None
+    rows = {line.split()[0]: line for line in lines if line.split()}
+    named = [] if summary[0] == "none" else summary[0].split()
+    if any(ident not in rows for ident in named):
+        return None
+    return [rows[ident] for ident in named] + [line for line in lines if line == "no mutant ran"]
+
+
+def checker_lines(lines):
+    tests = list((ROOT / "dv" / "checkers" / "tests").glob("*.traces"))
+    if not tests or sum(bool(CHECKER_END.fullmatch(line)) for line in lines) != len(tests):
+        return None
+    return [line for line in lines if line.startswith("FAIL ")]
+
+
+def failing_lines(name, text):
+    """The failing lines of a log, or None when the log cannot be trusted."""
+    if CRASH.search(text):
+        return None
+    lines = [squeeze(line) for line in text.splitlines()]
+    if name.startswith(("unit-", "top-")):
+        return simulator_lines(lines)
+    if name == "model":
+        return pytest_lines(lines)
+    if name == "make-accuracy" or name.startswith("make-accuracy-"):
+        return accuracy_lines(lines, 2 if name == "make-accuracy" else 1)
+    readers = {"make-formal": formal_lines, "make-coverage": coverage_lines,
+               "make-mutants": mutant_lines, "make-checkers": checker_lines}
+    return readers[name](lines) if name in readers else None
+
+
+def classify(name, why, text, listed):
+    """Whether a failure is known, and why not. listed maps each failing line
+    of known_failures.txt for this name to its reason."""
+    if "wall-clock limit" in why or re.search(r"\bexit -\d", why):
+        return False, "stopped by the wall-clock limit or a signal"
+    failing = failing_lines(name, text)
+    if failing is None:
+        return False, "the log does not end as its check does, or shows a crash"
+    if not failing:
+        return False, "no failing line in the log"
+    unlisted = [line for line in failing if line not in listed]
+    if unlisted:
+        return False, f"{len(unlisted)} failing line(s) not listed, first: {unlisted[0]}"
+    return True, " / ".join(dict.fromkeys(listed[line] for line in failing))
 
 
 class Step:
@@ -117,16 +250,20 @@ def main():
             passed += 1
             note = "  (listed as a known failure, now passes)" if name in known else ""
             print(f"PASS  {name:32s} {timing}{note}")
+            continue
+        failed += 1
+        text = log.read_text(errors="replace") if log.exists() else ""
+        if name in known:
+            is_known, detail = classify(name, why, text, known[name])
         else:
-            failed += 1
-            if is_known(known, name, ok, log):
-                print(f"KNOWN {name:32s} {timing}  {why}: {known[name][1]}")
-            else:
-                unexpected += 1
-                listed = ", not the listed known failure" if name in known else ""
-                print(f"FAIL  {name:32s} {timing}  {why}{listed}, log {log.relative_to(ROOT)}")
-                tail = log.read_text(errors="replace").splitlines()[-15:] if log.exists() else []
-                print("\n".join("      " + line for line in tail))
+            is_known, detail = False, ""
+        if is_known:
+            print(f"KNOWN {name:32s} {timing}  {why}: {detail}")
+            continue
+        unexpected += 1
+        listed = f", not the listed known failure ({detail})" if name in known else ""
+        print(f"FAIL  {name:32s} {timing}  {why}{listed}, log {log.relative_to(ROOT)}")
+        print("\n".join("      " + line for line in text.splitlines()[-15:]))
     if not results:
         print("no test ran")
         return 1

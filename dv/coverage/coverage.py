@@ -369,11 +369,12 @@ def report(build_dir, data, failures):
         failures.append(f"line coverage {line_pct:.1f}% below {TARGET:.0f}%")
     if branch_pct < TARGET:
         failures.append(f"branch coverage {branch_pct:.1f}% below {TARGET:.0f}%")
-    if failures:
-        print("FAIL coverage: " + "; ".join(failures))
-        return 1
-    print("PASS coverage")
-    return 0
+    print(verdict_line(failures))
+    return 1 if failures else 0
+
+
+def verdict_line(failures):
+    return "FAIL coverage: " + "; ".join(failures) if failures else "PASS coverage"
 
 
 if __name__ == "__main__":

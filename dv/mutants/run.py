@@ -89,6 +89,14 @@ def run_one(row, out_dir, timeout):
     return ident, "killed", test
 
 
+def result_line(ident, verdict, test, note=""):
+    return f"{ident}  {verdict:26s} {test}{note}"
+
+
+def summary_line(bad):
+    return f"mutants neither killed, proved nor waived: {' '.join(bad) or 'none'}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", default="", help="run only rows of these tests")
@@ -118,10 +126,10 @@ def main():
                 note = f"  waived: {waived[ident]}"
             else:
                 bad.append(ident)
-        print(f"{ident}  {verdict:26s} {test}{note}")
+        print(result_line(ident, verdict, test, note))
     killed = sum(1 for _, v, _ in results if v == "killed")
     print(f"mutants: {killed} passed, {len(results) - killed} failed")
-    print(f"mutants neither killed, proved nor waived: {' '.join(bad) or 'none'}")
+    print(summary_line(bad))
     if not results:
         print("no mutant ran")
         return 1

@@ -83,8 +83,9 @@ Python packages it needs (numpy, py3gpp, pytest) and then runs `make lint`,
 `make test` runs every unit and top-level test once, in the coverage
 build, so the same run gives the verdicts and `make coverage`. Beside it
 the model tests and `make accuracy`, `make accuracy-perfect-64x8`,
-`make formal`, `make mutants` and `make checkers` run as checks. A failure listed in `dv/tests/known_failures.txt` is reported
-without failing the run. The run ends with the wall and CPU time of
+`make formal`, `make mutants` and `make checkers` run as checks. A failure whose every failing line is listed in
+`dv/tests/known_failures.txt` is reported as known, without failing the run (verification document, section Known
+failures). The run ends with the wall and CPU time of
 each step. Verilator, slang, Yosys and SymbiYosys come with the machine
 image.
 
@@ -265,4 +266,4 @@ with its reason.
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine, at ant = NUM_ANT and layers = MAX_LAYERS. Beyond that, 16x4 runs unit and top-level tests, and 32x8 eleven top-level cases (five of them op SOFT) but no unit test. The other six builds have no unit test, no random case in CI and no seed sweep |
 | Seed sweep | on release 1.1 (commit a9e8fbd), rand_a to rand_f and r32x8_rand each ran once on every seed from 62000 to 62009 through `make sweep SWEEP_FIRST=62000 SWEEP_COUNT=10`, and all 70 passed, as did rand_f on seeds 62010 to 62039; r16x4_rand was not swept on release 1.1. On release 1.0.1 (commit b0de42a), rand_a to rand_e, r16x4_rand and r32x8_rand each ran on every seed from 61000 to 61014, and all 105 passed. Release 1.0's sweep, seeds 60000 to 60199 of the first six cases (1,199 of 1,200 passed, the failure a fault of the case generator, kept as rand_a_s60012) and seeds 70000 to 70019 of r32x8_rand (20 of 20), ran on RTL from before the registered y flags, the held array op, the LLR skid buffer, gsic_sic_lane and the lane port of gsic_ldl_lane, and was not run again (verification document, section Seed sweeps) |
-| CI time | the last `bash .ci/run` of this release ran on a clean clone of commit da160fd with an empty HOME and `JOBS=4`, on 8 cores shared with two layout runs, and took 65 minutes: lint and elab at all nine sizes, then `make test` with 192 of 194 tests passing in 3,786 s wall and 16,010 s of CPU time, of which the mutants took 2,161 s wall. Its two failures were make-mutants (M30, listed) and make-coverage, whose one unhit cover point was listed afterwards with the exact line of that run's log, so a rerun classes both as known; the full CI was not run again after that change to dv/tests/known_failures.txt. On 47634e8, with nothing else on the 8 cores, `JOBS=6` took 35 minutes for 13,704 s of CPU time; at that rate the 16,010 s of CPU time of this release come to about 40 minutes, an estimate, not a measurement. That is past the half-hour aim, and most of the time goes to the Verilator builds of the coverage testbenches and to the mutants |
+| CI time | the last `bash .ci/run` of this release ran on a clean clone of commit da160fd with an empty HOME and `JOBS=4`, on 8 cores shared with two layout runs, and took 65 minutes: lint and elab at all nine sizes, then `make test` with 192 of 194 tests passing in 3,786 s wall and 16,010 s of CPU time, of which the mutants took 2,161 s wall. Its two failures were make-mutants (M30, listed) and make-coverage, whose one unhit cover point was listed afterwards with the exact line of that run's log. The full CI was not run again after that change to dv/tests/known_failures.txt, nor after the known-failure rule changed to ask that every failing line of a log be listed. On 47634e8, with nothing else on the 8 cores, `JOBS=6` took 35 minutes for 13,704 s of CPU time; at that rate the 16,010 s of CPU time of this release come to about 40 minutes, an estimate, not a measurement. That is past the half-hour aim, and most of the time goes to the Verilator builds of the coverage testbenches and to the mutants |
