@@ -963,6 +963,19 @@ names the finding that the case would catch if its fix were missing.
      - A prior error and an H error in one job, each cut winning once, and
        one QPSK layer at nsym 1 (B = 2) cut at RE 64 and 192
      - DR-11, DR-21
+   * - soft_err_prior_y_held
+     - SOFT 16x16 with every layer 256-QAM (B = 128, one RE a prior beat)
+       at RD_LEAD 1024, so that the priors hold y back, and with 20-cycle
+       read latency, so that an error beat lands before room for the next
+       prior burst frees. SLVERR on prior beat 121 while the 4-beat y
+       burst of REs 120 to 127 waits for the prior burst of REs 124 to
+       127. The cut at RE 121 lets that burst go (the cut clause of the
+       order rule), and the prior checker must see it go without those
+       priors (``covered prior_y_freed_by_cut``). ERR_RD with re_count
+       121, the beats wholly past the cut fenced as in
+       soft_err_prior_straddle, then a clean SOFT job. It fails on the RTL
+       of this commit (section Cover points).
+     - DR-13
    * - soft_err_y_then_soft, soft_err_h_then_soft
      - A SOFT job cut by a y or an H error with priors read past the cut,
        and a SOFT job at once behind it
@@ -1854,7 +1867,7 @@ and rand_f, r16x4_rand_f and r32x8_rand_f can reach most of them too.
      - soft_chunk_64x16_q64, soft_chunk_64x16_q256, soft_chunk_16x16_q64,
        soft_chunk_16x16_q256, the _q256 soft_rated cases
    * - cover_y_freed_by_prior_cut
-     - none written for it (see below)
+     - soft_err_prior_y_held (see below)
    * - cover_prior_beat_zero, cover_d_one
      - soft_zero_nsym1, soft_zero_nsym5, soft_zero_nsym14,
        soft_err_prior_midgroup, soft_layers1 (D is 1 at one layer)
@@ -1991,18 +2004,55 @@ Two points were not hit. cover_y_freed_by_prior_cut needs F to stop at
 the cut inside the RE span of the y burst on offer, which only a prior
 error on one of the last beats issued while the order rule holds y back
 can give (for example 16 layers of 256-QAM at 16 antennas, one prior beat
-per RE). cover_start_prior_left needs a job cut by a y or H error while
+per RE). soft_err_prior_y_held, written for it later, is described
+below. cover_start_prior_left needs a job cut by a y or H error while
 the prior buffer holds beats of REs past the cut, which needs the priors
 to run further ahead than y (a small B, such as one QPSK layer). In
 soft_err_y_then_soft and soft_err_h_then_soft the prior buffer held no
 beat at the next job_start, although both cut a job with priors read
 past the cut. We have not looked at where their left-over priors were.
-No case is written for either point. In the full ``make coverage`` of
+No case was then written for either point. In the full ``make coverage`` of
 ``bash .ci/run`` on commit da160fd, over every case of make test,
 cover_start_prior_left was hit once and cover_y_freed_by_prior_cut was
 not, so ``make coverage`` fails on that one point, and
 dv/tests/known_failures.txt lists it with the exact line of that run's
 log.
+
+soft_err_prior_y_held reaches cover_y_freed_by_prior_cut, but it fails
+on the RTL and a failing run adds no coverage data, so the point still
+counts 0 in ``make coverage``. With ``+trace_axi`` its prior bursts of 4
+REs go out about 65 cycles apart, as gsic_soft frees room. The burst of
+REs 120 to 123 is issued while the y burst of REs 120 to 127 waits, and
+beat 121 lands with SLVERR 21 cycles later, before the burst of REs 124
+to 127. Three cycles after the error beat the block issues the whole
+4-beat y burst, as the design description gives the order rule (section
+gsic_rd and the prior stream, where the rule is also met once F has
+reached the cut). Its beats of REs 122 to 127 lie wholly past the cut, so
+gsic_cut_checker stops the case with ``read burst at 0001080200 issued
+at or past the read cut, 3 cycles after the error beat``, on seeds 1 to
+5 and on the case's own seed alike. The
+interface specification (section Read errors) allows no read at or past
+the cut later than two cycles after the error beat, and the bullet of
+section Reads of a SOFT job on the cut clause does not say whether the
+released burst is shortened. Either the RTL shortens it to the beats
+before the cut, which the y burst rule of gsic_prior_checker already
+allows once a cut is set, or the specification lets that one burst go
+whole and the fences of the case change with it. Until one of them
+changes, the case is listed in dv/tests/known_failures.txt with that
+line, and so is the coverage point.
+
+To show that the case reaches the point, a copy of its case folder
+without the ``rd_fence`` lines and without ``covered rd_cut_fenced``
+was run on the coverage build's testbench with
+``+verilator+coverage+file``. It passed on seed 1, with
+cover_y_freed_by_prior_cut hit in 1 cycle and the checker event
+prior_y_freed_by_cut seen once. On the normal build the same copy passed
+on seeds 1 to 8 with the event seen once on each. The case folder with
+the 100-cycle read latency of the other cases in its setup.txt (fences
+kept, ``covered prior_y_freed_by_cut`` left out) passed on the coverage
+build with the point at 0. There the error beat lands 101 cycles after
+its burst, when the burst of REs 124 to 127 and the y burst of REs 120
+to 127 have both gone, and the next y burst lies wholly past the cut.
 
 Results
 ~~~~~~~
@@ -3019,12 +3069,16 @@ can show, so that a row in a form the runner never produces is caught.
 Under the earlier rule, where one listed line was enough, 10 of its 28
 tests fail.
 
-The two rows of today could not be checked against real logs, because no
-log of a full ``make test`` was kept. They were checked on the lines they
-quote, in logs written as above. The make-mutants row became the result
-row of M30 (``M30 simulator abort (not a kill) unit-engine``), and the
-make-coverage row stayed the line that report() of coverage.py prints for
-the one missed point.
+The make-mutants and make-coverage rows could not be checked against
+real logs, because no log of a full ``make test`` was kept. They were
+checked on the lines they quote, in logs written as above. The
+make-mutants row became the result row of M30 (``M30 simulator abort
+(not a kill) unit-engine``), and the make-coverage row stayed the line
+that report() of coverage.py prints for the one missed point. The
+top-soft_err_prior_y_held row classes as known against the case's log
+from coverage.py on seed 1, and two logs of coverage.py runs on that case
+alone (one that produced no data, one that reported on a single case's
+data) class as failures, because their failing lines are not listed.
 
 Status
 ------
@@ -3908,4 +3962,6 @@ Op SOFT (release 1.1)
        gsic_cover.sv (section Cover points)
      - In the full ``make coverage`` on commit da160fd, 91 of the 92
        cover points were hit, and cover_y_freed_by_prior_cut was not
-       (a listed known failure, section Cover points)
+       (a listed known failure). soft_err_prior_y_held, written for it
+       since, reaches it but fails on a read past the cut (section Cover
+       points)

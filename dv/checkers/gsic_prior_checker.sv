@@ -559,6 +559,12 @@ module gsic_prior_checker #(
         job, job.y_prb, job.y_symbol, last_subcarrier(job, job.y_beat + beats - 1)
     );
     int unsigned used_re = last_re;
+    // The burst's last RE at its full length, which the order rule waits for
+    // unless the cut clause lets it go
+    int unsigned whole_last_re = re_of(
+        job, job.y_prb, job.y_symbol, last_subcarrier(job, job.y_beat + expected - 1)
+    );
+    int unsigned whole_beats;
     a_y_burst_cut :
     assert (beats == expected || (job.cut_set && beats < expected))
     else
@@ -593,6 +599,9 @@ module gsic_prior_checker #(
              int'(job.prior_next) - 1
              ));
       if (prior_beats_below(job, used_re + 1) == job.prior_next) hit("prior_y_waited");
+      whole_beats = prior_beats_below(job, whole_last_re + 1);
+      if (job.prior_cut && first_re < job.cut && whole_beats > job.prior_next)
+        hit("prior_y_freed_by_cut");
     end
 
     burst.kind = BURST_Y;

@@ -2796,6 +2796,47 @@ def _soft_err_prior_decerr(b):
     fenced_error(b, bad, good, txn.prior_beats(bad)[20], "decerr")
 
 
+def y_held_job(b, **changes):
+    """SOFT 16x16, every layer 256-QAM (B = 128, one RE a prior beat), 2 PRB."""
+    options = dict(op=OP_SOFT, ant=16, layers=16, qam=[QAM_256] * 16, prb_count=2, prb_first=60, snr_db=30.0,
+                   prior_info=0.9)
+    options.update(changes)
+    return b.add_job(Job(**options))
+
+
+# RE 121 is RE 1 of symbol 10 of the job's first PRB, inside the 4-beat y
+# burst of REs 120 to 127
+HELD_CUT = 121
+
+
+@case("soft_err_prior_y_held", 537, "SOFT 16x16 256-QAM (B = 128) at RD_LEAD 1024 and 20-cycle read latency, "
+      f"its priors holding y back: SLVERR on prior beat {HELD_CUT} while the y burst of REs 120 to 127 waits for "
+      "the prior burst of REs 124 to 127, so the cut lets it go (the cut clause of the order rule). ERR_RD, "
+      "re_count 121, no read past the cut after the error beat, then a clean SOFT job", rd_latency=20,
+      **SOFT_RELEASE)
+def _soft_err_prior_y_held(b):
+    b.declare_rings()
+    bad = y_held_job(b)
+    good = y_held_job(b, prb_count=1, prb_first=100, prior_info=0.5)
+    if txn.prior_beat_first_re(bad, HELD_CUT) != HELD_CUT:
+        raise ValueError(f"case {b.name}: prior beat {HELD_CUT} does not start RE {HELD_CUT}")
+    b.rd_error(txn.prior_beats(bad)[HELD_CUT], BEAT_BYTES, "slverr")
+    fence_past_cut(b, bad)
+    b.start()
+
+    # A lead of 32 y beats (64 REs) keeps y waiting for the priors, which run
+    # at most 12 REs ahead. The error beat must land before room for the next
+    # prior burst frees, about 65 cycles after its own burst, hence the short
+    # read latency.
+    b.setup(rd_lead=1024)
+    b.run([bad, good], batch=1)
+    covered(b, "rd_cut_fenced")
+    covered(b, "prior_y_freed_by_cut")
+    b.settle_checks()
+    if b.expect_cpl[0].re_count != HELD_CUT:
+        raise ValueError(f"case {b.name}: the model does not cut at RE {HELD_CUT}")
+
+
 # 256-QAM on every layer, so prior reads run ahead during the whole long job
 SOFT_Q256 = dict(code=QAM_256, prior_info=0.9)
 

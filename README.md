@@ -190,7 +190,7 @@ channel.
 | Largest flop store outside the RAM wrappers | 4,096 bits (the write buffer of gsic_wr and the y output beats of gsic_rd), 26,919 bits of flop stores in all | at most 4,096 bits each | `make synth-count` (commit 6c270c9) |
 | RTL line coverage over all tests | 99.9% (1,054 of 1,055) | at least 90% | `make coverage` (in `bash .ci/run` on commit da160fd) |
 | RTL branch coverage over all tests | 99.6% (1,447 of 1,453) | at least 90% | `make coverage` (as above) |
-| Test-plan cover points hit | 91 of 92, the 31 of op SOFT included; cover_y_freed_by_prior_cut is hit by no case (known issues) | all | `make coverage` (as above) |
+| Test-plan cover points hit | 91 of 92, the 31 of op SOFT included; cover_y_freed_by_prior_cut is reached only by soft_err_prior_y_held, which fails (known issues) | all | `make coverage` (as above) |
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass, none bounded; every one has a concurrent twin run in `make test`, those of the xbar queue and the prior buffer also asserting the proofs' assumptions on the real neighbours; the PRB handoff and RE interleaver proofs take every op, SOFT included | all | `make formal` |
 | Mutants (39 deliberate one-line RTL faults, nine of them in the logic of op SOFT) | 34 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M26 and M31 were proved again on the release 1.1 RTL, and so was the proof that M07 (which an internal assertion kills) is equivalent on the outputs; M24 was proved on the release 1.1 prior buffer during integration and its last rerun was stopped by the machine's memory | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
@@ -251,7 +251,8 @@ with its reason.
 | Op SOFT gain at 64 antennas | the pass meets every accuracy target, but at 64 antennas it gains little over the MMSE op, because it keeps the MMSE filter: with perfect priors, +0.046 dB at 64x16 16-QAM and +0.0021 dB at 64x8 64-QAM on the same draws. The 64x8 gain shows above its sampling error only on 3,840 PRBs per point (0.0006 dB), ten times the draws of the other figures, so it is a check of its own (`make accuracy-perfect-64x8`); on the sweep's 384 PRBs it measured +0.0006 dB against a 0.0020 dB sampling error. The requirements set no gain figure, and the pass pays off when the layers approach the antennas (+5.5 dB at 16x16 in a double-precision study, numerics specification, section Measured accuracy of the pass) |
 | Op SOFT layout | on the release 1.1 RTL (commit a9e8fbd), gsic_regs, gsic_sched and gsic_sic_lane pass `make pnr` at full size and gsic_recip with its three users and gsic_order at `MAX_LAYERS 4`, and gsic_soft, new in release 1.1, passes at full size with 43,897 cells (section Layout). The rest were stopped or not started because the machine ran short of memory with four layout runs, the helpers' simulations and CI on it: gsic_sic at `MAX_LAYERS 4` with the new lane as 4 macros passed clock tree synthesis (423 hold buffers) and global routing at +75.2 ps WC and was stopped 24 minutes into detailed routing, gsic_rd at 16x4 passed clock tree synthesis (6,568 hold buffers, no setup violation) and was stopped in global routing, and gsic_buf at 16x4 and gsic_array with its lane macros were not laid out. gsic_array, the one changed unit not timed at full size on release 1.1, was not timed either: its run was stopped for CI in the previous attempt and held back for memory in this one (`make timing PNR_UNIT=gsic_array`). Every other changed unit meets timing at full size before layout, the least margin +296.0 ps in gsic_sic (`make timing`, implementation document, section Pre-layout timing) |
 | Release checks of release 1.1 | run on the release 1.1 RTL (commit a9e8fbd) only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, and the 32x8 and 64x16 gate-level checks did not start. `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at 32x4, 16x16, 16x8 and 16x4; it runs SIC jobs only. `make sweep` passed 70 of 70 runs (rand_a to rand_f and r32x8_rand on seeds 62000 to 62009), rand_f on seeds 62010 to 62039 as well, and r16x4_rand_f and r32x8_rand_f on case seeds 1 to 10; r16x4_rand was not swept on release 1.1 (verification document, sections Gate-level and four-state checks, The reduced builds and Seed sweeps). Release 1.0.1 passed every one of these at every size |
-| Cover points of op SOFT | gsic_cover.sv has 31 cover points of op SOFT (92 in the plan in all). One is reached by no case yet, so `make coverage` fails on it and lists it as a known failure: a y burst let go by the cut clause of the order rule, which needs a prior error on one of the last prior beats issued while y is held back. A job start with the previous job's priors still in the prior buffer (DR-17) is reached once in the whole run (verification document, section Cover points) |
+| Cover points of op SOFT | gsic_cover.sv has 31 cover points of op SOFT (92 in the plan in all). One, a y burst let go by the cut clause of the order rule, is reached only by soft_err_prior_y_held, which fails (next row), so `make coverage` still misses it and lists it as a known failure. A job start with the previous job's priors still in the prior buffer (DR-17) is reached once in the whole run (verification document, section Cover points) |
+| Read past a prior cut | in soft_err_prior_y_held (16x16, every layer 256-QAM, an SLVERR on prior beat 121 while the y burst of REs 120 to 127 waits for its priors) the cut clause of the order rule lets that y burst go, and the block issues all 4 of its beats three cycles after the error beat. Its beats of REs 122 to 127 lie wholly past the cut, one cycle after the two-cycle slack of the interface specification, section Read errors, so gsic_cut_checker fails the case; it is listed as a known failure. The RTL must shorten a burst let go by the cut to the beats before it, or the specification must allow that one burst whole (verification document, section Cover points) |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
 | Layout of release 1.0.1 | the runs of release 1.0.1 that did not finish, for machine time and memory, are in the implementation document, section Layout: gsic_rd and gsic_buf at 16x4 passed clock tree synthesis (6,175 and 33 hold buffers) and gsic_rd global routing at +398.1 ps; the three hierarchical units passed clock tree synthesis and global routing (gsic_array +207.7 ps, its detailed routing needing more than 15 GB; gsic_sic +226.6 ps; gsic_ldl +54.5 ps in its second run, after the first missed setup into its `recip_req_data` output, which is now registered), and the H bank segment routed completely in its first run but missed BC hold by 28.4 ps. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off |
 | Timing margin | before layout, gsic_array keeps 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). gsic_ldl has not been timed again since. Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs keeps at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures
