@@ -1216,23 +1216,34 @@ fail_prb = prb_first + floor(cut / (12 nsym)). A prior beat can hold REs
 of several PRBs, and fail_prb is still the PRB of the cut RE.
 
 Example: a 4-layer SOFT job with modulations 256-QAM, 256-QAM, 64-QAM and
-QPSK has B = 24. An SLVERR on beat 7 of its prior stream (bytes 896 to
-1023) cuts at RE floor(896 / 24) = 37, whose bytes 888 to 911 straddle
-beats 6 and 7. The LLR bytes of REs 0 to 36 (bytes 0 to 887) are written,
-and with nsym 12 the completion has ERR_RD, re_count 37 and fail_prb
-equal to prb_first. An H error on the job's second PRB, seen before or
-after, cuts at RE 144 and loses to the prior error's cut.
+QPSK has B = 24. An SLVERR on the prior stream's read of beat 5 (bytes
+640 to 767) cuts at RE floor(640 / 24) = 26, whose bytes 624 to 647
+straddle beats 4 and 5. The LLR bytes of REs 0 to 25 (bytes 0 to 623) are
+written, and with nsym 12 the completion has ERR_RD, re_count 26 and
+fail_prb equal to prb_first. An H error on the job's second PRB, seen
+before or after, cuts at RE 144 and loses to the prior error's cut. Beat
+5 holds no sample RE at nsym 12, so only the prior stream reads it. Beat
+7 (bytes 896 to 1023, REs 37 to 42) also holds the second sample run of
+PRB 0 (REs 39 to 41), so the estimate read of PRB 0 reads it too. An
+error on the prior stream's read of beat 7 alone cuts at RE 37, and an
+error on every read of it cuts at RE 0 (see the estimate errors below).
 
 With one QPSK layer and nsym 1, B is 2 and one beat holds the priors of 64
-REs, more than five PRBs. An SLVERR on beat 1 (bytes 128 to 255) cuts at
-RE 64, the fifth RE of the job's PRB 5, and the completion has ERR_RD,
-re_count 64 and fail_prb = prb_first + 5.
+REs, more than five PRBs. An SLVERR on the prior stream's read of beat 1
+(bytes 128 to 255) cuts at RE 64, the fifth RE of the job's PRB 5, and the
+completion has ERR_RD, re_count 64 and fail_prb = prb_first + 5. At nsym
+1 the sample run of a PRB is the whole PRB, so the estimate read of PRB 5
+(REs 60 to 71, bytes 120 to 143) reads beat 1 as well, and an error on
+every read of beat 1 cuts at RE 60 instead.
 
 An estimate beat of PRB p answered with SLVERR or DECERR sets a cut at
 the first RE of PRB p, 12 * nsym * p, as an H error of that PRB does,
 because the PRB's filter depends on every sample. The lowest cut so far
-wins over H, y, prior and estimate errors. No estimate burst of a PRB at
-or past the cut is issued, and estimate data of such a PRB is dropped.
+wins over H, y, prior and estimate errors. A PRB whose first RE lies
+before the cut keeps its estimate read even when the cut falls inside
+the PRB, because its REs before the cut still need their filter. No
+estimate burst of a PRB whose first RE is at or past the cut is issued,
+and estimate data of such a PRB is dropped.
 A beat that both reads touch is answered separately on each read, and
 each read that returns an error sets its own cut. When the memory
 answers every read of a beat with an error, the job's cut is therefore

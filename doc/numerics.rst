@@ -1084,13 +1084,13 @@ Formats between units.
      - K_W = 20, unsigned
      - see below
      - lambda'_j / sqrt(N_j), one per layer and PRB.
-   * - Inverse SINR ISNR
-     - ISNR_W = 18, unsigned
-     - (18, 11)
-     - Stage scalar, 0 to 127.9995.
+   * - Correction factor ISNR
+     - ISNR_W = 24, unsigned
+     - (24, 11)
+     - Stage scalar E / mu, 0 to 8191.9995.
    * - Wide estimate X0
-     - EST_WIDE_W = 18, signed
-     - (18, 5)
+     - EST_WIDE_W = 22, signed
+     - (22, 5)
      - Before the correction.
 
 Besides rnd, sat, satu and bitlen of section Conventions the pass uses
@@ -1409,27 +1409,39 @@ Each stage gets one more scalar, E / mu on the (18, 11) grid, which is
 uses, because 1/mu = RM 2\ :sup:`1 - nM`::
 
     ISNR = 0                                          flagged stage
-         = satu(rnd(RM, nM - 12) - 2^11, 0, 2^18 - 1) otherwise
+         = satu(rnd(RM, nM - 12) - 2^11, 0, 2^24 - 1) otherwise
 
 Worked out over every code of mu, it is within 3 LSBs of 2\ :sup:`11` E
-/ mu, and it saturates for mu below 0.0078, where LSINR is already 0
-(SINR below 1/64). Stage t of an RE
+/ mu. E / mu is 1 / (vbar_k SINR_k), so a layer with confident priors of
+its own has a large one even at a moderate SINR: at a vbar_k of 1/64 and
+an SINR of 1/64, the smallest that still gives a nonzero LSINR, it is
+4096. ISNR holds E / mu up to 8191.9995, so it never saturates on a stage
+whose LSINR is above zero, and a saturated ISNR only meets a layer whose
+LLRs are zero anyway. (Release 1.1 kept ISNR in 18 bits, where E / mu
+was 1 / SINR and saturated only with LSINR at 0. With the loads of
+release 1.2 an 18-bit ISNR would saturate for every layer with confident
+own priors and an SINR below 0.5, and the estimate would then echo the
+layer's own prior.) Stage t of an RE
 filters ztilde instead of z (the MMSE filter of section Detection, over
 every position) and subtracts the correction before the estimate is
 saturated::
 
     acc  = sum over j of S[t][j] * Ztilde[j]
-    X0   = sat(rnd(acc, est_shift[t]), 18)           (18, 5)
+    X0   = sat(rnd(acc, est_shift[t]), 22)           (22, 5)
     corr = rnd(x6_t * ISNR_t, f6 + 6)                per part, (n, 5)
     X[t] = sat(X0 - corr, 12)                        estimate, (12, 5)
 
 The correction is x6 2\ :sup:`-f6` ISNR 2\ :sup:`-11` on the grid, the
-grid value of xbar times 1/SINR1. It is subtracted from the 18-bit X0 and
+grid value of xbar times E / mu. It is subtracted from the 22-bit X0 and
 not from the saturated estimate, because before the correction the filter
-output holds the grid value of xbar times 1/SINR1 on top of the symbol,
+output holds the grid value of xbar times E / mu on top of the symbol,
 which passes the estimate's range of 64 for a weak layer with a confident
-prior (a 256-QAM level of 15 at SINR1 of 0.25 adds 60 to it). abs(corr)
-is below 2\ :sup:`16`, so X0 - corr needs 19 bits before the saturation.
+prior (a 256-QAM level of 15 at E / mu of 4096 adds 61,440 to it, just
+below 2\ :sup:`21` in (22, 5)). abs(corr) is below 2\ :sup:`21`, so
+X0 - corr needs 23 bits before the saturation. For such a layer the
+engine's relative error is amplified by E / mu as well, and the model
+measured up to 122 steps of the grid on a 256-QAM layer at SINR 0.27,
+whose LLR scale is small.
 
 The layer's own soft symbol reaches X0 through its share of ztilde, which
 is rounded in the add at the array and again in the filter sum, and the
@@ -1529,7 +1541,7 @@ constant.
      - 2
    * - x6 * ISNR, real and imaginary part
      - gsic_sic
-     - 6 x 18
+     - 6 x 24
      - 2
    * - LSINR * RD, and in turn sm * (IB - 1024) and dev * TN
      - gsic_soft
