@@ -25,9 +25,11 @@ SQRT_N = {0: 5793, 1: 12953, 2: 26545, 3: 53405}
 ISQRT_N = {0: 46341, 1: 20724, 2: 10112, 3: 5026}
 LLR_K = {0: 131072, 1: 26214, 2: 6242, 3: 1542}
 
+RE_PER_SYMBOL = 12
+
 RECIP_SEED = [(131072 + (65 + 2 * i)) // (2 * (65 + 2 * i)) for i in range(32)]
 
-# Second pass with soft-symbol cancellation (op SOFT, release 1.1)
+# Second pass with soft-symbol cancellation (op SOFT)
 PRIOR_W = 8
 PRIOR_EXP_MIN, PRIOR_EXP_MAX = -4, 3
 TANH_IDX_W = 7
@@ -37,15 +39,37 @@ XBAR_W = 6
 V_W = 8
 V_ONE = 1 << 7
 SOFT_GROUP = 16
-WGT_W = 8
-WGT_EXP_MAX = 7
-D_W = 17
-D_ONE = 1 << 16
-D_MIN = 1 << 13
 K_W = 20
 ISNR_W = 18
 ISNR_FRAC = 11
 EST_WIDE_W = 18
+
+# The estimate of the loads (release 1.2). VC_MIN is 1536 v_min, with the
+# provisional v_min of 1/16.
+SAMPLE_RES = 12
+SAMPLE_RUNS_MAX = 4
+VBAR_SUM_W = 11
+VC_ONE = SAMPLE_RES * V_ONE
+VC_MIN = 96
+IB_W = 17
+IB_FRAC = 10
+IB_ONE = 1 << IB_FRAC
+LAM_W = 38
+
+# Weights and the group's LLR scale (release 1.2)
+WGT_W = 8
+WGT_EXP_W = 4
+WGT_EXP_MAX = (1 << WGT_EXP_W) - 1
+WGT_OFF = 6
+WGT_ENTRY_W = WGT_W + WGT_EXP_W
+WSUM_W = 35
+D_W = 18
+D_FRAC = 12
+D_ONE = 1 << D_FRAC
+D_MIN = 512
+D_MAX = (1 << D_W) - 1
+DEV_D_W = 9
+TN = [((1 << 16) + 6 * n) // (12 * n) for n in range(1, SOFT_GROUP + 1)]
 
 TANH = [int(np.floor(128.0 * np.tanh(i / 32.0) + 0.5)) for i in range(1 << TANH_IDX_W)]
 X6_FRAC = {0: 4, 1: 3, 2: 2, 3: 1}
@@ -169,8 +193,8 @@ def matched_filter(h, y):
     return np.stack([z_re, z_im], -1)
 
 
-def normalize(g_raw, z_raw, sigma2_code):
-    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code)
+def normalize(g_raw, z_raw, sigma2_code, lam=None):
+    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code, lam)
     return m, k, gfull, sigma2p, normalize_z(z_raw, k)
 
 
@@ -178,10 +202,13 @@ def normalize_z(z_raw, k):
     return sat(rnd_arr(z_raw, k + 2), Z_W)
 
 
-def normalize_gram(g_raw, sigma2_code):
+def normalize_gram(g_raw, sigma2_code, lam=None):
+    """Block exponent from the largest G[i][i] + lam_i (lam_i = sigma2 unless
+    SOFT gives the loads), the stored Gram and sigma2'."""
     layers = g_raw.shape[0]
-    diag_max = max(int(g_raw[i, i, 0]) for i in range(layers))
-    m = diag_max + int(sigma2_code)
+    if lam is None:
+        lam = [int(sigma2_code)] * layers
+    m = max(int(g_raw[i, i, 0]) + int(lam[i]) for i in range(layers))
     k = bitlen(m) - 16
     gp = sat(rnd_arr(g_raw, k), GRAM_W)
     # Hermitian expansion of the stored upper triangle
@@ -195,13 +222,22 @@ def normalize_gram(g_raw, sigma2_code):
     return m, k, gfull, sigma2p
 
 
+def normalize_loads(lam, k, sigma2p):
+    """lambda'_i = max(sigma2', rnd(lam_i, k)), the engine's diagonal load per layer."""
+    return np.maximum(sigma2p, rnd_arr(np.asarray(lam, dtype=np.int64), k))
+
+
 # Inverse engine
 
-def ldl_inverse(gfull, sigma2p, trace):
+def ldl_inverse(gfull, sigma2p, trace, lamp=None):
+    """The engine on A = G' + diag(lambda'), lambda' = sigma2' unless SOFT
+    gives its loads."""
     layers = gfull.shape[0]
+    if lamp is None:
+        lamp = np.full(layers, sigma2p, dtype=np.int64)
     a = gfull.copy()
     for i in range(layers):
-        a[i, i, 0] += sigma2p
+        a[i, i, 0] += int(lamp[i])
     trace["A"] = a.copy()
 
     lm = np.zeros_like(a)
@@ -329,8 +365,12 @@ def _filter_row(q, pexp, k, cols, mu, qam_k, layers):
     return f, min(est_shift, EST_SHIFT_MAX), False, info
 
 
-def order_stages(q, pexp, sigma2p, qam, sic, trace):
+def order_stages(q, pexp, sigma2p, qam, sic, trace, lamp=None, ib=None):
+    """Stages of SIC or MMSE. SOFT passes its loads lambda' (for E) and IB
+    (for its SINR), and each stage then also carries Es and its reciprocal."""
     layers = q.shape[0]
+    if lamp is None:
+        lamp = np.full(layers, sigma2p, dtype=np.int64)
     q = q.copy()
     remaining = list(range(layers))
     cap = [CAP_NONE] * layers
@@ -351,10 +391,17 @@ def order_stages(q, pexp, sigma2p, qam, sic, trace):
               "P_before": q.copy()}
 
         qc = max(int(q[k, k, 0]), 0)
-        e = satu(rnd(sigma2p * qc, 15 - 2 * int(pexp[k])), 0, MU_ONE)
+        e = satu(rnd(int(lamp[k]) * qc, 15 - 2 * int(pexp[k])), 0, MU_ONE)
         mu = MU_ONE - e
         re_, ne, e_sat = recip(e)
-        sinr = satu(rnd(re_, ne - 6) - 32, 0, SINR_MAX)
+        if ib is None:
+            sinr = satu(rnd(re_, ne - 6) - 32, 0, SINR_MAX)
+        else:
+            # SINR = 1/Es - lambda_k / sigma2, with Es = sigma2 q_kk
+            es = satu(rnd(sigma2p * qc, 15 - 2 * int(pexp[k])), 0, MU_ONE)
+            rs, ns, es_sat = recip(es)
+            sinr = satu(rnd(rs, ns - 6) - rnd(int(ib[k]), IB_FRAC - 5), 0, SINR_MAX)
+            st.update({"Es": es, "recip_Es": (rs, ns, es_sat)})
         f, est_shift, flag, info = _filter_row(q, pexp, k, cols, mu, qam[k], layers)
         lsinr = 0 if flag else min(sinr, cap[k])
         st.update({"Qc": qc, "E": e, "mu": mu, "recip_E": (re_, ne, e_sat),
@@ -625,52 +672,111 @@ def soft_symbols(codes, qam, prior_exp):
     return x6, v, parts
 
 
+def sample_runs(nsym):
+    """The estimate's sample runs of a PRB: (first RE, RE count) of min(nsym, 4)
+    runs of 12 / n_s REs, run i from symbol floor(i nsym / n_s) at subcarrier
+    i 12 / n_s."""
+    count = min(nsym, SAMPLE_RUNS_MAX)
+    length = SAMPLE_RES // count
+    return [(RE_PER_SYMBOL * (i * nsym // count) + i * length, length) for i in range(count)]
+
+
+def sample_res(nsym):
+    """PRB-relative indices of the 12 sample REs, in run order."""
+    return np.concatenate([np.arange(first, first + length) for first, length in sample_runs(nsym)])
+
+
+def layer_loads(ib, sigma2_code):
+    """lam_j = sigma2 + sigma2 (IB_j - 1024) / 1024, with sigma2 cut to a
+    16-bit mantissa for the product. Exactly sigma2 where IB_j is 1024."""
+    sigma2_code = int(sigma2_code)
+    shift = max(0, bitlen(sigma2_code) - 16)
+    mantissa = sigma2_code >> shift
+    return sigma2_code + rnd_arr(mantissa * (np.asarray(ib, dtype=np.int64) - IB_ONE), IB_FRAC - shift)
+
+
+def estimate_loads(v_sample, sigma2_code):
+    """gsic_soft's estimator on v [12, L] of the sample REs: the sums, the
+    clamped estimate vc, IB = 1/vbar in (17, 10) and the loads lam."""
+    vsum = np.asarray(v_sample, dtype=np.int64).sum(axis=0)
+    vc = np.maximum(VC_MIN, vsum)
+    r, n, _ = recip_arr(vc)
+    ib = rnd_arr(3 * r, n - 3)
+    return {"vsum": vsum, "vc": vc, "recip_vc": (r, n), "IB": ib, "lam": layer_loads(ib, sigma2_code)}
+
+
 def soft_constants(sigma2p):
-    """K_m = sigma2' / sqrt(N) per modulation, 20 fraction bits."""
+    """K per modulation code at one load for every layer (lambda'_j = sigma2')."""
     return np.array([rnd(sigma2p * ISQRT_N[m], 12) for m in range(4)], dtype=np.int64)
 
 
-def ztilde(zp, x6, qam, consts):
-    """The array's add of sigma2'' xbar to every z' entry, per part."""
+def ztilde_factors(lamp, qam):
+    """K_j = lambda'_j / sqrt(N_j), 20 fraction bits, per layer."""
+    return np.array([rnd(int(load) * ISQRT_N[code], 12) for load, code in zip(lamp, qam)], dtype=np.int64)
+
+
+def ztilde(zp, x6, qam, factors):
+    """The array's add of lambda''_j xbar_j to every z' entry, per part, with
+    factors K_j per layer."""
+    assert len(factors) == len(qam)
     out = np.zeros_like(zp)
     for layer, code in enumerate(qam):
-        add = rnd_arr(x6[:, layer, :] * consts[code], X6_FRAC[code] + 6)
+        add = rnd_arr(x6[:, layer, :] * int(factors[layer]), X6_FRAC[code] + 6)
         out[:, layer, :] = sat(zp[:, layer, :] + add, Z_W)
     return out
 
 
 def inverse_sinr(stage):
-    """ISNR of a stage, 1 / SINR1 in (18, 11), from the reciprocal of mu."""
+    """ISNR of a stage, (1 - mu) / mu in (18, 11), from the reciprocal of mu."""
     if stage["zero"]:
         return 0
     rm, nm = stage["recip_mu"]
     return satu(rnd(rm, nm - 12) - (1 << ISNR_FRAC), 0, (1 << ISNR_W) - 1)
 
 
-def soft_weights(q, pexp, sigma2p, stages):
+def to8(x, shift):
+    """rnd() to 8 bits, clamped at 255."""
+    return np.minimum(255, rnd_arr(x, shift))
+
+
+def weight_columns(ib):
+    """Column factor (1/vbar_j)^2 = C8_j 2^(cq_j + 2 eb_j - 20) per layer."""
+    ib = np.asarray(ib, dtype=np.int64)
+    eb = bitlen_arr(ib) - 8
+    ib8 = to8(ib, eb)
+    cq_full = ib8 * ib8
+    cq = bitlen_arr(cq_full) - 8
+    return {"eb": eb, "ib8": ib8, "Cq": cq_full, "cq": cq, "C8": to8(cq_full, cq)}
+
+
+def soft_weights(q, pexp, sigma2p, stages, ib=None):
     """gsic_order's weight rows: mantissas wm [L, L] (8 bits) and exponents
-    we [L, L], w_kj = wm 2^-(8 + we). Returns (wm, we, rows) with rows the
-    trace per stage."""
+    we [L, L] (4 bits), w_kj = wm 2^(WGT_OFF - 8 - we). ib is IB_j per layer
+    (1024, vbar = 1, where not given). Returns (wm, we, rows, columns) with
+    rows the trace per stage and columns the column factors."""
     layers = q.shape[0]
+    ib = np.full(layers, IB_ONE, dtype=np.int64) if ib is None else np.asarray(ib, dtype=np.int64)
+    columns = weight_columns(ib)
     wm = np.zeros((layers, layers), dtype=np.int64)
     we = np.zeros((layers, layers), dtype=np.int64)
     rows = [{"layer": st["layer"]} for st in stages]
-    live = [index for index, st in enumerate(stages) if not (st["zero"] or st["E"] == 0 or layers == 1)]
+    live = [index for index, st in enumerate(stages)
+            if not (st["zero"] or st["E"] == 0 or st.get("Es", st["E"]) == 0 or layers == 1)]
     if not live:
-        return wm, we, rows
+        return wm, we, rows, columns
 
-    # Row scale, 1/mu + 1/E with one aligned add
+    # Row factor 1/(Es mu) from the two reciprocals, each cut to 8 bits
     scale = []
     for index in live:
         rm, n_mu = stages[index]["recip_mu"]
-        re_, n_e, _ = stages[index]["recip_E"]
-        low = min(n_mu, n_e)
-        y = rnd(rm, n_mu - low) + rnd(re_, n_e - low)
-        h_r = bitlen(y)
-        scale.append((y, h_r, min(255, rnd(y, h_r - 8)), low))
-    low = np.array([row[3] for row in scale], dtype=np.int64)[:, None]
-    h_r = np.array([row[1] for row in scale], dtype=np.int64)[:, None]
-    r8 = np.array([row[2] for row in scale], dtype=np.int64)[:, None]
+        rs, n_s, _ = stages[index].get("recip_Es", stages[index]["recip_E"])
+        rm8, rs8 = min(255, rnd(rm, 9)), min(255, rnd(rs, 9))
+        product = rm8 * rs8
+        h_r = bitlen(product)
+        scale.append((rm8, rs8, product, h_r, min(255, rnd(product, h_r - 8)), n_mu, n_s))
+    h_r = np.array([row[3] for row in scale], dtype=np.int64)[:, None]
+    r8 = np.array([row[4] for row in scale], dtype=np.int64)[:, None]
+    n_sum = np.array([row[5] + row[6] for row in scale], dtype=np.int64)[:, None]
 
     # Each weight with its own exponent, every live row at once
     k = np.array([stages[index]["layer"] for index in live], dtype=np.int64)[:, None]
@@ -679,124 +785,147 @@ def soft_weights(q, pexp, sigma2p, stages):
     a_re = sat(rnd_arr(sigma2p * q[k, others, 0], shift), COEF_W)
     a_im = sat(rnd_arr(sigma2p * q[k, others, 1], shift), COEF_W)
     g = bitlen_arr(np.maximum(np.abs(a_re), np.abs(a_im))) - 8
-    s = (np.minimum(255, rnd_arr(np.abs(a_re), g)) ** 2
-         + np.minimum(255, rnd_arr(np.abs(a_im), g)) ** 2)
+    s = to8(np.abs(a_re), g) ** 2 + to8(np.abs(a_im), g) ** 2
     s_shift = bitlen_arr(s) - 8
-    s8 = np.minimum(255, rnd_arr(s, s_shift))
-    t = s8 * r8
-    c = low + 33 - h_r - 2 * g - s_shift
+    s8 = to8(s, s_shift)
+    p = s8 * columns["C8"][others]
+    p_shift = bitlen_arr(p) - 8
+    p8 = to8(p, p_shift)
+    t = p8 * r8
+    c = (40 + n_sum - p_shift - s_shift - 2 * g - columns["cq"][others] - 2 * columns["eb"][others] - h_r)
     exponent = satu(c + 8 - bitlen_arr(t), 0, WGT_EXP_MAX)
-    # A zero A_j takes the same steps, with g and s of -8, to wm = 0 and we = 7
-    wm[k, others] = np.minimum(255, rnd_arr(t, c - exponent))
+    # A zero A_j takes the same steps, with g, s and p of -8, to wm = 0
+    wm[k, others] = to8(t, c - exponent)
     we[k, others] = exponent
     for at, index in enumerate(live):
-        y, h_r_row, r8_row, low_row = scale[at]
-        rows[index].update({"A": np.stack([a_re[at], a_im[at]], -1), "Y": y, "hr": h_r_row, "r8": r8_row,
-                            "m": low_row, "g": g[at], "S": s[at], "s": s_shift[at], "S8": s8[at], "T": t[at],
-                            "c": c[at]})
-    return wm, we, rows
+        rm8, rs8, product, h_r_row, r8_row, _, _ = scale[at]
+        rows[index].update({"A": np.stack([a_re[at], a_im[at]], -1), "rm8": rm8, "rs8": rs8, "Yp": product,
+                            "hr": h_r_row, "r8": r8_row, "g": g[at], "S": s[at], "s": s_shift[at],
+                            "S8": s8[at], "P": p[at], "p": p_shift[at], "P8": p8[at], "T": t[at], "c": c[at]})
+    return wm, we, rows, columns
 
 
-def group_scales(v, wm, we, lsinr):
-    """SSINR [n, L] from v [n, L] by groups of 16 RE slots, the weights and LSINR [L].
-
-    A slot without an RE counts as v = 1. Returns (ssinr, groups) with the
-    trace of each group.
-    """
+def group_scales(v, wm, we, lsinr, vc):
+    """SSINR [n, L] from v [n, L] by groups of 16 REs, against the PRB's
+    estimate vc [L], with the weights and LSINR [L]. A short group (the last
+    of a PRB, or one closed by a read cut) averages over the REs it holds.
+    Returns (ssinr, groups) with the trace of each group."""
     count, layers = v.shape
-    ssinr = np.zeros((count, layers), dtype=np.int64)
-    groups = []
-    for start in range(0, count, SOFT_GROUP):
-        stop = min(start + SOFT_GROUP, count)
-        vsum = v[start:stop].sum(axis=0) + V_ONE * (SOFT_GROUP - (stop - start))
-        u = V_ONE - rnd_arr(vsum, 4)
-        total = ((wm * u[None, :]) << (WGT_EXP_MAX - we)).sum(axis=1)
-        d = np.maximum(D_MIN, D_ONE - rnd_arr(total, 6))
-        rd, nd, _ = recip_arr(d)
-        recips = list(zip(rd.tolist(), nd.tolist()))
-        scale = np.minimum(SINR_MAX, rnd_arr(np.asarray(lsinr, dtype=np.int64) * rd, nd))
-        ssinr[start:stop] = scale[None, :]
-        groups.append({"first": start, "count": stop - start, "Vsum": vsum, "u": u, "Sum": total,
-                       "D": d, "recip_D": recips, "SSINR": scale})
+    first = np.arange(0, count, SOFT_GROUP)
+    held = np.minimum(SOFT_GROUP, count - first)
+    vsum = np.add.reduceat(np.asarray(v, dtype=np.int64), first, axis=0)
+    dev = held[:, None] * np.asarray(vc, dtype=np.int64)[None, :] - SAMPLE_RES * vsum
+    table = np.asarray(TN, dtype=np.int64)[held - 1]
+    d = sat(rndm_arr(dev * table[:, None], 16), DEV_D_W)
+    terms = (wm[None, :, :] * np.abs(d)[:, None, :]) << (15 - we)[None, :, :]
+    total = (np.sign(d)[:, None, :] * terms).sum(axis=2)
+    scale_d = satu(D_ONE - rnd_arr(total, 24 - D_FRAC), D_MIN, D_MAX)
+    rd, nd, _ = recip_arr(scale_d)
+    scale = np.minimum(SINR_MAX, rnd_arr(np.asarray(lsinr, dtype=np.int64)[None, :] * rd, nd + 4))
+    ssinr = np.repeat(scale, held, axis=0)
+    groups = [{"first": int(start), "count": int(n), "Vsum": vsum[index], "dev": dev[index], "d": d[index],
+               "Sum": total[index], "D": scale_d[index], "recip_D": list(zip(rd[index].tolist(), nd[index].tolist())),
+               "SSINR": scale[index]} for index, (start, n) in enumerate(zip(first, held))]
     return ssinr, groups
 
 
-def soft_pass(zp, sigma2p, q, pexp, stages, s, scalars, qam, priors, prior_exp, tr, trace):
-    """The SOFT additions on the MMSE op's set. Returns estimates [n, L, 2]
-    and SSINR [n, L], both in layer order. The order is the identity, so
-    stage t is layer t."""
-    layers = len(qam)
+def soft_priors(priors, qam, prior_exp):
+    """x6 [n, L, 2], v [n, L] and the moments of every layer, from prior codes
+    [n, sum of Qm]."""
     edges = np.cumsum([0] + [TABLES[code].qm for code in qam])
-    x6 = np.zeros((zp.shape[0], layers, 2), dtype=np.int64)
-    v = np.zeros((zp.shape[0], layers), dtype=np.int64)
+    x6 = np.zeros((priors.shape[0], len(qam), 2), dtype=np.int64)
+    v = np.zeros((priors.shape[0], len(qam)), dtype=np.int64)
     moments = []
     for layer, code in enumerate(qam):
-        x6[:, layer], v[:, layer], parts = soft_symbols(priors[:, edges[layer]:edges[layer + 1]],
-                                                        code, prior_exp)
+        x6[:, layer], v[:, layer], parts = soft_symbols(priors[:, edges[layer]:edges[layer + 1]], code, prior_exp)
         moments.append(parts)
-    consts = soft_constants(sigma2p)
-    zt = ztilde(zp, x6, qam, consts)
-    wm, we, rows = soft_weights(q, pexp, sigma2p, stages)
+    return x6, v, moments
+
+
+def soft_pass(zp, front, x6, v, tr, trace):
+    """The SOFT additions on a set built from the loads. Returns estimates
+    [n, L, 2] and SSINR [n, L], both in layer order. The order is the
+    identity, so stage t is layer t."""
+    qam, stages, scalars = front["qam"], front["stages"], front["scalars"]
+    factors = ztilde_factors(front["lamp"], qam)
+    zt = ztilde(zp, x6, qam, factors)
+    wm, we, rows, columns = soft_weights(front["q"], front["pexp"], front["sigma2p"], stages, front["ib"])
     isnr = np.array([inverse_sinr(st) for st in stages], dtype=np.int64)
     # The add of a layer's own soft symbol and its correction round apart, so
     # its estimate still moves by a step or two with its own priors.
     corr = np.zeros_like(x6)
     for t, code in enumerate(qam):
         corr[:, t] = rnd_arr(x6[:, t] * isnr[t], X6_FRAC[code] + 6)
-    est = sic_detect(s, scalars, zt, False, tr if trace else None, corr=corr)
-    ssinr, groups = group_scales(v, wm, we, scalars["sinr"])
-    tr.update({"x6": x6, "v": v, "moments": moments, "K": consts, "ztilde": zt, "wm": wm,
-               "we": we, "weight_rows": rows, "ISNR": isnr, "corr": corr, "groups": groups,
-               "SSINR": ssinr})
+    est = sic_detect(front["s"], scalars, zt, False, tr if trace else None, corr=corr)
+    ssinr, groups = group_scales(v, wm, we, scalars["sinr"], front["estimate"]["vc"])
+    tr.update({"K": factors, "ztilde": zt, "wm": wm, "we": we, "weight_rows": rows,
+               "weight_columns": columns, "ISNR": isnr, "corr": corr, "groups": groups, "SSINR": ssinr})
     return est, ssinr
 
 
 # Per-PRB entry point
 
-def prepare_prb(h, sigma2_code, op, qam):
-    """The steps of detect_prb that depend on the channel alone, from the
-    Gram matrix to the coefficient set. The MMSE op and SOFT take the same
-    steps, so one result serves both on the same h, sigma2_code and qam."""
+def prepare_prb(h, sigma2_code, op, qam, estimate=None, g_raw=None):
+    """The steps of detect_prb that come before the REs, from the Gram matrix
+    to the coefficient set. SIC and MMSE depend on the channel alone. SOFT
+    also takes the estimate of the loads (estimate_loads(), all-zero priors
+    where None). g_raw, the raw Gram of the same h, saves forming it again."""
     h = np.asarray(h, dtype=np.int64)
     layers = h.shape[1]
     qam = [int(q) for q in qam]
     assert len(qam) == layers and 1 <= layers <= MAX_LAYERS and h.shape[0] <= 64
     assert op in ("SIC", "MMSE", "SOFT") and int(sigma2_code) > 0
     sic = op == "SIC"
-    tr = {}
+    soft = op == "SOFT"
+    assert soft or estimate is None
+    if soft and estimate is None:
+        estimate = estimate_loads(np.full((SAMPLE_RES, layers), V_ONE, dtype=np.int64), sigma2_code)
+    lam = estimate["lam"] if soft else np.full(layers, int(sigma2_code), dtype=np.int64)
+    tr = dict(estimate) if soft else {}
 
-    g_raw = gram(h)
-    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code)
-    tr.update({"G_raw": g_raw, "m": m, "k": k, "G": gfull, "sigma2p": sigma2p})
+    if g_raw is None:
+        g_raw = gram(h)
+    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code, lam)
+    lamp = normalize_loads(lam, k, sigma2p)
+    tr.update({"G_raw": g_raw, "m": m, "k": k, "G": gfull, "sigma2p": sigma2p, "lam": lam, "lamp": lamp})
 
-    q, pexp = ldl_inverse(gfull, sigma2p, tr)
-    stages = order_stages(q, pexp, sigma2p, qam, sic, tr)
+    q, pexp = ldl_inverse(gfull, sigma2p, tr, lamp)
+    ib = estimate["IB"] if soft else None
+    stages = order_stages(q, pexp, sigma2p, qam, sic, tr, lamp, ib)
     s, scalars = place(stages, gfull, qam, sic)
     tr["S"] = s
     rows = np.zeros((MAX_LAYERS, MAX_LAYERS, 2), dtype=np.int64)
     rows[:layers, :layers] = s
     tr["S_rows"] = rows
     tr["scalars"] = scalars
-    return {"h": h, "sigma2_code": int(sigma2_code), "sic": sic, "qam": qam, "k": k, "sigma2p": sigma2p,
-            "q": q, "pexp": pexp, "stages": stages, "s": s, "scalars": scalars, "trace": tr}
+    return {"h": h, "sigma2_code": int(sigma2_code), "sic": sic, "soft": soft, "qam": qam, "k": k,
+            "sigma2p": sigma2p, "lamp": lamp, "ib": ib, "estimate": estimate, "q": q, "pexp": pexp,
+            "stages": stages, "s": s, "scalars": scalars, "trace": tr}
+
+
+def same_estimate(one, other):
+    return all(np.array_equal(one[name], other[name]) for name in ("vc", "IB", "lam"))
 
 
 def detect_prb(h, y, sigma2_code, op, qam, trace=False, priors=None, prior_exp=0, front=None):
     """Detect the REs of one PRB bit-exactly.
 
     h: int array [ant, layers, 2], Q1.15 (I, Q) channel matrix of the PRB.
-    y: int array [n_re, ant, 2], Q1.15 samples of the REs to detect.
+    y: int array [n_re, ant, 2], Q1.15 samples of the REs to detect, from the
+    PRB's first RE. A short call is a PRB cut by a read error.
     sigma2_code: descriptor sigma2 (unsigned, LSB 2^-30), nonzero.
     op: 'SIC', 'MMSE' or 'SOFT'.
     qam: modulation code per layer (0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM).
     trace: when true, the second return value holds every intermediate.
-    priors: SOFT only, int array [n_re, sum of Qm] of prior codes (-128 to
-    127) in the order of the LLR stream. The REs of the call form the
-    groups of 16 slots from its first RE, so a call must start at the
-    first RE of a PRB, and a short call is a PRB cut by a read error.
+    priors: SOFT only, int array [12 nsym, sum of Qm] of prior codes (-128
+    to 127) of the whole PRB in the order of the LLR stream. The PRB's nsym
+    is its length over 12. The first n_re rows are the main prior stream of
+    the REs detected, and the sample runs (sample_res(nsym)) are the estimate
+    read. The REs of the call form the groups of 16 from its first RE.
     prior_exp: SOFT only, the descriptor's prior_exp (-4 to 3).
-    front: prepare_prb() of the same h, sigma2_code and qam, for an op
-    that takes the same steps (SIC alone, or MMSE and SOFT), or None.
+    front: prepare_prb() of the same h, sigma2_code and qam, or None. SIC
+    takes a SIC front. MMSE and SOFT take either of theirs, and SOFT builds
+    its own from the front's raw Gram where its loads differ.
 
     Returns (llr, tr). llr is int8 [n_re, sum of Qm]: per RE, layers in
     ascending order, bits b0 first, positive when bit 0 is more likely.
@@ -806,11 +935,14 @@ def detect_prb(h, y, sigma2_code, op, qam, trace=False, priors=None, prior_exp=0
 
       G_raw [L, L, 2]     raw Gram, exact (upper triangle is what the array makes)
       z_raw [n, L, 2]     raw matched filters, exact
-      m, k                largest diagonal plus sigma2, block exponent
+      lam [L]             raw load per layer (sigma2 in SIC and MMSE)
+      m, k                largest G[i][i] + lam_i, block exponent
       G [L, L, 2]         stored Gram G' (upper triangle as stored, lower conj)
       sigma2p             shifted sigma2 (gram_sigma2)
+      lamp [L]            lambda'_i, the engine's load per layer (gram_load,
+                          sigma2' in every lane in SIC and MMSE)
       z [n, L, 2]         stored z' in layer order (the array writes z'[pi(j)])
-      A [L, L, 2]         G' + sigma2' I before the factorization
+      A [L, L, 2]         G' + diag(lambda') before the factorization
       d [L]               clamped pivots
       recip_d             (R [L], n [L], saturated [L]) for every pivot
       L [L, L, 2]         mantissas Lm of the strict lower triangle of L
@@ -824,11 +956,12 @@ def detect_prb(h, y, sigma2_code, op, qam, trace=False, priors=None, prior_exp=0
       P_acc_peak_bits     signed width that held every partial sum of Q
       stages [L]          one dict per stage t:
           stage, layer (pi(t)), remaining (layers before selection),
-          P_before, Qc, E, mu, recip_E (R, n, sat), SINR, cap (cap of the
-          layer on entry), LSINR, zero, F [L, 2] (parked row in layer
-          order), est_shift, recip_mu (R, n) or None, gm, Erow;
-          SIC only: recip_p (R, n, sat), C [L, 2], cut (layers whose
-          diagonal fell below half), P_after
+          P_before, Qc, E (lambda'_k Qc), mu, recip_E (R, n, sat), SINR,
+          cap (cap of the layer on entry), LSINR, zero, F [L, 2] (parked
+          row in layer order), est_shift, recip_mu (R, n) or None, gm,
+          Erow; SOFT only: Es (sigma2' Qc), recip_Es (R, n, sat); SIC only:
+          recip_p (R, n, sat), C [L, 2], cut (layers whose diagonal fell
+          below half), P_after
       S [L, L, 2]         coefficient set in permuted coordinates
       S_rows [16, 16, 2]  the same rows as written to the set, zero past L
       scalars             dict of per-stage arrays: layer, qam, sinr (LSINR),
@@ -842,47 +975,67 @@ def detect_prb(h, y, sigma2_code, op, qam, trace=False, priors=None, prior_exp=0
 
     SOFT adds, in layer order (stage t is layer t):
 
+      sample_res [12]     PRB-relative REs of the sample runs, in run order
+      v_sample [12, L]    v of the sample REs, as the estimator forms it
+      vsum [L]            sum of v over the sample REs
+      vc [L]              max(VC_MIN, vsum), the estimate (1536 = 1)
+      recip_vc            (R [L], n [L]) of vc
+      IB [L]              1/vbar in (17, 10)
       x6 [n, L, 2]        stored soft symbol, grid value with f6 fraction bits
       v [n, L]            residual variance (8, 7)
       moments [L]         per layer es [n, Qm], am [n, 2], a2 [n, 2], x8 [n, 2], vs [n]
-      K [4]               K_m of the PRB per modulation code
+      K [L]               K_j of the PRB per layer
       ztilde [n, L, 2]    ztilde' as written into the z fill group
       wm [L, L], we [L, L] weight mantissas and exponents
-      weight_rows [L]     per stage: layer, and where formed Y, hr, r8, m and per
-                          weight A, g, S, s, S8, T, c
-      ISNR [L]            inverse first-pass SINR per stage (18, 11)
+      weight_columns      per layer eb, ib8, Cq, cq, C8 [L]
+      weight_rows [L]     per stage: layer, and where formed rm8, rs8, Yp, hr,
+                          r8 and per other layer A, g, S, s, S8, P, p, P8, T, c
+      ISNR [L]            (1 - mu) / mu per stage (18, 11)
       corr [n, L, 2]      correction per stage (n, 5)
       est_wide_stage      X0 [n, L, 2] per stage, before the correction
-      groups              per group of 16 slots: first, count, Vsum, u, Sum, D,
-                          recip_D, SSINR
+      groups              per group: first, count, Vsum [L], dev [L], d [L],
+                          Sum [L], D [L], recip_D, SSINR [L]
       SSINR [n, L]        LLR SINR of the pass per RE and layer
     """
-    if front is None:
-        front = prepare_prb(h, sigma2_code, op, qam)
-    else:
+    if front is not None:
         assert op in ("SIC", "MMSE", "SOFT") and front["sic"] == (op == "SIC")
         assert front["sigma2_code"] == int(sigma2_code) and front["qam"] == [int(code) for code in qam]
         assert np.array_equal(front["h"], np.asarray(h, dtype=np.int64))
-    h = front["h"]
-    qam = front["qam"]
-    layers = len(qam)
-    sic = front["sic"]
     y = np.asarray(y, dtype=np.int64)
-    sigma2p, q, pexp = front["sigma2p"], front["q"], front["pexp"]
-    stages, s, scalars = front["stages"], front["s"], front["scalars"]
+    count = y.shape[0]
+    qam = [int(code) for code in qam]
 
-    z_raw = matched_filter(h, y)
-    zp = normalize_z(z_raw, front["k"])
-    tr = dict(front["trace"], z_raw=z_raw, z=zp)
-
+    soft = {}
     if op == "SOFT":
         priors = np.asarray(priors, dtype=np.int64)
-        assert priors.shape == (y.shape[0], sum(TABLES[code].qm for code in qam))
+        per_prb = priors.shape[0]
+        assert priors.ndim == 2 and priors.shape[1] == sum(TABLES[code].qm for code in qam)
+        assert per_prb % RE_PER_SYMBOL == 0 and 1 <= per_prb // RE_PER_SYMBOL <= 14 and count <= per_prb
         assert PRIOR_EXP_MIN <= prior_exp <= PRIOR_EXP_MAX
-        est, lsinr_by_layer = soft_pass(zp, sigma2p, q, pexp, stages, s, scalars, qam, priors,
-                                        prior_exp, tr, trace)
+        x6, v, moments = soft_priors(priors, qam, prior_exp)
+        picks = sample_res(per_prb // RE_PER_SYMBOL)
+        estimate = estimate_loads(v[picks], sigma2_code)
+        if front is None or not front["soft"] or not same_estimate(front["estimate"], estimate):
+            front = prepare_prb(h, sigma2_code, op, qam, estimate,
+                                None if front is None else front["trace"]["G_raw"])
+        soft = {"sample_res": picks, "v_sample": v[picks], "x6": x6[:count], "v": v[:count],
+                "moments": [{name: part[:count] for name, part in parts.items()} for parts in moments]}
+    elif front is None:
+        front = prepare_prb(h, sigma2_code, op, qam)
+    elif front["soft"]:
+        assert op == "MMSE" and np.all(front["estimate"]["IB"] == IB_ONE)
+
+    h = front["h"]
+    layers = len(qam)
+    z_raw = matched_filter(h, y)
+    zp = normalize_z(z_raw, front["k"])
+    tr = dict(front["trace"], z_raw=z_raw, z=zp, **soft)
+
+    if op == "SOFT":
+        est, lsinr_by_layer = soft_pass(zp, front, soft["x6"], soft["v"], tr, trace)
     else:
-        est = sic_detect(s, scalars, zp, sic, tr if trace else None)
+        scalars = front["scalars"]
+        est = sic_detect(front["s"], scalars, zp, front["sic"], tr if trace else None)
         lsinr_by_layer = np.zeros(layers, dtype=np.int64)
         lsinr_by_layer[scalars["layer"]] = scalars["sinr"]
     llr, scales = demap(est, lsinr_by_layer, qam)

@@ -600,7 +600,8 @@ def run_job(desc, mem, rd_errors=(), wr_errors=(), detect=None, addr_w=ADDR_W):
         prb = desc.prb_first + index
         h, y = job_inputs(desc, mem, prb, n_re)
         if desc.op == OP_SOFT:
-            priors = job_priors(desc, mem, index * per_prb, n_re)
+            # the whole PRB: the main stream of its REs and the estimate's sample runs
+            priors = job_priors(desc, mem, index * per_prb, per_prb)
             llr = detect(h, y, desc.sigma2, desc.op, qam, priors=priors, prior_exp=desc.prior_exp)
         else:
             llr = detect(h, y, desc.sigma2, desc.op, qam)
