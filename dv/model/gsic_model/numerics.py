@@ -47,7 +47,7 @@ EST_WIDE_W = 18
 # The estimate of the loads (release 1.2). VC_MIN is 1536 v_min, with the
 # provisional v_min of 1/16.
 SAMPLE_RES = 12
-SAMPLE_RUNS_MAX = 4
+EST_RUNS_MAX = 4
 VBAR_SUM_W = 11
 VC_ONE = SAMPLE_RES * V_ONE
 VC_MIN = 96
@@ -55,6 +55,7 @@ IB_W = 17
 IB_FRAC = 10
 IB_ONE = 1 << IB_FRAC
 LAM_W = 38
+SIGMA2_MANT_W = 16
 
 # Weights and the group's LLR scale (release 1.2)
 WGT_W = 8
@@ -68,8 +69,11 @@ D_FRAC = 12
 D_ONE = 1 << D_FRAC
 D_MIN = 512
 D_MAX = (1 << D_W) - 1
+DEV_W = 16
 DEV_D_W = 9
-TN = [((1 << 16) + 6 * n) // (12 * n) for n in range(1, SOFT_GROUP + 1)]
+TN_W = 13
+TN_FRAC = 16
+TN = [((1 << TN_FRAC) + 6 * n) // (12 * n) for n in range(1, SOFT_GROUP + 1)]
 
 TANH = [int(np.floor(128.0 * np.tanh(i / 32.0) + 0.5)) for i in range(1 << TANH_IDX_W)]
 X6_FRAC = {0: 4, 1: 3, 2: 2, 3: 1}
@@ -676,7 +680,7 @@ def sample_runs(nsym):
     """The estimate's sample runs of a PRB: (first RE, RE count) of min(nsym, 4)
     runs of 12 / n_s REs, run i from symbol floor(i nsym / n_s) at subcarrier
     i 12 / n_s."""
-    count = min(nsym, SAMPLE_RUNS_MAX)
+    count = min(nsym, EST_RUNS_MAX)
     length = SAMPLE_RES // count
     return [(RE_PER_SYMBOL * (i * nsym // count) + i * length, length) for i in range(count)]
 
@@ -690,7 +694,7 @@ def layer_loads(ib, sigma2_code):
     """lam_j = sigma2 + sigma2 (IB_j - 1024) / 1024, with sigma2 cut to a
     16-bit mantissa for the product. Exactly sigma2 where IB_j is 1024."""
     sigma2_code = int(sigma2_code)
-    shift = max(0, bitlen(sigma2_code) - 16)
+    shift = max(0, bitlen(sigma2_code) - SIGMA2_MANT_W)
     mantissa = sigma2_code >> shift
     return sigma2_code + rnd_arr(mantissa * (np.asarray(ib, dtype=np.int64) - IB_ONE), IB_FRAC - shift)
 
@@ -816,7 +820,7 @@ def group_scales(v, wm, we, lsinr, vc):
     vsum = np.add.reduceat(np.asarray(v, dtype=np.int64), first, axis=0)
     dev = held[:, None] * np.asarray(vc, dtype=np.int64)[None, :] - SAMPLE_RES * vsum
     table = np.asarray(TN, dtype=np.int64)[held - 1]
-    d = sat(rndm_arr(dev * table[:, None], 16), DEV_D_W)
+    d = sat(rndm_arr(dev * table[:, None], TN_FRAC), DEV_D_W)
     terms = (wm[None, :, :] * np.abs(d)[:, None, :]) << (15 - we)[None, :, :]
     total = (np.sign(d)[:, None, :] * terms).sum(axis=2)
     scale_d = satu(D_ONE - rnd_arr(total, 24 - D_FRAC), D_MIN, D_MAX)
