@@ -1,9 +1,10 @@
-"""Bit-accurate SOFT pass of the numerics model against the specification and the double model."""
+"""Bit-accurate SOFT pass of the numerics model against the specification and a double-precision MMSE-PIC."""
 
 import math
 import os
 import re
 import sys
+from fractions import Fraction
 
 for _var in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
     os.environ.setdefault(_var, "1")
@@ -17,12 +18,14 @@ import accuracy  # noqa: E402
 from gsic_model import floatref, numerics as nm, priors  # noqa: E402
 from gsic_model.constellation import QAM16, QAM64, QAM256, QPSK, TABLES  # noqa: E402
 from test_numerics import random_prb  # noqa: E402
+from test_txn import localparams  # noqa: E402
 
 REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 NUMERICS_DOC = os.path.join(REPO, "doc", "numerics.rst")
 
 MODULATIONS = sorted(TABLES)
 LEVEL_MAX = {QPSK: 1, QAM16: 3, QAM64: 7, QAM256: 15}
+EST_LIMIT = (1 << (nm.EST_W - 1)) - 1
 
 
 def offsets(qam):
@@ -34,18 +37,86 @@ def cplx(a, frac=0):
 
 
 def soft_inputs(seed, ant, layers, qam, snr_db, n_re, information, prior_exp=0):
-    """A PRB quantized for the bit-accurate model, the same inputs in double
-    precision, and prior codes at a-priori information `information`."""
+    """A PRB quantized for the bit-accurate model and prior codes at a-priori
+    information `information`."""
     h, y, sigma2, qam, bits = random_prb(seed, ant=ant, layers=layers, qam=qam, snr_db=snr_db, n_re=n_re)
     hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
     rng = np.random.default_rng([seed, 7])
     codes = priors.quantize(priors.gaussian_priors(bits, information, rng), -prior_exp)
-    same = {"h": cplx(hq) / 32768.0, "y": cplx(yq) / 32768.0, "sigma2": code * 2.0 ** -30}
-    return hq, yq, code, qam, bits, codes, same
+    return hq, yq, code, qam, bits, codes
 
 
-def run_soft(hq, yq, code, qam, codes, prior_exp=0):
+def run_soft(hq, yq, code, qam, codes, prior_exp=0, count=None):
+    """SOFT on the whole PRB's priors, detecting the first `count` REs (all by default)."""
+    yq = yq if count is None else yq[:count]
     return nm.detect_prb(hq, yq, code, "SOFT", qam, trace=True, priors=codes, prior_exp=prior_exp)
+
+
+def pic_double(hq, yq, code, qam, tr, grid=False):
+    """MMSE-PIC in double precision on the model's own integer inputs, its soft
+    symbols x6 and v and its estimate vc: lambda_j = sigma2 1536 / vc_j,
+    Q = (G + diag(lambda))^-1, xhat_k = [(Q ztilde)_k - (1 - mu_k) xbar_k] / mu_k
+    with mu_k = 1 - lambda_k q_kk, SINR_k = mu_k / (sigma2 q_kk),
+    w_kj = |lambda_j q_kj|^2 / (sigma2 q_kk mu_k) and per group of the call
+    D_k = 1 - sum over j != k of w_kj (vbar_j - vbar^g_j). X is on the grid
+    in units of its LSB (2^-5). grid adds the grid value of xbar to z instead
+    of the unit-energy one (the fault of design review DR-12)."""
+    h = cplx(np.asarray(hq)) / 32768.0
+    y = cplx(np.asarray(yq)[:tr["v"].shape[0]]) / 32768.0
+    sigma2 = code * 2.0 ** -30
+    layers = len(qam)
+    vbar = tr["vc"] / float(nm.VC_ONE)
+    lam = sigma2 / vbar
+    q = np.linalg.inv(h.conj().T @ h + np.diag(lam))
+    root = np.sqrt([TABLES[c].norm for c in qam])
+    xbar = np.stack([cplx(tr["x6"][:, j], nm.X6_FRAC[qam[j]]) for j in range(layers)], 1) / root
+    zt = y @ h.conj() + xbar * lam * (root if grid else 1.0)
+    diag = np.real(np.diag(q))
+    mu = 1.0 - lam * diag
+    xhat = (zt @ q.T - (1.0 - mu) * xbar) / mu
+    w = np.abs(q * lam[None, :]) ** 2 / (sigma2 * diag * mu)[:, None]
+    np.fill_diagonal(w, 0.0)
+    v = tr["v"] / float(nm.V_ONE)
+    d = np.array([1.0 - w @ (vbar - v[start:start + nm.SOFT_GROUP].mean(axis=0))
+                  for start in range(0, v.shape[0], nm.SOFT_GROUP)])
+    return {"X": 32.0 * xhat * root, "SINR": mu / (sigma2 * diag), "w": w, "D": d, "mu": mu}
+
+
+def gain(stage):
+    """Sum of |F| over the row in estimate LSBs per z' LSB, both parts."""
+    return np.abs(stage["F"]).sum() * 2.0 ** -stage["est_shift"]
+
+
+def estimate_bound(tr, ref):
+    """|X - X*| per RE and layer allowed against the double model on the same
+    inputs: the roundings of X0 and of the correction (one LSB), half an LSB
+    of z' and of the add in every filter tap (the row's gain) and the
+    engine's filter row. The engine's P carries about 2.6e-4 relative error
+    (numerics, Measured accuracy), and we allow four times that on the
+    filter's output X0, which holds the correction on top of X*."""
+    row = np.array([gain(st) for st in tr["stages"]])
+    wide = np.abs(cplx(tr["est_wide_stage"]))
+    return 1.0 + row[None, :] + 2.0 ** -10 * np.maximum(np.abs(ref["X"]), wide)
+
+
+def unpinned(tr):
+    return (np.abs(tr["est"]) < EST_LIMIT).all(axis=2)
+
+
+def code_block_priors(bits, nsym, good_symbols, rng, information=0.5):
+    """Priors shaped by symbol: perfect on the symbols in good_symbols, none on
+    the others, and a-priori information `information` on symbol 1 where it
+    is not among them."""
+    codes = np.zeros(bits.shape, dtype=np.int64)
+    symbol = np.arange(bits.shape[0]) // 12
+    perfect = 127 * (1 - 2 * bits)
+    for t in range(nsym):
+        rows = symbol == t
+        if t in good_symbols:
+            codes[rows] = perfect[rows]
+        elif t == 1:
+            codes[rows] = priors.quantize(priors.gaussian_priors(bits[rows], information, rng))
+    return codes
 
 
 # Tables and constants against the printed specification
@@ -102,128 +173,154 @@ def test_isnr_within_three_lsb_of_e_over_mu():
 
 def test_d_of_one_gives_lsinr_back():
     rd, nd, flag = nm.recip(nm.D_ONE)
-    assert (rd, nd, flag) == ((1 << 17) - 1, 17, False)
+    assert (rd, nd, flag) == ((1 << 17) - 1, 13, False)
     lsinr = np.arange(1 << 16, dtype=np.int64)
-    assert np.array_equal(nm.rnd_arr(lsinr * rd, nd), lsinr)
+    assert np.array_equal(nm.rnd_arr(lsinr * rd, nd + 4), lsinr)
 
 
-def test_soft_formats_match_the_specification():
-    chapter = doc_text().split("Second pass with soft-symbol cancellation (op SOFT)\n---")[1]
-    table = chapter.split("Formats\n~~~~~~~")[1].split("Besides rnd")[0]
-    widths = dict((name, int(value)) for name, value in re.findall(r"([A-Z][A-Z_]+) = (\d+)", table))
-    assert set(widths) == {"PRIOR_W", "TANH_IDX_W", "TANH_W", "XBAR_W", "V_W", "WGT_W", "WGT_EXP_W", "D_W",
-                           "D_MIN", "K_W", "ISNR_W", "EST_WIDE_W"}
-    assert widths["WGT_EXP_W"] == 3 and nm.WGT_EXP_MAX == 7
-    assert widths["D_MIN"] == nm.D_MIN == 8192
-    for name, value in widths.items():
-        if name not in ("WGT_EXP_W", "D_MIN"):
-            assert getattr(nm, name) == value, name
-    assert nm.D_ONE == 1 << (nm.D_W - 1) and nm.V_ONE == 1 << (nm.V_W - 1)
+# The shared definitions of the pass that rtl/gsic_defs.vh already holds, and
+# the widths of the weights and D that release 1.2 changes there
+SHARED_NOW = {"EST_BUF_BEATS": 4, "EST_OFFSET_W": 7, "EST_RUNS_MAX": 4, "VBAR_SETS": 2, "VBAR_SUM_W": 11,
+              "VC_ONE": 1536, "VC_MIN": 96, "IB_W": 17, "IB_FRAC": 10, "LAM_W": 38, "SIGMA2_MANT_W": 16,
+              "DEV_W": 16, "TN_W": 13, "TN_FRAC": 16, "WGT_OFF": 6, "D_FRAC": 12, "K_W": 20, "WGT_W": 8,
+              "V_W": 8, "XBAR_W": 6, "ISNR_W": 18, "EST_WIDE_W": 18}
+SHARED_EDITS = {"WGT_EXP_W": 4, "WSUM_W": 35, "D_W": 18, "D_MIN": 512, "D_MAX": (1 << 18) - 1}
 
 
-def test_every_stored_value_fits_its_word():
-    """Extreme priors (every code, every prior_exp) on channels from noise-only
-    to nearly singular, and sigma2 from 1 LSB up."""
-    rng = np.random.default_rng(340)
-    for number in range(24):
-        ant, layers = (16, 64)[number % 2], (1, 4, 16)[number % 3]
-        qam = [int(q) for q in rng.integers(0, 4, layers)]
-        h = 0.2 * (rng.standard_normal((ant, layers)) + 1j * rng.standard_normal((ant, layers))) / np.sqrt(layers)
-        if number % 4 == 1 and layers > 1:
-            h[:, 1] = h[:, 0]
-        y = 0.3 * (rng.standard_normal((32, ant)) + 1j * rng.standard_normal((32, ant)))
-        code = int(2 ** rng.uniform(0, 31))
-        codes = rng.integers(-128, 128, (32, offsets(qam)[-1]))
-        codes[::3] = np.where(codes[::3] < 0, -128, 127)
-        _, tr = run_soft(accuracy.to_codes(h), accuracy.to_codes(y), code, qam, codes, number % 8 - 4)
-        assert tr["K"].max() < 1 << nm.K_W
-        assert np.abs(tr["x6"]).max() < 1 << (nm.XBAR_W - 1)
-        assert tr["v"].min() >= 0 and tr["v"].max() <= nm.V_ONE
-        assert np.abs(tr["ztilde"]).max() < 1 << (nm.Z_W - 1)
-        assert tr["ISNR"].min() >= 0 and tr["ISNR"].max() < 1 << nm.ISNR_W
-        assert np.abs(tr["corr"]).max() < 1 << 16
-        assert np.abs(tr["est_wide_stage"]).max() < 1 << (nm.EST_WIDE_W - 1)
-        assert tr["wm"].max() < 1 << nm.WGT_W and tr["we"].max() <= nm.WGT_EXP_MAX
-        for row in tr["weight_rows"]:
-            if "A" not in row:
-                continue
-            nonzero = row["S"] > 0
-            assert 1 << 16 <= row["Y"] < 1 << 18 and 128 <= row["r8"] <= 255
-            assert np.all(row["S"][nonzero] >= 1 << 14) and np.all(row["S"] <= 130050)
-            assert np.all((row["s"][nonzero] >= 7) & (row["s"][nonzero] <= 9))
-            assert np.all((row["S8"][nonzero] >= 128) & (row["S8"][nonzero] <= 255))
-        for group in tr["groups"]:
-            assert group["Vsum"].max() <= 2048 and group["u"].min() >= 0 and group["u"].max() <= nm.V_ONE
-            assert group["Sum"].min() >= 0 and group["Sum"].max() < 1 << 26
-            assert group["D"].min() >= nm.D_MIN and group["D"].max() < 1 << nm.D_W
-            assert group["SSINR"].max() <= nm.SINR_MAX
+def test_soft_constants_of_the_model():
+    model = {"EST_RUNS_MAX": nm.EST_RUNS_MAX, "VC_MIN": nm.VC_MIN, "VC_ONE": nm.VC_ONE, "IB_W": nm.IB_W,
+             "IB_FRAC": nm.IB_FRAC, "LAM_W": nm.LAM_W, "SIGMA2_MANT_W": nm.SIGMA2_MANT_W,
+             "VBAR_SUM_W": nm.VBAR_SUM_W, "DEV_W": nm.DEV_W, "TN_W": nm.TN_W, "TN_FRAC": nm.TN_FRAC,
+             "WGT_OFF": nm.WGT_OFF, "D_FRAC": nm.D_FRAC, "K_W": nm.K_W, "WGT_W": nm.WGT_W, "V_W": nm.V_W,
+             "XBAR_W": nm.XBAR_W, "ISNR_W": nm.ISNR_W, "EST_WIDE_W": nm.EST_WIDE_W, "WGT_EXP_W": nm.WGT_EXP_W,
+             "WSUM_W": nm.WSUM_W, "D_W": nm.D_W, "D_MIN": nm.D_MIN, "D_MAX": nm.D_MAX}
+    wanted = dict(SHARED_NOW, **SHARED_EDITS)
+    del wanted["EST_BUF_BEATS"], wanted["EST_OFFSET_W"], wanted["VBAR_SETS"]
+    assert model == wanted
+    assert nm.VC_ONE == nm.SAMPLE_RES * nm.V_ONE and nm.IB_ONE == 1 << nm.IB_FRAC
+    assert nm.D_ONE == 1 << nm.D_FRAC and nm.WGT_EXP_MAX == (1 << nm.WGT_EXP_W) - 1
+    assert nm.WGT_ENTRY_W == 12 and nm.SOFT_GROUP == 16
 
 
-def test_ztilde_adds_sigma2_times_the_unit_energy_symbol():
-    """ztilde' - z' is sigma2' xbar with xbar = x6 2^-f6 / sqrt(N), in z' units,
-    within the add's rounding and that of K_m and ISQRT_N (DR-12)."""
-    largest = 0.0
-    for seed, snr_db in enumerate((-5.0, 5.0, 20.0)):
-        mix = [QAM256, QAM64, QAM16, QPSK, QPSK, QAM16, QAM64, QAM256]
-        hq, yq, code, qam, _, codes, _ = soft_inputs(350 + seed, 16, 8, mix, snr_db, 48, 0.9)
-        _, tr = run_soft(hq, yq, code, qam, codes)
-        for layer, modulation in enumerate(qam):
-            frac = nm.X6_FRAC[modulation]
-            unit = cplx(tr["x6"][:, layer], frac) / np.sqrt(TABLES[modulation].norm)
-            exact = tr["sigma2p"] * 2.0 ** -16 * unit * 2.0 ** 14
-            added = cplx(tr["ztilde"][:, layer]) - cplx(tr["z"][:, layer])
-            allowed = 0.5 + 0.5 * np.abs(tr["x6"][:, layer]).max() * 2.0 ** -(frac + 6) + 1e-4 * np.abs(exact)
-            for part in (np.real, np.imag):
-                assert np.all(np.abs(part(added) - part(exact)) <= allowed)
-            largest = max(largest, np.abs(exact).max())
-    assert largest > 100
+def test_soft_constants_match_the_shared_definitions():
+    shared = localparams()
+    assert {name: shared.get(name) for name in SHARED_NOW} == SHARED_NOW
 
 
-def test_correction_is_the_grid_symbol_over_sinr1():
-    """corr = x6 2^-f6 E / mu on the estimate grid, with ISNR within 3 LSB."""
-    for seed, snr_db in enumerate((0.0, 6.0, 15.0)):
-        mix = [QAM256, QAM64, QAM16, QPSK, QAM64, QAM16]
-        hq, yq, code, modulations, _, codes, _ = soft_inputs(360 + seed, 16, 6, mix, snr_db, 48, 1.0)
-        _, tr = run_soft(hq, yq, code, modulations, codes)
-        for t, st in enumerate(tr["stages"]):
-            grid = cplx(tr["x6"][:, t], nm.X6_FRAC[modulations[t]])
-            exact = grid * st["E"] / st["mu"] * 32
-            allowed = 0.5 + 3 * 2.0 ** -11 * np.abs(grid) * 32 + 1e-9
-            for part in (np.real, np.imag):
-                assert np.all(np.abs(part(cplx(tr["corr"][:, t])) - part(exact)) <= allowed)
+def test_soft_widths_edited_in_the_shared_definitions():
+    """Fails until rtl/gsic_defs.vh carries the release 1.2 widths of the weights and D."""
+    shared = localparams()
+    assert {name: shared.get(name) for name in SHARED_EDITS} == SHARED_EDITS
 
 
-def test_correction_comes_before_the_saturation():
-    """A weak 256-QAM layer (SINR1 near 0.25) with confident, right priors:
-    before the correction its filter output holds about 4 x 15 on top of the
-    symbol and passes the 12-bit range, and the estimate still follows the
-    double model."""
-    rng = np.random.default_rng(370)
-    layers, ant = 4, 16
-    h = 0.05 * (rng.standard_normal((ant, layers)) + 1j * rng.standard_normal((ant, layers)))
-    h[:, 0] *= 0.033
-    bits = rng.integers(0, 2, (96, 8 * layers))
-    bits[:, 0] = 0
-    bits[:, 2:8:2] = 1
-    table = TABLES[QAM256]
-    x = np.stack([table.modulate(bits[:, 8 * l:8 * l + 8]) for l in range(layers)], 1)
-    sigma2 = np.mean(np.abs(h[:, 1:]) ** 2) * ant / 400.0
-    y = x @ h.T + np.sqrt(sigma2 / 2) * (rng.standard_normal((96, ant)) + 1j * rng.standard_normal((96, ant)))
-    hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
-    codes = priors.quantize(priors.gaussian_priors(bits, 1.0, rng))
-    qam = [QAM256] * layers
+def test_group_scale_table_is_its_formula():
+    printed = [5461, 2731, 1820, 1365, 1092, 910, 780, 683, 607, 546, 496, 455, 420, 390, 364, 341]
+    formula = [math.floor(Fraction(1 << 16, 12 * n) + Fraction(1, 2)) for n in range(1, 17)]
+    assert nm.TN == formula == printed
+    assert max(nm.TN).bit_length() == nm.TN_W
+    # no entry sits on a rounding tie
+    assert all(Fraction(1 << 16, 12 * n) % 1 != Fraction(1, 2) for n in range(1, 17))
+
+
+# Sample runs and the estimator
+
+SAMPLE_EXAMPLES = {1: [range(0, 12)], 2: [range(0, 6), range(18, 24)],
+                   3: [range(0, 4), range(16, 20), range(32, 36)],
+                   12: [range(0, 3), range(39, 42), range(78, 81), range(117, 120)],
+                   14: [range(0, 3), range(39, 42), range(90, 93), range(129, 132)]}
+
+
+def test_sample_runs_of_the_examples():
+    for nsym, runs in SAMPLE_EXAMPLES.items():
+        assert [range(first, first + count) for first, count in nm.sample_runs(nsym)] == runs
+        assert list(nm.sample_res(nsym)) == [re for run in runs for re in run]
+
+
+@pytest.mark.parametrize("nsym", range(1, 15))
+def test_sample_runs_cover_every_subcarrier_once(nsym):
+    runs = nm.sample_runs(nsym)
+    count = min(nsym, 4)
+    assert len(runs) == count and all(length == 12 // count for _, length in runs)
+    res = nm.sample_res(nsym)
+    symbols = res // 12
+    assert sorted(res % 12) == list(range(12))
+    assert len(set(symbols)) == count and symbols.max() < nsym
+    assert all(symbols[i * 12 // count] == i * nsym // count for i in range(count))
+
+
+@pytest.mark.parametrize("nsym", [1, 2, 3, 5, 12, 14])
+def test_estimate_takes_exactly_the_sample_runs(nsym):
+    """Perfect priors on the sample REs alone give vc = VC_MIN, and the
+    opposite pattern gives vc = 1536 and the MMSE op's loads."""
+    hq, yq, code, qam, bits, _ = soft_inputs(80 + nsym, 16, 4, [QAM16] * 4, 10.0, 12 * nsym, 0.5)
+    sample = np.zeros(12 * nsym, dtype=bool)
+    sample[nm.sample_res(nsym)] = True
+    perfect = 127 * (1 - 2 * bits)
+    codes = np.where(sample[:, None], perfect, 0)
     _, tr = run_soft(hq, yq, code, qam, codes)
-    mu, e = tr["stages"][0]["mu"], tr["stages"][0]["E"]
-    assert 2.0 < e / mu < 8.0
-    wide = tr["est_wide_stage"][:, 0, 0]
-    passed = wide > (1 << (nm.EST_W - 1)) - 1
-    assert passed.sum() > 10
-    soft_error, mmse_error, bound = estimate_errors(hq, yq, code, qam, codes, tr)
-    inside = passed & (np.abs(tr["est"][:, 0, 0]) < (1 << (nm.EST_W - 1)) - 1)
-    assert inside.sum() > 5
-    excess = np.abs(soft_error.real) - np.abs(mmse_error.real) - bound
-    assert excess[inside, 0].max() <= 1e-9
-    assert bound[inside, 0].max() < 4.0
+    assert np.array_equal(tr["sample_res"], np.flatnonzero(sample))
+    assert np.all(tr["vsum"] == 0) and np.all(tr["vc"] == nm.VC_MIN) and np.all(tr["IB"] == 16384)
+    _, tr = run_soft(hq, yq, code, qam, np.where(sample[:, None], 0, perfect))
+    assert np.all(tr["vsum"] == nm.VC_ONE) and np.all(tr["IB"] == nm.IB_ONE) and np.all(tr["lam"] == code)
+    _, mmse = nm.detect_prb(hq, yq, code, "MMSE", qam, trace=True)
+    assert np.array_equal(tr["P"], mmse["P"]) and tr["k"] == mmse["k"]
+
+
+def test_ib_is_1024_and_lam_is_sigma2_at_vc_1536():
+    r, n, _ = nm.recip(nm.VC_ONE)
+    assert n == 11 and abs(r - Fraction(1 << 27, 1536)) <= 1
+    assert nm.rnd(3 * r, n - 3) == nm.IB_ONE
+    for length in range(1, 33):
+        for sigma2 in {(1 << (length - 1)), (1 << length) - 1, (3 << length) // 4 + 1}:
+            full = np.full((nm.SAMPLE_RES, 3), nm.V_ONE, dtype=np.int64)
+            estimate = nm.estimate_loads(full, sigma2)
+            assert np.all(estimate["vc"] == nm.VC_ONE) and np.all(estimate["IB"] == nm.IB_ONE)
+            assert np.all(estimate["lam"] == sigma2), sigma2
+
+
+def test_ib_and_lam_over_every_vc():
+    """IB within one LSB of 1024 1536 / vc for every vc, and lam within the
+    truncation of sigma2 to 16 bits and the rounding of the product of
+    sigma2 IB / 1024, at sigma2 of 1 to 32 bits."""
+    vc = np.arange(nm.VC_MIN, nm.VC_ONE + 1, dtype=np.int64)
+    single = np.zeros((nm.SAMPLE_RES, len(vc)), dtype=np.int64)
+    single[0] = vc
+    exact = 1024.0 * 1536.0 / vc
+    for sigma2 in [1, 5, 40000, 65535, 65536, 65537, 1 << 20, (1 << 26) + 12345, (1 << 32) - 1]:
+        estimate = nm.estimate_loads(single, sigma2)
+        assert np.array_equal(estimate["vc"], vc)
+        ib = estimate["IB"]
+        assert np.abs(ib - exact).max() <= 1.0 and ib.min() == nm.IB_ONE and ib.max() == 16384
+        assert ib.max() < 1 << nm.IB_W
+        shift = max(0, sigma2.bit_length() - 16)
+        lam = estimate["lam"]
+        allowed = 2.0 ** shift * (ib - 1024) / 1024.0 + 0.5
+        assert np.all(np.abs(lam - sigma2 * ib / 1024.0) <= allowed)
+        assert lam.min() >= sigma2 and lam.max() < 1 << nm.LAM_W
+    # the largest load, at vc = VC_MIN and the largest sigma2
+    assert nm.layer_loads([16384], (1 << 32) - 1)[0] < 1 << (nm.LAM_W - 2)
+
+
+def test_loads_set_the_exponent_and_the_engine_diagonal():
+    """m = max G[i][i] + lam_i, lambda'_i = max(sigma2', rnd(lam_i, k)), the
+    engine's diagonal G' + lambda' and K_j from lambda'_j."""
+    rng = np.random.default_rng(90)
+    for number in range(12):
+        layers = (1, 4, 16)[number % 3]
+        qam = [int(q) for q in rng.integers(0, 4, layers)]
+        hq, yq, code, qam, bits, codes = soft_inputs(90 + number, (16, 64)[number % 2], layers, qam,
+                                                     (-5.0, 10.0, 30.0)[number % 3], 48, 1.0)
+        codes[rng.random(codes.shape[0]) < 0.5] = 0
+        _, tr = run_soft(hq, yq, code, qam, codes)
+        diag = tr["G_raw"][np.arange(layers), np.arange(layers), 0]
+        m = int(max(diag + tr["lam"]))
+        assert (tr["m"], tr["k"]) == (m, m.bit_length() - 16)
+        k = tr["k"]
+        assert tr["sigma2p"] == max(1, nm.rnd(code, k))
+        assert list(tr["lamp"]) == [max(tr["sigma2p"], nm.rnd(int(lam), k)) for lam in tr["lam"]]
+        assert np.array_equal(tr["A"][np.arange(layers), np.arange(layers), 0], tr["G"][np.arange(layers), np.arange(layers), 0] + tr["lamp"])
+        assert list(tr["K"]) == [nm.rnd(int(tr["lamp"][j]) * nm.ISQRT_N[qam[j]], 12) for j in range(layers)]
+        assert tr["lamp"].max() <= 1 << 16 and -15 <= k <= 23
 
 
 # Soft symbols
@@ -333,6 +430,7 @@ def test_sign_bits_negate_the_soft_symbol(qam):
 
 # Scalar re-implementations from the specification's text, bit for bit
 
+
 def rnd(x, s):
     return (x + (1 << (s - 1))) >> s if s > 0 else x << -s
 
@@ -381,17 +479,37 @@ def bitlen(x):
     return int(x).bit_length()
 
 
-def scalar_weight_row(sigma2p, q_row, pexp, k, stage):
-    """wm and we of row k, with q_row the complex codes Q[k][j]."""
+def scalar_estimate(v_rows, sigma2):
+    """vsum, vc, IB and lam per layer from the v of the 12 sample REs."""
+    out = []
+    for j in range(len(v_rows[0])):
+        vsum = sum(row[j] for row in v_rows)
+        vc = max(96, vsum)
+        r, n, _ = nm.recip(vc)
+        ib = rnd(3 * r, n - 3)
+        se = max(0, bitlen(sigma2) - 16)
+        out.append((vsum, vc, ib, sigma2 + rnd((sigma2 >> se) * (ib - 1024), 10 - se)))
+    return out
+
+
+def scalar_stage(qc, s_k, lamp_k, sigma2p, ib_k):
+    """E, mu, Es and the SINR of a SOFT stage."""
+    e = max(0, min(1 << 17, rnd(lamp_k * qc, 15 - 2 * s_k)))
+    es = max(0, min(1 << 17, rnd(sigma2p * qc, 15 - 2 * s_k)))
+    rs, n_s, _ = nm.recip(es)
+    return e, (1 << 17) - e, es, max(0, min(65535, rnd(rs, n_s - 6) - rnd(ib_k, 5)))
+
+
+def scalar_weight_row(sigma2p, q_row, pexp, k, stage, ib):
+    """wm and we of row k, with q_row the complex codes Q[k][j] and ib the IB of every layer."""
     layers = len(q_row)
-    if stage["zero"] or stage["E"] == 0 or layers == 1:
+    if stage["zero"] or stage["E"] == 0 or stage["Es"] == 0 or layers == 1:
         return [0] * layers, [0] * layers
     rm, n_m = stage["recip_mu"]
-    r_e, n_e, _ = stage["recip_E"]
-    m = min(n_m, n_e)
-    y = rnd(rm, n_m - m) + rnd(r_e, n_e - m)
-    h_r = bitlen(y)
-    r8 = min(255, rnd(y, h_r - 8))
+    rs, n_s, _ = nm.recip(stage["Es"])
+    rm8, rs8 = min(255, rnd(rm, 9)), min(255, rnd(rs, 9))
+    hr = bitlen(rm8 * rs8)
+    r8 = min(255, rnd(rm8 * rs8, hr - 8))
     wm, we = [0] * layers, [0] * layers
     for j in range(layers):
         if j == k:
@@ -401,24 +519,34 @@ def scalar_weight_row(sigma2p, q_row, pexp, k, stage):
         g = bitlen(max(abs(re), abs(im))) - 8
         s = min(255, rnd(abs(re), g)) ** 2 + min(255, rnd(abs(im), g)) ** 2
         s_j = bitlen(s) - 8
-        t = min(255, rnd(s, s_j)) * r8
-        c = m + 33 - h_r - 2 * g - s_j
-        we[j] = max(0, min(7, c + 8 - bitlen(t)))
+        s8 = min(255, rnd(s, s_j))
+        eb = bitlen(ib[j]) - 8
+        ib8 = min(255, rnd(ib[j], eb))
+        cq = bitlen(ib8 * ib8) - 8
+        c8 = min(255, rnd(ib8 * ib8, cq))
+        p_j = bitlen(s8 * c8) - 8
+        t = min(255, rnd(s8 * c8, p_j)) * r8
+        c = 40 + n_m + n_s - p_j - s_j - 2 * g - cq - 2 * eb - hr
+        we[j] = max(0, min(15, c + 8 - bitlen(t)))
         wm[j] = min(255, rnd(t, c - we[j]))
     return wm, we
 
 
-def scalar_group(v_rows, wm, we, lsinr):
+def scalar_group(v_rows, vc, wm, we, lsinr):
+    """(dev, d, Sum, D, SSINR) per layer of a group holding the REs v_rows."""
     layers = len(lsinr)
-    vsum = [sum(row[j] for row in v_rows) + 128 * (16 - len(v_rows)) for j in range(layers)]
-    u = [128 - rnd(value, 4) for value in vsum]
+    n = len(v_rows)
+    tn = math.floor(Fraction(1 << 16, 12 * n) + Fraction(1, 2))
+    dev = [n * vc[j] - 12 * sum(row[j] for row in v_rows) for j in range(layers)]
+    d = [max(-255, min(255, rndm(value * tn, 16))) for value in dev]
     out = []
     for k in range(layers):
-        total = sum(wm[k][j] * u[j] * 2 ** (7 - we[k][j]) for j in range(layers) if j != k)
-        assert total < 1 << 26
-        d = max(8192, 65536 - rnd(total, 6))
-        rd, n_d, _ = nm.recip(d)
-        out.append((d, min(65535, rnd(int(lsinr[k]) * rd, n_d))))
+        total = sum((1 if d[j] > 0 else -1) * wm[k][j] * abs(d[j]) * 2 ** (15 - we[k][j])
+                    for j in range(layers) if j != k and d[j])
+        assert abs(total) < 1 << 34
+        scale = max(512, min((1 << 18) - 1, 4096 - rnd(total, 12)))
+        rd, n_d, _ = nm.recip(scale)
+        out.append((dev[k], d[k], total, scale, min(65535, rnd(int(lsinr[k]) * rd, n_d + 4))))
     return out
 
 
@@ -433,33 +561,48 @@ def test_soft_symbols_bit_exact_against_the_scalar_form(qam):
             assert (tuple(int(p) for p in x6[index]), int(v[index])) == wanted, (index, e)
 
 
-def test_weights_groups_and_estimates_bit_exact_against_the_scalar_form():
-    """Weights, D and SSINR per group, ztilde, the correction and the estimate."""
-    for seed, (ant, layers, snr_db, n_re, information) in enumerate(
-            ((16, 8, 10.0, 60, 0.5), (64, 16, 0.0, 44, 0.9), (16, 16, 25.0, 36, 1.0), (32, 3, 5.0, 20, 0.7))):
-        hq, yq, code, qam, _, codes, _ = soft_inputs(390 + seed, ant, layers, None, snr_db, n_re, information,
+SCALAR_CASES = ((16, 8, 10.0, 60, 0.5, 60), (64, 16, 0.0, 48, 0.9, 44), (16, 16, 25.0, 36, 1.0, 36),
+                (32, 3, 5.0, 24, 0.7, 20), (64, 4, 15.0, 168, 0.95, 168), (16, 1, 5.0, 12, 0.8, 7))
+
+
+def test_estimator_weights_groups_and_estimates_bit_exact_against_the_scalar_form():
+    """The estimate and loads, the stage scalars, the weights, dev, d, Sum, D
+    and SSINR per group, K, ztilde, the correction and the estimate."""
+    for seed, (ant, layers, snr_db, n_re, information, count) in enumerate(SCALAR_CASES):
+        hq, yq, code, qam, bits, codes = soft_inputs(390 + seed, ant, layers, None, snr_db, n_re, information,
                                                      prior_exp=seed - 2)
-        _, tr = run_soft(hq, yq, code, qam, codes, seed - 2)
+        codes[np.arange(n_re) // 12 == 1] //= 8
+        _, tr = run_soft(hq, yq, code, qam, codes, seed - 2, count)
+        full = nm.soft_priors(codes, qam, seed - 2)[1]
+        picks = nm.sample_res(n_re // 12)
+        estimate = scalar_estimate([list(full[r]) for r in picks], code)
+        assert [tuple(int(x) for x in row) for row in zip(tr["vsum"], tr["vc"], tr["IB"], tr["lam"])] == estimate
         pexp = [int(s) for s in tr["pexp"]]
         for st in tr["stages"]:
             k = st["layer"]
+            wanted = scalar_stage(st["Qc"], pexp[k], int(tr["lamp"][k]), tr["sigma2p"], int(tr["IB"][k]))
+            assert (st["E"], st["mu"], st["Es"], st["SINR"]) == wanted
             rm, n_m = st["recip_mu"] if st["recip_mu"] else (0, 0)
             isnr = 0 if st["zero"] else max(0, min((1 << 18) - 1, rnd(rm, n_m - 12) - 2048))
             assert tr["ISNR"][k] == isnr
-            wm, we = scalar_weight_row(tr["sigma2p"], [tuple(tr["P"][k, j]) for j in range(layers)], pexp, k, st)
+            wm, we = scalar_weight_row(tr["sigma2p"], [tuple(tr["P"][k, j]) for j in range(layers)], pexp, k,
+                                       st, [int(x) for x in tr["IB"]])
             assert list(tr["wm"][k]) == wm and list(tr["we"][k]) == we, k
+        assert sum(group["count"] for group in tr["groups"]) == count
         for group in tr["groups"]:
-            first, count = group["first"], group["count"]
-            rows = [list(tr["v"][r]) for r in range(first, first + count)]
-            wanted = scalar_group(rows, tr["wm"].tolist(), tr["we"].tolist(), list(tr["scalars"]["sinr"]))
-            assert [(int(d), int(s)) for d, s in zip(group["D"], group["SSINR"])] == wanted
-        consts = [rnd(tr["sigma2p"] * isq, 12) for isq in (46341, 20724, 10112, 5026)]
-        assert list(tr["K"]) == consts
-        for r in range(0, n_re, 5):
+            first, held = group["first"], group["count"]
+            rows = [list(tr["v"][r]) for r in range(first, first + held)]
+            wanted = scalar_group(rows, [int(x) for x in tr["vc"]], tr["wm"].tolist(), tr["we"].tolist(),
+                                  list(tr["scalars"]["sinr"]))
+            got = list(zip(group["dev"], group["d"], group["Sum"], group["D"], group["SSINR"]))
+            assert [tuple(int(x) for x in row) for row in got] == wanted
+        factors = [rnd(int(tr["lamp"][j]) * nm.ISQRT_N[qam[j]], 12) for j in range(layers)]
+        assert list(tr["K"]) == factors
+        for r in range(0, count, 5):
             for j in range(layers):
                 f6 = nm.X6_FRAC[qam[j]]
                 for part in (0, 1):
-                    add = rnd(int(tr["x6"][r, j, part]) * consts[qam[j]], f6 + 6)
+                    add = rnd(int(tr["x6"][r, j, part]) * factors[j], f6 + 6)
                     wanted = max(-131071, min(131071, int(tr["z"][r, j, part]) + add))
                     assert tr["ztilde"][r, j, part] == wanted
             for t, st in enumerate(tr["stages"]):
@@ -472,14 +615,138 @@ def test_weights_groups_and_estimates_bit_exact_against_the_scalar_form():
                     assert tr["est"][r, t, part] == max(-2047, min(2047, wide - corr))
 
 
+def test_every_stored_value_fits_its_word():
+    """Extreme priors (every code, every prior_exp) on channels from noise-only
+    to nearly singular, and sigma2 from 1 LSB up."""
+    rng = np.random.default_rng(340)
+    for number in range(24):
+        ant, layers = (16, 64)[number % 2], (1, 4, 16)[number % 3]
+        qam = [int(q) for q in rng.integers(0, 4, layers)]
+        h = 0.2 * (rng.standard_normal((ant, layers)) + 1j * rng.standard_normal((ant, layers))) / np.sqrt(layers)
+        if number % 4 == 1 and layers > 1:
+            h[:, 1] = h[:, 0]
+        nsym = (1, 3, 14)[number % 3]
+        y = 0.3 * (rng.standard_normal((12 * nsym, ant)) + 1j * rng.standard_normal((12 * nsym, ant)))
+        code = int(2 ** rng.uniform(0, 32))
+        codes = rng.integers(-128, 128, (12 * nsym, offsets(qam)[-1]))
+        codes[::3] = np.where(codes[::3] < 0, -128, 127)
+        if number % 5 == 2:
+            codes[:] = np.where(codes < 0, -128, 127)
+        _, tr = run_soft(accuracy.to_codes(h), accuracy.to_codes(y), code, qam, codes, number % 8 - 4)
+        assert tr["vsum"].max() < 1 << nm.VBAR_SUM_W and tr["vc"].min() >= nm.VC_MIN
+        assert tr["IB"].max() < 1 << nm.IB_W and tr["lam"].max() < 1 << nm.LAM_W
+        assert -15 <= tr["k"] <= 23 and tr["lamp"].max() <= 1 << 16
+        assert tr["A"][..., 0].max() <= (1 << 16) + 1
+        assert tr["K"].max() < 1 << nm.K_W
+        assert np.abs(tr["x6"]).max() < 1 << (nm.XBAR_W - 1)
+        assert tr["v"].min() >= 0 and tr["v"].max() <= nm.V_ONE
+        assert np.abs(tr["ztilde"]).max() < 1 << (nm.Z_W - 1)
+        assert tr["ISNR"].min() >= 0 and tr["ISNR"].max() < 1 << nm.ISNR_W
+        assert np.abs(tr["corr"]).max() < 1 << 16
+        assert np.abs(tr["est_wide_stage"]).max() < 1 << (nm.EST_WIDE_W - 1)
+        assert tr["wm"].max() < 1 << nm.WGT_W and tr["we"].max() <= nm.WGT_EXP_MAX
+        for st in tr["stages"]:
+            assert 0 <= st["Es"] <= st["E"] <= nm.MU_ONE and 0 <= st["SINR"] <= nm.SINR_MAX
+        columns = tr["weight_columns"]
+        assert np.all((columns["eb"] >= 3) & (columns["eb"] <= 9))
+        assert np.all((columns["ib8"] >= 128) & (columns["ib8"] <= 255))
+        assert np.all((columns["C8"] >= 128) & (columns["C8"] <= 255))
+        for row in tr["weight_rows"]:
+            if "A" not in row:
+                continue
+            nonzero = row["S"] > 0
+            assert 128 <= row["rm8"] <= 255 and 128 <= row["rs8"] <= 255 and 128 <= row["r8"] <= 255
+            assert np.all((row["S8"][nonzero] >= 128) & (row["S8"][nonzero] <= 255))
+            assert np.all((row["P8"][nonzero] >= 128) & (row["P8"][nonzero] <= 255))
+        for group in tr["groups"]:
+            assert np.abs(group["dev"]).max() < 1 << (nm.DEV_W - 1)
+            assert np.abs(group["d"]).max() <= nm.V_ONE
+            assert np.abs(group["Sum"]).max() < 1 << (nm.WSUM_W - 1)
+            assert group["D"].min() >= nm.D_MIN and group["D"].max() <= nm.D_MAX
+            assert group["SSINR"].max() <= nm.SINR_MAX
+
+
+def test_ztilde_adds_the_load_times_the_unit_energy_symbol():
+    """ztilde' - z' is lambda''_j xbar_j with xbar = x6 2^-f6 / sqrt(N), in z'
+    units, within the add's rounding and that of K_j and ISQRT_N (DR-12)."""
+    largest = 0.0
+    loads = set()
+    for seed, snr_db in enumerate((-5.0, 5.0, 20.0)):
+        mix = [QAM256, QAM64, QAM16, QPSK, QPSK, QAM16, QAM64, QAM256]
+        hq, yq, code, qam, _, codes = soft_inputs(350 + seed, 16, 8, mix, snr_db, 48, 0.9)
+        codes[:, :8] = 0
+        _, tr = run_soft(hq, yq, code, qam, codes)
+        loads |= set(int(load) for load in tr["lamp"])
+        for layer, modulation in enumerate(qam):
+            frac = nm.X6_FRAC[modulation]
+            unit = cplx(tr["x6"][:, layer], frac) / np.sqrt(TABLES[modulation].norm)
+            exact = tr["lamp"][layer] * 2.0 ** -16 * unit * 2.0 ** 14
+            added = cplx(tr["ztilde"][:, layer]) - cplx(tr["z"][:, layer])
+            allowed = 0.5 + 0.5 * np.abs(tr["x6"][:, layer]).max() * 2.0 ** -(frac + 6) + 1e-4 * np.abs(exact)
+            for part in (np.real, np.imag):
+                assert np.all(np.abs(part(added) - part(exact)) <= allowed)
+            largest = max(largest, np.abs(exact).max())
+    assert largest > 100 and len(loads) > 6
+
+
+def test_correction_is_the_grid_symbol_times_e_over_mu():
+    """corr = x6 2^-f6 E / mu on the estimate grid, with E = lambda'_k Qc and ISNR within 3 LSB."""
+    for seed, snr_db in enumerate((0.0, 6.0, 15.0)):
+        mix = [QAM256, QAM64, QAM16, QPSK, QAM64, QAM16]
+        hq, yq, code, modulations, _, codes = soft_inputs(360 + seed, 16, 6, mix, snr_db, 48, 1.0)
+        codes[:24] = 0
+        _, tr = run_soft(hq, yq, code, modulations, codes)
+        for t, st in enumerate(tr["stages"]):
+            grid = cplx(tr["x6"][:, t], nm.X6_FRAC[modulations[t]])
+            exact = grid * st["E"] / st["mu"] * 32
+            allowed = 0.5 + 3 * 2.0 ** -11 * np.abs(grid) * 32 + 1e-9
+            for part in (np.real, np.imag):
+                assert np.all(np.abs(part(cplx(tr["corr"][:, t])) - part(exact)) <= allowed)
+
+
+def test_correction_comes_before_the_saturation():
+    """A weak 256-QAM layer with confident, right priors: before the
+    correction its filter output holds several times 15 on top of the
+    symbol and passes the 12-bit range, and the estimate still follows the
+    double model."""
+    rng = np.random.default_rng(370)
+    layers, ant = 4, 16
+    h = 0.05 * (rng.standard_normal((ant, layers)) + 1j * rng.standard_normal((ant, layers)))
+    h[:, 0] *= 0.033
+    bits = rng.integers(0, 2, (96, 8 * layers))
+    bits[:, 0] = 0
+    bits[:, 2:8:2] = 1
+    table = TABLES[QAM256]
+    x = np.stack([table.modulate(bits[:, 8 * l:8 * l + 8]) for l in range(layers)], 1)
+    sigma2 = np.mean(np.abs(h[:, 1:]) ** 2) * ant / 400.0
+    y = x @ h.T + np.sqrt(sigma2 / 2) * (rng.standard_normal((96, ant)) + 1j * rng.standard_normal((96, ant)))
+    hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
+    codes = priors.quantize(priors.gaussian_priors(bits, 1.0, rng))
+    qam = [QAM256] * layers
+    _, tr = run_soft(hq, yq, code, qam, codes)
+    mu, e = tr["stages"][0]["mu"], tr["stages"][0]["E"]
+    assert e / mu > 4.0
+    wide = tr["est_wide_stage"][:, 0, 0]
+    passed = wide > EST_LIMIT
+    assert passed.sum() > 10
+    ref = pic_double(hq, yq, code, qam, tr)
+    inside = passed & (np.abs(tr["est"][:, 0, 0]) < EST_LIMIT)
+    assert inside.sum() > 5
+    error = np.abs(tr["est"][:, 0, 0] - ref["X"][:, 0].real)
+    assert np.all(error[inside] <= estimate_bound(tr, ref)[inside, 0])
+
+
 # All-zero priors give the MMSE op (DR-16)
 
-@pytest.mark.parametrize("nsym", [1, 5, 14])
-def test_zero_priors_give_the_mmse_bytes(nsym):
+@pytest.mark.parametrize("nsym", [1, 3, 5, 12, 14])
+@pytest.mark.parametrize("layers", [1, 4, 16])
+def test_zero_priors_give_the_mmse_bytes(nsym, layers):
     n_re = 12 * nsym
-    for seed, (ant, layers) in enumerate(((64, 4), (64, 16), (16, 16), (32, 1), (16, 7))):
-        h, y, sigma2, qam, _ = random_prb(40 + seed, ant=ant, layers=layers, snr_db=8, n_re=n_re)
-        if layers > 4:
+    for seed, ant in enumerate((64, 16)):
+        if layers > ant:
+            continue
+        h, y, sigma2, qam, _ = random_prb(40 + 3 * nsym + seed, ant=ant, layers=layers, snr_db=8, n_re=n_re)
+        if layers > 3:
             h[:, 3] = 0
         hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
         mmse, ref = nm.detect_prb(hq, yq, code, "MMSE", qam, trace=True)
@@ -488,13 +755,71 @@ def test_zero_priors_give_the_mmse_bytes(nsym):
             llr, tr = run_soft(hq, yq, code, qam, zero, prior_exp)
             assert np.array_equal(llr, mmse), (nsym, seed, prior_exp)
             assert np.all(tr["v"] == nm.V_ONE) and np.all(tr["x6"] == 0)
+            assert np.all(tr["vc"] == nm.VC_ONE) and np.all(tr["IB"] == nm.IB_ONE) and np.all(tr["lam"] == code)
+            assert np.all(tr["lamp"] == ref["sigma2p"]) and tr["k"] == ref["k"]
+            assert np.array_equal(tr["P"], ref["P"]) and np.array_equal(tr["S"], ref["S"])
             assert np.array_equal(tr["ztilde"], tr["z"]) and np.array_equal(tr["est"], ref["est"])
             assert len(tr["groups"]) == -(-n_re // nm.SOFT_GROUP)
-            assert all(np.all(group["D"] == nm.D_ONE) for group in tr["groups"])
+            for group in tr["groups"]:
+                assert np.all(group["dev"] == 0) and np.all(group["Sum"] == 0) and np.all(group["D"] == nm.D_ONE)
             assert np.array_equal(tr["SSINR"], np.broadcast_to(ref["scalars"]["sinr"], (n_re, layers)))
 
 
-# Weights, group means and the LLR scale
+def test_zero_priors_in_a_prb_cut_mid_group_give_the_mmse_bytes():
+    hq, yq, code, qam, _, _ = soft_inputs(60, 64, 8, None, 6.0, 60, 0.5)
+    zero = np.zeros((60, offsets(qam)[-1]), dtype=np.int64)
+    for count in (1, 9, 16, 25, 59):
+        llr, tr = run_soft(hq, yq, code, qam, zero, 0, count)
+        mmse, _ = nm.detect_prb(hq, yq[:count], code, "MMSE", qam)
+        assert np.array_equal(llr, mmse) and tr["groups"][-1]["count"] == (count - 1) % 16 + 1
+
+
+# The group's LLR scale against the PRB's estimate
+
+@pytest.mark.parametrize("nsym", [1, 3, 5, 12, 14])
+def test_d_is_one_where_a_group_has_the_prbs_own_variances(nsym):
+    """Priors the same on every RE (each layer its own), and at nsym 1 priors
+    that differ per subcarrier, where the one sample run is the whole
+    symbol: every dev and d is zero and D = 4096 exactly. No estimate here
+    is clamped at VC_MIN, where the group's own mean lies below v_min."""
+    for seed, (ant, layers) in enumerate(((64, 16), (16, 8), (32, 4))):
+        hq, yq, code, qam, bits, codes = soft_inputs(70 + 5 * nsym + seed, ant, layers, None, 5.0, 12 * nsym, 0.6)
+        codes = np.clip(codes, -12, 12)
+        if nsym == 1:
+            codes[:6] = 127 * (1 - 2 * bits[:6])
+        else:
+            codes = np.tile(codes[:1], (12 * nsym, 1))
+        _, tr = run_soft(hq, yq, code, qam, codes)
+        assert tr["vsum"].min() >= nm.VC_MIN and tr["vc"].min() < nm.VC_ONE
+        for group in tr["groups"]:
+            assert np.all(group["dev"] == 0) and np.all(group["d"] == 0)
+            assert np.all(group["D"] == nm.D_ONE)
+            assert np.array_equal(group["SSINR"], tr["scalars"]["sinr"])
+        assert tr["wm"].max() > 0
+
+
+# Every weight within its roundings of itself: the parts of A to 8 bits
+# (0.95 %), and S8, ib8 twice, C8, P8, rm8, rs8, r8 and wm each to 8 bits
+# (2^-8), with the reciprocals of mu and Es within 2^-16. A weight whose
+# exponent is clamped at 15 errs by 2^-18 instead of its own 2^-8.
+WEIGHT_RELATIVE = (1 + 0.0095) * (1 + 2.0 ** -8) ** 9 * (1 + 2.0 ** -16) ** 2 - 1
+WEIGHT_ABSOLUTE = 2.0 ** -18
+
+
+def exact_weights(st, row, ib, k):
+    """w_kj formed in double precision from the engine's own values: A_j, the
+    IB_j of the estimate, Es and mu, for j != k in ascending order."""
+    a = row["A"].astype(float) * 2.0 ** -17
+    others = [j for j in range(len(ib)) if j != k]
+    column = (np.asarray(ib, dtype=float)[others] / 1024.0) ** 2
+    return (a[:, 0] ** 2 + a[:, 1] ** 2) * column / (st["mu"] * 2.0 ** -17 * st["Es"] * 2.0 ** -17)
+
+
+def model_weights(tr, k):
+    others = [j for j in range(len(tr["IB"])) if j != k]
+    return (tr["wm"][k, others] * 2.0 ** (nm.WGT_OFF - 8 - tr["we"][k, others]),
+            tr["we"][k, others] == nm.WGT_EXP_MAX)
+
 
 def channel_set(rng, count):
     """Rayleigh and strongly correlated channels at SNRs from -10 to 40 dB."""
@@ -509,44 +834,41 @@ def channel_set(rng, count):
         yield accuracy.to_codes(h), accuracy.sigma2_code(sigma2), [number % 4] * layers
 
 
-def exact_weights(st, row):
-    """w_kj formed exactly from the engine's A_j, mu and E, in the order of row["A"]."""
-    a = row["A"].astype(float) * 2.0 ** -17
-    mu, e = st["mu"] * 2.0 ** -17, st["E"] * 2.0 ** -17
-    return (a[:, 0] ** 2 + a[:, 1] ** 2) * (1.0 / mu + 1.0 / e)
-
-
-# Every weight of at least 2^-8 within 2.2 % of itself, a smaller one
-# within 2.2 % plus 2^-16 (numerics, section Weights)
-WEIGHT_RELATIVE = 0.022
-WEIGHT_ABSOLUTE = 2.0 ** -16
+def variance_priors(rng, layers, qam):
+    """One RE of priors per sample RE whose v spread from 0 to 1 over the layers."""
+    table = TABLES[qam]
+    bits = rng.integers(0, 2, (12, layers * table.qm))
+    strength = rng.choice([0.0, 0.3, 0.6, 0.9, 1.0], layers)
+    codes = np.zeros(bits.shape, dtype=np.int64)
+    for j in range(layers):
+        part = slice(j * table.qm, (j + 1) * table.qm)
+        codes[:, part] = priors.quantize(priors.gaussian_priors(bits[:, part], strength[j], rng))
+    return codes
 
 
 def test_weights_within_their_own_bound():
     """Each weight is rounded relative to itself, never to the row's largest,
-    so small weights keep their relative precision."""
+    so small weights keep their relative precision, with column factors
+    from v_min to 1."""
     rng = np.random.default_rng(320)
     rows = 0
     worst = 0.0
     small = []
     for hq, code, qam in channel_set(rng, 240):
         layers = len(qam)
-        zero = np.zeros((1, layers * TABLES[qam[0]].qm), dtype=np.int64)
-        _, tr = run_soft(hq, np.zeros((1, hq.shape[0], 2), dtype=np.int64), code, qam, zero)
-        weight = tr["wm"] * 2.0 ** -(8 + tr["we"])
+        codes = variance_priors(rng, layers, qam[0])
+        _, tr = run_soft(hq, np.zeros((1, hq.shape[0], 2), dtype=np.int64), code, qam, codes, 0, 1)
         assert tr["wm"].max() <= 255 and tr["we"].max() <= nm.WGT_EXP_MAX
         for st, row in zip(tr["stages"], tr["weight_rows"]):
             k = st["layer"]
-            if st["zero"] or st["E"] == 0 or "A" not in row:
+            if st["zero"] or st["E"] == 0 or st["Es"] == 0 or "A" not in row:
                 assert np.all(tr["wm"][k] == 0) and np.all(tr["we"][k] == 0)
                 continue
-            others = [j for j in range(layers) if j != k]
-            exact = exact_weights(st, row)
-            error = np.abs(weight[k, others] - exact)
-            clamped = tr["we"][k, others] == nm.WGT_EXP_MAX
-            assert np.all(exact[~clamped] >= 2.0 ** -8 * (1 - WEIGHT_RELATIVE))
+            exact = exact_weights(st, row, tr["IB"], k)
+            weight, clamped = model_weights(tr, k)
+            error = np.abs(weight - exact)
             assert np.all(error <= WEIGHT_RELATIVE * exact + WEIGHT_ABSOLUTE * clamped), (k, exact)
-            large = exact >= 2.0 ** -8
+            large = ~clamped & (exact > 0)
             if np.any(large):
                 worst = max(worst, (error[large] / exact[large]).max())
             small.extend(exact[large & (exact < 0.05 * exact.max())])
@@ -558,84 +880,121 @@ def test_weights_within_their_own_bound():
     assert 0.01 < worst <= WEIGHT_RELATIVE, worst
 
 
-def test_group_scales_follow_the_weights_and_slot_means():
-    """D against 1 - sum w (1 - vbar) with the model's own weights and v,
-    missing slots at v = 1, and SSINR against LSINR / D."""
-    checked = 0
-    for seed, n_re in enumerate((12, 60, 144, 168, 7)):
-        hq, yq, code, qam, _, codes, _ = soft_inputs(330 + seed, 16, 8, None, 12.0, n_re, 0.3 + 0.15 * seed)
-        _, tr = run_soft(hq, yq, code, qam, codes)
-        weight = tr["wm"] * 2.0 ** -(8 + tr["we"])
-        lsinr = tr["scalars"]["sinr"]
+def d_bound(tr, group, k, exact_w):
+    """|D - D exact| allowed for layer k of a group, where D exact is formed in
+    double precision from the engine's own weights (exact_weights) and the
+    exact deviation dev / (12 n): each weight's own bound times |d|, the
+    rounding of d (half an LSB and the error of TN[n]) times the weight, and
+    the rounding of Sum to D's LSB."""
+    others = [j for j in range(len(tr["IB"])) if j != k]
+    n = group["count"]
+    _, clamped = model_weights(tr, k)
+    d = np.abs(group["d"][others]) / 128.0
+    tn_error = abs(nm.TN[n - 1] - Fraction(1 << 16, 12 * n)) / (1 << 16)
+    d_error = (0.5 + np.abs(group["dev"][others]) * float(tn_error)) / 128.0
+    w_error = WEIGHT_RELATIVE * exact_w + WEIGHT_ABSOLUTE * clamped
+    return float(np.sum(w_error * d + (exact_w + w_error) * d_error)) + 2.0 ** -13
+
+
+def d_exact(tr, group, k, exact_w):
+    others = [j for j in range(len(tr["IB"])) if j != k]
+    d = group["dev"][others] / (12.0 * group["count"] * 128.0)
+    return 1.0 - float(np.sum(exact_w * d))
+
+
+def check_d(tr):
+    """D of every group and layer within d_bound of D exact (clamped to D's
+    range). Returns the largest error and the largest error over its bound."""
+    largest = ratio = 0.0
+    for st, row in zip(tr["stages"], tr["weight_rows"]):
+        k = st["layer"]
+        if "A" not in row:
+            continue
+        exact_w = exact_weights(st, row, tr["IB"], k)
         for group in tr["groups"]:
-            first, count = group["first"], group["count"]
-            slots = np.full((nm.SOFT_GROUP, 8), 1.0)
-            slots[:count] = tr["v"][first:first + count] / 128.0
-            exact = 1.0 - weight @ (1.0 - slots.mean(axis=0))
-            allowed = weight.sum(axis=1) * 0.5 / 128 + 2.0 ** -17
-            d = group["D"] / 65536.0
-            assert np.all(np.abs(d - np.maximum(exact, nm.D_MIN / 65536.0)) <= allowed + 1e-12)
-            assert np.all(group["D"] >= nm.D_MIN) and np.all(group["D"] <= nm.D_ONE)
-            # never a smaller scale than the MMSE op's, and zero where the stage is
-            assert np.all(group["SSINR"] >= lsinr) and np.all(group["SSINR"][lsinr == 0] == 0)
-            wanted = np.minimum(lsinr / d, nm.SINR_MAX)
-            assert np.all(np.abs(group["SSINR"] - wanted) <= 0.5 + wanted * 2.0 ** -16)
-            assert np.array_equal(tr["SSINR"][first:first + count], np.tile(group["SSINR"], (count, 1)))
-            checked += 1
-    assert checked > 20
+            exact = min(max(d_exact(tr, group, k, exact_w), nm.D_MIN / 4096.0), nm.D_MAX / 4096.0)
+            error = abs(group["D"][k] / 4096.0 - exact)
+            bound = d_bound(tr, group, k, exact_w)
+            assert error <= bound, (k, group["first"], group["D"][k] / 4096.0, exact)
+            largest, ratio = max(largest, error), max(ratio, error / bound)
+    return largest, ratio
 
 
-# D on ill-conditioned rows (DR-19)
+@pytest.mark.parametrize("nsym", [3, 5, 12, 14])
+def test_d_above_and_below_one_when_priors_differ_between_symbols(nsym):
+    """Code blocks of whole symbols, some perfect and the rest with no
+    information: a group on perfect symbols is better than the PRB's
+    estimate (D < 1, a larger scale) and one on the others worse (D > 1),
+    as in double precision, and D is within its bound there."""
+    above = below = 0
+    rng = np.random.default_rng(800 + nsym)
+    for seed, (ant, layers, qam) in enumerate(((16, 16, QAM16), (16, 8, QAM64), (32, 16, QPSK))):
+        hq, yq, code, modulations, bits, _ = soft_inputs(810 + nsym + seed, ant, layers, [qam] * layers, 5.0,
+                                                         12 * nsym, 0.5)
+        good = set(range(0, nsym, 2)) if seed % 2 == 0 else set(range(nsym // 2))
+        codes = code_block_priors(bits, nsym, good, rng)
+        _, tr = run_soft(hq, yq, code, modulations, codes)
+        ref = pic_double(hq, yq, code, modulations, tr)
+        check_d(tr)
+        lsinr = tr["scalars"]["sinr"]
+        for index, group in enumerate(tr["groups"]):
+            for k in range(layers):
+                if lsinr[k] == 0 or abs(ref["D"][index, k] - 1.0) < 0.01:
+                    continue
+                wider = group["D"][k] > nm.D_ONE
+                assert wider == (ref["D"][index, k] > 1.0), (index, k)
+                assert (group["SSINR"][k] <= lsinr[k]) if wider else (group["SSINR"][k] >= lsinr[k])
+                above += wider
+                below += not wider
+    assert above > 20 and below > 20
 
-def d_bound(exact):
-    """|D - D exact| allowed against the D formed exactly from the engine's
-    A_j. The engine's own rounding of A_j is already in that D, so its part
-    of the specification's bound is zero here."""
-    return WEIGHT_RELATIVE * (1.0 - exact) + 15 * WEIGHT_ABSOLUTE
 
-
-def dominant_prb(seed, ant, spread, snr_db):
+def dominant_prb(seed, ant, spread, snr_db, strength=1.0):
     """16 layers with layer 1 a copy of layer 0 plus `spread` of its own, so
-    rows 0 and 1 each have one dominant weight, and perfect priors."""
+    rows 0 and 1 each have one dominant weight, priors of the sample REs at
+    a-priori information `strength` and perfect priors everywhere else."""
     rng = np.random.default_rng(seed)
     h = (rng.standard_normal((ant, 16)) + 1j * rng.standard_normal((ant, 16))) * np.sqrt(0.5)
     h[:, 1] = h[:, 0] + spread * (rng.standard_normal(ant) + 1j * rng.standard_normal(ant)) * np.sqrt(0.5)
     h *= 0.9 * accuracy.Y_RMS / 4
     sigma2 = np.mean(np.abs(h) ** 2) * 10 ** (-snr_db / 10)
-    bits = rng.integers(0, 2, (nm.SOFT_GROUP, 16 * 4))
+    n_re = 48
+    bits = rng.integers(0, 2, (n_re, 16 * 4))
     x = np.stack([TABLES[QAM16].modulate(bits[:, 4 * l:4 * l + 4]) for l in range(16)], 1)
-    y = x @ h.T + np.sqrt(sigma2 / 2) * (rng.standard_normal((nm.SOFT_GROUP, ant))
-                                         + 1j * rng.standard_normal((nm.SOFT_GROUP, ant)))
+    y = x @ h.T + np.sqrt(sigma2 / 2) * (rng.standard_normal((n_re, ant)) + 1j * rng.standard_normal((n_re, ant)))
     codes = 127 * (1 - 2 * bits)
-    return run_soft(accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2), [QAM16] * 16, codes)
+    sample = nm.sample_res(4)
+    codes[sample] = priors.quantize(priors.gaussian_priors(bits[sample], strength, rng))
+    hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
+    return (hq, yq, code) + run_soft(hq, yq, code, [QAM16] * 16, codes)
 
 
 def test_soft_d_bound():
-    """Perfect priors give u = 1 for every layer, so D exact = 1 - sum of the
-    row's exact weights, and the model's D must lie within the bound of it,
-    or of D_MIN where that is larger."""
+    """Ill-conditioned 16-layer PRBs with one dominant weight, priors of the
+    sample REs from none to perfect and perfect priors elsewhere: D of the
+    bit-accurate model lies within d_bound of the D formed in double
+    precision from the engine's own A_j, IB_j, Es and mu, and with the
+    D_MIN clamp the scale stays at most 8 times the stage's."""
     dominant = 0
-    worst = 0.0
+    largest = ratio = 0.0
     for number in range(24):
         ant, spread, snr_db = ((16, 0.1, 0.0), (16, 0.1, 5.0), (16, 0.2, 0.0), (16, 0.2, 5.0), (32, 0.1, 0.0),
                                (16, 0.1, 10.0))[number % 6]
-        _, tr = dominant_prb(700 + number, ant, spread, snr_db)
-        (group,) = tr["groups"]
-        assert np.all(tr["v"] == 0) and np.all(group["u"] == nm.V_ONE)
+        hq, yq, code, _, tr = dominant_prb(700 + number, ant, spread, snr_db, (0.0, 0.6, 0.9, 1.0)[number % 4])
+        error, over = check_d(tr)
+        largest, ratio = max(largest, error), max(ratio, over)
         for st, row in zip(tr["stages"], tr["weight_rows"]):
             k = st["layer"]
             assert "A" in row
-            weights = exact_weights(st, row)
-            exact = 1.0 - weights.sum()
-            d = group["D"][k] / 65536.0
-            error = abs(d - max(exact, nm.D_MIN / 65536.0))
-            assert error <= d_bound(exact), (number, k, d, exact)
-            worst = max(worst, error / d_bound(exact))
-            if weights.max() > 0.5 and np.count_nonzero(weights) == 15 and exact < 0.4:
-                assert st["mu"] * st["E"] * 2.0 ** -34 >= 2.0 ** -10
+            weights = exact_weights(st, row, tr["IB"], k)
+            if weights.max() > 0.5 * weights.sum() and np.count_nonzero(weights) == 15:
                 dominant += 1
+        for group in tr["groups"]:
+            lsinr = tr["scalars"]["sinr"]
+            assert np.all(group["SSINR"] <= np.minimum(nm.SINR_MAX, 8 * lsinr + 1))
     assert dominant >= 20
-    assert worst > 0.2
+    assert ratio > 0.1
+    print(f"largest |D - D exact| {largest:.5f}, largest error over its bound {ratio:.3f}")
 
 
 def row_relative_weights(a, stage):
@@ -663,20 +1022,23 @@ DR19_A = [(-34905, 34429), (-1945, 1938), (1944, -1923), (-4226, -2462), (310, -
 
 
 def test_the_dr19_row_stays_within_the_d_bound():
-    """sigma2' = 2^15 and exponents 0 make A_j the codes Q[0][j] themselves.
-    Rounded to the row's largest weight the row gives the review's 8-bit
-    weights and a D 31 % too large, and its own-exponent weights stay within
-    the bound."""
+    """sigma2' = 2^15, every load sigma2' (vbar = 1) and exponents 0 make A_j
+    the codes Q[0][j] themselves and Es = E. Rounded to the row's largest
+    weight the row gives the review's 8-bit weights and a D 31 % too large.
+    Its own-exponent weights, for a group whose priors are perfect, stay
+    within the bound and at about a quarter of that error (0.0098 against
+    0.039)."""
     mu = nm.MU_ONE - DR19_E
     rm, n_m, _ = nm.recip(mu)
-    stage = {"layer": 0, "zero": False, "E": DR19_E, "mu": mu, "recip_mu": (rm, n_m),
-             "recip_E": nm.recip(DR19_E)}
+    stage = {"layer": 0, "zero": False, "E": DR19_E, "Es": DR19_E, "mu": mu, "recip_mu": (rm, n_m),
+             "recip_E": nm.recip(DR19_E), "recip_Es": nm.recip(DR19_E)}
     q = np.zeros((16, 16, 2), dtype=np.int64)
     q[0, 1:] = DR19_A
     flagged = [{"layer": t, "zero": True, "E": 0} for t in range(1, 16)]
-    wm, we, rows = nm.soft_weights(q, np.zeros(16, dtype=np.int64), 1 << 15, [stage] + flagged)
+    ib = np.full(16, nm.IB_ONE, dtype=np.int64)
+    wm, we, rows, _ = nm.soft_weights(q, np.zeros(16, dtype=np.int64), 1 << 15, [stage] + flagged, ib)
     assert rows[0]["A"].tolist() == [list(a) for a in DR19_A]
-    weights = exact_weights(stage, rows[0])
+    weights = exact_weights(stage, rows[0], ib, 0)
     exact = 1.0 - weights.sum()
     assert abs(exact - 0.1252) < 5e-5 and abs(weights[0] - 0.69) < 0.01
     assert np.all(weights[1:] < 0.06)
@@ -684,131 +1046,74 @@ def test_the_dr19_row_stays_within_the_d_bound():
     old_wm, old_we = row_relative_weights(np.array(DR19_A, dtype=np.int64), stage)
     assert (old_wm.tolist(), old_we) == ([176, 1, 1, 2, 0, 2, 1, 12, 1, 4, 1, 7, 2, 2, 2], 0)
     old_d = 1.0 - old_wm.sum() / 256.0
-    assert abs(old_d - 0.1641) < 5e-4 and abs(old_d - exact) > d_bound(exact)
+    assert abs(old_d - 0.1641) < 5e-4
 
-    _, groups = nm.group_scales(np.zeros((16, 16), dtype=np.int64), wm, we, np.full(16, 100))
-    d = groups[0]["D"][0] / 65536.0
-    assert abs(d - exact) <= d_bound(exact) and abs(d - 0.1252) < 0.021
-
-
-# The pass against the double-precision model on the same inputs
-
-def filter_coefficients(tr, qam):
-    """g[k][j]: grid estimate of k per grid value of x6_j through the add and the
-    filter, F_kj K_m 2^-(est_shift + 11), complex."""
-    layers = len(qam)
-    g = np.zeros((layers, layers), dtype=complex)
-    for k, st in enumerate(tr["stages"]):
-        for j in range(layers):
-            g[k, j] = cplx(st["F"][j]) * tr["K"][qam[j]] * 2.0 ** -(st["est_shift"] + 11)
-    return g
+    vc = np.full(16, nm.VC_ONE, dtype=np.int64)
+    _, groups = nm.group_scales(np.zeros((16, 16), dtype=np.int64), wm, we, np.full(16, 100), vc)
+    tr = {"IB": ib, "wm": wm, "we": we}
+    assert np.all(groups[0]["d"] == nm.V_ONE)
+    error = abs(groups[0]["D"][0] / 4096.0 - exact)
+    assert error <= d_bound(tr, groups[0], 0, weights)
+    assert error < abs(old_d - exact) / 3
 
 
-def soft_term_bound(tr, qam, ref):
-    """Per RE and layer, the error that the pass adds to the MMSE op's estimate
-    error, from its word lengths:
-      3/64 for the rounding of X0, of the MMSE estimate it is compared with,
-      and of the correction;
-      the rounding of each add (0.5 LSB of z' plus 0.5 LSB of K_m times x6)
-      carried through the filter row;
-      the own-layer residual of the add against the correction, whose ISNR is
-      within 3 LSB of E/mu;
-      the error of each other layer's x6 against its exact soft symbol, and
-      the error of the cross coefficient, against the double model's."""
-    layers = len(qam)
-    g = filter_coefficients(tr, qam)
-    mu = np.array([st["mu"] for st in tr["stages"]]) * 2.0 ** -17
-    p = ref["P"]
-    sigma2 = ref["sigma2"]
-    root = np.sqrt([TABLES[q].norm for q in qam])
-    exact = np.zeros_like(g)
-    live = mu > 0
-    exact[live] = (root[live] / mu[live])[:, None] * sigma2 * p[live] / root[None, :]
-    x6 = np.stack([cplx(tr["x6"][:, j], nm.X6_FRAC[qam[j]]) for j in range(layers)], 1)
-    xbar = ref["xbar"] * root[None, :]
-    bound = np.full((x6.shape[0], layers), 3.0 / 64)
-    for k, st in enumerate(tr["stages"]):
-        shift = 2.0 ** -(st["est_shift"] + 5)
-        row = np.abs(st["F"][:, 0]) + np.abs(st["F"][:, 1])
-        rounding = [0.5 + 0.5 * np.abs(tr["x6"][:, j]).max(axis=1) * 2.0 ** -(nm.X6_FRAC[qam[j]] + 6)
-                    for j in range(layers)]
-        bound[:, k] += shift * sum(row[j] * rounding[j] for j in range(layers))
-        own = abs(g[k, k] - tr["ISNR"][k] * 2.0 ** -11) + 3 * 2.0 ** -11
-        bound[:, k] += own * np.abs(x6[:, k])
-        for j in range(layers):
-            if j != k:
-                bound[:, k] += abs(exact[k, j]) * np.abs(x6[:, j] - xbar[:, j])
-                bound[:, k] += abs(g[k, j] - exact[k, j]) * np.abs(x6[:, j])
-    return bound
-
+# The pass against the double-precision MMSE-PIC on the same inputs
 
 TRACK_CASES = [(64, 16, QAM16, -1.0), (64, 8, QAM64, 4.0), (16, 8, QAM256, 22.0), (32, 16, QPSK, 2.0),
                (16, 16, QAM16, 12.0)]
 
 
-def estimate_errors(hq, yq, code, qam, codes, tr):
-    """Estimate errors (grid units) of the pass and of the MMSE op against the
-    double model on the same inputs, and the bound on their difference."""
-    _, mmse = nm.detect_prb(hq, yq, code, "MMSE", qam, trace=True)
-    same = {"h": cplx(hq) / 32768.0, "y": cplx(yq) / 32768.0, "sigma2": code * 2.0 ** -30}
-    first = floatref.mmse_sic(same["h"], same["y"], same["sigma2"], "MMSE", qam)
-    ref = floatref.soft_pass(same["h"], same["y"], same["sigma2"], qam, priors.dequantize(codes),
-                             first=first)
-    ref["sigma2"] = same["sigma2"]
-    return (cplx(tr["est"], 5) - ref["est"], cplx(mmse["est"], 5) - first["est"],
-            soft_term_bound(tr, qam, ref))
-
-
 @pytest.mark.parametrize("ant,layers,qam,snr_db", TRACK_CASES)
-def test_estimates_track_the_double_soft_pass(ant, layers, qam, snr_db):
-    """Per RE, the pass's estimate error against the double model exceeds the
-    MMSE op's error on the same RE by at most the bound of its own word lengths."""
-    worst_extra = 0.0
-    for number, information in enumerate((0.5, 0.9, 1.0)):
-        hq, yq, code, modulations, _, codes, same = soft_inputs(
-            400 + 10 * qam + number, ant, layers, [qam] * layers, snr_db, 144, information)
+def test_estimates_track_the_double_pass(ant, layers, qam, snr_db):
+    """Per RE, the estimate is within estimate_bound of the double model on
+    the model's own inputs, soft symbols and estimate, at priors from
+    information 0.5 to perfect and shaped by symbol."""
+    rng = np.random.default_rng(440 + qam)
+    for number, information in enumerate((0.5, 0.9, 1.0, None)):
+        hq, yq, code, modulations, bits, codes = soft_inputs(
+            400 + 10 * qam + number, ant, layers, [qam] * layers, snr_db, 144, information or 0.5)
+        if information is None:
+            codes = code_block_priors(bits, 12, {0, 1, 2, 6, 7, 8}, rng)
         _, tr = run_soft(hq, yq, code, modulations, codes)
-        soft_error, mmse_error, bound = estimate_errors(hq, yq, code, modulations, codes, tr)
-        unpinned = (np.abs(tr["est"]) < (1 << (nm.EST_W - 1)) - 1).all(axis=2)
+        ref = pic_double(hq, yq, code, modulations, tr)
+        kept = unpinned(tr)
+        assert kept.mean() > 0.99
+        bound = estimate_bound(tr, ref)
         for part in (np.real, np.imag):
-            excess = np.abs(part(soft_error)) - np.abs(part(mmse_error)) - bound
-            assert excess[unpinned].max() <= 1e-9, (information, excess.max())
-            worst_extra = max(worst_extra, (np.abs(part(soft_error)) - np.abs(part(mmse_error)))[unpinned].max())
-        # the bound is a fraction of a level spacing, so it says something
-        assert bound[unpinned].max() < 0.5
-        assert unpinned.mean() > 0.99
-    assert worst_extra > 0.0
+            error = np.abs(part(cplx(tr["est"])) - part(ref["X"]))
+            assert np.all(error[kept] <= bound[kept]), (information, (error - bound)[kept].max())
+        # the bound is a fraction of a level spacing (64), so it says something
+        assert bound[kept].max() < 16
 
 
 @pytest.mark.parametrize("ant,layers,qam,snr_db", TRACK_CASES)
-def test_hard_decisions_agree_with_the_double_soft_pass(ant, layers, qam, snr_db):
-    """At least 99.5 % of the signs agree, and every disagreement lies within
-    the estimate bound of a decision boundary of its bit."""
+def test_hard_decisions_agree_with_the_double_pass(ant, layers, qam, snr_db):
+    """At least 99.5 % of the bit decisions agree with those of the double
+    estimate, and every disagreement lies within the estimate bound of a
+    decision boundary of its bit."""
     agree = total = 0
+    table = TABLES[qam]
     for number, information in enumerate((0.5, 0.9, 1.0)):
-        hq, yq, code, modulations, _, codes, same = soft_inputs(
+        hq, yq, code, modulations, _, codes = soft_inputs(
             450 + 10 * qam + number, ant, layers, [qam] * layers, snr_db, 144, information)
         llr, tr = run_soft(hq, yq, code, modulations, codes)
-        ref = floatref.soft_pass(same["h"], same["y"], same["sigma2"], modulations,
-                                 priors.dequantize(codes))
-        _, mmse = nm.detect_prb(hq, yq, code, "MMSE", modulations, trace=True)
-        first = floatref.mmse_sic(same["h"], same["y"], same["sigma2"], "MMSE", modulations)
-        ref["sigma2"] = same["sigma2"]
-        bound = soft_term_bound(tr, modulations, ref)
-        bound += np.maximum(np.abs(np.real(cplx(mmse["est"], 5) - first["est"])),
-                            np.abs(np.imag(cplx(mmse["est"], 5) - first["est"])))
+        ref = pic_double(hq, yq, code, modulations, tr)
+        bound = estimate_bound(tr, ref)
+        double = np.concatenate([nm.bit_metrics(np.stack([np.round(ref["X"][:, j].real),
+                                                          np.round(ref["X"][:, j].imag)], -1).astype(np.int64),
+                                                qam) for j in range(layers)], axis=1)
+        live = np.repeat(tr["SSINR"] > 0, table.qm, axis=1)
         fixed_sign = llr < 0
-        float_sign = ref["llr"] < 0
-        agree += int(np.sum(fixed_sign == float_sign))
+        double_sign = double < 0
+        agree += int(np.sum((fixed_sign == double_sign) | ~live))
         total += llr.size
-        qm = TABLES[qam].qm
-        for re_index, column in zip(*np.nonzero(fixed_sign != float_sign)):
-            layer, bit = divmod(int(column), qm)
-            axis = ref["est"][re_index, layer].real if bit % 2 == 0 else ref["est"][re_index, layer].imag
-            zero, one = TABLES[qam].level_sets[bit]
-            edges = (zero[:, None] + one[None, :])[np.abs(zero[:, None] - one[None, :]) == 2] / 2.0
+        for re_index, column in zip(*np.nonzero((fixed_sign != double_sign) & live)):
+            layer, bit = divmod(int(column), table.qm)
+            axis = ref["X"][re_index, layer].real if bit % 2 == 0 else ref["X"][re_index, layer].imag
+            zero, one = table.level_sets[bit]
+            edges = 32 * (zero[:, None] + one[None, :])[np.abs(zero[:, None] - one[None, :]) == 2] / 2.0
             nearest = np.abs(axis - edges).min()
-            assert nearest <= bound[re_index, layer] or llr[re_index, column] == 0, (re_index, column)
+            assert nearest <= bound[re_index, layer] + 0.5 or llr[re_index, column] == 0, (re_index, column)
     assert agree / total >= 0.995
 
 
@@ -817,8 +1122,8 @@ def test_hard_decisions_agree_with_the_double_soft_pass(ant, layers, qam, snr_db
 @pytest.mark.parametrize("qam", MODULATIONS)
 def test_perfect_priors_remove_the_interference(qam):
     """16 x 16 at an SNR where the MMSE op leaves interference: the pass's
-    squared error against the transmitted levels is below the MMSE op's, and
-    the ratio of the two is the double model's within 5 %."""
+    squared error against the transmitted levels is a fraction of the MMSE
+    op's, and the ratio of the two is the double models' within 5 %."""
     snr = {QPSK: 0.0, QAM16: 10.0, QAM64: 15.0, QAM256: 15.0}[qam]
     rng = np.random.default_rng(500 + qam)
     error = {"soft": 0.0, "mmse": 0.0, "soft double": 0.0, "mmse double": 0.0}
@@ -830,15 +1135,15 @@ def test_perfect_priors_remove_the_interference(qam):
         codes = priors.quantize(priors.gaussian_priors(bits, 1.0, rng))
         _, tr = run_soft(hq, yq, code, modulations, codes)
         _, mmse = nm.detect_prb(hq, yq, code, "MMSE", modulations, trace=True)
-        first = floatref.mmse_sic(h, y, sigma2, "MMSE", modulations)
-        ref = floatref.soft_pass(h, y, sigma2, modulations, priors.dequantize(codes), first=first)
+        first = floatref.mmse_sic(cplx(hq) / 32768.0, cplx(yq) / 32768.0, code * 2.0 ** -30, "MMSE", modulations)
+        ref = pic_double(hq, yq, code, modulations, tr)
         sent = np.stack([table.modulate(bits[:, l * table.qm:(l + 1) * table.qm]) for l in range(16)], 1)
         sent *= np.sqrt(table.norm)
         for name, est in (("soft", cplx(tr["est"], 5)), ("mmse", cplx(mmse["est"], 5)),
-                          ("soft double", ref["est"]), ("mmse double", first["est"])):
+                          ("soft double", ref["X"] / 32.0), ("mmse double", first["est"])):
             error[name] += np.sum(np.abs(est - sent) ** 2)
     ratio = error["soft"] / error["mmse"]
-    assert ratio < 1.0, error
+    assert ratio < 0.5, error
     assert abs(ratio / (error["soft double"] / error["mmse double"]) - 1.0) < 0.05, error
 
 
@@ -847,7 +1152,7 @@ def test_perfect_priors_remove_the_interference(qam):
 def test_identical_channels_with_perfect_priors_clamp_d():
     """Layers 0 and 1 share a channel. Perfect priors leave D far below 1/8,
     so both sit at D_MIN, SSINR is LSINR times 8 (saturated at most), no
-    estimate is pinned and the extrinsic decisions are right."""
+    estimate is pinned and the decisions are right."""
     rng = np.random.default_rng(520)
     h = 0.08 * (rng.standard_normal((64, 4)) + 1j * rng.standard_normal((64, 4)))
     h[:, 1] = h[:, 0]
@@ -858,18 +1163,16 @@ def test_identical_channels_with_perfect_priors_clamp_d():
     hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
     codes = priors.quantize(priors.gaussian_priors(bits, 1.0, rng))
     llr, tr = run_soft(hq, yq, code, [QPSK] * 4, codes)
-    ref = floatref.soft_pass(cplx(hq) / 32768.0, cplx(yq) / 32768.0, code * 2.0 ** -30, [QPSK] * 4,
-                             priors.dequantize(codes))
-    assert np.all(ref["D_raw"][:, :2] < 1.0 / 8)
-    d_min = 8192
-    rd, nd, _ = nm.recip(d_min)
+    ref = pic_double(hq, yq, code, [QPSK] * 4, tr)
+    assert np.all(ref["D"][:, :2] < 1.0 / 8)
+    rd, nd, _ = nm.recip(nm.D_MIN)
     lsinr = tr["scalars"]["sinr"]
     for group in tr["groups"]:
-        assert np.all(group["D"][:2] == d_min)
-        assert np.all(group["SSINR"][:2] == np.minimum(nm.SINR_MAX, nm.rnd_arr(lsinr[:2] * rd, nd)))
-        assert np.all(group["D"][2:] > d_min)
+        assert np.all(group["D"][:2] == nm.D_MIN)
+        assert np.all(group["SSINR"][:2] == np.minimum(nm.SINR_MAX, nm.rnd_arr(lsinr[:2] * rd, nd + 4)))
+        assert np.all(group["D"][2:] > nm.D_MIN)
     assert np.all(lsinr[:2] > 0)
-    assert np.all(np.abs(tr["est"]) < (1 << (nm.EST_W - 1)) - 1)
+    assert np.all(np.abs(tr["est"]) < EST_LIMIT)
     assert np.mean((llr[:, :4] < 0) == bits[:, :4]) > 0.99
 
 
@@ -886,70 +1189,30 @@ def test_all_zero_channel_gives_zero_llrs(ant, layers):
         assert np.all(tr["SSINR"] == 0)
 
 
-def own_prior_leak(tr, other, layer, qam):
-    """Bound on the change of a layer's estimate (LSB) when only its own priors
-    change: two roundings of the estimate and the correction, the add's
-    rounding through F_kk, and the residual of F_kk K_m against ISNR."""
-    st = tr["stages"][layer]
-    f_kk = int(st["F"][layer, 0])
-    shift = st["est_shift"]
-    frac = nm.X6_FRAC[qam]
-    residual = abs(f_kk * tr["K"][qam] * 2.0 ** -shift - tr["ISNR"][layer])
-    change = np.abs(other["x6"][:, layer] - tr["x6"][:, layer])
-    return 2.0 + abs(f_kk) * 2.0 ** -shift + change * residual * 2.0 ** -(frac + 6)
-
-
-def test_own_priors_move_the_estimate_only_by_rounding():
-    """The LLRs of a layer are extrinsic in exact arithmetic. Here the add of
-    the layer's own soft symbol and its correction round apart, so reversing
-    its priors moves its estimate by at most the bound, never by the soft
-    symbol itself, and leaves its LLR scale as it is."""
-    # The specification puts the move at one step of the (12, 5) grid. The
-    # add's half step of z' reaches the estimate through F_kk 2^-est_shift,
-    # which can be near 2, so we bound it from the word lengths instead.
-    moved = 0
-    for seed in range(12):
-        layers = 4 + seed % 5
-        qam = [seed % 4] * layers
-        hq, yq, code, modulations, _, codes, _ = soft_inputs(
-            600 + seed, (16, 64)[seed % 2], layers, qam, (0.0, 5.0, 10.0, 20.0)[seed % 4], 48, 0.7)
-        _, tr = run_soft(hq, yq, code, modulations, codes)
-        edges = offsets(modulations)
-        for layer in range(layers):
-            reversed_codes = codes.copy()
-            reversed_codes[:, edges[layer]:edges[layer + 1]] *= -1
-            _, other = run_soft(hq, yq, code, modulations, reversed_codes)
-            change = np.abs(other["est"][:, layer] - tr["est"][:, layer])
-            assert np.all(change <= own_prior_leak(tr, other, layer, qam[layer]) + 1e-9)
-            assert np.array_equal(other["SSINR"][:, layer], tr["SSINR"][:, layer])
-            moved += int(np.count_nonzero(change))
-            # the other layers do see it
-            rest = [j for j in range(layers) if j != layer]
-            assert np.abs(other["est"][:, rest] - tr["est"][:, rest]).max() > 0
-    assert moved > 0
-
-
-def test_one_layer_differs_from_the_mmse_op_in_the_last_bits():
+def test_one_layer_differs_from_the_mmse_op_only_by_rounding():
     """With no other layer there is no weight, D is 1 and SSINR is LSINR. The
-    estimate moves from the MMSE op's only by the rounding of the layer's own
-    soft symbol, within the bound above, and the LLR bytes are the MMSE op's
-    demapping of that estimate. All-zero priors give the MMSE op's bytes."""
-    moved = changed = 0
+    load of the one layer changes its exponents but not its estimate or
+    SINR in exact arithmetic, so both stay within their roundings of the
+    double model, and the LLR bytes are the demapping of the estimate with
+    the stage's SINR. All-zero priors give the MMSE op's bytes."""
+    changed = 0
     for seed, qam in enumerate(MODULATIONS):
-        hq, yq, code, modulations, _, codes, _ = soft_inputs(540 + seed, 32, 1, [qam], 10.0, 60, 1.0)
+        hq, yq, code, modulations, _, codes = soft_inputs(540 + seed, 32, 1, [qam], 10.0, 60, 1.0)
         llr, tr = run_soft(hq, yq, code, modulations, codes)
         mmse, ref = nm.detect_prb(hq, yq, code, "MMSE", modulations, trace=True)
-        zero_llr, zero = run_soft(hq, yq, code, modulations, np.zeros_like(codes))
+        zero_llr, _ = run_soft(hq, yq, code, modulations, np.zeros_like(codes))
         assert np.array_equal(zero_llr, mmse)
+        assert tr["IB"][0] == 16384 and tr["k"] >= ref["k"]
         assert np.all(tr["wm"] == 0) and np.all(tr["we"] == 0)
         assert all(np.all(group["D"] == nm.D_ONE) for group in tr["groups"])
-        assert np.all(tr["SSINR"] == ref["scalars"]["sinr"][0])
-        change = np.abs(tr["est"][:, 0] - ref["est"][:, 0])
-        assert np.all(change <= own_prior_leak(zero, tr, 0, qam) + 1e-9)
-        assert np.array_equal(llr, nm.demap(tr["est"], ref["scalars"]["sinr"], modulations)[0])
-        moved += int(np.count_nonzero(change))
+        assert np.all(tr["SSINR"] == tr["scalars"]["sinr"][0])
+        double = pic_double(hq, yq, code, modulations, tr)
+        error = np.abs(cplx(tr["est"][:, 0]) - double["X"][:, 0])
+        assert np.all(error <= np.sqrt(2) * estimate_bound(tr, double)[:, 0])
+        assert abs(tr["scalars"]["sinr"][0] / 32.0 - double["SINR"][0]) <= 1.0 + 2e-3 * double["SINR"][0]
+        assert np.array_equal(llr, nm.demap(tr["est"], tr["scalars"]["sinr"], modulations)[0])
         changed += int(np.count_nonzero(llr != mmse))
-    assert moved > 0 and changed > 0
+    assert changed > 0
 
 
 # Extrinsic output: the own priors of a layer, from all zero to perfect
@@ -957,64 +1220,100 @@ def test_one_layer_differs_from_the_mmse_op_in_the_last_bits():
 EXTRINSIC_SNR_DB = {QPSK: -14.0, QAM16: -3.0, QAM64: 0.0, QAM256: 4.0}
 
 
+def lsinr_bound(tr, k):
+    """|LSINR_k - 32 SINR*_k| in codes: the roundings of RS and of IB, and the
+    relative errors of Es (half an LSB of sigma2' and the engine's 2^-10 as
+    in estimate_bound) on 1/Es = SINR + IB / 1024."""
+    reciprocal = tr["stages"][k]["SINR"] / 32.0 + tr["IB"][k] / 1024.0
+    return 1.0 + 32.0 * reciprocal * (2.0 ** -10 + 0.5 / tr["sigma2p"])
+
+
+def scale_change(zero, other, k):
+    """Per RE, how far the change of SSINR_k between two runs that differ only
+    in layer k's priors lies beyond the roundings: LSINR_k by the two runs'
+    lsinr_bound, and D_k by the weights' own error (twice, and the engine's
+    2^-10 on each) times the row's sum of w |d| and by the rounding of Sum.
+    The d_j of the other layers are the same in both runs."""
+    allowed = []
+    for low, high in zip(zero["groups"], other["groups"]):
+        weight = other["wm"][k] * 2.0 ** (nm.WGT_OFF - 8 - other["we"][k])
+        spread = float(np.sum(weight * np.abs(high["d"]))) / 128.0
+        change_d = 2.0 * (WEIGHT_RELATIVE + 2.0 ** -10) * spread + 2.0 ** -12
+        scale_d = min(low["D"][k], high["D"][k]) / 4096.0
+        top = max(low["SSINR"][k], high["SSINR"][k])
+        limit = 1.0 + (lsinr_bound(zero, k) + lsinr_bound(other, k) + top * change_d) / scale_d
+        allowed.append(np.full(low["count"], limit))
+    return np.abs(other["SSINR"][:, k].astype(float) - zero["SSINR"][:, k]) - np.concatenate(allowed)
+
+
 def own_prior_swing(qam, seed, grid_value=False):
     """16 x 16 PRBs at low SNR, the other layers' priors at I_A 0.5. For each
-    tested layer k: the change of the double model's LLRs of layer k, and for
-    the bit-accurate model the change of X_k, the DR-12 leak (sqrt(N) - 1)
-    x_k / SINR1_k in LSB and the SSINR change, per RE and part. grid_value
-    adds the grid value of xbar to z in the double model (the fault of DR-12)."""
+    tested layer k, its own priors zero, perfect and reversed: the change of
+    the double model's X_k, SINR_k and w_kj, and for the bit-accurate model
+    the change of X_k against the rounding bound (the two runs' estimate
+    bounds), the DR-12 leak (sqrt(N) - 1) x_k E_k / mu_k in LSB and the
+    change of SSINR_k beyond its roundings (scale_change). grid_value adds the grid value of xbar to z in both
+    models (the fault of DR-12)."""
     rng = np.random.default_rng([seed, qam])
     qm = TABLES[qam].qm
     root = np.sqrt(TABLES[qam].norm)
     modulations = [qam] * 16
-    gain = dict(ztilde_gain=[root] * 16) if grid_value else {}
-    double, swing, leak, scale = [], [], [], []
+    double, swing, bound, leak, scale = [], [], [], [], []
     for _ in range(3):
         h, y, sigma2, bits = accuracy.draw_prb(rng, 16, 16, qam, EXTRINSIC_SNR_DB[qam])
         hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
         base = priors.quantize(priors.gaussian_priors(bits, 0.5, rng))
-        first = floatref.mmse_sic(h, y, sigma2, "MMSE", modulations)
         for k in range(0, 16, 3):
             part = slice(k * qm, (k + 1) * qm)
             runs = []
-            for own in (0, 127 * (1 - 2 * bits[:, part])):
+            for own in (0, 127 * (1 - 2 * bits[:, part]), -base[:, part]):
                 codes = base.copy()
                 codes[:, part] = own
-                ref = floatref.soft_pass(h, y, sigma2, modulations, priors.dequantize(codes), first=first, **gain)
                 _, tr = run_soft(hq, yq, code, modulations, codes)
-                runs.append((ref["llr"][:, part], tr))
-            (zero_llr, zero), (perfect_llr, perfect) = runs
-            double.append(np.abs(perfect_llr - zero_llr).max() / np.abs(zero_llr).max())
-            st = perfect["stages"][k]
-            level = np.abs(perfect["x6"][:, k]) * 2.0 ** -nm.X6_FRAC[qam]
-            pinned = (np.abs(zero["est"][:, k]) >= 2047) | (np.abs(perfect["est"][:, k]) >= 2047)
-            kept = ~pinned & (st["mu"] > 0)
-            swing.append(np.abs(perfect["est"][:, k] - zero["est"][:, k])[kept])
-            leak.append(32 * (root - 1) * level[kept] * st["E"] / max(st["mu"], 1))
-            scale.append(np.abs(perfect["SSINR"][:, k] - zero["SSINR"][:, k]).max())
-    return np.array(double), np.concatenate(swing), np.concatenate(leak), max(scale)
+                runs.append((tr, pic_double(hq, yq, code, modulations, tr, grid=grid_value)))
+            zero, zero_ref = runs[0]
+            for other, other_ref in runs[1:]:
+                others = [j for j in range(16) if j != k]
+                double.append(max(np.abs(other_ref["X"][:, k] - zero_ref["X"][:, k]).max()
+                                  / np.abs(zero_ref["X"][:, k]).max(),
+                                  abs(other_ref["SINR"][k] / zero_ref["SINR"][k] - 1.0),
+                                  np.abs(other_ref["w"][k, others] - zero_ref["w"][k, others]).max()
+                                  / zero_ref["w"][k, others].max()))
+                level = np.maximum(np.abs(other["x6"][:, k]), np.abs(zero["x6"][:, k])) * 2.0 ** -nm.X6_FRAC[qam]
+                kept = unpinned(zero)[:, k] & unpinned(other)[:, k]
+                st = other["stages"][k]
+                swing.append(np.abs(other["est"][:, k] - zero["est"][:, k]).max(axis=1)[kept])
+                bound.append((estimate_bound(zero, zero_ref) + estimate_bound(other, other_ref))[kept, k])
+                leak.append(32 * (root - 1) * level.max(axis=1)[kept] * st["E"] / max(st["mu"], 1))
+                scale.append(scale_change(zero, other, k))
+    return (np.array(double), np.concatenate(swing), np.concatenate(bound), np.concatenate(leak),
+            np.concatenate(scale))
 
 
 @pytest.mark.parametrize("qam", MODULATIONS)
 def test_soft_extrinsic(qam):
-    """The double model's LLRs of layer k do not change beyond floating-point
-    rounding, and the bit-accurate X_k changes by less than a quarter of the
-    DR-12 leak on every draw where that leak is at least one grid unit. D_k
-    leaves out layer k, so its SSINR does not change at all."""
-    double, swing, leak, scale = own_prior_swing(qam, 640)
+    """The double model's X_k, SINR_k and weights w_kj do not change beyond
+    floating-point rounding when only layer k's priors change, although its
+    load and filter normalization do. The bit-accurate X_k moves by no more
+    than the rounding bound, and by less than a quarter of the DR-12 leak on
+    every draw where that leak is at least one grid unit. SSINR_k moves only
+    by the roundings of the stage's SINR and of D."""
+    double, swing, bound, leak, scale = own_prior_swing(qam, 640)
     assert double.max() < 1e-9
+    assert np.all(swing <= bound)
     draws = leak >= 32
     assert draws.sum() >= 200
     assert np.all(swing[draws] < leak[draws] / 4)
-    assert scale == 0
+    assert scale.max() <= 0.0
 
 
 @pytest.mark.parametrize("qam", MODULATIONS)
 def test_soft_extrinsic_sees_the_grid_value_in_z(qam, monkeypatch):
     """The same draws with the fault of DR-12 in both models fail both checks.
-    In the bit-accurate model K_m = sigma2' adds the grid value of x6."""
-    monkeypatch.setattr(nm, "soft_constants", lambda sigma2p: np.full(4, sigma2p << 4, dtype=np.int64))
-    double, swing, leak, _ = own_prior_swing(qam, 640, grid_value=True)
+    In the bit-accurate model K_j = lambda'_j adds the grid value of x6."""
+    monkeypatch.setattr(nm, "ztilde_factors",
+                        lambda lamp, qam: np.asarray(lamp, dtype=np.int64) << 4)
+    double, swing, _, leak, _ = own_prior_swing(qam, 640, grid_value=True)
     assert double.min() > 1e-3
     draws = leak >= 32
     assert np.mean(swing[draws] >= leak[draws] / 4) > 0.99
