@@ -484,12 +484,68 @@ def prior_beat_first_re(desc, beat_index):
     return beat_index * BEAT_BYTES // desc.llr_bytes_per_re()
 
 
+# The estimate read of op SOFT: the sample runs of each PRB
+
+EST_RUNS_MAX = 4
+SAMPLE_RES = 12
+
+
+def estimate_runs(desc, index):
+    """(first job RE, RE count) of the sample runs of the job's PRB `index`:
+    min(nsym, 4) runs of 12 / n_s REs, run i from data symbol
+    floor(i nsym / n_s) at subcarrier i 12 / n_s."""
+    count = min(desc.nsym, EST_RUNS_MAX)
+    length = SAMPLE_RES // count
+    base = RE_PER_PRB * desc.nsym * index
+    return [(base + RE_PER_PRB * (i * desc.nsym // count) + i * length, length) for i in range(count)]
+
+
+def estimate_run_beats(desc, index, addr_w=ADDR_W):
+    """Beat addresses of each sample run of the job's PRB `index`, run by run:
+    every whole beat that holds a byte of the run."""
+    width = desc.llr_bytes_per_re()
+    return [beats_of(desc.prior + first * width, count * width, addr_w) for first, count in estimate_runs(desc, index)]
+
+
+def estimate_bursts(desc, index, addr_w=ADDR_W):
+    """The estimate read of the job's PRB `index` in issue order: each run
+    cut into bursts of min(4, beats left in the run, beats left before the
+    next 4 KB boundary). A beat that two runs share is read by both."""
+    return [burst for beats in estimate_run_beats(desc, index, addr_w) for burst in bursts(beats[0], len(beats), addr_w)]
+
+
+def estimate_reads(desc, first_prb=0, stop_prb=None, addr_w=ADDR_W):
+    """How many times the estimate reads of PRBs first_prb to stop_prb - 1
+    (job-relative, the whole job by default) read each beat: {beat: reads}."""
+    stop_prb = desc.prb_count if stop_prb is None else stop_prb
+    reads = {}
+    for index in range(first_prb, stop_prb):
+        for beats in estimate_run_beats(desc, index, addr_w):
+            for beat in beats:
+                reads[beat] = reads.get(beat, 0) + 1
+    return reads
+
+
+def estimate_cut(desc, rd_errors, addr_w=ADDR_W):
+    """The cut of the lowest PRB whose estimate read has an erroring beat: its
+    first RE, or None. The memory answers by address, so a prior beat that
+    the main stream and an estimate run both read errs for both."""
+    for index in range(desc.prb_count):
+        for beats in estimate_run_beats(desc, index, addr_w):
+            if any(_first_error(rd_errors, beat) is not None for beat in beats):
+                return RE_PER_PRB * desc.nsym * index
+    return None
+
+
 def read_cut(desc, rd_errors, addr_w=ADDR_W):
     """Lowest cut over every erroring beat of the job: (RE index, absolute PRB) or None.
 
     An H error cuts at the PRB's first RE, a y error at the first RE that the
-    bad beat holds, and a prior error (op SOFT) at the first RE with a byte
-    in the bad beat.
+    bad beat holds, a prior error (op SOFT) at the first RE with a byte in
+    the bad beat and an estimate error (op SOFT) at the first RE of its PRB.
+    Every read whose error would cut below the final cut belongs to REs
+    before it, so the block issues it whatever the order of the errors, and
+    the lowest candidate over the whole job's reads is the cut.
     """
     if not rd_errors:
         return None
@@ -500,6 +556,9 @@ def read_cut(desc, rd_errors, addr_w=ADDR_W):
             if _first_error(rd_errors, beat) is not None:
                 cut = prior_beat_first_re(desc, index)
                 break
+        estimate = estimate_cut(desc, rd_errors, addr_w)
+        if estimate is not None and (cut is None or estimate < cut):
+            cut = estimate
     for kind, prb, symbol, addr, size in read_footprint(desc):
         base_re = (prb - desc.prb_first) * per_prb
         if cut is not None and base_re >= cut:
