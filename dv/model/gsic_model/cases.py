@@ -636,9 +636,11 @@ class Case:
     def prior_read_counts(self):
         """(base, bytes, least, most) runs of prior beats with the number of
         times the block reads each over the case. A job reads every beat of
-        its stream once. Past a read cut, or in a job cut by a reset, a beat
-        is read at most once, and the beats that hold priors of REs before
-        the cut exactly once."""
+        its stream once, and each beat of a PRB's sample runs once more per
+        run. Past a read cut, or in a job cut by a reset, a beat is read at
+        most that often. The beats that hold priors of REs before the cut are
+        read exactly once by the stream, and the runs of PRBs that start
+        before the cut exactly once each."""
         jobs = self.soft_jobs()
         if jobs and any(window.hits(beat) for window in self.wr_errors
                         for beat in txn.beats_of(self.cpl_base, self.cpl_size * CPL_BYTES)):
@@ -656,6 +658,14 @@ class Case:
             for beat in stream:
                 least, most = bounds.get(beat, (0, 0))
                 bounds[beat] = (least + (1 if full or beat in used else 0), most + 1)
+            per_prb = RE_PER_PRB * desc.nsym
+            needed = 0 if job.cut_by_reset else -(-job.result.re_count // per_prb)
+            for beat, reads in txn.estimate_reads(desc).items():
+                least, most = bounds[beat]
+                bounds[beat] = (least, most + reads)
+            for beat, reads in txn.estimate_reads(desc, 0, needed).items():
+                least, most = bounds[beat]
+                bounds[beat] = (least + reads, most)
         runs = []
         for beat in sorted(bounds):
             least, most = bounds[beat]
@@ -1924,8 +1934,10 @@ def fence_past_cut(b, desc):
             if base_re + symbol * RE_PER_PRB + beat // re_size >= cut:
                 fences.append((addr + beat, BEAT_BYTES))
     if desc.op == OP_SOFT:
+        # the sample runs of a PRB that starts before the cut may still be read
+        estimated = txn.estimate_reads(desc, 0, -(-cut // per_prb))
         for index, beat in enumerate(txn.prior_beats(desc)):
-            if index * BEAT_BYTES >= cut * desc.llr_bytes_per_re():
+            if index * BEAT_BYTES >= cut * desc.llr_bytes_per_re() and beat not in estimated:
                 fences.append((beat, BEAT_BYTES))
     for base, size, _ in merge_regions([(base, size, "fence") for base, size in fences]):
         b.rd_fence(base, size)
