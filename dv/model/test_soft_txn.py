@@ -1,4 +1,4 @@
-"""Op SOFT of release 1.1 in the transaction model and the case generator."""
+"""Op SOFT in the transaction model and the case generator."""
 
 import os
 import re
@@ -85,7 +85,8 @@ def slot_memory(desc, codes=None, seed=1):
 
 
 def direct_stream(desc, mem, codes, re_count=None):
-    """The LLR stream by calling numerics.detect_prb PRB by PRB."""
+    """The LLR stream by calling numerics.detect_prb PRB by PRB, SOFT with the
+    priors of the whole PRB."""
     per_prb = desc.nsym * 12
     re_count = desc.re_total() if re_count is None else re_count
     out = b""
@@ -97,7 +98,7 @@ def direct_stream(desc, mem, codes, re_count=None):
         first = index * per_prb
         if desc.op == OP_SOFT:
             llr, _ = numerics.detect_prb(h, y, desc.sigma2, "SOFT", desc.layer_qam(),
-                                         priors=codes[first:first + count], prior_exp=desc.prior_exp)
+                                         priors=codes[first:first + per_prb], prior_exp=desc.prior_exp)
         else:
             llr, _ = numerics.detect_prb(h, y, desc.sigma2, txn.OP_NAMES[desc.op], desc.layer_qam())
         out += llr.tobytes()
@@ -345,17 +346,46 @@ def cut_job(**changes):
     return soft_desc(**changes)
 
 
+def sample_bytes(desc):
+    """Byte ranges [start, stop) of the stream that each PRB's sample runs
+    hold, from the runs written out for nsym 1 to 14: (job PRB, start, stop)."""
+    width, per_prb = desc.llr_bytes_per_re(), desc.nsym * 12
+    count = min(desc.nsym, 4)
+    out = []
+    for prb in range(desc.prb_count):
+        for i in range(count):
+            first = prb * per_prb + 12 * (i * desc.nsym // count) + i * (12 // count)
+            out.append((prb, first * width, (first + 12 // count) * width))
+    return out
+
+
+def expected_prior_cut(desc, index):
+    """The cut of an error on prior beat `index`, which the main stream and
+    every sample run with a byte in it read: the lower of the beat's first
+    RE and the first RE of the lowest PRB whose runs it holds."""
+    cut = 128 * index // desc.llr_bytes_per_re()
+    for prb, start, stop in sample_bytes(desc):
+        if start < 128 * index + 128 and 128 * index < stop:
+            return min(cut, prb * desc.nsym * 12)
+    return cut
+
+
 @pytest.mark.parametrize("resp", ["slverr", "decerr"])
 def test_prior_error_cuts_at_the_first_re_of_the_bad_beat(resp):
+    """Where the beat holds no byte of a sample run, the main stream alone
+    cuts at the beat's first RE. Where it does, the estimate cuts at the
+    first RE of its PRB."""
     desc = cut_job(nsym=3, prb_count=3)
     codes = random_priors(desc)
     mem = slot_memory(desc, codes)
     full = direct_stream(desc, mem, codes)
     beats = txn.prior_beats(desc)
     per_prb = desc.nsym * 12
-    for index in range(0, len(beats), 4):
+    kinds = set()
+    for index in range(0, len(beats), 2):
         block, entry = run_block(desc, mem.copy(), [ErrorWindow(beats[index], BEAT_BYTES, resp)])
-        cut = 128 * index // 24
+        cut = expected_prior_cut(desc, index)
+        kinds.add(cut == 128 * index // 24)
         assert (entry.status, entry.re_count, entry.fail_prb) == (ST_ERR_RD, cut, desc.prb_first + cut // per_prb)
         written = block.mem.read(desc.llr, cut * 24)
         assert written == direct_stream(desc, mem, codes, cut)
@@ -363,6 +393,7 @@ def test_prior_error_cuts_at_the_first_re_of_the_bad_beat(resp):
         # REs of groups that close before the cut are those of the full job
         group_start = cut - (cut % per_prb) % 16
         assert written[:group_start * 24] == full[:group_start * 24]
+    assert kinds == {True, False}
 
 
 def stepped_prior_prbs(desc, count):
@@ -390,20 +421,24 @@ def stepped_prior_prbs(desc, count):
 
 def test_prior_cut_in_a_beat_that_spans_prbs():
     """One QPSK layer at nsym 1 (B = 2): a beat holds 64 REs, more than five
-    PRBs. An SLVERR on beat 1 gives re_count 64 and fail_prb prb_first + 5,
-    on beat 3 re_count 192 and prb_first + 16, and fail_prb is the PRB of the
-    cut RE for every beat."""
+    PRBs. At nsym 1 a PRB's one sample run is the whole PRB, so the estimate
+    of the PRB that holds the beat's first RE reads the beat too and the cut
+    falls on that PRB's first RE: beat 1 (first RE 64) gives re_count 60
+    and fail_prb prb_first + 5, beat 3 (first RE 192) re_count 192 and
+    prb_first + 16."""
     desc = soft_desc(layers=1, qam=[QPSK] + [0] * 15, nsym=1, prb_count=20, prb_first=30)
     assert desc.llr_bytes_per_re() == 2
     codes = random_priors(desc)
     mem = slot_memory(desc, codes)
     beats = txn.prior_beats(desc)
-    expected = {1: (64, desc.prb_first + 5), 3: (192, desc.prb_first + 16)}
+    expected = {1: (60, desc.prb_first + 5), 3: (192, desc.prb_first + 16)}
     stepped = stepped_prior_prbs(desc, len(beats))
     assert stepped[:4] == [(0, 0), (5, 4), (10, 8), (16, 0)]
     for index in range(1, len(beats)):
         block, entry = run_block(desc, mem.copy(), [ErrorWindow(beats[index], BEAT_BYTES)])
-        cut = txn.prior_beat_first_re(desc, index)
+        first = txn.prior_beat_first_re(desc, index)
+        cut = 12 * (first // 12)
+        assert cut == expected_prior_cut(desc, index)
         assert (entry.status, entry.re_count) == (ST_ERR_RD, cut)
         assert entry.fail_prb == desc.prb_first + cut // 12 == desc.prb_first + stepped[index][0]
         if index in expected:
@@ -446,9 +481,14 @@ def test_lowest_cut_wins_over_h_y_and_prior_errors():
     prior = txn.prior_beats(desc)
     h_second, _ = txn.h_chunk(desc, desc.prb_first + 1)
     y_first, _ = txn.y_chunk(desc, desc.prb_first, 3)
+    y_second, _ = txn.y_chunk(desc, desc.prb_first + 1, 0)
     cases_ = [
-        ([ErrorWindow(prior[7], BEAT_BYTES), ErrorWindow(h_second, BEAT_BYTES)], 37),
+        ([ErrorWindow(prior[6], BEAT_BYTES), ErrorWindow(h_second, BEAT_BYTES)], 32),
         ([ErrorWindow(h_second + BEAT_BYTES, BEAT_BYTES), ErrorWindow(prior[40], BEAT_BYTES)], 144),
+        # beat 7 holds the second run of PRB 0 (REs 39 to 41) and beat 34 that of PRB 1
+        ([ErrorWindow(prior[7], BEAT_BYTES), ErrorWindow(h_second, BEAT_BYTES)], 0),
+        ([ErrorWindow(prior[34], BEAT_BYTES), ErrorWindow(y_second + 6 * 256, BEAT_BYTES)], 144),
+        ([ErrorWindow(prior[34], BEAT_BYTES), ErrorWindow(prior[20], BEAT_BYTES)], 106),
         ([ErrorWindow(prior[20], BEAT_BYTES), ErrorWindow(y_first + 5 * 256, BEAT_BYTES)], 36 + 5),
         ([ErrorWindow(y_first + 11 * 256 + BEAT_BYTES, BEAT_BYTES), ErrorWindow(prior[12], BEAT_BYTES)], 47),
     ]
@@ -457,6 +497,122 @@ def test_lowest_cut_wins_over_h_y_and_prior_errors():
             block, entry = run_block(desc, mem.copy(), order)
             assert (entry.status, entry.re_count) == (ST_ERR_RD, cut)
             assert block.jobs[0].result.llr == direct_stream(desc, mem, codes, cut)
+
+
+# The estimate read
+
+ESTIMATE_JOBS = [dict(), dict(nsym=1), dict(nsym=2, prior=0x400F80), dict(nsym=3, layers=1, qam=[QPSK] + [0] * 15),
+                 dict(nsym=14, prior=0x400E00, prb_count=3), dict(nsym=5, layers=16, qam=[Q256] * 16),
+                 dict(nsym=7, layers=3, qam=[Q64, Q16, QPSK] + [0] * 13, prior=0x7FFF_FFF80, prb_count=4)]
+
+
+@pytest.mark.parametrize("changes", ESTIMATE_JOBS)
+def test_estimate_reads_the_whole_beats_of_each_run(changes):
+    """Run i of PRB p reads beats floor(R_i B / 128) to
+    floor(((R_i + RUN) B - 1) / 128) of the stream, cut into bursts of
+    min(4, beats left in the run, beats left before the next 4 KB boundary),
+    and every beat lies inside the prior stream."""
+    desc = soft_desc(**changes)
+    width, per_prb = desc.llr_bytes_per_re(), desc.nsym * 12
+    stream = txn.prior_beats(desc)
+    mask = (1 << txn.ADDR_W) - 1
+    for prb in range(desc.prb_count):
+        runs = [(start // width, (stop - start) // width) for index, start, stop in sample_bytes(desc)
+                if index == prb]
+        assert txn.estimate_runs(desc, prb) == runs
+        assert sum(count for _, count in runs) == 12 and all(first // per_prb == prb for first, _ in runs)
+        wanted = []
+        for first, count in runs:
+            low, high = first * width // 128, ((first + count) * width - 1) // 128
+            beats = stream[low:high + 1]
+            assert len(beats) == high - low + 1
+            address, left = beats[0], len(beats)
+            while left:
+                take = min(4, left, (4096 - address % 4096) // 128)
+                wanted.append((address, take))
+                address, left = (address + take * 128) & mask, left - take
+        assert txn.estimate_bursts(desc, prb) == wanted
+    reads = txn.estimate_reads(desc)
+    assert set(reads) <= set(stream)
+    assert sum(reads.values()) == sum(count for _, count in
+                                      [burst for prb in range(desc.prb_count) for burst in txn.estimate_bursts(desc, prb)])
+
+
+def test_estimate_runs_are_the_models_sample_runs():
+    for nsym in range(1, 15):
+        desc = soft_desc(nsym=nsym, prb_count=3)
+        for prb in range(3):
+            runs = [(first - prb * nsym * 12, count) for first, count in txn.estimate_runs(desc, prb)]
+            assert runs == numerics.sample_runs(nsym)
+
+
+def test_two_runs_in_one_beat_read_it_twice():
+    """One QPSK layer at nsym 12 (B = 2): the four runs of a PRB are 6 bytes
+    each within 288 bytes, so runs share beats and a beat can hold runs of
+    two PRBs."""
+    desc = soft_desc(layers=1, qam=[QPSK] + [0] * 15, nsym=12, prb_count=3)
+    stream = txn.prior_beats(desc)
+    reads = txn.estimate_reads(desc)
+    # runs at REs 0, 39, 78 and 117 of each PRB: bytes 0, 78, 156 and 234 from 288 p
+    assert [reads.get(beat, 0) for beat in stream] == [2, 2, 2, 1, 2, 2, 1]
+    assert [txn.estimate_bursts(desc, 0)[i][0] for i in range(4)] == [stream[0], stream[0], stream[1], stream[1]]
+    # beat 4 holds the last run of PRB 1 (bytes 522 to 527) and the first of PRB 2 (576 to 581)
+    assert [burst[0] for burst in txn.estimate_bursts(desc, 1)][-1] == txn.estimate_bursts(desc, 2)[0][0] == stream[4]
+
+
+@pytest.mark.parametrize("resp", ["slverr", "decerr"])
+def test_estimate_error_cuts_at_the_first_re_of_its_prb(resp):
+    """An error on a beat that only an estimate run reads cannot exist (every
+    estimate beat is a prior beat), so we check every beat of a job whose
+    sample runs cover a few beats: the cut is the lower of the main stream's
+    and the estimate's, LLRs are written for exactly the REs before it and
+    fail_prb is its PRB."""
+    desc = cut_job(nsym=12, prb_count=3, layers=16, qam=[Q256] * 16)
+    codes = random_priors(desc)
+    mem = slot_memory(desc, codes)
+    beats = txn.prior_beats(desc)
+    per_prb = 144
+    estimated = txn.estimate_reads(desc)
+    seen = set()
+    for index in range(0, len(beats), 7):
+        block, entry = run_block(desc, mem.copy(), [ErrorWindow(beats[index], BEAT_BYTES, resp)])
+        cut = expected_prior_cut(desc, index)
+        assert (entry.status, entry.re_count, entry.fail_prb) == (ST_ERR_RD, cut, desc.prb_first + cut // per_prb)
+        assert block.jobs[0].result.llr == direct_stream(desc, mem, codes, cut)
+        seen.add((beats[index] in estimated, cut % per_prb == 0))
+    assert (True, True) in seen and (False, False) in seen
+
+
+def test_estimate_error_of_a_prb_past_the_cut_is_not_seen():
+    """An H error on the second PRB cuts at RE 144, and an error on a beat of
+    the third PRB's sample runs changes nothing. One on a beat of the second
+    PRB's runs cuts there too."""
+    desc = cut_job(nsym=12, prb_count=3)
+    codes = random_priors(desc)
+    mem = slot_memory(desc, codes)
+    prior = txn.prior_beats(desc)
+    h_second, _ = txn.h_chunk(desc, desc.prb_first + 1)
+    third = sorted(set(txn.estimate_reads(desc, 2, 3)) - set(txn.estimate_reads(desc, 0, 2)))
+    second = sorted(set(txn.estimate_reads(desc, 1, 2)) - set(txn.estimate_reads(desc, 0, 1)))
+    for extra in (third[0], second[-1]):
+        for windows in ([ErrorWindow(h_second, BEAT_BYTES), ErrorWindow(extra, BEAT_BYTES)],
+                        [ErrorWindow(extra, BEAT_BYTES), ErrorWindow(h_second, BEAT_BYTES)]):
+            _, entry = run_block(desc, mem.copy(), windows)
+            assert (entry.status, entry.re_count, entry.fail_prb) == (ST_ERR_RD, 144, desc.prb_first + 1)
+    assert prior.index(third[0]) * 128 >= 288 * 24
+
+
+@pytest.mark.parametrize("nsym", [1, 2, 3, 4, 12, 14])
+def test_cut_of_a_beat_both_reads_take_is_the_lower_one(nsym):
+    """Every prior beat of jobs at several B and nsym: the model's cut is the
+    lower of floor(128 i / B) and the first RE of the lowest PRB with a
+    sample run in the beat, whatever else the window covers."""
+    for qam in ([QPSK], [Q16, QPSK], [Q256] * 3, [Q64] * 16):
+        desc = soft_desc(nsym=nsym, prb_count=4, layers=len(qam), qam=qam + [0] * (16 - len(qam)), prior=0x8000000)
+        for index, beat in enumerate(txn.prior_beats(desc)):
+            cut = txn.read_cut(desc, [ErrorWindow(beat, BEAT_BYTES)])
+            wanted = expected_prior_cut(desc, index)
+            assert cut == (wanted, desc.prb_first + wanted // (12 * nsym)), (qam, nsym, index)
 
 
 def test_errors_past_the_prior_stream_are_not_seen():
@@ -697,14 +853,16 @@ def test_in_place_repost_after_restoring_the_priors(tmp_path):
 
 
 @pytest.mark.parametrize("name,statuses", [
-    ("soft_err_prior_straddle", [(ST_ERR_RD, 37, 30), (ST_OK, 144, 0)]),
-    ("soft_err_prior_and_h", [(ST_ERR_RD, 37, 30), (ST_ERR_RD, 144, 61), (ST_OK, 144, 0)]),
+    # beat 7 of these streams also holds REs 39 to 41, the second sample run of PRB 0
+    ("soft_err_prior_straddle", [(ST_ERR_RD, 0, 30), (ST_OK, 144, 0)]),
+    ("soft_err_prior_and_h", [(ST_ERR_RD, 0, 30), (ST_ERR_RD, 144, 61), (ST_OK, 144, 0)]),
     ("soft_desc_rules", [(ST_OK, 144, 0)] + [(ST_ERR_DESC, 0, 0)] * 6 + [(ST_OK, 144, 0)] + [(ST_ERR_DESC, 0, 0)] * 6),
     ("soft_on_release_101", [(ST_OK, 144, 0), (ST_ERR_DESC, 0, 0), (ST_OK, 144, 0)]),
     ("soft_err_y_then_soft", [(ST_ERR_RD, 1000, 26), (ST_OK, 1152, 0), (ST_OK, 144, 0)]),
     ("soft_err_h_then_soft", [(ST_ERR_RD, 1008, 27), (ST_OK, 1152, 0), (ST_OK, 144, 0)]),
     ("soft_b6_twice", [(ST_OK, 12, 0), (ST_OK, 12, 0)]),
-    ("soft_err_prior_b2", [(ST_ERR_RD, 64, 15), (ST_ERR_RD, 192, 56), (ST_OK, 72, 0)]),
+    # nsym 1: the sample run of PRB 5 is the whole PRB, REs 60 to 71
+    ("soft_err_prior_b2", [(ST_ERR_RD, 60, 15), (ST_ERR_RD, 192, 56), (ST_OK, 72, 0)]),
     ("soft_inplace_err_repost", [(ST_OK, 864, 0), (ST_ERR_RD, 432, 3), (ST_OK, 864, 0)]),
 ])
 def test_soft_case_completions(name, statuses, tmp_path):
@@ -712,3 +870,71 @@ def test_soft_case_completions(name, statuses, tmp_path):
     _, expect, setup = case_streams(str(tmp_path / name))
     assert [(c.status, c.re_count, c.fail_prb) for c in completions(expect)] == statuses
     assert (["release", "1.1"] in setup) == (name != "soft_on_release_101")
+
+
+def beat_reads_of_case(built):
+    """(least, most) reads of every prior beat over a built case, worked out
+    from each SOFT job's stream and sample runs (sample_bytes): the stream
+    reads each beat once, each run once more, exactly where the REs (or the
+    PRB of the run) lie before the job's cut and at most once elsewhere."""
+    bounds = {}
+    for job in built.soft_jobs():
+        desc = job.desc
+        width, per_prb = desc.llr_bytes_per_re(), desc.nsym * 12
+        done = 0 if job.cut_by_reset else job.result.re_count
+        stream = txn.prior_beats(desc)
+        reads = [(128 * index, 128 * index + 128, 128 * index < done * width) for index in range(len(stream))]
+        reads += [(start, stop, prb * per_prb < done) for prb, start, stop in sample_bytes(desc)]
+        for start, stop, needed in reads:
+            for index in range(start // 128, (stop - 1) // 128 + 1):
+                least, most = bounds.get(stream[index], (0, 0))
+                bounds[stream[index]] = (least + needed, most + 1)
+    return bounds
+
+
+@pytest.mark.parametrize("name", ["soft_err_prior_b2", "soft_err_prior_midgroup", "soft_qreset_mid_job",
+                                  "soft_inplace_err_repost", "soft_err_prior_and_h"])
+def test_read_counts_of_a_case_include_the_estimate(name, tmp_path):
+    built = cases.build(name, str(tmp_path / name))
+    _, _, _, setup = parse_case(str(tmp_path / name))
+    windows = {}
+    for words in setup:
+        if words[0] == "rd_count":
+            base, size = int(words[1], 16), int(words[2], 16)
+            for beat in range(base, base + size, BEAT_BYTES):
+                assert beat not in windows
+                windows[beat] = (int(words[3]), int(words[4]))
+    wanted = beat_reads_of_case(built)
+    assert windows == wanted
+    assert any(most - least > 0 for least, most in wanted.values()) and max(most for _, most in wanted.values()) > 1
+
+
+@pytest.mark.parametrize("name", ["soft_err_prior_straddle", "soft_err_prior_decerr", "r16x4_soft_err_prior",
+                                  "r32x8_soft_err_prior"])
+def test_fences_leave_the_runs_of_prbs_before_the_cut(name, tmp_path):
+    """A beat that a sample run of a PRB starting before the cut reads may be
+    read after the error, so no rd_fence covers it, while the stream's
+    beats wholly past the cut that no such run reads are fenced."""
+    built = cases.build(name, str(tmp_path / name))
+    _, _, _, setup = parse_case(str(tmp_path / name))
+    fenced = set()
+    for words in setup:
+        if words[0] == "rd_fence":
+            base, size = int(words[1], 16), int(words[2], 16)
+            fenced |= set(range(base & ~(BEAT_BYTES - 1), base + size, BEAT_BYTES))
+    checked = 0
+    for job in built.soft_jobs():
+        desc = job.desc
+        if job.result.status != ST_ERR_RD:
+            continue
+        width, per_prb, cut = desc.llr_bytes_per_re(), desc.nsym * 12, job.result.re_count
+        stream = txn.prior_beats(desc)
+        runs = set()
+        for prb, start, stop in sample_bytes(desc):
+            if prb * per_prb < cut:
+                runs |= set(stream[start // 128:(stop - 1) // 128 + 1])
+        assert not runs & fenced
+        past = {beat for index, beat in enumerate(stream) if 128 * index >= cut * width} - runs
+        assert past <= fenced
+        checked += 1
+    assert checked
