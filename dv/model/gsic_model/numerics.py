@@ -44,17 +44,17 @@ ISNR_W = 18
 ISNR_FRAC = 11
 EST_WIDE_W = 18
 
-# The estimate of the loads (release 1.2). VC_MIN is 1536 v_min, with the
-# provisional v_min of 1/16.
+# The estimate of the loads (release 1.2). VC_MIN is 1536 v_min, with a
+# v_min of 1/64.
 SAMPLE_RES = 12
 EST_RUNS_MAX = 4
 VBAR_SUM_W = 11
 VC_ONE = SAMPLE_RES * V_ONE
-VC_MIN = 96
+VC_MIN = 24
 IB_W = 17
 IB_FRAC = 10
 IB_ONE = 1 << IB_FRAC
-LAM_W = 38
+LAM_W = 39
 SIGMA2_MANT_W = 16
 
 # Weights and the group's LLR scale (release 1.2)
