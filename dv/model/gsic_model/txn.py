@@ -62,12 +62,16 @@ REG_BUSY_CYCLES = 0x074
 GSIC_ID = 0x47534943
 RD_LEAD_DEFAULT = 160
 
-# The RTL is release 1.1, which adds op SOFT. The model runs release 1.0.1
-# unless asked for 1.1, and the case generator asks for 1.1.
+# Release 1.1 adds op SOFT and release 1.2 its filter from the priors. The
+# RTL and gsic_regs.h are release 1.1 today. The model runs release 1.0.1
+# unless asked for another, and the case generator asks for 1.1. A release
+# here sets VERSION, CAPS and the descriptor rules only: op SOFT always runs
+# the numerics of release 1.2 and its estimate read.
 RELEASE_1_0_1 = "1.0.1"
 RELEASE_1_1 = "1.1"
-RELEASES = (RELEASE_1_0_1, RELEASE_1_1)
-VERSIONS = {RELEASE_1_0_1: 0x00010001, RELEASE_1_1: 0x00010100}
+RELEASE_1_2 = "1.2"
+RELEASES = (RELEASE_1_0_1, RELEASE_1_1, RELEASE_1_2)
+VERSIONS = {RELEASE_1_0_1: 0x00010001, RELEASE_1_1: 0x00010100, RELEASE_1_2: 0x00010200}
 GSIC_VERSION = VERSIONS[RELEASE_1_1]
 CAPS_SOFT = 1 << 16
 PRIOR_EXP_MIN, PRIOR_EXP_MAX = -4, 3
@@ -218,7 +222,7 @@ class Descriptor:
 
 def caps_value(num_ant=NUM_ANT, max_layers=MAX_LAYERS, release=RELEASE_1_0_1):
     """The CAPS register of a build."""
-    return num_ant | (max_layers << 8) | (CAPS_SOFT if release == RELEASE_1_1 else 0)
+    return num_ant | (max_layers << 8) | (0 if release == RELEASE_1_0_1 else CAPS_SOFT)
 
 
 def validate(desc, addr_w=ADDR_W, num_ant=NUM_ANT, max_layers=MAX_LAYERS, release=RELEASE_1_0_1):
