@@ -181,7 +181,7 @@ def test_d_of_one_gives_lsinr_back():
 # The shared definitions of the pass that rtl/gsic_defs.vh already holds, and
 # the widths of the weights and D that release 1.2 changes there
 SHARED_NOW = {"EST_BUF_BEATS": 4, "EST_OFFSET_W": 7, "EST_RUNS_MAX": 4, "VBAR_SETS": 2, "VBAR_SUM_W": 11,
-              "VC_ONE": 1536, "VC_MIN": 96, "IB_W": 17, "IB_FRAC": 10, "LAM_W": 38, "SIGMA2_MANT_W": 16,
+              "VC_ONE": 1536, "VC_MIN": 24, "IB_W": 17, "IB_FRAC": 10, "LAM_W": 39, "SIGMA2_MANT_W": 16,
               "DEV_W": 16, "TN_W": 13, "TN_FRAC": 16, "WGT_OFF": 6, "D_FRAC": 12, "K_W": 20, "WGT_W": 8,
               "V_W": 8, "XBAR_W": 6, "ISNR_W": 18, "EST_WIDE_W": 18}
 SHARED_EDITS = {"WGT_EXP_W": 4, "WSUM_W": 35, "D_W": 18, "D_MIN": 512, "D_MAX": (1 << 18) - 1}
@@ -259,7 +259,7 @@ def test_estimate_takes_exactly_the_sample_runs(nsym):
     codes = np.where(sample[:, None], perfect, 0)
     _, tr = run_soft(hq, yq, code, qam, codes)
     assert np.array_equal(tr["sample_res"], np.flatnonzero(sample))
-    assert np.all(tr["vsum"] == 0) and np.all(tr["vc"] == nm.VC_MIN) and np.all(tr["IB"] == 16384)
+    assert np.all(tr["vsum"] == 0) and np.all(tr["vc"] == nm.VC_MIN) and np.all(tr["IB"] == IB_MAX)
     _, tr = run_soft(hq, yq, code, qam, np.where(sample[:, None], 0, perfect))
     assert np.all(tr["vsum"] == nm.VC_ONE) and np.all(tr["IB"] == nm.IB_ONE) and np.all(tr["lam"] == code)
     _, mmse = nm.detect_prb(hq, yq, code, "MMSE", qam, trace=True)
@@ -278,6 +278,10 @@ def test_ib_is_1024_and_lam_is_sigma2_at_vc_1536():
             assert np.all(estimate["lam"] == sigma2), sigma2
 
 
+# IB at vc = VC_MIN = 24: 1024 * 1536 / 24 = 65536, rounded one above
+IB_MAX = 65537
+
+
 def test_ib_and_lam_over_every_vc():
     """IB within one LSB of 1024 1536 / vc for every vc, and lam within the
     truncation of sigma2 to 16 bits and the rounding of the product of
@@ -290,15 +294,15 @@ def test_ib_and_lam_over_every_vc():
         estimate = nm.estimate_loads(single, sigma2)
         assert np.array_equal(estimate["vc"], vc)
         ib = estimate["IB"]
-        assert np.abs(ib - exact).max() <= 1.0 and ib.min() == nm.IB_ONE and ib.max() == 16384
+        assert np.abs(ib - exact).max() <= 1.0 and ib.min() == nm.IB_ONE and ib.max() == IB_MAX
         assert ib.max() < 1 << nm.IB_W
         shift = max(0, sigma2.bit_length() - 16)
         lam = estimate["lam"]
         allowed = 2.0 ** shift * (ib - 1024) / 1024.0 + 0.5
         assert np.all(np.abs(lam - sigma2 * ib / 1024.0) <= allowed)
         assert lam.min() >= sigma2 and lam.max() < 1 << nm.LAM_W
-    # the largest load, at vc = VC_MIN and the largest sigma2
-    assert nm.layer_loads([16384], (1 << 32) - 1)[0] < 1 << (nm.LAM_W - 2)
+    # the largest load, at vc = VC_MIN and the largest sigma2, the example of the specification
+    assert nm.layer_loads([IB_MAX], (1 << 32) - 1)[0] == 274877972415 > 1 << (nm.LAM_W - 1)
 
 
 def test_loads_set_the_exponent_and_the_engine_diagonal():
@@ -484,7 +488,7 @@ def scalar_estimate(v_rows, sigma2):
     out = []
     for j in range(len(v_rows[0])):
         vsum = sum(row[j] for row in v_rows)
-        vc = max(96, vsum)
+        vc = max(24, vsum)
         r, n, _ = nm.recip(vc)
         ib = rnd(3 * r, n - 3)
         se = max(0, bitlen(sigma2) - 16)
@@ -704,15 +708,13 @@ def test_correction_is_the_grid_symbol_times_e_over_mu():
                 assert np.all(np.abs(part(cplx(tr["corr"][:, t])) - part(exact)) <= allowed)
 
 
-def test_correction_comes_before_the_saturation():
-    """A weak 256-QAM layer with confident, right priors: before the
-    correction its filter output holds several times 15 on top of the
-    symbol and passes the 12-bit range, and the estimate still follows the
-    double model."""
+def weak_layer_prb(scale):
+    """4 layers of 256-QAM at 16 antennas, layer 0 weaker by `scale`, every
+    prior perfect and layer 0 always on the corner level 15 + 15j."""
     rng = np.random.default_rng(370)
     layers, ant = 4, 16
     h = 0.05 * (rng.standard_normal((ant, layers)) + 1j * rng.standard_normal((ant, layers)))
-    h[:, 0] *= 0.033
+    h[:, 0] *= scale
     bits = rng.integers(0, 2, (96, 8 * layers))
     bits[:, 0] = 0
     bits[:, 2:8:2] = 1
@@ -723,17 +725,41 @@ def test_correction_comes_before_the_saturation():
     hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
     codes = priors.quantize(priors.gaussian_priors(bits, 1.0, rng))
     qam = [QAM256] * layers
-    _, tr = run_soft(hq, yq, code, qam, codes)
+    llr, tr = run_soft(hq, yq, code, qam, codes)
+    return llr, tr, pic_double(hq, yq, code, qam, tr)
+
+
+def test_correction_comes_before_the_saturation():
+    """A weak 256-QAM layer (SINR near 2.4) with confident, right priors:
+    before the correction its filter output holds E / mu (about 26) times
+    the corner level on top of the symbol and passes the 12-bit range, and
+    the estimate still follows the double model."""
+    _, tr, ref = weak_layer_prb(0.1)
     mu, e = tr["stages"][0]["mu"], tr["stages"][0]["E"]
-    assert e / mu > 4.0
+    assert 4.0 < e / mu < 100.0
     wide = tr["est_wide_stage"][:, 0, 0]
     passed = wide > EST_LIMIT
     assert passed.sum() > 10
-    ref = pic_double(hq, yq, code, qam, tr)
     inside = passed & (np.abs(tr["est"][:, 0, 0]) < EST_LIMIT)
     assert inside.sum() > 5
     error = np.abs(tr["est"][:, 0, 0] - ref["X"][:, 0].real)
     assert np.all(error[inside] <= estimate_bound(tr, ref)[inside, 0])
+
+
+def test_a_weak_layer_with_confident_priors_stays_extrinsic():
+    """The same layer three times weaker, SINR about 0.27. With its load at
+    sigma2 / v_min, E / mu is 64 / SINR, about 240, beyond the 128 that ISNR
+    holds, so the correction removes only part of the layer's own soft
+    symbol and every estimate sits at full scale on the side of its prior,
+    while LSINR is not zero. The estimates must follow the double model
+    within their bound wherever the stage's LLR scale is not zero. Fails
+    with the present rules (ISNR of release 1.1 in 18 bits)."""
+    llr, tr, ref = weak_layer_prb(0.033)
+    stage = tr["stages"][0]
+    assert stage["E"] / stage["mu"] > 128 and tr["ISNR"][0] == (1 << nm.ISNR_W) - 1
+    assert tr["scalars"]["sinr"][0] > 0
+    error = np.abs(cplx(tr["est"][:, 0]) - ref["X"][:, 0])
+    assert np.all(error <= np.sqrt(2) * estimate_bound(tr, ref)[:, 0])
 
 
 # All-zero priors give the MMSE op (DR-16)
@@ -1202,14 +1228,14 @@ def test_one_layer_differs_from_the_mmse_op_only_by_rounding():
         mmse, ref = nm.detect_prb(hq, yq, code, "MMSE", modulations, trace=True)
         zero_llr, _ = run_soft(hq, yq, code, modulations, np.zeros_like(codes))
         assert np.array_equal(zero_llr, mmse)
-        assert tr["IB"][0] == 16384 and tr["k"] >= ref["k"]
+        assert tr["IB"][0] == IB_MAX and tr["k"] >= ref["k"]
         assert np.all(tr["wm"] == 0) and np.all(tr["we"] == 0)
         assert all(np.all(group["D"] == nm.D_ONE) for group in tr["groups"])
         assert np.all(tr["SSINR"] == tr["scalars"]["sinr"][0])
         double = pic_double(hq, yq, code, modulations, tr)
         error = np.abs(cplx(tr["est"][:, 0]) - double["X"][:, 0])
         assert np.all(error <= np.sqrt(2) * estimate_bound(tr, double)[:, 0])
-        assert abs(tr["scalars"]["sinr"][0] / 32.0 - double["SINR"][0]) <= 1.0 + 2e-3 * double["SINR"][0]
+        assert abs(tr["scalars"]["sinr"][0] - 32.0 * double["SINR"][0]) <= lsinr_bound(tr, 0)
         assert np.array_equal(llr, nm.demap(tr["est"], tr["scalars"]["sinr"], modulations)[0])
         changed += int(np.count_nonzero(llr != mmse))
     assert changed > 0
@@ -1222,10 +1248,11 @@ EXTRINSIC_SNR_DB = {QPSK: -14.0, QAM16: -3.0, QAM64: 0.0, QAM256: 4.0}
 
 def lsinr_bound(tr, k):
     """|LSINR_k - 32 SINR*_k| in codes: the roundings of RS and of IB, and the
-    relative errors of Es (half an LSB of sigma2' and the engine's 2^-10 as
-    in estimate_bound) on 1/Es = SINR + IB / 1024."""
-    reciprocal = tr["stages"][k]["SINR"] / 32.0 + tr["IB"][k] / 1024.0
-    return 1.0 + 32.0 * reciprocal * (2.0 ** -10 + 0.5 / tr["sigma2p"])
+    relative errors of Es (its own rounding, half an LSB of sigma2' and the
+    engine's 2^-10 as in estimate_bound) on 1/Es = SINR + IB / 1024."""
+    stage = tr["stages"][k]
+    reciprocal = stage["SINR"] / 32.0 + tr["IB"][k] / 1024.0
+    return 1.0 + 32.0 * reciprocal * (2.0 ** -10 + 0.5 / tr["sigma2p"] + 0.5 / max(stage["Es"], 1))
 
 
 def scale_change(zero, other, k):
