@@ -14,7 +14,7 @@ import pytest  # noqa: E402
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from gsic_model import cases, numerics, txn  # noqa: E402
-from gsic_model.txn import (BEAT_BYTES, OP_MMSE, OP_SIC, OP_SOFT, RELEASE_1_0_1, RELEASE_1_1,  # noqa: E402
+from gsic_model.txn import (BEAT_BYTES, OP_MMSE, OP_SIC, OP_SOFT, RELEASE_1_0_1, RELEASE_1_1, RELEASE_1_2,  # noqa: E402
                             Block, Descriptor, ErrorWindow, Memory, ST_ERR_DESC, ST_ERR_RD, ST_OK)
 from test_txn import CPL_RING, DESC_RING, POISON, parse_case, round_up  # noqa: E402
 
@@ -114,7 +114,7 @@ def header_table():
 
 
 def test_descriptor_fields_follow_the_specification():
-    text = interface_text().split("Op SOFT (release 1.1)\n---")[1]
+    text = interface_text().split("Op SOFT\n---")[1]
     rows = re.findall(r"\* - (\d+):(\d+)\n\s+- (\w+)\n", text.split("So release 1.1 adds")[0])
     assert rows == [("3", "0", "op"), ("479", "416", "prior"), ("482", "480", "prior_exp"),
                     ("511", "483", "reserved")]
@@ -122,7 +122,7 @@ def test_descriptor_fields_follow_the_specification():
     assert int(header["GSIC_DESC_OFF_PRIOR"].rstrip("u")) * 8 == 416
     assert int(header["GSIC_DESC_OFF_PRIOR_CFG"].rstrip("u")) * 8 == 480
     assert int(header["GSIC_OP_SOFT"].rstrip("u")) == OP_SOFT
-    assert int(header["GSIC_VERSION_VALUE"].rstrip("u"), 16) == txn.VERSIONS[RELEASE_1_1]
+    assert int(header["GSIC_VERSION_VALUE"].rstrip("u"), 16) == txn.VERSIONS[RELEASE_1_2]
     assert header["GSIC_CAPS_SOFT"] == "(1u" and txn.CAPS_SOFT == 1 << 16
     assert int(header["GSIC_DESC_PRIOR_EXP_MASK"].rstrip("u"), 16) == 7
 
@@ -198,7 +198,8 @@ def test_soft_over_limit_variants_break_only_the_build_rule(build):
 
 def test_releases_agree_except_on_a_valid_soft_descriptor():
     """Random descriptors, biased towards one broken field: release 1.0.1 and 1.1
-    accept the same ones, apart from valid SOFT descriptors, which only 1.1 takes."""
+    accept the same ones, apart from valid SOFT descriptors, which only 1.1 takes,
+    and release 1.2 takes exactly those of 1.1."""
     rng = np.random.default_rng(700)
     soft_valid = 0
     for _ in range(4000):
@@ -216,6 +217,7 @@ def test_releases_agree_except_on_a_valid_soft_descriptor():
             desc.sigma2 = int(rng.choice([0, 1]))
         old = txn.validate(desc)
         new = txn.validate(desc, release=RELEASE_1_1)
+        assert txn.validate(desc, release=RELEASE_1_2) == new
         if desc.op == OP_SOFT and not new:
             assert old == ["op", "reserved"]
             soft_valid += 1
@@ -227,10 +229,12 @@ def test_releases_agree_except_on_a_valid_soft_descriptor():
 # CAPS and VERSION
 
 def test_caps_and_version_of_each_release():
-    text = interface_text()
-    assert "CAPS reads 0x00011040 in the rated build, and VERSION reads 0x00010100" in " ".join(text.split())
-    assert "CAPS reads 0x00001040 in the rated build) and VERSION reads 0x00010001" in " ".join(text.split())
-    for release, caps, version in ((RELEASE_1_0_1, 0x00001040, 0x00010001), (RELEASE_1_1, 0x00011040, 0x00010100)):
+    text = " ".join(interface_text().split())
+    assert ("CAPS reads 0x00011040 in the rated build. VERSION reads 0x00010200 (MAJOR 1, MINOR 2, PATCH 0) in "
+            "release 1.2 and 0x00010100 in release 1.1.") in text
+    assert "CAPS reads 0x00001040 in the rated build) and VERSION reads 0x00010001" in text
+    for release, caps, version in ((RELEASE_1_0_1, 0x00001040, 0x00010001), (RELEASE_1_1, 0x00011040, 0x00010100),
+                                   (RELEASE_1_2, 0x00011040, 0x00010200)):
         block = Block(Memory(), release=release)
         assert block.read_reg(txn.REG_CAPS) == (caps, 0xFFFFFFFF)
         assert block.read_reg(txn.REG_VERSION) == (version, 0xFFFFFFFF)
@@ -244,7 +248,7 @@ def test_caps_and_version_of_each_release():
         caps = Block(Memory(), num_ant=build[0], max_layers=build[1], release=RELEASE_1_1).read_reg(txn.REG_CAPS)[0]
         assert caps == build[0] | build[1] << 8 | 1 << 16
     with pytest.raises(ValueError):
-        Block(Memory(), release="1.2")
+        Block(Memory(), release="1.3")
 
 
 # The prior stream
@@ -777,7 +781,7 @@ def test_soft_cases_of_the_design_review_exist_and_run_at_the_top_level():
     """Every soft_ name in the last column, where the review names its cases
     and runs. The other columns also name signals such as soft_idle."""
     rows = review_rows()
-    assert [row[0] for row in rows[-6:]] == [f"DR-{number}" for number in range(17, 23)]
+    assert [row[0] for row in rows[-11:]] == [f"DR-{number}" for number in range(17, 28)]
     columns = [row[-1] for row in rows]
     named = set(re.findall(r"\b(soft_[a-z0-9_]+)\b", " ".join(columns)))
     assert len(named) >= 19
