@@ -1,4 +1,4 @@
-// Inverse engine: LDL^H factorization of A = G' + sigma2' I, inversion of L
+// Inverse engine: LDL^H factorization of A = G' + diag(lambda'), inversion of L
 // and P = W^H D^-1 W on 16 complex MAC lanes, then a command port for the
 // ordering unit. Every step is a row operation issued into one 8-stage lane
 // pipeline, which holds an operation while its operands are still being
@@ -13,6 +13,7 @@ module gsic_ldl #(
     inv_start,
     cfg_layers,
     gram_sigma2,
+    gram_load,
     gram_rd_en,
     gram_rd_row,
     gram_rd_col,
@@ -43,6 +44,8 @@ module gsic_ldl #(
   input wire inv_start;
   input wire [LAYER_W-1:0] cfg_layers;
   input wire [GRAM_W-1:0] gram_sigma2;
+  // lambda'_i of layer i, held with the Gram store like gram_sigma2
+  input wire [MAX_LAYERS*GRAM_W-1:0] gram_load;
 
   // Gram store, 1-cycle read latency
   output wire gram_rd_en;
@@ -77,7 +80,6 @@ module gsic_ldl #(
   localparam XL_W = 6;
 
   // Sequencer
-  wire [GRAM_W-1:0] sigma2;
   wire seq_idle;
   wire seq_ready;
   wire seq_owned;
@@ -185,14 +187,18 @@ module gsic_ldl #(
     end
   end
 
+  // Load of the row being read, taken beside the Gram read
+  reg [GRAM_W-1:0] load_lambda_reg;
+
   always @(posedge clk) begin
     load_data_row_reg <= load_row_reg;
     load_data_col_reg <= load_col_reg;
+    load_lambda_reg   <= gram_load[load_row_reg*GRAM_W+:GRAM_W];
   end
 
-  // Diagonal entries are real and get sigma2'
-  // G'[i][i] + sigma2' is at most 2^16 + 1, so 18 bits hold it
-  wire [COEF_W-1:0] diag_sum = gram_rd_data[GRAM_W-1:0] + sigma2;
+  // Diagonal entries are real and get the layer's load lambda'
+  // G'[i][i] + lambda'_i is at most 2^16 + 1, so 18 bits hold it
+  wire [COEF_W-1:0] diag_sum = gram_rd_data[GRAM_W-1:0] + load_lambda_reg;
 
   always @(posedge clk) begin
     if (seq_idle) begin
@@ -244,7 +250,6 @@ module gsic_ldl #(
       .cfg_layers     (cfg_layers),
       .gram_sigma2    (gram_sigma2),
       .last_layer     (last_layer),
-      .sigma2         (sigma2),
       .idle           (seq_idle),
       .ready          (seq_ready),
       .owned          (seq_owned),

@@ -14,7 +14,6 @@ module gsic_ldl_seq #(
     cfg_layers,
     gram_sigma2,
     last_layer,
-    sigma2,
     idle,
     ready,
     owned,
@@ -60,7 +59,6 @@ module gsic_ldl_seq #(
   input wire [LAYER_W-1:0] cfg_layers;
   input wire [GRAM_W-1:0] gram_sigma2;
   output wire [LAYER_IDX_W-1:0] last_layer;
-  output wire [GRAM_W-1:0] sigma2;
   output wire idle;
   output wire ready;
   output wire owned;
@@ -143,7 +141,6 @@ module gsic_ldl_seq #(
   reg [LAYER_IDX_W-1:0] pivot_col_reg;
 
   assign last_layer = layers_reg[LAYER_IDX_W-1:0] - 1'b1;
-  assign sigma2 = sigma2_reg;
   assign idle = (state_reg == ST_IDLE);
   assign ready = (state_reg == ST_READY);
   assign owned = (state_reg == ST_OWNED);
