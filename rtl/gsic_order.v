@@ -15,6 +15,7 @@ module gsic_order #(
     cfg_layers,
     cfg_qam,
     gram_sigma2,
+    gram_load,
     inv_set,
     inv_done,
     cmd_valid,
@@ -44,7 +45,9 @@ module gsic_order #(
     stage_wr_isnr,
     w_rd_set,
     w_rd_row,
-    w_rd_data
+    w_rd_data,
+    ib_rd_set,
+    ib_rd_data
 );
 
   // Each unit uses only part of the shared header
@@ -60,6 +63,8 @@ module gsic_order #(
   input wire [LAYER_W-1:0] cfg_layers;
   input wire [DESC_QAM_W-1:0] cfg_qam;
   input wire [GRAM_W-1:0] gram_sigma2;
+  // lambda'_i of layer i, held with the Gram store like gram_sigma2
+  input wire [MAX_LAYERS*GRAM_W-1:0] gram_load;
 
   input wire inv_set;
   output wire inv_done;
@@ -103,6 +108,10 @@ module gsic_order #(
   input wire [LAYER_IDX_W-1:0] w_rd_row;
   output wire [(MAX_LAYERS-1)*WGT_ENTRY_W-1:0] w_rd_data;
 
+  // 1/vbar_j of the PRB's vbar set, read by SOFT only
+  output wire ib_rd_set;
+  input wire [MAX_LAYERS*IB_W-1:0] ib_rd_data;
+
   localparam LANES = MAX_LAYERS;
   localparam WORD_W = 2 * COEF_W;
   localparam VEC_W = LANES * WORD_W;
@@ -124,6 +133,7 @@ module gsic_order #(
   localparam [2:0] TAG_PROBE = 3'd4;
   localparam [2:0] TAG_ROW = 3'd5;
   localparam [2:0] TAG_WEIGHT = 3'd6;
+  localparam [2:0] TAG_ES = 3'd7;
   localparam [1:0] RTAG_Q = 2'd0;
   localparam [1:0] RTAG_E = 2'd1;
   localparam [1:0] RTAG_M = 2'd2;
@@ -208,6 +218,7 @@ module gsic_order #(
   wire                         gram_rsp = rsp_valid && (rsp_kind == TAG_GRAM);
   wire                         diag_rsp = rsp_valid && (rsp_kind == TAG_DIAG);
   wire                         e_rsp = rsp_valid && (rsp_kind == TAG_E);
+  wire                         es_rsp = rsp_valid && (rsp_kind == TAG_ES);
   wire                         probe_rsp = rsp_valid && (rsp_kind == TAG_PROBE);
   wire                         row_rsp = rsp_valid && (rsp_kind == TAG_ROW);
   wire                         weight_rsp = rsp_valid && (rsp_kind == TAG_WEIGHT);
@@ -300,8 +311,8 @@ module gsic_order #(
   wire [LAYER_IDX_W-1:0] wt_row_layer;
   wire [RECIP_OUT_W-1:0] wt_rm_mant;
   wire [RECIP_EXP_W-1:0] wt_rm_exp;
-  wire [RECIP_OUT_W-1:0] wt_re_mant;
-  wire [RECIP_EXP_W-1:0] wt_re_exp;
+  wire [RECIP_OUT_W-1:0] wt_rs_mant;
+  wire [RECIP_EXP_W-1:0] wt_rs_exp;
   wire                   wt_mu_zero;
   wire                   wt_e_zero;
   wire                   wt_flag_known;
@@ -317,8 +328,11 @@ module gsic_order #(
       .layers        (layers_reg),
       .layer_mask    (layer_mask),
       .sic           (sic_reg),
+      .soft_job      (soft_reg),
       .qam           (qam_reg),
       .sigma2        (sigma2_reg),
+      .load          (gram_load),
+      .ib            (ib_rd_data),
       .pexp          (pexp_reg),
       .handed        (handed),
       .pi            (pi_vec),
@@ -330,6 +344,7 @@ module gsic_order #(
       .cmd_tag       (fi_tag),
       .cmd_go        (fi_go),
       .e_rsp         (e_rsp),
+      .es_rsp        (es_rsp),
       .e_value       (rsp[ENG_RSP_DATA_LSB+:ENG_WIDE_W]),
       .probe_rsp     (probe_rsp),
       .probe_bitlen  (rsp[ENG_RSP_DATA_LSB+:LANES*ENG_BITLEN_W]),
@@ -355,8 +370,8 @@ module gsic_order #(
       .row_layer     (wt_row_layer),
       .row_rm_mant   (wt_rm_mant),
       .row_rm_exp    (wt_rm_exp),
-      .row_re_mant   (wt_re_mant),
-      .row_re_exp    (wt_re_exp),
+      .row_rs_mant   (wt_rs_mant),
+      .row_rs_exp    (wt_rs_exp),
       .row_mu_zero   (wt_mu_zero),
       .row_e_zero    (wt_e_zero),
       .row_flag_known(wt_flag_known),
@@ -380,14 +395,15 @@ module gsic_order #(
       .soft_job      (soft_reg),
       .layers        (layers_reg),
       .sigma2        (sigma2_reg),
+      .ib            (ib_rd_data),
       .pexp          (pexp_reg),
       .inv_set       (inv_set),
       .row_begin     (wt_row_begin),
       .row_layer     (wt_row_layer),
       .row_rm_mant   (wt_rm_mant),
       .row_rm_exp    (wt_rm_exp),
-      .row_re_mant   (wt_re_mant),
-      .row_re_exp    (wt_re_exp),
+      .row_rs_mant   (wt_rs_mant),
+      .row_rs_exp    (wt_rs_exp),
       .row_mu_zero   (wt_mu_zero),
       .row_e_zero    (wt_e_zero),
       .row_flag_known(wt_flag_known),
@@ -483,10 +499,12 @@ module gsic_order #(
                                                {TAG_ACQ, {LAYER_IDX_W{1'b0}}};
       end
       SRC_FILTER: begin
-        out_cmd    = fi_cmd;
-        out_want   = fi_want;
+        out_cmd = fi_cmd;
+        out_want = fi_want;
         out_tagged = (fi_tag != 2'd0);
-        out_tag    = {(fi_tag == 2'd2) ? TAG_PROBE : TAG_E, {LAYER_IDX_W{1'b0}}};
+        out_tag = {
+          (fi_tag == 2'd2) ? TAG_PROBE : (fi_tag == 2'd3) ? TAG_ES : TAG_E, {LAYER_IDX_W{1'b0}}
+        };
       end
       SRC_WEIGHT: begin
         out_cmd    = wt_cmd;
@@ -611,7 +629,8 @@ module gsic_order #(
   assign stage_wr_isnr  = fi_stage_en ? fi_isnr : {ISNR_W{1'b0}};
 
   reg inv_done_reg;
-  assign inv_done = inv_done_reg && rst_n;
+  assign inv_done  = inv_done_reg && rst_n;
+  assign ib_rd_set = inv_set;
 
   // ---------------------------------------------------------------------
   // Main phase

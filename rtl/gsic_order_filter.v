@@ -1,8 +1,9 @@
 // Per-stage scalars and the parked filter row of each stage, in stage order.
-// The front half asks the engine for E = sigma2' p_kk and requests 1/E and
-// 1/mu. The back half turns the reciprocals into the SINR and gm, probes the
-// bit lengths of gm * row k, parks the scaled row and writes the stage
-// scalars with the SINR cap. The front runs at most two stages ahead.
+// The front half asks the engine for E = lambda'_k p_kk (and in SOFT also
+// for Es = sigma2' p_kk) and requests 1/E (1/Es in SOFT) and 1/mu. The back
+// half turns the reciprocals into the SINR and gm, probes the bit lengths of
+// gm * row k, parks the scaled row and writes the stage scalars with the SINR
+// cap. The front runs at most two stages ahead.
 module gsic_order_filter #(
     parameter LANES = 16
 ) (
@@ -13,8 +14,11 @@ module gsic_order_filter #(
     layers,
     layer_mask,
     sic,
+    soft_job,
     qam,
     sigma2,
+    load,
+    ib,
     pexp,
     handed,
     pi,
@@ -26,6 +30,7 @@ module gsic_order_filter #(
     cmd_tag,
     cmd_go,
     e_rsp,
+    es_rsp,
     e_value,
     probe_rsp,
     probe_bitlen,
@@ -51,8 +56,8 @@ module gsic_order_filter #(
     row_layer,
     row_rm_mant,
     row_rm_exp,
-    row_re_mant,
-    row_re_exp,
+    row_rs_mant,
+    row_rs_exp,
     row_mu_zero,
     row_e_zero,
     row_flag_known,
@@ -73,8 +78,11 @@ module gsic_order_filter #(
   input wire [LAYER_W-1:0] layers;
   input wire [LANES-1:0] layer_mask;
   input wire sic;
+  input wire soft_job;
   input wire [DESC_QAM_W-1:0] qam;
   input wire [GRAM_W-1:0] sigma2;
+  input wire [LANES*GRAM_W-1:0] load;
+  input wire [LANES*IB_W-1:0] ib;
   input wire [LANES*ENG_PEXP_W-1:0] pexp;
   input wire [LAYER_W-1:0] handed;
   input wire [LANES*LAYER_IDX_W-1:0] pi;
@@ -88,6 +96,7 @@ module gsic_order_filter #(
   output reg [1:0] cmd_tag;
   input wire cmd_go;
   input wire e_rsp;
+  input wire es_rsp;
   input wire [ENG_WIDE_W-1:0] e_value;
   input wire probe_rsp;
   input wire [LANES*ENG_BITLEN_W-1:0] probe_bitlen;
@@ -119,8 +128,8 @@ module gsic_order_filter #(
   output wire [LAYER_IDX_W-1:0] row_layer;
   output wire [RECIP_OUT_W-1:0] row_rm_mant;
   output wire [RECIP_EXP_W-1:0] row_rm_exp;
-  output wire [RECIP_OUT_W-1:0] row_re_mant;
-  output wire [RECIP_EXP_W-1:0] row_re_exp;
+  output wire [RECIP_OUT_W-1:0] row_rs_mant;
+  output wire [RECIP_EXP_W-1:0] row_rs_exp;
   output wire row_mu_zero;
   output wire row_e_zero;
   output wire row_flag_known;
@@ -134,10 +143,16 @@ module gsic_order_filter #(
   localparam INFO_W = LAYER_IDX_W + 2;
   localparam E_W = 8;
 
-  localparam [1:0] FF_IDLE = 2'd0;
-  localparam [1:0] FF_WAIT = 2'd1;
-  localparam [1:0] FF_RE = 2'd2;
-  localparam [1:0] FF_RM = 2'd3;
+  localparam [2:0] FF_IDLE = 3'd0;
+  localparam [2:0] FF_WAIT = 3'd1;
+  localparam [2:0] FF_RE = 3'd2;
+  localparam [2:0] FF_RM = 3'd3;
+  localparam [2:0] FF_ES = 3'd4;
+
+  localparam [1:0] TAG_NONE = 2'd0;
+  localparam [1:0] TAG_E = 2'd1;
+  localparam [1:0] TAG_PROBE = 2'd2;
+  localparam [1:0] TAG_ES = 2'd3;
 
   localparam [2:0] FB_IDLE = 3'd0;
   localparam [2:0] FB_SCALE = 3'd1;
@@ -157,22 +172,25 @@ module gsic_order_filter #(
 
   // ---------------------------------------------------------------------
   // Front half
-  reg [1:0] ff_state_reg;
+  reg [2:0] ff_state_reg;
   reg [LAYER_W-1:0] ff_stage_reg;
   reg [LAYER_W-1:0] fb_stage_reg;
   reg [LAYER_IDX_W-1:0] ff_layer_reg;
   reg [MU_W-1:0] e_reg;
+  reg [MU_W-1:0] es_reg;
   wire [MU_W-1:0] mu = MU_ONE - e_reg;
   wire [LAYER_IDX_W-1:0] next_layer = sic ? pi[ff_stage_reg[LAYER_IDX_W-1:0]*LAYER_IDX_W+:LAYER_IDX_W]
                                           : ff_stage_reg[LAYER_IDX_W-1:0];
   wire [ENG_PEXP_W-1:0] next_pexp = pexp[next_layer*ENG_PEXP_W+:ENG_PEXP_W];
   wire [ENG_SHIFT_W-1:0] e_shift_next = 7'd15 - {next_pexp[ENG_PEXP_W-1], next_pexp, 1'b0};
+  wire [GRAM_W-1:0] next_load = load[next_layer*GRAM_W+:GRAM_W];
   wire ff_may_start = (ff_state_reg == FF_IDLE) && (ff_stage_reg < handed) &&
                       (ff_stage_reg < fb_stage_reg + {{(LAYER_W - 2) {1'b0}}, 2'd2});
+  wire ff_offer = ff_may_start || (ff_state_reg == FF_ES);
   reg cmd_back;
   reg front_held_reg;
 
-  // An offered E command stays offered until it is taken
+  // An offered E or Es command stays offered until it is taken
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       front_held_reg <= 1'b0;
@@ -181,14 +199,16 @@ module gsic_order_filter #(
     end
   end
 
-  // E = satu(wide, 0, 2^17)
+  // E and Es = satu(wide, 0, 2^17)
   wire signed [ENG_WIDE_W-1:0] e_signed = e_value;
   wire [MU_W-1:0] e_clamped = e_signed[ENG_WIDE_W-1] ? {MU_W{1'b0}} : (e_signed > $signed(
       {{(ENG_WIDE_W - MU_W) {1'b0}}, MU_ONE}
   )) ? MU_ONE : e_signed[MU_W-1:0];
 
-  // Stage information for the back half
+  // Stage information for the back half. The zero bit that the weights read
+  // is E = 0 or, in SOFT, Es = 0.
   wire info_push = recip_go && (ff_state_reg == FF_RE);
+  wire e_zero = (e_reg == {MU_W{1'b0}}) || (soft_job && (es_reg == {MU_W{1'b0}}));
   wire info_out_valid;
   wire [INFO_W-1:0] info_head;
   wire info_pop;
@@ -211,7 +231,7 @@ module gsic_order_filter #(
       .flush    (flush),
       .in_valid (info_push),
       .in_ready (info_in_ready),
-      .in_data  ({e_reg == {MU_W{1'b0}}, mu == {MU_W{1'b0}}, ff_layer_reg}),
+      .in_data  ({e_zero, mu == {MU_W{1'b0}}, ff_layer_reg}),
       .out_valid(info_out_valid),
       .out_ready(info_pop),
       .out_data (info_head),
@@ -225,11 +245,17 @@ module gsic_order_filter #(
       case (ff_state_reg)
         FF_IDLE: begin
           if (cmd_go && !cmd_back && ff_may_start) begin
+            ff_state_reg <= soft_job ? FF_ES : FF_WAIT;
+          end
+        end
+        FF_ES: begin
+          if (cmd_go && !cmd_back) begin
             ff_state_reg <= FF_WAIT;
           end
         end
         FF_WAIT: begin
-          if (e_rsp) begin
+          // in SOFT the Es response follows the E response
+          if (soft_job ? es_rsp : e_rsp) begin
             ff_state_reg <= FF_RE;
           end
         end
@@ -259,10 +285,15 @@ module gsic_order_filter #(
     if (e_rsp) begin
       e_reg <= e_clamped;
     end
+    if (es_rsp) begin
+      es_reg <= e_clamped;
+    end
   end
 
+  // SOFT reads 1/Es where SIC and MMSE read 1/E, and nothing of SOFT needs
+  // 1/E, so the request carries Es instead.
   assign recip_want = (ff_state_reg == FF_RE) || (ff_state_reg == FF_RM);
-  assign recip_data = (ff_state_reg == FF_RE) ? e_reg : mu;
+  assign recip_data = (ff_state_reg == FF_RE) ? (soft_job ? es_reg : e_reg) : mu;
   assign recip_mu   = (ff_state_reg == FF_RM);
 
   // Reciprocal results, in request order per kind
@@ -338,21 +369,35 @@ module gsic_order_filter #(
   wire [     QAM_W-1:0] fb_qam = qam[fb_layer_reg*QAM_W+:QAM_W];
   wire [     LANES-1:0] cols = sic ? (layer_mask & ~detected_reg) : layer_mask;
 
-  // SINR = satu(rnd(RE, nE - 6) - 32, 0, 2^16 - 1), as RE * 32 shifted by nE - 1
+  // SINR = satu(rnd(RE, nE - 6) - 32, 0, 2^16 - 1), as RE * 32 shifted by
+  // nE - 1. In SOFT RE is 1/Es and the subtrahend rnd(IB_k, 5).
   localparam SINR_SUM_W = RECIP_OUT_W + 6;
+  localparam SINR_SUB_W = IB_W - 4;
+  localparam [SINR_SUB_W-1:0] SINR_ONE = 32;
   reg [SINR_SUM_W-1:0] sinr_sum_reg;
   reg [RECIP_EXP_W-1:0] sinr_amount_reg;
+  reg [SINR_SUB_W-1:0] sinr_sub_reg;
+  wire [IB_W-1:0] fb_ib = ib[fb_layer_reg*IB_W+:IB_W];
+  // rnd(IB_k, 5) keeps bits 17:5
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IB_W:0] fb_ib_half = {1'b0, fb_ib} + 18'd16;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SINR_SUM_W-1:0] sinr_scaled = {1'b0, re_mant_reg, 5'b00000};
   wire [RECIP_EXP_W-1:0] sinr_amount = re_exp_reg - 1'b1;
   wire [ SINR_SUM_W-1:0] sinr_half = (sinr_amount == 0) ? {SINR_SUM_W{1'b0}} :
       ({{(SINR_SUM_W - 1) {1'b0}}, 1'b1} << (sinr_amount - 1'b1));
   wire [SINR_SUM_W-1:0] sinr_rounded = sinr_sum_reg >> sinr_amount_reg;
-  wire [SINR_W-1:0] sinr_value = (sinr_rounded <= 32) ? {SINR_W{1'b0}} :
-      (sinr_rounded - 32 > SINR_MAX) ? SINR_MAX : sinr_rounded[SINR_W-1:0] - 16'd32;
+  wire [SINR_SUM_W-1:0] sinr_sub = {{(SINR_SUM_W - SINR_SUB_W) {1'b0}}, sinr_sub_reg};
+  wire [SINR_SUM_W-1:0] sinr_diff = sinr_rounded - sinr_sub;
+  wire [SINR_W-1:0] sinr_value = (sinr_rounded <= sinr_sub) ? {SINR_W{1'b0}} :
+      (sinr_diff > {{(SINR_SUM_W - SINR_W) {1'b0}}, SINR_MAX}) ? SINR_MAX : sinr_diff[SINR_W-1:0];
 
   always @(posedge clk) begin
     sinr_sum_reg    <= sinr_scaled + sinr_half;
     sinr_amount_reg <= sinr_amount;
+    if ((fb_state_reg == FB_SCALE) && (fb_count_reg == 2'd0)) begin
+      sinr_sub_reg <= soft_job ? fb_ib_half[IB_W:5] : SINR_ONE;
+    end
   end
 
   // ISNR = satu(rnd(RM, nM - 12) - 2^11, 0, 2^18 - 1), 1/SINR1 = 1/mu - 1
@@ -597,17 +642,17 @@ module gsic_order_filter #(
     cmd_word[ENG_XSEL_LSB+:2] = ENG_X_IMM;
     cmd_back = ((fb_state_reg == FB_PROBE) || ((fb_state_reg == FB_PARK) && !park_hold)) &&
         !front_held_reg;
-    cmd_want = cmd_back || ff_may_start;
-    cmd_tag = 2'd1;
+    cmd_want = cmd_back || ff_offer;
+    cmd_tag = TAG_E;
     if (cmd_back) begin
       cmd_word[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = fb_layer_reg;
       cmd_word[ENG_AUX_IDX_LSB+:LAYER_IDX_W] = fb_layer_reg;
       if (fb_state_reg == FB_PROBE) begin
         cmd_word[ENG_IMM_LSB+:WORD_W] = {{COEF_W{1'b0}}, gm_reg};
         cmd_word[ENG_RSP_LSB+:2] = ENG_RSP_BITLEN;
-        cmd_tag = 2'd2;
+        cmd_tag = TAG_PROBE;
       end else begin
-        cmd_tag = 2'd0;
+        cmd_tag = TAG_NONE;
         // parked filter row, sqrt(N)/mu row k with the stage's shift
         cmd_word[ENG_IMM_LSB+:WORD_W] = {{COEF_W{1'b0}}, zero_reg ? {COEF_W{1'b0}} : gm_reg};
         cmd_word[ENG_SHIFT_LSB+:ENG_SHIFT_W] = f_shift_reg;
@@ -617,12 +662,18 @@ module gsic_order_filter #(
         cmd_word[ENG_WMASK_LSB+:LANES] = cols;
       end
     end else begin
-      // E = sigma2' Q[k][k], kept wide for the clamp at one
+      // E = lambda'_k Q[k][k] and Es = sigma2' Q[k][k], kept wide for the
+      // clamp at one
       cmd_word[ENG_MEM_IDX_LSB+:LAYER_IDX_W] = next_layer;
       cmd_word[ENG_AUX_IDX_LSB+:LAYER_IDX_W] = next_layer;
-      cmd_word[ENG_IMM_LSB+:WORD_W] = {{COEF_W{1'b0}}, sigma2};
+      cmd_word[ENG_IMM_LSB+:WORD_W] = {
+        {COEF_W{1'b0}}, (ff_state_reg == FF_ES) ? sigma2 : next_load
+      };
       cmd_word[ENG_SHIFT_LSB+:ENG_SHIFT_W] = e_shift_next;
       cmd_word[ENG_RSP_LSB+:2] = ENG_RSP_WIDE;
+      if (ff_state_reg == FF_ES) begin
+        cmd_tag = TAG_ES;
+      end
     end
   end
 
@@ -639,8 +690,8 @@ module gsic_order_filter #(
   assign row_layer      = fb_layer_reg;
   assign row_rm_mant    = rm_mant_reg;
   assign row_rm_exp     = rm_exp_reg;
-  assign row_re_mant    = re_mant_reg;
-  assign row_re_exp     = re_exp_reg;
+  assign row_rs_mant    = re_mant_reg;
+  assign row_rs_exp     = re_exp_reg;
   assign row_mu_zero    = fb_mu_zero_reg;
   assign row_e_zero     = fb_e_zero_reg;
   assign row_flag_known = (fb_state_reg == FB_PARK);

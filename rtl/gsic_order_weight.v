@@ -1,8 +1,9 @@
 // Weight rows of a SOFT job, one per stage, into the w set of the
 // coefficient set being written. For each stage the unit reads sigma2' times
 // row k of P from the engine before the filter row is parked over it, forms
-// the row scale from 1/mu and 1/E and then runs the L - 1 entries, one a
-// cycle, through a pipeline that rounds every weight to its own exponent.
+// the row factor from 1/mu and 1/Es and then runs the L - 1 entries, one a
+// cycle, through a pipeline that takes each entry's column factor from IB_j
+// and rounds every weight to its own exponent.
 module gsic_order_weight #(
     parameter LANES = 16
 ) (
@@ -13,14 +14,15 @@ module gsic_order_weight #(
     soft_job,
     layers,
     sigma2,
+    ib,
     pexp,
     inv_set,
     row_begin,
     row_layer,
     row_rm_mant,
     row_rm_exp,
-    row_re_mant,
-    row_re_exp,
+    row_rs_mant,
+    row_rs_exp,
     row_mu_zero,
     row_e_zero,
     row_flag_known,
@@ -51,16 +53,21 @@ module gsic_order_weight #(
   localparam MAG_LEN_W = 5;
   localparam SQ_W = 2 * WGT_W;
   localparam SUM_W = SQ_W + 1;
-  localparam Y_W = RECIP_OUT_W + 1;
   localparam C_W = 8;
+  localparam N_W = RECIP_EXP_W + 1;
   localparam SHIFT_W = 6;
   localparam WM_RIGHT_W = 5;
   localparam WM_LEFT_W = 4;
   localparam [WGT_W-1:0] WGT_MAX = {WGT_W{1'b1}};
   localparam [WGT_EXP_W-1:0] WGT_EXP_TOP = {WGT_EXP_W{1'b1}};
-  localparam DEPTH = 8;
-  // Side-pipe entry read where T and c are formed
-  localparam STAGE_T = 5;
+  localparam DEPTH = 10;
+  // Side-pipe entries read where the partial c and where T are formed
+  localparam STAGE_PART = 5;
+  localparam STAGE_T = 7;
+  // c = C_BASE + nM + nS - hr - p - s - 2 g - cq - 2 eb
+  localparam [C_W-1:0] C_BASE = 8'd40;
+  // the reciprocals to 8 bits, rnd(R, 9)
+  localparam signed [SHIFT_W-1:0] RECIP8_SHIFT = 6'sd9;
 
   input wire clk;
   input wire rst_n;
@@ -71,6 +78,7 @@ module gsic_order_weight #(
   input wire soft_job;
   input wire [LAYER_W-1:0] layers;
   input wire [GRAM_W-1:0] sigma2;
+  input wire [LANES*IB_W-1:0] ib;
   input wire [LANES*ENG_PEXP_W-1:0] pexp;
   input wire inv_set;
 
@@ -80,8 +88,8 @@ module gsic_order_weight #(
   input wire [LAYER_IDX_W-1:0] row_layer;
   input wire [RECIP_OUT_W-1:0] row_rm_mant;
   input wire [RECIP_EXP_W-1:0] row_rm_exp;
-  input wire [RECIP_OUT_W-1:0] row_re_mant;
-  input wire [RECIP_EXP_W-1:0] row_re_exp;
+  input wire [RECIP_OUT_W-1:0] row_rs_mant;
+  input wire [RECIP_EXP_W-1:0] row_rs_exp;
   input wire row_mu_zero;
   input wire row_e_zero;
   input wire row_flag_known;
@@ -150,16 +158,15 @@ module gsic_order_weight #(
   reg flag_known_reg;
   reg flag_reg;
   reg scale_step_reg;
+  reg product_step_reg;
   reg pass_active_reg;
   reg [LAYER_W-1:0] pass_entry_reg;
   reg [LAYER_IDX_W-1:0] pass_row_reg;
-  reg [RECIP_EXP_W-1:0] pass_low_reg;
-  reg [MAG_LEN_W-1:0] pass_hr_reg;
+  reg [C_W-1:0] pass_rowc_reg;
   reg [WGT_W-1:0] pass_r8_reg;
   reg [VEC_W-1:0] a_row_reg;
   reg [DEPTH-1:0] pipe_valid_reg;
-  reg [RECIP_EXP_W-1:0] low_reg;
-  reg [MAG_LEN_W-1:0] hr_reg;
+  reg [C_W-1:0] rowc_reg;
   reg [WGT_W-1:0] r8_reg;
 
   // The flag of the stage is final once the filter's back half parks its row
@@ -176,11 +183,12 @@ module gsic_order_weight #(
 
   always @(posedge clk) begin
     if (!rst_n || flush || start) begin
-      state_reg       <= W_IDLE;
-      rsp_kept_reg    <= 1'b0;
-      flag_known_reg  <= 1'b0;
-      scale_step_reg  <= 1'b0;
-      pass_active_reg <= 1'b0;
+      state_reg        <= W_IDLE;
+      rsp_kept_reg     <= 1'b0;
+      flag_known_reg   <= 1'b0;
+      scale_step_reg   <= 1'b0;
+      product_step_reg <= 1'b0;
+      pass_active_reg  <= 1'b0;
     end else begin
       case (state_reg)
         W_IDLE: begin
@@ -199,7 +207,8 @@ module gsic_order_weight #(
           end
         end
       endcase
-      scale_step_reg <= row_begin && soft_job;
+      scale_step_reg   <= row_begin && soft_job;
+      product_step_reg <= scale_step_reg;
       if (rsp_valid) begin
         rsp_kept_reg <= 1'b1;
       end else if (row_ready) begin
@@ -228,8 +237,7 @@ module gsic_order_weight #(
     if (pass_start) begin
       pass_entry_reg <= {LAYER_W{1'b0}};
       pass_row_reg   <= row_layer;
-      pass_low_reg   <= low_reg;
-      pass_hr_reg    <= hr_reg;
+      pass_rowc_reg  <= rowc_reg;
       pass_r8_reg    <= r8_reg;
     end else if (pass_active_reg) begin
       pass_entry_reg <= pass_entry_reg + 1'b1;
@@ -251,26 +259,28 @@ module gsic_order_weight #(
     cmd_word[ENG_RSP_LSB+:2] = ENG_RSP_ROW;
   end
 
-  // Row scale: Y = rnd(RM, nM - m) + rnd(RE, nE - m), r8 = min(255, rnd(Y, hr - 8))
-  reg [Y_W-1:0] y_reg;
+  // Row factor: rm8 and rs8 from 1/mu and 1/Es, Yp = rm8 rs8,
+  // r8 = min(255, rnd(Yp, hr - 8)) with hr = bitlen(Yp)
+  reg [WGT_W-1:0] rm8_reg;
+  reg [WGT_W-1:0] rs8_reg;
+  reg [N_W-1:0] n_sum_reg;
+  reg [SQ_W-1:0] yp_reg;
 
-  wire mu_low = (row_rm_exp <= row_re_exp);
-  wire [RECIP_EXP_W-1:0] scale_gap = mu_low ? (row_re_exp - row_rm_exp) : (row_rm_exp - row_re_exp);
-  wire [RECIP_OUT_W-1:0] scale_keep = mu_low ? row_rm_mant : row_re_mant;
-  wire [RECIP_OUT_W-1:0] scale_move = mu_low ? row_re_mant : row_rm_mant;
-  wire [RECIP_OUT_W:0] scale_moved = (scale_gap == 0) ? {1'b0, scale_move} :
-      ((({1'b0, scale_move} >> (scale_gap - 1'b1)) + 1'b1) >> 1);
-  wire [MAG_LEN_W-1:0] y_length = bit_length(y_reg);
-  wire [Y_W-1:0] r8_rounded = ((y_reg >> (y_length - 5'd9)) + 1'b1) >> 1;
+  wire [MAG_LEN_W-1:0] yp_length = bit_length({{(MAG_W - SQ_W) {1'b0}}, yp_reg});
+  wire signed [SHIFT_W-1:0] yp_shift = $signed({1'b0, yp_length}) - 6'sd8;
 
   always @(posedge clk) begin
     if (row_begin) begin
-      low_reg <= mu_low ? row_rm_exp : row_re_exp;
-      y_reg   <= {1'b0, scale_keep} + scale_moved;
+      rm8_reg   <= part8({{(MAG_W - RECIP_OUT_W) {1'b0}}, row_rm_mant}, RECIP8_SHIFT);
+      rs8_reg   <= part8({{(MAG_W - RECIP_OUT_W) {1'b0}}, row_rs_mant}, RECIP8_SHIFT);
+      n_sum_reg <= {1'b0, row_rm_exp} + {1'b0, row_rs_exp};
     end
     if (scale_step_reg) begin
-      hr_reg <= y_length;
-      r8_reg <= (|r8_rounded[Y_W-1:WGT_W]) ? WGT_MAX : r8_rounded[WGT_W-1:0];
+      yp_reg <= rm8_reg * rs8_reg;
+    end
+    if (product_step_reg) begin
+      rowc_reg <= C_BASE + {{(C_W - N_W) {1'b0}}, n_sum_reg} - {{(C_W - MAG_LEN_W) {1'b0}}, yp_length};
+      r8_reg <= part8({{(MAG_W - SQ_W) {1'b0}}, yp_reg}, yp_shift);
     end
   end
 
@@ -278,63 +288,84 @@ module gsic_order_weight #(
   wire [LAYER_IDX_W-1:0] pass_lane = (pass_entry_reg[LAYER_IDX_W-1:0] < pass_row_reg) ?
       pass_entry_reg[LAYER_IDX_W-1:0] : pass_entry_reg[LAYER_IDX_W-1:0] + 1'b1;
   wire [WORD_W-1:0] pass_word = a_row_reg[pass_lane*WORD_W+:WORD_W];
+  wire [IB_W-1:0] pass_ib = ib[pass_lane*IB_W+:IB_W];
 
   reg [LAYER_IDX_W-1:0] entry_reg[0:DEPTH-1];
   reg [LAYER_IDX_W-1:0] row_reg[0:DEPTH-1];
-  reg [RECIP_EXP_W-1:0] low_pipe_reg[0:DEPTH-1];
-  reg [MAG_LEN_W-1:0] hr_pipe_reg[0:DEPTH-1];
+  reg [C_W-1:0] rowc_pipe_reg[0:DEPTH-1];
   reg [WGT_W-1:0] r8_pipe_reg[0:DEPTH-1];
   reg signed [SHIFT_W-1:0] g_reg[1:DEPTH-1];
 
-  // 1: part magnitudes
+  // 1: part magnitudes and IB_j
   reg [MAG_W-1:0] mag_re_reg;
   reg [MAG_W-1:0] mag_im_reg;
-  // 2: g = bitlen(max) - 8
+  reg [IB_W-1:0] ib_reg;
+  // 2: g = bitlen(max) - 8, eb = bitlen(IB) - 8
   reg [MAG_W-1:0] len_re_reg;
   reg [MAG_W-1:0] len_im_reg;
-  // 3: parts to 8 bits
+  reg [IB_W-1:0] ib_len_reg;
+  reg signed [SHIFT_W-1:0] eb_reg;
+  // 3: parts and ib8 to 8 bits
   reg [WGT_W-1:0] a8_reg;
   reg [WGT_W-1:0] b8_reg;
+  reg [WGT_W-1:0] ib8_reg;
+  reg signed [SHIFT_W-1:0] eb8_reg;
   // 4: squares
   reg [SQ_W-1:0] sq_a_reg;
   reg [SQ_W-1:0] sq_b_reg;
-  // 5: S
+  reg [SQ_W-1:0] cq_full_reg;
+  reg signed [SHIFT_W-1:0] eb_sq_reg;
+  // 5: S, and C8 with cq + 2 eb
   reg [SUM_W-1:0] s_reg;
+  reg [WGT_W-1:0] c8_reg;
+  reg signed [C_W-1:0] cqe_reg;
   // 6: S8 and s
   reg [WGT_W-1:0] s8_reg;
   reg signed [SHIFT_W-1:0] s_shift_reg;
-  // 7: T and c
+  reg [WGT_W-1:0] c8_hold_reg;
+  reg signed [C_W-1:0] cqe_hold_reg;
+  // 7: P = S8 C8 and c without p
+  reg [SQ_W-1:0] p_full_reg;
+  reg signed [C_W-1:0] part_reg;
+  // 8: P8 and p
+  reg [WGT_W-1:0] p8_reg;
+  reg signed [SHIFT_W-1:0] p_shift_reg;
+  reg signed [C_W-1:0] part_hold_reg;
+  // 9: T and c
   reg [SQ_W-1:0] t_reg;
   reg signed [C_W-1:0] c_reg;
-  // 8: we
+  // 10: we
   reg [SQ_W-1:0] t_out_reg;
   reg signed [C_W-1:0] c_out_reg;
   reg [WGT_EXP_W-1:0] we_reg;
 
   wire signed [SHIFT_W-1:0] g_value = $signed({1'b0, bit_length(mag_re_reg | mag_im_reg)}) - 6'sd8;
+  wire signed [SHIFT_W-1:0] eb_value = $signed(
+      {1'b0, bit_length({{(MAG_W - IB_W) {1'b0}}, ib_reg})}
+  ) - 6'sd8;
+  wire [MAG_LEN_W-1:0] cq_length = bit_length({{(MAG_W - SQ_W) {1'b0}}, cq_full_reg});
+  wire signed [SHIFT_W-1:0] cq_value = $signed({1'b0, cq_length}) - 6'sd8;
   wire [MAG_LEN_W-1:0] s_length = bit_length({{(MAG_W - SUM_W) {1'b0}}, s_reg});
   wire signed [SHIFT_W-1:0] s_value = $signed({1'b0, s_length}) - 6'sd8;
-  wire [SUM_W:0] s8_rounded = (s_value > 0) ?
-      ((({1'b0, s_reg} >> (s_value - 1'b1)) + 1'b1) >> 1) : {(SUM_W + 1) {1'b0}};
+  wire [MAG_LEN_W-1:0] p_length = bit_length({{(MAG_W - SQ_W) {1'b0}}, p_full_reg});
+  wire signed [SHIFT_W-1:0] p_value = $signed({1'b0, p_length}) - 6'sd8;
 
-  // c = m + 33 - hr - 2 g - s
-  wire signed [C_W-1:0] c_value = $signed(
-      {3'b000, low_pipe_reg[STAGE_T]}
-  ) + 8'sd33 - $signed(
-      {3'b000, hr_pipe_reg[STAGE_T]}
-  ) - $signed(
-      {g_reg[STAGE_T][SHIFT_W-1], g_reg[STAGE_T], 1'b0}
+  // c without p: rowc - s - 2 g - (cq + 2 eb)
+  wire signed [C_W-1:0] part_value = $signed(
+      rowc_pipe_reg[STAGE_PART]
   ) - $signed(
       {{(C_W - SHIFT_W) {s_shift_reg[SHIFT_W-1]}}, s_shift_reg}
-  );
+  ) - $signed(
+      {g_reg[STAGE_PART][SHIFT_W-1], g_reg[STAGE_PART], 1'b0}
+  ) - cqe_hold_reg;
   wire [MAG_LEN_W-1:0] t_length = bit_length({{(MAG_W - SQ_W) {1'b0}}, t_reg});
   wire signed [C_W-1:0] we_full = c_reg + 8'sd8 - $signed({3'b000, t_length});
   wire [WGT_EXP_W-1:0] we_value = (we_full < 0) ? {WGT_EXP_W{1'b0}} : (we_full > $signed(
-      {5'd0, WGT_EXP_TOP}
+      {{(C_W - WGT_EXP_W) {1'b0}}, WGT_EXP_TOP}
   )) ? WGT_EXP_TOP : we_full[WGT_EXP_W-1:0];
 
   // wm = min(255, rnd(T, c - we)), a right shift past 17 leaves 0
-  wire signed [C_W-1:0] wm_shift = c_out_reg - $signed({5'd0, we_reg});
+  wire signed [C_W-1:0] wm_shift = c_out_reg - $signed({{(C_W - WGT_EXP_W) {1'b0}}, we_reg});
   wire [WM_RIGHT_W-1:0] wm_right = (wm_shift > 8'sd17) ? 5'd16 : wm_shift[WM_RIGHT_W-1:0] - 1'b1;
   wire [SQ_W:0] wm_rounded = (({1'b0, t_out_reg} >> wm_right) + 1'b1) >> 1;
   wire signed [C_W-1:0] wm_negated = -wm_shift;
@@ -355,17 +386,15 @@ module gsic_order_weight #(
   end
 
   always @(posedge clk) begin
-    entry_reg[0]    <= pass_entry_reg[LAYER_IDX_W-1:0];
-    row_reg[0]      <= pass_row_reg;
-    low_pipe_reg[0] <= pass_low_reg;
-    hr_pipe_reg[0]  <= pass_hr_reg;
-    r8_pipe_reg[0]  <= pass_r8_reg;
+    entry_reg[0]     <= pass_entry_reg[LAYER_IDX_W-1:0];
+    row_reg[0]       <= pass_row_reg;
+    rowc_pipe_reg[0] <= pass_rowc_reg;
+    r8_pipe_reg[0]   <= pass_r8_reg;
     for (stage = 1; stage < DEPTH; stage = stage + 1) begin
-      entry_reg[stage]    <= entry_reg[stage-1];
-      row_reg[stage]      <= row_reg[stage-1];
-      low_pipe_reg[stage] <= low_pipe_reg[stage-1];
-      hr_pipe_reg[stage]  <= hr_pipe_reg[stage-1];
-      r8_pipe_reg[stage]  <= r8_pipe_reg[stage-1];
+      entry_reg[stage]     <= entry_reg[stage-1];
+      row_reg[stage]       <= row_reg[stage-1];
+      rowc_pipe_reg[stage] <= rowc_pipe_reg[stage-1];
+      r8_pipe_reg[stage]   <= r8_pipe_reg[stage-1];
     end
     g_reg[1] <= g_value;
     for (stage = 2; stage < DEPTH; stage = stage + 1) begin
@@ -374,18 +403,37 @@ module gsic_order_weight #(
 
     mag_re_reg <= magnitude(pass_word[COEF_W-1:0]);
     mag_im_reg <= magnitude(pass_word[WORD_W-1:COEF_W]);
+    ib_reg <= pass_ib;
     len_re_reg <= mag_re_reg;
     len_im_reg <= mag_im_reg;
+    ib_len_reg <= ib_reg;
+    eb_reg <= eb_value;
     a8_reg <= part8(len_re_reg, g_reg[1]);
     b8_reg <= part8(len_im_reg, g_reg[1]);
+    ib8_reg <= part8({{(MAG_W - IB_W) {1'b0}}, ib_len_reg}, eb_reg);
+    eb8_reg <= eb_reg;
     sq_a_reg <= a8_reg * a8_reg;
     sq_b_reg <= b8_reg * b8_reg;
+    cq_full_reg <= ib8_reg * ib8_reg;
+    eb_sq_reg <= eb8_reg;
     s_reg <= {1'b0, sq_a_reg} + {1'b0, sq_b_reg};
-    // S is either 0 or at least 2^14
-    s8_reg <= (|s8_rounded[SUM_W:WGT_W]) ? WGT_MAX : s8_rounded[WGT_W-1:0];
+    c8_reg <= part8({{(MAG_W - SQ_W) {1'b0}}, cq_full_reg}, cq_value);
+    cqe_reg <= $signed(
+        {{(C_W - SHIFT_W) {cq_value[SHIFT_W-1]}}, cq_value}
+    ) + $signed(
+        {eb_sq_reg[SHIFT_W-1], eb_sq_reg, 1'b0}
+    );
+    s8_reg <= part8({{(MAG_W - SUM_W) {1'b0}}, s_reg}, s_value);
     s_shift_reg <= s_value;
-    t_reg <= s8_reg * r8_pipe_reg[STAGE_T];
-    c_reg <= c_value;
+    c8_hold_reg <= c8_reg;
+    cqe_hold_reg <= cqe_reg;
+    p_full_reg <= s8_reg * c8_hold_reg;
+    part_reg <= part_value;
+    p8_reg <= part8({{(MAG_W - SQ_W) {1'b0}}, p_full_reg}, p_value);
+    p_shift_reg <= p_value;
+    part_hold_reg <= part_reg;
+    t_reg <= p8_reg * r8_pipe_reg[STAGE_T];
+    c_reg <= part_hold_reg - $signed({{(C_W - SHIFT_W) {p_shift_reg[SHIFT_W-1]}}, p_shift_reg});
     t_out_reg <= t_reg;
     c_out_reg <= c_reg;
     we_reg <= we_value;
