@@ -1,29 +1,36 @@
 // Bound assertions for gsic_ldl: the command and pivot handshakes, Gram
-// store reads, a response for every command that asks for one, and an
-// independent model of the read-after-write interlock of the lane pipeline.
-// A second checker bound to every lane asserts that no exact value is cut.
+// store reads and the loads beside them, a response for every command that
+// asks for one, and an independent model of the read-after-write interlock
+// of the lane pipeline. A second checker bound to every lane asserts that no
+// exact value is cut, and a third one the pivot unit of gsic_ldl_seq.
 module gsic_ldl_checker #(
     parameter LANES = 16
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   flush,
-    input logic                   inv_start,
-    input logic [            4:0] state,
-    input logic                   cmd_valid,
-    input logic                   cmd_ready,
-    input logic [  ENG_CMD_W-1:0] cmd,
-    input logic                   rsp_valid,
-    input logic                   gram_rd_en,
-    input logic [LAYER_IDX_W-1:0] gram_rd_row,
-    input logic [LAYER_IDX_W-1:0] gram_rd_col,
-    input logic                   recip_req_valid,
-    input logic                   recip_req_ready,
-    input logic [ RECIP_IN_W-1:0] recip_req_data,
-    input logic                   issue_fire,
-    input logic [  ENG_CMD_W-1:0] issue_op,
-    input logic                   mem_rd_en,
-    input logic                   mem_wr_en
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    flush,
+    input logic                    inv_start,
+    input logic [             4:0] state,
+    input logic [     LAYER_W-1:0] layers,
+    input logic [      GRAM_W-1:0] sigma2,
+    input logic [LANES*GRAM_W-1:0] gram_load,
+    input logic                    diag_valid,
+    input logic [      GRAM_W-1:0] diag_gram,
+    input logic [      GRAM_W-1:0] diag_load,
+    input logic                    cmd_valid,
+    input logic                    cmd_ready,
+    input logic [   ENG_CMD_W-1:0] cmd,
+    input logic                    rsp_valid,
+    input logic                    gram_rd_en,
+    input logic [ LAYER_IDX_W-1:0] gram_rd_row,
+    input logic [ LAYER_IDX_W-1:0] gram_rd_col,
+    input logic                    recip_req_valid,
+    input logic                    recip_req_ready,
+    input logic [  RECIP_IN_W-1:0] recip_req_data,
+    input logic                    issue_fire,
+    input logic [   ENG_CMD_W-1:0] issue_op,
+    input logic                    mem_rd_en,
+    input logic                    mem_wr_en
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -127,10 +134,39 @@ module gsic_ldl_checker #(
   a_no_write_in_reset :
   assert property (@(posedge clk) !rst_n |=> !mem_wr_en);
 
+  // The loads live with the Gram store, so they hold from inv_start until
+  // the client releases the engine, and every used one lies in
+  // [sigma2', 2^16]
+  logic loads_in_range;
+
+  always_comb begin
+    loads_in_range = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if ((lane < int'(layers)) && ((gram_load[lane*GRAM_W+:GRAM_W] < sigma2) ||
+                                    (gram_load[lane*GRAM_W+:GRAM_W] > GRAM_W'(1 << 16)))) begin
+        loads_in_range = 1'b0;
+      end
+    end
+  end
+
+  a_load_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) state != STATE_IDLE |-> $stable(
+      gram_load
+  ));
+
+  a_load_range :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) state != STATE_IDLE |-> loads_in_range);
+
+  // G'[i][i] + lambda'_i <= 2^16 + 1, so the diagonal of A stays positive
+  a_diag_sum :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) diag_valid |->
+                   !diag_gram[GRAM_W-1] && ({1'b0, diag_gram} + {1'b0, diag_load} <= (1 << 16) + 1));
+
 endmodule
 
 // Exactness of one lane: the accumulator and a left shift never drop bits
-// The lane checker is bound beside gsic_ldl_checker and shares its file
+// The lane and sequencer checkers are bound beside gsic_ldl_checker and share
+// its file
 /* verilator lint_off DECLFILENAME */
 module gsic_ldl_lane_checker (
     input logic                         clk,
@@ -179,6 +215,28 @@ module gsic_ldl_lane_checker (
 
 endmodule
 
+// The pivot unit of the sequencer: a new pivot replaces the column of the one
+// in flight and takes priority over its handshake, so none may be set while a
+// reciprocal request is pending, offered or unanswered
+module gsic_ldl_seq_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic [4:0] state,
+    input logic       pivot_set,
+    input logic       pivot_pending,
+    input logic       pivot_request,
+    input logic       pivot_busy
+);
+
+  localparam [4:0] STATE_IDLE = 5'd0;
+
+  a_pivot_set_free :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   pivot_set && (state != STATE_IDLE) |-> !pivot_pending && !pivot_request && !pivot_busy);
+
+endmodule
+
 bind gsic_ldl gsic_ldl_checker #(
     .LANES(MAX_LAYERS)
 ) u_gsic_ldl_checker (
@@ -187,6 +245,12 @@ bind gsic_ldl gsic_ldl_checker #(
     .flush          (flush),
     .inv_start      (inv_start),
     .state          (u_seq.state_reg),
+    .layers         (u_seq.layers_reg),
+    .sigma2         (u_seq.sigma2_reg),
+    .gram_load      (gram_load),
+    .diag_valid     (load_data_valid_reg && (load_data_col_reg == load_data_row_reg)),
+    .diag_gram      (gram_rd_data[GRAM_W-1:0]),
+    .diag_load      (load_lambda_reg),
     .cmd_valid      (cmd_valid),
     .cmd_ready      (cmd_ready),
     .cmd            (cmd),
@@ -216,4 +280,15 @@ bind gsic_ldl_lane gsic_ldl_lane_checker u_gsic_ldl_lane_checker (
     .left_amount(left_amount),
     .prod_re    (prod_re_wide),
     .prod_im    (prod_im_wide)
+);
+
+bind gsic_ldl_seq gsic_ldl_seq_checker u_gsic_ldl_seq_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .state        (state_reg),
+    .pivot_set    (pivot_set),
+    .pivot_pending(pivot_pending_reg),
+    .pivot_request(pivot_request_reg),
+    .pivot_busy   (pivot_busy_reg)
 );

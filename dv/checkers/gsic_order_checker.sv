@@ -1,6 +1,7 @@
 // Bound assertions for gsic_order: the command and reciprocal handshakes,
 // the response-tag and Gram-column queues, the filter's result queues, the
-// weight unit's place between a stage's reciprocals and its park, and the
+// weight unit's place between a stage's reciprocals and its park, the loads
+// and IB inputs, the weight exponent sums that must not wrap, and the
 // selection rule: every stage takes the smallest remaining diagonal key,
 // lowest layer index on ties, computed here independently of the tree.
 module gsic_order_checker #(
@@ -50,7 +51,23 @@ module gsic_order_checker #(
     input logic                        weight_done,
     input logic                        weight_wr_en,
     input logic                        filter_go,
-    input logic                        filter_take
+    input logic                        filter_take,
+    input logic [         LAYER_W-1:0] layers,
+    input logic [          GRAM_W-1:0] gram_sigma2,
+    input logic [    LANES*GRAM_W-1:0] gram_load,
+    input logic [      LANES*IB_W-1:0] ib_rd_data,
+    input logic                        ib_rd_set,
+    input logic                        rowc_step,
+    input logic [                 5:0] rowc_n_sum,
+    input logic [                 4:0] rowc_hr,
+    input logic                        pipe_part,
+    input logic [                 7:0] part_rowc,
+    input logic [                 5:0] part_s,
+    input logic [                 5:0] part_g,
+    input logic [                 7:0] part_cqe,
+    input logic                        pipe_c,
+    input logic [                 7:0] c_part,
+    input logic [                 5:0] c_p
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -161,6 +178,81 @@ module gsic_order_checker #(
   a_smallest_remaining :
   assert property (@(posedge clk) disable iff (!rst_n || flush) tree_done |-> selection_ok);
 
+  // The loads and IB of the PRB hold from the hand-over to inv_done. SIC
+  // and MMSE load every lane with sigma2'. SOFT reads IB_j in [1024, 65536]
+  // (vbar_j from 1 down to v_min = 1/64) from the inverse's set.
+  wire running = (phase >= PHASE_RUN) && (phase <= PHASE_RELEASE);
+  logic loads_sigma2;
+  logic ib_in_range;
+  logic [LANES*IB_W-1:0] ib_used;
+
+  always_comb begin
+    loads_sigma2 = 1'b1;
+    ib_in_range = 1'b1;
+    ib_used = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (gram_load[lane*GRAM_W+:GRAM_W] != gram_sigma2) loads_sigma2 = 1'b0;
+      if (lane < int'(layers)) begin
+        ib_used[lane*IB_W+:IB_W] = ib_rd_data[lane*IB_W+:IB_W];
+        if ((ib_rd_data[lane*IB_W+:IB_W] < IB_W'(1 << IB_FRAC)) ||
+            (ib_rd_data[lane*IB_W+:IB_W] > IB_W'(1 << (IB_FRAC + 6)))) begin
+          ib_in_range = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_load_sigma2 :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) running && !soft_job |-> loads_sigma2);
+
+  a_load_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) running && $past(
+      running
+  ) |-> $stable(
+      gram_load
+  ));
+
+  a_ib_set :
+  assert property (@(posedge clk) disable iff (!rst_n) ib_rd_set == inv_set);
+
+  a_ib_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) soft_job && running && $past(
+      running
+  ) |-> $stable(
+      ib_used
+  ));
+
+  a_ib_range :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) soft_job && running |-> ib_in_range);
+
+  // The exponent c of a weight is summed in 8 signed bits, which none of its
+  // parts may wrap
+  function automatic bit fits8(int value);
+    return (value >= -128) && (value <= 127);
+  endfunction
+
+  a_rowc_fits :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) rowc_step |-> fits8(
+      40 + int'(rowc_n_sum) - int'(rowc_hr)
+  ));
+
+  a_part_fits :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) pipe_part |-> fits8(
+      int'($signed(
+          part_rowc
+      )) - int'($signed(
+          part_s
+      )) - 2 * int'($signed(
+          part_g
+      )) - int'($signed(
+          part_cqe))
+  ));
+
+  a_c_fits :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) pipe_c |-> fits8(
+      int'($signed(c_part)) - int'($signed(c_p))
+  ));
+
 endmodule
 
 bind gsic_order gsic_order_checker #(
@@ -210,5 +302,21 @@ bind gsic_order gsic_order_checker #(
     .weight_done     (wt_done),
     .weight_wr_en    (u_weight.wr_en),
     .filter_go       (fi_go),
-    .filter_take     (u_filter.fb_take)
+    .filter_take     (u_filter.fb_take),
+    .layers          (layers_reg),
+    .gram_sigma2     (gram_sigma2),
+    .gram_load       (gram_load),
+    .ib_rd_data      (ib_rd_data),
+    .ib_rd_set       (ib_rd_set),
+    .rowc_step       (u_weight.product_step_reg),
+    .rowc_n_sum      (u_weight.n_sum_reg),
+    .rowc_hr         (u_weight.yp_length),
+    .pipe_part       (u_weight.pipe_valid_reg[5]),
+    .part_rowc       (u_weight.rowc_pipe_reg[5]),
+    .part_s          (u_weight.s_shift_reg),
+    .part_g          (u_weight.g_reg[5]),
+    .part_cqe        (u_weight.cqe_hold_reg),
+    .pipe_c          (u_weight.pipe_valid_reg[7]),
+    .c_part          (u_weight.part_hold_reg),
+    .c_p             (u_weight.p_shift_reg)
 );
