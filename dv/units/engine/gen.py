@@ -4,11 +4,14 @@
 Each case draws a channel, forms G', sigma2' with the reference model
 (gram_and_z, normalize) and runs its inverse and ordering steps
 (ldl_inverse, order_stages, place) to get P, the layer exponents, P after
-every downdate, the stage scalars with ISNR and the coefficient set. SOFT
-cases add the weight rows (soft_weights). The SOFT cases draw from their own
-generator, so the SIC and MMSE cases stay those of release 1.0.1.
-dv/units/engine_l4 calls main() with a smaller MAX_LAYERS. Usage: gen.py
-BUILD_DIR
+every downdate, the stage scalars with ISNR and the coefficient set. A SOFT
+case also draws the residual variances of its 12 sample REs per layer, and
+the model's estimator (estimate_loads) turns them into IB_j and the loads,
+which set the exponent, lambda' and the weight rows (soft_weights). Two
+corners have the testbench answer the E or the Es command with zero, which
+no PRB without downdates gives, and take the model's stage at that value. The SOFT cases draw from their own generator, so the SIC and MMSE
+cases stay those of release 1.0.1. dv/units/engine_l4 calls main() with a
+smaller MAX_LAYERS. Usage: gen.py BUILD_DIR
 """
 
 import os
@@ -18,13 +21,18 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from gsic_model.numerics import (gram_and_z, inverse_sinr, ldl_inverse,  # noqa: E402
-                                 normalize, order_stages, place, soft_weights)
+from gsic_model.numerics import (MU_ONE, SINR_MAX, _filter_row, estimate_loads,  # noqa: E402
+                                 gram_and_z, inverse_sinr, ldl_inverse, normalize,
+                                 normalize_loads, order_stages, place, soft_weights)
 
 SEED = 20261
 SOFT_SEED = 20262
 OP_CODE = {"MMSE": 0, "SIC": 1, "SOFT": 2}
 SIGMA2_ONE = 1 << 30
+SAMPLE_RES = 12
+V_ONE = 128
+# Stage values the testbench forces: none, E = 0, Es = 0
+CORNER = {None: 0, "E": 1, "Es": 2}
 
 
 def channel(rng, ant, layers, scale):
@@ -42,26 +50,80 @@ def random_qam(rng, layers):
     return [int(q) for q in rng.integers(0, 4, size=layers)]
 
 
-def build_case(name, h, sigma2, op, qam):
+def variances(rng, layers, kind):
+    """v of the 12 sample REs per layer [12, L]: every v 1 (no prior), every v
+    0 (perfect priors, vbar clamps at v_min), or a level of its own per layer
+    from 0 to 1 with some spread over the REs."""
+    if kind == "none":
+        return np.full((SAMPLE_RES, layers), V_ONE, dtype=np.int64)
+    if kind == "perfect":
+        return np.zeros((SAMPLE_RES, layers), dtype=np.int64)
+    level = rng.uniform(0.0, 1.0, size=layers)
+    # the ends of the range, v_min and 1, on some layers
+    level[rng.random(layers) < 0.2] = 0.0
+    level[rng.random(layers) < 0.15] = 1.0
+    spread = rng.uniform(0.0, 0.3, size=layers)
+    v = level[None, :] + spread[None, :] * rng.normal(size=(SAMPLE_RES, layers))
+    return np.clip(np.rint(V_ONE * v), 0, V_ONE).astype(np.int64)
+
+
+def force_stage(stages, q, pexp, qam, corner):
+    """The model's stages of an MMSE or SOFT PRB with E or Es forced to zero.
+    E = 0 gives mu = 1 and a new filter row (the SINR of SOFT comes from Es).
+    A zero E or Es saturates its reciprocal, so the SINR of SIC and MMSE at
+    E = 0 and of SOFT at Es = 0 is the largest code. Either zero empties the
+    row's weights."""
+    layers = q.shape[0]
+    for st in stages:
+        k = st["layer"]
+        if corner == "E":
+            st["E"] = 0
+            st["mu"] = MU_ONE
+            f, est_shift, flag, info = _filter_row(q, pexp, k, list(range(layers)), MU_ONE, qam[k], layers)
+            st.update({"F": f, "est_shift": est_shift, "zero": flag, **info})
+            if "Es" not in st:
+                st["SINR"] = SINR_MAX
+        else:
+            st["Es"] = 0
+            st["SINR"] = SINR_MAX
+        st["LSINR"] = 0 if st["zero"] else st["SINR"]
+
+
+def build_case(name, h, sigma2, op, qam, v_sample=None, corner=None):
     ant, layers = h.shape[0], h.shape[1]
     y = np.zeros((0, ant, 2), dtype=np.int64)
     g_raw, _ = gram_and_z(h, y)
-    _, _, gfull, sigma2p, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), sigma2)
-    trace = {}
-    q, pexp = ldl_inverse(gfull, sigma2p, trace)
     sic = op == "SIC"
-    stages = order_stages(q, pexp, sigma2p, qam, sic, trace)
+    soft = op == "SOFT"
+    trace = {}
+    lamp = ib = None
+    if soft:
+        if v_sample is None:
+            v_sample = np.full((SAMPLE_RES, layers), V_ONE, dtype=np.int64)
+        loads = estimate_loads(v_sample, sigma2)
+        ib = loads["IB"]
+        _, k, gfull, sigma2p, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), sigma2,
+                                            loads["lam"])
+        lamp = normalize_loads(loads["lam"], k, sigma2p)
+    else:
+        _, _, gfull, sigma2p, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), sigma2)
+    q, pexp = ldl_inverse(gfull, sigma2p, trace, lamp)
+    stages = order_stages(q, pexp, sigma2p, qam, sic, trace, lamp, ib)
+    if corner is not None:
+        assert not sic
+        force_stage(stages, q, pexp, qam, corner)
     s, scalars = place(stages, gfull, qam, sic)
     isnr = [inverse_sinr(stage) for stage in stages]
     wm = we = None
-    if op == "SOFT":
-        wm, we, _ = soft_weights(q, pexp, sigma2p, stages)
+    if soft:
+        wm, we = soft_weights(q, pexp, sigma2p, stages, ib)[:2]
     return {"name": name, "layers": layers, "op": op, "sic": sic, "qam": qam, "sigma2p": sigma2p,
             "G": gfull, "P": q, "pexp": pexp, "stages": stages, "S": s, "scalars": scalars,
-            "isnr": isnr, "wm": wm, "we": we, "peak": trace["P_acc_peak_bits"]}
+            "isnr": isnr, "wm": wm, "we": we, "peak": trace["P_acc_peak_bits"],
+            "lamp": lamp, "ib": ib, "corner": corner}
 
 
-def shaped_case(rng, kind, layers, sig, op, suffix=""):
+def shaped_case(rng, kind, layers, sig, op, suffix="", v_kind="none"):
     """A PRB of identical columns 0 and 1, a zero column or an all-zero channel."""
     if kind == "all_zero":
         h = np.zeros((64, layers, 2), dtype=np.int64)
@@ -73,7 +135,8 @@ def shaped_case(rng, kind, layers, sig, op, suffix=""):
         else:
             h[:, layers // 2, :] = 0
         name = f"{kind}_L{layers}_s{sig}{suffix}"
-    return build_case(name, h, sig, op, random_qam(rng, layers))
+    v_sample = variances(rng, layers, v_kind) if op == "SOFT" else None
+    return build_case(name, h, sig, op, random_qam(rng, layers), v_sample)
 
 
 def random_case(rng, top, name, draw_op):
@@ -85,7 +148,11 @@ def random_case(rng, top, name, draw_op):
     snr_db = float(rng.uniform(-5.0, 40.0))
     op = draw_op(rng)
     h = channel(rng, ant, layers, scale)
-    return build_case(name.format(op=op), h, sigma2_code(scale, snr_db), op, random_qam(rng, layers))
+    qam = random_qam(rng, layers)
+    v_sample = None
+    if op == "SOFT":
+        v_sample = variances(rng, layers, str(rng.choice(["none", "perfect", "mixed", "mixed"])))
+    return build_case(name.format(op=op), h, sigma2_code(scale, snr_db), op, qam, v_sample)
 
 
 def cases(rng, max_layers):
@@ -122,27 +189,63 @@ def cases(rng, max_layers):
 
 
 def soft_cases(rng, max_layers):
-    """SOFT PRBs: flagged stages, one and all layers, the rated counts."""
+    """SOFT PRBs: loads that differ per layer, perfect priors at large sigma2,
+    flagged stages, the E and Es corners, one and all layers, the rated counts."""
     out = []
     top = max_layers
     rated = [layers for layers in (4, 8, 16) if layers <= top]
     for layers in (1, top):
-        out.append(shaped_case(rng, "all_zero", layers, 1 << 20, "SOFT", "_SOFT"))
+        out.append(shaped_case(rng, "all_zero", layers, 1 << 20, "SOFT", "_SOFT", "mixed"))
     for layers, sig in ((4, 1 << 20), (top, 1 << 10), (top, 1)):
-        out.append(shaped_case(rng, "zero_column", layers, sig, "SOFT", "_SOFT"))
+        out.append(shaped_case(rng, "zero_column", layers, sig, "SOFT", "_SOFT", "mixed"))
     for layers, sig in ((2, 1), (top, 1 << 20)):
-        out.append(shaped_case(rng, "identical", layers, sig, "SOFT", "_SOFT"))
+        out.append(shaped_case(rng, "identical", layers, sig, "SOFT", "_SOFT", "perfect"))
     for layers in rated:
         h = np.zeros((64, layers, 2), dtype=np.int64)
         for layer in range(layers):
             h[4 * layer, layer, 0] = 16384
         out.append(build_case(f"ties_L{layers}_SOFT", h, 1 << 22, "SOFT", random_qam(rng, layers)))
-    out.append(build_case("single_layer_SOFT", channel(rng, 32, 1, 1.0), 1 << 16, "SOFT", [3]))
+    out.append(build_case("single_layer_SOFT", channel(rng, 32, 1, 1.0), 1 << 16, "SOFT", [3],
+                          variances(rng, 1, "perfect")))
+    # perfect priors at large sigma2 (design review DR-25): lambda = 16 sigma2
+    # sets the exponent, so lambda' reaches 2^16 beside a small G'
+    for ant, layers in ((64, top), (16, min(top, 16)), (64, min(top, 4))):
+        for snr_db in (-5.0, 0.0, 10.0):
+            h = channel(rng, ant, layers, 1.0)
+            out.append(build_case(f"perfect_{ant}x{layers}_snr{snr_db:+.0f}_SOFT", h, sigma2_code(1.0, snr_db),
+                                  "SOFT", random_qam(rng, layers), variances(rng, layers, "perfect")))
+    # no channel: lambda alone sets the exponent, and with vsum = 103 (IB =
+    # 15271) at sigma2 = 8789, lam = 2^17 - 1 rounds up to lambda' = 2^16, the
+    # top of its range
+    for layers in dict.fromkeys((1, top)):
+        v_sample = np.zeros((SAMPLE_RES, layers), dtype=np.int64)
+        v_sample[0, :] = 103
+        h = np.zeros((64, layers, 2), dtype=np.int64)
+        out.append(build_case(f"top_load_no_channel_L{layers}_SOFT", h, 8789, "SOFT", random_qam(rng, layers),
+                              v_sample))
+    # a load of its own per layer, from v_min to 1, at 1, 4 and 16 layers
+    for layers in dict.fromkeys((1, min(top, 4), top)):
+        for index in range(6):
+            snr_db = float(rng.uniform(-5.0, 40.0))
+            out.append(build_case(f"loads_L{layers}_{index}_SOFT", channel(rng, 64, layers, 1.0),
+                                  sigma2_code(1.0, snr_db), "SOFT", random_qam(rng, layers),
+                                  variances(rng, layers, "mixed")))
+    # E = 0 and Es = 0, forced at the engine's answer
+    for corner in ("E", "Es"):
+        for layers in dict.fromkeys((1, min(top, 4), top)):
+            out.append(build_case(f"corner_{corner}0_L{layers}_SOFT", channel(rng, 64, layers, 1.0),
+                                  sigma2_code(1.0, 10.0), "SOFT", random_qam(rng, layers),
+                                  variances(rng, layers, "mixed"), corner))
+    out.append(build_case(f"corner_E0_L{top}_MMSE", channel(rng, 64, top, 1.0), sigma2_code(1.0, 10.0),
+                          "MMSE", random_qam(rng, top), None, "E"))
+    # the rated counts, with no prior and with a load per layer
     for layers in rated:
         for qam_code in range(4):
-            h = channel(rng, 64, layers, 1.0)
-            sig = sigma2_code(1.0, 6.0 + 6 * qam_code)
-            out.append(build_case(f"rated_L{layers}_SOFT_q{qam_code}", h, sig, "SOFT", [qam_code] * layers))
+            for v_kind in ("none", "mixed"):
+                h = channel(rng, 64, layers, 1.0)
+                sig = sigma2_code(1.0, 6.0 + 6 * qam_code)
+                out.append(build_case(f"rated_L{layers}_SOFT_q{qam_code}_{v_kind}", h, sig, "SOFT",
+                                      [qam_code] * layers, variances(rng, layers, v_kind)))
     # correlated columns, so that weights near one and every exponent occur
     for index in range(40):
         layers = int(rng.integers(2, top + 1))
@@ -153,7 +256,7 @@ def soft_cases(rng, max_layers):
         h = np.clip(np.rint(rho * base + np.sqrt(1 - rho * rho) * h), -32768, 32767).astype(np.int64)
         snr_db = float(rng.uniform(0.0, 40.0))
         out.append(build_case(f"correlated_{index}_SOFT", h, sigma2_code(1.0, snr_db), "SOFT",
-                              random_qam(rng, layers)))
+                              random_qam(rng, layers), variances(rng, layers, "mixed")))
     # random SOFT PRBs with a SIC or MMSE PRB in between now and then
     for index in range(60):
         out.append(random_case(rng, top, f"random_soft_{index}_{{op}}",
@@ -167,7 +270,11 @@ def write(path, all_cases):
         for case in all_cases:
             layers = case["layers"]
             qam_word = sum(q << (2 * layer) for layer, q in enumerate(case["qam"]))
-            f.write(f"case {layers} {OP_CODE[case['op']]} {qam_word} {case['sigma2p']} {case['name']}\n")
+            f.write(f"case {layers} {OP_CODE[case['op']]} {qam_word} {case['sigma2p']} "
+                    f"{CORNER[case['corner']]} {case['name']}\n")
+            if case["op"] == "SOFT":
+                for layer in range(layers):
+                    f.write(f"l {layer} {int(case['lamp'][layer])} {int(case['ib'][layer])}\n")
             g = case["G"]
             for row in range(layers):
                 for col in range(row, layers):
@@ -214,9 +321,15 @@ def main(max_layers=16):
           [case for case in all_cases if case["name"].startswith("rated_")])
     peak = max(case["peak"] for case in all_cases)
     soft = [case for case in all_cases if case["op"] == "SOFT"]
-    flagged = sum(int(st["zero"] or st["E"] == 0) for case in soft for st in case["stages"])
+    stages = [st for case in soft for st in case["stages"]]
+    flagged = sum(int(st["zero"]) for st in stages)
+    e_zero = sum(int(st["E"] == 0) for st in stages)
+    es_zero = sum(int(st["Es"] == 0) for st in stages)
+    loaded = sum(int(load > case["sigma2p"]) for case in soft for load in case["lamp"])
+    top_load = max(int(load) for case in soft for load in case["lamp"])
     print(f"gen.py: {len(all_cases)} engine cases up to {max_layers} layers ({len(soft)} SOFT "
-          f"with {flagged} flagged or zero-E stages), widest P accumulation {peak} bits")
+          f"with {flagged} flagged, {e_zero} zero-E and {es_zero} zero-Es stages, {loaded} layers "
+          f"loaded above sigma2', largest lambda' {top_load}), widest P accumulation {peak} bits")
 
 
 if __name__ == "__main__":

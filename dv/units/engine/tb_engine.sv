@@ -1,7 +1,7 @@
 // Inverse engine testbench: gsic_ldl, gsic_recip and gsic_order against the
-// reference model's trace, with a Gram store model, a coefficient-set sink,
-// the weight rows of SOFT read back from both w sets, random stalls on the
-// command port and a third reciprocal user.
+// reference model's trace, with a Gram store model and its loads, two IB
+// sets, a coefficient-set sink, the weight rows of SOFT read back from both
+// w sets, random stalls on the command port and a third reciprocal user.
 module tb_engine #(
     parameter MAX_LAYERS = 16,
     parameter string NAME = "tb_engine"
@@ -18,6 +18,15 @@ module tb_engine #(
   localparam ST_MIRROR = 15;
   localparam ST_READY = 16;
   localparam ST_OWNED = 17;
+  // Response tags of gsic_order whose answer a corner case replaces by zero
+  localparam [2:0] TAG_E = 3'd3;
+  localparam [2:0] TAG_ES = 3'd7;
+  localparam CORNER_E = 1;
+  localparam CORNER_ES = 2;
+  // Inverse chain cycles must fit the period of the rated mode
+  localparam PERIOD_L4 = 586;
+  localparam PERIOD_L8 = 1188;
+  localparam PERIOD_L16 = 2440;
   // Arrays addressed straight from a 4-bit index port span every index
   localparam INDEX_SPAN = 1 << LAYER_IDX_W;
 
@@ -31,20 +40,30 @@ module tb_engine #(
   always #1 clk = ~clk;
 
   // Configuration and handshakes driven by the testbench
-  logic                   inv_start = 1'b0;
-  logic                   inv_set = 1'b0;
-  logic [    LAYER_W-1:0] cfg_layers = '0;
-  logic [            3:0] cfg_op = OP_SIC;
-  logic [ DESC_QAM_W-1:0] cfg_qam = '0;
-  logic [     GRAM_W-1:0] gram_sigma2 = '0;
-  wire                    inv_done;
+  logic                         inv_start = 1'b0;
+  logic                         inv_set = 1'b0;
+  logic [          LAYER_W-1:0] cfg_layers = '0;
+  logic [                  3:0] cfg_op = OP_SIC;
+  logic [       DESC_QAM_W-1:0] cfg_qam = '0;
+  logic [           GRAM_W-1:0] gram_sigma2 = '0;
+  wire                          inv_done;
+
+  // Loads lambda' beside the Gram store, and the two IB sets of gsic_soft
+  logic [MAX_LAYERS*GRAM_W-1:0] gram_load = '0;
+  logic [             IB_W-1:0] ib_mem           [2][MAX_LAYERS];
+  wire                          ib_rd_set;
+  logic [  MAX_LAYERS*IB_W-1:0] ib_rd_data;
+
+  always_comb begin
+    for (int j = 0; j < MAX_LAYERS; j++) ib_rd_data[j*IB_W+:IB_W] = ib_mem[ib_rd_set][j];
+  end
 
   // Gram store model
   wire                    gram_rd_en;
   wire  [LAYER_IDX_W-1:0] gram_rd_row;
   wire  [LAYER_IDX_W-1:0] gram_rd_col;
   logic [   2*GRAM_W-1:0] gram_rd_data;
-  logic [   2*GRAM_W-1:0] gram_mem         [INDEX_SPAN][INDEX_SPAN];
+  logic [   2*GRAM_W-1:0] gram_mem     [INDEX_SPAN][INDEX_SPAN];
 
   // Before the first edge in reset the engine's outputs hold random state
   always @(posedge clk) begin
@@ -70,6 +89,7 @@ module tb_engine #(
   wire                  ldl_cmd_ready;
   wire                  eng_rsp_valid;
   wire  [ENG_RSP_W-1:0] eng_rsp;
+  logic [ENG_RSP_W-1:0] order_rsp;
   // The command port is open until the first clock edge draws a stall
   /* verilator lint_off PROCASSINIT */
   logic                 allow = 1'b1;
@@ -140,6 +160,7 @@ module tb_engine #(
       .inv_start      (inv_start),
       .cfg_layers     (cfg_layers),
       .gram_sigma2    (gram_sigma2),
+      .gram_load      (gram_load),
       .gram_rd_en     (gram_rd_en),
       .gram_rd_row    (gram_rd_row),
       .gram_rd_col    (gram_rd_col),
@@ -183,13 +204,14 @@ module tb_engine #(
       .cfg_layers     (cfg_layers),
       .cfg_qam        (cfg_qam),
       .gram_sigma2    (gram_sigma2),
+      .gram_load      (gram_load),
       .inv_set        (inv_set),
       .inv_done       (inv_done),
       .cmd_valid      (order_cmd_valid),
       .cmd_ready      (order_cmd_ready),
       .cmd            (order_cmd),
       .rsp_valid      (eng_rsp_valid),
-      .rsp            (eng_rsp),
+      .rsp            (order_rsp),
       .recip_req_valid(recip_req_valid[1]),
       .recip_req_ready(recip_req_ready[1]),
       .recip_req_data (recip_req_data[RECIP_IN_W+:RECIP_IN_W]),
@@ -212,7 +234,9 @@ module tb_engine #(
       .stage_wr_isnr  (stage_wr_isnr),
       .w_rd_set       (w_rd_set),
       .w_rd_row       (w_rd_row),
-      .w_rd_data      (w_rd_data)
+      .w_rd_data      (w_rd_data),
+      .ib_rd_set      (ib_rd_set),
+      .ib_rd_data     (ib_rd_data)
   );
 
   // Bookkeeping
@@ -240,6 +264,9 @@ module tb_engine #(
   // Expected trace of the current case
   int L;
   int op;
+  int corner;
+  int load_expected[MAX_LAYERS];
+  int ib_expected[MAX_LAYERS];
   int sic;
   int soft_op;
   logic [DESC_QAM_W-1:0] qam_word;
@@ -277,6 +304,28 @@ module tb_engine #(
   int got_isnr[INDEX_SPAN];
   int q_rows_seen;
   int downdate_rows_seen = 0;
+  // Counted from time 0, reset or not
+  /* verilator lint_off PROCASSINIT */
+  int corner_answers = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  // A corner case answers every E (or Es) command of gsic_order with zero
+  wire [2:0] order_rsp_kind = u_order.rsp_kind;
+  wire zero_answer = case_active && eng_rsp_valid &&
+      (((corner == CORNER_E) && (order_rsp_kind == TAG_E)) ||
+       ((corner == CORNER_ES) && (order_rsp_kind == TAG_ES)));
+
+  always_comb begin
+    order_rsp = eng_rsp;
+    if (zero_answer) order_rsp[ENG_RSP_DATA_LSB+:ENG_WIDE_W] = '0;
+  end
+
+  always @(posedge clk) if (zero_answer) corner_answers <= corner_answers + 1;
+
+  // While an inverse runs, the other IB set is refilled for another PRB
+  always @(posedge clk) begin
+    if (case_active) ib_mem[!inv_set][$urandom_range(MAX_LAYERS-1)] <= IB_W'($urandom);
+  end
 
   always @(posedge clk) begin
     if (case_active && coef_wr_en) begin
@@ -490,9 +539,15 @@ module tb_engine #(
     end
     ok = 1'b0;
     if ($fscanf(fd, " %s", tag) != 1 || tag != "case") return;
-    if ($fscanf(fd, " %d %d %d %d %s", L, op, qam_word, sigma2p, case_name) != 5) return;
+    if ($fscanf(fd, " %d %d %d %d %d %s", L, op, qam_word, sigma2p, corner, case_name) != 6) return;
     sic = (op == 1) ? 1 : 0;
     soft_op = (op == 2) ? 1 : 0;
+    // SIC and MMSE load every lane with sigma2'; SOFT lanes at or above L
+    // hold values that must not be used
+    for (int j = 0; j < MAX_LAYERS; j++) begin
+      load_expected[j] = (soft_op != 0) ? int'($urandom_range(1 << 16, 1)) : sigma2p;
+      ib_expected[j]   = int'($urandom_range((1 << IB_W) - 1));
+    end
     forever begin
       if ($fscanf(fd, " %s", tag) != 1) return;
       case (tag)
@@ -508,6 +563,15 @@ module tb_engine #(
         "x": begin
           void'($fscanf(fd, " %d %d", a, b));
           pexp_expected[a] = b;
+        end
+        "l": begin
+          void'($fscanf(fd, " %d %d %d", a, b, c));
+          if (a >= MAX_LAYERS || b < 1 || b > (1 << 16)) begin
+            fail($sformatf("load (%0d, %0d) in the vector file", a, b));
+            return;
+          end
+          load_expected[a] = b;
+          ib_expected[a]   = c;
         end
         "t": begin
           int isnr;
@@ -671,6 +735,7 @@ module tb_engine #(
   endtask
 
   // Cycle budget per op (MMSE 0, SIC 1, SOFT 2) and layer count
+  bit budget_pass = 1'b0;
   longint cycles_sum[3][MAX_LAYERS+1];
   longint cycles_max[3][MAX_LAYERS+1];
   int cycles_count[3][MAX_LAYERS+1];
@@ -702,6 +767,12 @@ module tb_engine #(
       fail($sformatf("sigma2' %0d out of range", sigma2p));
     end
     gram_sigma2 = GRAM_W'(sigma2p);
+    for (int j = 0; j < MAX_LAYERS; j++) begin
+      gram_load[j*GRAM_W+:GRAM_W] = GRAM_W'(load_expected[j]);
+      ib_mem[set][j] = IB_W'(ib_expected[j]);
+      // the other set holds another PRB's values
+      ib_mem[!set][j] = IB_W'($urandom);
+    end
     inv_set = set;
     case_active = 1'b1;
     if (!after_reset) repeat ($urandom_range(20)) @(posedge clk);
@@ -747,6 +818,7 @@ module tb_engine #(
     cycles_sum[op][L] += cycle - start_cycle;
     cycles_count[op][L]++;
     if (cycle - start_cycle > cycles_max[op][L]) cycles_max[op][L] = cycle - start_cycle;
+    if (budget_pass) $display("budget %s %0d", case_name, cycle - start_cycle);
     check_set();
     // the w set just written, then the other one, which this PRB must not touch
     expect_set(set);
@@ -790,7 +862,8 @@ module tb_engine #(
     // Budget pass: the rated layer counts again, with no stalls and no
     // competing reciprocal requests
     clear_cycles();
-    stalls_on = 1'b0;
+    budget_pass = 1'b1;
+    stalls_on   = 1'b0;
     repeat (30) @(posedge clk);
     fd = $fopen({build, "/engine_budget.txt"}, "r");
     if (fd == 0) begin
@@ -806,6 +879,7 @@ module tb_engine #(
     end
     if (probe_done < 100) fail($sformatf("only %0d reciprocal probes answered", probe_done));
     if (weights_checked == 0) fail("no SOFT weight checked");
+    if (corner_answers == 0) fail("no E or Es answer forced to zero");
     $display("tb_engine: %0d cases, %0d checks, %0d weights, %0d reciprocal probes", index, checks,
              weights_checked, probe_done);
     // SIC and MMSE together first, the figures of the engine's timing table
@@ -827,6 +901,23 @@ module tb_engine #(
           $display("  layers %2d: mean %5.0f max %5d over %0d PRBs", l,
                    real'(cycles_sum[kind][l]) / cycles_count[kind][l], cycles_max[kind][l],
                    cycles_count[kind][l]);
+        end
+      end
+    end
+    // every rated layer count that the build holds, against its period
+    for (int l = 4; l <= MAX_LAYERS; l = l * 2) begin
+      automatic longint period = (l == 4) ? PERIOD_L4 : (l == 8) ? PERIOD_L8 : PERIOD_L16;
+      for (int kind = 0; kind < 3; kind++) begin
+        if (cycles_count[kind][l] == 0) begin
+          fail($sformatf("budget pass has no op %0d PRB at %0d layers", kind, l));
+        end else if (cycles_max[kind][l] > period) begin
+          fail($sformatf(
+               "op %0d at %0d layers takes %0d cycles, over the period of %0d",
+               kind,
+               l,
+               cycles_max[kind][l],
+               period
+               ));
         end
       end
     end
