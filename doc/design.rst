@@ -1618,50 +1618,142 @@ port.
 gsic_order and gsic_ldl
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The filter unit forms ISNR from RM and nM in its back half, with a shift
-and a subtraction, and writes it with the stage scalars.
+In release 1.2 the engine inverts A = G' + diag(lambda'), and gsic_order
+forms the SOFT stage scalars and weights from the PRB's estimate. SIC and
+MMSE keep their bits and their cycle counts, because every load of those
+ops equals sigma2' and the SOFT steps below are skipped.
 
-A new submodule, gsic_order_weight, fills the w sets in SOFT. For each
+gsic_array hands the loads over on gram_load, one lambda'_i of 18 bits per
+layer beside gram_sigma2. They live with the Gram store from inv_start
+until inv_done, so gsic_ldl keeps no copy. The loader takes lane i of
+gram_load into a register in the cycle it reads row i of the Gram store,
+and the diagonal write adds G'[i][i] + lambda'_i with the timing that
+sigma2' had. The pivot clamp stays at sigma2', which no load is below.
+
+The filter unit's front half asks the engine for E = lambda'_k Q[k][k]
+with lambda'_k of the stage's layer as the immediate, in the command that
+used sigma2'. In SOFT it issues a second WIDE command right behind it with
+sigma2' as the immediate, for Es, whose answer carries a tag of its own,
+and it moves on when both answers are in. Nothing in SOFT reads 1/E. The
+SINR and the weights use 1/Es, and the filter row, est_shift and ISNR use
+1/mu, so a SOFT stage requests 1/Es in place of 1/E and still takes two
+reciprocals. The back half subtracts rnd(IB_k, 5) from rnd(RS, nS - 6)
+where SIC and MMSE subtract 32. It forms ISNR from RM and nM with a shift
+and a subtraction, as in release 1.1, and writes it with the stage
+scalars. IB_k comes from ib_rd_data, the 1/vbar_j of the inverse's vbar set
+in gsic_soft (ib_rd_set is inv_set), which gsic_soft holds until inv_done.
+
+The weight unit, gsic_order_weight, fills the w sets in SOFT. For each
 stage, after the back half has taken the stage's reciprocals and before
 the park command overwrites row k of the working matrix, it issues one
 LANE command: X the immediate sigma2', Y row k, SHIFT 15 - s[k] with
 SHLANE subtracting each lane's exponent, and a response of the 16 words.
-That is the same product that E uses, so gsic_ldl needs no change. The
-unit keeps the response (576 flop bits) and forms the row's scale r8 from
-RM and RE with one aligned add, because 1/(mu E) = 1/mu + 1/E when
-mu = 1 - E. It then runs one pass over the L - 1 entries, one entry a
-cycle: the parts of A normalized by the entry's own exponent, their
-squares, S8, the product with r8 and the rounding to wm with the weight's
-own exponent. It uses three multipliers of 8 x 8 bits. Every weight is
-rounded relative to itself and never to the row's largest, so the
-roundings of many small weights no longer add up against D (design
-review DR-19). A row takes L + 8 cycles (an 8-stage pipeline and one
-entry a cycle) instead of the 2L + 8 of a unit with a pass for the row
-maximum, and it overlaps the next stage.
+That is the product of Es, on every lane. The unit keeps the response (576
+flop bits) and forms the row factor while the answer is on its way. It
+rounds RM and RS to 8 bits, multiplies them, rounds the product Yp to r8
+with hr = bitlen(Yp), and adds up the row's share of the exponent,
+40 + nM + nS - hr. It then runs one pass over the L - 1 entries, one entry
+a cycle, through a 10-stage pipeline. Beside the parts of A_j, normalized
+by the entry's own exponent and squared into S8_j, it reads IB_j of the
+entry's layer, rounds it to 8 bits, squares it and rounds the square to
+C8_j. It then forms P_j = S8_j C8_j, rounds it to P8_j, multiplies by r8
+and rounds T_j to wm with the weight's own exponent. The exponent c_j is
+summed in two steps of at most four small operands. We form the column
+factor for every entry rather than once per PRB, which costs one 8 x 8
+multiplier and no storage. The unit has six multipliers of 8 x 8 bits
+(the two squares of the parts, the square of ib8, S8 C8, P8 r8 and
+rm8 rs8) and none wider. Every weight is rounded relative to itself and
+never to the row's largest, so the roundings of many small weights do not
+add up against D (design review DR-19). A row takes L + 10 cycles and
+overlaps the next stage.
 
 The unit keeps one response and reads the stage's layer and reciprocals
 from the back half's registers, so the back half does not take the next
 stage until the current row's pass has started or the row has been
 skipped, and its park waits until the weight command has been accepted.
-The pass also waits for the
-stage's flag, which is final only when the back half reaches the park (a
-negative est_shift flags the stage there), so the row of a flagged stage
-is never written. The front half passes E = 0 to the back half with the
-stage, because the reciprocal of a zero E equals that of E = 1. In the
-budget pass of ``make unit-engine`` the SOFT chain takes 326, 622 and
-1,431 cycles at 4, 8 and 16 layers, against 326, 622 and 1,367 for MMSE,
-well inside the 2,440-cycle period. The RELEASE command, and so inv_done,
-waits for the last row.
+The pass also waits for the stage's flag, which is final only when the
+back half reaches the park (a negative est_shift flags the stage there),
+so the row of a flagged stage is never written. The front half hands the
+back half a zero bit with each stage, set when E or Es is zero, and that
+row is skipped as well. No SOFT PRB of the engine testbench gives a zero E
+or Es, and none is expected, because SOFT runs the MMSE order without
+downdates. p_kk is then at least 1/A[k][k], and A[k][k] is at most
+2\ :sup:`16` + 1 LSBs (about 1.0) for any Gram store that the array can
+write, so E and Es come out at about two LSBs or more. Only a SIC downdate,
+of two identical channels for example, leaves Q[k][k] at zero. The
+testbench reaches the SOFT rows by answering the E or the Es command with
+zero. The RELEASE command, and so inv_done, waits for the last row.
 
-The two w sets (2 x 16 x 15 x 11 = 5,280 flop bits, as two arrays of 2,640
-bits) follow the coefficient sets: set s is written with coefficient set s
+The two w sets hold 12 bits an entry, wm (8 bits) and we (4 bits), so
+they take 2 x 16 x 15 x 12 = 5,760 flop bits as two arrays of 2,880 bits.
+They follow the coefficient sets: set s is written with coefficient set s
 and becomes free with it. The ACQUIRE response clears set inv_set in one
-cycle, in every op, so the rows of flagged stages, zero E or one layer
-and every entry of a layer at or above L read 0. The plan kept them apart
-in gsic_order and gsic_ldl. Tying them to the coefficient sets needs no
-new flag, and a set is freed only when gsic_soft has released it too
-(subsection gsic_sched), so neither LSINR nor the weights change under
+cycle, in every op, so the rows of flagged stages, of a zero E or Es or of
+one layer, and every entry of a layer at or above L, read 0. The plan kept
+them apart in gsic_order and gsic_ldl. Tying them to the coefficient sets
+needs no new flag, and a set is freed only when gsic_soft has released it
+too (subsection gsic_sched), so neither LSINR nor the weights change under
 gsic_soft.
+
+The ports added in release 1.2 are below. gsic_core connects them, and
+w_rd_data keeps its width formula, (MAX_LAYERS - 1) x WGT_ENTRY_W.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 24 46
+
+   * - Unit
+     - Port
+     - Width
+     - Meaning
+   * - gsic_ldl
+     - gram_load, in
+     - MAX_LAYERS x GRAM_W
+     - lambda'_i of layer i at [i GRAM_W +: GRAM_W], from gsic_array
+   * - gsic_order
+     - gram_load, in
+     - MAX_LAYERS x GRAM_W
+     - the same bus, the immediate of E
+   * - gsic_order
+     - ib_rd_set, out
+     - 1
+     - vbar set to read, equal to inv_set
+   * - gsic_order
+     - ib_rd_data, in
+     - MAX_LAYERS x IB_W
+     - IB_j of that set at [j IB_W +: IB_W], from gsic_soft
+
+The budget pass of ``make unit-engine`` gives the cycles from inv_start to
+inv_done below, without stalls, over rated Rayleigh PRBs with no prior and
+with a load of its own per layer. The SOFT chain grew by two to four
+cycles. SIC and MMSE keep the figures of section Timing of the inverse
+engine, PRB by PRB, and the testbench fails if any op takes longer than
+the period at a rated layer count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Layers
+     - SOFT, release 1.1
+     - SOFT, release 1.2
+     - MMSE
+     - Period
+   * - 4
+     - 326
+     - 328
+     - 326
+     - 586
+   * - 8
+     - 622
+     - 626
+     - 622
+     - 1,188
+   * - 16
+     - 1,431
+     - 1,434
+     - 1,367
+     - 2,440
 
 gsic_sched
 ~~~~~~~~~~
