@@ -40,7 +40,10 @@ rtl/gsic_soft_tanh.v
 rtl/gsic_soft_unpack.v
 rtl/gsic_soft_symbol.v
 rtl/gsic_soft_queue.v
+rtl/gsic_soft_est.v
+rtl/gsic_soft_load.v
 rtl/gsic_soft_scale.v
+rtl/gsic_soft_sinr.v
 rtl/gsic_soft.v
 rtl/gsic_sic.v
 rtl/gsic_sic_fetch.v

@@ -1,9 +1,9 @@
-// Group scales of gsic_soft. Each group handed over by gsic_sched forms u
-// from its slot sums, and then per layer k the sum over the weights w_kj
-// with four 8 x 8 products a cycle, D_k, a reciprocal request and
-// SSINR_k = LSINR_k RD / 2^nD. The L results wait in a 16-entry holding
-// FIFO for gsic_sic. Requests are issued only with room for their answers,
-// because gsic_recip's answers cannot be held back.
+// Group scales of gsic_soft. Each group handed over by gsic_sched takes the
+// slot sums Vsum of its n REs, and per layer j forms dev_j = n vc_j -
+// 12 Vsum_j against the vc copy of its coefficient set, which goes through
+// the shared multiplier to d_j = rndm(dev_j TN[n], 16). Then for each layer
+// k the signed sum over the weights w_kj d_j takes four 8 x 8 products a
+// cycle, and D_k goes into a 4-entry FIFO toward the reciprocal port.
 module gsic_soft_scale #(
     parameter MAX_LAYERS = 16
 ) (
@@ -20,23 +20,28 @@ module gsic_soft_scale #(
     grp_prb_last,
     sums,
     set_free,
+    copy_rd_set,
+    copy_rd_data,
     w_rd_set,
     w_rd_row,
     w_rd_data,
-    soft_rd_set,
-    soft_rd_sinr,
-    recip_req_valid,
-    recip_req_ready,
-    recip_req_data,
-    recip_rsp_valid,
-    recip_rsp_data,
-    recip_rsp_exp,
-    sc_valid,
-    sc_ready,
-    sc_layer,
-    sc_sinr,
-    soft_set_release,
-    soft_idle
+    dev_valid,
+    dev_ready,
+    dev_magnitude,
+    dev_negative,
+    dev_scale,
+    dev_layer,
+    d_write_valid,
+    d_write_layer,
+    d_write_negative,
+    d_write_magnitude,
+    d_valid,
+    d_ready,
+    d_value,
+    d_release,
+    d_set,
+    d_row,
+    scale_idle
 );
 
   // Each unit uses only part of the shared header
@@ -52,22 +57,18 @@ module gsic_soft_scale #(
   localparam ENTRIES_PAD = 16;
   localparam CHUNK_W = 2;
   localparam ENTRY_IDX_W = 4;
+  localparam SCALED_W = DEV_W - 1;
   localparam PRODUCT_W = WGT_W + V_W;
-  localparam TERM_W = PRODUCT_W + 7;
+  localparam SHIFT_TOP = 15;
+  localparam TERM_W = PRODUCT_W + SHIFT_TOP + 1;
   localparam PART_W = TERM_W + 2;
-  localparam ROUND_W = WSUM_W - 6;
+  localparam DIFF_W = WSUM_W - D_FRAC + 1;
   localparam D_DEPTH = 4;
   localparam D_COUNT_W = 3;
   localparam D_ENTRY_W = D_W + LAYER_IDX_W + 2;
-  localparam REQ_TAG_W = LAYER_IDX_W + 2;
-  localparam HOLD_DEPTH = 16;
-  localparam HOLD_COUNT_W = 5;
-  localparam HOLD_W = SINR_W + 1;
   localparam PEND_W = GROUP_W + 2;
   localparam PEND_DEPTH = 2;
   localparam PEND_COUNT_W = 2;
-  localparam SSINR_PRODUCT_W = SINR_W + RECIP_OUT_W;
-  localparam OUTSTANDING_W = 5;
 
   input wire clk;
   input wire rst_n;
@@ -82,23 +83,28 @@ module gsic_soft_scale #(
   input wire grp_prb_last;
   input wire [SETS*MAX_LAYERS*VSUM_W-1:0] sums;
   output wire set_free;
+  output wire copy_rd_set;
+  input wire [MAX_LAYERS*VBAR_SUM_W-1:0] copy_rd_data;
   output wire w_rd_set;
   output wire [LAYER_IDX_W-1:0] w_rd_row;
   input wire [(MAX_LAYERS-1)*WGT_ENTRY_W-1:0] w_rd_data;
-  output wire soft_rd_set;
-  input wire [MAX_LAYERS*SINR_W-1:0] soft_rd_sinr;
-  output wire recip_req_valid;
-  input wire recip_req_ready;
-  output wire [RECIP_IN_W-1:0] recip_req_data;
-  input wire recip_rsp_valid;
-  input wire [RECIP_OUT_W-1:0] recip_rsp_data;
-  input wire [RECIP_EXP_W-1:0] recip_rsp_exp;
-  output wire sc_valid;
-  input wire sc_ready;
-  output wire [LAYER_IDX_W-1:0] sc_layer;
-  output wire [SINR_W-1:0] sc_sinr;
-  output wire soft_set_release;
-  output wire soft_idle;
+  output wire dev_valid;
+  input wire dev_ready;
+  output wire [DEV_W-1:0] dev_magnitude;
+  output wire dev_negative;
+  output wire [TN_W-1:0] dev_scale;
+  output wire [LAYER_IDX_W-1:0] dev_layer;
+  input wire d_write_valid;
+  input wire [LAYER_IDX_W-1:0] d_write_layer;
+  input wire d_write_negative;
+  input wire [V_W-1:0] d_write_magnitude;
+  output wire d_valid;
+  input wire d_ready;
+  output wire [D_W-1:0] d_value;
+  output wire d_release;
+  output wire d_set;
+  output wire [LAYER_IDX_W-1:0] d_row;
+  output wire scale_idle;
 
   wire clear = !rst_n || flush || job_start;
   wire fifo_flush = flush || job_start;
@@ -111,21 +117,54 @@ module gsic_soft_scale #(
   wire [PEND_COUNT_W-1:0] pend_count;
   wire d_in_ready;
   wire [D_COUNT_W-1:0] d_count;
-  wire tag_valid;
-  wire tag_in_ready;
-  wire [HOLD_COUNT_W-1:0] tag_count;
-  wire hold_in_ready;
-  wire [HOLD_COUNT_W-1:0] hold_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Groups handed over, waiting for their u
+  // TN[n] = rnd(2^16 / (12 n))
+  function automatic [TN_W-1:0] group_scale;
+    input [GROUP_W-1:0] count;
+    begin
+      case (count)
+        5'd1: group_scale = 13'd5461;
+        5'd2: group_scale = 13'd2731;
+        5'd3: group_scale = 13'd1820;
+        5'd4: group_scale = 13'd1365;
+        5'd5: group_scale = 13'd1092;
+        5'd6: group_scale = 13'd910;
+        5'd7: group_scale = 13'd780;
+        5'd8: group_scale = 13'd683;
+        5'd9: group_scale = 13'd607;
+        5'd10: group_scale = 13'd546;
+        5'd11: group_scale = 13'd496;
+        5'd12: group_scale = 13'd455;
+        5'd13: group_scale = 13'd420;
+        5'd14: group_scale = 13'd390;
+        5'd15: group_scale = 13'd364;
+        default: group_scale = 13'd341;
+      endcase
+    end
+  endfunction
+
+  // n vc for n of 1 to 16, at most 16 x 1536. At n = 16 the low bits are
+  // zero, so two levels of adds and a select are enough.
+  function automatic [SCALED_W-1:0] count_times;
+    input [GROUP_W-1:0] count;
+    input [VBAR_SUM_W-1:0] vc;
+    reg [SCALED_W-1:0] vc_wide;
+    reg [SCALED_W-1:0] low;
+    begin
+      vc_wide = {{(SCALED_W - VBAR_SUM_W) {1'b0}}, vc};
+      low = ((count[0] ? vc_wide : {SCALED_W{1'b0}}) + (count[1] ? vc_wide << 1 : {SCALED_W{1'b0}})) +
+          ((count[2] ? vc_wide << 2 : {SCALED_W{1'b0}}) + (count[3] ? vc_wide << 3 : {SCALED_W{1'b0}}));
+      count_times = count[4] ? vc_wide << 4 : low;
+    end
+  endfunction
+
+  // Groups handed over, waiting for the unit
   wire pend_valid;
   wire [PEND_W-1:0] pend_data;
+  reg dev_busy_reg;
   reg seq_busy_reg;
-  wire u_load = pend_valid && !seq_busy_reg;
-  wire [GROUP_W-1:0] pend_group_count = pend_data[GROUP_W-1:0];
-  wire pend_set = pend_data[GROUP_W];
-  wire pend_prb_last = pend_data[GROUP_W+1];
+  wire group_load = pend_valid && !dev_busy_reg && !seq_busy_reg;
 
   gsic_fifo #(
       .WIDTH  (PEND_W),
@@ -139,62 +178,139 @@ module gsic_soft_scale #(
       .in_ready (pend_ready),
       .in_data  ({grp_prb_last, grp_set, grp_count}),
       .out_valid(pend_valid),
-      .out_ready(u_load),
+      .out_ready(group_load),
       .out_data (pend_data),
       .count    (pend_count)
   );
 
-  // u_j = 128 - rnd(Vsum_j, 4), each missing slot counted as v = 128. The
+  // The group's Vsum are kept, so its slot-sum set is free at once. The
   // groups use the two slot-sum sets in turn, whatever their coefficient set.
   reg sum_set_reg;
-  reg [V_W-1:0] u_reg[0:ENTRIES_PAD-1];
+  reg [VSUM_W-1:0] vsum_reg[0:ENTRIES_PAD-1];
+  reg [GROUP_W-1:0] count_reg;
+  reg group_set_reg;
+  reg prb_last_reg;
+  integer layer;
 
   always @(posedge clk) begin
     if (clear) begin
       sum_set_reg <= 1'b0;
-    end else if (u_load) begin
+    end else if (group_load) begin
       sum_set_reg <= !sum_set_reg;
     end
   end
 
-  wire [VSUM_W-1:0] missing = {
-    {(VSUM_W - GROUP_W - 7) {1'b0}}, GROUP_RES[GROUP_W-1:0] - pend_group_count, 7'd0
-  };
-  integer layer;
-
   always @(posedge clk) begin
-    if (u_load) begin
+    if (group_load) begin
       for (layer = 0; layer < ENTRIES_PAD; layer = layer + 1) begin
         if (layer < MAX_LAYERS) begin
-          u_reg[layer] <= group_u((sum_set_reg ? sums[(MAX_LAYERS+layer)*VSUM_W+:VSUM_W] :
-                                                 sums[layer*VSUM_W+:VSUM_W]) + missing);
+          vsum_reg[layer] <= sum_set_reg ? sums[(MAX_LAYERS+layer)*VSUM_W+:VSUM_W] :
+              sums[layer*VSUM_W+:VSUM_W];
         end else begin
-          u_reg[layer] <= {V_W{1'b0}};
+          vsum_reg[layer] <= {VSUM_W{1'b0}};
         end
+      end
+      count_reg     <= pend_data[GROUP_W-1:0];
+      group_set_reg <= pend_data[GROUP_W];
+      prb_last_reg  <= pend_data[GROUP_W+1];
+    end
+  end
+
+  assign set_free = group_load;
+  assign copy_rd_set = group_set_reg;
+
+  // dev_j, one layer a cycle in three stages toward the multiplier: the
+  // layer's vc and Vsum, then n vc and 12 Vsum, then dev as a sign and a
+  // magnitude. The stages move together while the multiplier takes dev.
+  reg [LAYER_W-1:0] dev_next_reg;
+  reg [LAYER_W-1:0] d_written_reg;
+  reg x_valid_reg;
+  reg [LAYER_IDX_W-1:0] x_layer_reg;
+  reg [VBAR_SUM_W-1:0] x_vc_reg;
+  reg [VSUM_W-1:0] x_vsum_reg;
+  reg w_valid_reg;
+  reg [LAYER_IDX_W-1:0] w_layer_reg;
+  reg [SCALED_W-1:0] w_scaled_vc_reg;
+  reg [SCALED_W-1:0] w_scaled_vsum_reg;
+  reg y_valid_reg;
+  reg [LAYER_IDX_W-1:0] y_layer_reg;
+  reg [DEV_W-1:0] y_magnitude_reg;
+  reg y_negative_reg;
+  wire advance = !y_valid_reg || dev_ready;
+  wire x_load = dev_busy_reg && (dev_next_reg != cfg_layers) && advance;
+  wire [LAYER_IDX_W-1:0] dev_next = dev_next_reg[LAYER_IDX_W-1:0];
+  wire [LAYER_W-1:0] d_written_next = d_written_reg + {{(LAYER_W - 1) {1'b0}}, d_write_valid};
+  wire dev_done = dev_busy_reg && (d_written_next == cfg_layers);
+  wire signed [DEV_W-1:0] dev = $signed(
+      {1'b0, w_scaled_vc_reg}
+  ) - $signed(
+      {1'b0, w_scaled_vsum_reg}
+  );
+
+  always @(posedge clk) begin
+    if (clear) begin
+      dev_busy_reg  <= 1'b0;
+      dev_next_reg  <= {LAYER_W{1'b0}};
+      d_written_reg <= {LAYER_W{1'b0}};
+      x_valid_reg   <= 1'b0;
+      w_valid_reg   <= 1'b0;
+      y_valid_reg   <= 1'b0;
+    end else begin
+      if (group_load) begin
+        dev_busy_reg  <= 1'b1;
+        dev_next_reg  <= {LAYER_W{1'b0}};
+        d_written_reg <= {LAYER_W{1'b0}};
+      end else begin
+        if (x_load) begin
+          dev_next_reg <= dev_next_reg + 1'b1;
+        end
+        d_written_reg <= d_written_next;
+        if (dev_done) begin
+          dev_busy_reg <= 1'b0;
+        end
+      end
+      if (advance) begin
+        x_valid_reg <= x_load;
+        w_valid_reg <= x_valid_reg;
+        y_valid_reg <= w_valid_reg;
       end
     end
   end
 
-  // rnd(Vsum, 4) is at most 128
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [V_W-1:0] group_u;
-    input [VSUM_W-1:0] vsum;
-    reg [VSUM_W-1:0] rounded;
-    begin
-      rounded = (vsum + 12'd8) >> 4;
-      group_u = 8'd128 - rounded[V_W-1:0];
+  always @(posedge clk) begin
+    if (advance) begin
+      x_layer_reg       <= dev_next;
+      x_vc_reg          <= copy_rd_data[dev_next*VBAR_SUM_W+:VBAR_SUM_W];
+      x_vsum_reg        <= vsum_reg[dev_next];
+      w_layer_reg       <= x_layer_reg;
+      w_scaled_vc_reg   <= count_times(count_reg, x_vc_reg);
+      w_scaled_vsum_reg <= {x_vsum_reg, 3'b000} + {1'b0, x_vsum_reg, 2'b00};
+      y_layer_reg       <= w_layer_reg;
+      y_negative_reg    <= dev[DEV_W-1];
+      y_magnitude_reg   <= dev[DEV_W-1] ? -dev : dev;
     end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  end
 
-  // The set is free again once u has been taken from it
-  assign set_free = u_load;
+  assign dev_valid = y_valid_reg;
+  assign dev_magnitude = y_magnitude_reg;
+  assign dev_negative = y_negative_reg;
+  assign dev_scale = group_scale(count_reg);
+  assign dev_layer = y_layer_reg;
+
+  // d_j as a sign and a magnitude of at most 128
+  reg [V_W-1:0] d_magnitude_reg[0:ENTRIES_PAD-1];
+  reg [ENTRIES_PAD-1:0] d_negative_reg;
+
+  always @(posedge clk) begin
+    if (d_write_valid) begin
+      d_magnitude_reg[d_write_layer] <= d_write_magnitude;
+      d_negative_reg[d_write_layer]  <= d_write_negative;
+    end
+  end
 
   // Weight sums, one row per layer k and four entries a cycle
   reg [LAYER_IDX_W-1:0] seq_row_reg;
   reg [CHUNK_W-1:0] seq_chunk_reg;
-  reg seq_set_reg;
-  reg seq_prb_last_reg;
   reg [D_COUNT_W-1:0] d_reserve_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LAYER_W-1:0] layers_less_two = cfg_layers - 5'd2;
@@ -205,9 +321,9 @@ module gsic_soft_scale #(
   wire row_room = (d_reserve_reg != D_DEPTH[D_COUNT_W-1:0]);
   wire seq_issue = seq_busy_reg && ((seq_chunk_reg != {CHUNK_W{1'b0}}) || row_room);
   wire row_start = seq_issue && (seq_chunk_reg == {CHUNK_W{1'b0}});
-  wire d_pop;
+  wire d_pop = d_valid && d_ready;
 
-  assign w_rd_set = seq_set_reg;
+  assign w_rd_set = group_set_reg;
   assign w_rd_row = seq_row_reg;
 
   always @(posedge clk) begin
@@ -215,7 +331,7 @@ module gsic_soft_scale #(
       seq_busy_reg  <= 1'b0;
       seq_row_reg   <= {LAYER_IDX_W{1'b0}};
       seq_chunk_reg <= {CHUNK_W{1'b0}};
-    end else if (u_load) begin
+    end else if (dev_done) begin
       seq_busy_reg  <= 1'b1;
       seq_row_reg   <= {LAYER_IDX_W{1'b0}};
       seq_chunk_reg <= {CHUNK_W{1'b0}};
@@ -229,13 +345,6 @@ module gsic_soft_scale #(
       end else begin
         seq_chunk_reg <= seq_chunk_reg + 1'b1;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (u_load) begin
-      seq_set_reg      <= pend_set;
-      seq_prb_last_reg <= pend_prb_last;
     end
   end
 
@@ -257,7 +366,8 @@ module gsic_soft_scale #(
   reg [LAYER_IDX_W-1:0] entry_layer;
   reg [LANES*WGT_W-1:0] lane_wm;
   reg [LANES*WGT_EXP_W-1:0] lane_we;
-  reg [LANES*V_W-1:0] lane_u;
+  reg [LANES*V_W-1:0] lane_d;
+  reg [LANES-1:0] lane_negative;
   integer lane;
 
   always @* begin
@@ -268,11 +378,13 @@ module gsic_soft_scale #(
       if ({1'b0, entry} < layer_last) begin
         lane_wm[lane*WGT_W+:WGT_W] = row_pad[entry*WGT_ENTRY_W+:WGT_W];
         lane_we[lane*WGT_EXP_W+:WGT_EXP_W] = row_pad[entry*WGT_ENTRY_W+WGT_W+:WGT_EXP_W];
-        lane_u[lane*V_W+:V_W] = u_reg[entry_layer];
+        lane_d[lane*V_W+:V_W] = d_magnitude_reg[entry_layer];
+        lane_negative[lane] = d_negative_reg[entry_layer];
       end else begin
         lane_wm[lane*WGT_W+:WGT_W] = {WGT_W{1'b0}};
         lane_we[lane*WGT_EXP_W+:WGT_EXP_W] = {WGT_EXP_W{1'b0}};
-        lane_u[lane*V_W+:V_W] = {V_W{1'b0}};
+        lane_d[lane*V_W+:V_W] = {V_W{1'b0}};
+        lane_negative[lane] = 1'b0;
       end
     end
   end
@@ -286,7 +398,8 @@ module gsic_soft_scale #(
   reg e1_release_reg;
   reg [LANES*WGT_W-1:0] e1_wm_reg;
   reg [LANES*WGT_EXP_W-1:0] e1_we_reg;
-  reg [LANES*V_W-1:0] e1_u_reg;
+  reg [LANES*V_W-1:0] e1_d_reg;
+  reg [LANES-1:0] e1_negative_reg;
 
   always @(posedge clk) begin
     if (clear) begin
@@ -298,18 +411,19 @@ module gsic_soft_scale #(
 
   always @(posedge clk) begin
     if (seq_issue) begin
-      e1_first_reg   <= (seq_chunk_reg == {CHUNK_W{1'b0}});
-      e1_last_reg    <= seq_chunk_last;
-      e1_row_reg     <= seq_row_reg;
-      e1_set_reg     <= seq_set_reg;
-      e1_release_reg <= seq_prb_last_reg && seq_row_last;
-      e1_wm_reg      <= lane_wm;
-      e1_we_reg      <= lane_we;
-      e1_u_reg       <= lane_u;
+      e1_first_reg    <= (seq_chunk_reg == {CHUNK_W{1'b0}});
+      e1_last_reg     <= seq_chunk_last;
+      e1_row_reg      <= seq_row_reg;
+      e1_set_reg      <= group_set_reg;
+      e1_release_reg  <= prb_last_reg && seq_row_last;
+      e1_wm_reg       <= lane_wm;
+      e1_we_reg       <= lane_we;
+      e1_d_reg        <= lane_d;
+      e1_negative_reg <= lane_negative;
     end
   end
 
-  // Stage 2: wm u, four 8 x 8 products
+  // Stage 2: wm |d|, four 8 x 8 products
   reg e2_valid_reg;
   reg e2_first_reg;
   reg e2_last_reg;
@@ -318,6 +432,7 @@ module gsic_soft_scale #(
   reg e2_release_reg;
   reg [LANES*PRODUCT_W-1:0] e2_product_reg;
   reg [LANES*WGT_EXP_W-1:0] e2_we_reg;
+  reg [LANES-1:0] e2_negative_reg;
 
   always @(posedge clk) begin
     if (clear) begin
@@ -328,28 +443,30 @@ module gsic_soft_scale #(
   end
 
   always @(posedge clk) begin
-    e2_first_reg   <= e1_first_reg;
-    e2_last_reg    <= e1_last_reg;
-    e2_row_reg     <= e1_row_reg;
-    e2_set_reg     <= e1_set_reg;
-    e2_release_reg <= e1_release_reg;
-    e2_we_reg      <= e1_we_reg;
+    e2_first_reg    <= e1_first_reg;
+    e2_last_reg     <= e1_last_reg;
+    e2_row_reg      <= e1_row_reg;
+    e2_set_reg      <= e1_set_reg;
+    e2_release_reg  <= e1_release_reg;
+    e2_we_reg       <= e1_we_reg;
+    e2_negative_reg <= e1_negative_reg;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       e2_product_reg[lane*PRODUCT_W+:PRODUCT_W] <= e1_wm_reg[lane*WGT_W+:WGT_W] *
-          e1_u_reg[lane*V_W+:V_W];
+          e1_d_reg[lane*V_W+:V_W];
     end
   end
 
-  // Stage 3: each product shifted by 7 - we, and the four added
-  reg [PART_W-1:0] part;
+  // Stage 3: each product shifted by 15 - we, signed, and the four added
+  reg signed [PART_W-1:0] part;
   reg [TERM_W-1:0] term;
 
   always @* begin
     part = {PART_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       term = {{(TERM_W - PRODUCT_W) {1'b0}}, e2_product_reg[lane*PRODUCT_W+:PRODUCT_W]} <<
-          (3'd7 - e2_we_reg[lane*WGT_EXP_W+:WGT_EXP_W]);
-      part = part + {2'b00, term};
+          (4'd15 - e2_we_reg[lane*WGT_EXP_W+:WGT_EXP_W]);
+      if (e2_negative_reg[lane]) part = part - $signed({2'b00, term});
+      else part = part + $signed({2'b00, term});
     end
   end
 
@@ -359,7 +476,7 @@ module gsic_soft_scale #(
   reg [LAYER_IDX_W-1:0] e3_row_reg;
   reg e3_set_reg;
   reg e3_release_reg;
-  reg [PART_W-1:0] e3_part_reg;
+  reg signed [PART_W-1:0] e3_part_reg;
 
   always @(posedge clk) begin
     if (clear) begin
@@ -379,12 +496,12 @@ module gsic_soft_scale #(
   end
 
   // Stage 4: Sum_k over the chunks of the row
-  reg [WSUM_W-1:0] acc_reg;
+  reg signed [WSUM_W-1:0] acc_reg;
   reg e4_done_reg;
   reg [LAYER_IDX_W-1:0] e4_row_reg;
   reg e4_set_reg;
   reg e4_release_reg;
-  wire [WSUM_W-1:0] acc_base = e3_first_reg ? {WSUM_W{1'b0}} : acc_reg;
+  wire signed [WSUM_W-1:0] acc_base = e3_first_reg ? {WSUM_W{1'b0}} : acc_reg;
 
   always @(posedge clk) begin
     if (clear) begin
@@ -396,20 +513,25 @@ module gsic_soft_scale #(
 
   always @(posedge clk) begin
     if (e3_valid_reg) begin
-      acc_reg <= acc_base + {{(WSUM_W - PART_W) {1'b0}}, e3_part_reg};
+      acc_reg <= acc_base + {{(WSUM_W - PART_W) {e3_part_reg[PART_W-1]}}, e3_part_reg};
     end
     e4_row_reg     <= e3_row_reg;
     e4_set_reg     <= e3_set_reg;
     e4_release_reg <= e3_release_reg;
   end
 
-  // D_k = max(D_MIN, 2^16 - rnd(Sum_k, 6)) into the request FIFO
+  // D_k = satu(4096 - rnd(Sum_k, 12), D_MIN, D_MAX) into the request FIFO,
+  // formed as (2^24 + 2047 - Sum_k) >> 12 with one subtraction
+  localparam signed [WSUM_W-1:0] D_BIAS = 35'sd16779263;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [WSUM_W-1:0] acc_round = acc_reg + 26'd32;
+  wire signed [WSUM_W-1:0] d_wide = (D_BIAS - acc_reg) >>> D_FRAC;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ROUND_W-1:0] sum_rounded = acc_round[WSUM_W-1:6];
-  wire [D_W-1:0] d_value = (sum_rounded > 20'd57344) ? D_MIN : (17'd65536 - sum_rounded[D_W-1:0]);
-  wire d_valid;
+  wire signed [DIFF_W-1:0] d_diff = d_wide[DIFF_W-1:0];
+  wire [D_W-1:0] d_new = (d_diff < $signed(
+      {{(DIFF_W - D_W) {1'b0}}, D_MIN}
+  )) ? D_MIN : (d_diff > $signed(
+      {{(DIFF_W - D_W) {1'b0}}, D_MAX}
+  )) ? D_MAX : d_diff[D_W-1:0];
   wire [D_ENTRY_W-1:0] d_entry;
 
   gsic_fifo #(
@@ -422,200 +544,19 @@ module gsic_soft_scale #(
       .flush    (fifo_flush),
       .in_valid (e4_done_reg),
       .in_ready (d_in_ready),
-      .in_data  ({e4_release_reg, e4_set_reg, e4_row_reg, d_value}),
+      .in_data  ({e4_release_reg, e4_set_reg, e4_row_reg, d_new}),
       .out_valid(d_valid),
-      .out_ready(d_pop),
+      .out_ready(d_ready),
       .out_data (d_entry),
       .count    (d_count)
   );
 
-  // Request register, loaded only with room for the answer
-  reg [HOLD_COUNT_W-1:0] hold_reserve_reg;
-  reg req_valid_reg;
-  reg [D_W-1:0] req_d_reg;
-  reg [REQ_TAG_W-1:0] req_tag_reg;
-  wire hold_room = (hold_reserve_reg != HOLD_DEPTH[HOLD_COUNT_W-1:0]);
-  wire req_accept = req_valid_reg && recip_req_ready;
-  wire send;
+  assign d_value = d_entry[D_W-1:0];
+  assign d_row = d_entry[D_W+:LAYER_IDX_W];
+  assign d_set = d_entry[D_W+LAYER_IDX_W];
+  assign d_release = d_entry[D_ENTRY_W-1];
 
-  assign d_pop = d_valid && (!req_valid_reg || recip_req_ready) && hold_room;
-  assign recip_req_valid = req_valid_reg;
-  assign recip_req_data = {{(RECIP_IN_W - D_W) {1'b0}}, req_d_reg};
-
-  always @(posedge clk) begin
-    if (clear) begin
-      req_valid_reg <= 1'b0;
-    end else if (d_pop) begin
-      req_valid_reg <= 1'b1;
-    end else if (recip_req_ready) begin
-      req_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (d_pop) begin
-      req_d_reg   <= d_entry[D_W-1:0];
-      req_tag_reg <= d_entry[D_ENTRY_W-1:D_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (clear) begin
-      hold_reserve_reg <= {HOLD_COUNT_W{1'b0}};
-    end else if (d_pop && !send) begin
-      hold_reserve_reg <= hold_reserve_reg + 1'b1;
-    end else if (send && !d_pop) begin
-      hold_reserve_reg <= hold_reserve_reg - 1'b1;
-    end
-  end
-
-  // Answers of requests made before a job_start are dropped
-  reg [OUTSTANDING_W-1:0] outstanding_reg;
-  reg [OUTSTANDING_W-1:0] stale_reg;
-  wire [OUTSTANDING_W-1:0] outstanding_next = outstanding_reg +
-      {{(OUTSTANDING_W - 1) {1'b0}}, req_accept} - {{(OUTSTANDING_W - 1) {1'b0}}, recip_rsp_valid};
-  wire rsp_take = recip_rsp_valid && (stale_reg == {OUTSTANDING_W{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      outstanding_reg <= {OUTSTANDING_W{1'b0}};
-      stale_reg       <= {OUTSTANDING_W{1'b0}};
-    end else begin
-      outstanding_reg <= outstanding_next;
-      if (job_start) begin
-        stale_reg <= outstanding_next;
-      end else if (recip_rsp_valid && !rsp_take) begin
-        stale_reg <= stale_reg - 1'b1;
-      end
-    end
-  end
-
-  // Tags of the requests in gsic_recip
-  wire [  REQ_TAG_W-1:0] tag;
-  wire [LAYER_IDX_W-1:0] tag_row = tag[LAYER_IDX_W-1:0];
-
-  gsic_fifo #(
-      .WIDTH  (REQ_TAG_W),
-      .DEPTH  (HOLD_DEPTH),
-      .COUNT_W(HOLD_COUNT_W)
-  ) u_tag_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (fifo_flush),
-      .in_valid (req_accept),
-      .in_ready (tag_in_ready),
-      .in_data  (req_tag_reg),
-      .out_valid(tag_valid),
-      .out_ready(rsp_take),
-      .out_data (tag),
-      .count    (tag_count)
-  );
-
-  assign soft_rd_set = tag[LAYER_IDX_W];
-
-  // SSINR_k = min(2^16 - 1, rnd(LSINR_k RD, nD))
-  reg r1_valid_reg;
-  reg r1_release_reg;
-  reg [RECIP_OUT_W-1:0] r1_rd_reg;
-  reg [RECIP_EXP_W-1:0] r1_nd_reg;
-  reg [SINR_W-1:0] r1_lsinr_reg;
-
-  always @(posedge clk) begin
-    if (clear) begin
-      r1_valid_reg <= 1'b0;
-    end else begin
-      r1_valid_reg <= rsp_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rsp_take) begin
-      r1_release_reg <= tag[REQ_TAG_W-1];
-      r1_rd_reg      <= recip_rsp_data;
-      r1_nd_reg      <= recip_rsp_exp;
-      r1_lsinr_reg   <= soft_rd_sinr[tag_row*SINR_W+:SINR_W];
-    end
-  end
-
-  reg r2_valid_reg;
-  reg r2_release_reg;
-  reg [RECIP_EXP_W-1:0] r2_nd_reg;
-  reg [SSINR_PRODUCT_W-1:0] r2_product_reg;
-
-  always @(posedge clk) begin
-    if (clear) begin
-      r2_valid_reg <= 1'b0;
-    end else begin
-      r2_valid_reg <= r1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    r2_release_reg <= r1_release_reg;
-    r2_nd_reg      <= r1_nd_reg;
-    r2_product_reg <= r1_lsinr_reg * r1_rd_reg;
-  end
-
-  wire [SSINR_PRODUCT_W:0] ssinr_round = {1'b0, r2_product_reg} +
-      ({{SSINR_PRODUCT_W{1'b0}}, 1'b1} << (r2_nd_reg - 1'b1));
-  wire [SSINR_PRODUCT_W:0] ssinr_wide = ssinr_round >> r2_nd_reg;
-  wire [SINR_W-1:0] ssinr = (ssinr_wide > {{(SSINR_PRODUCT_W + 1 - SINR_W) {1'b0}}, {SINR_W{1'b1}}}) ?
-      {SINR_W{1'b1}} : ssinr_wide[SINR_W-1:0];
-
-  // Holding FIFO toward gsic_sic
-  wire [HOLD_W-1:0] hold_entry;
-  reg [LAYER_IDX_W-1:0] send_layer_reg;
-  reg release_reg;
-
-  gsic_fifo #(
-      .WIDTH  (HOLD_W),
-      .DEPTH  (HOLD_DEPTH),
-      .COUNT_W(HOLD_COUNT_W)
-  ) u_hold (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (fifo_flush),
-      .in_valid (r2_valid_reg),
-      .in_ready (hold_in_ready),
-      .in_data  ({r2_release_reg, ssinr}),
-      .out_valid(sc_valid),
-      .out_ready(sc_ready),
-      .out_data (hold_entry),
-      .count    (hold_count)
-  );
-
-  assign send     = sc_valid && sc_ready;
-  assign sc_sinr  = hold_entry[SINR_W-1:0];
-  assign sc_layer = send_layer_reg;
-
-  always @(posedge clk) begin
-    if (clear) begin
-      send_layer_reg <= {LAYER_IDX_W{1'b0}};
-    end else if (send) begin
-      if ({1'b0, send_layer_reg} == layer_last) begin
-        send_layer_reg <= {LAYER_IDX_W{1'b0}};
-      end else begin
-        send_layer_reg <= send_layer_reg + 1'b1;
-      end
-    end
-  end
-
-  // Set release: after the last scale of a PRB's last group in SOFT, one
-  // cycle after the handoff of that group otherwise
-  always @(posedge clk) begin
-    if (clear) begin
-      release_reg <= 1'b0;
-    end else if (cfg_soft) begin
-      release_reg <= send && hold_entry[HOLD_W-1];
-    end else begin
-      release_reg <= handoff && grp_prb_last;
-    end
-  end
-
-  assign soft_set_release = release_reg;
-
-  assign soft_idle = !pend_valid && !seq_busy_reg && (d_reserve_reg == {D_COUNT_W{1'b0}}) &&
-      (hold_reserve_reg == {HOLD_COUNT_W{1'b0}}) && (stale_reg == {OUTSTANDING_W{1'b0}}) &&
-      !release_reg;
+  assign scale_idle = !pend_valid && !dev_busy_reg && !seq_busy_reg &&
+      (d_reserve_reg == {D_COUNT_W{1'b0}});
 
 endmodule
