@@ -1,4 +1,4 @@
-// Handshakes, scale groups, set releases and idle of gsic_soft, from its ports
+// Handshakes, scale groups, vbar sets, set releases and idle of gsic_soft, from its ports
 module gsic_soft_port_checker (
     input wire clk,
     input wire rst_n,
@@ -11,6 +11,17 @@ module gsic_soft_port_checker (
     input wire          pb_valid,
     input wire          pb_ready,
     input wire [1023:0] pb_data,
+
+    input wire          est_valid,
+    input wire          est_ready,
+    input wire [1023:0] est_data,
+    input wire          est_first,
+    input wire [   6:0] est_offset,
+
+    input wire vbar_full,
+    input wire vbar_full_set,
+    input wire vbar_release,
+    input wire vbar_release_set,
 
     input wire        xb_valid,
     input wire        xb_ready,
@@ -45,6 +56,7 @@ module gsic_soft_port_checker (
 
   wire clear = flush || job_start;
   wire pb_take = pb_valid && pb_ready;
+  wire est_take = est_valid && est_ready;
   wire xb_take = xb_valid && xb_ready;
   wire sc_take = sc_valid && sc_ready;
   wire handoff = grp_valid && grp_ready;
@@ -59,9 +71,13 @@ module gsic_soft_port_checker (
   int unsigned releases;
   int unsigned settle;
   int unsigned since_handoff;
+  int unsigned est_takes;
+  logic [1:0] set_full;
 
   // Totals since reset, for the note at the end of the run
   int unsigned total_pb;
+  int unsigned total_est;
+  int unsigned total_fulls;
   int unsigned total_xb;
   int unsigned total_handoffs;
   int unsigned total_scale_groups;
@@ -81,7 +97,12 @@ module gsic_soft_port_checker (
       releases <= 0;
       settle <= 0;
       since_handoff <= HANDOFF_SEEN + 1;
+      est_takes <= 0;
+      set_full <= 2'b00;
     end else begin
+      if (est_take) est_takes <= est_takes + 1;
+      if (vbar_full) set_full[vbar_full_set] <= 1'b1;
+      if (vbar_release) set_full[vbar_release_set] <= 1'b0;
       if (settle < IDLE_SETTLE) settle <= settle + 1;
       if (handoff) since_handoff <= 1;
       else if (since_handoff <= HANDOFF_SEEN) since_handoff <= since_handoff + 1;
@@ -113,6 +134,14 @@ module gsic_soft_port_checker (
   a_pb_held :
   assert property (held_until_ready(pb_valid, pb_ready, pb_data, 1'b1))
   else fail("gsic_soft pb: pb_valid dropped or pb_data changed before pb_ready");
+  a_est_held :
+  assert property (held_until_ready(est_valid, est_ready, {est_data, est_first, est_offset}, 1'b1))
+  else
+    fail(
+        "gsic_soft est: est_valid dropped or est_data, est_first or est_offset changed before est_ready");
+  a_est_offset_first :
+  assert property (@(posedge clk) disable iff (!rst_n) est_valid && !est_first |-> est_offset == 7'd0)
+  else fail($sformatf("gsic_soft est: offset %0d on a beat that starts no run", est_offset));
   a_xb_held :
   assert property (held_until_ready(xb_valid, xb_ready, xb_data, 1'b0))
   else
@@ -140,15 +169,28 @@ module gsic_soft_port_checker (
 
   // Inert in SIC and MMSE: no soft symbol and no scale
   a_first_pass_inert :
-  assert property (@(posedge clk) disable iff (!rst_n) first_pass |-> !xb_valid && !xb_ready && !sc_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) first_pass |->
+                   !xb_valid && !xb_ready && !sc_valid && !est_ready && !vbar_full)
   else
     fail($sformatf(
-         "gsic_soft inert in op %0d: xb_valid %0d, xb_ready %0d, sc_valid %0d",
+         "gsic_soft inert in op %0d: xb_valid %0d, xb_ready %0d, sc_valid %0d, est_ready %0d, vbar_full %0d",
          op_reg,
          xb_valid,
          xb_ready,
-         sc_valid
+         sc_valid,
+         est_ready,
+         vbar_full
          ));
+
+  // A vbar set is full once between its releases, and released only full
+  a_vbar_full_once :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) vbar_full |->
+                   !set_full[vbar_full_set] && !(vbar_release && vbar_release_set == vbar_full_set))
+  else fail($sformatf("gsic_soft vbar: set %0d full again before its release", vbar_full_set));
+  a_vbar_release_full :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) vbar_release && soft_job |->
+                   set_full[vbar_release_set])
+  else fail($sformatf("gsic_soft vbar: set %0d released before it was full", vbar_release_set));
 
   // Scales of a group: layers 0 to L-1 in order, only for a group handed over
   a_sc_layer_order :
@@ -198,10 +240,10 @@ module gsic_soft_port_checker (
          ));
   a_idle_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n) settle >= IDLE_SETTLE && handoffs == 0 &&
-                   !clear |-> soft_idle)
+                   est_takes == 0 && !clear |-> soft_idle)
   else
     fail(
-        "gsic_soft idle: soft_idle low after job_start or flush settled, with no group handed over");
+        "gsic_soft idle: soft_idle low after job_start or flush settled, with no group handed over and no estimate beat");
 
   // Nothing leaves the unit in the cycle after a clear
   a_quiet_after_clear :
@@ -209,14 +251,15 @@ module gsic_soft_port_checker (
       clear
   ) && $past(
       rst_n
-  ) |-> !xb_valid && !sc_valid && !soft_set_release && !recip_req_valid)
+  ) |-> !xb_valid && !sc_valid && !soft_set_release && !recip_req_valid && !vbar_full)
   else
     fail($sformatf(
-         "gsic_soft clear: xb_valid %0d, sc_valid %0d, soft_set_release %0d, recip_req_valid %0d in the cycle after %s",
+         "gsic_soft clear: xb_valid %0d, sc_valid %0d, soft_set_release %0d, recip_req_valid %0d, vbar_full %0d in the cycle after %s",
          xb_valid,
          sc_valid,
          soft_set_release,
          recip_req_valid,
+         vbar_full,
          $past(
              flush
          ) ? string'("flush") : string'("job_start")
@@ -225,12 +268,16 @@ module gsic_soft_port_checker (
   always @(posedge clk) begin
     if (!rst_n) begin
       total_pb <= 0;
+      total_est <= 0;
+      total_fulls <= 0;
       total_xb <= 0;
       total_handoffs <= 0;
       total_scale_groups <= 0;
       total_releases <= 0;
     end else begin
       total_pb <= total_pb + (pb_take ? 1 : 0);
+      total_est <= total_est + (est_take ? 1 : 0);
+      total_fulls <= total_fulls + (vbar_full ? 1 : 0);
       total_xb <= total_xb + (xb_take ? 1 : 0);
       total_handoffs <= total_handoffs + (handoff ? 1 : 0);
       total_scale_groups <= total_scale_groups +
@@ -241,8 +288,10 @@ module gsic_soft_port_checker (
 
   final
     note($sformatf(
-         "gsic_soft port checker: %0d prior beats, %0d x6 entries, %0d handoffs, %0d groups of scales, %0d set releases",
+         "gsic_soft port checker: %0d prior beats, %0d estimate beats, %0d vbar sets full, %0d x6 entries, %0d handoffs, %0d groups of scales, %0d set releases",
          total_pb,
+         total_est,
+         total_fulls,
          total_xb,
          total_handoffs,
          total_scale_groups,
@@ -250,6 +299,8 @@ module gsic_soft_port_checker (
          ));
 
   cover property (@(posedge clk) disable iff (!rst_n) pb_take);
+  cover property (@(posedge clk) disable iff (!rst_n) est_valid && !est_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) vbar_full);
   cover property (@(posedge clk) disable iff (!rst_n) xb_take);
   cover property (@(posedge clk) disable iff (!rst_n) sc_valid && !sc_ready);
 

@@ -5,7 +5,10 @@ rtl/gsic_soft_tanh.v
 rtl/gsic_soft_unpack.v
 rtl/gsic_soft_symbol.v
 rtl/gsic_soft_queue.v
+rtl/gsic_soft_est.v
+rtl/gsic_soft_load.v
 rtl/gsic_soft_scale.v
+rtl/gsic_soft_sinr.v
 rtl/gsic_soft.v
 dv/checkers/gsic_recip_checker.sv
 dv/checkers/gsic_fv_track.sv
