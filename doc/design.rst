@@ -1372,8 +1372,12 @@ the MMSE op's, and the 64x4 SOFT cycle cases decide whether it holds.
 gsic_soft
 ~~~~~~~~~
 
-gsic_soft sits in gsic_core beside the array. It has four parts, and it
-starts every job empty.
+gsic_soft sits in gsic_core beside the array and starts every job empty.
+It has six parts. The unpacker, the soft-symbol pipeline and the xbar
+queue serve the array per (RE, layer) as in release 1.1. The estimator and
+the load part build each PRB's vbar set ahead of its Gram, and the group
+scales form the LLR SINR of every group against its PRB's estimate. One
+request register and one wide multiplier serve both of the last two.
 
 **Unpacker.** Two beat registers (current and next, 2,048 flop bits) are
 loaded from gsic_rd's beat port. Each cycle the unpacker takes the Qm
@@ -1404,54 +1408,185 @@ long as it takes one every cycle (both measured by ``make unit-soft``).
 
 **Slot sums.** Two sets of 16 slot sums of 12 bits (384 flop bits), one
 per open group. When the array takes an entry, its v is added to the sum
-of its layer in its group's set. A set is taken by the first entry of a
-group and freed as soon as u of that group has been formed from it, the
-cycle after the group's handoff at the earliest, because u is kept in
-its own 16 registers of 8 bits for the D sums. The array's take of a
-group's first entry waits while no set is free. The groups use the two
-sets in turn, whatever their coefficient set (grp_set), and a take adds
-its v one cycle later, which is earlier than any handoff of its group.
-Entries that the array never takes, past a read cut, never reach a sum,
-so the sums count exactly the REs that have a z.
+of its layer in its group's set, so a set sums exactly the REs of the
+group that have a z, and a group closed short holds only its own n REs.
+A set is taken by the first entry of a group and freed as soon as the
+group scales have copied it, the cycle after the group's handoff at the
+earliest. The array's take of a group's first entry waits while no set is
+free. The groups use the two sets in turn, whatever their coefficient set
+(grp_set), and a take adds its v one cycle later, which is earlier than
+any handoff of its group. Entries that the array never takes, past a read
+cut, never reach a sum.
 
-**Group scales.** gsic_soft watches the group handoff of gsic_sched
-(grp_valid and grp_ready, with grp_count, grp_set and grp_prb_last).
-Groups reach it in the order of its slot sums. For each group it adds 128
-for every slot past grp_count, forms u, and then, for k = 0 to L-1, the
-sum over the weights with four 8 x 8 multipliers, each product shifted by
-its weight's exponent (ceil((L-1)/4) cycles per row and at least one, so
-64 cycles for a group at 16 layers), D_k and a request to gsic_recip. The
-D values wait in a 4-entry FIFO and a request register, and a request is
-made only when the holding FIFO has room for its answer, because the
-answers of gsic_recip cannot be held back. On the answer it reads LSINR
-of stage k of the group's set from gsic_buf and forms SSINR_k = LSINR_k
-times RD with its one wide multiplier (16 x 17). The L results go to
+**Estimator** (gsic_soft_est). gsic_rd delivers the estimate read of each
+PRB on its own beat port (est_valid, est_ready, est_data), run by run in
+the order of the PRBs. The first beat of a run carries est_first and the
+byte offset of the run's first byte (est_offset), and a beat whose bytes
+two runs share comes once for each run. The estimator has its own current
+and next beat registers (2,048 flop bits) and its own copy of the
+soft-symbol pipeline, whose x6 side synthesis removes. It counts the runs
+itself from cfg_nsym: n_s = min(nsym, 4) runs of 12 / n_s REs, each of L
+(RE, layer). It starts each run at est_offset, unpacks one (RE, layer) a
+cycle and, at the run's last one, drops the rest of the current beat and
+moves the next run's first beat up with its own offset. For example, at
+nsym 3 and 4 layers of 16-QAM (B = 16 bytes) the runs are REs 0 to 3, 16
+to 19 and 32 to 35 of the PRB, and the second run starts in beat 2 at
+offset 0 and ends in beat 2, so its 64 bytes come as one beat. est_ready
+comes from a flop, the next register's valid flag.
+
+v goes into 16 sums of 11 bits (176 flop bits), one per layer. When the
+12 L values of a PRB are summed, vc_j = max(VC_MIN, vsum_j) of every layer
+is written into the PRB's vbar set, set p mod 2 of PRB p, and the set
+waits for its loads. The PRBs are estimated in order, so the estimator
+keeps the set and the first RE of the next PRB in counters. It needs no
+flow control on its output, because gsic_rd issues the estimate of PRB p
+only after gsic_sched has freed set p mod 2, and the load part is done
+with that set by then. Without stalls on the beat port the estimator
+unpacks every PRB without an idle cycle, and the set is full about 33 + L
+cycles after the PRB's last (RE, layer) (``make unit-soft``: 34 cycles at
+one layer, 33 to 36 at four and 51 to 54 at 16, with the other users of
+gsic_recip busy 15 % of the cycles each).
+
+**vbar sets and loads** (gsic_soft_load). Each of the two vbar sets holds
+vc (11 bits), IB (17 bits) and the load lam (38 bits) per layer, 2,112
+flop bits in all. The load part takes the summed sets in turn and asks for
+the reciprocal of vc_j one layer a cycle, through the unit's one request
+register to gsic_recip. From each answer (R, n) it forms IB_j = rnd(3R, n
+- 3) with one add (R + 2R) and a shift, and writes it into the set. The
+shared multiplier then forms t = sm (IB_j - 1024), with sigma2 cut to the
+16-bit mantissa sm = sigma2 >> se, and two cycles later lam_j = sigma2 +
+rnd(t, 10 - se) (or t shifted left for se above 10) is written. We keep
+the shifted t in a register between the two 40-bit adds to meet the clock.
+With all-zero priors vc_j = 1536, IB_j = 1024, t = 0 and lam_j = sigma2,
+which ``make unit-soft`` checks on every zero-prior job. The set is full
+once all L loads are written, and vbar_full pulses with the set's index.
+Load answers never wait, so a load request needs no room.
+
+gsic_array reads lam of a set through lam_rd_set and lam_rd_data, and
+gsic_order reads IB through ib_rd_set and ib_rd_data. Both read ports are
+a plain select of the set's flops, valid in the same cycle. gsic_sched
+pulses vbar_release with the set's index at the inverse engine's done of
+the PRB that owns it, after the placement pass has written the PRB's
+coefficient set and w set. In that cycle we copy the set's vc into the vc
+copy of the coefficient set with the same index (2 x 16 x 11 = 352 flop
+bits), and the set is free for the estimate of PRB p + 2. The group
+scales read vc from the copy of their grp_set, so every group of a PRB
+uses that PRB's estimate however early its vbar set was refilled (design
+review DR-23).
+
+**Group scales** (gsic_soft_scale). gsic_soft watches the group handoff
+of gsic_sched (grp_valid and grp_ready, with grp_count, grp_set and
+grp_prb_last). Groups reach it in the order of its slot sums. For each
+group it copies the slot sums Vsum of the group's set (16 x 12 = 192 flop
+bits), which frees the set, and forms per layer::
+
+    dev_j = n vc_j - 12 Vsum_j,  d_j = rndm(dev_j TN[n], 16)
+
+with n = grp_count and TN[n] = rnd(2^16 / (12 n)) from a 16-entry constant
+table. This is one layer a cycle in three stages (the layer's vc and Vsum,
+then n vc as two levels of adds and 12 Vsum, then dev as a sign and a
+magnitude), and the product takes the shared multiplier in a cycle that
+has no reciprocal answer. d_j is at most 128 in magnitude (the group's
+Vsum lies between 0 and 128 n), so it is kept as a sign and 8 bits (16 x
+9 = 144 flop bits), and the saturation to 9 bits never acts. With all-zero
+priors every v is 128, vc_j = 1536 and dev_j = 0, so d_j = 0 at any n.
+
+Then, for k = 0 to L-1, the signed sum Sum_k over j != k of wm_kj abs(d_j)
+2^(15 - we_kj) takes four 8 x 8 products a cycle, each shifted by its
+weight's exponent and added with d_j's sign (ceil((L-1)/4) cycles per row
+and at least one, so 64 cycles for a group at 16 layers). A w set entry is
+12 bits, an 8-bit mantissa wm and a 4-bit exponent we. D_k = satu(4096 -
+rnd(Sum_k, 12), D_MIN, D_MAX) is formed with one subtraction, as (2^24 +
+2047 - Sum_k) >> 12, and waits in a 4-entry FIFO. A D request is made
+only when the holding FIFO has room for its answer, because the answers of
+gsic_recip cannot be held back. On the answer the unit reads LSINR of
+stage k of the group's set from gsic_buf, and the shared multiplier forms
+SSINR_k = min(2^16 - 1, rnd(LSINR_k RD, nD + 4)). The L results go to
 gsic_sic on a valid/ready port (sc_valid, sc_ready, sc_layer, sc_sinr)
 through a 16-entry holding FIFO (16 x 17 flop bits, the SSINR and a flag
 for the set release), and sc_layer comes from a counter. With no stall on
-any port, the first scale of a group leaves 22 cycles after its handoff
-at 1 and 4 layers and 26 cycles after it at 16 layers, where the last one
-leaves 86 cycles after the handoff (``make unit-soft``).
+any port, the first scale of a group leaves 28 cycles after its handoff
+at one layer, 31 at four and 46 at 16 layers, where the last one leaves
+107 cycles after the handoff (``make unit-soft``).
+
+**Reciprocal port and multiplier** (gsic_soft_sinr). The unit is one user
+of gsic_recip, with one request register that takes a D value first and
+a load's vc otherwise. A tag FIFO of 16 entries follows each request to
+its answer, which arrives 11 cycles later and in order. The one 16 x 17
+multiplier serves three products: LSINR RD for a D answer, sm (IB - 1024)
+for a load answer, and dev TN for the group scales. Answers come at most
+one a cycle and take it first, and a dev waits for the next cycle without
+one. So the pass adds no multiplier wider than 8 x 8, and the estimator's
+copy of the soft-symbol pipeline adds 14 of 8 x 8 bits.
 
 It releases a coefficient set once the last group of its PRB has been
-handed over and, in SOFT, once that group's scales have all been sent. It does so in every op. In SIC and MMSE no scales are formed, and
-the release follows the handoff by one cycle (subsection gsic_sched).
+handed over and, in SOFT, once that group's scales have all been sent. It
+does so in every op. In SIC and MMSE no scales are formed, and the release
+follows the handoff by one cycle (subsection gsic_sched). In SIC and MMSE
+the estimator never raises est_ready, no load is formed and vbar_full
+stays low, and gsic_sched never waits on the vbar sets.
+
+**Read cut.** gsic_rd stops sending the estimate of a PRB whose first RE
+is at or past the read cut once it has the cut, so the estimator may hold
+part of such a PRB, and every later PRB is past the cut too. The load part
+checks the cut against the set's first RE while it works and drops the
+PRB at or past it: it asks for no more reciprocals, waits for those on
+their way and does not raise vbar_full. A PRB below the cut keeps its
+estimate, also when the cut falls inside it.
 
 **Clear and idle.** job_start and flush clear the whole unit: the beat
-registers, the unpacker's position, the soft-symbol pipeline, the xbar
-queue, both slot-sum sets (zero and free), the group-scale pipeline with
-its reciprocal requests, the holding register and the release count.
-soft_idle is high when no group that gsic_sched has handed over still
-waits for its scales, no reciprocal or LSINR product is in flight, the
-holding register is empty, and every set whose last group has been handed
-over has been released. A job_start that comes while reciprocals of the
-unit are still in gsic_recip (only a testbench does that) leaves their
-answers on their way, so the unit counts them and drops them, and
-soft_idle waits for them too. It does not look at the beat registers, the
-unpacker or the xbar queue. At the end of a job these can still hold
-priors of REs past a cut, or the unused rest of the stream's last beat,
-which never reach a z or a sum. Nothing takes them, so waiting for them
-would hang the job, and the next job_start clears them instead.
+registers of both beat ports, the unpacker's and the estimator's
+positions, both soft-symbol pipelines, the xbar queue, both slot-sum sets
+(zero and free), the estimator's sums, the waiting flags of the
+vbar sets and the load sequence, the group-scale pipeline with its
+reciprocal requests, the holding register and the release count. The
+data of the vbar sets, the vc copies, the Vsum copy and d are written
+before they are read and are not cleared. soft_idle is high when no group
+that gsic_sched has handed over still waits for its scales, no reciprocal
+or product is in flight, the holding register is empty, every set whose
+last group has been handed over has been released, every PRB whose
+estimate has begun below the cut has been summed and no load is waiting
+or in work. A job_start that comes while reciprocals of the unit are
+still in gsic_recip (only a testbench does that) leaves their answers on
+their way, so the unit counts them and drops them, and soft_idle waits
+for them too. soft_idle does not look at the main beat registers, the
+unpacker, the xbar queue or an estimate at or past the cut. At the end of
+a job these can still hold priors of REs past a cut, or the unused rest
+of the stream's last beat, which never reach a z or a sum. Nothing takes
+them, so waiting for them would hang the job, and the next job_start
+clears them instead.
+
+.. list-table:: Stores that release 1.2 adds to gsic_soft (flops)
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Store
+     - Bits
+     - Part
+   * - estimate beat registers, 2 x 1024
+     - 2,048
+     - estimator
+   * - estimator sums, 16 x 11
+     - 176
+     - estimator
+   * - vbar sets, 2 x 16 x (11 + 17 + 38)
+     - 2,112
+     - loads
+   * - vc copies per coefficient set, 2 x 16 x 11
+     - 352
+     - loads
+   * - first RE of each vbar set's PRB, 2 x 16
+     - 32
+     - loads
+   * - Vsum of the group, 16 x 12 (was u, 16 x 8)
+     - 192
+     - group scales
+   * - d, 16 x (1 + 8)
+     - 144
+     - group scales
+
+The pipeline registers of the estimator's soft-symbol copy are not in the
+table, and neither are the copy's 14 multipliers of 8 x 8 bits.
 
 .. list-table:: Ports of gsic_soft
    :header-rows: 1
@@ -1464,8 +1599,9 @@ would hang the job, and the next job_start clears them instead.
      - 1 each
      - clock, reset, queue reset and job start (the last three clear the
        unit)
-   * - cfg_op, cfg_layers, cfg_qam, cfg_nsym, cfg_prb_count, cfg_prior_exp
-     - 4, 5, 32, 4, 9, 3
+   * - cfg_op, cfg_layers, cfg_qam, cfg_nsym, cfg_prb_count,
+       cfg_prior_exp, cfg_sigma2
+     - 4, 5, 32, 4, 9, 3, 32
      - the job's configuration
    * - pb_valid, pb_ready, pb_data
      - 1, 1, 1024
@@ -1473,6 +1609,23 @@ would hang the job, and the next job_start clears them instead.
    * - rd_cut_valid, rd_cut_re
      - 1, 16
      - the read cut
+   * - est_valid, est_ready, est_data, est_first, est_offset
+     - 1, 1, 1024, 1, 7
+     - estimate beats from gsic_rd, with the first beat of each run and
+       the run's byte offset in it
+   * - vbar_full, vbar_full_set
+     - 1, 1
+     - to gsic_sched, pulse when a set's sums and loads are complete
+   * - vbar_release, vbar_release_set
+     - 1, 1
+     - from gsic_sched, pulse at the inverse's done of the PRB that owns
+       the set (vc is copied and the set is free)
+   * - lam_rd_set, lam_rd_data
+     - 1, 16 x 38
+     - lam of a set to gsic_array, layer j at [38 j +: 38]
+   * - ib_rd_set, ib_rd_data
+     - 1, 16 x 17
+     - IB of a set to gsic_order, layer j at [17 j +: 17]
    * - xb_valid, xb_ready, xb_data
      - 1, 1, 12
      - x6 of each (RE, layer) to gsic_array
@@ -1480,15 +1633,15 @@ would hang the job, and the next job_start clears them instead.
      - 1, 1, 5, 1, 1
      - the group handoff, watched
    * - w_rd_set, w_rd_row, w_rd_data
-     - 1, 4, 165
-     - one row of weights from gsic_order (15 x (8 + 3), a mantissa and
+     - 1, 4, 180
+     - one row of weights from gsic_order (15 x (8 + 4), a mantissa and
        an exponent per weight)
    * - soft_rd_set, soft_rd_sinr
      - 1, 256
      - LSINR of every stage from gsic_buf
    * - recip port
      - 18 in, 17 + 5 out
-     - the third user of gsic_recip
+     - the third user of gsic_recip, for D and the loads
    * - sc_valid, sc_ready, sc_layer, sc_sinr
      - 1, 1, 4, 16
      - SSINR of each layer of a group, to gsic_sic
