@@ -371,12 +371,12 @@ module tb_soft #(
   logic cut_raised = 1'b0;
 
   // Estimator rate: idle cycles between the first and last (RE, layer) of
-  // each estimate, and the wait from its last beat to vbar_full
+  // each estimate, and the wait from the last one to vbar_full
   longint est_issue_first = -1;
   longint est_issue_last = -1;
   int est_issues = 0;
   int est_gap_max = 0;
-  longint est_last_beat = -1;
+  longint est_done_cycle[$];
   longint full_wait_max = 0;
 
   // gsic_order's weight rows and gsic_buf's LSINR of the PRB in each set
@@ -558,7 +558,11 @@ module tb_soft #(
                  cut_prev_re
                  ));
           vbar_is_full[vbar_full_set] = 1'b1;
-          if (cycle - est_last_beat > full_wait_max) full_wait_max = cycle - est_last_beat;
+          if (est_done_cycle.size() != 0) begin
+            if (cycle - est_done_cycle[0] > full_wait_max)
+              full_wait_max = cycle - est_done_cycle[0];
+            void'(est_done_cycle.pop_front());
+          end
           fulls++;
           fulls_checked++;
           last_progress = cycle;
@@ -583,7 +587,6 @@ module tb_soft #(
           est_first_take = cycle;
           est_taken_prb  = est_prb + 1;
         end
-        est_last_beat = cycle;
         est_next++;
         last_progress = cycle;
       end
@@ -632,6 +635,7 @@ module tb_soft #(
           if (int'(est_issue_last - est_issue_first) + 1 - est_issues > est_gap_max)
             est_gap_max = int'(est_issue_last - est_issue_first) + 1 - est_issues;
           est_issues = 0;
+          est_done_cycle.push_back(cycle);
         end
       end
 
@@ -828,7 +832,7 @@ module tb_soft #(
     est_taken_prb = 0;
     est_first_take = -1;
     est_issues = 0;
-    est_last_beat = -1;
+    est_done_cycle.delete();
     fulls = 0;
     inv_prb = 0;
     cut_prev = 1'b0;
@@ -928,7 +932,7 @@ module tb_soft #(
         $display("tb_soft: job %0d handoff to first scale at most %0d cycles, to last %0d", job,
                  first_scale_wait, last_scale_wait);
         $display(
-            "tb_soft: job %0d estimator: at most %0d idle cycles inside a PRB, vbar_full at most %0d cycles after the last estimate beat",
+            "tb_soft: job %0d estimator: at most %0d idle cycles inside a PRB, vbar_full at most %0d cycles after its last (RE, layer)",
             job, est_gap_max, full_wait_max);
         if (take_misses != 0)
           fail($sformatf("job %0d: the array missed %0d cycles without stalls", job, take_misses));
