@@ -5,9 +5,11 @@ Every PRB is detected by gsic_model.numerics.detect_prb. The file holds, per
 PRB, the coefficient set and stage scalars (ISNR included) as gsic_order
 leaves them, the permuted z of each RE as the array writes it (ztilde' and x6
 in SOFT), in SOFT the scale of every layer per group as gsic_soft sends it,
-and the expected estimate stream in RE then layer order. Words the unit must
-not use (rows and stages past L, z and S positions past L, x6 outside SOFT)
-are filled with random bits.
+and the expected estimate stream in RE then layer order. A SOFT PRB hands
+the model the priors of the whole PRB, and most PRBs shape them by symbol,
+so that the groups' variances differ from the PRB's estimate. Words the unit
+must not use (rows and stages past L, z and S positions past L, x6 outside
+SOFT) are filled with random bits.
 dv/units/sic_l4 calls main() with a smaller MAX_LAYERS and its own job list.
 """
 
@@ -32,8 +34,12 @@ X6_MASK = (1 << X6_BITS) - 1
 Z_WORD_BITS = 2 * WORD_BITS + 2 * X6_BITS
 GROUP = 16
 OP_CODE = {"SIC": 0, "MMSE": 1, "SOFT": 2}
-# A-priori information of the SOFT priors, drawn per PRB: none, partial, perfect
+# A-priori information of the SOFT priors: none, partial, perfect
 PRIOR_INFO = [0.0, 0.3, 0.6, 0.9, 1.0]
+# Share of SOFT PRBs with one information for every symbol
+FLAT_PRIORS = 1 / 3
+# Short last groups the SOFT PRBs must reach (12, 4, 12 and 8 REs)
+SHORT_NSYM = (1, 3, 5, 14)
 
 # op, layers, qam per layer ('mix' draws one per layer), nsym, PRBs, channel,
 # SNR in dB (None: noise_var given), mode (stall: random stalls and late
@@ -71,6 +77,10 @@ JOBS = [
     ("SOFT", 3, "mix", 1, 2, "rayleigh", 0.0, "stall"),
     ("SOFT", 16, "mix", 1, 1, "zero_user", None, "stall"),
     ("SOFT", 2, "mix", 3, 2, "synthetic", None, "stall"),
+    ("SOFT", 12, "mix", 3, 2, "rayleigh", 12.0, "stall"),
+    ("SOFT", 8, "mix", 5, 2, "order_change", 10.0, "fast"),
+    ("SOFT", 16, "mix", 14, 1, "rayleigh", 15.0, "stall"),
+    ("SOFT", 6, "mix", 14, 1, "order_change", 8.0, "stall"),
 ]
 
 # The same kinds of job for the reduced build, at 1 to 4 layers
@@ -103,6 +113,9 @@ JOBS_L4 = [
     ("SOFT", 3, "mix", 12, 2, "rayleigh", 5.0, "flush"),
     ("SOFT", 2, "mix", 1, 2, "rayleigh", 0.0, "stall"),
     ("SOFT", 4, "mix", 1, 1, "zero_user", None, "stall"),
+    ("SOFT", 4, "mix", 3, 2, "rayleigh", 12.0, "stall"),
+    ("SOFT", 3, "mix", 5, 2, "order_change", 10.0, "fast"),
+    ("SOFT", 4, "mix", 14, 1, "order_change", 8.0, "stall"),
 ]
 
 JOBS_BY_MAX_LAYERS = {16: JOBS, 4: JOBS_L4}
@@ -165,7 +178,25 @@ def make_synthetic(rng, op, layers, qam, n_re):
             "est_wide_stage": trace["est_wide_stage"], "SSINR": ssinr, "groups": groups}
 
 
-def make_prb(rng, op, layers, qam, nsym, channel, snr_db):
+def prb_priors(rng, shape_rng, bits, nsym, prior_exp):
+    """Prior codes of the whole PRB [12 nsym, sum of Qm]: one a-priori
+    information for the PRB, which each symbol of a shaped PRB keeps or
+    replaces by another."""
+    info = PRIOR_INFO[int(rng.integers(0, len(PRIOR_INFO)))]
+    llr = priors.gaussian_priors(bits, info, rng)
+
+    # Symbol shapes come from their own generator, so every other draw stays as before
+    if shape_rng.random() >= FLAT_PRIORS:
+        for symbol in range(nsym):
+            if shape_rng.random() < 0.5:
+                continue
+            rows = slice(RE_PER_PRB * symbol, RE_PER_PRB * (symbol + 1))
+            other = PRIOR_INFO[int(shape_rng.integers(0, len(PRIOR_INFO)))]
+            llr[rows] = priors.gaussian_priors(bits[rows], other, shape_rng)
+    return priors.quantize(llr, -prior_exp)
+
+
+def make_prb(rng, shape_rng, op, layers, qam, nsym, channel, snr_db):
     ant = 64
     n_re = RE_PER_PRB * nsym
     if channel == "synthetic":
@@ -190,8 +221,8 @@ def make_prb(rng, op, layers, qam, nsym, channel, snr_db):
         return n_re, tr
     bits = np.concatenate([b for b, _ in drawn], axis=1)
     prior_exp = int(rng.integers(numerics.PRIOR_EXP_MIN, numerics.PRIOR_EXP_MAX + 1))
-    info = PRIOR_INFO[int(rng.integers(0, len(PRIOR_INFO)))]
-    codes = priors.quantize(priors.gaussian_priors(bits, info, rng), -prior_exp)
+    codes = prb_priors(rng, shape_rng, bits, nsym, prior_exp)
+    assert codes.shape == (n_re, sum(numerics.TABLES[q].qm for q in qam))
     _, tr = numerics.detect_prb(quantize(h), quantize(y), sigma2, op, qam, trace=True, priors=codes,
                                 prior_exp=prior_exp)
     tr["z"] = tr["ztilde"]
@@ -202,16 +233,19 @@ def main(max_layers=16):
     out_dir = sys.argv[1] if len(sys.argv) > 1 else "."
     os.makedirs(out_dir, exist_ok=True)
     rng = np.random.default_rng(20251)
+    shape_rng = np.random.default_rng(20252)
     lines = []
     totals = {"jobs": 0, "prbs": 0, "res": 0, "estimates": 0, "zero_stages": 0, "soft_estimates": 0,
-              "corrected": 0, "wide_sat": 0, "unsaturated": 0}
+              "corrected": 0, "wide_sat": 0, "unsaturated": 0, "model_groups": 0, "scaled_above": 0,
+              "scaled_below": 0}
+    short_groups = {nsym: 0 for nsym in SHORT_NSYM}
     for op, layers, qam, nsym, prbs, channel, snr_db, mode in JOBS_BY_MAX_LAYERS[max_layers]:
         if qam == "mix":
             qam = [int(q) for q in rng.integers(0, 4, layers)]
         lines.append(f"JOB {OP_CODE[op]} {layers} {prbs} {mode}")
         totals["jobs"] += 1
         for _ in range(prbs):
-            n_re, tr = make_prb(rng, op, layers, qam, nsym, channel, snr_db)
+            n_re, tr = make_prb(rng, shape_rng, op, layers, qam, nsym, channel, snr_db)
             s = tr["S"]
             sc = tr["scalars"]
             soft = op == "SOFT"
@@ -252,6 +286,20 @@ def main(max_layers=16):
                     else:
                         words.append(int(rng.integers(0, 1 << Z_WORD_BITS)))
                 lines.append("Z " + " ".join(f"{w:012x}" for w in words))
+            if soft and channel != "synthetic":
+                # The testbench cuts the PRB into groups of 16 from its first RE, as the model does
+                starts = list(range(0, n_re, GROUP))
+                assert [g["first"] for g in tr["groups"]] == starts
+                assert [g["count"] for g in tr["groups"]] == [min(GROUP, n_re - f) for f in starts]
+                for group in tr["groups"]:
+                    span = slice(group["first"], group["first"] + group["count"])
+                    assert np.all(tr["SSINR"][span] == group["SSINR"][None, :])
+                    changed = group["SSINR"] != sc["sinr"]
+                    totals["scaled_above"] += int(np.count_nonzero(changed & (group["D"] > numerics.D_ONE)))
+                    totals["scaled_below"] += int(np.count_nonzero(changed & (group["D"] < numerics.D_ONE)))
+                totals["model_groups"] += len(tr["groups"])
+                if nsym in short_groups and n_re % GROUP:
+                    short_groups[nsym] += 1
             if soft:
                 for group in tr["groups"]:
                     scales = [int(v) for v in group["SSINR"]]
@@ -286,6 +334,17 @@ def main(max_layers=16):
           "{corrected} with a nonzero correction, {wide_sat} X0 parts saturated, "
           "{unsaturated} parts brought inside the estimate range by the correction -> ".format(**totals)
           + path)
+    print("gen sic: {model_groups} SOFT groups from the model, scales changed by D above 1 in "
+          "{scaled_above} and below 1 in {scaled_below} group layers, ".format(**totals)
+          + ", ".join(f"{count} short groups at nsym {nsym}" for nsym, count in short_groups.items()))
+
+    # The SOFT jobs must reach a group scale on either side of LSINR and every short group
+    missing = [f"short group at nsym {nsym}" for nsym, count in short_groups.items() if count == 0]
+    missing += [f"scale with D {side} 1" for side, key in (("above", "scaled_above"), ("below", "scaled_below"))
+                if totals[key] == 0]
+    if missing:
+        print("FAIL gen sic: no " + ", no ".join(missing))
+        sys.exit(1)
 
 
 if __name__ == "__main__":
