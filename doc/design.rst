@@ -1079,56 +1079,80 @@ wrappers at full size and the total of the flop stores beside them, and
 Second pass with soft-symbol cancellation (op SOFT)
 ---------------------------------------------------
 
-This section is the design of release 1.1, which the RTL implements. The
-interface specification, section Op SOFT (release 1.1),
-gives what is seen at the ports, and the numerics specification, section
+This section is the design of op SOFT as release 1.2 builds it, which
+the RTL implements. The interface specification, section Op SOFT, gives
+what is seen at the ports, and the numerics specification, section
 Second pass with soft-symbol cancellation (op SOFT), every word length.
 
-A SOFT job is an MMSE job with a third input stream. gsic_rd reads H and y
-as before and, beside them, the job's prior bytes, which land in a prior
-buffer. A new unit, gsic_soft, turns the priors of each (RE, layer) into a
-soft symbol x6 (6 + 6 bits, the grid value in a format per modulation) and
-a residual variance v. The array adds sigma2 times the soft symbol, on the
-unit-energy scale, to every z entry as it leaves the array, so the sic
-filters ztilde instead of z. The sic subtracts one correction per (RE,
-layer), the grid value of x6 times 1/SINR1, before the estimate goes to
-the reorder buffer. Per group of 16 RE slots, gsic_soft averages v, forms
-D_k from the weights w_kj that gsic_order left for the PRB, and hands
-gsic_sic one LLR SINR per layer for the group. The array and the sic do
-exactly the MMSE op's work, and the three stages of the add after the
-array's normalizer do not delay the start of a group (subsection
-gsic_array), so the pass runs at the MMSE op's rate and the cycle counts
-of SIC and MMSE jobs stay those of release 1.0.1.
+A SOFT job is an MMSE job with two more input streams and a diagonal
+load per layer. gsic_rd reads H and y as before and, beside them, the
+job's prior bytes, which land in a prior buffer, and for each PRB the
+priors of 12 sample REs a second time (the estimate read), which land in
+a small estimate buffer. gsic_soft turns the sample priors into a
+residual variance v per (RE, layer), sums it per layer into one of two
+vbar sets and forms each layer's load lambda_j = sigma2 / vbar_j. The
+Gram matrix of the PRB waits for its loads, the block exponent comes from
+G + diag(lambda), and the inverse engine loads the diagonal per layer, so
+each PRB gets the MMSE filter for the interference that its priors leave.
+
+The per-RE path is that of release 1.1. gsic_soft turns the priors of
+each (RE, layer) into a soft symbol x6 (6 + 6 bits, the grid value in a
+format per modulation) and a residual variance v. The array adds
+lambda_j times the soft symbol, on the unit-energy scale, to every z
+entry as it leaves the array, so the sic filters ztilde instead of z. The
+sic subtracts one correction per (RE, layer), the grid value of x6 times
+E / mu, before the estimate goes to the reorder buffer. Per group,
+gsic_soft compares the mean v of the REs the group holds with the PRB's
+estimate, forms D_k from the weights w_kj that gsic_order left for the
+PRB, and hands gsic_sic one LLR SINR per layer for the group. The array
+and the sic do exactly the MMSE op's work, and the three stages of the
+add after the array's normalizer do not delay the start of a group
+(subsection gsic_array), so the pass runs at the MMSE op's rate. The
+cycle counts of SIC and MMSE jobs stay those of release 1.0.1.
 
 .. code-block:: text
 
-     AXI R --> gsic_rd --prior beats--> gsic_soft --x6, per (RE, layer)--> gsic_array
-                 |   (12-beat buffer)     |   ^  ^                            | ztilde, x6
-                 |y                       |   |  | w sets, LSINR              v
-                 +------> gsic_array      |   |  +---- gsic_order, gsic_buf  gsic_buf
-                                          |   +------- gsic_recip (1/D)       | z fill group
-               gsic_sched --groups--------+                                   v
-                                          +--SSINR per group and layer--> gsic_sic --> gsic_llr
+     AXI R --> gsic_rd --prior beats----> gsic_soft --x6, per (RE, layer)--> gsic_array
+                 |  |  (12-beat buffer)    |  ^  ^  |                          | ztilde, x6
+                 |  +--estimate beats----->|  |  |  +--lam, IB per layer--+    v
+                 |     (4-beat buffer)     |  |  |                        |  gsic_buf
+                 |y                        |  |  +-- w sets, LSINR        |    | z fill group
+                 +------> gsic_array       |  +---- gsic_recip            |    v
+                                           |                              +-> gsic_array (exponent,
+               gsic_sched --vbar sets, groups                                  lambda', K_j),
+                                           +--SSINR per group and layer-->     gsic_ldl, gsic_order
+                                                          gsic_sic --> gsic_llr
 
 Data flow
 ~~~~~~~~~
 
-Three paths run at three rates.
+Four paths run at four rates.
 
 * Per (RE, layer), one a cycle at the array's z rate: gsic_soft unpacks
   the layer's Qm prior bytes, forms x6 and v and queues them. The array
-  takes an entry with each z result, adds rnd(x6 K_m, f6 + 6) after the
+  takes an entry with each z result, adds rnd(x6 K_j, f6 + 6) after the
   normalizer and writes ztilde' with x6 into the z fill group. The sic
   carries x6 through its loop beside z and subtracts the correction from
   the estimate of the RE's stage for that layer.
-* Per group: gsic_soft adds each taken entry's v into the group's slot
-  sum of its layer. When gsic_sched hands the group to gsic_sic, gsic_soft
-  forms u, the sums over the weights, D, 1/D through gsic_recip and the
-  product with LSINR, and sends the L values of SSINR to gsic_sic, which
-  puts them into the scalar bank of the group's reorder half.
-* Per PRB: gsic_array forms the four constants K_m with sigma2'. gsic_order
-  writes one more stage scalar, ISNR, and one row of weights per stage into
-  the w set of the PRB's parity.
+* Per group: gsic_soft adds each taken entry's v into the group's sum of
+  its layer. When gsic_sched hands the group to gsic_sic, gsic_soft forms
+  the deviation of each layer from the PRB's estimate, scaled by 16 / n
+  for a group of n REs, the sums over the weights, D, 1/D through
+  gsic_recip and the product with LSINR, and sends the L values of SSINR
+  to gsic_sic, which puts them into the scalar bank of the group's
+  reorder half.
+* Per PRB, ahead of its Gram: gsic_rd reads the PRB's sample runs as soon
+  as its vbar set is free, gsic_soft's estimator sums v of the 12 sample
+  REs per layer at one (RE, layer) a cycle, and the load stage forms the
+  reciprocal of each estimate through gsic_recip and the load on gsic_soft's
+  one wide multiplier. Then the set is full and the Gram may start.
+* Per PRB, during its inverse: gsic_array forms the exponent from
+  G + diag(lambda), the shifted loads lambda' and the ztilde factors K_j.
+  gsic_ldl adds lambda'_j to the diagonal, and gsic_order forms E with
+  lambda'_k, the SINR with sigma2', one more stage scalar, ISNR, and one
+  row of weights per stage into the w set of the PRB's parity. When the
+  placement pass is done the vbar set is freed, and gsic_soft keeps the
+  PRB's estimate beside its coefficient set for the group scales.
 
 All-zero priors make every one of these paths give back the MMSE op's
 values, as the numerics specification shows step by step.
@@ -1186,11 +1210,51 @@ Changes by unit
    * - gsic_wr
      - None.
 
+Release 1.2 changes these units again:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Change in release 1.2
+   * - gsic_regs
+     - VERSION 0x00010200.
+   * - gsic_rd
+     - The estimate read: a cursor over each PRB's sample runs, a 4-beat
+       landing buffer of flops, the estimate beat port to gsic_soft, and
+       the cut of an estimate error at the first RE of its PRB.
+   * - gsic_soft
+     - The estimator, the two vbar sets with the load stage, the copy of
+       each PRB's estimate beside its coefficient set, and the group scale
+       against that estimate with the 16 / n table. The group scale moves
+       into two files (gsic_soft_scale and gsic_soft_sinr).
+   * - gsic_sched
+     - The vbar sets as a handoff with free and full flags, and a SOFT
+       Gram that waits for its set.
+   * - gsic_array
+     - The exponent from G + diag(lambda), the shifted loads lambda' for
+       the engine, and one ztilde factor K_j per layer and PRB parity.
+   * - gsic_ldl
+     - The diagonal load per layer, lambda'_j.
+   * - gsic_order
+     - E with lambda'_k, and in SOFT Es, 1/Es, the SINR against IB_k and
+       weights with a column and a row factor in 12-bit entries. ISNR is
+       24 bits wide.
+   * - gsic_buf, gsic_sic
+     - ISNR of 24 bits in the stage scalars and the correction, and the
+       22-bit estimate before the correction.
+   * - gsic_wr
+     - A four-beat write buffer of 4,096 flop bits and LLR bursts of 1 or
+       2 beats (subsection Writes).
+   * - gsic_recip, gsic_llr
+     - None.
+
 gsic_regs
 ~~~~~~~~~
 
 gsic_regs_desc decodes op 2 as SOFT and checks the rules of the interface
-specification, section Op SOFT (release 1.1): a nonzero, 128-byte aligned
+specification, section Op SOFT: a nonzero, 128-byte aligned
 prior within AXI_ADDR_W for SOFT, zero prior and prior_exp for SIC and
 MMSE, and zero bits 511:483. The reserved-bit check of release 1.0.1
 covers bits 511:416 as one range (DESC_RSV3), so it splits into the SOFT

@@ -341,9 +341,9 @@ localparam D_W = 18;
 localparam [D_W-1:0] D_MIN = 18'd512;
 localparam [D_W-1:0] D_MAX = 18'd262143;
 localparam K_W = 20;
-localparam ISNR_W = 18;
+localparam ISNR_W = 24;
 localparam ISNR_FRAC = 11;
-localparam EST_WIDE_W = 18;
+localparam EST_WIDE_W = 22;
 localparam ZF_W = 2 * Z_W + 2 * XBAR_W;
 // Op SOFT filter from the priors: sample runs, vbar sets and loads
 localparam EST_BUF_BEATS = 4;

@@ -400,7 +400,7 @@ module gsic_order_filter #(
     end
   end
 
-  // ISNR = satu(rnd(RM, nM - 12) - 2^11, 0, 2^18 - 1), 1/SINR1 = 1/mu - 1
+  // ISNR = satu(rnd(RM, nM - 12) - 2^11, 0, 2^24 - 1), E / mu = 1/mu - 1
   localparam ISNR_SUM_W = RECIP_OUT_W + 12;
   localparam [ISNR_SUM_W-1:0] ISNR_ONE = 1 << ISNR_FRAC;
   localparam [ISNR_SUM_W-1:0] ISNR_TOP = (1 << ISNR_W) - 1;

@@ -66,7 +66,7 @@ module gsic_sic_loop #(
   // least 7 bits
   localparam PROD_W = XBAR_W + ISNR_W;
   localparam CORR_W = PROD_W - 7;
-  localparam DIFF_W = EST_WIDE_W + 1;
+  localparam DIFF_W = ((CORR_W > EST_WIDE_W) ? CORR_W : EST_WIDE_W) + 1;
   localparam signed [PROD_W:0] ROUND_QPSK = 512;
   localparam signed [PROD_W:0] ROUND_16 = 256;
   localparam signed [PROD_W:0] ROUND_64 = 128;
@@ -411,15 +411,19 @@ module gsic_sic_loop #(
     wide_im_reg <= sat_wide(round_im);
   end
 
-  // Stage 8: X = sat(X0 - corr, 12), which needs 19 bits before the saturation
+  // Stage 8: X = sat(X0 - corr, 12), which needs 24 bits before the saturation
   wire signed [DIFF_W-1:0] corr8_re = {
     {(DIFF_W - CORR_W) {corr_re_reg[STAGE_X-1][CORR_W-1]}}, corr_re_reg[STAGE_X-1]
   };
   wire signed [DIFF_W-1:0] corr8_im = {
     {(DIFF_W - CORR_W) {corr_im_reg[STAGE_X-1][CORR_W-1]}}, corr_im_reg[STAGE_X-1]
   };
-  wire signed [DIFF_W-1:0] diff_re = {wide_re_reg[EST_WIDE_W-1], wide_re_reg} - corr8_re;
-  wire signed [DIFF_W-1:0] diff_im = {wide_im_reg[EST_WIDE_W-1], wide_im_reg} - corr8_im;
+  wire signed [DIFF_W-1:0] diff_re = {
+    {(DIFF_W - EST_WIDE_W) {wide_re_reg[EST_WIDE_W-1]}}, wide_re_reg
+  } - corr8_re;
+  wire signed [DIFF_W-1:0] diff_im = {
+    {(DIFF_W - EST_WIDE_W) {wide_im_reg[EST_WIDE_W-1]}}, wide_im_reg
+  } - corr8_im;
   reg [EST_W-1:0] est_re_reg;
   reg [EST_W-1:0] est_im_reg;
 

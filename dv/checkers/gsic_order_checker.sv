@@ -183,6 +183,9 @@ module gsic_order_checker #(
   // (vbar_j from 1 down to v_min = 1/64) from the inverse's set.
   wire running = (phase >= PHASE_RUN) && (phase <= PHASE_RELEASE);
   logic loads_sigma2;
+  // 1024 / v_min, and one more for the rounding of the reciprocal
+  localparam int IB_MAX_VALUE = (1 << IB_FRAC) * int'(VC_ONE) / int'(VC_MIN) + 1;
+  localparam logic [IB_W-1:0] IB_MAX = IB_W'(IB_MAX_VALUE);
   logic ib_in_range;
   logic [LANES*IB_W-1:0] ib_used;
 
@@ -195,7 +198,7 @@ module gsic_order_checker #(
       if (lane < int'(layers)) begin
         ib_used[lane*IB_W+:IB_W] = ib_rd_data[lane*IB_W+:IB_W];
         if ((ib_rd_data[lane*IB_W+:IB_W] < IB_W'(1 << IB_FRAC)) ||
-            (ib_rd_data[lane*IB_W+:IB_W] > IB_W'(1 << (IB_FRAC + 6)))) begin
+            (ib_rd_data[lane*IB_W+:IB_W] > IB_MAX)) begin
           ib_in_range = 1'b0;
         end
       end

@@ -40,9 +40,9 @@ V_W = 8
 V_ONE = 1 << 7
 SOFT_GROUP = 16
 K_W = 20
-ISNR_W = 18
+ISNR_W = 24
 ISNR_FRAC = 11
-EST_WIDE_W = 18
+EST_WIDE_W = 22
 
 # The estimate of the loads (release 1.2). VC_MIN is 1536 v_min, with a
 # v_min of 1/64.

@@ -9,6 +9,7 @@ module tb_sic #(
   localparam WORD_W = 36;
   localparam VEC_W = MAX_LAYERS * WORD_W;
   localparam ZF_W = 48;
+  localparam ISNR_W = 24;
   localparam ZVEC_W = MAX_LAYERS * ZF_W;
   localparam OP_SOFT = 2;
   localparam ROW_SEL_W = $clog2(MAX_LAYERS);
@@ -48,7 +49,7 @@ module tb_sic #(
   logic [MAX_LAYERS*16-1:0] stage_rd_sinr;
   logic [MAX_LAYERS-1:0] stage_rd_zero;
   logic [MAX_LAYERS*6-1:0] stage_rd_shift;
-  logic [MAX_LAYERS*18-1:0] stage_rd_isnr;
+  logic [MAX_LAYERS*ISNR_W-1:0] stage_rd_isnr;
 
   logic sc_valid;
   wire sc_ready;
@@ -277,7 +278,7 @@ module tb_sic #(
       set_sinr[s][row]  = $urandom_range(65535);
       set_zero[s][row]  = $urandom_range(1);
       set_shift[s][row] = $urandom_range(63);
-      set_isnr[s][row]  = $urandom_range(262143);
+      set_isnr[s][row]  = $urandom_range((1 << ISNR_W) - 1);
     end
   endtask
 
@@ -288,7 +289,7 @@ module tb_sic #(
       stage_rd_sinr[s*16+:16] = set_sinr[stage_rd_set][s][15:0];
       stage_rd_zero[s] = set_zero[stage_rd_set][s][0];
       stage_rd_shift[s*6+:6] = set_shift[stage_rd_set][s][5:0];
-      stage_rd_isnr[s*18+:18] = set_isnr[stage_rd_set][s][17:0];
+      stage_rd_isnr[s*ISNR_W+:ISNR_W] = set_isnr[stage_rd_set][s][ISNR_W-1:0];
     end
   end
 
