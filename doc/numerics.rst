@@ -1412,7 +1412,8 @@ uses, because 1/mu = RM 2\ :sup:`1 - nM`::
          = satu(rnd(RM, nM - 12) - 2^11, 0, 2^24 - 1) otherwise
 
 Worked out over every code of mu, it is within 3 LSBs of 2\ :sup:`11` E
-/ mu. E / mu is 1 / (vbar_k SINR_k), so a layer with confident priors of
+/ mu while E / mu is below 128, and within 2\ :sup:`-16` of itself above.
+E / mu is 1 / (vbar_k SINR_k), so a layer with confident priors of
 its own has a large one even at a moderate SINR: at a vbar_k of 1/64 and
 an SINR of 1/64, the smallest that still gives a nonzero LSINR, it is
 4096. ISNR holds E / mu up to 8191.9995, so it never saturates on a stage

@@ -157,17 +157,22 @@ def test_inverse_norm_constants_match_the_printed_digits():
 
 
 def test_isnr_within_three_lsb_of_e_over_mu():
-    """Over every code of mu, as the specification claims."""
+    """Over every code of mu, as the specification claims: within 3 LSBs of
+    2^11 E / mu below E / mu = 128, and within 2^-16 of itself above."""
     worst = 0.0
+    worst_relative = 0.0
     for mu in range(1, nm.MU_ONE + 1):
         rm, n_mu, _ = nm.recip(mu)
         isnr = nm.inverse_sinr({"zero": False, "recip_mu": (rm, n_mu)})
         exact = 2.0 ** 11 * (nm.MU_ONE - mu) / mu
-        if exact < 2 ** nm.ISNR_W - 1:
+        if exact < 2 ** 18:
             worst = max(worst, abs(isnr - exact))
+        elif exact < 2 ** nm.ISNR_W - 1:
+            worst_relative = max(worst_relative, abs(isnr - exact) / exact)
         else:
             assert isnr == 2 ** nm.ISNR_W - 1
     assert worst <= 3.0
+    assert worst_relative <= 2.0 ** -16
     assert nm.inverse_sinr({"zero": True, "recip_mu": nm.recip(1000)[:2]}) == 0
 
 
@@ -183,7 +188,7 @@ def test_d_of_one_gives_lsinr_back():
 SHARED_NOW = {"EST_BUF_BEATS": 4, "EST_OFFSET_W": 7, "EST_RUNS_MAX": 4, "VBAR_SETS": 2, "VBAR_SUM_W": 11,
               "VC_ONE": 1536, "VC_MIN": 24, "IB_W": 17, "IB_FRAC": 10, "LAM_W": 39, "SIGMA2_MANT_W": 16,
               "DEV_W": 16, "TN_W": 13, "TN_FRAC": 16, "WGT_OFF": 6, "D_FRAC": 12, "K_W": 20, "WGT_W": 8,
-              "V_W": 8, "XBAR_W": 6, "ISNR_W": 18, "EST_WIDE_W": 18}
+              "V_W": 8, "XBAR_W": 6, "ISNR_W": 24, "EST_WIDE_W": 22}
 SHARED_EDITS = {"WGT_EXP_W": 4, "WSUM_W": 35, "D_W": 18, "D_MIN": 512, "D_MAX": (1 << 18) - 1}
 
 
@@ -748,15 +753,15 @@ def test_correction_comes_before_the_saturation():
 
 def test_a_weak_layer_with_confident_priors_stays_extrinsic():
     """The same layer three times weaker, SINR about 0.27. With its load at
-    sigma2 / v_min, E / mu is 64 / SINR, about 240, beyond the 128 that ISNR
-    holds, so the correction removes only part of the layer's own soft
-    symbol and every estimate sits at full scale on the side of its prior,
-    while LSINR is not zero. The estimates must follow the double model
-    within their bound wherever the stage's LLR scale is not zero. Fails
-    with the present rules (ISNR of release 1.1 in 18 bits)."""
+    sigma2 / v_min, E / mu is 64 / SINR, about 240, beyond the 128 that an
+    18-bit ISNR holds, where the correction would remove only part of the
+    layer's own soft symbol and every estimate would sit at full scale on
+    the side of its prior while LSINR is not zero. ISNR in (24, 11) holds it,
+    and the estimates must follow the double model within their bound
+    wherever the stage's LLR scale is not zero."""
     llr, tr, ref = weak_layer_prb(0.033)
     stage = tr["stages"][0]
-    assert stage["E"] / stage["mu"] > 128 and tr["ISNR"][0] == (1 << nm.ISNR_W) - 1
+    assert stage["E"] / stage["mu"] > 128 and tr["ISNR"][0] < (1 << nm.ISNR_W) - 1
     assert tr["scalars"]["sinr"][0] > 0
     error = np.abs(cplx(tr["est"][:, 0]) - ref["X"][:, 0])
     assert np.all(error <= np.sqrt(2) * estimate_bound(tr, ref)[:, 0])
