@@ -29,6 +29,7 @@ rtl/gsic_rd_ybuf.v
 rtl/gsic_rd_ywin.v
 rtl/gsic_rd_pwin.v
 rtl/gsic_rd_pbuf.v
+rtl/gsic_rd_est.v
 rtl/gsic_recip.v
 rtl/gsic_regs.v
 rtl/gsic_regs_axil.v

@@ -1,9 +1,10 @@
 // AXI4 read master for descriptors, H matrices, y samples and, in op SOFT,
-// the prior stream. gsic_rd_issue walks the job's chunks and the prior stream
-// and issues bursts in order with one ARID, and pushes a tag per burst into
-// an in-order FIFO. gsic_rd_land pops the tags as the bursts return and
-// routes every R beat to gsic_regs, the H bank, the y landing FIFO or the
-// prior buffer, and keeps the error cut.
+// the prior stream and the per-PRB estimate read. gsic_rd_issue walks the
+// job's chunks, the prior stream and the estimate runs of gsic_rd_est and
+// issues bursts in order with one ARID, and pushes a tag per burst into an
+// in-order FIFO. gsic_rd_land pops the tags as the bursts return and routes
+// every R beat to gsic_regs, the H bank, the y landing FIFO, the prior buffer
+// or the estimate buffer, and keeps the error cut.
 module gsic_rd #(
     parameter NUM_ANT = 64,
     // Column indices are LAYER_IDX_W wide, so the layer limit needs no logic
@@ -69,6 +70,14 @@ module gsic_rd #(
     pb_valid,
     pb_ready,
     pb_data,
+    est_valid,
+    est_ready,
+    est_data,
+    est_first,
+    est_offset,
+    vbar_free,
+    est_fill_start,
+    est_fill_set,
     rd_cut_valid,
     rd_cut_re,
     rd_cut_prb,
@@ -90,7 +99,7 @@ module gsic_rd #(
   localparam QUOT_W = 7;
   localparam QP_W = 3;
   localparam RE_PRB_W = 8;
-  localparam TAG_FIFO_W = 3 + 1 + PRB_W + RE_W + POS_W + LEN_W;
+  localparam TAG_FIFO_W = 4 + 1 + PRB_W + RE_W + POS_W + LEN_W;
   localparam TAG_COUNT_W = 5;
 
   input wire clk;
@@ -162,6 +171,15 @@ module gsic_rd #(
   input wire pb_ready;
   output wire [AXI_DATA_W-1:0] pb_data;
 
+  output wire est_valid;
+  input wire est_ready;
+  output wire [AXI_DATA_W-1:0] est_data;
+  output wire est_first;
+  output wire [EST_OFFSET_W-1:0] est_offset;
+  input wire [VBAR_SETS-1:0] vbar_free;
+  output wire est_fill_start;
+  output wire est_fill_set;
+
   output wire rd_cut_valid;
   output wire [RE_W-1:0] rd_cut_re;
   output wire [PRB_W-1:0] rd_cut_prb;
@@ -173,6 +191,7 @@ module gsic_rd #(
   wire tag_push_h;
   wire tag_push_y;
   wire tag_push_p;
+  wire tag_push_e;
   wire tag_push_bank;
   wire [PRB_W-1:0] tag_push_prb;
   wire [RE_W-1:0] tag_push_re;
@@ -208,6 +227,32 @@ module gsic_rd #(
   wire [QP_W-1:0] stream_qp;
   wire [RE_PRB_W-1:0] stream_rp;
   wire [RE_PRB_W-1:0] stream_res;
+
+  // Estimate read between the two sides
+  wire setup;
+  wire e_ready;
+  wire e_issued_all;
+  wire [AXI_ADDR_W-1:0] e_addr;
+  wire [LEN_W-1:0] e_arlen;
+  wire [PRB_W-1:0] e_prb_done;
+  wire pick_e;
+  wire [PRB_W-1:0] e_prb_abs;
+  wire [RE_W-1:0] e_re;
+  wire e_run_start;
+  wire [EST_OFFSET_W-1:0] e_offset;
+  wire [AXI_DATA_W-1:0] land_data;
+  wire est_write;
+  wire est_drop;
+  wire est_wr_first;
+  wire [EST_OFFSET_W-1:0] est_wr_offset;
+  wire [RE_W-1:0] est_wr_re;
+
+  // An estimate burst carries the PRB and first RE of its PRB, as H does, and
+  // in place of a position the run's start flag and byte offset
+  wire [PRB_W-1:0] tag_in_prb = tag_push_e ? e_prb_abs : tag_push_prb;
+  wire [RE_W-1:0] tag_in_re = tag_push_e ? e_re : tag_push_re;
+  wire [POS_W-1:0] tag_in_pos = tag_push_e ?
+      {{(POS_W - EST_OFFSET_W - 1) {1'b0}}, e_run_start, e_offset} : tag_push_pos;
 
   gsic_rd_issue #(
       .AXI_ADDR_W(AXI_ADDR_W)
@@ -247,6 +292,7 @@ module gsic_rd #(
       .tag_h           (tag_push_h),
       .tag_y           (tag_push_y),
       .tag_p           (tag_push_p),
+      .tag_e           (tag_push_e),
       .tag_bank        (tag_push_bank),
       .tag_prb         (tag_push_prb),
       .tag_re          (tag_push_re),
@@ -258,6 +304,13 @@ module gsic_rd #(
       .ret_bank        (ret_bank),
       .ret_err         (ret_err),
       .y_pop           (y_pop),
+      .e_ready         (e_ready),
+      .e_issued_all    (e_issued_all),
+      .e_addr          (e_addr),
+      .e_arlen         (e_arlen),
+      .e_prb_done      (e_prb_done),
+      .pick_e          (pick_e),
+      .setup           (setup),
       .pb_free_slots   (pb_free_slots),
       .pb_reserve      (pb_reserve),
       .pb_reserve_beats(pb_reserve_beats),
@@ -287,10 +340,11 @@ module gsic_rd #(
         tag_push_h,
         tag_push_y,
         tag_push_p,
+        tag_push_e,
         tag_push_bank,
-        tag_push_prb,
-        tag_push_re,
-        tag_push_pos,
+        tag_in_prb,
+        tag_in_re,
+        tag_in_pos,
         tag_push_len
       }),
       .out_valid(tag_valid),
@@ -319,7 +373,8 @@ module gsic_rd #(
       .tag_h           (tag_head[TAG_FIFO_W-1]),
       .tag_y           (tag_head[TAG_FIFO_W-2]),
       .tag_p           (tag_head[TAG_FIFO_W-3]),
-      .tag_bank        (tag_head[TAG_FIFO_W-4]),
+      .tag_e           (tag_head[TAG_FIFO_W-4]),
+      .tag_bank        (tag_head[TAG_FIFO_W-5]),
       .tag_prb         (tag_head[RE_W+POS_W+LEN_W+:PRB_W]),
       .tag_re          (tag_head[POS_W+LEN_W+:RE_W]),
       .tag_pos         (tag_head[LEN_W+:POS_W]),
@@ -349,6 +404,12 @@ module gsic_rd #(
       .pb_valid        (pb_valid),
       .pb_ready        (pb_ready),
       .pb_data         (pb_data),
+      .land_data       (land_data),
+      .est_write       (est_write),
+      .est_drop        (est_drop),
+      .est_first       (est_wr_first),
+      .est_offset      (est_wr_offset),
+      .est_re          (est_wr_re),
       .ret_valid       (ret_valid),
       .ret_h           (ret_h),
       .ret_job         (ret_job),
@@ -357,6 +418,49 @@ module gsic_rd #(
       .cut_valid       (rd_cut_valid),
       .cut_re          (rd_cut_re),
       .cut_prb         (rd_cut_prb)
+  );
+
+  gsic_rd_est #(
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_est (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (rst_n),
+      .flush         (flush),
+      .job_start     (job_start),
+      .setup         (setup),
+      .cfg_op        (cfg_op),
+      .cfg_nsym      (cfg_nsym),
+      .cfg_prb_first (cfg_prb_first),
+      .cfg_prb_count (cfg_prb_count),
+      .cfg_prior_addr(cfg_prior_addr),
+      .stream_bytes  (stream_bytes),
+      .cut_valid     (rd_cut_valid),
+      .cut_re        (rd_cut_re),
+      .vbar_free     (vbar_free),
+      .est_fill_start(est_fill_start),
+      .est_fill_set  (est_fill_set),
+      .pick          (pick_e),
+      .e_ready       (e_ready),
+      .e_issued_all  (e_issued_all),
+      .e_addr        (e_addr),
+      .e_arlen       (e_arlen),
+      .e_prb_done    (e_prb_done),
+      .e_prb_abs     (e_prb_abs),
+      .e_re          (e_re),
+      .e_run_start   (e_run_start),
+      .e_offset      (e_offset),
+      .wr_en         (est_write),
+      .wr_data       (land_data),
+      .wr_first      (est_wr_first),
+      .wr_offset     (est_wr_offset),
+      .wr_re         (est_wr_re),
+      .drop          (est_drop),
+      .est_valid     (est_valid),
+      .est_ready     (est_ready),
+      .est_data      (est_data),
+      .est_first     (est_first),
+      .est_offset    (est_offset)
   );
 
   assign m_axi_arid    = {AXI_ID_W{1'b0}};

@@ -2,9 +2,9 @@
 // At job start we form the first H chunk address by shift-add, while
 // gsic_rd_ywin forms the y window, then walk H(i) chunk by chunk and cut each
 // chunk into bursts that end at the chunk end and at every 4 KB boundary.
-// Descriptor fetches win the AR slot, then H, then the prior stream of op
-// SOFT (gsic_rd_pwin), then y, and every burst pushes its tag for the
-// landing side.
+// Descriptor fetches win the AR slot, then H, then in op SOFT the estimate
+// read (gsic_rd_est) and the prior stream (gsic_rd_pwin), then y, and every
+// burst pushes its tag for the landing side.
 module gsic_rd_issue #(
     parameter AXI_ADDR_W = 40
 ) (
@@ -43,6 +43,7 @@ module gsic_rd_issue #(
     tag_h,
     tag_y,
     tag_p,
+    tag_e,
     tag_bank,
     tag_prb,
     tag_re,
@@ -54,6 +55,13 @@ module gsic_rd_issue #(
     ret_bank,
     ret_err,
     y_pop,
+    e_ready,
+    e_issued_all,
+    e_addr,
+    e_arlen,
+    e_prb_done,
+    pick_e,
+    setup,
     pb_free_slots,
     pb_reserve,
     pb_reserve_beats,
@@ -132,6 +140,7 @@ module gsic_rd_issue #(
   output reg tag_h;
   output reg tag_y;
   output reg tag_p;
+  output reg tag_e;
   output reg tag_bank;
   output reg [PRB_W-1:0] tag_prb;
   output reg [RE_W-1:0] tag_re;
@@ -145,6 +154,14 @@ module gsic_rd_issue #(
   input wire ret_err;
 
   input wire y_pop;
+
+  input wire e_ready;
+  input wire e_issued_all;
+  input wire [AXI_ADDR_W-1:0] e_addr;
+  input wire [LEN_W-1:0] e_arlen;
+  input wire [PRB_W-1:0] e_prb_done;
+  output wire pick_e;
+  output wire setup;
 
   input wire [SLOT_COUNT_W-1:0] pb_free_slots;
   output wire pb_reserve;
@@ -283,26 +300,33 @@ module gsic_rd_issue #(
   wire h_cut = cut_valid && (h_re_reg >= cut_re);
   wire h_bank_ok = h_bank_free[h_bank] && !claim_reg[h_bank] && !fill_active_reg[h_bank];
 
-  // Arbitration: descriptor, then H, then prior, then y
+  // Arbitration: descriptor, then H, then estimate, then prior, then y
   wire ar_free = !ar_valid_reg || m_axi_arready;
   wire can_issue = run && !flush && ar_free && (out_count_reg != OUT_MAX);
   wire job_issue = job_active_reg && !setup_reg && !flush && !job_start;
   wire h_want = job_issue && h_pending && !h_cut && (h_busy_reg || h_bank_ok);
+  wire e_want = job_issue && e_ready;
   wire p_want = job_issue && p_ready;
   wire y_want = job_issue && y_ready;
   wire pick_desc = can_issue && desc_req_valid;
   wire pick_h = can_issue && !desc_req_valid && h_want;
-  wire pick_p = can_issue && !desc_req_valid && !h_want && p_want;
-  wire pick_y = can_issue && !desc_req_valid && !h_want && !p_want && y_want;
-  wire pick_job = pick_h || pick_p || pick_y;
+  wire pick_later = can_issue && !desc_req_valid && !h_want && !e_want;
+  wire pick_p = pick_later && p_want;
+  wire pick_y = pick_later && !p_want && y_want;
+  wire pick_job = pick_h || pick_e || pick_p || pick_y;
   wire ar_load = pick_desc || pick_job;
   wire h_issued_all = !h_pending || h_cut;
+
+  // y of a PRB waits for its H and, in op SOFT, for its estimate, because
+  // the array takes y of a PRB only once the PRB's filter is placed
+  wire [PRB_W-1:0] y_prb_bound = (e_prb_done < h_prb_reg) ? e_prb_done : h_prb_reg;
 
   // Tag of the chosen burst
   always @* begin
     tag_h    = 1'b0;
     tag_y    = 1'b0;
     tag_p    = 1'b0;
+    tag_e    = 1'b0;
     tag_bank = 1'b0;
     tag_prb  = {PRB_W{1'b0}};
     tag_re   = {RE_W{1'b0}};
@@ -317,6 +341,9 @@ module gsic_rd_issue #(
       tag_re   = h_re_reg;
       tag_pos  = {{(POS_W - CHUNK_W) {1'b0}}, h_cur_pos};
       tag_len  = h_len[LEN_W-1:0] - 1'b1;
+    end else if (pick_e) begin
+      tag_e   = 1'b1;
+      tag_len = e_arlen;
     end else if (pick_p) begin
       tag_p   = 1'b1;
       tag_len = p_arlen;
@@ -345,6 +372,8 @@ module gsic_rd_issue #(
         ar_addr_next = {desc_req_addr[AXI_ADDR_W-1:AXI_BEAT_SHIFT], {AXI_BEAT_SHIFT{1'b0}}};
       end else if (pick_h) begin
         ar_addr_next = h_cur_addr;
+      end else if (pick_e) begin
+        ar_addr_next = e_addr;
       end else if (pick_p) begin
         ar_addr_next = p_cur_addr;
       end else begin
@@ -519,7 +548,7 @@ module gsic_rd_issue #(
       .cfg_y_addr   (cfg_y_addr),
       .cfg_y_stride (cfg_y_stride),
       .cfg_rd_lead  (cfg_rd_lead),
-      .h_prb        (h_prb_reg),
+      .h_prb        (y_prb_bound),
       .p_active     (p_active),
       .p_first_re   (p_first_re),
       .y_pop        (y_pop),
@@ -567,13 +596,14 @@ module gsic_rd_issue #(
       .stream_res    (stream_res)
   );
 
+  assign pick_e           = can_issue && !desc_req_valid && !h_want && e_want;
   assign pb_reserve       = pick_p;
   assign pb_reserve_beats = {1'b0, p_arlen} + 1'b1;
 
   // Job end and bus idle
   always @* begin
     rd_done_next = job_active_reg && !setup_reg && h_issued_all && y_issued_all && p_issued_all &&
-        (job_out_reg == {OUT_W{1'b0}}) && (fill_active_reg == 2'b00);
+        e_issued_all && (job_out_reg == {OUT_W{1'b0}}) && (fill_active_reg == 2'b00);
     if (flush || job_start) begin
       rd_done_next = 1'b0;
     end
@@ -658,5 +688,6 @@ module gsic_rd_issue #(
   assign h_land_bank    = h_land_bank_reg;
   assign h_land_err     = h_land_err_reg;
   assign rd_done        = rd_done_reg;
+  assign setup          = setup_reg;
 
 endmodule

@@ -2,9 +2,10 @@
 // An input register takes the beat, and the current tag sends it to gsic_regs
 // (descriptor half), into the H bank (one column and segment per write, two
 // writes for a 16-antenna beat), into the y landing FIFO or, in op SOFT, into
-// the prior buffer. An error beat sets the cut, the lowest so far wins, and
-// nothing at or past it is passed on. A prior beat has no RE in its tag, so
-// we step F, the first RE of each prior beat, with its PRB as beats land.
+// the prior buffer or the estimate buffer. An error beat sets the cut, the
+// lowest so far wins, and nothing at or past it is passed on. A prior beat
+// has no RE in its tag, so we step F, the first RE of each prior beat, with
+// its PRB as beats land.
 module gsic_rd_land #(
     parameter NUM_ANT = 64
 ) (
@@ -25,6 +26,7 @@ module gsic_rd_land #(
     tag_h,
     tag_y,
     tag_p,
+    tag_e,
     tag_bank,
     tag_prb,
     tag_re,
@@ -55,6 +57,12 @@ module gsic_rd_land #(
     pb_valid,
     pb_ready,
     pb_data,
+    land_data,
+    est_write,
+    est_drop,
+    est_first,
+    est_offset,
+    est_re,
     ret_valid,
     ret_h,
     ret_job,
@@ -100,6 +108,7 @@ module gsic_rd_land #(
   input wire tag_h;
   input wire tag_y;
   input wire tag_p;
+  input wire tag_e;
   input wire tag_bank;
   input wire [PRB_W-1:0] tag_prb;
   input wire [RE_W-1:0] tag_re;
@@ -135,6 +144,13 @@ module gsic_rd_land #(
   input wire pb_ready;
   output wire [AXI_DATA_W-1:0] pb_data;
 
+  output wire [AXI_DATA_W-1:0] land_data;
+  output wire est_write;
+  output wire est_drop;
+  output wire est_first;
+  output wire [EST_OFFSET_W-1:0] est_offset;
+  output wire [RE_W-1:0] est_re;
+
   output wire ret_valid;
   output wire ret_h;
   output wire ret_job;
@@ -156,6 +172,8 @@ module gsic_rd_land #(
   reg cur_y_next;
   reg cur_p_reg;
   reg cur_p_next;
+  reg cur_e_reg;
+  reg cur_e_next;
   reg cur_bank_reg;
   reg cur_bank_next;
   reg [LEN_W-1:0] cur_len_reg;
@@ -208,7 +226,7 @@ module gsic_rd_land #(
   wire ybuf_full;
   wire beat_here = r0_valid_reg && cur_valid_reg;
   wire beat_last = (cur_beat_reg == cur_len_reg);
-  wire is_desc = !cur_h_reg && !cur_y_reg && !cur_p_reg;
+  wire is_desc = !cur_h_reg && !cur_y_reg && !cur_p_reg && !cur_e_reg;
 
   // Antenna decode, loaded at job_start and held for the job. It takes
   // effect one cycle after job_start, which is safe because no H or y beat
@@ -263,14 +281,20 @@ module gsic_rd_land #(
   wire p_re_wrap = (p_re_step >= {1'b0, stream_res});
   wire [RE_PRB_W-1:0] p_re_wrapped = p_re_step[RE_PRB_W-1:0] - stream_res;
 
-  // A 16-antenna H beat holds two columns and takes two cycles. A prior beat
-  // always has its slot, so it never waits.
+  // Estimate beats carry the first RE of their PRB in the tag, as H beats do,
+  // and the first beat of a burst that starts a run keeps the tag's run
+  // sideband
+  wire e_keep = !flush && !r0_err_reg && !(cut_valid_reg && (cur_re_reg >= cut_re_reg));
+  wire e_run_first = (cur_beat_reg == {LEN_W{1'b0}}) && pos_reg[EST_OFFSET_W];
+
+  // A 16-antenna H beat holds two columns and takes two cycles. A prior or
+  // estimate beat always has its slot, so it never waits.
   reg take;
 
   always @* begin
     if (!beat_here) begin
       take = 1'b0;
-    end else if (flush || is_desc || cur_p_reg) begin
+    end else if (flush || is_desc || cur_p_reg || cur_e_reg) begin
       take = 1'b1;
     end else if (cur_h_reg) begin
       take = !h_split || split_reg;
@@ -283,6 +307,7 @@ module gsic_rd_land #(
   wire y_write = take && cur_y_reg && y_keep;
   wire p_land = take && cur_p_reg;
   wire p_write = p_land && p_keep;
+  wire e_land = take && cur_e_reg;
 
   assign m_axi_rready = run && (!r0_valid_reg || take);
   assign tag_pop = tag_valid && (!cur_valid_reg || retire);
@@ -294,6 +319,7 @@ module gsic_rd_land #(
     cur_h_next     = cur_h_reg;
     cur_y_next     = cur_y_reg;
     cur_p_next     = cur_p_reg;
+    cur_e_next     = cur_e_reg;
     cur_bank_next  = cur_bank_reg;
     cur_len_next   = cur_len_reg;
     cur_beat_next  = cur_beat_reg;
@@ -323,6 +349,7 @@ module gsic_rd_land #(
       cur_h_next     = tag_h;
       cur_y_next     = tag_y;
       cur_p_next     = tag_p;
+      cur_e_next     = tag_e;
       cur_bank_next  = tag_bank;
       cur_len_next   = tag_len;
       cur_beat_next  = {LEN_W{1'b0}};
@@ -364,7 +391,7 @@ module gsic_rd_land #(
     if (cur_p_reg) begin
       cut_candidate     = pf_reg;
       cut_candidate_prb = p_prb_reg;
-    end else if (cur_h_reg) begin
+    end else if (cur_h_reg || cur_e_reg) begin
       cut_candidate     = cur_re_reg;
       cut_candidate_prb = cur_prb_reg;
     end else begin
@@ -401,6 +428,7 @@ module gsic_rd_land #(
       cur_h_reg      <= 1'b0;
       cur_y_reg      <= 1'b0;
       cur_p_reg      <= 1'b0;
+      cur_e_reg      <= 1'b0;
       cur_bank_reg   <= 1'b0;
       cur_len_reg    <= {LEN_W{1'b0}};
       cur_beat_reg   <= {LEN_W{1'b0}};
@@ -420,6 +448,7 @@ module gsic_rd_land #(
       cur_h_reg      <= cur_h_next;
       cur_y_reg      <= cur_y_next;
       cur_p_reg      <= cur_p_next;
+      cur_e_reg      <= cur_e_next;
       cur_bank_reg   <= cur_bank_next;
       cur_len_reg    <= cur_len_next;
       cur_beat_reg   <= cur_beat_next;
@@ -520,6 +549,12 @@ module gsic_rd_land #(
   assign h_wr_col       = h_wr_col_reg;
   assign h_wr_seg       = h_wr_seg_reg;
   assign h_wr_data      = h_wr_data_reg;
+  assign land_data      = r0_data_reg;
+  assign est_write      = e_land && e_keep;
+  assign est_drop       = e_land && !e_keep;
+  assign est_first      = e_run_first;
+  assign est_offset     = e_run_first ? pos_reg[EST_OFFSET_W-1:0] : {EST_OFFSET_W{1'b0}};
+  assign est_re         = cur_re_reg;
   assign ret_valid      = retire;
   assign ret_h          = cur_h_reg;
   assign ret_job        = !is_desc;

@@ -2,8 +2,9 @@
 // During job setup we form the first y chunk address from prb_first * 3 and
 // the window W = min(b * floor(lead / layers), 64 beats) by a serial divide.
 // The cursor then walks y(prb, sym) chunk by chunk, and a burst is offered
-// only for a PRB whose H is fully issued and while the window has room. In op
-// SOFT a burst also waits until the prior beats of its last RE are issued.
+// only for a PRB whose H (and in op SOFT its estimate) is fully issued and
+// while the window has room. In op SOFT a burst also waits until the prior
+// beats of its last RE are issued.
 module gsic_rd_ywin #(
     parameter AXI_ADDR_W = 40
 ) (
