@@ -49,6 +49,14 @@ module gsic_rd_checker #(
     input logic                  pb_valid,
     input logic                  pb_ready,
     input logic [        1023:0] pb_data,
+    input logic                  est_valid,
+    input logic                  est_ready,
+    input logic [        1023:0] est_data,
+    input logic                  est_first,
+    input logic [           6:0] est_offset,
+    input logic [           1:0] vbar_free,
+    input logic                  est_fill_start,
+    input logic                  est_fill_set,
 
     // Internal state
     input logic [ 4:0] out_count,
@@ -86,7 +94,21 @@ module gsic_rd_checker #(
     input logic [2:0] pb_reserve_beats,
     input logic [3:0] pb_free,
     input logic [3:0] pb_reserved,
-    input logic [3:0] pb_held
+    input logic [3:0] pb_held,
+
+    // Estimate read
+    input logic                  tag_push_e,
+    input logic [          15:0] tag_in_re,
+    input logic                  pick_e,
+    input logic [AXI_ADDR_W-1:0] e_addr,
+    input logic [           2:0] e_len,
+    input logic [           3:0] e_run_left,
+    input logic [           2:0] e_free,
+    input logic [           2:0] e_reserved,
+    input logic [           2:0] e_held,
+    input logic                  e_write,
+    input logic                  e_drop,
+    input logic                  cur_e
 );
 
   import gsic_tb_pkg::fail;
@@ -416,11 +438,109 @@ module gsic_rd_checker #(
   assert property (rd_done |-> pb_reserved == 0)
   else fail("gsic_rd: rd_done with a prior beat still to land");
 
+  // Estimate read: bursts of 1 to 4 beats inside one run and one 4 KB page,
+  // issued only into free slots of the 4-beat buffer and never for a PRB at
+  // or past the cut
+  localparam int EST_SLOTS = 4;
+  localparam int PAGE_BEATS = 32;
+
+  est_burst_shape :
+  assert property (pick_e |-> e_len != 0 && e_len <= 3'd4 && {1'b0, e_len} <= e_run_left &&
+                   int'(e_addr[11:7]) + int'(e_len) <= PAGE_BEATS)
+  else
+    fail($sformatf(
+         "gsic_rd: estimate burst of %0d beats at %h with %0d beats left in its run",
+         e_len,
+         e_addr,
+         e_run_left
+         ));
+
+  est_reserve_free :
+  assert property (pick_e |-> e_len <= e_free)
+  else fail($sformatf("gsic_rd: estimate burst of %0d beats with %0d slots free", e_len, e_free));
+
+  est_slots_add_up :
+  assert property (int'(e_free) + int'(e_reserved) + int'(e_held) == EST_SLOTS)
+  else
+    fail($sformatf(
+         "gsic_rd: estimate slots %0d free, %0d reserved, %0d held", e_free, e_reserved, e_held));
+
+  // Beats that return during a flush find the counts held empty
+  est_land_reserved :
+  assert property (disable iff (!rst_n || flush)
+      e_write || e_drop |-> !(e_write && e_drop) && e_reserved != 0)
+  else fail("gsic_rd: estimate beat landed or dropped without a reserved slot");
+
+  est_none_past_cut :
+  assert property (tag_push_e |-> !(rd_cut_valid && tag_in_re >= rd_cut_re))
+  else
+    fail($sformatf(
+         "gsic_rd: estimate burst for the PRB at RE %0d issued with the cut at RE %0d",
+         tag_in_re,
+         rd_cut_re
+         ));
+
+  est_never_refused :
+  assert property (r0_valid && cur_e |-> take)
+  else fail("gsic_rd: an estimate beat held R");
+
+  // The est port: a beat stays, with its sideband, until gsic_soft takes it
+  est_held_until_taken :
+  assert property (disable iff (!rst_n || flush || job_start)
+      est_valid && !est_ready |=> est_valid && $stable(
+      {est_data, est_first, est_offset}
+  ))
+  else fail("gsic_rd: estimate beat dropped or changed before it was taken");
+
+  est_offset_on_first :
+  assert property (est_valid && !est_first |-> est_offset == '0)
+  else fail("gsic_rd: estimate offset on a beat that starts no run");
+
+  est_from_buffer :
+  assert property (est_valid |-> e_held != 0)
+  else fail("gsic_rd: estimate beat offered from an empty buffer");
+
+  est_quiet_in_flush :
+  assert property (flush || job_start |-> !est_valid)
+  else fail("gsic_rd: estimate beat offered during flush or job_start");
+
+  est_cleared :
+  assert property (job_start || flush |=> int'(e_free) == EST_SLOTS && !est_valid)
+  else fail("gsic_rd: estimate buffer not empty after job_start or flush");
+
+  est_only_in_soft :
+  assert property (tag_push_e || est_fill_start |-> job_soft)
+  else fail("gsic_rd: estimate read in a SIC or MMSE job");
+
+  done_est_returned :
+  assert property (rd_done |-> e_reserved == 0)
+  else fail("gsic_rd: rd_done with an estimate beat still to land");
+
+  // A vbar set is taken only while sched shows it free, and not again until
+  // sched has dropped its free flag
+  logic [1:0] vbar_prev;
+  logic [1:0] vbar_taken;
+  always_ff @(posedge clk) begin
+    vbar_prev <= vbar_free;
+    if (!rst_n || flush || job_start) vbar_taken <= '0;
+    else begin
+      for (int s = 0; s < 2; s++) begin
+        if (est_fill_start && est_fill_set == s[0]) vbar_taken[s] <= 1'b1;
+        else if (!vbar_free[s]) vbar_taken[s] <= 1'b0;
+      end
+    end
+  end
+
+  est_fill_free_set :
+  assert property (est_fill_start |-> vbar_prev[est_fill_set] && !vbar_taken[est_fill_set])
+  else fail($sformatf("gsic_rd: vbar set %0d taken while not free", est_fill_set));
+
   // Nothing is offered or accepted in reset
   quiet_in_reset :
   assert property (disable iff (1'b0)
       !rst_n |-> !m_axi_arvalid && !m_axi_rready && !desc_req_ready && !desc_rsp_valid &&
-      !h_fill_start && !h_wr_valid && !h_land_valid && !y_valid && !pb_valid)
+      !h_fill_start && !h_wr_valid && !h_land_valid && !y_valid && !pb_valid && !est_valid &&
+      !est_fill_start)
   else fail("gsic_rd: a valid or ready output is high in reset");
 
 endmodule
@@ -471,6 +591,14 @@ bind gsic_rd gsic_rd_checker #(
     .pb_valid(pb_valid),
     .pb_ready(pb_ready),
     .pb_data(pb_data),
+    .est_valid(est_valid),
+    .est_ready(est_ready),
+    .est_data(est_data),
+    .est_first(est_first),
+    .est_offset(est_offset),
+    .vbar_free(vbar_free),
+    .est_fill_start(est_fill_start),
+    .est_fill_set(est_fill_set),
     .out_count(u_issue.out_count_reg),
     .job_out(u_issue.job_out_reg),
     .fill_active(u_issue.fill_active_reg),
@@ -504,7 +632,19 @@ bind gsic_rd gsic_rd_checker #(
     .pb_reserve_beats(pb_reserve_beats),
     .pb_free(pb_free_slots),
     .pb_reserved(u_land.pb_reserved),
-    .pb_held(u_land.pb_held)
+    .pb_held(u_land.pb_held),
+    .tag_push_e(tag_push_e),
+    .tag_in_re(tag_in_re),
+    .pick_e(pick_e),
+    .e_addr(e_addr),
+    .e_len(u_est.len),
+    .e_run_left(u_est.run_left_reg),
+    .e_free(u_est.free_reg),
+    .e_reserved(u_est.reserved_reg),
+    .e_held(u_est.held_reg),
+    .e_write(est_write),
+    .e_drop(est_drop),
+    .cur_e(u_land.cur_e_reg)
 );
 
 // ---------------------------------------------------------------------------

@@ -33,8 +33,11 @@ module tb_rd;
   localparam int KIND_H = 1;
   localparam int KIND_Y = 2;
   localparam int KIND_P = 3;
+  localparam int KIND_E = 4;
 
   localparam int PRIOR_SLOTS = 12;
+  localparam int EST_SLOTS = 4;
+  localparam int EST_RUNS_MAX = 4;
   localparam logic [3:0] OP_SOFT = 4'd2;
 
   typedef struct {
@@ -78,6 +81,25 @@ module tb_rd;
     int              expect_cut_prb;
     // 1: a flush with prior beats outstanding, 2: with prior beats landed
     int              flush_prior_check;
+    // Estimate read: gsic_soft's stand-in for the estimator (its stall rate,
+    // or taking PRB 0 only), sched's release of a vbar set (the cycles after
+    // the PRB's estimate is in and its H has landed), one error beat given
+    // by PRB, run and beat within the run, and what the case must contain
+    int              est_stall;
+    bit              est_park;
+    int              vbar_delay_min;
+    int              vbar_delay_max;
+    int              est_err_prb;
+    int              est_err_run;
+    int              est_err_beat;
+    // 1: a flush with estimate beats outstanding, 2: with estimate beats held
+    int              flush_est_check;
+    bit              est_left_check;
+    int              expect_run_beats;
+    bit              est_page_check;
+    bit              est_shared_check;
+    bit              vbar_wait_check;
+    bit              est_discard_check;
   } job_t;
 
   typedef struct {
@@ -88,7 +110,18 @@ module tb_rd;
     int              first_beat;
     int              first_re;
     bit              first_of_prb;
+    bit              run_start;
+    int              offset;
   } rd_burst_t;
+
+  // An estimate beat as it must reach gsic_soft
+  typedef struct {
+    int beat;
+    int prb;
+    int prb_re;
+    bit first;
+    int offset;
+  } est_beat_t;
 
   typedef struct {
     longint unsigned addr;
@@ -129,6 +162,14 @@ module tb_rd;
   wire                   pb_valid;
   logic                  pb_ready = 1'b0;
   wire  [        1023:0] pb_data;
+  wire                   est_valid;
+  logic                  est_ready = 1'b0;
+  wire  [        1023:0] est_data;
+  wire                   est_first;
+  wire  [           6:0] est_offset;
+  logic [           1:0] vbar_free = 2'b00;
+  wire                   est_fill_start;
+  wire                   est_fill_set;
   logic [           1:0] h_bank_free;
   wire                   h_fill_start;
   wire                   h_fill_bank;
@@ -234,6 +275,14 @@ module tb_rd;
       .pb_valid      (pb_valid),
       .pb_ready      (pb_ready),
       .pb_data       (pb_data),
+      .est_valid     (est_valid),
+      .est_ready     (est_ready),
+      .est_data      (est_data),
+      .est_first     (est_first),
+      .est_offset    (est_offset),
+      .vbar_free     (vbar_free),
+      .est_fill_start(est_fill_start),
+      .est_fill_set  (est_fill_set),
       .rd_cut_valid  (rd_cut_valid),
       .rd_cut_re     (rd_cut_re),
       .rd_cut_prb    (rd_cut_prb),
@@ -366,6 +415,54 @@ module tb_rd;
     return int'(((longint'(re) + 1) * longint'(prior_re_bytes(j)) - 1) / longint'(BEAT_BYTES)) + 1;
   endfunction
 
+  // Estimate read (release 1.2 contract, section 1): n_s = min(nsym, 4) runs
+  // of 12 / n_s REs per PRB, run i from symbol floor(i nsym / n_s) at
+  // subcarrier i 12 / n_s, read in the whole beats that hold its bytes
+  function automatic int est_runs(job_t j);
+    return (j.nsym < EST_RUNS_MAX) ? j.nsym : EST_RUNS_MAX;
+  endfunction
+
+  function automatic int est_run_res(job_t j);
+    return RE_PER_PRB / est_runs(j);
+  endfunction
+
+  function automatic int est_run_re(job_t j, int prb, int run);
+    int symbol = (run * j.nsym) / est_runs(j);
+    return prb_res(j) * prb + RE_PER_PRB * symbol + run * est_run_res(j);
+  endfunction
+
+  function automatic int est_run_first_beat(job_t j, int prb, int run);
+    longint first_byte = longint'(est_run_re(j, prb, run)) * longint'(prior_re_bytes(j));
+    return int'(first_byte / longint'(BEAT_BYTES));
+  endfunction
+
+  function automatic int est_run_last_beat(job_t j, int prb, int run);
+    int     end_re = est_run_re(j, prb, run) + est_run_res(j);
+    longint end_byte = longint'(end_re) * longint'(prior_re_bytes(j));
+    return int'((end_byte - 1) / longint'(BEAT_BYTES));
+  endfunction
+
+  function automatic int est_run_offset(job_t j, int prb, int run);
+    longint first_byte = longint'(est_run_re(j, prb, run)) * longint'(prior_re_bytes(j));
+    return int'(first_byte % longint'(BEAT_BYTES));
+  endfunction
+
+  // The first RE of the lowest PRB whose estimate reads stream beat b, or -1
+  function automatic int est_beat_cut(job_t j, int beat);
+    for (int p = 0; p < j.prb_count; p++) begin
+      for (int i = 0; i < est_runs(j); i++) begin
+        if (beat >= est_run_first_beat(j, p, i) && beat <= est_run_last_beat(j, p, i))
+          return p * prb_res(j);
+      end
+    end
+    return -1;
+  endfunction
+
+  // Stream beat of the error beat given by PRB, run and beat within the run
+  function automatic int est_error_beat(job_t j);
+    return est_run_first_beat(j, j.est_err_prb, j.est_err_run) + j.est_err_beat;
+  endfunction
+
   // Last RE read by a y burst
   function automatic int burst_last_re(job_t j, rd_burst_t burst);
     int last = burst.first_beat + burst.beats - 1;
@@ -392,10 +489,12 @@ module tb_rd;
       burst.kind = kind;
       burst.prb = prb;
       burst.first_beat = first_beat + done;
-      if (kind == KIND_H) burst.first_re = prb * prb_res(j);
+      if (kind == KIND_H || kind == KIND_E) burst.first_re = prb * prb_res(j);
       else if (kind == KIND_P) burst.first_re = prior_first_re(j, first_beat + done);
       else burst.first_re = beat_first_re(j, first_beat + done);
       burst.first_of_prb = (kind == KIND_H) && (done == 0);
+      burst.run_start = 0;
+      burst.offset = 0;
       list.push_back(burst);
       done += length;
     end
@@ -419,12 +518,20 @@ module tb_rd;
         prb   = j.prb_first + j.y_err_re / prb_res(j);
       end
     end
-    if (j.is_soft && j.prior_err_beat >= 0) begin
-      int first = prior_first_re(j, j.prior_err_beat);
-      if (!valid || first < re) begin
-        valid = 1;
-        re    = first;
-        prb   = j.prb_first + first / prb_res(j);
+    // An error beat of the prior stream fails both of its readers: the
+    // stream cuts at the first RE of the beat, and an estimate run that holds
+    // the beat cuts at the first RE of the run's PRB
+    for (int e = 0; e < 2; e++) begin
+      int beat = (e == 0) ? j.prior_err_beat : ((j.est_err_prb >= 0) ? est_error_beat(j) : -1);
+      if (j.is_soft && beat >= 0) begin
+        int first = prior_first_re(j, beat);
+        int est_first_re = est_beat_cut(j, beat);
+        if (est_first_re >= 0 && est_first_re < first) first = est_first_re;
+        if (!valid || first < re) begin
+          valid = 1;
+          re    = first;
+          prb   = j.prb_first + first / prb_res(j);
+        end
       end
     end
   endfunction
@@ -587,6 +694,42 @@ module tb_rd;
   longint                total_order_checks = 0;
   int                    soft_jobs = 0;
 
+  // Estimate read state: bursts expected in order, beats kept at landing
+  // and not yet taken, the vbar sets as sched keeps them, and per PRB the
+  // beats expected and taken, whether the estimate is in and whether its
+  // set was released (the placement pass of that PRB has run)
+  rd_burst_t             e_expect               [ $];
+  est_beat_t             e_kept                 [ $];
+  int                    e_beats_of_prb         [];
+  int                    e_taken_of_prb         [];
+  bit                    e_released             [];
+  longint unsigned       e_release_cycle        [];
+  int                    e_issued = 0;
+  int                    e_bursts = 0;
+  int                    e_landed = 0;
+  int                    e_dropped = 0;
+  int                    e_delivered = 0;
+  int                    e_skipped = 0;
+  int                    e_fills = 0;
+  int                    e_max_held = 0;
+  int                    e_run_beats_max = 0;
+  int                    e_waited = 0;
+  bit                    e_page_cut = 0;
+  bit                    e_shared = 0;
+  bit                    set_owned              [ 2];
+  int                    set_owner              [ 2];
+  bit                    set_release_pending    [ 2];
+  longint unsigned       set_release_at         [ 2];
+  logic            [1:0] vbar_prev = 2'b00;
+  longint unsigned       est_offered_since = 0;
+  logic                  est_valid_prev = 1'b0;
+  logic                  est_ready_prev = 1'b0;
+  longint                total_est_beats = 0;
+  // Whether each burst chosen for AR is an estimate burst, from gsic_rd's tag,
+  // only to tell an estimate burst from a prior burst of the same beats
+  bit                    ar_is_est              [ $];
+  longint                total_est_bursts = 0;
+
   // Totals for the summary
   int                    jobs_done = 0;
   longint                total_res = 0;
@@ -610,6 +753,25 @@ module tb_rd;
     p_dropped   = 0;
     p_delivered = 0;
     p_max_held  = 0;
+    e_expect.delete();
+    e_kept.delete();
+    e_issued        = 0;
+    e_bursts        = 0;
+    e_landed        = 0;
+    e_dropped       = 0;
+    e_delivered     = 0;
+    e_skipped       = 0;
+    e_fills         = 0;
+    e_max_held      = 0;
+    e_run_beats_max = 0;
+    e_waited        = 0;
+    e_page_cut      = 0;
+    e_shared        = 0;
+    for (int s = 0; s < 2; s++) begin
+      set_owned[s]           = 0;
+      set_owner[s]           = -1;
+      set_release_pending[s] = 0;
+    end
     job_regions.delete();
     memory.beats.delete();
     fill_beats(DESC_AREA, DESC_SLOTS * 64 / BEAT_BYTES);
@@ -642,10 +804,43 @@ module tb_rd;
         add_region(y_chunk_address(j, p, t), 64'(y_chunk_bytes(j)));
       end
     end
+    e_beats_of_prb  = new[j.prb_count];
+    e_taken_of_prb  = new[j.prb_count];
+    e_released      = new[j.prb_count];
+    e_release_cycle = new[j.prb_count];
     if (j.is_soft) begin
+      int last_beat = -1;
       cut_chunk(p_expect, j, KIND_P, j.prior, prior_beats(j), 0, 0);
       fill_beats(j.prior, prior_beats(j));
       add_region(j.prior, longint'(prior_beats(j)) * BEAT_BYTES);
+      // Estimate bursts, run by run and PRB by PRB, each run cut into bursts
+      // of min(4, beats left in the run, beats to the next 4 KB boundary)
+      for (int p = 0; p < j.prb_count; p++) begin
+        for (int i = 0; i < est_runs(j); i++) begin
+          int first_beat = est_run_first_beat(j, p, i);
+          int beats = est_run_last_beat(j, p, i) - first_beat + 1;
+          int first_burst = e_expect.size();
+          check(first_beat >= 0 && first_beat + beats <= prior_beats(j), $sformatf(
+                "reference estimate run %0d of PRB %0d outside the prior stream", i, p));
+          cut_chunk(e_expect, j, KIND_E, prior_address(j, first_beat), beats, p, first_beat);
+          e_expect[first_burst].run_start = 1;
+          e_expect[first_burst].offset = est_run_offset(j, p, i);
+          e_expect[first_burst].first_of_prb = (i == 0);
+          if (e_expect.size() - first_burst > (beats + 3) / 4) e_page_cut = 1;
+          if (first_beat == last_beat) e_shared = 1;
+          last_beat = first_beat + beats - 1;
+          e_beats_of_prb[p] += beats;
+          if (beats > e_run_beats_max) e_run_beats_max = beats;
+        end
+      end
+      if (j.expect_run_beats >= 0)
+        check(e_run_beats_max == j.expect_run_beats, $sformatf(
+              "longest estimate run %0d beats, the case is built for %0d",
+              e_run_beats_max,
+              j.expect_run_beats
+              ));
+      if (j.est_page_check) check(e_page_cut, "no estimate run is cut at a 4 KB boundary");
+      if (j.est_shared_check) check(e_shared, "no two estimate runs share a beat");
     end
     memory.regions = desc_regions;
     foreach (job_regions[r]) memory.regions.push_back(job_regions[r]);
@@ -657,6 +852,8 @@ module tb_rd;
                 RESP_DECERR);
     if (j.is_soft && j.prior_err_beat >= 0)
       add_error(prior_address(j, j.prior_err_beat), RESP_SLVERR);
+    if (j.is_soft && j.est_err_prb >= 0)
+      add_error(prior_address(j, est_error_beat(j)), RESP_SLVERR);
     expected_cut(j, cut_valid, cut_re, cut_prb);
     // The worked examples of the interface specification
     if (j.expect_cut_re >= 0)
@@ -724,11 +921,19 @@ module tb_rd;
     rd_burst_t burst;
     longint    waiting;
     bit        fits;
+    bit        labeled_est;
+    bit        as_prior;
+    bit        as_est;
+    check(ar_is_est.size() != 0, "AR with no burst chosen");
+    labeled_est = (ar_is_est.size() != 0) ? ar_is_est.pop_front() : 1'b0;
+    as_prior = p_expect.size() != 0 && burst_matches(p_expect[0]);
+    as_est = e_expect.size() != 0 && burst_matches(e_expect[0]);
     check(out_all < MAX_OUTSTANDING, "a 17th burst was issued");
     check(m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000, $sformatf(
           "AR at %h with ARCACHE %b ARPROT %b", m_axi_araddr, m_axi_arcache, m_axi_arprot));
     if (desc_ar_expect.size() != 0 && m_axi_arlen == 0 &&
         m_axi_araddr == AXI_ADDR_W'(desc_ar_expect[0] & ~(64'(BEAT_BYTES) - 1))) begin
+      check(!labeled_est, "descriptor fetch tagged as an estimate burst");
       burst.kind  = KIND_DESC;
       burst.addr  = desc_ar_expect.pop_front();
       burst.beats = 1;
@@ -769,6 +974,27 @@ module tb_rd;
               ));
         total_order_checks++;
       end
+    end else if (as_est && (labeled_est || !as_prior)) begin
+      // Estimate bursts go in run order, PRB by PRB, each PRB in the vbar set
+      // it took, and only into free room of the 4-beat buffer
+      burst = e_expect.pop_front();
+      if (burst.first_of_prb)
+        check(e_fills == burst.prb + 1, $sformatf(
+              "first estimate burst of PRB %0d without its vbar set taken", burst.prb));
+      check(set_owned[burst.prb%2] && set_owner[burst.prb%2] == burst.prb, $sformatf(
+            "estimate burst of PRB %0d while its vbar set %0d is not taken for it",
+            burst.prb,
+            burst.prb % 2
+            ));
+      check(e_issued - e_delivered - e_dropped + burst.beats <= EST_SLOTS, $sformatf(
+            "estimate burst at %h of %0d beats issued with %0d beats reserved or held",
+            burst.addr,
+            burst.beats,
+            e_issued - e_delivered - e_dropped
+            ));
+      e_issued += burst.beats;
+      e_bursts++;
+      total_est_bursts++;
     end else if (p_expect.size() != 0 && burst_matches(p_expect[0])) begin
       burst = p_expect.pop_front();
       check(p_issued - p_delivered - p_dropped + burst.beats <= PRIOR_SLOTS, $sformatf(
@@ -779,15 +1005,22 @@ module tb_rd;
       p_issued += burst.beats;
     end else begin
       fail($sformatf(
-           "job %s: unexpected AR address %h ARLEN %0d (next H %h, next y %h, next prior %h)",
+           "job %s: unexpected AR address %h ARLEN %0d (next H %h, next y %h, next prior %h, next estimate %h)",
            job.name,
            m_axi_araddr,
            m_axi_arlen,
            h_expect.size() != 0 ? h_expect[0].addr : 0,
            y_expect.size() != 0 ? y_expect[0].addr : 0,
-           p_expect.size() != 0 ? p_expect[0].addr : 0
+           p_expect.size() != 0 ? p_expect[0].addr : 0,
+           e_expect.size() != 0 ? e_expect[0].addr : 0
            ));
     end
+    check(labeled_est == (burst.kind == KIND_E), $sformatf(
+          "AR at %h taken as kind %0d, tagged %0s an estimate burst",
+          m_axi_araddr,
+          burst.kind,
+          labeled_est ? "as" : "not as"
+          ));
     if (tb_cut_valid && burst.first_re >= tb_cut_re)
       check(
           ar_rise <= tb_cut_cycle + CUT_SLACK, $sformatf(
@@ -824,6 +1057,9 @@ module tb_rd;
       KIND_P: begin
         if (err) candidate = prior_first_re(job, burst.first_beat + r_beat);
       end
+      KIND_E: begin
+        if (err) candidate = burst.first_re;
+      end
       default: begin
         if (err) candidate = beat_first_re(job, burst.first_beat + r_beat);
       end
@@ -833,6 +1069,23 @@ module tb_rd;
       tb_cut_valid = 1;
       tb_cut_re    = candidate;
       tb_cut_cycle = cycle;
+    end
+    // An estimate beat is kept unless it is an error beat or its PRB starts at
+    // or past the cut
+    if (burst.kind == KIND_E) begin
+      if (!flush && !err && !(tb_cut_valid && burst.first_re >= tb_cut_re)) begin
+        est_beat_t beat;
+        beat.beat   = burst.first_beat + r_beat;
+        beat.prb    = burst.prb;
+        beat.prb_re = burst.first_re;
+        beat.first  = burst.run_start && r_beat == 0;
+        beat.offset = beat.first ? burst.offset : 0;
+        e_kept.push_back(beat);
+      end else begin
+        e_dropped++;
+      end
+      e_landed++;
+      total_est_beats++;
     end
     // A prior beat is kept unless it is an error beat or starts at or past the cut
     if (burst.kind == KIND_P) begin
@@ -885,6 +1138,92 @@ module tb_rd;
           )
           ));
     p_delivered++;
+  endfunction
+
+  function automatic bit est_past_cut(est_beat_t beat);
+    return tb_cut_valid && beat.prb_re >= tb_cut_re;
+  endfunction
+
+  // A beat of a PRB at or past the cut may leave the buffer without being
+  // offered, so such beats are skipped. One may still be taken if it was on
+  // offer before the cut reached the buffer.
+  function automatic bit est_on_port(est_beat_t beat);
+    bit same_data = est_data == pattern_beat(prior_address(job, beat.beat));
+    return same_data && est_first == beat.first && int'(est_offset) == beat.offset;
+  endfunction
+
+  function automatic void on_est();
+    est_beat_t       beat;
+    longint unsigned address;
+    bit              skip;
+    check(job.is_soft && !flush, "estimate beat delivered outside a SOFT job");
+    skip = e_kept.size() > 1 && est_past_cut(e_kept[0]) && !est_on_port(e_kept[0]);
+    while (skip) begin
+      void'(e_kept.pop_front());
+      e_skipped++;
+      skip = e_kept.size() > 1 && est_past_cut(e_kept[0]) && !est_on_port(e_kept[0]);
+    end
+    check(e_kept.size() != 0, "estimate beat delivered that was never kept");
+    if (e_kept.size() == 0) return;
+    beat    = e_kept.pop_front();
+    address = prior_address(job, beat.beat);
+    if (est_past_cut(beat))
+      check(est_offered_since <= tb_cut_cycle + CUT_SLACK, $sformatf(
+            "estimate beat %0d of PRB %0d first offered %0d cycles after the cut at RE %0d",
+            beat.beat,
+            beat.prb,
+            est_offered_since - tb_cut_cycle,
+            tb_cut_re
+            ));
+    for (int w = 0; w < 32; w++)
+    check(est_data[32*w+:32] == pattern_word(address + 4 * w), $sformatf(
+          "estimate beat %0d of PRB %0d word %0d: %h, expected %h",
+          beat.beat,
+          beat.prb,
+          w,
+          est_data[32*w+:32],
+          pattern_word(
+              address + 4 * w
+          )
+          ));
+    check(est_first == beat.first && int'(est_offset) == beat.offset, $sformatf(
+          "estimate beat %0d of PRB %0d: first %0d offset %0d, expected %0d and %0d",
+          beat.beat,
+          beat.prb,
+          est_first,
+          est_offset,
+          beat.first,
+          beat.offset
+          ));
+    e_delivered++;
+    e_taken_of_prb[beat.prb]++;
+  endfunction
+
+  // gsic_rd takes vbar set p mod 2 for PRB p, only while sched shows it free
+  function automatic void on_est_fill();
+    int prb = e_fills;
+    check(prb < job.prb_count, "vbar set taken past the last PRB");
+    check(est_fill_set == prb[0], $sformatf("PRB %0d took vbar set %0d", prb, est_fill_set));
+    check(vbar_prev[est_fill_set], $sformatf("vbar set %0d taken while not free", est_fill_set));
+    check(!set_owned[est_fill_set], $sformatf(
+          "vbar set %0d taken for PRB %0d before PRB %0d released it",
+          est_fill_set,
+          prb,
+          set_owner[est_fill_set]
+          ));
+    if (tb_cut_valid && prb * prb_res(job) >= tb_cut_re)
+      check(cycle <= tb_cut_cycle + CUT_SLACK, $sformatf(
+            "estimate of PRB %0d started past the cut", prb));
+    if (prb >= 2 && cycle <= e_release_cycle[prb-2] + 8) e_waited++;
+    set_owned[est_fill_set] = 1;
+    set_owner[est_fill_set] = prb;
+    e_fills++;
+  endfunction
+
+  // Estimate beats that gsic_soft still needs: those of PRBs before the cut
+  function automatic bit est_owed();
+    foreach (e_kept[i]) if (!est_past_cut(e_kept[i])) return 1;
+    return 0;
   endfunction
 
   function automatic void on_fill_start();
@@ -999,12 +1338,18 @@ module tb_rd;
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     logic [1:0] bank_free_next;
+    logic [1:0] vbar_free_next;
     bank_free_next = h_bank_free;
+    vbar_free_next = vbar_free;
     if (!rst_n) begin
       check(
           !m_axi_arvalid && !m_axi_rready && !desc_req_ready && !desc_rsp_valid &&
-            !h_fill_start && !h_wr_valid && !h_land_valid && !y_valid,
+            !h_fill_start && !h_wr_valid && !h_land_valid && !y_valid && !est_valid &&
+            !est_fill_start,
           "a valid or ready output is high in reset");
+      vbar_free_next = 2'b00;
+      est_ready <= 1'b0;
+      est_valid_prev = 1'b0;
       ar_valid_prev <= 1'b0;
       ar_ready_prev <= 1'b0;
       y_ready       <= 1'b0;
@@ -1028,19 +1373,29 @@ module tb_rd;
             y_cut == (rd_cut_valid && re_popped >= int'(rd_cut_re)), $sformatf(
             "y_cut %0d after %0d REs, cut %0d at RE %0d", y_cut, re_popped, rd_cut_valid, rd_cut_re
             ));
+      // sched frees both vbar sets when a SOFT job starts, and shows none free
+      // in other jobs
+      if (job_start) vbar_free_next = job.is_soft ? 2'b11 : 2'b00;
       if (flush && cycle > flush_first) begin
         // Only outputs chosen in the cycle before flush rose may still show
         check(!h_fill_start && !h_wr_valid && !h_land_valid, "H traffic during flush");
+        check(!est_fill_start, "vbar set taken during flush");
       end else if (job_running) begin
         if (h_fill_start) begin
           on_fill_start();
           bank_free_next[h_fill_bank] = 1'b0;
         end
+        if (est_fill_start) begin
+          check(job.is_soft, "vbar set taken in a SIC or MMSE job");
+          on_est_fill();
+          vbar_free_next[est_fill_set] = 1'b0;
+        end
         if (h_wr_valid) on_h_write();
         if (h_land_valid) on_h_land();
         watch_h_eager();
       end else begin
-        check(!h_fill_start && !h_land_valid && !h_wr_valid && !y_valid, "traffic outside a job");
+        check(!h_fill_start && !h_land_valid && !h_wr_valid && !y_valid && !est_fill_start,
+              "traffic outside a job");
         bank_free_next = 2'b11;
       end
 
@@ -1077,6 +1432,48 @@ module tb_rd;
         check(held <= PRIOR_SLOTS, $sformatf("%0d prior beats reserved or held", held));
         if (held > p_max_held) p_max_held = held;
       end
+
+      // Estimate beats: taken on est in order, with the buffer's 4 slots as
+      // the bound on beats issued and not yet taken or dropped
+      if (est_valid && !(est_valid_prev && !est_ready_prev)) est_offered_since = cycle;
+      if (est_valid && est_ready) on_est();
+      est_valid_prev = est_valid;
+      est_ready_prev = est_ready;
+      if (flush) check(!est_valid, "estimate beat offered during flush");
+      if (job_running && !job.is_soft && cycle > job_start_cycle)
+        check(!est_valid, "estimate beat offered in a SIC or MMSE job");
+      if (job.is_soft) begin
+        int held;
+        held = e_issued - e_delivered - e_dropped;
+        check(held <= EST_SLOTS, $sformatf("%0d estimate beats reserved or held", held));
+        if (held > e_max_held) e_max_held = held;
+      end
+      if (job_running && !flush && job.is_soft) begin
+        // sched releases a vbar set after the placement pass of its PRB,
+        // which needs the PRB's estimate and its H
+        for (int b = 0; b < 2; b++) begin
+          if (set_owned[b] && !set_release_pending[b]) begin
+            int owner;
+            owner = set_owner[b];
+            if (e_taken_of_prb[owner] == e_beats_of_prb[owner] && landed[owner]) begin
+              set_release_pending[b] = 1;
+              set_release_at[b] = cycle +
+                  longint'($urandom_range(job.vbar_delay_min, job.vbar_delay_max));
+            end
+          end
+          if (set_release_pending[b] && cycle >= set_release_at[b]) begin
+            set_release_pending[b] = 0;
+            set_owned[b] = 0;
+            e_released[set_owner[b]] = 1;
+            e_release_cycle[set_owner[b]] = cycle;
+            vbar_free_next[b] = 1'b1;
+          end
+        end
+        if (job.est_park) est_ready <= e_kept.size() != 0 && e_kept[0].prb == 0;
+        else est_ready <= $urandom_range(0, 99) >= job.est_stall;
+      end else begin
+        est_ready <= !job.is_soft && $urandom_range(0, 1) == 1;
+      end
       if (job_running && !flush && job.is_soft) begin
         // gsic_soft holds the beat in use and the next one
         int used;
@@ -1104,8 +1501,10 @@ module tb_rd;
         bit h_ok;
         next_prb = re_popped / prb_res(job);
         h_ok     = next_prb < job.prb_count && landed[next_prb];
-        // The array takes an RE only with the soft symbols of its layers
-        if (job.is_soft) h_ok = h_ok && p_delivered >= prior_beats_for(job, re_popped);
+        // The array takes an RE only with the soft symbols of its layers, and
+        // only once its PRB's filter, built from the estimate, is placed
+        if (job.is_soft)
+          h_ok = h_ok && p_delivered >= prior_beats_for(job, re_popped) && e_released[next_prb];
         for (int b = 0; b < 2; b++) begin
           if (free_pending[b] && cycle >= free_at[b]) begin
             free_pending[b]   = 0;
@@ -1157,6 +1556,12 @@ module tb_rd;
         foreach (y_expect[i])
         check(tb_cut_valid && y_expect[i].first_re >= tb_cut_re, $sformatf(
               "rd_done with y at %h never read", y_expect[i].addr));
+        foreach (e_expect[i])
+        check(tb_cut_valid && e_expect[i].first_re >= tb_cut_re, $sformatf(
+              "rd_done with the estimate of PRB %0d at %h never read",
+              e_expect[i].prb,
+              e_expect[i].addr
+              ));
       end
       if (rd_idle) begin
         check(out_all == 0 && !m_axi_arvalid, "rd_idle with a burst outstanding");
@@ -1165,8 +1570,12 @@ module tb_rd;
       ar_valid_prev <= m_axi_arvalid;
       ar_ready_prev <= m_axi_arready;
     end
+    if (!rst_n) ar_is_est.delete();
+    else if (dut.tag_push) ar_is_est.push_back(dut.tag_push_e);
     free_prev = h_bank_free;
     h_bank_free <= bank_free_next;
+    vbar_prev = vbar_free;
+    vbar_free <= vbar_free_next;
   end
   /* verilator lint_on BLKSEQ */
 
@@ -1191,7 +1600,8 @@ module tb_rd;
     int window = window_units(job);
     int window_limit = window_bound(job);
     while (!(rd_done_seen && re_popped == want_res && lands == fills && out_job == 0 &&
-             !(job.is_soft && job.pb_greedy && p_kept.size() != 0))) begin
+             !(job.is_soft && job.pb_greedy && p_kept.size() != 0) &&
+             !(job.is_soft && est_owed()))) begin
       @(posedge clk);
       check(cycle < limit, $sformatf(
             "no end after %0d cycles (rd_done %0d, %0d of %0d REs, %0d of %0d lands)",
@@ -1240,6 +1650,37 @@ module tb_rd;
           "[%0d] job %s: B %0d, %0d of %0d prior beats read, %0d delivered, %0d dropped, %0d held at most, %0d left",
           cycle, job.name, prior_re_bytes(job), p_issued, prior_beats(job), p_delivered, p_dropped,
           p_max_held, p_kept.size());
+
+      $display(
+          "[%0d] job %s: estimate of %0d runs, %0d of %0d bursts read, %0d beats landed, %0d taken, %0d dropped, %0d skipped, %0d held at most, longest run %0d beats, %0d waited for their set",
+          cycle, job.name, est_runs(job), e_bursts, e_bursts + e_expect.size(), e_landed,
+          e_delivered, e_dropped, e_skipped, e_max_held, e_run_beats_max, e_waited);
+
+      // Every PRB before the cut has its whole estimate taken, and with no
+      // cut every estimate burst was read
+      for (int p = 0; p < job.prb_count; p++) begin
+        if (!want_cut_valid || p * prb_res(job) < want_cut_re)
+          check(e_taken_of_prb[p] == e_beats_of_prb[p], $sformatf(
+                "%0d of the %0d estimate beats of PRB %0d taken",
+                e_taken_of_prb[p],
+                e_beats_of_prb[p],
+                p
+                ));
+      end
+      if (!want_cut_valid)
+        check(e_expect.size() == 0 && e_fills == job.prb_count, $sformatf(
+              "%0d estimate bursts never read, %0d vbar sets taken for %0d PRBs",
+              e_expect.size(),
+              e_fills,
+              job.prb_count
+              ));
+      if (job.est_left_check) check(est_valid, "no estimate beat left on offer at the job's end");
+      if (job.vbar_wait_check) check(e_waited > 0, "no estimate waited for its vbar set");
+      // Kept beats past the cut that never reached gsic_soft left the buffer
+      // unoffered (the one on offer, if any, stays until job_start)
+      if (job.est_discard_check)
+        check(e_skipped + e_kept.size() > (est_valid ? 1 : 0),
+              "no estimate beat past the cut left the buffer unoffered");
     end
     if (job.lowered_check) check(cut_lowered > 0, "the later y error did not lower the cut");
     if (job.allowance_check)
@@ -1260,12 +1701,18 @@ module tb_rd;
   task automatic drain_flush();
     longint unsigned limit = cycle + JOB_LIMIT;
     int in_flight_prior = p_issued - p_kept.size() - p_delivered - p_dropped;
+    int in_flight_est = e_issued - e_landed;
     if (job.is_soft) begin
       $display("[%0d] job %s: flush with %0d prior beats outstanding and %0d landed", cycle,
                job.name, in_flight_prior, p_kept.size());
+      $display("[%0d] job %s: flush with %0d estimate beats outstanding and %0d held", cycle,
+               job.name, in_flight_est, e_kept.size());
       if (job.flush_prior_check == 1)
         check(in_flight_prior > 0, "flush with no prior beat outstanding");
       if (job.flush_prior_check == 2) check(p_kept.size() > 0, "flush with no prior beat landed");
+      if (job.flush_est_check == 1)
+        check(in_flight_est > 0, "flush with no estimate beat outstanding");
+      if (job.flush_est_check == 2) check(e_kept.size() > 0, "flush with no estimate beat held");
     end
     flush <= 1'b1;
     flush_first = cycle + 1;
@@ -1284,6 +1731,7 @@ module tb_rd;
       @(posedge clk);
       check(!y_valid, "y offered after flush");
       check(!pb_valid, "prior beat offered after flush");
+      check(!est_valid, "estimate beat offered after flush");
     end
     jobs_done++;
   endtask
@@ -1381,6 +1829,20 @@ module tb_rd;
     j.expect_cut_re     = -1;
     j.expect_cut_prb    = -1;
     j.flush_prior_check = 0;
+    j.est_stall         = 10;
+    j.est_park          = 0;
+    j.vbar_delay_min    = 0;
+    j.vbar_delay_max    = 40;
+    j.est_err_prb       = -1;
+    j.est_err_run       = 0;
+    j.est_err_beat      = 0;
+    j.flush_est_check   = 0;
+    j.est_left_check    = 0;
+    j.expect_run_beats  = -1;
+    j.est_page_check    = 0;
+    j.est_shared_check  = 0;
+    j.vbar_wait_check   = 0;
+    j.est_discard_check = 0;
     return j;
   endfunction
 
@@ -1500,6 +1962,13 @@ module tb_rd;
     return j;
   endfunction
 
+  function automatic job_t with_est_error(job_t j, int prb, int run, int beat);
+    j.est_err_prb  = prb;
+    j.est_err_run  = run;
+    j.est_err_beat = beat;
+    return j;
+  endfunction
+
   function automatic job_t random_soft_job(int index);
     job_t j = random_job(index);
     j.name = $sformatf("random_soft%0d", index - 100);
@@ -1509,7 +1978,163 @@ module tb_rd;
     if ($urandom_range(0, 99) < 50) j = paced(j, $urandom_range(0, 60));
     else j.pb_stall = $urandom_range(0, 80);
     if ($urandom_range(0, 99) < 30) j.prior_err_beat = $urandom_range(0, prior_beats(j) - 1);
+    j.est_stall = $urandom_range(0, 60);
+    j.vbar_delay_min = $urandom_range(0, 50);
+    j.vbar_delay_max = j.vbar_delay_min + $urandom_range(0, 200);
+    if ($urandom_range(0, 99) < 20) begin
+      j.est_err_prb = $urandom_range(0, j.prb_count - 1);
+      j.est_err_run = $urandom_range(0, est_runs(j) - 1);
+      j.est_err_beat = $urandom_range(
+          0,
+          est_run_last_beat(
+              j, j.est_err_prb, j.est_err_run
+          ) - est_run_first_beat(
+              j, j.est_err_prb, j.est_err_run
+          )
+      );
+    end
     return j;
+  endfunction
+
+  // Estimate read of release 1.2
+  function automatic void build_est_jobs();
+    job_t j;
+    int b24[4] = '{3, 3, 2, 0};
+    int b126[16] = '{3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3, 2};
+    int contract_res[4][4] = '{
+        '{0, 18, 0, 0},
+        '{0, 16, 32, 0},
+        '{0, 39, 78, 117},
+        '{0, 39, 90, 129}
+    };
+    int contract_nsym[4] = '{2, 3, 12, 14};
+
+    // The reference runs against the contract's worked examples: nsym 2, 3,
+    // 12 and 14
+    foreach (contract_nsym[n]) begin
+      j = soft_job("est_reference", 32, 1, 0, 1, contract_nsym[n], 0);
+      for (int i = 0; i < est_runs(j); i++)
+      check(est_run_re(j, 0, i) == contract_res[n][i], $sformatf(
+            "reference run %0d at nsym %0d starts at RE %0d, the contract has %0d",
+            i,
+            contract_nsym[n],
+            est_run_re(
+                j, 0, i
+            ),
+            contract_res[n][i]
+            ));
+    end
+
+    // Every nsym, with B from 2 to 128 and the stream placed next to a page end
+    for (int nsym = 1; nsym <= 14; nsym++) begin
+      int layers = 1 + (nsym * 5) % 16;
+      j = soft_job($sformatf("est_nsym%0d", nsym), 16 << (nsym % 3), layers, nsym, 3, nsym,
+                   nsym % 4);
+      j.prior = near_page(64'h0005_0000 + 64'(16 * nsym), 1 + nsym % 5);
+      j.est_stall = 7 * (nsym % 5);
+      jobs.push_back(j);
+    end
+
+    // Runs cut at 4 KB: three beats from a page end at B = 128 and nsym 4,
+    // and 12-beat runs at nsym 1 two beats below a page end
+    j = soft_job("est_page_nsym4_b128", 16, 16, 0, 3, 4, 3);
+    j.prior = near_page(64'h0005_1000, 1);
+    j.est_page_check = 1;
+    jobs.push_back(j);
+    j = soft_job("est_page_nsym1_b128", 32, 16, 5, 3, 1, 3);
+    j.prior = near_page(64'h0005_1100, 2);
+    j.est_page_check = 1;
+    j.expect_run_beats = 12;
+    jobs.push_back(j);
+
+    // Runs that share a beat, within a PRB and across PRBs (B = 2)
+    j = soft_job("est_shared_nsym2_b2", 32, 1, 0, 4, 2, 0);
+    j.est_shared_check = 1;
+    jobs.push_back(j);
+    j = soft_job("est_shared_nsym14_b2", 64, 1, 100, 3, 14, 0);
+    j.est_shared_check = 1;
+    j.prior = near_page(64'h0005_1200, 1);
+    jobs.push_back(j);
+
+    // 13 beats in one run: nsym 1 with B = 126, whose runs start inside a beat
+    j = soft_job("est_13_beats_b126", 16, 16, 0, 4, 1, 3);
+    foreach (b126[l]) j.qam[l] = b126[l];
+    j.expect_run_beats = 13;
+    j.prior = near_page(64'h0005_1300, 5);
+    jobs.push_back(j);
+
+    // An error on an estimate beat of PRB 1 that the prior stream reads at
+    // RE 218: the cut is RE 144, the first RE of PRB 1
+    j = with_est_error(soft_job("est_err_prb1", 32, 4, 10, 3, 12, 0), 1, 2, 0);
+    foreach (b24[l]) j.qam[l] = b24[l];
+    j.expect_cut_re  = 144;
+    j.expect_cut_prb = 11;
+    jobs.push_back(j);
+    // The estimate cut of PRB 2 falls to a y error in PRB 1, an H error on
+    // PRB 3 loses to both
+    j = with_est_error(soft_job("est_err_y_lower", 64, 2, 0, 4, 2, 2), 2, 1, 0);
+    j = with_h_error(with_y_error(j, 30, 1), 3, 0);
+    j.expect_cut_re = 30;
+    j.expect_cut_prb = 1;
+    jobs.push_back(j);
+    // An error on the last beat of PRB 0's estimate while the stand-in takes
+    // beats slowly: the beats of PRB 0 held behind the head leave unoffered
+    j = with_est_error(soft_job("est_err_prb0_slow", 32, 16, 0, 3, 4, 3), 0, 3, 2);
+    j.est_stall = 85;
+    j.expect_cut_re = 0;
+    j.expect_cut_prb = 0;
+    j.est_discard_check = 1;
+    jobs.push_back(j);
+
+    // Queue resets with estimate bursts outstanding and with beats held, and
+    // a reset in mid-job
+    j = soft_job("est_flush_outstanding", 64, 8, 0, 4, 12, 3);
+    j.flush_at = 60;
+    j.flush_est_check = 1;
+    jobs.push_back(j);
+    jobs.push_back(soft_job("est_after_flush", 32, 4, 2, 2, 3, 1));
+    j = soft_job("est_flush_held", 32, 8, 0, 4, 12, 2);
+    j.est_stall = 100;
+    j.flush_at = 600;
+    j.flush_est_check = 2;
+    jobs.push_back(j);
+    j = soft_job("est_after_flush_held", 16, 3, 7, 2, 5, 3);
+    j.prior = 64'h00_4400_0000;
+    jobs.push_back(j);
+    j = soft_job("est_reset_mid", 32, 8, 0, 4, 6, 2);
+    j.reset_at = 80;
+    jobs.push_back(j);
+    jobs.push_back(soft_job("est_after_reset", 64, 4, 0, 2, 4, 1));
+
+    // A beat of PRB 1 left on offer when a y error cuts late in PRB 0, then a
+    // job_start: the next jobs must not see it. The short lead and the slow
+    // release keep the y burst of the error behind the estimate of PRB 1.
+    j = with_y_error(soft_job("est_left_on_offer", 32, 4, 0, 2, 4, 1), 40, 0);
+    j.lead = 40;
+    j.vbar_delay_min = 40;
+    j.vbar_delay_max = 60;
+    j.est_park = 1;
+    j.est_left_check = 1;
+    jobs.push_back(j);
+    j = soft_job("est_after_left", 32, 4, 0, 2, 4, 1);
+    j.prior = 64'h00_4500_0000;
+    jobs.push_back(j);
+    j = soft_job("est_left_again", 32, 4, 0, 2, 4, 1);
+    j = with_y_error(j, 45, 0);
+    j.lead = 40;
+    j.vbar_delay_min = 40;
+    j.vbar_delay_max = 60;
+    j.est_park = 1;
+    j.est_left_check = 1;
+    jobs.push_back(j);
+    jobs.push_back(base_job("mmse_after_left", 32, 4, 1, 2, 2));
+
+    // Slow vbar releases: the estimate of PRB p + 2 waits for PRB p's set
+    j = soft_job("est_vbar_wait", 16, 2, 0, 8, 1, 1);
+    j.vbar_delay_min = 200;
+    j.vbar_delay_max = 400;
+    j.vbar_wait_check = 1;
+    jobs.push_back(j);
   endfunction
   /* verilator lint_on WIDTHEXPAND */
 
@@ -1520,15 +2145,19 @@ module tb_rd;
 
     // The interface specification's examples: one QPSK layer at nsym 1 (B = 2,
     // 64 REs a beat) with an error on beat 1, and B = 24 with an error on
-    // beat 7 and an H error on the second PRB that loses to it
+    // beat 7 and an H error on the second PRB that loses to it. Each error
+    // beat also holds a sample run, so the estimate read lowers the release
+    // 1.1 cuts (RE 64 and RE 37) to the first RE of that run's PRB: PRB 5
+    // (REs 60 to 71, bytes 120 to 143) and PRB 0 (run 1, REs 39 to 41,
+    // bytes 936 to 1007).
     j = with_prior_error(soft_job("soft_ex_qpsk_nsym1", 32, 1, 3, 8, 1, 0), 1);
-    j.expect_cut_re = 64;
+    j.expect_cut_re = 60;
     j.expect_cut_prb = 8;
     jobs.push_back(j);
     j = with_h_error(soft_job("soft_ex_b24", 64, 4, 20, 2, 12, 0), 1, 0);
     foreach (b24[l]) j.qam[l] = b24[l];
     j = paced(with_prior_error(j, 7), 10);
-    j.expect_cut_re = 37;
+    j.expect_cut_re = 0;
     j.expect_cut_prb = 20;
     jobs.push_back(j);
 
@@ -1619,6 +2248,7 @@ module tb_rd;
       end
     end
 
+    build_est_jobs();
     for (int i = 0; i < 24; i++) jobs.push_back(random_soft_job(100 + i));
   endfunction
 
@@ -1775,7 +2405,9 @@ module tb_rd;
         jobs_done, total_res, total_bursts, desc_responses, desc_errors_seen, cut_short);
     $display("%0d SOFT jobs, %0d prior beats landed, %0d y bursts checked against the order rule",
              soft_jobs, total_prior_beats, total_order_checks);
+    $display("%0d estimate bursts, %0d estimate beats landed", total_est_bursts, total_est_beats);
     check(total_order_checks > 0, "no y burst of a SOFT job was checked");
+    check(total_est_bursts > 0, "no estimate burst was read");
     check(desc_requests == desc_responses, $sformatf(
           "%0d descriptor requests taken, %0d answered", desc_requests, desc_responses));
     check(desc_errors_seen > 0, "no descriptor fetch met an error");
