@@ -1304,8 +1304,9 @@ issued, beat not landed) or full. gsic_rd_pwin offers the next burst of
 min(4, beats left in the stream, beats left before the next 4 KB
 boundary) beats, cut by the shared gsic_rd_burst, only when that many
 slots are free, and reserves them with the AR. gsic_rd_issue picks a
-descriptor fetch first, then H, then a prior burst, then y. Priors go
-before y because a y burst may be waiting for them. The prior bursts count
+descriptor fetch first, then H, then an estimate burst (subsection The
+estimate read), then a prior burst, then y. Priors go before y because a y
+burst may be waiting for them. The prior bursts count
 against the 16 outstanding bursts.
 
 **Order rule (design review DR-13).** gsic_rd_ywin offers a y burst only
@@ -1357,6 +1358,142 @@ flush or job_start, and it clears gsic_soft too (subsection gsic_soft).
 Nothing of one job's prior stream reaches the next job. No prior burst is
 outstanding at job_start, because the previous job ended only after
 rd_done.
+
+The estimate read
+^^^^^^^^^^^^^^^^^
+
+In release 1.2 a SOFT job also reads, for every PRB, the priors of the
+PRB's sample runs, from which gsic_soft's estimator forms vbar. The read
+lives in gsic_rd_est, which holds the cursor and a 4-beat landing buffer.
+gsic_rd_issue only arbitrates its bursts, and gsic_rd_land routes its beats.
+
+**Runs.** With n_s = min(nsym, 4), PRB p has n_s runs of RUN = 12 / n_s
+REs. Run i starts at job RE R_i = 12 nsym p + 12 t_i + i RUN, with
+t_i = floor(i nsym / n_s), which is i below four symbols and
+floor(i nsym / 4) from there on. The run's bytes are prior + R_i B up to,
+but not including, prior + (R_i + RUN) B, and we read the whole beats that
+hold them. At nsym 14 and B = 24, for example, the runs of PRB 0 start at
+REs 0, 39, 90 and 129, that is at bytes 0, 936, 2,160 and 3,096, and each
+72-byte run takes one beat or two. Two runs whose bytes share a beat each
+read it, so the beat is read twice (one QPSK layer at nsym 2 puts REs 0 to
+5 and 18 to 23 in beat 0). The longest run is 13 beats, at nsym 1 with
+B = 126, where the 1,512 bytes of PRB 1 start 104 bytes into a beat.
+
+**Setup.** In the setup cycles after job_start, gsic_rd_est forms five
+products of B by shift-add, one factor bit a cycle, as gsic_rd_pwin forms
+its constants. They are the run length RUN B, the byte offsets
+(12 t_i + i RUN) B of runs 1 to 3 within a PRB, and the PRB length
+12 nsym B. No factor exceeds 168, so eight steps are enough, and they start
+one cycle after job_start, once gsic_rd_pwin holds B. The t_i are shifts of
+nsym, and 3 nsym / 4 takes one add.
+
+**Cursor.** The cursor keeps the byte address of the current PRB's first
+prior byte and adds the PRB length when it moves on. It spends one cycle
+loading each run: the run's first byte is the PRB address plus the run
+offset, its offset within the beat is the low 7 bits, and its beat count is
+floor((offset + RUN B - 1) / 128) + 1. It then offers bursts of min(4,
+beats left in the run, beats left before the next 4 KB boundary), cut by
+the shared gsic_rd_burst, only when the buffer has that many free slots,
+and only for a PRB whose first RE is below the cut. The first burst of a
+PRB also needs the PRB's vbar set (its parity) free in vbar_free and not
+already taken. Choosing that burst takes the set, so est_fill_start pulses
+with est_fill_set in the next cycle, and the set stays claimed until
+gsic_sched has dropped its free flag, as for the H banks. PRBs and runs go
+strictly in order. SIC and MMSE jobs never start the cursor, and their
+reads are unchanged to the cycle.
+
+**Order against y.** A y burst of PRB p is offered only once the whole
+estimate of PRB p has been issued, just as it waits for the H of PRB p.
+The estimate bursts count against the 16 outstanding bursts. In the rated
+modes (12 symbols) the estimate of a PRB can go out about a period before
+its y is wanted, so we expect the rule to cost no y lead there. The
+top-level SOFT cycle cases have not yet been run with the estimate read.
+
+**Landing.** The tag of an estimate burst carries the PRB and the first RE
+of the PRB, as for H, and in its position field the run-start flag and the
+run's byte offset. gsic_rd_land writes each beat into the next reserved
+slot, with est_first set on the first beat of a burst that starts a run and
+est_offset = (R_i B) mod 128 on that beat only. The buffer is 4 x 1024
+flops (4,096 bits) with free, reserved and held counts like those of
+gsic_rd_pbuf. A slot is freed when gsic_soft takes its beat, and an
+estimate beat always has a slot, so it never holds R.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 18 56
+
+   * - Port of gsic_rd
+     - Dir
+     - Width
+     - Meaning
+   * - est_valid
+     - out
+     - 1
+     - an estimate beat is on offer, held until est_ready
+   * - est_ready
+     - in
+     - 1
+     - gsic_soft takes the beat
+   * - est_data
+     - out
+     - AXI_DATA_W
+     - the beat
+   * - est_first
+     - out
+     - 1
+     - the beat holds the first byte of a run
+   * - est_offset
+     - out
+     - EST_OFFSET_W
+     - byte offset of the run's first byte in the beat, 0 unless est_first
+   * - vbar_free
+     - in
+     - VBAR_SETS
+     - vbar set s is free (SOFT jobs only, 0 otherwise)
+   * - est_fill_start
+     - out
+     - 1
+     - pulse, the first estimate burst of a PRB has taken set est_fill_set
+   * - est_fill_set
+     - out
+     - 1
+     - the set taken, the PRB's parity
+
+**Why it cannot deadlock.** An estimate beat lands only in a reserved
+slot, and gsic_soft's estimator takes it into a vbar set that gsic_rd
+already took for its PRB, so the buffer drains without waiting on R or on
+the array. The cursor waits for a free set, which the placement pass of
+PRB p - 2 frees, and that pass needs PRB p - 2's estimate and H but no y.
+That leaves the order of beats in R. The array takes y of PRB p only once
+the filter of PRB p is placed, and that filter needs the whole estimate of
+PRB p. If an estimate burst of PRB p could go after a y burst of PRB p,
+the y beats could fill the landing FIFO and hold R with the estimate beats
+behind them. The unit testbench hung in exactly this way before the order
+rule: at 32 antennas, 4 layers and B = 24, the estimate of PRB 0 is 6
+beats, and its last burst waited for room while y bursts of PRB 0 went
+ahead. With every estimate beat of PRB p ahead of every y beat of PRB p,
+each y beat in R belongs to a PRB whose estimate is already landing, and
+the argument of section Reads, flow control and ordering holds again. The
+16-burst limit closes no cycle either, because an estimate burst that waits
+for a free burst needs only one burst to return, and bursts keep returning
+while the array works through PRBs whose filters are placed.
+
+**Errors.** An SLVERR or DECERR on an estimate beat of PRB p sets a cut
+candidate at RE 12 nsym p with fail PRB prb_first + p, exactly as an H
+error does, and the lowest cut wins. The estimate reads beats of the prior
+stream, so a bad beat fails both readers. The stream cuts at the first RE
+in the beat, and the estimate cuts at the first RE of the PRB whose run
+holds it, which is never higher. With B = 24 and nsym 12, beat 7 holds run 1
+of PRB 0 (bytes 936 to 1,007), so an error on it cuts at RE 0 rather than
+at RE 37. No estimate burst is chosen for a PRB whose first RE is at or
+past the cut. Landing estimate beats of such a PRB, and error beats, are
+dropped and free their slots. A beat of such a PRB that landed before the
+cut leaves the buffer unoffered when it reaches the head, unless it is
+already on offer, because est_valid holds until gsic_soft takes the beat.
+gsic_soft therefore sees at most that one beat of a PRB past the cut, and
+it drops the estimate of such a PRB. rd_done also waits for every estimate
+burst, and flush and job_start clear the cursor, the set claims and the
+buffer, so a beat left on offer after a cut never reaches the next job.
 
 Why no chunk size can deadlock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
