@@ -1134,8 +1134,9 @@ never held low for an estimate beat. The estimate bursts count toward the
 is free, and a test may assume no more than this: every estimate burst
 obeys the burst rule above, the estimate read of PRB p is issued at the
 earliest when the job starts (p of 0 or 1) or after every beat of PRB
-p - 2's channel matrix has been read, and every estimate beat of PRB p has
-been read before the first LLR of PRB p is written.
+p - 2's channel matrix has been read, every estimate burst of PRB p is
+issued before the first y burst of PRB p, and every estimate beat of PRB
+p has been read before the first LLR of PRB p is written.
 
 In place
 ~~~~~~~~
@@ -1184,8 +1185,12 @@ include the prior bursts. Beside the rules of section Reads:
 * the order of prior bursts against H bursts and against y bursts that do
   not wait for them is free;
 * from release 1.2, the estimate read of each PRB (subsection Estimate
-  read) runs beside these, under its own rules, and its order against
-  every other burst is free.
+  read) runs beside these, under its own rules. The y reads of PRB p are
+  issued only after every estimate burst of PRB p, as they are after its
+  H reads, because the filter of PRB p waits for its estimate and y beats
+  waiting in R for that filter would hold the estimate's beats behind
+  them. Otherwise the order of estimate bursts against every other burst
+  is free.
 
 The prior stream needs at most 8 bytes per cycle of array work (256-QAM
 on every layer). The block requests prior bursts as early as its 12-beat
