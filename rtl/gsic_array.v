@@ -7,7 +7,10 @@
 // A pop that meets the end of the y stream at a read cut is taken and
 // dropped, so every op handed over is eventually accepted. In SOFT each z
 // result also takes its soft symbol from gsic_soft at the head, and the add
-// stages behind the normalizer turn z' into ztilde' before the write.
+// stages behind the normalizer turn z' into ztilde' before the write. The
+// exponent of a SOFT PRB comes from G[i][i] plus the load lam_i of its vbar
+// set, and the loads are rounded to lambda' in the imaginary half of the
+// normalizer while the real diagonal is flushed.
 module gsic_array #(
     parameter NUM_ANT    = 64,
     parameter MAX_LAYERS = 16
@@ -43,6 +46,7 @@ module gsic_array #(
     gram_wr_col,
     gram_wr_data,
     gram_sigma2,
+    gram_load,
     gram_done,
     zf_wr_en,
     zf_wr_slot,
@@ -54,7 +58,9 @@ module gsic_array #(
     zf_take_slot,
     xb_valid,
     xb_ready,
-    xb_data
+    xb_data,
+    lam_rd_set,
+    lam_rd_data
 );
 
   // Each unit uses only part of the shared header
@@ -72,6 +78,7 @@ module gsic_array #(
   localparam NORM_W = (GRAM_W > Z_W) ? GRAM_W : Z_W;
   localparam SHIFT_W = 6;
   localparam LEN_W = 6;
+  localparam GRAM_PEND_W = 5;
 
   // Output FIFO and the credit that keeps it from overflowing. The depth
   // covers the pipeline (8) plus the wait at a group boundary, when slot 0
@@ -133,6 +140,7 @@ module gsic_array #(
   output wire [LAYER_IDX_W-1:0] gram_wr_col;
   output wire [2*GRAM_W-1:0] gram_wr_data;
   output reg [GRAM_W-1:0] gram_sigma2;
+  output wire [MAX_LAYERS*GRAM_W-1:0] gram_load;
   output wire gram_done;
 
   output wire zf_wr_en;
@@ -148,6 +156,9 @@ module gsic_array #(
   input wire xb_valid;
   output wire xb_ready;
   input wire [CPX_XBAR_W-1:0] xb_data;
+
+  output wire lam_rd_set;
+  input wire [MAX_LAYERS*LAM_W-1:0] lam_rd_data;
 
   wire clear = !rst_n || flush;
   wire op_soft = (cfg_op == OP_SOFT);
@@ -374,9 +385,20 @@ module gsic_array #(
   reg [LAYER_IDX_W-1:0] diag_cnt_reg;
   reg [LAYER_IDX_W-1:0] flush_cnt_reg;
   reg flush_sigma2_reg;
-  reg [ACC_W-1:0] diag_max_reg;
+  reg diag_sum_valid_reg;
+  reg diag_sum_first_reg;
   reg [ACC_W:0] diag_sum_reg;
+  reg [ACC_W:0] diag_max_reg;
   reg [LEN_W-1:0] diag_len_reg;
+
+  // Loads of the Gram being flushed
+  reg [GRAM_PEND_W-1:0] gram_pend_reg;
+  reg lam_set_reg;
+  reg lam_sel_set_reg;
+  reg lam_old_set_reg;
+  reg [LAM_W-1:0] lam_sel_reg;
+  reg [LAYER_IDX_W-1:0] lam_index;
+  reg [LAM_W-1:0] lam_pick;
 
   reg [ACC_W-1:0] chain_value_reg[0:MAX_LAYERS-1];
   reg [LAYER_IDX_W-1:0] chain_col_reg[0:MAX_LAYERS-1];
@@ -393,7 +415,8 @@ module gsic_array #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire exp_idle = (exp_state_reg == EXP_IDLE);
   wire exp_flush = (exp_state_reg == EXP_FLUSH);
-  wire diag_pop = head_valid && (head_kind == OPK_GRAM_DIAG) && exp_idle;
+  wire lam_ok = !op_soft || ((lam_sel_set_reg == head_par) && (lam_old_set_reg == head_par));
+  wire diag_pop = head_valid && (head_kind == OPK_GRAM_DIAG) && exp_idle && lam_ok;
   wire gram_pop = head_valid && (head_kind == OPK_GRAM) && !exp_flush && exp_valid_reg[head_par];
   wire take_now = zf_take_valid && (zf_take_slot == head_i);
   wire [1:0] k_ready;
@@ -405,6 +428,60 @@ module gsic_array #(
 
   assign head_pop = diag_pop || gram_pop || z_pop;
   assign xb_ready = op_soft && z_pop;
+
+  // Loads of the Gram's set: lam_i from gsic_soft in SOFT, sigma2 in SIC and
+  // MMSE. lam_rd_set names the oldest Gram issued whose loads are not yet
+  // flushed. Consecutive Grams alternate parity, so when one flushes while
+  // another is pending the set flips. lam_sel_reg holds the load of the next
+  // diagonal to pop or to flush, so the wide select is a stage ahead. The
+  // diagonal waits until the set has been steady for two cycles, so the read
+  // port may lag the set by a cycle. Only two Grams issued back to back at
+  // one layer can ever wait.
+  wire gram_push = issue && (op_kind == OPK_GRAM_DIAG) && (op_i == {LAYER_IDX_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (clear) begin
+      gram_pend_reg <= {GRAM_PEND_W{1'b0}};
+      lam_set_reg   <= 1'b0;
+    end else begin
+      gram_pend_reg <= gram_pend_reg + {{(GRAM_PEND_W - 1) {1'b0}}, gram_push} -
+                       {{(GRAM_PEND_W - 1) {1'b0}}, flush_end};
+      if (gram_push && ((gram_pend_reg == {GRAM_PEND_W{1'b0}}) ||
+                        (flush_end && (gram_pend_reg == {{(GRAM_PEND_W - 1) {1'b0}}, 1'b1})))) begin
+        lam_set_reg <= op_par;
+      end else if (flush_end && (gram_pend_reg > {{(GRAM_PEND_W - 1) {1'b0}}, 1'b1})) begin
+        lam_set_reg <= !lam_set_reg;
+      end
+    end
+  end
+
+  assign lam_rd_set = lam_set_reg;
+
+  always @(*) begin
+    if (exp_idle) begin
+      lam_index = diag_cnt_reg + {{(LAYER_IDX_W - 1) {1'b0}}, diag_pop};
+    end else if (exp_flush && !flush_sigma2_reg && !flush_end) begin
+      lam_index = flush_cnt_reg + 1'b1;
+    end else begin
+      lam_index = {LAYER_IDX_W{1'b0}};
+    end
+  end
+
+  integer lam_lane;
+  always @(*) begin
+    lam_pick = lam_rd_data[LAM_W-1:0];
+    for (lam_lane = 1; lam_lane < MAX_LAYERS; lam_lane = lam_lane + 1) begin
+      if (lam_index == lam_lane[LAYER_IDX_W-1:0]) begin
+        lam_pick = lam_rd_data[lam_lane*LAM_W+:LAM_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    lam_sel_reg     <= op_soft ? lam_pick : {{(LAM_W - SIGMA2_W) {1'b0}}, cfg_sigma2};
+    lam_sel_set_reg <= lam_set_reg;
+    lam_old_set_reg <= lam_sel_set_reg;
+  end
 
   function [LEN_W-1:0] bit_length;
     input [ACC_W:0] value;
@@ -467,19 +544,28 @@ module gsic_array #(
     end
   end
 
-  // m = max diagonal + sigma2, k = bitlen(m) - 16. The normalizer takes
-  // rnd shift + 15, which is bitlen - 1 for G' and bitlen + 1 for z'.
+  // m = max of G[i][i] + lam_i, k = bitlen(m) - 16, so k runs up to 23. Each
+  // diagonal gets its load as it pops and the maximum follows a cycle later,
+  // in EXP_SUM for the last one. G[i][i] is never negative. The normalizer
+  // takes rnd shift + 15, which is bitlen - 1 for G' and bitlen + 1 for z'.
+  always @(posedge clk) begin
+    if (clear) begin
+      diag_sum_valid_reg <= 1'b0;
+    end else begin
+      diag_sum_valid_reg <= diag_pop;
+    end
+  end
+
   always @(posedge clk) begin
     if (diag_pop) begin
-      if ((diag_cnt_reg == {LAYER_IDX_W{1'b0}}) || ($signed(head_re) > $signed(diag_max_reg))) begin
-        diag_max_reg <= head_re;
-      end
+      diag_sum_reg       <= {1'b0, head_re} + {{(ACC_W + 1 - LAM_W) {1'b0}}, lam_sel_reg};
+      diag_sum_first_reg <= (diag_cnt_reg == {LAYER_IDX_W{1'b0}});
     end
-    if (exp_state_reg == EXP_SUM) begin
-      diag_sum_reg <= {1'b0, diag_max_reg} + {{(ACC_W + 1 - SIGMA2_W) {1'b0}}, cfg_sigma2};
+    if (diag_sum_valid_reg && (diag_sum_first_reg || (diag_sum_reg > diag_max_reg))) begin
+      diag_max_reg <= diag_sum_reg;
     end
     if (exp_state_reg == EXP_LEN) begin
-      diag_len_reg <= bit_length(diag_sum_reg);
+      diag_len_reg <= bit_length(diag_max_reg);
     end
     if (exp_state_reg == EXP_FIX) begin
       gram_shift_reg[exp_par_reg] <= diag_len_reg - 1'b1;
@@ -516,8 +602,9 @@ module gsic_array #(
   end
 
   // Normalizer input: sigma2 and the held diagonal during the flush, else
-  // the FIFO head
+  // the FIFO head. The imaginary half takes the diagonal's load meanwhile.
   reg                   n_in_valid;
+  reg                   n_in_load;
   reg [            1:0] n_in_dest;
   reg [LAYER_IDX_W-1:0] n_in_i;
   reg [LAYER_IDX_W-1:0] n_in_j;
@@ -528,6 +615,7 @@ module gsic_array #(
 
   always @(*) begin
     n_in_valid  = 1'b0;
+    n_in_load   = 1'b0;
     n_in_dest   = DEST_GRAM;
     n_in_i      = head_i;
     n_in_j      = head_j;
@@ -544,9 +632,11 @@ module gsic_array #(
         n_in_re   = {{(ACC_W - SIGMA2_W) {1'b0}}, cfg_sigma2};
         n_in_last = 1'b0;
       end else begin
+        n_in_load = 1'b1;
         n_in_i    = chain_col_reg[0];
         n_in_j    = chain_col_reg[0];
         n_in_re   = chain_value_reg[0];
+        n_in_im   = {{(ACC_W - LAM_W) {1'b0}}, lam_sel_reg};
         n_in_last = chain_last_reg[0];
       end
     end else if (z_pop) begin
@@ -583,6 +673,8 @@ module gsic_array #(
   reg [LAYER_IDX_W-1:0] n_i_reg[0:1];
   reg [LAYER_IDX_W-1:0] n_j_reg[0:1];
   reg [1:0] n_last_reg;
+  reg [1:0] n_load_reg;
+  reg [1:0] n_par_reg;
 
   always @(posedge clk) begin
     if (clear) begin
@@ -597,58 +689,74 @@ module gsic_array #(
     n_i_reg[0]    <= n_in_i;
     n_j_reg[0]    <= n_in_j;
     n_last_reg[0] <= n_in_last;
+    n_load_reg[0] <= n_in_load;
+    n_par_reg[0]  <= exp_par_reg;
     n_dest_reg[1] <= n_dest_reg[0];
     n_i_reg[1]    <= n_i_reg[0];
     n_j_reg[1]    <= n_j_reg[0];
     n_last_reg[1] <= n_last_reg[0];
+    n_load_reg[1] <= n_load_reg[0];
+    n_par_reg[1]  <= n_par_reg[0];
   end
 
   // Writes
   wire out_gram = n_valid_reg[1] && (n_dest_reg[1] == DEST_GRAM);
   wire out_z = n_valid_reg[1] && (n_dest_reg[1] == DEST_Z);
   wire out_sigma2 = n_valid_reg[1] && (n_dest_reg[1] == DEST_SIGMA2);
+  wire out_load = out_gram && n_load_reg[1];
 
   assign gram_wr_en   = out_gram;
   assign gram_wr_row  = n_i_reg[1];
   assign gram_wr_col  = n_j_reg[1];
-  assign gram_wr_data = {norm_im[GRAM_W-1:0], norm_re[GRAM_W-1:0]};
+  assign gram_wr_data = {norm_im[GRAM_W-1:0] & {GRAM_W{!out_load}}, norm_re[GRAM_W-1:0]};
   assign gram_done    = out_gram && n_last_reg[1];
 
   assign z_re_done    = out_z && n_last_reg[1];
   assign z_re_slot    = n_i_reg[1];
 
   // sigma2' is at least one LSB
+  wire [GRAM_W-1:0] sigma2_next = (norm_re == {NORM_W{1'b0}}) ? {{(GRAM_W - 1) {1'b0}}, 1'b1} :
+                                                               norm_re[GRAM_W-1:0];
+
   always @(posedge clk) begin
     if (out_sigma2) begin
-      if (norm_re == {NORM_W{1'b0}}) begin
-        gram_sigma2 <= {{(GRAM_W - 1) {1'b0}}, 1'b1};
-      end else begin
-        gram_sigma2 <= norm_re[GRAM_W-1:0];
-      end
+      gram_sigma2 <= sigma2_next;
     end
   end
 
-  // ztilde add and the fill write, three cycles after the normalizer. The
-  // exponent sequence still holds the PRB's parity when sigma2' comes out.
+  // Loads, ztilde factors, the ztilde add and the fill write, three cycles
+  // after the normalizer. In SOFT the positions of a z op are its layers.
+  wire [QAM_W-1:0] load_qam = cfg_qam[n_i_reg[1]*QAM_W+:QAM_W];
+  wire load_last = (n_i_reg[1] == last_layer);
   wire [QAM_W-1:0] head_qam = cfg_qam[head_j*QAM_W+:QAM_W];
   wire k_clear = diag_pop && (diag_cnt_reg == {LAYER_IDX_W{1'b0}});
   /* verilator lint_off UNUSEDSIGNAL */
   wire zf_wr_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  gsic_array_add u_add (
+  gsic_array_add #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_add (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
       .op_soft    (op_soft),
       .sigma2_load(out_sigma2),
-      .sigma2_par (exp_par_reg),
+      .sigma2_next(sigma2_next),
       .sigma2     (gram_sigma2),
+      .load_valid (out_load),
+      .load_par   (n_par_reg[1]),
+      .load_layer (n_i_reg[1]),
+      .load_qam   (load_qam),
+      .load_last  (load_last),
+      .load_value (norm_im[GRAM_W-1:0]),
+      .load       (gram_load),
       .k_clear    (k_clear),
       .k_clear_par(head_par),
       .k_ready    (k_ready),
       .pop        (z_pop),
       .pop_par    (head_par),
+      .pop_layer  (head_j),
       .pop_qam    (head_qam),
       .pop_x6     (xb_data),
       .z_valid    (out_z),

@@ -1,22 +1,34 @@
-// The ztilde add behind the array's normalizer. When a PRB's sigma2' is
-// formed, the four constants K_m = rnd(sigma2' ISQRT_N_m, 12) follow one a
-// cycle and are kept per PRB parity. Each z result takes its x6 at the head
-// pop, and three stages after the normalizer add rnd(x6 K_m, f6 + 6) to z'
-// with the 18-bit saturation. In SIC and MMSE x6 and K are held at zero, so
-// the stages only delay the write.
-module gsic_array_add (
+// Loads and the ztilde add behind the array's normalizer. Each rounded load
+// of a PRB leaves the normalizer with its diagonal, and here it becomes
+// lambda' = max(sigma2', rnd(lam, k)) in the load lane of its layer and, a
+// cycle later, K = rnd(lambda' ISQRT_N, 12) per layer and PRB parity through
+// the CSD multiplier. Each z result takes its x6 at the head pop, and three
+// stages after the normalizer add rnd(x6 K, f6 + 6) to z' with the 18-bit
+// saturation. In SIC and MMSE x6 and K are held at zero, so the stages only
+// delay the write.
+module gsic_array_add #(
+    parameter MAX_LAYERS = 16
+) (
     clk,
     rst_n,
     flush,
     op_soft,
     sigma2_load,
-    sigma2_par,
+    sigma2_next,
     sigma2,
+    load_valid,
+    load_par,
+    load_layer,
+    load_qam,
+    load_last,
+    load_value,
+    load,
     k_clear,
     k_clear_par,
     k_ready,
     pop,
     pop_par,
+    pop_layer,
     pop_qam,
     pop_x6,
     z_valid,
@@ -39,8 +51,9 @@ module gsic_array_add (
   localparam CSD_W = GRAM_W + 18;
   localparam K_ROUND = 12;
   localparam PARITIES = 2;
-  localparam K_ADDR_W = 1 + QAM_W;
-  localparam K_ENTRIES = PARITIES << QAM_W;
+  localparam LANE_SEL_W = (MAX_LAYERS > 1) ? $clog2(MAX_LAYERS) : 1;
+  localparam K_ADDR_W = 1 + LANE_SEL_W;
+  localparam K_ENTRIES = PARITIES << LANE_SEL_W;
   localparam PROD_W = XBAR_W + K_W + 1;
   localparam ADD_W = PROD_W - 7;
   localparam SUM_W = ADD_W + 1;
@@ -52,10 +65,21 @@ module gsic_array_add (
   input wire flush;
   input wire op_soft;
 
-  // sigma2' of a PRB: sigma2 holds it from the cycle after sigma2_load
+  // sigma2' of a PRB: sigma2_next in the cycle of sigma2_load, sigma2 from
+  // the cycle after
   input wire sigma2_load;
-  input wire sigma2_par;
+  input wire [GRAM_W-1:0] sigma2_next;
   input wire [GRAM_W-1:0] sigma2;
+
+  // rnd(lam, k) of one layer, after sigma2_load
+  input wire load_valid;
+  input wire load_par;
+  input wire [LAYER_IDX_W-1:0] load_layer;
+  input wire [QAM_W-1:0] load_qam;
+  input wire load_last;
+  input wire [GRAM_W-1:0] load_value;
+  output wire [MAX_LAYERS*GRAM_W-1:0] load;
+
   input wire k_clear;
   input wire k_clear_par;
   output reg [PARITIES-1:0] k_ready;
@@ -63,6 +87,7 @@ module gsic_array_add (
   // Head pop of a z result
   input wire pop;
   input wire pop_par;
+  input wire [LAYER_IDX_W-1:0] pop_layer;
   input wire [QAM_W-1:0] pop_qam;
   input wire [CPX_XBAR_W-1:0] pop_x6;
 
@@ -81,29 +106,58 @@ module gsic_array_add (
 
   wire clear = !rst_n || flush;
 
-  // K sequence: one modulation a cycle through the CSD multiplier
-  reg seq_busy_reg;
-  reg [QAM_W-1:0] seq_step_reg;
-  reg seq_par_reg;
+  // A reduced build addresses its K and lanes with the low bits of a layer
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_layer_bits = |{load_layer, pop_layer};
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  // lambda' per layer. sigma2_load sets every lane to sigma2', so lanes at
+  // or above the job's layers hold it too, and each load then raises its
+  // own lane. rnd(lam, k) is never negative.
+  reg [GRAM_W-1:0] load_reg[0:MAX_LAYERS-1];
+  wire [GRAM_W-1:0] load_max = (load_value > sigma2) ? load_value : sigma2;
+
+  integer lane;
   always @(posedge clk) begin
-    if (clear) begin
-      seq_busy_reg <= 1'b0;
-      seq_step_reg <= {QAM_W{1'b0}};
-    end else if (sigma2_load) begin
-      seq_busy_reg <= 1'b1;
-      seq_step_reg <= {QAM_W{1'b0}};
-    end else if (seq_busy_reg) begin
-      seq_step_reg <= seq_step_reg + 1'b1;
-      if (seq_step_reg == QAM_256) begin
-        seq_busy_reg <= 1'b0;
+    for (lane = 0; lane < MAX_LAYERS; lane = lane + 1) begin
+      if (load_valid && (load_layer == lane[LAYER_IDX_W-1:0])) begin
+        load_reg[lane] <= load_max;
+      end else if (sigma2_load) begin
+        load_reg[lane] <= sigma2_next;
       end
     end
   end
 
+  genvar out_lane;
+  generate
+    for (out_lane = 0; out_lane < MAX_LAYERS; out_lane = out_lane + 1) begin : g_load
+      assign load[out_lane*GRAM_W+:GRAM_W] = load_reg[out_lane];
+    end
+  endgenerate
+
+  // K sequence: lambda' of each layer, one a cycle, through the CSD multiplier
+  reg seq_valid_reg;
+  reg seq_par_reg;
+  reg [LANE_SEL_W-1:0] seq_lane_reg;
+  reg [QAM_W-1:0] seq_qam_reg;
+  reg seq_last_reg;
+  reg [GRAM_W-1:0] seq_value_reg;
+
   always @(posedge clk) begin
-    if (sigma2_load) begin
-      seq_par_reg <= sigma2_par;
+    if (clear) begin
+      seq_valid_reg <= 1'b0;
+    end else begin
+      seq_valid_reg <= load_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_valid) begin
+      seq_par_reg   <= load_par;
+      seq_lane_reg  <= load_layer[LANE_SEL_W-1:0];
+      seq_qam_reg   <= load_qam;
+      seq_last_reg  <= load_last;
+      seq_value_reg <= load_max;
     end
   end
 
@@ -114,36 +168,36 @@ module gsic_array_add (
       .SQRT(0)
   ) u_csd (
       .clk     (clk),
-      .in_value(sigma2),
-      .qam     (seq_step_reg),
+      .in_value(seq_value_reg),
+      .qam     (seq_qam_reg),
       .product (csd_product)
   );
 
   reg [1:0] csd_valid_reg;
-  reg [QAM_W-1:0] csd_step_reg[0:1];
-  reg csd_par_reg[0:1];
+  reg [K_ADDR_W-1:0] csd_addr_reg[0:1];
+  reg [1:0] csd_last_reg;
 
   always @(posedge clk) begin
     if (clear) begin
       csd_valid_reg <= 2'b00;
     end else begin
-      csd_valid_reg <= {csd_valid_reg[0], seq_busy_reg};
+      csd_valid_reg <= {csd_valid_reg[0], seq_valid_reg};
     end
   end
 
   always @(posedge clk) begin
-    csd_step_reg[0] <= seq_step_reg;
-    csd_par_reg[0]  <= seq_par_reg;
-    csd_step_reg[1] <= csd_step_reg[0];
-    csd_par_reg[1]  <= csd_par_reg[0];
+    csd_addr_reg[0] <= {seq_par_reg, seq_lane_reg};
+    csd_last_reg[0] <= seq_last_reg;
+    csd_addr_reg[1] <= csd_addr_reg[0];
+    csd_last_reg[1] <= csd_last_reg[0];
   end
 
-  // sigma2' is positive and below 2^17, so K fits 20 bits unsigned
+  // lambda' is positive and at most 2^16, so K fits 20 bits unsigned
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CSD_W-1:0] k_rounded = csd_product + (1 << (K_ROUND - 1));
   /* verilator lint_on UNUSEDSIGNAL */
   wire k_write = csd_valid_reg[1];
-  wire [K_ADDR_W-1:0] k_write_addr = {csd_par_reg[1], csd_step_reg[1]};
+  wire [K_ADDR_W-1:0] k_write_addr = csd_addr_reg[1];
 
   reg [K_W-1:0] k_reg[0:K_ENTRIES-1];
 
@@ -158,8 +212,8 @@ module gsic_array_add (
     if (clear) begin
       k_ready <= {PARITIES{1'b0}};
     end else begin
-      if (k_write && (csd_step_reg[1] == QAM_256)) begin
-        k_ready[csd_par_reg[1]] <= 1'b1;
+      if (k_write && csd_last_reg[1]) begin
+        k_ready[csd_addr_reg[1][K_ADDR_W-1]] <= 1'b1;
       end
       if (k_clear) begin
         k_ready[k_clear_par] <= 1'b0;
@@ -174,7 +228,7 @@ module gsic_array_add (
 
   always @(posedge clk) begin
     a_x6_reg     <= (op_soft && pop) ? pop_x6 : {CPX_XBAR_W{1'b0}};
-    a_k_addr_reg <= {pop_par, pop_qam};
+    a_k_addr_reg <= {pop_par, pop_layer[LANE_SEL_W-1:0]};
     a_qam_reg    <= pop_qam;
   end
 

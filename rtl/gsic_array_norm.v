@@ -1,5 +1,5 @@
 // Shift, round half up and saturate one raw array value, two stages.
-// The amount is the rnd() shift plus 15, so -15 to 24 becomes 0 to 39.
+// The amount is the rnd() shift plus 15, so -15 to 25 becomes 0 to 40.
 module gsic_array_norm (
     clk,
     in_value,

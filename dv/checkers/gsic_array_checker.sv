@@ -1,7 +1,8 @@
 // Assertions on gsic_array: handshakes, the output FIFO credit, the
-// per-slot z write rule, the block exponent ordering and the xbar take.
+// per-slot z write rule, the block exponent and the loads, and the xbar take.
 module gsic_array_checker #(
-    parameter int LANE_W = 2048
+    parameter int LANE_W = 2048,
+    parameter int MAX_LAYERS = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,7 +47,22 @@ module gsic_array_checker #(
     input logic z_pop,
     input logic head_par,
     input logic [1:0] exp_valid_reg,
-    input logic [3:0] diag_cnt_reg
+    input logic [3:0] diag_cnt_reg,
+    input logic [17:0] gram_wr_im,
+    input logic [17:0] gram_sigma2,
+    input logic [MAX_LAYERS*18-1:0] gram_load,
+    input logic lam_rd_set,
+    input logic [MAX_LAYERS*38-1:0] lam_rd_data,
+    input logic diag_pop,
+    input logic diag_held,
+    input logic [3:0] head_i,
+    input logic exp_flush,
+    input logic exp_fix,
+    input logic flush_end,
+    input logic exp_par_reg,
+    input logic [5:0] diag_len_reg,
+    input logic out_load,
+    input logic [17:0] load_max
 );
 
   localparam int FIFO_DEPTH = 24;
@@ -186,10 +202,76 @@ module gsic_array_checker #(
 
   cover property (@(posedge clk) disable iff (!active) xb_valid && !xb_ready && op_soft);
 
+  // Exponent and loads. Diagonals pop in layer order, each with the load of
+  // its layer from the Gram's set, and m < 2^37 + 2^38 keeps k at most 23.
+  a_diag_order :
+  assert property (@(posedge clk) disable iff (!active) diag_pop |-> head_i == diag_cnt_reg)
+  else $error("gsic_array: diagonal %0d popped as number %0d", head_i, diag_cnt_reg);
+
+  a_lam_set :
+  assert property (@(posedge clk) disable iff (!active)
+                   (diag_pop |-> lam_rd_set == head_par) and (exp_flush |-> lam_rd_set == exp_par_reg))
+  else $error("gsic_array: loads read from set %0d, not the Gram's", lam_rd_set);
+
+  cover property (@(posedge clk) disable iff (!active) op_soft && diag_held);
+
+  a_exp_range :
+  assert property (@(posedge clk) disable iff (!active) exp_fix |-> (diag_len_reg >= 6'd1) &&
+                   (diag_len_reg <= 6'd39))
+  else $error("gsic_array: bitlen(m) %0d gives k outside -15 to 23", diag_len_reg);
+
+  // gsic_soft holds the Gram's loads from the first diagonal to the last load
+  logic loads_busy;
+  always_ff @(posedge clk) begin
+    if (!active) loads_busy <= 1'b0;
+    else if (diag_pop && (diag_cnt_reg == 4'd0)) loads_busy <= 1'b1;
+    else if (flush_end) loads_busy <= 1'b0;
+  end
+
+  // Lanes at or above the job's layers hold nothing used
+  logic [MAX_LAYERS*38-1:0] lam_used;
+  always_comb begin
+    for (int j = 0; j < MAX_LAYERS; j++) lam_used[j*38+:38] = (j < int'(cfg_layers)) ? '1 : '0;
+  end
+
+  a_lam_stable :
+  assert property (@(posedge clk) disable iff (!active) op_soft && (loads_busy || diag_pop) |->
+                   $stable(
+      lam_rd_data & lam_used
+  ))
+  else $error("gsic_array: the loads of set %0d changed while the Gram used them", lam_rd_set);
+
+  // A diagonal is real, lambda' lies in [sigma2', 2^16], and in SIC and
+  // MMSE every load lane is exactly sigma2'
+  a_diag_real :
+  assert property (@(posedge clk) disable iff (!active) gram_wr_en && (gram_wr_row == gram_wr_col) |->
+                   gram_wr_im == '0)
+  else $error("gsic_array: diagonal G'[%0d][%0d] with an imaginary part", gram_wr_row, gram_wr_col);
+
+  a_load_sigma2 :
+  assert property (@(posedge clk) disable iff (!active) out_load && !op_soft |-> load_max == gram_sigma2)
+  else $error("gsic_array: load %0d differs from sigma2' %0d outside SOFT", load_max, gram_sigma2);
+
+  logic loads_ok;
+  logic loads_equal;
+  always_comb begin
+    loads_ok = 1'b1;
+    loads_equal = 1'b1;
+    for (int j = 0; j < MAX_LAYERS; j++) begin
+      if ((gram_load[j*18+:18] < gram_sigma2) || (gram_load[j*18+:18] > 18'd65536)) loads_ok = 1'b0;
+      if (gram_load[j*18+:18] != gram_sigma2) loads_equal = 1'b0;
+    end
+  end
+
+  a_load_range :
+  assert property (@(posedge clk) disable iff (!active) gram_done |=> loads_ok && (op_soft || loads_equal))
+  else $error("gsic_array: a load lane outside [sigma2', 2^16], or not sigma2' outside SOFT");
+
 endmodule
 
 bind gsic_array gsic_array_checker #(
-    .LANE_W(LANE_DATA_W)
+    .LANE_W    (LANE_DATA_W),
+    .MAX_LAYERS(MAX_LAYERS)
 ) u_gsic_array_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -234,5 +316,20 @@ bind gsic_array gsic_array_checker #(
     .z_pop        (z_pop),
     .head_par     (head_par),
     .exp_valid_reg(exp_valid_reg),
-    .diag_cnt_reg (diag_cnt_reg)
+    .diag_cnt_reg (diag_cnt_reg),
+    .gram_wr_im   (gram_wr_data[2*GRAM_W-1:GRAM_W]),
+    .gram_sigma2  (gram_sigma2),
+    .gram_load    (gram_load),
+    .lam_rd_set   (lam_rd_set),
+    .lam_rd_data  (lam_rd_data),
+    .diag_pop     (diag_pop),
+    .diag_held    (head_valid && (head_kind == OPK_GRAM_DIAG) && exp_idle && !lam_ok),
+    .head_i       (head_i),
+    .exp_flush    (exp_flush),
+    .exp_fix      (exp_state_reg == EXP_FIX),
+    .flush_end    (flush_end),
+    .exp_par_reg  (exp_par_reg),
+    .diag_len_reg (diag_len_reg),
+    .out_load     (out_load),
+    .load_max     (u_add.load_max)
 );

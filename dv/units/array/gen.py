@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Vectors for tb_array: jobs of PRBs with Gram and z ops interleaved at random.
 
-Expected G', z' and sigma2' come from the reference model (gram_and_z and
-normalize in gsic_model.numerics), and for SOFT jobs the xbar entries x6
-and the fill words ztilde' from its SOFT path (soft_symbols,
-soft_constants, ztilde). dv/units/array_16x4 calls main() with a reduced
-build size. Usage: gen.py BUILD_DIR
+Expected G', z', sigma2' and the loads lambda' come from the reference
+model (gram_and_z, normalize and normalize_loads in gsic_model.numerics),
+and for SOFT jobs the loads lam of each PRB's vbar set (estimate_loads on
+the v of twelve sample REs), the xbar entries x6 and the fill words
+ztilde' from its SOFT path (soft_symbols, ztilde_factors, ztilde).
+dv/units/array_16x4 calls main() with a reduced build size.
+Usage: gen.py BUILD_DIR
 """
 
 import os
@@ -15,8 +17,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from gsic_model.numerics import (GRAM_W, gram_and_z, normalize, rnd, sat, soft_constants,  # noqa: E402
-                                 soft_symbols, ztilde)
+from gsic_model.numerics import (GRAM_W, LAM_W, estimate_loads, gram_and_z, normalize,  # noqa: E402
+                                 normalize_loads, rnd, sat, soft_symbols, ztilde, ztilde_factors)
 
 NUM_ANT = 64
 GROUP_RES = 16
@@ -24,6 +26,8 @@ ANT_CODE = {16: 0, 32: 1, 64: 2}
 OPK_GRAM_LOAD, OPK_GRAM, OPK_GRAM_DIAG, OPK_Z = 0, 1, 2, 3
 OP_SIC, OP_MMSE, OP_SOFT = 0, 1, 2
 XBAR_W = 6
+SAMPLE_RES = 12
+LAM_MAX = (1 << LAM_W) - 1
 
 
 def x6_word(x6):
@@ -135,14 +139,16 @@ def interleave(rng, grams, zs, layers, mix):
     return out
 
 
-def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_SIC, soft=None):
+def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_SIC, soft=None, loads=None):
     """prbs: list of (h kind, n_re, big y) per PRB; lanes is the build's NUM_ANT.
 
     A SOFT job passes soft = (qam per layer, prior_exp, prior kind per PRB);
-    its order is the identity, the xbar entries are the model's x6 and the
-    fill words its ztilde'. Other jobs expect x6 = 0 and z' in the fill word.
+    its order is the identity, its loads are the model's estimate from the
+    v of the PRB's first twelve REs (or loads[q] where given), the xbar
+    entries are the model's x6 and the fill words its ztilde'. Other jobs
+    expect x6 = 0, z' in the fill word and sigma2' in every load lane.
     """
-    grams, zs, hs, ys, expect_g, expect_z, expect_s = [], [], [], [], [], [], []
+    grams, zs, hs, ys, expect_g, expect_z, expect_s, lams = [], [], [], [], [], [], [], []
     entries = []
     qam = soft[0] if soft else [0] * layers
     for q, (kind, n_re, big) in enumerate(prbs):
@@ -151,15 +157,27 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
         y = make_y(rng, ant, n_re, big)
         perm = list(rng.permutation(layers))
         g_raw, z_raw = gram_and_z(h, y)
-        _m, k, gfull, sigma2p, zp = normalize(g_raw, z_raw, sigma2)
         x6 = np.zeros((n_re, layers, 2), dtype=np.int64)
+        lam = None
         if soft:
             perm = list(range(layers))
-            priors = make_priors(rng, n_re, qam, soft[2][q])
+            rows = max(n_re, SAMPLE_RES)
+            priors = make_priors(rng, rows, qam, soft[2][q])
             edges = np.cumsum([0] + [2 * (code + 1) for code in qam])
+            v = np.zeros((rows, layers), dtype=np.int64)
             for layer, code in enumerate(qam):
-                x6[:, layer], _v, _parts = soft_symbols(priors[:, edges[layer]:edges[layer + 1]], code, soft[1])
-            zp = ztilde(zp, x6, qam, soft_constants(sigma2p))
+                x6_all, v[:, layer], _parts = soft_symbols(priors[:, edges[layer]:edges[layer + 1]], code, soft[1])
+                x6[:, layer] = x6_all[:n_re]
+            lam = estimate_loads(v[:SAMPLE_RES], sigma2)["lam"]
+            if loads is not None and loads[q] is not None:
+                lam = np.asarray(loads[q], dtype=np.int64)
+            assert all(0 <= int(value) <= LAM_MAX for value in lam)
+            lams.append((q, [int(value) for value in lam]))
+        _m, k, gfull, sigma2p, zp = normalize(g_raw, z_raw, sigma2, lam)
+        lamp = normalize_loads(lam if soft else [sigma2] * layers, k, sigma2p)
+        factors = ztilde_factors(lamp, qam)
+        if soft:
+            zp = ztilde(zp, x6, qam, factors)
             entries.extend(x6_word(x6[r, layer]) for r in range(n_re) for layer in range(layers))
         grams.append(gram_ops(layers, par))
         zs.append(z_ops(layers, par, perm, n_re))
@@ -170,7 +188,7 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
             for i in range(j):
                 gw.append((q, i, j, int(gfull[i, j, 0]), int(gfull[i, j, 1])))
         expect_g.extend(gw)
-        expect_s.append((q, int(sigma2p), int(k), [int(c) for c in soft_constants(sigma2p)]))
+        expect_s.append((q, int(sigma2p), int(k), [int(c) for c in factors], [int(c) for c in lamp]))
         for r in range(n_re):
             for pos in range(layers):
                 col = perm[pos]
@@ -191,8 +209,10 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
             f.write("o " + " ".join(str(v) for v in item[1]) + "\n")
     for q, row, col, re, im in expect_g:
         f.write(f"g {q} {row} {col} {re} {im}\n")
-    for q, s2, k, consts in expect_s:
-        f.write(f"s {q} {s2} {k} " + " ".join(str(c) for c in consts) + "\n")
+    for q, lam in lams:
+        f.write(f"a {q} " + " ".join(str(value) for value in lam) + "\n")
+    for q, s2, k, factors, lamp in expect_s:
+        f.write(f"s {q} {s2} {k} " + " ".join(str(c) for c in factors + lamp) + "\n")
     for slot, pos, re, im, x6w in expect_z:
         f.write(f"z {slot} {pos} {re} {im} {x6w}\n")
     for word in entries:
@@ -203,7 +223,7 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
 def norm_vectors(f, rng):
     """Edge values of the shift, round and saturate step, every shift."""
     top = (1 << 39) - 1
-    for shift in range(-15, 25):
+    for shift in range(-15, 26):
         values = {0, 1, -1, top, -top - 1}
         for edge in [(1 << (GRAM_W - 1)) - 1, 1 << (GRAM_W - 1), (1 << (GRAM_W + 1)) - 1, 1 << (GRAM_W + 1)]:
             for delta in (-1, 0, 1):
@@ -270,8 +290,8 @@ def soft_jobs(emit, lanes, max_layers):
     their vectors: modulation mixes, prior kinds and the corners of the add."""
     rng = np.random.default_rng(20261221)
 
-    def job(layers, sigma2, prbs, qam, prior_exp, kinds, mix, note, ant=lanes):
-        emit(rng, ant, layers, sigma2, prbs, mix, note, op=OP_SOFT, soft=(qam, prior_exp, kinds))
+    def job(layers, sigma2, prbs, qam, prior_exp, kinds, mix, note, ant=lanes, loads=None):
+        emit(rng, ant, layers, sigma2, prbs, mix, note, op=OP_SOFT, soft=(qam, prior_exp, kinds), loads=loads)
 
     mixed = [code % 4 for code in range(max_layers)]
     job(min(4, max_layers), 1 << 26, [("rand", 20, False), ("rand", 18, False), ("rand", 9, False)],
@@ -281,12 +301,28 @@ def soft_jobs(emit, lanes, max_layers):
     job(1, 1 << 24, [("rand", 13, False), ("rand", 12, False), ("rand", 11, False)], [3], -4,
         ["sure", "rand", "sure"], True, "soft_l1_256")
     job(1, 1, [("tiny", 9, True), ("rand", 7, False)], [1], 2, ["rand", "sure"], True, "soft_l1_16")
+    # One layer, Grams back to back with no gaps: the second Gram's diagonal
+    # reaches the head just as the first one's loads are flushed
+    job(1, 1 << 20, [("rand", 4, False), ("rand", 4, False), ("rand", 4, False)], [2], 0,
+        ["sure", "rand", "sure"], False, "soft_l1_back_to_back")
     job(min(2, max_layers), (1 << 32) - 1, [("rand", 12, True), ("full", 10, True)], [3, 3][:min(2, max_layers)],
         1, ["sure", "sure"], True, "soft_saturate")
     job(min(3, max_layers), 37, [("full", 8, True), ("same", 8, True)], [0, 0, 0][:min(3, max_layers)], -1,
         ["sure", "rand"], False, "soft_qpsk_full")
     job(min(4, max_layers), 1 << 22, [("rand", 10, False), ("zero", 6, False)], [2] * min(4, max_layers), 0,
         ["zero", "rand"], True, "soft_zero_priors")
+    # The largest exponent: full-scale H (G[i][i] = 2^37) and the largest
+    # load that LAM_W holds give m = 2^37 + 2^38 - 1 and k = 23. The loads
+    # of the other layers and PRBs keep k high with lambda' spread out.
+    top = min(4, max_layers)
+    job(top, (1 << 32) - 1, [("full", 6, True), ("full", 5, True), ("rand", 7, True)], [3, 0, 2, 1][:top], 0,
+        ["sure", "rand", "sure"], True, "soft_exponent_23",
+        loads=[[LAM_MAX] + [LAM_MAX >> (3 * j) for j in range(1, top)],
+               [(1 << 32) - 1 + j for j in range(top)], None])
+    # Loads far apart at a small sigma2, one layer at the top of the exponent
+    job(min(3, max_layers), 1 << 8, [("rand", 9, False), ("tiny", 8, False)], [1, 3, 0][:min(3, max_layers)], 0,
+        ["sure", "sure"], True, "soft_loads_spread",
+        loads=[[1 << 8, 1 << 34, 300][:min(3, max_layers)], [1 << 8, 1 << 12, 1 << 20][:min(3, max_layers)]])
     antennas = [ant for ant in (16, 32, 64) if ant <= lanes]
     for index in range(6):
         layers = int(rng.integers(1, max_layers + 1))

@@ -1,5 +1,6 @@
-// gsic_array with gsic_buf against the reference model's G', z' and sigma2',
-// and in SOFT jobs its ztilde' and x6, with xbar entries offered with gaps.
+// gsic_array with gsic_buf against the reference model's G', z', sigma2' and
+// loads lambda', and in SOFT jobs its ztilde' and x6, with xbar entries
+// offered with gaps and the loads of each PRB on a vbar set read port.
 
 module tb_array #(
     parameter int NUM_ANT = 64,
@@ -15,6 +16,7 @@ module tb_array #(
   localparam int Z_W = 18;
   localparam int ZF_W = 48;
   localparam int XB_W = 12;
+  localparam int LAM_W = 38;
   localparam int OP_SOFT = 2;
   // Head pop to z_re_done as in release 1.0.1, and to the write
   localparam longint DONE_LAT = 2;
@@ -100,6 +102,7 @@ module tb_array #(
   wire [3:0] gram_wr_col;
   wire [2*GRAM_W-1:0] gram_wr_data;
   wire [GRAM_W-1:0] gram_sigma2;
+  wire [MAX_LAYERS*GRAM_W-1:0] gram_load;
   wire gram_done;
 
   wire zf_wr_en;
@@ -112,6 +115,9 @@ module tb_array #(
   logic xb_valid;
   wire xb_ready;
   logic [XB_W-1:0] xb_data;
+
+  wire lam_rd_set;
+  wire [MAX_LAYERS*LAM_W-1:0] lam_rd_data;
 
   logic zf_rd_en;
   logic [3:0] zf_rd_slot;
@@ -160,6 +166,7 @@ module tb_array #(
       .gram_wr_col  (gram_wr_col),
       .gram_wr_data (gram_wr_data),
       .gram_sigma2  (gram_sigma2),
+      .gram_load    (gram_load),
       .gram_done    (gram_done),
       .zf_wr_en     (zf_wr_en),
       .zf_wr_slot   (zf_wr_slot),
@@ -171,7 +178,9 @@ module tb_array #(
       .zf_take_slot (zf_take_slot),
       .xb_valid     (xb_valid),
       .xb_ready     (xb_ready),
-      .xb_data      (xb_data)
+      .xb_data      (xb_data),
+      .lam_rd_set   (lam_rd_set),
+      .lam_rd_data  (lam_rd_data)
   );
 
   // The Gram store, coefficient sets and stage scalars are not used here
@@ -305,7 +314,9 @@ module tb_array #(
   zword_t z_q[$];
   int exp_s2[int];
   int exp_k[int];
-  int exp_kconst[int][4];
+  int exp_kfac[int][MAX_LAYERS];
+  int exp_lamp[int][MAX_LAYERS];
+  longint job_lam[int][MAX_LAYERS];
 
   int fd;
   longint cycle = 0;
@@ -320,6 +331,17 @@ module tb_array #(
   int soft_nonzero = 0;
   int k_held = 0;
   int k_checked = 0;
+  int loads_checked = 0;
+  int soft_loads_raised = 0;
+  int max_exponent = -100;
+  int lam_waits = 0;
+
+  // vbar sets as gsic_soft would hold them: set s holds the loads of PRB
+  // set_prb[s] from before that PRB's Gram until its gram_done, and junk
+  // otherwise. Grams finished in the current job.
+  int set_prb[2] = '{-1, -1};
+  int grams_done = 0;
+  int load_check_prb = -1;
 
   // K_m sets completed per parity in the current job, each for the next
   // PRB of that parity
@@ -371,7 +393,9 @@ module tb_array #(
     xb_q.delete();
     exp_s2.delete();
     exp_k.delete();
-    exp_kconst.delete();
+    exp_kfac.delete();
+    exp_lamp.delete();
+    job_lam.delete();
     code = $fscanf(fd, "%s", tag);
     if (code != 1) return 0;
     if (tag != "job") begin
@@ -426,7 +450,12 @@ module tb_array #(
         "s": begin
           code = $fscanf(fd, "%d", prb);
           code = $fscanf(fd, "%d %d", exp_s2[prb], exp_k[prb]);
-          for (int m = 0; m < 4; m++) code = $fscanf(fd, "%d", exp_kconst[prb][m]);
+          for (int m = 0; m < job_layers; m++) code = $fscanf(fd, "%d", exp_kfac[prb][m]);
+          for (int m = 0; m < job_layers; m++) code = $fscanf(fd, "%d", exp_lamp[prb][m]);
+        end
+        "a": begin
+          code = $fscanf(fd, "%d", prb);
+          for (int m = 0; m < job_layers; m++) code = $fscanf(fd, "%d", job_lam[prb][m]);
         end
         "z": begin
           code = $fscanf(fd, "%d %d %d %d %d", z.slot, z.pos, z.re, z.im, z.x6);
@@ -444,6 +473,40 @@ module tb_array #(
     end
     return 1;
   endfunction
+
+  // The vbar set of PRB prb takes its loads once the Gram of the PRB two
+  // before it is done, as the release of gsic_sched would allow, after a few
+  // cycles of junk
+  task automatic fill_set(int prb);
+    longint start = cycle;
+    while (grams_done < prb - 1) begin
+      @(posedge clk);
+      if (cycle - start > WATCHDOG) fail($sformatf("Gram %0d never done", prb - 2));
+    end
+    set_prb[prb%2] = -1;
+    repeat ($urandom_range(3)) @(posedge clk);
+    set_prb[prb%2] = prb;
+  endtask
+
+  // Each set is a register, junk while free. The read port is the set
+  // register itself, or in odd jobs its copy a cycle later, as the array
+  // must take either.
+  logic [MAX_LAYERS*LAM_W-1:0] set_data[2];
+  logic [MAX_LAYERS*LAM_W-1:0] port_late;
+  bit port_lag = 0;
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      for (int j = 0; j < MAX_LAYERS; j++) begin
+        if (set_prb[s] >= 0 && job_lam.exists(set_prb[s]) && j < job_layers)
+          set_data[s][j*LAM_W+:LAM_W] <= LAM_W'(job_lam[set_prb[s]][j]);
+        else set_data[s][j*LAM_W+:LAM_W] <= LAM_W'({$urandom, $urandom});
+      end
+    end
+    port_late <= set_data[lam_rd_set];
+  end
+
+  assign lam_rd_data = port_lag ? port_late : set_data[lam_rd_set];
 
   // H bank load of one PRB through the gsic_rd write port
   task automatic load_bank(int prb);
@@ -517,6 +580,7 @@ module tb_array #(
       if (o.is_load) begin
         op_valid <= 1'b0;
         @(posedge clk);
+        if (job_op == OP_SOFT) fill_set(o.prb);
         load_bank(o.prb);
         continue;
       end
@@ -605,24 +669,41 @@ module tb_array #(
           !u_array.k_ready[u_array.head_par])
         k_held++;
       if (xb_valid && xb_ready) xb_taken++;
-      // K_m of a PRB, in every op, once all four are formed
+      if (u_array.head_valid && u_array.head_kind == 2'd2 && u_array.exp_idle && !u_array.lam_ok)
+        lam_waits++;
+      // K_j of a PRB, in every op, once every layer's is formed
       for (int p = 0; p < 2; p++) begin
         if (u_array.k_ready[p] && !k_ready_last[p]) begin
           int q;
           q = 2 * k_sets[p] + p;
-          if (!exp_kconst.exists(q)) fail($sformatf("K_m formed for PRB %0d of no vector", q));
-          for (int m = 0; m < 4; m++)
-          if (int'(u_array.u_add.k_reg[p*4+m]) != exp_kconst[q][m])
+          if (!exp_kfac.exists(q)) fail($sformatf("K formed for PRB %0d of no vector", q));
+          for (int m = 0; m < job_layers; m++)
+          if (int'(u_array.u_add.k_reg[p*MAX_LAYERS+m]) != exp_kfac[q][m])
             fail($sformatf(
                  "PRB %0d K_%0d %0d, expected %0d",
                  q,
                  m,
-                 u_array.u_add.k_reg[p*4+m],
-                 exp_kconst[q][m]
+                 u_array.u_add.k_reg[p*MAX_LAYERS+m],
+                 exp_kfac[q][m]
                  ));
           k_sets[p]++;
           k_checked++;
         end
+      end
+      // lambda' of every lane, the cycle after the PRB's gram_done
+      if (load_check_prb >= 0) begin
+        int q;
+        q = load_check_prb;
+        for (int j = 0; j < MAX_LAYERS; j++) begin
+          int want;
+          want = (j < job_layers) ? exp_lamp[q][j] : exp_s2[q];
+          if (int'(gram_load[j*GRAM_W+:GRAM_W]) != want)
+            fail($sformatf(
+                 "PRB %0d lambda'_%0d %0d, expected %0d", q, j, gram_load[j*GRAM_W+:GRAM_W], want));
+          if (j < job_layers && want > exp_s2[q]) soft_loads_raised++;
+        end
+        loads_checked++;
+        load_check_prb = -1;
       end
       if (xb_ready && job_op != OP_SOFT) fail("xbar entry taken outside SOFT");
       if (gram_wr_en) begin
@@ -658,6 +739,10 @@ module tb_array #(
                g.prb
                ));
         if (gram_done) begin
+          grams_done++;
+          load_check_prb = g.prb;
+          if (set_prb[g.prb%2] == g.prb) set_prb[g.prb%2] = -1;
+          if (exp_k[g.prb] > max_exponent) max_exponent = exp_k[g.prb];
           if (int'(gram_sigma2) != exp_s2[g.prb])
             fail($sformatf("PRB %0d sigma2' %0d, expected %0d", g.prb, gram_sigma2, exp_s2[g.prb]));
           if (u_array.gram_shift_reg[g.prb%2] != 6'(exp_k[g.prb] + 15))
@@ -871,12 +956,16 @@ module tb_array #(
       cfg_sigma2 <= job_sigma2[31:0];
       cfg_op     <= job_op[3:0];
       cfg_qam    <= job_qam;
+      set_prb = '{-1, -1};
+      grams_done = 0;
+      load_check_prb = -1;
+      port_lag = jobs_run[0];
       repeat (3) @(posedge clk);
       accepting = 1'b1;
       abort_at  = -1;
       if (job_note == "random_2" || job_note == "random_6" || job_note == "soft_random_1")
         abort_at = ops_q.size() / 2;
-      if (job_note == "rate" || job_note == "soft_rate") begin
+      if (job_note == "rate" || job_note == "soft_rate" || job_note == "soft_l1_back_to_back") begin
         op_gap_pct = 0;
         y_stall_pct = 0;
         take_delay_max = 0;
@@ -926,8 +1015,19 @@ module tb_array #(
     $display(
         "tb_array: %0d SOFT fill words (%0d with x6 nonzero), %0d cycles a SOFT z waited for K",
         soft_words, soft_nonzero, k_held);
-    if (k_checked < 40) fail($sformatf("K_m checked for only %0d PRBs", k_checked));
-    $display("tb_array: K_m of %0d PRBs matched", k_checked);
+    if (k_checked < 40) fail($sformatf("K checked for only %0d PRBs", k_checked));
+    if (loads_checked < 40 || soft_loads_raised < 20)
+      fail($sformatf(
+           "loads checked for only %0d PRBs, %0d SOFT loads above sigma2'",
+           loads_checked,
+           soft_loads_raised
+           ));
+    if (max_exponent != 23) fail($sformatf("largest exponent %0d, expected 23", max_exponent));
+    $display(
+        "tb_array: K of %0d PRBs and the loads of %0d PRBs matched (%0d above sigma2'), k up to %0d",
+        k_checked, loads_checked, soft_loads_raised, max_exponent);
+    $display("tb_array: %0d cycles a SOFT diagonal waited for its set", lam_waits);
+    if (lam_waits == 0) fail("no SOFT diagonal ever waited for its set");
     $display("PASS %s", NAME);
     $finish;
   end
