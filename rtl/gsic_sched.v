@@ -1,9 +1,10 @@
 // Per-job control and the PRB pipeline. We feed the array one op per cycle:
 // z ops of PRB p in detection order, and the Gram of the next PRB slipped in
 // at an RE boundary as soon as its H bank, the Gram store and its coefficient
-// set are ready. Every handoff (H banks, Gram store, coefficient sets, z
-// slots, groups) is an explicit flag or count here, and the job ends once
-// reads, LLRs, writes, gsic_soft and the inverse engine have all drained.
+// set are ready, and in SOFT its vbar set full. Every handoff (H banks, vbar
+// sets, Gram store, coefficient sets, z slots, groups) is an explicit flag
+// or count here, and the job ends once reads, LLRs, writes, gsic_soft and
+// the inverse engine have all drained.
 module gsic_sched #(
     parameter MAX_LAYERS = 16
 ) (
@@ -26,6 +27,13 @@ module gsic_sched #(
     h_land_valid,
     h_land_bank,
     h_land_err,
+    vbar_free,
+    est_fill_start,
+    est_fill_set,
+    vbar_full,
+    vbar_full_set,
+    vbar_release,
+    vbar_release_set,
     rd_cut_valid,
     rd_cut_re,
     rd_cut_prb,
@@ -104,6 +112,14 @@ module gsic_sched #(
   input wire h_land_bank;
   input wire h_land_err;
 
+  output wire [VBAR_SETS-1:0] vbar_free;
+  input wire est_fill_start;
+  input wire est_fill_set;
+  input wire vbar_full;
+  input wire vbar_full_set;
+  output wire vbar_release;
+  output wire vbar_release_set;
+
   input wire rd_cut_valid;
   input wire [RE_W-1:0] rd_cut_re;
   input wire [PRB_W-1:0] rd_cut_prb;
@@ -153,7 +169,7 @@ module gsic_sched #(
   // bits. Landing banks and released sets follow from the PRB order and are
   // only checked by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = |{cfg_op, cfg_prb_first, cfg_layers[LAYER_W-1], h_land_bank, set_release_set};
+  wire unused_inputs = |{cfg_prb_first, cfg_layers[LAYER_W-1], h_land_bank, set_release_set};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Job constants
@@ -168,6 +184,10 @@ module gsic_sched #(
 
   // H banks and landings
   reg [1:0] bank_free_reg;
+
+  // vbar sets, SOFT only: free for an estimate, full once its loads are formed
+  reg [VBAR_SETS-1:0] vbar_free_reg;
+  reg [VBAR_SETS-1:0] vbar_full_reg;
   reg [PRB_CNT_W-1:0] landed_cnt_reg;
   reg h_err_reg;
   reg [PRB_CNT_W-1:0] h_err_prb_reg;
@@ -222,6 +242,7 @@ module gsic_sched #(
   reg [RE_W-1:0] llr_cnt_reg;
 
   wire clear = !rst_n || flush;
+  wire op_soft = (cfg_op == OP_SOFT);
   wire [REC_PTR_W-1:0] open_ptr = rec_tail_reg - 1'b1;
 
   // Op handshake. The array takes and drops a pop that the cut has overtaken
@@ -242,8 +263,12 @@ module gsic_sched #(
   wire gram_h_ok = (gram_prb_reg < landed_cnt_reg) && !(h_err_reg && (gram_prb_reg >= h_err_prb_reg));
   wire gram_cut_ok = !(rd_cut_valid && (gram_re_base_reg >= rd_cut_re));
   wire gram_set_ok = (gram_prb_reg < free_cnt + {{(PRB_CNT_W - 2) {1'b0}}, 2'd2});
+  // A SOFT Gram waits for the loads of its PRB (design review DR-25). Its
+  // set cannot still be full from PRB p-2, which released it at its
+  // inv_done before the Gram store came free.
+  wire gram_vbar_ok = !op_soft || vbar_full_reg[gram_prb_reg[0]];
   wire gram_ready = run_reg && !gram_busy_reg && (gram_prb_reg < prb_count) && gram_h_ok &&
-                    gram_cut_ok && gram_set_ok;
+                    gram_cut_ok && gram_set_ok && gram_vbar_ok;
 
   // z readiness at the current position
   wire z_at_boundary = (z_pos_reg == {LAYER_IDX_W{1'b0}});
@@ -284,6 +309,12 @@ module gsic_sched #(
   end
 
   assign h_bank_free = bank_free_reg;
+  assign vbar_free = vbar_free_reg;
+
+  // The inverse that frees a coefficient set's PRB hands its vbar set back.
+  // Every inverse started in SOFT had its set full.
+  assign vbar_release = inv_done && op_soft;
+  assign vbar_release_set = inv_set;
 
   // Op output register
   always @(posedge clk) begin
@@ -472,6 +503,29 @@ module gsic_sched #(
           h_err_reg     <= 1'b1;
           h_err_prb_reg <= landed_cnt_reg;
         end
+      end
+    end
+  end
+
+  // vbar sets: taken by the estimate read, full when gsic_soft has the loads,
+  // free again at the inv_done of the PRB that owns them
+  always @(posedge clk) begin
+    if (clear) begin
+      vbar_free_reg <= {VBAR_SETS{1'b0}};
+      vbar_full_reg <= {VBAR_SETS{1'b0}};
+    end else if (job_start) begin
+      vbar_free_reg <= {VBAR_SETS{op_soft}};
+      vbar_full_reg <= {VBAR_SETS{1'b0}};
+    end else begin
+      if (est_fill_start) begin
+        vbar_free_reg[est_fill_set] <= 1'b0;
+      end
+      if (vbar_full) begin
+        vbar_full_reg[vbar_full_set] <= 1'b1;
+      end
+      if (vbar_release) begin
+        vbar_free_reg[vbar_release_set] <= 1'b1;
+        vbar_full_reg[vbar_release_set] <= 1'b0;
       end
     end
   end

@@ -5,6 +5,7 @@ module gsic_sched_checker (
     input logic rst_n,
     input logic flush,
     input logic job_start,
+    input logic [3:0] cfg_op,
     input logic [8:0] cfg_prb_count,
     input logic [3:0] cfg_nsym,
     input logic job_done,
@@ -17,6 +18,13 @@ module gsic_sched_checker (
     input logic h_land_valid,
     input logic h_land_bank,
     input logic h_land_err,
+    input logic [1:0] vbar_free,
+    input logic est_fill_start,
+    input logic est_fill_set,
+    input logic vbar_full,
+    input logic vbar_full_set,
+    input logic vbar_release,
+    input logic vbar_release_set,
     input logic rd_cut_valid,
     input logic [15:0] rd_cut_re,
     input logic [8:0] rd_cut_prb,
@@ -54,11 +62,13 @@ module gsic_sched_checker (
 
   localparam logic [1:0] OPK_GRAM_DIAG = 2'd2;
   localparam logic [1:0] OPK_Z = 2'd3;
+  localparam logic [3:0] OP_SOFT = 4'd2;
   localparam logic [3:0] ST_OK = 4'd0;
   localparam logic [3:0] ST_ERR_RD = 4'd3;
   localparam logic [3:0] ST_ERR_WR = 4'd4;
 
   wire active = rst_n && !flush;
+  wire op_soft = (cfg_op == OP_SOFT);
   wire op_accept = arr_op_valid && arr_op_ready;
   wire is_pop = (arr_op_kind == OPK_Z) && arr_op_pop;
   wire cut_overtakes = rd_cut_valid && (rd_cut_re <= op_re_reg);
@@ -111,7 +121,8 @@ module gsic_sched_checker (
 
   // Reset and flush clear everything the unit drives
   assert property (@(posedge clk) !active |=>
-                   !arr_op_valid && !grp_valid && !inv_start && !llr_end && !job_done && (h_bank_free == 2'b00))
+                   !arr_op_valid && !grp_valid && !inv_start && !llr_end && !job_done && (h_bank_free == 2'b00) &&
+                   (vbar_free == 2'b00))
   else $error("gsic_sched: output active after reset or flush");
 
   // Job state, for the rules below
@@ -219,6 +230,82 @@ module gsic_sched_checker (
   assert property (@(posedge clk) disable iff (!active) llr_end |-> $past(soft_idle))
   else $error("gsic_sched: job drained while gsic_soft was busy");
 
+  // vbar sets (SOFT only). The k-th estimate read of a job takes set k mod 2
+  // for PRB k while the set is free. The set is full once gsic_soft has its
+  // loads, and the inverse of its PRB releases it. A SOFT Gram starts only
+  // on the full set of its own PRB (design review DR-25), and a set is never
+  // offered for a new estimate before its release.
+  logic [1:0] vset_owned;
+  logic [1:0] vset_full;
+  logic [9:0] vset_prb[2];
+  logic [9:0] est_cnt;
+  logic [9:0] gram_start_cnt;
+  logic [9:0] inv_prb_cnt;
+  wire gram_start = op_accept && (arr_op_kind == OPK_GRAM_DIAG) && (arr_op_i == 4'd0);
+  always_ff @(posedge clk) begin
+    if (!active || job_start) begin
+      vset_owned     <= '0;
+      vset_full      <= '0;
+      est_cnt        <= '0;
+      gram_start_cnt <= '0;
+      inv_prb_cnt    <= '0;
+    end else begin
+      if (est_fill_start) begin
+        vset_owned[est_fill_set] <= 1'b1;
+        vset_prb[est_fill_set]   <= est_cnt;
+        est_cnt                  <= est_cnt + 10'd1;
+      end
+      if (vbar_full) vset_full[vbar_full_set] <= 1'b1;
+      if (vbar_release) begin
+        vset_owned[vbar_release_set] <= 1'b0;
+        vset_full[vbar_release_set]  <= 1'b0;
+      end
+      if (gram_start) gram_start_cnt <= gram_start_cnt + 10'd1;
+      if (inv_done) inv_prb_cnt <= inv_prb_cnt + 10'd1;
+    end
+  end
+
+  a_vbar_soft_only :
+  assert property (@(posedge clk) disable iff (!active) !op_soft && job_on |-> (vbar_free == 2'b00) && !vbar_release)
+  else $error("gsic_sched: vbar set handoff outside SOFT");
+  a_vbar_fill_free :
+  assert property (@(posedge clk) disable iff (!active) est_fill_start |->
+                   vbar_free[est_fill_set] && (est_fill_set == est_cnt[0]))
+  else
+    $error("gsic_sched: estimate read %0d into set %0d, which is not free", est_cnt, est_fill_set);
+  a_vbar_fill_taken :
+  assert property (@(posedge clk) disable iff (!active || job_start) est_fill_start |=> !vbar_free[$past(
+      est_fill_set
+  )])
+  else $error("gsic_sched: vbar_free still high after the estimate read took the set");
+  a_vbar_free_unowned :
+  assert property (@(posedge clk) disable iff (!active) (vbar_free & vset_owned) == 2'b00)
+  else $error("gsic_sched: vbar set offered for an estimate before its release");
+  a_vbar_full_owned :
+  assert property (@(posedge clk) disable iff (!active) vbar_full |->
+                   vset_owned[vbar_full_set] && !vset_full[vbar_full_set])
+  else $error("gsic_sched: vbar_full for set %0d, which has no estimate in flight", vbar_full_set);
+  a_vbar_gram_full :
+  assert property (@(posedge clk) disable iff (!active) gram_start && op_soft |->
+                   vset_full[arr_op_par] && (vset_prb[arr_op_par] == gram_start_cnt))
+  else
+    $error("gsic_sched: SOFT Gram of PRB %0d started before its vbar set was full", gram_start_cnt);
+  a_vbar_release :
+  assert property (@(posedge clk) disable iff (!active) vbar_release |->
+                   inv_done && (vbar_release_set == inv_set) && vset_full[inv_set] &&
+                   (vset_prb[inv_set] == inv_prb_cnt))
+  else $error("gsic_sched: vbar set %0d released by the inverse of another PRB", vbar_release_set);
+  a_vbar_release_all :
+  assert property (@(posedge clk) disable iff (!active) op_soft && inv_done |-> vbar_release)
+  else $error("gsic_sched: SOFT inverse done without releasing its vbar set");
+  a_vbar_done :
+  assert property (@(posedge clk) disable iff (!active) job_done && op_soft && !rd_cut_valid |->
+                   (vset_owned == 2'b00) && (vbar_free == 2'b11) &&
+                   (est_cnt == 10'(cfg_prb_count)))
+  else $error("gsic_sched: SOFT job ended with a vbar set still owned");
+
+  cover property (@(posedge clk) disable iff (!active) est_fill_start && (est_cnt >= 10'd2));
+
   // Gram store: a new Gram starts only after the last inverse has let go of
   // the store (or was skipped because the cut passed its PRB)
   assert property (@(posedge clk) disable iff (!active)
@@ -310,6 +397,7 @@ bind gsic_sched gsic_sched_checker u_gsic_sched_checker (
     .rst_n           (rst_n),
     .flush           (flush),
     .job_start       (job_start),
+    .cfg_op          (cfg_op),
     .cfg_prb_count   (cfg_prb_count),
     .cfg_nsym        (cfg_nsym),
     .job_done        (job_done),
@@ -322,6 +410,13 @@ bind gsic_sched gsic_sched_checker u_gsic_sched_checker (
     .h_land_valid    (h_land_valid),
     .h_land_bank     (h_land_bank),
     .h_land_err      (h_land_err),
+    .vbar_free       (vbar_free),
+    .est_fill_start  (est_fill_start),
+    .est_fill_set    (est_fill_set),
+    .vbar_full       (vbar_full),
+    .vbar_full_set   (vbar_full_set),
+    .vbar_release    (vbar_release),
+    .vbar_release_set(vbar_release_set),
     .rd_cut_valid    (rd_cut_valid),
     .rd_cut_re       (rd_cut_re),
     .rd_cut_prb      (rd_cut_prb),
@@ -375,6 +470,7 @@ module gsic_sched_formal_checker #(
     input logic                    rst_n,
     input logic                    flush,
     input logic                    job_start,
+    input logic [             3:0] cfg_op,
     input logic [             4:0] cfg_layers,
     input logic [             8:0] cfg_prb_count,
     input logic [             3:0] cfg_nsym,
@@ -387,6 +483,13 @@ module gsic_sched_formal_checker #(
     input logic                    h_fill_bank,
     input logic                    h_land_valid,
     input logic                    h_land_err,
+    input logic [             1:0] vbar_free,
+    input logic                    est_fill_start,
+    input logic                    est_fill_set,
+    input logic                    vbar_full,
+    input logic                    vbar_full_set,
+    input logic                    vbar_release,
+    input logic                    vbar_release_set,
     input logic                    rd_cut_valid,
     input logic [            15:0] rd_cut_re,
     input logic [             8:0] rd_cut_prb,
@@ -427,6 +530,8 @@ module gsic_sched_formal_checker #(
     input logic                    run_reg,
     input logic                    wait_wr_reg,
     input logic [             1:0] bank_free_reg,
+    input logic [             1:0] vbar_free_reg,
+    input logic [             1:0] vbar_full_reg,
     input logic [             9:0] landed_cnt_reg,
     input logic [             9:0] gram_prb_reg,
     input logic [            15:0] gram_re_base_reg,
@@ -453,6 +558,7 @@ module gsic_sched_formal_checker #(
 
   localparam logic [1:0] OPK_GRAM_DIAG = 2'd2;
   localparam logic [1:0] OPK_Z = 2'd3;
+  localparam logic [3:0] OP_SOFT = 4'd2;
   localparam logic [3:0] ST_OK = 4'd0;
   localparam logic [3:0] ST_ERR_RD = 4'd3;
   localparam logic [3:0] ST_ERR_WR = 4'd4;
@@ -463,6 +569,7 @@ module gsic_sched_formal_checker #(
 
   wire active = rst_n && !flush;
   wire clear = !active || job_start;
+  wire op_soft = (cfg_op == OP_SOFT);
 
   // Job
   wire [15:0] re_per_prb = 16'(cfg_nsym) * 16'd12;
@@ -520,6 +627,14 @@ module gsic_sched_formal_checker #(
   logic [1:0] bank_landed;
   logic [1:0] bank_err;
   logic [9:0] bank_prb[0:1];
+
+  // vbar sets: the k-th estimate read takes set k mod 2 for PRB k, gsic_soft
+  // fills them in the same order, and the inverse of their PRB releases them
+  logic [9:0] est_cnt;
+  logic [9:0] vfull_cnt;
+  logic [1:0] vset_owned;
+  logic [1:0] vset_full;
+  logic [9:0] vset_prb[0:1];
 
   // Gram store, inverse and coefficient sets
   logic gram_out;
@@ -594,7 +709,25 @@ module gsic_sched_formal_checker #(
       llr_cnt       <= '0;
       wr_pend       <= 1'b0;
       wr_seen       <= 1'b0;
+      est_cnt       <= '0;
+      vfull_cnt     <= '0;
+      vset_owned    <= '0;
+      vset_full     <= '0;
     end else begin
+      // vbar sets
+      est_cnt   <= est_cnt + 10'(est_fill_start);
+      vfull_cnt <= vfull_cnt + 10'(vbar_full);
+      if (est_fill_start) begin
+        vset_owned[est_fill_set] <= 1'b1;
+        vset_full[est_fill_set]  <= 1'b0;
+        vset_prb[est_fill_set]   <= est_cnt;
+      end
+      if (vbar_full) vset_full[vbar_full_set] <= 1'b1;
+      if (vbar_release) begin
+        vset_owned[vbar_release_set] <= 1'b0;
+        vset_full[vbar_release_set]  <= 1'b0;
+      end
+
       // H fills and landings
       fill_cnt <= fill_cnt + 10'(h_fill_start);
       land_cnt <= land_cnt + 10'(h_land_valid);
@@ -692,9 +825,11 @@ module gsic_sched_formal_checker #(
   end
 
   // Progress: cycles of a job in which nothing moves at the ports although
-  // no neighbour owes the sched anything. gsic_rd owes a landing, or
-  // rd_done unless it waits for a bank to fill. The array owes an accept
-  // or a result unless its next result waits for a full slot.
+  // no neighbour owes the sched anything. gsic_rd owes a landing, a fill or
+  // an estimate read it may start, or rd_done unless it waits for a bank or
+  // a vbar set. The array owes an accept or a result unless its next result
+  // waits for a full slot. gsic_soft owes the loads of an estimated PRB
+  // below the cut.
   logic rd_done_prev;
   logic cut_valid_prev;
   logic [15:0] cut_re_prev;
@@ -706,18 +841,25 @@ module gsic_sched_formal_checker #(
       fill_cnt
   ) >= rd_cut_re));
   wire [4:0] arr_head = (arr_queue.size() != 0) ? arr_queue[0] : 5'd0;
-  wire rd_owes = (fill_cnt != land_cnt) || (!rd_done && !(fill_more && !h_bank_free[fill_cnt[0]]));
+  wire est_more = op_soft && (est_cnt < 10'(cfg_prb_count)) && !(rd_cut_valid && (prb_base(
+      est_cnt
+  ) >= rd_cut_re));
+  wire fill_waits = fill_more && !h_bank_free[fill_cnt[0]];
+  wire est_waits = est_more && !vbar_free[est_cnt[0]];
+  wire rd_owes = (fill_cnt != land_cnt) || (fill_more && !fill_waits) || (est_more && !est_waits) ||
+                 (!rd_done && !fill_waits && !est_waits);
+  wire est_busy = (vfull_cnt < est_cnt) && !(rd_cut_valid && (prb_base(vfull_cnt) >= rd_cut_re));
   wire array_owes = (arr_op_valid && !arr_op_ready) ||
                     ((arr_out != 16'd0) && !(arr_head[4] && slot_full[arr_head[3:0]]));
   wire sic_owes = (grp_valid && !grp_ready) || (taken != grp_base) || (rel_pend != 10'd0) ||
                   (llr_cnt != taken);
-  wire soft_owes = (soft_pend != 10'd0) || !soft_idle;
+  wire soft_owes = (soft_pend != 10'd0) || !soft_idle || est_busy;
   wire owed = rd_owes || array_owes || inv_pend || sic_owes || soft_owes || wr_pend;
   wire cut_moved = rd_cut_valid && (!cut_valid_prev || (rd_cut_re != cut_re_prev));
   wire moved = h_fill_start || h_land_valid || op_accept || arr_gram_done || arr_z_re_done ||
                inv_start || inv_done || zf_take_valid || grp_accept || set_release || llr_re_done ||
                llr_end || wr_done || job_done || (rd_done && !rd_done_prev) || cut_moved ||
-               soft_set_release || short_hold;
+               soft_set_release || est_fill_start || vbar_full || short_hold;
 
   always_ff @(posedge clk) begin
     rd_done_prev   <= rd_done;
@@ -844,6 +986,29 @@ module gsic_sched_formal_checker #(
   assert property (set_release |-> set_full[set_release_set])
   else $error("gsic_sched: release of set %0d, which is not in use", set_release_set);
 
+  // vbar sets, SOFT only: offered free for an estimate only while no PRB
+  // owns them, so a set is never refilled before its release; a SOFT Gram
+  // starts only on the full set of its own PRB (design review DR-25); the
+  // inverse of each PRB releases exactly the set it owns
+  a_fv_vbar_soft_only :
+  assert property (job_on && !op_soft |-> (vbar_free == 2'b00) && !vbar_release)
+  else $error("gsic_sched: vbar set handoff outside SOFT");
+  a_fv_vbar_free :
+  assert property (job_on |-> (vbar_free & vset_owned) == 2'b00)
+  else $error("gsic_sched: vbar sets %b free while sets %b are owned", vbar_free, vset_owned);
+  a_fv_vbar_gram :
+  assert property (gram_first && op_soft |-> vset_owned[gram_prb[0]] && vset_full[gram_prb[0]] &&
+                   (vset_prb[gram_prb[0]] == gram_prb))
+  else $error("gsic_sched: SOFT Gram of PRB %0d before its vbar set was full", gram_prb);
+  a_fv_vbar_release :
+  assert property (vbar_release |-> op_soft && inv_done && (vbar_release_set == inv_pend_set) &&
+                   vset_owned[vbar_release_set] && vset_full[vbar_release_set] &&
+                   (vset_prb[vbar_release_set] == filled))
+  else $error("gsic_sched: vbar set %0d released by the inverse of another PRB", vbar_release_set);
+  a_fv_vbar_release_all :
+  assert property (op_soft && inv_done |-> vbar_release)
+  else $error("gsic_sched: SOFT inverse done without releasing its vbar set");
+
   // Job end: every RE before the cut went through the LLR path, and
   // nothing is left outstanding
   a_fv_llr_end :
@@ -905,6 +1070,17 @@ module gsic_sched_formal_checker #(
   a_fv_inv_banks :
   assert property (job_on |-> bank_free_reg == ~bank_live)
   else $error("gsic_sched: bank free flags %b, banks in use %b", bank_free_reg, bank_live);
+  a_fv_inv_vbar :
+  assert property (job_on |-> (vbar_free_reg == (op_soft ? ~vset_owned : 2'b00)) &&
+                   (vbar_full_reg == vset_full))
+  else
+    $error(
+        "gsic_sched: vbar flags free %b full %b, sets owned %b full %b",
+        vbar_free_reg,
+        vbar_full_reg,
+        vset_owned,
+        vset_full
+    );
   a_fv_inv_z_pos :
   assert property (job_on |-> (z_re_reg == prb_base(
       z_prb_reg
@@ -940,6 +1116,7 @@ bind gsic_sched gsic_sched_formal_checker #(
     .rst_n           (rst_n),
     .flush           (flush),
     .job_start       (job_start),
+    .cfg_op          (cfg_op),
     .cfg_layers      (cfg_layers),
     .cfg_prb_count   (cfg_prb_count),
     .cfg_nsym        (cfg_nsym),
@@ -952,6 +1129,13 @@ bind gsic_sched gsic_sched_formal_checker #(
     .h_fill_bank     (h_fill_bank),
     .h_land_valid    (h_land_valid),
     .h_land_err      (h_land_err),
+    .vbar_free       (vbar_free),
+    .est_fill_start  (est_fill_start),
+    .est_fill_set    (est_fill_set),
+    .vbar_full       (vbar_full),
+    .vbar_full_set   (vbar_full_set),
+    .vbar_release    (vbar_release),
+    .vbar_release_set(vbar_release_set),
     .rd_cut_valid    (rd_cut_valid),
     .rd_cut_re       (rd_cut_re),
     .rd_cut_prb      (rd_cut_prb),
@@ -992,6 +1176,8 @@ bind gsic_sched gsic_sched_formal_checker #(
     .run_reg         (run_reg),
     .wait_wr_reg     (wait_wr_reg),
     .bank_free_reg   (bank_free_reg),
+    .vbar_free_reg   (vbar_free_reg),
+    .vbar_full_reg   (vbar_full_reg),
     .landed_cnt_reg  (landed_cnt_reg),
     .gram_prb_reg    (gram_prb_reg),
     .gram_re_base_reg(gram_re_base_reg),

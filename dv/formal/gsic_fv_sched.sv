@@ -10,10 +10,14 @@
 // engine answers each inv_start once. The sic takes the slots of each group
 // in order, releases a PRB's set after its last group and finishes REs in
 // order. gsic_soft releases each set too, in order and on its own time after
-// the PRB's last group, and says when it is idle. The harness keeps its own record of what every H bank, coefficient
-// set and z slot holds, and checks every op and group against it. The op is
-// free among SIC, MMSE and SOFT and fixed during a job. gsic_sched does not
-// read it, so every op gets the same proof.
+// the PRB's last group, and says when it is idle. In SOFT gsic_rd reads the
+// estimate of each PRB before the cut, in order, into its vbar set while
+// gsic_sched offers it free, and gsic_soft reports the sets full in the same
+// order, at any time after (or never, for a PRB the cut has reached); it is
+// not idle while a set below the cut waits for its loads. The harness keeps
+// its own record of what every H bank, vbar set, coefficient set and z slot
+// holds, and checks every op and group against it. The op is free among
+// SIC, MMSE and SOFT and fixed during a job.
 module gsic_fv_sched #(
     parameter MAX_LAYERS  = 4,
     parameter STALL_LIMIT = 4'd1
@@ -28,6 +32,8 @@ module gsic_fv_sched #(
     input logic                    fill_in,
     input logic                    land_in,
     input logic                    land_err_in,
+    input logic                    est_fill_in,
+    input logic                    vbar_full_in,
     input logic                    deliver_in,
     input logic                    cut_in,
     input logic [             6:0] cut_re_in,
@@ -74,6 +80,13 @@ module gsic_fv_sched #(
   logic h_land_valid;
   logic h_land_bank;
   logic h_land_err;
+  wire [1:0] vbar_free;
+  logic est_fill_start;
+  logic est_fill_set;
+  logic vbar_full;
+  logic vbar_full_set;
+  wire vbar_release;
+  wire vbar_release_set;
   logic rd_cut_valid;
   logic [6:0] cut_re;
   logic [8:0] rd_cut_prb;
@@ -133,6 +146,13 @@ module gsic_fv_sched #(
       .h_land_valid   (h_land_valid),
       .h_land_bank    (h_land_bank),
       .h_land_err     (h_land_err),
+      .vbar_free      (vbar_free),
+      .est_fill_start (est_fill_start),
+      .est_fill_set   (est_fill_set),
+      .vbar_full      (vbar_full),
+      .vbar_full_set  (vbar_full_set),
+      .vbar_release   (vbar_release),
+      .vbar_release_set(vbar_release_set),
       .rd_cut_valid   (rd_cut_valid),
       .rd_cut_re      ({9'd0, cut_re}),
       .rd_cut_prb     (rd_cut_prb),
@@ -174,6 +194,7 @@ module gsic_fv_sched #(
 
   // Job
   wire clear = !active || job_start;
+  wire op_soft = (cfg_op == OP_SOFT);
   wire [6:0] re_per_prb = 7'(cfg_nsym) * 7'd12;
   wire [6:0] total = 7'(cfg_prb_count) * re_per_prb;
   wire [6:0] expect_res = rd_cut_valid ? cut_re : total;
@@ -236,12 +257,15 @@ module gsic_fv_sched #(
   wire [2:0] gram_prb = gram_head ? gram_cnt : gram_cnt - 3'd1;
 
   // ---------------------------------------------------------------------
-  // gsic_rd: H fills and landings in PRB order, y delivery, the cut
+  // gsic_rd: H fills and landings in PRB order, estimates into vbar sets,
+  // y delivery, the cut
   logic [2:0] fill_cnt;
   logic [2:0] land_cnt;
+  logic [2:0] est_cnt;
   logic [6:0] delivered;
   wire fill_cut = rd_cut_valid && (prb_base(fill_cnt) >= cut_re);
   wire fill_more = (fill_cnt < 3'(cfg_prb_count)) && !fill_cut;
+  wire est_more = op_soft && (est_cnt < 3'(cfg_prb_count)) && !(rd_cut_valid && (prb_base(est_cnt) >= cut_re));
 
   always_comb begin
     h_fill_start = job_on && fill_in && fill_more && h_bank_free[fill_cnt[0]] && !rd_done;
@@ -249,6 +273,8 @@ module gsic_fv_sched #(
     h_land_valid = job_on && land_in && (land_cnt < fill_cnt) && !rd_done;
     h_land_bank  = land_cnt[0];
     h_land_err   = land_err_in;
+    est_fill_start = job_on && est_fill_in && est_more && vbar_free[est_cnt[0]] && !rd_done;
+    est_fill_set   = est_cnt[0];
   end
 
   wire deliver = job_on && deliver_in && (delivered < total) &&
@@ -256,12 +282,13 @@ module gsic_fv_sched #(
   wire [6:0] delivered_next = delivered + 7'(deliver);
   wire cut_now = job_on && cut_in && !rd_done && (cut_re_in >= delivered_next) && (cut_re_in < total) &&
                  (!rd_cut_valid || (cut_re_in < cut_re));
-  wire done_ok = (land_cnt == fill_cnt) && !fill_more && (delivered == expect_res);
+  wire done_ok = (land_cnt == fill_cnt) && !fill_more && !est_more && (delivered == expect_res);
 
   always_ff @(posedge clk) begin
     if (clear) begin
       fill_cnt     <= '0;
       land_cnt     <= '0;
+      est_cnt      <= '0;
       delivered    <= '0;
       rd_cut_valid <= 1'b0;
       cut_re       <= '0;
@@ -269,6 +296,7 @@ module gsic_fv_sched #(
     end else begin
       fill_cnt  <= fill_cnt + 3'(h_fill_start);
       land_cnt  <= land_cnt + 3'(h_land_valid);
+      est_cnt   <= est_cnt + 3'(est_fill_start);
       delivered <= delivered_next;
       if (cut_now) begin
         rd_cut_valid <= 1'b1;
@@ -358,6 +386,21 @@ module gsic_fv_sched #(
   logic [6:0] grp_base;
   wire grp_accept = grp_valid && grp_ready;
 
+  // gsic_soft forms the loads of the estimated PRBs in order. A PRB below
+  // the cut keeps it busy until its set is full.
+  logic [2:0] vfull_cnt;
+  wire est_busy = (vfull_cnt < est_cnt) && !(rd_cut_valid && (prb_base(vfull_cnt) >= cut_re));
+
+  always_comb begin
+    vbar_full     = job_on && vbar_full_in && (vfull_cnt < est_cnt);
+    vbar_full_set = vfull_cnt[0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) vfull_cnt <= '0;
+    else vfull_cnt <= vfull_cnt + 3'(vbar_full);
+  end
+
   always_comb begin
     grp_ready       = job_on && grp_ready_in && (sq_cnt != 2'd2);
     zf_take_valid   = job_on && take_in && (sq_cnt != 2'd0);
@@ -366,7 +409,7 @@ module gsic_fv_sched #(
     set_release_set = rel_cnt[0];
     soft_set_release = job_on && soft_release_in && (soft_pend != 2'd0);
     // gsic_soft has nothing left once the job has drained
-    soft_idle       = soft_idle_in || wr_pend || llr_end;
+    soft_idle       = (soft_idle_in && !est_busy) || wr_pend || llr_end;
     llr_re_done     = job_on && llr_in && (llr_cnt < taken);
     wr_done         = wr_pend && wr_done_in;
   end
@@ -431,6 +474,12 @@ module gsic_fv_sched #(
   logic dropped;
   logic [2:0] z_fin;
 
+  // vbar sets: the PRB whose estimate each holds and whether its loads are
+  // complete
+  logic [1:0] vset_owned;
+  logic [1:0] vset_full;
+  logic [2:0] vset_prb[0:1];
+
   // Gram store and coefficient sets
   logic gram_out;
   logic gram_ready;
@@ -464,7 +513,19 @@ module gsic_fv_sched #(
       filled      <= '0;
       dropped     <= 1'b0;
       z_fin       <= '0;
+      vset_owned  <= '0;
+      vset_full   <= '0;
     end else begin
+      if (est_fill_start) begin
+        vset_owned[est_fill_set] <= 1'b1;
+        vset_full[est_fill_set]  <= 1'b0;
+        vset_prb[est_fill_set]   <= est_cnt;
+      end
+      if (vbar_full) vset_full[vbar_full_set] <= 1'b1;
+      if (vbar_release) begin
+        vset_owned[vbar_release_set] <= 1'b0;
+        vset_full[vbar_release_set]  <= 1'b0;
+      end
       if (op_take && op_prb_end) z_fin <= z_fin + 3'd1;
       z_done_cnt <= z_done_cnt + 7'(arr_z_re_done);
       filled     <= filled + 3'(inv_done);
@@ -529,8 +590,10 @@ module gsic_fv_sched #(
   // ---------------------------------------------------------------------
   // Progress: cycles of a job in which nothing moves at the ports of
   // gsic_sched although no neighbour owes it anything. gsic_rd owes a
-  // landing, or rd_done unless it waits for a bank to fill. The array owes
-  // an accept or a result unless its next result waits for a full slot.
+  // landing, a fill or an estimate read it may start, or rd_done unless it
+  // waits for a bank or a vbar set. The array owes an accept or a result
+  // unless its next result waits for a full slot. gsic_soft owes the loads
+  // of an estimated PRB below the cut.
   logic rd_done_prev;
   logic cut_valid_prev;
   logic [6:0] cut_re_prev;
@@ -538,16 +601,19 @@ module gsic_fv_sched #(
   // A group of one or two REs waits until three cycles have passed without
   // a z_re_done, so the two cycles after one count as progress
   logic [1:0] z_done_prev;
-  wire rd_owes = (fill_cnt != land_cnt) || (!rd_done && !(fill_more && !h_bank_free[fill_cnt[0]]));
+  wire fill_waits = fill_more && !h_bank_free[fill_cnt[0]];
+  wire est_waits = est_more && !vbar_free[est_cnt[0]];
+  wire rd_owes = (fill_cnt != land_cnt) || (fill_more && !fill_waits) || (est_more && !est_waits) ||
+                 (!rd_done && !fill_waits && !est_waits);
   wire array_owes = (arr_op_valid && !arr_op_ready) || ((aq_cnt != 2'd0) && !(aq_z[0] && slot_full[aq_slot[0]]));
   wire sic_owes = (grp_valid && !grp_ready) || (taken != grp_base) || (rel_pend != 2'd0) || (llr_cnt != taken);
-  wire soft_owes = (soft_pend != 2'd0) || !soft_idle;
+  wire soft_owes = (soft_pend != 2'd0) || !soft_idle || est_busy;
   wire owed = rd_owes || array_owes || inv_pend || sic_owes || soft_owes || wr_pend;
   wire cut_moved = rd_cut_valid && (!cut_valid_prev || (cut_re != cut_re_prev));
   wire moved = h_fill_start || h_land_valid || op_accept || arr_gram_done || arr_z_re_done || inv_start ||
                inv_done || zf_take_valid || grp_accept || set_release || llr_re_done || llr_end || wr_done ||
                job_done || (rd_done && !rd_done_prev) || cut_moved || soft_set_release ||
-               (z_done_prev != 2'b00);
+               est_fill_start || vbar_full || (z_done_prev != 2'b00);
 
   always_ff @(posedge clk) begin
     z_done_prev    <= clear ? 2'b00 : {z_done_prev[0], arr_z_re_done};
@@ -584,8 +650,9 @@ module gsic_fv_sched #(
   logic past_valid = 1'b0;
   always_ff @(posedge clk) past_valid <= 1'b1;
 
+  // gsic_regs loads the configuration in the cycle job_start rises
   always_ff @(posedge clk) begin
-    if (past_valid && $past(job_on) && job_on) begin
+    if (past_valid && ($past(job_on) || $past(job_start)) && job_on) begin
       assume (cfg_op == $past(cfg_op));
       assume (cfg_layers == $past(cfg_layers));
       assume (cfg_prb_count == $past(cfg_prb_count));
@@ -867,6 +934,23 @@ module gsic_fv_sched #(
       end
       if (gram_seq || gram_ready || inv_pend) assert (filled == gram_taken - 3'd1);
 
+      // vbar sets: each owned by the PRBs from the last released one up to
+      // the last estimated, full up to the last loads formed
+      assert (u_sched.vbar_free_reg == (op_soft ? ~vset_owned : 2'b00));
+      assert (u_sched.vbar_full_reg == vset_full);
+      if (!op_soft) begin
+        assert ((est_cnt == 3'd0) && (vfull_cnt == 3'd0) && (vset_owned == 2'b00));
+      end else begin
+        assert ((filled <= gram_taken) && (gram_taken <= vfull_cnt) && (vfull_cnt <= est_cnt));
+        assert ((4'(est_cnt) <= 4'(filled) + 4'd2) && (est_cnt <= 3'(cfg_prb_count)));
+        for (int s = 0; s < 2; s++) begin
+          assert (vset_owned[s] == (((filled < est_cnt) && (filled[0] == 1'(s))) ||
+                                    (4'(filled) + 4'd1 < 4'(est_cnt))));
+          if (vset_owned[s]) assert ((vset_prb[s][0] == 1'(s)) && (filled <= vset_prb[s]) && (vset_prb[s] < est_cnt));
+          assert (vset_full[s] == (vset_owned[s] && (vset_prb[s] < vfull_cnt)));
+        end
+      end
+
       // Coefficient sets
       assert (u_sched.s_cnt_reg == 10'(filled));
       assert (u_sched.rel_cnt_reg == 10'(rel_cnt));
@@ -1007,6 +1091,24 @@ module gsic_fv_sched #(
       end
       if (set_release) assert (set_full[set_release_set]);
       if (soft_set_release) assert (soft_held[soft_rel_cnt[0]]);
+
+      // vbar sets, SOFT only: offered free for an estimate only while no PRB
+      // owns them, so a set is never refilled before its release; a SOFT
+      // Gram starts only on the full set of its own PRB (design review
+      // DR-25); the inverse of each PRB releases exactly the set it owns
+      if (job_on && !op_soft) assert ((vbar_free == 2'b00) && !vbar_release);
+      for (int s = 0; s < 2; s++) begin
+        if (job_on && vbar_free[s]) assert (!vset_owned[s]);
+      end
+      if (gram_first && op_soft) begin
+        assert (vset_owned[gram_prb[0]] && vset_full[gram_prb[0]] && (vset_prb[gram_prb[0]] == gram_prb));
+      end
+      if (vbar_release) begin
+        assert (op_soft && inv_done && (vbar_release_set == inv_pend_set));
+        assert (vset_owned[vbar_release_set] && vset_full[vbar_release_set]);
+        assert (vset_prb[vbar_release_set] == filled);
+      end
+      if (op_soft && inv_done) assert (vbar_release);
 
       // Job end: every RE before the cut went through the LLR path, and
       // nothing is left outstanding

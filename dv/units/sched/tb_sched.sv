@@ -1,7 +1,8 @@
 // gsic_sched with behavioural stand-ins for gsic_rd, gsic_array, the inverse
 // engine, gsic_sic, gsic_soft, gsic_llr and gsic_wr. The stand-ins run on the falling
 // edge, so every handshake they see is the one the scheduler sees at the
-// next rising edge.
+// next rising edge. In SOFT gsic_rd reads each PRB's estimate into a free
+// vbar set and gsic_soft reports the set full some time after it lands.
 module tb_sched;
 
   localparam int MAX_LAYERS = 16;
@@ -37,6 +38,7 @@ module tb_sched;
     int op;
     bit hold;
     int short_cut;
+    int est_delay;
   } job_t;
 
   typedef struct {
@@ -81,6 +83,13 @@ module tb_sched;
   logic h_land_valid = 0;
   logic h_land_bank = 0;
   logic h_land_err = 0;
+  wire [1:0] vbar_free;
+  logic est_fill_start = 0;
+  logic est_fill_set = 0;
+  logic vbar_full = 0;
+  logic vbar_full_set = 0;
+  wire vbar_release;
+  wire vbar_release_set;
   // The stand-ins drive these at the falling edge, and the sequence clears
   // them between jobs
   /* verilator lint_off MULTIDRIVEN */
@@ -147,6 +156,13 @@ module tb_sched;
       .h_land_valid    (h_land_valid),
       .h_land_bank     (h_land_bank),
       .h_land_err      (h_land_err),
+      .vbar_free       (vbar_free),
+      .est_fill_start  (est_fill_start),
+      .est_fill_set    (est_fill_set),
+      .vbar_full       (vbar_full),
+      .vbar_full_set   (vbar_full_set),
+      .vbar_release    (vbar_release),
+      .vbar_release_set(vbar_release_set),
       .rd_cut_valid    (rd_cut_valid),
       .rd_cut_re       (rd_cut_re),
       .rd_cut_prb      (rd_cut_prb),
@@ -210,6 +226,20 @@ module tb_sched;
   always_comb begin
     for (int s = 0; s < 16; s++) perm_rd_layer[s*4+:4] = perm_set[perm_rd_set][s];
   end
+
+  // vbar sets: the PRB each holds, the estimates in flight to gsic_soft and
+  // the loads it is forming, and when each PRB's set filled and its Gram
+  // started
+  int est_next;
+  int vbar_prb[2];
+  bit vbar_released[int];
+  fetch_t est_land_q[$];
+  fetch_t est_full_q[$];
+  longint full_at[int];
+  int grams_held;
+  bit prologue_held;
+  int vbar_refills;
+  int vbar_dropped;
 
   // rd stand-in state
   int h_next;
@@ -281,6 +311,16 @@ module tb_sched;
   int seen_fail_prb;
 
   task automatic clear_stand_ins();
+    est_next = 0;
+    vbar_prb = '{-1, -1};
+    vbar_released.delete();
+    est_land_q.delete();
+    est_full_q.delete();
+    full_at.delete();
+    grams_held = 0;
+    prologue_held = 0;
+    vbar_refills = 0;
+    vbar_dropped = 0;
     h_q.delete();
     res_q.delete();
     done_q.delete();
@@ -347,6 +387,8 @@ module tb_sched;
   always @(negedge clk) begin
     h_fill_start <= 0;
     h_land_valid <= 0;
+    est_fill_start <= 0;
+    vbar_full <= 0;
     arr_gram_done <= 0;
     arr_z_re_done <= 0;
     inv_done <= 0;
@@ -357,6 +399,7 @@ module tb_sched;
     wr_done <= 0;
     if (running && rst_n && !flush) begin
       stand_in_rd();
+      stand_in_estimate();
       stand_in_array();
       stand_in_engine();
       check_short_group();
@@ -412,8 +455,61 @@ module tb_sched;
     end
     if (!rd_done && h_q.size() == 0 && (h_next == job.prb_count || first_re(
             h_next
-        ) >= cut) && (y_avail == total_re || y_avail >= cut))
+        ) >= cut) && (y_avail == total_re || y_avail >= cut) && est_land_q.size() == 0 &&
+            (cfg_op != 4'd2 || est_next == job.prb_count || first_re(
+            est_next
+        ) >= cut))
       rd_done <= 1;
+  endtask
+
+  // gsic_rd's estimate reads, in PRB order, each into the free vbar set of
+  // its parity and only before the cut, and gsic_soft forming the loads of
+  // each one after its beats have landed. gsic_soft drops an estimate whose
+  // PRB the cut has reached. The read takes a set as soon as it is offered,
+  // so a set offered early would be refilled at once.
+  task automatic stand_in_estimate();
+    int latency = job.ideal ? 100 : 80 + $urandom_range(60);
+    for (int s = 0; s < 2; s++) begin
+      if (vbar_free[s] && vbar_prb[s] >= 0 && !vbar_released.exists(vbar_prb[s]))
+        fail($sformatf("vbar set %0d free while PRB %0d still owns it", s, vbar_prb[s]));
+    end
+    if (cfg_op != 4'd2 && (vbar_free != 2'b00 || vbar_release))
+      fail("vbar set handoff outside SOFT");
+    if (cfg_op == 4'd2 && est_next < job.prb_count && first_re(
+            est_next
+        ) < cut && vbar_free[est_next%2] && chance(
+            80
+        )) begin
+      if (vbar_prb[est_next%2] >= 0 && !vbar_released.exists(vbar_prb[est_next%2]))
+        fail($sformatf(
+             "estimate of PRB %0d into set %0d before PRB %0d released it",
+             est_next,
+             est_next % 2,
+             vbar_prb[est_next%2]
+             ));
+      if (est_next >= 2) vbar_refills++;
+      est_fill_start <= 1;
+      est_fill_set   <= est_next[0];
+      vbar_prb[est_next%2] = est_next;
+      est_land_q.push_back('{prb: est_next, due: cycle + longint'(latency)});
+      est_next++;
+    end
+    if (est_land_q.size() != 0 && est_land_q[0].due <= cycle) begin
+      fetch_t f = est_land_q.pop_front();
+      f.due = cycle + longint'(4 * job.layers) + longint'(job.est_delay) +
+          longint'(int'(job.ideal ? 0 : $urandom_range(40)));
+      est_full_q.push_back(f);
+    end
+    if (est_full_q.size() != 0 && est_full_q[0].due <= cycle) begin
+      fetch_t f = est_full_q.pop_front();
+      if (first_re(f.prb) >= cut) begin
+        vbar_dropped++;
+      end else begin
+        vbar_full <= 1;
+        vbar_full_set <= f.prb[0];
+        full_at[f.prb] = cycle;
+      end
+    end
   endtask
 
   task automatic set_cut(int re);
@@ -536,6 +632,14 @@ module tb_sched;
                bank_err[gram_prb%2]
                ));
         if (first_re(gram_prb) >= cut) fail($sformatf("Gram of PRB %0d past the cut", gram_prb));
+        if (cfg_op == 4'd2) begin
+          if (!full_at.exists(gram_prb))
+            fail($sformatf("Gram of PRB %0d before its vbar set was full", gram_prb));
+          else if (cycle - full_at[gram_prb] <= longint'(job.layers) + 64'd8) begin
+            grams_held++;
+            if (gram_prb == 0) prologue_held = 1;
+          end
+        end
       end
       q = gram_prb;
       // Expected op at this step: diagonal, then a load and the rows above
@@ -615,6 +719,7 @@ module tb_sched;
       int used[$];
       inv_busy = 0;
       inv_done <= 1;
+      if (cfg_op == 4'd2) vbar_released[inv_prb] = 1;
       set_filled[inv_target] = 1;
       // A permutation of the used layers, the identity with ideal stand-ins
       for (int s = 0; s < job.layers; s++) used.push_back(s);
@@ -714,7 +819,8 @@ module tb_sched;
       end
       soft_busy_until = cycle + longint'(int'(chance(80) ? 0 : $urandom_range(60)));
     end
-    soft_idle <= (soft_rel_at.size() == 0) && (soft_busy_until <= cycle);
+    soft_idle <= (soft_rel_at.size() == 0) && (soft_busy_until <= cycle) && (est_land_q.size() == 0) &&
+        (est_full_q.size() == 0);
   endtask
 
   // A group of one or two REs is shown at least four cycles after the last
@@ -768,6 +874,21 @@ module tb_sched;
       seen_fail_prb = int'(job_fail_prb);
     end
   endtask
+
+  // vbar_release comes with every SOFT inv_done, on the inverse's set, and
+  // never otherwise
+  always @(posedge clk) begin
+    if (running && rst_n && !flush) begin
+      if (vbar_release != (inv_done && cfg_op == 4'd2) || (vbar_release && vbar_release_set != inv_target))
+        fail($sformatf(
+             "vbar_release %0d set %0d with inv_done %0d of set %0d",
+             vbar_release,
+             vbar_release_set,
+             inv_done,
+             inv_target
+             ));
+    end
+  end
 
   // Bank frees: every z op of the PRB in the bank has been handed over
   logic [1:0] free_prev;
@@ -839,6 +960,8 @@ module tb_sched;
     end
   endtask
 
+  longint last_cycles;
+
   task automatic run_job(job_t j);
     longint cycles;
     job = j;
@@ -892,6 +1015,19 @@ module tb_sched;
       );
     if (j.hold && (refills_after_sic == 0 || refills_after_soft == 0))
       fail("a held-back release never came last before a refill");
+    if (cfg_op == 4'd2) begin
+      $display(
+          "tb_sched: %-22s vbar sets refilled %0d times, %0d Grams held for their set, %0d estimates dropped",
+          j.note, vbar_refills, grams_held, vbar_dropped);
+      if (j.prb_count >= 3 && cut >= total_re && vbar_refills != j.prb_count - 2)
+        fail($sformatf("%0d vbar refills for %0d PRBs", vbar_refills, j.prb_count));
+      // Late loads hold the first Gram and, with the inverse's random
+      // latency, at least half of the others
+      if (j.est_delay > 0 && (!prologue_held || 2 * grams_held < gram_prb))
+        fail($sformatf(
+             "only %0d Grams waited for their vbar set, the first %0d", grams_held, prologue_held));
+    end
+    last_cycles = cycles;
     if (j.rated && cycles > RATED_BUDGET)
       fail($sformatf("%0d cycles, over the %0d budget", cycles, RATED_BUDGET));
     repeat (3) @(posedge clk);
@@ -917,6 +1053,7 @@ module tb_sched;
     j.op = -1;
     j.hold = 0;
     j.short_cut = -1;
+    j.est_delay = 0;
     return j;
   endfunction
 
@@ -987,21 +1124,61 @@ module tb_sched;
       j.short_cut = short_cuts[n][2];
       run_job(j);
     end
-    // Rated modes with ideal stand-ins: the cycle count of the schedule
-    j = mk("rated_64x4", 4, 12, 273, 1);
-    j.prb_first = 0;
-    j.rated = 1;
+    // sched_vbar: SOFT jobs whose loads come late, so that every Gram waits
+    // for its vbar set, the first one in the prologue; cuts on the way
+    j = mk("vbar_slow_loads", 4, 4, 5);
+    j.op = 2;
+    j.est_delay = 700;
     run_job(j);
-    j = mk("rated_64x8", 8, 12, 106, 1);
-    j.prb_first = 0;
-    j.inv_delay = 750;
-    j.rated = 1;
+    j = mk("vbar_slow_loads_l1", 1, 1, 6, 1);
+    j.op = 2;
+    j.est_delay = 500;
     run_job(j);
-    j = mk("rated_64x16", 16, 12, 51, 1);
-    j.prb_first = 0;
-    j.inv_delay = 1600;
-    j.rated = 1;
+    j = mk("vbar_slow_loads_l16", 16, 2, 4);
+    j.op = 2;
+    j.est_delay = 900;
     run_job(j);
+    j = mk("vbar_h_error", 4, 3, 5, 0, 2);
+    j.op = 2;
+    j.est_delay = 300;
+    run_job(j);
+    j = mk("vbar_y_error", 3, 4, 4, 0, -1, 70);
+    j.op = 2;
+    run_job(j);
+    j = mk("vbar_flush", 4, 12, 4, 0, -1, -1, 0, 500);
+    j.op = 2;
+    run_job(j);
+    j = mk("vbar_after_flush", 2, 3, 4);
+    j.op = 2;
+    run_job(j);
+    // Rated modes with ideal stand-ins: the cycle count of the schedule, in
+    // MMSE and in SOFT, which may cost only the prologue's wait for the
+    // first loads
+    begin
+      static int sizes[3][3] = '{'{4, 273, 400}, '{8, 106, 750}, '{16, 51, 1600}};
+      foreach (sizes[n]) begin
+        longint mmse_cycles;
+        for (int op = 1; op < 3; op++) begin
+          j = mk(
+              $sformatf(
+                  "rated_64x%0d_%s", sizes[n][0], op == 1 ? "mmse" : "soft"
+              ),
+              sizes[n][0],
+              12,
+              sizes[n][1],
+              1
+          );
+          j.prb_first = 0;
+          j.inv_delay = sizes[n][2];
+          j.rated = 1;
+          j.op = op;
+          run_job(j);
+          if (op == 1) mmse_cycles = last_cycles;
+          else if (last_cycles > mmse_cycles + 200)
+            fail($sformatf("SOFT took %0d cycles, MMSE %0d", last_cycles, mmse_cycles));
+        end
+      end
+    end
     $display("PASS tb_sched");
     $finish;
   end
