@@ -5,7 +5,7 @@
 #include <stdint.h>
 
 #define GSIC_ID_VALUE 0x47534943u
-#define GSIC_VERSION_VALUE 0x00010100u
+#define GSIC_VERSION_VALUE 0x00010200u
 #define GSIC_REG_SPACE 0x1000u
 
 /* Register offsets */

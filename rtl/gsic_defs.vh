@@ -148,7 +148,7 @@ localparam [AXIL_ADDR_W-1:0] REG_JOB_COUNT = 12'h070;
 localparam [AXIL_ADDR_W-1:0] REG_BUSY_CYCLES = 12'h074;
 
 localparam [31:0] GSIC_ID = 32'h4753_4943;
-localparam [31:0] GSIC_VERSION = 32'h0001_0100;
+localparam [31:0] GSIC_VERSION = 32'h0001_0200;
 localparam [15:0] RD_LEAD_DEFAULT = 16'd160;
 
 // Register fields

@@ -150,7 +150,7 @@ module gsic_gate_reset_tb #(
     reg_offset[0] = 12'h000;
     reg_reset[0] = 32'h4753_4943;
     reg_offset[1] = 12'h004;
-    reg_reset[1] = 32'h0001_0100;
+    reg_reset[1] = 32'h0001_0200;
     reg_offset[2] = 12'h008;
     reg_reset[2] = 32'h0;
     reg_offset[3] = 12'h00c;

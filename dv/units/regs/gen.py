@@ -99,7 +99,8 @@ def main(num_ant=txn.NUM_ANT, max_layers=txn.MAX_LAYERS):
         sys.exit(2)
     os.makedirs(sys.argv[1], exist_ok=True)
     caps = txn.caps_value(num_ant, max_layers, release=txn.RELEASE_1_1)
-    version = txn.VERSIONS[txn.RELEASE_1_1]
+    # VERSION is the model's current release; descriptors and CAPS are those of release 1.1
+    version = txn.GSIC_VERSION
     descs = cases(num_ant, max_layers)
     valid = 0
     with open(os.path.join(sys.argv[1], "soft_desc.txt"), "w") as f:

@@ -34,7 +34,7 @@ module tb_regs #(
   localparam logic [11:0] A_JOB_COUNT = 12'h070;
   localparam logic [11:0] A_BUSY_CYCLES = 12'h074;
 
-  // CAPS and VERSION of release 1.1, read from the model's case file
+  // CAPS of release 1.1 and the current VERSION, read from the model's case file
   logic [31:0] caps_expected;
   logic [31:0] version_expected;
 
