@@ -1853,26 +1853,88 @@ table, and neither are the copy's 14 multipliers of 8 x 8 bits.
 gsic_array
 ~~~~~~~~~~
 
-When the exponent sequence forms sigma2' of a PRB, the array also forms
-K_m = rnd(sigma2' ISQRT_N_m, 12) for the four modulations with the CSD
-digits of ISQRT_N, one per cycle, and keeps them per PRB parity (2 x 4 x
-20 = 160 flop bits), like its z shifts. In SOFT a z result leaves the head
-register only when gsic_soft has an entry valid, and takes it. The entry
-travels with the result through the two normalizer stages. Three stages
-follow: the two products x6 K_m (6 x 20, registered in and out), the
-rounding, and the add to z' with the 18-bit saturation. The fill group
-word becomes ztilde' and x6, 48 bits, and it is written three cycles later
-than in release 1.0.1, in every op. In SIC and MMSE the add is zero and
-the stages only delay.
+In release 1.2 the array builds the block exponent of a SOFT PRB from its
+loads, forms the loads lambda' that the inverse engine adds to the
+diagonal, and keeps one ztilde factor per layer instead of one per
+modulation. SIC and MMSE jobs give the same bits in the same cycles as in
+release 1.1.
 
-The four K_m pass through the CSD constant multiplier that gsic_order uses
-for 1/sqrt(N), which takes two cycles, so the last of them is ready nine
-cycles after the exponent sequence puts sigma2 into the normalizer. The
-PRB's first z result can leave the head L + 1 cycles after that, so in
-SOFT a z result also waits until the K_m of its PRB are complete. With
-fewer than eight layers this can hold the first z result of a PRB for up
-to 8 - L cycles, and only when the Gram of that PRB has not finished well
-ahead of its z results. SIC and MMSE never wait for K_m.
+**Exponent.** As each diagonal G[i][i] pops from the head register, we add
+the load of its layer and keep the running maximum one cycle later:
+m = max over i of G[i][i] + lam_i. In SOFT lam_i comes from the vbar set of
+the PRB in gsic_soft, and in SIC and MMSE it is cfg_sigma2, which gives
+release 1.1's m = max G[i][i] + sigma2 exactly. The last diagonal's sum
+enters the maximum in EXP_SUM, the state where release 1.1 added sigma2,
+so the sequence keeps its length. G[i][i] is below 2^37 and lam_i below
+2^38, so m fits the 41-bit sum, bitlen(m) is at most 39 and k runs from -15
+to 23 (22 before). Every use of k takes that range: the shift registers and
+bitlen are 6 bits, and the normalizer's amount, k + 15 for G', sigma2' and
+lambda' and k + 17 for z', now reaches 40 of the 63 it can hold. Its
+56-bit shifter covers a right shift of 40 as it does 39.
+
+**Loads.** A diagonal is real, so while the exponent sequence flushes the
+held diagonals through the normalizer, the imaginary half has nothing to
+do. We feed it lam_i of the same layer with the same shift, and it returns
+rnd(lam_i, k) beside G'[i][i]. The Gram write of a diagonal forces its
+imaginary part to zero, and gsic_array_add stores
+lambda'_i = max(sigma2', rnd(lam_i, k)) in the lane of layer i. The loads
+therefore cost no normalizer pass and no cycle in any op. When sigma2'
+leaves the normalizer, one cycle before the first load, every lane is set
+to sigma2', so lanes at or above the job's layers hold sigma2' too, and in
+SIC and MMSE every lane of gram_load equals gram_sigma2. gram_load changes
+only in the flush of the next Gram, like gram_sigma2, and both are held
+from gram_done until the next Gram starts, which is after inv_done.
+lambda' is at most 2^16 because lam_i is at most m.
+
+The array reads the loads through gsic_soft's read port, lam_rd_set and
+lam_rd_data. lam_rd_set names the oldest Gram whose first diagonal has been
+issued and whose loads have not yet been flushed. gsic_sched starts one
+Gram at a time, so in the block this is simply the parity of the Gram in
+flight, set when its first diagonal op is taken. The unit test issues
+Grams back to back, and then a counter of pending Grams flips the set when
+one flushes while another waits, since consecutive Grams alternate in
+parity. A register selects the load of the next diagonal a cycle ahead, so
+the 16-way select of 38-bit lanes has a stage of its own. A diagonal pops
+only when the set has been steady for the last two cycles, so the port may
+answer in the same cycle or one cycle late. This wait happens only for two
+one-layer Grams issued back to back, never under gsic_sched. gsic_soft must
+hold the lanes below the job's layers steady from the first diagonal pop
+to the last load, which it does because the set stays full until inv_done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Port
+     - Width
+     - Use
+   * - lam_rd_set
+     - 1
+     - Set whose loads the array reads (output)
+   * - lam_rd_data
+     - MAX_LAYERS x LAM_W
+     - lam_j of that set, layer j at [j LAM_W +: LAM_W], used in SOFT only
+   * - gram_load
+     - MAX_LAYERS x GRAM_W
+     - lambda'_j for gsic_ldl and gsic_order, beside gram_sigma2 (output)
+
+**ztilde factors.** Each load leaves the normalizer one cycle after the
+previous one, and a cycle later it enters the CSD multiplier of ISQRT_N for
+its layer's modulation, so K_j = rnd(lambda'_j ISQRT_N(qam[j]), 12) is
+written four cycles after its load. The factors are kept per layer and PRB
+parity (2 x 16 x 20 = 640 flop bits, 160 in release 1.1), and a z result
+reads the factor of its position, which is its layer because SOFT keeps
+the identity order. A SOFT z result still waits until every factor of its
+PRB is written. It never does under gsic_sched, because z(p + 1) needs
+S(p + 1) and so the inverse that follows the Gram.
+
+In SOFT a z result leaves the head register only when gsic_soft has an
+entry valid, and takes it. The entry travels with the result through the
+two normalizer stages. Three stages follow: the two products x6 K_j (6 x
+20, registered in and out), the rounding, and the add to z' with the 18-bit
+saturation. The fill group word becomes ztilde' and x6, 48 bits, and it is
+written three cycles later than in release 1.0.1, in every op. In SIC and
+MMSE the add is zero and the stages only delay.
 
 z_re_done does not move with the write. It stays where release 1.0.1
 raises it, at the normalizer's output, three cycles before the write of
@@ -1893,6 +1955,33 @@ cycles (subsection gsic_sched). Raising z_re_done at the head pop, two
 cycles earlier still, would also break the 4-RE groups of nsym 3, 7 and
 11. A bound checker on gsic_core asserts that pass 0 never reads a fill
 slot whose write is still in the add stages.
+
+The new flop stores are the loads (16 x 18 = 288 bits), the extra factors
+(480 bits), the selected load (38 bits) and the diagonal sum and maximum
+(2 x 41 bits). No multiplier is added: the loads use the normalizer's idle
+half and the factors the existing CSD multiplier.
+
+``make unit-array`` and ``make unit-array_16x4`` take every expected
+value from the model (normalize with the loads, normalize_loads,
+ztilde_factors and ztilde). The loads of a SOFT PRB are the model's
+estimate_loads over the v of twelve of its REs, so all-zero priors give
+lam = sigma2 and sure priors the largest load, and two directed jobs set
+the loads themselves: soft_exponent_23 reaches k = 23 with full-scale
+channels and the largest load LAM_W holds, and soft_loads_spread puts
+loads 2^26 apart at a small sigma2. The testbench offers each PRB's loads
+on its set only between the Gram of the PRB two before and the PRB's own
+gram_done, with junk outside that window and in the unused lanes, and in
+every other job it answers the read port a cycle late.
+soft_l1_back_to_back makes a diagonal wait for its set. Every load lane is
+compared the cycle after gram_done, and K_j of every layer when the
+factors of a PRB are complete. The bound checker adds the diagonal order,
+the set read at each diagonal pop and flush, the range of k, steady loads
+in SOFT, real diagonals, and loads in [sigma2', 2^16] that equal sigma2'
+outside SOFT. To confirm that SIC and MMSE did not change, we also ran the
+release 1.1 array beside the new one on every SIC and MMSE job of both
+unit testbenches, compared all outputs cycle by cycle and found no
+difference (14,864 and 9,584 cycles). That comparison is not kept in the
+tree.
 
 gsic_buf
 ~~~~~~~~
@@ -2134,6 +2223,81 @@ filled again before both have released it and that every job ends.
 sched_short_group closes groups of one and two REs by a cut right after
 their last z_re_done and checks that each is handed over only three
 cycles after it.
+
+**vbar sets (release 1.2).** In SOFT the two vbar sets of gsic_soft are a
+handoff like the H banks, one per PRB parity. gsic_sched keeps a free and a
+full flag for each and offers the free ones to gsic_rd on vbar_free. At
+job start both sets are free in SOFT, and in SIC and MMSE vbar_free stays
+low and nothing else changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - vbar set s
+     - Event
+     - Effect in gsic_sched
+   * - taken
+     - est_fill_start with est_fill_set = s, when gsic_rd picks the first
+       burst of the estimate of PRB p (s = p mod 2)
+     - free[s] falls in the next cycle
+   * - full
+     - vbar_full with vbar_full_set = s, when gsic_soft has the sums and the
+       loads of PRB p
+     - full[s] rises, and the Gram of PRB p may start
+   * - free
+     - inv_done of PRB p, after its placement pass
+     - vbar_release with vbar_release_set = inv_set in the same cycle, and
+       free[s] rises and full[s] falls in the next
+
+The Gram of a SOFT PRB starts only when full[p mod 2] is set, in addition
+to the release 1.1 conditions (design review DR-25). The flag cannot be
+left over from PRB p - 2, because that PRB released the set at its
+inv_done, before the Gram store came free for PRB p - 1. A Gram whose PRB
+the cut passes gets no inverse and so never releases its set, but every
+later PRB is past the cut too and reads no estimate. The prologue needs no
+rule of its own. The Gram of PRB 0 waits for its set like every other, and
+gsic_rd reads the estimates of PRB 0 and 1 right after job start. The
+drain is unchanged, because soft_idle also covers the estimator and the
+load formation. vbar_release is inv_done gated by the op, so gsic_soft
+copies the set's vc_j into its per-set copy in the cycle the coefficient
+set of the PRB is complete.
+
+The estimate of PRB p + 2 can be read as soon as PRB p has its inverse,
+about a period before its Gram needs the loads, so only the first Gram of
+a job waits for them. In ``make unit-sched`` with ideal stand-ins and a
+100-cycle read latency, the rated slots as SOFT jobs take 8, 16 and 32
+cycles more than as MMSE jobs at 64x4, 64x8 and 64x16 (173,785 against
+173,777 cycles at 64x4), all of it in the prologue.
+
+``make unit-sched`` runs a stand-in gsic_rd that reads each estimate into
+its set as soon as the set is offered, so a set offered early would be
+refilled at once, and a stand-in gsic_soft that reports the set full 4L
+cycles after the estimate lands, plus a delay of the job and a random one. The cases
+vbar_slow_loads (at 1, 4 and 16 layers) delay the loads by 500 to 900
+cycles, so that the first Gram and at least half of the others are seen to
+wait for their sets. vbar_h_error and vbar_y_error cut the job while
+estimates are in flight, and gsic_soft drops those past the cut.
+vbar_flush flushes a SOFT job in its middle. The testbench checks that no
+SOFT Gram starts before its set is full, that no set is offered while its
+PRB owns it, that vbar_release comes with every SOFT inv_done on its set,
+and that a job of n PRBs without a cut refills the sets n - 2 times. The
+bound checker asserts the same rules from the ports, among them
+a_vbar_gram_full (a SOFT Gram starts only on the full set of its own PRB)
+and a_vbar_free_unowned (a set is never offered before its release).
+
+The sched_handoff proof takes the vbar sets. Its gsic_rd reads the
+estimates of the PRBs before the cut in order, each only while its set is
+offered, and its gsic_soft reports the sets full in the same order at any
+time, or never for a PRB the cut has reached, and is not idle while a set
+below the cut waits for its loads. The harness records the PRB that owns
+each set and proves that a set is offered only while no PRB owns it, that
+a SOFT Gram starts only on the full set of its own PRB, that each inverse
+releases exactly the set its PRB owns, and that SIC and MMSE never see the
+sets. The progress property counts an estimate read that gsic_rd may
+start and loads that gsic_soft owes. The proof passes by k-induction at
+depth 4 in about a minute, and each property has its concurrent twin in
+gsic_sched_checker.sv for ``make unit-sched``.
 
 gsic_recip, gsic_llr and gsic_wr
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
