@@ -2273,10 +2273,11 @@ cycles more than as MMSE jobs at 64x4, 64x8 and 64x16 (173,785 against
 ``make unit-sched`` runs a stand-in gsic_rd that reads each estimate into
 its set as soon as the set is offered, so a set offered early would be
 refilled at once, and a stand-in gsic_soft that reports the set full 4L
-cycles after the estimate lands, plus a delay of the job and a random one. The cases
-vbar_slow_loads (at 1, 4 and 16 layers) delay the loads by 500 to 900
-cycles, so that the first Gram and at least half of the others are seen to
-wait for their sets. vbar_h_error and vbar_y_error cut the job while
+cycles after the estimate lands, plus a delay of the job and a random one.
+The vbar_slow_loads cases (at 1, 4, 8 and 16 layers) delay the loads by
+500 to 900 cycles. The first Gram of each must be seen to wait for its
+set, and with ideal stand-ins (1 and 8 layers) at least every other Gram,
+because the others may wait for the Gram store instead. vbar_h_error and vbar_y_error cut the job while
 estimates are in flight, and gsic_soft drops those past the cut.
 vbar_flush flushes a SOFT job in its middle. The testbench checks that no
 SOFT Gram starts before its set is full, that no set is offered while its

@@ -1021,9 +1021,11 @@ module tb_sched;
           j.note, vbar_refills, grams_held, vbar_dropped);
       if (j.prb_count >= 3 && cut >= total_re && vbar_refills != j.prb_count - 2)
         fail($sformatf("%0d vbar refills for %0d PRBs", vbar_refills, j.prb_count));
-      // Late loads hold the first Gram and, with the inverse's random
-      // latency, at least half of the others
-      if (j.est_delay > 0 && (!prologue_held || 2 * grams_held < gram_prb))
+      // Late loads always hold the first Gram. With ideal stand-ins the
+      // inverse of PRB p - 1 ends before the loads of PRB p whenever PRB p - 1
+      // did not itself wait for the Gram store, so at least every other Gram
+      // waits for its set.
+      if (j.est_delay > 0 && (!prologue_held || (j.ideal && 2 * grams_held < gram_prb)))
         fail($sformatf(
              "only %0d Grams waited for their vbar set, the first %0d", grams_held, prologue_held));
     end
@@ -1137,6 +1139,10 @@ module tb_sched;
     j = mk("vbar_slow_loads_l16", 16, 2, 4);
     j.op = 2;
     j.est_delay = 900;
+    run_job(j);
+    j = mk("vbar_slow_loads_ideal", 8, 3, 6, 1);
+    j.op = 2;
+    j.est_delay = 700;
     run_job(j);
     j = mk("vbar_h_error", 4, 3, 5, 0, 2);
     j.op = 2;
