@@ -1,8 +1,9 @@
 // Compute datapath of the block: the H, Gram and coefficient stores, the MAC
 // array, the inverse engine with its reciprocal, the ordering and the SIC stage
-// loop, and gsic_soft, which turns the priors of op SOFT into soft symbols and
-// group scales. gsic_sched drives every unit here through the op, inverse and
-// group ports, and the estimates leave for gsic_llr.
+// loop, and gsic_soft, which turns the priors of op SOFT into soft symbols,
+// per-layer loads and group scales. gsic_sched drives every unit here through
+// the op, inverse, vbar set and group ports, and the estimates leave for
+// gsic_llr.
 module gsic_core #(
     parameter NUM_ANT = 64,
     parameter MAX_LAYERS = 16
@@ -31,6 +32,11 @@ module gsic_core #(
     pb_valid,
     pb_ready,
     pb_data,
+    est_beat_valid,
+    est_beat_ready,
+    est_beat_data,
+    est_beat_first,
+    est_beat_offset,
     rd_cut_valid,
     rd_cut_re,
     arr_op_valid,
@@ -62,6 +68,10 @@ module gsic_core #(
     set_release_set,
     soft_set_release,
     soft_idle,
+    vbar_full,
+    vbar_full_set,
+    vbar_release,
+    vbar_release_set,
     est_valid,
     est_ready,
     est_re,
@@ -112,6 +122,14 @@ module gsic_core #(
   input wire pb_valid;
   output wire pb_ready;
   input wire [AXI_DATA_W-1:0] pb_data;
+
+  // Estimate beats of op SOFT, one PRB's sample runs at a time
+  input wire est_beat_valid;
+  output wire est_beat_ready;
+  input wire [AXI_DATA_W-1:0] est_beat_data;
+  input wire est_beat_first;
+  input wire [EST_OFFSET_W-1:0] est_beat_offset;
+
   input wire rd_cut_valid;
   input wire [RE_W-1:0] rd_cut_re;
 
@@ -154,6 +172,12 @@ module gsic_core #(
   output wire soft_set_release;
   output wire soft_idle;
 
+  // vbar sets
+  output wire vbar_full;
+  output wire vbar_full_set;
+  input wire vbar_release;
+  input wire vbar_release_set;
+
   // Estimates to the demapper
   output wire est_valid;
   input wire est_ready;
@@ -180,6 +204,7 @@ module gsic_core #(
   wire [           LAYER_IDX_W-1:0] gram_rd_col;
   wire [              2*GRAM_W-1:0] gram_rd_data;
   wire [                GRAM_W-1:0] gram_sigma2;
+  wire [     MAX_LAYERS*GRAM_W-1:0] gram_load;
 
   // z fill group
   wire                              zf_wr_en;
@@ -229,6 +254,12 @@ module gsic_core #(
   wire                              sc_ready;
   wire [           LAYER_IDX_W-1:0] sc_layer;
   wire [                SINR_W-1:0] sc_sinr;
+
+  // Loads and 1/vbar of a vbar set
+  wire                              lam_rd_set;
+  wire [      MAX_LAYERS*LAM_W-1:0] lam_rd_data;
+  wire                              ib_rd_set;
+  wire [       MAX_LAYERS*IB_W-1:0] ib_rd_data;
 
   // Inverse engine internals
   wire                              eng_cmd_valid;
@@ -333,6 +364,8 @@ module gsic_core #(
       .xb_valid     (xb_valid),
       .xb_ready     (xb_ready),
       .xb_data      (xb_data),
+      .lam_rd_set   (lam_rd_set),
+      .lam_rd_data  (lam_rd_data),
       .hb_rd_en     (hb_rd_en),
       .hb_rd_bank   (hb_rd_bank),
       .hb_rd_col    (hb_rd_col),
@@ -342,6 +375,7 @@ module gsic_core #(
       .gram_wr_col  (gram_wr_col),
       .gram_wr_data (gram_wr_data),
       .gram_sigma2  (gram_sigma2),
+      .gram_load    (gram_load),
       .gram_done    (arr_gram_done),
       .zf_wr_en     (zf_wr_en),
       .zf_wr_slot   (zf_wr_slot),
@@ -362,6 +396,7 @@ module gsic_core #(
       .inv_start      (inv_start),
       .cfg_layers     (cfg_layers),
       .gram_sigma2    (gram_sigma2),
+      .gram_load      (gram_load),
       .gram_rd_en     (gram_rd_en),
       .gram_rd_row    (gram_rd_row),
       .gram_rd_col    (gram_rd_col),
@@ -405,6 +440,7 @@ module gsic_core #(
       .cfg_layers     (cfg_layers),
       .cfg_qam        (cfg_qam),
       .gram_sigma2    (gram_sigma2),
+      .gram_load      (gram_load),
       .inv_set        (inv_set),
       .inv_done       (inv_done),
       .cmd_valid      (eng_cmd_valid),
@@ -434,7 +470,9 @@ module gsic_core #(
       .stage_wr_isnr  (stage_wr_isnr),
       .w_rd_set       (w_rd_set),
       .w_rd_row       (w_rd_row),
-      .w_rd_data      (w_rd_data)
+      .w_rd_data      (w_rd_data),
+      .ib_rd_set      (ib_rd_set),
+      .ib_rd_data     (ib_rd_data)
   );
 
   gsic_sic #(
@@ -495,9 +533,15 @@ module gsic_core #(
       .cfg_nsym        (cfg_nsym),
       .cfg_prb_count   (cfg_prb_count),
       .cfg_prior_exp   (cfg_prior_exp),
+      .cfg_sigma2      (cfg_sigma2),
       .pb_valid        (pb_valid),
       .pb_ready        (pb_ready),
       .pb_data         (pb_data),
+      .est_valid       (est_beat_valid),
+      .est_ready       (est_beat_ready),
+      .est_data        (est_beat_data),
+      .est_first       (est_beat_first),
+      .est_offset      (est_beat_offset),
       .rd_cut_valid    (rd_cut_valid),
       .rd_cut_re       (rd_cut_re),
       .xb_valid        (xb_valid),
@@ -525,7 +569,15 @@ module gsic_core #(
       .sc_layer        (sc_layer),
       .sc_sinr         (sc_sinr),
       .soft_set_release(soft_set_release),
-      .soft_idle       (soft_idle)
+      .soft_idle       (soft_idle),
+      .vbar_full       (vbar_full),
+      .vbar_full_set   (vbar_full_set),
+      .vbar_release    (vbar_release),
+      .vbar_release_set(vbar_release_set),
+      .lam_rd_set      (lam_rd_set),
+      .lam_rd_data     (lam_rd_data),
+      .ib_rd_set       (ib_rd_set),
+      .ib_rd_data      (ib_rd_data)
   );
 
 endmodule

@@ -159,6 +159,22 @@ module gsic_top #(
   wire                              pb_ready;
   wire [            AXI_DATA_W-1:0] pb_data;
 
+  // Estimate beats of op SOFT and the vbar sets. The beat port of gsic_rd
+  // and gsic_soft is est_*, a name the estimates to gsic_llr already hold
+  // here, so its wires are est_beat_*.
+  wire                              est_beat_valid;
+  wire                              est_beat_ready;
+  wire [            AXI_DATA_W-1:0] est_beat_data;
+  wire                              est_beat_first;
+  wire [          EST_OFFSET_W-1:0] est_beat_offset;
+  wire [             VBAR_SETS-1:0] vbar_free;
+  wire                              est_fill_start;
+  wire                              est_fill_set;
+  wire                              vbar_full;
+  wire                              vbar_full_set;
+  wire                              vbar_release;
+  wire                              vbar_release_set;
+
   // Read error cut and read completion
   wire                              rd_cut_valid;
   wire [                  RE_W-1:0] rd_cut_re;
@@ -352,6 +368,14 @@ module gsic_top #(
       .pb_valid      (pb_valid),
       .pb_ready      (pb_ready),
       .pb_data       (pb_data),
+      .est_valid     (est_beat_valid),
+      .est_ready     (est_beat_ready),
+      .est_data      (est_beat_data),
+      .est_first     (est_beat_first),
+      .est_offset    (est_beat_offset),
+      .vbar_free     (vbar_free),
+      .est_fill_start(est_fill_start),
+      .est_fill_set  (est_fill_set),
       .rd_cut_valid  (rd_cut_valid),
       .rd_cut_re     (rd_cut_re),
       .rd_cut_prb    (rd_cut_prb),
@@ -380,6 +404,13 @@ module gsic_top #(
       .h_land_valid    (h_land_valid),
       .h_land_bank     (h_land_bank),
       .h_land_err      (h_land_err),
+      .vbar_free       (vbar_free),
+      .est_fill_start  (est_fill_start),
+      .est_fill_set    (est_fill_set),
+      .vbar_full       (vbar_full),
+      .vbar_full_set   (vbar_full_set),
+      .vbar_release    (vbar_release),
+      .vbar_release_set(vbar_release_set),
       .rd_cut_valid    (rd_cut_valid),
       .rd_cut_re       (rd_cut_re),
       .rd_cut_prb      (rd_cut_prb),
@@ -447,6 +478,11 @@ module gsic_top #(
       .pb_valid        (pb_valid),
       .pb_ready        (pb_ready),
       .pb_data         (pb_data),
+      .est_beat_valid  (est_beat_valid),
+      .est_beat_ready  (est_beat_ready),
+      .est_beat_data   (est_beat_data),
+      .est_beat_first  (est_beat_first),
+      .est_beat_offset (est_beat_offset),
       .rd_cut_valid    (rd_cut_valid),
       .rd_cut_re       (rd_cut_re),
       .arr_op_valid    (arr_op_valid),
@@ -478,6 +514,10 @@ module gsic_top #(
       .set_release_set (set_release_set),
       .soft_set_release(soft_set_release),
       .soft_idle       (soft_idle),
+      .vbar_full       (vbar_full),
+      .vbar_full_set   (vbar_full_set),
+      .vbar_release    (vbar_release),
+      .vbar_release_set(vbar_release_set),
       .est_valid       (est_valid),
       .est_ready       (est_ready),
       .est_re          (est_re),

@@ -1,34 +1,39 @@
 // Bound assertions for gsic_core: the handoffs between its units that no
 // unit checker sees whole. gsic_order fills a coefficient set only during
-// the inverse that gsic_sched started for it, gsic_sic reads a set only
-// between that inverse's end and the set's release, and the stage loop
-// reads a z slot only while the array's RE in it is complete and its last
-// write has left the array's add stages.
-module gsic_core_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       flush,
-    input logic       inv_start,
-    input logic       inv_set,
-    input logic       inv_done,
-    input logic       coef_wr_en,
-    input logic       coef_wr_set,
-    input logic       stage_wr_en,
-    input logic       stage_wr_set,
-    input logic       coef_rd_en,
-    input logic       coef_rd_set,
-    input logic       set_release,
-    input logic       set_release_set,
-    input logic       z_re_done,
-    input logic [3:0] z_re_slot,
-    input logic [4:0] cfg_layers,
-    input logic       zf_wr_en,
-    input logic [3:0] zf_wr_slot,
-    input logic [3:0] zf_wr_pos,
-    input logic       zf_rd_en,
-    input logic [3:0] zf_rd_slot,
-    input logic       zf_take_valid,
-    input logic [3:0] zf_take_slot
+// the inverse that gsic_sched started for it, sigma2' and the loads lambda'
+// stay put during that inverse, gsic_sic reads a set only between that
+// inverse's end and the set's release, and the stage loop reads a z slot
+// only while the array's RE in it is complete and its last write has left
+// the array's add stages.
+module gsic_core_checker #(
+    parameter int MAX_LAYERS = 16
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     flush,
+    input logic                     inv_start,
+    input logic                     inv_set,
+    input logic                     inv_done,
+    input logic                     coef_wr_en,
+    input logic                     coef_wr_set,
+    input logic                     stage_wr_en,
+    input logic                     stage_wr_set,
+    input logic                     coef_rd_en,
+    input logic                     coef_rd_set,
+    input logic                     set_release,
+    input logic                     set_release_set,
+    input logic                     z_re_done,
+    input logic [              3:0] z_re_slot,
+    input logic [              4:0] cfg_layers,
+    input logic                     zf_wr_en,
+    input logic [              3:0] zf_wr_slot,
+    input logic [              3:0] zf_wr_pos,
+    input logic                     zf_rd_en,
+    input logic [              3:0] zf_rd_slot,
+    input logic                     zf_take_valid,
+    input logic [              3:0] zf_take_slot,
+    input logic [             17:0] gram_sigma2,
+    input logic [MAX_LAYERS*18-1:0] gram_load
 );
 
   default clocking cb @(posedge clk);
@@ -73,6 +78,12 @@ module gsic_core_checker (
   a_done_owed :
   assert property (inv_done |-> filling)
   else $error("gsic_core: inv_done without an inverse in flight");
+
+  // gsic_ldl and gsic_order take sigma2' and lambda' from the array while
+  // the inverse runs, and the next Gram may not replace them before it ends
+  a_loads_held :
+  assert property (filling |-> $stable({gram_sigma2, gram_load}))
+  else $error("gsic_core: sigma2' or a load changed during the inverse of set %0d", fill_set);
 
   a_coef_read_full :
   assert property (coef_rd_en |-> set_full[coef_rd_set])
@@ -122,7 +133,9 @@ module gsic_core_checker (
 
 endmodule
 
-bind gsic_core gsic_core_checker u_gsic_core_checker (
+bind gsic_core gsic_core_checker #(
+    .MAX_LAYERS(MAX_LAYERS)
+) u_gsic_core_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (flush),
@@ -146,5 +159,7 @@ bind gsic_core gsic_core_checker u_gsic_core_checker (
     .zf_rd_en       (zf_rd_en),
     .zf_rd_slot     (zf_rd_slot),
     .zf_take_valid  (zf_take_valid),
-    .zf_take_slot   (zf_take_slot)
+    .zf_take_slot   (zf_take_slot),
+    .gram_sigma2    (gram_sigma2),
+    .gram_load      (gram_load)
 );
