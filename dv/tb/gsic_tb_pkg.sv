@@ -370,8 +370,8 @@ package gsic_tb_pkg;
           end
           "release": begin
             count = $sscanf(lines[i], "%s %s", word, key);
-            if (count != 2 || !(key == "1.0.1" || key == "1.1"))
-              fail($sformatf("%s: expected 'release 1.0.1|1.1'", where));
+            if (count != 2 || !(key == "1.0.1" || key == "1.1" || key == "1.2"))
+              fail($sformatf("%s: expected 'release 1.0.1|1.1|1.2'", where));
             spec_release = key;
           end
           "rd_count": begin

@@ -158,7 +158,7 @@ def modulate(rng, qam, count):
 
 class Case:
     def __init__(self, name, seed, rd_latency=100, wr_latency=100, backpressure=20, irq=0,
-                 build=FULL_BUILD, release=txn.RELEASE_1_1):
+                 build=FULL_BUILD, release=txn.RELEASE_1_2):
         if tuple(build) not in BUILDS:
             raise ValueError(f"case {name}: {build[0]}x{build[1]} is not a legal build")
         self.name = name
@@ -1097,7 +1097,7 @@ def rejected_descriptors(base):
         if key not in broken or len(broken) > (2 if key == "prb_count" else 1):
             raise ValueError(f"variant '{rule}' breaks {broken}")
         # op 2 is SOFT with prior 0 in release 1.1, refused all the same
-        if not txn.validate(desc, release=txn.RELEASE_1_1):
+        if not txn.validate(desc, release=txn.RELEASE_1_2):
             raise ValueError(f"variant '{rule}' runs in release 1.1")
         out.append((rule, desc))
     return out
@@ -2179,8 +2179,8 @@ def over_limit_descriptors(base, num_ant, max_layers):
     for layers in sorted(layer_counts):
         qam = [QAM_16] * layers + [0] * (txn.MAX_LAYERS - layers)
         variants.append((f"layers {layers}", variant(layers=layers, qam=qam)))
-    # only release 1.1 has a valid SOFT descriptor to start from
-    release = txn.RELEASE_1_1 if base.op == OP_SOFT else txn.RELEASE_1_0_1
+    # only releases 1.1 and 1.2 have a valid SOFT descriptor to start from
+    release = txn.RELEASE_1_2 if base.op == OP_SOFT else txn.RELEASE_1_0_1
     for rule, desc in variants:
         key = "ant_build" if rule.startswith("ant") else "layers_build"
         if (txn.validate(desc, release=release)
@@ -2313,7 +2313,7 @@ REDUCED_SEEDS = {
 # Cases of every reduced build
 for _build, (_caps_seed, _limits_seed, _rand_seed) in REDUCED_SEEDS.items():
     _size = f"{_build[0]}x{_build[1]}"
-    case(f"r{_size}_caps", _caps_seed, f"{_size} build: CAPS reads {txn.caps_value(*_build, release=txn.RELEASE_1_1):#07x} at reset, "
+    case(f"r{_size}_caps", _caps_seed, f"{_size} build: CAPS reads {txn.caps_value(*_build, release=txn.RELEASE_1_2):#07x} at reset, "
          f"after a write, after a {_size} job and right after rst_n", build=_build)(caps_reads)
     _over = [f"{field} above {limit}" for field, limit, top in zip(("ant", "layers"), _build, FULL_BUILD)
              if limit < top]
@@ -2364,8 +2364,8 @@ def _midsize_sizes(b):
                Job(op=OP_MMSE, ant=32, layers=2, qam=[QAM_QPSK] * 2, prb_count=2)])
 
 
-# Op SOFT of release 1.1, the release of every case but soft_on_release_101
-SOFT_RELEASE = dict(release=txn.RELEASE_1_1)
+# Op SOFT of release 1.2, the release of every case but soft_on_release_101
+SOFT_RELEASE = dict(release=txn.RELEASE_1_2)
 MOD_MIX4 = [QAM_256, QAM_64, QAM_16, QAM_QPSK]
 
 
@@ -2551,7 +2551,7 @@ def soft_rejected_descriptors(base):
     out = []
     for number, (rule, key, desc) in enumerate(variants):
         desc.tag = 0xD100 + number
-        broken = txn.validate(desc, release=txn.RELEASE_1_1)
+        broken = txn.validate(desc, release=txn.RELEASE_1_2)
         if broken != [key]:
             raise ValueError(f"variant '{rule}' breaks {broken}")
         out.append((rule, desc))
@@ -2584,7 +2584,7 @@ def _soft_desc_rules(b):
     b.settle_checks()
 
 
-@case("soft_caps", 520, "release 1.1: CAPS reads 0x11040 and VERSION 0x00010100 at reset, after a write, after a "
+@case("soft_caps", 520, "release 1.2: CAPS reads 0x11040 and VERSION 0x00010200 at reset, after a write, after a "
       "SOFT job and right after rst_n", **SOFT_RELEASE)
 def _soft_caps(b):
     b.declare_rings()
@@ -2609,7 +2609,7 @@ def _soft_on_release_101(b):
     jobs = [b.add_job(Job(op=OP_MMSE, layers=3, qam=[QAM_16] * 3, prb_count=1, prb_first=first))
             for first in (5, 6)]
     soft = unmapped_soft_descriptor()
-    if txn.validate(soft, release=txn.RELEASE_1_1) or txn.validate(soft) != ["op", "reserved"]:
+    if txn.validate(soft, release=txn.RELEASE_1_2) or txn.validate(soft) != ["op", "reserved"]:
         raise ValueError("the SOFT descriptor must be valid in 1.1 and refused in 1.0.1")
     b.start()
     b.read(txn.REG_CAPS)
