@@ -162,10 +162,15 @@ module gsic_axi_mem #(
            burst.start,
            burst.start + burst.beats * BEAT_BYTES - 1
            ));
-    for (int unsigned b = 0; b < burst.beats; b++)
-    memory.count_read(burst.start + 64'(b * BEAT_BYTES));
+    for (int unsigned b = 0; b < burst.beats; b++) begin
+      memory.count_read(burst.start + 64'(b * BEAT_BYTES));
+      memory.open_read(burst.start + 64'(b * BEAT_BYTES), address);
+    end
     read_queue.push_back(burst);
-    if (in_open_window(burst)) reads_open_issued++;
+    if (in_open_window(burst)) begin
+      reads_open_issued++;
+      if (reads_open_armed) hit("reads_open_issued");
+    end
     if (trace) note($sformatf("AR %h beats %0d", address, burst.beats));
   endfunction
 
@@ -204,7 +209,8 @@ module gsic_axi_mem #(
 
   function automatic bit in_open_window(burst_t burst);
     return burst.start < reads_open_base + reads_open_size &&
-        reads_open_base < burst.start + 64'(burst.beats * BEAT_BYTES);
+        reads_open_base < burst.start + 64'(burst.beats * BEAT_BYTES) &&
+        burst.beats <= reads_open_beats;
   endfunction
 
   // At a queue reset or rst_n armed by reads_open_at_reset, some burst into
@@ -217,18 +223,20 @@ module gsic_axi_mem #(
         $sformatf("the last R beat of one at cycle %0d", reads_open_returned);
     if (open == 0)
       fail($sformatf(
-           "%s with no read burst into %h..%h open (%0d issued into it since reads_open_at_reset, %s)",
+           "%s with no read burst of at most %0d beats into %h..%h open (%0d issued into it since reads_open_at_reset, %s)",
            when,
+           reads_open_beats,
            reads_open_base,
            reads_open_base + reads_open_size - 1,
            reads_open_issued,
            last
            ));
     note($sformatf(
-         "%s with %0d of %0d read bursts into %h..%h open",
+         "%s with %0d of %0d read bursts of at most %0d beats into %h..%h open",
          when,
          open,
          reads_open_issued,
+         reads_open_beats,
          reads_open_base,
          reads_open_base + reads_open_size - 1
          ));

@@ -265,6 +265,12 @@ module gsic_fw_model #(
     queue_reset();
   endtask
 
+  task automatic wait_event(input string name);
+    int unsigned seen = cover_hits.exists(name) ? cover_hits[name] : 0;
+    while (!cover_hits.exists(name) || cover_hits[name] == seen) @(posedge clk);
+    note($sformatf("checker event %s", name));
+  endtask
+
   task automatic check_entry();
     longint unsigned address = ring_base + longint'(ring_tail) * CPL_BYTES;
     entry_t          entry;
@@ -514,15 +520,26 @@ module gsic_fw_model #(
         immediate = 1;
       end
       "reads_open_at_reset": begin
-        count = $sscanf(line, "%s %h %h", command, first, second);
-        if (count != 3 || second == 0)
-          fail("fw.txt: expected 'reads_open_at_reset BASE SIZE' with SIZE of 1 or more");
+        count = $sscanf(line, "%s %h %h %d", command, first, second, third);
+        if (count != 4) begin
+          count = $sscanf(line, "%s %h %h", command, first, second);
+          third = 4;
+        end
+        if (count < 3 || second == 0 || third == 0 || third > 4)
+          fail(
+              "fw.txt: expected 'reads_open_at_reset BASE SIZE [BEATS]' with SIZE of 1 or more and BEATS of 1 to 4");
         if (reads_open_armed) fail("fw.txt: reads_open_at_reset again before a reset checked it");
         reads_open_armed    = 1;
         reads_open_base     = first;
         reads_open_size     = second;
+        reads_open_beats    = int'(third);
         reads_open_issued   = 0;
         reads_open_returned = 0;
+      end
+      "wait_event": begin
+        count = $sscanf(line, "%s %s", command, name);
+        if (count != 2) fail("fw.txt: expected 'wait_event NAME'");
+        wait_event(name);
       end
       "qreset":        queue_reset();
       "qreset_at": begin

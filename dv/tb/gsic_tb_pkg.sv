@@ -99,11 +99,14 @@ package gsic_tb_pkg;
 
   // Set by reads_open_at_reset: at the next queue reset or rst_n some read
   // burst into the window has had its AR handshake and not its last R beat.
-  // The memory counts the bursts into the window and the cycle of the last
-  // one's last R beat for the report.
+  // Only bursts of at most reads_open_beats beats count, so that the short
+  // bursts of the estimate read can be told from the 4-beat bursts of a
+  // page-aligned prior stream. The memory counts the bursts into the window
+  // and the cycle of the last one's last R beat for the report.
   bit reads_open_armed = 0;
   longint unsigned reads_open_base = 0;
   longint unsigned reads_open_size = 0;
+  int unsigned reads_open_beats = 4;
   int unsigned reads_open_issued = 0;
   longint unsigned reads_open_returned = 0;
 
@@ -498,6 +501,11 @@ package gsic_tb_pkg;
     // Beats of in-place streams whose R beat was taken and that no AW has
     // covered since
     bit read_not_written[longint unsigned];
+    // Beats of in-place streams with a read burst between its AR handshake
+    // and the R beat of that beat, and beats the block has issued a write
+    // for since firmware last wrote them
+    int unsigned in_place_open[longint unsigned];
+    bit written_in_place[longint unsigned];
 
     function void configure(gsic_setup setup);
       regions   = setup.regions;
@@ -525,13 +533,31 @@ package gsic_tb_pkg;
       else reads_issued[address] = 1;
     endfunction
 
+    // On the AR handshake: an in-place beat is read only before the block
+    // writes it. The prior stream and the estimate read both take the beat
+    // before its LLR beat is issued, and neither reads it again.
+    function void open_read(longint unsigned address, longint unsigned burst);
+      if (!overwritten_in_place(address)) return;
+      if (written_in_place.exists(address))
+        fail($sformatf(
+             "read burst at %h: beat %h of an in-place prior stream is read after the block issued its LLR write",
+             burst,
+             address
+             ));
+      if (in_place_open.exists(address)) in_place_open[address]++;
+      else in_place_open[address] = 1;
+    endfunction
+
     // On the R handshake
     function void take_read(longint unsigned address);
-      if (overwritten_in_place(address)) read_not_written[address] = 1;
+      if (!overwritten_in_place(address)) return;
+      read_not_written[address] = 1;
+      if (in_place_open.exists(address) && in_place_open[address] != 0) in_place_open[address]--;
     endfunction
 
     // When AWVALID rises: an LLR beat written over the priors needs the R
-    // data of that beat taken first (interface specification, In place).
+    // data of that beat taken first, and every read of it that is under way
+    // finished (interface specification, In place).
     function void check_in_place_write(longint unsigned address, longint unsigned burst);
       if (!overwritten_in_place(address)) return;
       if (!read_not_written.exists(address) || !read_not_written[address])
@@ -540,12 +566,20 @@ package gsic_tb_pkg;
              burst,
              address
              ));
+      if (in_place_open.exists(address) && in_place_open[address] != 0)
+        fail($sformatf(
+             "write burst at %h: AWVALID rose for beat %h of an in-place prior stream while a read of that beat was still under way",
+             burst,
+             address
+             ));
       read_not_written[address] = 0;
+      written_in_place[address] = 1;
     endfunction
 
     // rst_n abandons the reads in flight, and the memory with it
     function void forget_reads_in_flight();
       read_not_written.delete();
+      in_place_open.delete();
     endfunction
 
     // Read counts of the rd_count windows against their bounds
@@ -622,9 +656,11 @@ package gsic_tb_pkg;
       return beat[8*lane_of(address)+:8];
     endfunction
 
+    // Firmware's writes, which may restore the priors of an in-place stream
     function void write_byte(longint unsigned address, logic [7:0] value);
       beat_t   data = '0;
       strobe_t strobe = '0;
+      written_in_place.delete(beat_of(address));
       data[8*lane_of(address)+:8] = value;
       strobe[lane_of(address)] = 1'b1;
       write_beat(beat_of(address), data, strobe);
