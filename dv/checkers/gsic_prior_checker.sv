@@ -1,5 +1,6 @@
-// Read rules of op SOFT on the ports of gsic_top: the prior stream of each
-// job, the y bursts that wait for it, and the areas a SIC or MMSE job reads
+// Read rules of op SOFT on the ports of gsic_top: the prior stream and the
+// estimate read of each job, the y bursts that wait for the priors, and the
+// areas a SIC or MMSE job reads
 module gsic_prior_checker #(
     parameter NUM_ANT = 64,
     parameter MAX_LAYERS = 16,
@@ -76,8 +77,17 @@ module gsic_prior_checker #(
   localparam logic [11:0] VERSION_OFFSET = 12'h004;
   localparam logic [11:0] CAPS_OFFSET = 12'h01C;
   localparam logic [31:0] VERSION_1_0_1 = 32'h0001_0001;
+  localparam logic [31:0] VERSION_1_1 = 32'h0001_0100;
   localparam int CAPS_SOFT_FLAG = 16;
   localparam longint unsigned SIZE_RESET = 256;
+
+  // Sample runs of the estimate read: min(nsym, 4) runs of 12 / runs REs
+  localparam int unsigned SAMPLE_RUNS_MAX = 4;
+
+  // The estimate and prior bursts can often be told apart only later, when
+  // one interpretation of the bursts so far breaks a rule. More readings
+  // than this at once stop the run, because the check can no longer follow.
+  localparam int unsigned READINGS_MAX = 64;
 
   // Descriptor fields with the address rule and with the stride rule
   localparam int ADDRESS_FIELDS[3] = '{DESC_Y_LSB, DESC_H_LSB, DESC_LLR_LSB};
@@ -88,8 +98,104 @@ module gsic_prior_checker #(
     BURST_FETCH,
     BURST_H,
     BURST_Y,
-    BURST_PRIOR
+    BURST_PRIOR_AREA
   } kind_t;
+
+  // A burst into the prior stream as one reading sees it: a prior burst, an
+  // estimate burst of PRB prb, or either of the two where readings that
+  // differ only in which of two equal bursts was which have been merged
+  typedef struct {
+    bit          prior;
+    bit          estimate;
+    int unsigned first;
+    int unsigned beats;
+    int unsigned prb_low;
+    int unsigned prb_high;
+    bit          page_cut;
+    bit          shared;
+  } area_read_t;
+
+  // One interpretation of the bursts a job has read in its prior stream,
+  // with its cursors and its read cut. cut_low is the lowest cut that the
+  // error beats so far allow and cut_high the highest, which differ only
+  // after an error on a burst that either stream may have read. The linter
+  // counts no write of a member through a handle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off DECLFILENAME */
+  class reading_c;
+    int unsigned prior_next;
+    int unsigned est_prb;
+    int unsigned est_run;
+    int unsigned est_beat;
+    bit prior_cut;
+    int unsigned cut_low;
+    int unsigned cut_high;
+    longint unsigned cut_cycle;
+    int unsigned late_bursts;
+    area_read_t open[$];
+    string broken;
+    // A burst that fits a cursor but breaks a later rule says more than one
+    // that fits no cursor, so its message wins when every reading breaks
+    bit broken_fits;
+
+    function reading_c copy();
+      reading_c twin = new();
+      twin.prior_next = prior_next;
+      twin.est_prb = est_prb;
+      twin.est_run = est_run;
+      twin.est_beat = est_beat;
+      twin.prior_cut = prior_cut;
+      twin.cut_low = cut_low;
+      twin.cut_high = cut_high;
+      twin.cut_cycle = cut_cycle;
+      twin.late_bursts = late_bursts;
+      twin.open = open;
+      twin.broken = broken;
+      twin.broken_fits = broken_fits;
+      return twin;
+    endfunction
+
+    function void lower(int unsigned low, int unsigned high, longint unsigned now);
+      if (low < cut_low) cut_low = low;
+      if (high < cut_high) begin
+        cut_high = high;
+        cut_cycle = now;
+        late_bursts = 0;
+      end
+    endfunction
+
+    // Same cursors and cut, and the same bursts open
+    function bit same_state(reading_c other);
+      if (prior_next != other.prior_next || est_prb != other.est_prb || est_run != other.est_run ||
+          est_beat != other.est_beat || prior_cut != other.prior_cut || cut_low != other.cut_low ||
+          cut_high != other.cut_high || cut_cycle != other.cut_cycle ||
+          late_bursts != other.late_bursts || open.size() != other.open.size())
+        return 0;
+      foreach (open[i]) begin
+        if (open[i].first != other.open[i].first || open[i].beats != other.open[i].beats) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Folds in a reading of the same state: a burst either one read as prior
+    // or estimate may then be either
+    function void absorb(reading_c other);
+      foreach (open[i]) begin
+        open[i].prior = open[i].prior | other.open[i].prior;
+        if (other.open[i].estimate) begin
+          if (!open[i].estimate || other.open[i].prb_low < open[i].prb_low)
+            open[i].prb_low = other.open[i].prb_low;
+          if (!open[i].estimate || other.open[i].prb_high > open[i].prb_high)
+            open[i].prb_high = other.open[i].prb_high;
+          open[i].estimate = 1;
+        end
+      end
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // One descriptor as fetched, and the progress of its job's reads. The
   // linter counts no use of a member through a handle.
@@ -109,6 +215,7 @@ module gsic_prior_checker #(
     longint unsigned h;
     longint unsigned h_stride;
     longint unsigned prior;
+    longint unsigned llr;
     logic [31:0] tag;
 
     int unsigned re_bytes;
@@ -116,23 +223,24 @@ module gsic_prior_checker #(
     int unsigned prior_beats;
     int unsigned y_chunk_beats;
     int unsigned h_chunk_beats;
+    bit estimate;
+    int unsigned sample_runs;
+    int unsigned run_res;
 
     bit started;
     bit passed_over;
     bit ended;
     int unsigned open_bursts;
-    int unsigned prior_next;
     int unsigned y_prb;
     int unsigned y_symbol;
     int unsigned y_beat;
     bit y_done;
     int unsigned h_taken[];
+    int unsigned h_landed[];
+    longint unsigned h_done_cycle[];
     int unsigned h_low;
-    bit cut_set;
-    bit prior_cut;
-    int unsigned cut;
-    longint unsigned cut_cycle;
-    int unsigned late_bursts;
+    bit error_seen;
+    reading_c readings[$];
   endclass
   /* verilator lint_on DECLFILENAME */
   /* verilator lint_on UNUSEDSIGNAL */
@@ -175,6 +283,9 @@ module gsic_prior_checker #(
   int unsigned jobs_followed;
   int unsigned soft_jobs_followed;
   int unsigned prior_bursts_seen;
+  int unsigned estimate_bursts_seen;
+  int unsigned readings_most;
+  bit estimate_build;
 
   function automatic longint unsigned masked(longint unsigned address);
     return address & ADDRESS_MASK;
@@ -262,9 +373,33 @@ module gsic_prior_checker #(
     job.prior_beats = (job.op == OP_SOFT) ? int'((longint'(job.res) * job.re_bytes + BEAT - 1) / BEAT) : 0;
     job.y_chunk_beats = SUBCARRIERS * job.ant * 4 / int'(BEAT);
     job.h_chunk_beats = (job.layers * job.ant * 4 + int'(BEAT) - 1) / int'(BEAT);
+    job.llr = desc[DESC_LLR_LSB+:DESC_ADDR_FIELD_W];
+    job.estimate = job.op == OP_SOFT && estimate_build;
+    job.sample_runs = smallest(job.nsym, SAMPLE_RUNS_MAX);
+    job.run_res = SUBCARRIERS / job.sample_runs;
     job.h_taken = new[job.prb_count];
-    foreach (job.h_taken[p]) job.h_taken[p] = 0;
-    job.cut = job.res;
+    job.h_landed = new[job.prb_count];
+    job.h_done_cycle = new[job.prb_count];
+    foreach (job.h_taken[p]) begin
+      job.h_taken[p] = 0;
+      job.h_landed[p] = 0;
+      job.h_done_cycle[p] = 0;
+    end
+    begin
+      reading_c first = new();
+      first.prior_next = 0;
+      first.est_prb = 0;
+      first.est_run = 0;
+      first.est_beat = 0;
+      first.prior_cut = 0;
+      first.cut_low = job.res;
+      first.cut_high = job.res;
+      first.cut_cycle = 0;
+      first.late_bursts = 0;
+      first.broken = "";
+      first.broken_fits = 0;
+      job.readings.push_back(first);
+    end
     return job;
   endfunction
 
@@ -347,53 +482,194 @@ module gsic_prior_checker #(
     return int'((longint'(res) * job.re_bytes + BEAT - 1) / BEAT);
   endfunction
 
-  function automatic int unsigned prior_needed(job_c job);
+  function automatic int unsigned prior_needed(job_c job, reading_c reading);
     if (job.op != OP_SOFT) return 0;
-    return prior_beats_below(job, smallest(job.cut, job.res));
+    return prior_beats_below(job, smallest(reading.cut_low, job.res));
   endfunction
 
-  function automatic string cut_text(job_c job);
-    return job.cut_set ? $sformatf("read cut at RE %0d", job.cut) : "no read cut";
+  function automatic longint unsigned prior_address(job_c job, int unsigned beat);
+    return masked(job.prior + longint'(beat) * BEAT);
+  endfunction
+
+  // Sample run r of PRB p: its first RE in the job and its first and last
+  // beat in the prior stream
+  function automatic int unsigned run_first_re(job_c job, int unsigned prb, int unsigned run);
+    return SUBCARRIERS * job.nsym * prb + SUBCARRIERS * (run * job.nsym / job.sample_runs) + run * job.run_res;
+  endfunction
+
+  function automatic int unsigned run_first_beat(job_c job, int unsigned prb, int unsigned run);
+    return int'(longint'(run_first_re(job, prb, run)) * job.re_bytes / BEAT);
+  endfunction
+
+  function automatic int unsigned run_last_beat(job_c job, int unsigned prb, int unsigned run);
+    return int'(((longint'(run_first_re(job, prb, run)) + longint'(job.run_res)) * job.re_bytes -
+                 1) / BEAT);
+  endfunction
+
+  function automatic int unsigned prb_first_re(job_c job, int unsigned prb);
+    return SUBCARRIERS * job.nsym * prb;
+  endfunction
+
+  // PRBs whose estimate the job owes: those that start before the cut
+  function automatic int unsigned estimates_needed(job_c job, reading_c reading);
+    int unsigned per_prb = SUBCARRIERS * job.nsym;
+    if (!job.estimate) return 0;
+    return smallest((smallest(reading.cut_low, job.res) + per_prb - 1) / per_prb, job.prb_count);
+  endfunction
+
+  function automatic bit estimate_left(job_c job, reading_c reading);
+    return job.estimate && reading.est_prb < job.prb_count;
+  endfunction
+
+  function automatic int unsigned estimate_next_beat(job_c job, reading_c reading);
+    return run_first_beat(job, reading.est_prb, reading.est_run) + reading.est_beat;
+  endfunction
+
+  function automatic string cut_text(job_c job, reading_c reading);
+    if (reading.cut_low == job.res) return "no read cut";
+    if (reading.cut_low == reading.cut_high)
+      return $sformatf("read cut at RE %0d", reading.cut_low);
+    return $sformatf("read cut at RE %0d or %0d", reading.cut_low, reading.cut_high);
+  endfunction
+
+  function automatic string estimate_text(job_c job, reading_c reading);
+    if (!estimate_left(job, reading)) return "an estimate burst, as none is left";
+    return $sformatf(
+        "the next estimate burst at beat %0d (PRB %0d, run %0d)",
+        estimate_next_beat(
+            job, reading
+        ),
+        reading.est_prb,
+        reading.est_run
+    );
+  endfunction
+
+  // Some reading has a cut, so a y burst may end early
+  function automatic bit any_cut(job_c job);
+    foreach (job.readings[i]) if (job.readings[i].cut_low < job.res) return 1;
+    return 0;
   endfunction
 
   // Every read the job still owes has been issued and has returned, and no
-  // burst chosen before its last error beat can still come
+  // burst chosen before its last error beat can still come, in some reading
   function automatic bit reads_over(job_c job, longint unsigned rise);
-    return job.open_bursts == 0 && y_next_re(job) >= smallest(job.cut, job.res) && job.prior_next >=
-        prior_needed(job) && !(job.cut_set && rise <= job.cut_cycle + LATE_CYCLES);
+    reading_c reading;
+    if (job.open_bursts != 0) return 0;
+    foreach (job.readings[i]) begin
+      reading = job.readings[i];
+      if (y_next_re(
+              job
+          ) >= smallest(
+              reading.cut_low, job.res
+          ) && reading.prior_next >= prior_needed(
+              job, reading
+          ) && reading.est_prb >= estimates_needed(
+              job, reading
+          ) && !(reading.cut_high < job.res && rise <= reading.cut_cycle + LATE_CYCLES))
+        return 1;
+    end
+    return 0;
   endfunction
 
-  function automatic void lower_cut(job_c job, int unsigned re);
-    if (re >= job.cut) return;
-    job.cut = re;
-    job.cut_set = 1;
-    job.cut_cycle = now;
-    job.late_bursts = 0;
-  endfunction
+  // Drops the readings that broke a rule. When none is left, the first
+  // message names the rule.
+  task automatic prune(job_c job);
+    reading_c kept           [$];
+    string    first = "";
+    bit       first_fits = 0;
+    foreach (job.readings[i]) begin
+      if (job.readings[i].broken == "") kept.push_back(job.readings[i]);
+      else if (first == "" || (job.readings[i].broken_fits && !first_fits)) begin
+        first = job.readings[i].broken;
+        first_fits = job.readings[i].broken_fits;
+      end
+    end
+    a_prior_reading :
+    assert (kept.size() != 0)
+    else fail(first);
+    job.readings = kept;
+  endtask
 
-  // At the job's end the stream is read in full, or up to the read cut
-  function automatic void check_stream_done(job_c job, string when);
-    if (!job.runs || job.op != OP_SOFT || job.passed_over) return;
-    a_prior_complete :
-    assert (job.prior_next >= prior_needed(job))
+  // Readings that reached one state are one reading
+  task automatic merge(job_c job);
+    reading_c kept   [$];
+    bit       folded;
+    foreach (job.readings[i]) begin
+      folded = 0;
+      foreach (kept[k]) begin
+        if (!folded && kept[k].same_state(job.readings[i])) begin
+          kept[k].absorb(job.readings[i]);
+          folded = 1;
+        end
+      end
+      if (!folded) kept.push_back(job.readings[i]);
+    end
+    job.readings = kept;
+    if (kept.size() > readings_most) readings_most = kept.size();
+    a_prior_readings_bound :
+    assert (kept.size() <= READINGS_MAX)
     else
       fail($sformatf(
-           "prior stream complete: %s ended (%s) with %0d of the %0d beats needed from %h requested (stream of %0d beats, %s)",
+           "prior checker: %0d readings of the prior and estimate bursts of %s, more than the %0d it can follow",
+           kept.size(),
            job_text(
                job
            ),
-           when,
-           job.prior_next,
-           prior_needed(
-               job
-           ),
-           job.prior,
-           job.prior_beats,
-           cut_text(
-               job
-           )
+           READINGS_MAX
            ));
+  endtask
+
+  // An H or y error beat sets the same cut in every reading
+  function automatic void lower_cut(job_c job, int unsigned re);
+    job.error_seen = 1;
+    foreach (job.readings[i]) job.readings[i].lower(re, re, now);
   endfunction
+
+  // At the job's end the stream is read in full, or up to the read cut, and
+  // so is the estimate of every PRB that starts before the cut
+  task automatic check_stream_done(job_c job, string when);
+    reading_c reading;
+    if (!job.runs || job.op != OP_SOFT || job.passed_over) return;
+    foreach (job.readings[i]) begin
+      reading = job.readings[i];
+      if (reading.prior_next < prior_needed(job, reading))
+        reading.broken = $sformatf(
+            "prior stream complete: %s ended (%s) with %0d of the %0d beats needed from %h requested (stream of %0d beats, %s)",
+            job_text(
+                job
+            ),
+            when,
+            reading.prior_next,
+            prior_needed(
+                job, reading
+            ),
+            job.prior,
+            job.prior_beats,
+            cut_text(
+                job, reading
+            )
+        );
+      else if (reading.est_prb < estimates_needed(job, reading))
+        reading.broken = $sformatf(
+            "estimate read complete: %s ended (%s) with the estimate read issued for %0d of the %0d PRBs that start before the cut, %s (%s)",
+            job_text(
+                job
+            ),
+            when,
+            reading.est_prb,
+            estimates_needed(
+                job, reading
+            ),
+            estimate_text(
+                job, reading
+            ),
+            cut_text(
+                job, reading
+            )
+        );
+    end
+    prune(job);
+  endtask
 
   // A burst in the job's areas, or in the few beats past its prior stream
   // where an overrun would land
@@ -445,128 +721,343 @@ module gsic_prior_checker #(
     end
   endtask
 
-  task automatic take_prior(job_c job, longint unsigned address, int unsigned beats,
-                            longint unsigned rise, ref burst_t burst);
+  // A burst at the prior cursor of a reading, judged as the next prior burst
+  function automatic void take_prior(job_c job, reading_c reading, longint unsigned address,
+                                     int unsigned beats, longint unsigned rise);
+    int unsigned first = reading.prior_next;
+    int unsigned left = job.prior_beats - first;
+    int unsigned expected = smallest(smallest(AXI_BURST_MAX_BEATS, left), page_left(address));
+    area_read_t  read;
+    if (!inside_area(address, beats, job.prior, longint'(job.prior_beats) * BEAT)) begin
+      reading.broken = $sformatf(
+          "prior burst inside the stream: %s burst at %h of %0d beats lies outside beats %h to %h",
+          job_text(
+              job
+          ),
+          address,
+          beats,
+          job.prior,
+          prior_address(
+              job, job.prior_beats - 1
+          )
+      );
+      return;
+    end
+    if (beats != expected) begin
+      reading.broken = $sformatf(
+          "prior burst cut: %s burst at %h has %0d beats, min(4, %0d beats left, %0d to the next 4 KB boundary) is %0d, and it is not %s",
+          job_text(
+              job
+          ),
+          address,
+          beats,
+          left,
+          page_left(
+              address
+          ),
+          expected,
+          estimate_text(
+              job, reading
+          )
+      );
+      return;
+    end
+
+    // Past the cut only the bursts already chosen for issue
+    if (prior_first_re(job, first) >= reading.cut_high) begin
+      if (rise > reading.cut_cycle + LATE_CYCLES || reading.late_bursts >= LATE_BURSTS) begin
+        reading.broken_fits = 1;
+        reading.broken = $sformatf(
+            "prior stop at the cut: %s burst at %h (beat %0d, first RE %0d) issued at or past the read cut at RE %0d, its ARVALID %0d cycles after the error beat, %0d such bursts before it",
+            job_text(
+                job
+            ),
+            address,
+            first,
+            prior_first_re(
+                job, first
+            ),
+            reading.cut_high,
+            longint'(rise - reading.cut_cycle),
+            reading.late_bursts
+        );
+        return;
+      end
+      reading.late_bursts++;
+    end
+
+    reading.prior_next = first + beats;
+    read.prior = 1;
+    read.estimate = 0;
+    read.first = first;
+    read.beats = beats;
+    read.prb_low = 0;
+    read.prb_high = 0;
+    read.page_cut = 0;
+    read.shared = 0;
+    reading.open.push_back(read);
+  endfunction
+
+  // The run starts in the beat where the run before it, of its PRB or the
+  // last of the PRB before, ends
+  function automatic bit estimate_shares_beat(job_c job, int unsigned prb, int unsigned run);
+    if (run != 0) return run_first_beat(job, prb, run) == run_last_beat(job, prb, run - 1);
+    if (prb == 0) return 0;
+    return run_first_beat(job, prb, 0) == run_last_beat(job, prb - 1, job.sample_runs - 1);
+  endfunction
+
+  // A burst at the estimate cursor of a reading, judged as the next burst of
+  // the estimate read: min(4, beats left in the run, beats to 4 KB), issued
+  // once the set of its PRB is free, which is after the whole H of PRB p - 2
+  // has landed
+  function automatic void take_estimate(job_c job, reading_c reading, longint unsigned address,
+                                        int unsigned beats, longint unsigned rise);
+    int unsigned prb = reading.est_prb;
+    int unsigned first = estimate_next_beat(job, reading);
+    int unsigned left = run_last_beat(job, prb, reading.est_run) + 1 - first;
+    int unsigned expected = smallest(smallest(AXI_BURST_MAX_BEATS, left), page_left(address));
+    area_read_t  read;
+    if (beats != expected) begin
+      reading.broken = $sformatf(
+          "estimate burst cut: %s burst at %h (PRB %0d, run %0d, beat %0d) has %0d beats, min(4, %0d beats left in the run, %0d to the next 4 KB boundary) is %0d, and it is not the next prior burst at beat %0d",
+          job_text(
+              job
+          ),
+          address,
+          prb,
+          reading.est_run,
+          first,
+          beats,
+          left,
+          page_left(
+              address
+          ),
+          expected,
+          reading.prior_next
+      );
+      return;
+    end
+    if (prb >= 2 && !(job.h_landed[prb-2] >= job.h_chunk_beats && job.h_done_cycle[prb-2] < rise)) begin
+      reading.broken_fits = 1;
+      reading.broken = $sformatf(
+          "estimate after the H of PRB p - 2: %s estimate burst at %h of PRB %0d, its ARVALID in cycle %0d, before the last H beat of PRB %0d landed (%0d of %0d beats)",
+          job_text(
+              job
+          ),
+          address,
+          prb,
+          rise,
+          prb - 2,
+          job.h_landed[prb-2],
+          job.h_chunk_beats
+      );
+      return;
+    end
+    if (prb_first_re(job, prb) >= reading.cut_high) begin
+      if (rise > reading.cut_cycle + LATE_CYCLES || reading.late_bursts >= LATE_BURSTS) begin
+        reading.broken_fits = 1;
+        reading.broken = $sformatf(
+            "estimate stop at the cut: %s estimate burst at %h of PRB %0d (first RE %0d) issued at or past the read cut at RE %0d, its ARVALID %0d cycles after the error beat, %0d such bursts before it",
+            job_text(
+                job
+            ),
+            address,
+            prb,
+            prb_first_re(
+                job, prb
+            ),
+            reading.cut_high,
+            longint'(rise - reading.cut_cycle),
+            reading.late_bursts
+        );
+        return;
+      end
+      reading.late_bursts++;
+    end
+
+    read.prior = 0;
+    read.estimate = 1;
+    read.first = first;
+    read.beats = beats;
+    read.prb_low = prb;
+    read.prb_high = prb;
+    read.page_cut = beats < smallest(AXI_BURST_MAX_BEATS, left);
+    read.shared = reading.est_beat == 0 && estimate_shares_beat(job, prb, reading.est_run);
+    reading.open.push_back(read);
+    reading.est_beat += beats;
+    if (first + beats > run_last_beat(job, prb, reading.est_run)) begin
+      reading.est_beat = 0;
+      reading.est_run++;
+      if (reading.est_run == job.sample_runs) begin
+        reading.est_run = 0;
+        reading.est_prb++;
+      end
+    end
+  endfunction
+
+  // A burst in the prior stream that is neither the next prior burst nor the
+  // next estimate burst of a reading
+  function automatic string stray_text(job_c job, reading_c reading, longint unsigned address,
+                                       int unsigned beats);
     int unsigned first = int'(masked(address - job.prior) / BEAT);
-    int unsigned left = job.prior_beats - job.prior_next;
-    int unsigned expected;
-    a_prior_inside :
-    assert (inside_area(address, beats, job.prior, longint'(job.prior_beats) * BEAT))
-    else
-      fail($sformatf(
-           "prior burst inside the stream: %s burst at %h of %0d beats lies outside beats %h to %h",
-           job_text(
-               job
-           ),
-           address,
-           beats,
-           job.prior,
-           masked(
-               job.prior + (longint'(job.prior_beats) - 1) * BEAT
-           )
-           ));
-    a_prior_once :
-    assert (first >= job.prior_next)
-    else
-      fail($sformatf(
-           "prior beats once each: %s burst at %h requests beat %0d again, beats 0 to %0d were already requested",
-           job_text(
-               job
-           ),
-           address,
-           first,
-           job.prior_next - 1
-           ));
-    a_prior_address_order :
-    assert (first == job.prior_next)
-    else
-      fail($sformatf(
-           "prior bursts in address order: %s burst at %h starts at beat %0d, so beats %0d to %0d are skipped",
-           job_text(
-               job
-           ),
-           address,
-           first,
-           job.prior_next,
-           first - 1
-           ));
-    expected = smallest(smallest(AXI_BURST_MAX_BEATS, left), page_left(address));
-    a_prior_burst_cut :
-    assert (beats == expected)
-    else
-      fail($sformatf(
-           "prior burst cut: %s burst at %h has %0d beats, min(4, %0d beats left, %0d to the next 4 KB boundary) is %0d",
-           job_text(
-               job
-           ),
-           address,
-           beats,
-           left,
-           page_left(
-               address
-           ),
-           expected
-           ));
+    int unsigned beat;
+    int unsigned last;
+    if (job.estimate) begin
+      for (int unsigned prb = 0; prb < job.prb_count; prb++) begin
+        for (int unsigned run = 0; run < job.sample_runs; run++) begin
+          beat = run_first_beat(job, prb, run);
+          last = run_last_beat(job, prb, run);
+          while (beat <= last && beat < first)
+          beat += smallest(
+              smallest(AXI_BURST_MAX_BEATS, last + 1 - beat), page_left(prior_address(job, beat))
+          );
+          if (beat == first && beat <= last && beats == smallest(
+                  smallest(AXI_BURST_MAX_BEATS, last + 1 - beat), page_left(address)
+              ))
+            return $sformatf(
+                "estimate runs in order: %s burst at %h is a burst of PRB %0d, run %0d of the estimate read, but the reads so far expect %s and the next prior burst at beat %0d",
+                job_text(
+                    job
+                ),
+                address,
+                prb,
+                run,
+                estimate_text(
+                    job, reading
+                ),
+                reading.prior_next
+            );
+        end
+      end
+    end
+    if (!inside_area(address, beats, job.prior, longint'(job.prior_beats) * BEAT))
+      return $sformatf(
+          "prior burst inside the stream: %s burst at %h of %0d beats lies outside beats %h to %h",
+          job_text(
+              job
+          ),
+          address,
+          beats,
+          job.prior,
+          prior_address(
+              job, job.prior_beats - 1
+          )
+      );
+    if (first < reading.prior_next)
+      return $sformatf(
+          "prior beats once each: %s burst at %h requests beat %0d again, beats 0 to %0d were already requested, and it is not %s",
+          job_text(
+              job
+          ),
+          address,
+          first,
+          reading.prior_next - 1,
+          estimate_text(
+              job, reading
+          )
+      );
+    return $sformatf(
+        "prior bursts in address order: %s burst at %h starts at beat %0d, so beats %0d to %0d are skipped, and it is not %s",
+        job_text(
+            job
+        ),
+        address,
+        first,
+        reading.prior_next,
+        first - 1,
+        estimate_text(
+            job, reading
+        )
+    );
+  endfunction
+
+  // Every reading goes on as the next prior burst, as the next estimate
+  // burst, or both where the two would be the same burst
+  task automatic take_area(job_c job, longint unsigned address, int unsigned beats,
+                           longint unsigned rise, ref burst_t burst);
+    reading_c next         [$];
+    reading_c reading;
+    reading_c twin;
+    bit       as_prior;
+    bit       as_estimate;
+    int       kinds = 0;
+    bit       page_cut = 1;
+    bit       shared = 1;
     a_prior_arid :
     assert (m_axi_arid == '0)
     else
       fail($sformatf(
-           "read IDs: %s prior burst at %h has ARID %0d, every read uses ARID 0",
+           "read IDs: %s burst at %h in the prior stream has ARID %0d, every read uses ARID 0",
            job_text(
                job
            ),
            address,
            m_axi_arid
            ));
-
-    // Past the cut only the bursts already chosen for issue
-    if (job.cut_set && prior_first_re(job, first) >= job.cut) begin
-      a_prior_stop_at_cut :
-      assert (rise <= job.cut_cycle + LATE_CYCLES && job.late_bursts < LATE_BURSTS)
-      else
-        fail($sformatf(
-             "prior stop at the cut: %s burst at %h (beat %0d, first RE %0d) issued at or past the read cut at RE %0d, its ARVALID %0d cycles after the error beat, %0d such bursts before it",
-             job_text(
-                 job
-             ),
-             address,
-             first,
-             prior_first_re(
-                 job, first
-             ),
-             job.cut,
-             longint'(rise - job.cut_cycle),
-             job.late_bursts
-             ));
-      job.late_bursts++;
-      hit("prior_late_burst");
+    foreach (job.readings[i]) begin
+      reading = job.readings[i];
+      as_prior = reading.prior_next < job.prior_beats &&
+          address == prior_address(job, reading.prior_next);
+      as_estimate = estimate_left(job, reading) &&
+          address == prior_address(job, estimate_next_beat(job, reading));
+      if (as_prior && as_estimate) begin
+        twin = reading.copy();
+        take_prior(job, reading, address, beats, rise);
+        take_estimate(job, twin, address, beats, rise);
+        next.push_back(reading);
+        next.push_back(twin);
+      end else if (as_prior) begin
+        take_prior(job, reading, address, beats, rise);
+        next.push_back(reading);
+      end else if (as_estimate) begin
+        take_estimate(job, reading, address, beats, rise);
+        next.push_back(reading);
+      end else begin
+        reading.broken = stray_text(job, reading, address, beats);
+        next.push_back(reading);
+      end
     end
-    if (beats < AXI_BURST_MAX_BEATS && beats < left) hit("prior_page_cut");
-
-    job.prior_next = first + beats;
-    prior_bursts_seen++;
-    burst.kind  = BURST_PRIOR;
-    burst.first = first;
+    job.readings = next;
+    prune(job);
+    foreach (job.readings[i]) begin
+      area_read_t read = job.readings[i].open[$];
+      kinds |= read.estimate ? 2 : 1;
+      page_cut &= read.page_cut;
+      shared &= read.shared;
+    end
+    if (kinds == 3) hit("estimate_or_prior");
+    if (kinds == 2) begin
+      estimate_bursts_seen++;
+      hit("estimate_burst");
+      if (page_cut) hit("estimate_page_cut");
+      if (shared) hit("estimate_shared_beat");
+    end else begin
+      prior_bursts_seen++;
+    end
+    merge(job);
+    burst.kind = BURST_PRIOR_AREA;
   endtask
 
   // Every prior beat that holds a byte of an RE of the y burst has had its
-  // AR handshake. Once a prior error has set a cut, only the REs before it
-  // count, because no prior burst past it is issued.
+  // AR handshake. Once a prior or estimate error has set a cut, only the REs
+  // before it count, because no prior burst past it is issued.
   task automatic take_y(job_c job, longint unsigned address, int unsigned beats, ref burst_t burst);
     int unsigned expected = y_next_beats(job);
     int unsigned first_re = y_next_re(job);
     int unsigned last_re = re_of(
         job, job.y_prb, job.y_symbol, last_subcarrier(job, job.y_beat + beats - 1)
     );
-    int unsigned used_re = last_re;
     // The burst's last RE at its full length, which the order rule waits for
     // unless the cut clause lets it go
     int unsigned whole_last_re = re_of(
         job, job.y_prb, job.y_symbol, last_subcarrier(job, job.y_beat + expected - 1)
     );
-    int unsigned whole_beats;
+    int unsigned used_re;
+    bit waited = 0;
+    bit freed = 0;
+    reading_c reading;
     a_y_burst_cut :
-    assert (beats == expected || (job.cut_set && beats < expected))
+    assert (beats == expected || (any_cut(job) && beats < expected))
     else
       fail($sformatf(
            "y burst cut: %s y burst at %h has %0d beats, min(4, beats left in the chunk, beats to 4 KB) is %0d",
@@ -577,31 +1068,39 @@ module gsic_prior_checker #(
            beats,
            expected
            ));
-    if (job.prior_cut && last_re >= job.cut) used_re = job.cut - 1;
-    if (job.op == OP_SOFT && used_re >= first_re && used_re < job.res) begin
-      a_y_after_prior :
-      assert (longint'(job.prior_next) * BEAT >= (longint'(used_re) + 1) * longint'(job.re_bytes))
-      else
-        fail($sformatf(
-             "y after its priors: %s y burst at %h reads REs %0d to %0d, whose prior bytes end in beat %0d at %h, but prior beats are requested only up to beat %0d",
-             job_text(
-                 job
-             ),
-             address,
-             first_re,
-             last_re,
-             prior_beats_below(
-                 job, used_re + 1
-             ) - 1,
-             masked(
-                 job.prior + (longint'(prior_beats_below(job, used_re + 1)) - 1) * BEAT
-             ),
-             int'(job.prior_next) - 1
-             ));
-      if (prior_beats_below(job, used_re + 1) == job.prior_next) hit("prior_y_waited");
-      whole_beats = prior_beats_below(job, whole_last_re + 1);
-      if (job.prior_cut && first_re < job.cut && whole_beats > job.prior_next)
-        hit("prior_y_freed_by_cut");
+    if (job.op == OP_SOFT) begin
+      foreach (job.readings[i]) begin
+        reading = job.readings[i];
+        used_re = last_re;
+        if (reading.prior_cut && last_re >= reading.cut_low) used_re = reading.cut_low - 1;
+        if (used_re >= first_re && used_re < job.res) begin
+          if (longint'(reading.prior_next) * BEAT < (longint'(used_re) + 1) * longint'(job.re_bytes))
+            reading.broken = $sformatf(
+                "y after its priors: %s y burst at %h reads REs %0d to %0d, whose prior bytes end in beat %0d at %h, but prior beats are requested only up to beat %0d",
+                job_text(
+                    job
+                ),
+                address,
+                first_re,
+                last_re,
+                prior_beats_below(
+                    job, used_re + 1
+                ) - 1,
+                prior_address(
+                    job, prior_beats_below(job, used_re + 1) - 1
+                ),
+                int'(reading.prior_next) - 1
+            );
+          else if (prior_beats_below(job, used_re + 1) == reading.prior_next) waited = 1;
+          if (reading.prior_cut && first_re < reading.cut_low && prior_beats_below(
+                  job, whole_last_re + 1
+              ) > reading.prior_next)
+            freed = 1;
+        end
+      end
+      prune(job);
+      if (waited) hit("prior_y_waited");
+      if (freed) hit("prior_y_freed_by_cut");
     end
 
     burst.kind = BURST_Y;
@@ -620,13 +1119,30 @@ module gsic_prior_checker #(
     end
   endtask
 
-  // A read of the running job, sorted into prior, y and H
+  // A burst that some reading takes as its next prior or estimate burst
+  function automatic bit at_area_cursor(job_c job, longint unsigned address);
+    reading_c reading;
+    if (job.op != OP_SOFT) return 0;
+    foreach (job.readings[i]) begin
+      reading = job.readings[i];
+      if (reading.prior_next < job.prior_beats && address == prior_address(job, reading.prior_next))
+        return 1;
+      if (estimate_left(
+              job, reading
+          ) && address == prior_address(
+              job, estimate_next_beat(job, reading)
+          ))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // A read of the running job, sorted into the prior stream, y and H
   task automatic take_read(longint unsigned address, int unsigned beats, longint unsigned rise,
                            ref burst_t burst);
     job_c job;
     job_c following;
     bit   stays;
-    bit   at_prior_cursor;
     int   prb;
 
     // Once the running job owes no read, a burst starts the next job unless
@@ -646,11 +1162,9 @@ module gsic_prior_checker #(
     burst.job = job;
     job.open_bursts++;
 
-    at_prior_cursor = job.op == OP_SOFT && job.prior_next < job.prior_beats &&
-        address == masked(job.prior + longint'(job.prior_next) * BEAT);
     prb = h_prb(job, address, beats);
-    if (at_prior_cursor) begin
-      take_prior(job, address, beats, rise, burst);
+    if (at_area_cursor(job, address)) begin
+      take_area(job, address, beats, rise, burst);
     end else if (!job.y_done && address == y_next_address(job)) begin
       take_y(job, address, beats, burst);
     end else if (prb >= 0) begin
@@ -676,7 +1190,7 @@ module gsic_prior_checker #(
              job.y_symbol
              ));
 
-      // Anything else a SOFT job reads is judged as a prior burst
+      // Anything else a SOFT job reads is judged as a burst of its prior stream
       a_job_areas :
       assert (job.op == OP_SOFT)
       else
@@ -689,49 +1203,81 @@ module gsic_prior_checker #(
              beats,
              address
              ));
-      take_prior(job, address, beats, rise, burst);
+      take_area(job, address, beats, rise, burst);
     end
   endtask
+
+  // An error beat of a burst in the prior stream cuts, in each reading, at
+  // the first RE of the beat (prior) or of the PRB (estimate)
+  function automatic void area_error(job_c job, reading_c reading, area_read_t read,
+                                     int unsigned beat);
+    int unsigned low = job.res;
+    int unsigned high = 0;
+    int unsigned candidate;
+    if (read.prior) begin
+      candidate = prior_first_re(job, read.first + beat);
+      if (candidate < low) low = candidate;
+      if (candidate > high) high = candidate;
+    end
+    if (read.estimate) begin
+      candidate = prb_first_re(job, read.prb_low);
+      if (candidate < low) low = candidate;
+      candidate = prb_first_re(job, read.prb_high);
+      if (candidate > high) high = candidate;
+    end
+    reading.prior_cut = 1;
+    reading.lower(low, high, now);
+  endfunction
 
   // R beats in issue order, one ID
   task automatic take_beat();
     burst_t burst;
     job_c job;
     int unsigned lane;
+    bit error;
     if (bursts.size() == 0) return;
     burst = bursts[0];
     job   = burst.job;
+    error = m_axi_rresp >= RESP_SLVERR;
     if (burst.kind == BURST_FETCH) begin
       lane = int'(masked(desc_base + longint'(burst.index) * DESC_ENTRY) % BEAT);
       fetched.push_back(new_job(m_axi_rdata[8*lane+:DESC_W], burst.index, m_axi_rresp < RESP_SLVERR
                         ));
     end
-    if (burst.kind == BURST_PRIOR) begin
+    if (burst.kind == BURST_PRIOR_AREA) begin
       a_prior_rid :
       assert (m_axi_rid == '0)
       else
         fail($sformatf(
-             "read IDs: %s prior beat %0d returned with RID %0d, the block reads with ARID 0",
+             "read IDs: %s beat %0d of the burst at %h in the prior stream returned with RID %0d, the block reads with ARID 0",
              job_text(
                  job
              ),
-             burst.first + beat_in_burst,
+             beat_in_burst,
+             burst.address,
              m_axi_rid
              ));
     end
+    if (burst.kind == BURST_H && job != null) begin
+      job.h_landed[burst.prb]++;
+      if (job.h_landed[burst.prb] == job.h_chunk_beats) job.h_done_cycle[burst.prb] = now;
+    end
 
     // Error beats set the cut of their job
-    if (m_axi_rresp >= RESP_SLVERR && job != null && !job.ended) begin
+    if (error && job != null && !job.ended) begin
       case (burst.kind)
         BURST_H: lower_cut(job, burst.prb * job.nsym * SUBCARRIERS);
         BURST_Y:
         lower_cut(job, re_of(
                   job, burst.prb, burst.symbol, first_subcarrier(job, burst.first + beat_in_burst)
                   ));
-        BURST_PRIOR: begin
-          lower_cut(job, prior_first_re(job, burst.first + beat_in_burst));
-          job.prior_cut = 1;
-          hit("prior_error_beat");
+        BURST_PRIOR_AREA: begin
+          job.error_seen = 1;
+          foreach (job.readings[i]) begin
+            area_error(job, job.readings[i], job.readings[i].open[0], beat_in_burst);
+            if (job.readings[i].open[0].estimate) hit("estimate_error_beat");
+            if (job.readings[i].open[0].prior) hit("prior_error_beat");
+          end
         end
         default: ;
       endcase
@@ -741,8 +1287,60 @@ module gsic_prior_checker #(
     if (beat_in_burst == burst.beats) begin
       beat_in_burst = 0;
       if (job != null && job.open_bursts != 0) job.open_bursts--;
+      if (burst.kind == BURST_PRIOR_AREA && job != null) begin
+        foreach (job.readings[i]) void'(job.readings[i].open.pop_front());
+        merge(job);
+      end
       void'(bursts.pop_front());
     end
+  endtask
+
+  // The first LLR of PRB p is written only after every estimate beat of PRB p
+  // has landed. An estimate of a reading has landed once the cursor is past
+  // its PRB and no burst of it is still open.
+  function automatic int unsigned estimates_landed(reading_c reading);
+    int unsigned landed = reading.est_prb;
+    foreach (reading.open[i]) begin
+      if (reading.open[i].estimate && !reading.open[i].prior && reading.open[i].prb_low < landed)
+        landed = reading.open[i].prb_low;
+    end
+    return landed;
+  endfunction
+
+  task automatic take_llr_write(longint unsigned address, int unsigned beats);
+    job_c job = null;
+    longint unsigned offset;
+    longint unsigned stream;
+    int unsigned last_prb;
+    reading_c reading;
+    foreach (fetched[i]) begin
+      if (job == null && fetched[i].estimate && !fetched[i].passed_over) begin
+        stream = longint'(fetched[i].res) * fetched[i].re_bytes;
+        if (masked(address - (fetched[i].llr & ~(BEAT - 1))) < stream) job = fetched[i];
+      end
+    end
+    if (job == null) return;
+    stream = longint'(job.res) * job.re_bytes;
+    offset = masked(address - (job.llr & ~(BEAT - 1))) + longint'(beats) * BEAT - 1;
+    if (offset >= stream) offset = stream - 1;
+    last_prb = int'(offset / (longint'(SUBCARRIERS * job.nsym) * job.re_bytes));
+    foreach (job.readings[i]) begin
+      reading = job.readings[i];
+      if (estimates_landed(reading) <= last_prb)
+        reading.broken = $sformatf(
+            "estimate before the LLRs: %s writes the LLR burst at %h of %0d beats, which holds LLRs of PRB %0d, with the estimate read landed only for PRBs below %0d",
+            job_text(
+                job
+            ),
+            address,
+            beats,
+            last_prb,
+            estimates_landed(
+                reading
+            )
+        );
+    end
+    prune(job);
   endtask
 
   task automatic take_address(longint unsigned address, int unsigned beats, longint unsigned rise);
@@ -832,6 +1430,7 @@ module gsic_prior_checker #(
     if (!rst_n) begin
       axil_writes.clear();
       soft_build = 1;
+      estimate_build = 1;
       register_reads.delete();
       desc_base = '0;
       desc_size = SIZE_RESET;
@@ -850,6 +1449,8 @@ module gsic_prior_checker #(
       jobs_followed = 0;
       soft_jobs_followed = 0;
       prior_bursts_seen = 0;
+      estimate_bursts_seen = 0;
+      readings_most = 0;
     end else begin
       now++;
       rise = ar_waiting ? offered : now;
@@ -864,11 +1465,15 @@ module gsic_prior_checker #(
           ) && write.offset == CTRL_OFFSET && write.strobe[0] && write.data[QRESET_BIT])
         queue_reset();
 
-      // A build that reads CAPS.SOFT 0 or VERSION 1.0.1 refuses op SOFT
+      // A build that reads CAPS.SOFT 0 or VERSION 1.0.1 refuses op SOFT, and
+      // one that reads VERSION 1.1 has no estimate read
       if (s_axil_rvalid && s_axil_rready && register_reads.size() != 0) begin
         case (register_reads.pop_front())
           CAPS_OFFSET: soft_build = s_axil_rdata[CAPS_SOFT_FLAG];
-          VERSION_OFFSET: soft_build = s_axil_rdata != VERSION_1_0_1;
+          VERSION_OFFSET: begin
+            soft_build = s_axil_rdata != VERSION_1_0_1;
+            estimate_build = s_axil_rdata != VERSION_1_0_1 && s_axil_rdata != VERSION_1_1;
+          end
           default: ;
         endcase
       end
@@ -877,16 +1482,19 @@ module gsic_prior_checker #(
       if (r_fire) take_beat();
       if (ar_fire) take_address(masked(longint'(m_axi_araddr)), int'(m_axi_arlen) + 1, rise);
       if (aw_fire && m_axi_awlen == 8'd0 && in_cpl_ring(longint'(m_axi_awaddr))) take_completion();
+      else if (aw_fire) take_llr_write(masked(longint'(m_axi_awaddr)), int'(m_axi_awlen) + 1);
     end
   end
   /* verilator lint_on BLKSEQ */
 
   final
     note($sformatf(
-         "prior checker: %0d jobs followed from their reads, %0d of them SOFT with %0d prior bursts",
+         "prior checker: %0d jobs followed from their reads, %0d of them SOFT with %0d prior and %0d estimate bursts, at most %0d readings at once",
          jobs_followed,
          soft_jobs_followed,
-         prior_bursts_seen
+         prior_bursts_seen,
+         estimate_bursts_seen,
+         readings_most
          ));
 
 endmodule

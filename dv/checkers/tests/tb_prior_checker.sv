@@ -1,6 +1,7 @@
 // Drives gsic_prior_checker with the port traffic of a short queue: a SIC
-// job and two SOFT jobs, read as the interface specification orders them.
-// +trace=NAME breaks one rule in the first SOFT job.
+// job and two SOFT jobs, read as the interface specification orders them,
+// with the estimate read and the LLR writes of each SOFT job. +trace=NAME
+// breaks one rule in the first SOFT job.
 module tb_prior_checker;
   import gsic_tb_pkg::*;
 
@@ -133,6 +134,17 @@ module tb_prior_checker;
     tick();
   endtask
 
+  // One LLR write burst, address only
+  task automatic llr_write(longint unsigned address, int unsigned beats);
+    m_axi_awvalid = 1;
+    m_axi_awready = 1;
+    m_axi_awaddr  = AXI_ADDR_W'(address);
+    m_axi_awlen   = 8'(beats - 1);
+    tick();
+    m_axi_awvalid = 0;
+    m_axi_awready = 0;
+  endtask
+
   task automatic completion(int unsigned index);
     m_axi_awvalid = 1;
     m_axi_awready = 1;
@@ -178,24 +190,96 @@ module tb_prior_checker;
     return a < b ? a : b;
   endfunction
 
-  // A job's reads in the order of the interface specification: H of each
-  // PRB, then its y chunks in job order, each y burst after the prior
-  // bursts that hold its REs' bytes, then the rest of the stream
-  task automatic run_job(job_t job, bit faulty, int error_prior_beat = -1);
-    int unsigned re_bytes = 0;
+  // Cursors of the SOFT job being read
+  int unsigned re_bytes;
+  int unsigned prior_beats;
+  int unsigned prior_next;
+  int unsigned cut;
+  int unsigned llr_next;
+  bit estimates_on;
+
+  function automatic int unsigned sample_runs(job_t job);
+    return least(job.nsym, 4);
+  endfunction
+
+  function automatic int unsigned run_first_re(job_t job, int unsigned prb, int unsigned run);
+    int unsigned runs = sample_runs(job);
+    return 12 * job.nsym * prb + 12 * (run * job.nsym / runs) + run * (12 / runs);
+  endfunction
+
+  // The estimate read of PRB p, run by run, each run cut at 4 beats and at
+  // 4 KB. An error beat cuts at the PRB's first RE and ends the PRB's reads.
+  task automatic issue_estimate(job_t job, int unsigned prb, bit faulty, int error_beat);
+    int unsigned runs = sample_runs(job);
+    for (int unsigned step = 0; step < runs; step++) begin
+      int unsigned run = step;
+      int unsigned first_re;
+      int unsigned beat;
+      int unsigned last;
+      if (faulty && trace == "est_run_order" && prb == 1 && runs > 1) run = step ^ 1;
+      first_re = run_first_re(job, prb, run);
+      beat = first_re * re_bytes / 128;
+      last = ((first_re + 12 / runs) * re_bytes - 1) / 128;
+      while (beat <= last) begin
+        longint unsigned address = job.prior + beat * BEAT;
+        int unsigned beats = least(least(4, last + 1 - beat), page_left(address));
+        int error = -1;
+        if (faulty && trace == "est_4k" && !faulted && beats < least(4, last + 1 - beat)) begin
+          faulted = 1;
+          beats   = least(4, last + 1 - beat);
+        end
+        if (error_beat >= int'(beat) && error_beat < int'(beat + beats))
+          error = error_beat - int'(beat);
+        read(address, beats, '0, error);
+        if (error >= 0) begin
+          if (12 * job.nsym * prb < cut) cut = 12 * job.nsym * prb;
+          return;
+        end
+        beat += beats;
+      end
+    end
+  endtask
+
+  // LLR beats, one burst each, that hold only bytes below a byte count
+  task automatic write_llrs(job_t job, int unsigned bytes, bit last);
+    int unsigned stop = last ? (bytes + 127) / 128 : bytes / 128;
+    while (llr_next < stop) begin
+      llr_write(job.llr + llr_next * BEAT, 1);
+      llr_next++;
+    end
+  endtask
+
+  // A job's reads in the order of the interface specification: the
+  // estimates of PRBs 0 and 1, then H of each PRB and the estimate of the
+  // PRB two ahead, then its y chunks in job order, each y burst after the
+  // prior bursts that hold its REs' bytes, and the LLR beats of the PRB;
+  // then the rest of the stream
+  task automatic run_job(job_t job, bit faulty, int error_prior_beat = -1, int error_est_beat = -1);
     int unsigned res = 12 * job.nsym * job.prb_count;
-    int unsigned prior_beats;
     int unsigned chunk_beats = 12 * job.ant * 4 / 128;
     int unsigned h_beats = (job.layers * job.ant * 4 + 127) / 128;
-    int unsigned prior_next = 0;
-    int unsigned cut;
+    int unsigned per_prb = 12 * job.nsym;
     bit soft_op = job.op == 2;
     bit y_skipped = 0;
+    bit estimates = soft_op && estimates_on;
+    re_bytes = 0;
     for (int l = 0; l < int'(job.layers); l++) re_bytes += 2 * (int'(job.qam[2*l+:2]) + 1);
     prior_beats = soft_op ? (res * re_bytes + 127) / 128 : 0;
+    prior_next = 0;
     cut = res;
+    llr_next = 0;
 
-    for (int unsigned q = 0; q < job.prb_count && q * 12 * job.nsym < cut; q++) begin
+    if (faulty && trace == "est_after_llr")
+      llr_write(job.llr + (per_prb * re_bytes / 128) * BEAT, 1);
+    if (estimates) begin
+      if (faulty && (trace == "legal_interleave" || trace == "est_4k"))
+        issue_prior(job, faulty, error_prior_beat);
+      for (int unsigned p = 0; p < 2 && p < job.prb_count; p++)
+      issue_estimate(job, p, faulty, error_est_beat);
+      if (faulty && trace == "est_early") issue_estimate(job, 2, faulty, error_est_beat);
+    end
+
+    for (int unsigned q = 0; q < job.prb_count && q * per_prb < cut; q++) begin
       longint unsigned address = job.h + (job.prb_first + q) * job.h_stride;
       int unsigned left = h_beats;
       while (left != 0) begin
@@ -208,6 +292,10 @@ module tb_prior_checker;
         faulted = 1;
         read(job.llr, 1);
       end
+      if (estimates && q + 2 < job.prb_count && (q + 2) * per_prb < cut &&
+          !(faulty && (trace == "est_early" || trace == "est_missing" || trace == "est_past_cut") &&
+            q == 0))
+        issue_estimate(job, q + 2, faulty, error_est_beat);
 
       for (int unsigned t = 0; t < job.nsym; t++) begin
         int unsigned beat = 0;
@@ -232,7 +320,7 @@ module tb_prior_checker;
               faulted = 1;
               break;
             end
-            issue_prior(job, re_bytes, prior_beats, prior_next, cut, faulty, error_prior_beat);
+            issue_prior(job, faulty, error_prior_beat);
           end
           if (faulty && trace == "y_order" && !y_skipped && q == 1) begin
             y_skipped = 1;
@@ -243,24 +331,28 @@ module tb_prior_checker;
           beat += beats;
         end
       end
+      if (estimates && !(faulty && trace == "est_missing"))
+        write_llrs(job, least((q + 1) * per_prb, cut) * re_bytes, 0);
     end
 
     // The rest of the stream, or the beats up to the cut
     if (soft_op) begin
       int unsigned needed = cut < res ? (cut * re_bytes + 127) / 128 : prior_beats;
-      while (prior_next < needed)
-      issue_prior(job, re_bytes, prior_beats, prior_next, cut, faulty, error_prior_beat);
+      while (prior_next < needed) issue_prior(job, faulty, error_prior_beat);
       if (faulty && trace == "prior_outside") read(job.prior + prior_beats * BEAT, 1);
       if (faulty && trace == "prior_past_cut") begin
         repeat (5) tick();
-        issue_prior(job, re_bytes, prior_beats, prior_next, cut, faulty, error_prior_beat);
+        issue_prior(job, faulty, error_prior_beat);
+      end
+      if (faulty && trace == "est_past_cut") begin
+        repeat (5) tick();
+        issue_estimate(job, cut / per_prb + 1, faulty, -1);
       end
     end
+    if (estimates && !(faulty && trace == "est_missing")) write_llrs(job, cut * re_bytes, 1);
   endtask
 
-  task automatic issue_prior(job_t job, int unsigned re_bytes, int unsigned prior_beats,
-                             ref int unsigned prior_next, ref int unsigned cut, input bit faulty,
-                             input int error_prior_beat);
+  task automatic issue_prior(job_t job, bit faulty, int error_prior_beat);
     longint unsigned address = job.prior + prior_next * BEAT;
     int unsigned beats = least(least(4, prior_beats - prior_next), page_left(address));
     int error_beat = -1;
@@ -277,7 +369,8 @@ module tb_prior_checker;
       beats = least(least(4, prior_beats - prior_next), page_left(address));
     end
     if (faulty && trace == "prior_arid" && prior_bursts == 2) id = 4'd1;
-    if (faulty && trace == "prior_last_missing" && prior_next + beats == prior_beats) dropped = 1;
+    if (faulty && trace == "prior_last_missing" && beats > 1 && prior_next + beats + 1 >= prior_beats)
+      dropped = 1;
     if (error_prior_beat >= int'(prior_next) && error_prior_beat < int'(prior_next + beats))
       error_beat = error_prior_beat - int'(prior_next);
     if (beats > dropped) read(address, beats - dropped, '0, error_beat, id);
@@ -300,15 +393,21 @@ module tb_prior_checker;
 
   initial begin
     int error_prior_beat = -1;
+    int error_est_beat = -1;
     void'($value$plusargs("trace=%s", trace));
     case_name = trace;
-    if (trace == "legal_cut" || trace == "prior_past_cut") error_prior_beat = 7;
+    if (trace == "legal_cut" || trace == "prior_past_cut" || trace == "est_past_cut")
+      error_prior_beat = 7;
     if (trace == "legal_late") error_prior_beat = 9;
+    if (trace == "legal_est_error") error_est_beat = 7;
+    estimates_on = trace != "release_101" && trace != "release_11";
 
-    // SIC 64x4 on a slot, then SOFT on it with B = 24, the y rows one beat
-    // into their 4 KB page so that a page boundary cuts an RE, the priors
-    // just below a page boundary; then SOFT with one QPSK layer at 16
-    // antennas, B = 2 and 64 REs a beat
+    // SIC 64x4 on a slot, then SOFT in place on it with B = 24, the y rows
+    // one beat into their 4 KB page so that a page boundary cuts an RE, the
+    // priors one beat below a page boundary, so that the first sample run
+    // crosses it and the first prior and estimate bursts are the same; then
+    // SOFT with one QPSK layer at 16 antennas, B = 2 and 64 REs a beat, so
+    // that the sample runs of up to six PRBs share a beat
     jobs[0] = '{
         op: 0,
         ant: 64,
@@ -327,8 +426,8 @@ module tb_prior_checker;
     };
     jobs[1] = jobs[0];
     jobs[1].op = 2;
-    jobs[1].prior = 64'h50_0F00;
-    jobs[1].llr = 64'h50_0F00;
+    jobs[1].prior = 64'h50_0F80;
+    jobs[1].llr = 64'h50_0F80;
     jobs[1].tag = 32'h12;
     jobs[2] = '{
         op: 2,
@@ -357,6 +456,9 @@ module tb_prior_checker;
     reg_write(12'h044, 32'(CPL_BASE >> 32));
     reg_write(12'h048, RING_SIZE);
     reg_read(12'h01C, trace == "release_101" ? 32'h0000_1040 : 32'h0001_1040);
+    reg_read(12'h004,
+             trace == "release_101" ? 32'h0001_0001 :
+                      trace == "release_11" ? 32'h0001_0100 : 32'h0001_0200);
 
     fetch(0, jobs[0]);
     fetch(1, jobs[1]);
@@ -367,15 +469,17 @@ module tb_prior_checker;
       run_job(jobs[2], 0);
       completion(1);
     end else begin
-      if (trace != "soft_no_reads" && trace != "release_101") run_job(jobs[1], 1, error_prior_beat);
+      if (trace != "soft_no_reads" && trace != "release_101")
+        run_job(jobs[1], 1, error_prior_beat, error_est_beat);
       completion(1);
       if (trace != "release_101") run_job(jobs[2], 0);
     end
     completion(2);
     repeat (4) tick();
-    $display("PASS %s: no rule broken, %0d y bursts waited for priors, %0d late prior bursts",
-             trace, y_waits, cover_hits.exists("prior_late_burst"
-             ) ? cover_hits["prior_late_burst"] : 0);
+    $display(
+        "PASS %s: no rule broken, %0d y bursts waited for priors, %0d estimate bursts, %0d that could be either",
+        trace, y_waits, cover_hits.exists("estimate_burst") ? cover_hits["estimate_burst"] : 0,
+        cover_hits.exists("estimate_or_prior") ? cover_hits["estimate_or_prior"] : 0);
     $finish;
   end
 
