@@ -1040,7 +1040,8 @@ module gsic_prior_checker #(
 
   // Every prior beat that holds a byte of an RE of the y burst has had its
   // AR handshake. Once a prior or estimate error has set a cut, only the REs
-  // before it count, because no prior burst past it is issued.
+  // before it count, because no prior burst past it is issued. Every
+  // estimate burst of the burst's PRB has had its AR handshake too.
   task automatic take_y(job_c job, longint unsigned address, int unsigned beats, ref burst_t burst);
     int unsigned expected = y_next_beats(job);
     int unsigned first_re = y_next_re(job);
@@ -1097,6 +1098,20 @@ module gsic_prior_checker #(
               ) > reading.prior_next)
             freed = 1;
         end
+        if (job.estimate && reading.broken == "" && prb_first_re(
+                job, job.y_prb
+            ) < reading.cut_low && reading.est_prb <= job.y_prb)
+          reading.broken = $sformatf(
+              "y after its estimate: %s y burst at %h of PRB %0d before the last estimate burst of that PRB, %s",
+              job_text(
+                  job
+              ),
+              address,
+              job.y_prb,
+              estimate_text(
+                  job, reading
+              )
+          );
       end
       prune(job);
       if (waited) hit("prior_y_waited");

@@ -293,11 +293,14 @@ module tb_prior_checker;
         read(job.llr, 1);
       end
       if (estimates && q + 2 < job.prb_count && (q + 2) * per_prb < cut &&
-          !(faulty && (trace == "est_early" || trace == "est_missing" || trace == "est_past_cut") &&
+          !(faulty && (trace == "est_early" || trace == "est_missing" || trace == "est_past_cut" ||
+                       trace == "est_after_y") &&
             q == 0))
         issue_estimate(job, q + 2, faulty, error_est_beat);
 
-      for (int unsigned t = 0; t < job.nsym; t++) begin
+      for (
+          int unsigned t = 0; t < job.nsym && !(faulty && trace == "est_missing" && q == 2); t++
+      ) begin
         int unsigned beat = 0;
         address = job.y + t * job.y_stride + 12 * (job.prb_first + q) * job.ant * 4;
         while (beat < chunk_beats) begin
@@ -331,6 +334,8 @@ module tb_prior_checker;
           beat += beats;
         end
       end
+      if (faulty && trace == "est_after_y" && q == 2)
+        issue_estimate(job, 2, faulty, error_est_beat);
       if (estimates && !(faulty && trace == "est_missing"))
         write_llrs(job, least((q + 1) * per_prb, cut) * re_bytes, 0);
     end
