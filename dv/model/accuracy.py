@@ -45,18 +45,18 @@ def to_codes(v):
     return np.stack([quantize(v.real), quantize(v.imag)], -1)
 
 
-def draw_prb(rng, ant, layers, qam, snr_db):
+def draw_prb(rng, ant, layers, qam, snr_db, n_re=RE_PER_PRB):
     """One PRB: Rayleigh channel, random bits, AWGN at the per-antenna SNR."""
     gain = Y_RMS * np.sqrt(ant / layers)
     h = gain * (rng.standard_normal((ant, layers)) + 1j * rng.standard_normal((ant, layers)))
     h *= np.sqrt(0.5 / ant)
     table = TABLES[qam]
-    bits = rng.integers(0, 2, (RE_PER_PRB, layers, table.qm))
+    bits = rng.integers(0, 2, (n_re, layers, table.qm))
     x = np.stack([table.modulate(bits[:, l]) for l in range(layers)], 1)
     sigma2 = gain * gain / ant / 10.0 ** (snr_db / 10.0)
-    noise = rng.standard_normal((RE_PER_PRB, ant)) + 1j * rng.standard_normal((RE_PER_PRB, ant))
+    noise = rng.standard_normal((n_re, ant)) + 1j * rng.standard_normal((n_re, ant))
     y = x @ h.T + np.sqrt(sigma2 / 2.0) * noise
-    return h, y, sigma2, bits.reshape(RE_PER_PRB, -1)
+    return h, y, sigma2, bits.reshape(n_re, -1)
 
 
 def sigma2_code(sigma2):

@@ -224,3 +224,132 @@ def soft_pass(h, y, sigma2, qam, priors, group=SOFT_GROUP, d_floor=SOFT_D_FLOOR,
     return {"P": p, "mu": mu, "sinr1": sinr1, "w": w, "xbar": xbar, "v": v, "vbar": vbar,
             "D": np.maximum(d_raw, d_floor), "D_raw": d_raw, "sinr": sinr, "est": est,
             "llr": llr}
+
+
+# Second pass of release 1.2: the filter loaded from the priors' variances
+# (MMSE parallel interference cancellation)
+
+SUBCARRIERS = 12
+SAMPLE_RUNS = 4
+
+# Lower clamp of the PRB's variance estimate vbar
+PIC_V_MIN = 2.0 ** -6
+
+
+def sample_res(nsym):
+    """The 12 sample REs of a PRB with nsym data symbols, in RE order
+    (RE = symbol * 12 + subcarrier)."""
+    runs = min(nsym, SAMPLE_RUNS)
+    length = SUBCARRIERS // runs
+    return np.concatenate([(i * nsym // runs) * SUBCARRIERS + i * length + np.arange(length)
+                           for i in range(runs)])
+
+
+def prb_variance(v, v_min=PIC_V_MIN):
+    """vbar [L] of a PRB from the per-RE variances v [12 nsym, L], clamped to [v_min, 1]."""
+    count = v.shape[0]
+    assert count % SUBCARRIERS == 0
+    return np.clip(v[sample_res(count // SUBCARRIERS)].mean(axis=0), v_min, 1.0)
+
+
+def pic_filter(g, z, sigma2, loads, xbar, v, vbar, qam, group=SOFT_GROUP, d_floor=SOFT_D_FLOOR):
+    """The PRB's filter for the diagonal load loads [L] and the estimates,
+    SINRs and LLRs of its REs.
+
+    g [L, L] and z [n, L] are the Gram matrix and matched filters, sigma2
+    the noise variance in their units, xbar and v [n, L] the soft symbols
+    and variances, vbar [L] the estimate behind the loads. The pass uses
+    loads = sigma2 / vbar; the fixed-point study passes rounded values.
+    """
+    layers = g.shape[0]
+    count = z.shape[0]
+    q = np.linalg.inv(g + np.diag(loads))
+    qkk = q.diagonal().real
+    mu = np.maximum(1.0 - loads * qkk, 0.0)
+    live = mu > 0.0
+    sinr = np.zeros(layers)
+    sinr[live] = mu[live] / (sigma2 * qkk[live])
+
+    # Estimates
+    ztilde = z + xbar * loads[None, :]
+    xhat = np.zeros((count, layers), dtype=complex)
+    xhat[:, live] = ((ztilde @ q.T)[:, live] - (1.0 - mu[live]) * xbar[:, live]) / mu[live]
+    root = np.sqrt([TABLES[code].norm for code in qam])
+    est = xhat * root[None, :]
+
+    # Interference weights
+    w = np.zeros((layers, layers))
+    w[live] = (np.abs(q[live]) ** 2 * loads[None, :] ** 2
+               / (sigma2 * qkk[live] * mu[live])[:, None])
+    np.fill_diagonal(w, 0.0)
+
+    # Per-group LLR scale, the mean over the REs each group holds
+    groups = -(-count // group)
+    vbar_group = np.zeros((groups, layers))
+    for index in range(groups):
+        vbar_group[index] = v[index * group:(index + 1) * group].mean(axis=0)
+    d_raw = 1.0 - (vbar[None, :] - vbar_group) @ w.T
+    d = np.maximum(d_raw, d_floor)
+    group_sinr = np.repeat(sinr[None, :] / d, group, axis=0)[:count]
+
+    llr = np.concatenate([_max_log(est[:, l], group_sinr[:, l], qam[l]) for l in range(layers)],
+                         axis=1)
+    return {"Q": q, "loads": loads, "mu": mu, "sinr_prb": sinr, "w": w, "xhat": xhat,
+            "est": est, "vbar_group": vbar_group, "D_raw": d_raw, "D": d,
+            "sinr": group_sinr, "llr": llr}
+
+
+def layer_moments(priors, qam, v_max=1.0):
+    """xbar and v [n, L] from natural-unit prior LLRs [n, sum Qm], v clamped to v_max."""
+    offsets = np.cumsum([0] + [TABLES[code].qm for code in qam])
+    assert priors.shape[1] == offsets[-1]
+    xbar = np.zeros((priors.shape[0], len(qam)), dtype=complex)
+    v = np.zeros((priors.shape[0], len(qam)))
+    for l, code in enumerate(qam):
+        xbar[:, l], v[:, l] = symbol_moments(priors[:, offsets[l]:offsets[l + 1]], code)
+    return xbar, np.minimum(v, v_max)
+
+
+def pic_pass(h, y, sigma2, qam, priors, v_min=PIC_V_MIN, d_floor=SOFT_D_FLOOR,
+             group=SOFT_GROUP, v_max=1.0):
+    """Release 1.2's second pass in double precision.
+
+    h, y, sigma2 and qam as for mmse_sic, y holding the 12 nsym REs of one
+    PRB in RE order (symbol-major). priors [n, sum Qm] are natural-unit LLRs
+    in the order of the LLR stream. Per layer vbar is the mean of v over the
+    sample REs, clamped to [v_min, 1], and loads the diagonal with
+    sigma2 / vbar. The REs form groups of group slots, the last one
+    possibly short, and D is clamped below at d_floor.
+
+    Returns the dict of pic_filter with g, z, xbar, v [n, L] and vbar [L].
+    """
+    assert y.shape[0] % SUBCARRIERS == 0
+    xbar, v = layer_moments(priors, qam, v_max)
+    vbar = prb_variance(v, v_min)
+    g = h.conj().T @ h
+    z = y @ h.conj()
+    out = pic_filter(g, z, sigma2, sigma2 / vbar, xbar, v, vbar, qam, group, d_floor)
+    out.update({"G": g, "z": z, "xbar": xbar, "v": v, "vbar": vbar})
+    return out
+
+
+def matched_filter_bound(h, y, sigma2, qam, bits):
+    """Each layer alone: every other layer removed exactly from y with the
+    transmitted bits [n, sum Qm], then the filter h_k^H.
+
+    Returns est [n, L] on the grid, sinr [L] = |h_k|^2 / sigma2 and llr
+    [n, sum Qm], max-log in natural units.
+    """
+    layers = h.shape[1]
+    offsets = np.cumsum([0] + [TABLES[code].qm for code in qam])
+    x = np.stack([TABLES[code].modulate(bits[:, offsets[l]:offsets[l + 1]])
+                  for l, code in enumerate(qam)], 1)
+    energy = np.sum(np.abs(h) ** 2, axis=0)
+    live = energy > 0.0
+    residual = y - x @ h.T
+    est = np.zeros((y.shape[0], layers), dtype=complex)
+    est[:, live] = (residual @ h.conj()[:, live]) / energy[live] + x[:, live]
+    est *= np.sqrt([TABLES[code].norm for code in qam])[None, :]
+    sinr = energy / sigma2
+    llr = np.concatenate([_max_log(est[:, l], sinr[l], qam[l]) for l in range(layers)], axis=1)
+    return {"est": est, "sinr": sinr, "llr": llr}

@@ -1,4 +1,6 @@
-"""Consistent-Gaussian priors, standing in for the decoder's output LLRs."""
+"""Priors standing in for the decoder's output LLRs: consistent-Gaussian and shaped as code blocks."""
+
+import functools
 
 import numpy as np
 
@@ -24,6 +26,7 @@ def j_function(sigma):
     return 1.0 - loss @ _WEIGHTS / np.sqrt(np.pi)
 
 
+@functools.lru_cache(maxsize=None)
 def j_inverse(information):
     """sigma with J(sigma) = information, by bisection; 0 at 0 and inf at 1."""
     if information <= 0.0:
@@ -53,6 +56,79 @@ def gaussian_priors(bits, information, rng):
     if np.isinf(sigma):
         return np.inf * signs
     return sigma * sigma / 2.0 * signs + sigma * rng.standard_normal(signs.shape)
+
+
+SUBCARRIERS = 12
+
+
+def code_blocks(nsym, blocks):
+    """The data symbols of a slot cut into blocks code blocks of whole
+    symbols, as a list of symbol ranges. NR maps a layer's coded bits
+    frequency-first over the whole allocation, so a code block fills whole
+    symbols in every PRB. The blocks are as equal as possible with the
+    shorter ones first, as NR's rate matching sizes them (TS 38.212,
+    5.4.2.1)."""
+    assert 1 <= blocks <= nsym
+    edges = np.cumsum([0] + [nsym // blocks + (b >= blocks - nsym % blocks) for b in range(blocks)])
+    return [range(edges[b], edges[b + 1]) for b in range(blocks)]
+
+
+def code_block_quality(nsym, layers, decoded, blocks=4):
+    """A-priori information [nsym, layers]: 1 on the symbols of the decoded
+    code blocks and 0 on the rest. decoded is a collection of block indices
+    shared by every layer, or a list of one such collection per layer."""
+    decoded = list(decoded)
+    if all(isinstance(block, (int, np.integer)) for block in decoded):
+        decoded = [decoded] * layers
+    assert len(decoded) == layers
+    quality = np.zeros((nsym, layers))
+    spans = code_blocks(nsym, blocks)
+    for layer, chosen in enumerate(decoded):
+        for block in chosen:
+            quality[list(spans[block]), layer] = 1.0
+    return quality
+
+
+# The two shapes of the accuracy targets, with four code blocks: one block
+# decoded (a quarter of the symbols perfect), or every block but one.
+CODE_BLOCK_SHAPES = ("quarter", "three quarters")
+
+
+def code_block_shape(shape, block, nsym, layers, blocks=4):
+    """quality [nsym, layers] of a named shape. block is the one block that
+    decoded ("quarter") or the one that failed ("three quarters")."""
+    if shape == "quarter":
+        decoded = [block]
+    elif shape == "three quarters":
+        decoded = [b for b in range(blocks) if b != block]
+    else:
+        raise ValueError(f"unknown code-block shape {shape!r}")
+    return code_block_quality(nsym, layers, decoded, blocks)
+
+
+def shaped_priors(bits, qm, quality, rng=None):
+    """Natural-unit LLRs of one PRB's bits [12 nsym, sum Qm] in RE order
+    (RE = symbol * 12 + subcarrier) with an a-priori information per data
+    symbol and layer, quality [nsym, layers] (or anything that broadcasts
+    to it). Information 1 gives infinite LLRs of the right sign, which
+    quantize() turns into +-127, and 0 gives zeros. Other values draw
+    consistent-Gaussian LLRs from rng. qm lists the bits of each layer."""
+    bits = np.asarray(bits)
+    count = bits.shape[0]
+    assert count % SUBCARRIERS == 0 and bits.shape[1] == sum(qm)
+    nsym = count // SUBCARRIERS
+    quality = np.broadcast_to(np.asarray(quality, dtype=float), (nsym, len(qm)))
+    offsets = np.cumsum([0] + list(qm))
+    llr = np.zeros(bits.shape)
+    for symbol in range(nsym):
+        rows = slice(symbol * SUBCARRIERS, (symbol + 1) * SUBCARRIERS)
+        for layer in range(len(qm)):
+            part = (rows, slice(offsets[layer], offsets[layer + 1]))
+            information = quality[symbol, layer]
+            if 0.0 < information < 1.0 and rng is None:
+                raise ValueError("partial information needs rng")
+            llr[part] = gaussian_priors(bits[part], information, rng)
+    return llr
 
 
 def code_weight(scale):
