@@ -82,11 +82,13 @@ module tb_rd;
     // 1: a flush with prior beats outstanding, 2: with prior beats landed
     int              flush_prior_check;
     // Estimate read: gsic_soft's stand-in for the estimator (its stall rate,
-    // or taking PRB 0 only), sched's release of a vbar set (the cycles after
-    // the PRB's estimate is in and its H has landed), one error beat given
-    // by PRB, run and beat within the run, and what the case must contain
+    // taking PRB 0 only, or taking nothing from the issue of the error beat
+    // to the cut), sched's release of a vbar set (the cycles after the PRB's
+    // estimate is in and its H has landed), one error beat given by PRB, run
+    // and beat within the run, and what the case must contain
     int              est_stall;
     bit              est_park;
+    bit              est_hold_error;
     int              vbar_delay_min;
     int              vbar_delay_max;
     int              est_err_prb;
@@ -463,6 +465,14 @@ module tb_rd;
     return est_run_first_beat(j, j.est_err_prb, j.est_err_run) + j.est_err_beat;
   endfunction
 
+  // Whether an estimate burst reads the job's estimate error beat
+  function automatic bit holds_est_error(rd_burst_t burst);
+    int offset;
+    if (job.est_err_prb != burst.prb) return 0;
+    offset = est_error_beat(job) - burst.first_beat;
+    return offset >= 0 && offset < burst.beats;
+  endfunction
+
   // Last RE read by a y burst
   function automatic int burst_last_re(job_t j, rd_burst_t burst);
     int last = burst.first_beat + burst.beats - 1;
@@ -714,6 +724,7 @@ module tb_rd;
   int                    e_max_held = 0;
   int                    e_run_beats_max = 0;
   int                    e_waited = 0;
+  bit                    e_error_out = 0;
   bit                    e_page_cut = 0;
   bit                    e_shared = 0;
   bit                    set_owned              [ 2];
@@ -765,6 +776,7 @@ module tb_rd;
     e_max_held      = 0;
     e_run_beats_max = 0;
     e_waited        = 0;
+    e_error_out     = 0;
     e_page_cut      = 0;
     e_shared        = 0;
     for (int s = 0; s < 2; s++) begin
@@ -992,6 +1004,7 @@ module tb_rd;
             burst.beats,
             e_issued - e_delivered - e_dropped
             ));
+      if (holds_est_error(burst)) e_error_out = 1;
       e_issued += burst.beats;
       e_bursts++;
       total_est_bursts++;
@@ -1470,6 +1483,7 @@ module tb_rd;
           end
         end
         if (job.est_park) est_ready <= e_kept.size() != 0 && e_kept[0].prb == 0;
+        else if (job.est_hold_error && e_error_out && !tb_cut_valid) est_ready <= 1'b0;
         else est_ready <= $urandom_range(0, 99) >= job.est_stall;
       end else begin
         est_ready <= !job.is_soft && $urandom_range(0, 1) == 1;
@@ -1831,6 +1845,7 @@ module tb_rd;
     j.flush_prior_check = 0;
     j.est_stall         = 10;
     j.est_park          = 0;
+    j.est_hold_error    = 0;
     j.vbar_delay_min    = 0;
     j.vbar_delay_max    = 40;
     j.est_err_prb       = -1;
@@ -2078,9 +2093,12 @@ module tb_rd;
     j.expect_cut_prb = 1;
     jobs.push_back(j);
     // An error on the last beat of PRB 0's estimate while the stand-in takes
-    // beats slowly: the beats of PRB 0 held behind the head leave unoffered
+    // beats slowly: the beats of PRB 0 held behind the head leave unoffered.
+    // The stand-in takes none while the error burst is out, or it could take
+    // the two beats ahead of the error beat before the cut reaches the buffer.
     j = with_est_error(soft_job("est_err_prb0_slow", 32, 16, 0, 3, 4, 3), 0, 3, 2);
     j.est_stall = 85;
+    j.est_hold_error = 1;
     j.expect_cut_re = 0;
     j.expect_cut_prb = 0;
     j.est_discard_check = 1;
