@@ -1325,6 +1325,28 @@ therefore also met once F has reached the cut. By then every prior beat of
 the REs before the cut has been issued, and the REs at or past it are
 dropped anyway.
 
+We shorten such a burst to the beats that hold an RE before the cut rather
+than let it go whole. Its ARVALID rises three cycles after the error beat at
+the earliest, and the interface specification allows no read at or past the
+cut after two. gsic_rd_ywin takes the first beat of the job that lies
+wholly at or past the cut (half the cut rounded up at 16 antennas, the cut
+at 32 and twice the cut at 64), and a burst that reaches it ends just
+before it. A burst always keeps its first beat, because a burst whose first
+beat lies wholly past the cut is never offered (y_cut), so no y burst is
+dropped at issue. The tag carries the shorter length, gsic_rd_land counts
+the burst's beats by it as for any burst, and the window counts only the
+beats read. The cursor then stands on a beat past the cut, so the rest of
+the chunk is never offered. The same test applies to every y burst chosen
+while a cut is set, but only a prior cut can fall inside one. H and
+estimate cuts lie on PRB boundaries, which end chunks, and a y error cuts
+at or before the first RE of every y burst not yet issued.
+
+For example, with 16 layers of 256-QAM at 16 antennas (one RE per prior
+beat) the y burst of REs 120 to 127 waits for the prior burst of REs 124 to
+127. An error on prior beat 121 cuts at RE 121, F is then 124, and the y
+burst goes as one beat holding REs 120 and 121. gsic_rd_ybuf passes RE 120
+on and drops RE 121 at the cut.
+
 **Landing.** gsic_rd_land routes a prior beat into gsic_rd_pbuf at the
 slot reserved for it and steps its own F. An error beat sets a cut
 candidate at F(i), with prb_first plus the PRB of F(i) as the cut's PRB,

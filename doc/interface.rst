@@ -1179,7 +1179,12 @@ include the prior bursts. Beside the rules of section Reads:
   REs before the cut count, because no prior burst past the cut is
   issued. A y burst that reads REs on both sides of the cut, for example
   a 4-beat burst of 8 REs at 16 antennas with one RE in each prior beat,
-  then waits only for the prior bursts of its REs before the cut;
+  then waits only for the prior bursts of its REs before the cut, and it
+  is issued with only those of its beats that hold an RE before the cut.
+  It is then shorter than the burst rule of section Reads gives, and the
+  rest of its chunk is not read. A y burst with no such beat is not
+  issued. In the example, a cut at RE 121 while the burst of REs 120 to
+  127 waits gives a 1-beat burst of REs 120 and 121;
 * a prior burst is issued only when the block has room for all its beats,
   so the block never holds RREADY low because of a prior beat;
 * the order of prior bursts against H bursts and against y bursts that do

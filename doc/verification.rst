@@ -2041,6 +2041,22 @@ whole and the fences of the case change with it. Until one of them
 changes, the case is listed in dv/tests/known_failures.txt with that
 line, and so is the coverage point.
 
+The RTL now shortens the burst to its beats before the cut (design
+description, section gsic_rd and the prior stream), and section Reads of
+a SOFT job of the interface specification says so. tb_rd checks every y
+burst issued later than two cycles after an error beat against the cut,
+beat by beat, and its case soft_cut_y_held sets up the straddle of
+soft_err_prior_y_held at 16 antennas. On the old RTL that case stopped
+with ``y at 0000000020082000 of 4 beats issued 3 cycles after the cut at
+RE 121``, and soft_cut_ant16_b128, which had straddled its cut unchecked,
+stopped with a 4-beat burst 25 cycles after its cut. Both pass on the new
+RTL with ``make unit-rd`` on seeds 1 to 3. The top-level case has not
+been run to its end on the new RTL, because in the release 1.2
+integration state of main every top-level case tried, SOFT or not, stops
+earlier in gsic_ldl_checker (a_load_range or a_diag_sum), on the RTL
+before the change as well. Its rows stay in dv/tests/known_failures.txt
+until it passes.
+
 To show that the case reaches the point, a copy of its case folder
 without the ``rd_fence`` lines and without ``covered rd_cut_fenced``
 was run on the coverage build's testbench with

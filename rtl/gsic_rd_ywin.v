@@ -4,7 +4,8 @@
 // The cursor then walks y(prb, sym) chunk by chunk, and a burst is offered
 // only for a PRB whose H (and in op SOFT its estimate) is fully issued and
 // while the window has room. In op SOFT a burst also waits until the prior
-// beats of its last RE are issued.
+// beats of its last RE are issued. A burst that reaches past a read cut is
+// shortened to its beats before the cut.
 module gsic_rd_ywin #(
     parameter AXI_ADDR_W = 40
 ) (
@@ -177,20 +178,39 @@ module gsic_rd_ywin #(
       .beats    (y_len)
   );
 
-  wire [CHUNK_W-1:0] y_rem_after = y_cur_rem - {{(CHUNK_W - BURST_W) {1'b0}}, y_len};
-  wire [BEAT_ADDR_W-1:0] y_beat_addr = y_cur_addr[AXI_ADDR_W-1:AXI_BEAT_SHIFT];
-  wire [BEAT_ADDR_W-1:0] y_beat_after = y_beat_addr + {{(BEAT_ADDR_W - BURST_W) {1'b0}}, y_len};
   wire [RE_W-1:0] y_first_re = beat_first_re(y_beat_reg, cfg_ant);
   wire y_cut = cut_valid && (y_first_re >= cut_re);
-  wire [WIN_W-1:0] y_len_units = {{(WIN_W - BURST_W - 1) {1'b0}}, y_len, 1'b0};
-  wire [WIN_W:0] win_after = {1'b0, win_reg} + {1'b0, y_len_units};
+
+  // First beat of the job wholly at or past the cut
+  reg [POS_W-1:0] cut_beat;
+
+  always @* begin
+    case (cfg_ant)
+      ANT_16:  cut_beat = {2'b00, cut_re[RE_W-1:1]} + {{(POS_W - 1) {1'b0}}, cut_re[0]};
+      ANT_32:  cut_beat = {1'b0, cut_re};
+      default: cut_beat = {cut_re, 1'b0};
+    endcase
+  end
+
+  // A prior cut can fall inside the burst, and then only its beats before
+  // the cut are read. A burst with none of them is never offered (y_cut).
+  wire [POS_W-1:0] y_beats_kept = cut_beat - y_beat_reg;
+  wire y_short = cut_valid && (y_beats_kept < {{(POS_W - BURST_W) {1'b0}}, y_len});
+  wire [BURST_W-1:0] y_take = y_short ? y_beats_kept[BURST_W-1:0] : y_len;
+
+  wire [CHUNK_W-1:0] y_rem_after = y_cur_rem - {{(CHUNK_W - BURST_W) {1'b0}}, y_take};
+  wire [BEAT_ADDR_W-1:0] y_beat_addr = y_cur_addr[AXI_ADDR_W-1:AXI_BEAT_SHIFT];
+  wire [BEAT_ADDR_W-1:0] y_beat_after = y_beat_addr + {{(BEAT_ADDR_W - BURST_W) {1'b0}}, y_take};
+  wire [WIN_W-1:0] y_take_units = {{(WIN_W - BURST_W - 1) {1'b0}}, y_take, 1'b0};
+  wire [WIN_W:0] win_after = {1'b0, win_reg} + {1'b0, y_take_units};
   // A burst cut at 4 KB can end halfway through a 64-antenna RE, and that RE
   // is never consumed until its second beat is read. So we let one burst out
   // whenever less than a whole RE is waiting, not only when the window is empty.
   wire win_ok = (win_after <= {1'b0, win_limit_reg}) || (win_reg < re_units);
-  // Order rule: F of the next prior beat must pass the burst's last RE. Once
-  // F has reached the cut, the beats of every RE before it are issued and no
-  // more are, so a burst that straddles the cut goes without them.
+  // Order rule: F of the next prior beat must pass the last RE of the whole
+  // burst. Once F has reached the cut, the beats of every RE before it are
+  // issued and no more are, so a burst that straddles the cut goes without
+  // them, shortened as above.
   wire [POS_W-1:0] y_last_beat = y_beat_reg + {{(POS_W - BURST_W) {1'b0}}, y_len} - 1'b1;
   reg [RE_W-1:0] y_last_re;
 
@@ -264,8 +284,8 @@ module gsic_rd_ywin #(
     win_next       = win_reg;
 
     if (pick_y) begin
-      y_beat_next = y_beat_reg + {{(POS_W - BURST_W) {1'b0}}, y_len};
-      win_next    = win_next + y_len_units;
+      y_beat_next = y_beat_reg + {{(POS_W - BURST_W) {1'b0}}, y_take};
+      win_next    = win_next + y_take_units;
       if (y_rem_after == {CHUNK_W{1'b0}}) begin
         y_busy_next = 1'b0;
         if (y_sym_last) begin
@@ -349,7 +369,7 @@ module gsic_rd_ywin #(
   assign y_ready      = !y_end_reg && !y_cut && (y_prb_reg < h_prb) && win_ok && prior_ok;
   assign y_issued_all = y_end_reg || y_cut;
   assign y_addr       = y_cur_addr;
-  assign y_arlen      = y_len[LEN_W-1:0] - 1'b1;
+  assign y_arlen      = y_take[LEN_W-1:0] - 1'b1;
   assign y_beat       = y_beat_reg;
   assign y_prb_abs    = y_prb_abs_reg;
 

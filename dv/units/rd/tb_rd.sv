@@ -67,6 +67,8 @@ module tb_rd;
     bit              window_check;
     bit              rate_limit_check;
     bit              cut_short_check;
+    // A y burst that a prior cut shortened to its beats before the cut
+    bit              y_short_check;
     bit              lowered_check;
     bit              allowance_check;
     // Op SOFT: modulation codes per layer, the prior stream, one prior error
@@ -481,6 +483,13 @@ module tb_rd;
     return last / 2;
   endfunction
 
+  // Beats of a y burst, from its first, that hold an RE before the cut
+  function automatic int y_beats_before(job_t j, rd_burst_t burst, int cut);
+    int beats = 0;
+    while (beats < burst.beats && beat_first_re(j, burst.first_beat + beats) < cut) beats++;
+    return beats;
+  endfunction
+
   // Bursts of one chunk: at most 4 beats, ending at the chunk end and at
   // every 4 KB page end
   function automatic void cut_chunk(ref rd_burst_t list[$], input job_t j, input int kind,
@@ -674,6 +683,8 @@ module tb_rd;
   longint                wanted = 0;
   int                    cut_short = 0;
   int                    job_cut_short = 0;
+  int                    y_short = 0;
+  int                    job_y_short = 0;
   int                    cut_lowered = 0;
   int                    desc_errors_seen = 0;
 
@@ -901,6 +912,7 @@ module tb_rd;
     starved            = 0;
     wanted             = 0;
     job_cut_short      = 0;
+    job_y_short        = 0;
     cut_lowered        = 0;
     desc_rate          = j.desc_rate;
     u_mem.rd_latency   = j.latency;
@@ -929,6 +941,12 @@ module tb_rd;
     return m_axi_araddr == AXI_ADDR_W'(burst.addr) && m_axi_arlen == 8'(burst.beats - 1);
   endfunction
 
+  // The start of a y burst with fewer beats, once a cut is set
+  function automatic bit short_of(rd_burst_t burst);
+    return tb_cut_valid && m_axi_araddr == AXI_ADDR_W'(burst.addr) &&
+        int'(m_axi_arlen) + 1 < burst.beats;
+  endfunction
+
   function automatic void on_ar();
     rd_burst_t burst;
     longint    waiting;
@@ -936,10 +954,13 @@ module tb_rd;
     bit        labeled_est;
     bit        as_prior;
     bit        as_est;
+    bit        as_y;
+    int        last_re;
     check(ar_is_est.size() != 0, "AR with no burst chosen");
     labeled_est = (ar_is_est.size() != 0) ? ar_is_est.pop_front() : 1'b0;
     as_prior = p_expect.size() != 0 && burst_matches(p_expect[0]);
     as_est = e_expect.size() != 0 && burst_matches(e_expect[0]);
+    as_y = y_expect.size() != 0 && (burst_matches(y_expect[0]) || short_of(y_expect[0]));
     check(out_all < MAX_OUTSTANDING, "a 17th burst was issued");
     check(m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000, $sformatf(
           "AR at %h with ARCACHE %b ARPROT %b", m_axi_araddr, m_axi_arcache, m_axi_arprot));
@@ -962,8 +983,42 @@ module tb_rd;
               "first H burst of PRB %0d without its fill start", burst.prb));
       h_bursts_issued[burst.prb]++;
       h_beats_issued[burst.prb] += burst.beats;
-    end else if (y_expect.size() != 0 && burst_matches(y_expect[0])) begin
+    end else if (as_y) begin
       burst = y_expect.pop_front();
+      if (!burst_matches(burst)) begin
+        // Shortened at the cut: it may leave out only beats wholly past it,
+        // and the rest of the burst is never read
+        rd_burst_t rest = burst;
+        int        kept = y_beats_before(job, burst, tb_cut_re);
+        burst.beats = int'(m_axi_arlen) + 1;
+        check(burst.beats >= kept, $sformatf(
+              "y at %h cut to %0d beats, %0d of its beats hold REs before the cut at RE %0d",
+              burst.addr,
+              burst.beats,
+              kept,
+              tb_cut_re
+              ));
+        rest.addr = wrap(burst.addr + longint'(burst.beats) * BEAT_BYTES);
+        rest.beats = rest.beats - burst.beats;
+        rest.first_beat = burst.first_beat + burst.beats;
+        rest.first_re = beat_first_re(job, rest.first_beat);
+        y_expect.push_front(rest);
+        if (ar_rise > tb_cut_cycle + CUT_SLACK) begin
+          y_short++;
+          job_y_short++;
+        end
+      end
+      // No beat at or past the cut once the error beat has had its slack
+      last_re = beat_first_re(job, burst.first_beat + burst.beats - 1);
+      if (tb_cut_valid && ar_rise > tb_cut_cycle + CUT_SLACK)
+        check(last_re < tb_cut_re, $sformatf(
+              "y at %h of %0d beats issued %0d cycles after the cut at RE %0d, its last beat starts at RE %0d",
+              burst.addr,
+              burst.beats,
+              ar_rise - tb_cut_cycle,
+              tb_cut_re,
+              last_re
+              ));
       check(h_bursts_issued[burst.prb] == h_bursts_total[burst.prb], $sformatf(
             "y of PRB %0d issued before all of its H", burst.prb));
       waiting = units_issued - units_popped;
@@ -1649,6 +1704,7 @@ module tb_rd;
       check(window_max + 6 >= longint'(window), $sformatf(
             "y window only reached %0d half-beats of %0d", window_max, window));
     if (job.cut_short_check) check(job_cut_short > 0, "no H fill was cut short by the cut");
+    if (job.y_short_check) check(job_y_short > 0, "no y burst was shortened at the cut");
     if (job.is_soft) begin
       int before_cut = 0;
       for (int b = 0; b < prior_beats(job); b++)
@@ -1832,6 +1888,7 @@ module tb_rd;
     j.window_check     = 0;
     j.rate_limit_check = 0;
     j.cut_short_check  = 0;
+    j.y_short_check    = 0;
     j.lowered_check    = 0;
     j.allowance_check  = 0;
     j.is_soft          = 0;
@@ -2213,6 +2270,19 @@ module tb_rd;
     // cut and must go without the priors past it
     jobs.push_back(paced(
                    with_prior_error(soft_job("soft_cut_ant16_b128", 16, 16, 2, 2, 2, 3), 37), 0));
+    // The y burst of REs 120 to 127 waits for the prior burst of REs 124 to
+    // 127 when prior beat 121 fails. The cut lets it go, and it must read only
+    // its beat of REs 120 and 121. A lead of 64 REs keeps y behind the priors,
+    // and the short latency lands the error before room frees for the next
+    // prior burst.
+    j = quiet(with_prior_error(soft_job("soft_cut_y_held", 16, 16, 60, 2, 12, 3), 121));
+    j.lead = 1024;
+    j.latency = 20;
+    j.backpressure = 0;
+    j.expect_cut_re = 121;
+    j.expect_cut_prb = 60;
+    j.y_short_check = 1;
+    jobs.push_back(paced(j, 0));
     // A y error below the prior error, and a prior error below a y error. The
     // first leaves kept beats past the cut in the buffer at the next job_start,
     // and the next job reads other addresses, so a stale beat shows.
@@ -2423,6 +2493,7 @@ module tb_rd;
         jobs_done, total_res, total_bursts, desc_responses, desc_errors_seen, cut_short);
     $display("%0d SOFT jobs, %0d prior beats landed, %0d y bursts checked against the order rule",
              soft_jobs, total_prior_beats, total_order_checks);
+    $display("%0d y bursts shortened at a prior cut", y_short);
     $display("%0d estimate bursts, %0d estimate beats landed", total_est_bursts, total_est_beats);
     check(total_order_checks > 0, "no y burst of a SOFT job was checked");
     check(total_est_bursts > 0, "no estimate burst was read");
