@@ -794,10 +794,11 @@ landing FIFO.
 
 gsic_rd_issue owns the AR port. It picks a descriptor fetch first, then
 the next H burst, then the next y burst, and pushes each burst's tag into
-the in-order tag FIFO. The H cursor and the H bank fills live in
-gsic_rd_issue, while the y cursor and the read-lead window live in
-gsic_rd_ywin, which also runs the serial divide floor(RD_LEAD / layers)
-during the 17 setup cycles after job_start. Both cursors cut their chunks
+the in-order tag FIFO. It also runs the job setup that forms the first H
+address. The H cursor and the H bank fills live in gsic_rd_hwin, and the
+y cursor and the read-lead window in gsic_rd_ywin, which also runs the
+serial divide floor(RD_LEAD / layers) during the 17 setup cycles after
+job_start. Both cursors cut their chunks
 with the same rule, kept in gsic_rd_burst, by which a burst takes min(4,
 beats left in the chunk, beats left in the 4 KB page) beats. gsic_rd_land
 routes each R beat by the tag of its burst and keeps the error cut, and

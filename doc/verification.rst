@@ -2487,7 +2487,7 @@ proved nor waived:
      - Test
      - Result (``python3 dv/mutants/run.py --jobs 2``)
    * - M01
-     - gsic_rd_issue.v:449
+     - gsic_rd_hwin.v:225
      - drop-not
      - unit-rd
      - killed
@@ -2528,7 +2528,7 @@ proved nor waived:
      - unit-rd
      - killed
    * - M10
-     - gsic_rd_issue.v:436
+     - gsic_rd_hwin.v:212
      - and-to-or
      - unit-rd
      - killed
@@ -2578,7 +2578,7 @@ proved nor waived:
      - unit-engine
      - killed
    * - M20
-     - gsic_rd_issue.v:462
+     - gsic_rd_hwin.v:238
      - zero-to-one
      - unit-rd
      - killed

@@ -23,6 +23,7 @@ rtl/gsic_order_tree.v
 rtl/gsic_order_weight.v
 rtl/gsic_rd.v
 rtl/gsic_rd_burst.v
+rtl/gsic_rd_hwin.v
 rtl/gsic_rd_issue.v
 rtl/gsic_rd_land.v
 rtl/gsic_rd_ybuf.v

@@ -1,10 +1,10 @@
-// Read issue side of gsic_rd: job setup, the H cursor and the AR port.
+// Read issue side of gsic_rd: job setup, the burst choice and the AR port.
 // At job start we form the first H chunk address by shift-add, while
-// gsic_rd_ywin forms the y window, then walk H(i) chunk by chunk and cut each
-// chunk into bursts that end at the chunk end and at every 4 KB boundary.
-// Descriptor fetches win the AR slot, then H, then in op SOFT the estimate
-// read (gsic_rd_est) and the prior stream (gsic_rd_pwin), then y, and every
-// burst pushes its tag for the landing side.
+// gsic_rd_ywin forms the y window. The cursors of H (gsic_rd_hwin), y
+// (gsic_rd_ywin) and the prior stream (gsic_rd_pwin) then offer bursts cut at
+// each chunk end and every 4 KB boundary. Descriptor fetches win the AR slot,
+// then H, then in op SOFT the estimate read (gsic_rd_est) and the prior
+// stream, then y, and every burst pushes its tag for the landing side.
 module gsic_rd_issue #(
     parameter AXI_ADDR_W = 40
 ) (
@@ -94,8 +94,6 @@ module gsic_rd_issue #(
   localparam BYTE_W = 8;
   localparam QUOT_W = 7;
   localparam QP_W = 3;
-  localparam PAGE_BEAT_W = AXI_PAGE_SHIFT - AXI_BEAT_SHIFT;
-  localparam BEAT_ADDR_W = AXI_ADDR_W - AXI_BEAT_SHIFT;
   localparam [STEP_W-1:0] SETUP_BASE = 5'd1;
   localparam [STEP_W-1:0] SETUP_LAST = 5'd16;
   localparam [OUT_W-1:0] OUT_MAX = RD_MAX_OUTSTANDING;
@@ -178,18 +176,6 @@ module gsic_rd_issue #(
   output wire rd_done;
   output wire rd_idle;
 
-  // H chunk length in beats
-  reg [CHUNK_W-1:0] h_chunk_beats;
-
-  always @* begin
-    case (cfg_ant)
-      ANT_16:
-      h_chunk_beats = {2'b00, cfg_layers[LAYER_W-1:1]} + {{(CHUNK_W - 1) {1'b0}}, cfg_layers[0]};
-      ANT_32: h_chunk_beats = {1'b0, cfg_layers};
-      default: h_chunk_beats = {cfg_layers, 1'b0};
-    endcase
-  end
-
   // Control state
   reg ar_valid_reg;
   reg ar_valid_next;
@@ -203,40 +189,6 @@ module gsic_rd_issue #(
   reg setup_next;
   reg [STEP_W-1:0] step_reg;
   reg [STEP_W-1:0] step_next;
-  reg [PRB_W-1:0] h_prb_reg;
-  reg [PRB_W-1:0] h_prb_next;
-  reg h_busy_reg;
-  reg h_busy_next;
-  reg [CHUNK_W-1:0] h_rem_reg;
-  reg [CHUNK_W-1:0] h_rem_next;
-  reg [CHUNK_W-1:0] h_pos_reg;
-  reg [CHUNK_W-1:0] h_pos_next;
-  reg [RE_W-1:0] h_re_reg;
-  reg [RE_W-1:0] h_re_next;
-  reg [1:0] claim_reg;
-  reg [1:0] claim_next;
-  reg [1:0] fill_active_reg;
-  reg [1:0] fill_active_next;
-  reg [1:0] fill_issued_reg;
-  reg [1:0] fill_issued_next;
-  reg [1:0] fill_err_reg;
-  reg [1:0] fill_err_next;
-  reg [OUT_W-1:0] fill_count0_reg;
-  reg [OUT_W-1:0] fill_count0_next;
-  reg [OUT_W-1:0] fill_count1_reg;
-  reg [OUT_W-1:0] fill_count1_next;
-  reg land_bank_reg;
-  reg land_bank_next;
-  reg h_fill_start_reg;
-  reg h_fill_start_next;
-  reg h_fill_bank_reg;
-  reg h_fill_bank_next;
-  reg h_land_valid_reg;
-  reg h_land_valid_next;
-  reg h_land_bank_reg;
-  reg h_land_bank_next;
-  reg h_land_err_reg;
-  reg h_land_err_next;
   reg rd_done_reg;
   reg rd_done_next;
 
@@ -253,12 +205,18 @@ module gsic_rd_issue #(
   reg [PRB_W-1:0] mul_bits_next;
   reg [RE_PRB_W-1:0] re_per_prb_reg;
   reg [RE_PRB_W-1:0] re_per_prb_next;
-  reg [PRB_W-1:0] h_prb_abs_reg;
-  reg [PRB_W-1:0] h_prb_abs_next;
-  reg [AXI_ADDR_W-1:0] h_base_reg;
-  reg [AXI_ADDR_W-1:0] h_base_next;
-  reg [AXI_ADDR_W-1:0] h_addr_reg;
-  reg [AXI_ADDR_W-1:0] h_addr_next;
+
+  // H cursor
+  wire h_ready;
+  wire h_issued_all;
+  wire [AXI_ADDR_W-1:0] h_cur_addr;
+  wire [LEN_W-1:0] h_arlen;
+  wire h_bank;
+  wire [PRB_W-1:0] h_prb;
+  wire [PRB_W-1:0] h_prb_abs;
+  wire [RE_W-1:0] h_re;
+  wire [CHUNK_W-1:0] h_cur_pos;
+  wire fill_idle;
 
   // y cursor and window
   wire y_ready;
@@ -276,35 +234,11 @@ module gsic_rd_issue #(
   wire [LEN_W-1:0] p_arlen;
   wire [RE_W-1:0] p_first_re;
 
-  // H cursor: the next burst of H(h_prb)
-  wire [AXI_ADDR_W-1:0] h_cur_addr = h_busy_reg ? h_addr_reg : h_base_reg;
-  wire [CHUNK_W-1:0] h_cur_rem = h_busy_reg ? h_rem_reg : h_chunk_beats;
-  wire [CHUNK_W-1:0] h_cur_pos = h_busy_reg ? h_pos_reg : {CHUNK_W{1'b0}};
-  wire [BURST_W-1:0] h_len;
-
-  gsic_rd_burst #(
-      .PAGE_BEAT_W(PAGE_BEAT_W),
-      .CHUNK_W    (CHUNK_W),
-      .BURST_W    (BURST_W)
-  ) u_h_burst (
-      .page_beat(h_cur_addr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT]),
-      .remaining(h_cur_rem),
-      .beats    (h_len)
-  );
-
-  wire [CHUNK_W-1:0] h_rem_after = h_cur_rem - {{(CHUNK_W - BURST_W) {1'b0}}, h_len};
-  wire [BEAT_ADDR_W-1:0] h_beat_addr = h_cur_addr[AXI_ADDR_W-1:AXI_BEAT_SHIFT];
-  wire [BEAT_ADDR_W-1:0] h_beat_after = h_beat_addr + {{(BEAT_ADDR_W - BURST_W) {1'b0}}, h_len};
-  wire h_bank = h_prb_reg[0];
-  wire h_pending = (h_prb_reg < cfg_prb_count);
-  wire h_cut = cut_valid && (h_re_reg >= cut_re);
-  wire h_bank_ok = h_bank_free[h_bank] && !claim_reg[h_bank] && !fill_active_reg[h_bank];
-
   // Arbitration: descriptor, then H, then estimate, then prior, then y
   wire ar_free = !ar_valid_reg || m_axi_arready;
   wire can_issue = run && !flush && ar_free && (out_count_reg != OUT_MAX);
   wire job_issue = job_active_reg && !setup_reg && !flush && !job_start;
-  wire h_want = job_issue && h_pending && !h_cut && (h_busy_reg || h_bank_ok);
+  wire h_want = job_issue && h_ready;
   wire e_want = job_issue && e_ready;
   wire p_want = job_issue && p_ready;
   wire y_want = job_issue && y_ready;
@@ -315,11 +249,10 @@ module gsic_rd_issue #(
   wire pick_y = pick_later && !p_want && y_want;
   wire pick_job = pick_h || pick_e || pick_p || pick_y;
   wire ar_load = pick_desc || pick_job;
-  wire h_issued_all = !h_pending || h_cut;
 
   // y of a PRB waits for its H and, in op SOFT, for its estimate, because
   // the array takes y of a PRB only once the PRB's filter is placed
-  wire [PRB_W-1:0] y_prb_bound = (e_prb_done < h_prb_reg) ? e_prb_done : h_prb_reg;
+  wire [PRB_W-1:0] y_prb_bound = (e_prb_done < h_prb) ? e_prb_done : h_prb;
 
   // Tag of the chosen burst
   always @* begin
@@ -337,10 +270,10 @@ module gsic_rd_issue #(
     end else if (pick_h) begin
       tag_h    = 1'b1;
       tag_bank = h_bank;
-      tag_prb  = h_prb_abs_reg;
-      tag_re   = h_re_reg;
+      tag_prb  = h_prb_abs;
+      tag_re   = h_re;
       tag_pos  = {{(POS_W - CHUNK_W) {1'b0}}, h_cur_pos};
-      tag_len  = h_len[LEN_W-1:0] - 1'b1;
+      tag_len  = h_arlen;
     end else if (pick_e) begin
       tag_e   = 1'b1;
       tag_len = e_arlen;
@@ -432,103 +365,46 @@ module gsic_rd_issue #(
     end
   end
 
-  // H cursor and bank fills
-  always @* begin
-    h_prb_next        = h_prb_reg;
-    h_prb_abs_next    = h_prb_abs_reg;
-    h_busy_next       = h_busy_reg;
-    h_rem_next        = h_rem_reg;
-    h_pos_next        = h_pos_reg;
-    h_re_next         = h_re_reg;
-    h_base_next       = h_base_reg;
-    h_addr_next       = h_addr_reg;
-    claim_next        = claim_reg;
-    fill_active_next  = fill_active_reg;
-    fill_issued_next  = fill_issued_reg;
-    fill_err_next     = fill_err_reg;
-    fill_count0_next  = fill_count0_reg;
-    fill_count1_next  = fill_count1_reg;
-    land_bank_next    = land_bank_reg;
-    h_fill_start_next = 1'b0;
-    h_fill_bank_next  = h_fill_bank_reg;
-    h_land_valid_next = 1'b0;
-    h_land_bank_next  = h_land_bank_reg;
-    h_land_err_next   = h_land_err_reg;
-
-    // A claimed bank stays unusable until sched has dropped its free flag
-    claim_next        = claim_reg & h_bank_free;
-
-    // Burst count per bank
-    if (pick_h && !h_bank) begin
-      fill_count0_next = fill_count0_next + 1'b1;
-    end
-    if (ret_valid && ret_h && !ret_bank) begin
-      fill_count0_next = fill_count0_next - 1'b1;
-      fill_err_next[0] = fill_err_reg[0] || ret_err;
-    end
-    if (pick_h && h_bank) begin
-      fill_count1_next = fill_count1_next + 1'b1;
-    end
-    if (ret_valid && ret_h && ret_bank) begin
-      fill_count1_next = fill_count1_next - 1'b1;
-      fill_err_next[1] = fill_err_reg[1] || ret_err;
-    end
-
-    if (pick_h) begin
-      if (!h_busy_reg) begin
-        h_fill_start_next        = 1'b1;
-        h_fill_bank_next         = h_bank;
-        claim_next[h_bank]       = 1'b1;
-        fill_active_next[h_bank] = 1'b1;
-        fill_issued_next[h_bank] = 1'b0;
-        fill_err_next[h_bank]    = 1'b0;
-      end
-      if (h_rem_after == {CHUNK_W{1'b0}}) begin
-        h_busy_next = 1'b0;
-        fill_issued_next[h_bank] = 1'b1;
-        h_prb_next = h_prb_reg + 1'b1;
-        h_prb_abs_next = h_prb_abs_reg + 1'b1;
-        h_re_next = h_re_reg + {{(RE_W - RE_PRB_W) {1'b0}}, re_per_prb_reg};
-        h_base_next = h_base_reg + {{(AXI_ADDR_W - DESC_STRIDE_W) {1'b0}}, cfg_h_stride};
-      end else begin
-        h_busy_next = 1'b1;
-        h_rem_next  = h_rem_after;
-        h_pos_next  = h_cur_pos + {{(CHUNK_W - BURST_W) {1'b0}}, h_len};
-        h_addr_next = {h_beat_after, {AXI_BEAT_SHIFT{1'b0}}};
-      end
-    end else if (h_busy_reg && h_cut) begin
-      // The cut fell on an H in progress, so we stop it and land what is out
-      h_busy_next              = 1'b0;
-      fill_issued_next[h_bank] = 1'b1;
-    end
-
-    // Land in fill order once every burst of the fill has returned
-    if (fill_active_reg[land_bank_reg] && fill_issued_reg[land_bank_reg] &&
-        ((land_bank_reg ? fill_count1_reg : fill_count0_reg) == {OUT_W{1'b0}})) begin
-      h_land_valid_next               = 1'b1;
-      h_land_bank_next                = land_bank_reg;
-      h_land_err_next                 = fill_err_reg[land_bank_reg];
-      fill_active_next[land_bank_reg] = 1'b0;
-      land_bank_next                  = !land_bank_reg;
-    end
-
-    if (setup_reg && (step_reg == SETUP_LAST)) begin
-      h_base_next = mul_acc_reg;
-    end
-
-    if (flush || job_start) begin
-      h_prb_next        = {PRB_W{1'b0}};
-      h_prb_abs_next    = cfg_prb_first;
-      h_busy_next       = 1'b0;
-      h_re_next         = {RE_W{1'b0}};
-      claim_next        = 2'b00;
-      fill_active_next  = 2'b00;
-      fill_issued_next  = 2'b00;
-      land_bank_next    = 1'b0;
-      h_fill_start_next = 1'b0;
-      h_land_valid_next = 1'b0;
-    end
-  end
+  gsic_rd_hwin #(
+      .AXI_ADDR_W(AXI_ADDR_W)
+  ) u_hwin (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run),
+      .flush        (flush),
+      .job_start    (job_start),
+      .setup_last   (setup_reg && (step_reg == SETUP_LAST)),
+      .setup_addr   (mul_acc_reg),
+      .re_per_prb   (re_per_prb_reg),
+      .cfg_ant      (cfg_ant),
+      .cfg_layers   (cfg_layers),
+      .cfg_prb_first(cfg_prb_first),
+      .cfg_prb_count(cfg_prb_count),
+      .cfg_h_stride (cfg_h_stride),
+      .h_bank_free  (h_bank_free),
+      .cut_valid    (cut_valid),
+      .cut_re       (cut_re),
+      .pick_h       (pick_h),
+      .ret_valid    (ret_valid),
+      .ret_h        (ret_h),
+      .ret_bank     (ret_bank),
+      .ret_err      (ret_err),
+      .h_ready      (h_ready),
+      .h_issued_all (h_issued_all),
+      .h_addr       (h_cur_addr),
+      .h_arlen      (h_arlen),
+      .h_bank       (h_bank),
+      .h_prb        (h_prb),
+      .h_prb_abs    (h_prb_abs),
+      .h_re         (h_re),
+      .h_pos        (h_cur_pos),
+      .fill_idle    (fill_idle),
+      .h_fill_start (h_fill_start),
+      .h_fill_bank  (h_fill_bank),
+      .h_land_valid (h_land_valid),
+      .h_land_bank  (h_land_bank),
+      .h_land_err   (h_land_err)
+  );
 
   gsic_rd_ywin #(
       .AXI_ADDR_W(AXI_ADDR_W)
@@ -603,66 +479,32 @@ module gsic_rd_issue #(
   // Job end and bus idle
   always @* begin
     rd_done_next = job_active_reg && !setup_reg && h_issued_all && y_issued_all && p_issued_all &&
-        e_issued_all && (job_out_reg == {OUT_W{1'b0}}) && (fill_active_reg == 2'b00);
+        e_issued_all && (job_out_reg == {OUT_W{1'b0}}) && fill_idle;
     if (flush || job_start) begin
       rd_done_next = 1'b0;
     end
   end
 
-  assign rd_idle = (out_count_reg == {OUT_W{1'b0}}) && !ar_valid_reg &&
-      (fill_active_reg == 2'b00) && !(job_active_reg && !rd_done_reg);
+  assign rd_idle = (out_count_reg == {OUT_W{1'b0}}) && !ar_valid_reg && fill_idle &&
+      !(job_active_reg && !rd_done_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ar_valid_reg     <= 1'b0;
-      out_count_reg    <= {OUT_W{1'b0}};
-      job_out_reg      <= {OUT_W{1'b0}};
-      job_active_reg   <= 1'b0;
-      setup_reg        <= 1'b0;
-      step_reg         <= {STEP_W{1'b0}};
-      h_prb_reg        <= {PRB_W{1'b0}};
-      h_busy_reg       <= 1'b0;
-      h_rem_reg        <= {CHUNK_W{1'b0}};
-      h_pos_reg        <= {CHUNK_W{1'b0}};
-      h_re_reg         <= {RE_W{1'b0}};
-      claim_reg        <= 2'b00;
-      fill_active_reg  <= 2'b00;
-      fill_issued_reg  <= 2'b00;
-      fill_err_reg     <= 2'b00;
-      fill_count0_reg  <= {OUT_W{1'b0}};
-      fill_count1_reg  <= {OUT_W{1'b0}};
-      land_bank_reg    <= 1'b0;
-      h_fill_start_reg <= 1'b0;
-      h_fill_bank_reg  <= 1'b0;
-      h_land_valid_reg <= 1'b0;
-      h_land_bank_reg  <= 1'b0;
-      h_land_err_reg   <= 1'b0;
-      rd_done_reg      <= 1'b0;
+      ar_valid_reg   <= 1'b0;
+      out_count_reg  <= {OUT_W{1'b0}};
+      job_out_reg    <= {OUT_W{1'b0}};
+      job_active_reg <= 1'b0;
+      setup_reg      <= 1'b0;
+      step_reg       <= {STEP_W{1'b0}};
+      rd_done_reg    <= 1'b0;
     end else begin
-      ar_valid_reg     <= ar_valid_next;
-      out_count_reg    <= out_count_next;
-      job_out_reg      <= job_out_next;
-      job_active_reg   <= job_active_next;
-      setup_reg        <= setup_next;
-      step_reg         <= step_next;
-      h_prb_reg        <= h_prb_next;
-      h_busy_reg       <= h_busy_next;
-      h_rem_reg        <= h_rem_next;
-      h_pos_reg        <= h_pos_next;
-      h_re_reg         <= h_re_next;
-      claim_reg        <= claim_next;
-      fill_active_reg  <= fill_active_next;
-      fill_issued_reg  <= fill_issued_next;
-      fill_err_reg     <= fill_err_next;
-      fill_count0_reg  <= fill_count0_next;
-      fill_count1_reg  <= fill_count1_next;
-      land_bank_reg    <= land_bank_next;
-      h_fill_start_reg <= h_fill_start_next;
-      h_fill_bank_reg  <= h_fill_bank_next;
-      h_land_valid_reg <= h_land_valid_next;
-      h_land_bank_reg  <= h_land_bank_next;
-      h_land_err_reg   <= h_land_err_next;
-      rd_done_reg      <= rd_done_next;
+      ar_valid_reg   <= ar_valid_next;
+      out_count_reg  <= out_count_next;
+      job_out_reg    <= job_out_next;
+      job_active_reg <= job_active_next;
+      setup_reg      <= setup_next;
+      step_reg       <= step_next;
+      rd_done_reg    <= rd_done_next;
     end
   end
 
@@ -673,20 +515,12 @@ module gsic_rd_issue #(
     mul_addend_reg <= mul_addend_next;
     mul_bits_reg   <= mul_bits_next;
     re_per_prb_reg <= re_per_prb_next;
-    h_prb_abs_reg  <= h_prb_abs_next;
-    h_base_reg     <= h_base_next;
-    h_addr_reg     <= h_addr_next;
   end
 
   assign m_axi_arvalid  = ar_valid_reg && run;
   assign m_axi_araddr   = ar_addr_reg;
   assign m_axi_arlen    = {{(AXI_LEN_W - LEN_W) {1'b0}}, ar_len_reg};
   assign desc_req_ready = can_issue;
-  assign h_fill_start   = h_fill_start_reg && run;
-  assign h_fill_bank    = h_fill_bank_reg;
-  assign h_land_valid   = h_land_valid_reg && run;
-  assign h_land_bank    = h_land_bank_reg;
-  assign h_land_err     = h_land_err_reg;
   assign rd_done        = rd_done_reg;
   assign setup          = setup_reg;
 

@@ -601,7 +601,7 @@ bind gsic_rd gsic_rd_checker #(
     .est_fill_set(est_fill_set),
     .out_count(u_issue.out_count_reg),
     .job_out(u_issue.job_out_reg),
-    .fill_active(u_issue.fill_active_reg),
+    .fill_active(u_issue.u_hwin.fill_active_reg),
     .win(u_issue.u_ywin.win_reg),
     .win_limit(u_issue.u_ywin.win_limit_reg),
     .tag_push(tag_push),

@@ -8,6 +8,7 @@ rtl/gsic_rd_ywin.v
 rtl/gsic_rd_pwin.v
 rtl/gsic_rd_pbuf.v
 rtl/gsic_rd_est.v
+rtl/gsic_rd_hwin.v
 rtl/gsic_rd_issue.v
 rtl/gsic_rd.v
 dv/tb/gsic_tb_pkg.sv
