@@ -392,6 +392,12 @@ module gsic_rd_est #(
   // A head beat whose PRB the cut has reached leaves without being offered,
   // unless it was already offered, because est_valid then holds until taken
   wire stop = flush || job_start || !run;
+
+  // Every slot reserved or held, watched by the cover points
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire buf_full = (free_reg == {SLOT_COUNT_W{1'b0}});
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wire head_here = (held_reg != {SLOT_COUNT_W{1'b0}}) && !stop;
   wire head_cut = cut_valid && (slot_re[rd_ptr_reg] >= cut_re);
   wire offer = head_here && (shown_reg || !head_cut);
