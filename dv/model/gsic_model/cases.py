@@ -85,6 +85,11 @@ class Job:
     prior_exp: int = 0
     prior: int = None
     in_place: bool = False
+    # op SOFT: a-priori information per PRB, data symbol and layer
+    # [prb_count, nsym, layers] in place of prior_info, or a function of
+    # (rng, bits [REs, sum of Qm], qam) that returns the prior codes
+    prior_quality: object = None
+    prior_codes: object = None
 
     def __post_init__(self):
         if self.qam is None:
@@ -152,6 +157,110 @@ def modulate(rng, qam, count):
     """Random bits [count, Qm] (b0 first) and their unit-power symbols [count]."""
     bits = rng.integers(0, 2, count * QAM_BITS[qam])
     return bits.reshape(count, QAM_BITS[qam]), np.asarray(nrSymbolModulate(bits, MOD_NAMES[qam]), complex)
+
+
+# Priors shaped per PRB, data symbol and layer
+
+def shaped_llrs(rng, bits, desc, quality):
+    """Natural-unit LLRs of the job's bits [REs, sum of Qm] with an a-priori
+    information per PRB, data symbol and layer, quality [prb_count, nsym,
+    layers]. 1 gives perfect priors and 0 none."""
+    quality = np.broadcast_to(np.asarray(quality, dtype=float), (desc.prb_count, desc.nsym, desc.layers))
+    edges = np.cumsum([0] + [QAM_BITS[code] for code in desc.layer_qam()])
+    llr = np.zeros(bits.shape)
+    for prb in range(desc.prb_count):
+        for symbol in range(desc.nsym):
+            first = (prb * desc.nsym + symbol) * RE_PER_PRB
+            rows = slice(first, first + RE_PER_PRB)
+            for layer in range(desc.layers):
+                part = (rows, slice(edges[layer], edges[layer + 1]))
+                llr[part] = priors.gaussian_priors(bits[part], quality[prb, symbol, layer], rng)
+    return llr
+
+
+def code_blocks(nsym, blocks=4):
+    """The data symbols cut into min(blocks, nsym) code blocks of whole
+    symbols, the shorter blocks first, as ranges. NR maps a layer's bits
+    frequency-first, so each code block fills whole symbols in every PRB."""
+    blocks = min(blocks, nsym)
+    sizes = [nsym // blocks + (block >= blocks - nsym % blocks) for block in range(blocks)]
+    edges = np.cumsum([0] + sizes)
+    return [range(edges[block], edges[block + 1]) for block in range(blocks)]
+
+
+def code_block_quality(rng, nsym, layers, shape):
+    """Quality [nsym, layers] of 1 on the decoded code blocks and 0 on the
+    others, the block drawn per layer: one block decoded ("quarter") or
+    every block but one ("three quarters")."""
+    spans = code_blocks(nsym)
+    quality = np.zeros((nsym, layers))
+    for layer in range(layers):
+        chosen = int(rng.integers(len(spans)))
+        for block, span in enumerate(spans):
+            if (block == chosen) == (shape == "quarter"):
+                quality[list(span), layer] = 1.0
+    return quality
+
+
+# The estimate read of op SOFT (interface specification, Estimate read)
+
+def sample_runs(nsym):
+    """(first RE within the PRB, REs) of the min(nsym, 4) sample runs."""
+    count = min(nsym, 4)
+    length = RE_PER_PRB // count
+    return [(RE_PER_PRB * (run * nsym // count) + run * length, length) for run in range(count)]
+
+
+def sample_run_beats(desc, index):
+    """Beat indices of the prior stream that each sample run of the job's PRB
+    `index` reads, as one range per run."""
+    width = desc.llr_bytes_per_re()
+    first_re = RE_PER_PRB * desc.nsym * index
+    return [range((first_re + first) * width // BEAT_BYTES,
+                  ((first_re + first + length) * width - 1) // BEAT_BYTES + 1)
+            for first, length in sample_runs(desc.nsym)]
+
+
+def sample_reads(desc):
+    """How many sample runs read each beat of the stream, by beat address,
+    per PRB of the job: a list of {beat: runs}. Worked out here from the
+    interface specification, apart from txn.estimate_reads."""
+    stream = txn.prior_beats(desc)
+    counts = []
+    for index in range(desc.prb_count):
+        reads = {}
+        for run in sample_run_beats(desc, index):
+            for beat in run:
+                reads[stream[beat]] = reads.get(stream[beat], 0) + 1
+        counts.append(reads)
+    return counts
+
+
+def expected_cut(desc, windows):
+    """The job's read cut worked out from the interface specification, not
+    from the model: the lowest over the H and y errors, every prior beat
+    with an error (at the first RE with a byte in it) and every estimate run
+    with an error beat (at the first RE of its PRB). Returns (RE, absolute
+    PRB) or None."""
+    per_prb = RE_PER_PRB * desc.nsym
+    width = desc.llr_bytes_per_re()
+    cut = None
+    found = txn.read_cut(descriptor_variant(desc, op=OP_MMSE, prior=0, prior_exp=0), windows)
+    if found is not None:
+        cut = found[0]
+    for index, beat in enumerate(txn.prior_beats(desc)):
+        if any(window.hits(beat) for window in windows):
+            candidate = index * BEAT_BYTES // width
+            if candidate < desc.re_total() and (cut is None or candidate < cut):
+                cut = candidate
+    for index, reads in enumerate(sample_reads(desc)):
+        if any(window.hits(beat) for window in windows for beat in reads):
+            candidate = index * per_prb
+            if cut is None or candidate < cut:
+                cut = candidate
+    if cut is None:
+        return None
+    return cut, desc.prb_first + cut // per_prb
 
 
 # The case builder
@@ -314,18 +423,28 @@ class Case:
                           h_stride=h_stride, llr=llr_base, tag=tag)
         self.bits[id(desc)] = np.concatenate(bits)
         if job.op == OP_SOFT:
-            self.place_priors(desc, job.prior_info, job.prior_exp, job.prior, job.in_place)
+            self.place_priors(desc, job.prior_info, job.prior_exp, job.prior, job.in_place,
+                              job.prior_quality, job.prior_codes)
         self.work_cycles += self.job_cycles(desc)
         return desc
 
-    def place_priors(self, desc, information, prior_exp=0, prior=None, in_place=False):
+    def place_priors(self, desc, information, prior_exp=0, prior=None, in_place=False, quality=None,
+                     codes=None):
         """Write the priors of desc's transmitted bits at a-priori information
-        `information`, coded at prior_exp, and point desc at them. In place
-        they sit in the LLR buffer, which then starts with them."""
+        `information`, or at `quality` per PRB, symbol and layer, coded at
+        prior_exp, or the codes that `codes` returns, and point desc at them.
+        In place they sit in the LLR buffer, which then starts with them."""
         rng = np.random.default_rng([self.seed, 0x50F7, self.prior_count])
         self.prior_count += 1
-        llr = priors.gaussian_priors(self.bits[id(desc)], information, rng)
-        stream = priors.quantize(llr, -prior_exp).astype(np.int8).tobytes()
+        bits = self.bits[id(desc)]
+        if codes is not None:
+            stream = np.asarray(codes(rng, bits, desc.layer_qam()), dtype=np.int8).tobytes()
+        else:
+            if quality is None:
+                llr = priors.gaussian_priors(bits, information, rng)
+            else:
+                llr = shaped_llrs(rng, bits, desc, quality)
+            stream = priors.quantize(llr, -prior_exp).astype(np.int8).tobytes()
         size = round_up(len(stream), BEAT_BYTES)
         if in_place:
             base = desc.llr
@@ -339,7 +458,8 @@ class Case:
         desc.prior_exp = prior_exp
         return stream
 
-    def second_pass(self, first, information, prior_exp=0, prior=None, in_place=False, llr=None, tag=None):
+    def second_pass(self, first, information, prior_exp=0, prior=None, in_place=False, llr=None, tag=None,
+                    quality=None, codes=None):
         """A SOFT descriptor on the slot of the earlier descriptor `first`, with
         the decoder's output standing in as priors drawn from first's bits."""
         desc = descriptor_variant(first, op=OP_SOFT)
@@ -349,7 +469,7 @@ class Case:
             self.region(desc.llr, size, "rw")
         desc.tag = tag if tag is not None else 0x200 + self.prior_count
         self.bits[id(desc)] = self.bits[id(first)]
-        self.place_priors(desc, information, prior_exp, prior, in_place)
+        self.place_priors(desc, information, prior_exp, prior, in_place, quality, codes)
         self.work_cycles += self.job_cycles(desc)
         return desc
 
@@ -546,6 +666,7 @@ class Case:
         return 200_000 + 4 * self.work_cycles + self.delay_cycles
 
     def write_files(self, out):
+        self.check_soft_cuts()
         os.makedirs(out, exist_ok=True)
         kept = self.preloaded_beats()
         with open(os.path.join(out, "memory.hex"), "w") as handle:
@@ -632,6 +753,21 @@ class Case:
     def soft_jobs(self):
         return [job for job in self.block.jobs
                 if job.result is not None and job.desc is not None and job.desc.op == OP_SOFT]
+
+    def check_soft_cuts(self):
+        """The model's read cut of every SOFT job against expected_cut(), which
+        works it out from the interface specification alone."""
+        for job in self.soft_jobs():
+            if job.cut_by_reset:
+                continue
+            desc = job.desc
+            cut = expected_cut(desc, self.rd_errors)
+            expected = (desc.re_total(), 0) if cut is None else cut
+            if (job.result.re_count, job.result.fail_prb) != expected:
+                raise txn.ModelError(
+                    f"case {self.name}: the model cuts SOFT job tag {desc.tag:x} at RE {job.result.re_count} "
+                    f"(fail_prb {job.result.fail_prb}), the read errors at RE {expected[0]} "
+                    f"(fail_prb {expected[1]})")
 
     def prior_read_counts(self):
         """(base, bytes, least, most) runs of prior beats with the number of
@@ -1918,9 +2054,14 @@ def _flush_wstrb(b):
     b.settle_checks()
 
 
-def fence_past_cut(b, desc):
-    """Fence every beat of the job that holds only REs at or past its read cut."""
-    cut, _ = txn.read_cut(desc, b.rd_errors)
+def fence_past_cut(b, desc, cut=None):
+    """Fence every beat of the job that holds only REs at or past its read cut,
+    or past `cut` where the first error beat to land may set a higher cut
+    than the job's. The estimate read of a PRB that starts before the cut
+    may come after the error beat and read sample runs past it, so those
+    beats stay open."""
+    if cut is None:
+        cut, _ = expected_cut(desc, b.rd_errors)
     per_prb = desc.nsym * RE_PER_PRB
     re_size = desc.ant * 4
     fences = []
@@ -1934,7 +2075,6 @@ def fence_past_cut(b, desc):
             if base_re + symbol * RE_PER_PRB + beat // re_size >= cut:
                 fences.append((addr + beat, BEAT_BYTES))
     if desc.op == OP_SOFT:
-        # the sample runs of a PRB that starts before the cut may still be read
         estimated = txn.estimate_reads(desc, 0, -(-cut // per_prb))
         for index, beat in enumerate(txn.prior_beats(desc)):
             if index * BEAT_BYTES >= cut * desc.llr_bytes_per_re() and beat not in estimated:
@@ -2390,12 +2530,33 @@ def same_llrs(b, mmse, soft, re_count=None):
         raise ValueError(f"case {b.name}: the model's SOFT LLRs with zero priors differ from its MMSE LLRs")
 
 
-def prior_error(b, desc, beat_index, resp="slverr"):
-    """An error on beat i of desc's prior stream."""
-    b.rd_error(txn.prior_beats(desc)[beat_index], BEAT_BYTES, resp)
+def prior_only_beat(b, desc, beat_index):
+    """The address of beat i of desc's prior stream, which no sample run may
+    read. The memory answers every read of a beat with its error, so an
+    error on a beat that a sample run also reads cuts at the first RE of the
+    run's PRB as well, and the cut would no longer be the prior stream's."""
+    beat = txn.prior_beats(desc)[beat_index]
+    if any(beat in reads for reads in sample_reads(desc)):
+        raise ValueError(f"case {b.name}: prior beat {beat_index} at {beat:#x} is also read by the estimate read")
+    return beat
 
 
-for _nsym, _seed in ((1, 500), (5, 501), (14, 502)):
+def prior_error(b, desc, beat_index, resp="slverr", estimate=False):
+    """An error on beat i of desc's prior stream, on a beat that holds no
+    sample unless `estimate` allows it."""
+    beat = txn.prior_beats(desc)[beat_index] if estimate else prior_only_beat(b, desc, beat_index)
+    b.rd_error(beat, BEAT_BYTES, resp)
+
+
+def estimate_error(b, desc, index, run, beat=0, resp="slverr"):
+    """An error on beat `beat` of sample run `run` of the job's PRB `index`.
+    Returns the stream index of the beat."""
+    stream_index = sample_run_beats(desc, index)[run][beat]
+    b.rd_error(txn.prior_beats(desc)[stream_index], BEAT_BYTES, resp)
+    return stream_index
+
+
+for _nsym, _seed in ((1, 500), (3, 559), (5, 501), (14, 502)):
     def _build(b, nsym=_nsym):
         first, second = first_and_second_pass(b, Job(op=OP_MMSE, layers=4, qam=MOD_MIX4, prb_count=3,
                                                      prb_first=20, nsym=nsym), 0.0)
@@ -2434,24 +2595,39 @@ def soft_straddle_job(b, **changes):
     return b.add_job(Job(**options))
 
 
-@case("soft_err_prior_straddle", 504, "SOFT 64x4 with B = 24: SLVERR on prior beat 7, whose first RE 37 began in "
-      "beat 6: ERR_RD, re_count 37, LLR bytes 0 to 887 written, no read at or past the cut later than two cycles "
-      "after the error beat, then a clean SOFT job", **SOFT_RELEASE)
+# Beat 7 of this stream also holds the second sample run of PRB 0, REs 39
+# to 41, so an error on every read of it cuts at RE 0. Beat 5 holds no
+# sample and cuts at RE 26, which begins in beat 4 (the interface
+# specification's example).
+STRADDLE_BEAT = 5
+STRADDLE_CUT = 26
+
+
+@case("soft_err_prior_straddle", 504, "SOFT 64x4 with B = 24: SLVERR on prior beat 5, whose first RE 26 began in "
+      "beat 4: ERR_RD, re_count 26, LLR bytes 0 to 623 written, no read at or past the cut later than two "
+      "cycles after the error beat, then a clean SOFT job", **SOFT_RELEASE)
 def _soft_err_prior_straddle(b):
     b.declare_rings()
     bad = soft_straddle_job(b)
     good = soft_straddle_job(b, prb_count=1, prb_first=100)
-    fenced_error(b, bad, good, txn.prior_beats(bad)[7], "slverr")
+    # The cut starts a y burst, so that no y burst holds REs on both sides of it
+    symbol, subcarrier = divmod(STRADDLE_CUT, RE_PER_PRB)
+    chunk, size = txn.y_chunk(bad, bad.prb_first, symbol)
+    if chunk + subcarrier * bad.ant * 4 not in [start for start, _ in txn.bursts(chunk, size // BEAT_BYTES)]:
+        raise ValueError(f"case {b.name}: RE {STRADDLE_CUT} does not start a y burst")
+    fenced_error(b, bad, good, prior_only_beat(b, bad, STRADDLE_BEAT), "slverr")
+    if b.expect_cpl[0].re_count != STRADDLE_CUT:
+        raise ValueError(f"case {b.name}: the model does not cut at RE {STRADDLE_CUT}")
 
 
-@case("soft_err_prior_and_h", 505, "SOFT 64x4 with B = 24: a prior error at RE 37 and an H error on the second "
+@case("soft_err_prior_and_h", 505, "SOFT 64x4 with B = 24: a prior error at RE 26 and an H error on the second "
       "PRB (RE 144) in one job, the prior cut wins; then an H error on the second PRB and a prior error at "
       "RE 213, the H cut wins", **SOFT_RELEASE)
 def _soft_err_prior_and_h(b):
     b.declare_rings()
     prior_first = soft_straddle_job(b)
     h_first = soft_straddle_job(b, prb_first=60, prior_info=0.5)
-    for desc, beat in ((prior_first, 7), (h_first, 40)):
+    for desc, beat in ((prior_first, STRADDLE_BEAT), (h_first, 40)):
         addr, _ = txn.h_chunk(desc, desc.prb_first + 1)
         b.rd_error(addr + BEAT_BYTES, BEAT_BYTES, "decerr")
         prior_error(b, desc, beat)
@@ -2691,15 +2867,19 @@ def _soft_b6_twice(b):
     b.settle_checks()
 
 
-@case("soft_err_prior_b2", 528, "SOFT 64x1 QPSK at nsym 1 (B = 2, 64 REs a prior beat): SLVERR on prior beat 1 "
-      "(re_count 64, fail_prb prb_first + 5), then on beat 3 in a second job (re_count 192, fail_prb "
-      "prb_first + 16) (DR-21)", **SOFT_RELEASE)
+@case("soft_err_prior_b2", 528, "SOFT 64x1 QPSK at nsym 1 (B = 2, 64 REs a prior beat): SLVERR on prior beat 1, "
+      "which the estimate read of PRB 5 also reads (re_count 60, fail_prb prb_first + 5), then on beat 3 in a "
+      "second job (re_count 192, fail_prb prb_first + 16) (DR-21)", **SOFT_RELEASE)
 def _soft_err_prior_b2(b):
     b.declare_rings()
     jobs = [b.add_job(Job(op=OP_SOFT, layers=1, nsym=1, prb_count=20, prb_first=first, prior_info=0.9))
             for first in (10, 40)]
+    # At nsym 1 the sample run is the whole PRB, so every prior beat is also
+    # an estimate beat, and the estimate read of PRB 5 cuts the first job at
+    # RE 60, below the prior cut at RE 64. PRB 16 starts at RE 192, where
+    # both reads cut the second job.
     for desc, beat in zip(jobs, (1, 3)):
-        prior_error(b, desc, beat)
+        prior_error(b, desc, beat, estimate=True)
     good = b.add_job(Job(op=OP_SOFT, layers=1, nsym=1, prb_count=6, prb_first=100, prior_info=0.5))
     b.start()
     b.setup()
@@ -2805,7 +2985,7 @@ def _soft_err_prior_decerr(b):
                         prior_info=0.9))
     good = b.add_job(Job(op=OP_SOFT, ant=16, layers=8, qam=[QAM_64] * 8, nsym=5, prb_count=1, prb_first=100,
                          prior_info=0.5))
-    fenced_error(b, bad, good, txn.prior_beats(bad)[20], "decerr")
+    fenced_error(b, bad, good, prior_only_beat(b, bad, 20), "decerr")
 
 
 def y_held_job(b, **changes):
@@ -2863,6 +3043,376 @@ def _soft_qreset(b):
       "doorbell in the first cycle after reset, then a clean SOFT job", **SOFT_RELEASE)
 def _soft_reset(b):
     reset_in_mid_job(b, 64, OP_SOFT, **SOFT_Q256)
+
+
+# Op SOFT of release 1.2: the filter built from the priors and the estimate read
+
+def model_traces(b, desc):
+    """The model's trace of every PRB of a SOFT job, from the case's initial memory."""
+    from gsic_model import numerics
+    per_prb = desc.nsym * RE_PER_PRB
+    traces = []
+    for index in range(desc.prb_count):
+        h, y = txn.job_inputs(desc, b.init, desc.prb_first + index, per_prb)
+        codes = txn.job_priors(desc, b.init, index * per_prb, per_prb)
+        _, trace = numerics.detect_prb(h, y, desc.sigma2, "SOFT", desc.layer_qam(), trace=True, priors=codes,
+                                       prior_exp=desc.prior_exp)
+        traces.append(trace)
+    return traces
+
+
+def group_d(b, descs):
+    """D of every group and layer of the SOFT jobs, in (18, 12)."""
+    values = []
+    for desc in descs:
+        for trace in model_traces(b, desc):
+            values += [int(d) for group in trace["groups"] for d in group["D"][:desc.layers]]
+    return np.array(values)
+
+
+def expect_cut(b, position, re_count, prb):
+    """The completion at `position` of the case has ERR_RD with this cut, worked
+    out by hand in the case."""
+    cpl = b.expect_cpl[position]
+    if (cpl.status, cpl.re_count, cpl.fail_prb) != (txn.ST_ERR_RD, re_count, prb):
+        raise ValueError(f"case {b.name}: completion {position} has status {cpl.status}, re_count "
+                         f"{cpl.re_count} and fail_prb {cpl.fail_prb}, expected ERR_RD, {re_count} and {prb}")
+
+
+def prior_quality_per_prb(b, prb_count, nsym, layers):
+    """A-priori information drawn per PRB and layer, and for a third of the
+    PRBs per code block, so that the estimate changes from PRB to PRB."""
+    rng = np.random.default_rng([b.seed, 0xB4A2])
+    levels = np.array([0.0, 0.3, 0.6, 0.9, 1.0])
+    quality = np.empty((prb_count, nsym, layers))
+    for prb in range(prb_count):
+        if rng.random() < 1 / 3:
+            quality[prb] = code_block_quality(rng, nsym, layers, ("quarter", "three quarters")[prb % 2])
+        else:
+            quality[prb] = levels[rng.integers(0, len(levels), layers)][None, :]
+    return quality
+
+
+@case("soft_vbar_per_prb", 560, "SOFT 64x4 256-QAM over 273 PRB with a prior quality drawn per PRB and layer, "
+      "read latency drawn per burst from 80 to 120 cycles and 20% backpressure: every PRB's LLR scales use "
+      "its own estimate (DR-23)", rd_latency=80, **SOFT_RELEASE)
+def _soft_vbar_per_prb(b):
+    b.rd_latency_max = 120
+    quality = prior_quality_per_prb(b, 273, 12, 4)
+    simple(b, [Job(op=OP_SOFT, layers=4, qam=[QAM_256] * 4, prb_count=273, prior_quality=quality)])
+    estimates = {tuple(int(value) for value in trace["vc"]) for trace in model_traces(b, b.soft_jobs()[0].desc)}
+    if len(estimates) < 100:
+        raise ValueError(f"case {b.name}: only {len(estimates)} different estimates over 273 PRB")
+
+
+def load_exp_case(b, ant):
+    """SOFT with perfect priors at 0 dB: the loads, 16 times sigma2, set the
+    block exponent of the job's first PRB, which the Gram must wait for."""
+    b.declare_rings()
+    desc = b.add_job(Job(op=OP_SOFT, ant=ant, layers=16, qam=[QAM_256] * 16, prb_count=3, nsym=4, prior_info=1.0,
+                         snr_db=0.0))
+    b.start()
+    b.setup()
+    b.run([desc])
+    b.settle_checks()
+    from gsic_model import numerics
+    trace = model_traces(b, desc)[0]
+    _, k_sigma2, _, _ = numerics.normalize_gram(trace["G_raw"], desc.sigma2)
+    if trace["k"] <= k_sigma2:
+        raise ValueError(f"case {b.name}: the loads do not raise the first PRB's exponent ({trace['k']})")
+
+
+@case("soft_load_exp_64x16", 561, "SOFT 64x16 256-QAM, perfect priors at 0 dB over 3 PRB: the loads set the "
+      "exponent of the first PRB, two above G + sigma2 alone (DR-25)", **SOFT_RELEASE)
+def _soft_load_exp_64(b):
+    load_exp_case(b, 64)
+
+
+@case("soft_load_exp_16x16", 562, "SOFT 16x16 256-QAM, perfect priors at 0 dB over 3 PRB: the loads set the "
+      "exponent of the first PRB, three above G + sigma2 alone (DR-25)", **SOFT_RELEASE)
+def _soft_load_exp_16(b):
+    load_exp_case(b, 16)
+
+
+def symshape_case(b, nsym):
+    """Priors shaped as code blocks, one block decoded and every block but
+    one, on two layers with the same channel and on Rayleigh channels. At
+    nsym 1 a PRB has one symbol, so the layers differ instead. D must reach
+    its clamp and go below 1, and above 1 where a PRB has several symbols."""
+    rng = np.random.default_rng([b.seed, 0x5E5])
+    b.declare_rings()
+    jobs = []
+    for number, (ant, qam, channel) in enumerate(((64, QAM_16, "identical"), (16, QAM_QPSK, "identical"),
+                                                  (32, QAM_64, "rayleigh"))):
+        for shape in ("quarter", "three quarters"):
+            if nsym == 1:
+                quality = rng.integers(0, 2, (1, 16)).astype(float)
+                if shape == "quarter":
+                    quality[0, :2] = 1.0
+            else:
+                quality = code_block_quality(rng, nsym, 16, shape)
+            jobs.append(b.add_job(Job(op=OP_SOFT, ant=ant, layers=16, qam=[qam] * 16, nsym=nsym, prb_count=2,
+                                      prb_first=20 * number, snr_db=30.0, channel=channel,
+                                      prior_quality=quality[None])))
+    b.start()
+    b.setup()
+    b.run(jobs)
+    b.settle_checks()
+    values = group_d(b, jobs)
+    reached = {"at the clamp": np.any(values == D_CLAMP), "below 1": np.any((values > D_CLAMP) & (values < D_UNIT)),
+               "above 1": np.any(values > D_UNIT)}
+    if nsym == 1:
+        reached.pop("above 1")
+    missed = [name for name, hit in reached.items() if not hit]
+    if missed:
+        raise ValueError(f"case {b.name}: D is never {', '.join(missed)}")
+
+
+# D in (18, 12): 1 and the clamp of 1/8
+D_UNIT = 4096
+D_CLAMP = 512
+
+for _nsym, _seed in ((1, 563), (3, 564), (5, 565), (14, 566)):
+    case(f"soft_symshape_n{_nsym}", _seed, f"SOFT at nsym {_nsym} with priors shaped as code blocks (a quarter and "
+         "three quarters of the symbols perfect, the rest zero) on 64x16 16-QAM and 16x16 QPSK with two layers "
+         "on one channel and on 32x16 64-QAM: short groups, D below and above 1 and at its clamp (DR-26)",
+         **SOFT_RELEASE)(lambda b, nsym=_nsym: symshape_case(b, nsym))
+
+
+for _nsym, _seed in ((1, 567), (3, 568), (5, 569), (14, 570)):
+    case(f"soft_perfect_nsym{_nsym}", _seed, f"SOFT 64x4 with 256-, 64-, 16-QAM and QPSK, perfect priors (+-127), "
+         f"3 PRB of {_nsym} symbol(s): every estimate at its clamp", **SOFT_RELEASE)(
+        lambda b, nsym=_nsym: simple(b, [Job(op=OP_SOFT, layers=4, qam=MOD_MIX4, prb_count=3, prb_first=30,
+                                             nsym=nsym, prior_info=1.0)]))
+
+
+def outer_codes(rng, bits, qam):
+    """Priors sure of every bit but the two sign bits, toward the outer
+    points, so that E|x|^2 and v exceed 1 on the layers above QPSK; the signs
+    have no information. The other layers get consistent priors at 0.9."""
+    codes = np.empty(bits.shape, dtype=np.int64)
+    column = 0
+    for code in qam:
+        width = QAM_BITS[code]
+        part = slice(column, column + width)
+        if code == QAM_QPSK:
+            codes[:, part] = priors.quantize(priors.gaussian_priors(bits[:, part], 0.9, rng))
+        else:
+            codes[:, part] = -priors.LLR_LIMIT
+            codes[:, column:column + 2] = 0
+        column += width
+    return codes
+
+
+@case("soft_v_over_one", 571, "SOFT 64x8 with every modulation twice, priors sure of the outer points and "
+      "silent on the signs, so that v exceeds 1 and is held at 1 on the 16-, 64- and 256-QAM layers",
+      **SOFT_RELEASE)
+def _soft_v_over_one(b):
+    from gsic_model import numerics
+    descs = simple(b, [Job(op=OP_SOFT, layers=8, qam=MOD_MIX4 * 2, prb_count=3, prb_first=40, prior_codes=outer_codes)])
+    desc = descs[0]
+    codes = txn.job_priors(desc, b.init, 0, desc.re_total())
+    edges = np.cumsum([0] + [QAM_BITS[code] for code in desc.layer_qam()])
+    for layer, code in enumerate(desc.layer_qam()):
+        if code == QAM_QPSK:
+            continue
+        _, _, parts = numerics.soft_symbols(codes[:, edges[layer]:edges[layer + 1]], code, desc.prior_exp)
+        frac = max(7, 2 * numerics.X8_FRAC[code])
+        exact = numerics.rnd_arr(parts["vs"] * numerics.INV_N[code], frac + 9)
+        if not np.all(exact > numerics.V_ONE):
+            raise ValueError(f"case {b.name}: v of layer {layer} does not exceed 1")
+
+
+def est_error_job(b, **changes):
+    """SOFT 64x4 with 256-, 256-, 64-QAM and QPSK (B = 24) over 4 PRB of 4
+    symbols: the sample runs of a PRB start at REs 0, 15, 30 and 45 of it."""
+    options = dict(op=OP_SOFT, layers=4, qam=[QAM_256, QAM_256, QAM_64, QAM_QPSK], prb_count=4, nsym=4,
+                   prior_info=0.9)
+    options.update(changes)
+    return b.add_job(Job(**options))
+
+
+@case("soft_err_est", 572, "SOFT 64x4 with B = 24 over 4 PRB of 12 symbols: SLVERR on the first beat of the third "
+      "sample run of PRB 2 (stream beat 68, first RE 362), which cuts at RE 288, the first of PRB 2: ERR_RD, "
+      "re_count 288, fail_prb prb_first + 2, no read of PRB 3 after the error beat, then a clean SOFT job",
+      **SOFT_RELEASE)
+def _soft_err_est(b):
+    b.declare_rings()
+    bad = est_error_job(b, nsym=12, prb_first=30)
+    good = est_error_job(b, nsym=12, prb_count=1, prb_first=100, prior_info=0.5)
+    beat = estimate_error(b, bad, 2, 2)
+    if beat != 68:
+        raise ValueError(f"case {b.name}: the third run of PRB 2 starts in beat {beat}")
+    # The prior stream's read of the beat may land first and cut at RE 362,
+    # so the fences start at the next PRB
+    fence_past_cut(b, bad, 3 * RE_PER_PRB * bad.nsym)
+    b.start()
+    b.setup()
+    b.run([bad, good], batch=1)
+    covered(b, "rd_cut_fenced")
+    covered(b, "estimate_error_beat")
+    b.settle_checks()
+    expect_cut(b, 0, 288, bad.prb_first + 2)
+
+
+@case("soft_err_est_vs", 573, "SOFT 64x4 with B = 24 over 4 PRB of 4 symbols, six jobs each with an estimate error "
+      "and one other read error: against an H error the estimate cut wins at RE 96 and loses at RE 48, "
+      "against a y error it wins at RE 96 and loses at RE 68, and against a prior error it loses at RE 53 and "
+      "wins at RE 48; then a clean SOFT job", **SOFT_RELEASE)
+def _soft_err_est_vs(b):
+    b.declare_rings()
+    jobs = [est_error_job(b, prb_first=20 * number) for number in range(6)]
+    expected = []
+    # estimate error on the second run of PRB p: stream beat 9 p + 2, first RE 48 p + 10
+    for desc, prb in zip(jobs, (2, 3, 2, 2, 2, 1)):
+        estimate_error(b, desc, prb, 1)
+    b.rd_error(txn.h_chunk(jobs[0], jobs[0].prb_first + 3)[0], BEAT_BYTES, "decerr")
+    expected.append(96)
+    b.rd_error(txn.h_chunk(jobs[1], jobs[1].prb_first + 1)[0] + BEAT_BYTES, BEAT_BYTES, "slverr")
+    expected.append(48)
+    # y errors on RE 29 of PRB 2 (symbol 2, subcarrier 5) and RE 20 of PRB 1
+    b.rd_error(txn.y_chunk(jobs[2], jobs[2].prb_first + 2, 2)[0] + 5 * 256, BEAT_BYTES, "slverr")
+    expected.append(96)
+    b.rd_error(txn.y_chunk(jobs[3], jobs[3].prb_first + 1, 1)[0] + 8 * 256 + BEAT_BYTES, BEAT_BYTES, "decerr")
+    expected.append(68)
+    # prior errors on beat 10 (first RE 53, in PRB 1) and beat 22 (first RE 117, in PRB 2)
+    prior_error(b, jobs[4], 10)
+    expected.append(10 * BEAT_BYTES // 24)
+    prior_error(b, jobs[5], 22)
+    expected.append(48)
+    good = est_error_job(b, prb_count=1, prb_first=200, prior_info=0.5)
+    b.start()
+    b.setup()
+    b.run(jobs + [good], batch=1)
+    b.settle_checks()
+    for position, (desc, cut) in enumerate(zip(jobs, expected)):
+        expect_cut(b, position, cut, desc.prb_first + cut // 48)
+
+
+@case("soft_err_est_shared", 574, "SLVERR on beats that both reads take: beat 27 of a B = 24 stream at nsym 12, "
+      "the first sample run of PRB 1 (both cut at RE 144); beat 1 of one QPSK layer at nsym 4 (B = 2), which "
+      "sample runs of PRBs 1 and 2 share (the estimate of PRB 1 cuts at RE 48, below the prior cut at RE 64); "
+      "and beat 11 of B = 24 at nsym 5, whose first RE 58 lies in PRB 0 while it holds the first run of PRB 1 "
+      "(the prior cut wins); then a clean SOFT job", **SOFT_RELEASE)
+def _soft_err_est_shared(b):
+    b.declare_rings()
+    spec = est_error_job(b, nsym=12, prb_count=3, prb_first=10)
+    narrow = b.add_job(Job(op=OP_SOFT, layers=1, nsym=4, prb_count=6, prb_first=40, prior_info=0.9))
+    straddle = est_error_job(b, nsym=5, prb_count=3, prb_first=70)
+    for desc, beat in ((spec, 27), (narrow, 1), (straddle, 11)):
+        prior_error(b, desc, beat, estimate=True)
+    good = est_error_job(b, prb_count=1, prb_first=200, prior_info=0.5)
+    b.start()
+    b.setup()
+    b.run([spec, narrow, straddle, good], batch=1)
+    covered(b, "estimate_error_beat")
+    covered(b, "estimate_shared_beat")
+    b.settle_checks()
+    for position, (desc, cut) in enumerate(((spec, 144), (narrow, 48), (straddle, 58))):
+        expect_cut(b, position, cut, desc.prb_first + cut // (RE_PER_PRB * desc.nsym))
+
+
+def est_open_job(b):
+    """SOFT 64x4 256-QAM (B = 32) over 40 PRB of 12 symbols, its stream aligned
+    to 4 KB so that every prior burst has 4 beats, while every estimate burst
+    (a run of 3 REs, 96 bytes) has 1 or 2."""
+    desc = b.add_job(Job(op=OP_SOFT, layers=4, qam=[QAM_256] * 4, prb_count=40, prior_info=0.9))
+    if any(beats != 4 for _, beats in txn.prior_bursts(desc)):
+        raise ValueError(f"case {b.name}: a prior burst of fewer than 4 beats")
+    if any(beats > 2 for index in range(desc.prb_count) for _, beats in txn.estimate_bursts(desc, index)):
+        raise ValueError(f"case {b.name}: an estimate burst of more than 2 beats")
+    return desc
+
+
+def estimate_reads_open_at_reset(b, desc):
+    """reads_open_at_reset over the stream for bursts of 1 or 2 beats, which
+    only the estimate read issues."""
+    b.fw.append(f"reads_open_at_reset {desc.prior:x} {len(txn.prior_beats(desc)) * BEAT_BYTES:x} 2")
+
+
+@case("soft_qreset_est_open", 575, "queue reset in mid-job of SOFT 64x4 256-QAM, written as an estimate burst is "
+      "issued, with that estimate read outstanding, then a clean SOFT job", **SOFT_RELEASE)
+def _soft_qreset_est_open(b):
+    b.declare_rings()
+    long_job = est_open_job(b)
+    clean = b.add_job(Job(op=OP_SOFT, layers=4, qam=[QAM_256] * 4, prb_count=2, prb_first=200, prior_info=0.5))
+    b.start()
+    b.setup()
+    b.submit([long_job])
+    estimate_reads_open_at_reset(b, long_job)
+    b.wait_write_beats(32)
+    b.qreset(event="reads_open_issued")
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_IDLE)
+    b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    b.next_index = 0
+    b.run([clean])
+    b.settle_checks()
+
+
+@case("soft_reset_est_open", 576, "rst_n in mid-job of SOFT 64x4 256-QAM, pulsed as an estimate burst is issued, "
+      "with that estimate read outstanding, then a clean SOFT job", **SOFT_RELEASE)
+def _soft_reset_est_open(b):
+    b.declare_rings()
+    long_job = est_open_job(b)
+    clean = b.add_job(Job(op=OP_SOFT, layers=4, qam=[QAM_256] * 4, prb_count=2, prb_first=200, prior_info=0.5))
+    b.start()
+    b.setup()
+    b.submit([long_job])
+    estimate_reads_open_at_reset(b, long_job)
+    b.wait_write_beats(32)
+    b.fw.append("wait_event reads_open_issued")
+    b.reset(20)
+    b.write_desc(0, clean)
+    b.next_index = 1
+    b.setup(check_id=False)
+    b.doorbell(1)
+    b.wait_cpl(1)
+    b.settle_checks()
+
+
+@case("soft_est_4k", 577, "SOFT with sample runs across 4 KB boundaries: 64x4 with every modulation at nsym 1 "
+      "and 2, streams 1 to 4 beats below a boundary, and 16x16 256-QAM at nsym 12, whose runs of 3 beats "
+      "cross one: estimate bursts cut at 4 KB", **SOFT_RELEASE)
+def _soft_est_4k(b):
+    b.declare_rings()
+    jobs = []
+    for number, (nsym, below) in enumerate(((1, 1), (1, 2), (2, 3), (2, 4))):
+        base = b.alloc(2 * PAGE) + PAGE - below * BEAT_BYTES
+        jobs.append(b.add_job(Job(op=OP_SOFT, layers=4, qam=MOD_MIX4, prb_count=3, nsym=nsym,
+                                  prb_first=10 * number, prior_info=0.9, prior=base)))
+    base = b.alloc(2 * PAGE) + PAGE - 2 * BEAT_BYTES
+    jobs.append(b.add_job(Job(op=OP_SOFT, ant=16, layers=16, qam=[QAM_256] * 16, prb_count=2, prb_first=80,
+                              snr_db=30.0, prior_info=0.5, prior=base)))
+    for desc in jobs:
+        if not any(len(txn.bursts(address, beats)) > 1 for index in range(desc.prb_count)
+                   for address, beats in [(txn.prior_beats(desc)[run[0]], len(run))
+                                          for run in sample_run_beats(desc, index)]):
+            raise ValueError(f"case {b.name}: no sample run of job tag {desc.tag:x} crosses 4 KB")
+    b.start()
+    b.setup()
+    b.run(jobs)
+    covered(b, "estimate_page_cut")
+    b.settle_checks()
+
+
+@case("soft_in_place_est", 578, "SIC, then SOFT in place on its slot with the estimate read: one QPSK layer at "
+      "nsym 1 (B = 2, a beat holds the priors of 5.3 PRBs and every run of five PRBs), and 64x4 with every "
+      "modulation at nsym 4 one beat below 4 KB. Every LLR beat is issued only after every read of its prior "
+      "beat", **SOFT_RELEASE)
+def _soft_in_place_est(b):
+    b.declare_rings()
+    narrow = b.add_job(Job(layers=1, nsym=1, prb_count=20, prb_first=50, tag=7))
+    mixed = b.add_job(Job(layers=4, qam=MOD_MIX4, nsym=4, prb_count=4, prb_first=90, tag=9))
+    size = round_up(mixed.llr_bytes_total(), BEAT_BYTES)
+    llr = b.alloc(size + PAGE) + PAGE - BEAT_BYTES
+    passes = [b.second_pass(narrow, 0.9, in_place=True, tag=8),
+              b.second_pass(mixed, 0.5, in_place=True, llr=llr, tag=10)]
+    b.start()
+    b.setup()
+    b.run([narrow, mixed])
+    b.run(passes)
+    covered(b, "estimate_shared_beat")
+    b.settle_checks()
 
 
 # Op SOFT at the 16x4 and 32x8 builds
@@ -2932,9 +3482,33 @@ def reduced_soft_err_prior(b, beat, resp, cut):
                          prior_info=0.5))
     if txn.prior_beat_first_re(bad, beat) != cut or cut * bad.llr_bytes_per_re() % BEAT_BYTES == 0:
         raise ValueError(f"case {b.name}: prior beat {beat} does not cut at RE {cut} in mid-RE")
-    fenced_error(b, bad, good, txn.prior_beats(bad)[beat], resp)
+    fenced_error(b, bad, good, prior_only_beat(b, bad, beat), resp)
     if (b.expect_cpl[0].re_count, b.expect_cpl[0].fail_prb) != (cut, bad.prb_first + 1):
         raise ValueError(f"case {b.name}: the model does not cut at RE {cut} of the second PRB")
+
+
+def reduced_soft_err_est(b):
+    """An error on the first beat of the second sample run of PRB 1 of a SOFT
+    job at the build's limits (256-, 256-, 64-QAM and QPSK repeated), which
+    cuts at RE 144, the first of PRB 1. Reads of PRB 2 are fenced, and a
+    clean SOFT job follows."""
+    ant, layers = b.num_ant, b.max_layers
+    qam = [(QAM_256, QAM_256, QAM_64, QAM_QPSK)[layer % 4] for layer in range(layers)]
+    b.declare_rings()
+    bad = b.add_job(Job(op=OP_SOFT, ant=ant, layers=layers, qam=qam, prb_count=3, prb_first=30, prior_info=0.9))
+    good = b.add_job(Job(op=OP_SOFT, ant=ant, layers=layers, qam=qam, prb_count=1, prb_first=100,
+                         prior_info=0.5))
+    estimate_error(b, bad, 1, 1, resp="decerr" if ant == 32 else "slverr")
+    # The prior stream's read of the beat may land first and cut at RE 181,
+    # so the fences start at the next PRB
+    fence_past_cut(b, bad, 2 * RE_PER_PRB * bad.nsym)
+    b.start()
+    b.setup()
+    b.run([bad, good], batch=1)
+    covered(b, "rd_cut_fenced")
+    covered(b, "estimate_error_beat")
+    b.settle_checks()
+    expect_cut(b, 0, 144, bad.prb_first + 1)
 
 
 def reduced_soft_limits(b):
@@ -2979,6 +3553,10 @@ for _build, _seed, _beat, _resp, _cut in ((REDUCED, 540, 40, "slverr", 213), (MI
          build=_build, **SOFT_RELEASE)(reduced_soft_limits)
     case(f"r{_size}_rand_f", _seed + 4, f"{_size} build: random jobs behind random doorbells, profile soft",
          build=_build)(random_case("soft"))
+    case(f"r{_size}_soft_err_est", _seed + 5, f"{_size} build: {'DECERR' if _build == MIDSIZE else 'SLVERR'} on "
+         "the second sample run of PRB 1, cut at RE 144, the first of PRB 1: ERR_RD, LLRs for exactly the REs "
+         "before it, no read of PRB 2 after the error beat, then a clean SOFT job", build=_build,
+         **SOFT_RELEASE)(reduced_soft_err_est)
 
 
 # GSIC_CASE_RELEASE=1.0.1 writes a case for the other release, so that the

@@ -187,10 +187,23 @@ def draw_job(rng, placer, style, num_ant, max_layers):
 
 def draw_soft(rng, placer, style, job, span):
     """Make `job` SOFT, with its priors in place or in a stream of their own
-    (never across the top of the address space)."""
+    (never across the top of the address space). The priors are consistent
+    at one a-priori information, shaped as code blocks, drawn per PRB and
+    layer, or sure of the outer points of every layer above QPSK."""
+    from gsic_model.cases import code_block_quality, outer_codes
+
     job.op = OP_SOFT
     job.prior_info = float(rng.choice([0.0, 0.5, 0.9, 1.0, rng.uniform(0.0, 1.0)]))
     job.prior_exp = int(rng.integers(txn.PRIOR_EXP_MIN, txn.PRIOR_EXP_MAX + 1))
+    shape = rng.random()
+    if shape < 0.2:
+        kind = "quarter" if rng.random() < 0.5 else "three quarters"
+        job.prior_quality = code_block_quality(rng, job.nsym, job.layers, kind)[None]
+    elif shape < 0.4:
+        levels = np.array([0.0, 0.5, 0.9, 1.0])
+        job.prior_quality = levels[rng.integers(0, len(levels), (job.prb_count, 1, job.layers))]
+    elif shape < 0.5:
+        job.prior_codes = outer_codes
     if rng.random() < 0.25 and job.llr + span <= ADDR_SPACE:
         job.in_place = True
     else:
@@ -198,13 +211,26 @@ def draw_soft(rng, placer, style, job, span):
 
 
 def draw_read_error(rng, b, desc):
-    """An SLVERR or DECERR on one beat of the job's H or y."""
+    """An SLVERR or DECERR on one beat of the job's H or y, or of a SOFT job's
+    prior stream or a beat of a sample run. The memory answers every read of
+    the beat, so a prior beat that a sample run also reads cuts for both."""
+    from gsic_model.cases import sample_run_beats
+
     resp = "slverr" if rng.random() < 0.5 else "decerr"
-    if desc.op == OP_SOFT and rng.random() < 0.5:
+    pick = rng.random() if desc.op == OP_SOFT else 1.0
+    if pick < 0.25:
         beats = txn.prior_beats(desc)
         beat = int(rng.integers(0, len(beats)))
         b.rd_error(beats[beat], BEAT_BYTES, resp)
-        return f"{resp} on prior beat {beat} (cut at RE {txn.prior_beat_first_re(desc, beat)})"
+        return f"{resp} on prior beat {beat} (cut at RE {txn.prior_beat_first_re(desc, beat)} or lower)"
+    if pick < 0.5:
+        index = int(rng.integers(0, desc.prb_count))
+        runs = sample_run_beats(desc, index)
+        run = int(rng.integers(0, len(runs)))
+        beat = runs[run][int(rng.integers(0, len(runs[run])))]
+        b.rd_error(txn.prior_beats(desc)[beat], BEAT_BYTES, resp)
+        return (f"{resp} on prior beat {beat}, in sample run {run} of PRB {desc.prb_first + index} "
+                f"(cut at RE {index * RE_PER_PRB * desc.nsym} or lower)")
     prb = desc.prb_first + int(rng.integers(0, desc.prb_count))
     if rng.random() < 0.4:
         addr, size = txn.h_chunk(desc, prb)
