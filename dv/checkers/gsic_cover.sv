@@ -79,9 +79,25 @@ module gsic_cover #(
     input wire                  pb_drop,
     input wire                  y_issued_all,
     input wire [          15:0] y_last_re,
-    input wire                  d_req_valid,
-    input wire                  d_req_ready,
-    input wire [          17:0] d_req_data,
+    input wire                  d_valid,
+    input wire                  d_ready,
+    input wire [          17:0] d_value,
+
+    input wire                  est_issue,
+    input wire [AXI_ADDR_W-1:0] est_issue_addr,
+    input wire [           1:0] est_issue_arlen,
+    input wire                  est_run_last,
+    input wire                  est_buf_full,
+    input wire                  est_waiting,
+    input wire                  est_err,
+    input wire                  est_drop,
+    input wire                  est_fill_start,
+    input wire                  est_fill_set,
+    input wire                  vbar_full,
+    input wire                  vbar_full_set,
+    input wire                  vbar_release,
+    input wire                  vbar_release_set,
+    input wire                  gram_wait_vbar,
 
     input wire run_ok,
     input wire slot_valid,
@@ -103,15 +119,15 @@ module gsic_cover #(
 
   // Op SOFT
   localparam [LAYER_W-1:0] LAYERS_FULL = 5'd16;
-  localparam [D_W-1:0] D_ONE = 17'h10000;
+  localparam [D_W-1:0] D_ONE = 1 << D_FRAC;
   localparam [SLOT_W:0] GROUP_FULL = 5'd16;
 
   wire job_soft = cfg_op == OP_SOFT;
   wire soft_start = job_start && job_soft;
   wire pb_take = pb_valid && pb_ready;
   wire grp_take = grp_valid && grp_ready;
-  wire d_take = d_req_valid && d_req_ready;
-  wire [D_W-1:0] d_value = d_req_data[D_W-1:0];
+  wire d_take = d_valid && d_ready;
+  wire [D_W-1:0] d_scale = d_value[D_W-1:0];
   wire prior_page_end = pb_reserve &&
       p_addr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT] + {2'b00, pb_reserve_beats} == 5'd0;
   wire prior_no_room = p_active && !p_issued_all && pb_free_slots < {1'b0, pb_reserve_beats};
@@ -148,6 +164,45 @@ module gsic_cover #(
       job_seen_reg <= 1'b0;
     end else if (job_start) begin
       job_seen_reg <= 1'b1;
+    end
+  end
+
+  // Estimate bursts: one that ends on a 4 KB boundary before its run does,
+  // and one that starts in the beat where the one before ended, which only
+  // two runs sharing a beat give
+  wire [AXI_PAGE_SHIFT-AXI_BEAT_SHIFT-1:0] est_page_beat =
+      est_issue_addr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT];
+  wire est_page_end = est_page_beat + {3'b000, est_issue_arlen} == {(AXI_PAGE_SHIFT - AXI_BEAT_SHIFT) {1'b1}};
+  wire [AXI_ADDR_W-AXI_BEAT_SHIFT-1:0] est_first_beat = est_issue_addr[AXI_ADDR_W-1:AXI_BEAT_SHIFT];
+  reg [AXI_ADDR_W-AXI_BEAT_SHIFT-1:0] est_last_beat_reg;
+  reg est_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_start || flush) begin
+      est_seen_reg <= 1'b0;
+      est_last_beat_reg <= '0;
+    end else if (est_issue) begin
+      est_seen_reg <= 1'b1;
+      est_last_beat_reg <= est_first_beat + {{(AXI_ADDR_W - AXI_BEAT_SHIFT - 2) {1'b0}}, est_issue_arlen};
+    end
+  end
+
+  // The vbar sets as gsic_sched hands them over: full from vbar_full to
+  // the release, and filling from the estimate read's start to vbar_full
+  reg [1:0] vbar_full_reg;
+  reg [1:0] vbar_filling_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_start || flush) begin
+      vbar_full_reg <= 2'b00;
+      vbar_filling_reg <= 2'b00;
+    end else begin
+      if (est_fill_start) vbar_filling_reg[est_fill_set] <= 1'b1;
+      if (vbar_full) begin
+        vbar_full_reg[vbar_full_set] <= 1'b1;
+        vbar_filling_reg[vbar_full_set] <= 1'b0;
+      end
+      if (vbar_release) vbar_full_reg[vbar_release_set] <= 1'b0;
     end
   end
 
@@ -309,9 +364,13 @@ module gsic_cover #(
   cover_prior_beat_saturated :
   cover property (pb_take && beat_saturated(pb_data));
   cover_d_one :
-  cover property (d_take && d_value == D_ONE);
+  cover property (d_take && d_scale == D_ONE);
+  cover_d_below_one :
+  cover property (d_take && d_scale > D_MIN && d_scale < D_ONE);
+  cover_d_above_one :
+  cover property (d_take && d_scale > D_ONE);
   cover_d_clamp :
-  cover property (d_take && d_value == D_MIN);
+  cover property (d_take && d_scale == D_MIN);
 
   // Prior errors, cuts and resets (DR-9, DR-11, DR-16, DR-17)
   cover_prior_cut_set :
@@ -326,6 +385,26 @@ module gsic_cover #(
   cover property (job_start && pb_held != 0);
   cover_reset_prior_open :
   cover property (disable iff (1'b0) $fell(rst_n) && $past(pb_reserved != 0));
+
+  // The estimate read (DR-5, DR-23)
+  cover_est_page_cut :
+  cover property (est_issue && est_page_end && est_issue_arlen != 2'd3 && !est_run_last);
+  cover_est_shared_beat :
+  cover property (est_issue && est_seen_reg && est_first_beat == est_last_beat_reg);
+  cover_est_buf_full :
+  cover property (est_buf_full && est_waiting);
+  cover_est_cut :
+  cover property (est_err);
+  cover_est_drop :
+  cover property (est_drop);
+
+  // The vbar handoff (DR-23, DR-25)
+  cover_gram_waits_vbar :
+  cover property (gram_wait_vbar);
+  cover_vbar_both_full :
+  cover property (vbar_full_reg == 2'b11);
+  cover_vbar_release_filling :
+  cover property (vbar_release && vbar_filling_reg[!vbar_release_set]);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
@@ -407,10 +486,29 @@ bind gsic_top gsic_cover #(
     .y_issued_all(u_rd.u_issue.y_issued_all),
     // Last RE of the y burst on offer, as the order rule of gsic_rd_ywin uses it
     .y_last_re(u_rd.u_issue.u_ywin.y_last_re),
-    // D goes from gsic_soft to its own port of gsic_recip
-    .d_req_valid(u_core.recip_req_valid[2]),
-    .d_req_ready(u_core.recip_req_ready[2]),
-    .d_req_data(u_core.recip_req_data[2*RECIP_IN_W+:RECIP_IN_W]),
+    // D of a group and layer, where gsic_soft_scale hands it to the SINR
+    // stage. gsic_soft's port of gsic_recip also carries the estimate's vc.
+    .d_valid(u_core.u_soft.u_scale.d_valid),
+    .d_ready(u_core.u_soft.u_scale.d_ready),
+    .d_value(u_core.u_soft.u_scale.d_value),
+    // The estimate read inside gsic_rd: the burst issued, the room of its
+    // landing buffer, its error beats and the beats dropped past a cut
+    .est_issue(u_rd.u_est.est_issue),
+    .est_issue_addr(u_rd.u_est.e_addr),
+    .est_issue_arlen(u_rd.u_est.e_arlen),
+    .est_run_last(u_rd.u_est.est_run_last),
+    .est_buf_full(u_rd.u_est.est_buf_full),
+    .est_waiting(u_rd.u_est.est_waiting),
+    .est_err(u_rd.u_est.est_err),
+    .est_drop(u_rd.u_est.drop),
+    .est_fill_start(u_rd.est_fill_start),
+    .est_fill_set(u_rd.est_fill_set),
+    // The vbar handoff between gsic_soft and gsic_sched inside gsic_core
+    .vbar_full(u_core.vbar_full),
+    .vbar_full_set(u_core.vbar_full_set),
+    .vbar_release(u_core.vbar_release),
+    .vbar_release_set(u_core.vbar_release_set),
+    .gram_wait_vbar(u_core.u_sched.gram_wait_vbar),
     // The queue state lives inside gsic_regs and has no port
     .run_ok(u_regs.run_ok),
     .slot_valid(u_regs.slot_valid),
