@@ -199,7 +199,11 @@ Written data lands in memory only when its B response is taken. We do
 this on purpose, because a block that shows a completion before its write
 response (design review DR-7) then lets firmware read a slot that still
 holds the old contents. A read beat inside an ``rd_error`` window returns
-that response with inverted data. A write burst with a beat inside a
+that response with inverted data, on every read of the beat. A prior beat
+that a sample run of the estimate read also holds is therefore answered
+with the error on both reads, as the interface specification assumes in
+section Prior read errors, and a case puts an error on an estimate beat
+by its address like any other. A write burst with a beat inside a
 ``wr_error`` window gets that response, and its beats in the window are
 not written. While rst_n is low the memory drops every outstanding
 transaction and keeps its contents. It fails the run at once on any of
@@ -218,13 +222,24 @@ these:
   before it issues the LLR beat at A. The rule is checked in the cycle in
   which AWVALID rises, and an R beat taken in that same cycle is too late,
   so AW backpressure cannot hide an AW that was issued early
+* AWVALID rising for such a beat while a read burst that covers it has
+  had its AR handshake and not yet the R beat of that beat. From release
+  1.2 the prior stream and the estimate read can both read an in-place
+  beat, and the LLR beat may follow only once both have landed
+* the AR handshake of a read burst that covers an ``in_place`` beat after
+  AWVALID has risen for its LLR write, unless firmware has written the
+  beat since (a restore of the priors, as in soft_inplace_err_repost),
+  because neither read of a job takes an in-place beat again once its LLR
+  beat is issued
 * a queue reset or an rst_n pulse armed by ``reads_open_at_reset`` at
-  which no read burst into the command's window has had its AR handshake
-  without its last R beat (section The firmware model)
+  which no read burst into the command's window, of at most the command's
+  number of beats, has had its AR handshake without its last R beat
+  (section The firmware model)
 
 The memory also counts, for every beat inside an ``rd_count`` window, the
-read bursts that cover it at their AR handshake. The scoreboard checks
-the counts at the end of the case. rst_n clears the record of beats read
+read bursts that cover it at their AR handshake, the prior stream's and
+the estimate read's alike. The scoreboard checks the counts at the end
+of the case. rst_n clears the record of beats read
 and not yet written, so a job after a reset must read each in-place beat
 again before it writes it. A beat that was read past a read cut and never
 written keeps its mark, so the in-place rule is weaker for a job posted
@@ -284,10 +299,13 @@ Command                                        Action
                                                is taken on AW, then go on
                                                with the program during the
                                                drain
-``reads_open_at_reset BASE SIZE``              Require a read burst into
-                                               [BASE, BASE + SIZE) to be open
-                                               at the next queue reset or
-                                               rst_n (below)
+``reads_open_at_reset BASE SIZE [BEATS]``      Require a read burst of at
+                                               most BEATS beats (4 unless
+                                               given) into [BASE, BASE +
+                                               SIZE) to be open at the next
+                                               queue reset or rst_n (below)
+``wait_event NAME``                            Wait until checker event NAME
+                                               happens again
 ``access_at_irq WOFF WVALUE ROFF VALUE MASK``  When irq rises, raise AWVALID,
                                                WVALID and ARVALID in the same
                                                time step
@@ -312,10 +330,16 @@ checkers count their named events in ``gsic_tb_pkg::cover_hits``, so that
 open from its AR handshake to its last R beat. At the first cycle of the
 next rst_n pulse, or two cycles after the next CTRL write with QRESET set
 has been taken on both AW and W (where the specification has the queue
-reset stop the issue of reads), at least one open burst must overlap the
-window, or the run fails with the number of bursts issued into it and the
-cycle of the last one's last R beat. The program also fails if it ends
-with the check still armed.
+reset stop the issue of reads), at least one open burst of at most BEATS
+beats must overlap the window, or the run fails with the number of such
+bursts issued into it and the cycle of the last one's last R beat. The
+program also fails if it ends with the check still armed. While the check
+is armed, each such burst taken on AR counts the checker event
+``reads_open_issued``, so ``qreset_at reads_open_issued`` or
+``wait_event reads_open_issued`` followed by ``reset`` lands the reset
+while that burst is open. With a prior stream aligned to 4 KB and a
+length of whole 4-beat bursts, BEATS of 2 counts only the bursts of the
+estimate read, whose runs of 3 REs span one or two beats.
 
 The scoreboard
 ~~~~~~~~~~~~~~
@@ -436,8 +460,8 @@ that event as the checker's rule needs. The monitor is emptied by rst_n
 only, because a queue reset leaves the AXI4-Lite port alone and every
 write taken before it is still answered.
 
-Checkers of op SOFT (release 1.1)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Checkers of op SOFT
+~~~~~~~~~~~~~~~~~~~
 
 Two checkers watch op SOFT. gsic_prior_checker.sv needs nothing but the
 ports of gsic_top, so it is bound with the other port checkers in
@@ -452,19 +476,42 @@ entry's offset in its R beat are the descriptor. The checker judges each
 descriptor with the rules of release 1.1, and one that breaks a rule, or
 whose fetch failed, is expected to read nothing. A build that reads
 CAPS.SOFT 0 or VERSION 0x00010001 in a register read refuses op SOFT as
-well. The other descriptors run in fetch order. The first read of a job
+well, and one that reads VERSION 0x00010100 runs it without the estimate
+read, as release 1.1 did. The other descriptors run in fetch order. The first read of a job
 starts the oldest of them whose H, y or prior areas hold it, and an older
 one passed over that way has read nothing and is followed no further (the
 scoreboard judges its completion). A job ends at its completion write,
 the next write to the completion ring, or earlier when the next job's
 first read comes once the running job has issued, and received, every
-read it owes. Each read of a job is then sorted into the next prior
-burst, the next y burst in job order, an H burst of one of its PRBs, or a
-stray.
+read it owes. Each read of a job is then sorted into the next burst of
+its prior stream or of its estimate read, the next y burst in job order,
+an H burst of one of its PRBs, or a stray.
 
-The checker keeps its own read cut per job, the lowest of the first RE of
-the PRB for an H error beat, the first RE that a y beat holds for a y
-error, and floor(128 i / B) for an error on prior beat i.
+The estimate read of PRB p reads its sample runs in order, each cut into
+bursts by the same rule as the prior stream, and the PRBs follow in job
+order, so the checker knows the next estimate burst as well as the next
+prior burst. It cannot always tell which of the two a burst is. At the
+start of a job both read from beat 0, and with small B the runs of one
+PRB can coincide with a prior burst later on. The checker therefore keeps
+every reading of the bursts so far that breaks no rule, each with its own
+prior and estimate cursors, read cut and open bursts. A burst that both
+cursors of a reading expect gives two readings, a reading that breaks a
+rule is dropped, and readings that reach the same state are merged, an
+open burst then counting as either. The run fails when no reading is
+left, with the message of the rule that the last one broke, preferring a
+rule broken by a burst that fitted a cursor. The legal traces of the
+checker's own testbench (below) keep at most two readings at once, and
+the final note of every run gives its largest number. More than 64 fail
+the run as a check that can no longer follow.
+
+The checker keeps its own read cut per reading, the lowest of the first
+RE of the PRB for an H error beat, the first RE that a y beat holds for a
+y error, floor(128 i / B) for an error on prior beat i, and the first RE
+of PRB p for an error on an estimate beat of PRB p. After an error on a
+burst that either stream may have read, the reading keeps the lower
+candidate for what the job still owes and the higher one for what may no
+longer be issued, so that neither judgement is stricter than the
+specification.
 
 .. list-table:: Rules of gsic_prior_checker
    :header-rows: 1
@@ -477,7 +524,8 @@ error, and floor(128 i / B) for an error on prior beat i.
        holds byte 12 nsym prb_count B - 1 of the stream.
    * - prior beats once each, prior bursts in address order
      - Each prior burst starts at the beat after the last one requested,
-       so no beat is requested twice and none is skipped.
+       so no beat is requested twice and none is skipped, unless it is
+       the next estimate burst.
    * - prior burst cut
      - A prior burst has min(4, beats left in the stream, beats to the
        next 4 KB boundary) beats.
@@ -492,6 +540,28 @@ error, and floor(128 i / B) for an error on prior beat i.
      - At the job's end every beat of the stream has been requested, or,
        after a read error, every beat that holds a byte of an RE below the
        cut. A SOFT job that no later job passed over must read.
+   * - estimate runs in order
+     - A burst that is a burst of some sample run but not the next
+       estimate burst (nor the next prior burst) stops the run. The runs
+       of a PRB come in order of i and the PRBs in job order.
+   * - estimate burst cut
+     - An estimate burst has min(4, beats left in the run, beats to the
+       next 4 KB boundary) beats.
+   * - estimate after the H of PRB p - 2
+     - The ARVALID of an estimate burst of PRB p, for p of 2 or more,
+       rises after the last H beat of PRB p - 2 has landed, the earliest
+       that the interface specification allows.
+   * - estimate stop at the cut
+     - Once an error beat has set or lowered the cut, no estimate burst of
+       a PRB whose first RE is at or past it is issued, with the same
+       allowance for bursts already chosen as the prior stream.
+   * - estimate read complete
+     - At the job's end the estimate read of every PRB whose first RE lies
+       before the cut has been issued.
+   * - estimate before the LLRs
+     - The AW handshake of an LLR burst that holds LLRs of PRB p comes
+       only once every estimate burst of PRBs 0 to p has returned its last
+       R beat.
    * - prior stop at the cut
      - Once an error beat (H, y or prior) has set or lowered the cut, no
        prior burst whose first beat lies wholly at or past the cut is
@@ -500,7 +570,7 @@ error, and floor(128 i / B) for an error on prior beat i.
        the error beat, the figures of section Read errors of the interface
        specification.
    * - read IDs
-     - A prior burst has ARID 0, and its R beats return RID 0.
+     - A prior or estimate burst has ARID 0, and its R beats return RID 0.
    * - y reads in job order, y burst cut
      - A y burst is the next one in job order and has min(4, beats left in
        the chunk, beats to the next 4 KB boundary) beats. Once a cut is set
@@ -544,17 +614,25 @@ is taken at job_start, and job_start and flush clear every count.
        soft_set_release and recip_req_valid is high.
 
 Both checkers have trace testbenches in dv/checkers/tests.
-``dv/checkers/tests/run.sh prior_checker`` drives the ports of gsic_top with the traffic of a SIC job
-and two SOFT jobs (B = 24 with a 4 KB boundary inside an RE of y and near
-the start of the priors, and one QPSK layer at 16 antennas) and runs 16
-traces. Five must pass: no error, a prior error, a prior error with one
-late burst, a build that reads CAPS.SOFT 0 and runs no SOFT job, and a
-SOFT job passed over by the next one. Each of the other 11 breaks one rule
-and must stop on it: a y burst ahead of its last prior burst, a skipped y
-burst, a prior burst across 4 KB, a beat read twice, a skipped beat, a
-short last burst, a SOFT job with no reads, a burst past the stream's end,
-a prior burst after the cut, an ARID of 1 and a SIC read of its LLR
-buffer. ``dv/checkers/tests/run.sh soft_port_checker`` runs a legal SOFT
+``dv/checkers/tests/run.sh prior_checker`` drives the ports of gsic_top
+with the traffic of a SIC job and two SOFT jobs with their estimate reads
+and LLR writes (B = 24 in place with a 4 KB boundary inside an RE of y
+and after the first prior beat, so that the first sample run crosses it
+and the first prior and estimate bursts are the same burst, and one QPSK
+layer at 16 antennas, where the runs of up to six PRBs share a beat) and
+runs 25 traces. Eight must pass: no error, a prior error, a prior error
+with one late burst, the first prior burst ahead of the first estimate
+burst, an estimate error, a build that reads CAPS.SOFT 0 and runs no
+SOFT job, a build that reads VERSION 0x00010100 and has no estimate
+read, and a SOFT job passed over by the next one. Each of the other 17
+breaks one rule and must stop on it: a y burst ahead of its last prior
+burst, a skipped y burst, a prior burst across 4 KB, a beat read twice, a
+skipped beat, a short burst near the end, a SOFT job with no reads, a
+burst past the stream's end, a prior burst after the cut, an ARID of 1, a
+SIC read of its LLR buffer, an estimate burst across 4 KB, the estimate
+of PRB 2 before the H of PRB 0, the runs of a PRB out of order, a missing
+estimate, an estimate after the cut, and an LLR write before its PRB's
+estimate. ``dv/checkers/tests/run.sh soft_port_checker`` runs a legal SOFT
 and SIC sequence and 15 traces that each break one rule of the table
 above.
 
@@ -891,8 +969,9 @@ names the finding that the case would catch if its fix were missing.
      - The 16x4 build: SIC, MMSE, every modulation, a reordering downdate,
        a read error, a reset in mid-job, queue resets while W beats are
        owed, descriptors over the build's limits, SOFT jobs with zero,
-       perfect and partial priors, in place, with a prior read error and
-       over the build's limits, and two random sessions. r32x8_* do the
+       perfect and partial priors, in place, with a prior read error, with
+       an estimate read error and over the build's limits, and two random
+       sessions. r32x8_* do the
        same for the 32x8 build, without the H read error and the resets
        (section The reduced builds)
      - DR-2, DR-9, DR-12, DR-16
@@ -910,9 +989,10 @@ names the finding that the case would catch if its fix were missing.
      - Perfect priors (+-127) at 256-, 64-, 16-QAM and QPSK mixed per
        layer, and at 16 layers of 16-QAM
      - DR-12
-   * - soft_zero_nsym1, soft_zero_nsym5, soft_zero_nsym14
-     - MMSE, then SOFT with all-zero priors on the same slot at 1, 5 and 14
-       symbols, both bit-exact. The generator refuses to write the case
+   * - soft_zero_nsym1, soft_zero_nsym3, soft_zero_nsym5,
+       soft_zero_nsym14
+     - MMSE, then SOFT with all-zero priors on the same slot at 1, 3, 5
+       and 14 symbols, both bit-exact. The generator refuses to write the case
        unless the model's two LLR streams are equal, so the RTL's SOFT
        bytes must equal the MMSE op's.
      - DR-16
@@ -951,7 +1031,8 @@ names the finding that the case would catch if its fix were missing.
      -
    * - soft_err_prior_straddle, soft_err_prior_midgroup,
        soft_err_prior_decerr
-     - SLVERR on a prior beat whose first RE began in the beat before, on a
+     - SLVERR on a prior beat whose first RE began in the beat before
+       (beat 5, RE 26), on a
        beat that cuts in mid-group with zero priors and at I_A 0.9, and
        DECERR on a prior beat at 16 antennas. ERR_RD, re_count and
        fail_prb of the cut RE, LLRs for exactly the REs before it, and a
@@ -961,7 +1042,8 @@ names the finding that the case would catch if its fix were missing.
      - DR-16
    * - soft_err_prior_and_h, soft_err_prior_b2
      - A prior error and an H error in one job, each cut winning once, and
-       one QPSK layer at nsym 1 (B = 2) cut at RE 64 and 192
+       one QPSK layer at nsym 1 (B = 2) cut at RE 60 (the estimate read of
+       PRB 5 takes the bad beat too) and 192
      - DR-11, DR-21
    * - soft_err_prior_y_held
      - SOFT 16x16 with every layer 256-QAM (B = 128, one RE a prior beat)
@@ -991,6 +1073,92 @@ names the finding that the case would catch if its fix were missing.
      - One rejected SOFT descriptor per rule of release 1.1 with no memory
        access, and CAPS and VERSION of release 1.1
      -
+   * - soft_vbar_per_prb
+     - SOFT 64x4 256-QAM over 273 PRBs with the read latency of each burst
+       drawn from 80 to 120 cycles and 20% backpressure. The a-priori
+       information is drawn per PRB and layer, and for a third of the PRBs
+       per code block, so that the generator finds at least 100 different
+       estimates. Bit-exact, so every group's D uses its own PRB's
+       estimate.
+     - DR-23
+   * - soft_load_exp_64x16, soft_load_exp_16x16
+     - SOFT at 16 layers of 256-QAM with perfect priors at 0 dB over 3
+       PRBs, the job's first PRB included. The generator checks that the
+       loads (16 sigma2) raise the block exponent of the first PRB above
+       that of G + sigma2 I. Bit-exact.
+     - DR-25
+   * - soft_symshape_n1, soft_symshape_n3, soft_symshape_n5,
+       soft_symshape_n14
+     - Six SOFT jobs of 16 layers at each nsym: 64x16 16-QAM and 16x16
+       QPSK with two layers on one channel, and 32x16 64-QAM, each with a
+       quarter and with three quarters of its code blocks perfect and the
+       rest zero, so that priors differ between symbols and groups are
+       short. At nsym 1 the layers differ instead. The generator refuses
+       the case unless the model's D reaches its clamp of 1/8 and goes
+       below 1, and above 1 except at nsym 1, where a group is the whole
+       PRB. Bit-exact.
+     - DR-26
+   * - soft_perfect_nsym1, soft_perfect_nsym3, soft_perfect_nsym5,
+       soft_perfect_nsym14
+     - Perfect priors at 256-, 64-, 16-QAM and QPSK over 3 PRBs at 1, 3, 5
+       and 14 symbols, one to four sample runs
+     - DR-12
+   * - soft_v_over_one
+     - SOFT 64x8 with every modulation twice and priors sure of every bit
+       but the two sign bits, toward the outer points. The generator
+       checks that v before its clamp exceeds 1 on every RE of the 16-,
+       64- and 256-QAM layers.
+     -
+   * - soft_err_est
+     - SLVERR on stream beat 68 of a SOFT 64x4 job with B = 24 over 4 PRBs,
+       the first beat of the third sample run of PRB 2. The prior stream's
+       read of the beat would cut at RE 362, and the estimate read cuts at
+       RE 288, the first of PRB 2: ERR_RD, re_count 288, fail_prb
+       prb_first + 2, the values stated by hand in the case. Reads of PRB
+       3 after the error beat are fenced, the case fails unless the
+       prior checker saw an estimate beat with an error, and a clean SOFT
+       job follows.
+     - DR-11
+   * - soft_err_est_vs
+     - Six SOFT jobs at nsym 4 (B = 24), each with an error on the first
+       beat of the second sample run of one PRB and one other error: the
+       estimate cut wins over an H error (RE 96 against 144) and loses to
+       one (48), wins over a y error (96 against 125) and loses to one
+       (68), loses to a prior error (53) and wins over one (48 against
+       117). Cuts stated by hand, then a clean SOFT job.
+     - DR-11
+   * - soft_err_est_shared
+     - Errors on beats that both reads take: beat 27 at B = 24 and nsym 12,
+       the first run of PRB 1, which both cut at RE 144 (the interface
+       specification's example); beat 1 of one QPSK layer at nsym 4
+       (B = 2), which runs of PRBs 1 and 2 share, cut at RE 48 below the
+       prior cut at 64; and beat 11 at B = 24 and nsym 5, whose first RE
+       58 lies in PRB 0 while it holds the first run of PRB 1, so the prior
+       cut wins. The case fails unless the prior checker saw an estimate
+       burst start in the beat where the run before it ended.
+     - DR-11
+   * - soft_qreset_est_open, soft_reset_est_open
+     - A queue reset and an rst_n pulse in a 40-PRB SOFT job at 64x4
+       256-QAM after its first 32 LLR beats, written at the next estimate
+       burst, then a clean SOFT job. The stream is aligned to 4 KB and all
+       its prior bursts have 4 beats, so ``reads_open_at_reset`` over it
+       for bursts of at most 2 beats fails the case unless an estimate
+       read is open at the reset.
+     - DR-9
+   * - soft_est_4k
+     - Sample runs across 4 KB: 64x4 with every modulation at nsym 1 and 2,
+       streams 1 to 4 beats below a boundary, and 16x16 256-QAM at nsym 12
+       with runs of 3 beats. The generator checks that a run of each job
+       crosses a boundary, and the case fails unless the prior checker saw
+       an estimate burst cut there.
+     - DR-5
+   * - soft_in_place_est
+     - SIC, then SOFT in place on its slot with the estimate read: one QPSK
+       layer at nsym 1 (B = 2), where one beat holds the priors and the
+       runs of more than five PRBs, and 64x4 with every modulation at nsym
+       4 one beat below 4 KB. The memory model's in-place rules hold every
+       LLR beat until both reads of its beat have landed.
+     - DR-22
 
 Op SOFT
 ~~~~~~~
@@ -1008,23 +1176,66 @@ the RTL of release 1.1 runs that descriptor.
 
 A SOFT case places the priors of each job in memory as a stream of its own
 (a read region), drawn by priors.py from the job's transmitted bits at the
-case's a-priori information I_A and coded at its prior_exp. A second pass
-uses the slot of an earlier SIC or MMSE job and its bits. A prior read
-error is an ``rd_error`` window on one beat of the stream, like an H or y
-error. In place, the stream is written into the LLR buffer (a writable
-region whose beats start with the priors), and the expected memory after
-the job is the model's, priors included wherever the block does not write.
+case's a-priori information I_A and coded at its prior_exp. A job can
+instead take an a-priori information per PRB, data symbol and layer
+(``prior_quality``), or a function that returns its codes
+(``prior_codes``). The shapes of code blocks come from cases.py for now:
+the symbols are cut into min(nsym, 4) blocks of whole symbols, shorter
+blocks first, and per layer one block drawn from the case's seed is
+perfect and the rest zero, or the other way round. A second pass uses the
+slot of an earlier SIC or MMSE job and its bits. In place, the stream is
+written into the LLR buffer (a writable region whose beats start with the
+priors), and the expected memory after the job is the model's, priors
+included wherever the block does not write.
 
-The generator writes an ``rd_count`` window for every beat of every prior
-stream that a job reads. A job that writes all its LLRs reads each beat of
-its stream exactly once. After a read cut, the beats that hold priors of
-REs before the cut are read exactly once and the rest at most once, and a
-job cut by a queue reset or rst_n reads each beat at most once. Windows of
-several jobs on one stream add up, so soft_inplace_err_repost expects 2
-reads of the restored beats and 1 or 2 of the rest. The generator refuses
-a SOFT case with a failing completion write, because the model does not
-record the job that may then run behind it. Each in-place stream is also
-an ``in_place`` window (section The memory model).
+A prior read error is an ``rd_error`` window on one beat of the stream,
+like an H or y error, and an estimate error is the same window on a beat
+of a sample run. The memory answers every read of the beat, so both the
+prior stream and the estimate read see it, and the job's cut is the lower
+of their two cuts. A case meant for the prior stream's own cut puts its
+error on a beat that holds no sample, which the generator checks. Beat
+7 at B = 24, which soft_err_prior_straddle used in release 1.1, also
+holds the second run of PRB 0, so the case now uses beat 5 (RE 26), the
+interface specification's example, where the cut also starts a y burst.
+With B of 2 every beat holds samples, so soft_err_prior_b2 now cuts its
+first job at RE 60, where the estimate of PRB 5 reads beat 1.
+Besides the model's completions, the generator works out the cut of every
+SOFT job from the error windows and the interface specification alone
+(``expected_cut`` in cases.py) and refuses the case when the model's cut
+differs. The estimate error cases also state their cuts by hand.
+
+The cases assume no more about the estimate read than the interface
+specification allows. Its beats lie inside the prior stream, its bursts
+obey the burst rule, the estimate of PRB p comes after the whole H of
+PRB p - 2 has landed and before the first LLR of PRB p is written, and
+its order against every other burst is free. The generator writes an
+``rd_count`` window for every beat of every prior stream that a job
+reads. A job that writes all its LLRs reads each beat of its stream
+exactly once with the prior stream, plus once for every sample run that
+holds the beat, so a beat of two runs, or of a run and the next PRB's
+run, is read three times. After a read cut, the beats that hold priors of
+REs before the cut are read exactly once by the prior stream and the rest
+at most once, and the runs of every PRB that starts before the cut read
+their beats exactly once, those of later PRBs at most once. A job cut by
+a queue reset or rst_n reads each beat at most once a stream or run.
+Windows of several jobs on one stream add up, so soft_inplace_err_repost
+expects 2 reads of the restored beats, more where they hold samples, and
+1 or 2 of the rest. The fences of ``fence_past_cut`` leave open every
+beat that a PRB before the cut reads for its estimate, since that read
+may come after the error beat and its runs may lie past the cut. Where
+the prior stream's read of an estimate error's beat may land first and
+set a higher cut, the fences start at the next PRB above that cut. The
+generator refuses a SOFT case with a failing completion write, because
+the model does not record the job that may then run behind it. Each
+in-place stream is also an ``in_place`` window (section The memory
+model).
+
+Every case is still written for release 1.1 in its ``release`` line and
+reads VERSION 0x00010100, because the model's register side (txn.py)
+does not yet know release 1.2, which reads 0x00010200. The LLRs,
+completions and read counts of the SOFT cases already follow release 1.2.
+Until txn.py has the new release and the cases are written for it, every
+case fails its VERSION read on the release 1.2 RTL.
 
 The six rated SOFT cases all run in CI, because none is slow. With
 ``dv/tb/run_top.sh NAME`` (the case's own seed) on the release 1.1 RTL of
@@ -1362,6 +1573,13 @@ build, which caps_64x16, r16x4_caps and r16x4_limits stopped at first.
    * - r16x4_rand_f
      - A random session of profile soft (see Random cases) within the
        build
+   * - r16x4_soft_err_est
+     - SLVERR on the first beat of the second sample run of PRB 1 of a
+       SOFT job with the modulations of r16x4_soft_err_prior over 3 PRBs,
+       stream beat 34, whose first RE is 181. The estimate read cuts at RE
+       144, the first of PRB 1, so the completion has ERR_RD, re_count 144
+       and fail_prb prb_first + 1. Reads of PRB 2 after the error beat
+       are fenced, and a clean SOFT job follows.
 
 The six r32x8 cases pass on the current RTL, each run with
 ``make top-NAME`` (seed 1) and with ``dv/tb/run_top.sh NAME`` on its own
@@ -1408,6 +1626,9 @@ this size. Only gsic_top is run at 32x8, because no unit testbench has a
        unmapped, between SOFT jobs at 32x8 and 32x7
    * - r32x8_rand_f
      - A random session of profile soft within the 32x8 build
+   * - r32x8_soft_err_est
+     - DECERR on the same sample run as r16x4_soft_err_est with the
+       modulations twice over (B = 48), stream beat 68, cut at RE 144
 
 The 32x8 build adds one testbench build and six short cases to
 ``make test``. We timed them with the script behind it,
@@ -1418,10 +1639,12 @@ run of the r32x8 cases alone, against 274 s for the 16x4 one. Each r32x8
 case took 1 to 4 s of CPU time. The machine was shared at a load of 10 to
 20 throughout, which inflates CPU time, so these are upper figures.
 
-Ten cases run op SOFT at these two builds, five at each (tables above):
-zero, perfect and partial priors, a prior stream next to a 4 KB boundary,
-in place, a prior read error with its fences, SOFT descriptors over the
-build's limits and a random session of profile soft. The case of design
+Twelve cases run op SOFT at these two builds, six at each (tables
+above): zero, perfect and partial priors, a prior stream next to a 4 KB
+boundary, in place, a prior read error and an estimate read error with
+their fences, SOFT descriptors over the build's limits and a random
+session of profile soft. The figures below are of the first ten, on the
+release 1.1 RTL. The case of design
 review DR-13, a y chunk whose priors exceed the 12-beat prior buffer,
 cannot arise here. Twelve REs of 256-QAM on every layer take 384 prior
 bytes (3 beats) at 16x4 and 768 bytes (6 beats) at 32x8. r16x4_soft_stream
@@ -1660,12 +1883,15 @@ rand_e         260 to 320 jobs of one PRB and one or two symbols on rings
                and no reset
 r16x4_rand     mixed, on the 16x4 build with ant 16 and 1 to 4 layers
 r32x8_rand     mixed, on the 32x8 build with ant 16 or 32 and 1 to 8 layers
-rand_f         mixed, with half the jobs SOFT at a drawn I_A and prior_exp
-               (a quarter of them in place, the others with a prior stream
+rand_f         mixed, with half the jobs SOFT at a drawn prior_exp (a
+               quarter of them in place, the others with a prior stream
                placed like the other buffers but never over the top of the
-               address space), half their read errors on a prior beat, and
-               no completion write error, because the prior read counts do
-               not follow the job that may run behind one
+               address space), their priors at a drawn I_A, shaped as code
+               blocks, drawn per PRB and layer, or sure of the outer
+               points, a quarter of their read errors on a prior beat and
+               a quarter on a beat of a sample run, and no completion write
+               error, because the prior read counts do not follow the job
+               that may run behind one
 r16x4_rand_f   soft, on the 16x4 build with ant 16 and 1 to 4 layers
 r32x8_rand_f   soft, on the 32x8 build with ant 16 or 32 and 1 to 8 layers
 =============  ===========================================================
@@ -1787,16 +2013,26 @@ y_beat and y_arlen as gsic_rd_ywin does it.
        the prior buffer, alone and while the order rule holds back the y
        burst on offer. A y burst is let go only because F has reached the cut.
        gsic_soft holds off a prior beat.
-   * - Priors and D (DR-8, DR-12, DR-16)
+   * - Priors and D (DR-8, DR-12, DR-16, DR-26)
      - gsic_soft takes a prior beat of all zeros and one whose every byte
-       is +127 or -127, and it asks gsic_recip for 1/D with D of 1 and
-       with D at its clamp of 1/8.
+       is +127 or -127, and gsic_soft_scale hands the SINR stage a D of
+       1, below 1, above 1 and at its clamp of 1/8.
    * - Prior errors and resets (DR-9, DR-11, DR-16, DR-17)
      - A prior error beat sets the cut, and one lowers it. A SOFT group
        is handed over with an RE count that only a cut can give (a cut in
        mid-group). A queue reset starts and rst_n falls with prior beats
        reserved in the buffer (prior reads outstanding). A job starts
        with prior beats of the job before still in the buffer.
+   * - Estimate read (DR-5, DR-23)
+     - An estimate burst ends on a 4 KB boundary before its run does, and
+       one starts in the beat where the estimate burst before it ended
+       (two runs share a beat). The estimate landing buffer is full while
+       the next estimate burst waits. An estimate beat with an error sets
+       or lowers the cut, and an estimate beat is dropped past a cut.
+   * - vbar handoff (DR-23, DR-25)
+     - The Gram of a PRB is held only because its vbar set is not full.
+       Both vbar sets are full at once, and gsic_sched releases one set
+       while the estimate read fills the other.
 
 The AXI4 and AXI4-Lite checkers carry the other eleven, on the traffic
 shapes that the tests are meant to reach. The counts below are the cycles
@@ -1821,9 +2057,41 @@ AXI4-Lite B held off by the firmware                         183
 AXI4-Lite R held off by the firmware                       9,083
 ========================================================  ======
 
-The 31 points of the four SOFT groups were added later. Each is aimed at
-by the cases below (on the 64x16 build unless the name says otherwise),
-and rand_f, r16x4_rand_f and r32x8_rand_f can reach most of them too.
+The 31 points of the four SOFT groups were added later, and release 1.2
+adds 10 more. Each is aimed at by the cases below (on the 64x16 build
+unless the name says otherwise), and rand_f, r16x4_rand_f and
+r32x8_rand_f can reach most of them too.
+
+The points of release 1.2 read nets that the RTL of release 1.1 does not
+have, so gsic_cover.sv builds only with the RTL of release 1.2, and they
+have not been counted yet. They tap the ports of gsic_rd for the estimate
+read's fill start and set, gsic_core's vbar_full, vbar_full_set,
+vbar_release and vbar_release_set between gsic_soft and gsic_sched, and
+these nets, whose names the RTL must confirm or give:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Net
+     - Meaning
+   * - u_rd.u_est.est_issue, e_addr, e_arlen
+     - An estimate burst taken on AR, its address and ARLEN
+   * - u_rd.u_est.est_run_last
+     - The burst is the last of its sample run
+   * - u_rd.u_est.est_buf_full, est_waiting
+     - Every beat of the estimate landing buffer reserved or held, and an
+       estimate burst waiting to be issued
+   * - u_rd.u_est.est_err
+     - An estimate beat landed with an error and sets or lowers the cut
+   * - u_rd.u_est.drop
+     - An estimate beat dropped because its PRB lies at or past the cut
+   * - u_core.u_soft.u_scale.d_valid, d_ready, d_value
+     - D of a group and layer handed to the SINR stage. gsic_soft's port of
+       gsic_recip carries vc as well as D from release 1.2, so the points
+       of D no longer read that port.
+   * - u_core.u_sched.gram_wait_vbar
+     - Every condition for the next Gram holds but a full vbar set
 
 .. list-table::
    :header-rows: 1
@@ -1883,6 +2151,25 @@ and rand_f, r16x4_rand_f and r32x8_rand_f can reach most of them too.
    * - cover_start_prior_left
      - none that reaches it (soft_err_y_then_soft and
        soft_err_h_then_soft were meant to, see below)
+   * - cover_d_below_one, cover_d_above_one
+     - soft_symshape_n3, soft_symshape_n5, soft_symshape_n14 (both),
+       soft_symshape_n1 and the perfect-prior cases (below 1 only)
+   * - cover_est_page_cut
+     - soft_est_4k
+   * - cover_est_shared_beat
+     - soft_err_est_shared, soft_in_place_est, and every SOFT job at nsym
+       1 with small B
+   * - cover_est_buf_full
+     - soft_rated_64x16_p51_q256, soft_load_exp_64x16 and the other jobs
+       of 16 layers at 256-QAM, whose estimate takes up to 16 beats
+   * - cover_est_cut, cover_est_drop
+     - soft_err_est, soft_err_est_vs, soft_err_est_shared,
+       r16x4_soft_err_est, r32x8_soft_err_est
+   * - cover_gram_waits_vbar
+     - every SOFT job (the prologue waits for the first estimate),
+       soft_load_exp_64x16, soft_load_exp_16x16
+   * - cover_vbar_both_full, cover_vbar_release_filling
+     - soft_vbar_per_prb and the rated SOFT cases
 
 The counts below are the cycles in which each SOFT point held, summed
 over two runs of ``python3 dv/coverage/coverage.py --units "" --top
@@ -3981,3 +4268,61 @@ Op SOFT (release 1.1)
        (a listed known failure). soft_err_prior_y_held, written for it
        since, reaches it but fails on a read past the cut (section Cover
        points)
+
+Op SOFT (release 1.2)
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Rule
+     - Checked by
+     - Gaps
+   * - The filter built from the priors: sample runs, loads, exponent,
+       inverse, SINR, weights, D and the group mean of the numerics
+       specification
+     - Every SOFT case, byte for byte against the model; soft_vbar_per_prb,
+       soft_load_exp_64x16, soft_load_exp_16x16, the soft_symshape cases,
+       the soft_perfect_nsym cases and soft_v_over_one aim at DR-23 to
+       DR-26
+     - The model is the only reference
+   * - Sample runs and the beats of the estimate read, each read once a
+       run
+     - ``rd_count`` of every SOFT case, gsic_prior_checker (runs in order,
+       estimate burst cut)
+     -
+   * - Estimate bursts of 1 to 4 beats, never across 4 KB
+     - The memory model's burst checks, gsic_prior_checker, soft_est_4k
+     -
+   * - The estimate of PRB p after the H of PRB p - 2 and before the LLRs
+       of PRB p
+     - gsic_prior_checker (estimate after the H of PRB p - 2, estimate
+       before the LLRs), and in place the memory model's rules
+     - The checker takes "read" as the last R beat landed, which the
+       interface specification does not spell out
+   * - Estimate error: cut at the first RE of the PRB, lowest cut wins,
+       two reads of one beat
+     - soft_err_est, soft_err_est_vs, soft_err_est_shared,
+       r16x4_soft_err_est, r32x8_soft_err_est, rand_f, r16x4_rand_f,
+       r32x8_rand_f, and the generator's check of every SOFT job's cut
+       against the specification
+     - An error on a beat that both reads take is answered on both, so
+       no case has an error on the estimate read alone
+   * - No estimate burst of a PRB at or past the cut after the error beat
+     - ``rd_fence`` of soft_err_est, r16x4_soft_err_est and
+       r32x8_soft_err_est, gsic_prior_checker (estimate stop at the cut)
+     - The fences start at the PRB after the prior stream's cut of the bad
+       beat, because that read may land first
+   * - Queue reset and rst_n with an estimate read outstanding
+     - soft_qreset_est_open, soft_reset_est_open
+       (``reads_open_at_reset`` for bursts of at most 2 beats)
+     -
+   * - In place with the estimate read
+     - soft_in_place_est, soft_in_place and the in-place jobs of the
+       random sessions, under the memory model's in-place rules
+     -
+   * - CAPS.SOFT 1 and VERSION 0x00010200
+     - soft_caps once it is written for release 1.2
+     - Every case still reads VERSION 0x00010100 (section Op SOFT)
+
