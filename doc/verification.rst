@@ -558,6 +558,9 @@ specification.
    * - estimate read complete
      - At the job's end the estimate read of every PRB whose first RE lies
        before the cut has been issued.
+   * - y after its estimate
+     - A y burst of PRB p comes only after the AR handshake of every
+       estimate burst of PRB p, unless PRB p starts at or past the cut.
    * - estimate before the LLRs
      - The AW handshake of an LLR burst that holds LLRs of PRB p comes
        only once every estimate burst of PRBs 0 to p has returned its last
@@ -620,19 +623,20 @@ and LLR writes (B = 24 in place with a 4 KB boundary inside an RE of y
 and after the first prior beat, so that the first sample run crosses it
 and the first prior and estimate bursts are the same burst, and one QPSK
 layer at 16 antennas, where the runs of up to six PRBs share a beat) and
-runs 25 traces. Eight must pass: no error, a prior error, a prior error
+runs 26 traces. Eight must pass: no error, a prior error, a prior error
 with one late burst, the first prior burst ahead of the first estimate
 burst, an estimate error, a build that reads CAPS.SOFT 0 and runs no
 SOFT job, a build that reads VERSION 0x00010100 and has no estimate
-read, and a SOFT job passed over by the next one. Each of the other 17
+read, and a SOFT job passed over by the next one. Each of the other 18
 breaks one rule and must stop on it: a y burst ahead of its last prior
 burst, a skipped y burst, a prior burst across 4 KB, a beat read twice, a
 skipped beat, a short burst near the end, a SOFT job with no reads, a
 burst past the stream's end, a prior burst after the cut, an ARID of 1, a
 SIC read of its LLR buffer, an estimate burst across 4 KB, the estimate
 of PRB 2 before the H of PRB 0, the runs of a PRB out of order, a missing
-estimate, an estimate after the cut, and an LLR write before its PRB's
-estimate. ``dv/checkers/tests/run.sh soft_port_checker`` runs a legal SOFT
+estimate (with the y reads of its PRB left out too), an estimate after
+the cut, a y burst of PRB 2 before its estimate, and an LLR write before
+its PRB's estimate. ``dv/checkers/tests/run.sh soft_port_checker`` runs a legal SOFT
 and SIC sequence and 15 traces that each break one rule of the table
 above.
 
@@ -1207,8 +1211,9 @@ differs. The estimate error cases also state their cuts by hand.
 The cases assume no more about the estimate read than the interface
 specification allows. Its beats lie inside the prior stream, its bursts
 obey the burst rule, the estimate of PRB p comes after the whole H of
-PRB p - 2 has landed and before the first LLR of PRB p is written, and
-its order against every other burst is free. The generator writes an
+PRB p - 2 has landed, before the first y burst of PRB p and before the
+first LLR of PRB p is written, and its order against every other burst
+is free. The generator writes an
 ``rd_count`` window for every beat of every prior stream that a job
 reads. A job that writes all its LLRs reads each beat of its stream
 exactly once with the prior stream, plus once for every sample run that
@@ -4295,10 +4300,11 @@ Op SOFT (release 1.2)
    * - Estimate bursts of 1 to 4 beats, never across 4 KB
      - The memory model's burst checks, gsic_prior_checker, soft_est_4k
      -
-   * - The estimate of PRB p after the H of PRB p - 2 and before the LLRs
-       of PRB p
-     - gsic_prior_checker (estimate after the H of PRB p - 2, estimate
-       before the LLRs), and in place the memory model's rules
+   * - The estimate of PRB p after the H of PRB p - 2, before the y reads
+       and before the LLRs of PRB p
+     - gsic_prior_checker (estimate after the H of PRB p - 2, y after its
+       estimate, estimate before the LLRs), and in place the memory
+       model's rules
      - The checker takes "read" as the last R beat landed, which the
        interface specification does not spell out
    * - Estimate error: cut at the first RE of the PRB, lowest cut wins,
