@@ -2029,11 +2029,11 @@ y_beat and y_arlen as gsic_rd_ywin does it.
        reserved in the buffer (prior reads outstanding). A job starts
        with prior beats of the job before still in the buffer.
    * - Estimate read (DR-5, DR-23)
-     - An estimate burst ends on a 4 KB boundary before its run does, and
-       one starts in the beat where the estimate burst before it ended
-       (two runs share a beat). The estimate landing buffer is full while
-       the next estimate burst waits. An estimate beat with an error sets
-       or lowers the cut, and an estimate beat is dropped past a cut.
+     - An estimate burst starts on a 4 KB boundary inside its run (the run
+       was cut there), and one starts a run in the beat where the estimate
+       burst before it ended (two runs share a beat). The estimate landing
+       buffer is full. An estimate beat lands with an error, and an
+       estimate beat is dropped past a cut.
    * - vbar handoff (DR-23, DR-25)
      - The Gram of a PRB is held only because its vbar set is not full.
        Both vbar sets are full at once, and gsic_sched releases one set
@@ -2067,12 +2067,16 @@ adds 10 more. Each is aimed at by the cases below (on the 64x16 build
 unless the name says otherwise), and rand_f, r16x4_rand_f and
 r32x8_rand_f can reach most of them too.
 
-The points of release 1.2 read nets that the RTL of release 1.1 does not
-have, so gsic_cover.sv builds only with the RTL of release 1.2, and they
-have not been counted yet. They tap the ports of gsic_rd for the estimate
-read's fill start and set, gsic_core's vbar_full, vbar_full_set,
-vbar_release and vbar_release_set between gsic_soft and gsic_sched, and
-these nets, whose names the RTL must confirm or give:
+The points of release 1.2 read the ports of gsic_rd (est_fill_start and
+est_fill_set), of gsic_soft (vbar_full, vbar_full_set, vbar_release and
+vbar_release_set), of gsic_rd_est (pick, e_addr, e_arlen, e_run_start and
+drop) and of gsic_rd_land (the R handshake, its response and the tag of
+the landing burst, tag_valid and tag_e), and D where gsic_soft_scale
+hands it to the SINR stage (d_valid, d_ready and d_value).
+gsic_soft's port of gsic_recip carries vc as well as D from release 1.2,
+so the points of D no longer read that port. Two points need a net that
+the RTL does not have yet, so gsic_cover.sv builds only once the RTL has
+them, and none of the points has been counted:
 
 .. list-table::
    :header-rows: 1
@@ -2080,23 +2084,11 @@ these nets, whose names the RTL must confirm or give:
 
    * - Net
      - Meaning
-   * - u_rd.u_est.est_issue, e_addr, e_arlen
-     - An estimate burst taken on AR, its address and ARLEN
-   * - u_rd.u_est.est_run_last
-     - The burst is the last of its sample run
-   * - u_rd.u_est.est_buf_full, est_waiting
-     - Every beat of the estimate landing buffer reserved or held, and an
-       estimate burst waiting to be issued
-   * - u_rd.u_est.est_err
-     - An estimate beat landed with an error and sets or lowers the cut
-   * - u_rd.u_est.drop
-     - An estimate beat dropped because its PRB lies at or past the cut
-   * - u_core.u_soft.u_scale.d_valid, d_ready, d_value
-     - D of a group and layer handed to the SINR stage. gsic_soft's port of
-       gsic_recip carries vc as well as D from release 1.2, so the points
-       of D no longer read that port.
-   * - u_core.u_sched.gram_wait_vbar
-     - Every condition for the next Gram holds but a full vbar set
+   * - u_rd.u_est.buf_full
+     - Every beat of the estimate landing buffer reserved or held
+   * - u_sched.gram_wait_vbar
+     - Every condition for the next Gram of a SOFT job holds but a full
+       vbar set
 
 .. list-table::
    :header-rows: 1

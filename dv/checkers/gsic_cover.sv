@@ -86,9 +86,8 @@ module gsic_cover #(
     input wire                  est_issue,
     input wire [AXI_ADDR_W-1:0] est_issue_addr,
     input wire [           1:0] est_issue_arlen,
-    input wire                  est_run_last,
+    input wire                  est_run_start,
     input wire                  est_buf_full,
-    input wire                  est_waiting,
     input wire                  est_err,
     input wire                  est_drop,
     input wire                  est_fill_start,
@@ -167,12 +166,10 @@ module gsic_cover #(
     end
   end
 
-  // Estimate bursts: one that ends on a 4 KB boundary before its run does,
-  // and one that starts in the beat where the one before ended, which only
-  // two runs sharing a beat give
-  wire [AXI_PAGE_SHIFT-AXI_BEAT_SHIFT-1:0] est_page_beat =
-      est_issue_addr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT];
-  wire est_page_end = est_page_beat + {3'b000, est_issue_arlen} == {(AXI_PAGE_SHIFT - AXI_BEAT_SHIFT) {1'b1}};
+  // Estimate bursts: one that starts on a 4 KB boundary inside its run,
+  // which a page cut of the run gives, and one that starts a run in the beat
+  // where the burst before it ended, which two runs sharing a beat give
+  wire est_page_start = est_issue_addr[AXI_PAGE_SHIFT-1:AXI_BEAT_SHIFT] == 0;
   wire [AXI_ADDR_W-AXI_BEAT_SHIFT-1:0] est_first_beat = est_issue_addr[AXI_ADDR_W-1:AXI_BEAT_SHIFT];
   reg [AXI_ADDR_W-AXI_BEAT_SHIFT-1:0] est_last_beat_reg;
   reg est_seen_reg;
@@ -388,11 +385,11 @@ module gsic_cover #(
 
   // The estimate read (DR-5, DR-23)
   cover_est_page_cut :
-  cover property (est_issue && est_page_end && est_issue_arlen != 2'd3 && !est_run_last);
+  cover property (est_issue && est_page_start && !est_run_start);
   cover_est_shared_beat :
-  cover property (est_issue && est_seen_reg && est_first_beat == est_last_beat_reg);
+  cover property (est_issue && est_run_start && est_seen_reg && est_first_beat == est_last_beat_reg);
   cover_est_buf_full :
-  cover property (est_buf_full && est_waiting);
+  cover property (est_buf_full);
   cover_est_cut :
   cover property (est_err);
   cover_est_drop :
@@ -491,24 +488,25 @@ bind gsic_top gsic_cover #(
     .d_valid(u_core.u_soft.u_scale.d_valid),
     .d_ready(u_core.u_soft.u_scale.d_ready),
     .d_value(u_core.u_soft.u_scale.d_value),
-    // The estimate read inside gsic_rd: the burst issued, the room of its
-    // landing buffer, its error beats and the beats dropped past a cut
-    .est_issue(u_rd.u_est.est_issue),
+    // The estimate read inside gsic_rd: the burst picked for issue and
+    // whether it starts a run, its landing buffer full, its error beats
+    // (the landing side's tag of the beat) and the beats dropped past a cut
+    .est_issue(u_rd.u_est.pick),
     .est_issue_addr(u_rd.u_est.e_addr),
     .est_issue_arlen(u_rd.u_est.e_arlen),
-    .est_run_last(u_rd.u_est.est_run_last),
-    .est_buf_full(u_rd.u_est.est_buf_full),
-    .est_waiting(u_rd.u_est.est_waiting),
-    .est_err(u_rd.u_est.est_err),
+    .est_run_start(u_rd.u_est.e_run_start),
+    .est_buf_full(u_rd.u_est.buf_full),
+    .est_err(u_rd.u_land.m_axi_rvalid && u_rd.u_land.m_axi_rready && u_rd.u_land.m_axi_rresp[1] &&
+             u_rd.u_land.tag_valid && u_rd.u_land.tag_e),
     .est_drop(u_rd.u_est.drop),
     .est_fill_start(u_rd.est_fill_start),
     .est_fill_set(u_rd.est_fill_set),
-    // The vbar handoff between gsic_soft and gsic_sched inside gsic_core
-    .vbar_full(u_core.vbar_full),
-    .vbar_full_set(u_core.vbar_full_set),
-    .vbar_release(u_core.vbar_release),
-    .vbar_release_set(u_core.vbar_release_set),
-    .gram_wait_vbar(u_core.u_sched.gram_wait_vbar),
+    // The vbar handoff at the ports of gsic_soft, and the wait of gsic_sched
+    .vbar_full(u_core.u_soft.vbar_full),
+    .vbar_full_set(u_core.u_soft.vbar_full_set),
+    .vbar_release(u_core.u_soft.vbar_release),
+    .vbar_release_set(u_core.u_soft.vbar_release_set),
+    .gram_wait_vbar(u_sched.gram_wait_vbar),
     // The queue state lives inside gsic_regs and has no port
     .run_ok(u_regs.run_ok),
     .slot_valid(u_regs.slot_valid),
