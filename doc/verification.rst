@@ -1088,8 +1088,8 @@ names the finding that the case would catch if its fix were missing.
    * - soft_load_exp_64x16, soft_load_exp_16x16
      - SOFT at 16 layers of 256-QAM with perfect priors at 0 dB over 3
        PRBs, the job's first PRB included. The generator checks that the
-       loads (16 sigma2) raise the block exponent of the first PRB above
-       that of G + sigma2 I. Bit-exact.
+       loads (sigma2 over v_min) raise the block exponent of the first PRB
+       above that of G + sigma2 I. Bit-exact.
      - DR-25
    * - soft_symshape_n1, soft_symshape_n3, soft_symshape_n5,
        soft_symshape_n14

@@ -3106,7 +3106,7 @@ def _soft_vbar_per_prb(b):
 
 
 def load_exp_case(b, ant):
-    """SOFT with perfect priors at 0 dB: the loads, 16 times sigma2, set the
+    """SOFT with perfect priors at 0 dB: the loads, sigma2 over v_min, set the
     block exponent of the job's first PRB, which the Gram must wait for."""
     b.declare_rings()
     desc = b.add_job(Job(op=OP_SOFT, ant=ant, layers=16, qam=[QAM_256] * 16, prb_count=3, nsym=4, prior_info=1.0,
@@ -3123,13 +3123,13 @@ def load_exp_case(b, ant):
 
 
 @case("soft_load_exp_64x16", 561, "SOFT 64x16 256-QAM, perfect priors at 0 dB over 3 PRB: the loads set the "
-      "exponent of the first PRB, two above G + sigma2 alone (DR-25)", **SOFT_RELEASE)
+      "exponent of the first PRB, above that of G + sigma2 alone (DR-25)", **SOFT_RELEASE)
 def _soft_load_exp_64(b):
     load_exp_case(b, 64)
 
 
 @case("soft_load_exp_16x16", 562, "SOFT 16x16 256-QAM, perfect priors at 0 dB over 3 PRB: the loads set the "
-      "exponent of the first PRB, three above G + sigma2 alone (DR-25)", **SOFT_RELEASE)
+      "exponent of the first PRB, above that of G + sigma2 alone (DR-25)", **SOFT_RELEASE)
 def _soft_load_exp_16(b):
     load_exp_case(b, 16)
 
