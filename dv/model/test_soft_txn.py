@@ -857,9 +857,9 @@ def test_in_place_repost_after_restoring_the_priors(tmp_path):
 
 
 @pytest.mark.parametrize("name,statuses", [
-    # beat 7 of these streams also holds REs 39 to 41, the second sample run of PRB 0
-    ("soft_err_prior_straddle", [(ST_ERR_RD, 0, 30), (ST_OK, 144, 0)]),
-    ("soft_err_prior_and_h", [(ST_ERR_RD, 0, 30), (ST_ERR_RD, 144, 61), (ST_OK, 144, 0)]),
+    # beat 5 of these streams holds no sample and cuts at RE 26, which began in beat 4
+    ("soft_err_prior_straddle", [(ST_ERR_RD, 26, 30), (ST_OK, 144, 0)]),
+    ("soft_err_prior_and_h", [(ST_ERR_RD, 26, 30), (ST_ERR_RD, 144, 61), (ST_OK, 144, 0)]),
     ("soft_desc_rules", [(ST_OK, 144, 0)] + [(ST_ERR_DESC, 0, 0)] * 6 + [(ST_OK, 144, 0)] + [(ST_ERR_DESC, 0, 0)] * 6),
     ("soft_on_release_101", [(ST_OK, 144, 0), (ST_ERR_DESC, 0, 0), (ST_OK, 144, 0)]),
     ("soft_err_y_then_soft", [(ST_ERR_RD, 1000, 26), (ST_OK, 1152, 0), (ST_OK, 144, 0)]),
