@@ -1236,11 +1236,11 @@ in-place stream is also an ``in_place`` window (section The memory
 model).
 
 Every case is still written for release 1.1 in its ``release`` line and
-reads VERSION 0x00010100, because the model's register side (txn.py)
-does not yet know release 1.2, which reads 0x00010200. The LLRs,
-completions and read counts of the SOFT cases already follow release 1.2.
-Until txn.py has the new release and the cases are written for it, every
-case fails its VERSION read on the release 1.2 RTL.
+reads VERSION 0x00010100, which is what gsic_defs.vh and gsic_regs.h
+still give. The LLRs, completions and read counts of the SOFT cases
+already follow release 1.2. The model knows release 1.2
+(``GSIC_CASE_RELEASE=1.2`` writes a case for it, reading 0x00010200), and
+the cases are to be written for it when the RTL's VERSION changes.
 
 The six rated SOFT cases all run in CI, because none is slow. With
 ``dv/tb/run_top.sh NAME`` (the case's own seed) on the release 1.1 RTL of
