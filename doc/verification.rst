@@ -1167,16 +1167,19 @@ names the finding that the case would catch if its fix were missing.
 Op SOFT
 ~~~~~~~
 
-Every case is written for release 1.1, so the firmware program expects
-VERSION 0x00010100 and CAPS.SOFT set, and the model validates descriptors
-under the rules of release 1.1. setup.txt names the release in a
-``release`` line. ``GSIC_CASE_RELEASE=1.0.1 dv/tb/run_top.sh NAME`` writes
-the same case for release 1.0.1, which is how the SIC and MMSE cases still
-run on RTL of that release. The two releases agree on every SIC and MMSE
-descriptor, so such a case differs only in the VERSION and CAPS values it
-reads. soft_on_release_101 is written for release 1.0.1 (a valid SOFT
+Every case is written for release 1.2, so the firmware program expects
+VERSION 0x00010200 and CAPS.SOFT set, and the model validates descriptors
+under the rules of release 1.2, which are those of release 1.1. setup.txt
+names the release in a ``release`` line. ``GSIC_CASE_RELEASE=1.0.1
+dv/tb/run_top.sh NAME`` writes the same case for release 1.0.1, which is
+how the SIC and MMSE cases still run on RTL of that release, and
+``GSIC_CASE_RELEASE=1.1`` for release 1.1. The releases agree on every SIC
+and MMSE descriptor, so such a case differs only in the VERSION and CAPS
+values it reads. A SOFT case written for release 1.1 still expects the
+LLRs and read counts of release 1.2, because the model has only one SOFT
+pass. soft_on_release_101 is written for release 1.0.1 (a valid SOFT
 descriptor completing with ERR_DESC) and stays out of the CI list, because
-the RTL of release 1.1 runs that descriptor.
+the RTL of releases 1.1 and 1.2 runs that descriptor.
 
 A SOFT case places the priors of each job in memory as a stream of its own
 (a read region), drawn by priors.py from the job's transmitted bits at the
@@ -1234,13 +1237,6 @@ generator refuses a SOFT case with a failing completion write, because
 the model does not record the job that may then run behind it. Each
 in-place stream is also an ``in_place`` window (section The memory
 model).
-
-Every case is still written for release 1.1 in its ``release`` line and
-reads VERSION 0x00010100, which is what gsic_defs.vh and gsic_regs.h
-still give. The LLRs, completions and read counts of the SOFT cases
-already follow release 1.2. The model knows release 1.2
-(``GSIC_CASE_RELEASE=1.2`` writes a case for it, reading 0x00010200), and
-the cases are to be written for it when the RTL's VERSION changes.
 
 The six rated SOFT cases all run in CI, because none is slow. With
 ``dv/tb/run_top.sh NAME`` (the case's own seed) on the release 1.1 RTL of
@@ -4321,6 +4317,6 @@ Op SOFT (release 1.2)
        random sessions, under the memory model's in-place rules
      -
    * - CAPS.SOFT 1 and VERSION 0x00010200
-     - soft_caps once it is written for release 1.2
-     - Every case still reads VERSION 0x00010100 (section Op SOFT)
+     - soft_caps, and the VERSION read of every case
+     -
 
