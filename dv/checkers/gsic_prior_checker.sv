@@ -1322,11 +1322,15 @@ module gsic_prior_checker #(
     return landed;
   endfunction
 
+  // LLR bytes exist only below the cut, so a job's last, partial beat has
+  // strobes only on the PRBs before it
   task automatic take_llr_write(longint unsigned address, int unsigned beats);
     job_c job = null;
-    longint unsigned offset;
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned limit;
     longint unsigned stream;
-    int unsigned last_prb;
+    longint unsigned per_prb;
     reading_c reading;
     foreach (fetched[i]) begin
       if (job == null && fetched[i].estimate && !fetched[i].passed_over) begin
@@ -1335,13 +1339,14 @@ module gsic_prior_checker #(
       end
     end
     if (job == null) return;
-    stream = longint'(job.res) * job.re_bytes;
-    offset = masked(address - (job.llr & ~(BEAT - 1))) + longint'(beats) * BEAT - 1;
-    if (offset >= stream) offset = stream - 1;
-    last_prb = int'(offset / (longint'(SUBCARRIERS * job.nsym) * job.re_bytes));
+    per_prb = longint'(SUBCARRIERS * job.nsym) * job.re_bytes;
+    first   = masked(address - (job.llr & ~(BEAT - 1)));
     foreach (job.readings[i]) begin
       reading = job.readings[i];
-      if (estimates_landed(reading) <= last_prb)
+      limit = longint'(smallest(reading.cut_high, job.res)) * job.re_bytes;
+      last = first + longint'(beats) * BEAT - 1;
+      if (last >= limit) last = limit - 1;
+      if (first < limit && estimates_landed(reading) <= int'(last / per_prb))
         reading.broken = $sformatf(
             "estimate before the LLRs: %s writes the LLR burst at %h of %0d beats, which holds LLRs of PRB %0d, with the estimate read landed only for PRBs below %0d",
             job_text(
@@ -1349,7 +1354,7 @@ module gsic_prior_checker #(
             ),
             address,
             beats,
-            last_prb,
+            last / per_prb,
             estimates_landed(
                 reading
             )

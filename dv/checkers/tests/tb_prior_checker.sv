@@ -274,8 +274,11 @@ module tb_prior_checker;
     if (estimates) begin
       if (faulty && (trace == "legal_interleave" || trace == "est_4k"))
         issue_prior(job, faulty, error_prior_beat);
+      // legal_h_cut leaves the estimate of PRB 1 for later, and the H
+      // error of PRB 1 then cuts before it
       for (int unsigned p = 0; p < 2 && p < job.prb_count; p++)
-      issue_estimate(job, p, faulty, error_est_beat);
+      if (!(faulty && trace == "legal_h_cut" && p == 1))
+        issue_estimate(job, p, faulty, error_est_beat);
       if (faulty && trace == "est_early") issue_estimate(job, 2, faulty, error_est_beat);
     end
 
@@ -284,7 +287,9 @@ module tb_prior_checker;
       int unsigned left = h_beats;
       while (left != 0) begin
         int unsigned beats = least(least(4, left), page_left(address));
-        read(address, beats);
+        bit h_error = faulty && trace == "legal_h_cut" && q == 1 && left == h_beats;
+        read(address, beats, '0, h_error ? 0 : -1);
+        if (h_error && q * per_prb < cut) cut = q * per_prb;
         address += beats * BEAT;
         left -= beats;
       end
@@ -294,7 +299,7 @@ module tb_prior_checker;
       end
       if (estimates && q + 2 < job.prb_count && (q + 2) * per_prb < cut &&
           !(faulty && (trace == "est_early" || trace == "est_missing" || trace == "est_past_cut" ||
-                       trace == "est_after_y") &&
+                       trace == "est_after_y" || trace == "legal_h_cut") &&
             q == 0))
         issue_estimate(job, q + 2, faulty, error_est_beat);
 
