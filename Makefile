@@ -10,11 +10,11 @@ RTL_F := rtl/gsic.f
 UNITS := $(sort $(notdir $(wildcard dv/units/*)))
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt 2>/dev/null)
 # Checks that run beside the tests in make test
-CHECKS ?= accuracy accuracy-perfect-64x8 formal coverage mutants checkers
+CHECKS ?= accuracy formal coverage mutants checkers
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-soft formal coverage sweep synth synth-count synth-timing pnr pnr-hier timing mutants mutant-proofs \
+.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks formal coverage sweep synth synth-count synth-timing pnr pnr-hier timing mutants mutant-proofs \
 	gate gate-netlist gate-reset gate-test clean sizes checkers
 
 all: lint elab test
@@ -134,31 +134,22 @@ test:
 		--units "$(UNITS)" --top "$(TOP_TESTS)" --make "$(CHECKS)"
 
 # The targets of the SIC op, then those of op SOFT, each on the bit-accurate
-# model against its double-precision twin, with the SNR points spread over
-# JOBS worker processes. A missed target fails. The perfect-prior gain at
-# 64x8 64-QAM needs ten times the PRBs of the sweep's draws to rise above
-# its sampling error, so it is a check of its own.
+# model against its double-precision twin, with the SNR points and runs
+# spread over JOBS worker processes. A missed target fails.
 accuracy:
 	@status=0; \
 	$(PYTHON) dv/model/accuracy.py --jobs $(JOBS) || status=1; \
-	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --skip-gain 64x8 || status=1; \
+	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) || status=1; \
 	exit $$status
 
-# The perfect-prior gain of op SOFT at one size (64x16 or 64x8) alone, at
-# 64x8 on 3,840 PRBs per point of new draws in chunks of 256
-PERFECT_PRBS_64x8 := 3840
+# Every SOFT target at 64x8 64-QAM, with the code-block run of a quarter of
+# the symbols perfect on QUARTER_PRBS PRBs, outside CI (31 minutes of CPU
+# time). There the pass is within 0.1 % of the MMSE op, which make accuracy
+# decides on 8,192 PRBs by 2.8 standard deviations at the least.
+QUARTER_PRBS ?= 32768
 
-accuracy-perfect-%:
-	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --perfect $* \
-		$(if $(PERFECT_PRBS_$*),--perfect-prbs $(PERFECT_PRBS_$*))
-
-# The perfect-prior gain at 64x8 64-QAM on SOFT_PERFECT_PRBS PRBs per
-# point, new draws in chunks of 256 (outside CI, 35 minutes of CPU time at
-# 38,400)
-SOFT_PERFECT_PRBS ?= 38400
-
-accuracy-soft:
-	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --perfect 64x8 --perfect-prbs $(SOFT_PERFECT_PRBS)
+accuracy-code-blocks:
+	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --config 64x8 --quarter-prbs $(QUARTER_PRBS)
 
 # SymbiYosys proofs at small sizes; every one must end in PASS
 formal:

@@ -649,9 +649,11 @@ runs make them once per PRB for the MMSE op and every SOFT run of it.
 ``floatref.py`` is the separate double-precision MMSE-SIC with the same
 ordering, cap and flag rules, used only for the error bounds. With op
 ``SOFT`` and the prior codes of the PRB (``priors``, ``prior_exp``),
-``detect_prb`` runs the pass of the last chapter, ``floatref.soft_pass``
-is its double-precision twin, and ``priors.py`` draws consistent-Gaussian
-priors for the cases and the accuracy run.
+``detect_prb`` runs the pass of the last chapter, ``floatref.pic_pass``
+is its double-precision twin, ``floatref.matched_filter_bound`` gives the
+matched-filter bound, and ``priors.py`` draws consistent-Gaussian priors
+and priors shaped as code blocks for the cases and the accuracy run.
+``floatref.soft_pass`` is the double-precision pass of release 1.1.
 ``test_numerics.py`` checks the model against numpy.linalg, against
 scalar re-implementations of the detection loop and the demapper, and on
 the corner cases.
@@ -1634,82 +1636,280 @@ Choice of v_min
 v_min bounds the load at sigma2 / v_min. A smaller v_min lets perfect
 priors come closer to the matched-filter bound, but the load then sets
 the block exponent and takes precision from G', and the weights and D
-need more range. The choice comes from a model study of the perfect-prior
-gap to the matched-filter bound against v_min, in double precision and
-with the stored word lengths applied (``dv/model/soft_study.py``).
+need more range. We chose it from a model study of the pass against
+v_min, ``dv/model/pic_study.py``, run as::
+
+    python3 dv/model/pic_study.py --prbs 1000 --block-prbs 1000 --jobs 3
+
+The study runs ``floatref.pic_pass`` with perfect priors at every v_min,
+the matched-filter bound and the MMSE op (``floatref.mmse_sic``) on the
+same draws, with the channels and quantization of section Measured
+accuracy and the perfect priors of section Accuracy targets of the pass.
+It takes 1,000 PRBs per SNR point and points 0.25 dB apart, nine at 64x16
+16-QAM (9,216,000 bits per point) and eight at 64x8 64-QAM (6,912,000
+bits per point). The quantized figures apply the stored words up to the
+inverse: H and y in Q1.15, the block exponent from the largest diagonal
+of G + diag(lambda), and G', z', sigma2' and lambda' in their formats.
+The inverse and everything after it stay in double precision. Each figure
+is the difference of two SNRs at BER 10\ :sup:`-2` on the same draws,
+and the error in parentheses after a gap is its standard deviation over
+400 paired resamples of each point's PRBs. The gains have errors of
+0.008 to 0.009 dB at 64x16 and 0.002 to 0.013 dB at 64x8. The
+matched-filter bound reaches BER 10\ :sup:`-2` at -4.064 dB (64x16) and
+1.768 dB (64x8), and the MMSE op at -2.920 dB and 2.263 dB.
+
+.. list-table:: Perfect priors, gap to the matched-filter bound and gain over the MMSE op at BER 10\ :sup:`-2` (dB)
+   :header-rows: 1
+   :widths: 10 15 15 15 15 15 15
+
+   * - v_min
+     - 64x16 gap, double
+     - 64x16 gap, quantized
+     - 64x16 gain, double and quantized
+     - 64x8 gap, double
+     - 64x8 gap, quantized
+     - 64x8 gain, double and quantized
+   * - 1/4
+     - +0.846 (0.009)
+     - +0.846 (0.009)
+     - +0.298, +0.298
+     - +0.460 (0.012)
+     - +0.460 (0.012)
+     - +0.035, +0.034
+   * - 1/8
+     - +0.632 (0.008)
+     - +0.632 (0.008)
+     - +0.513, +0.513
+     - +0.424 (0.012)
+     - +0.423 (0.010)
+     - +0.071, +0.071
+   * - 1/16
+     - +0.384 (0.008)
+     - +0.384 (0.008)
+     - +0.760, +0.760
+     - +0.364 (0.010)
+     - +0.364 (0.011)
+     - +0.130, +0.130
+   * - 1/32
+     - +0.186 (0.005)
+     - +0.186 (0.005)
+     - +0.958, +0.958
+     - +0.278 (0.011)
+     - +0.278 (0.011)
+     - +0.216, +0.216
+   * - 1/64
+     - +0.072 (0.003)
+     - +0.072 (0.003)
+     - +1.072, +1.072
+     - +0.176 (0.010)
+     - +0.176 (0.010)
+     - +0.319, +0.319
+   * - 1/128
+     - +0.024 (0.002)
+     - +0.024 (0.002)
+     - +1.120, +1.120
+     - +0.087 (0.005)
+     - +0.087 (0.005)
+     - +0.407, +0.408
+   * - 1/256
+     - +0.009 (0.001)
+     - +0.009 (0.001)
+     - +1.135, +1.135
+     - +0.038 (0.003)
+     - +0.038 (0.003)
+     - +0.457, +0.456
+
+The stored word lengths cost nothing measurable at any v_min. 64x8 64-QAM
+binds, because the v_min that a given gap needs falls as the SNR of the
+mode rises. At 1/32 its gap of 0.278 dB sits at the target of 0.3 dB,
+and 1/64 leaves 0.12 dB (a gap of 0.176 dB with an error of 0.010 dB)
+for the rounding of the bit-accurate pass, so v_min is 1/64 (VC_MIN =
+24). 1/128 would gain
+another 0.09 dB at 64x8, but needs one more bit of load and D range and
+makes the case of unsampled code blocks below worse. At 1/64 the load
+lies between sigma2 and 64 sigma2.
+
+The estimate has one limitation. Its four sample runs fall in the four
+quarters of the symbols, so with up to four code blocks per slot every
+code block holds a run (section Accuracy targets of the pass). With five
+or more at least one block holds none, and a large transport block has
+code blocks shorter than a symbol, so that a PRB sees a new code block on
+nearly every symbol. The study took six code blocks and failed the two
+that hold no run (symbols 4 and 5 and 10 and 11 at 12 symbols, 4 and 5
+and 11 to 13 at 14 symbols), with perfect priors on the other four. The
+estimate then sees perfect priors alone and vbar is v_min, so the filter
+is loaded for perfect priors while a third of the symbols still carry
+the full interference. The table gives the slot BER of the pass over
+that of the MMSE op on the same 1,000 PRBs per case, at the SNR where the
+MMSE op reaches BER 10\ :sup:`-2`. The ratios have errors of 0.002 to
+0.03, and the quantized pass gives the same.
+
+.. list-table:: Six code blocks, the two unsampled ones failed: slot BER of the pass over the MMSE op's
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - v_min
+     - 64x16, 12 symbols
+     - 64x16, 14 symbols
+     - 64x8, 12 symbols
+     - 64x8, 14 symbols
+   * - 1/4
+     - 0.954
+     - 0.964
+     - 0.997
+     - 0.995
+   * - 1/8
+     - 1.094
+     - 1.118
+     - 1.021
+     - 1.020
+   * - 1/16
+     - 1.553
+     - 1.613
+     - 1.134
+     - 1.147
+   * - 1/32
+     - 2.379
+     - 2.496
+     - 1.516
+     - 1.563
+   * - 1/64
+     - 3.298
+     - 3.485
+     - 2.339
+     - 2.452
+   * - 1/128
+     - 4.043
+     - 4.289
+     - 3.398
+     - 3.589
+   * - 1/256
+     - 4.541
+     - 4.824
+     - 4.355
+     - 4.604
+
+At v_min = 1/64 the pass makes 2.3 to 3.5 times the bit errors of the
+MMSE op in this case, and no v_min that meets the target against the
+matched-filter bound keeps it at or below the MMSE op. The targets cover
+four code blocks only, so release 1.2 meets them, but a slot with five or
+more code blocks whose unsampled blocks fail can lose to the MMSE op.
 
 Measured accuracy of the pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make accuracy`` runs the targets above on the bit-accurate model
-against the double-precision one, with 442,368 bits per SNR point, and
-the perfect-prior comparison on 192 PRBs at 64x16, 0.5 dB either side of
-the MMSE op's crossing, with its sampling error from 400 paired resamples
-of the PRBs. ``make accuracy-perfect-64x8`` runs the same comparison at
-64x8 64-QAM on 3,840 PRBs per point, new draws in chunks of 256 PRBs
-with a stream each. It first runs the MMSE op alone over the draws
-of the sweep, so it finds the same crossing and compares at the same SNRs
-as a run of the whole set would. The squared error at 64x8 is checked in
-``make accuracy``. These are figures of the model, and the top-level SOFT
-cases check that the RTL gives the model's bits.
+``make accuracy`` runs ``dv/model/accuracy_soft.py`` after the targets of
+the SIC op, on fixed seeds. Its sweep has the channels, quantization and
+bit counts of section Measured accuracy (48 PRBs per point at 64x16 and
+64 at 64x8, 442,368 bits per point) on ten points 1 dB apart, from -9 dB
+at 64x16 and from -2 dB at 64x8. On every PRB it runs the MMSE op, the
+matched-filter bound, and the bit-accurate and the double-precision pass
+with priors at I_A 0.5, 0.9 and perfect. The double-precision pass is
+``floatref.pic_pass`` with v_min 1/64 and D_MIN, on the same sample runs.
+The gaps to the double pass and the gains over the MMSE op come from the
+sweep. Three runs follow on draws of their own:
 
-.. list-table:: SOFT accuracy of the bit-accurate model (``make accuracy``, and ``make accuracy-perfect-64x8`` for the perfect-prior gain at 64x8)
+* the agreement, on 128 PRBs at the SNR where the double pass reaches
+  BER 10\ :sup:`-3` in the sweep, for each prior quality;
+* perfect priors against the matched-filter bound, on 256 PRBs per point
+  at 64x16 and 384 at 64x8, at three points 0.5 dB apart from 0.25 dB
+  below the sweep's crossing of the bound. The sweep's points are too far
+  apart for a difference of a tenth of a dB;
+* the code-block priors, on PRBs of 12 symbols in four code blocks at the
+  SNR where the sweep's MMSE op reaches BER 10\ :sup:`-2`. Each PRB runs
+  the MMSE op and the pass with every choice of the decoded block (a
+  quarter perfect) and of the failed block (three quarters perfect).
+
+Every figure comes with its sampling error (in parentheses in the table),
+the standard deviation over 400 resamples of each point's PRBs, with the
+same PRBs for both sides of a difference or ratio. A check compares the
+measured figure with its target and fails when the target is missed, so
+the sampling error never widens a limit. It shows how firmly the sample
+decides the target, and the run prints each margin in units of it. The
+code-block check fails when the pass makes more bit errors than the MMSE
+op on the same draws, for any choice of the block. With a quarter of the
+symbols perfect, vbar is 0.75 and the load barely moves the filter, so
+at 64x8 the pass makes about 0.1 % fewer errors than the MMSE op. That
+case runs 8,192 PRBs, where its smallest margin is 2.8 standard
+deviations, and ``make accuracy-code-blocks`` (outside CI) runs it on
+32,768. The other code-block cases run 2,048 PRBs at 64x8, and 512 (a
+quarter) and 256 (three quarters) at 64x16.
+
+These are figures of the model, and the top-level SOFT cases check that
+the RTL gives the model's bits. Every SOFT target is met.
+
+.. list-table:: SOFT accuracy of the bit-accurate model (``make accuracy``)
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 40 22 22 16
 
    * - Figure
      - 64x16 16-QAM
      - 64x8 64-QAM
      - Target
-   * - Gap to the double-precision pass at BER 10\ :sup:`-2`, I_A 0.5 and 0.9
-     - +0.011 and +0.008 dB
-     - +0.007 and -0.001 dB
+   * - Gap to the double pass at BER 10\ :sup:`-2`, I_A 0.5 and 0.9
+     - +0.013 (0.008) and +0.026 (0.007) dB
+     - +0.008 (0.006) and +0.011 (0.006) dB
      - at most 0.3 dB
-   * - Hard-decision agreement at its BER 10\ :sup:`-3`, I_A 0.5 and 0.9
-     - 99.984 and 99.984 %
-     - 99.985 and 99.985 %
+   * - Hard-decision agreement at the double pass's BER 10\ :sup:`-3`,
+       I_A 0.5 and 0.9
+     - 99.987 and 99.984 % of 1,179,648 bits
+     - 99.983 and 99.984 % of 884,736 bits
      - at least 99.5 %
-   * - Gain over the MMSE op at BER 10\ :sup:`-2`, I_A 0.5, 0.9 and perfect
-     - +0.013, +0.037 and +0.037 dB
-     - +0.002, +0.003 and +0.007 dB
+   * - Perfect priors, gap to the matched-filter bound at BER 10\ :sup:`-2`
+     - +0.085 (0.005) dB
+     - +0.184 (0.009) dB
+     - at most 0.3 dB
+   * - The same for the double pass
+     - +0.079 (0.005) dB
+     - +0.176 (0.009) dB
+     -
+   * - Code blocks, a quarter perfect: slot BER over the MMSE op's,
+       block 0, 1, 2 and 3 decoded
+     - 0.9924 (0.0015), 0.9908 (0.0016), 0.9911 (0.0014) and 0.9897
+       (0.0017) on 512 PRBs
+     - 0.99932 (0.00025), 0.99883 (0.00025), 0.99867 (0.00026) and
+       0.99890 (0.00026) on 8,192 PRBs
+     - at most 1
+   * - Code blocks, three quarters perfect: the same, block 0, 1, 2 and 3
+       failed
+     - 0.9220 (0.0038), 0.9326 (0.0036), 0.9262 (0.0037) and 0.9278
+       (0.0037) on 256 PRBs
+     - 0.9909, 0.9904, 0.9914 and 0.9909 (0.0009 each) on 2,048 PRBs
+     - at most 1
+   * - Gain over the MMSE op at BER 10\ :sup:`-2`, I_A 0.5, 0.9 and
+       perfect
+     - +0.054 (0.008), +0.243 (0.018) and +1.061 (0.036) dB
+     - +0.001 (0.006), +0.016 (0.011) and +0.326 (0.020) dB
      - reported
-   * - Perfect priors, gain on the same draws and its sampling error
-     - +0.0463 dB, 0.0043 dB
-     - +0.0021 dB, 0.0006 dB
-     - gain above its sampling error
-   * - Perfect priors, mean squared error of the pass and of the MMSE op
-     - 0.3967 and 0.4008
-     - 0.4425 and 0.4429
-     - pass below the MMSE op
+   * - SNR at BER 10\ :sup:`-2` of the MMSE op and of the bound (sweep)
+     - -2.918 and -4.067 dB
+     - 2.236 and 1.746 dB
+     -
 
-At 64x8 64-QAM the gain is small, because at 64 antennas the MMSE op
-leaves little interference for the priors to remove. On the 384 PRBs per
-point that the sweep's draws give, the check measured +0.0006 dB with a
-sampling error of 0.0020 dB and did not show the gain. The sampling error
-falls as one over the square root of the PRB count, so the check now
-runs 3,840 PRBs per point (53,084,160 bits at the two SNRs), where it
-measured the MMSE op at 2.2568 dB and the pass at 2.2547 dB, a gain of
-+0.0021 dB with a sampling error of 0.0006 dB, and passes. Every SOFT
-target is met.
+The MMSE op's slot BER in the code-block runs was 1.004 x 10\ :sup:`-2`
+and 1.002 x 10\ :sup:`-2` at 64x16 (a quarter and three quarters), and
+1.027 x 10\ :sup:`-2` and 1.030 x 10\ :sup:`-2` at 64x8. The perfect-prior
+gaps agree with those of the study in section Choice of v_min, and the
+bit-accurate pass adds less than 0.01 dB to the double one. At I_A 0.5
+the priors are too weak to move the 64x8 pass from the MMSE op.
 
-``make accuracy-soft`` runs the same 64x8 comparison outside CI on
-SOFT_PERFECT_PRBS PRBs per point (38,400 by default, a sampling error of
-about 0.0002 dB), on other draws. Run once at the default, on
-530,841,600 bits, it measured the MMSE op at 2.2547 dB and the pass at
-2.2522 dB, a gain of +0.0024 dB with a sampling error of 0.0002 dB. It
-took 2,100 s of CPU time (1,094 s of wall time at ``JOBS=2``), which is
-why it stays outside CI.
+``make accuracy-code-blocks`` runs every SOFT target at 64x8 with the
+case of a quarter of the symbols perfect on QUARTER_PRBS PRBs (32,768 by
+default), the first 8,192 of them the draws of ``make accuracy``. Run
+once at the default, on 226,492,416 bits per case, it measured ratios of
+0.99923, 0.99907, 0.99900 and 0.99897 with block 0, 1, 2 and 3 decoded,
+each with an error of 0.00013, so 6.0 to 8.2 standard deviations below 1.
+Its other figures are the 64x8 figures of ``make accuracy``.
 
-Both checks spread their SNR points over ``JOBS`` worker processes, and
-then the agreement, perfect-prior and squared-error runs, which need the
-sweep's crossings. The model makes each PRB's channel steps once for the
-MMSE op and every SOFT run of it (section Reference model), and its inner
-loops run on whole arrays. That gives the same bits as before: the LLR
-bytes and D values of every call in both runs matched those of commit
-a9e8fbd, and so did every case file of the top-level tests and every
-vector file of the unit testbenches. The CPU times below
-are user plus system time on one machine while layout runs shared it, so
-the wall times are not those of an idle machine.
+Both targets spread their runs over ``JOBS`` worker processes, the sweep
+first and then the runs that need its crossings. The script prints the
+CPU time of its workers per group of targets. The times below are user
+plus system time on one machine while other jobs shared it (a load of
+about 8 to 12 on 8 cores), so the wall times are not those of an idle
+machine. Two earlier runs of ``make accuracy`` gave the same figures in
+722 s and 819 s of CPU time (540 s and 644 s in the code-block runs). On
+two cores the whole target needs at least half its CPU time, 6 to 7
+minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1719,30 +1919,30 @@ the wall times are not those of an idle machine.
      - Covers
      - CPU time
      - Wall time
-   * - ``make accuracy`` on commit a9e8fbd, one process
-     - the SIC op
-     - 84 s
+   * - ``make accuracy JOBS=3``
+     - the SIC op and every SOFT target
+     - 687 s
+     - 268 s
+   * - Its SOFT sweep
+     - the gaps to the double pass and the gains
+     - 74 s
      -
-   * - ``make accuracy-soft`` on commit a9e8fbd, one process
-     - every SOFT target
-     - 635 s
+   * - Its agreement runs
+     - the hard-decision agreement
+     - 14 s
      -
-   * - ``make accuracy JOBS=2``
-     - the SIC op and every SOFT target but one
-     - 201 s
-     - 482 s
-   * - ``make accuracy-perfect-64x8 JOBS=2``, 384 PRBs per point
-     - the perfect-prior gain at 64x8
-     - 35 s
-     - 115 s
-   * - ``make accuracy-perfect-64x8 JOBS=3``, 3,840 PRBs per point
-     - the perfect-prior gain at 64x8
-     - 261 s
-     - 93 s
-   * - ``make accuracy-soft JOBS=2``
-     - the same gain on 38,400 PRBs per point
-     - 2,100 s
-     - 1,094 s
+   * - Its perfect-prior runs
+     - the gap to the matched-filter bound
+     - 51 s
+     -
+   * - Its code-block runs
+     - the code-block priors against the MMSE op
+     - 523 s
+     -
+   * - ``make accuracy-code-blocks JOBS=3``
+     - every SOFT target at 64x8, a quarter perfect on 32,768 PRBs
+     - 1,845 s
+     - 682 s
 
 Release 1.1
 ~~~~~~~~~~~

@@ -44,9 +44,11 @@ SymbiYosys proves the handoffs that a simulation is least likely to hit.
    * - Accuracy
      - BER and hard-decision agreement of the bit-accurate model against
        a double-precision MMSE-SIC, and of its SOFT pass against a
-       double-precision SOFT pass, with the pass's gain over the MMSE op
-       (numerics specification, section Measured accuracy of the pass)
-     - ``make accuracy``, ``make accuracy-perfect-64x8``
+       double-precision SOFT pass, the pass with perfect priors against
+       the matched-filter bound and with code-block priors against the
+       MMSE op, and the pass's gain over the MMSE op (numerics
+       specification, section Measured accuracy of the pass)
+     - ``make accuracy``
    * - Coverage
      - Line, branch and cover points of the RTL over every test (section
        Coverage)
@@ -69,12 +71,11 @@ SymbiYosys proves the handoffs that a simulation is least likely to hit.
      - ``make lint``
 
 ``make test`` runs the model self-tests, every unit testbench and every
-case of dv/tests/top_tests.txt, and beside them the accuracy (with the
-perfect-prior gain at 64x8 as a check of its own), formal, coverage,
-mutant and checker checks. A failure whose every failing line is listed
-in dv/tests/known_failures.txt is reported as known and does not fail the
-run (section Known failures). The measured figures are in the README,
-section Measured results.
+case of dv/tests/top_tests.txt, and beside them the accuracy, formal,
+coverage, mutant and checker checks. A failure whose every failing line
+is listed in dv/tests/known_failures.txt is reported as known and does
+not fail the run (section Known failures). The measured figures are in
+the README, section Measured results.
 
 Unit testbenches
 ----------------
@@ -3325,10 +3326,11 @@ the log that the runner reads:
      - Each FAILED or ERROR line of pytest's short summary, cut before
        `` - ``
      - pytest's closing count line
-   * - make-accuracy, make-accuracy-perfect-64x8
+   * - make-accuracy, and any other make-accuracy-NAME target named in
+       CHECKS
      - Each ``FAIL: ...`` line
      - The bare PASS or FAIL verdict of each script the target runs (two
-       for make-accuracy, one for the other)
+       for make-accuracy, one for the others)
    * - make-formal
      - Each ``formal NAME: STATUS`` line whose status is not PASS
      - A line for every proof of dv/formal

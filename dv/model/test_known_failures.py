@@ -104,8 +104,8 @@ def log_of(name, lines):
     ("make-formal", "formal soft_queue: FAIL", "formal rd_pbuf: UNKNOWN"),
     ("make-checkers", "FAIL burst_4k: FAIL burst_4k: a_page: x", "FAIL last_beat: no verdict, see x.log"),
     ("make-accuracy", "FAIL: corner case zero_h", "FAIL: 64x8 I_A 0.5: agreement 0.99000 under 0.995"),
-    ("make-accuracy-perfect-64x8", "FAIL: 64x8: gain below its sampling error", "FAIL: 64x8: BER 0.01 "
-     "of the MMSE op not bracketed by the sweep"),
+    ("make-accuracy-code-blocks", "FAIL: 64x8 64-QAM code blocks, quarter perfect, block 0 decoded: pass BER "
+     "above the MMSE op's", "FAIL: 64x8 64-QAM: BER 0.01 of mmse not bracketed by the sweep"),
     ("model", "FAILED test_soft.py::test_order", "ERROR test_txn.py"),
     ("unit-sic", "ERROR @812: estimate 3 of layer 2", "ERROR @990: estimate 1 of layer 0"),
     ("top-sic_64x4_p2", "FAIL sic_64x4_p2: llr mismatch at 0000000000300000",
@@ -119,7 +119,7 @@ def test_every_failing_line_must_be_listed(name, known_line, other_line):
 
 
 @pytest.mark.parametrize("name", ["make-coverage", "make-mutants", "make-formal", "make-checkers",
-                                  "make-accuracy", "make-accuracy-perfect-64x8", "model", "unit-sic",
+                                  "make-accuracy", "make-accuracy-code-blocks", "model", "unit-sic",
                                   "top-sic_64x4_p2"])
 def test_no_failing_line_is_never_known(name):
     everything = listed(f"FAIL coverage: {POINT}", "M30 simulator abort (not a kill) unit-engine")

@@ -82,8 +82,8 @@ Python packages it needs (numpy, py3gpp, pytest) and then runs `make lint`,
 `make elab` and `make test` with `JOBS` set to the number of cores.
 `make test` runs every unit and top-level test once, in the coverage
 build, so the same run gives the verdicts and `make coverage`. Beside it
-the model tests and `make accuracy`, `make accuracy-perfect-64x8`,
-`make formal`, `make mutants` and `make checkers` run as checks. A failure whose every failing line is listed in
+the model tests and `make accuracy`, `make formal`, `make mutants` and
+`make checkers` run as checks. A failure whose every failing line is listed in
 `dv/tests/known_failures.txt` is reported as known, without failing the run (verification document, section Known
 failures). The run ends with the wall and CPU time of
 each step. Verilator, slang, Yosys and SymbiYosys come with the machine
@@ -99,9 +99,8 @@ image.
 | `make top-CASE` | one top-level case from the case generator |
 | `make sizes` | one short top-level case at each of the nine legal sizes, each on its own testbench build (release step, outside CI) |
 | `make sweep` | the random cases over a range of seeds (`SWEEP_CASES`, `SWEEP_FIRST`, `SWEEP_COUNT`), `JOBS` runs at a time (outside CI) |
-| `make accuracy` | the bit-accurate model against the double-precision MMSE-SIC, and its op SOFT pass against the double-precision SOFT pass, the SNR points over `JOBS` worker processes |
-| `make accuracy-perfect-64x8` | the perfect-prior gain of op SOFT over the MMSE op at 64x8 64-QAM, on 3,840 PRBs per point, a check of its own because it needs ten times the draws of the others |
-| `make accuracy-soft` | the same gain on 38,400 PRBs per point (`SOFT_PERFECT_PRBS`), outside CI for its 35 minutes of CPU time |
+| `make accuracy` | the bit-accurate model against the double-precision MMSE-SIC, and its op SOFT pass against the double-precision SOFT pass, the matched-filter bound and the MMSE op, the SNR points and runs over `JOBS` worker processes |
+| `make accuracy-code-blocks` | every op SOFT target at 64x8 64-QAM, with the code-block run of a quarter of the symbols perfect on 32,768 PRBs (`QUARTER_PRBS`) instead of 8,192, outside CI |
 | `make checkers` | the bus checker of the prior stream and the port checker of gsic_soft against traces that keep their rules and traces that break one each, run by `make test` |
 | `make pnr`, `make pnr-hier` | one unit through the layout flow (`PNR_UNIT`, `PNR_PARAMS`), and a unit whose lanes are placed as macros from an earlier lane run (`PNR_BLOCK`, `PNR_BLOCK_BUILD`), outside CI |
 | `make timing` | one unit through synthesis and the floorplan repair, timed before layout at both corners, outside CI |
@@ -181,10 +180,11 @@ channel.
 | SNR gap at BER 1e-2, 64x8 64-QAM | -0.001 dB | at most 0.3 dB | `make accuracy` |
 | Hard-decision agreement at float BER 1e-3, 64x16 16-QAM | 99.984% | at least 99.5% | `make accuracy` |
 | Hard-decision agreement at float BER 1e-3, 64x8 64-QAM | 99.985% | at least 99.5% | `make accuracy` |
-| Op SOFT, SNR gap to the double-precision pass at BER 1e-2, priors at a-priori information 0.5 and 0.9 | +0.011 and +0.008 dB at 64x16 16-QAM, +0.007 and -0.001 dB at 64x8 64-QAM | at most 0.3 dB | `make accuracy` |
-| Op SOFT, hard-decision agreement where the double-precision pass reaches BER 1e-3, I_A 0.5 and 0.9 | 99.984 and 99.984% at 64x16, 99.985 and 99.985% at 64x8 | at least 99.5% | `make accuracy` |
-| Op SOFT, gain over the MMSE op at BER 1e-2, I_A 0.5, 0.9 and perfect priors | +0.013, +0.037 and +0.037 dB at 64x16, +0.002, +0.003 and +0.007 dB at 64x8 | reported | `make accuracy` |
-| Op SOFT with perfect priors, gain over the MMSE op on the same draws and its sampling error | +0.0463 dB and 0.0043 dB at 64x16 16-QAM (192 PRBs per point); +0.0021 dB and 0.0006 dB at 64x8 64-QAM (3,840 PRBs per point) | gain above its sampling error | `make accuracy`, `make accuracy-perfect-64x8` |
+| Op SOFT, SNR gap to the double-precision pass at BER 1e-2, priors at a-priori information 0.5 and 0.9 | +0.013 and +0.026 dB at 64x16 16-QAM, +0.008 and +0.011 dB at 64x8 64-QAM | at most 0.3 dB | `make accuracy` |
+| Op SOFT, hard-decision agreement where the double-precision pass reaches BER 1e-3, I_A 0.5 and 0.9 | 99.987 and 99.984% at 64x16, 99.983 and 99.984% at 64x8 | at least 99.5% | `make accuracy` |
+| Op SOFT with perfect priors, SNR gap to the matched-filter bound at BER 1e-2 | +0.085 dB at 64x16 16-QAM, +0.184 dB at 64x8 64-QAM | at most 0.3 dB | `make accuracy` |
+| Op SOFT with code-block priors (a quarter or three quarters of the symbols perfect, every choice of block), slot BER over the MMSE op's at its BER 1e-2 | at most 0.9924 at 64x16, at most 0.9993 at 64x8 | at most 1 | `make accuracy`, `make accuracy-code-blocks` |
+| Op SOFT, gain over the MMSE op at BER 1e-2, I_A 0.5, 0.9 and perfect priors | +0.054, +0.243 and +1.061 dB at 64x16, +0.001, +0.016 and +0.326 dB at 64x8 | reported | `make accuracy` |
 | Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (commit 1dbb398) |
 | Bits in RAM wrappers | 159,520 (144,160 in release 1.0.1) | at most 160 kbit | `make synth-count` (commit 1dbb398) |
 | Largest flop store outside the RAM wrappers | 4,096 bits (the write buffer of gsic_wr and the y output beats of gsic_rd), 26,919 bits of flop stores in all | at most 4,096 bits each | `make synth-count` (commit 6c270c9) |
@@ -248,7 +248,6 @@ with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Op SOFT gain at 64 antennas | the pass meets every accuracy target, but at 64 antennas it gains little over the MMSE op, because it keeps the MMSE filter: with perfect priors, +0.046 dB at 64x16 16-QAM and +0.0021 dB at 64x8 64-QAM on the same draws. The 64x8 gain shows above its sampling error only on 3,840 PRBs per point (0.0006 dB), ten times the draws of the other figures, so it is a check of its own (`make accuracy-perfect-64x8`); on the sweep's 384 PRBs it measured +0.0006 dB against a 0.0020 dB sampling error. The requirements set no gain figure, and the pass pays off when the layers approach the antennas (+5.5 dB at 16x16 in a double-precision study, numerics specification, section Measured accuracy of the pass) |
 | Op SOFT layout | on the release 1.1 RTL (commit a9e8fbd), gsic_regs, gsic_sched and gsic_sic_lane pass `make pnr` at full size and gsic_recip with its three users and gsic_order at `MAX_LAYERS 4`, and gsic_soft, new in release 1.1, passes at full size with 43,897 cells (section Layout). The rest were stopped or not started because the machine ran short of memory with four layout runs, the helpers' simulations and CI on it: gsic_sic at `MAX_LAYERS 4` with the new lane as 4 macros passed clock tree synthesis (423 hold buffers) and global routing at +75.2 ps WC and was stopped 24 minutes into detailed routing, gsic_rd at 16x4 passed clock tree synthesis (6,568 hold buffers, no setup violation) and was stopped in global routing, and gsic_buf at 16x4 and gsic_array with its lane macros were not laid out. gsic_array, the one changed unit not timed at full size on release 1.1, was not timed either: its run was stopped for CI in the previous attempt and held back for memory in this one (`make timing PNR_UNIT=gsic_array`). Every other changed unit meets timing at full size before layout, the least margin +296.0 ps in gsic_sic (`make timing`, implementation document, section Pre-layout timing) |
 | Release checks of release 1.1 | run on the release 1.1 RTL (commit a9e8fbd) only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, and the 32x8 and 64x16 gate-level checks did not start. `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at 32x4, 16x16, 16x8 and 16x4; it runs SIC jobs only. `make sweep` passed 70 of 70 runs (rand_a to rand_f and r32x8_rand on seeds 62000 to 62009), rand_f on seeds 62010 to 62039 as well, and r16x4_rand_f and r32x8_rand_f on case seeds 1 to 10; r16x4_rand was not swept on release 1.1 (verification document, sections Gate-level and four-state checks, The reduced builds and Seed sweeps). Release 1.0.1 passed every one of these at every size |
 | Cover points of op SOFT | gsic_cover.sv has 31 cover points of op SOFT (92 in the plan in all). One, a y burst let go by the cut clause of the order rule, is reached only by soft_err_prior_y_held, which fails (next row), so `make coverage` still misses it and lists it as a known failure. A job start with the previous job's priors still in the prior buffer (DR-17) is reached once in the whole run (verification document, section Cover points) |
