@@ -644,8 +644,9 @@ every stage's scalars, filter row, downdate and cap, the coefficient set as
 stored, every estimate and decision). Its docstring lists the fields.
 ``prepare_prb`` runs the steps that depend on the channel alone, from the
 Gram matrix to the coefficient set, and ``detect_prb`` takes its result
-as ``front``. The MMSE op and SOFT take the same steps, so the accuracy
-runs make them once per PRB for the MMSE op and every SOFT run of it.
+as ``front``. SOFT loads the diagonal from the priors, so it forms its
+own exponent and inverse and takes only the raw Gram matrix of a front
+that it is given.
 ``floatref.py`` is the separate double-precision MMSE-SIC with the same
 ordering, cap and flag rules, used only for the error bounds. With op
 ``SOFT`` and the prior codes of the PRB (``priors``, ``prior_exp``),
@@ -653,7 +654,6 @@ ordering, cap and flag rules, used only for the error bounds. With op
 is its double-precision twin, ``floatref.matched_filter_bound`` gives the
 matched-filter bound, and ``priors.py`` draws consistent-Gaussian priors
 and priors shaped as code blocks for the cases and the accuracy run.
-``floatref.soft_pass`` is the double-precision pass of release 1.1.
 ``test_numerics.py`` checks the model against numpy.linalg, against
 scalar re-implementations of the detection loop and the demapper, and on
 the corner cases.

@@ -243,7 +243,7 @@ def test_caps_and_version_of_each_release():
         block.reset()
         assert block.read_reg(txn.REG_CAPS)[0] == caps and block.read_reg(txn.REG_VERSION)[0] == version
     assert Block(Memory()).read_reg(txn.REG_VERSION)[0] == txn.VERSIONS[txn.RELEASE_1_0_1] == 0x00010001
-    assert txn.GSIC_VERSION == 0x00010100
+    assert txn.GSIC_VERSION == 0x00010200
     for build in ((16, 4), (32, 8), (64, 4)):
         caps = Block(Memory(), num_ant=build[0], max_layers=build[1], release=RELEASE_1_1).read_reg(txn.REG_CAPS)[0]
         assert caps == build[0] | build[1] << 8 | 1 << 16
@@ -688,7 +688,7 @@ def test_zero_prior_cases_write_the_mmse_bytes(nsym, tmp_path):
     name = f"soft_zero_nsym{nsym}"
     built = cases.build(name, str(tmp_path / name))
     image, expect, setup = case_streams(str(tmp_path / name))
-    assert ["release", "1.1"] in setup
+    assert ["release", "1.2"] in setup
     first, second = [job.desc for job in built.block.jobs]
     assert (first.op, second.op, second.prior_exp) == (OP_MMSE, OP_SOFT, 0)
     assert second.nsym == nsym and [c.status for c in completions(expect)] == [ST_OK, ST_OK]
@@ -789,9 +789,9 @@ def test_soft_cases_of_the_design_review_exist_and_run_at_the_top_level():
     assert not missing, missing
     with open(TOP_TESTS) as handle:
         listed = set(re.sub(r"#.*", "", handle.read()).split())
-    release_11 = {name for name, (_, _, _, options) in cases.CASES.items()
-                  if options.get("release") == RELEASE_1_1}
-    assert named <= release_11
+    release_12 = {name for name, (_, _, _, options) in cases.CASES.items()
+                  if options.get("release") == RELEASE_1_2}
+    assert named <= release_12
     assert named - MODEL_ONLY <= listed, sorted(named - MODEL_ONLY - listed)
     assert not listed & MODEL_ONLY
 
@@ -873,7 +873,7 @@ def test_soft_case_completions(name, statuses, tmp_path):
     cases.build(name, str(tmp_path / name))
     _, expect, setup = case_streams(str(tmp_path / name))
     assert [(c.status, c.re_count, c.fail_prb) for c in completions(expect)] == statuses
-    assert (["release", "1.1"] in setup) == (name != "soft_on_release_101")
+    assert (["release", "1.2"] in setup) == (name != "soft_on_release_101")
 
 
 def beat_reads_of_case(built):
