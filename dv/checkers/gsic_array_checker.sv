@@ -52,7 +52,7 @@ module gsic_array_checker #(
     input logic [17:0] gram_sigma2,
     input logic [MAX_LAYERS*18-1:0] gram_load,
     input logic lam_rd_set,
-    input logic [MAX_LAYERS*38-1:0] lam_rd_data,
+    input logic [MAX_LAYERS*39-1:0] lam_rd_data,
     input logic diag_pop,
     input logic diag_held,
     input logic [3:0] head_i,
@@ -229,9 +229,9 @@ module gsic_array_checker #(
   end
 
   // Lanes at or above the job's layers hold nothing used
-  logic [MAX_LAYERS*38-1:0] lam_used;
+  logic [MAX_LAYERS*39-1:0] lam_used;
   always_comb begin
-    for (int j = 0; j < MAX_LAYERS; j++) lam_used[j*38+:38] = (j < int'(cfg_layers)) ? '1 : '0;
+    for (int j = 0; j < MAX_LAYERS; j++) lam_used[j*39+:39] = (j < int'(cfg_layers)) ? '1 : '0;
   end
 
   a_lam_stable :

@@ -181,7 +181,7 @@ module gsic_order_checker #(
   // The loads and IB of the PRB hold from the hand-over to inv_done. SIC
   // and MMSE load every lane with sigma2'. SOFT reads IB_j in [1024, 65536]
   // (vbar_j from 1 down to v_min = 1/64) from the inverse's set.
-  wire running = (phase >= PHASE_RUN) && (phase <= PHASE_RELEASE);
+  wire  running = (phase >= PHASE_RUN) && (phase <= PHASE_RELEASE);
   logic loads_sigma2;
   // 1024 / v_min, and one more for the rounding of the reciprocal
   localparam int IB_MAX_VALUE = (1 << IB_FRAC) * int'(VC_ONE) / int'(VC_MIN) + 1;

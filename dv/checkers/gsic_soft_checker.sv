@@ -60,7 +60,7 @@ module gsic_soft_checker #(
     input logic [             16:0] ib_write_value,
     input logic                     lam_write,
     input logic                     lam_write_set,
-    input logic [              1:0] lam_top,
+    input logic                     lam_top,
     input logic                     vbar_release,
     input logic                     vbar_release_set,
     // group scales
@@ -220,7 +220,7 @@ module gsic_soft_checker #(
   a_lam_for_set :
   assert property (lam_write |-> load_busy && lam_write_set == load_set);
   a_lam_width :
-  assert property (lam_write |-> lam_top == 2'b00);
+  assert property (lam_write |-> !lam_top);
 
   // d_j = rndm(dev_j TN[n], 16) is at most 128 in magnitude
   a_d_bound :
@@ -316,7 +316,7 @@ bind gsic_soft gsic_soft_checker #(
     .ib_write_value   (u_load.ib_value),
     .lam_write        (u_load.lam_write),
     .lam_write_set    (u_load.lam_set_reg),
-    .lam_top          (u_load.lam_value[39:38]),
+    .lam_top          (u_load.lam_value[39]),
     .vbar_release     (vbar_release),
     .vbar_release_set (vbar_release_set),
     .group_load       (u_scale.group_load),

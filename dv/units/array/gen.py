@@ -17,7 +17,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from gsic_model.numerics import (GRAM_W, LAM_W, estimate_loads, gram_and_z, normalize,  # noqa: E402
+from gsic_model.numerics import (GRAM_W, LAM_W, estimate_loads, gram_and_z, layer_loads, normalize,  # noqa: E402
                                  normalize_loads, rnd, sat, soft_symbols, ztilde, ztilde_factors)
 
 NUM_ANT = 64
@@ -312,12 +312,15 @@ def soft_jobs(emit, lanes, max_layers):
     job(min(4, max_layers), 1 << 22, [("rand", 10, False), ("zero", 6, False)], [2] * min(4, max_layers), 0,
         ["zero", "rand"], True, "soft_zero_priors")
     # The largest exponent: full-scale H (G[i][i] = 2^37) and the largest
-    # load that LAM_W holds give m = 2^37 + 2^38 - 1 and k = 23. The loads
-    # of the other layers and PRBs keep k high with lambda' spread out.
+    # load the model forms (sigma2 = 2^32 - 1 at the smallest estimate,
+    # just above 2^38) give k = 23. The loads of the other layers and PRBs
+    # keep k high with lambda' spread out.
     top = min(4, max_layers)
+    lam_top = int(layer_loads(np.array([int(estimate_loads(np.zeros((12, 1), dtype=np.int64),
+                                                            (1 << 32) - 1)["IB"][0])]), (1 << 32) - 1)[0])
     job(top, (1 << 32) - 1, [("full", 6, True), ("full", 5, True), ("rand", 7, True)], [3, 0, 2, 1][:top], 0,
         ["sure", "rand", "sure"], True, "soft_exponent_23",
-        loads=[[LAM_MAX] + [LAM_MAX >> (3 * j) for j in range(1, top)],
+        loads=[[lam_top] + [lam_top >> (3 * j) for j in range(1, top)],
                [(1 << 32) - 1 + j for j in range(top)], None])
     # Loads far apart at a small sigma2, one layer at the top of the exponent
     job(min(3, max_layers), 1 << 8, [("rand", 9, False), ("tiny", 8, False)], [1, 3, 0][:min(3, max_layers)], 0,

@@ -16,7 +16,7 @@ module tb_array #(
   localparam int Z_W = 18;
   localparam int ZF_W = 48;
   localparam int XB_W = 12;
-  localparam int LAM_W = 38;
+  localparam int LAM_W = 39;
   localparam int OP_SOFT = 2;
   // Head pop to z_re_done as in release 1.0.1, and to the write
   localparam longint DONE_LAT = 2;
@@ -227,7 +227,7 @@ module tb_array #(
       .stage_wr_sinr (16'd0),
       .stage_wr_shift(6'd0),
       .stage_wr_zero (1'b0),
-      .stage_wr_isnr (18'd0),
+      .stage_wr_isnr (24'd0),
       .coef_rd_en    (1'b0),
       .coef_rd_set   (1'b0),
       .coef_rd_row   (4'd0),

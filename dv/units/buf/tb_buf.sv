@@ -13,7 +13,7 @@ module tb_buf #(
   localparam int SLOTS = 16;
   localparam int GRAM_W = 18;
   localparam int ZF_W = 48;
-  localparam int ISNR_W = 18;
+  localparam int ISNR_W = 24;
   localparam int COEF_W = 18;
   localparam int ROW_W = MAX_LAYERS * 2 * COEF_W;
   localparam int ZVEC_W = MAX_LAYERS * ZF_W;
@@ -214,14 +214,14 @@ module tb_buf #(
       stage_wr_sinr <= 16'(n * 77);
       stage_wr_shift <= 6'(n);
       stage_wr_zero <= n[2];
-      stage_wr_isnr <= 18'(n * 1021 + 131000);
+      stage_wr_isnr <= ISNR_W'(n * 1021 + 131000);
       if (set_fill) begin
         layer_ref[set][row] = row[3:0];
         qam_ref[set][row]   = 2'(n);
         sinr_ref[set][row]  = 16'(n * 77);
         shift_ref[set][row] = 6'(n);
         zero_ref[set][row]  = n[2];
-        isnr_ref[set][row]  = 18'(n * 1021 + 131000);
+        isnr_ref[set][row]  = ISNR_W'(n * 1021 + 131000);
       end
       @(negedge clk);
     end
@@ -368,7 +368,7 @@ module tb_buf #(
         automatic logic [15:0] sinr = 16'($urandom);
         automatic logic [5:0] shift = 6'($urandom);
         automatic logic zero = 1'($urandom);
-        automatic logic [ISNR_W-1:0] isnr = 18'($urandom);
+        automatic logic [ISNR_W-1:0] isnr = ISNR_W'($urandom);
         stage_wr_set   <= ws[0];
         stage_wr_stage <= st[3:0];
         stage_wr_layer <= layer;
