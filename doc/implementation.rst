@@ -32,8 +32,10 @@ port, and the script checks its sum against the ``memory bits`` of
 An array outside the wrappers with a write port is a flop store, and one
 without is a constant table that ``proc`` turned into a ROM (the TANH
 table, the LLR slicer tables and the like). The rule is the one of the
-design description, section Storage: a store of at most 4,096 bits may be
-flops, and a larger one must sit behind a wrapper.
+design description, section Storage (design review DR-27): the budget
+counts the stores behind RAM wrappers only, a store of at most 4,096 bits
+may be flops and is reported beside the budget, and a larger one must sit
+behind a wrapper.
 
 ``make synth-count`` prints each figure with its limit and fails, with a
 ``FAIL synth-count`` line and a non-zero exit, when there are more than 300
@@ -54,13 +56,13 @@ bits) is a register vector as well, and the count does not see it either.
 The design description names every store with its bits, and the count
 checks the arrays among them.
 
-.. list-table:: Full-size synthesis of release 1.2, before and after the four-beat write buffer of ``gsic_wr`` (``make synth-count`` on commits 696483d and 6c270c9)
+.. list-table:: Full-size synthesis before and after the four-beat write buffer of ``gsic_wr``, with the SOFT pass of release 1.1 (``make synth-count`` on the RTL of commits aff29dc and c32bf6a)
    :header-rows: 1
    :widths: 44 18 18 20
 
    * - Figure
-     - Five-beat buffer (696483d)
-     - Four-beat buffer (6c270c9)
+     - Five-beat buffer (aff29dc)
+     - Four-beat buffer (c32bf6a)
      - Limit
    * - ``$mul`` cells with an operand wider than 8 bits
      - 299
@@ -90,6 +92,15 @@ checks the arrays among them.
      - 197,327
      - 197,319
      -
+
+The two runs were made on commits 696483d and 6c270c9, whose RTL is that
+of aff29dc and c32bf6a less header constants that no module used yet.
+``make synth-count`` has not been run on the SOFT filter of release 1.2
+(commit 46350db and later), which adds the estimate buffer of ``gsic_rd``
+(4,096 flop bits) and changes ``gsic_soft``, ``gsic_order``,
+``gsic_array`` and ``gsic_ldl``. The design description works out no new
+multiplier wider than 8 x 8 and no new bit behind the wrappers for it,
+but the count has not confirmed that.
 
 The four-beat buffer keeps the array at 4,096 bits and removes the
 1,024-bit assembly register, which the count never saw. The 8 bits fewer
@@ -552,10 +563,12 @@ commits change that RTL in comments and width names only, and Yosys gives
 the same netlists for it. ``gsic_core`` now builds ``gsic_recip`` with
 three users, so it ran with ``USERS 3``. The rows of ``gsic_llr`` and
 ``gsic_wr`` are release 1.0.1 runs, and release 1.1 leaves both units as
-they were. Release 1.2 replaces the assembly register and beat FIFO of
-``gsic_wr`` with the four-beat write buffer (commit 6c270c9), which has
+they were. ``gsic_llr`` ran again on release 1.2 and gave the same
+figures (below). Release 1.2 replaces the assembly register and beat
+FIFO of ``gsic_wr`` with the four-beat write buffer (commit c32bf6a), which has
 4,547 flops against 5,590 in a Yosys ``synth -top gsic_wr`` of the unit
-alone, and ``gsic_wr`` has not been timed or laid out on it. The config
+alone. ``gsic_wr`` has been timed on it before layout (section
+Pre-layout timing) but not laid out. The config
 grew in two steps during the runs. Commit 9ed716c changed it for units with lane
 macros only, and those ran on it. Commit 7a99d36 raised the limit of hold
 buffers in the repair after clock tree synthesis from 20% to 40% of a
@@ -829,6 +842,30 @@ going, and resumed two of them from the last stage they had finished.
 * ``gsic_recip`` with its three users (``PNR_PARAMS="USERS 3"``) passes.
 * ``gsic_buf`` at 16 x 4 and ``gsic_array`` with its lane macros were not
   laid out on the release 1.1 RTL. ``gsic_array_lane`` is unchanged by the release, so its row holds.
+
+Two runs were made during the work on release 1.2, both on commit 9adfe28
+and with ``JOBS=4``, which gives the flow four threads. The peak memory
+of ``gsic_llr`` is the largest resident size that ``/usr/bin/time -v``
+gave for the whole run, and that of ``gsic_buf`` the peak that the flow's
+log gives for its detailed routing step.
+
+* ``gsic_llr`` at full size passes in 13 minutes at a peak of 6.1 GB. Its
+  RTL has not changed since release 1.0.1, and the run gives the figures
+  of its row and of its clock tree row again to the last digit
+  (16,437 cells, WC setup +771.2 ps and hold +58.0 ps, BC setup
+  +922.8 ps and hold +38.9 ps, no DRC violation, no unrouted net).
+* ``gsic_buf`` at 16 x 4 ran on the release 1.1 RTL of that commit,
+  before release 1.2 widened ISNR in its stage scalars, so it is not a
+  run of the release 1.2 RTL. Clock tree synthesis found 292 hold
+  endpoints and fixed them with 137 buffers, and global routing passed
+  with 52,534 cells and +487.2 ps of WC setup slack. We stopped detailed
+  routing after 43 minutes, in its first optimization iteration, at a
+  peak of 16.1 GB, to free memory for the other work on the machine.
+
+No unit that release 1.2 changes has been laid out on its release 1.2
+RTL. ``gsic_soft`` now has 91,041 cells before layout (section Pre-layout
+timing), more than twice the 40,000 cells of one flat run, so it will
+need ``MAX_LAYERS 4`` or a split into smaller units.
 
 Hold repair margin
 ~~~~~~~~~~~~~~~~~~
@@ -1138,7 +1175,8 @@ or negative slack. Each row names the commit whose RTL was timed, and
 the RTL of every unit but ``gsic_ldl`` and ``gsic_wr`` differs from its
 row's commit in comments only. ``gsic_ldl`` has since registered its
 reciprocal request (below) and has not been timed again, and neither has
-``gsic_wr`` since its four-beat write buffer (commit 6c270c9).
+``gsic_wr`` in this table since its four-beat write buffer (commit
+c32bf6a), which the release 1.2 table below times.
 ``gsic_wr`` was timed again after the completion write moved to the
 entry's own address.
 ``gsic_sic`` and ``gsic_ldl`` were timed again after the ``gsic_ldl``
@@ -1226,6 +1264,81 @@ its worst register path now ends in the prior buffer's slot count.
 scalars and the LSINR read port, and keeps 799.4 ps. ``gsic_array`` was
 not timed again on the release 1.1 RTL (its run was stopped to give the
 machine to CI).
+
+Release 1.2 changes every unit but ``gsic_recip`` and ``gsic_llr``. The
+next table gives the four units timed on its RTL so far, at full size and
+with the same flow, on commit 0c75ceb, the first with every unit of
+release 1.2 wired in. The last column is the wall time and the peak
+resident size of ``make timing`` under ``/usr/bin/time -v``, with
+``JOBS=2``. Later commits add one net to ``gsic_sched`` that drives
+nothing, which synthesis removes, and leave the other three as they were.
+
+.. list-table:: Unit timing of release 1.2 before layout (``make timing``), slack in ps, full size
+   :header-rows: 1
+   :widths: 11 9 10 8 10 24 16 12
+
+   * - Unit
+     - Cells
+     - WC setup WNS / TNS
+     - BC setup WNS
+     - Hold WNS, WC and BC
+     - Worst WC setup path
+     - Worst WC register path
+     - Run time and memory
+   * - ``gsic_order``
+     - 101,138
+     - 414.8 / 0
+     - 741.2
+     - 28.1 and 34.5
+     - ``flush`` to ``cmd``
+     - 1,369.8, ``u_filter.row_layer`` to ``u_filter.cap_reg``
+     - 7 min 34 s, 0.80 GB
+   * - ``gsic_soft``
+     - 91,041
+     - 366.1 / 0
+     - 726.3
+     - 28.1 and 34.5
+     - ``rd_cut_re`` to ``soft_idle``
+     - 886.7, ``u_scale.e2_we_reg`` to ``u_scale.e3_part_reg``
+     - 8 min 54 s, 0.76 GB
+   * - ``gsic_wr``
+     - 25,690
+     - 887.9 / 0
+     - 967.8
+     - 55.5 and 46.9
+     - ``flush`` to ``llr_ready``
+     - 1,988.6, ``fill_reg`` to ``buffer_fill``
+     - 2 min 17 s, 0.43 GB
+   * - ``gsic_sched``
+     - 2,562
+     - 909.0 / 0
+     - 978.7
+     - 57.0 and 46.9
+     - ``cfg_op`` to ``vbar_release``
+     - 1,723.7, ``rel_cnt_reg`` to ``z_re_in_prb_reg``
+     - 40 s, 0.33 GB
+   * - ``gsic_rd``, ``gsic_array``, ``gsic_ldl``, ``gsic_buf``, ``gsic_sic``, ``gsic_regs``
+     - not run on release 1.2
+     -
+     -
+     -
+     -
+     -
+     -
+
+None of the units has macros. ``gsic_soft`` more than doubles, from
+44,401 cells in release 1.1, with the estimator, the two vbar sets and
+their load stage, the estimate copies and the new group scale. Its worst
+path still starts at the ``rd_cut_re`` input and keeps 366.1 ps, the least
+of the four, and its worst register path lies in the group scale.
+``gsic_order`` grows from 94,397 cells with Es, its reciprocal and the
+wider weights, and keeps 414.8 ps from ``flush`` to ``cmd`` as before.
+``gsic_wr`` shrinks from 28,713 cells (release 1.0.1) with the four-beat
+write buffer and keeps 887.9 ps. The worst path of ``gsic_sched`` now
+ends at the new ``vbar_release`` output. ``gsic_regs`` changes only its
+VERSION constant. The other five changed units have not been timed on
+release 1.2, and ``gsic_top`` was timed whole only on release 1.0.1
+(section The block timed whole).
 
 In most units the worst path runs from an input port to an output port or
 to a flop through a little handshake logic, with the full port budget at
