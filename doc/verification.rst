@@ -565,7 +565,9 @@ specification.
    * - estimate before the LLRs
      - The AW handshake of an LLR burst that holds LLRs of PRB p comes
        only once every estimate burst of PRBs 0 to p has returned its last
-       R beat.
+       R beat. LLRs lie only below the cut, so the last, partial beat of a
+       cut job needs no estimate of the PRB whose bytes it would hold past
+       the cut.
    * - prior stop at the cut
      - Once an error beat (H, y or prior) has set or lowered the cut, no
        prior burst whose first beat lies wholly at or past the cut is
@@ -624,11 +626,13 @@ and LLR writes (B = 24 in place with a 4 KB boundary inside an RE of y
 and after the first prior beat, so that the first sample run crosses it
 and the first prior and estimate bursts are the same burst, and one QPSK
 layer at 16 antennas, where the runs of up to six PRBs share a beat) and
-runs 26 traces. Eight must pass: no error, a prior error, a prior error
+runs 27 traces. Nine must pass: no error, a prior error, a prior error
 with one late burst, the first prior burst ahead of the first estimate
-burst, an estimate error, a build that reads CAPS.SOFT 0 and runs no
-SOFT job, a build that reads VERSION 0x00010100 and has no estimate
-read, and a SOFT job passed over by the next one. Each of the other 18
+burst, an estimate error, an H error that cuts at PRB 1 before its
+estimate is read (the last LLR beat of the job reaches into PRB 1), a
+build that reads CAPS.SOFT 0 and runs no SOFT job, a build that reads
+VERSION 0x00010100 and has no estimate read, and a SOFT job passed over
+by the next one. Each of the other 18
 breaks one rule and must stop on it: a y burst ahead of its last prior
 burst, a skipped y burst, a prior burst across 4 KB, a beat read twice, a
 skipped beat, a short burst near the end, a SOFT job with no reads, a
@@ -1238,6 +1242,25 @@ generator refuses a SOFT case with a failing completion write, because
 the model does not record the job that may then run behind it. Each
 in-place stream is also an ``in_place`` window (section The memory
 model).
+
+On the RTL of commit 0c75ceb, the first with every unit of release 1.2
+wired in, each of the 57 SOFT cases of the CI list on the 64x16 build
+was run once on its own seed with ``dv/tb/run_top.sh NAME``. All passed
+except soft_err_prior_y_held, which failed on the line that
+dv/tests/known_failures.txt lists for it. The 20 cases of release 1.2
+passed among them, and the 12 of them without a reduced build passed
+again on seed 2. The twelve SOFT cases of the 16x4 and 32x8 builds
+passed on their own seeds. With ``make sweep SWEEP_CASES="rand_f
+r16x4_rand_f r32x8_rand_f" SWEEP_COUNT=10`` on seeds 1 to 10, 28 of the
+30 runs passed. rand_f on seeds 4 and 6 stopped on assertions bound to
+gsic_soft: a_lam_width of gsic_soft_checker.sv in a SOFT 32x4 job with
+sigma2 0xFFFFFFFF, whose load at an estimate of v_min takes 39 bits, and
+a_fv_layers_fixed of the soft_queue twin two cycles after a one-cycle
+rst_n pulse. Neither is a rule of this plan, and both are open. The
+checker events that the new cases require (estimate_error_beat,
+estimate_shared_beat, estimate_page_cut, reads_open_issued) happened in
+each of them, and the prior checker kept at most two readings at once
+in every run.
 
 The six rated SOFT cases all run in CI, because none is slow. With
 ``dv/tb/run_top.sh NAME`` (the case's own seed) on the release 1.1 RTL of
