@@ -1248,8 +1248,9 @@ wired in, each of the 57 SOFT cases of the CI list on the 64x16 build
 was run once on its own seed with ``dv/tb/run_top.sh NAME``. All passed
 except soft_err_prior_y_held, which failed on the line that
 dv/tests/known_failures.txt lists for it. The 20 cases of release 1.2
-passed among them, and the 12 of them without a reduced build passed
-again on seed 2. The twelve SOFT cases of the 16x4 and 32x8 builds
+passed among them, and 12 of them (soft_vbar_per_prb,
+soft_load_exp_64x16, soft_symshape_n3, soft_symshape_n14, soft_v_over_one
+and the seven of the estimate read) passed again on seed 2. The twelve SOFT cases of the 16x4 and 32x8 builds
 passed on their own seeds. With ``make sweep SWEEP_CASES="rand_f
 r16x4_rand_f r32x8_rand_f" SWEEP_COUNT=10`` on seeds 1 to 10, 28 of the
 30 runs passed. rand_f on seeds 4 and 6 stopped on assertions bound to
@@ -1259,8 +1260,8 @@ a_fv_layers_fixed of the soft_queue twin two cycles after a one-cycle
 rst_n pulse. Neither is a rule of this plan, and both are open. The
 checker events that the new cases require (estimate_error_beat,
 estimate_shared_beat, estimate_page_cut, reads_open_issued) happened in
-each of them, and the prior checker kept at most two readings at once
-in every run.
+each case that requires them, and the prior checker kept at most two
+readings at once in every run.
 
 The six rated SOFT cases all run in CI, because none is slow. With
 ``dv/tb/run_top.sh NAME`` (the case's own seed) on the release 1.1 RTL of
