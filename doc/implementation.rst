@@ -95,12 +95,14 @@ checks the arrays among them.
 
 The two runs were made on commits 696483d and 6c270c9, whose RTL is that
 of aff29dc and c32bf6a less header constants that no module used yet.
-``make synth-count`` has not been run on the SOFT filter of release 1.2
-(commit 46350db and later), which adds the estimate buffer of ``gsic_rd``
-(4,096 flop bits) and changes ``gsic_soft``, ``gsic_order``,
-``gsic_array`` and ``gsic_ldl``. The design description works out no new
-multiplier wider than 8 x 8 and no new bit behind the wrappers for it,
-but the count has not confirmed that.
+On the release 1.2 RTL with every unit wired in (commit d354d5e),
+``make synth-count`` gives 299 multipliers wider than 8 x 8 (339 of any
+width), 159,520 bits in 42 arrays behind the RAM wrappers, 35,278 bits in
+123 flop stores outside them, the largest 4,096 bits (the write buffer of
+``gsic_wr``, tied with the y output beats and the estimate buffer of
+``gsic_rd``), and 19,280 bits of constant tables. So the estimate read,
+the vbar sets and the new weights add no multiplier wider than 8 x 8 and
+no bit behind the wrappers, as the design description works out.
 
 The four-beat buffer keeps the array at 4,096 bits and removes the
 1,024-bit assembly register, which the count never saw. The 8 bits fewer
@@ -1266,7 +1268,7 @@ not timed again on the release 1.1 RTL (its run was stopped to give the
 machine to CI).
 
 Release 1.2 changes every unit but ``gsic_recip`` and ``gsic_llr``. The
-next table gives the four units timed on its RTL so far, at full size and
+next table gives the five units timed on its RTL so far, at full size and
 with the same flow, on commit 0c75ceb, the first with every unit of
 release 1.2 wired in. The last column is the wall time and the peak
 resident size of ``make timing`` under ``/usr/bin/time -v``, with
@@ -1317,7 +1319,15 @@ nothing, which synthesis removes, and leave the other three as they were.
      - ``cfg_op`` to ``vbar_release``
      - 1,723.7, ``rel_cnt_reg`` to ``z_re_in_prb_reg``
      - 40 s, 0.33 GB
-   * - ``gsic_rd``, ``gsic_array``, ``gsic_ldl``, ``gsic_buf``, ``gsic_sic``, ``gsic_regs``
+   * - ``gsic_ldl``
+     - 319,221
+     - 168.2 / 0
+     - 624.1
+     - 28.1 and 34.5
+     - ``cmd`` to ``gram_rd_en``
+     - 508.1, inside a lane's accumulator
+     - 43 min 25 s, 1.97 GB
+   * - ``gsic_rd``, ``gsic_array``, ``gsic_buf``, ``gsic_sic``, ``gsic_regs``
      - not run on release 1.2
      -
      -
@@ -1336,7 +1346,9 @@ wider weights, and keeps 414.8 ps from ``flush`` to ``cmd`` as before.
 ``gsic_wr`` shrinks from 28,713 cells (release 1.0.1) with the four-beat
 write buffer and keeps 887.9 ps. The worst path of ``gsic_sched`` now
 ends at the new ``vbar_release`` output. ``gsic_regs`` changes only its
-VERSION constant. The other five changed units have not been timed on
+VERSION constant. ``gsic_ldl``, timed at full size for the first time
+since it registered its reciprocal request, keeps 168.2 ps on a path
+from its command port. The other changed units have not been timed on
 release 1.2, and ``gsic_top`` was timed whole only on release 1.0.1
 (section The block timed whole).
 

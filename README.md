@@ -204,9 +204,9 @@ channel.
 | Op SOFT with perfect priors, SNR gap to the matched-filter bound at BER 1e-2 | +0.085 dB at 64x16 16-QAM, +0.184 dB at 64x8 64-QAM | at most 0.3 dB | `make accuracy` |
 | Op SOFT with code-block priors (a quarter or three quarters of the symbols perfect, every choice of block), slot BER over the MMSE op's at its BER 1e-2 | at most 0.9924 at 64x16, at most 0.9993 at 64x8 | at most 1 | `make accuracy`, `make accuracy-code-blocks` |
 | Op SOFT, gain over the MMSE op at BER 1e-2, I_A 0.5, 0.9 and perfect priors | +0.054, +0.243 and +1.061 dB at 64x16, +0.001, +0.016 and +0.326 dB at 64x8 | reported | `make accuracy` |
-| Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (RTL of commit c32bf6a, before the SOFT filter of release 1.2; known issues) |
+| Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (commit d354d5e, release 1.2) |
 | Bits in RAM wrappers | 159,520 (144,160 in release 1.0.1) | at most 160 kbit | `make synth-count` (as above) |
-| Largest flop store outside the RAM wrappers | 4,096 bits (the write buffer of gsic_wr and the y output beats of gsic_rd), 26,919 bits of flop stores in all | at most 4,096 bits each | `make synth-count` (as above) |
+| Largest flop store outside the RAM wrappers | 4,096 bits (the write buffer of gsic_wr, the y output beats and the estimate buffer of gsic_rd), 35,278 bits of flop stores in all | at most 4,096 bits each | `make synth-count` (as above) |
 | RTL line coverage over all tests, release 1.1 | 99.9% (1,054 of 1,055); not yet measured on release 1.2 | at least 90% | `make coverage` (in `bash .ci/run` on commit da160fd) |
 | RTL branch coverage over all tests, release 1.1 | 99.6% (1,447 of 1,453); not yet measured on release 1.2 | at least 90% | `make coverage` (as above) |
 | Test-plan cover points hit, release 1.1 | 91 of 92, the one missed being cover_y_freed_by_prior_cut, which soft_err_prior_y_held now reaches and passes; not yet measured on release 1.2 (known issues) | all | `make coverage` (as above) |
@@ -285,7 +285,6 @@ a check not yet run on release 1.2, with its reason.
 | Pre-layout timing of release 1.2 | on the RTL of commit 0c75ceb, gsic_soft, gsic_order, gsic_sched and gsic_wr meet timing at full size at both corners before layout, the least margin +366.1 ps in gsic_soft (`make timing PNR_UNIT=<unit>`). gsic_rd, gsic_array, gsic_ldl, gsic_buf, gsic_sic and gsic_regs have not been timed on release 1.2 yet, and gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`). That is more than twice the 40,000 cells of one flat layout run, so its layout needs a reduced size (`MAX_LAYERS 4`) or a split into smaller units, and neither has been tried |
 | Release checks of release 1.2 | the gate-level checks (`make gate-netlist`, `make gate-reset`, `make gate-test`) and `make sizes` have not been run on release 1.2 yet. On release 1.1 (commit a9e8fbd) they ran only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, the 32x8 and 64x16 gate-level checks did not start, and `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at the other four sizes. It runs SIC jobs only. Release 1.0.1 passed every one of these at every size (verification document, sections Gate-level and four-state checks and The reduced builds) |
-| Synthesis count of release 1.2 | `make synth-count` last ran on the RTL of commit c32bf6a, which has the four-beat write buffer of gsic_wr but the SOFT pass of release 1.1, and passed (section Measured results). It has not been run on the filter of release 1.2. The design description works out no new multiplier wider than 8x8 and no new bit behind the RAM wrappers for it, and adds the estimate buffer of gsic_rd (4,096 flop bits) to the flop stores, but the count has not confirmed this |
 | Cover points | the last full `make coverage` ran in `bash .ci/run` on the release 1.1 RTL (commit da160fd) and missed one point, cover_y_freed_by_prior_cut, a y burst let go by the cut clause of the order rule. soft_err_prior_y_held reaches that point, and on release 1.2 it passes, because gsic_rd_ywin now shortens such a burst to its beats before the cut. Release 1.2 adds cover points of the estimate read, the vbar handoff and D. Whether `make coverage` hits every point on release 1.2 is not yet measured, and until a full run shows it `dv/tests/known_failures.txt` keeps the line of the release 1.1 run. A job start with the previous job's priors still in the prior buffer (DR-17) was reached once in that run (verification document, section Cover points) |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
 | Layout of release 1.0.1 | the runs of release 1.0.1 that did not finish, for machine time and memory, are in the implementation document, section Layout: gsic_rd and gsic_buf at 16x4 passed clock tree synthesis (6,175 and 33 hold buffers) and gsic_rd global routing at +398.1 ps; the three hierarchical units passed clock tree synthesis and global routing (gsic_array +207.7 ps, its detailed routing needing more than 15 GB; gsic_sic +226.6 ps; gsic_ldl +54.5 ps in its second run, after the first missed setup into its `recip_req_data` output, which is now registered), and the H bank segment routed completely in its first run but missed BC hold by 28.4 ps. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off |
@@ -296,7 +295,7 @@ a check not yet run on release 1.2, with its reason.
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level one job has little descriptor traffic, and the 273-PRB 64x4 SIC slot with that spread stays inside 192,000 cycles (results above). The SOFT slot at that spread is in the next row |
 | SOFT 64x4 at spread latency | soft_vbar_per_prb (64x4, every layer 256-QAM, 273 PRBs, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles, 20% backpressure) finishes in 187,309 cycles, 2.4% inside 192,000, against 173,828 for the rated 256-QAM slot at a fixed 100-cycle latency (`make test`, top-soft_vbar_per_prb). The case checks the bytes but not the budget, and we have not yet split the 13,500 cycles between the spread latency, the prior quality and the estimate read |
 | RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle. The interface specification states it, and the port-level checks allow exactly that |
-| Flop storage | `make synth-count` checks the 4,096-bit limit on the arrays that Yosys sees, and a store written as a plain register vector escapes it, as release 1.1's 1,024-bit assembly register in gsic_wr did (five beats, 5,120 bits, now four). The design description names every store with its bits, and the count checks the arrays among them. Beside the RAM wrappers Yosys sees 26,919 bits of flop stores and 10,880 of constant tables on the RTL of commit c32bf6a, 37,807 bits of arrays in release 1.1 and 27,220 in release 1.0.1 (implementation document, section Synthesis). The filter of release 1.2 has not been counted (row Synthesis count of release 1.2) |
+| Flop storage | `make synth-count` checks the 4,096-bit limit on the arrays that Yosys sees, and a store written as a plain register vector escapes it, as release 1.1's 1,024-bit assembly register in gsic_wr did (five beats, 5,120 bits, now four). The design description names every store with its bits, and the count checks the arrays among them. Beside the RAM wrappers Yosys sees 35,278 bits of flop stores and 19,280 of constant tables in release 1.2 (commit d354d5e), 37,807 bits of arrays in release 1.1 and 27,220 in release 1.0.1 (implementation document, section Synthesis) |
 | Rules checked only in part | BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, sections Traceability, The irq rise and STATUS around a doorbell) |
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
