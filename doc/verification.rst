@@ -2095,9 +2095,8 @@ drop) and of gsic_rd_land (the R handshake, its response and the tag of
 the landing burst, tag_valid and tag_e), and D where gsic_soft_scale
 hands it to the SINR stage (d_valid, d_ready and d_value).
 gsic_soft's port of gsic_recip carries vc as well as D from release 1.2,
-so the points of D no longer read that port. Two points need a net that
-the RTL does not have yet, so gsic_cover.sv builds only once the RTL has
-them, and none of the points has been counted:
+so the points of D no longer read that port. Two points read a net that
+gsic_rd_est and gsic_sched name for them:
 
 .. list-table::
    :header-rows: 1
@@ -2188,6 +2187,46 @@ them, and none of the points has been counted:
        soft_load_exp_64x16, soft_load_exp_16x16
    * - cover_vbar_both_full, cover_vbar_release_filling
      - soft_vbar_per_prb and the rated SOFT cases
+
+The ten points of release 1.2 were counted with ``python3
+dv/coverage/coverage.py --units "" --top "CASES" --jobs 2`` on seed 1 on
+the RTL of commit 0eff8d9, over 20 SOFT cases of the 64x16 build: 15 of
+the 20 cases of release 1.2 on that build (all but soft_perfect_nsym3,
+soft_perfect_nsym5, soft_perfect_nsym14, soft_zero_nsym3 and
+soft_v_over_one), soft_rated_64x16_p51_q256, soft_ident_perfect,
+soft_zero_nsym1, soft_err_prior_y_held and rand_f. Every case passed,
+soft_err_prior_y_held included, and every point was hit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover property
+     - 20 cases, 64x16
+   * - cover_d_below_one
+     - 8,282
+   * - cover_d_above_one
+     - 9,250
+   * - cover_est_page_cut
+     - 79
+   * - cover_est_shared_beat
+     - 113
+   * - cover_est_buf_full
+     - 24,051
+   * - cover_est_cut
+     - 11
+   * - cover_est_drop
+     - 33
+   * - cover_gram_waits_vbar
+     - 18,076
+   * - cover_vbar_both_full
+     - 245,952
+   * - cover_vbar_release_filling
+     - 44
+
+The same run hit cover_d_one 5,240 times and cover_d_clamp 114 times,
+now that both read D from gsic_soft_scale. The full ``make coverage`` has
+not been run with these points.
 
 The counts below are the cycles in which each SOFT point held, summed
 over two runs of ``python3 dv/coverage/coverage.py --units "" --top
