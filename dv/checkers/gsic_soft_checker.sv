@@ -500,12 +500,18 @@ module gsic_soft_queue_formal_checker #(
 
   // The proof's assumptions: a fixed layer count in range while entries
   // move, and a group's first entry on layer 0
+  // rst_n clears the unit and the job's configuration together, so the
+  // count may change in the cycle after a clear
   logic [4:0] layers_last;
-  always_ff @(posedge clk) layers_last <= cfg_layers;
+  logic clear_last;
+  always_ff @(posedge clk) begin
+    layers_last <= cfg_layers;
+    clear_last  <= clear;
+  end
   wire layers_in_range = (cfg_layers >= 5'd1) && (cfg_layers <= 5'(MAX_LAYERS));
 
   a_fv_layers_fixed :
-  assert property ((cfg_layers == layers_last) && (layers_in_range || !(push || take)))
+  assert property ((clear_last || (cfg_layers == layers_last)) && (layers_in_range || !(push || take)))
   else $error("gsic_soft_queue: layer count %0d changed or out of range in a job", cfg_layers);
   a_fv_first_on_layer0 :
   assert property (push && in_first |-> push_layer == 4'd0)
