@@ -2394,12 +2394,16 @@ soft_err_prior_y_held at 16 antennas. On the old RTL that case stopped
 with ``y at 0000000020082000 of 4 beats issued 3 cycles after the cut at
 RE 121``, and soft_cut_ant16_b128, which had straddled its cut unchecked,
 stopped with a 4-beat burst 25 cycles after its cut. Both pass on the new
-RTL with ``make unit-rd`` on seeds 1 to 3. The top-level case has not
-been run to its end on the new RTL, because in the release 1.2
-integration state of main every top-level case tried, SOFT or not, stops
-earlier in gsic_ldl_checker (a_load_range or a_diag_sum), on the RTL
-before the change as well. Its rows stay in dv/tests/known_failures.txt
-until it passes.
+RTL with ``make unit-rd`` on seeds 1 to 3. At the top level,
+soft_err_prior_y_held passes on seeds 1 to 5, where the RTL before the
+change (commit 0c75ceb) still stops with the line above, and
+soft_err_prior_straddle, soft_err_prior_midgroup, soft_err_prior_and_h,
+soft_err_prior_b2, soft_err_prior_decerr, r16x4_soft_err_prior and
+r32x8_soft_err_prior pass on seed 1, all on commit d354d5e. In the
+coverage build,
+``python3 dv/coverage/coverage.py --top soft_err_prior_y_held --units ""``
+passed the case and counted cover_y_freed_by_prior_cut once, so neither
+row stays in dv/tests/known_failures.txt.
 
 To show that the case reaches the point, a copy of its case folder
 without the ``rd_fence`` lines and without ``covered rd_cut_fenced``
@@ -4324,8 +4328,10 @@ Op SOFT (release 1.1)
      - In the full ``make coverage`` on commit da160fd, 91 of the 92
        cover points were hit, and cover_y_freed_by_prior_cut was not
        (a listed known failure). soft_err_prior_y_held, written for it
-       since, reaches it but fails on a read past the cut (section Cover
-       points)
+       since, reaches it and passes now that gsic_rd shortens the y burst
+       at the cut, and a coverage run of that case alone counted it once
+       (section Cover points). The full ``make coverage`` has not been
+       run since
 
 Op SOFT (release 1.2)
 ~~~~~~~~~~~~~~~~~~~~~

@@ -285,7 +285,7 @@ a check not yet run on release 1.2, with its reason.
 | Pre-layout timing of release 1.2 | on the RTL of commit 0c75ceb, gsic_soft, gsic_order, gsic_sched, gsic_wr and gsic_ldl meet timing at full size at both corners before layout, the least margin +168.2 ps in gsic_ldl (its `cmd` input to `gram_rd_en`) and +366.1 ps in gsic_soft (`make timing PNR_UNIT=<unit>`). gsic_rd, gsic_array, gsic_buf, gsic_sic and gsic_regs have not been timed on release 1.2 yet, and gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`). That is more than twice the 40,000 cells of one flat layout run, so its layout needs a reduced size (`MAX_LAYERS 4`) or a split into smaller units, and neither has been tried |
 | Release checks of release 1.2 | the gate-level checks (`make gate-netlist`, `make gate-reset`, `make gate-test`) and `make sizes` have not been run on release 1.2 yet. On release 1.1 (commit a9e8fbd) they ran only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, the 32x8 and 64x16 gate-level checks did not start, and `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at the other four sizes. It runs SIC jobs only. Release 1.0.1 passed every one of these at every size (verification document, sections Gate-level and four-state checks and The reduced builds) |
-| Cover points | the last full `make coverage` ran in `bash .ci/run` on the release 1.1 RTL (commit da160fd) and missed one point, cover_y_freed_by_prior_cut, a y burst let go by the cut clause of the order rule. soft_err_prior_y_held reaches that point, and on release 1.2 it passes, because gsic_rd_ywin now shortens such a burst to its beats before the cut. Release 1.2 adds cover points of the estimate read, the vbar handoff and D. Whether `make coverage` hits every point on release 1.2 is not yet measured, and until a full run shows it `dv/tests/known_failures.txt` keeps the line of the release 1.1 run. A job start with the previous job's priors still in the prior buffer (DR-17) was reached once in that run (verification document, section Cover points) |
+| Cover points | the last full `make coverage` ran in `bash .ci/run` on the release 1.1 RTL (commit da160fd) and missed one point, cover_y_freed_by_prior_cut, a y burst let go by the cut clause of the order rule. soft_err_prior_y_held reaches that point, and on release 1.2 it passes, because gsic_rd_ywin now shortens such a burst to its beats before the cut. Release 1.2 adds cover points of the estimate read, the vbar handoff and D. A coverage run of soft_err_prior_y_held alone (`python3 dv/coverage/coverage.py --top soft_err_prior_y_held --units ""`, commit d354d5e) counted the point once, so `dv/tests/known_failures.txt` no longer lists it. Whether the full `make coverage` hits every point on release 1.2 is not yet measured. A job start with the previous job's priors still in the prior buffer (DR-17) was reached once in that run (verification document, section Cover points) |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
 | Layout of release 1.0.1 | the runs of release 1.0.1 that did not finish, for machine time and memory, are in the implementation document, section Layout: gsic_rd and gsic_buf at 16x4 passed clock tree synthesis (6,175 and 33 hold buffers) and gsic_rd global routing at +398.1 ps; the three hierarchical units passed clock tree synthesis and global routing (gsic_array +207.7 ps, its detailed routing needing more than 15 GB; gsic_sic +226.6 ps; gsic_ldl +54.5 ps in its second run, after the first missed setup into its `recip_req_data` output, which is now registered), and the H bank segment routed completely in its first run but missed BC hold by 28.4 ps. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off |
 | Timing margin | before layout, on the RTL of release 1.0.1, gsic_array keeps 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). Neither unit has been timed since, and release 1.2 changes both (the loads). Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs keeps at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures |
