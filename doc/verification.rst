@@ -1257,7 +1257,13 @@ r16x4_rand_f r32x8_rand_f" SWEEP_COUNT=10`` on seeds 1 to 10, 28 of the
 gsic_soft: a_lam_width of gsic_soft_checker.sv in a SOFT 32x4 job with
 sigma2 0xFFFFFFFF, whose load at an estimate of v_min takes 39 bits, and
 a_fv_layers_fixed of the soft_queue twin two cycles after a one-cycle
-rst_n pulse. Neither is a rule of this plan, and both are open. The
+rst_n pulse. Both were faults of the checkers, not of the RTL: a_lam_width
+allowed the load only 38 bits, and a_fv_layers_fixed took the layer
+count's return to 0 under rst_n, which clears the unit in the same cycle,
+for a change inside a job. With both checkers corrected (the load checked
+against its 39 bits, and the count allowed to change in the cycle after a
+clear) rand_f passes on case seeds 4 and 6 (``GSIC_CASE_SEED=4 make
+top-rand_f`` and the same with 6). The
 checker events that the new cases require (estimate_error_beat,
 estimate_shared_beat, estimate_page_cut, reads_open_issued) happened in
 each case that requires them, and the prior checker kept at most two
