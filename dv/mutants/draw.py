@@ -4,7 +4,8 @@
 Lines are drawn with shuf from a seeded random source, half from control
 logic and half from datapath lines, and each line's fault is the first
 operator of OPERATORS that applies, rotated by the row number. Rows already
-in the table are kept; a new draw only adds rows.
+in the table are kept; a new draw only adds rows. With --changed-since REV
+only the lines that git diff -U0 REV shows as added in rtl/ are drawn.
 """
 import argparse
 import pathlib
@@ -29,6 +30,7 @@ UNIT_TESTS = [
     ("gsic_recip", "unit-recip"),
     ("gsic_order", "unit-engine"),
     ("gsic_sic", "unit-sic"),
+    ("gsic_soft", "unit-soft"),
     ("gsic_llr", "unit-llr"),
 ]
 
@@ -64,12 +66,30 @@ def unit_test(path):
     return None
 
 
-def candidates():
+def changed_lines(rev):
+    diff = subprocess.run(["git", "diff", "-U0", "--no-color", rev, "--", "rtl/"], cwd=ROOT,
+                          check=True, capture_output=True, text=True).stdout
+    lines = set()
+    name = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            name = text[len("+++ b/"):] if text != "+++ /dev/null" else None
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and name:
+            start, size = int(hunk.group(1)), int(hunk.group(2) or 1)
+            lines.update(f"{name}:{number}" for number in range(start, start + size))
+    return lines
+
+
+def candidates(only=None, exclude=()):
     rows = {"control": [], "data": []}
     for path in sorted((ROOT / "rtl").glob("gsic_*.v")):
-        if unit_test(path) is None:
+        if unit_test(path) is None or path.name in exclude:
             continue
         for number, text in enumerate(path.read_text().splitlines(), 1):
+            if only is not None and f"{path.relative_to(ROOT)}:{number}" not in only:
+                continue
             if SKIP.match(text) or not any(re.search(p, text) for _, p, _ in OPERATORS):
                 continue
             kind = "control" if CONTROL.search(text) else "data"
@@ -93,6 +113,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--changed-since", metavar="REV",
+                        help="draw only from lines of rtl/ added since this commit")
+    parser.add_argument("--exclude", nargs="*", default=[], metavar="FILE",
+                        help="RTL file names to leave out of the draw")
     args = parser.parse_args()
 
     existing = []
@@ -101,7 +125,8 @@ def main():
                     if r and not r.startswith(("#", "id\t"))]
     taken = {tuple(r.split("\t")[1:3]) for r in existing}
     next_id = max([int(r.split("\t")[0][1:]) for r in existing], default=0) + 1
-    pools = candidates()
+    only = changed_lines(args.changed_since) if args.changed_since else None
+    pools = candidates(only, set(args.exclude))
     new_rows = []
     for kind in ("control", "data"):
         want = args.count // 2 if kind == "control" else args.count - args.count // 2
