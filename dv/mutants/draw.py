@@ -8,6 +8,7 @@ in the table are kept; a new draw only adds rows. With --changed-since REV
 only the lines that git diff -U0 REV shows as added in rtl/ are drawn.
 """
 import argparse
+import hashlib
 import pathlib
 import re
 import subprocess
@@ -102,7 +103,11 @@ def shuffled(items, seed):
             tempfile.NamedTemporaryFile("wb") as source:
         listing.write("\n".join(items) + "\n")
         listing.flush()
-        source.write((str(seed) * 4096).encode())
+        # shuf reads its random source as a byte stream, so the seed is
+        # expanded by SHA-256 in counter mode. A repeated seed string gives
+        # a periodic stream, and shuf then keeps neighboring lines together.
+        for block in range(len(items) + 1024):
+            source.write(hashlib.sha256(f"{seed}:{block}".encode()).digest())
         source.flush()
         out = subprocess.run(["shuf", f"--random-source={source.name}", listing.name],
                              check=True, capture_output=True, text=True).stdout
