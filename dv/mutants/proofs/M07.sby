@@ -1,7 +1,8 @@
 # M07: open_valid_reg set instead of cleared at clear and job start.
 # The configuration inputs are assumed to change only where gsic_regs
 # changes them (job start, flush, reset). Both copies share every input,
-# the set releases and soft_idle of gsic_soft included.
+# the set releases and soft_idle of gsic_soft and the vbar set inputs
+# included.
 [options]
 mode prove
 depth 3

@@ -31,6 +31,10 @@ module gsic_miter_m07 (
     set_release_set,
     soft_set_release,
     soft_idle,
+    est_fill_start,
+    est_fill_set,
+    vbar_full,
+    vbar_full_set,
     llr_re_done,
     wr_done,
     wr_err
@@ -73,6 +77,10 @@ module gsic_miter_m07 (
   input wire set_release_set;
   input wire soft_set_release;
   input wire soft_idle;
+  input wire est_fill_start;
+  input wire est_fill_set;
+  input wire vbar_full;
+  input wire vbar_full_set;
   input wire llr_re_done;
   input wire wr_done;
   input wire wr_err;
@@ -104,6 +112,9 @@ module gsic_miter_m07 (
   wire gold_grp_set;
   wire gold_grp_prb_last;
   wire gold_llr_end;
+  wire [VBAR_SETS-1:0] gold_vbar_free;
+  wire gold_vbar_release;
+  wire gold_vbar_release_set;
 
   wire mutant_job_done;
   wire [STATUS_W-1:0] mutant_job_status;
@@ -127,6 +138,9 @@ module gsic_miter_m07 (
   wire mutant_grp_set;
   wire mutant_grp_prb_last;
   wire mutant_llr_end;
+  wire [VBAR_SETS-1:0] mutant_vbar_free;
+  wire mutant_vbar_release;
+  wire mutant_vbar_release_set;
 
   gsic_sched #(
       .MAX_LAYERS(MAX_LAYERS)
@@ -186,7 +200,14 @@ module gsic_miter_m07 (
       .grp_count(gold_grp_count),
       .grp_set(gold_grp_set),
       .grp_prb_last(gold_grp_prb_last),
-      .llr_end(gold_llr_end)
+      .llr_end(gold_llr_end),
+      .est_fill_start(est_fill_start),
+      .est_fill_set(est_fill_set),
+      .vbar_full(vbar_full),
+      .vbar_full_set(vbar_full_set),
+      .vbar_free(gold_vbar_free),
+      .vbar_release(gold_vbar_release),
+      .vbar_release_set(gold_vbar_release_set)
   );
 
   gsic_sched_mutant #(
@@ -247,7 +268,14 @@ module gsic_miter_m07 (
       .grp_count(mutant_grp_count),
       .grp_set(mutant_grp_set),
       .grp_prb_last(mutant_grp_prb_last),
-      .llr_end(mutant_llr_end)
+      .llr_end(mutant_llr_end),
+      .est_fill_start(est_fill_start),
+      .est_fill_set(est_fill_set),
+      .vbar_full(vbar_full),
+      .vbar_full_set(vbar_full_set),
+      .vbar_free(mutant_vbar_free),
+      .vbar_release(mutant_vbar_release),
+      .vbar_release_set(mutant_vbar_release_set)
   );
 
   // The configuration changes only with a job start, a flush or out of
@@ -289,6 +317,9 @@ module gsic_miter_m07 (
     assert (gold_grp_set == mutant_grp_set);
     assert (gold_grp_prb_last == mutant_grp_prb_last);
     assert (gold_llr_end == mutant_llr_end);
+    assert (gold_vbar_free == mutant_vbar_free);
+    assert (gold_vbar_release == mutant_vbar_release);
+    assert (gold_vbar_release_set == mutant_vbar_release_set);
   end
 
   // Induction strengthening: the two copies hold the same state, except that
@@ -334,6 +365,8 @@ module gsic_miter_m07 (
     assert (u_gold.slot_full_reg == u_mutant.slot_full_reg);
     assert (u_gold.re_acc_cnt_reg == u_mutant.re_acc_cnt_reg);
     assert (u_gold.llr_cnt_reg == u_mutant.llr_cnt_reg);
+    assert (u_gold.vbar_free_reg == u_mutant.vbar_free_reg);
+    assert (u_gold.vbar_full_reg == u_mutant.vbar_full_reg);
     assert ((u_gold.open_valid_reg == u_mutant.open_valid_reg) ||
             (!u_gold.open_valid_reg && (u_gold.rec_cnt_reg == 3'd0) &&
              (u_gold.rec_head_reg == 2'd0) && (u_gold.rec_tail_reg == 2'd0)));

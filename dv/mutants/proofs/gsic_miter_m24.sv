@@ -21,6 +21,7 @@ module gsic_miter_m24 (
     y_ready,
     cfg_prb_first,
     tag_p,
+    tag_e,
     stream_bytes,
     stream_q0,
     stream_r0,
@@ -67,6 +68,7 @@ module gsic_miter_m24 (
   input wire y_ready;
   input wire [PRB_W-1:0] cfg_prb_first;
   input wire tag_p;
+  input wire tag_e;
   input wire [BYTE_W-1:0] stream_bytes;
   input wire [QUOT_W-1:0] stream_q0;
   input wire [QUOT_W-1:0] stream_r0;
@@ -107,6 +109,12 @@ module gsic_miter_m24 (
   wire [SLOT_COUNT_W-1:0] gold_pb_free_slots;
   wire gold_pb_valid;
   wire [AXI_DATA_W-1:0] gold_pb_data;
+  wire [AXI_DATA_W-1:0] gold_land_data;
+  wire gold_est_write;
+  wire gold_est_drop;
+  wire gold_est_first;
+  wire [EST_OFFSET_W-1:0] gold_est_offset;
+  wire [RE_W-1:0] gold_est_re;
 
   wire mutant_m_axi_rready;
   wire mutant_tag_pop;
@@ -133,6 +141,12 @@ module gsic_miter_m24 (
   wire [SLOT_COUNT_W-1:0] mutant_pb_free_slots;
   wire mutant_pb_valid;
   wire [AXI_DATA_W-1:0] mutant_pb_data;
+  wire [AXI_DATA_W-1:0] mutant_land_data;
+  wire mutant_est_write;
+  wire mutant_est_drop;
+  wire mutant_est_first;
+  wire [EST_OFFSET_W-1:0] mutant_est_offset;
+  wire [RE_W-1:0] mutant_est_re;
 
   gsic_rd_land #(
       .NUM_ANT(NUM_ANT)
@@ -191,7 +205,14 @@ module gsic_miter_m24 (
       .pb_free_slots(gold_pb_free_slots),
       .pb_valid(gold_pb_valid),
       .pb_ready(pb_ready),
-      .pb_data(gold_pb_data)
+      .pb_data(gold_pb_data),
+      .tag_e(tag_e),
+      .land_data(gold_land_data),
+      .est_write(gold_est_write),
+      .est_drop(gold_est_drop),
+      .est_first(gold_est_first),
+      .est_offset(gold_est_offset),
+      .est_re(gold_est_re)
   );
 
   gsic_rd_land_mutant #(
@@ -251,7 +272,14 @@ module gsic_miter_m24 (
       .pb_free_slots(mutant_pb_free_slots),
       .pb_valid(mutant_pb_valid),
       .pb_ready(pb_ready),
-      .pb_data(mutant_pb_data)
+      .pb_data(mutant_pb_data),
+      .tag_e(tag_e),
+      .land_data(mutant_land_data),
+      .est_write(mutant_est_write),
+      .est_drop(mutant_est_drop),
+      .est_first(mutant_est_first),
+      .est_offset(mutant_est_offset),
+      .est_re(mutant_est_re)
   );
 
   // Every output equal in every cycle
@@ -281,6 +309,12 @@ module gsic_miter_m24 (
     assert (gold_pb_free_slots == mutant_pb_free_slots);
     assert (gold_pb_valid == mutant_pb_valid);
     assert (gold_pb_data == mutant_pb_data);
+    assert (gold_land_data == mutant_land_data);
+    assert (gold_est_write == mutant_est_write);
+    assert (gold_est_drop == mutant_est_drop);
+    assert (gold_est_first == mutant_est_first);
+    assert (gold_est_offset == mutant_est_offset);
+    assert (gold_est_re == mutant_est_re);
   end
 
   // Induction strengthening: the two copies hold the same state, except that
@@ -315,6 +349,7 @@ module gsic_miter_m24 (
     assert (u_gold.h_wr_seg_reg == u_mutant.h_wr_seg_reg);
     assert (u_gold.h_wr_data_reg == u_mutant.h_wr_data_reg);
     assert (u_gold.cur_p_reg == u_mutant.cur_p_reg);
+    assert (u_gold.cur_e_reg == u_mutant.cur_e_reg);
     assert (u_gold.pf_reg == u_mutant.pf_reg);
     assert (u_gold.pf_rem_reg == u_mutant.pf_rem_reg);
     assert (u_gold.p_prb_reg == u_mutant.p_prb_reg);
