@@ -2811,15 +2811,18 @@ assignment, and M16 the new FB_SCALE branch of f_shift_reg in
 gsic_order_filter instead of the one taken when erow_any_reg is low.
 Every row now names the line of the fault it was written for.
 
-Nine rows test the logic of op SOFT, each on a line whose change the
-specification constrains:
+Nine rows test the logic of op SOFT. They were written by hand on lines
+whose change the specification constrains, not drawn by draw.py, which at
+the time had no entry for gsic_soft and has no operator that drops a
+rounding term or a condition:
 
 * M32 changes the unpacker's cut test from ``>=`` to ``>``, so the RE at
   the cut is unpacked.
 * M33 drops the rounding of x6 at 16-QAM in the symbol pipeline.
 * M34 makes a first take of the xbar queue add a free set instead of
   taking one.
-* M35 truncates rnd(Vsum, 4) in the group scales.
+* M35 truncated rnd(Vsum, 4) in the group scales. Its line is gone in
+  release 1.2, so it left the table (below).
 * M36 no longer rounds the prior stream's length up to whole beats in
   gsic_rd_pwin, so the last partial beat is never read.
 * M37 lets the head beat of the prior buffer leave without pb_ready.
@@ -2827,218 +2830,417 @@ specification constrains:
 * M39 truncates instead of rounding in part8 of the weight unit.
 * M40 drops the rounding of x6 ISNR at 16-QAM in the sic correction.
 
-Every row ran on the merged RTL with ``JOBS=1 python3 dv/mutants/run.py
---jobs 2``, and the run ended with no mutant that is neither killed,
-proved nor waived:
+Rows in release 1.2
+~~~~~~~~~~~~~~~~~~~
+
+Release 1.2 moved many of the lines that the table names. A row keeps its
+fault only where its line still exists word for word, so we followed the
+line of every row through ``git diff -U0 9adfe28`` (the commit before the
+release 1.2 changes) and through the later split of gsic_rd_issue, and
+gave the row the number of that line. These rows moved:
+
+=====  ======================  ======================
+Row    Release 1.1             Release 1.2
+=====  ======================  ======================
+M01    gsic_rd_issue.v:449     gsic_rd_hwin.v:225
+M05    gsic_rd_land.v:399      gsic_rd_land.v:426
+M07    gsic_sched.v:532        gsic_sched.v:591
+M08    gsic_sched.v:293        gsic_sched.v:329
+M10    gsic_rd_issue.v:436     gsic_rd_hwin.v:212
+M11    gsic_rd_land.v:414      gsic_rd_land.v:442
+M15    gsic_array.v:481        gsic_array.v:567
+M24    gsic_rd_land.v:405      gsic_rd_land.v:433
+M32    gsic_soft_unpack.v:97   gsic_soft_unpack.v:99
+M38    gsic_array_add.v:225    gsic_array_add.v:282
+M40    gsic_sic_loop.v:282     gsic_sic_loop.v:281
+=====  ======================  ======================
+
+M32, M38 and M40 had named a line one to three off their fault since the
+merge of op SOFT. run.py found the fault by its text, and the rows now
+name it. The rows of gsic_ldl_seq, gsic_order, gsic_order_filter,
+gsic_order_weight and gsic_wr had already been moved with their files,
+and the check found them on the right lines.
+
+Two rows left the table, because their lines are gone:
+
+* M35. Release 1.2 forms the group scale of gsic_soft_scale against the
+  PRB's estimate (the 16 / n table and the shared multiplier), so
+  rnd(Vsum, 4) is no longer computed and no line holds its text.
+* M20. The split of gsic_rd_issue moved the H cursor into gsic_rd_hwin,
+  where the step adds the port re_per_prb instead of the register
+  re_per_prb_reg. The row's line no longer exists. The same fault on the
+  new line would be a new row, and only a draw adds rows.
+
+draw.py takes ``--changed-since REV``, which limits the draw to the lines
+that ``git diff -U0 REV -- rtl/`` shows as added, and ``--exclude``, which
+leaves files out by name. Files of gsic_soft now map to unit-soft. We
+drew the twelve rows M41 to M52 with::
+
+  python3 dv/mutants/draw.py --changed-since 9adfe28 --count 12 \
+      --exclude gsic_rd_issue.v gsic_rd_ywin.v
+
+at the default seed. The pool held the 340 lines that release 1.2 added
+in files with a unit test and that an operator applies to (130 control
+and 210 data lines). gsic_core and gsic_top only wire the units and have
+no unit test, so they are outside the pool. gsic_rd_issue and
+gsic_rd_ywin were left out because they were being split and changed at
+the time, so their release 1.2 lines, and gsic_rd_hwin, have no drawn row
+yet.
+
+shuf reads its random source from a file. draw.py used to fill it with the
+seed's digits repeated, and shuf then keeps runs of neighboring lines
+together. A first try of this draw took all twelve lines from
+gsic_rd_est.v, six neighbors in each half. draw.py now expands the seed
+with SHA-256 in counter mode. The source was changed before any row of the
+draw was committed or run, and the rows of the first try were discarded.
+The rows of the first draw of 30 were made with the old source, and 14 of
+their 16 data rows sit in gsic_ldl and gsic_order.
+
+The new rows, with what each fault does:
+
+* M41 adds all ones instead of zero for a clear bit 2 of the count in
+  the n vc product of the group scales.
+* M42 sets the estimator's unpack valid instead of clearing it at a
+  clear.
+* M43 starts an estimate fill in every cycle of gsic_rd_est.
+* M44 updates the estimate read's active flag only when a flush and a
+  job_start come together.
+* M45 never steps the write pointer of the estimate buffer.
+* M46 clears the outstanding and stale reciprocal counts of
+  gsic_soft_sinr only when reset and flush come together.
+* M47 clears the estimator's layer to all ones.
+* M48 marks every normalizer input of gsic_array as a load.
+* M49 holds the outstanding reciprocal count, so answers of a cleared
+  job are no longer dropped.
+* M50 clears the count of written D values to all ones at a group load.
+* M51 clears the estimator's first RE of the PRB to all ones.
+* M52 shifts the SSINR product by the reciprocal's exponent minus 4
+  instead of plus 4.
+
+Each was run against its own test before any other change, with
+``JOBS=1 python3 dv/mutants/run.py --jobs 2 --tests "unit-soft unit-array
+unit-rd"``, which also ran the older rows of those tests on release 1.2.
+Every new row was killed: seven by a bound checker (M42, M43 and M46 to
+M49 and M51), M41 and M52 by tb_soft's comparison with the model, and
+M44, M45 and M50 by the testbench's job watchdog or stall check. M24 survived as before and is proved
+equivalent. ``--tests unit-sched`` killed M07 and M08. After the split of
+gsic_rd_issue and the cut fix in gsic_rd_ywin, ``--tests unit-rd`` ran
+again on the new RTL and killed every row of unit-rd but M24. The rows of
+unit-engine, unit-sic and unit-wr were not run on release 1.2, so their
+results below are those of the last full run, on release 1.1 (``JOBS=1
+python3 dv/mutants/run.py --jobs 2``):
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 26 8 16 42
+   :widths: 7 24 11 12 8 38
 
    * - Row
      - File and line
      - Change
      - Test
+     - Release
      - Result (``python3 dv/mutants/run.py --jobs 2``)
    * - M01
      - gsic_rd_hwin.v:225
      - drop-not
      - unit-rd
-     - killed
+     - 1.2
+     - killed by tb_rd, an H burst without its fill start
    * - M02
      - gsic_array_norm.v:62
      - drop-not
      - unit-array
-     - killed
+     - 1.2
+     - killed by tb_array, the normalizer against the model
    * - M03
      - gsic_wr.v:301
      - or-to-and
      - unit-wr
+     - 1.1
      - killed
    * - M05
-     - gsic_rd_land.v:399
+     - gsic_rd_land.v:426
      - zero-to-one
      - unit-rd
-     - killed
+     - 1.2
+     - killed by the gsic_rd checker, an R beat held with no current
+       tag
    * - M06
-     - gsic_ldl_seq.v:173
+     - gsic_ldl_seq.v:170
      - eq-to-ne
      - unit-engine
+     - 1.1
      - killed
    * - M07
-     - gsic_sched.v:532
+     - gsic_sched.v:591
      - zero-to-one
      - unit-sched
+     - 1.2
      - killed by a_fv_inv_idle in gsic_sched_checker, and proved
        equivalent at the outputs (see below)
    * - M08
-     - gsic_sched.v:293
+     - gsic_sched.v:329
      - or-to-and
      - unit-sched
-     - killed
+     - 1.2
+     - killed by a_fv_inv_gram in gsic_sched_checker
    * - M09
      - gsic_rd_ybuf.v:133
      - eq-to-ne
      - unit-rd
-     - killed
+     - 1.2
+     - killed by the gsic_rd checker, R held off below the y
+       threshold
    * - M10
      - gsic_rd_hwin.v:212
      - and-to-or
      - unit-rd
-     - killed
+     - 1.2
+     - killed by tb_rd, a PRB landed with none of its beats back
    * - M11
-     - gsic_rd_land.v:414
+     - gsic_rd_land.v:442
      - zero-to-one
      - unit-rd
-     - killed
+     - 1.2
+     - killed by the gsic_rd checker, an H write with no fill
    * - M12
-     - gsic_ldl_seq.v:187
+     - gsic_ldl_seq.v:184
      - one-to-zero
      - unit-engine
+     - 1.1
      - killed
    * - M13
      - gsic_sic_fetch.v:257
      - drop-not
      - unit-sic
+     - 1.1
      - killed
    * - M14
-     - gsic_order.v:623
+     - gsic_order.v:642
      - zero-to-one
      - unit-engine
+     - 1.1
      - killed
    * - M15
-     - gsic_array.v:481
+     - gsic_array.v:567
      - eq-to-ne
      - unit-array
-     - killed
+     - 1.2
+     - killed by tb_array, sigma2' against the model
    * - M16
-     - gsic_order_filter.v:564
+     - gsic_order_filter.v:609
      - zero-to-one
      - unit-engine
+     - 1.1
      - survived, waived (dv/mutants/waivers.txt)
    * - M17
-     - gsic_ldl_seq.v:325
+     - gsic_ldl_seq.v:322
      - one-to-zero
      - unit-engine
+     - 1.1
      - killed
    * - M18
      - gsic_ldl_pipe.v:170
      - zero-to-one
      - unit-engine
+     - 1.1
      - killed
    * - M19
-     - gsic_order.v:522
+     - gsic_order.v:540
      - and-to-or
      - unit-engine
-     - killed
-   * - M20
-     - gsic_rd_hwin.v:238
-     - zero-to-one
-     - unit-rd
+     - 1.1
      - killed
    * - M21
-     - gsic_ldl_seq.v:391
+     - gsic_ldl_seq.v:388
      - one-to-zero
      - unit-engine
+     - 1.1
      - killed
    * - M22
      - gsic_ldl_pipe.v:183
      - and-to-or
      - unit-engine
+     - 1.1
      - killed
    * - M23
-     - gsic_order.v:543
+     - gsic_order.v:561
      - drop-not
      - unit-engine
+     - 1.1
      - killed
    * - M24
-     - gsic_rd_land.v:405
+     - gsic_rd_land.v:433
      - zero-to-one
      - unit-rd
-     - survived, listed as proved (see below)
+     - 1.2
+     - survived, proved equivalent (see below)
    * - M25
-     - gsic_ldl_seq.v:496
+     - gsic_ldl_seq.v:493
      - one-to-zero
      - unit-engine
+     - 1.1
      - killed
    * - M26
      - gsic_ldl_pipe.v:234
      - sub-to-add
      - unit-engine
+     - 1.1
      - survived, proved equivalent on release 1.1
    * - M27
-     - gsic_order.v:667
+     - gsic_order.v:686
      - eq-to-ne
      - unit-engine
+     - 1.1
      - killed
    * - M28
-     - gsic_ldl_seq.v:324
+     - gsic_ldl_seq.v:321
      - one-to-zero
      - unit-engine
+     - 1.1
      - killed
    * - M29
      - gsic_ldl_lane.v:135
      - zero-to-one
      - unit-engine
+     - 1.1
      - killed
    * - M30
      - gsic_ldl_pipe.v:281
      - add-to-sub
      - unit-engine
-     - not killed: the simulator aborts with std::bad_alloc in the first
-       clock edge, before any check runs (see below, known failure)
+     - 1.1
+     - not killed: the simulator aborts with std::bad_alloc in the
+       first clock edge, before any check runs (see below, known
+       failure)
    * - M31
      - gsic_order_chain.v:116
      - sub-to-add
      - unit-engine
+     - 1.1
      - survived, proved equivalent on release 1.1
    * - M32
-     - gsic_soft_unpack.v:97
+     - gsic_soft_unpack.v:99
      - ge-to-gt
      - unit-soft
+     - 1.2
      - killed by a_unpack_before_cut in gsic_soft_checker
    * - M33
      - gsic_soft_symbol.v:412
      - drop-round
      - unit-soft
+     - 1.2
      - killed by tb_soft, x6 against the model
    * - M34
      - gsic_soft_queue.v:68
      - sub-to-add
      - unit-soft
+     - 1.2
      - killed by a_free_count in gsic_soft_checker
-   * - M35
-     - gsic_soft_scale.v:180
-     - drop-round
-     - unit-soft
-     - killed by tb_soft, SSINR against the model
    * - M36
      - gsic_rd_pwin.v:184
      - drop-round
      - unit-rd
-     - killed by tb_rd, AR length against the expected burst
+     - 1.2
+     - killed by tb_rd, an estimate burst without its vbar set
    * - M37
      - gsic_rd_pbuf.v:66
      - drop-term
      - unit-rd
-     - killed by tb_rd, a prior beat dropped before it was taken. With
-       the twin of rd_pbuf bound, ``make unit-rd`` on a copy with this
-       fault stops first at a_fv_slot_counts
+     - 1.2
+     - killed by a_fv_slot_counts in the prior buffer twin
    * - M38
-     - gsic_array_add.v:225
+     - gsic_array_add.v:282
      - drop-round
      - unit-array
-     - killed by tb_array, ztilde' against the model
+     - 1.2
+     - killed by tb_array, G' against the model
    * - M39
-     - gsic_order_weight.v:129
+     - gsic_order_weight.v:142
      - drop-round
      - unit-engine
+     - 1.1
      - killed by tb_engine, w sets against the model
    * - M40
-     - gsic_sic_loop.v:282
+     - gsic_sic_loop.v:281
      - drop-round
      - unit-sic
+     - 1.1
      - killed by tb_sic, estimates against the model
+   * - M41
+     - gsic_soft_scale.v:157
+     - zero-to-one
+     - unit-soft
+     - 1.2
+     - killed by tb_soft, a group scale against the model
+   * - M42
+     - gsic_soft_est.v:240
+     - zero-to-one
+     - unit-soft
+     - 1.2
+     - killed by a_est_sum_aligned in gsic_soft_checker
+   * - M43
+     - gsic_rd_est.v:320
+     - zero-to-one
+     - unit-rd
+     - 1.2
+     - killed by the gsic_rd checker, an estimate read in a SIC or
+       MMSE job
+   * - M44
+     - gsic_rd_est.v:301
+     - or-to-and
+     - unit-rd
+     - 1.2
+     - killed by tb_rd's job watchdog, no end after 400,000 cycles
+   * - M45
+     - gsic_rd_est.v:430
+     - one-to-zero
+     - unit-rd
+     - 1.2
+     - killed by tb_rd's job watchdog, no end after 400,000 cycles
+   * - M46
+     - gsic_soft_sinr.v:210
+     - or-to-and
+     - unit-soft
+     - 1.2
+     - killed by a_outstanding in gsic_soft_checker
+   * - M47
+     - gsic_soft_est.v:206
+     - zero-to-one
+     - unit-soft
+     - 1.2
+     - killed by a_est_sum_aligned in gsic_soft_checker
+   * - M48
+     - gsic_array.v:618
+     - zero-to-one
+     - unit-array
+     - 1.2
+     - killed by a_load_sigma2 in gsic_array_checker
+   * - M49
+     - gsic_soft_sinr.v:214
+     - hold-register
+     - unit-soft
+     - 1.2
+     - killed by a_outstanding in gsic_soft_checker
+   * - M50
+     - gsic_soft_scale.v:262
+     - zero-to-one
+     - unit-soft
+     - 1.2
+     - killed by tb_soft's stall check, the job stops after 96 of 144
+       takes
+   * - M51
+     - gsic_soft_est.v:209
+     - zero-to-one
+     - unit-soft
+     - 1.2
+     - killed by a_est_sum_behind in gsic_soft_checker
+   * - M52
+     - gsic_soft_sinr.v:290
+     - add-to-sub
+     - unit-soft
+     - 1.2
+     - killed by tb_soft, a group scale against the model
 
 M30 changes the step of a for loop from ``stage + 1`` to ``stage - 1``,
 so the loop never ends. The simulator runs it inside the first
@@ -3081,8 +3283,27 @@ drives both inputs into both copies and holds both registers equal in the
 two copies, and the proof closes by k-induction at depth 3. prove.py now
 also refuses a proof whose log reports an unconnected input port.
 
+Release 1.2 gave gsic_rd_land the estimate beats (the tag_e input, the
+land_data and est outputs, and cur_e_reg) and gsic_sched the vbar sets
+(four inputs, three outputs, vbar_free_reg and vbar_full_reg). On release
+1.2 the old miter of M07 left the new inputs unconnected, and prove.py
+refused it, and the miter of M24 lacked the new ports in the same way.
+Both miters now drive the new inputs into both copies, compare the new
+outputs and hold the new registers equal, and both proofs close again on
+release 1.2. To check that the new comparisons can fail, we gave the
+mutant's place to a copy of gsic_rd_land whose est_offset ignores
+est_first, and to a copy of gsic_sched with vbar_release_set inverted.
+The M24 induction then failed on est_offset, and the M07 base case found a
+counterexample on vbar_release_set. Those copies were not kept.
+
+The waiver of M16 rests on reading, and M16 was not run on release 1.2.
+In release 1.2 the branch it changes still zeroes gm_reg in the same
+cycle, and the park command still reads f_shift_reg only beside that
+gm_reg, so the reason in dv/mutants/waivers.txt still holds.
+
 M26 and M31 were proved again on the release 1.1 RTL, with their proof
-files as they were. The last run of each proof:
+files as they were. None of the files that their proofs read changed in
+release 1.2, so they were not run again. The last run of each proof:
 
 .. list-table::
    :header-rows: 1
@@ -3093,18 +3314,16 @@ files as they were. The last run of each proof:
      - Result (``python3 dv/mutants/proofs/prove.py``)
    * - M07
      - Miter of gsic_sched, smtbmc bitwuzla, k-induction at depth 3
-     - proved, 3 s of process time
+     - proved on release 1.2, 2 s of process time
    * - M24
-     - Miter of gsic_rd_land, smtbmc bitwuzla, k-induction
-     - Not run to its end: in the last run of prove.py its prep
-       step was killed (signal 9) while the machine was out of memory,
-       so the last result is the one above
+     - Miter of gsic_rd_land, smtbmc bitwuzla, k-induction at depth 2
+     - proved on release 1.2, 87 s of process time
    * - M26
      - Yosys equivalence of gsic_ldl_pipe at full size
-     - proved, 1,196 s of CPU time
+     - proved on release 1.1, 1,196 s of CPU time
    * - M31
      - Miter of gsic_order_chain, smtbmc bitwuzla, k-induction at depth 2
-     - proved, 50 s of process time
+     - proved on release 1.1, 50 s of process time
 
 Lint and formatting
 -------------------

@@ -211,7 +211,7 @@ channel.
 | RTL branch coverage over all tests, release 1.1 | 99.6% (1,447 of 1,453); not yet measured on release 1.2 | at least 90% | `make coverage` (as above) |
 | Test-plan cover points hit, release 1.1 | 91 of 92, the one missed being cover_y_freed_by_prior_cut, which soft_err_prior_y_held now reaches and passes; not yet measured on release 1.2 (known issues) | all | `make coverage` (as above) |
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass, none bounded; every one has a concurrent twin run in `make test`, those of the xbar queue and the prior buffer also asserting the proofs' assumptions on the real neighbours; the PRB handoff and RE interleaver proofs take every op, SOFT included | all | `make formal` (release 1.1, in `bash .ci/run` on commit da160fd) |
-| Mutants (39 deliberate one-line RTL faults, nine of them in the logic of op SOFT) | 34 killed, 3 proved equivalent (M24, M26, M31), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M26 and M31 were proved again on the release 1.1 RTL, and so was the proof that M07 (which an internal assertion kills) is equivalent on the outputs; M24 was proved on the release 1.1 prior buffer during integration and its last rerun was stopped by the machine's memory | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` (release 1.1) |
+| Mutants (49 deliberate one-line RTL faults, among them eight written for op SOFT and twelve drawn over the lines release 1.2 added) | On release 1.2, the 28 rows of unit-rd, unit-soft, unit-array and unit-sched: 27 killed and M24 proved equivalent; the proofs of M24 and M07 (which an internal assertion kills) were run again on release 1.2. The 21 rows of unit-engine, unit-sic and unit-wr last ran on release 1.1: 17 killed, 2 proved equivalent (M26, M31, whose files release 1.2 left unchanged), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of the units timed on release 1.2, at full size | +366.1 ps (gsic_soft, from `rd_cut_re` to `soft_idle`); gsic_order +414.8, gsic_wr +887.9, gsic_sched +909.0; the other changed units not timed on release 1.2 (known issues) | no negative slack | `make timing PNR_UNIT=<unit>` on the RTL of commit 0c75ceb (implementation document, section Pre-layout timing) |
