@@ -2925,7 +2925,10 @@ M49 and M51), M41 and M52 by tb_soft's comparison with the model, and
 M44, M45 and M50 by the testbench's job watchdog or stall check. M24 survived as before and is proved
 equivalent. ``--tests unit-sched`` killed M07 and M08. After the split of
 gsic_rd_issue and the cut fix in gsic_rd_ywin, ``--tests unit-rd`` ran
-again on the new RTL and killed every row of unit-rd but M24. The rows of
+again on the new RTL and killed every row of unit-rd but M24. After the
+widths of lam in tb_array and gsic_soft_checker were corrected, ``--tests
+unit-array`` and ``--tests unit-soft`` ran again and killed every row,
+and unit-soft, unit-array and unit-sched pass without a mutant. The rows of
 unit-engine, unit-sic and unit-wr were not run on release 1.2, so their
 results below are those of the last full run, on release 1.1 (``JOBS=1
 python3 dv/mutants/run.py --jobs 2``):
@@ -3154,7 +3157,7 @@ python3 dv/mutants/run.py --jobs 2``):
      - drop-round
      - unit-array
      - 1.2
-     - killed by tb_array, G' against the model
+     - killed by tb_array, a z slot (x6) against the model
    * - M39
      - gsic_order_weight.v:142
      - drop-round
