@@ -2928,7 +2928,7 @@ gsic_rd_issue and the cut fix in gsic_rd_ywin, ``--tests unit-rd`` ran
 again on the new RTL and killed every row of unit-rd but M24. After the
 widths of lam in tb_array and gsic_soft_checker were corrected, ``--tests
 unit-array`` and ``--tests unit-soft`` ran again and killed every row,
-and unit-soft, unit-array and unit-sched pass without a mutant. The rows of
+and unit-rd, unit-soft, unit-array and unit-sched pass without a mutant. The rows of
 unit-engine, unit-sic and unit-wr were not run on release 1.2, so their
 results below are those of the last full run, on release 1.1 (``JOBS=1
 python3 dv/mutants/run.py --jobs 2``):
