@@ -2917,21 +2917,21 @@ The new rows, with what each fault does:
 * M52 shifts the SSINR product by the reciprocal's exponent minus 4
   instead of plus 4.
 
-Each was run against its own test before any other change, with
-``JOBS=1 python3 dv/mutants/run.py --jobs 2 --tests "unit-soft unit-array
+Each was run against its own test before any other change, with ``JOBS=1
+python3 dv/mutants/run.py --jobs 2 --tests "unit-soft unit-array
 unit-rd"``, which also ran the older rows of those tests on release 1.2.
 Every new row was killed: seven by a bound checker (M42, M43 and M46 to
-M49 and M51), M41 and M52 by tb_soft's comparison with the model, and
-M44, M45 and M50 by the testbench's job watchdog or stall check. M24 survived as before and is proved
-equivalent. ``--tests unit-sched`` killed M07 and M08. After the split of
-gsic_rd_issue and the cut fix in gsic_rd_ywin, ``--tests unit-rd`` ran
-again on the new RTL and killed every row of unit-rd but M24. After the
-widths of lam in tb_array and gsic_soft_checker were corrected, ``--tests
-unit-array`` and ``--tests unit-soft`` ran again and killed every row,
-and unit-rd, unit-soft, unit-array and unit-sched pass without a mutant. The rows of
-unit-engine, unit-sic and unit-wr were not run on release 1.2, so their
-results below are those of the last full run, on release 1.1 (``JOBS=1
-python3 dv/mutants/run.py --jobs 2``):
+M49 and M51), M41 and M52 by tb_soft's comparison with the model, and M44,
+M45 and M50 by the testbench's job watchdog or stall check. M24 survived
+as before and is proved equivalent. ``--tests unit-sched`` killed M07 and
+M08. After the split of gsic_rd_issue and the cut fix in gsic_rd_ywin,
+``--tests unit-rd`` ran again on the new RTL and killed every row of
+unit-rd but M24. After the widths of lam in tb_array and gsic_soft_checker
+were corrected, ``--tests unit-array`` and ``--tests unit-soft`` ran again
+and killed every row, and unit-rd, unit-soft, unit-array and unit-sched
+pass without a mutant. The rows of unit-engine, unit-sic and unit-wr were
+not run on release 1.2, so their results below are those of the last full
+run, on release 1.1 (``JOBS=1 python3 dv/mutants/run.py --jobs 2``):
 
 .. list-table::
    :header-rows: 1
