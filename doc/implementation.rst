@@ -1268,7 +1268,7 @@ not timed again on the release 1.1 RTL (its run was stopped to give the
 machine to CI).
 
 Release 1.2 changes every unit but ``gsic_recip`` and ``gsic_llr``. The
-next table gives the five units timed on its RTL so far, at full size and
+next table gives the six units timed on its RTL so far, at full size and
 with the same flow, on commit 0c75ceb, the first with every unit of
 release 1.2 wired in. The last column is the wall time and the peak
 resident size of ``make timing`` under ``/usr/bin/time -v``, with
@@ -1327,7 +1327,15 @@ nothing, which synthesis removes, and leave the other three as they were.
      - ``cmd`` to ``gram_rd_en``
      - 508.1, inside a lane's accumulator
      - 43 min 25 s, 1.97 GB
-   * - ``gsic_rd``, ``gsic_array``, ``gsic_buf``, ``gsic_sic``, ``gsic_regs``
+   * - ``gsic_sic``
+     - 203,604 and 4 macros
+     - 299.7 / 0
+     - 859.7
+     - 60.3 and 7.3
+     - ``cfg_layers`` to a lane's ``zsum_reg``
+     - 734.5, inside a lane
+     - 17 min 7 s, 1.28 GB
+   * - ``gsic_rd``, ``gsic_array``, ``gsic_buf``, ``gsic_regs``
      - not run on release 1.2
      -
      -
@@ -1336,7 +1344,7 @@ nothing, which synthesis removes, and leave the other three as they were.
      -
      -
 
-None of the units has macros. ``gsic_soft`` more than doubles, from
+Only ``gsic_sic`` has macros (its RAM wrappers). ``gsic_soft`` more than doubles, from
 44,401 cells in release 1.1, with the estimator, the two vbar sets and
 their load stage, the estimate copies and the new group scale. Its worst
 path still starts at the ``rd_cut_re`` input and keeps 366.1 ps, the least
@@ -1348,7 +1356,9 @@ write buffer and keeps 887.9 ps. The worst path of ``gsic_sched`` now
 ends at the new ``vbar_release`` output. ``gsic_regs`` changes only its
 VERSION constant. ``gsic_ldl``, timed at full size for the first time
 since it registered its reciprocal request, keeps 168.2 ps on a path
-from its command port. The other changed units have not been timed on
+from its command port, and ``gsic_sic``, with the 24-bit ISNR and the
+22-bit estimate before the correction, keeps 299.7 ps. The other changed
+units have not been timed on
 release 1.2, and ``gsic_top`` was timed whole only on release 1.0.1
 (section The block timed whole).
 
