@@ -1268,7 +1268,7 @@ not timed again on the release 1.1 RTL (its run was stopped to give the
 machine to CI).
 
 Release 1.2 changes every unit but ``gsic_recip`` and ``gsic_llr``. The
-next table gives the six units timed on its RTL so far, at full size and
+next table gives the seven units timed on its RTL so far, at full size and
 with the same flow, on commit 0c75ceb, the first with every unit of
 release 1.2 wired in. The last column is the wall time and the peak
 resident size of ``make timing`` under ``/usr/bin/time -v``, with
@@ -1335,7 +1335,15 @@ nothing, which synthesis removes, and leave the other three as they were.
      - ``cfg_layers`` to a lane's ``zsum_reg``
      - 734.5, inside a lane
      - 17 min 7 s, 1.28 GB
-   * - ``gsic_rd``, ``gsic_array``, ``gsic_buf``, ``gsic_regs``
+   * - ``gsic_array``
+     - 446,094
+     - 395.0 / 0
+     - 851.2
+     - 37.2 and 36.7
+     - inside the adder tree (a lane's ``dot_re`` to a level-2 sum)
+     - 395.0, the same path
+     - 42 min, 2.4 GB
+   * - ``gsic_rd``, ``gsic_buf``, ``gsic_regs``
      - not run on release 1.2
      -
      -
@@ -1357,8 +1365,12 @@ ends at the new ``vbar_release`` output. ``gsic_regs`` changes only its
 VERSION constant. ``gsic_ldl``, timed at full size for the first time
 since it registered its reciprocal request, keeps 168.2 ps on a path
 from its command port, and ``gsic_sic``, with the 24-bit ISNR and the
-22-bit estimate before the correction, keeps 299.7 ps. The other changed
-units have not been timed on
+22-bit estimate before the correction, keeps 299.7 ps. ``gsic_array``,
+timed at full size for the first time since release 1.0.1, keeps
+395.0 ps on a register path inside its adder tree. Its run was stopped
+in the floorplan step once, and the floorplan and the timing were run
+again from its finished synthesis (31 minutes of the 42). The other
+changed units have not been timed on
 release 1.2, and ``gsic_top`` was timed whole only on release 1.0.1
 (section The block timed whole).
 

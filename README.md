@@ -282,7 +282,7 @@ a check not yet run on release 1.2, with its reason.
 | Item | Status and reason |
 |---|---|
 | Layout of release 1.2 | release 1.2 changes gsic_rd, gsic_soft, gsic_sched, gsic_array, gsic_ldl, gsic_order, gsic_buf, gsic_sic and gsic_wr, and none of them has been laid out on its release 1.2 RTL yet. The one layout run of release 1.2 is gsic_llr, whose RTL has not changed since release 1.0.1: it passes `make pnr` at full size on commit 9adfe28 with the figures of its earlier run, at a peak of 6.1 GB. gsic_buf at 16x4 ran on the release 1.1 RTL of the same commit and was stopped in detailed routing at 16.1 GB to free memory. The other PASS rows of section Layout are release 1.1 runs (commit a9e8fbd) of gsic_regs, gsic_sched, gsic_order, gsic_soft, gsic_recip and gsic_sic_lane, and release 1.0.1 runs of gsic_wr and the other two lanes. Of these, gsic_recip and the three lanes are unchanged in release 1.2 and gsic_regs changes only its VERSION constant (implementation document, section Layout) |
-| Pre-layout timing of release 1.2 | on the RTL of commit 0c75ceb, gsic_soft, gsic_order, gsic_sched, gsic_wr, gsic_ldl and gsic_sic meet timing at full size at both corners before layout, the least margin +168.2 ps in gsic_ldl (its `cmd` input to `gram_rd_en`), +299.7 ps in gsic_sic and +366.1 ps in gsic_soft (`make timing PNR_UNIT=<unit>`). gsic_rd, gsic_array, gsic_buf and gsic_regs have not been timed on release 1.2 yet, and gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
+| Pre-layout timing of release 1.2 | on the RTL of commit 0c75ceb, gsic_soft, gsic_order, gsic_sched, gsic_wr, gsic_ldl, gsic_sic and gsic_array (446,094 cells, +395.0 ps, timed at full size for the first time since release 1.0.1) meet timing at full size at both corners before layout, the least margin +168.2 ps in gsic_ldl (its `cmd` input to `gram_rd_en`) and +299.7 ps in gsic_sic (`make timing PNR_UNIT=<unit>`). gsic_rd, gsic_buf and gsic_regs have not been timed on release 1.2 yet, and gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`). That is more than twice the 40,000 cells of one flat layout run, so its layout needs a reduced size (`MAX_LAYERS 4`) or a split into smaller units, and neither has been tried |
 | Release checks of release 1.2 | the gate-level checks (`make gate-netlist`, `make gate-reset`, `make gate-test`) and `make sizes` have not been run on release 1.2 yet. On release 1.1 (commit a9e8fbd) they ran only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, the 32x8 and 64x16 gate-level checks did not start, and `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at the other four sizes. It runs SIC jobs only. Release 1.0.1 passed every one of these at every size (verification document, sections Gate-level and four-state checks and The reduced builds) |
 | Cover points | the last full `make coverage` ran in `bash .ci/run` on the release 1.1 RTL (commit da160fd) and missed one point, cover_y_freed_by_prior_cut, a y burst let go by the cut clause of the order rule. soft_err_prior_y_held reaches that point, and on release 1.2 it passes, because gsic_rd_ywin now shortens such a burst to its beats before the cut. Release 1.2 adds cover points of the estimate read, the vbar handoff and D. A coverage run of soft_err_prior_y_held alone (`python3 dv/coverage/coverage.py --top soft_err_prior_y_held --units ""`, commit d354d5e) counted the point once, so `dv/tests/known_failures.txt` no longer lists it. Whether the full `make coverage` hits every point on release 1.2 is not yet measured. A job start with the previous job's priors still in the prior buffer (DR-17) was reached once in that run (verification document, section Cover points) |
