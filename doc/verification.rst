@@ -3677,7 +3677,18 @@ Status
 ------
 
 ``make test`` runs every case with seed 1 for the random initial state
-and the backpressure streams. The last full run of release 1.1
+and the backpressure streams. The last full run, of release 1.2
+(``bash .ci/run`` in a clean clone of commit 9eb499e with an empty HOME,
+pinned to six cores with ``JOBS=6``), ran the cases of
+dv/tests/top_tests.txt at 64x16, 16x4 and 32x8, the 16 unit tests, the
+model tests (450) and the accuracy, formal, coverage, mutant and checker
+checks in 30 minutes, and 215 of 216 passed. The one failure was
+make-mutants on M30, listed in dv/tests/known_failures.txt. Coverage was
+99.8% of lines (1,163 of 1,165) and 99.5% of branches (1,625 of 1,633),
+and every cover property was hit, cover_y_freed_by_prior_cut and the ten
+points of release 1.2 among them (section CI run time gives its times).
+
+The last full run of release 1.1
 (``bash .ci/run`` in a clean clone with an empty HOME, on commit da160fd
 with ``JOBS=4``, on 8 cores shared with two layout runs) ran the 171
 cases of dv/tests/top_tests.txt, the 16 unit tests, the model tests and
@@ -3930,36 +3941,51 @@ other check one of 5,400 s, because on two cores the mutants share the
 machine with the tests for most of their run. The tests step as a whole
 has no limit.
 
-The last full run (section Status) took 38 minutes of wall time with
-``JOBS=6`` on 8 cores that layout and gate-level runs shared, and
-``make test`` reported this CPU time:
+The last full run of release 1.2, ``bash .ci/run`` on a clean clone of
+commit 9eb499e with an empty HOME, pinned to six cores (``taskset -c
+2-7``, ``JOBS=6``), took 30 minutes 12 s of wall time, and ``make test``
+reported this time:
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20
+   :widths: 52 24 24
 
    * - Step
+     - Wall time
      - CPU time
    * - Tests, with their builds and the coverage report
-     - 4,816 s
+     - 1,625 s
+     - 4,031 s
    * - Mutants
-     - 2,794 s
-   * - Formal
-     - 131 s
+     - 1,294 s
+     - 4,235 s
    * - Accuracy
-     - 91 s
+     - 287 s
+     - 795 s
+   * - Formal
+     - 82 s
+     - 89 s
    * - Model tests
-     - 7 s
+     - 44 s
+     - 44 s
+   * - Checker traces
+     - 22 s
+     - 72 s
    * - ``make test`` in all
-     - 7,839 s
+     - 1,730 s
+     - 9,265 s
 
-Lint and elab, now at all nine sizes, took another 84 s of wall time.
-Two cores need at least half the CPU time, and the whole CPU time is an
-upper bound as long as the steps keep at least one core busy, which they
-do. That bounds a two-core run of this commit to between 65 minutes and
-2 hours 11 minutes, plus lint, elab and the package install. This commit
-was not run under ``taskset`` on two cores. Release 1.0 took 64 minutes
-there, on commit 390cef1.
+Lint and elab took another 79 s of wall time. Two cores need at least
+half the CPU time, so a two-core run of ``make test`` takes between 4,633
+s and 9,265 s as long as the steps keep at least one core busy.
+A run pinned to two cores (``taskset -c 0,1``, ``JOBS=2``, on commit
+866a899, whose tests and RTL are those of 9eb499e) ran beside it on the
+other cores and passed the same 215 of 216 in 77 minutes 45 s: lint 43 s,
+elab 70 s and ``make test`` 4,550 s of wall time for 9,082 s of CPU time,
+of which the tests took 3,812 s and the mutants 3,521 s of wall time. That
+is inside CI's 120 minutes with 42 minutes to spare, on a machine whose
+other six cores were busy with the six-core run, a timing run and
+simulations.
 
 Traceability
 ------------

@@ -207,11 +207,11 @@ channel.
 | Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (commit d354d5e, release 1.2) |
 | Bits in RAM wrappers | 159,520 (144,160 in release 1.0.1) | at most 160 kbit | `make synth-count` (as above) |
 | Largest flop store outside the RAM wrappers | 4,096 bits (the write buffer of gsic_wr, the y output beats and the estimate buffer of gsic_rd), 35,278 bits of flop stores in all | at most 4,096 bits each | `make synth-count` (as above) |
-| RTL line coverage over all tests, release 1.1 | 99.9% (1,054 of 1,055); not yet measured on release 1.2 | at least 90% | `make coverage` (in `bash .ci/run` on commit da160fd) |
-| RTL branch coverage over all tests, release 1.1 | 99.6% (1,447 of 1,453); not yet measured on release 1.2 | at least 90% | `make coverage` (as above) |
-| Test-plan cover points hit, release 1.1 | 91 of 92, the one missed being cover_y_freed_by_prior_cut, which soft_err_prior_y_held now reaches and passes; not yet measured on release 1.2 (known issues) | all | `make coverage` (as above) |
-| Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass, none bounded; every one has a concurrent twin run in `make test`, those of the xbar queue and the prior buffer also asserting the proofs' assumptions on the real neighbours; the PRB handoff and RE interleaver proofs take every op, SOFT included | all | `make formal` (release 1.1, in `bash .ci/run` on commit da160fd) |
-| Mutants (49 deliberate one-line RTL faults, among them eight written for op SOFT and twelve drawn over the lines release 1.2 added) | On release 1.2, the 28 rows of unit-rd, unit-soft, unit-array and unit-sched: 27 killed and M24 proved equivalent; the proofs of M24 and M07 (which an internal assertion kills) were run again on release 1.2. The 21 rows of unit-engine, unit-sic and unit-wr last ran on release 1.1: 17 killed, 2 proved equivalent (M26, M31, whose files release 1.2 left unchanged), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants`, `make mutant-proofs` |
+| RTL line coverage over all tests | 99.8% (1,163 of 1,165) | at least 90% | `make coverage` (in `bash .ci/run` on commit 9eb499e, release 1.2) |
+| RTL branch coverage over all tests | 99.5% (1,625 of 1,633) | at least 90% | `make coverage` (as above) |
+| Test-plan cover points hit | all: the 84 named points of gsic_cover.sv, cover_y_freed_by_prior_cut and the ten of release 1.2 among them, and the 22 cover properties of the bound checkers | all | `make coverage` (as above) |
+| Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass on release 1.2, none bounded; every one has a concurrent twin run in `make test`, those of the xbar queue and the prior buffer also asserting the proofs' assumptions on the real neighbours; the PRB handoff and RE interleaver proofs take every op, SOFT included, and the PRB handoff takes the vbar sets | all | `make formal` (in `bash .ci/run` on commit 9eb499e, release 1.2) |
+| Mutants (49 deliberate one-line RTL faults, among them eight written for op SOFT and twelve drawn over the lines release 1.2 added) | all 49 run on release 1.2: 44 killed, 3 proved equivalent (M24 again on release 1.2, M26 and M31 on files release 1.2 left unchanged), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 9eb499e), `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of the units timed on release 1.2, at full size | +366.1 ps (gsic_soft, from `rd_cut_re` to `soft_idle`); gsic_order +414.8, gsic_wr +887.9, gsic_sched +909.0; the other changed units not timed on release 1.2 (known issues) | no negative slack | `make timing PNR_UNIT=<unit>` on the RTL of commit 0c75ceb (implementation document, section Pre-layout timing) |
@@ -285,7 +285,6 @@ a check not yet run on release 1.2, with its reason.
 | Pre-layout timing of release 1.2 | on the RTL of commit 0c75ceb, gsic_soft, gsic_order, gsic_sched, gsic_wr, gsic_ldl, gsic_sic and gsic_array (446,094 cells, +395.0 ps, timed at full size for the first time since release 1.0.1) meet timing at full size at both corners before layout, the least margin +168.2 ps in gsic_ldl (its `cmd` input to `gram_rd_en`) and +299.7 ps in gsic_sic (`make timing PNR_UNIT=<unit>`). gsic_rd, gsic_buf and gsic_regs have not been timed on release 1.2 yet, and gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`). That is more than twice the 40,000 cells of one flat layout run, so its layout needs a reduced size (`MAX_LAYERS 4`) or a split into smaller units, and neither has been tried |
 | Release checks of release 1.2 | the gate-level checks (`make gate-netlist`, `make gate-reset`, `make gate-test`) and `make sizes` have not been run on release 1.2 yet. On release 1.1 (commit a9e8fbd) they ran only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, the 32x8 and 64x16 gate-level checks did not start, and `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at the other four sizes. It runs SIC jobs only. Release 1.0.1 passed every one of these at every size (verification document, sections Gate-level and four-state checks and The reduced builds) |
-| Cover points | the last full `make coverage` ran in `bash .ci/run` on the release 1.1 RTL (commit da160fd) and missed one point, cover_y_freed_by_prior_cut, a y burst let go by the cut clause of the order rule. soft_err_prior_y_held reaches that point, and on release 1.2 it passes, because gsic_rd_ywin now shortens such a burst to its beats before the cut. Release 1.2 adds cover points of the estimate read, the vbar handoff and D. A coverage run of soft_err_prior_y_held alone (`python3 dv/coverage/coverage.py --top soft_err_prior_y_held --units ""`, commit d354d5e) counted the point once, so `dv/tests/known_failures.txt` no longer lists it. Whether the full `make coverage` hits every point on release 1.2 is not yet measured. A job start with the previous job's priors still in the prior buffer (DR-17) was reached once in that run (verification document, section Cover points) |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
 | Layout of release 1.0.1 | the runs of release 1.0.1 that did not finish, for machine time and memory, are in the implementation document, section Layout: gsic_rd and gsic_buf at 16x4 passed clock tree synthesis (6,175 and 33 hold buffers) and gsic_rd global routing at +398.1 ps; the three hierarchical units passed clock tree synthesis and global routing (gsic_array +207.7 ps, its detailed routing needing more than 15 GB; gsic_sic +226.6 ps; gsic_ldl +54.5 ps in its second run, after the first missed setup into its `recip_req_data` output, which is now registered), and the H bank segment routed completely in its first run but missed BC hold by 28.4 ps. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off |
 | Timing margin | before layout, on the RTL of release 1.0.1, gsic_array keeps 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). Neither unit has been timed since, and release 1.2 changes both (the loads). Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs keeps at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures |
@@ -301,7 +300,7 @@ a check not yet run on release 1.2, with its reason.
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine on release 1.0.1, at ant = NUM_ANT and layers = MAX_LAYERS (release 1.1 and 1.2 in the row Release checks of release 1.2). Beyond that, 16x4 runs unit and top-level tests, and 32x8 twelve top-level cases (six of them op SOFT) but no unit test. The other six builds have no unit test, no random case in CI and no seed sweep |
 | Seed sweep | the sweep of a release, rand_a to rand_f, r16x4_rand and r32x8_rand over ten seeds or more, has not been run on release 1.2 yet. The one sweep on release 1.2 took the three random SOFT sessions on seeds 1 to 10 (next row). On release 1.1 (commit a9e8fbd), rand_a to rand_f and r32x8_rand each ran once on every seed from 62000 to 62009 through `make sweep SWEEP_FIRST=62000 SWEEP_COUNT=10`, and all 70 passed, as did rand_f on seeds 62010 to 62039; r16x4_rand was not swept on release 1.1. On release 1.0.1 (commit b0de42a), rand_a to rand_e, r16x4_rand and r32x8_rand each ran on every seed from 61000 to 61014, and all 105 passed. Release 1.0's sweep, seeds 60000 to 60199 of the first six cases (1,199 of 1,200 passed, the failure a fault of the case generator, kept as rand_a_s60012) and seeds 70000 to 70019 of r32x8_rand (20 of 20), ran on RTL from before the registered y flags, the held array op, the LLR skid buffer, gsic_sic_lane and the lane port of gsic_ldl_lane, and was not run again (verification document, section Seed sweeps) |
-| Full runs of release 1.2 | neither `bash .ci/run` nor a full `make test` has been run on release 1.2 yet, so `make coverage`, `make mutants` and `make formal` have no release 1.2 result, and the figures of those targets above are release 1.1's. On release 1.2 every SOFT top-level case was run on its own and passed, as did sic_64x4_p273 and the unit tests of gsic_rd, gsic_soft, gsic_sched, gsic_sic and the engine (`make top-<case>`, `make unit-<name>`, verification document, section Op SOFT), and `make accuracy` met every target (numerics specification, section Measured accuracy of the pass). The last `bash .ci/run`, on the release 1.1 RTL (commit da160fd) with `JOBS=4` on 8 cores shared with two layout runs, took 65 minutes, with 192 of 194 tests passing; its two failures were make-mutants (M30, listed) and make-coverage (one cover point, listed afterwards). On 47634e8, with nothing else on the 8 cores, `JOBS=6` took 35 minutes for 13,704 s of CPU time, so release 1.1's 16,010 s of CPU time come to about 40 minutes, an estimate, not a measurement. That is past the half-hour aim, and most of the time goes to the Verilator builds of the coverage testbenches and to the mutants |
+| CI time | `bash .ci/run` on a clean clone of commit 9eb499e with an empty HOME, pinned to six of the eight cores (`taskset -c 2-7`, `JOBS=6`), passed in 30 minutes 12 s of wall time: lint 44 s, elab 35 s, then `make test` with 215 of 216 checks and tests passing (the one failure M30, listed) in 1,730 s wall and 9,265 s of CPU time, of which the tests and coverage took 4,031 s and the mutants 4,235 s. A second run pinned to two cores (`taskset -c 0,1`, `JOBS=2`) on commit 866a899, whose tests are those of 9eb499e, ran beside it on the other cores: it passed too (215 of 216, M30 listed) in 77 minutes 45 s of wall time: lint 43 s, elab 70 s and `make test` 4,550 s wall for 9,082 s of CPU time, well inside CI's 120 minutes. Other work (the six-core run, a timing run and simulations) used the other six cores meanwhile, so it is not a figure of an idle machine. run_tests.py itself projects 4,633 to 9,265 s of wall time for `make test` on two cores from the CPU times |
 | Code blocks without a sample run | the four sample runs of a PRB fall in the four quarters of its symbols, so with up to four code blocks per slot each block holds a run, which is what the accuracy targets cover. With five or more at least one block holds none. In the model study with six code blocks, the two unsampled ones failed and the rest perfect, the pass makes 3.3 times the slot bit errors of the MMSE op at 64x16 16-QAM and 2.3 times at 64x8 64-QAM (12 symbols, v_min 1/64), and no v_min that meets the target against the matched-filter bound keeps it at or below the MMSE op (`python3 dv/model/pic_study.py`, numerics specification, section Choice of v_min) |
 | 64x8 code-block margin | with a quarter of the symbols perfect, the pass at 64x8 64-QAM makes only about 0.1% fewer bit errors than the MMSE op (slot BER ratios of 0.99867 to 0.99932). `make accuracy` decides that target on 8,192 PRBs by 2.8 standard deviations at the least, so a change that costs a tenth of a percent can fail CI. `make accuracy-code-blocks` (outside CI) decides it on 32,768 PRBs by 6.0 to 8.2 standard deviations (numerics specification, section Measured accuracy of the pass) |
 | Files past the split guide | after the changes of release 1.2, rtl/gsic_array.v has 774 lines and rtl/gsic_sched.v 720, past the split at about 600 lines of logic that the house style asks for, and neither has been split yet |
