@@ -267,12 +267,12 @@ module gsic_sched #(
   // set cannot still be full from PRB p-2, which released it at its
   // inv_done before the Gram store came free.
   wire gram_vbar_ok = !op_soft || vbar_full_reg[gram_prb_reg[0]];
-  wire gram_ready = run_reg && !gram_busy_reg && (gram_prb_reg < prb_count) && gram_h_ok &&
-                    gram_cut_ok && gram_set_ok && gram_vbar_ok;
+  wire gram_other_ok = run_reg && !gram_busy_reg && (gram_prb_reg < prb_count) && gram_h_ok &&
+                       gram_cut_ok && gram_set_ok;
+  wire gram_ready = gram_other_ok && gram_vbar_ok;
   // Only a full vbar set is missing, watched by the cover points
   /* verilator lint_off UNUSEDSIGNAL */
-  wire gram_wait_vbar = run_reg && !gram_busy_reg && (gram_prb_reg < prb_count) && gram_h_ok &&
-                        gram_cut_ok && gram_set_ok && !gram_vbar_ok;
+  wire gram_wait_vbar = gram_other_ok && !gram_vbar_ok;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // z readiness at the current position
