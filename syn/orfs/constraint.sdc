@@ -1,8 +1,8 @@
 # One 384 MHz clock for every unit of the block, in ASAP7 units (ps, fF)
 current_design $::env(DESIGN_NAME)
 
-set clock_period 2604
-create_clock -name core_clock -period $clock_period [get_ports clk]
+set clk_period 2604
+create_clock -name core_clock -period $clk_period [get_ports clk]
 
 # Port budget
 # Until clock tree synthesis the delays count from the ideal clock edge. The
