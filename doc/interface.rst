@@ -37,8 +37,8 @@ Ports and parameters
      - Largest layer count: 4, 8 or 16. The rated build has 16.
    * - AXI_ADDR_W
      - 40
-     - Width of the AXI4 master's addresses. Every byte address the block
-       forms wraps modulo 2\ :sup:`AXI_ADDR_W`.
+     - Width of the AXI4 master's addresses, 33 to 63. Every byte address
+       the block forms wraps modulo 2\ :sup:`AXI_ADDR_W`.
 
 The rated build uses the defaults, and any other pair of the values above
 is a legal reduced build. A value of NUM_ANT or MAX_LAYERS outside
@@ -138,8 +138,11 @@ The registers are 32 bits wide in a 4 KB space. Unmapped offsets read 0
 and ignore writes. Byte strobes are honoured on RW registers, on the W1C
 bits of IRQ_STATUS and on CTRL.QRESET, so a byte whose strobe is low is
 not changed. Writes to RO registers are ignored. Reads have no side
-effects. A write has taken effect by the time its B response is given, so
-a read whose AR handshake follows that B handshake returns the new value.
+effects. A write takes effect in the cycle after the later of its AW and
+W handshakes, and every rule of this document that names a write counts
+from that cycle. A write has taken effect by the time its B response is
+given, so a read whose AR handshake follows that B handshake returns the
+new value.
 A read and a write that are in flight together may be served in either
 order. The base and size registers may only be changed while CTRL.ENABLE
 is 0 and STATUS.IDLE is 1. Otherwise the outcome is undefined and the
@@ -403,12 +406,13 @@ completions are posted in ring order whatever their status. A rejected
 descriptor or a failed fetch also waits for its turn and a free slot, and
 then completes at once.
 
-A valid job reads its channel matrices and samples, writes its LLR stream
-and ends when every read has returned and every LLR write has its
-response. The block then writes the completion entry into slot CPL_HEAD.
+A valid job's first read burst is issued within 32 cycles of its start.
+The job reads its channel matrices and samples, writes its LLR stream and
+ends when every read has returned and every LLR write has its response.
+The block then writes the completion entry into slot CPL_HEAD.
 Only after that write's OKAY response does CPL_HEAD advance, IRQ_STATUS.CPL
-get set and JOB_COUNT increase, so an entry that firmware can see is
-already in memory.
+get set and JOB_COUNT increase, within two cycles of that response, so an
+entry that firmware can see is already in memory.
 
 The first pass through the completion ring writes phase 1, the next pass
 phase 0, and so on, because the phase flips each time CPL_HEAD wraps to 0.
@@ -720,10 +724,11 @@ hold those beats, and the block always takes them once the array moves
 again, so the order of reads cannot deadlock.
 
 There is one exception. At 16 antennas an H beat carries two channel
-columns, and the H bank takes one column a cycle, so RREADY is low for
-one cycle on each such beat whose second column is used, while that
-column is written. A second write port on every H bank would remove this
-cycle, and it is not worth its area because 16-antenna jobs carry a
+columns, and the H bank takes one column a cycle. When the second column
+of such a beat is used, RREADY is low in the cycle after the beat is
+taken, while that column is written, unless the beat presented then is a
+prior or estimate beat. A second write port on every H bank would remove
+this cycle, and it is not worth its area because 16-antenna jobs carry a
 quarter of the y traffic of the rated 64-antenna modes.
 
 Read lead
@@ -848,12 +853,13 @@ Completion write errors
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A completion write answered with an error halts the queue. CPL_HEAD does
-not advance, STATUS.HALTED and STATUS.FAULT are set, FAULT_INFO receives
-cause 1, the slot and the BRESP, FAULT_ADDR receives the entry's address,
-and IRQ_STATUS.FAULT is set. While the queue is halted no job starts and
-no completion is written. A job that started while the failed write was
-outstanding is never posted. It may have written any part of its LLR
-stream, and the queue reset discards it with the waiting descriptors.
+not advance, and within two cycles of the response STATUS.HALTED and
+STATUS.FAULT are set, FAULT_INFO receives cause 1, the slot and the BRESP,
+FAULT_ADDR receives the entry's address, and IRQ_STATUS.FAULT is set.
+While the queue is halted no job starts and no completion is written. A
+job that started while the failed write was outstanding is never posted.
+It may have written any part of its LLR stream, and the queue reset
+discards it with the waiting descriptors.
 Firmware recovers by reading FAULT_INFO and FAULT_ADDR, writing
 CTRL.QRESET, waiting for IRQ_STATUS.IDLE or STATUS.IDLE, zeroing the
 completion ring and posting the descriptors again from ring index 0.
@@ -862,15 +868,16 @@ Queue reset
 -----------
 
 Writing 1 to CTRL.QRESET starts a queue reset. The block stops issuing new
-reads and writes at once, two cycles after the W handshake of the CTRL
-write, and finishes the W data of the write bursts it has already issued.
+reads and writes at once, two cycles after the later of the CTRL write's
+AW and W handshakes, and finishes the W data of the write bursts it has
+already issued.
 A burst whose valid rose by then completes its handshake as AXI4
 requires and counts as already issued. Each of their beats carries exactly the bytes and
 strobes it would have carried without the reset (section Writes), so a
 burst issued before the reset writes the whole of its data. The block
 then takes every outstanding R beat and B response and clears its
 pipeline. Only when nothing is left outstanding, the B response of every
-burst it issued included:
+burst it issued included, and within two cycles of the last response:
 
 * the running job, the prefetched descriptor and every waiting descriptor
   are discarded without a completion;
@@ -952,8 +959,13 @@ firmware must not depend on it.
    * - The completion write of a job and the LLR writes of the next job
      - They share the 8 outstanding write bursts, and the order in which
        they are issued is free.
-   * - A CPL_TAIL write that moves the tail past CPL_HEAD, or a DESC_TAIL
-       write that moves the tail back over posted descriptors
+   * - A CPL_TAIL write that hands back an entry whose completion write
+       still waits for its response (a memory may show the entry before
+       the response)
+     - Accepted. The entry is posted when the response comes.
+   * - A CPL_TAIL write that moves the tail past CPL_HEAD beyond such an
+       entry, or a DESC_TAIL write that moves the tail back over posted
+       descriptors
      - Undefined, and not checked.
    * - An LLR buffer that overlaps its own job's y or H, either ring, or
        another job's buffers
