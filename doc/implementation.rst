@@ -1273,7 +1273,7 @@ with the same flow, on commit 0c75ceb, the first with every unit of
 release 1.2 wired in. The last column is the wall time and the peak
 resident size of ``make timing`` under ``/usr/bin/time -v``, with
 ``JOBS=2``. Later commits add one net to ``gsic_sched`` that drives
-nothing, which synthesis removes, and leave the other three as they were.
+nothing, which synthesis removes, and leave the other six as they were.
 
 .. list-table:: Unit timing of release 1.2 before layout (``make timing``), slack in ps, full size
    :header-rows: 1
@@ -1355,8 +1355,8 @@ nothing, which synthesis removes, and leave the other three as they were.
 Only ``gsic_sic`` has macros (its RAM wrappers). ``gsic_soft`` more than doubles, from
 44,401 cells in release 1.1, with the estimator, the two vbar sets and
 their load stage, the estimate copies and the new group scale. Its worst
-path still starts at the ``rd_cut_re`` input and keeps 366.1 ps, the least
-of the four, and its worst register path lies in the group scale.
+path still starts at the ``rd_cut_re`` input and keeps 366.1 ps, and its
+worst register path lies in the group scale.
 ``gsic_order`` grows from 94,397 cells with Es, its reciprocal and the
 wider weights, and keeps 414.8 ps from ``flush`` to ``cmd`` as before.
 ``gsic_wr`` shrinks from 28,713 cells (release 1.0.1) with the four-beat

@@ -67,7 +67,7 @@ layer for gsic_sic, which also subtracts one correction per estimate.
 |---|---|---|
 | `NUM_ANT` | 64 | 16, 32, 64 (largest antenna count a job may use) |
 | `MAX_LAYERS` | 16 | 4, 8, 16 (largest layer count a job may use) |
-| `AXI_ADDR_W` | 40 | address width of the AXI4 master |
+| `AXI_ADDR_W` | 40 | 33 to 63 (address width of the AXI4 master) |
 
 The interface specification (`doc/interface.rst`) gives every port, register,
 descriptor field and error, and `doc/gsic_regs.h` is the register header
@@ -193,7 +193,7 @@ channel.
 | 64x16, 51 PRBs, 16-QAM, SOFT | 129,665 cycles | 192,000 | `make test` (top-soft_rated_64x16_p51) |
 | 64x8, 106 PRBs, 64-QAM, SOFT | 132,259 cycles | 192,000 | `make test` (top-soft_rated_64x8_p106) |
 | The same three SOFT slots with every layer at 256-QAM | 173,828, 129,828 and 132,228 cycles | 192,000 | `make test` (top-soft_rated_64x4_p273_q256, top-soft_rated_64x16_p51_q256, top-soft_rated_64x8_p106_q256) |
-| 64x4, 273 PRBs, 256-QAM, SOFT, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles | 187,309 cycles (the case checks the bytes, not the budget) | 192,000 | `make test` (top-soft_vbar_per_prb) |
+| 64x4, 273 PRBs, 256-QAM, SOFT, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles (outside the rated conditions) | 186,728 to 196,223 cycles over 16 seeds, above 192,000 on 9 of them (the case checks the bytes, not the budget) | 192,000 | `make top-soft_vbar_per_prb SEED=<n>`, 16 seeds (known issues) |
 | Inverse chain per PRB at 4, 8 and 16 layers (largest) | 375, 725, 1,658 cycles; in SOFT, with the loads and the weight rows, 328, 626 and 1,434 on the budget PRBs | within the periods of 586, 1,188 and 2,440 cycles | `make unit-engine` |
 | SNR gap at BER 1e-2, 64x16 16-QAM | +0.008 dB | at most 0.3 dB | `make accuracy` |
 | SNR gap at BER 1e-2, 64x8 64-QAM | -0.001 dB | at most 0.3 dB | `make accuracy` |
@@ -214,16 +214,15 @@ channel.
 | Mutants (49 deliberate one-line RTL faults, among them eight written for op SOFT and twelve drawn over the lines release 1.2 added) | all 49 run on release 1.2: 44 killed, 3 proved equivalent (M24 again on release 1.2, M26 and M31 on files release 1.2 left unchanged), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 9eb499e), `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
-| Worst WC setup slack before layout of the units timed on release 1.2, at full size | +366.1 ps (gsic_soft, from `rd_cut_re` to `soft_idle`); gsic_order +414.8, gsic_wr +887.9, gsic_sched +909.0; the other changed units not timed on release 1.2 (known issues) | no negative slack | `make timing PNR_UNIT=<unit>` on the RTL of commit 0c75ceb (implementation document, section Pre-layout timing) |
+| Worst WC setup slack before layout of the units timed on release 1.2, at full size | +168.2 ps (gsic_ldl, from `cmd` to `gram_rd_en`); gsic_sic +299.7, gsic_soft +366.1, gsic_array +395.0, gsic_order +414.8, gsic_wr +887.9, gsic_sched +909.0; gsic_rd, gsic_buf and gsic_regs not timed on release 1.2 (known issues) | no negative slack | `make timing PNR_UNIT=<unit>` on the RTL of commit 0c75ceb (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of gsic_top at 16x4, and of its worst path from one unit to another, release 1.0.1 | +426.3 ps (inside gsic_array), +666.8 ps (gsic_ldl to gsic_recip, timed before gsic_ldl registered its request) | no negative slack | `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` (commit b0de42a) |
 | Reset from X in Icarus on the netlist: every control output known, every register at its reset value | release 1.2: not run (known issues); release 1.1: pass at 16x4, not run at 32x8 and 64x16; release 1.0.1: pass at all three | pass | `make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` on the RTL of commit a9e8fbd; release 1.0.1 on b0de42a |
 | One top-level case on the netlist, bit for bit against the model | releases 1.2 and 1.1: not run (known issues); release 1.0.1: r16x4_sic, r32x8_sic and small_smoke pass | pass | `make gate-test` (release 1.0.1 on commit b0de42a) |
 
 Each cycle count is the cycles field of the job's completion, defined in
-the interface specification, section Rated modes, with seed 1. The SOFT
-counts were measured on the RTL of commit 0c75ceb, the first with every
-unit of release 1.2 wired in, and that of soft_vbar_per_prb on commit
-0eff8d9, whose RTL differs only in the reads that follow a read error.
+the interface specification, section Rated modes, with seed 1 unless a
+row gives its seeds. The rated SOFT counts were measured on the RTL of
+commit 0c75ceb, the first with every unit of release 1.2 wired in.
 The SIC and MMSE counts are release 1.1's. The
 four-beat write buffer moved them by at most three cycles (design
 description, section Writes), and on release 1.2 sic_64x4_p273 gives
@@ -287,13 +286,13 @@ a check not yet run on release 1.2, with its reason.
 | Release checks of release 1.2 | the gate-level checks (`make gate-netlist`, `make gate-reset`, `make gate-test`) and `make sizes` have not been run on release 1.2 yet. On release 1.1 (commit a9e8fbd) they ran only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, the 32x8 and 64x16 gate-level checks did not start, and `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at the other four sizes. It runs SIC jobs only. Release 1.0.1 passed every one of these at every size (verification document, sections Gate-level and four-state checks and The reduced builds) |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
 | Layout of release 1.0.1 | the runs of release 1.0.1 that did not finish, for machine time and memory, are in the implementation document, section Layout: gsic_rd and gsic_buf at 16x4 passed clock tree synthesis (6,175 and 33 hold buffers) and gsic_rd global routing at +398.1 ps; the three hierarchical units passed clock tree synthesis and global routing (gsic_array +207.7 ps, its detailed routing needing more than 15 GB; gsic_sic +226.6 ps; gsic_ldl +54.5 ps in its second run, after the first missed setup into its `recip_req_data` output, which is now registered), and the H bank segment routed completely in its first run but missed BC hold by 28.4 ps. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off |
-| Timing margin | before layout, on the RTL of release 1.0.1, gsic_array keeps 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). Neither unit has been timed since, and release 1.2 changes both (the loads). Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs keeps at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures |
+| Timing margin | before layout, on the RTL of release 1.0.1, gsic_array kept 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). Both units were timed again at full size on release 1.2, with the loads, and gsic_ldl now keeps the least margin of the units timed, +168.2 ps from its `cmd` input (row Pre-layout timing of release 1.2). Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs keeps at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures |
 | Paths across units | the two chains that ran combinationally through more than one unit now start or end at flops: `y_valid` and the new `y_cut` of gsic_rd_ybuf are registers, and gsic_wr takes its LLR input into a two-entry skid buffer with a registered ready. The rated cycle counts moved by at most one cycle (`make test`). gsic_sched holds every array op until it is taken, and gsic_array takes and drops a pop that a read cut has overtaken, with the valid/ready rule asserted in both units' checkers and in the sched_handoff proof. gsic_top timed whole at 16x4 before layout (416,130 cells) keeps +426.3 ps at WC, and its worst path from one unit to another kept +666.8 ps before gsic_ldl registered its reciprocal request (gsic_ldl to gsic_recip, `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` on the RTL of release 1.0.1, commit b0de42a). gsic_top was not laid out, so these figures have no wires, and it has not been timed whole on releases 1.1 and 1.2 |
 | Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it, about 110 cycles. Counted by the testbench from the doorbell to the completion landing in memory, the SIC 64x4 slot took 173,685 cycles on release 1.2 and the slowest rated SOFT slot, 64x4 with every layer at 256-QAM, 173,939 (`make test`, top-sic_64x4_p273 and top-soft_rated_64x4_p273_q256) |
 | 64x4 margin | the 273-PRB slot is inside 192,000 cycles but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level one job has little descriptor traffic, and the 273-PRB 64x4 SIC slot with that spread stays inside 192,000 cycles (results above). The SOFT slot at that spread is in the next row |
-| SOFT 64x4 at spread latency | soft_vbar_per_prb (64x4, every layer 256-QAM, 273 PRBs, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles, 20% backpressure) finishes in 187,309 cycles, 2.4% inside 192,000, against 173,828 for the rated 256-QAM slot at a fixed 100-cycle latency (`make test`, top-soft_vbar_per_prb). The case checks the bytes but not the budget, and we have not yet split the 13,500 cycles between the spread latency, the prior quality and the estimate read |
-| RREADY at 16 antennas | R is held for one cycle on each 16-antenna H beat whose second column is used, because the H bank takes one column a cycle. The interface specification states it, and the port-level checks allow exactly that |
+| SOFT 64x4 at spread latency | soft_vbar_per_prb (64x4, every layer 256-QAM, 273 PRBs, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles, 20% backpressure) took 186,728 to 196,223 cycles over 16 seeds of the memory's draws and more than 192,000 on 9 of them (`make top-soft_vbar_per_prb SEED=<n>`), so the slot can exceed the budget at that latency spread. That spread is outside the rated conditions. Under them, a fixed 100-cycle latency with 20% backpressure, the same slot took at most 180,757 cycles, against 173,828 for the rated 256-QAM slot. The case checks the bytes but not the budget, and we have not yet split the cycles above the rated slot between the spread latency, the prior quality and the estimate read |
+| RREADY at 16 antennas | RREADY is low in the cycle after a 16-antenna H beat whose second column is used is taken, unless the beat presented then is a prior or estimate beat, because the H bank takes one column a cycle. The interface specification states it, and the port-level checks allow exactly that |
 | Flop storage | `make synth-count` checks the 4,096-bit limit on the arrays that Yosys sees, and a store written as a plain register vector escapes it, as release 1.1's 1,024-bit assembly register in gsic_wr did (five beats, 5,120 bits, now four). The design description names every store with its bits, and the count checks the arrays among them. Beside the RAM wrappers Yosys sees 35,278 bits of flop stores and 19,280 of constant tables in release 1.2 (commit d354d5e), 37,807 bits of arrays in release 1.1 and 27,220 in release 1.0.1 (implementation document, section Synthesis) |
 | Rules checked only in part | BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, sections Traceability, The irq rise and STATUS around a doorbell) |
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
