@@ -1360,8 +1360,10 @@ Group mean and LLR scale (gsic_soft)
 
 A group of the stage loop holds n REs, 16 except for the last group of a
 PRB whose 12 nsym REs are not a multiple of 16 (4, 8 or 12 REs) and a
-group closed by a read cut (any n from 1). The group mean is over the n
-REs it holds (design review DR-26). For each layer j of the group::
+group closed by a read cut (any n from 1). A group holds consecutive REs
+of one PRB in job order, and the first group of a PRB starts at the PRB's
+first RE. The group mean is over the n REs it holds (design review
+DR-26). For each layer j of the group::
 
     Vsum_j = sum over the n REs of v_j
     dev_j  = n vc_j - 12 Vsum_j                         16 bits, signed
