@@ -103,6 +103,14 @@ is free, and starting reserves that slot. A rejected descriptor therefore
 still takes its turn and completes with ERR_DESC in ring order, and no job
 can block half-way on a full completion ring.
 
+A fetch request waits on desc_req_valid until gsic_rd has a free read
+slot, which can take hundreds of cycles while a job holds all 16 bursts.
+We drop such a request as soon as ENABLE reads 0, in the cycle after the
+CTRL write takes effect. gsic_rd raises ARVALID in the cycle after it
+takes a request, so a fetch taken up to that point is on the bus no later
+than the write's B response, and none follows it. The request is decided
+again, for the same descriptor, once ENABLE is 1.
+
 A valid job starts with a one-cycle job_start and the decoded
 configuration on the cfg\_ ports, which stay stable until the job ends.
 gsic_sched ends the job when every read has returned, every RE before the
@@ -129,6 +137,15 @@ apart in how firmware writes them. The queue itself, the control
 registers, DESC_HEAD, CAPS and BUSY_CYCLES stay in gsic_regs. A register
 read is answered by the submodule that owns the address, and every other
 submodule returns 0 for it.
+
+gsic_regs_axil performs a write in the cycle after the later of its AW
+and W handshakes, whatever BREADY does, so a queue reset, a tail write or
+an interrupt clear never waits for the master to take an earlier B
+response. The slave counts the B responses it owes, up to three, and takes
+AW and W only while the count leaves room for the write it is about to
+perform. With BREADY high that allows one write per cycle, and a master
+that holds BREADY low has up to three performed writes waiting for their
+responses before AWREADY and WREADY fall.
 
 The two cycle counters saturate. BUSY_CYCLES stops at 2\ :sup:`32` - 1
 and is cleared only by rst_n, so a queue reset keeps it. The job's count,
@@ -1220,7 +1237,10 @@ Release 1.2 changes these units again:
    * - Unit
      - Change in release 1.2
    * - gsic_regs
-     - VERSION 0x00010200.
+     - VERSION 0x00010200. A register write takes effect in the cycle
+       after its later handshake even while an earlier B response is held,
+       and a descriptor fetch request not yet taken by gsic_rd is
+       withdrawn when ENABLE reads 0.
    * - gsic_rd
      - The estimate read: a cursor over each PRB's sample runs, a 4-beat
        landing buffer of flops, the estimate beat port to gsic_soft, and

@@ -294,7 +294,8 @@ module gsic_regs #(
   wire qreset_request = wr_ctrl && reg_wr_strb[0] && reg_wr_data[CTRL_QRESET_BIT] && !qreset_reg;
 
   // Queue decisions
-  wire run_ok = enable_reg && !halted && !qreset_reg;
+  wire fetch_allowed = enable_reg && !qreset_reg;
+  wire run_ok = fetch_allowed && !halted;
   wire fetch_go = run_ok && slot_empty && !fetch_valid_reg && !fetch_wait_reg &&
       (desc_tail != desc_head_reg);
   wire start_go = run_ok && slot_valid && (job_state_reg == JOB_NONE) && cpl_slot_free;
@@ -420,7 +421,9 @@ module gsic_regs #(
     if (desc_rsp_valid) begin
       fetch_wait_next = 1'b0;
     end
-    if (qreset_reg) begin
+    // A request gsic_rd has not taken is withdrawn once ENABLE reads 0, so no
+    // fetch is issued after the B response of the write that cleared it
+    if (!fetch_allowed) begin
       fetch_valid_next = 1'b0;
     end
 
@@ -577,7 +580,7 @@ module gsic_regs #(
 
   // Outputs
   assign flush          = qreset_reg;
-  assign desc_req_valid = rst_n && fetch_valid_reg && !qreset_reg;
+  assign desc_req_valid = rst_n && fetch_valid_reg && fetch_allowed;
   assign desc_req_addr  = fetch_addr_reg;
   assign job_start      = rst_n && job_start_reg && !qreset_reg;
   assign cfg_op         = cfg_op_reg;

@@ -1,8 +1,10 @@
 // AXI4-Lite slave front end of the register block.
 // AW, W and AR are each captured in their own holding register, so every
-// ready depends on local state only. A write is performed once both halves
-// are held and the B channel is free, and a read is answered one cycle after
-// its address is captured.
+// ready depends on local state only. A write is performed in the cycle after
+// the later of its AW and W handshakes, whatever BREADY does, and its B
+// response joins a count of owed responses. AW and W are taken only while that
+// count has room for the write, and a read is answered one cycle after its
+// address is captured.
 module gsic_regs_axil (
     input wire clk,
     input wire rst_n,
@@ -51,6 +53,8 @@ module gsic_regs_axil (
 
   localparam STRB_W = AXIL_DATA_W / 8;
   localparam WORD_LSB = 2;
+  localparam B_COUNT_W = 2;
+  localparam [B_COUNT_W-1:0] B_OWED_MAX = 2'd3;
 
   // Write address and data holding registers
   reg                           aw_full_reg;
@@ -60,8 +64,8 @@ module gsic_regs_axil (
   reg                           w_full_next;
   reg  [       AXIL_DATA_W-1:0] w_data_reg;
   reg  [            STRB_W-1:0] w_strb_reg;
-  reg                           bvalid_reg;
-  reg                           bvalid_next;
+  reg  [         B_COUNT_W-1:0] b_owed_reg;
+  reg  [         B_COUNT_W-1:0] b_owed_next;
 
   // Read address and data
   reg                           ar_full_reg;
@@ -73,39 +77,46 @@ module gsic_regs_axil (
 
   wire                          aw_take = s_axil_awvalid && s_axil_awready;
   wire                          w_take = s_axil_wvalid && s_axil_wready;
-  wire                          b_done = bvalid_reg && s_axil_bready;
+  wire                          bvalid = (b_owed_reg != {B_COUNT_W{1'b0}});
+  wire                          b_done = bvalid && s_axil_bready;
   wire                          ar_take = s_axil_arvalid && s_axil_arready;
   wire                          r_done = rvalid_reg && s_axil_rready;
 
-  // The write is done from the holding registers while the B slot is empty
-  wire                          write_fire = aw_full_reg && w_full_reg && !bvalid_reg;
+  // The write is done as soon as both halves are held
+  wire                          write_fire = aw_full_reg && w_full_reg;
   wire                          read_fire = ar_full_reg && !rvalid_reg;
 
-  assign s_axil_awready = rst_n && !aw_full_reg;
-  assign s_axil_wready  = rst_n && !w_full_reg;
+  // A write taken now is performed next cycle, when the count may hold one
+  // more response from the write firing now, so we leave room for both
+  wire [         B_COUNT_W-1:0] b_room_limit = write_fire ? B_OWED_MAX - 1'b1 : B_OWED_MAX;
+  wire                          b_room = (b_owed_reg < b_room_limit);
+
+  assign s_axil_awready = rst_n && b_room && (!aw_full_reg || write_fire);
+  assign s_axil_wready  = rst_n && b_room && (!w_full_reg || write_fire);
   assign s_axil_arready = rst_n && !ar_full_reg;
 
   always @* begin
     aw_full_next = aw_full_reg;
     w_full_next  = w_full_reg;
-    bvalid_next  = bvalid_reg;
+    b_owed_next  = b_owed_reg;
     ar_full_next = ar_full_reg;
     rvalid_next  = rvalid_reg;
 
     // Write side
+    if (write_fire) begin
+      aw_full_next = 1'b0;
+      w_full_next  = 1'b0;
+    end
     if (aw_take) begin
       aw_full_next = 1'b1;
     end
     if (w_take) begin
       w_full_next = 1'b1;
     end
-    if (write_fire) begin
-      aw_full_next = 1'b0;
-      w_full_next  = 1'b0;
-      bvalid_next  = 1'b1;
-    end
-    if (b_done) begin
-      bvalid_next = 1'b0;
+    if (write_fire && !b_done) begin
+      b_owed_next = b_owed_reg + 1'b1;
+    end else if (!write_fire && b_done) begin
+      b_owed_next = b_owed_reg - 1'b1;
     end
 
     // Read side
@@ -125,13 +136,13 @@ module gsic_regs_axil (
     if (!rst_n) begin
       aw_full_reg <= 1'b0;
       w_full_reg  <= 1'b0;
-      bvalid_reg  <= 1'b0;
+      b_owed_reg  <= {B_COUNT_W{1'b0}};
       ar_full_reg <= 1'b0;
       rvalid_reg  <= 1'b0;
     end else begin
       aw_full_reg <= aw_full_next;
       w_full_reg  <= w_full_next;
-      bvalid_reg  <= bvalid_next;
+      b_owed_reg  <= b_owed_next;
       ar_full_reg <= ar_full_next;
       rvalid_reg  <= rvalid_next;
     end
@@ -159,7 +170,7 @@ module gsic_regs_axil (
   assign reg_wr_strb   = w_strb_reg;
   assign reg_rd_addr   = ar_addr_reg;
 
-  assign s_axil_bvalid = rst_n && bvalid_reg;
+  assign s_axil_bvalid = rst_n && bvalid;
   assign s_axil_bresp  = RESP_OKAY;
   assign s_axil_rvalid = rst_n && rvalid_reg;
   assign s_axil_rdata  = rdata_reg;

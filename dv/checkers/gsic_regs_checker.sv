@@ -52,13 +52,32 @@ module gsic_regs_checker #(
     input logic [                31:0] reg_wr_data,
     input logic [                 3:0] reg_wr_strb,
     input logic                        read_fire,
-    input logic [                11:2] reg_rd_addr
+    input logic [                11:2] reg_rd_addr,
+    input logic                        enable_reg,
+    input logic                        qreset_finish,
+    input logic [                 7:0] desc_tail,
+    input logic [                 7:0] cpl_tail,
+    input logic                        irq,
+    input logic [                 2:0] irq_status_reg,
+    input logic [                 2:0] irq_enable_reg,
+    input logic                        cpl_posted,
+    input logic                        cpl_failed
 );
 
   localparam [1:0] JOB_RUN = 2'd1;
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
   localparam CPL_CYCLES_LSB = 96;
   localparam WAIT_LIMIT = 2;
+  localparam OPEN_MAX = 3;
+
+  // Register words and bits as the interface specification lists them
+  localparam [11:2] WORD_CTRL = 10'h002;
+  localparam [11:2] WORD_IRQ_STATUS = 10'h004;
+  localparam [11:2] WORD_IRQ_ENABLE = 10'h005;
+  localparam [11:2] WORD_DESC_TAIL = 10'h00B;
+  localparam [11:2] WORD_CPL_TAIL = 10'h014;
+  localparam CTRL_ENABLE_BIT = 0;
+  localparam CTRL_QRESET_BIT = 1;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -78,13 +97,15 @@ module gsic_regs_checker #(
   a_r_hold :
   assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(r_payload));
 
-  // Requests hold until taken; only a flush may withdraw them
+  // Requests hold until taken. A flush may withdraw either, and ENABLE 0 a
+  // descriptor fetch.
   wire desc_req_waiting = desc_req_valid && !desc_req_ready;
+  wire fetch_open = enable_reg && !flush;
   wire cpl_req_waiting = cpl_req_valid && !cpl_req_ready;
   wire [AXI_ADDR_W+127:0] cpl_request = {cpl_req_addr, cpl_req_data};
 
   a_desc_req_hold :
-  assert property (desc_req_waiting |=> (desc_req_valid && $stable(desc_req_addr)) || flush);
+  assert property (desc_req_waiting |=> (desc_req_valid && $stable(desc_req_addr)) || !fetch_open);
   a_cpl_req_hold :
   assert property (cpl_req_waiting |=> (cpl_req_valid && $stable(cpl_request)) || flush);
 
@@ -113,6 +134,47 @@ module gsic_regs_checker #(
   assert property ($fell(flush) |-> $past(rd_idle && wr_idle && !fetch_wait_reg));
   a_halted_no_start :
   assert property (halted |-> !start_go);
+
+  // Register writes. Each takes effect in the cycle it reaches the registers,
+  // which the twins below tie to the cycle after its later handshake.
+  wire wr_ctrl = reg_wr_valid && reg_wr_addr == WORD_CTRL && reg_wr_strb[0];
+  wire wr_irq_status = reg_wr_valid && reg_wr_addr == WORD_IRQ_STATUS && reg_wr_strb[0];
+  wire wr_irq_enable = reg_wr_valid && reg_wr_addr == WORD_IRQ_ENABLE && reg_wr_strb[0];
+  wire wr_desc_tail = reg_wr_valid && reg_wr_addr == WORD_DESC_TAIL;
+  wire wr_cpl_tail = reg_wr_valid && reg_wr_addr == WORD_CPL_TAIL;
+  wire qreset_start = wr_ctrl && reg_wr_data[CTRL_QRESET_BIT] && !flush;
+
+  // What each write leaves in the next cycle. A W1C loses to a set in the
+  // same cycle, and a tail write while QRESET reads 1 is ignored.
+  wire [2:0] irq_cleared = reg_wr_data[2:0] & ~{qreset_finish, cpl_failed, cpl_posted};
+  wire [7:0] desc_tail_written = reg_wr_strb[0] ? reg_wr_data[7:0] : desc_tail;
+  wire [7:0] cpl_tail_written = reg_wr_strb[0] ? reg_wr_data[7:0] : cpl_tail;
+  wire [7:0] desc_tail_kept = qreset_finish ? 8'd0 : desc_tail;
+  wire [7:0] cpl_tail_kept = qreset_finish ? 8'd0 : cpl_tail;
+
+  a_enable_write :
+  assert property (wr_ctrl |=> enable_reg == $past(reg_wr_data[CTRL_ENABLE_BIT]));
+  a_qreset_write :
+  assert property (qreset_start |=> flush);
+  a_irq_enable_write :
+  assert property (wr_irq_enable |=> irq_enable_reg == $past(reg_wr_data[2:0]));
+  a_irq_w1c :
+  assert property (wr_irq_status |=> (irq_status_reg & $past(irq_cleared)) == 3'd0);
+  a_irq_level :
+  assert property (irq == |(irq_status_reg & irq_enable_reg));
+  a_desc_tail_write :
+  assert property (wr_desc_tail && !flush |=> desc_tail == $past(desc_tail_written));
+  a_desc_tail_ignored :
+  assert property (wr_desc_tail && flush |=> desc_tail == $past(desc_tail_kept));
+  a_cpl_tail_write :
+  assert property (wr_cpl_tail && !flush |=> cpl_tail == $past(cpl_tail_written));
+  a_cpl_tail_ignored :
+  assert property (wr_cpl_tail && flush |=> cpl_tail == $past(cpl_tail_kept));
+
+  // A fetch is requested only while ENABLE is 1 and no queue reset runs, so
+  // a request not taken by the cycle the ENABLE 0 write takes effect never is
+  a_fetch_enabled :
+  assert property (desc_req_valid |-> fetch_open);
 
   // Saturating counters, the concurrent twins of dv/formal/regs_counters.sby.
   // $past reaches back into a one-cycle rst_n pulse, which clears the count,
@@ -149,20 +211,24 @@ module gsic_regs_checker #(
   wire r_take = s_axil_rvalid && s_axil_rready;
 
   // Open requests, oldest first, and the accesses already made for them
-  logic [1:0] aw_open;
-  logic [1:0] w_open;
-  logic [1:0] ar_open;
-  logic [1:0] wr_done_cnt;
-  logic [1:0] rd_done_cnt;
-  logic [9:0] aw_addr_q[0:1];
-  logic [31:0] w_data_q[0:1];
-  logic [3:0] w_strb_q[0:1];
-  logic [9:0] ar_addr_q[0:1];
+  logic [2:0] aw_open;
+  logic [2:0] w_open;
+  logic [2:0] ar_open;
+  logic [2:0] wr_done_cnt;
+  logic [2:0] rd_done_cnt;
+  logic [9:0] aw_addr_q[0:3];
+  logic [31:0] w_data_q[0:3];
+  logic [3:0] w_strb_q[0:3];
+  logic [9:0] ar_addr_q[0:3];
   logic [2:0] b_wait;
   logic [2:0] r_wait;
-  wire [1:0] aw_at = aw_open - 2'(b_take);
-  wire [1:0] w_at = w_open - 2'(b_take);
-  wire [1:0] ar_at = ar_open - 2'(r_take);
+  wire [2:0] aw_at = aw_open - 3'(b_take);
+  wire [2:0] w_at = w_open - 3'(b_take);
+  wire [2:0] ar_at = ar_open - 3'(r_take);
+
+  // Writes with both halves taken that have not reached the registers
+  wire [2:0] wr_both = (aw_open < w_open) ? aw_open : w_open;
+  wire [2:0] wr_owed = wr_both - wr_done_cnt;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,23 +240,27 @@ module gsic_regs_checker #(
       b_wait      <= '0;
       r_wait      <= '0;
     end else begin
-      aw_open     <= aw_at + 2'(aw_take);
-      w_open      <= w_at + 2'(w_take);
-      ar_open     <= ar_at + 2'(ar_take);
-      wr_done_cnt <= wr_done_cnt + 2'(reg_wr_valid) - 2'(b_take);
-      rd_done_cnt <= rd_done_cnt + 2'(read_fire) - 2'(r_take);
+      aw_open     <= aw_at + 3'(aw_take);
+      w_open      <= w_at + 3'(w_take);
+      ar_open     <= ar_at + 3'(ar_take);
+      wr_done_cnt <= wr_done_cnt + 3'(reg_wr_valid) - 3'(b_take);
+      rd_done_cnt <= rd_done_cnt + 3'(read_fire) - 3'(r_take);
       if (b_take) begin
-        aw_addr_q[0] <= aw_addr_q[1];
-        w_data_q[0]  <= w_data_q[1];
-        w_strb_q[0]  <= w_strb_q[1];
+        for (int i = 0; i < OPEN_MAX; i++) begin
+          aw_addr_q[i] <= aw_addr_q[i+1];
+          w_data_q[i]  <= w_data_q[i+1];
+          w_strb_q[i]  <= w_strb_q[i+1];
+        end
       end
-      if (aw_take) aw_addr_q[aw_at[0]] <= s_axil_awaddr;
+      if (aw_take) aw_addr_q[aw_at[1:0]] <= s_axil_awaddr;
       if (w_take) begin
-        w_data_q[w_at[0]] <= s_axil_wdata;
-        w_strb_q[w_at[0]] <= s_axil_wstrb;
+        w_data_q[w_at[1:0]] <= s_axil_wdata;
+        w_strb_q[w_at[1:0]] <= s_axil_wstrb;
       end
-      if (r_take) ar_addr_q[0] <= ar_addr_q[1];
-      if (ar_take) ar_addr_q[ar_at[0]] <= s_axil_araddr;
+      if (r_take) begin
+        for (int i = 0; i < OPEN_MAX; i++) ar_addr_q[i] <= ar_addr_q[i+1];
+      end
+      if (ar_take) ar_addr_q[ar_at[1:0]] <= s_axil_araddr;
       if ((aw_open > wr_done_cnt) && (w_open > wr_done_cnt) && !s_axil_bvalid)
         b_wait <= b_wait + 3'd1;
       else b_wait <= '0;
@@ -199,16 +269,23 @@ module gsic_regs_checker #(
     end
   end
 
-  // At most two open of each kind, and no response without a request
+  // At most three open of each kind, and no response without a request
   a_fv_open :
-  assert property ((aw_open <= 2'd2) && (w_open <= 2'd2) && (ar_open <= 2'd2))
-  else $error("gsic_regs: more than two AXI4-Lite requests of one kind open");
+  assert property ((aw_open <= 3'(OPEN_MAX)) && (w_open <= 3'(OPEN_MAX)) &&
+                   (ar_open <= 3'(OPEN_MAX)))
+  else $error("gsic_regs: more than three AXI4-Lite requests of one kind open");
   a_fv_b_owed :
-  assert property (s_axil_bvalid |-> (aw_open != 2'd0) && (w_open != 2'd0) && (wr_done_cnt != 2'd0))
+  assert property (s_axil_bvalid |-> (aw_open != 3'd0) && (w_open != 3'd0) && (wr_done_cnt != 3'd0))
   else $error("gsic_regs: B response without a write");
   a_fv_r_owed :
-  assert property (s_axil_rvalid |-> (ar_open != 2'd0) && (rd_done_cnt != 2'd0))
+  assert property (s_axil_rvalid |-> (ar_open != 3'd0) && (rd_done_cnt != 3'd0))
   else $error("gsic_regs: R response without a read");
+
+  // Each write reaches the registers exactly in the cycle after the later of
+  // its AW and W handshakes, whatever BREADY does
+  a_fv_wr_next :
+  assert property ((wr_owed <= 3'd1) && (reg_wr_valid == (wr_owed == 3'd1)))
+  else $error("gsic_regs: write not performed in the cycle after its handshakes");
 
   // Each access reaches the registers once, with its own address and data
   a_fv_wr_once :
@@ -216,14 +293,16 @@ module gsic_regs_checker #(
   else $error("gsic_regs: register write without its request");
   a_fv_wr_match :
   assert property (reg_wr_valid |-> (aw_open > wr_done_cnt) && (w_open > wr_done_cnt) &&
-                   (reg_wr_addr == aw_addr_q[wr_done_cnt[0]]) && (reg_wr_data == w_data_q[wr_done_cnt[0]]) &&
-                   (reg_wr_strb == w_strb_q[wr_done_cnt[0]]))
+                   (reg_wr_addr == aw_addr_q[wr_done_cnt[1:0]]) &&
+                   (reg_wr_data == w_data_q[wr_done_cnt[1:0]]) &&
+                   (reg_wr_strb == w_strb_q[wr_done_cnt[1:0]]))
   else $error("gsic_regs: register write does not match its request");
   a_fv_rd_once :
   assert property (rd_done_cnt <= ar_open)
   else $error("gsic_regs: register read without its request");
   a_fv_rd_match :
-  assert property (read_fire |-> (ar_open > rd_done_cnt) && (reg_rd_addr == ar_addr_q[rd_done_cnt[0]]))
+  assert property (read_fire |-> (ar_open > rd_done_cnt) &&
+                   (reg_rd_addr == ar_addr_q[rd_done_cnt[1:0]]))
   else $error("gsic_regs: register read does not match its request");
 
   // Progress and response codes
@@ -309,6 +388,15 @@ bind gsic_regs gsic_regs_checker #(
     .reg_wr_data(reg_wr_data),
     .reg_wr_strb(reg_wr_strb),
     .read_fire(u_axil.read_fire),
-    .reg_rd_addr(reg_rd_addr)
+    .reg_rd_addr(reg_rd_addr),
+    .enable_reg(enable_reg),
+    .qreset_finish(qreset_finish),
+    .desc_tail(desc_tail),
+    .cpl_tail(u_cpl.cpl_tail),
+    .irq(irq),
+    .irq_status_reg(u_cpl.irq_status_reg),
+    .irq_enable_reg(u_cpl.irq_enable_reg),
+    .cpl_posted(u_cpl.cpl_posted),
+    .cpl_failed(u_cpl.cpl_failed)
 );
 

@@ -40,6 +40,7 @@ module gsic_fv_regs (
 
   localparam AXI_ADDR_W = 40;
   localparam WAIT_LIMIT = 2;
+  localparam OPEN_MAX = 3;
 
   // Reset in the first cycle, and whenever rst_in asks for it
   logic started = 1'b0;
@@ -152,21 +153,25 @@ module gsic_fv_regs (
   wire ar_take = s_axil_arvalid && s_axil_arready;
   wire r_take = s_axil_rvalid && s_axil_rready;
 
-  // Write requests: addresses and data in arrival order, two deep each
-  logic [1:0] aw_open;
-  logic [1:0] w_open;
-  logic [1:0] wr_done_cnt;
-  logic [9:0] aw_addr_q[0:1];
-  logic [31:0] w_data_q[0:1];
-  logic [3:0] w_strb_q[0:1];
-  wire [1:0] aw_at = aw_open - 2'(b_take);
-  wire [1:0] w_at = w_open - 2'(b_take);
+  // Write requests: addresses and data in arrival order, four deep each
+  logic [2:0] aw_open;
+  logic [2:0] w_open;
+  logic [2:0] wr_done_cnt;
+  logic [9:0] aw_addr_q[0:3];
+  logic [31:0] w_data_q[0:3];
+  logic [3:0] w_strb_q[0:3];
+  wire [2:0] aw_at = aw_open - 3'(b_take);
+  wire [2:0] w_at = w_open - 3'(b_take);
+
+  // Writes with both halves taken that have not reached the registers
+  wire [2:0] wr_both = (aw_open < w_open) ? aw_open : w_open;
+  wire [2:0] wr_owed = wr_both - wr_done_cnt;
 
   // Read requests
-  logic [1:0] ar_open;
-  logic [1:0] rd_done_cnt;
-  logic [9:0] ar_addr_q[0:1];
-  wire [1:0] ar_at = ar_open - 2'(r_take);
+  logic [2:0] ar_open;
+  logic [2:0] rd_done_cnt;
+  logic [9:0] ar_addr_q[0:3];
+  wire [2:0] ar_at = ar_open - 3'(r_take);
 
   // Cycles a request has waited for its response with the channel free
   logic [2:0] b_wait;
@@ -182,24 +187,28 @@ module gsic_fv_regs (
       b_wait      <= '0;
       r_wait      <= '0;
     end else begin
-      aw_open     <= aw_at + 2'(aw_take);
-      w_open      <= w_at + 2'(w_take);
-      ar_open     <= ar_at + 2'(ar_take);
-      wr_done_cnt <= wr_done_cnt + 2'(reg_wr_valid) - 2'(b_take);
-      rd_done_cnt <= rd_done_cnt + 2'(read_fire) - 2'(r_take);
+      aw_open     <= aw_at + 3'(aw_take);
+      w_open      <= w_at + 3'(w_take);
+      ar_open     <= ar_at + 3'(ar_take);
+      wr_done_cnt <= wr_done_cnt + 3'(reg_wr_valid) - 3'(b_take);
+      rd_done_cnt <= rd_done_cnt + 3'(read_fire) - 3'(r_take);
 
       if (b_take) begin
-        aw_addr_q[0] <= aw_addr_q[1];
-        w_data_q[0]  <= w_data_q[1];
-        w_strb_q[0]  <= w_strb_q[1];
+        for (int i = 0; i < OPEN_MAX; i++) begin
+          aw_addr_q[i] <= aw_addr_q[i+1];
+          w_data_q[i]  <= w_data_q[i+1];
+          w_strb_q[i]  <= w_strb_q[i+1];
+        end
       end
-      if (aw_take) aw_addr_q[aw_at] <= s_axil_awaddr[11:2];
+      if (aw_take) aw_addr_q[aw_at[1:0]] <= s_axil_awaddr[11:2];
       if (w_take) begin
-        w_data_q[w_at] <= s_axil_wdata;
-        w_strb_q[w_at] <= s_axil_wstrb;
+        w_data_q[w_at[1:0]] <= s_axil_wdata;
+        w_strb_q[w_at[1:0]] <= s_axil_wstrb;
       end
-      if (r_take) ar_addr_q[0] <= ar_addr_q[1];
-      if (ar_take) ar_addr_q[ar_at] <= s_axil_araddr[11:2];
+      if (r_take) begin
+        for (int i = 0; i < OPEN_MAX; i++) ar_addr_q[i] <= ar_addr_q[i+1];
+      end
+      if (ar_take) ar_addr_q[ar_at[1:0]] <= s_axil_araddr[11:2];
 
       if ((aw_open > wr_done_cnt) && (w_open > wr_done_cnt) && !s_axil_bvalid) b_wait <= b_wait + 3'd1;
       else b_wait <= '0;
@@ -238,15 +247,53 @@ module gsic_fv_regs (
     end
   end
 
+  // Register writes with a timed rule, and the state they set
+  wire wr_ctrl = reg_wr_valid && (reg_wr_addr == 10'h002) && reg_wr_strb[0];
+  wire wr_irq_status = reg_wr_valid && (reg_wr_addr == 10'h004) && reg_wr_strb[0];
+  wire wr_irq_enable = reg_wr_valid && (reg_wr_addr == 10'h005) && reg_wr_strb[0];
+  wire wr_desc_tail = reg_wr_valid && (reg_wr_addr == 10'h00B);
+  wire wr_cpl_tail = reg_wr_valid && (reg_wr_addr == 10'h014);
+  wire enable = u_regs.enable_reg;
+  wire qreset_finish = u_regs.qreset_finish;
+  wire [2:0] irq_status = u_regs.u_cpl.irq_status_reg;
+  wire [2:0] irq_enable = u_regs.u_cpl.irq_enable_reg;
+  wire [2:0] irq_set = {qreset_finish, u_regs.u_cpl.cpl_failed, u_regs.u_cpl.cpl_posted};
+  wire [7:0] desc_tail = u_regs.desc_tail;
+  wire [7:0] cpl_tail = u_regs.u_cpl.cpl_tail;
+
+  // Each such write has taken effect in the next cycle. A tail write while
+  // QRESET reads 1 is ignored, and the end of the reset clears the tail.
+  always_ff @(posedge clk) begin
+    if (past_valid && $past(rst_n) && rst_n) begin
+      if ($past(wr_ctrl)) assert (enable == $past(reg_wr_data[0]));
+      if ($past(wr_ctrl && reg_wr_data[1] && !flush)) assert (flush);
+      if ($past(wr_irq_enable)) assert (irq_enable == $past(reg_wr_data[2:0]));
+      if ($past(wr_irq_status)) assert ((irq_status & $past(reg_wr_data[2:0] & ~irq_set)) == 3'd0);
+      if ($past(wr_desc_tail && !flush)) begin
+        assert (desc_tail == ($past(reg_wr_strb[0]) ? $past(reg_wr_data[7:0]) : $past(desc_tail)));
+      end
+      if ($past(wr_desc_tail && flush)) assert (desc_tail == ($past(qreset_finish) ? 8'd0 : $past(desc_tail)));
+      if ($past(wr_cpl_tail && !flush)) begin
+        assert (cpl_tail == ($past(reg_wr_strb[0]) ? $past(reg_wr_data[7:0]) : $past(cpl_tail)));
+      end
+      if ($past(wr_cpl_tail && flush)) assert (cpl_tail == ($past(qreset_finish) ? 8'd0 : $past(cpl_tail)));
+    end
+  end
+
   always_comb begin
     if (!rst_n) begin
       // Nothing is accepted or answered in reset
       assert (!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
     end else begin
-      // At most two of each kind open, and no response without a request
-      assert ((aw_open <= 2'd2) && (w_open <= 2'd2) && (ar_open <= 2'd2));
-      if (s_axil_bvalid) assert ((aw_open != 2'd0) && (w_open != 2'd0) && (wr_done_cnt != 2'd0));
-      if (s_axil_rvalid) assert ((ar_open != 2'd0) && (rd_done_cnt != 2'd0));
+      // At most three of each kind open, and no response without a request
+      assert ((aw_open <= 3'(OPEN_MAX)) && (w_open <= 3'(OPEN_MAX)) && (ar_open <= 3'(OPEN_MAX)));
+      if (s_axil_bvalid) assert ((aw_open != 3'd0) && (w_open != 3'd0) && (wr_done_cnt != 3'd0));
+      if (s_axil_rvalid) assert ((ar_open != 3'd0) && (rd_done_cnt != 3'd0));
+
+      // Each write reaches the registers in the cycle after the later of its
+      // AW and W handshakes, whatever BREADY does
+      assert (wr_owed <= 3'd1);
+      assert (reg_wr_valid == (wr_owed == 3'd1));
 
       // Each write reaches the registers once, with its own address and data,
       // before its response
@@ -254,16 +301,21 @@ module gsic_fv_regs (
       assert (wr_done_cnt <= w_open);
       if (reg_wr_valid) begin
         assert ((aw_open > wr_done_cnt) && (w_open > wr_done_cnt));
-        assert (reg_wr_addr == aw_addr_q[wr_done_cnt[0]]);
-        assert ((reg_wr_data == w_data_q[wr_done_cnt[0]]) && (reg_wr_strb == w_strb_q[wr_done_cnt[0]]));
+        assert (reg_wr_addr == aw_addr_q[wr_done_cnt[1:0]]);
+        assert ((reg_wr_data == w_data_q[wr_done_cnt[1:0]]) && (reg_wr_strb == w_strb_q[wr_done_cnt[1:0]]));
       end
 
       // Each read samples its own address once, before its response
       assert (rd_done_cnt <= ar_open);
       if (read_fire) begin
         assert (ar_open > rd_done_cnt);
-        assert (reg_rd_addr == ar_addr_q[rd_done_cnt[0]]);
+        assert (reg_rd_addr == ar_addr_q[rd_done_cnt[1:0]]);
       end
+
+      // irq follows the registers in the same cycle, and a fetch is
+      // requested only while ENABLE is 1 and no queue reset runs
+      assert (irq == |(irq_status & irq_enable));
+      assert (!desc_req_valid || (enable && !flush));
 
       // Progress: a response comes within two cycles once its channel is free
       assert (b_wait <= 3'(WAIT_LIMIT));

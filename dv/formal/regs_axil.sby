@@ -1,4 +1,4 @@
-# Proves the AXI4-Lite slave of gsic_regs: every request gets exactly one response within two cycles of its channel being free, no response comes without a request, each access reaches the registers once with its own address and data, and nothing is accepted in reset.
+# Proves the AXI4-Lite slave of gsic_regs: every request gets exactly one response within two cycles of its channel being free, no response comes without a request, each access reaches the registers once with its own address and data in the cycle after its later handshake, the timed registers take each write in the next cycle, and nothing is accepted in reset.
 [options]
 mode prove
 

@@ -556,6 +556,8 @@ module tb_regs #(
   int rung_count = 0;
   longint m_irq_event_cycle = -100;
   longint m_enable_cycle = 0;
+  longint m_qreset_cycle = -100;
+  longint m_irq_write_cycle = -100;
   longint m_halted_cycle = 0;
   bit [127:0] cpl_req_data_seen[$];
   longint unsigned cpl_addr_seen[$];
@@ -650,17 +652,13 @@ module tb_regs #(
   end
   assign rd_idle = (rd_q.size() == 0) && !desc_rsp_valid && !rd_hold_busy;
 
-  // A new request may be raised only while ENABLE is 1; the write takes a few
-  // cycles to reach the register after its handshakes
-  bit req_seen = 1'b0;
+  // A fetch is requested only while ENABLE is 1. A write of ENABLE 0 takes
+  // effect in the cycle after its later handshake (the model's cycle), and a
+  // request gsic_rd has not taken by then is withdrawn, so none is taken in
+  // or after the cycle of the write's B response.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      req_seen <= 1'b0;
-    end else begin
-      if (desc_req_valid && !req_seen && !m_enable && cycle > m_enable_cycle + 4)
-        fail("descriptor fetch raised while ENABLE is 0");
-      req_seen <= desc_req_valid && !desc_req_ready;
-    end
+    if (rst_n && desc_req_valid && !m_enable && cycle > m_enable_cycle)
+      fail("descriptor fetch requested after the write of ENABLE 0 took effect");
   end
 
   // ---------------------------------------------------------------------------
@@ -732,7 +730,7 @@ module tb_regs #(
     if (d.op != 2 && (cfg_prior_addr != 0 || cfg_prior_exp != 0))
       fail($sformatf("prior fields nonzero in SIC or MMSE job %0d", k));
     if (cfg_rd_lead != m_rd_lead[15:0]) fail("cfg_rd_lead differs from RD_LEAD");
-    if (!m_enable && cycle > m_enable_cycle + 4) fail("job started while ENABLE is 0");
+    if (!m_enable && cycle > m_enable_cycle + 1) fail("job started while ENABLE is 0");
     if (m_halted && cycle >= m_halted_cycle + 2) fail("job started while halted");
     // Every earlier job holds its completion slot until posted
     reserved = k - posted_ok;
@@ -957,6 +955,19 @@ module tb_regs #(
     m_irq_event_cycle = cycle;
   endfunction
 
+  // Writes with a timed rule, one cycle after they took effect: the queue
+  // reset runs, and irq is low unless the model holds a cause. The model sets
+  // IDLE one cycle after the reset ends, so that cycle is left out.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (cycle == m_qreset_cycle + 1 && !flush)
+        fail("queue reset not running two cycles after the CTRL write's handshakes");
+      if (cycle == m_irq_write_cycle + 1 && irq && !(|(m_irq_status & m_irq_enable)) &&
+          !(flush_prev && !flush))
+        fail("irq high two cycles after the write that cleared its cause");
+    end
+  end
+
   // Every port stays quiet in reset
   always @(posedge clk) begin
     if (!rst_n && (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid ||
@@ -1009,13 +1020,12 @@ module tb_regs #(
 
   int axil_max_delay = 3;
 
-  task automatic axil_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+  // AW and W of one write, each after its own random delay
+  task automatic axil_send(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     int aw_delay;
     int w_delay;
-    int b_delay;
     aw_delay = $urandom_range(axil_max_delay);
     w_delay  = $urandom_range(axil_max_delay);
-    b_delay  = $urandom_range(axil_max_delay);
     fork
       begin
         repeat (aw_delay) @(negedge clk);
@@ -1039,13 +1049,52 @@ module tb_regs #(
         s_axil_wstrb  = 'x;
       end
     join
-    // The block may act on the write from here on
+    // The write takes effect in this cycle, the one after its later handshake
     model_write(addr, data, strb);
-    repeat (b_delay) @(negedge clk);
+  endtask
+
+  task automatic axil_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    axil_send(addr, data, strb);
+    repeat ($urandom_range(axil_max_delay)) @(negedge clk);
     s_axil_bready = 1'b1;
     do @(posedge clk); while (!s_axil_bvalid);
     if (s_axil_bresp != 2'b00) fail("BRESP not OKAY");
     @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  // A second write sent while the first one's B is held low for hold cycles.
+  // AXI4-Lite lets the master do this, and the slave may take the second
+  // write before that B or after it.
+  int b_seen = 0;
+  int taken_behind = 0;
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (rst_n && s_axil_bvalid && s_axil_bready) b_seen++;
+  end
+  /* verilator lint_on BLKSEQ */
+
+  task automatic axil_write_behind(logic [11:0] first_addr, logic [31:0] first_data,
+                                   logic [11:0] addr, logic [31:0] data, int hold);
+    int b_before;
+    b_before = b_seen;
+    axil_send(first_addr, first_data);
+    fork
+      begin
+        repeat (hold) @(negedge clk);
+        s_axil_bready = 1'b1;
+      end
+      begin
+        axil_send(addr, data);
+        if (b_seen == b_before) taken_behind++;
+      end
+    join
+    s_axil_bready = 1'b1;
+    while (b_seen < b_before + 2) begin
+      @(posedge clk);
+      if (s_axil_bvalid && s_axil_bresp != 2'b00) fail("BRESP not OKAY");
+      @(negedge clk);
+    end
     s_axil_bready = 1'b0;
   endtask
 
@@ -1095,11 +1144,16 @@ module tb_regs #(
         v = merge({31'd0, m_enable}, data, strb);
         if (m_enable != v[0]) m_enable_cycle = cycle;
         m_enable = v[0];
+        if (v[1] && !flush) m_qreset_cycle = cycle;
       end
-      A_IRQ_STATUS: m_irq_status &= ~3'(merge(32'd0, data, strb));
+      A_IRQ_STATUS: begin
+        m_irq_status &= ~3'(merge(32'd0, data, strb));
+        m_irq_write_cycle = cycle;
+      end
       A_IRQ_ENABLE: begin
         m_irq_enable = 3'(merge({29'd0, m_irq_enable}, data, strb));
         m_irq_event_cycle = cycle;
+        m_irq_write_cycle = cycle;
       end
       A_RD_LEAD: m_rd_lead = int'(merge(32'(m_rd_lead), data, strb) & 32'hFFFF);
       A_DESC_BASE_LO:
@@ -1279,6 +1333,30 @@ module tb_regs #(
     end while (v[1]);
     if (flush_count != flushes + 1) fail("queue reset without one flush");
     cpl_mem.delete();
+  endtask
+
+  // Waits until the block requests a descriptor fetch
+  task automatic wait_fetch_request();
+    longint t0;
+    t0 = cycle;
+    while (!desc_req_valid) begin
+      @(negedge clk);
+      if (cycle - t0 > 1000) fail("no descriptor fetch requested");
+    end
+  endtask
+
+  // A tail write behind a held B during a queue reset that ends before the B
+  task automatic tail_behind_held_b(logic [11:0] addr, logic [31:0] data);
+    rd_hold_busy = 1'b1;
+    axil_write(A_CTRL, {30'd0, 1'b1, m_enable});
+    fork
+      axil_write_behind(A_IRQ_ENABLE, {29'd0, m_irq_enable}, addr, data, 400);
+      begin
+        repeat (100) @(negedge clk);
+        rd_hold_busy = 1'b0;
+      end
+    join
+    if (flush) fail("queue reset still running after the held B");
   endtask
 
   // DESC_TAIL written in the first cycle after reset, AW and W together
@@ -1815,6 +1893,78 @@ module tb_regs #(
       do axil_read(A_CTRL, rv); while (rv[1]);
       axil_write(A_RD_LEAD, 32'd160);
       axil_write(A_IRQ_STATUS, 32'h7);
+    end
+
+    // Writes behind a held B response. Each must take effect in the cycle
+    // after its later handshake, which the monitors of the queue reset, irq
+    // and the fetch request check, so a write that waits for the earlier B
+    // fails there.
+    begin
+      int flushes;
+
+      // CTRL.QRESET behind a held B while a fetch request waits
+      rd_ready_pct = 0;
+      post_desc(random_valid_desc(), 1'b0);
+      doorbell();
+      wait_fetch_request();
+      rd_hold_busy = 1'b1;
+      flushes = flush_count;
+      axil_write_behind(A_IRQ_ENABLE, {29'd0, m_irq_enable}, A_CTRL, 32'h3, 40);
+      rd_hold_busy = 1'b0;
+      rd_ready_pct = 70;
+      do axil_read(A_CTRL, rv); while (rv[1]);
+      if (flush_count != flushes + 1) fail("queue reset behind a held B without one flush");
+      axil_write(A_IRQ_STATUS, 32'h7);
+
+      // DESC_TAIL and CPL_TAIL behind a held B while QRESET reads 1, the
+      // reset ending before that B. Nothing may be fetched afterwards.
+      tail_behind_held_b(A_DESC_TAIL, 32'd3);
+      repeat (200) @(negedge clk);
+      if (fetch_ptr != 0) fail("descriptor fetched after a tail write during the queue reset");
+      expect_reg(A_DESC_TAIL, 32'd0);
+      expect_reg(A_DESC_HEAD, 32'd0);
+      tail_behind_held_b(A_CPL_TAIL, 32'd2);
+      expect_reg(A_CPL_TAIL, 32'd0);
+
+      // irq falls one cycle after a W1C, and after an IRQ_ENABLE clear, each
+      // behind a held B; IDLE of the last queue reset is the cause
+      if (!irq) fail("irq low with IDLE set and enabled");
+      axil_write_behind(A_RD_LEAD, m_rd_lead, A_IRQ_STATUS, 32'h4, 30);
+      if (irq) fail("irq high after the W1C of its cause");
+      queue_reset();
+      if (!irq) fail("irq low with IDLE set and enabled");
+      axil_write_behind(A_RD_LEAD, m_rd_lead, A_IRQ_ENABLE, 32'h3, 30);
+      if (irq) fail("irq high after its enable was cleared");
+      axil_write(A_IRQ_ENABLE, 32'h7);
+      axil_write(A_IRQ_STATUS, 32'h7);
+
+      // A fetch request that gsic_rd has not taken is withdrawn by ENABLE 0
+      // before the B response of that write, taken here at the earliest
+      rd_ready_pct = 0;
+      post_desc(random_valid_desc(), 1'b0);
+      doorbell();
+      wait_fetch_request();
+      s_axil_bready = 1'b1;
+      axil_send(A_CTRL, 32'h0);
+      while (!s_axil_bvalid) @(posedge clk);
+      if (desc_req_valid) fail("fetch request raised in the cycle of the ENABLE 0 write's B");
+      @(negedge clk);
+      s_axil_bready = 1'b0;
+      rd_ready_pct  = 100;
+      repeat (300) @(negedge clk);
+      if (fetch_ptr != 0) fail("descriptor fetched while ENABLE is 0");
+      rd_ready_pct = 70;
+      axil_write(A_CTRL, 32'h1);
+      wait_posted(1);
+      wait_quiet();
+      check_status_regs();
+      consume_all();
+      if (taken_behind < 5) fail($sformatf("only %0d writes taken behind a held B", taken_behind));
+      axil_write(A_CTRL, 32'h0);
+      wait_quiet();
+      queue_reset();
+      axil_write(A_IRQ_STATUS, 32'h7);
+      axil_write(A_CTRL, 32'h1);
     end
 
     // BUSY_CYCLES counts only while busy
