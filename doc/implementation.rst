@@ -435,8 +435,15 @@ reduced-size build passes its top parameters in ``PNR_PARAMS`` (for example
 ``PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"``). The flow runs on two threads.
 
 Synthesis reads the RTL with the slang frontend and defines
-``GSIC_SYNTH_MACROS``. Optimization uses the slow corner (WC) and both the
-slow and the fast corner (BC) are timed. The clock and the port budget are
+``GSIC_SYNTH_MACROS``. The flow takes the clock period for technology
+mapping from the SDC's ``clk_period`` and hands it to abc as its delay
+target (``-D 2604`` in the synthesis log of every run). The flow's own abc
+script does not use that target, so the mapping is the same without it.
+The netlist of ``gsic_regs`` came out identical with and without the
+target (the same database checksum after ``make pnr``'s synthesis), and
+``gsic_llr`` laid out again with it gave the figures of its earlier run.
+Optimization uses the slow corner (WC) and both the slow and the fast
+corner (BC) are timed. The clock and the port budget are
 the same for every unit. A unit's ports face another unit's logic, so we
 give the far side 30% of the period on max paths, and the min delays stand
 for a flop that drives or captures the port directly.
