@@ -2,9 +2,10 @@
 // the prior stream and the per-PRB estimate read. gsic_rd_issue walks the
 // job's chunks, the prior stream and the estimate runs of gsic_rd_est and
 // issues bursts in order with one ARID, and pushes a tag per burst into an
-// in-order FIFO. gsic_rd_land pops the tags as the bursts return and routes
-// every R beat to gsic_regs, the H bank, the y landing FIFO, the prior buffer
-// or the estimate buffer, and keeps the error cut.
+// in-order FIFO. gsic_rd_land sets RREADY by the tag of the beat on R, pops
+// the tags as the bursts return and routes every R beat to gsic_regs, the H
+// bank, the y landing FIFO, the prior buffer or the estimate buffer, and
+// keeps the error cut.
 module gsic_rd #(
     parameter NUM_ANT = 64,
     // Column indices are LAYER_IDX_W wide, so the layer limit needs no logic

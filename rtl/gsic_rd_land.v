@@ -1,11 +1,15 @@
 // Read landing side of gsic_rd: routes each R beat by the tag of its burst.
-// An input register takes the beat, and the current tag sends it to gsic_regs
-// (descriptor half), into the H bank (one column and segment per write, two
-// writes for a 16-antenna beat), into the y landing FIFO or, in op SOFT, into
-// the prior buffer or the estimate buffer. An error beat sets the cut, the
-// lowest so far wins, and nothing at or past it is passed on. A prior beat
-// has no RE in its tag, so we step F, the first RE of each prior beat, with
-// its PRB as beats land.
+// RREADY is decided by the kind of the beat on R, from the tag at the head of
+// the tag FIFO: a descriptor, prior or estimate beat always has its room, a y
+// beat waits for room in the landing FIFO, and an H beat waits out the
+// second column write of a 16-antenna beat. A taken beat always lands in the
+// next cycle from the input register, so beats land in R order and nothing
+// behind them is ever held. Landing sends the beat to gsic_regs (descriptor
+// half), into the H bank (one column and segment per write), into the y
+// landing FIFO or, in op SOFT, into the prior buffer or the estimate buffer.
+// An error beat sets the cut, the lowest so far wins, and nothing at or past
+// it is passed on. A prior beat has no RE in its tag, so we step F, the first
+// RE of each prior beat, with its PRB as beats land.
 module gsic_rd_land #(
     parameter NUM_ANT = 64
 ) (
@@ -164,8 +168,8 @@ module gsic_rd_land #(
   // Control state
   reg r0_valid_reg;
   reg r0_valid_next;
-  reg cur_valid_reg;
-  reg cur_valid_next;
+  reg [LEN_W-1:0] r_beat_reg;
+  reg [LEN_W-1:0] r_beat_next;
   reg cur_h_reg;
   reg cur_h_next;
   reg cur_y_reg;
@@ -184,8 +188,13 @@ module gsic_rd_land #(
   reg [POS_W-1:0] pos_next;
   reg cur_err_reg;
   reg cur_err_next;
-  reg split_reg;
-  reg split_next;
+  reg h_second_reg;
+  reg h_second_next;
+  reg ret_valid_reg;
+  reg ret_h_reg;
+  reg ret_job_reg;
+  reg ret_bank_reg;
+  reg ret_err_reg;
   reg cut_valid_reg;
   reg cut_valid_next;
   reg [RE_W-1:0] cut_re_reg;
@@ -223,8 +232,8 @@ module gsic_rd_land #(
   reg h_wr_seg_reg;
   reg [AXI_DATA_W-1:0] h_wr_data_reg;
 
-  wire ybuf_full;
-  wire beat_here = r0_valid_reg && cur_valid_reg;
+  wire ybuf_room;
+  wire beat_here = r0_valid_reg;
   wire beat_last = (cur_beat_reg == cur_len_reg);
   wire is_desc = !cur_h_reg && !cur_y_reg && !cur_p_reg && !cur_e_reg;
 
@@ -287,78 +296,70 @@ module gsic_rd_land #(
   wire e_keep = !flush && !r0_err_reg && !(cut_valid_reg && (cur_re_reg >= cut_re_reg));
   wire e_run_first = (cur_beat_reg == {LEN_W{1'b0}}) && pos_reg[EST_OFFSET_W];
 
-  // A 16-antenna H beat holds two columns and takes two cycles. A prior or
-  // estimate beat always has its slot, so it never waits.
-  reg take;
-
-  always @* begin
-    if (!beat_here) begin
-      take = 1'b0;
-    end else if (flush || is_desc || cur_p_reg || cur_e_reg) begin
-      take = 1'b1;
-    end else if (cur_h_reg) begin
-      take = !h_split || split_reg;
-    end else begin
-      take = !y_keep || !ybuf_full;
-    end
-  end
-
+  // Every beat in the input register lands in this cycle. A burst retires to
+  // gsic_rd_issue one cycle after its last beat lands, so that the second
+  // column of a 16-antenna H beat is in the bank before its fill is counted.
+  wire take = beat_here;
   wire retire = take && beat_last;
   wire y_write = take && cur_y_reg && y_keep;
   wire p_land = take && cur_p_reg;
   wire p_write = p_land && p_keep;
   wire e_land = take && cur_e_reg;
 
-  assign m_axi_rready = run && (!r0_valid_reg || take);
-  assign tag_pop = tag_valid && (!cur_valid_reg || retire);
+  // A 16-antenna H beat whose second column is used writes that column in
+  // the next cycle, from the upper half of h_wr_data_reg
+  wire h_first = take && cur_h_reg && h_keep;
+  wire h_two = take && cur_h_reg && h_split;
 
-  // Input register and current tag
+  // RREADY by the kind of the beat on R, the head of the tag FIFO. Beats of
+  // the other kinds had their room reserved when their burst was issued.
+  wire r_take = m_axi_rvalid && m_axi_rready;
+  wire r_first = (r_beat_reg == {LEN_W{1'b0}});
+  wire r_last = (r_beat_reg == tag_len);
+  wire r_room = (tag_y && (flush || ybuf_room)) || (tag_h && !h_two) || (!tag_y && !tag_h);
+
+  assign m_axi_rready = run && tag_valid && r_room;
+  assign tag_pop = r_take && r_last;
+
+  // Input register and current tag. The first beat of a burst loads its tag,
+  // and the beats that follow step the position as they land.
   always @* begin
-    r0_valid_next  = r0_valid_reg;
-    cur_valid_next = cur_valid_reg;
-    cur_h_next     = cur_h_reg;
-    cur_y_next     = cur_y_reg;
-    cur_p_next     = cur_p_reg;
-    cur_e_next     = cur_e_reg;
-    cur_bank_next  = cur_bank_reg;
-    cur_len_next   = cur_len_reg;
-    cur_beat_next  = cur_beat_reg;
-    cur_prb_next   = cur_prb_reg;
-    cur_re_next    = cur_re_reg;
-    pos_next       = pos_reg;
-    cur_err_next   = cur_err_reg;
-    split_next     = split_reg;
+    r0_valid_next = r_take;
+    r_beat_next   = r_beat_reg;
+    cur_h_next    = cur_h_reg;
+    cur_y_next    = cur_y_reg;
+    cur_p_next    = cur_p_reg;
+    cur_e_next    = cur_e_reg;
+    cur_bank_next = cur_bank_reg;
+    cur_len_next  = cur_len_reg;
+    cur_beat_next = cur_beat_reg;
+    cur_prb_next  = cur_prb_reg;
+    cur_re_next   = cur_re_reg;
+    pos_next      = pos_reg;
+    cur_err_next  = cur_err_reg;
 
-    if (m_axi_rvalid && m_axi_rready) begin
-      r0_valid_next = 1'b1;
-    end else if (take) begin
-      r0_valid_next = 1'b0;
+    if (r_take) begin
+      r_beat_next = r_last ? {LEN_W{1'b0}} : r_beat_reg + 1'b1;
     end
 
     if (take) begin
       cur_beat_next = cur_beat_reg + 1'b1;
       pos_next      = pos_reg + 1'b1;
       cur_err_next  = cur_err_reg || r0_err_reg;
-      split_next    = 1'b0;
-    end else if (beat_here && cur_h_reg && h_split) begin
-      split_next = 1'b1;
     end
 
-    if (tag_pop) begin
-      cur_valid_next = 1'b1;
-      cur_h_next     = tag_h;
-      cur_y_next     = tag_y;
-      cur_p_next     = tag_p;
-      cur_e_next     = tag_e;
-      cur_bank_next  = tag_bank;
-      cur_len_next   = tag_len;
-      cur_beat_next  = {LEN_W{1'b0}};
-      cur_prb_next   = tag_prb;
-      cur_re_next    = tag_re;
-      pos_next       = tag_pos;
-      cur_err_next   = 1'b0;
-    end else if (retire) begin
-      cur_valid_next = 1'b0;
+    if (r_take && r_first) begin
+      cur_h_next    = tag_h;
+      cur_y_next    = tag_y;
+      cur_p_next    = tag_p;
+      cur_e_next    = tag_e;
+      cur_bank_next = tag_bank;
+      cur_len_next  = tag_len;
+      cur_beat_next = {LEN_W{1'b0}};
+      cur_prb_next  = tag_prb;
+      cur_re_next   = tag_re;
+      pos_next      = tag_pos;
+      cur_err_next  = 1'b0;
     end
   end
 
@@ -415,16 +416,18 @@ module gsic_rd_land #(
     end
   end
 
-  // Outputs to gsic_regs and the H bank
+  // Outputs to gsic_regs and the H bank. RREADY holds off an H beat while
+  // the second column is due, so the two writes never meet.
   always @* begin
     desc_valid_next = take && is_desc;
-    h_wr_valid_next = beat_here && cur_h_reg && h_keep;
+    h_wr_valid_next = h_first || (h_second_reg && !flush);
+    h_second_next   = h_two;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       r0_valid_reg   <= 1'b0;
-      cur_valid_reg  <= 1'b0;
+      r_beat_reg     <= {LEN_W{1'b0}};
       cur_h_reg      <= 1'b0;
       cur_y_reg      <= 1'b0;
       cur_p_reg      <= 1'b0;
@@ -434,7 +437,12 @@ module gsic_rd_land #(
       cur_beat_reg   <= {LEN_W{1'b0}};
       pos_reg        <= {POS_W{1'b0}};
       cur_err_reg    <= 1'b0;
-      split_reg      <= 1'b0;
+      h_second_reg   <= 1'b0;
+      ret_valid_reg  <= 1'b0;
+      ret_h_reg      <= 1'b0;
+      ret_job_reg    <= 1'b0;
+      ret_bank_reg   <= 1'b0;
+      ret_err_reg    <= 1'b0;
       cut_valid_reg  <= 1'b0;
       cut_re_reg     <= {RE_W{1'b0}};
       cut_prb_reg    <= {PRB_W{1'b0}};
@@ -444,7 +452,7 @@ module gsic_rd_land #(
       ant32_reg      <= 1'b0;
     end else begin
       r0_valid_reg   <= r0_valid_next;
-      cur_valid_reg  <= cur_valid_next;
+      r_beat_reg     <= r_beat_next;
       cur_h_reg      <= cur_h_next;
       cur_y_reg      <= cur_y_next;
       cur_p_reg      <= cur_p_next;
@@ -454,7 +462,12 @@ module gsic_rd_land #(
       cur_beat_reg   <= cur_beat_next;
       pos_reg        <= pos_next;
       cur_err_reg    <= cur_err_next;
-      split_reg      <= split_next;
+      h_second_reg   <= h_second_next;
+      ret_valid_reg  <= retire;
+      ret_h_reg      <= cur_h_reg;
+      ret_job_reg    <= !is_desc;
+      ret_bank_reg   <= cur_bank_reg;
+      ret_err_reg    <= cur_err_reg || r0_err_reg;
       cut_valid_reg  <= cut_valid_next;
       cut_re_reg     <= cut_re_next;
       cut_prb_reg    <= cut_prb_next;
@@ -480,19 +493,21 @@ module gsic_rd_land #(
       desc_err_reg  <= r0_err_reg;
       desc_data_reg <= pos_reg[0] ? r0_data_reg[AXI_DATA_W-1:HALF_W] : r0_data_reg[HALF_W-1:0];
     end
-    if (h_wr_valid_next) begin
+    // The second column moves down into the low half, and the bank, segment
+    // and column pair stay
+    if (h_first) begin
       h_wr_bank_reg <= cur_bank_reg;
-      h_wr_col_reg  <= split_reg ? h_col_second : h_col_first;
+      h_wr_col_reg  <= h_col_first;
       h_wr_seg_reg  <= !ant16_reg && !ant32_reg && pos_reg[0];
-      if (!ant16_reg) begin
-        h_wr_data_reg <= r0_data_reg;
-      end else if (split_reg) begin
-        h_wr_data_reg <= {{HALF_W{1'b0}}, r0_data_reg[AXI_DATA_W-1:HALF_W]};
-      end else begin
-        h_wr_data_reg <= {{HALF_W{1'b0}}, r0_data_reg[HALF_W-1:0]};
-      end
+      h_wr_data_reg <= r0_data_reg;
+    end else if (h_second_reg) begin
+      h_wr_col_reg              <= {h_wr_col_reg[LAYER_IDX_W-1:1], 1'b1};
+      h_wr_data_reg[HALF_W-1:0] <= h_wr_data_reg[AXI_DATA_W-1:HALF_W];
     end
   end
+
+  // At 16 antennas the upper half holds the second column until its write
+  wire [HALF_W-1:0] h_wr_upper = h_wr_data_reg[AXI_DATA_W-1:HALF_W] & {HALF_W{!ant16_reg}};
 
   gsic_rd_ybuf #(
       .NUM_ANT(NUM_ANT)
@@ -503,9 +518,10 @@ module gsic_rd_land #(
       .stop          (flush || !run),
       .ant16         (ant16_reg),
       .ant32         (ant32_reg),
+      .landing       (take && cur_y_reg),
       .wr_en         (y_write),
       .wr_data       (r0_data_reg),
-      .full          (ybuf_full),
+      .room          (ybuf_room),
       .cut_valid_next(cut_valid_next),
       .cut_re_next   (cut_re_next),
       .y_valid       (y_valid),
@@ -548,18 +564,18 @@ module gsic_rd_land #(
   assign h_wr_bank      = h_wr_bank_reg;
   assign h_wr_col       = h_wr_col_reg;
   assign h_wr_seg       = h_wr_seg_reg;
-  assign h_wr_data      = h_wr_data_reg;
+  assign h_wr_data      = {h_wr_upper, h_wr_data_reg[HALF_W-1:0]};
   assign land_data      = r0_data_reg;
   assign est_write      = e_land && e_keep;
   assign est_drop       = e_land && !e_keep;
   assign est_first      = e_run_first;
   assign est_offset     = e_run_first ? pos_reg[EST_OFFSET_W-1:0] : {EST_OFFSET_W{1'b0}};
   assign est_re         = cur_re_reg;
-  assign ret_valid      = retire;
-  assign ret_h          = cur_h_reg;
-  assign ret_job        = !is_desc;
-  assign ret_bank       = cur_bank_reg;
-  assign ret_err        = cur_err_reg || r0_err_reg;
+  assign ret_valid      = ret_valid_reg;
+  assign ret_h          = ret_h_reg;
+  assign ret_job        = ret_job_reg;
+  assign ret_bank       = ret_bank_reg;
+  assign ret_err        = ret_err_reg;
   assign cut_valid      = cut_valid_reg;
   assign cut_re         = cut_re_reg;
   assign cut_prb        = cut_prb_reg;

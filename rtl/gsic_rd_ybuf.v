@@ -4,7 +4,8 @@
 // one at 32 and half a beat at 16, with the words above ant zero. Once the
 // output reaches the cut, the beats left (a half RE at most) are dropped and
 // y_cut tells the array that the stream ends there. y_valid and y_cut come
-// from flops that are loaded with next cycle's counts and cut.
+// from flops that are loaded with next cycle's counts and cut. room tells
+// gsic_rd_land whether a y beat taken from R now will find a free slot.
 module gsic_rd_ybuf #(
     parameter NUM_ANT = 64
 ) (
@@ -14,9 +15,10 @@ module gsic_rd_ybuf #(
     stop,
     ant16,
     ant32,
+    landing,
     wr_en,
     wr_data,
-    full,
+    room,
     cut_valid_next,
     cut_re_next,
     y_valid,
@@ -42,6 +44,7 @@ module gsic_rd_ybuf #(
   localparam LANE_DATA_W = NUM_ANT * CPX_SAMPLE_W;
   localparam [LAND_ADDR_W-1:0] LAND_LAST = LAND_DEPTH - 1;
   localparam [LAND_COUNT_W-1:0] LAND_FULL = LAND_DEPTH;
+  localparam [LAND_COUNT_W-1:0] LAND_LAST_FREE = LAND_DEPTH - 1;
   localparam [OUT_COUNT_W-1:0] OUT_FULL = OUT_DEPTH;
 
   input wire clk;
@@ -50,9 +53,10 @@ module gsic_rd_ybuf #(
   input wire stop;
   input wire ant16;
   input wire ant32;
+  input wire landing;
   input wire wr_en;
   input wire [AXI_DATA_W-1:0] wr_data;
-  output wire full;
+  output reg room;
   input wire cut_valid_next;
   input wire [RE_W-1:0] cut_re_next;
   output wire y_valid;
@@ -86,6 +90,7 @@ module gsic_rd_ybuf #(
 
   reg [AXI_DATA_W-1:0] out_beat[0:OUT_DEPTH-1];
   wire [AXI_DATA_W-1:0] ram_data;
+  wire full;
 
   // Read ahead while the beat registers have room, counting the read in flight
   wire [OUT_COUNT_W-1:0] out_claimed = out_count_reg + {{(OUT_COUNT_W - 1) {1'b0}}, read_pending_reg};
@@ -131,6 +136,19 @@ module gsic_rd_ybuf #(
   assign y_pop   = y_valid && y_ready;
   assign y_data  = re_data[LANE_DATA_W-1:0];
   assign full    = (land_count_reg == LAND_FULL);
+
+  // Room for a beat taken from R now. It lands in the next cycle, behind the
+  // beat that may land now (landing), and this cycle's RAM read frees a slot.
+  // The array's pop is left out, so that y_ready stays off the RREADY path.
+  always @* begin
+    if (landing && !ram_read) begin
+      room = (land_count_reg < LAND_LAST_FREE);
+    end else if (!landing && ram_read) begin
+      room = 1'b1;
+    end else begin
+      room = !full;
+    end
+  end
 
   // Lanes above NUM_ANT are dropped in reduced builds
   generate

@@ -65,20 +65,22 @@ module gsic_rd_checker #(
     input logic [ 7:0] win,
     input logic [ 7:0] win_limit,
     input logic        tag_push,
+    input logic        tag_push_h,
     input logic        tag_push_y,
     input logic        tag_ready,
     input logic        tag_pop,
     input logic        tag_valid,
     input logic [ 4:0] tag_count,
-    input logic        cur_valid,
     input logic        r0_valid,
     input logic        take,
     input logic        beat_last,
     input logic        cur_h,
     input logic        cur_y,
-    input logic        h_split,
-    input logic        split,
-    input logic        ybuf_full,
+    input logic        h_first,
+    input logic        h_two,
+    input logic        h_second,
+    input logic        ret_valid,
+    input logic        ybuf_room,
     input logic        ybuf_wr,
     input logic        ram_read,
     input logic [ 4:0] land_count,
@@ -89,7 +91,6 @@ module gsic_rd_checker #(
 
     // Prior stream
     input logic       tag_push_p,
-    input logic       cur_p,
     input logic       pb_reserve,
     input logic [2:0] pb_reserve_beats,
     input logic [3:0] pb_free,
@@ -107,8 +108,7 @@ module gsic_rd_checker #(
     input logic [           2:0] e_reserved,
     input logic [           2:0] e_held,
     input logic                  e_write,
-    input logic                  e_drop,
-    input logic                  cur_e
+    input logic                  e_drop
 );
 
   import gsic_tb_pkg::fail;
@@ -165,31 +165,69 @@ module gsic_rd_checker #(
   else fail("gsic_rd: RLAST disagrees with the burst length in the tag");
 
   r_has_tag :
-  assert property (r0_valid |-> cur_valid)
-  else fail("gsic_rd: R beat held with no current tag");
+  assert property (m_axi_rvalid |-> tag_valid)
+  else fail("gsic_rd: R beat with no tag at the head of the tag FIFO");
 
-  // R waits only on a full landing FIFO or the second write of a split H beat
+  // Kind of the beat on R, from the tags in issue order, since R returns in
+  // order on one ID
+  typedef enum logic [2:0] {
+    KIND_DESC,
+    KIND_H,
+    KIND_Y,
+    KIND_P,
+    KIND_E
+  } kind_t;
+
+  kind_t burst_kind[$];
+  kind_t r_kind;
+
+  always_comb begin
+    r_kind = KIND_DESC;
+    if (burst_kind.size() != 0) r_kind = burst_kind[0];
+  end
+
+  // Descriptor, prior and estimate beats had their room reserved when their
+  // burst was issued, so each is taken in the first cycle it is on R
+  desc_never_refused :
+  assert property (m_axi_rvalid && burst_kind.size() != 0 && r_kind == KIND_DESC |-> m_axi_rready)
+  else fail("gsic_rd: RREADY low for a descriptor beat");
+
+  prior_never_refused :
+  assert property (m_axi_rvalid && r_kind == KIND_P |-> m_axi_rready)
+  else fail("gsic_rd: RREADY low for a prior beat");
+
+  est_never_refused :
+  assert property (m_axi_rvalid && r_kind == KIND_E |-> m_axi_rready)
+  else fail("gsic_rd: RREADY low for an estimate beat");
+
+  // A y beat waits only for room in the landing FIFO, and an H beat only for
+  // the second column of the 16-antenna H beat landing before it
   r_stall_reason :
-  assert property (
-      r0_valid && !take |-> (cur_y && ybuf_full && !flush) || (cur_h && h_split && !split))
-  else fail("gsic_rd: R stalled with room in the landing FIFO and no H split");
+  assert property (m_axi_rvalid && !m_axi_rready |->
+      (r_kind == KIND_Y && !ybuf_room && !flush) || (r_kind == KIND_H && h_two))
+  else fail($sformatf("gsic_rd: RREADY low for a beat of kind %s with room for it", r_kind.name()));
+
+  // Every beat taken lands in the next cycle, and the two column writes of a
+  // 16-antenna H beat never meet the next H beat's first
+  r_lands_next :
+  assert property (m_axi_rvalid && m_axi_rready |=> take)
+  else fail("gsic_rd: R beat taken and not landed in the next cycle");
+
+  h_writes_apart :
+  assert property (!(h_first && h_second))
+  else fail("gsic_rd: H beat landed while the second column of the one before was due");
 
   // RREADY low only while the array stalls, or for the second column of a
-  // 16-antenna H beat. We call it a stall when the block holds at least its
-  // input register and a full landing FIFO of y beats that the array has
-  // not taken. The beats are counted at the ports in half-beats (one
-  // 16-antenna RE), with each burst's kind kept from its tag so that H and
-  // descriptor beats do not count.
+  // 16-antenna H beat. We call it a stall when the y beats that the array
+  // has not taken fill the landing FIFO and at least one more, in the input
+  // register or the beat registers. The beats are counted at the ports in
+  // half-beats (one 16-antenna RE), by the kind of their burst.
   localparam int STALL_HALVES = 2 * (LAND_DEPTH + 1);
   localparam logic [1:0] ANT_CODE_16 = 2'd0;
   localparam logic [1:0] ANT_CODE_32 = 2'd1;
 
-  bit burst_is_y[$];
   int y_waiting;
   int re_halves;
-  bit r_beat_y;
-
-  assign r_beat_y = burst_is_y.size() != 0 && burst_is_y[0];
 
   always_comb begin
     case (cfg_ant)
@@ -201,22 +239,25 @@ module gsic_rd_checker #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      burst_is_y.delete();
+      burst_kind.delete();
       y_waiting <= 0;
     end else begin
-      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && burst_is_y.size() != 0)
-        void'(burst_is_y.pop_front());
-      if (tag_push) burst_is_y.push_back(tag_push_y);
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && burst_kind.size() != 0)
+        void'(burst_kind.pop_front());
+      if (tag_push)
+        burst_kind.push_back(
+            tag_push_h ? KIND_H : tag_push_y ? KIND_Y : tag_push_p ? KIND_P :
+            tag_push_e ? KIND_E : KIND_DESC);
       if (flush || job_start) y_waiting <= 0;
       else
-        y_waiting <= y_waiting + (m_axi_rvalid && m_axi_rready && r_beat_y ? 2 : 0) -
+        y_waiting <= y_waiting + (m_axi_rvalid && m_axi_rready && r_kind == KIND_Y ? 2 : 0) -
             (y_valid && y_ready ? re_halves : 0);
     end
   end
 
   r_ready_unless_stalled :
   assert property (
-      m_axi_rvalid && !m_axi_rready |-> y_waiting >= STALL_HALVES || (cur_h && h_split && !split))
+      m_axi_rvalid && !m_axi_rready |-> y_waiting >= STALL_HALVES || (r_kind == KIND_H && h_two))
   else
     fail($sformatf(
          "gsic_rd: R held off with %0d y half-beats held, below %0d", y_waiting, STALL_HALVES));
@@ -230,8 +271,10 @@ module gsic_rd_checker #(
   assert property (tag_pop |-> tag_valid)
   else fail("gsic_rd: tag FIFO underflow");
 
+  // A tag leaves the FIFO with its burst's last R beat, which lands in the
+  // next cycle, and the burst retires in the cycle after that
   tag_per_burst :
-  assert property (out_count == tag_count + {4'd0, cur_valid})
+  assert property (out_count == tag_count + {4'd0, r0_valid && beat_last} + {4'd0, ret_valid})
   else fail("gsic_rd: tag count differs from the outstanding bursts");
 
   // Landing FIFO and beat registers
@@ -368,7 +411,7 @@ module gsic_rd_checker #(
   // register then, and no y RE may be ready to leave the beat registers.
   decode_idle_at_start :
   assert property (
-      job_start |-> !(r0_valid && cur_valid && (cur_h || cur_y)) &&
+      job_start |-> !(r0_valid && (cur_h || cur_y)) &&
       (beat_count == 0 || (rd_cut_valid && out_re >= rd_cut_re)))
   else fail("gsic_rd: H or y beat in flight at job_start, before the antenna decode is loaded");
 
@@ -418,10 +461,6 @@ module gsic_rd_checker #(
   pb_quiet_in_flush :
   assert property (flush || job_start |-> !pb_valid)
   else fail("gsic_rd: prior beat offered during flush or job_start");
-
-  prior_never_refused :
-  assert property (r0_valid && cur_p |-> take)
-  else fail("gsic_rd: a prior beat held R");
 
   // The prior stream runs only in op SOFT, and rd_done waits for all of it
   logic job_soft;
@@ -479,10 +518,6 @@ module gsic_rd_checker #(
          tag_in_re,
          rd_cut_re
          ));
-
-  est_never_refused :
-  assert property (r0_valid && cur_e |-> take)
-  else fail("gsic_rd: an estimate beat held R");
 
   // The est port: a beat stays, with its sideband, until gsic_soft takes it
   est_held_until_taken :
@@ -605,20 +640,22 @@ bind gsic_rd gsic_rd_checker #(
     .win(u_issue.u_ywin.win_reg),
     .win_limit(u_issue.u_ywin.win_limit_reg),
     .tag_push(tag_push),
+    .tag_push_h(tag_push_h),
     .tag_push_y(tag_push_y),
     .tag_ready(tag_ready),
     .tag_pop(tag_pop),
     .tag_valid(tag_valid),
     .tag_count(tag_count),
-    .cur_valid(u_land.cur_valid_reg),
     .r0_valid(u_land.r0_valid_reg),
     .take(u_land.take),
     .beat_last(u_land.beat_last),
     .cur_h(u_land.cur_h_reg),
     .cur_y(u_land.cur_y_reg),
-    .h_split(u_land.h_split),
-    .split(u_land.split_reg),
-    .ybuf_full(u_land.ybuf_full),
+    .h_first(u_land.h_first),
+    .h_two(u_land.h_two),
+    .h_second(u_land.h_second_reg),
+    .ret_valid(u_land.ret_valid_reg),
+    .ybuf_room(u_land.ybuf_room),
     .ybuf_wr(u_land.y_write),
     .ram_read(u_land.u_ybuf.ram_read),
     .land_count(u_land.u_ybuf.land_count_reg),
@@ -627,7 +664,6 @@ bind gsic_rd gsic_rd_checker #(
     .ant16(u_land.ant16_reg),
     .ant32(u_land.ant32_reg),
     .tag_push_p(tag_push_p),
-    .cur_p(u_land.cur_p_reg),
     .pb_reserve(pb_reserve),
     .pb_reserve_beats(pb_reserve_beats),
     .pb_free(pb_free_slots),
@@ -643,8 +679,7 @@ bind gsic_rd gsic_rd_checker #(
     .e_reserved(u_est.reserved_reg),
     .e_held(u_est.held_reg),
     .e_write(est_write),
-    .e_drop(est_drop),
-    .cur_e(u_land.cur_e_reg)
+    .e_drop(est_drop)
 );
 
 // ---------------------------------------------------------------------------
