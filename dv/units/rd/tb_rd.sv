@@ -36,6 +36,7 @@ module tb_rd;
   localparam int KIND_E = 4;
 
   localparam int PRIOR_SLOTS = 12;
+  localparam int Y_LANDING_BEATS = 24;
   localparam int EST_SLOTS = 4;
   localparam int EST_RUNS_MAX = 4;
   localparam logic [3:0] OP_SOFT = 4'd2;
@@ -104,6 +105,10 @@ module tb_rd;
     bit              est_shared_check;
     bit              vbar_wait_check;
     bit              est_discard_check;
+    // The case must show a prior or estimate beat on R behind a full landing
+    // FIFO, or right after a 16-antenna H beat whose second column is used
+    bit              behind_full_check;
+    bit              after_split_check;
   } job_t;
 
   typedef struct {
@@ -752,6 +757,17 @@ module tb_rd;
   bit                    ar_is_est              [ $];
   longint                total_est_bursts = 0;
 
+  // RREADY for the beats whose room is reserved at issue: y half-beats taken
+  // and not yet popped, whether the last beat taken was a 16-antenna H beat
+  // with its second column used, and the prior and estimate beats on R in
+  // either state
+  longint                y_units_taken = 0;
+  bit                    split_taken = 0;
+  int                    reserved_full = 0;
+  int                    reserved_split = 0;
+  longint                all_reserved_full = 0;
+  longint                all_reserved_split = 0;
+
   // Totals for the summary
   int                    jobs_done = 0;
   longint                total_res = 0;
@@ -902,6 +918,9 @@ module tb_rd;
     re_popped          = 0;
     units_issued       = 0;
     units_popped       = 0;
+    y_units_taken      = 0;
+    reserved_full      = 0;
+    reserved_split     = 0;
     window_max         = 0;
     pace               = 0;
     rate_state         = j.rate_check ? 1 : 0;
@@ -1163,6 +1182,9 @@ module tb_rd;
       else p_dropped++;
       total_prior_beats++;
     end
+    if (burst.kind == KIND_Y) y_units_taken += 2;
+    split_taken = burst.kind == KIND_H && job.ant == 16 &&
+        2 * (burst.first_beat + r_beat) + 1 < job.layers;
     r_beat++;
     if (r_beat == burst.beats) begin
       void'(in_flight.pop_front());
@@ -1405,8 +1427,10 @@ module tb_rd;
   // back within the same edge
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
-    logic [1:0] bank_free_next;
-    logic [1:0] vbar_free_next;
+    logic  [1:0] bank_free_next;
+    logic  [1:0] vbar_free_next;
+    string       kind_name;
+    string       after;
     bank_free_next = h_bank_free;
     vbar_free_next = vbar_free;
     if (!rst_n) begin
@@ -1467,9 +1491,32 @@ module tb_rd;
         bank_free_next = 2'b11;
       end
 
-      // Address and data channels
+      // Address and data channels. A descriptor, prior or estimate beat had
+      // its room reserved at issue and must be taken in the first cycle it is
+      // on R, whatever the beats before it are waiting for.
+      if (m_axi_rvalid && in_flight.size() != 0 && in_flight[0].kind != KIND_Y &&
+          in_flight[0].kind != KIND_H) begin
+        kind_name = "descriptor";
+        after = "";
+        if (split_taken) after = ", right after a two-column H beat";
+        if (in_flight[0].kind != KIND_DESC) begin
+          kind_name = "estimate";
+          if (in_flight[0].kind == KIND_P) kind_name = "prior";
+          if (y_units_taken - units_popped >= 2 * Y_LANDING_BEATS) reserved_full++;
+          if (split_taken) reserved_split++;
+        end
+        check(m_axi_rready, $sformatf(
+              "RREADY low for beat %0d of the %s burst at %h, with %0d y beats held%s",
+              r_beat,
+              kind_name,
+              in_flight[0].addr,
+              (y_units_taken - units_popped) / 2,
+              after
+              ));
+      end
       if (m_axi_arvalid && m_axi_arready) on_ar();
       if (m_axi_rvalid && m_axi_rready) on_r();
+      else split_taken = 0;
       r_stall_run = (m_axi_rvalid && !m_axi_rready) ? r_stall_run + 1 : 0;
 
       // Descriptor requests, held until taken
@@ -1753,6 +1800,21 @@ module tb_rd;
               "no estimate beat past the cut left the buffer unoffered");
     end
     if (job.lowered_check) check(cut_lowered > 0, "the later y error did not lower the cut");
+    if (job.behind_full_check)
+      check(reserved_full > 0, "no prior or estimate beat came on R behind a full landing FIFO");
+    if (job.after_split_check)
+      check(reserved_split > 0,
+            "no prior or estimate beat came on R right after a two-column H beat");
+    if (job.is_soft)
+      $display(
+          "[%0d] job %s: %0d prior or estimate beats on R behind a full landing FIFO, %0d right after a two-column H beat",
+          cycle,
+          job.name,
+          reserved_full,
+          reserved_split
+      );
+    all_reserved_full += longint'(reserved_full);
+    all_reserved_split += longint'(reserved_split);
     if (job.allowance_check)
       check(window_max == longint'(window_limit), $sformatf(
             "y window reached %0d half-beats, allowance %0d", window_max, window_limit));
@@ -1915,6 +1977,8 @@ module tb_rd;
     j.est_shared_check  = 0;
     j.vbar_wait_check   = 0;
     j.est_discard_check = 0;
+    j.behind_full_check = 0;
+    j.after_split_check = 0;
     return j;
   endfunction
 
@@ -2213,6 +2277,39 @@ module tb_rd;
   endfunction
   /* verilator lint_on WIDTHEXPAND */
 
+  // RREADY for prior and estimate beats. Back-to-back jobs of 2 PRBs at
+  // nsym 12 with the widest lead, a memory of 10 to 90 cycles without
+  // backpressure, and an array slow enough to keep the landing FIFO full, so
+  // that prior and estimate beats come on R behind a full FIFO. y starts a
+  // beat below a page end and the symbol stride is 3 beats off, so y bursts
+  // of every length put a prior or estimate beat right behind any y beat.
+  // Then 16 antennas with H bursts right before estimate and prior bursts,
+  // so that such a beat follows a two-column H beat on R.
+  function automatic void build_rready_jobs();
+    job_t j;
+    int   ants  [3] = '{64, 64, 16};
+    int   layers[3] = '{4, 10, 4};
+    int   codes [3] = '{3, 2, 3};
+    foreach (ants[i]) begin
+      string name = $sformatf("rready_full_%0dx%0d", ants[i], layers[i]);
+      j = soft_job(name, ants[i], layers[i], 0, 2, 12, codes[i]);
+      j.lead = 65535;
+      j.y = near_page(64'h0002_0700, 1);
+      j.y_stride = j.y_stride + 3 * BEAT_BYTES;
+      j.latency = 50;
+      j.jitter = 40;
+      j.backpressure = 0;
+      j.stall = 85;
+      j.behind_full_check = 1;
+      jobs.push_back(j);
+    end
+    j = quiet(soft_job("rready_split_16x4", 16, 4, 0, 2, 2, 1));
+    j.latency = 30;
+    j.backpressure = 0;
+    j.after_split_check = 1;
+    jobs.push_back(j);
+  endfunction
+
   function automatic void build_soft_jobs();
     job_t j;
     int   b24 [4] = '{3, 3, 2, 0};
@@ -2467,14 +2564,28 @@ module tb_rd;
     jobs.push_back(rated_job("rated_64x16", 16, 51));
     jobs.push_back(rated_job("rated_64x8", 8, 106));
     jobs.push_back(rated_job("rated_64x4", 4, 273));
+
+    build_rready_jobs();
   endfunction
 
+  // +job=PREFIX runs only the jobs whose names start with PREFIX
+  string job_filter = "";
+
   initial begin
+    job_t all_jobs[$];
     case_name = "tb_rd";
     run_seed  = $urandom;
     init_memory();
     desc_errors();
     build_jobs();
+    if ($value$plusargs("job=%s", job_filter)) begin
+      all_jobs = jobs;
+      jobs.delete();
+      foreach (all_jobs[i])
+      if (all_jobs[i].name.substr(0, job_filter.len() - 1) == job_filter)
+        jobs.push_back(all_jobs[i]);
+      check(jobs.size() != 0, $sformatf("no job named %s*", job_filter));
+    end
     wait_cycles(4);
     rst_n <= 1'b1;
     wait_cycles(2);
@@ -2495,11 +2606,14 @@ module tb_rd;
              soft_jobs, total_prior_beats, total_order_checks);
     $display("%0d y bursts shortened at a prior cut", y_short);
     $display("%0d estimate bursts, %0d estimate beats landed", total_est_bursts, total_est_beats);
-    check(total_order_checks > 0, "no y burst of a SOFT job was checked");
-    check(total_est_bursts > 0, "no estimate burst was read");
+    $display(
+        "%0d prior or estimate beats on R behind a full landing FIFO, %0d right after a two-column H beat",
+        all_reserved_full, all_reserved_split);
+    check(job_filter != "" || total_order_checks > 0, "no y burst of a SOFT job was checked");
+    check(job_filter != "" || total_est_bursts > 0, "no estimate burst was read");
     check(desc_requests == desc_responses, $sformatf(
           "%0d descriptor requests taken, %0d answered", desc_requests, desc_responses));
-    check(desc_errors_seen > 0, "no descriptor fetch met an error");
+    check(job_filter != "" || desc_errors_seen > 0, "no descriptor fetch met an error");
     check(jobs_done == jobs.size(), "not every job ran");
     passed = 1;
     $display("PASS tb_rd");
