@@ -825,6 +825,33 @@ array takes a whole RE in one transfer (two beats at 64 antennas, one at
 are read ahead into four beat registers in front of the array. Its y_valid
 and y_cut flags come from flops (section Timing of the chain).
 
+gsic_rd_land sets RREADY by the kind of the beat on R. R returns in order
+on one ID, so that beat belongs to the burst at the head of the tag FIFO,
+and a count of the beats taken from that burst pops its tag with the last
+one. Descriptor, prior and estimate beats had their room reserved when
+their burst was issued (gsic_regs fetches a descriptor only into an empty
+slot, and gsic_rd_pbuf and gsic_rd_est count reserved slots), so RREADY
+is high whenever one of them is on R. A y beat is taken only if the
+landing FIFO will have a slot for it when it lands. gsic_rd_ybuf counts
+the beat landing in this cycle and its own RAM read, but not the array's
+pop, so y_ready stays off RREADY. A taken beat always lands in the next
+cycle from the landing register, so beats land in R order, the cut and the
+F of the prior stream see them in that order, and no beat already taken
+holds up the beats behind it. Only a y beat without room waits on R, and
+the beats behind it wait in memory, as section Reads of the interface
+specification allows.
+
+At 16 antennas an H beat carries two columns. The first is written when
+the beat lands, and the second in the next cycle from the upper half of
+the H write register, which is masked off the port. The H bank takes one
+column a cycle, so an H beat that comes on R in the cycle after such a
+beat is taken waits for one cycle, and a beat of any other kind does not.
+A burst retires to gsic_rd_issue one cycle after its last beat lands, so
+gsic_rd_hwin counts a bank fill complete only once the second column of
+its last beat is written. RREADY is formed from the tag FIFO head, the
+landing FIFO count, the landing register and the cut, so RVALID, RRESP and
+y_ready have no path to it.
+
 gsic_rd_land loads its antenna decode into two registers at job_start and
 hands them to gsic_rd_ybuf, so no logic path runs from the cfg_ant port
 into the landing FIFO's pointers and count. The decode therefore changes
@@ -843,8 +870,8 @@ section Read lead). R can therefore be back-pressured, but only while the
 array stalls. This order rules out deadlock, because every beat in R is
 either written to a free H bank or consumed by z of a PRB whose H and S are
 already on chip. At 16 antennas R is also held for one cycle on an H beat
-whose second column is used, because the H bank takes one column a cycle
-(interface specification, section Reads).
+that follows an H beat whose second column is used, because the H bank
+takes one column a cycle (interface specification, section Reads).
 
 Writes
 ------
@@ -1374,8 +1401,9 @@ candidate at F(i), with prb_first plus the PRB of F(i) as the cut's PRB,
 and the lowest cut wins as for H and y. The completion's fail_prb is
 therefore prb_first + floor(cut / (12 nsym)) for a prior cut as for any
 other, with no divide at the cut. A beat whose F(i) is at or past the cut
-is dropped and its slot freed. So a prior beat is never refused, and R
-never waits on a prior beat.
+is dropped and its slot freed. So a prior beat is never refused, and
+gsic_rd_land takes it in the first cycle it is on R, whatever the beats
+ahead of it are waiting for.
 
 **Buffer.** gsic_rd_pbuf is a 12 x 1024 gsic_ram_1r1w with a beat port to
 gsic_soft (pb_valid, pb_ready, pb_data). A slot is freed when its beat
@@ -1459,7 +1487,8 @@ slot, with est_first set on the first beat of a burst that starts a run and
 est_offset = (R_i B) mod 128 on that beat only. The buffer is 4 x 1024
 flops (4,096 bits) with free, reserved and held counts like those of
 gsic_rd_pbuf. A slot is freed when gsic_soft takes its beat, and an
-estimate beat always has a slot, so it never holds R.
+estimate beat always has a slot, so it is taken in the first cycle it is
+on R.
 
 .. list-table::
    :header-rows: 1
