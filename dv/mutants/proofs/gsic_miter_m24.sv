@@ -318,19 +318,25 @@ module gsic_miter_m24 (
   end
 
   // Induction strengthening: the two copies hold the same state, except that
-  // cur_len_reg may differ while no tag is current
+  // cur_len_reg may differ until the first beat of a burst has been taken
   integer word;
   always @* begin
-    if (u_gold.cur_valid_reg) assert (u_gold.cur_len_reg == u_mutant.cur_len_reg);
+    if (u_gold.r0_valid_reg || u_gold.r_beat_reg != 0)
+      assert (u_gold.cur_len_reg == u_mutant.cur_len_reg);
     assert (u_gold.r0_valid_reg == u_mutant.r0_valid_reg);
-    assert (u_gold.cur_valid_reg == u_mutant.cur_valid_reg);
+    assert (u_gold.r_beat_reg == u_mutant.r_beat_reg);
     assert (u_gold.cur_h_reg == u_mutant.cur_h_reg);
     assert (u_gold.cur_y_reg == u_mutant.cur_y_reg);
     assert (u_gold.cur_bank_reg == u_mutant.cur_bank_reg);
     assert (u_gold.cur_beat_reg == u_mutant.cur_beat_reg);
     assert (u_gold.pos_reg == u_mutant.pos_reg);
     assert (u_gold.cur_err_reg == u_mutant.cur_err_reg);
-    assert (u_gold.split_reg == u_mutant.split_reg);
+    assert (u_gold.h_second_reg == u_mutant.h_second_reg);
+    assert (u_gold.ret_valid_reg == u_mutant.ret_valid_reg);
+    assert (u_gold.ret_h_reg == u_mutant.ret_h_reg);
+    assert (u_gold.ret_job_reg == u_mutant.ret_job_reg);
+    assert (u_gold.ret_bank_reg == u_mutant.ret_bank_reg);
+    assert (u_gold.ret_err_reg == u_mutant.ret_err_reg);
     assert (u_gold.cut_valid_reg == u_mutant.cut_valid_reg);
     assert (u_gold.cut_re_reg == u_mutant.cut_re_reg);
     assert (u_gold.cut_prb_reg == u_mutant.cut_prb_reg);
