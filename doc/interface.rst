@@ -725,9 +725,9 @@ again, so the order of reads cannot deadlock.
 
 There is one exception. At 16 antennas an H beat carries two channel
 columns, and the H bank takes one column a cycle. When the second column
-of such a beat is used, RREADY is low in the cycle after the beat is
-taken, while that column is written, unless the beat presented then is a
-prior or estimate beat. A second write port on every H bank would remove
+of such a beat is used, that column is written in the cycle after the beat
+is taken, and RREADY is low in that cycle if the beat presented then is
+another H beat. A beat of any other kind is taken in that cycle. A second write port on every H bank would remove
 this cycle, and it is not worth its area because 16-antenna jobs carry a
 quarter of the y traffic of the rated 64-antenna modes.
 

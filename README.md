@@ -292,7 +292,7 @@ a check not yet run on release 1.2, with its reason.
 | 64x4 margin | the 273-PRB slot is inside 192,000 cycles but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level one job has little descriptor traffic, and the 273-PRB 64x4 SIC slot with that spread stays inside 192,000 cycles (results above). The SOFT slot at that spread is in the next row |
 | SOFT 64x4 at spread latency | soft_vbar_per_prb (64x4, every layer 256-QAM, 273 PRBs, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles, 20% backpressure) took 186,728 to 196,223 cycles over 16 seeds of the memory's draws and more than 192,000 on 9 of them (`make top-soft_vbar_per_prb SEED=<n>`), so the slot can exceed the budget at that latency spread. That spread is outside the rated conditions. Under them, a fixed 100-cycle latency with 20% backpressure, the same slot took at most 180,757 cycles, against 173,828 for the rated 256-QAM slot. The case checks the bytes but not the budget, and we have not yet split the cycles above the rated slot between the spread latency, the prior quality and the estimate read |
-| RREADY at 16 antennas | RREADY is low in the cycle after a 16-antenna H beat whose second column is used is taken, unless the beat presented then is a prior or estimate beat, because the H bank takes one column a cycle. The interface specification states it, and the port-level checks allow exactly that |
+| RREADY at 16 antennas | an H beat that follows a 16-antenna H beat whose second column is used waits one cycle on R, because the H bank takes one column a cycle. A beat of any other kind is taken in that cycle. The interface specification states it, and the port-level checks allow exactly that |
 | Flop storage | `make synth-count` checks the 4,096-bit limit on the arrays that Yosys sees, and a store written as a plain register vector escapes it, as release 1.1's 1,024-bit assembly register in gsic_wr did (five beats, 5,120 bits, now four). The design description names every store with its bits, and the count checks the arrays among them. Beside the RAM wrappers Yosys sees 35,278 bits of flop stores and 19,280 of constant tables in release 1.2 (commit d354d5e), 37,807 bits of arrays in release 1.1 and 27,220 in release 1.0.1 (implementation document, section Synthesis) |
 | Rules checked only in part | BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, sections Traceability, The irq rise and STATUS around a doorbell) |
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
