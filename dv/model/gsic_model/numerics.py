@@ -92,25 +92,56 @@ def rnd(x, s):
     return x << (-s)
 
 
+# An int64 value of up to this many magnitude bits can take a rounding add
+# or a sum of a few terms without overflow.
+INT64_SAFE_BITS = 62
+
+
+def int64_safe(x, extra=0):
+    """True when every value of x, grown by `extra` bits, fits INT64_SAFE_BITS."""
+    if x.dtype == object:
+        return False
+    return x.size == 0 or bitlen(np.abs(x).max()) + extra <= INT64_SAFE_BITS
+
+
 def rnd_arr(x, s):
-    """rnd() on int64 arrays, s a scalar or an array broadcast against x."""
-    x = np.asarray(x, dtype=np.int64)
+    """rnd() on integer arrays, s a scalar or an array broadcast against x.
+
+    Shifts built from the layer exponents can leave the int64 range, so such
+    an array is rounded in Python integers and comes back with dtype object.
+    """
+    x = np.asarray(x)
+    if x.dtype != object:
+        x = x.astype(np.int64, copy=False)
+    shifts = np.asarray(s, dtype=np.int64)
+    if shifts.size and not (int64_safe(x, max(0, -int(shifts.min()))) and shifts.max() < INT64_SAFE_BITS):
+        exact = np.frompyfunc(rnd, 2, 1)(x.astype(object), shifts.astype(object))
+        return np.asarray(exact, dtype=object)
     if np.ndim(s) == 0:
         s = np.int64(s)
         if s > 0:
             return np.asarray((x + (np.int64(1) << (s - 1))) >> s)
         return np.asarray(x << -s)
-    s = np.broadcast_to(np.asarray(s, dtype=np.int64), x.shape)
+    s = np.broadcast_to(shifts, x.shape)
     pos = np.maximum(s, 1)
     right = (x + (np.int64(1) << (pos - 1))) >> pos
     left = x << np.maximum(-s, 0)
     return np.where(s > 0, right, left)
 
 
+def exact_sum(x, axis, cumulative=False):
+    """Sum (or running sum) along an axis, in Python integers when int64 could overflow."""
+    x = np.asarray(x)
+    if x.dtype != object and not int64_safe(x, bitlen(x.shape[axis])):
+        x = x.astype(object)
+    return np.cumsum(x, axis=axis) if cumulative else x.sum(axis=axis)
+
+
 def sat(x, n):
     limit = (1 << (n - 1)) - 1
     if isinstance(x, np.ndarray):
-        return np.minimum(np.maximum(x, -limit), limit)
+        clamped = np.minimum(np.maximum(x, -limit), limit)
+        return clamped.astype(np.int64) if clamped.dtype == object else clamped
     return max(-limit, min(limit, int(x)))
 
 
@@ -285,8 +316,8 @@ def ldl_inverse(gfull, sigma2p, trace, lamp=None):
     for i in range(layers):
         pr, pi = cmul(lm[i, :i, 0][:, None], lm[i, :i, 1][:, None], w[:i, :, 0], w[:i, :, 1])
         shift = (xl[:i] - ew[:i] - W_GUARD_SHIFT)[:, None]
-        acc_r = rnd_arr(pr, shift).sum(axis=0)
-        acc_i = rnd_arr(pi, shift).sum(axis=0)
+        acc_r = exact_sum(rnd_arr(pr, shift), 0)
+        acc_i = exact_sum(rnd_arr(pi, shift), 0)
         acc_r[i] = -(1 << W_GRID)
         acc_r[i + 1:] = 0
         acc_i[i:] = 0
@@ -305,7 +336,7 @@ def ldl_inverse(gfull, sigma2p, trace, lamp=None):
 
     # diagonal pass and layer exponents
     dr = w[..., 0] * v[..., 0] + w[..., 1] * v[..., 1]
-    t = rnd_arr(dr, (nd - 2 * ew)[:, None]).sum(axis=0)
+    t = exact_sum(rnd_arr(dr, (nd - 2 * ew)[:, None]), 0)
     pexp = np.array([(bitlen(t[i]) - 12) // 2 for i in range(layers)], dtype=np.int64)
     trace["T"] = t
     trace["pexp"] = pexp
@@ -319,8 +350,8 @@ def ldl_inverse(gfull, sigma2p, trace, lamp=None):
     vi = v[:, :, 1][:, None, :]
     pr, pi = cmul(wr, wi, vr, vi)
     shift = (nd - 2 * ew)[:, None, None] + exp_sum[None] - 3 - P_GUARD
-    partial_r = np.cumsum(rnd_arr(pr, shift), axis=0)
-    partial_i = np.cumsum(rnd_arr(pi, shift), axis=0)
+    partial_r = exact_sum(rnd_arr(pr, shift), 0, cumulative=True)
+    partial_i = exact_sum(rnd_arr(pi, shift), 0, cumulative=True)
     acc_r = partial_r[-1]
     acc_i = partial_i[-1]
     peak = max(0, int(np.abs(partial_r).max()), int(np.abs(partial_i).max()))
@@ -381,10 +412,14 @@ def order_stages(q, pexp, sigma2p, qam, sic, trace, lamp=None, ib=None):
     stages = []
     for t in range(layers):
         if sic:
+            # The keys max(Q[a][a], 0) 2^(2 s[a] + 2) compared exactly, with
+            # the common factor of the smallest exponent taken out, so that
+            # an exponent below -1 needs no negative shift
+            lowest = min(int(pexp[a]) for a in remaining)
             k = remaining[0]
-            best = max(int(q[k, k, 0]), 0) << (2 * int(pexp[k]) + 2)
+            best = max(int(q[k, k, 0]), 0) << (2 * (int(pexp[k]) - lowest))
             for a in remaining[1:]:
-                key = max(int(q[a, a, 0]), 0) << (2 * int(pexp[a]) + 2)
+                key = max(int(q[a, a, 0]), 0) << (2 * (int(pexp[a]) - lowest))
                 if key < best:
                     k, best = a, key
             cols = list(remaining)
@@ -955,7 +990,8 @@ def detect_prb(h, y, sigma2_code, op, qam, trace=False, priors=None, prior_exp=0
       wexp [L]            row exponents ew (W[i][c] = Wm * 2^(ew[i] - 15))
       W_acc_peak_bits     signed width that held every W accumulator
       V [L, L, 2]         scaled rows of W D^-1, (18, 14) x 2^(ew + 2 - nD)
-      T [L], pexp [L]     diagonal pass and the layer exponents s
+      T [L], pexp [L]     diagonal pass and the layer exponents s (T has
+                          dtype object when a value leaves the int64 range)
       P [L, L, 2]         working inverse Q after the inversion
       P_acc_peak_bits     signed width that held every partial sum of Q
       stages [L]          one dict per stage t:
