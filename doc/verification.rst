@@ -962,6 +962,17 @@ names the finding that the case would catch if its fix were missing.
        ident_l3_recip_sat, zero_ch_l1, zero_ch_l16, zero_user_l16
      - Identical and all-zero channels, which saturate without wrapping
      - DR-8, R2-1, R2-2
+   * - collinear_sic_l12, collinear_mmse_l10, collinear_soft_l14,
+       collinear_mix_l14, collinear_pairs_l16, r16x4_collinear
+     - Collinear users at sigma2' of one LSB and no noise. A layer holds
+       the codes of the next layer shifted right by 3 bits, so the pivot
+       of the stronger one is clamped and the largest layer exponent s
+       reaches 12 in SIC, MMSE and SOFT, on the 16x4 build, and on two of
+       four PRBs with 16-QAM and 64-QAM layers. collinear_pairs_l16 has
+       eight pairs shifted by 4 bits, which take s to about 200, T past
+       2\ :sup:`63` and the T of some layers to 0 (s of -6). The generator
+       fails a case whose PRBs do not reach the s it is written for.
+     -
    * - sinr_tie_l4, sinr_tie_l16, rayleigh_snr_low, rayleigh_snr_high
      - Exact SINR ties, and Rayleigh channels at -6 dB and at 35 dB with
        256-QAM

@@ -10,7 +10,7 @@ import numpy as np
 from py3gpp import nrSymbolModulate
 from scipy.linalg import hadamard
 
-from gsic_model import priors, txn
+from gsic_model import numerics, priors, txn
 from gsic_model.txn import (BEAT_BYTES, CPL_BYTES, DESC_BYTES, OP_MMSE, OP_SIC, OP_SOFT,
                             QAM_16, QAM_64, QAM_256, QAM_BITS, QAM_QPSK, RE_PER_PRB,
                             Block, Descriptor, ErrorWindow, Memory)
@@ -71,6 +71,14 @@ class Job:
     sigma2: int = None
     channel: str = "rayleigh"
     zero_layer: int = 0
+    # receive amplitude in place of the one Y_POWER and the noise leave
+    amplitude: float = None
+    # layer `pair` (or each layer of a list) takes the codes of the next layer
+    # shifted right by pair_shift bits, on the PRBs of the job listed in
+    # pair_prbs (all if None)
+    pair: object = None
+    pair_shift: int = 3
+    pair_prbs: list = None
     tie_scale: list = None
     tag: int = None
     y: int = None
@@ -375,6 +383,8 @@ class Case:
             snr = 10 ** (snr_db / 10)
             noise_var = Y_POWER / (1 + snr)
         s_h = math.sqrt(max(Y_POWER - noise_var, Y_POWER / 100) / layers)
+        if job.amplitude is not None:
+            s_h = job.amplitude / math.sqrt(layers)
         sigma2 = job.sigma2 if job.sigma2 is not None else max(1, round(noise_var * SIGMA2_ONE))
 
         # placement
@@ -397,6 +407,9 @@ class Case:
             prb = pf + index
             h = make_channel(rng, job, s_h, sigma2)
             h_iq = quantize(h)
+            if job.pair is not None and (job.pair_prbs is None or index in job.pair_prbs):
+                for weak in np.atleast_1d(job.pair):
+                    h_iq[:, weak] = h_iq[:, weak + 1] >> job.pair_shift
             h_used = dequantize(h_iq)
             self.poke(txn.h_chunk(self._desc_stub(job, h_base, h_stride), prb)[0],
                       np.ascontiguousarray(h_iq.transpose(1, 0, 2)).tobytes())
@@ -1674,6 +1687,89 @@ def _ident_recip_sat(b):
     simple(b, [Job(layers=3, channel="identical", sigma2=1, noise_var=1.0 / SIGMA2_ONE, prb_count=4,
                    nsym=2)])
 
+# Collinear users at sigma2' of one LSB. Layer L-4 holds the codes of layer
+# L-3 shifted right by 3 bits, a user 18 dB weaker in the same direction and
+# first in index order, and y = H x has no noise. The engine's formulas then
+# give the pair a layer exponent s of 12 or more, which is what these cases
+# are for, so the generator checks the model's trace for it. The seeds are
+# ones whose PRBs reach it.
+COLLINEAR = dict(nsym=1, amplitude=0.125, noise_var=0.0, pair_shift=3)
+COLLINEAR_S = 12
+
+
+def layer_exponents(b, desc):
+    """The smallest and largest layer exponent s of every PRB of a job, from the model."""
+    per_prb = RE_PER_PRB * desc.nsym
+    found = []
+    for index in range(desc.prb_count):
+        h, y = txn.job_inputs(desc, b.init, desc.prb_first + index, per_prb)
+        soft = {}
+        if desc.op == OP_SOFT:
+            soft = dict(priors=txn.job_priors(desc, b.init, index * per_prb, per_prb), prior_exp=desc.prior_exp)
+        _, trace = numerics.detect_prb(h, y, desc.sigma2, txn.OP_NAMES[desc.op], desc.layer_qam(), trace=True,
+                                       **soft)
+        found.append((int(trace["pexp"].min()), int(trace["pexp"].max())))
+    return found
+
+
+def exponent_case(b, job, least, prbs=None, lowest=None):
+    """Run one job whose listed PRBs (every PRB if None) must reach a largest
+    layer exponent of `least` and whose other PRBs must stay below it. With
+    `lowest`, the smallest exponent of the listed PRBs must be at or below it."""
+    b.declare_rings()
+    desc = b.add_job(job)
+    for index, (smallest, largest) in enumerate(layer_exponents(b, desc)):
+        wanted = prbs is None or index in prbs
+        if (largest >= least) != wanted:
+            raise ValueError(f"case {b.name}: PRB {desc.prb_first + index} has a largest layer exponent of "
+                             f"{largest}, the case needs {'at least' if wanted else 'below'} {least}")
+        if wanted and lowest is not None and smallest > lowest:
+            raise ValueError(f"case {b.name}: PRB {desc.prb_first + index} has a smallest layer exponent of "
+                             f"{smallest}, the case needs {lowest} or less")
+        b.notes.append(f"PRB {desc.prb_first + index}: layer exponents s from {smallest} to {largest}")
+    b.start()
+    b.setup()
+    b.run([desc])
+    b.settle_checks()
+
+
+@case("collinear_sic_l12", 153, "SIC 64x12 QPSK, one PRB of one symbol, layer 8 is layer 9 shifted right by "
+      "3 bits, sigma2 1, no noise: largest s 12 or more")
+def _collinear_sic(b):
+    exponent_case(b, Job(layers=12, pair=8, sigma2=1, **COLLINEAR), COLLINEAR_S)
+
+
+@case("collinear_mmse_l10", 156, "MMSE 64x10 QPSK, one PRB of one symbol, layer 6 is layer 7 shifted right by "
+      "3 bits, sigma2 17, no noise: largest s 12 or more")
+def _collinear_mmse(b):
+    exponent_case(b, Job(op=OP_MMSE, layers=10, pair=6, sigma2=17, **COLLINEAR), COLLINEAR_S)
+
+
+@case("collinear_soft_l14", 152, "SOFT 64x14 QPSK at I_A 0.5, one PRB of one symbol, layer 10 is layer 11 "
+      "shifted right by 3 bits, sigma2 1, no noise: largest s 12 or more")
+def _collinear_soft(b):
+    exponent_case(b, Job(op=OP_SOFT, layers=14, pair=10, sigma2=1, prior_info=0.5, **COLLINEAR), COLLINEAR_S)
+
+
+@case("collinear_mix_l14", 215, "SIC 64x14, QPSK, 16-QAM and 64-QAM layers, 4 PRBs of one symbol, layer 10 is "
+      "layer 11 shifted right by 3 bits on PRBs 0 and 2 only, sigma2 1, no noise")
+def _collinear_mix(b):
+    qam = [QAM_QPSK, QAM_16, QAM_64] * 4 + [QAM_16, QAM_64]
+    exponent_case(b, Job(layers=14, qam=qam, pair=10, pair_prbs=[0, 2], prb_count=4, sigma2=1, **COLLINEAR),
+                  COLLINEAR_S, prbs=[0, 2])
+
+
+# Eight such pairs, each pivot of a strong layer clamped to sigma2', compound
+# the growth of W row by row. The case must take T past the int64 range (s of
+# 26) and to 0 on some layer. Exactly identical users give s of 9 at most,
+# because their W entries stay near 1.
+@case("collinear_pairs_l16", 177, "SIC 64x16 QPSK, one PRB of one symbol, layer 2i is layer 2i+1 shifted right "
+      "by 4 bits for every i, sigma2 1, no noise: s up to about 200, and layers whose T is 0 (s of -6)")
+def _collinear_pairs(b):
+    exponent_case(b, Job(layers=16, pair=list(range(0, 16, 2)), sigma2=1, **dict(COLLINEAR, pair_shift=4)),
+                  26, lowest=-2)
+
+
 # Rules seen at the ports: strobes, STATUS, interrupt and queue-reset edges,
 # read cuts and flushed write data
 
@@ -2436,6 +2532,14 @@ def limits_in_ring_order(b):
     sequence = [good[0], rejected[0], good[1]] + rejected[1:-1] + [good[2], good[3], rejected[-1], good[4]]
     b.run(sequence)
     b.settle_checks()
+
+
+# The collinear pair of collinear_sic_l12 at 16 antennas and 4 layers, where
+# the pair must sit at layers 2 and 3 to reach s of 12
+@case("r16x4_collinear", 713, "16x4 build: SIC 16x4 QPSK, one PRB of one symbol, layer 2 is layer 3 shifted "
+      "right by 3 bits, sigma2 1, no noise: largest s 12 or more", build=REDUCED)
+def _reduced_collinear(b):
+    exponent_case(b, Job(ant=16, layers=4, pair=2, sigma2=1, **COLLINEAR), COLLINEAR_S)
 
 
 # Seeds of the CAPS, limits and random cases of every reduced build
