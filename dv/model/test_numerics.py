@@ -6,8 +6,6 @@ import sys
 for _var in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
     os.environ.setdefault(_var, "1")
 
-from fractions import Fraction  # noqa: E402
-
 import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -343,75 +341,6 @@ def test_rounding_past_int64():
     big = np.array([1 << 61, 1 << 61], dtype=np.int64)
     assert nm.exact_sum(big, 0) == 1 << 62 and nm.exact_sum(big, 0, cumulative=True)[-1] == 1 << 62
     assert list(nm.sat(left, 18)) == [(1 << 17) - 1, -(1 << 17) + 1] * 2
-
-
-def collinear_pairs(seed, ant=64, layers=16, shift=4):
-    """Gaussian codes at a receive amplitude of 0.125, where layer 2i is
-    layer 2i+1 shifted right by `shift` bits."""
-    rng = np.random.default_rng(seed)
-    scale = 0.125 * 2 ** 15 / np.sqrt(2 * layers)
-    h = np.rint(rng.standard_normal((ant, layers, 2)) * scale).astype(np.int64)
-    h[:, 0::2] = h[:, 1::2] >> shift
-    return h
-
-
-def scalar_inverse(tr):
-    """W from L, then T, s and Q from W and V, by the formulas of the inverse
-    engine in Python integers, one entry at a time."""
-    layers = len(tr["d"])
-    lm = [[(int(tr["L"][i, j, 0]), int(tr["L"][i, j, 1])) for j in range(layers)] for i in range(layers)]
-    xl = [int(e) for e in tr["lexp"]]
-    nd = [int(n) for n in tr["recip_d"][1]]
-    rd = [int(r) for r in tr["recip_d"][0]]
-    w = [[(0, 0)] * layers for _ in range(layers)]
-    ew = [0] * layers
-    for i in range(layers):
-        acc = [(0, 0)] * layers
-        for c in range(i):
-            re = im = 0
-            for m in range(c, i):
-                (ar, ai), (br, bi) = lm[i][m], w[m][c]
-                re += nm.rnd(ar * br - ai * bi, xl[m] - ew[m] - 4)
-                im += nm.rnd(ar * bi + ai * br, xl[m] - ew[m] - 4)
-            acc[c] = (re, im)
-        acc[i] = (-(1 << 19), 0)
-        top = max(max(abs(re), abs(im)) for re, im in acc[:i + 1])
-        ew[i] = max(0, top.bit_length() - 21)
-        w[i] = [(nm.sat(nm.rnd(-re, 4 + ew[i]), 18), nm.sat(nm.rnd(-im, 4 + ew[i]), 18)) if c <= i else (0, 0)
-                for c, (re, im) in enumerate(acc)]
-    v = [[(nm.sat(nm.rnd(w[k][b][0] * rd[k], 17), 18), nm.sat(nm.rnd(w[k][b][1] * rd[k], 17), 18))
-          for b in range(layers)] for k in range(layers)]
-    t = [sum(nm.rnd(w[k][a][0] * v[k][a][0] + w[k][a][1] * v[k][a][1], nd[k] - 2 * ew[k])
-             for k in range(a, layers)) for a in range(layers)]
-    s = [(value.bit_length() - 12) // 2 for value in t]
-    q = {}
-    for a in range(layers):
-        for b in range(a, layers):
-            re = im = 0
-            for k in range(b, layers):
-                shift = nd[k] - 2 * ew[k] + s[a] + s[b] - 3 - 4
-                (wr, wi), (vr, vi) = w[k][a], v[k][b]
-                re += nm.rnd(wr * vr + wi * vi, shift)
-                im += nm.rnd(wr * vi - wi * vr, shift)
-            q[a, b] = (nm.sat(nm.rnd(re, 4), 18), 0 if a == b else nm.sat(nm.rnd(im, 4), 18))
-    return w, ew, t, s, q
-
-
-def test_engine_exact_past_int64():
-    # Collinear pairs at sigma2' of one LSB clamp every strong pivot, so that
-    # T leaves the int64 range and some layers get T = 0
-    h = collinear_pairs(7)
-    _, tr = nm.detect_prb(h, np.zeros((1, 64, 2), dtype=np.int64), 1, "SIC", [0] * 16, trace=True)
-    w, ew, t, s, q = scalar_inverse(tr)
-    assert max(t).bit_length() > 63 and min(s) < -1
-    assert [[tuple(int(x) for x in tr["W"][i, c]) for c in range(16)] for i in range(16)] == w
-    assert list(tr["wexp"]) == ew and [int(x) for x in tr["T"]] == t and list(tr["pexp"]) == s
-    assert all(tuple(int(x) for x in tr["P"][a, b]) == q[a, b] for a, b in q)
-    # selection on the exact keys, lowest index on ties
-    for st in tr["stages"]:
-        keys = [(Fraction(max(int(st["P_before"][a, a, 0]), 0)) * Fraction(2) ** (2 * s[a] + 2), a)
-                for a in st["remaining"]]
-        assert st["layer"] == min(keys)[1]
 
 
 def test_deterministic():

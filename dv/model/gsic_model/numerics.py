@@ -25,6 +25,14 @@ SQRT_N = {0: 5793, 1: 12953, 2: 26545, 3: 53405}
 ISQRT_N = {0: 46341, 1: 20724, 2: 10112, 3: 5026}
 LLR_K = {0: 131072, 1: 26214, 2: 6242, 3: 1542}
 
+# Bounds of the inverse engine. ENG_ACC_W is the signed lane accumulator.
+WEXP_MAX = 15
+PEXP_MIN, PEXP_MAX = 0, 25
+T_CAP = (1 << 63) - 1
+P_TERM_W = 64
+ENG_ACC_W = 68
+SCALE_SHIFT_MIN = -17
+
 RE_PER_SYMBOL = 12
 
 RECIP_SEED = [(131072 + (65 + 2 * i)) // (2 * (65 + 2 * i)) for i in range(32)]
@@ -153,6 +161,19 @@ def satu(x, lo, hi):
 
 def bitlen(x):
     return int(x).bit_length()
+
+
+def in_range(name, values, lo, hi):
+    """Fail when a value leaves the range that the numerics give it."""
+    values = np.asarray(values)
+    if values.size:
+        low, high = int(values.min()), int(values.max())
+        assert lo <= low and high <= hi, f"{name} spans [{low}, {high}], outside [{lo}, {hi}]"
+
+
+def fits(name, values, width):
+    """Fail when a value does not fit a signed word of `width` bits."""
+    in_range(name, values, -(1 << (width - 1)), (1 << (width - 1)) - 1)
 
 
 POWERS = np.int64(1) << np.arange(63, dtype=np.int64)
@@ -304,6 +325,8 @@ def ldl_inverse(gfull, sigma2p, trace, lamp=None):
         trail[..., 1] = np.where(upper, sat(trail[..., 1] - rnd_arr(pi, xl[j]), COEF_W), trail[..., 1])
         diagonal = np.arange(j + 1, layers)
         a[diagonal, diagonal, 1] = 0
+    in_range("nD", nd, 1, 17)
+    in_range("xl", xl, 0, 33)
     trace["d"] = d
     trace["recip_d"] = (rd, nd, rd_sat)
     trace["L"] = lm
@@ -322,8 +345,9 @@ def ldl_inverse(gfull, sigma2p, trace, lamp=None):
         acc_r[i + 1:] = 0
         acc_i[i:] = 0
         top = int(max(np.abs(acc_r).max(), np.abs(acc_i).max()))
+        assert top < 1 << 58, f"W sum of row {i} has {bitlen(top)} bits"
         peak = max(peak, top)
-        ew[i] = max(0, bitlen(top) - W_GRID - 2)
+        ew[i] = min(WEXP_MAX, max(0, bitlen(top) - W_GRID - 2))
         w[i, :, 0] = sat(rnd_arr(-acc_r, W_GRID - 15 + ew[i]), COEF_W)
         w[i, :, 1] = sat(rnd_arr(-acc_i, W_GRID - 15 + ew[i]), COEF_W)
     trace["W"] = w
@@ -334,10 +358,20 @@ def ldl_inverse(gfull, sigma2p, trace, lamp=None):
     v = np.where(lower, sat(rnd_arr(w * rd[:, None, None], 17), COEF_W), 0)
     trace["V"] = v
 
-    # diagonal pass and layer exponents
+    # diagonal pass and layer exponents. The terms are never negative, so
+    # the capped sum is exact below T_CAP.
     dr = w[..., 0] * v[..., 0] + w[..., 1] * v[..., 1]
-    t = exact_sum(rnd_arr(dr, (nd - 2 * ew)[:, None]), 0)
-    pexp = np.array([(bitlen(t[i]) - 12) // 2 for i in range(layers)], dtype=np.int64)
+    t_shift = nd - 2 * ew
+    in_range("T shift", t_shift, -29, 17)
+    t_terms = rnd_arr(dr, t_shift[:, None])
+    in_range("T term", t_terms, 0, (1 << 64) - 1)
+    t_sum = exact_sum(t_terms, 0)
+    # sixteen terms below 2^64 need all 68 bits unsigned
+    in_range("T sum", t_sum, 0, (1 << ENG_ACC_W) - 1)
+    t = np.array([min(T_CAP, int(x)) for x in t_sum], dtype=np.int64)
+    pexp = np.array([(bitlen(x) - 12) // 2 for x in t], dtype=np.int64)
+    in_range("s", pexp, PEXP_MIN, PEXP_MAX)
+    trace["T_sum"] = t_sum
     trace["T"] = t
     trace["pexp"] = pexp
 
@@ -349,12 +383,15 @@ def ldl_inverse(gfull, sigma2p, trace, lamp=None):
     vr = v[:, :, 0][:, None, :]
     vi = v[:, :, 1][:, None, :]
     pr, pi = cmul(wr, wi, vr, vi)
-    shift = (nd - 2 * ew)[:, None, None] + exp_sum[None] - 3 - P_GUARD
-    partial_r = exact_sum(rnd_arr(pr, shift), 0, cumulative=True)
-    partial_i = exact_sum(rnd_arr(pi, shift), 0, cumulative=True)
+    sh = t_shift[:, None, None] + exp_sum[None] - 3
+    in_range("sh", sh, -32, 64)
+    shift = sh - P_GUARD
+    partial_r = exact_sum(sat(rnd_arr(pr, shift), P_TERM_W), 0, cumulative=True)
+    partial_i = exact_sum(sat(rnd_arr(pi, shift), P_TERM_W), 0, cumulative=True)
     acc_r = partial_r[-1]
     acc_i = partial_i[-1]
     peak = max(0, int(np.abs(partial_r).max()), int(np.abs(partial_i).max()))
+    fits("Q sum", [peak], ENG_ACC_W)
     q = np.zeros_like(a)
     q[..., 0] = sat(rnd_arr(acc_r, P_GUARD), COEF_W)
     q[..., 1] = sat(rnd_arr(acc_i, P_GUARD), COEF_W)
@@ -390,14 +427,29 @@ def _filter_row(q, pexp, k, cols, mu, qam_k, layers):
         return f, 0, False, info
     e = bitlen_arr(mag) + pexp[cols]
     erow = int(e[nz].max())
+    in_range("e", e[nz], 1, 59)
     info["Erow"] = erow
     est_shift = 37 + nm - erow - int(pexp[k])
+    in_range("est_shift", est_shift, -46, 54)
     if est_shift < 0:
         return f, 0, True, info
     shift = erow - 17 - pexp[cols]
+    in_range("F shift", shift[nz], -16, 42)
     f[cols, 0] = sat(rnd_arr(xr, shift), COEF_W)
     f[cols, 1] = sat(rnd_arr(xi, shift), COEF_W)
     return f, min(est_shift, EST_SHIFT_MAX), False, info
+
+
+def order_key(q, pexp, a):
+    """max(Q[a][a], 0) 2^(2 s[a] + 2), the exact selection key of layer a."""
+    key = max(int(q[a, a, 0]), 0) << (2 * int(pexp[a]) + 2)
+    assert key < 1 << 69
+    return key
+
+
+def scale_shift(shift):
+    """The shift of E, Es and A_j, clamped at SCALE_SHIFT_MIN."""
+    return np.maximum(SCALE_SHIFT_MIN, shift)
 
 
 def order_stages(q, pexp, sigma2p, qam, sic, trace, lamp=None, ib=None):
@@ -412,14 +464,11 @@ def order_stages(q, pexp, sigma2p, qam, sic, trace, lamp=None, ib=None):
     stages = []
     for t in range(layers):
         if sic:
-            # The keys max(Q[a][a], 0) 2^(2 s[a] + 2) compared exactly, with
-            # the common factor of the smallest exponent taken out, so that
-            # an exponent below -1 needs no negative shift
-            lowest = min(int(pexp[a]) for a in remaining)
+            # keys up to 69 bits, compared in Python integers
             k = remaining[0]
-            best = max(int(q[k, k, 0]), 0) << (2 * (int(pexp[k]) - lowest))
+            best = order_key(q, pexp, k)
             for a in remaining[1:]:
-                key = max(int(q[a, a, 0]), 0) << (2 * (int(pexp[a]) - lowest))
+                key = order_key(q, pexp, a)
                 if key < best:
                     k, best = a, key
             cols = list(remaining)
@@ -430,14 +479,15 @@ def order_stages(q, pexp, sigma2p, qam, sic, trace, lamp=None, ib=None):
               "P_before": q.copy()}
 
         qc = max(int(q[k, k, 0]), 0)
-        e = satu(rnd(int(lamp[k]) * qc, 15 - 2 * int(pexp[k])), 0, MU_ONE)
+        e_shift = int(scale_shift(15 - 2 * int(pexp[k])))
+        e = satu(rnd(int(lamp[k]) * qc, e_shift), 0, MU_ONE)
         mu = MU_ONE - e
         re_, ne, e_sat = recip(e)
         if ib is None:
             sinr = satu(rnd(re_, ne - 6) - 32, 0, SINR_MAX)
         else:
             # SINR = 1/Es - lambda_k / sigma2, with Es = sigma2 q_kk
-            es = satu(rnd(sigma2p * qc, 15 - 2 * int(pexp[k])), 0, MU_ONE)
+            es = satu(rnd(sigma2p * qc, e_shift), 0, MU_ONE)
             rs, ns, es_sat = recip(es)
             sinr = satu(rnd(rs, ns - 6) - rnd(int(ib[k]), IB_FRAC - 5), 0, SINR_MAX)
             st.update({"Es": es, "recip_Es": (rs, ns, es_sat)})
@@ -820,7 +870,7 @@ def soft_weights(q, pexp, sigma2p, stages, ib=None):
     # Each weight with its own exponent, every live row at once
     k = np.array([stages[index]["layer"] for index in live], dtype=np.int64)[:, None]
     others = np.array([[j for j in range(layers) if j != layer] for layer in k[:, 0]], dtype=np.int64)
-    shift = 15 - pexp[k] - pexp[others]
+    shift = scale_shift(15 - pexp[k] - pexp[others])
     a_re = sat(rnd_arr(sigma2p * q[k, others, 0], shift), COEF_W)
     a_im = sat(rnd_arr(sigma2p * q[k, others, 1], shift), COEF_W)
     g = bitlen_arr(np.maximum(np.abs(a_re), np.abs(a_im))) - 8
@@ -990,8 +1040,9 @@ def detect_prb(h, y, sigma2_code, op, qam, trace=False, priors=None, prior_exp=0
       wexp [L]            row exponents ew (W[i][c] = Wm * 2^(ew[i] - 15))
       W_acc_peak_bits     signed width that held every W accumulator
       V [L, L, 2]         scaled rows of W D^-1, (18, 14) x 2^(ew + 2 - nD)
-      T [L], pexp [L]     diagonal pass and the layer exponents s (T has
-                          dtype object when a value leaves the int64 range)
+      T_sum [L]           diagonal pass before the cap (dtype object past int64)
+      T [L], pexp [L]     diagonal pass, capped at T_CAP, and the layer
+                          exponents s
       P [L, L, 2]         working inverse Q after the inversion
       P_acc_peak_bits     signed width that held every partial sum of Q
       stages [L]          one dict per stage t:
