@@ -1,0 +1,367 @@
+"""The bounds of the inverse engine, against the formulas in plain integers."""
+
+import os
+import sys
+from fractions import Fraction
+
+for _var in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_var, "1")
+
+import numpy as np  # noqa: E402
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from gsic_model import numerics as nm  # noqa: E402
+
+T_CAP = (1 << 63) - 1
+SEED = [1008, 978, 950, 923, 898, 874, 851, 830, 809, 790, 771, 753, 736, 720, 705, 690,
+        676, 662, 649, 636, 624, 612, 601, 590, 580, 570, 560, 551, 542, 533, 524, 516]
+
+
+# Primitives of the numerics specification, on Python integers
+
+def rnd(x, s):
+    return (x + (1 << (s - 1))) >> s if s > 0 else x << -s
+
+
+def sat(x, n):
+    top = (1 << (n - 1)) - 1
+    return max(-top, min(top, x))
+
+
+def satu(x, lo, hi):
+    return max(lo, min(hi, x))
+
+
+def rnd2(z, s):
+    return rnd(z[0], s), rnd(z[1], s)
+
+
+def sat2(z, n):
+    return sat(z[0], n), sat(z[1], n)
+
+
+def mul(a, b):
+    return a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0]
+
+
+def conj(a):
+    return a[0], -a[1]
+
+
+def recip(x):
+    flag = x == 0
+    x = max(x, 1)
+    n = x.bit_length()
+    mant = x << (18 - n)
+    y0 = SEED[(mant >> 12) & 31]
+    y1 = rnd(y0 * rnd((1 << 28) - mant * y0, 11), 8)
+    y2 = rnd(y1 * rnd((1 << 36) - mant * y1, 18), 18)
+    return satu(y2, 1 << 16, (1 << 17) - 1), n, flag
+
+
+# The engine and the stage scalars, one entry at a time. With bounded False
+# the clamps on ew, T, the Q terms and the shifts of E and A_j are left out.
+
+def engine(h, sigma2, bounded=True):
+    ant, layers = len(h), len(h[0])
+    gram = {}
+    for i in range(layers):
+        for j in range(i, layers):
+            gram[i, j] = tuple(map(sum, zip(*(mul(conj(h[a][i]), h[a][j]) for a in range(ant)))))
+    m = max(gram[i, i][0] + sigma2 for i in range(layers))
+    k = m.bit_length() - 16
+    sigma2p = max(1, rnd(sigma2, k))
+    a = {key: sat2(rnd2(value, k), 18) for key, value in gram.items()}
+    for i in range(layers):
+        a[i, i] = (a[i, i][0] + sigma2p, 0)
+
+    # factorization
+    d, rd, nd, xl = [], [], [], []
+    lm = {}
+    for j in range(layers):
+        d.append(max(a[j, j][0], sigma2p))
+        r, n, _ = recip(d[j])
+        rd.append(r)
+        nd.append(n)
+        if j + 1 == layers:
+            break
+        x = {i: (a[j, i][0] * r, -a[j, i][1] * r) for i in range(j + 1, layers)}
+        sl = max(0, max(max(abs(v[0]), abs(v[1])) for v in x.values()).bit_length() - 17)
+        xl.append(16 + n - sl)
+        for i in x:
+            lm[i, j] = sat2(rnd2(x[i], sl), 18)
+        for i in range(j + 1, layers):
+            for c in range(i, layers):
+                update = sat2(tuple(p - q for p, q in zip(a[i, c], rnd2(mul(lm[i, j], a[j, c]), xl[j]))), 18)
+                a[i, c] = (update[0], 0) if i == c else update
+
+    # W = L^-1 by rows
+    wm, ew = {}, []
+    w_peak = 0
+    for i in range(layers):
+        acc = {}
+        for c in range(i):
+            terms = [rnd2(mul(lm[i, mm], wm[mm, c]), xl[mm] - ew[mm] - 4) for mm in range(c, i)]
+            acc[c] = (sum(t[0] for t in terms), sum(t[1] for t in terms))
+        acc[i] = (-(1 << 19), 0)
+        top = max(max(abs(v[0]), abs(v[1])) for v in acc.values())
+        w_peak = max(w_peak, top)
+        ew.append(max(0, top.bit_length() - 21))
+        if bounded:
+            ew[i] = min(15, ew[i])
+        for c in range(i + 1):
+            wm[i, c] = sat2(rnd2((-acc[c][0], -acc[c][1]), 4 + ew[i]), 18)
+    v = {(kk, b): sat2(rnd2((wm[kk, b][0] * rd[kk], wm[kk, b][1] * rd[kk]), 17), 18) for kk, b in wm}
+
+    # diagonal pass, exponents and Q
+    t_sum, t = [], []
+    for col in range(layers):
+        t_sum.append(sum(rnd(wm[kk, col][0] * v[kk, col][0] + wm[kk, col][1] * v[kk, col][1], nd[kk] - 2 * ew[kk])
+                         for kk in range(col, layers)))
+        t.append(min(T_CAP, t_sum[col]) if bounded else t_sum[col])
+    s = [(value.bit_length() - 12) // 2 for value in t]
+    q, q_term_peak, q_sum_peak = {}, 0, 0
+    for row in range(layers):
+        for col in range(row, layers):
+            acc = [0, 0]
+            for kk in range(col, layers):
+                shift = nd[kk] - 2 * ew[kk] + s[row] + s[col] - 3 - 4
+                term = rnd2(mul(conj(wm[kk, row]), v[kk, col]), shift)
+                q_term_peak = max(q_term_peak, abs(term[0]), abs(term[1]))
+                if bounded:
+                    term = sat2(term, 64)
+                acc = [acc[0] + term[0], acc[1] + term[1]]
+                q_sum_peak = max(q_sum_peak, abs(acc[0]), abs(acc[1]))
+            q[row, col] = sat2(rnd2(acc, 4), 18)
+            if row == col:
+                q[row, col] = (q[row, col][0], 0)
+            else:
+                q[col, row] = conj(q[row, col])
+    return {"sigma2p": sigma2p, "d": d, "nD": nd, "xl": xl, "L": lm, "W": wm, "ew": ew, "W_peak": w_peak,
+            "V": v, "T_sum": t_sum, "T": t, "s": s, "Q": q, "Q_term_peak": q_term_peak, "Q_sum_peak": q_sum_peak}
+
+
+def scale_shift(shift, bounded):
+    return max(-17, shift) if bounded else shift
+
+
+def sic_stages(eng, bounded=True):
+    """Selection, E, SINR and the downdate of every SIC stage."""
+    q, s, sigma2p = dict(eng["Q"]), eng["s"], eng["sigma2p"]
+    remaining = list(range(len(s)))
+    stages = []
+    while remaining:
+        keys = [(Fraction(max(q[a, a][0], 0)) * Fraction(2) ** (2 * s[a] + 2), a) for a in remaining]
+        key, k = min(keys)
+        qc = max(q[k, k][0], 0)
+        shift = scale_shift(15 - 2 * s[k], bounded)
+        e = satu(rnd(sigma2p * qc, shift), 0, 1 << 17)
+        r, n, _ = recip(e)
+        stages.append({"layer": k, "keys": [key for key, _ in keys], "Qc": qc, "E_shift": shift, "E": e,
+                       "SINR": satu(rnd(r, n - 6) - 32, 0, (1 << 16) - 1)})
+        remaining.remove(k)
+        rq, nq, _ = recip(qc)
+        c = {a: sat2(rnd2((q[k, a][0] * rq, -q[k, a][1] * rq), 17), 18) for a in remaining}
+        for a in remaining:
+            for b in remaining:
+                update = rnd2(mul(c[a], q[k, b]), nq - 1)
+                q[a, b] = sat2((q[a, b][0] - update[0], q[a, b][1] - update[1]), 18)
+                if a == b:
+                    q[a, b] = (q[a, b][0], 0)
+    return stages
+
+
+def identity_stages(eng, bounded=True):
+    """Qc, E and Es of the stages of MMSE and SOFT at loads of sigma2'."""
+    stages = []
+    for k, s in enumerate(eng["s"]):
+        qc = max(eng["Q"][k, k][0], 0)
+        shift = scale_shift(15 - 2 * s, bounded)
+        e = satu(rnd(eng["sigma2p"] * qc, shift), 0, 1 << 17)
+        stages.append({"Qc": qc, "E_shift": shift, "E": e})
+    return stages
+
+
+def weight_parts(eng, k, bounded=True):
+    """Shift and A_j of the SOFT weights of stage k, for every other layer j."""
+    s, sigma2p = eng["s"], eng["sigma2p"]
+    parts = {}
+    for j in range(len(s)):
+        if j != k:
+            shift = scale_shift(15 - s[k] - s[j], bounded)
+            parts[j] = shift, sat2(rnd2((sigma2p * eng["Q"][k, j][0], sigma2p * eng["Q"][k, j][1]), shift), 18)
+    return parts
+
+
+# The model's trace in the same terms
+
+def pair(x):
+    return int(x[0]), int(x[1])
+
+
+def model_engine(tr):
+    layers = len(tr["d"])
+    lower = [(i, j) for i in range(layers) for j in range(i + 1)]
+    return {"sigma2p": tr["sigma2p"], "d": [int(x) for x in tr["d"]], "nD": [int(x) for x in tr["recip_d"][1]],
+            "xl": [int(x) for x in tr["lexp"][:layers - 1]],
+            "L": {(i, j): pair(tr["L"][i, j]) for i, j in lower if j < i},
+            "W": {(i, j): pair(tr["W"][i, j]) for i, j in lower}, "ew": [int(x) for x in tr["wexp"]],
+            "V": {(i, j): pair(tr["V"][i, j]) for i, j in lower}, "T_sum": [int(x) for x in tr["T_sum"]],
+            "T": [int(x) for x in tr["T"]], "s": [int(x) for x in tr["pexp"]],
+            "Q": {(i, j): pair(tr["P"][i, j]) for i in range(layers) for j in range(layers)},
+            "W_peak_bits": tr["W_acc_peak_bits"], "Q_peak_bits": tr["P_acc_peak_bits"]}
+
+
+def check_engine(tr, eng):
+    model = model_engine(tr)
+    for name in ("sigma2p", "d", "nD", "xl", "L", "W", "ew", "V", "T_sum", "T", "s", "Q"):
+        assert model[name] == eng[name], name
+    assert model["W_peak_bits"] == eng["W_peak"].bit_length() + 1
+    assert model["Q_peak_bits"] == eng["Q_sum_peak"].bit_length() + 1
+
+
+def check_sic_stages(tr, stages):
+    assert [st["layer"] for st in tr["stages"]] == [st["layer"] for st in stages]
+    for st, want in zip(tr["stages"], stages):
+        assert (st["Qc"], st["E"], st["SINR"]) == (want["Qc"], want["E"], want["SINR"])
+
+
+def check_weights(tr, eng):
+    """Every A_j the model formed against the formula. Returns the shifts."""
+    shifts = []
+    for row in tr["weight_rows"]:
+        if "A" in row:
+            k = row["layer"]
+            parts = weight_parts(eng, k)
+            others = [j for j in range(len(eng["s"])) if j != k]
+            assert [pair(a) for a in row["A"]] == [parts[j][1] for j in others]
+            shifts += [parts[j][0] for j in others]
+    return shifts
+
+
+def run(h, sigma2, op):
+    layers = h.shape[1]
+    priors = np.zeros((nm.RE_PER_SYMBOL, 2 * layers), dtype=np.int64) if op == "SOFT" else None
+    _, tr = nm.detect_prb(h, np.zeros((1, h.shape[0], 2), dtype=np.int64), sigma2, op, [0] * layers,
+                          trace=True, priors=priors)
+    return tr
+
+
+def codes(h):
+    return [[pair(h[a, layer]) for layer in range(h.shape[1])] for a in range(h.shape[0])]
+
+
+# A pivot cascade: column 5 strong, column 4 the same 32 times weaker, sigma2 of
+# one LSB. Its pivot clamps, and the rows of L and W that follow grow until
+# later pivots clamp as well.
+
+def cascade_channel(seed):
+    rng = np.random.default_rng(seed)
+    h = np.rint(rng.standard_normal((64, 16, 2)) * 2286)
+    h[:, 5] = np.rint(rng.standard_normal((64, 2)) * 11418)
+    h = np.clip(h, -32768, 32767).astype(np.int64)
+    h[:, 4] = h[:, 5] >> 5
+    return h
+
+
+def test_cascade_bounds_act():
+    h = cascade_channel(130)
+    bounded = engine(codes(h), 1)
+    free = engine(codes(h), 1, bounded=False)
+
+    # the bounds act, and the formulas without them run away
+    assert max(bounded["ew"]) == 15 and max(free["ew"]) > 15
+    assert T_CAP in bounded["T"] and max(bounded["T_sum"]) > T_CAP
+    assert max(bounded["s"]) == 25 and min(bounded["s"]) >= 0
+    assert max(free["s"]) > 25 and bounded["Q"] != free["Q"]
+
+    # the sums stay inside their words. A T sum before the cap passes 2^67,
+    # so the 68-bit accumulator holds it only as an unsigned value.
+    assert bounded["W_peak"] < 1 << 58 and bounded["Q_sum_peak"] < 1 << 67
+    assert 1 << 67 <= max(bounded["T_sum"]) < 1 << 68
+
+    tr = run(h, 1, "SIC")
+    check_engine(tr, bounded)
+    stages = sic_stages(bounded)
+    check_sic_stages(tr, stages)
+    keys = [key for st in stages for key in st["keys"]]
+    assert 1 << 68 <= max(keys) < 1 << 69
+
+    # E and Es with the clamped shift, which changes neither
+    tr = run(h, 1, "SOFT")
+    assert all(int(x) == 1 for x in tr["lam"])
+    check_engine(tr, bounded)
+    wanted, unclamped = identity_stages(bounded), identity_stages(bounded, bounded=False)
+    assert [(st["Qc"], st["E"], st["Es"]) for st in tr["stages"]] == [(st["Qc"], st["E"], st["E"]) for st in wanted]
+    assert [st["E"] for st in wanted] == [st["E"] for st in unclamped]
+    assert min(st["E_shift"] for st in wanted) == -17 and min(st["E_shift"] for st in unclamped) == -35
+
+    # Every stage is flagged, so the weights are formed on rows forced live
+    # to reach A_j at these exponents.
+    assert all(st["zero"] for st in tr["stages"]) and not any("A" in row for row in tr["weight_rows"])
+    live = [dict(st, zero=False, E=1, Es=1, recip_mu=(1 << 16, 1), recip_Es=(1 << 16, 1, False))
+            for st in tr["stages"]]
+    rows = nm.soft_weights(tr["P"], tr["pexp"], tr["sigma2p"], live)[2]
+    shifts = check_weights({"weight_rows": rows}, bounded)
+    assert min(shifts) == -17
+    for k in range(16):
+        assert [a for _, a in weight_parts(bounded, k).values()] == \
+            [a for _, a in weight_parts(bounded, k, bounded=False).values()]
+
+
+def test_collinear_pairs_cascade():
+    # eight pairs, each weak user 16 times below its partner, at a receive
+    # amplitude of 0.125
+    rng = np.random.default_rng(7)
+    h = np.rint(rng.standard_normal((64, 16, 2)) * 0.125 * 2 ** 15 / np.sqrt(32)).astype(np.int64)
+    h[:, 0::2] = h[:, 1::2] >> 4
+    bounded = engine(codes(h), 1)
+    assert max(bounded["ew"]) == 15 and T_CAP in bounded["T"]
+    tr = run(h, 1, "SIC")
+    check_engine(tr, bounded)
+    check_sic_stages(tr, sic_stages(bounded))
+    tr = run(h, 1, "MMSE")
+    check_engine(tr, bounded)
+
+
+# Two users in one direction without a cascade: the weaker first, 18 dB
+# below the other, at a receive amplitude of 0.125 and sigma2 of one LSB
+
+def pair_channel(seed, layers):
+    rng = np.random.default_rng(seed)
+    h = np.rint(rng.standard_normal((64, layers, 2)) * 0.125 * 2 ** 15 / np.sqrt(2 * layers)).astype(np.int64)
+    h[:, layers - 4] = h[:, layers - 3] >> 3
+    return h
+
+
+def test_pair_without_cascade():
+    layers = 12
+    h = pair_channel(39, layers)
+    bounded = engine(codes(h), 1)
+    assert engine(codes(h), 1, bounded=False) == bounded
+    assert 12 <= max(bounded["s"]) <= 23 and min(bounded["s"]) >= 0
+    assert max(bounded["ew"]) < 15 and max(bounded["T"]) < T_CAP and bounded["Q_term_peak"] < 1 << 63
+    stages = sic_stages(bounded)
+    assert sic_stages(bounded, bounded=False) == stages
+
+    # QPSK symbols of +-0.7071 without noise
+    rng = np.random.default_rng(40)
+    bits = rng.integers(0, 2, (nm.RE_PER_SYMBOL, layers, 2))
+    x = 23170 * ((1 - 2 * bits[..., 0]) + 1j * (1 - 2 * bits[..., 1])) / 2 ** 15
+    y = x @ (h[..., 0] + 1j * h[..., 1]).T
+    y = np.stack([np.rint(y.real), np.rint(y.imag)], -1).astype(np.int64)
+    llr, tr = nm.detect_prb(h, y, 1, "SIC", [0] * layers, trace=True)
+    check_engine(tr, bounded)
+    check_sic_stages(tr, stages)
+
+    # every layer outside the pair keeps the transmitted signs
+    others = [layer for layer in range(layers) if layer not in (layers - 4, layers - 3)]
+    llr = llr.reshape(nm.RE_PER_SYMBOL, layers, 2)[:, others]
+    assert np.all(llr != 0) and np.all((llr < 0) == (bits[:, others] == 1))
+
+    tr = run(h, 1, "SOFT")
+    check_engine(tr, bounded)
+    assert [(st["Qc"], st["E"], st["Es"]) for st in tr["stages"]] == \
+        [(st["Qc"], st["E"], st["E"]) for st in identity_stages(bounded)]
+    assert check_weights(tr, bounded)
