@@ -969,9 +969,9 @@ names the finding that the case would catch if its fix were missing.
        of the stronger one is clamped and the largest layer exponent s
        reaches 12 in SIC, MMSE and SOFT, on the 16x4 build, and on two of
        four PRBs with 16-QAM and 64-QAM layers. collinear_pairs_l16 has
-       eight pairs shifted by 4 bits, which take s to about 200, T past
-       2\ :sup:`63` and the T of some layers to 0 (s of -6). The generator
-       fails a case whose PRBs do not reach the s it is written for.
+       eight pairs shifted by 4 bits, a pivot cascade that takes ew to its
+       clamp of 15, T to T_CAP and s to 25. The generator fails a case
+       whose PRBs do not reach what it is written for.
      -
    * - sinr_tie_l4, sinr_tie_l16, rayleigh_snr_low, rayleigh_snr_high
      - Exact SINR ties, and Rayleigh channels at -6 dB and at 35 dB with

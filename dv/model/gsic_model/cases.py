@@ -1698,7 +1698,8 @@ COLLINEAR_S = 12
 
 
 def layer_exponents(b, desc):
-    """The smallest and largest layer exponent s of every PRB of a job, from the model."""
+    """The largest layer exponent s of every PRB of a job, from the model, and
+    whether the PRB's T or ew reached its bound."""
     per_prb = RE_PER_PRB * desc.nsym
     found = []
     for index in range(desc.prb_count):
@@ -1708,25 +1709,27 @@ def layer_exponents(b, desc):
             soft = dict(priors=txn.job_priors(desc, b.init, index * per_prb, per_prb), prior_exp=desc.prior_exp)
         _, trace = numerics.detect_prb(h, y, desc.sigma2, txn.OP_NAMES[desc.op], desc.layer_qam(), trace=True,
                                        **soft)
-        found.append((int(trace["pexp"].min()), int(trace["pexp"].max())))
+        bounded = trace["T"].max() == numerics.T_CAP and trace["wexp"].max() == numerics.WEXP_MAX
+        found.append((int(trace["pexp"].max()), bool(bounded)))
     return found
 
 
-def exponent_case(b, job, least, prbs=None, lowest=None):
+def exponent_case(b, job, least, prbs=None, bounded=False):
     """Run one job whose listed PRBs (every PRB if None) must reach a largest
     layer exponent of `least` and whose other PRBs must stay below it. With
-    `lowest`, the smallest exponent of the listed PRBs must be at or below it."""
+    `bounded`, the listed PRBs must also take T to T_CAP and ew to its clamp."""
     b.declare_rings()
     desc = b.add_job(job)
-    for index, (smallest, largest) in enumerate(layer_exponents(b, desc)):
+    for index, (largest, at_bounds) in enumerate(layer_exponents(b, desc)):
         wanted = prbs is None or index in prbs
         if (largest >= least) != wanted:
             raise ValueError(f"case {b.name}: PRB {desc.prb_first + index} has a largest layer exponent of "
                              f"{largest}, the case needs {'at least' if wanted else 'below'} {least}")
-        if wanted and lowest is not None and smallest > lowest:
-            raise ValueError(f"case {b.name}: PRB {desc.prb_first + index} has a smallest layer exponent of "
-                             f"{smallest}, the case needs {lowest} or less")
-        b.notes.append(f"PRB {desc.prb_first + index}: layer exponents s from {smallest} to {largest}")
+        if wanted and bounded and not at_bounds:
+            raise ValueError(f"case {b.name}: PRB {desc.prb_first + index} leaves T below T_CAP or ew below "
+                             f"its clamp")
+        b.notes.append(f"PRB {desc.prb_first + index}: largest layer exponent s {largest}"
+                       + (", T at T_CAP and ew at its clamp" if at_bounds else ""))
     b.start()
     b.setup()
     b.run([desc])
@@ -1760,14 +1763,14 @@ def _collinear_mix(b):
 
 
 # Eight such pairs, each pivot of a strong layer clamped to sigma2', compound
-# the growth of W row by row. The case must take T past the int64 range (s of
-# 26) and to 0 on some layer. Exactly identical users give s of 9 at most,
-# because their W entries stay near 1.
+# the growth of W row by row (a pivot cascade), so that ew reaches its clamp
+# and T its cap. Exactly identical users give s of 9 at most, because their
+# W entries stay near 1.
 @case("collinear_pairs_l16", 177, "SIC 64x16 QPSK, one PRB of one symbol, layer 2i is layer 2i+1 shifted right "
-      "by 4 bits for every i, sigma2 1, no noise: s up to about 200, and layers whose T is 0 (s of -6)")
+      "by 4 bits for every i, sigma2 1, no noise: a pivot cascade with ew at 15, T at T_CAP and s of 25")
 def _collinear_pairs(b):
     exponent_case(b, Job(layers=16, pair=list(range(0, 16, 2)), sigma2=1, **dict(COLLINEAR, pair_shift=4)),
-                  26, lowest=-2)
+                  25, bounded=True)
 
 
 # Rules seen at the ports: strobes, STATUS, interrupt and queue-reset edges,
