@@ -22,3 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Signal is not 
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Signal is not used: 'wr_latency'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Signal is not used: 'poison'"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Signal is not used: 'irq_mode'"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Signal is not used: 'held_b_percent'"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Signal is not used: 'held_b_least'"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/gsic_tb_pkg.sv" -match "Signal is not used: 'held_b_most'"

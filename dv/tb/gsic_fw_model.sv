@@ -57,7 +57,12 @@ module gsic_fw_model #(
   logic [31:0] irq_enable_shadow;
   bit immediate;
   bit immediate_read;
+  bit prompt;
   logic [31:0] kept[logic [11:0]];
+  gsic_random held_random;
+  bit held_open;
+  logic [11:0] held_offset;
+  longint unsigned held_release;
 
   function automatic void reset_shadows();
     ring_base          = '0;
@@ -72,25 +77,31 @@ module gsic_fw_model #(
   // Register write with independent random delays on AWVALID, WVALID and
   // BREADY. BREADY waits count only once address and data are taken, so a
   // response can be held off. An immediate write raises both valids in the
-  // first cycle.
+  // first cycle. A write with a hold returns once its address and data are
+  // taken and leaves its B response held for that many cycles, so that the
+  // next write is presented behind it, as AXI4-Lite allows. Only one write
+  // is held at a time.
   task automatic register_write(input logic [11:0] offset, input logic [31:0] value,
-                                input logic [3:0] strobe = 4'hF);
+                                input logic [3:0] strobe = 4'hF, input int unsigned hold = 0);
     int unsigned address_wait = immediate ? 0 : random.below(MAX_DELAY);
     int unsigned data_wait = immediate ? 0 : random.below(MAX_DELAY);
-    int unsigned response_wait = random.below(MAX_DELAY);
+    int unsigned response_wait = prompt ? 0 : random.below(MAX_DELAY);
     bit address_done = 0;
     bit data_done = 0;
     bit response_done = 0;
     bit taken = 0;
     logic [11:0] register_offset = {offset[11:2], 2'b00};
+    if (held_open) hold = 0;
     immediate = 0;
+    prompt = 0;
     m_axil_awaddr <= offset;
     m_axil_wdata  <= value;
     m_axil_wstrb  <= strobe;
     while (!response_done) begin
       m_axil_awvalid <= !address_done && address_wait == 0;
-      m_axil_wvalid  <= !data_done && data_wait == 0;
-      m_axil_bready  <= address_done && data_done && response_wait == 0;
+      m_axil_wvalid <= !data_done && data_wait == 0;
+      m_axil_bready  <= held_open ? cycle >= held_release :
+          address_done && data_done && hold == 0 && response_wait == 0;
       @(posedge clk);
       if (m_axil_awvalid && m_axil_awready) address_done = 1;
       if (m_axil_wvalid && m_axil_wready) data_done = 1;
@@ -102,11 +113,24 @@ module gsic_fw_model #(
         end
       end
       if (m_axil_bvalid && m_axil_bready) begin
-        if (!address_done || !data_done)
-          fail($sformatf(
-               "register write %03h: response before the address and data were taken", offset));
-        if (m_axil_bresp != RESP_OKAY)
-          fail($sformatf("register write %03h: BRESP %0d", offset, m_axil_bresp));
+        if (held_open) begin
+          held_response();
+        end else begin
+          if (!address_done || !data_done)
+            fail($sformatf(
+                 "register write %03h: response before the address and data were taken", offset));
+          if (m_axil_bresp != RESP_OKAY)
+            fail($sformatf("register write %03h: BRESP %0d", offset, m_axil_bresp));
+          response_done = 1;
+        end
+      end
+      if (taken && hold != 0 && !held_open) begin
+        held_open = 1;
+        held_offset = register_offset;
+        held_release = cycle + 64'(hold);
+        note($sformatf(
+             "register write %03h taken, its B response held for %0d cycles", register_offset, hold
+             ));
         response_done = 1;
       end
       if (address_wait != 0) address_wait--;
@@ -118,6 +142,31 @@ module gsic_fw_model #(
     m_axil_bready  <= 1'b0;
     track_write(register_offset, merge_strobes(shadow_value(register_offset), value, strobe));
   endtask
+
+  // The B response of the held write, taken in order ahead of any later one
+  task automatic held_response();
+    if (m_axil_bresp != RESP_OKAY)
+      fail($sformatf("register write %03h: BRESP %0d", held_offset, m_axil_bresp));
+    held_open = 0;
+    note($sformatf("held B response of register write %03h taken", held_offset));
+  endtask
+
+  // Every command other than a write waits for the held response first,
+  // so that reads and waits see the writes before them in effect
+  task automatic release_held();
+    while (held_open) begin
+      m_axil_bready <= cycle >= held_release;
+      @(posedge clk);
+      if (m_axil_bvalid && m_axil_bready) held_response();
+    end
+    m_axil_bready <= 1'b0;
+  endtask
+
+  // A hold drawn for a plain write of the program when setup.txt asks for them
+  function automatic int unsigned drawn_hold();
+    if (setup.held_b_percent == 0 || !held_random.chance(setup.held_b_percent)) return 0;
+    return setup.held_b_least + held_random.below(setup.held_b_most - setup.held_b_least + 1);
+  endfunction
 
   task automatic register_read(input logic [11:0] offset, output logic [31:0] value);
     int unsigned address_wait = (immediate || immediate_read) ? 0 : random.below(MAX_DELAY);
@@ -392,11 +441,29 @@ module gsic_fw_model #(
     string name;
     int count;
     command = first_word(line);
+    if (!(command == "write" || command == "write_strb" || command == "doorbell" ||
+          command == "write_held" || command == "write_at_once" || command == "write_desc"))
+      release_held();
     case (command)
       "write": begin
         count = $sscanf(line, "%s %h %h", command, first, second);
         if (count != 3) fail("fw.txt: expected 'write OFF VALUE'");
+        register_write(first[11:0], second[31:0], 4'hF, drawn_hold());
+      end
+      "write_at_once": begin
+        count = $sscanf(line, "%s %h %h", command, first, second);
+        if (count != 3) fail("fw.txt: expected 'write_at_once OFF VALUE'");
+        immediate = 1;
+        prompt = 1;
         register_write(first[11:0], second[31:0]);
+      end
+      "write_held": begin
+        count = $sscanf(line, "%s %h %h %d %d", command, first, second, third, fourth);
+        if (count != 5 || third == 0 || third > fourth)
+          fail("fw.txt: expected 'write_held OFF VALUE LEAST MOST' with 1 <= LEAST <= MOST");
+        if (held_open) fail("fw.txt: write_held while an earlier write's B response is still held");
+        register_write(first[11:0], second[31:0], 4'hF, int'(third) + held_random.below(
+                       int'(fourth - third) + 1));
       end
       "read": begin
         count = $sscanf(line, "%s %h %h %h", command, first, second, third);
@@ -415,7 +482,7 @@ module gsic_fw_model #(
       "doorbell": begin
         count = $sscanf(line, "%s %h", command, first);
         if (count != 2) fail("fw.txt: expected 'doorbell TAIL'");
-        register_write(REG_DESC_TAIL, first[31:0]);
+        register_write(REG_DESC_TAIL, first[31:0], 4'hF, drawn_hold());
         doorbell_cycle = cycle;
       end
       "wait_cpl": begin
@@ -439,7 +506,7 @@ module gsic_fw_model #(
       "write_strb": begin
         count = $sscanf(line, "%s %h %h %h", command, first, second, third);
         if (count != 4) fail("fw.txt: expected 'write_strb OFF VALUE STRB'");
-        register_write(first[11:0], second[31:0], third[3:0]);
+        register_write(first[11:0], second[31:0], third[3:0], drawn_hold());
       end
       "read_keep", "read_same": begin
         count = $sscanf(line, "%s %h", command, first);
@@ -582,10 +649,15 @@ module gsic_fw_model #(
     ring_reset_pending = 1'b0;
     immediate          = 0;
     immediate_read     = 0;
+    prompt             = 0;
+    held_open          = 0;
+    held_offset        = '0;
+    held_release       = 0;
     reset_shadows();
 
     wait (program_start);
     random = new(run_seed, 6);
+    held_random = new(run_seed, 8);
     read_lines({case_dir, "/fw.txt"}, lines, 0);
     @(posedge clk);
     while (!rst_n) @(posedge clk);
@@ -597,6 +669,7 @@ module gsic_fw_model #(
       run_line(lines[i]);
     end
     fw_command = "end of program";
+    release_held();
     if (reads_open_armed)
       fail("reads_open_at_reset: no queue reset or rst_n came after it to check the open reads");
     program_done <= 1'b1;

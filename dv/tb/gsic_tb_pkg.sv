@@ -275,6 +275,12 @@ package gsic_tb_pkg;
     read_count_t rd_counts[$];
     // Prior streams that a SOFT job overwrites in place
     region_t in_place[$];
+    // Percent of the program's plain register writes whose B response the
+    // firmware model holds back while it goes on to the next write, and the
+    // range the hold is drawn from
+    int unsigned held_b_percent = 0;
+    int unsigned held_b_least = 0;
+    int unsigned held_b_most = 0;
 
     function void parse(string path);
       string           lines   [$];
@@ -386,6 +392,15 @@ package gsic_tb_pkg;
             counted.least = int'(least);
             counted.most  = int'(value);
             rd_counts.push_back(counted);
+          end
+          "held_b": begin
+            count = $sscanf(lines[i], "%s %d %d %d", word, value, least, size);
+            if (count != 4 || value > 100 || least == 0 || least > size)
+              fail($sformatf(
+                   "%s: expected 'held_b PERCENT LEAST MOST' with 1 <= LEAST <= MOST", where));
+            held_b_percent = int'(value);
+            held_b_least   = int'(least);
+            held_b_most    = int'(size);
           end
           "in_place": begin
             count = $sscanf(lines[i], "%s %h %h", word, base, size);
