@@ -161,9 +161,10 @@ formal:
 		case "$$result" in PASS*) ;; *) status=1 ;; esac; \
 	done; exit $$status
 
-# The bus checker of the prior stream and the port checker of gsic_soft, each
-# against traces that keep its rules and traces that break one each
-CHECKER_TESTS := prior_checker soft_port_checker
+# The bus checker of the prior stream, the port checker of gsic_soft and the
+# ENABLE and queue-reset rules of the STATUS checker, each against traces
+# that keep its rules and traces that break one each
+CHECKER_TESTS := prior_checker soft_port_checker status_checker
 
 checkers:
 	@status=0; for name in $(CHECKER_TESTS); do \

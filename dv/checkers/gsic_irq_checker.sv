@@ -75,7 +75,6 @@ module gsic_irq_checker (
   longint unsigned now;
   gsic_axil_writes axil_writes = new();
   read_t reads[$];
-  bit b_shown;
   bit r_shown;
   bit flush_before;
   logic [IRQ_BITS-1:0] enable;
@@ -84,6 +83,7 @@ module gsic_irq_checker (
   longint unsigned owed_since[IRQ_BITS];
   bit [IRQ_BITS-1:0] owed;
   bit low_due;
+  longint unsigned low_due_at;
   bit low_due_enable;
   bit low_due_was_high;
   longint unsigned low_due_taken;
@@ -105,8 +105,16 @@ module gsic_irq_checker (
     return axil_writes.pending(IRQ_STATUS_OFFSET) || axil_writes.pending(IRQ_ENABLE_OFFSET);
   endfunction
 
-  function automatic bit enable_write_open();
-    return axil_writes.pending(IRQ_ENABLE_OFFSET);
+  // An IRQ_ENABLE write not yet answered; with but_newest, the write paired
+  // in this cycle does not count
+  function automatic bit enable_write_open(bit but_newest = 0);
+    foreach (axil_writes.addresses[i]) if (axil_writes.addresses[i] == IRQ_ENABLE_OFFSET) return 1;
+    foreach (axil_writes.open[i]) begin
+      if (axil_writes.open[i].offset == IRQ_ENABLE_OFFSET &&
+          !(but_newest && i == axil_writes.open.size() - 1))
+        return 1;
+    end
+    return 0;
   endfunction
 
   task automatic note_event(logic [1:0] bit_index);
@@ -151,11 +159,11 @@ module gsic_irq_checker (
     axil_write_t write;
     read_t read;
     logic [IRQ_BITS-1:0] cleared;
+    bit written;
     if (!rst_n) begin
       now = 0;
       axil_writes.clear();
       reads.delete();
-      b_shown = 0;
       r_shown = 0;
       flush_before = 0;
       enable = '0;
@@ -163,6 +171,7 @@ module gsic_irq_checker (
       last_event = 0;
       owed = '0;
       low_due = 0;
+      low_due_at = 0;
       low_due_enable = 0;
       low_due_was_high = 0;
       low_due_taken = 0;
@@ -181,14 +190,18 @@ module gsic_irq_checker (
     end else begin
       now++;
 
-      // Checks owed from the previous edge
-      if (!low_due_enable && last_event + EVENT_SLACK >= low_due_taken) low_due = 0;
-      if (low_due && low_due_was_high) hit("irq_fall_checked");
-      if (low_due && irq)
-        fail(
-            low_due_enable ? "irq still high one cycle after IRQ_ENABLE was written 0" :
-             "irq still high one cycle after the write that cleared every enabled bit");
-      low_due = 0;
+      // Checks owed from earlier edges
+      if (low_due && now == low_due_at) begin
+        if (!low_due_enable && last_event + EVENT_SLACK >= low_due_taken) low_due = 0;
+        if (low_due && low_due_was_high) hit("irq_fall_checked");
+        if (low_due && irq)
+          fail($sformatf(
+               "%s: irq still high %0d cycles after the later of the write's AW and W handshakes, one cycle after the cycle in which the write took effect",
+               low_due_enable ? "IRQ_ENABLE written 0" : "W1C of every enabled IRQ_STATUS bit",
+               now - low_due_taken
+               ));
+        low_due = 0;
+      end
       if (high_due && !irq)
         fail("IRQ_STATUS read an enabled bit set while irq stayed low for more than a cycle");
       high_due = 0;
@@ -236,7 +249,8 @@ module gsic_irq_checker (
       // Requests as they are taken, paired in order
       if (aw_fire) axil_writes.take_address(s_axil_awaddr);
       if (w_fire) axil_writes.take_beat(s_axil_wdata, s_axil_wstrb);
-      if (axil_writes.pair(now, irq)) begin
+      written = axil_writes.pair(now, irq);
+      if (written) begin
         if (flush_before && !flush) hit("qreset_end_write");
         if (flush_ended) hit("qreset_end_write_next");
       end
@@ -254,27 +268,32 @@ module gsic_irq_checker (
         if (flush || flush_before) reads[i].flushed = 1;
       end
 
-      // A write has taken effect once its response is shown
-      if (s_axil_bvalid && !b_shown && axil_writes.oldest(write)) begin
+      // A write takes effect in the cycle after the later of its AW and W
+      // handshakes, so irq must be low one cycle after that
+      if (written) begin
+        write   = axil_writes.newest();
         cleared = write.strobe[0] ? write.data[IRQ_BITS-1:0] : '0;
         if (write.offset == IRQ_ENABLE_OFFSET) begin
           for (int b = 0; b < IRQ_BITS; b++) if (write.strobe[0]) enable[b] = write.data[b];
           enable_changed = now;
           owed = '0;
           low_due = enable == '0;
+          low_due_at = now + 2;
           low_due_enable = 1;
+          low_due_taken = now;
           low_due_was_high = write.irq_high;
         end else if (write.offset == IRQ_STATUS_OFFSET) begin
-          if ((enable & ~cleared) == '0 && !enable_write_open() &&
-              last_event + EVENT_SLACK < write.taken) begin
+          if ((enable & ~cleared) == '0 && !enable_write_open(
+                  1
+              ) && last_event + EVENT_SLACK < write.taken) begin
             low_due = 1;
+            low_due_at = now + 2;
             low_due_enable = 0;
             low_due_taken = write.taken;
             low_due_was_high = write.irq_high;
           end
         end
       end
-      b_shown = s_axil_bvalid && !b_fire;
       if (b_fire) void'(axil_writes.answer(write));
 
       // An enabled bit that a read shows set must have raised irq by now or

@@ -286,6 +286,13 @@ module gsic_prior_checker #(
   int unsigned estimate_bursts_seen;
   int unsigned readings_most;
   bit estimate_build;
+  // The beat taken in the last cycle, its kind and whether RREADY had held it
+  bit taken_before;
+  kind_t taken_kind;
+  bit taken_held;
+  bit r_waiting;
+  int unsigned area_beats_after_hold;
+  longint unsigned offered_r;
 
   function automatic longint unsigned masked(longint unsigned address);
     return address & ADDRESS_MASK;
@@ -1310,6 +1317,38 @@ module gsic_prior_checker #(
     end
   endtask
 
+  // A prior or estimate burst is issued only with room for all its beats, so
+  // RREADY is high in every cycle that presents one of its beats, also right
+  // behind a y beat that waited or a two-column H beat
+  task automatic check_area_ready();
+    burst_t burst;
+    string  previous;
+    if (!m_axi_rvalid || bursts.size() == 0 || bursts[0].kind != BURST_PRIOR_AREA) return;
+    burst = bursts[0];
+    if (taken_before && (taken_kind == BURST_H || (taken_kind == BURST_Y && taken_held))) begin
+      hit(taken_kind == BURST_H ? "prior_area_after_h_beat" : "prior_area_after_held_y");
+      area_beats_after_hold++;
+    end
+    if (!taken_before) previous = "not in the cycle before";
+    else if (taken_kind == BURST_Y)
+      previous = taken_held ? "a y beat that RREADY had held" : "a y beat";
+    else if (taken_kind == BURST_H) previous = "an H beat";
+    else previous = "a prior, estimate or descriptor beat";
+    a_prior_area_rready :
+    assert (m_axi_rready)
+    else
+      fail($sformatf(
+           "prior and estimate beats taken at once: RREADY low on beat %0d of the burst at %h in the prior stream of %s, presented for %0d cycles, the beat taken before it %s",
+           beat_in_burst,
+           burst.address,
+           burst.job == null ? "a job ended by a queue reset" : job_text(
+               burst.job
+           ),
+           r_waiting ? now - offered_r + 1 : 1,
+           previous
+           ));
+  endtask
+
   // The first LLR of PRB p is written only after every estimate beat of PRB p
   // has landed. An estimate of a reading has landed once the cursor is past
   // its PRB and no burst of it is still open.
@@ -1471,6 +1510,12 @@ module gsic_prior_checker #(
       prior_bursts_seen = 0;
       estimate_bursts_seen = 0;
       readings_most = 0;
+      taken_before = 0;
+      taken_kind = BURST_STALE;
+      taken_held = 0;
+      r_waiting = 0;
+      offered_r = 0;
+      area_beats_after_hold = 0;
     end else begin
       now++;
       rise = ar_waiting ? offered : now;
@@ -1499,6 +1544,14 @@ module gsic_prior_checker #(
       end
       if (s_axil_arvalid && s_axil_arready) register_reads.push_back({s_axil_araddr[11:2], 2'b00});
 
+      check_area_ready();
+      if (!r_waiting && m_axi_rvalid) offered_r = now;
+      taken_before = r_fire && bursts.size() != 0;
+      if (taken_before) begin
+        taken_kind = bursts[0].kind;
+        taken_held = r_waiting;
+      end
+      r_waiting = m_axi_rvalid && !m_axi_rready;
       if (r_fire) take_beat();
       if (ar_fire) take_address(masked(longint'(m_axi_araddr)), int'(m_axi_arlen) + 1, rise);
       if (aw_fire && m_axi_awlen == 8'd0 && in_cpl_ring(longint'(m_axi_awaddr))) take_completion();
@@ -1509,12 +1562,13 @@ module gsic_prior_checker #(
 
   final
     note($sformatf(
-         "prior checker: %0d jobs followed from their reads, %0d of them SOFT with %0d prior and %0d estimate bursts, at most %0d readings at once",
+         "prior checker: %0d jobs followed from their reads, %0d of them SOFT with %0d prior and %0d estimate bursts, at most %0d readings at once, %0d prior or estimate beats right behind an H beat or a held y beat",
          jobs_followed,
          soft_jobs_followed,
          prior_bursts_seen,
          estimate_bursts_seen,
-         readings_most
+         readings_most,
+         area_beats_after_hold
          ));
 
 endmodule

@@ -211,6 +211,9 @@ module gsic_rready_checker #(
         bursts.push_back(burst);
       end
 
+      // A descriptor, prior or estimate beat counts as other here. Prior and
+      // estimate beats are never held, which gsic_prior_checker checks
+      // because it tells them apart.
       if (m_axi_rvalid && !m_axi_rready && bursts.size() != 0) begin
         stalled = y_held >= LANDING_HALVES && !flush;
         held_allowed = stalled || (split_taken && held_cycles == 0);
@@ -218,7 +221,8 @@ module gsic_rready_checker #(
           fail($sformatf(
                "RREADY low on beat %0d of the %s burst at %h with %0d y half-beats held, below the %0d of a full landing FIFO (%0d antennas, %0d layers)",
                beat_in_burst,
-               bursts[0].kind == BURST_Y ? "y" : bursts[0].kind == BURST_H ? "H" : "descriptor",
+               bursts[0].kind == BURST_Y ? "y" : bursts[0].kind == BURST_H ? "H" :
+                   "descriptor, prior or estimate",
                bursts[0].address,
                y_held,
                LANDING_HALVES,

@@ -1,4 +1,5 @@
-// STATUS reads and the irq rise against the transfers on the AXI4 master of gsic_top
+// STATUS reads, the irq rise, CTRL.ENABLE and the queue reset against the
+// transfers on the AXI4 master of gsic_top
 // Ports take whole buses as gsic_top names them, and the checks read only some bits
 /* verilator lint_off UNUSEDSIGNAL */
 module gsic_status_checker #(
@@ -55,6 +56,7 @@ module gsic_status_checker #(
   localparam int SIZE_FIELD = 2;
   localparam int DESC_RING = 0;
   localparam int CPL_RING = 1;
+  localparam int CTRL_ENABLE_BIT = 0;
   localparam int CTRL_QRESET_BIT = 1;
   localparam int STATUS_BUSY_BIT = 0;
   localparam int STATUS_IDLE_BIT = 1;
@@ -64,6 +66,13 @@ module gsic_status_checker #(
   localparam longint unsigned BEAT_BYTES = 128;
   localparam longint unsigned ADDRESS_MASK = (64'd1 << AXI_ADDR_W) - 1;
   localparam longint unsigned SIZE_RESET = 256;
+
+  // A queue reset stops the issue of reads and writes two cycles after the
+  // later of the AW and W handshakes of its CTRL write
+  localparam longint unsigned QRESET_REACH = 2;
+  // A write that clears ENABLE this soon after a fetch rose met the fetch
+  // logic in the middle of its work
+  localparam longint unsigned FETCH_NEAR_CYCLES = 4;
 
   // The block's own view of a transfer may trail the port, and the
   // specification gives no figure for it, so a transfer counts against a
@@ -137,6 +146,27 @@ module gsic_status_checker #(
   longint unsigned doorbells;
   longint unsigned doorbell_answered;
 
+  // ENABLE 0 from rst_n, or from the B handshake of the newest CTRL write
+  // when that write cleared it, until a CTRL write sets it again
+  bit enable_off;
+  longint unsigned enable_off_since;
+  longint unsigned ctrl_paired;
+  longint unsigned ctrl_answered;
+
+  // Issue stopped by a queue reset from stop_at until a DESC_TAIL write that
+  // the reset may no longer ignore, that is one taken with nothing of the
+  // block outstanding. A DESC_TAIL write taken while something is
+  // outstanding lies inside the reset.
+  bit stopped;
+  longint unsigned stop_at;
+  longint unsigned stop_written;
+  int unsigned tails_ignored;
+  longint unsigned tail_ignored_at;
+  bit ar_waiting;
+  bit aw_waiting;
+  bit fetch_rise_seen;
+  longint unsigned fetch_rise;
+
   // Base and size of one ring. A size outside 2 to 256 is ignored, and the
   // base's low bits read 0 below the entry size.
   task automatic ring_write(int ring, int field, axil_write_t write);
@@ -200,13 +230,73 @@ module gsic_status_checker #(
       ring_write(CPL_RING, int'(write.offset[3:2]), write);
     case (write.offset)
       IRQ_ENABLE_OFFSET: if (write.strobe[0]) irq_enable = write.data[2:0];
-      CTRL_OFFSET:
-      if (write.strobe[0] && write.data[CTRL_QRESET_BIT]) begin
-        queue_reset = 1;
-        queue_reset_open = 1;
+      CTRL_OFFSET: begin
+        ctrl_paired++;
+        if (write.strobe[0] && write.data[CTRL_QRESET_BIT]) begin
+          queue_reset = 1;
+          queue_reset_open = 1;
+          if (!stopped) begin
+            stopped = 1;
+            stop_at = now + QRESET_REACH;
+            stop_written = now;
+            tails_ignored = 0;
+          end
+        end
+        if (write.strobe[0] && write.data[CTRL_ENABLE_BIT]) enable_off = 0;
+      end
+      DESC_TAIL_OFFSET:
+      if (stopped && outstanding() != 0) begin
+        tails_ignored++;
+        tail_ignored_at = now;
+        hit("desc_tail_in_qreset");
+      end else begin
+        stopped = 0;
       end
       default: ;
     endcase
+  endtask
+
+  // Bursts of the block between their valid and their last beat or response
+  function automatic int unsigned outstanding();
+    return read_bursts.size() + write_bursts.size() + (m_axi_arvalid ? 1 : 0) +
+        (m_axi_awvalid ? 1 : 0);
+  endfunction
+
+  // A read or write burst whose valid rises once a queue reset has stopped
+  // the issue, and a descriptor fetch whose ARVALID rises after the B
+  // handshake of the write that cleared ENABLE
+  task automatic check_issue();
+    if (m_axi_arvalid && !ar_waiting && stopped && now > stop_at)
+      fail($sformatf(
+           "queue reset: read burst at %h issued (ARVALID rose) %0d cycles after the later of the AW and W handshakes of the CTRL.QRESET write, above %0d, %s",
+           m_axi_araddr,
+           now - stop_written,
+           QRESET_REACH,
+           tails_ignored == 0 ? "with no DESC_TAIL write since" : $sformatf(
+               "with %0d DESC_TAIL write(s) since, each taken while a burst of the block was outstanding and so during the reset, which ignores it, the last %0d cycles before",
+               tails_ignored,
+               now - tail_ignored_at
+           )
+           ));
+    if (m_axi_awvalid && !aw_waiting && stopped && now > stop_at)
+      fail($sformatf(
+           "queue reset: write burst at %h issued (AWVALID rose) %0d cycles after the later of the AW and W handshakes of the CTRL.QRESET write, above %0d",
+           m_axi_awaddr,
+           now - stop_written,
+           QRESET_REACH
+           ));
+    if (m_axi_arvalid && !ar_waiting && in_ring(m_axi_araddr, DESC_RING)) begin
+      fetch_rise_seen = 1;
+      fetch_rise = now;
+      if (enable_off && now > enable_off_since)
+        fail($sformatf(
+             "CTRL.ENABLE 0: descriptor fetch at %h issued (ARVALID rose) %0d cycles after the B handshake of the CTRL write that cleared ENABLE, with no CTRL write setting it since",
+             m_axi_araddr,
+             now - enable_off_since
+             ));
+    end
+    ar_waiting = m_axi_arvalid && !m_axi_arready;
+    aw_waiting = m_axi_awvalid && !m_axi_awready;
   endtask
 
   // The model below updates its queues and flags in order within one edge
@@ -237,8 +327,22 @@ module gsic_status_checker #(
       queue_reset_ended = 0;
       rise_credits = 0;
       irq_before = 0;
+      enable_off = 1;
+      enable_off_since = 0;
+      ctrl_paired = 0;
+      ctrl_answered = 0;
+      stopped = 0;
+      stop_at = 0;
+      stop_written = 0;
+      tails_ignored = 0;
+      tail_ignored_at = 0;
+      ar_waiting = 0;
+      aw_waiting = 0;
+      fetch_rise_seen = 0;
+      fetch_rise = 0;
     end else begin
       now++;
+      check_issue();
 
       // Register writes as they are taken, paired in order
       if (aw_fire) axil_writes.take_address(s_axil_awaddr);
@@ -255,6 +359,16 @@ module gsic_status_checker #(
           queue_reset_open = 0;
         end
         if (write.offset == IRQ_ENABLE_OFFSET) irq_enable_answered = now;
+        if (write.offset == CTRL_OFFSET) begin
+          ctrl_answered++;
+          if (ctrl_answered == ctrl_paired && write.strobe[0] && !write.data[CTRL_ENABLE_BIT]) begin
+            enable_off = 1;
+            enable_off_since = now;
+            if (fetch_owed) hit("enable_off_fetch_owed");
+            if (fetch_rise_seen && now <= fetch_rise + FETCH_NEAR_CYCLES)
+              hit("enable_off_after_fetch");
+          end
+        end
       end
 
       // irq rises only after a completion response with its bit enabled, at

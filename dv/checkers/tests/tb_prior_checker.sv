@@ -109,9 +109,10 @@ module tb_prior_checker;
     s_axil_rready = 0;
   endtask
 
-  // One burst, its R beats right behind it; error_beat gets SLVERR
+  // One burst, its R beats right behind it; error_beat gets SLVERR, and
+  // held_beat waits one cycle with RREADY low
   task automatic read(longint unsigned address, int unsigned beats, beat_t data = '0,
-                      int error_beat = -1, logic [3:0] id = 0);
+                      int error_beat = -1, logic [3:0] id = 0, int held_beat = -1);
     m_axi_arvalid = 1;
     m_axi_arready = 1;
     m_axi_araddr = AXI_ADDR_W'(address);
@@ -126,6 +127,11 @@ module tb_prior_checker;
       m_axi_rready = 1;
       m_axi_rdata  = data;
       m_axi_rresp  = (b == error_beat) ? 2'b10 : 2'b00;
+      if (b == held_beat) begin
+        m_axi_rready = 0;
+        tick();
+        m_axi_rready = 1;
+      end
       tick();
     end
     m_axi_rvalid = 0;
@@ -230,7 +236,7 @@ module tb_prior_checker;
         end
         if (error_beat >= int'(beat) && error_beat < int'(beat + beats))
           error = error_beat - int'(beat);
-        read(address, beats, '0, error);
+        read(address, beats, '0, error, 0, (faulty && trace == "est_rready" && prb == 1) ? 0 : -1);
         if (error >= 0) begin
           if (12 * job.nsym * prb < cut) cut = 12 * job.nsym * prb;
           return;
@@ -333,7 +339,7 @@ module tb_prior_checker;
           if (faulty && trace == "y_order" && !y_skipped && q == 1) begin
             y_skipped = 1;
           end else begin
-            read(address, beats);
+            read(address, beats, '0, -1, 0, (faulty && trace == "legal_y_hold" && q == 1) ? 1 : -1);
           end
           address += beats * BEAT;
           beat += beats;
@@ -383,7 +389,9 @@ module tb_prior_checker;
       dropped = 1;
     if (error_prior_beat >= int'(prior_next) && error_prior_beat < int'(prior_next + beats))
       error_beat = error_prior_beat - int'(prior_next);
-    if (beats > dropped) read(address, beats - dropped, '0, error_beat, id);
+    if (beats > dropped)
+      read(address, beats - dropped, '0, error_beat, id,
+           (faulty && trace == "prior_rready" && prior_bursts == 2) ? beats - 1 - dropped : -1);
     if (error_beat >= 0 && error_prior_beat * 128 / int'(re_bytes) < int'(cut))
       cut = error_prior_beat * 128 / re_bytes;
     prior_next += beats;
