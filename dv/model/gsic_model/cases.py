@@ -288,6 +288,9 @@ class Case:
         self.irq = irq
         # A read latency drawn per burst from rd_latency to this, when set
         self.rd_latency_max = None
+        # (percent, least, most): plain register writes whose B response the
+        # firmware model holds while it presents the next write
+        self.held_b = None
         self.init = Memory()
         self.regions = []
         self.rd_errors = []
@@ -706,6 +709,8 @@ class Case:
             handle.write(f"watchdog {self.watchdog()}\n")
             handle.write(f"poison {POISON:02x}\n")
             handle.write(f"irq {self.irq}\n")
+            if self.held_b:
+                handle.write("held_b {} {} {}\n".format(*self.held_b))
             for base, size, mode in merge_regions(self.regions):
                 handle.write(f"region {base:x} {size:x} {mode}\n")
             for window in self.rd_errors:
@@ -2349,10 +2354,17 @@ def _regs_addr_low_bits(b):
     b.settle_checks()
 
 
-# Constrained-random sequences (GSIC_CASE_SEED replaces the seed for a sweep)
-def random_case(profile):
+# Constrained-random sequences (GSIC_CASE_SEED replaces the seed for a sweep).
+# In rand_a to rand_f firmware holds the B response of 30 % of the program's
+# plain register writes for 1 to 60 cycles while it presents the next write.
+# The sweep-seed cases below keep the timing they were kept for.
+HELD_B = (30, 1, 60)
+
+
+def random_case(profile, held_b=None):
     def build_case(b):
         from gsic_model import random_jobs
+        b.held_b = held_b
         random_jobs.build_random(b, profile)
     return build_case
 
@@ -2360,7 +2372,8 @@ def random_case(profile):
 for _name, _seed, _profile in (("rand_a", 301, "mixed"), ("rand_b", 302, "rings"),
                                ("rand_c", 303, "errors"), ("rand_d", 304, "far"),
                                ("rand_e", 305, "long"), ("rand_f", 306, "soft")):
-    case(_name, _seed, f"random jobs behind random doorbells, profile {_profile}")(random_case(_profile))
+    case(_name, _seed, f"random jobs behind random doorbells, profile {_profile}, B responses held behind "
+         "the next write")(random_case(_profile, HELD_B))
 
 # Sweep seeds that show a design fault
 case("rand_c_s13086", 13086, "rand_c on seed 13086 with STATUS read exactly after a completion write "
@@ -3666,6 +3679,219 @@ for _build, _seed, _beat, _resp, _cut in ((REDUCED, 540, 40, "slverr", 213), (MI
          **SOFT_RELEASE)(reduced_soft_err_est)
 
 
+# Requests that meet at the ports: prior and estimate beats behind a held y or
+# H beat, ENABLE cleared as a fetch is decided, and register writes taken
+# behind a held B response
+
+def write_held(b, offset, value, least, most):
+    """A register write whose B response firmware holds for `least` to `most`
+    cycles, drawn from the seed, while it presents the next write."""
+    b.fw.append(f"write_held {offset:03x} {value & 0xFFFFFFFF:x} {least} {most}")
+    b.block.write_reg(offset, value)
+
+
+def write_at_once(b, offset, value):
+    """A register write with AWVALID, WVALID and BREADY high from its first cycle."""
+    b.fw.append(f"write_at_once {offset:03x} {value & 0xFFFFFFFF:x}")
+    b.block.write_reg(offset, value)
+
+
+def soft_behind_y_hold(b, ant, layers_list):
+    """Back-to-back SOFT jobs of 2 PRBs and 12 symbols at RD_LEAD 0xFFFF, so
+    that the y landing FIFO fills and prior and estimate beats arrive right
+    behind a y beat that waited. The samples start one beat into a 4 KB
+    page, so that at 64 antennas bursts cut at a page boundary end halfway
+    through an RE."""
+    b.rd_latency, b.rd_latency_max, b.backpressure = 10, 90, 0
+    b.declare_rings()
+    jobs = []
+    for number, layers in enumerate(layers_list):
+        first, count, nsym = 20 * number, 2, 12
+        stride = round_up(RE_PER_PRB * (first + count) * ant * 4, BEAT_BYTES) + BEAT_BYTES
+        y = b.alloc(stride * nsym + PAGE) + BEAT_BYTES
+        jobs.append(b.add_job(Job(op=OP_SOFT, ant=ant, layers=layers,
+                                  qam=[MOD_MIX4[(layer + number) % 4] for layer in range(layers)],
+                                  prb_count=count, prb_first=first, nsym=nsym, y=y, y_stride=stride,
+                                  prior_info=0.5)))
+    b.start()
+    b.setup(rd_lead=0xFFFF)
+    b.run(jobs)
+    covered(b, "prior_area_after_held_y")
+    b.settle_checks()
+
+
+@case("rready_prior_y_64", 601, "back-to-back SOFT 64-antenna jobs of 2 PRBs at RD_LEAD 0xFFFF, read latency 10 "
+      "to 90, no backpressure: every prior and estimate beat taken in the first cycle it is presented, also "
+      "right behind a y beat that the full landing FIFO held", **SOFT_RELEASE)
+def _rready_prior_y_64(b):
+    soft_behind_y_hold(b, 64, [10, 4, 16, 8])
+
+
+@case("r16x4_rready_prior_y", 602, "16x4 build: back-to-back SOFT 16-antenna jobs of 2 PRBs at RD_LEAD 0xFFFF, "
+      "read latency 10 to 90, no backpressure: every prior and estimate beat taken in the first cycle it is "
+      "presented", build=REDUCED, **SOFT_RELEASE)
+def _r16x4_rready_prior_y(b):
+    soft_behind_y_hold(b, 16, [4, 3, 4, 2])
+    covered(b, "prior_area_after_h_beat")
+
+
+@case("rready_prior_h16", 603, "SOFT jobs at 16 antennas with 2, 5 and 16 layers: a prior or estimate beat "
+      "right behind a two-column H beat is taken in the first cycle it is presented", **SOFT_RELEASE)
+def _rready_prior_h16(b):
+    b.declare_rings()
+    jobs = [b.add_job(Job(op=OP_SOFT, ant=16, layers=layers, qam=[MOD_MIX4[layer % 4] for layer in range(layers)],
+                          prb_count=3, nsym=2, prb_first=30 * number, prior_info=0.5))
+            for number, layers in enumerate((2, 5, 16))]
+    b.start()
+    b.setup()
+    b.run(jobs)
+    covered(b, "prior_area_after_h_beat")
+    b.settle_checks()
+
+
+# The window in which the block prefetches the second descriptor after the
+# doorbell, at a fixed read latency of ENABLE_RACE_LATENCY cycles
+ENABLE_RACE_LATENCY = 40
+ENABLE_RACE_OFFSETS = range(24, 72)
+
+
+@case("enable_fetch_race", 604, "two small jobs behind one doorbell at a fixed read latency, CTRL written 0 at "
+      "offsets swept over the prefetch of the second descriptor, then ENABLE 1: no fetch issued after the B "
+      "response of the write that cleared ENABLE, and both jobs give the model's bytes",
+      rd_latency=ENABLE_RACE_LATENCY, backpressure=0)
+def _enable_fetch_race(b):
+    b.rings(desc_size=256, cpl_size=256)
+    b.declare_rings()
+    pairs = [(b.add_job(Job(ant=16, layers=1, prb_count=1, nsym=1, prb_first=2 * number)),
+              b.add_job(Job(ant=16, layers=2, prb_count=1, nsym=1, prb_first=2 * number + 1)))
+             for number, _ in enumerate(ENABLE_RACE_OFFSETS)]
+    b.start()
+    b.setup()
+    for offset, pair in zip(ENABLE_RACE_OFFSETS, pairs):
+        b.comment(f"CTRL written 0 {offset} cycles after the doorbell")
+        for desc in pair:
+            b.write_desc(b.next_index, desc)
+            b.next_index += 1
+        write_at_once(b, txn.REG_DESC_TAIL, b.next_index)
+        if offset:
+            b.delay(offset)
+        write_at_once(b, txn.REG_CTRL, 0)
+        b.delay(1500)
+        b.write(txn.REG_CTRL, txn.CTRL_ENABLE)
+        b.wait_cpl(2)
+    covered(b, "enable_off_after_fetch")
+    b.settle_checks()
+
+
+@case("enable_fetch_slots", 605, "a running SOFT job holds all 16 read bursts (RD_LEAD 0xFFFF, read latency "
+      "300), a doorbell publishes one more descriptor and CTRL is written 0: no fetch after that write's B "
+      "response, and the job runs to the model's bytes once ENABLE is 1", rd_latency=300, backpressure=0,
+      **SOFT_RELEASE)
+def _enable_fetch_slots(b):
+    b.declare_rings()
+    running = b.add_job(Job(op=OP_SOFT, layers=8, qam=[QAM_64] * 8, prb_count=3, prior_info=0.5))
+    later = b.add_job(Job(layers=2, prb_count=1, prb_first=60))
+    b.start()
+    b.setup(rd_lead=0xFFFF)
+    b.submit([running])
+    b.wait_write_beats(4)
+    b.write_desc(1, later)
+    b.next_index = 2
+    # The running job cannot end before ENABLE is 0, so the model takes the
+    # write first and keeps the descriptor pending
+    b.block.write_reg(txn.REG_CTRL, 0)
+    b.doorbell(2)
+    b.fw.append(f"write {txn.REG_CTRL:03x} 0")
+    b.wait_cpl(1)
+    b.delay(3000)
+    for offset in (txn.REG_DESC_HEAD, txn.REG_DESC_TAIL, txn.REG_CPL_HEAD, txn.REG_JOB_COUNT):
+        b.read(offset)
+    b.write(txn.REG_CTRL, txn.CTRL_ENABLE)
+    b.wait_cpl(1)
+    covered(b, "enable_off_fetch_owed")
+    b.settle_checks()
+
+
+@case("qreset_behind_held_b", 606, "a job with reads in progress, IRQ_ENABLE written with its own value and its "
+      "B held 10 to 50 cycles, CTRL.QRESET written right behind it, twice: no read or write issued later than "
+      "two cycles after the CTRL write's AW and W handshakes, then a clean job")
+def _qreset_behind_held_b(b):
+    b.declare_rings()
+    jobs = [b.add_job(Job(layers=4, prb_count=20, prb_first=10 * number)) for number in range(2)]
+    clean = b.add_job(Job(layers=2, prb_count=2, prb_first=200))
+    b.start()
+    b.setup()
+    b.write(txn.REG_IRQ_ENABLE, txn.IRQ_IDLE)
+    for job in jobs:
+        b.next_index = 0
+        b.submit([job])
+        b.wait_write_beats(8)
+        write_held(b, txn.REG_IRQ_ENABLE, txn.IRQ_IDLE, 10, 50)
+        b.write(txn.REG_CTRL, txn.CTRL_ENABLE | txn.CTRL_QRESET)
+        b.wait_idle()
+        b.read(txn.REG_IRQ_STATUS, txn.IRQ_IDLE, txn.IRQ_IDLE)
+        b.write(txn.REG_IRQ_STATUS, txn.IRQ_IDLE)
+        b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    b.next_index = 0
+    b.run([clean])
+    b.settle_checks()
+
+
+@case("qreset_tail_held_b", 607, "a queue reset while a small job's reads wait 300 cycles, IRQ_ENABLE written "
+      "with its own value and its B held 400 cycles, and right behind it DESC_TAIL 3 (CTRL 0x2) or, in a second "
+      "round, CPL_TAIL 1 (CTRL 0x3): both ignored and read back 0, nothing fetched once ENABLE is 1, then a "
+      "clean job", rd_latency=300, backpressure=0)
+def _qreset_tail_held_b(b):
+    b.declare_rings()
+    small = [b.add_job(Job(layers=2, prb_count=2, prb_first=10 * number)) for number in range(2)]
+    clean = b.add_job(Job(layers=2, prb_count=1, prb_first=50))
+    b.start()
+    b.setup()
+    for number, (ctrl, offset, value) in enumerate(((txn.CTRL_QRESET, txn.REG_DESC_TAIL, 3),
+                                                    (txn.CTRL_QRESET | txn.CTRL_ENABLE, txn.REG_CPL_TAIL, 1))):
+        b.next_index = 0
+        b.submit([small[number]])
+        # the fetch of the descriptor is outstanding for 300 cycles, so the reset waits
+        b.delay(60)
+        b.write(txn.REG_CTRL, ctrl)
+        write_held(b, txn.REG_IRQ_ENABLE, 0, 400, 400)
+        b.write(offset, value)
+        b.wait_idle()
+        for register in (offset, txn.REG_DESC_HEAD, txn.REG_CPL_HEAD, txn.REG_CTRL):
+            b.read(register)
+        if not ctrl & txn.CTRL_ENABLE:
+            b.write(txn.REG_CTRL, txn.CTRL_ENABLE)
+        b.delay(2000)
+        for register in (txn.REG_STATUS, txn.REG_DESC_HEAD, txn.REG_DESC_TAIL, txn.REG_CPL_HEAD,
+                         txn.REG_CPL_TAIL, txn.REG_JOB_COUNT):
+            b.read(register)
+        b.write(txn.REG_IRQ_STATUS, txn.IRQ_IDLE)
+        b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    covered(b, "desc_tail_in_qreset")
+    b.next_index = 0
+    b.run([clean])
+    b.settle_checks()
+
+
+@case("w1c_behind_held_b", 608, "IRQ_STATUS.CPL set and enabled, RD_LEAD written with its own value and its B "
+      "held 20 to 60 cycles, the W1C of CPL right behind it: irq low one cycle after the cycle in which the W1C "
+      "takes effect, three times")
+def _w1c_behind_held_b(b):
+    b.declare_rings()
+    jobs = [b.add_job(Job(ant=16, layers=1, prb_count=1, nsym=1, prb_first=number)) for number in range(3)]
+    b.start()
+    b.setup()
+    b.write(txn.REG_IRQ_ENABLE, txn.IRQ_CPL)
+    for job in jobs:
+        b.submit([job])
+        b.wait_cpl(1)
+        write_held(b, txn.REG_RD_LEAD, txn.RD_LEAD_DEFAULT, 20, 60)
+        b.write(txn.REG_IRQ_STATUS, txn.IRQ_CPL)
+        b.read(txn.REG_IRQ_STATUS, 0, txn.IRQ_CPL)
+    covered(b, "irq_fall_checked")
+    b.settle_checks()
+
+
 # GSIC_CASE_RELEASE=1.0.1 writes a case for the other release, so that the
 # RTL of release 1.0.1 can still run the SIC and MMSE cases.
 RELEASE_VARIABLE = "GSIC_CASE_RELEASE"
@@ -3716,3 +3942,4 @@ def main(argv=None):
 
 if __name__ == "__main__":
     sys.exit(main())
+
