@@ -251,7 +251,15 @@ The firmware model
 
 A register write raises AWVALID and WVALID after independent random
 delays of 0 to 3 cycles, and BREADY 0 to 3 cycles after both were taken,
-so that a response can be held off. A read does the same with ARVALID and
+so that a response can be held off. As AXI4-Lite allows, firmware can
+also hold the B response of one write for longer and present the next
+write meanwhile. It does so for ``write_held``, and, when setup.txt has a
+line ``held_b PERCENT LEAST MOST``, for that share of the program's
+``write``, ``write_strb`` and ``doorbell`` lines, with the hold drawn from
+LEAST to MOST cycles on a random stream of its own. One write is held at a
+time, and every command other than a write first takes the held response,
+so that the reads and waits of the program see every earlier write in
+effect and the model's expected values hold. A read does the same with ARVALID and
 RREADY. An access fails the run on a response other than OKAY or on a
 response before its request was taken. Firmware keeps copies of the
 registers it writes, of the completion ring's base, size and tail and of
@@ -265,6 +273,14 @@ Command                                        Action
 ``write OFF VALUE``                            Register write
 ``write_strb OFF VALUE STRB``                  Register write with its own
                                                WSTRB
+``write_held OFF VALUE LEAST MOST``            Register write whose B
+                                               response is held for LEAST
+                                               to MOST cycles while the
+                                               program goes on to its next
+                                               write
+``write_at_once OFF VALUE``                    Register write with AWVALID,
+                                               WVALID and BREADY high from
+                                               its first cycle
 ``read OFF VALUE MASK``                        Register read that fails
                                                unless VALUE shows under MASK
 ``read_keep OFF``, ``read_same OFF``           Remember a register, then fail
@@ -417,19 +433,24 @@ and the firmware model are checked too.
        block has requested and not yet taken are at most the job's window
        W less those 24 beats. In every cycle they are at most W, or 5
        beats at 64 antennas and 4 otherwise where W is smaller. Each
-       burst's kind (y, H or descriptor) comes from its address and the
+       burst's kind (y, H or other) comes from its address and the
        running job's configuration, and W from the job's layers and
        antennas and from RD_LEAD as firmware wrote it on the AXI4-Lite
-       port.
+       port. A beat of a prior or estimate burst is never held, also not
+       in the cycle after a y beat or a two-column H beat is taken, which
+       gsic_prior_checker checks on the ports alone (section Checkers of
+       op SOFT).
    * - Ports of gsic_regs
      - irq rises only after an event of an enabled bit, and within 64
        cycles of it, whatever W1C writes land around it. A read of
        IRQ_STATUS that shows an enabled bit set finds irq high at its R
        beat or one cycle later, and a read that shows the event behind an
-       enabled bit finds irq risen since the event by then. irq is low one
-       cycle after the B response of a write that clears every enabled bit
-       or writes IRQ_ENABLE to 0, and stays low while IRQ_ENABLE is 0. The
-       bounds are set out below.
+       enabled bit finds irq risen since the event by then. A write takes
+       effect in the cycle after the later of its AW and W handshakes,
+       whenever its B response comes, and irq is low one cycle after that
+       for a write that clears every enabled bit or writes IRQ_ENABLE to
+       0. irq stays low while IRQ_ENABLE is 0. The bounds are set out
+       below.
    * - AXI4-Lite slave and AXI4 master together
      - irq rises only after the B response of a completion write whose
        bit is enabled, at a write of IRQ_ENABLE, or during a queue reset.
@@ -442,7 +463,15 @@ and the firmware model are checked too.
        expect.txt) and carries the model's bytes wherever the model knows
        them. A STATUS.IDLE of 1 or a CTRL.QRESET of 0 read after that B
        handshake fails if any of those bursts has not had its B response
-       before the read data is offered.
+       before the read data is offered. No read or write burst has its
+       valid rise later than two cycles after the later of the AW and W
+       handshakes of a CTRL write that sets QRESET, until a DESC_TAIL
+       write is taken with no burst of the block outstanding. A DESC_TAIL
+       write taken while one is outstanding lies inside the queue reset,
+       which ignores it, so a fetch after it fails too. No descriptor fetch
+       has its ARVALID rise after the B handshake of the CTRL write that
+       cleared ENABLE (or after rst_n) until a CTRL write sets ENABLE
+       again.
 
 Note that the reset rule is checked at every clock edge with rst_n low,
 the first one included. Because the registers start random, the outputs
@@ -626,13 +655,14 @@ and LLR writes (B = 24 in place with a 4 KB boundary inside an RE of y
 and after the first prior beat, so that the first sample run crosses it
 and the first prior and estimate bursts are the same burst, and one QPSK
 layer at 16 antennas, where the runs of up to six PRBs share a beat) and
-runs 27 traces. Nine must pass: no error, a prior error, a prior error
+runs 30 traces. Ten must pass: no error, a prior error, a prior error
 with one late burst, the first prior burst ahead of the first estimate
 burst, an estimate error, an H error that cuts at PRB 1 before its
-estimate is read (the last LLR beat of the job reaches into PRB 1), a
-build that reads CAPS.SOFT 0 and runs no SOFT job, a build that reads
+estimate is read (the last LLR beat of the job reaches into PRB 1), a y
+beat that waits a cycle for RREADY, a build that reads CAPS.SOFT 0 and
+runs no SOFT job, a build that reads
 VERSION 0x00010100 and has no estimate read, and a SOFT job passed over
-by the next one. Each of the other 18
+by the next one. Each of the other 20
 breaks one rule and must stop on it: a y burst ahead of its last prior
 burst, a skipped y burst, a prior burst across 4 KB, a beat read twice, a
 skipped beat, a short burst near the end, a SOFT job with no reads, a
@@ -640,10 +670,17 @@ burst past the stream's end, a prior burst after the cut, an ARID of 1, a
 SIC read of its LLR buffer, an estimate burst across 4 KB, the estimate
 of PRB 2 before the H of PRB 0, the runs of a PRB out of order, a missing
 estimate (with the y reads of its PRB left out too), an estimate after
-the cut, a y burst of PRB 2 before its estimate, and an LLR write before
-its PRB's estimate. ``dv/checkers/tests/run.sh soft_port_checker`` runs a legal SOFT
-and SIC sequence and 15 traces that each break one rule of the table
-above.
+the cut, a y burst of PRB 2 before its estimate, an LLR write before
+its PRB's estimate, and a beat of a prior and of an estimate burst that
+waits a cycle for RREADY. ``dv/checkers/tests/run.sh soft_port_checker``
+runs a legal SOFT and SIC sequence and 15 traces that each break one rule
+of the table above. ``dv/checkers/tests/run.sh status_checker`` drives
+the ports of gsic_top with a job, ENABLE cleared around a doorbell with a
+fetch in flight, and two queue resets with a read in flight followed by a
+doorbell, which must pass, and four traces that break one rule each: a
+fetch after the B response of the write that cleared ENABLE, a read and a
+write issued three cycles after the CTRL.QRESET write, and a fetch after
+a DESC_TAIL write taken during the reset.
 
 The irq rise
 ~~~~~~~~~~~~
@@ -932,6 +969,32 @@ names the finding that the case would catch if its fix were missing.
        of 16 antennas, at a read lead of 4,000 with 400-cycle write
        latency and 50% backpressure. rready_window runs the same jobs at a
        read lead of 320, so that R waits with the whole window requested.
+     -
+   * - rready_prior_y_64, r16x4_rready_prior_y, rready_prior_h16
+     - Back-to-back SOFT jobs of 2 PRBs and 12 symbols at RD_LEAD 0xFFFF
+       with a read latency drawn from 10 to 90 cycles and no
+       backpressure, at 64 antennas and on the 16x4 build, so that the y
+       landing FIFO fills with prior and estimate beats behind it, and
+       SOFT jobs at 16 antennas with 2, 5 and 16 layers, where prior and
+       estimate beats follow two-column H beats. Every prior and estimate
+       beat is taken in the first cycle it is presented.
+     -
+   * - enable_fetch_race, enable_fetch_slots
+     - CTRL written 0 at every offset of a window around the prefetch of
+       the second of two descriptors, with AW, W and B each in their first
+       cycle at a fixed read latency of 40, and CTRL written 0 right after
+       a doorbell while a SOFT job holds all 16 read bursts at RD_LEAD
+       0xFFFF and latency 300. No fetch after the B response of the write,
+       and the held jobs give the model's bytes once ENABLE is 1.
+     -
+   * - qreset_behind_held_b, qreset_tail_held_b, w1c_behind_held_b
+     - Register writes taken while firmware holds the B response of the
+       write before them: CTRL.QRESET with reads in progress (no burst
+       issued later than two cycles after its AW and W), DESC_TAIL and
+       CPL_TAIL during a queue reset that waits 300 cycles for a read
+       (both read back 0 and nothing is fetched once ENABLE is 1), and the
+       W1C of IRQ_STATUS.CPL (irq low one cycle after the cycle in which
+       it takes effect)
      -
    * - dr5_ant16_y, dr5_layers3_h
      - Chunks next to 4 KB boundaries at ant = 16 and at layers = 3
@@ -1819,8 +1882,10 @@ rewritten), because the scoreboard takes one expected outcome.
        CTRL are taken in the first cycle in which the flush port of
        gsic_regs reads 0.
    * - CTRL.ENABLE written 0 while a job runs
-     - enable_toggle
-     - DESC_HEAD, CPL_HEAD and JOB_COUNT are read while ENABLE is 0.
+     - enable_toggle, enable_fetch_race, enable_fetch_slots
+     - DESC_HEAD, CPL_HEAD and JOB_COUNT are read while ENABLE is 0, and
+       gsic_status_checker fails a fetch issued after the B response of
+       the write.
    * - A rejected descriptor or a failed fetch behind a running job
      - req_sequence, err_desc_rules, err_fetch
      - Completions are compared in ring order.
@@ -1836,10 +1901,11 @@ rewritten), because the scoreboard takes one expected outcome.
      - qreset_cpl_drain
      - CTRL and IRQ_STATUS are read during and after the drain.
    * - A register write during a queue reset
-     - qreset_cpl_drain, qreset_mid_job
+     - qreset_cpl_drain, qreset_mid_job, qreset_tail_held_b
      - DESC_TAIL and CPL_TAIL keep their values during the drain and read
-       0 after it, RD_LEAD and IRQ_ENABLE take the written value, and an
-       ENABLE of 1 written during the drain starts the next job.
+       0 after it, also when taken behind a held B response, RD_LEAD and
+       IRQ_ENABLE take the written value, and an ENABLE of 1 written
+       during the drain starts the next job.
    * - A DESC_TAIL write while the queue is halted
      - halted_doorbell
      - DESC_TAIL reads the new value, DESC_HEAD, CPL_HEAD and JOB_COUNT do
@@ -1869,7 +1935,13 @@ Random cases
 
 The cases rand_a to rand_e each draw a whole firmware session from their
 seed (dv/model/gsic_model/random_jobs.py), and the model predicts it like
-any directed case. A session holds 3 to 16 valid jobs, as many as keep a
+any directed case. In rand_a to rand_f firmware also holds the B
+response of 30% of the program's plain register writes for 1 to 60
+cycles while it presents the next write (``held_b``, section The firmware
+model). The hold changes only when the writes are taken, never their
+order or the reads after them, so the model's expected values stand. The
+cases kept for one sweep seed run without it, so that they keep the
+timing they were kept for. A session holds 3 to 16 valid jobs, as many as keep a
 run to a few tens of seconds by an estimate of the simulated work, and up
 to two rejected descriptors that each break one rule of the descriptor
 table. Every field of a valid job is drawn inside the specification's
