@@ -983,7 +983,7 @@ names the finding that the case would catch if its fix were missing.
      - CTRL written 0 at every offset of a window around the prefetch of
        the second of two descriptors, with AW, W and B each in their first
        cycle at a fixed read latency of 40, and CTRL written 0 right after
-       a doorbell while a SOFT job holds all 16 read bursts at RD_LEAD
+       a doorbell while a SIC job holds all 16 read bursts at RD_LEAD
        0xFFFF and latency 300. No fetch after the B response of the write,
        and the held jobs give the model's bytes once ENABLE is 1.
      -

@@ -3783,25 +3783,26 @@ def _enable_fetch_race(b):
     b.settle_checks()
 
 
-@case("enable_fetch_slots", 605, "a running SOFT job holds all 16 read bursts (RD_LEAD 0xFFFF, read latency "
-      "300), a doorbell publishes one more descriptor and CTRL is written 0: no fetch after that write's B "
-      "response, and the job runs to the model's bytes once ENABLE is 1", rd_latency=300, backpressure=0,
-      **SOFT_RELEASE)
+@case("enable_fetch_slots", 605, "a running job holds all 16 read bursts (RD_LEAD 0xFFFF, read latency 300), "
+      "a doorbell publishes one more descriptor and CTRL is written 0: no fetch after that write's B response, "
+      "and the job runs to the model's bytes once ENABLE is 1", rd_latency=300, backpressure=0)
 def _enable_fetch_slots(b):
     b.declare_rings()
-    running = b.add_job(Job(op=OP_SOFT, layers=8, qam=[QAM_64] * 8, prb_count=3, prior_info=0.5))
+    running = b.add_job(Job(layers=4, prb_count=3))
     later = b.add_job(Job(layers=2, prb_count=1, prb_first=60))
     b.start()
     b.setup(rd_lead=0xFFFF)
     b.submit([running])
-    b.wait_write_beats(4)
+    # The job's fetch and the first 16 bursts of its reads are answered only
+    # after 300 cycles each, so no read slot frees for a while after this
+    b.delay(450)
     b.write_desc(1, later)
     b.next_index = 2
     # The running job cannot end before ENABLE is 0, so the model takes the
     # write first and keeps the descriptor pending
     b.block.write_reg(txn.REG_CTRL, 0)
-    b.doorbell(2)
-    b.fw.append(f"write {txn.REG_CTRL:03x} 0")
+    write_at_once(b, txn.REG_DESC_TAIL, 2)
+    b.fw.append(f"write_at_once {txn.REG_CTRL:03x} 0")
     b.wait_cpl(1)
     b.delay(3000)
     for offset in (txn.REG_DESC_HEAD, txn.REG_DESC_TAIL, txn.REG_CPL_HEAD, txn.REG_JOB_COUNT):
