@@ -366,9 +366,11 @@ module gsic_rd_checker #(
   else fail($sformatf("gsic_rd: y window above its limit (%0d against %0d)", win, job_window));
 
   // Descriptor fetch
+  // gsic_regs withdraws a request not yet taken when ENABLE goes to 0, and
+  // the issue pick reads the request only in the cycle it takes it
   desc_req_held :
-  assert property (desc_req_valid && !desc_req_ready |=> desc_req_valid && $stable(desc_req_addr))
-  else fail("gsic_rd: descriptor request dropped or changed before it was accepted");
+  assert property (desc_req_valid && !desc_req_ready |=> !desc_req_valid || $stable(desc_req_addr))
+  else fail("gsic_rd: descriptor request changed before it was accepted");
 
   int desc_open;
   always_ff @(posedge clk) begin
