@@ -9,7 +9,8 @@ case also draws the residual variances of its 12 sample REs per layer, and
 the model's estimator (estimate_loads) turns them into IB_j and the loads,
 which set the exponent, lambda' and the weight rows (soft_weights). Two
 corners have the testbench answer the E or the Es command with zero, which
-no PRB without downdates gives, and take the model's stage at that value. The SOFT cases draw from their own generator, so the SIC and MMSE
+no PRB without downdates gives, and take the model's stage at that value. The SOFT cases and the collinear pairs at sigma2' of one LSB (layer
+exponents of 12) draw from generators of their own, so the SIC and MMSE
 cases stay those of release 1.0.1. dv/units/engine_l4 calls main() with a
 smaller MAX_LAYERS. Usage: gen.py BUILD_DIR
 """
@@ -27,6 +28,7 @@ from gsic_model.numerics import (MU_ONE, SINR_MAX, _filter_row, estimate_loads, 
 
 SEED = 20261
 SOFT_SEED = 20262
+COLLINEAR_SEED = 20263
 OP_CODE = {"MMSE": 0, "SIC": 1, "SOFT": 2}
 SIGMA2_ONE = 1 << 30
 SAMPLE_RES = 12
@@ -264,6 +266,32 @@ def soft_cases(rng, max_layers):
     return out
 
 
+def collinear_cases(rng, max_layers):
+    """Two users in one direction, 18 dB apart, the weaker one first, beside
+    Gaussian layers at sigma2' of one LSB. The pivot of the stronger one is
+    clamped, its P diagonal and that of the weaker one grow far past
+    1/sigma2', and the layer exponents reach 12. Channels are drawn until
+    one does, and the same channel then runs as SIC, MMSE and SOFT."""
+    out = []
+    for layers in dict.fromkeys((min(max_layers, 12), max_layers)):
+        if layers < 4:
+            continue
+        scale = 0.125 * 32768 / np.sqrt(2 * layers)
+        for attempt in range(64):
+            h = np.clip(np.rint(rng.normal(size=(64, layers, 2)) * scale), -32768, 32767).astype(np.int64)
+            h[:, layers - 4, :] = h[:, layers - 3, :] >> 3
+            sic = build_case(f"collinear_L{layers}_SIC", h, 1, "SIC", [0] * layers)
+            if max_layers < 12 or max(int(s) for s in sic["pexp"]) >= 12:
+                break
+        else:
+            raise RuntimeError(f"no collinear channel at {layers} layers reaches a layer exponent of 12")
+        out.append(sic)
+        out.append(build_case(f"collinear_L{layers}_MMSE", h, 1, "MMSE", [0] * layers))
+        out.append(build_case(f"collinear_L{layers}_SOFT", h, 1, "SOFT", [0] * layers,
+                              variances(rng, layers, "mixed")))
+    return out
+
+
 def write(path, all_cases):
     with open(path, "w") as f:
         f.write(f"cases {len(all_cases)}\n")
@@ -315,11 +343,13 @@ def main(max_layers=16):
         sys.exit(2)
     os.makedirs(sys.argv[1], exist_ok=True)
     rng = np.random.default_rng(SEED)
-    all_cases = cases(rng, max_layers) + soft_cases(np.random.default_rng(SOFT_SEED), max_layers)
+    all_cases = (cases(rng, max_layers) + soft_cases(np.random.default_rng(SOFT_SEED), max_layers) +
+                 collinear_cases(np.random.default_rng(COLLINEAR_SEED), max_layers))
     write(os.path.join(sys.argv[1], "engine_cases.txt"), all_cases)
     write(os.path.join(sys.argv[1], "engine_budget.txt"),
           [case for case in all_cases if case["name"].startswith("rated_")])
     peak = max(case["peak"] for case in all_cases)
+    top_exponent = max(int(s) for case in all_cases for s in case["pexp"])
     soft = [case for case in all_cases if case["op"] == "SOFT"]
     stages = [st for case in soft for st in case["stages"]]
     flagged = sum(int(st["zero"]) for st in stages)
@@ -329,7 +359,8 @@ def main(max_layers=16):
     top_load = max(int(load) for case in soft for load in case["lamp"])
     print(f"gen.py: {len(all_cases)} engine cases up to {max_layers} layers ({len(soft)} SOFT "
           f"with {flagged} flagged, {e_zero} zero-E and {es_zero} zero-Es stages, {loaded} layers "
-          f"loaded above sigma2', largest lambda' {top_load}), widest P accumulation {peak} bits")
+          f"loaded above sigma2', largest lambda' {top_load}), widest P accumulation {peak} bits, "
+          f"largest layer exponent {top_exponent}")
 
 
 if __name__ == "__main__":
