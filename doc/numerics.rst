@@ -73,7 +73,7 @@ Complex words keep the real part in the low half.
    * - W = L\ :sup:`-1`
      - COEF_W, signed
      - (18, 15) x 2\ :sup:`ew`
-     - W_FRAC = 15, one exponent ew >= 0 per row (WEXP_W = 4).
+     - W_FRAC = 15, one exponent ew per row, 0 to 15 (WEXP_W = 4).
    * - Scaled rows V of W D\ :sup:`-1`
      - COEF_W, signed
      - (18, 14) x 2\ :sup:`ew+2-n`
@@ -81,7 +81,7 @@ Complex words keep the real part in the low half.
    * - Working inverse Q (P working matrix)
      - COEF_W, signed
      - (18, 16) x 2\ :sup:`sa+sb`
-     - P_FRAC = 16, one exponent s per layer (PEXP_W = 5, signed).
+     - P_FRAC = 16, one exponent s per layer, 0 to 25 (PEXP_W = 6, signed).
    * - Reciprocal mantissa
      - 17 bits unsigned
      - (17, 16)
@@ -285,19 +285,27 @@ saturate there. L therefore carries a column exponent and W a row exponent.
 
 Inversion, row by row. The terms of row i are rounded onto a grid of
 2\ :sup:`-19`, summed exactly, and the row is then normalized to its
-largest entry with the exponent ew[i] (never below zero)::
+largest entry with the exponent ew[i], which is clamped to the 4-bit
+field WEXP_W (0 to 15)::
 
     acc[c] = sum over m = c .. i-1 of rnd(Lm[i][m] * Wm[m][c], xl[m] - ew[m] - 4)
                                                             c < i
     acc[i] = -2^19
     top    = max over c <= i of max(|Re acc[c]|, |Im acc[c]|)
-    ew[i]  = max(0, bitlen(top) - 21)
+    ew[i]  = min(15, max(0, bitlen(top) - 21))
     Wm[i][c] = sat(rnd(-acc[c], 4 + ew[i]), 18)             c <= i
 
 Row i of W = L\ :sup:`-1` is Wm[i][c] * 2\ :sup:`ew[i] - 15`, so a row
 with ew[i] = 0 has the plain (18, 15) format and the unit diagonal
-2\ :sup:`15`. The scaled rows carry 1/d[k] with the exponent of its
-reciprocal::
+2\ :sup:`15`, and every row keeps its diagonal 2\ :sup:`15 - ew[i]`
+exactly. A row whose top reaches 2\ :sup:`36` gets ew[i] = 15, and its
+largest entries saturate. The shifts stay in fixed ranges because every pivot d[j] lies
+in [1, 2\ :sup:`17` - 1], so nD[j] lies in [1, 17], sl[j] in [0, 17] and
+xl[j] in [0, 33]. The shift of a W term, xl[m] - ew[m] - 4, lies in
+[-19, 29], every term is below 2\ :sup:`54` in magnitude (a product of
+two 18-bit parts is below 2\ :sup:`35`), and every acc[c] is below
+2\ :sup:`58`, so the sums are exact. The scaled rows carry 1/d[k] with the
+exponent of its reciprocal::
 
     V[k][b] = sat(rnd(Wm[k][b] * RD[k], 17), 18)     b <= k
     (the value of W[k][b] / d[k] is V[k][b] * 2^(ew[k] + 2 - nD[k]))
@@ -308,17 +316,18 @@ inverse Q keeps one exponent s[a] per layer and stores
 P[a][b] = Q[a][b] * 2\ :sup:`s[a] + s[b] - 16`. Because P is positive
 definite, ``abs(P[a][b]) <= sqrt(P[a][a] P[b][b])``, so every entry of Q
 is at most one in magnitude once the diagonals are normalized. The
-exponents come from a diagonal pass. Then each entry of the upper triangle
-is accumulated with four guard bits and rounded once, and the lower
-triangle is its mirror::
+exponents come from a diagonal pass, whose sum is capped at
+T_CAP = 2\ :sup:`63` - 1. Then each entry of the upper triangle is
+accumulated with four guard bits and rounded once, and the lower triangle
+is its mirror. Each term of the accumulation is saturated to 64 bits::
 
-    T[a] = sum over k = a .. L-1 of
-               rnd(Re(conj(Wm[k][a]) * V[k][a]), nD[k] - 2 ew[k])
-    s[a] = floor((bitlen(T[a]) - 12) / 2)               (-1 <= s[a] <= 9)
+    T[a] = min(T_CAP, sum over k = a .. L-1 of
+               rnd(Re(conj(Wm[k][a]) * V[k][a]), nD[k] - 2 ew[k]))
+    s[a] = floor((bitlen(T[a]) - 12) / 2)               (0 <= s[a] <= 25)
 
     sh[k][a][b] = nD[k] - 2 ew[k] + s[a] + s[b] - 3
     Q[a][b] = sat(rnd(sum over k = b .. L-1 of
-                      rnd(conj(Wm[k][a]) * V[k][b], sh[k][a][b] - 4), 4), 18)
+                      sat(rnd(conj(Wm[k][a]) * V[k][b], sh[k][a][b] - 4), 64), 4), 18)
                                                             a <= b
     Q[b][a] = conj(Q[a][b])
 
@@ -326,14 +335,32 @@ T[a] approximates P[a][a] in units of 2\ :sup:`-13`, and the exponent puts
 Q[a][a] in [0.25, 1.0). The diagonal Q[a][a] keeps its real part. Row a of
 the accumulation takes one row operation per k, with scalar conj(Wm[k][a]),
 row V[k] and a shift per lane. The inner rounding makes the sum independent
-of the order of k. By the bound above its partial sums stay near
-2\ :sup:`21`. They never exceeded 21 bits (signed) in the accuracy,
-corner-case and correlated-channel runs, and the W accumulation needed at
-most 26 bits there. No make target reports these two widths, which the
-model's trace holds as ``P_acc_peak_bits`` and ``W_acc_peak_bits``, except
-that ``make unit-engine`` prints the widest P accumulation of its own
-cases (21 bits). Lane accumulators of 24 and 28 bits leave margin. Every
-product in the engine is at most 18 x 18 bits.
+of the order of k.
+
+The ranges that bound these formulas are these. The shift of a T term,
+nD[k] - 2 ew[k], lies in [-29, 17]. A T term is never negative (the parts
+of V[k][a] have the signs of those of Wm[k][a], because RD[k] is
+positive) and is below 2\ :sup:`64`, so the cap gives the exact sum
+whenever the sum is below T_CAP, and T_CAP otherwise. The term of k = a
+alone is at least 2\ :sup:`12` (its Wm is 2\ :sup:`15 - ew[a]`, and
+nD[a] is at most 17), so bitlen(T[a]) lies in [13, 63] and s[a] in
+[0, 25]. Then sh lies in [-32, 64], and the shift of a Q term in
+[-36, 60]. A saturated term is at most 2\ :sup:`63` - 1 in magnitude, so
+a sum of at most 16 terms is below 2\ :sup:`67` and exact in the 68-bit
+lane accumulator (ENG_ACC_W), which also holds every W sum and every T
+sum before its cap. The cap and the saturation of a Q term give a PRB
+with a pivot cascade (section Special cases) bounded values that the
+model reproduces, and neither acted on any PRB without a cascade that we
+ran.
+In the accuracy, corner-case and correlated-channel runs the partial sums
+of Q never exceeded 21 bits (signed) and the W sums 26 bits. Collinear
+pairs of the kind that section Special cases describes, without a
+cascade, reached T[a] of 2\ :sup:`58` (s[a] = 23), ew of 13, sh from
+-14 to 49, W sums of 34 bits and Q sums of 20 bits, well inside every
+bound above. No make target reports the two sum widths, which the model's
+trace holds as ``P_acc_peak_bits`` and ``W_acc_peak_bits``, except that
+``make unit-engine`` prints the widest P accumulation of its own cases
+(21 bits). Every product in the engine is at most 18 x 18 bits.
 
 The upper triangle of A and the strict lower triangle of L share one 16 x 16
 working matrix, and so do the upper triangle of Q and W. Once the last row
@@ -351,20 +378,24 @@ layers.
 
 **Selection.** In SIC mode stage t detects the remaining layer k with the
 smallest diagonal of P, compared exactly as the integer
-max(Q[a][a], 0) * 2\ :sup:`2 s[a] + 2` (a 37-bit compare). On a tie the
+max(Q[a][a], 0) * 2\ :sup:`2 s[a] + 2`, which is below 2\ :sup:`69` for s[a]
+in [0, 25]. On a tie the
 lowest layer index wins. pi(t) = k.
 
-**Stage scalars.** With Qc = max(Q[k][k], 0)::
+**Stage scalars.** With Qc = max(Q[k][k], 0) and the shift
+eS[k] = max(-17, 15 - 2 s[k]), which lies in [-17, 15]::
 
-    E      = satu(rnd(sigma2' * Qc, 15 - 2 s[k]), 0, 2^17)   (18, 17)
+    E      = satu(rnd(sigma2' * Qc, eS[k]), 0, 2^17)          (18, 17)
     mu     = 2^17 - E                                          (18, 17)
     (RE, nE) = recip(E)
     SINR   = satu(rnd(RE, nE - 6) - 32, 0, 2^16 - 1)          (16, 5)
 
 E is sigma2' p_kk (with p_kk = Qc * 2\ :sup:`2 s[k] - 16`), mu = 1 - E is
-the bias and SINR = 1/E - 1 is the post-detection SINR. When E is zero the
-reciprocal saturates and the SINR code is simply the largest one. That is
-not a failure and it does not set the zero flag.
+the bias and SINR = 1/E - 1 is the post-detection SINR. The clamp of the
+shift changes no E, because a nonzero product shifted left by 17 bits
+already reaches the bound 2\ :sup:`17`. When E is zero the reciprocal
+saturates and the SINR code is simply the largest one. That is not a
+failure and it does not set the zero flag.
 
 **Filter row.** The row of stage t is sqrt(N)/mu times row k of P, where N
 belongs to layer k. It is formed on the remaining layers b and stored as
@@ -377,6 +408,11 @@ belongs to layer k. It is formed on the remaining layers b and stored as
     Erow     = max over those b of e[b]
     F[b]     = sat(rnd(X[b], Erow - 17 - s[b]), 18)
     est_shift = 37 + nM - Erow - s[k]
+
+gm is below 2\ :sup:`17` and X[b] below 2\ :sup:`34`, so e[b] and Erow
+lie in [1, 59], the shift of F[b] in [-16, 42] for every X[b] != 0 (the
+others give F[b] = 0 whatever the shift), and est_shift before the flag
+and the clamp below in [-46, 54].
 
 The zero flag of the stage is set when mu is zero or 1/mu overflows, which
 is when est_shift comes out negative (the scaled row exceeds the range of
@@ -567,10 +603,33 @@ capped at the first one's and both layers leave LLRs near zero (about 2
 natural-log units for QPSK). This holds down to sigma2' of one LSB, where
 the second pivot is two LSBs. If a stage of such a pair is ever flagged, its
 LLR SINR of zero becomes the cap of the other layer, and both give zero
-LLRs. The other layers of the PRB keep their own exponents and are not
-affected. Note that exactly equal P diagonals in exact arithmetic need not
+LLRs. Note that exactly equal P diagonals in exact arithmetic need not
 tie in fixed point for a singular matrix, because the factorization treats
 the layers in index order.
+
+Users in one direction. Two users whose channels differ only by a gain
+(one channel an arithmetic right shift of the other, 18 dB apart, say),
+at sigma2' of a few LSB, make the pivot of the later of the two in index
+order a few LSB in exact arithmetic. Rounding can take it below sigma2',
+and the clamp then sets it to sigma2'. The rows of W that depend on it
+grow far beyond those of the exact inverse, and so does the P diagonal of
+the earlier user of the pair, far past 1/sigma2'. With the weaker user
+first, on 64 antennas at sigma2 of 1 to 1000 codes, we have seen T[a] of
+that layer up to 2\ :sup:`58` and s[a] up to 23.
+As long as no update of A saturates, the other layers still get the
+transmitted sign on every QPSK LLR and keep the values that the formulas
+of section Inverse engine give them, bit for bit, because no bound of
+that section acts.
+
+Pivot cascade. If the grown column of L makes an update of A saturate at
+18 bits, the later pivots of the PRB can be clamped too, each one
+growing the next rows of L and W further (a pivot cascade). One PRB of
+1,600 drawn as above cascaded. There ew reaches its clamp of 15 and the
+rows of W saturate, T[a] reaches T_CAP and s[a] its bound of 25, and Q
+terms saturate. The values stay bounded and deterministic, and the model
+reproduces them bit for bit, but every layer of such a PRB may be wrong:
+its P, its order, its SINR and its LLRs can be far from those of the
+exact inverse, in the pair and in every other layer.
 
 Zero channel. A layer whose channel is all zero has G' = 0 in its row and
 column, so its diagonal of A is sigma2', its P diagonal is 1/sigma2', it is
@@ -584,8 +643,9 @@ Ties. Equal keys pick the lowest layer index, for example every stage of an
 all-zero channel, or equal-power channels on disjoint antennas.
 
 Saturation. No stored value wraps. Every store saturates symmetrically as
-written, and the clamps on sigma2', the pivots, E and the SINR keep every
-shift inside its range. The only reciprocal input that can be zero is E,
+written, no sum of the engine passes its lane accumulator, and the clamps
+on sigma2', the pivots, ew, T, E and the SINR keep every shift inside the
+range given with its formula. The only reciprocal input that can be zero is E,
 when a downdated diagonal rounds to zero in its layer's exponent (two
 identical layers beside a third, top-level case ident_l3_recip_sat), and
 the SINR rule above covers it.
@@ -1285,13 +1345,15 @@ in exact arithmetic. The inverse Q then stands for (G + diag(lambda))\
 are MMSE stages (section Ordering and stages) with the load of the
 stage's own layer in E, and one more product for the SINR::
 
-    E      = satu(rnd(lambda'_k * Qc, 15 - 2 s[k]), 0, 2^17)     (18, 17)
+    E      = satu(rnd(lambda'_k * Qc, eS[k]), 0, 2^17)           (18, 17)
     mu     = 2^17 - E
-    Es     = satu(rnd(sigma2' * Qc, 15 - 2 s[k]), 0, 2^17)       (18, 17)
+    Es     = satu(rnd(sigma2' * Qc, eS[k]), 0, 2^17)             (18, 17)
     (RS, nS) = recip(Es)
     SINR   = satu(rnd(RS, nS - 6) - rnd(IB_k, 5), 0, 2^16 - 1)   (16, 5)
 
-E is lambda_k Q_kk and Es is sigma2 Q_kk. The filter row, est_shift, the
+E is lambda_k Q_kk and Es is sigma2 Q_kk, and eS[k] = max(-17,
+15 - 2 s[k]) is the clamped shift of section Ordering and stages, which
+changes no result. The filter row, est_shift, the
 zero flag and ISNR follow section Ordering and stages and section
 Estimate and correction from this mu. SINR_k = mu_k / (sigma2 Q_kk) =
 1 / Es - lambda_k / sigma2, and IB_k / 1024 stands for lambda_k / sigma2.
@@ -1315,7 +1377,7 @@ Es is zero, or which has no other layer (L = 1) gets wm = 0 and we = 0.
 The weights use the reciprocals of mu and Es of the stage and the
 estimates IB_j of the PRB::
 
-    A_j  = sat(rnd(sigma2' * Q[k][j], 15 - s[k] - s[j]), 18)   per part
+    A_j  = sat(rnd(sigma2' * Q[k][j], max(-17, 15 - s[k] - s[j])), 18)   per part
     g_j  = bitlen(max(|Re A_j|, |Im A_j|)) - 8
     S_j  = min(255, rnd(|Re A_j|, g_j))^2 + min(255, rnd(|Im A_j|, g_j))^2
     s_j  = bitlen(S_j) - 8
@@ -1334,7 +1396,9 @@ estimates IB_j of the PRB::
     we_j = satu(c_j + 8 - bitlen(T_j), 0, 15)
     wm_j = min(255, rnd(T_j, c_j - we_j))
 
-and w_kj = wm_j 2\ :sup:`WGT_OFF - 8 - we_j` with WGT_OFF = 6. A_j is
+and w_kj = wm_j 2\ :sup:`WGT_OFF - 8 - we_j` with WGT_OFF = 6. The shift of
+A_j lies in [-17, 15], and its clamp changes no A_j, because a nonzero
+part shifted left by 17 bits already saturates. A_j is
 sigma2 Q_kj at the (18, 17) scale of E, so the squared magnitude of A_j is
 S8_j 2\ :sup:`s_j + 2 g_j - 34`. C8_j 2\ :sup:`cq_j + 2 eb_j - 20` is
 (1 / vbar_j)\ :sup:`2`, the column factor lambda_j\ :sup:`2` /
