@@ -371,13 +371,31 @@ the pre- and post-adders, so a conjugate costs no extra adder.
      - post-adds, and the lane's shift (the command's shift, plus or
        minus the lane's layer exponent, or the dynamic shift)
    * - S5
-     - barrel shift by shift - 1 to the right, or to the left
+     - barrel shift by shift - 1 to the right, or to the left with the
+       term saturated to 64 bits
    * - S6
      - round half up, then subtract from the destination or add to the
-       accumulator
+       68-bit accumulator
    * - S7
      - saturate to 18 bits or finalize the accumulator, then write the
        matrix, the scalar vector SV or the diagonal register, and answer
+
+The widths of the lane follow the bounds of the numerics specification
+(section Inverse engine). A term is saturated to 64 bits (ENG_TERM_W) and
+the accumulators hold 68 (ENG_ACC_W), so 16 terms never wrap. In S5 a
+left shift sets the term to plus or minus 2\ :sup:`63` - 1 when a bit of
+the product's magnitude at position 63 - shift or above is set, which is
+a mask compare beside the shifter, and amounts past 63 are clamped, which
+changes no result. A right shift never saturates. The S6 rounding adds
+the bit shifted out last to the half, so no incrementer runs ahead of
+the accumulator's adder. A snapshot holds a W sum, which stays below
+2\ :sup:`58`, so the snapshot registers and the S4 re-entry are 59 bits
+wide. The T sum is never negative, and the layer exponent takes the bit
+length of min(T_CAP, T) as 63 whenever a bit at 63 or above is set. The
+bit lengths that leave the lane in S7 (the snapshot's and the last
+term's) are formed from registers and selected at the end, so the FINAL
+input only drives a 6-bit select. ew is clamped to 15 where it is
+recorded, beside the dynamic shift of the W write.
 
 An operation issued in cycle c writes at the end of cycle c + 7. The issue
 stage holds an operation while an older one in S1 to S7 will still write
@@ -503,7 +521,12 @@ repeats for each stage:
 
 1. A pipelined tree of 16 to 1 compares picks the smallest key
    max(Q[a][a], 0) 2\ :sup:`2 s[a] + 2` of the remaining layers, lowest
-   index on ties, and 1/Q[k][k] is requested at once.
+   index on ties, and 1/Q[k][k] is requested at once. The key reaches 69
+   bits, so the tree compares it as the pair of its bit length
+   (bitlen(Qc) + 2 s[a] + 2, 7 bits) and Qc normalized to its top bit
+   (17 bits), with zero for Qc = 0. Two keys of one bit length have their
+   top bits at one place, so the 24-bit pair compares exactly as the
+   integers do.
 2. Row k is loaded into HV, and C[a] = conj(Q[k][a]) RQ is written into SV.
 3. The diagonal operation updates DG for the other remaining layers and
    returns the new diagonals, so the next tree starts at once and the
@@ -513,8 +536,9 @@ repeats for each stage:
    CSD shift-adds in gsic_order.
 
 A filter unit (gsic_order_filter) follows the chain stage by stage. Its
-front half asks the engine for E = sigma2' Q[k][k] and requests 1/E and
-1/mu. Its back half forms the SINR and gm = rnd(RM sqrt(N), 16) (a CSD
+front half asks the engine for E = sigma2' Q[k][k], with the shift
+15 - 2 s[k] clamped at -17 so that the wide response stays below
+2\ :sup:`51`, and requests 1/E and 1/mu. Its back half forms the SINR and gm = rnd(RM sqrt(N), 16) (a CSD
 product), probes the bit lengths of gm times row k, parks the scaled filter
 row in row k and writes the stage scalars. The front runs up to two stages
 ahead of the back. In MMSE mode the order is the identity and only the
@@ -631,7 +655,7 @@ drops everything in flight.
 A response carries the echoed opcode in bits 3:0 and its data from bit 4
 on: 16 words of 36 bits, 16 bit lengths of 6 bits, a 56-bit wide value,
 one Gram entry, or 16 diagonals of 18 bits followed by 16 layer exponents
-of 5 bits.
+of 6 bits.
 
 Timing
 ~~~~~~
@@ -681,11 +705,14 @@ channels at small and typical sigma2', a zero channel, all-zero channels at
 1 and 16 layers and exact ties, with random stalls on the command port, a
 third reciprocal user and a flush in the middle of every tenth inverse.
 ``make unit-engine_l4`` runs the same testbench on a MAX_LAYERS = 4 build
-with the cases of up to 4 layers. ``make unit-recip`` checks every 18-bit
+with the cases of up to 4 layers, and ``make unit-engine_cascade`` on three
+PRBs with a pivot cascade (SIC, MMSE and SOFT on one 64 x 16 channel),
+where T reaches its cap and the layer exponents their bound of 25. ``make unit-recip`` checks every 18-bit
 input of gsic_recip against the model. The bound checkers assert the
 handshakes and queues of the three units, an independent model of the
-read-after-write interlock, that no accumulator or left shift loses a bit,
-and that every stage takes the smallest remaining diagonal.
+read-after-write interlock, that no accumulator wraps, that every term
+stays in its symmetric range and every snapshot in its 59 bits, and that
+every stage takes the smallest remaining diagonal.
 
 The stage loop
 --------------

@@ -177,7 +177,7 @@ localparam COEF_W = 18;
 localparam W_FRAC = 15;
 localparam V_FRAC = 14;
 localparam P_FRAC = 16;
-localparam PEXP_W = 5;
+localparam PEXP_W = 6;
 localparam WEXP_W = 4;
 localparam W_GRID_FRAC = 19;
 localparam P_GUARD = 4;
@@ -236,7 +236,7 @@ localparam RECIP_USERS = 3;
 localparam RECIP_IN_W = 18;
 localparam RECIP_OUT_W = 17;
 localparam RECIP_EXP_W = 5;
-localparam ENG_PEXP_W = 5;
+localparam ENG_PEXP_W = 6;
 
 // Engine command word
 localparam ENG_OP_LSB = 0;
@@ -320,6 +320,10 @@ localparam ENG_RSP_DATA_LSB = 4;
 localparam ENG_RSP_S_LSB = 4 + ENG_LANES * COEF_W;
 localparam ENG_BITLEN_W = 6;
 localparam ENG_WIDE_W = 56;
+localparam ENG_TERM_W = 64;
+localparam ENG_ACC_W = 68;
+localparam ENG_WEXP_MAX = 15;
+localparam ENG_TEXP_BITS_MAX = 63;
 
 // Op SOFT: priors, soft symbols, weights and the group scale
 localparam CAPS_SOFT_BIT = 16;

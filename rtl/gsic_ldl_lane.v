@@ -92,21 +92,26 @@ module gsic_ldl_lane (
 
   localparam PRE_W = COEF_W + 1;
   localparam PROD_W = COEF_W + PRE_W;
-  localparam POST_W = PROD_W + 1;
-  localparam LEFT_MAX = 31;
-  localparam WIDE_W = ENG_WIDE_W;
-  localparam LANE_ACC_W = 36;
+  // A snapshot holds a W sum, which stays below 2^58 (numerics, Inverse engine)
+  localparam SNAP_W = 59;
+  localparam POST_W = SNAP_W;
+  localparam TERM_W = ENG_TERM_W;
+  localparam RESULT_W = TERM_W + 1;
+  localparam LANE_ACC_W = ENG_ACC_W;
+  localparam AMOUNT_W = 6;
   localparam SH_W = ENG_SHIFT_W + 2;
   localparam signed [COEF_W-1:0] SAT_POS = (1 <<< (COEF_W - 1)) - 1;
   localparam signed [COEF_W-1:0] SAT_NEG = -((1 <<< (COEF_W - 1)) - 1);
+  localparam signed [TERM_W-1:0] TERM_POS = {1'b0, {(TERM_W - 1) {1'b1}}};
+  localparam signed [TERM_W-1:0] TERM_NEG = {1'b1, {(TERM_W - 2) {1'b0}}, 1'b1};
   localparam [COEF_W-1:0] UNIT = 18'd32768;
 
   function [COEF_W-1:0] sat_coef;
-    input signed [WIDE_W-1:0] value;
+    input signed [LANE_ACC_W-1:0] value;
     begin
-      if (value > $signed({{(WIDE_W - COEF_W) {1'b0}}, SAT_POS})) begin
+      if (value > $signed({{(LANE_ACC_W - COEF_W) {1'b0}}, SAT_POS})) begin
         sat_coef = SAT_POS;
-      end else if (value < $signed({{(WIDE_W - COEF_W) {1'b1}}, SAT_NEG})) begin
+      end else if (value < $signed({{(LANE_ACC_W - COEF_W) {1'b1}}, SAT_NEG})) begin
         sat_coef = SAT_NEG;
       end else begin
         sat_coef = value[COEF_W-1:0];
@@ -115,13 +120,28 @@ module gsic_ldl_lane (
   endfunction
 
   function [ENG_BITLEN_W-1:0] bit_length;
-    input [WIDE_W-1:0] value;
+    input [TERM_W-1:0] value;
     integer i;
     begin
       bit_length = {ENG_BITLEN_W{1'b0}};
-      for (i = 0; i < WIDE_W; i = i + 1) begin
+      for (i = 0; i < TERM_W; i = i + 1) begin
         if (value[i]) begin
           bit_length = i[ENG_BITLEN_W-1:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Does x << amount leave the term range, |x| >= 2^(TERM_W - 1 - amount)?
+  function left_overflow;
+    input [POST_W-1:0] magnitude;
+    input [AMOUNT_W-1:0] amount;
+    integer i;
+    begin
+      left_overflow = 1'b0;
+      for (i = 0; i < POST_W; i = i + 1) begin
+        if (magnitude[i] && ({{(32 - AMOUNT_W) {1'b0}}, amount} >= TERM_W - 1 - i)) begin
+          left_overflow = 1'b1;
         end
       end
     end
@@ -208,9 +228,9 @@ module gsic_ldl_lane (
   end
 
   // S4: post-adds and the lane's shift
-  wire signed [POST_W-1:0] t1_ext = {t1_reg[PROD_W-1], t1_reg};
-  wire signed [POST_W-1:0] t2_ext = {t2_reg[PROD_W-1], t2_reg};
-  wire signed [POST_W-1:0] t3_ext = {t3_reg[PROD_W-1], t3_reg};
+  wire signed [POST_W-1:0] t1_ext = {{(POST_W - PROD_W) {t1_reg[PROD_W-1]}}, t1_reg};
+  wire signed [POST_W-1:0] t2_ext = {{(POST_W - PROD_W) {t2_reg[PROD_W-1]}}, t2_reg};
+  wire signed [POST_W-1:0] t3_ext = {{(POST_W - PROD_W) {t3_reg[PROD_W-1]}}, t3_reg};
   wire signed [SH_W-1:0] pexp_ext = {{(SH_W - ENG_PEXP_W) {s4_pexp[ENG_PEXP_W-1]}}, s4_pexp};
   wire signed [SH_W-1:0] base_ext = {{(SH_W - ENG_SHIFT_W) {s4_shift[ENG_SHIFT_W-1]}}, s4_shift};
   wire signed [SH_W-1:0] dyn_ext = {
@@ -224,19 +244,13 @@ module gsic_ldl_lane (
   reg signed [COEF_W-1:0] dest_im_s5_reg;
 
   // The snapshot of a finished accumulator re-enters here, negated
-  reg signed [LANE_ACC_W-1:0] snap_re_reg;
-  reg signed [LANE_ACC_W-1:0] snap_im_reg;
-  wire signed [POST_W-1:0] snap_re_ext = {
-    {(POST_W - LANE_ACC_W) {snap_re_reg[LANE_ACC_W-1]}}, snap_re_reg
-  };
-  wire signed [POST_W-1:0] snap_im_ext = {
-    {(POST_W - LANE_ACC_W) {snap_im_reg[LANE_ACC_W-1]}}, snap_im_reg
-  };
+  reg signed [SNAP_W-1:0] snap_re_reg;
+  reg signed [SNAP_W-1:0] snap_im_reg;
 
   always @(posedge clk) begin
     if (s4_snap_neg) begin
-      prod_re_reg <= -snap_re_ext;
-      prod_im_reg <= -snap_im_ext;
+      prod_re_reg <= -snap_re_reg;
+      prod_im_reg <= -snap_im_reg;
     end else begin
       prod_re_reg <= s4_x_conj ? t1_ext + t3_ext : t1_ext - t3_ext;
       prod_im_reg <= t1_ext + t2_ext;
@@ -252,28 +266,36 @@ module gsic_ldl_lane (
   end
 
   // S5: bit length of the exact product for the lane maximum
-  wire [WIDE_W-1:0] prod_magnitude = {
-    {(WIDE_W - POST_W) {1'b0}},
-    (prod_re_reg[POST_W-1] ? -prod_re_reg : prod_re_reg) |
-                                   (prod_im_reg[POST_W-1] ? -prod_im_reg : prod_im_reg)
+  wire [POST_W-1:0] prod_re_magnitude = prod_re_reg[POST_W-1] ? -prod_re_reg : prod_re_reg;
+  wire [POST_W-1:0] prod_im_magnitude = prod_im_reg[POST_W-1] ? -prod_im_reg : prod_im_reg;
+  wire [TERM_W-1:0] prod_magnitude = {
+    {(TERM_W - POST_W) {1'b0}}, prod_re_magnitude | prod_im_magnitude
   };
 
   assign s5_bitlen = bit_length(prod_magnitude);
 
-  // S5: shift, right by shift-1 (rounded in S6) or left by -shift
-  wire signed [WIDE_W-1:0] prod_re_wide = {
-    {(WIDE_W - POST_W) {prod_re_reg[POST_W-1]}}, prod_re_reg
+  // S5: shift, right by shift-1 (rounded in S6) or left by -shift. A left
+  // shift saturates the term to TERM_W bits, and amounts past the term
+  // width are clamped, which changes no result.
+  wire signed [TERM_W-1:0] prod_re_wide = {
+    {(TERM_W - POST_W) {prod_re_reg[POST_W-1]}}, prod_re_reg
   };
-  wire signed [WIDE_W-1:0] prod_im_wide = {
-    {(WIDE_W - POST_W) {prod_im_reg[POST_W-1]}}, prod_im_reg
+  wire signed [TERM_W-1:0] prod_im_wide = {
+    {(TERM_W - POST_W) {prod_im_reg[POST_W-1]}}, prod_im_reg
   };
+  localparam signed [SH_W-1:0] AMOUNT_TOP = (1 <<< AMOUNT_W) - 1;
   wire shift_right = (shift_reg > 0);
-  wire [SH_W-1:0] right_amount = shift_reg - 1'b1;
-  wire [SH_W-1:0] left_raw = -shift_reg;
-  wire [4:0] left_amount = (left_raw > LEFT_MAX) ? LEFT_MAX[4:0] : left_raw[4:0];
+  wire signed [SH_W-1:0] right_raw = shift_reg - 1'b1;
+  wire signed [SH_W-1:0] left_raw = -shift_reg;
+  wire [AMOUNT_W-1:0] right_amount = (right_raw > AMOUNT_TOP) ?
+      AMOUNT_TOP[AMOUNT_W-1:0] : right_raw[AMOUNT_W-1:0];
+  wire [AMOUNT_W-1:0] left_amount = (left_raw > AMOUNT_TOP) ?
+      AMOUNT_TOP[AMOUNT_W-1:0] : left_raw[AMOUNT_W-1:0];
+  wire left_over_re = left_overflow(prod_re_magnitude, left_amount);
+  wire left_over_im = left_overflow(prod_im_magnitude, left_amount);
 
-  reg signed [WIDE_W-1:0] shifted_re_reg;
-  reg signed [WIDE_W-1:0] shifted_im_reg;
+  reg signed [TERM_W-1:0] shifted_re_reg;
+  reg signed [TERM_W-1:0] shifted_im_reg;
   reg round_reg;
   reg signed [COEF_W-1:0] dest_re_s6_reg;
   reg signed [COEF_W-1:0] dest_im_s6_reg;
@@ -283,83 +305,120 @@ module gsic_ldl_lane (
       shifted_re_reg <= prod_re_wide >>> right_amount;
       shifted_im_reg <= prod_im_wide >>> right_amount;
     end else begin
-      shifted_re_reg <= prod_re_wide <<< left_amount;
-      shifted_im_reg <= prod_im_wide <<< left_amount;
+      if (left_over_re) begin
+        shifted_re_reg <= prod_re_reg[POST_W-1] ? TERM_NEG : TERM_POS;
+      end else begin
+        shifted_re_reg <= prod_re_wide <<< left_amount;
+      end
+      if (left_over_im) begin
+        shifted_im_reg <= prod_im_reg[POST_W-1] ? TERM_NEG : TERM_POS;
+      end else begin
+        shifted_im_reg <= prod_im_wide <<< left_amount;
+      end
     end
     round_reg      <= shift_right;
     dest_re_s6_reg <= dest_re_s5_reg;
     dest_im_s6_reg <= dest_im_s5_reg;
   end
 
-  // S6: round half up, then combine
-  localparam signed [WIDE_W-1:0] ROUND_ONE = 1;
-  wire signed [WIDE_W-1:0] rounded_re = round_reg ? (shifted_re_reg + ROUND_ONE) >>> 1 : shifted_re_reg;
-  wire signed [WIDE_W-1:0] rounded_im = round_reg ? (shifted_im_reg + ROUND_ONE) >>> 1 : shifted_im_reg;
-  wire signed [WIDE_W-1:0] dest_re_wide = {
-    {(WIDE_W - COEF_W) {dest_re_s6_reg[COEF_W-1]}}, dest_re_s6_reg
+  // S6: round half up, then combine. Rounding adds the bit shifted out last,
+  // so no carry chain runs ahead of the combine.
+  wire signed [TERM_W-1:0] half_re = shifted_re_reg >>> 1;
+  wire signed [TERM_W-1:0] half_im = shifted_im_reg >>> 1;
+  wire signed [TERM_W-1:0] rounded_re = round_reg ? half_re + $signed(
+      {{(TERM_W - 1) {1'b0}}, shifted_re_reg[0]}
+  ) : shifted_re_reg;
+  wire signed [TERM_W-1:0] rounded_im = round_reg ? half_im + $signed(
+      {{(TERM_W - 1) {1'b0}}, shifted_im_reg[0]}
+  ) : shifted_im_reg;
+  wire signed [RESULT_W-1:0] rounded_re_ext = {rounded_re[TERM_W-1], rounded_re};
+  wire signed [RESULT_W-1:0] rounded_im_ext = {rounded_im[TERM_W-1], rounded_im};
+  wire signed [RESULT_W-1:0] dest_re_ext = {
+    {(RESULT_W - COEF_W) {dest_re_s6_reg[COEF_W-1]}}, dest_re_s6_reg
   };
-  wire signed [WIDE_W-1:0] dest_im_wide = {
-    {(WIDE_W - COEF_W) {dest_im_s6_reg[COEF_W-1]}}, dest_im_s6_reg
+  wire signed [RESULT_W-1:0] dest_im_ext = {
+    {(RESULT_W - COEF_W) {dest_im_s6_reg[COEF_W-1]}}, dest_im_s6_reg
   };
-  wire signed [WIDE_W-1:0] negated_re = -rounded_re;
-  wire signed [WIDE_W-1:0] negated_im = -rounded_im;
+  wire signed [TERM_W-1:0] negated_re = -rounded_re;
+  wire signed [TERM_W-1:0] negated_im = -rounded_im;
+  wire signed [LANE_ACC_W-1:0] term_re_acc = {
+    {(LANE_ACC_W - TERM_W) {rounded_re[TERM_W-1]}}, rounded_re
+  };
+  wire signed [LANE_ACC_W-1:0] term_im_acc = {
+    {(LANE_ACC_W - TERM_W) {rounded_im[TERM_W-1]}}, rounded_im
+  };
 
-  reg signed [WIDE_W-1:0] result_re_reg;
-  reg signed [WIDE_W-1:0] result_im_reg;
-  reg [WIDE_W-1:0] magnitude_reg;
+  reg signed [RESULT_W-1:0] result_re_reg;
+  reg signed [RESULT_W-1:0] result_im_reg;
+  reg [TERM_W-1:0] magnitude_reg;
   reg signed [LANE_ACC_W-1:0] acc_re_reg;
   reg signed [LANE_ACC_W-1:0] acc_im_reg;
 
   always @(posedge clk) begin
     case (s6_mode)
       ENG_MODE_SUB_MEM: begin
-        result_re_reg <= dest_re_wide - rounded_re;
-        result_im_reg <= dest_im_wide - rounded_im;
+        result_re_reg <= dest_re_ext - rounded_re_ext;
+        result_im_reg <= dest_im_ext - rounded_im_ext;
       end
       ENG_MODE_SUB_DG: begin
-        result_re_reg <= dest_re_wide - rounded_re;
-        result_im_reg <= {WIDE_W{1'b0}};
+        result_re_reg <= dest_re_ext - rounded_re_ext;
+        result_im_reg <= {RESULT_W{1'b0}};
       end
       ENG_MODE_NEG: begin
-        result_re_reg <= negated_re;
-        result_im_reg <= negated_im;
+        result_re_reg <= -rounded_re_ext;
+        result_im_reg <= -rounded_im_ext;
       end
       default: begin
-        result_re_reg <= rounded_re;
-        result_im_reg <= rounded_im;
+        result_re_reg <= rounded_re_ext;
+        result_im_reg <= rounded_im_ext;
       end
     endcase
-    magnitude_reg <= (rounded_re[WIDE_W-1] ? negated_re : rounded_re) |
-                     (rounded_im[WIDE_W-1] ? negated_im : rounded_im);
+    // a term is at least -(2^63 - 1), so its negation fits
+    magnitude_reg <= (rounded_re[TERM_W-1] ? negated_re : rounded_re) |
+                     (rounded_im[TERM_W-1] ? negated_im : rounded_im);
     if (s6_mode == ENG_MODE_ACC_FIRST) begin
-      acc_re_reg <= rounded_re[LANE_ACC_W-1:0];
-      acc_im_reg <= rounded_im[LANE_ACC_W-1:0];
+      acc_re_reg <= term_re_acc;
+      acc_im_reg <= term_im_acc;
     end else if (s6_mode == ENG_MODE_ACC_NEXT) begin
-      acc_re_reg <= acc_re_reg + rounded_re[LANE_ACC_W-1:0];
-      acc_im_reg <= acc_im_reg + rounded_im[LANE_ACC_W-1:0];
+      acc_re_reg <= acc_re_reg + term_re_acc;
+      acc_im_reg <= acc_im_reg + term_im_acc;
     end
   end
 
   // S7: saturate or finalize the accumulator
-  wire signed [WIDE_W-1:0] acc_re_wide = {
-    {(WIDE_W - LANE_ACC_W) {acc_re_reg[LANE_ACC_W-1]}}, acc_re_reg
+  localparam signed [LANE_ACC_W-1:0] GUARD_HALF = 1 <<< (P_GUARD - 1);
+  wire signed [LANE_ACC_W-1:0] guard_re = (acc_re_reg + GUARD_HALF) >>> P_GUARD;
+  wire signed [LANE_ACC_W-1:0] guard_im = (acc_im_reg + GUARD_HALF) >>> P_GUARD;
+  wire signed [LANE_ACC_W-1:0] result_re_acc = {
+    {(LANE_ACC_W - RESULT_W) {result_re_reg[RESULT_W-1]}}, result_re_reg
   };
-  wire signed [WIDE_W-1:0] acc_im_wide = {
-    {(WIDE_W - LANE_ACC_W) {acc_im_reg[LANE_ACC_W-1]}}, acc_im_reg
+  wire signed [LANE_ACC_W-1:0] result_im_acc = {
+    {(LANE_ACC_W - RESULT_W) {result_im_reg[RESULT_W-1]}}, result_im_reg
   };
-  wire signed [WIDE_W-1:0] guard_re = (acc_re_wide + (1 <<< (P_GUARD - 1))) >>> P_GUARD;
-  wire signed [WIDE_W-1:0] guard_im = (acc_im_wide + (1 <<< (P_GUARD - 1))) >>> P_GUARD;
-  wire [WIDE_W-1:0] acc_magnitude = (acc_re_wide[WIDE_W-1] ? -acc_re_wide : acc_re_wide) |
-                                    (acc_im_wide[WIDE_W-1] ? -acc_im_wide : acc_im_wide);
-  wire [ENG_BITLEN_W-1:0] acc_bits = bit_length(acc_re_wide);
+
+  // A W sum, the only one a snapshot takes, fits SNAP_W bits
+  wire [SNAP_W-1:0] snap_re_magnitude = acc_re_reg[SNAP_W-1] ? -acc_re_reg[SNAP_W-1:0] :
+                                                               acc_re_reg[SNAP_W-1:0];
+  wire [SNAP_W-1:0] snap_im_magnitude = acc_im_reg[SNAP_W-1] ? -acc_im_reg[SNAP_W-1:0] :
+                                                               acc_im_reg[SNAP_W-1:0];
+  wire [ENG_BITLEN_W-1:0] snap_bits = bit_length(
+      {{(TERM_W - SNAP_W) {1'b0}}, snap_re_magnitude | snap_im_magnitude}
+  );
+  wire [ENG_BITLEN_W-1:0] term_bits = bit_length(magnitude_reg);
+
+  // T is never negative. min(T_CAP, T) has the bit length min(63, bitlen(T)).
+  wire t_capped = |acc_re_reg[LANE_ACC_W-1:ENG_TEXP_BITS_MAX];
+  wire [ENG_BITLEN_W-1:0] t_bits = t_capped ? ENG_TEXP_BITS_MAX[ENG_BITLEN_W-1:0] : bit_length(
+      {{(TERM_W - ENG_TEXP_BITS_MAX) {1'b0}}, acc_re_reg[ENG_TEXP_BITS_MAX-1:0]}
+  );
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ENG_BITLEN_W:0] texp_twice = $signed({1'b0, acc_bits}) - 7'sd12;
+  wire signed [ENG_BITLEN_W:0] texp_twice = $signed({1'b0, t_bits}) - 7'sd12;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (s7_final == ENG_FINAL_SNAP) begin
-      snap_re_reg <= acc_re_reg;
-      snap_im_reg <= acc_im_reg;
+      snap_re_reg <= acc_re_reg[SNAP_W-1:0];
+      snap_im_reg <= acc_im_reg[SNAP_W-1:0];
     end
   end
 
@@ -371,8 +430,8 @@ module gsic_ldl_lane (
       word_re = sat_coef(guard_re);
       word_im = sat_coef(guard_im);
     end else begin
-      word_re = sat_coef(result_re_reg);
-      word_im = sat_coef(result_im_reg);
+      word_re = sat_coef(result_re_acc);
+      word_im = sat_coef(result_im_acc);
     end
     if (s7_diag_real) begin
       word_im = {COEF_W{1'b0}};
@@ -380,10 +439,10 @@ module gsic_ldl_lane (
   end
 
   assign s7_word   = s7_insert ? s7_insert_word : {word_im, word_re};
-  assign s7_bitlen = bit_length((s7_final == ENG_FINAL_SNAP) ? acc_magnitude : magnitude_reg);
-  assign s7_wide   = result_re_reg;
-  // floor((bitlen - 12) / 2) is the difference without its bit 0, which
-  // never reaches bit 6
+  assign s7_bitlen = (s7_final == ENG_FINAL_SNAP) ? snap_bits : term_bits;
+  // E, the only wide response, stays below 2^51 (numerics, Ordering and stages)
+  assign s7_wide   = result_re_reg[ENG_WIDE_W-1:0];
+  // floor((bitlen - 12) / 2) is the difference without its bit 0
   assign s7_texp   = texp_twice[ENG_PEXP_W:1];
 
 endmodule

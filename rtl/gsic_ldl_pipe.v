@@ -215,12 +215,16 @@ module gsic_ldl_pipe #(
     end
   end
 
-  reg [LANES*XL_W-1:0] xl_reg;
-  reg [LANES*WEXP_W-1:0] wexp_reg;
+  reg  [  LANES*XL_W-1:0] xl_reg;
+  reg  [LANES*WEXP_W-1:0] wexp_reg;
 
-  // L column exponent sl = max(0, bitlen - 17), W row exponent ew = max(0, bitlen - 21)
+  // L column exponent sl = max(0, bitlen - 17), W row exponent
+  // ew = min(15, max(0, bitlen - 21))
   wire [ENG_BITLEN_W-1:0] l_shift = (max_all > 6'd17) ? max_all - 6'd17 : {ENG_BITLEN_W{1'b0}};
-  wire [ENG_BITLEN_W-1:0] w_shift = (max_all > 6'd21) ? max_all - 6'd21 : {ENG_BITLEN_W{1'b0}};
+  localparam [ENG_BITLEN_W-1:0] W_BITS_TOP = 21 + ENG_WEXP_MAX;
+  localparam [ENG_BITLEN_W-1:0] W_SHIFT_TOP = ENG_WEXP_MAX;
+  wire [ENG_BITLEN_W-1:0] w_shift = (max_all > W_BITS_TOP) ? W_SHIFT_TOP :
+      (max_all > 6'd21) ? max_all - 6'd21 : {ENG_BITLEN_W{1'b0}};
 
   // Exponents recorded when their operation takes the dynamic shift in S4
   wire op4_dyn = valid_reg[4] && (op_reg[4][ENG_OP_LSB+:ENG_OP_W] == ENG_OP_LANE) &&

@@ -182,7 +182,11 @@ module gsic_order_filter #(
   wire [LAYER_IDX_W-1:0] next_layer = sic ? pi[ff_stage_reg[LAYER_IDX_W-1:0]*LAYER_IDX_W+:LAYER_IDX_W]
                                           : ff_stage_reg[LAYER_IDX_W-1:0];
   wire [ENG_PEXP_W-1:0] next_pexp = pexp[next_layer*ENG_PEXP_W+:ENG_PEXP_W];
-  wire [ENG_SHIFT_W-1:0] e_shift_next = 7'd15 - {next_pexp[ENG_PEXP_W-1], next_pexp, 1'b0};
+  // 15 - 2 s[k], clamped at -17 where any nonzero E already saturates
+  localparam signed [ENG_PEXP_W:0] E_PEXP_CLAMP = 16;
+  localparam signed [ENG_SHIFT_W-1:0] E_SHIFT_MIN = -17;
+  wire e_shift_clamp = $signed({next_pexp[ENG_PEXP_W-1], next_pexp}) >= E_PEXP_CLAMP;
+  wire [ENG_SHIFT_W-1:0] e_shift_next = e_shift_clamp ? E_SHIFT_MIN : 7'd15 - {next_pexp, 1'b0};
   wire [GRAM_W-1:0] next_load = load[next_layer*GRAM_W+:GRAM_W];
   wire ff_may_start = (ff_state_reg == FF_IDLE) && (ff_stage_reg < handed) &&
                       (ff_stage_reg < fb_stage_reg + {{(LAYER_W - 2) {1'b0}}, 2'd2});

@@ -33,8 +33,12 @@ module gsic_order_tree #(
 
   localparam LEVELS = (LANES > 1) ? $clog2(LANES) : 1;
   localparam SIZE = 1 << LEVELS;
-  localparam KEY_W = 2 * (1 << (ENG_PEXP_W - 1)) + COEF_W + 2;
-  localparam SHIFT_MAX = 2 * ((1 << (ENG_PEXP_W - 1)) - 1) + 2;
+  // A key is the bit length of max(Q[a][a], 0) * 2^(2 s[a] + 2) above the
+  // diagonal normalized to its top bit. Equal bit lengths put both top bits
+  // at one place, so comparing the pair compares the integers exactly.
+  localparam MANT_W = COEF_W - 1;
+  localparam KEY_EXP_W = 7;
+  localparam KEY_W = KEY_EXP_W + MANT_W;
 
   // Keys, masked layers get the all-ones key
   reg     [      KEY_W-1:0] key_reg   [0:SIZE-1];
@@ -56,21 +60,25 @@ module gsic_order_tree #(
   function [KEY_W-1:0] layer_key;
     input [COEF_W-1:0] value;
     input [ENG_PEXP_W-1:0] exponent;
-    reg signed [ENG_PEXP_W+1:0] amount;
-    reg [KEY_W-1:0] base;
+    reg [KEY_EXP_W-1:0] length;
+    reg [MANT_W-1:0] mantissa;
+    integer i;
     begin
-      amount = 2 * $signed({exponent[ENG_PEXP_W-1], exponent}) + 2;
-      if (value[COEF_W-1]) begin
-        base = {KEY_W{1'b0}};
-      end else begin
-        base = {{(KEY_W - COEF_W) {1'b0}}, value};
+      length   = {KEY_EXP_W{1'b0}};
+      mantissa = {MANT_W{1'b0}};
+      for (i = 0; i < MANT_W; i = i + 1) begin
+        if (value[i]) begin
+          length   = i[KEY_EXP_W-1:0] + 1'b1;
+          mantissa = value[MANT_W-1:0] << (MANT_W - 1 - i);
+        end
       end
-      if (amount < 0) begin
-        layer_key = base;
-      end else if (amount > SHIFT_MAX) begin
-        layer_key = base << SHIFT_MAX;
+      if (value[COEF_W-1] || (length == {KEY_EXP_W{1'b0}})) begin
+        layer_key = {KEY_W{1'b0}};
       end else begin
-        layer_key = base << amount;
+        layer_key = {
+          length + {exponent[ENG_PEXP_W-1], exponent} + {exponent[ENG_PEXP_W-1], exponent} + 7'd2,
+          mantissa
+        };
       end
     end
   endfunction

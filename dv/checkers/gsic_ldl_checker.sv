@@ -164,54 +164,61 @@ module gsic_ldl_checker #(
 
 endmodule
 
-// Exactness of one lane: the accumulator and a left shift never drop bits
+// Exactness of one lane: the accumulator never drops bits, a term never
+// leaves its symmetric range, and a snapshot (a W sum) fits its register
 // The lane and sequencer checkers are bound beside gsic_ldl_checker and share
 // its file
 /* verilator lint_off DECLFILENAME */
 module gsic_ldl_lane_checker (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         valid5,
-    input logic        [ENG_MODE_W-1:0] s6_mode,
-    input logic signed [          55:0] rounded_re,
-    input logic signed [          55:0] rounded_im,
-    input logic signed [          35:0] acc_re,
-    input logic signed [          35:0] acc_im,
-    input logic                         shift_right,
-    input logic        [           4:0] left_amount,
-    input logic signed [          55:0] prod_re,
-    input logic signed [          55:0] prod_im
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic        [  ENG_MODE_W-1:0] s6_mode,
+    input logic        [ ENG_FINAL_W-1:0] s7_final,
+    input logic signed [  ENG_TERM_W-1:0] rounded_re,
+    input logic signed [  ENG_TERM_W-1:0] rounded_im,
+    input logic signed [   ENG_ACC_W-1:0] acc_re,
+    input logic signed [   ENG_ACC_W-1:0] acc_im,
+    input logic        [ENG_BITLEN_W-1:0] snap_bits
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "gsic_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  function automatic bit fits(logic signed [63:0] value, int width);
-    logic signed [63:0] limit = 64'sd1 <<< (width - 1);
+  localparam WIDE = ENG_ACC_W + 1;
+
+  function automatic bit fits(logic signed [WIDE-1:0] value, int width);
+    logic signed [WIDE-1:0] limit = 1 <<< (width - 1);
     return (value >= -limit) && (value < limit);
   endfunction
 
-  a_acc_first_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) s6_mode == ENG_MODE_ACC_FIRST |-> fits(
-      64'(rounded_re), 36
-  ) && fits(
-      64'(rounded_im), 36
+  function automatic bit in_term_range(logic signed [ENG_TERM_W-1:0] value);
+    return value != {1'b1, {(ENG_TERM_W - 1) {1'b0}}};
+  endfunction
+
+  a_term_symmetric :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (s6_mode == ENG_MODE_ACC_FIRST) || (s6_mode == ENG_MODE_ACC_NEXT) |->
+                   in_term_range(
+      rounded_re
+  ) && in_term_range(
+      rounded_im
   ));
 
   a_acc_next_fits :
   assert property (@(posedge clk) disable iff (!rst_n) s6_mode == ENG_MODE_ACC_NEXT |-> fits(
-      64'(acc_re) + 64'(rounded_re), 36
+      WIDE'(acc_re) + WIDE'(rounded_re), ENG_ACC_W
   ) && fits(
-      64'(acc_im) + 64'(rounded_im), 36
+      WIDE'(acc_im) + WIDE'(rounded_im), ENG_ACC_W
   ));
 
-  a_left_shift_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) valid5 && !shift_right |-> fits(
-      64'(prod_re) <<< left_amount, 56
+  // a W sum stays below 2^58, so its top bit length is at most 58
+  a_snap_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) s7_final == ENG_FINAL_SNAP |-> fits(
+      WIDE'(acc_re), 59
   ) && fits(
-      64'(prod_im) <<< left_amount, 56
-  ));
+      WIDE'(acc_im), 59
+  ) && (snap_bits <= 58));
 
 endmodule
 
@@ -268,18 +275,15 @@ bind gsic_ldl gsic_ldl_checker #(
 );
 
 bind gsic_ldl_lane gsic_ldl_lane_checker u_gsic_ldl_lane_checker (
-    .clk        (clk),
-    .rst_n      (gsic_ldl_pipe.rst_n),
-    .valid5     (gsic_ldl_pipe.valid_reg[5]),
-    .s6_mode    (s6_mode),
-    .rounded_re (rounded_re),
-    .rounded_im (rounded_im),
-    .acc_re     (acc_re_reg),
-    .acc_im     (acc_im_reg),
-    .shift_right(shift_right),
-    .left_amount(left_amount),
-    .prod_re    (prod_re_wide),
-    .prod_im    (prod_im_wide)
+    .clk       (clk),
+    .rst_n     (gsic_ldl_pipe.rst_n),
+    .s6_mode   (s6_mode),
+    .s7_final  (s7_final),
+    .rounded_re(rounded_re),
+    .rounded_im(rounded_im),
+    .acc_re    (acc_re_reg),
+    .acc_im    (acc_im_reg),
+    .snap_bits (snap_bits)
 );
 
 bind gsic_ldl_seq gsic_ldl_seq_checker u_gsic_ldl_seq_checker (

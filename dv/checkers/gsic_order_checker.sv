@@ -79,11 +79,12 @@ module gsic_order_checker #(
   localparam [2:0] TAG_ACQ = 3'd0;
   localparam [2:0] TAG_GRAM = 3'd1;
 
-  function automatic longint layer_key(int layer);
-    longint value = longint'(signed'(diag[layer*COEF_W+:COEF_W]));
+  // The integer max(Q[a][a], 0) * 2^(2 s[a] + 2), below 2^69 for s of 0 to 25
+  function automatic logic [127:0] layer_key(int layer);
+    logic signed [COEF_W-1:0] value = signed'(diag[layer*COEF_W+:COEF_W]);
     int exponent = int'(signed'(pexp[layer*ENG_PEXP_W+:ENG_PEXP_W]));
-    if (value < 0) value = 0;
-    return value << (2 * exponent + 2);
+    if (value < 0) return '0;
+    return 128'(value) << (2 * exponent + 2);
   endfunction
 
   logic selection_ok;

@@ -12,7 +12,8 @@ corners have the testbench answer the E or the Es command with zero, which
 no PRB without downdates gives, and take the model's stage at that value. The SOFT cases and the collinear pairs at sigma2' of one LSB (layer
 exponents of 12) draw from generators of their own, so the SIC and MMSE
 cases stay those of release 1.0.1. dv/units/engine_l4 calls main() with a
-smaller MAX_LAYERS. Usage: gen.py BUILD_DIR
+smaller MAX_LAYERS, and dv/units/engine_cascade calls cascade_main() for
+PRBs with a pivot cascade. Usage: gen.py BUILD_DIR
 """
 
 import os
@@ -29,6 +30,7 @@ from gsic_model.numerics import (MU_ONE, SINR_MAX, _filter_row, estimate_loads, 
 SEED = 20261
 SOFT_SEED = 20262
 COLLINEAR_SEED = 20263
+CASCADE_SEED = 20264
 OP_CODE = {"MMSE": 0, "SIC": 1, "SOFT": 2}
 SIGMA2_ONE = 1 << 30
 SAMPLE_RES = 12
@@ -292,6 +294,35 @@ def collinear_cases(rng, max_layers):
     return out
 
 
+def cascade_cases(rng):
+    """Pivot cascades at 64 x 16: a strong user in column 5 and the same
+    channel shifted right by 5 bits in column 4, beside Gaussian layers, at
+    sigma2 of one code. Channels are drawn until at least three pivots
+    after the pair are clamped to sigma2', which the factorization alone
+    decides, and the same channel then runs as SIC, MMSE and SOFT."""
+    layers = 16
+    for attempt in range(256):
+        h = np.rint(rng.normal(0, 2286, size=(64, layers, 2)))
+        h[:, 5, :] = np.rint(rng.normal(0, 11418, size=(64, 2)))
+        h = np.clip(h, -32768, 32767).astype(np.int64)
+        h[:, 4, :] = h[:, 5, :] >> 5
+        g_raw, _ = gram_and_z(h, np.zeros((0, 64, 2), dtype=np.int64))
+        _, _, gfull, sigma2p, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), 1)
+        trace = {}
+        with np.errstate(all="ignore"):
+            ldl_inverse(gfull, sigma2p, trace)
+        if sum(int(d) == sigma2p for d in trace["d"][6:]) >= 3:
+            break
+    else:
+        raise RuntimeError("no cascade in 256 draws")
+    out = []
+    with np.errstate(all="ignore"):
+        for op in ("SIC", "MMSE"):
+            out.append(build_case(f"cascade_{op}", h, 1, op, [0] * layers))
+        out.append(build_case("cascade_SOFT", h, 1, "SOFT", [0] * layers, variances(rng, layers, "mixed")))
+    return out
+
+
 def write(path, all_cases):
     with open(path, "w") as f:
         f.write(f"cases {len(all_cases)}\n")
@@ -361,6 +392,23 @@ def main(max_layers=16):
           f"with {flagged} flagged, {e_zero} zero-E and {es_zero} zero-Es stages, {loaded} layers "
           f"loaded above sigma2', largest lambda' {top_load}), widest P accumulation {peak} bits, "
           f"largest layer exponent {top_exponent}")
+
+
+def cascade_main():
+    if len(sys.argv) != 2:
+        print("usage: gen.py BUILD_DIR", file=sys.stderr)
+        sys.exit(2)
+    os.makedirs(sys.argv[1], exist_ok=True)
+    # A model that wraps on these PRBs is a failure of the test, reported in
+    # one line instead of a traceback
+    try:
+        all_cases = cascade_cases(np.random.default_rng(CASCADE_SEED))
+    except (ArithmeticError, ValueError, AssertionError) as error:
+        print(f"FAIL gen.py: the model cannot build the cascade cases: {type(error).__name__}: {error}")
+        sys.exit(1)
+    write(os.path.join(sys.argv[1], "engine_cases.txt"), all_cases)
+    top_exponent = max(int(s) for case in all_cases for s in case["pexp"])
+    print(f"gen.py: {len(all_cases)} cascade cases at 16 layers, largest layer exponent {top_exponent}")
 
 
 if __name__ == "__main__":

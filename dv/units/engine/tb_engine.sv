@@ -4,7 +4,9 @@
 // w sets, random stalls on the command port and a third reciprocal user.
 module tb_engine #(
     parameter MAX_LAYERS = 16,
-    parameter string NAME = "tb_engine"
+    parameter string NAME = "tb_engine",
+    // the budget pass and the counts of probes, weights and corners
+    parameter bit FULL = 1'b1
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -859,65 +861,69 @@ module tb_engine #(
     repeat (30) @(posedge clk);
     if (index != case_total) fail($sformatf("ran %0d of %0d cases", index, case_total));
     $fclose(fd);
-    // Budget pass: the rated layer counts again, with no stalls and no
-    // competing reciprocal requests
-    clear_cycles();
-    budget_pass = 1'b1;
-    stalls_on   = 1'b0;
-    repeat (30) @(posedge clk);
-    fd = $fopen({build, "/engine_budget.txt"}, "r");
-    if (fd == 0) begin
-      $display("FAIL %s: cannot open %s/engine_budget.txt", NAME, build);
-      $fatal(1);
-    end
-    void'($fscanf(fd, " cases %d", case_total));
-    forever begin
-      read_case(ok);
-      if (!ok) break;
-      run_case(index[0], 0);
-      index++;
-    end
-    if (probe_done < 100) fail($sformatf("only %0d reciprocal probes answered", probe_done));
-    if (weights_checked == 0) fail("no SOFT weight checked");
-    if (corner_answers == 0) fail("no E or Es answer forced to zero");
-    $display("tb_engine: %0d cases, %0d checks, %0d weights, %0d reciprocal probes", index, checks,
-             weights_checked, probe_done);
-    // SIC and MMSE together first, the figures of the engine's timing table
-    $display("tb_engine: inverse chain cycles per PRB, inv_start to inv_done, no stalls");
-    for (int l = 1; l <= MAX_LAYERS; l++) begin
-      if (cycles_count[0][l] + cycles_count[1][l] > 0) begin
-        $display(
-            "  layers %2d: mean %5.0f max %5d over %0d PRBs", l,
-            real'(cycles_sum[0][l] + cycles_sum[1][l]) / (cycles_count[0][l] + cycles_count[1][l]),
-            (cycles_max[0][l] > cycles_max[1][l]) ? cycles_max[0][l] : cycles_max[1][l],
-            cycles_count[0][l] + cycles_count[1][l]);
+    if (checks == 0) fail("no value checked");
+    if (!FULL) $display("%s: %0d cases, %0d checks", NAME, index, checks);
+    if (FULL) begin
+      // Budget pass: the rated layer counts again, with no stalls and no
+      // competing reciprocal requests
+      clear_cycles();
+      budget_pass = 1'b1;
+      stalls_on   = 1'b0;
+      repeat (30) @(posedge clk);
+      fd = $fopen({build, "/engine_budget.txt"}, "r");
+      if (fd == 0) begin
+        $display("FAIL %s: cannot open %s/engine_budget.txt", NAME, build);
+        $fatal(1);
       end
-    end
-    for (int kind = 0; kind < 3; kind++) begin
-      automatic string op_name = (kind == 0) ? "MMSE" : (kind == 1) ? "SIC" : "SOFT";
-      $display("tb_engine: %s alone", op_name);
+      void'($fscanf(fd, " cases %d", case_total));
+      forever begin
+        read_case(ok);
+        if (!ok) break;
+        run_case(index[0], 0);
+        index++;
+      end
+      if (probe_done < 100) fail($sformatf("only %0d reciprocal probes answered", probe_done));
+      if (weights_checked == 0) fail("no SOFT weight checked");
+      if (corner_answers == 0) fail("no E or Es answer forced to zero");
+      $display("tb_engine: %0d cases, %0d checks, %0d weights, %0d reciprocal probes", index,
+               checks, weights_checked, probe_done);
+      // SIC and MMSE together first, the figures of the engine's timing table
+      $display("tb_engine: inverse chain cycles per PRB, inv_start to inv_done, no stalls");
       for (int l = 1; l <= MAX_LAYERS; l++) begin
-        if (cycles_count[kind][l] > 0) begin
-          $display("  layers %2d: mean %5.0f max %5d over %0d PRBs", l,
-                   real'(cycles_sum[kind][l]) / cycles_count[kind][l], cycles_max[kind][l],
-                   cycles_count[kind][l]);
+        if (cycles_count[0][l] + cycles_count[1][l] > 0) begin
+          $display(
+              "  layers %2d: mean %5.0f max %5d over %0d PRBs", l,
+              real'(cycles_sum[0][l] + cycles_sum[1][l]) / (cycles_count[0][l] + cycles_count[1][l]),
+              (cycles_max[0][l] > cycles_max[1][l]) ? cycles_max[0][l] : cycles_max[1][l],
+              cycles_count[0][l] + cycles_count[1][l]);
         end
       end
-    end
-    // every rated layer count that the build holds, against its period
-    for (int l = 4; l <= MAX_LAYERS; l = l * 2) begin
-      automatic longint period = (l == 4) ? PERIOD_L4 : (l == 8) ? PERIOD_L8 : PERIOD_L16;
       for (int kind = 0; kind < 3; kind++) begin
-        if (cycles_count[kind][l] == 0) begin
-          fail($sformatf("budget pass has no op %0d PRB at %0d layers", kind, l));
-        end else if (cycles_max[kind][l] > period) begin
-          fail($sformatf(
-               "op %0d at %0d layers takes %0d cycles, over the period of %0d",
-               kind,
-               l,
-               cycles_max[kind][l],
-               period
-               ));
+        automatic string op_name = (kind == 0) ? "MMSE" : (kind == 1) ? "SIC" : "SOFT";
+        $display("tb_engine: %s alone", op_name);
+        for (int l = 1; l <= MAX_LAYERS; l++) begin
+          if (cycles_count[kind][l] > 0) begin
+            $display("  layers %2d: mean %5.0f max %5d over %0d PRBs", l,
+                     real'(cycles_sum[kind][l]) / cycles_count[kind][l], cycles_max[kind][l],
+                     cycles_count[kind][l]);
+          end
+        end
+      end
+      // every rated layer count that the build holds, against its period
+      for (int l = 4; l <= MAX_LAYERS; l = l * 2) begin
+        automatic longint period = (l == 4) ? PERIOD_L4 : (l == 8) ? PERIOD_L8 : PERIOD_L16;
+        for (int kind = 0; kind < 3; kind++) begin
+          if (cycles_count[kind][l] == 0) begin
+            fail($sformatf("budget pass has no op %0d PRB at %0d layers", kind, l));
+          end else if (cycles_max[kind][l] > period) begin
+            fail($sformatf(
+                 "op %0d at %0d layers takes %0d cycles, over the period of %0d",
+                 kind,
+                 l,
+                 cycles_max[kind][l],
+                 period
+                 ));
+          end
         end
       end
     end

@@ -1,0 +1,2 @@
+-f dv/units/engine/files.f
+dv/units/engine_cascade/tb_engine_cascade.sv
