@@ -347,8 +347,10 @@ nD[a] is at most 17), so bitlen(T[a]) lies in [13, 63] and s[a] in
 [0, 25]. Then sh lies in [-32, 64], and the shift of a Q term in
 [-36, 60]. A saturated term is at most 2\ :sup:`63` - 1 in magnitude, so
 a sum of at most 16 terms is below 2\ :sup:`67` and exact in the 68-bit
-lane accumulator (ENG_ACC_W), which also holds every W sum and every T
-sum before its cap. The cap and the saturation of a Q term give a PRB
+lane accumulator (ENG_ACC_W), which also holds every W sum. A T sum of
+16 terms below 2\ :sup:`64` is below 2\ :sup:`68`, and because its terms
+are never negative the same 68 bits hold it exactly when read as an
+unsigned value, which is how the cap reads them. The cap and the saturation of a Q term give a PRB
 with a pivot cascade (section Special cases) bounded values that the
 model reproduces, and neither acted on any PRB without a cascade that we
 ran.
