@@ -616,8 +616,11 @@ order a few LSB in exact arithmetic. Rounding can take it below sigma2',
 and the clamp then sets it to sigma2'. The rows of W that depend on it
 grow far beyond those of the exact inverse, and so does the P diagonal of
 the earlier user of the pair, far past 1/sigma2'. With the weaker user
-first, on 64 antennas at sigma2 of 1 to 1000 codes, we have seen T[a] of
-that layer up to 2\ :sup:`58` and s[a] up to 23.
+first, on 64 antennas at sigma2 of 1 to 1000 codes, the top-level cases
+collinear_sic_l12, collinear_mmse_l10, collinear_soft_l14,
+collinear_mix_l14 and r16x4_collinear take s[a] of that layer to 12
+(``make test``), and draws with other gains between the pair reached
+T[a] of 2\ :sup:`58` and s[a] of 23 without a cascade.
 As long as no update of A saturates, the other layers still get the
 transmitted sign on every QPSK LLR and keep the values that the formulas
 of section Inverse engine give them, bit for bit, because no bound of
@@ -625,10 +628,13 @@ that section acts.
 
 Pivot cascade. If the grown column of L makes an update of A saturate at
 18 bits, the later pivots of the PRB can be clamped too, each one
-growing the next rows of L and W further (a pivot cascade). One PRB of
-1,600 drawn as above cascaded. There ew reaches its clamp of 15 and the
-rows of W saturate, T[a] reaches T_CAP and s[a] its bound of 25, and Q
-terms saturate. The values stay bounded and deterministic, and the model
+growing the next rows of L and W further (a pivot cascade). A pair
+drawn as above cascades in about one PRB of 40 when the stronger channel
+is near full scale, and the case collinear_pairs_l16 with eight such
+pairs is one. There ew reaches its clamp of 15 and the rows of W
+saturate, T[a] reaches T_CAP and s[a] its bound of 25 (``make test``, and
+the model test ``test_engine_bounds.py`` of ``make test-model``). The
+64-bit saturation of a Q term acted on no PRB we ran. The values stay bounded and deterministic, and the model
 reproduces them bit for bit, but every layer of such a PRB may be wrong:
 its P, its order, its SINR and its LLRs can be far from those of the
 exact inverse, in the pair and in every other layer.
