@@ -111,6 +111,9 @@ the reduced build.
    * - engine, engine_l4
      - gsic_ldl, gsic_recip and gsic_order against the model's trace, with
        random stalls on the command port
+   * - engine_cascade
+     - the engine testbench on a 64x16 channel with a pivot cascade, in
+       SIC, MMSE and SOFT, where ew, T and s reach their bounds
    * - recip
      - gsic_recip against the model over every 18-bit input
    * - sic, sic_l4
@@ -2593,10 +2596,12 @@ build/formal and fails unless every proof ends in PASS.
      - Result and CPU time (``make formal``)
    * - regs_axil
      - gsic_regs, AXI4-Lite slave. Nothing is accepted or answered in
-       reset. At most two requests of each kind are open, and every B or
+       reset. At most three requests of each kind are open, and every B or
        R answers a request. Each write reaches the registers once with
-       its own address, data and strobes, and each read samples its own
-       address once, before its response. B and R hold until taken, carry
+       its own address, data and strobes, in the cycle after the later of
+       its AW and W handshakes, and each read samples its own address
+       once, before its response. A descriptor fetch is requested only
+       while ENABLE is 1 and no queue reset runs. B and R hold until taken, carry
        OKAY, and come within two cycles once their channel is free.
      - Whole unit, register read data left free
      - abc pdr, unbounded
