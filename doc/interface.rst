@@ -923,6 +923,10 @@ firmware must not depend on it.
      - The job runs to its end and posts its completion. No job starts and
        no new fetch is issued while ENABLE is 0. A fetch already issued
        completes and its descriptor waits, prefetched, until ENABLE is 1.
+   * - A job start decided in the cycle in which a CTRL write of ENABLE 0
+       takes effect
+     - The job starts. DESC_HEAD advances in the cycle in which ENABLE
+       reads 0, and the job's reads can follow the write's B response.
    * - A rejected descriptor (or a failed fetch) behind a running job
      - It waits as the prefetched descriptor and completes with ERR_DESC
        (ERR_FETCH) right after the running job's completion, when a slot is
