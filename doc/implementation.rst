@@ -567,13 +567,18 @@ changes seven of the units and adds ``gsic_soft``, and the rows of
 ``gsic_regs``, ``gsic_sched``, ``gsic_order``, ``gsic_soft``,
 ``gsic_recip`` and ``gsic_sic_lane`` come from runs on the RTL of commit
 a9e8fbd (that of 3b7a980 for ``gsic_soft``, the same RTL) under the final
-config. Later
+config, except those of ``gsic_regs`` and ``gsic_sched``. These two ran on
+release 1.2 with its repairs, ``gsic_regs`` on the RTL of commit 83291db
+and ``gsic_sched`` on that of 10f53b6, which later commits leave as it
+is, in 24 and 12 minutes at peaks of 3.7 and 2.2 GB (``/usr/bin/time
+-v``, ``JOBS=4``). Later
 commits change that RTL in comments and width names only, and Yosys gives
 the same netlists for it. ``gsic_core`` now builds ``gsic_recip`` with
 three users, so it ran with ``USERS 3``. The rows of ``gsic_llr`` and
 ``gsic_wr`` are release 1.0.1 runs, and release 1.1 leaves both units as
-they were. ``gsic_llr`` ran again on release 1.2 and gave the same
-figures (below). Release 1.2 replaces the assembly register and beat
+they were. ``gsic_llr`` ran again on release 1.2, on commit 10f53b6 with
+the clock period handed to abc, and gave the same figures in 42 minutes at
+a peak of 6.0 GB. Release 1.2 replaces the assembly register and beat
 FIFO of ``gsic_wr`` with the four-beat write buffer (commit c32bf6a), which has
 4,547 flops against 5,590 in a Yosys ``synth -top gsic_wr`` of the unit
 alone. ``gsic_wr`` has been timed on it before layout (section
@@ -602,22 +607,22 @@ holds under the final config.
      - Result
    * - ``gsic_regs``
      - full
-     - 7,306
-     - 1,064
-     - 754.5 / 0.0
-     - 56.0
-     - 905.3 / 0.0
-     - 46.5
+     - 7,312
+     - 1,062
+     - 717.1 / 0.0
+     - 55.1
+     - 889.7 / 0.0
+     - 44.1
      - 0
      - PASS
    * - ``gsic_sched``
      - full
-     - 2,643
-     - 358
-     - 918.2 / 0.0
-     - 77.5
-     - 1,417.4 / 0.0
-     - 51.0
+     - 2,722
+     - 366
+     - 856.7 / 0.0
+     - 77.0
+     - 957.3 / 0.0
+     - 49.8
      - 0
      - PASS
    * - ``gsic_recip``
@@ -1380,6 +1385,67 @@ again from its finished synthesis (31 minutes of the 42). The other
 changed units have not been timed on
 release 1.2, and ``gsic_top`` was timed whole only on release 1.0.1
 (section The block timed whole).
+
+The repairs of release 1.2 change ``gsic_regs`` (register writes in the
+cycle after their later handshake, the fetch withdrawn at ENABLE 0),
+``gsic_rd`` (RREADY by the kind of the beat on R), and ``gsic_ldl_lane``,
+``gsic_ldl_pipe``, ``gsic_order_tree`` and ``gsic_order_filter`` (the
+bounds of the inverse engine). The next table times the changed units on
+the repaired RTL, ``gsic_rd`` and ``gsic_order`` at their layout sizes
+only, with ``JOBS=2``.
+
+.. list-table:: Unit timing of the release 1.2 repairs before layout (``make timing``), slack in ps
+   :header-rows: 1
+   :widths: 13 12 9 10 10 24 16 8
+
+   * - Unit
+     - Size
+     - Cells
+     - WC setup WNS / TNS
+     - Hold WNS, WC and BC
+     - Worst WC setup path
+     - Worst WC register path
+     - RTL commit
+   * - ``gsic_regs``
+     - full
+     - 6,572
+     - 1,109.6 / 0
+     - 62.2 and 47.2
+     - ``cpl_rsp_err`` to ``u_cpl.job_count_reg``
+     -
+     - 83291db
+   * - ``gsic_rd``
+     - ``NUM_ANT 16 MAX_LAYERS 4``
+     -
+     - 496.6 / 0
+     - 55.5 and 3.2
+     - ``flush`` to ``u_land.u_pbuf.stored_reg``
+     - 611.6, ``u_land.cut_re`` to ``u_land.u_pbuf.stored_reg``
+     - c4d9c8b
+   * - ``gsic_ldl_lane``
+     - one lane
+     - 19,002
+     - 163.3 / 0
+     -
+     - ``s4_x_conj`` to ``prod_re_reg``
+     - 600.1, ``snap_im_reg`` to ``prod_im_reg``
+     - 3e8daaa
+   * - ``gsic_order``
+     - ``MAX_LAYERS 4``
+     - 26,353
+     - 483.3 / 0
+     -
+     - ``flush`` to ``cmd``
+     - 1,464.6
+     - 3e8daaa
+
+The lane grows from 15,107 cells with its 68-bit accumulators and 64-bit
+saturated terms, and its worst path moves from the bit length of the
+final sum (+144.5 ps before the change) to a port path into the product
+register. In ``gsic_rd`` the ``m_axi_rready`` output keeps 580.0 ps, on
+its path from ``cfg_layers`` through the compare of the second column.
+``gsic_ldl`` and ``gsic_order`` have not been timed at full size on the
+repaired RTL.
 
 In most units the worst path runs from an input port to an output port or
 to a flop through a little handshake logic, with the full port budget at
