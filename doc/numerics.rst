@@ -629,9 +629,9 @@ that section acts.
 Pivot cascade. If the grown column of L makes an update of A saturate at
 18 bits, the later pivots of the PRB can be clamped too, each one
 growing the next rows of L and W further (a pivot cascade). A pair
-drawn as above cascades in about one PRB of 40 when the stronger channel
-is near full scale, and the case collinear_pairs_l16 with eight such
-pairs is one. There ew reaches its clamp of 15 and the rows of W
+drawn as above can cascade when the stronger channel is near full scale
+(the cascade PRB of the model test ``test_engine_bounds.py`` is one), and
+so does the case collinear_pairs_l16 with eight such pairs. There ew reaches its clamp of 15 and the rows of W
 saturate, T[a] reaches T_CAP and s[a] its bound of 25 (``make test``, and
 the model test ``test_engine_bounds.py`` of ``make test-model``). The
 64-bit saturation of a Q term acted on no PRB we ran. The values stay bounded and deterministic, and the model
