@@ -737,12 +737,12 @@ holds under the final config.
      - PASS
    * - ``gsic_ldl_lane``
      - one lane
-     - 14,952
-     - 1,907
-     - 38.4 / 0.0
-     - 64.7
-     - 583.0 / 0.0
-     - 35.8
+     - 18,593
+     - 2,315
+     - 51.1 / 0.0
+     - 60.5
+     - 825.0 / 0.0
+     - 38.1
      - 0
      - PASS
    * - ``gsic_sic_lane``
@@ -772,12 +772,13 @@ as one macro and its area as the macro's outline.
 
 The worst setup path of every passing unit is at a port, where the SDC
 gives the far side 781 ps, and the worst register-to-register path keeps
-at least 695.8 ps (``gsic_ldl_lane``). In ``gsic_ldl_lane`` the worst path
-runs from the ``s7_final`` input to the ``s7_bitlen`` output, which the
-lane forms without a register, and it keeps 38.4 ps. Inside
-``gsic_ldl_pipe`` that input comes from the last op register through a
-two-way select and the output goes into the response register, so the
-real path is much shorter than the two port budgets assume.
+at least 441.4 ps (``gsic_ldl_lane``). ``gsic_ldl_lane`` was laid out
+again on the repaired RTL of release 1.2 (commit 131e219, 38 minutes at
+a peak of 6.5 GB), with its 68-bit accumulators. Its worst path now runs
+from a register to an output port and keeps 51.1 ps, and its input ports
+keep 67.1 ps. Inside ``gsic_ldl_pipe`` these ports face op registers
+and the response register through a select at most, so the real paths
+are much shorter than the two port budgets assume.
 ``gsic_wr`` needed 102 hold buffers after clock tree synthesis, against
 3,207 in release 1.0, and its detailed routing took 2 hours 54 minutes
 of its 3 hours 32 minutes.
@@ -914,17 +915,17 @@ reference.
      - BC reference, early and late
      - Reference sink
    * - ``gsic_regs``
-     - 121.3 and 145.7
-     - 121.4 and 135.2
-     - 67.2 and 83.3
-     - 67.3 and 74.3
-     - ``u_cpl.cpl_req_data[21]$_SDFFE_PN0P_``
+     - 117.6 and 143.0
+     - 117.7 and 130.8
+     - 64.5 and 81.0
+     - 64.6 and 70.9
+     - ``u_desc.slot_prb_count[6]$_DFFE_PP_``
    * - ``gsic_sched``
-     - 121.0 and 139.0
-     - 121.4 and 133.4
-     - 61.7 and 71.2
-     - 61.9 and 65.3
-     - ``arr_op_last$_DFFE_PP_``
+     - 120.0 and 140.0
+     - 120.8 and 132.5
+     - 60.3 and 72.4
+     - 61.0 and 66.3
+     - ``last_grp_cnt_reg[7]$_SDFFE_PP0P_``
    * - ``gsic_order``
      - 171.5 and 203.2
      - 171.5 and 181.8
@@ -962,11 +963,11 @@ reference.
      - 55.3 and 59.4
      - ``b1_reg[12]``
    * - ``gsic_ldl_lane``
-     - 126.7 and 150.7
-     - 126.8 and 137.6
-     - 69.7 and 88.9
-     - 71.5 and 77.3
-     - ``shifted_im_reg[27]``
+     - 143.8 and 176.7
+     - 143.9 and 153.9
+     - 81.4 and 103.0
+     - 81.4 and 86.9
+     - ``acc_re_reg[40]``
    * - ``gsic_sic_lane``
      - 138.1 and 166.4
      - 141.1 and 149.9
