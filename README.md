@@ -281,9 +281,10 @@ a check not yet run on release 1.2, with its reason.
 | Item | Status and reason |
 |---|---|
 | Layout of release 1.2 | release 1.2 with its repairs has gsic_regs, gsic_sched, gsic_llr and gsic_ldl_lane laid out to sign-off at both corners (section Layout), with the clock period handed to abc, which the flow's own abc script leaves unused, so no unit's mapping changed with it (implementation document, section Layout). Not laid out on release 1.2: gsic_rd and gsic_order, which its repairs change, gsic_ldl with its lanes as macros, gsic_soft (91,041 cells, next row), gsic_wr, gsic_buf, gsic_array and gsic_sic, and the H bank segment. The rows of gsic_recip, gsic_array_lane and gsic_sic_lane are runs of release 1.1 or 1.0.1 on RTL that release 1.2 leaves unchanged, and those of gsic_order, gsic_soft and gsic_wr are runs of earlier RTL. Each layout takes up to 3.5 hours here, one at a time, and the hierarchical units need more than 15 GB in detailed routing |
-| Pre-layout timing of release 1.2 | on the RTL of commit 0c75ceb, gsic_soft, gsic_order, gsic_sched, gsic_wr, gsic_ldl, gsic_sic and gsic_array (446,094 cells, +395.0 ps, timed at full size for the first time since release 1.0.1) meet timing at full size at both corners before layout, the least margin +168.2 ps in gsic_ldl (its `cmd` input to `gram_rd_en`) and +299.7 ps in gsic_sic (`make timing PNR_UNIT=<unit>`). gsic_rd, gsic_buf and gsic_regs have not been timed on release 1.2 yet, and gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
+| Pre-layout timing of release 1.2 | on the RTL of commit 0c75ceb, gsic_soft, gsic_order, gsic_sched, gsic_wr, gsic_ldl, gsic_sic and gsic_array (446,094 cells, +395.0 ps, timed at full size for the first time since release 1.0.1) meet timing at full size at both corners before layout, the least margin +168.2 ps in gsic_ldl (its `cmd` input to `gram_rd_en`) and +299.7 ps in gsic_sic (`make timing PNR_UNIT=<unit>`). On the repaired RTL, gsic_regs keeps +1,109.6 ps at full size, gsic_rd +496.6 ps at 16x4, gsic_ldl_lane +163.3 ps and gsic_order +483.3 ps at MAX_LAYERS 4, but gsic_ldl, gsic_order and gsic_rd have not been timed at full size since the repairs, gsic_buf not on release 1.2, and gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`). That is more than twice the 40,000 cells of one flat layout run, so its layout needs a reduced size (`MAX_LAYERS 4`) or a split into smaller units, and neither has been tried |
 | Release checks of release 1.2 | the gate-level checks (`make gate-netlist`, `make gate-reset`, `make gate-test`) and `make sizes` have not been run on release 1.2 yet. On release 1.1 (commit a9e8fbd) they ran only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, the 32x8 and 64x16 gate-level checks did not start, and `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at the other four sizes. It runs SIC jobs only. Release 1.0.1 passed every one of these at every size (verification document, sections Gate-level and four-state checks and The reduced builds) |
+| Pivot cascade in the inverse engine | two users in one direction at sigma2' of a few LSB can drive the computed pivot of the stronger one below its exact value, where the clamp sets it to sigma2'. When an update of A then saturates, the later pivots of the PRB are clamped as well (numerics specification, section Special cases). The bounds of the inverse engine keep every value of such a PRB bounded and equal to the model's (`make test`: top-collinear_pairs_l16 and unit-engine_cascade), but every layer of the PRB can come out wrong, its order, SINR and LLRs far from those of the exact inverse. A pivot rule that keeps the computed factorization positive definite, or a floor on sigma2' of a few LSB, could remove the cascade, and neither has been studied |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
 | Layout of release 1.0.1 | the runs of release 1.0.1 that did not finish, for machine time and memory, are in the implementation document, section Layout: gsic_rd and gsic_buf at 16x4 passed clock tree synthesis (6,175 and 33 hold buffers) and gsic_rd global routing at +398.1 ps; the three hierarchical units passed clock tree synthesis and global routing (gsic_array +207.7 ps, its detailed routing needing more than 15 GB; gsic_sic +226.6 ps; gsic_ldl +54.5 ps in its second run, after the first missed setup into its `recip_req_data` output, which is now registered), and the H bank segment routed completely in its first run but missed BC hold by 28.4 ps. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off |
 | Timing margin | before layout, on the RTL of release 1.0.1, gsic_array kept 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). Both units were timed again at full size on release 1.2, with the loads, and gsic_ldl now keeps the least margin of the units timed, +168.2 ps from its `cmd` input (row Pre-layout timing of release 1.2). Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs keeps at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures |
