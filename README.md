@@ -214,7 +214,7 @@ channel.
 | Mutants (49 deliberate one-line RTL faults, among them eight written for op SOFT and twelve drawn over the lines release 1.2 added) | all 49 run on release 1.2: 44 killed, 3 proved equivalent (M24 again on release 1.2, M26 and M31 on files release 1.2 left unchanged), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 9eb499e), `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
-| Worst WC setup slack before layout of the units timed on release 1.2, at full size | +168.2 ps (gsic_ldl, from `cmd` to `gram_rd_en`); gsic_sic +299.7, gsic_soft +366.1, gsic_array +395.0, gsic_order +414.8, gsic_wr +887.9, gsic_sched +909.0; gsic_rd, gsic_buf and gsic_regs not timed on release 1.2 (known issues) | no negative slack | `make timing PNR_UNIT=<unit>` on the RTL of commit 0c75ceb (implementation document, section Pre-layout timing) |
+| Worst WC setup slack before layout of the units timed on release 1.2, at full size | +168.2 ps (gsic_ldl, from `cmd` to `gram_rd_en`); gsic_sic +299.7, gsic_soft +366.1, gsic_array +395.0, gsic_order +414.8, gsic_wr +887.9, gsic_sched +909.0 on the RTL of commit 0c75ceb, and gsic_regs +1,109.6 on the repaired RTL (commit 83291db); gsic_rd timed only at 16x4 and gsic_buf not timed on release 1.2 (known issues) | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of gsic_top at 16x4, and of its worst path from one unit to another, release 1.0.1 | +426.3 ps (inside gsic_array), +666.8 ps (gsic_ldl to gsic_recip, timed before gsic_ldl registered its request) | no negative slack | `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` (commit b0de42a) |
 | Reset from X in Icarus on the netlist: every control output known, every register at its reset value | release 1.2: not run (known issues); release 1.1: pass at 16x4, not run at 32x8 and 64x16; release 1.0.1: pass at all three | pass | `make gate-reset GATE_NUM_ANT=16 GATE_MAX_LAYERS=4` on the RTL of commit a9e8fbd; release 1.0.1 on b0de42a |
 | One top-level case on the netlist, bit for bit against the model | releases 1.2 and 1.1: not run (known issues); release 1.0.1: r16x4_sic, r32x8_sic and small_smoke pass | pass | `make gate-test` (release 1.0.1 on commit b0de42a) |
