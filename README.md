@@ -176,7 +176,15 @@ channel.
 * The corner cases of the requirements: identical channels at small and
   typical sigma2, an all-zero channel at 1 and 16 layers, exact SINR ties,
   one layer, and an SLVERR on a channel read in mid-job followed by a clean
-  job.
+  job. Beside them, users in one direction at sigma2' of one LSB, whose
+  layer exponents reach 12, and eight such pairs in a pivot cascade that
+  takes the inverse engine to its bounds.
+* Register writes taken behind a held B response, each performed in the
+  cycle after its later handshake (queue reset, DESC_TAIL during a reset,
+  interrupt clear), ENABLE cleared as a descriptor fetch is decided or
+  waits for a read slot, and prior and estimate beats taken in the cycle
+  they are presented, behind held y beats and two-column H beats. The
+  random firmware sessions hold B responses too.
 
 ## Measured results
 
