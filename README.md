@@ -108,7 +108,7 @@ image.
 | `make sweep` | the random cases over a range of seeds (`SWEEP_CASES`, `SWEEP_FIRST`, `SWEEP_COUNT`), `JOBS` runs at a time (outside CI) |
 | `make accuracy` | the bit-accurate model against the double-precision MMSE-SIC, and its op SOFT pass against the double-precision SOFT pass, the matched-filter bound and the MMSE op, the SNR points and runs over `JOBS` worker processes |
 | `make accuracy-code-blocks` | every op SOFT target at 64x8 64-QAM, with the code-block run of a quarter of the symbols perfect on 32,768 PRBs (`QUARTER_PRBS`) instead of 8,192, outside CI |
-| `make checkers` | the bus checker of the prior stream and the port checker of gsic_soft against traces that keep their rules and traces that break one each, run by `make test` |
+| `make checkers` | the bus checker of the prior stream, the port checker of gsic_soft and the status checker of the ENABLE and queue-reset rules against traces that keep their rules and traces that break one each, run by `make test` |
 | `make pnr`, `make pnr-hier` | one unit through the layout flow (`PNR_UNIT`, `PNR_PARAMS`), and a unit whose lanes are placed as macros from an earlier lane run (`PNR_BLOCK`, `PNR_BLOCK_BUILD`), outside CI |
 | `make timing` | one unit through synthesis and the floorplan repair, timed before layout at both corners, outside CI |
 | `make synth` | the full-size block: multiplier, RAM-wrapper and flop-store counts from Yosys, each against its limit (`make synth-count`), then every unit through the layout flow's synthesis and timed before layout (`make synth-timing`, several hours, not in CI) |
