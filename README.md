@@ -190,17 +190,17 @@ channel.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| 64x4, 273 PRBs, 12 symbols, SIC | 173,575 cycles | 192,000 | `make test` (top-sic_64x4_p273) |
+| 64x4, 273 PRBs, 12 symbols, SIC | 173,576 cycles | 192,000 | `make test` (top-sic_64x4_p273) |
 | 64x4, 273 PRBs, 12 symbols, MMSE | 173,527 cycles | 192,000 | `make test` (top-mmse_64x4_p273) |
-| 64x4, 273 PRBs, SIC, read latency drawn per burst from 80 to 120 cycles | 173,454 cycles | 192,000 | `make test` (top-sic_64x4_p273_spread) |
-| 64x16, 51 PRBs, 16-QAM, SIC | 129,573 cycles | 192,000 | `make test` (top-rated_64x16_p51) |
-| 64x8, 106 PRBs, 64-QAM, SIC | 132,167 cycles | 192,000 | `make test` (top-rated_64x8_p106) |
-| 64x16, 51 PRBs, 256-QAM, MMSE | 129,276 cycles | 192,000 | `make test` (top-rated_mmse_64x16_p51) |
-| 64x8, 106 PRBs, mixed modulations, MMSE | 132,059 cycles | 192,000 | `make test` (top-rated_mmse_64x8_p106) |
+| 64x4, 273 PRBs, SIC, read latency drawn per burst from 80 to 120 cycles | 173,381 cycles | 192,000 | `make test` (top-sic_64x4_p273_spread) |
+| 64x16, 51 PRBs, 16-QAM, SIC | 129,572 cycles | 192,000 | `make test` (top-rated_64x16_p51) |
+| 64x8, 106 PRBs, 64-QAM, SIC | 132,061 cycles | 192,000 | `make test` (top-rated_64x8_p106) |
+| 64x16, 51 PRBs, 256-QAM, MMSE | 129,277 cycles | 192,000 | `make test` (top-rated_mmse_64x16_p51) |
+| 64x8, 106 PRBs, mixed modulations, MMSE | 131,959 cycles | 192,000 | `make test` (top-rated_mmse_64x8_p106) |
 | 64x4, 273 PRBs, QPSK, SOFT, priors at I_A 0.5 | 173,685 cycles | 192,000 | `make test` (top-soft_rated_64x4_p273) |
-| 64x16, 51 PRBs, 16-QAM, SOFT | 129,665 cycles | 192,000 | `make test` (top-soft_rated_64x16_p51) |
-| 64x8, 106 PRBs, 64-QAM, SOFT | 132,259 cycles | 192,000 | `make test` (top-soft_rated_64x8_p106) |
-| The same three SOFT slots with every layer at 256-QAM | 173,828, 129,828 and 132,228 cycles | 192,000 | `make test` (top-soft_rated_64x4_p273_q256, top-soft_rated_64x16_p51_q256, top-soft_rated_64x8_p106_q256) |
+| 64x16, 51 PRBs, 16-QAM, SOFT | 129,666 cycles | 192,000 | `make test` (top-soft_rated_64x16_p51) |
+| 64x8, 106 PRBs, 64-QAM, SOFT | 132,155 cycles | 192,000 | `make test` (top-soft_rated_64x8_p106) |
+| The same three SOFT slots with every layer at 256-QAM | 173,934, 129,830 and 132,136 cycles | 192,000 | `make test` (top-soft_rated_64x4_p273_q256, top-soft_rated_64x16_p51_q256, top-soft_rated_64x8_p106_q256) |
 | 64x4, 273 PRBs, 256-QAM, SOFT, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles (outside the rated conditions) | 188,167 to 188,698 cycles over the memory seeds 1 to 16 (the case checks the bytes, not the budget) | 192,000 | `make top-soft_vbar_per_prb SEED=<n>` for n of 1 to 16, on commit 2741679 (known issues) |
 | Inverse chain per PRB at 4, 8 and 16 layers (largest) | 375, 725, 1,658 cycles; in SOFT, with the loads and the weight rows, 328, 626 and 1,434 on the budget PRBs | within the periods of 586, 1,188 and 2,440 cycles | `make unit-engine` |
 | SNR gap at BER 1e-2, 64x16 16-QAM | +0.008 dB | at most 0.3 dB | `make accuracy` |
@@ -215,10 +215,10 @@ channel.
 | Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (commit d354d5e, release 1.2) |
 | Bits in RAM wrappers | 159,520 (144,160 in release 1.0.1) | at most 160 kbit | `make synth-count` (as above) |
 | Largest flop store outside the RAM wrappers | 4,096 bits (the write buffer of gsic_wr, the y output beats and the estimate buffer of gsic_rd), 35,278 bits of flop stores in all | at most 4,096 bits each | `make synth-count` (as above) |
-| RTL line coverage over all tests | 99.8% (1,163 of 1,165) | at least 90% | `make coverage` (in `bash .ci/run` on commit 9eb499e, release 1.2) |
-| RTL branch coverage over all tests | 99.5% (1,625 of 1,633) | at least 90% | `make coverage` (as above) |
+| RTL line coverage over all tests | 99.8% (1,159 of 1,161) | at least 90% | `make coverage` (in `bash .ci/run` on commit 9acd4a6, with the exclusions of commit d78e90d read from its data) |
+| RTL branch coverage over all tests | 99.6% (1,658 of 1,665) | at least 90% | `make coverage` (as above) |
 | Test-plan cover points hit | all: the 84 named points of gsic_cover.sv, cover_y_freed_by_prior_cut and the ten of release 1.2 among them, and the 22 cover properties of the bound checkers | all | `make coverage` (as above) |
-| Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass on release 1.2, none bounded; every one has a concurrent twin run in `make test`, those of the xbar queue and the prior buffer also asserting the proofs' assumptions on the real neighbours; the PRB handoff and RE interleaver proofs take every op, SOFT included, and the PRB handoff takes the vbar sets | all | `make formal` (in `bash .ci/run` on commit 9eb499e, release 1.2) |
+| Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass on release 1.2, none bounded; every one has a concurrent twin run in `make test`, those of the xbar queue and the prior buffer also asserting the proofs' assumptions on the real neighbours; the PRB handoff and RE interleaver proofs take every op, SOFT included, and the PRB handoff takes the vbar sets | all | `make formal` (in `bash .ci/run` on commit 9acd4a6, release 1.2 with its repairs) |
 | Mutants (49 deliberate one-line RTL faults, among them eight written for op SOFT and twelve drawn over the lines release 1.2 added) | all 49 run on release 1.2: 44 killed, 3 proved equivalent (M24 again on release 1.2, M26 and M31 on files release 1.2 left unchanged), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 9eb499e), `make mutant-proofs` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
@@ -229,12 +229,9 @@ channel.
 
 Each cycle count is the cycles field of the job's completion, defined in
 the interface specification, section Rated modes, with seed 1 unless a
-row gives its seeds. The rated SOFT counts were measured on the RTL of
-commit 0c75ceb, the first with every unit of release 1.2 wired in.
-The SIC and MMSE counts are release 1.1's. The
-four-beat write buffer moved them by at most three cycles (design
-description, section Writes), and on release 1.2 sic_64x4_p273 gives
-173,575 cycles again. In `make unit-sched` a SOFT job takes 8, 16 and
+row gives its seeds, from `bash .ci/run` on commit 9acd4a6, release 1.2
+with its repairs. The R landing repair moved the counts of release 1.2 by
+at most 106 cycles, most of them down. In `make unit-sched` a SOFT job takes 8, 16 and
 32 cycles more than an MMSE job at 64x4, 64x8 and 64x16, the prologue in
 which the first Gram waits for the first PRB's loads. The per-stage word
 lengths and their mean absolute errors are in the numerics specification,
@@ -300,7 +297,7 @@ a check not yet run on release 1.2, with its reason.
 | Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it, about 110 cycles. Counted by the testbench from the doorbell to the completion landing in memory, the SIC 64x4 slot took 173,685 cycles on release 1.2 and the slowest rated SOFT slot, 64x4 with every layer at 256-QAM, 173,939 (`make test`, top-sic_64x4_p273 and top-soft_rated_64x4_p273_q256) |
 | 64x4 margin | the 273-PRB slot is inside 192,000 cycles but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level one job has little descriptor traffic, and the 273-PRB 64x4 SIC slot with that spread stays inside 192,000 cycles (results above). The SOFT slot at that spread is in the next row |
-| SOFT 64x4 at spread latency | soft_vbar_per_prb (64x4, every layer 256-QAM, 273 PRBs, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles, 20% backpressure) took 188,167 to 188,698 cycles over the memory seeds 1 to 16 (`make top-soft_vbar_per_prb SEED=<n>`), at least 1.7% inside 192,000. That spread is outside the rated conditions, and 16 seeds are no bound, so the budget is not promised there. The rated 256-QAM slot at a fixed 100-cycle latency takes 173,828 cycles (results above). The case checks the bytes but not the budget, and we have not yet split the cycles above the rated slot between the spread latency, the prior quality and the estimate read |
+| SOFT 64x4 at spread latency | soft_vbar_per_prb (64x4, every layer 256-QAM, 273 PRBs, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles, 20% backpressure) took 188,167 to 188,698 cycles over the memory seeds 1 to 16 (`make top-soft_vbar_per_prb SEED=<n>`), at least 1.7% inside 192,000. That spread is outside the rated conditions, and 16 seeds are no bound, so the budget is not promised there. The rated 256-QAM slot at a fixed 100-cycle latency takes 173,934 cycles (results above). The case checks the bytes but not the budget, and we have not yet split the cycles above the rated slot between the spread latency, the prior quality and the estimate read |
 | RREADY at 16 antennas | an H beat that follows a 16-antenna H beat whose second column is used waits one cycle on R, because the H bank takes one column a cycle. A beat of any other kind is taken in that cycle. The interface specification states it, and the port-level checks allow exactly that |
 | Flop storage | `make synth-count` checks the 4,096-bit limit on the arrays that Yosys sees, and a store written as a plain register vector escapes it, as release 1.1's 1,024-bit assembly register in gsic_wr did (five beats, 5,120 bits, now four). The design description names every store with its bits, and the count checks the arrays among them. Beside the RAM wrappers Yosys sees 35,278 bits of flop stores and 19,280 of constant tables in release 1.2 (commit d354d5e), 37,807 bits of arrays in release 1.1 and 27,220 in release 1.0.1 (implementation document, section Synthesis) |
 | Rules checked only in part | BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, sections Traceability, The irq rise and STATUS around a doorbell) |
@@ -308,7 +305,7 @@ a check not yet run on release 1.2, with its reason.
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine on release 1.0.1, at ant = NUM_ANT and layers = MAX_LAYERS (release 1.1 and 1.2 in the row Release checks of release 1.2). Beyond that, 16x4 runs unit and top-level tests, and 32x8 twelve top-level cases (six of them op SOFT) but no unit test. The other six builds have no unit test, no random case in CI and no seed sweep |
 | Seed sweep | the sweep of a release, rand_a to rand_f, r16x4_rand and r32x8_rand over ten seeds or more, has not been run on release 1.2 yet. The one sweep on release 1.2 took the three random SOFT sessions on seeds 1 to 10 (next row). On release 1.1 (commit a9e8fbd), rand_a to rand_f and r32x8_rand each ran once on every seed from 62000 to 62009 through `make sweep SWEEP_FIRST=62000 SWEEP_COUNT=10`, and all 70 passed, as did rand_f on seeds 62010 to 62039; r16x4_rand was not swept on release 1.1. On release 1.0.1 (commit b0de42a), rand_a to rand_e, r16x4_rand and r32x8_rand each ran on every seed from 61000 to 61014, and all 105 passed. Release 1.0's sweep, seeds 60000 to 60199 of the first six cases (1,199 of 1,200 passed, the failure a fault of the case generator, kept as rand_a_s60012) and seeds 70000 to 70019 of r32x8_rand (20 of 20), ran on RTL from before the registered y flags, the held array op, the LLR skid buffer, gsic_sic_lane and the lane port of gsic_ldl_lane, and was not run again (verification document, section Seed sweeps) |
-| CI time | `bash .ci/run` on a clean clone of commit 9eb499e with an empty HOME, pinned to six of the eight cores (`taskset -c 2-7`, `JOBS=6`), passed in 30 minutes 12 s of wall time: lint 44 s, elab 35 s, then `make test` with 215 of 216 checks and tests passing (the one failure M30, listed) in 1,730 s wall and 9,265 s of CPU time, of which the tests and coverage took 4,031 s and the mutants 4,235 s. A second run pinned to two cores (`taskset -c 0,1`, `JOBS=2`) on commit 866a899, whose tests are those of 9eb499e, ran beside it on the other cores: it passed too (215 of 216, M30 listed) in 77 minutes 45 s of wall time: lint 43 s, elab 70 s and `make test` 4,550 s wall for 9,082 s of CPU time, well inside CI's 120 minutes. Other work (the six-core run, a timing run and simulations) used the other six cores meanwhile, so it is not a figure of an idle machine. run_tests.py itself projects 4,633 to 9,265 s of wall time for `make test` on two cores from the CPU times |
+| CI time | `bash .ci/run` on a clean clone of commit 9acd4a6 with an empty HOME, on all eight cores (`JOBS=8`) with no other work on the machine, ran lint in 44 s, elab in 29 s and `make test` in 1,800 s wall and 12,848 s of CPU time. Every check and test passed but make-coverage, which failed on two exclusions that the repairs had left pointing at moved or removed lines, and M30, listed. Commit d78e90d corrects the two exclusions, and the coverage report read again from that run's data passes (`dv/coverage/coverage.py --report-only`). The full run was not repeated after that commit. run_tests.py projects 6,424 to 12,848 s of wall time for `make test` on two cores from the CPU times, inside CI's 180 minutes |
 | Code blocks without a sample run | the four sample runs of a PRB fall in the four quarters of its symbols, so with up to four code blocks per slot each block holds a run, which is what the accuracy targets cover. With five or more at least one block holds none. In the model study with six code blocks, the two unsampled ones failed and the rest perfect, the pass makes 3.3 times the slot bit errors of the MMSE op at 64x16 16-QAM and 2.3 times at 64x8 64-QAM (12 symbols, v_min 1/64), and no v_min that meets the target against the matched-filter bound keeps it at or below the MMSE op (`python3 dv/model/pic_study.py`, numerics specification, section Choice of v_min) |
 | 64x8 code-block margin | with a quarter of the symbols perfect, the pass at 64x8 64-QAM makes only about 0.1% fewer bit errors than the MMSE op (slot BER ratios of 0.99867 to 0.99932). `make accuracy` decides that target on 8,192 PRBs by 2.8 standard deviations at the least, so a change that costs a tenth of a percent can fail CI. `make accuracy-code-blocks` (outside CI) decides it on 32,768 PRBs by 6.0 to 8.2 standard deviations (numerics specification, section Measured accuracy of the pass) |
 | Files past the split guide | after the changes of release 1.2, rtl/gsic_array.v has 774 lines and rtl/gsic_sched.v 720, past the split at about 600 lines of logic that the house style asks for, and neither has been split yet |
