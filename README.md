@@ -305,7 +305,7 @@ a check not yet run on release 1.2, with its reason.
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine on release 1.0.1, at ant = NUM_ANT and layers = MAX_LAYERS (release 1.1 and 1.2 in the row Release checks of release 1.2). Beyond that, 16x4 runs unit and top-level tests, and 32x8 twelve top-level cases (six of them op SOFT) but no unit test. The other six builds have no unit test, no random case in CI and no seed sweep |
 | Seed sweep | the sweep of a release, rand_a to rand_f, r16x4_rand and r32x8_rand over ten seeds or more, has not been run on release 1.2 yet. The one sweep on release 1.2 took the three random SOFT sessions on seeds 1 to 10 (next row). On release 1.1 (commit a9e8fbd), rand_a to rand_f and r32x8_rand each ran once on every seed from 62000 to 62009 through `make sweep SWEEP_FIRST=62000 SWEEP_COUNT=10`, and all 70 passed, as did rand_f on seeds 62010 to 62039; r16x4_rand was not swept on release 1.1. On release 1.0.1 (commit b0de42a), rand_a to rand_e, r16x4_rand and r32x8_rand each ran on every seed from 61000 to 61014, and all 105 passed. Release 1.0's sweep, seeds 60000 to 60199 of the first six cases (1,199 of 1,200 passed, the failure a fault of the case generator, kept as rand_a_s60012) and seeds 70000 to 70019 of r32x8_rand (20 of 20), ran on RTL from before the registered y flags, the held array op, the LLR skid buffer, gsic_sic_lane and the lane port of gsic_ldl_lane, and was not run again (verification document, section Seed sweeps) |
-| CI time | `bash .ci/run` on a clean clone of commit 9acd4a6 with an empty HOME, on all eight cores (`JOBS=8`) with no other work on the machine, ran lint in 44 s, elab in 29 s and `make test` in 1,800 s wall and 12,848 s of CPU time. Every check and test passed but make-coverage, which failed on two exclusions that the repairs had left pointing at moved or removed lines, and M30, listed. Commit d78e90d corrects the two exclusions, and the coverage report read again from that run's data passes (`dv/coverage/coverage.py --report-only`). The full run was not repeated after that commit. run_tests.py projects 6,424 to 12,848 s of wall time for `make test` on two cores from the CPU times, inside CI's 180 minutes |
+| CI time | `bash .ci/run` on a clean clone of commit 9acd4a6 with an empty HOME, on all eight cores (`JOBS=8`) with no other work on the machine, ran lint in 44 s, elab in 29 s and `make test` in 1,800 s wall and 12,848 s of CPU time. Every check and test passed but make-coverage, which failed on two exclusions that the repairs had left pointing at moved or removed lines, and M30, listed. Commit d78e90d corrects the two exclusions, and the coverage report read again from that run's data passes (`dv/coverage/coverage.py --report-only`). The full run was not repeated after that commit. run_tests.py projects 6,424 to 12,848 s of wall time for `make test` on two cores from the CPU times. The upper end is past CI's 180 minutes, so a two-core machine may not finish the run; the CPU time grew from 9,265 s with the new top-level cases and the held B responses of the random sessions, and no two-core run was made |
 | Code blocks without a sample run | the four sample runs of a PRB fall in the four quarters of its symbols, so with up to four code blocks per slot each block holds a run, which is what the accuracy targets cover. With five or more at least one block holds none. In the model study with six code blocks, the two unsampled ones failed and the rest perfect, the pass makes 3.3 times the slot bit errors of the MMSE op at 64x16 16-QAM and 2.3 times at 64x8 64-QAM (12 symbols, v_min 1/64), and no v_min that meets the target against the matched-filter bound keeps it at or below the MMSE op (`python3 dv/model/pic_study.py`, numerics specification, section Choice of v_min) |
 | 64x8 code-block margin | with a quarter of the symbols perfect, the pass at 64x8 64-QAM makes only about 0.1% fewer bit errors than the MMSE op (slot BER ratios of 0.99867 to 0.99932). `make accuracy` decides that target on 8,192 PRBs by 2.8 standard deviations at the least, so a change that costs a tenth of a percent can fail CI. `make accuracy-code-blocks` (outside CI) decides it on 32,768 PRBs by 6.0 to 8.2 standard deviations (numerics specification, section Measured accuracy of the pass) |
 | Files past the split guide | after the changes of release 1.2, rtl/gsic_array.v has 774 lines and rtl/gsic_sched.v 720, past the split at about 600 lines of logic that the house style asks for, and neither has been split yet |
