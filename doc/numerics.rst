@@ -350,16 +350,17 @@ a sum of at most 16 terms is below 2\ :sup:`67` and exact in the 68-bit
 lane accumulator (ENG_ACC_W), which also holds every W sum. A T sum of
 16 terms below 2\ :sup:`64` is below 2\ :sup:`68`, and because its terms
 are never negative the same 68 bits hold it exactly when read as an
-unsigned value, which is how the cap reads them. The cap and the saturation of a Q term give a PRB
-with a pivot cascade (section Special cases) bounded values that the
-model reproduces, and neither acted on any PRB without a cascade that we
-ran.
+unsigned value, which is how the cap reads them. The cap and the
+saturation of a Q term give a PRB with a pivot cascade (section Special
+cases) bounded values that the model reproduces, and neither acted on any
+PRB without a cascade that we ran.
 In the accuracy, corner-case and correlated-channel runs the partial sums
-of Q never exceeded 21 bits (signed) and the W sums 26 bits. Collinear
-pairs of the kind that section Special cases describes, without a
-cascade, reached T[a] of 2\ :sup:`58` (s[a] = 23), ew of 13, sh from
--14 to 49, W sums of 34 bits and Q sums of 20 bits, well inside every
-bound above. No make target reports the two sum widths, which the model's
+of Q never exceeded 21 bits (signed) and the W sums 26 bits. In a model
+study of 1,600 collinear pairs of the kind that section Special cases
+describes, with the gain between the pair, its place and sigma2 drawn,
+the PRBs without a cascade reached T[a] of 2\ :sup:`58` (s[a] = 23), ew
+of 13, sh from -14 to 49, W sums of 34 bits and Q sums of 20 bits, well
+inside every bound above. No make target repeats that study. No make target reports the two sum widths, which the model's
 trace holds as ``P_acc_peak_bits`` and ``W_acc_peak_bits``, except that
 ``make unit-engine`` prints the widest P accumulation of its own cases
 (21 bits). Every product in the engine is at most 18 x 18 bits.
@@ -619,9 +620,7 @@ the earlier user of the pair, far past 1/sigma2'. With the weaker user
 first, on 64 antennas at sigma2 of 1 to 1000 codes, the top-level cases
 collinear_sic_l12, collinear_mmse_l10, collinear_soft_l14,
 collinear_mix_l14 and r16x4_collinear take s[a] of that layer to 12
-(``make test``), and draws with other gains between the pair reached
-T[a] of 2\ :sup:`58` and s[a] of 23 without a cascade.
-As long as no update of A saturates, the other layers still get the
+(``make test``). As long as no update of A saturates, the other layers still get the
 transmitted sign on every QPSK LLR and keep the values that the formulas
 of section Inverse engine give them, bit for bit, because no bound of
 that section acts.
@@ -631,11 +630,11 @@ Pivot cascade. If the grown column of L makes an update of A saturate at
 growing the next rows of L and W further (a pivot cascade). A pair
 drawn as above can cascade when the stronger channel is near full scale
 (the cascade PRB of the model test ``test_engine_bounds.py`` is one), and
-so does the case collinear_pairs_l16 with eight such pairs. There ew reaches its clamp of 15 and the rows of W
-saturate, T[a] reaches T_CAP and s[a] its bound of 25 (``make test``, and
-the model test ``test_engine_bounds.py`` of ``make test-model``). The
-64-bit saturation of a Q term acted on no PRB we ran. The values stay bounded and deterministic, and the model
-reproduces them bit for bit, but every layer of such a PRB may be wrong:
+so does the case collinear_pairs_l16 with eight such pairs. There ew
+reaches its clamp of 15 and the rows of W saturate, T[a] reaches T_CAP
+and s[a] its bound of 25 (``make test`` and ``make test-model``). The
+64-bit saturation of a Q term acted on no PRB we ran. The values stay
+bounded and deterministic, and the model reproduces them bit for bit, but every layer of such a PRB may be wrong:
 its P, its order, its SINR and its LLRs can be far from those of the
 exact inverse, in the pair and in every other layer.
 
