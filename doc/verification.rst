@@ -3392,9 +3392,10 @@ In release 1.2 the branch it changes still zeroes gm_reg in the same
 cycle, and the park command still reads f_shift_reg only beside that
 gm_reg, so the reason in dv/mutants/waivers.txt still holds.
 
-M26 and M31 were proved again on the release 1.1 RTL, with their proof
-files as they were. None of the files that their proofs read changed in
-release 1.2, so they were not run again. The last run of each proof:
+The repairs of release 1.2 change gsic_rd_land, gsic_ldl_pipe and the
+widths that gsic_order_chain reads, so M24, M26 and M31 were proved again
+on the repaired RTL, M24 with its miter following the new landing
+registers. The last run of each proof:
 
 .. list-table::
    :header-rows: 1
@@ -3408,13 +3409,13 @@ release 1.2, so they were not run again. The last run of each proof:
      - proved on release 1.2, 2 s of process time
    * - M24
      - Miter of gsic_rd_land, smtbmc bitwuzla, k-induction at depth 2
-     - proved on release 1.2, 87 s of process time
+     - proved on release 1.2 with its repairs
    * - M26
      - Yosys equivalence of gsic_ldl_pipe at full size
-     - proved on release 1.1, 1,196 s of CPU time
+     - proved on release 1.2 with its repairs, about 26 minutes
    * - M31
      - Miter of gsic_order_chain, smtbmc bitwuzla, k-induction at depth 2
-     - proved on release 1.1, 50 s of process time
+     - proved on release 1.2 with its repairs
 
 Lint and formatting
 -------------------

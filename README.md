@@ -219,7 +219,7 @@ channel.
 | RTL branch coverage over all tests | 99.6% (1,658 of 1,665) | at least 90% | `make coverage` (as above) |
 | Test-plan cover points hit | all: the 84 named points of gsic_cover.sv, cover_y_freed_by_prior_cut and the ten of release 1.2 among them, and the 22 cover properties of the bound checkers | all | `make coverage` (as above) |
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass on release 1.2, none bounded; every one has a concurrent twin run in `make test`, those of the xbar queue and the prior buffer also asserting the proofs' assumptions on the real neighbours; the PRB handoff and RE interleaver proofs take every op, SOFT included, and the PRB handoff takes the vbar sets | all | `make formal` (in `bash .ci/run` on commit 9acd4a6, release 1.2 with its repairs) |
-| Mutants (49 deliberate one-line RTL faults, among them eight written for op SOFT and twelve drawn over the lines release 1.2 added) | all 49 run on release 1.2: 44 killed, 3 proved equivalent (M24 again on release 1.2, M26 and M31 on files release 1.2 left unchanged), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 9eb499e), `make mutant-proofs` |
+| Mutants (49 deliberate one-line RTL faults, among them eight written for op SOFT and twelve drawn over the lines release 1.2 added) | all 49 run on release 1.2 with its repairs: 44 killed, 3 proved equivalent (M24, M26 and M31, each proved again on the repaired RTL), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 9acd4a6), `dv/mutants/proofs/prove.py M24 M26 M31` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of the units timed on release 1.2, at full size | +168.2 ps (gsic_ldl, from `cmd` to `gram_rd_en`); gsic_sic +299.7, gsic_soft +366.1, gsic_array +395.0, gsic_order +414.8, gsic_wr +887.9, gsic_sched +909.0 on the RTL of commit 0c75ceb, and gsic_regs +1,109.6 on the repaired RTL (commit 83291db); gsic_rd timed only at 16x4 and gsic_buf not timed on release 1.2 (known issues) | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
