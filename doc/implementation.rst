@@ -667,12 +667,12 @@ holds under the final config.
      - PASS
    * - ``gsic_order``
      - ``MAX_LAYERS 4``
-     - 23,651
-     - 3,249
-     - 202.7 / 0.0
-     - 48.4
-     - 663.9 / 0.0
-     - 37.2
+     - 25,982
+     - 3,514
+     - 168.7 / 0.0
+     - 69.5
+     - 629.5 / 0.0
+     - 36.0
      - 0
      - PASS
    * - ``gsic_rd``
@@ -826,11 +826,15 @@ work and ran short of memory. We paused the steps of the smaller runs
 when memory ran out and stopped the rest, keeping the ``gsic_soft`` run
 going, and resumed two of them from the last stage they had finished.
 
-* ``gsic_order`` at ``MAX_LAYERS 4`` passes with its new weight unit
-  (23,651 cells against 19,272 in release 1.0). Its worst WC setup path
-  runs from the ``rst_n`` input to the ``cmd`` output through a little
-  reset logic, with the full port budget at both ends, and keeps
-  202.7 ps. Its worst register-to-register path keeps 945.0 ps.
+* ``gsic_order`` at ``MAX_LAYERS 4`` passed with its new weight unit
+  (23,651 cells against 19,272 in release 1.0), its worst WC setup path
+  on a port-to-port path from ``rst_n`` to ``cmd`` at 202.7 ps. Its row
+  in the table is now the run on the repaired RTL of release 1.2 (commit
+  d78e90d, 41 minutes at a peak of 9.6 GB), with Es, the wider weights
+  and the bounded order key. Its worst WC setup path is again a path
+  from an input to an output port, with the full port budget at both
+  ends, and keeps 168.7 ps. Inputs to registers keep 502.8 ps, registers
+  to outputs 699.7 ps and register paths 1,124.5 ps.
 * ``gsic_regs`` passes. Its detailed routing was paused for memory, then
   stopped, and the run was resumed from its global routing result.
 * ``gsic_sched`` and ``gsic_sic_lane`` pass. The lane's ring now carries
@@ -927,11 +931,11 @@ reference.
      - 61.0 and 66.3
      - ``last_grp_cnt_reg[7]$_SDFFE_PP0P_``
    * - ``gsic_order``
-     - 171.5 and 203.2
-     - 171.5 and 181.8
-     - 101.5 and 122.8
-     - 101.5 and 107.6
-     - ``pexp_reg[0]$_DFFE_PP_``
+     - 172.4 and 203.9
+     - 177.5 and 189.6
+     - 101.7 and 123.0
+     - 104.5 and 111.4
+     - ``u_chain.u_gc_fifo.rd_ptr_reg[0]$_SDFFE_PP0P_``
    * - ``gsic_recip``
      - 111.2 and 139.6
      - 111.3 and 121.5

@@ -263,7 +263,7 @@ stage each unfinished run reached.
 | gsic_recip | full, three users (`USERS 3`) | flat | PASS (release 1.1, unchanged in release 1.2) | +619.4 ps | |
 | gsic_wr | full | flat | PASS (release 1.0.1); the four-beat write buffer of release 1.2 was not laid out | +686.4 ps | 9.6 GB |
 | gsic_llr | full | flat | PASS (release 1.2 on commit 10f53b6, RTL unchanged since release 1.0.1 and figures equal to that release's run) | +771.2 ps | 6.0 GB |
-| gsic_order | `MAX_LAYERS 4` | flat | PASS (release 1.1, with the weight unit) | +202.7 ps | |
+| gsic_order | `MAX_LAYERS 4` | flat | PASS (release 1.2 with its repairs, commit d78e90d) | +168.7 ps (a port-to-port path) | 9.6 GB |
 | gsic_rd | `NUM_ANT 16 MAX_LAYERS 4` | flat | release 1.1: clock tree synthesis passes (6,568 hold buffers), stopped in global routing for memory; release 1.0.1: global routing passes, detailed routing not finished | +398.1 ps after global routing (release 1.0.1) | |
 | gsic_buf | `NUM_ANT 16 MAX_LAYERS 4` | flat | release 1.1 on commit 9adfe28 (release 1.2 widens ISNR): clock tree synthesis (137 hold buffers) and global routing pass, detailed routing stopped after 43 minutes for memory; release 1.0.1: clock tree synthesis passes | +487.2 ps after global routing (release 1.1) | 16.1 GB when stopped |
 | gsic_array | `NUM_ANT 16 MAX_LAYERS 4` | hierarchical, 16 gsic_array_lane macros | release 1.0.1: clock tree synthesis and global routing pass, detailed routing not finished; not run on releases 1.1 and 1.2 | +207.7 ps after global routing (release 1.0.1) | 15.2 GB when stopped |
@@ -285,7 +285,7 @@ a check not yet run on release 1.2, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout of release 1.2 | release 1.2 with its repairs has gsic_regs, gsic_sched, gsic_llr and gsic_ldl_lane laid out to sign-off at both corners (section Layout), with the clock period handed to abc, which the flow's own abc script leaves unused, so no unit's mapping changed with it (implementation document, section Layout). Not laid out on release 1.2: gsic_rd and gsic_order, which its repairs change, gsic_ldl with its lanes as macros, gsic_soft (91,041 cells, next row), gsic_wr, gsic_buf, gsic_array and gsic_sic, and the H bank segment. The rows of gsic_recip, gsic_array_lane and gsic_sic_lane are runs of release 1.1 or 1.0.1 on RTL that release 1.2 leaves unchanged, and those of gsic_order, gsic_soft and gsic_wr are runs of earlier RTL. Each layout takes up to 3.5 hours here, one at a time, and the hierarchical units need more than 15 GB in detailed routing |
+| Layout of release 1.2 | release 1.2 with its repairs has gsic_regs, gsic_sched, gsic_order (at MAX_LAYERS 4), gsic_llr and gsic_ldl_lane laid out to sign-off at both corners (section Layout), with the clock period handed to abc, which the flow's own abc script leaves unused, so no unit's mapping changed with it (implementation document, section Layout). Not laid out on release 1.2: gsic_rd, which its repairs change, gsic_ldl with its lanes as macros, gsic_soft (91,041 cells, next row), gsic_wr, gsic_buf, gsic_array and gsic_sic, and the H bank segment. The rows of gsic_recip, gsic_array_lane and gsic_sic_lane are runs of release 1.1 or 1.0.1 on RTL that release 1.2 leaves unchanged, and those of gsic_soft and gsic_wr are runs of earlier RTL. Each layout takes up to 3.5 hours here, one at a time, and the hierarchical units need more than 15 GB in detailed routing |
 | Pre-layout timing of release 1.2 | on the RTL of commit 0c75ceb, gsic_soft, gsic_order, gsic_sched, gsic_wr, gsic_ldl, gsic_sic and gsic_array (446,094 cells, +395.0 ps, timed at full size for the first time since release 1.0.1) meet timing at full size at both corners before layout, the least margin +168.2 ps in gsic_ldl (its `cmd` input to `gram_rd_en`) and +299.7 ps in gsic_sic (`make timing PNR_UNIT=<unit>`). On the repaired RTL, gsic_regs keeps +1,109.6 ps at full size, gsic_rd +496.6 ps at 16x4, gsic_ldl_lane +163.3 ps and gsic_order +483.3 ps at MAX_LAYERS 4, but gsic_ldl, gsic_order and gsic_rd have not been timed at full size since the repairs, gsic_buf not on release 1.2, and gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`). That is more than twice the 40,000 cells of one flat layout run, so its layout needs a reduced size (`MAX_LAYERS 4`) or a split into smaller units, and neither has been tried |
 | Release checks of release 1.2 | the gate-level checks (`make gate-netlist`, `make gate-reset`, `make gate-test`) and `make sizes` have not been run on release 1.2 yet. On release 1.1 (commit a9e8fbd) they ran only in part, because layout runs held most of the machine's memory: `make gate-reset` passed at 16x4 on the RTL and the netlist, the 16x4 testbench build of `make gate-test` was stopped twice by the out-of-memory killer, the 32x8 and 64x16 gate-level checks did not start, and `make sizes` passed at 64x16, 64x8, 64x4, 32x16 and 32x8 and was not run at the other four sizes. It runs SIC jobs only. Release 1.0.1 passed every one of these at every size (verification document, sections Gate-level and four-state checks and The reduced builds) |
