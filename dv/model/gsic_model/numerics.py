@@ -345,7 +345,7 @@ def ldl_inverse(gfull, sigma2p, trace, lamp=None):
         acc_r[i + 1:] = 0
         acc_i[i:] = 0
         top = int(max(np.abs(acc_r).max(), np.abs(acc_i).max()))
-        assert top < 1 << 58, f"W sum of row {i} has {bitlen(top)} bits"
+        in_range(f"W sum of row {i}", [top], 0, (1 << 58) - 1)
         peak = max(peak, top)
         ew[i] = min(WEXP_MAX, max(0, bitlen(top) - W_GRID - 2))
         w[i, :, 0] = sat(rnd_arr(-acc_r, W_GRID - 15 + ew[i]), COEF_W)
@@ -443,7 +443,7 @@ def _filter_row(q, pexp, k, cols, mu, qam_k, layers):
 def order_key(q, pexp, a):
     """max(Q[a][a], 0) 2^(2 s[a] + 2), the exact selection key of layer a."""
     key = max(int(q[a, a, 0]), 0) << (2 * int(pexp[a]) + 2)
-    assert key < 1 << 69
+    in_range("order key", [key], 0, (1 << 69) - 1)
     return key
 
 
