@@ -76,6 +76,7 @@ module gsic_array #(
   localparam LANE_LAT = 3;
   localparam PIPE_LAT = LANE_LAT + TREE_LAT;
   localparam NORM_W = (GRAM_W > Z_W) ? GRAM_W : Z_W;
+  localparam [GRAM_W-1:0] SIGMA2_FLOOR = SIGMA2_MIN;
   localparam SHIFT_W = 6;
   localparam LEN_W = 6;
   localparam GRAM_PEND_W = 5;
@@ -714,9 +715,11 @@ module gsic_array #(
   assign z_re_done    = out_z && n_last_reg[1];
   assign z_re_slot    = n_i_reg[1];
 
-  // sigma2' is at least one LSB
-  wire [GRAM_W-1:0] sigma2_next = (norm_re == {NORM_W{1'b0}}) ? {{(GRAM_W - 1) {1'b0}}, 1'b1} :
-                                                               norm_re[GRAM_W-1:0];
+  // sigma2' is held at SIGMA2_MIN or above. Below that the rounding of the
+  // engine's updates can move the pivot of the later of two users in one
+  // direction by more than its exact value, and the clamped pivot cascades.
+  wire sigma2_low = (norm_re < SIGMA2_MIN);
+  wire [GRAM_W-1:0] sigma2_next = sigma2_low ? SIGMA2_FLOOR : norm_re[GRAM_W-1:0];
 
   always @(posedge clk) begin
     if (out_sigma2) begin

@@ -25,6 +25,9 @@ SQRT_N = {0: 5793, 1: 12953, 2: 26545, 3: 53405}
 ISQRT_N = {0: 46341, 1: 20724, 2: 10112, 3: 5026}
 LLR_K = {0: 131072, 1: 26214, 2: 6242, 3: 1542}
 
+# Floor of sigma2' in LSBs of the block exponent
+SIGMA2_MIN = 16
+
 # Bounds of the inverse engine. ENG_ACC_W is the signed lane accumulator.
 WEXP_MAX = 15
 PEXP_MIN, PEXP_MAX = 0, 25
@@ -274,7 +277,7 @@ def normalize_gram(g_raw, sigma2_code, lam=None):
         for j in range(i):
             gfull[i, j, 0] = gp[j, i, 0]
             gfull[i, j, 1] = -gp[j, i, 1]
-    sigma2p = max(1, rnd(sigma2_code, k))
+    sigma2p = max(SIGMA2_MIN, rnd(sigma2_code, k))
     return m, k, gfull, sigma2p
 
 
