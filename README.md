@@ -202,7 +202,7 @@ channel.
 | 64x16, 51 PRBs, 16-QAM, SOFT | 129,666 cycles | 192,000 | `make test` (top-soft_rated_64x16_p51) |
 | 64x8, 106 PRBs, 64-QAM, SOFT | 132,155 cycles | 192,000 | `make test` (top-soft_rated_64x8_p106) |
 | The same three SOFT slots with every layer at 256-QAM | 173,934, 129,830 and 132,136 cycles | 192,000 | `make test` (top-soft_rated_64x4_p273_q256, top-soft_rated_64x16_p51_q256, top-soft_rated_64x8_p106_q256) |
-| 64x4, 273 PRBs, 256-QAM, SOFT, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles (outside the rated conditions) | 188,167 to 188,698 cycles over the memory seeds 1 to 16 (the case checks the bytes, not the budget) | 192,000 | `make top-soft_vbar_per_prb SEED=<n>` for n of 1 to 16, on commit 2741679, which has the R landing and register changes of release 1.2 but not the bounds of the inverse engine (known issues) |
+| 64x4, 273 PRBs, 256-QAM, SOFT, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles (outside the rated conditions) | 188,167 to 188,698 cycles over the memory seeds 1 to 16, other draws up to 196,423 (known issues; the case checks the bytes, not the budget) | 192,000 | `make top-soft_vbar_per_prb SEED=<n>` for n of 1 to 16, on commit 2741679, which has the R landing and register changes of release 1.2 but not the bounds of the inverse engine (known issues) |
 | Inverse chain per PRB at 4, 8 and 16 layers (largest) | 375, 725, 1,658 cycles; in SOFT, with the loads and the weight rows, 328, 626 and 1,434 on the budget PRBs | within the periods of 586, 1,188 and 2,440 cycles | `make unit-engine` |
 | SNR gap at BER 1e-2, 64x16 16-QAM | +0.008 dB | at most 0.3 dB | `make accuracy` |
 | SNR gap at BER 1e-2, 64x8 64-QAM | -0.001 dB | at most 0.3 dB | `make accuracy` |
@@ -298,7 +298,7 @@ a check not yet run on release 1.2, with its reason.
 | Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it, about 110 cycles. Counted by the testbench from the doorbell to the completion landing in memory, the SIC 64x4 slot took 173,686 cycles and the slowest rated SOFT slot, 64x4 with every layer at 256-QAM, 174,044 (`make test` in `bash .ci/run` on commit 9acd4a6, top-sic_64x4_p273 and top-soft_rated_64x4_p273_q256) |
 | 64x4 margin | the 273-PRB slot is inside 192,000 cycles but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level one job has little descriptor traffic, and the 273-PRB 64x4 SIC slot with that spread stays inside 192,000 cycles (results above). The SOFT slot at that spread is in the next row |
-| SOFT 64x4 at spread latency | soft_vbar_per_prb (64x4, every layer 256-QAM, 273 PRBs, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles, 20% backpressure) took 188,167 to 188,698 cycles over the memory seeds 1 to 16 (`make top-soft_vbar_per_prb SEED=<n>`), at least 1.7% inside 192,000. That spread is outside the rated conditions, and 16 seeds are no bound, so the budget is not promised there. The rated 256-QAM slot at a fixed 100-cycle latency takes 173,934 cycles (results above). The case checks the bytes but not the budget, and we have not yet split the cycles above the rated slot between the spread latency, the prior quality and the estimate read |
+| SOFT 64x4 at spread latency | soft_vbar_per_prb (64x4, every layer 256-QAM, 273 PRBs, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles, 20% backpressure) took 188,167 to 188,698 cycles over the memory seeds 1 to 16 (`make top-soft_vbar_per_prb SEED=<n>`). At this latency spread the slot can exceed 192,000 cycles. Six other draws of latency, backpressure and prior quality under the same conditions, run on commit 0077480 outside the project's make targets, took 180,967 to 196,423 cycles, and four of them were above 192,000. Four draws that the make target gives with other case and memory seeds took 188,496 to 188,711 (`GSIC_CASE_SEED=<m> make top-soft_vbar_per_prb SEED=<n>`, four pairs of seeds, commit 0077480). That spread is outside the rated conditions, and the budget is not promised there. At the rated memory, a fixed 100-cycle latency and 20% backpressure, the same slot with priors of the same kind took 173,694 to 178,953 cycles over six draws of those runs, inside the budget, and the rated 256-QAM slot takes 173,934 cycles (results above). The case checks the bytes but not the budget, and we have not yet split the cycles above the rated slot between the spread latency, the prior quality and the estimate read |
 | RREADY at 16 antennas | an H beat that follows a 16-antenna H beat whose second column is used waits one cycle on R, because the H bank takes one column a cycle. A beat of any other kind is taken in that cycle. The interface specification states it, and the port-level checks allow exactly that |
 | Flop storage | `make synth-count` checks the 4,096-bit limit on the arrays that Yosys sees, and a store written as a plain register vector escapes it, as release 1.1's 1,024-bit assembly register in gsic_wr did (five beats, 5,120 bits, now four). The design description names every store with its bits, and the count checks the arrays among them. Beside the RAM wrappers Yosys sees 35,278 bits of flop stores and 19,280 of constant tables in release 1.2 (commit d354d5e), 37,807 bits of arrays in release 1.1 and 27,220 in release 1.0.1 (implementation document, section Synthesis) |
 | RAM macros of the layout runs | the layout flow tiles every RAM wrapper from the platform's fixed macro shapes, so the macros hold far more bits than the arrays use. In gsic_buf at full size, 22 fakeram7_64x256 and 2 fakeregfile_128x64 hold 376,832 bits for the 88,864 bits of the H banks, coefficient sets and Gram store (`make timing PNR_UNIT=gsic_buf`, commit f81f4b1). The 160 kbit limit is checked on the arrays' own bits (159,520 in the block, `make synth-count`). A memory compiler would make each array at its own shape, so the macro area of the layout runs is larger than that of the RAMs the block would be built with, and no layout run has such RAMs |
