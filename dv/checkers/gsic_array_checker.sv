@@ -1,5 +1,6 @@
 // Assertions on gsic_array: handshakes, the output FIFO credit, the
-// per-slot z write rule, the block exponent and the loads, and the xbar take.
+// per-slot z write rule, the block exponent, sigma2' and the loads, and the
+// xbar take.
 module gsic_array_checker #(
     parameter int LANE_W = 2048,
     parameter int MAX_LAYERS = 16
@@ -8,6 +9,7 @@ module gsic_array_checker #(
     input logic rst_n,
     input logic flush,
     input logic [4:0] cfg_layers,
+    input logic [31:0] cfg_sigma2,
     input logic [3:0] cfg_op,
     input logic op_valid,
     input logic op_ready,
@@ -61,6 +63,7 @@ module gsic_array_checker #(
     input logic flush_end,
     input logic exp_par_reg,
     input logic [5:0] diag_len_reg,
+    input logic out_sigma2,
     input logic out_load,
     input logic [17:0] load_max
 );
@@ -69,6 +72,7 @@ module gsic_array_checker #(
   localparam logic [1:0] OPK_Z = 2'd3;
   localparam logic [3:0] OP_SOFT = 4'd2;
   localparam int ADD_STAGES = 3;
+  localparam int SIGMA2_MIN = 16;
 
   wire active = rst_n && !flush;
 
@@ -220,6 +224,36 @@ module gsic_array_checker #(
                    (diag_len_reg <= 6'd39))
   else $error("gsic_array: bitlen(m) %0d gives k outside -15 to 23", diag_len_reg);
 
+  // sigma2' = max(SIGMA2_MIN, rnd(sigma2, k)), k = bitlen(m) - 16. The bit
+  // length holds from the PRB's EXP_LEN until the next PRB's.
+  function automatic longint rnd(longint value, int shift);
+    if (shift > 0) return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+    return value <<< -shift;
+  endfunction
+
+  wire [63:0] sigma2_round = rnd(longint'(cfg_sigma2), int'(diag_len_reg) - 16);
+  wire [63:0] sigma2_floored = (sigma2_round < 64'(SIGMA2_MIN)) ? 64'(SIGMA2_MIN) : sigma2_round;
+
+  logic sigma2_written;
+  logic [63:0] sigma2_expected;
+  always_ff @(posedge clk) begin
+    if (!active) sigma2_written <= 1'b0;
+    else if (out_sigma2) sigma2_written <= 1'b1;
+    if (out_sigma2) sigma2_expected <= sigma2_floored;
+  end
+
+  a_sigma2_value :
+  assert property (@(posedge clk) disable iff (!active) sigma2_written |->
+                   64'(gram_sigma2) == sigma2_expected)
+  else $error("gsic_array: sigma2' %0d, expected %0d", gram_sigma2, sigma2_expected);
+
+  a_sigma2_floor :
+  assert property (@(posedge clk) disable iff (!active) sigma2_written |-> int'(gram_sigma2) >= SIGMA2_MIN)
+  else $error("gsic_array: sigma2' %0d below the floor of %0d", gram_sigma2, SIGMA2_MIN);
+
+  c_sigma2_floor :
+  cover property (@(posedge clk) disable iff (!active) out_sigma2 && (sigma2_round < 64'(SIGMA2_MIN)));
+
   // gsic_soft holds the Gram's loads from the first diagonal to the last load
   logic loads_busy;
   always_ff @(posedge clk) begin
@@ -277,6 +311,7 @@ bind gsic_array gsic_array_checker #(
     .rst_n        (rst_n),
     .flush        (flush),
     .cfg_layers   (cfg_layers),
+    .cfg_sigma2   (cfg_sigma2),
     .cfg_op       (cfg_op),
     .op_valid     (op_valid),
     .op_ready     (op_ready),
@@ -330,6 +365,7 @@ bind gsic_array gsic_array_checker #(
     .flush_end    (flush_end),
     .exp_par_reg  (exp_par_reg),
     .diag_len_reg (diag_len_reg),
+    .out_sigma2   (out_sigma2),
     .out_load     (out_load),
     .load_max     (u_add.load_max)
 );

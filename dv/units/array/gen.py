@@ -17,8 +17,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from gsic_model.numerics import (GRAM_W, LAM_W, estimate_loads, gram_and_z, layer_loads, normalize,  # noqa: E402
-                                 normalize_loads, rnd, sat, soft_symbols, ztilde, ztilde_factors)
+from gsic_model.numerics import (GRAM_W, LAM_W, SIGMA2_MIN, estimate_loads, gram_and_z, layer_loads,  # noqa: E402
+                                 normalize, normalize_loads, rnd, sat, soft_symbols, ztilde, ztilde_factors)
 
 NUM_ANT = 64
 GROUP_RES = 16
@@ -60,6 +60,13 @@ def lane_words(samples, ant, rng, lanes=NUM_ANT):
 
 
 def make_h(rng, ant, layers, kind):
+    if isinstance(kind, tuple):
+        # ("exponent", k): column 0 alone sets the exponent, with G[0][0]
+        # about 1.4 * 2^(k + 15), clear of both ends of its binade
+        level = int(round(np.sqrt(1.4 * 2.0 ** (kind[1] + 15) / ant)))
+        h = np.clip(np.round(rng.normal(0, level / 4, size=(ant, layers, 2))), -32768, 32767).astype(np.int64)
+        h[:, 0, :] = (level, 0)
+        return h
     if kind == "zero":
         return np.zeros((ant, layers, 2), dtype=np.int64)
     if kind == "full":
@@ -149,6 +156,7 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
     expect x6 = 0, z' in the fill word and sigma2' in every load lane.
     """
     grams, zs, hs, ys, expect_g, expect_z, expect_s, lams = [], [], [], [], [], [], [], []
+    exponents = []
     entries = []
     qam = soft[0] if soft else [0] * layers
     for q, (kind, n_re, big) in enumerate(prbs):
@@ -174,6 +182,7 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
             assert all(0 <= int(value) <= LAM_MAX for value in lam)
             lams.append((q, [int(value) for value in lam]))
         _m, k, gfull, sigma2p, zp = normalize(g_raw, z_raw, sigma2, lam)
+        exponents.append((int(k), lam))
         lamp = normalize_loads(lam if soft else [sigma2] * layers, k, sigma2p)
         factors = ztilde_factors(lamp, qam)
         if soft:
@@ -218,6 +227,7 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
     for word in entries:
         f.write(f"x {word}\n")
     f.write("end\n")
+    return exponents
 
 
 def norm_vectors(f, rng):
@@ -343,6 +353,34 @@ def soft_jobs(emit, lanes, max_layers):
         [3, 2, 1, 0][:min(4, max_layers)], 0, ["rand", "rand", "rand"], False, "soft_rate")
 
 
+def floor_jobs(emit, lanes, max_layers):
+    """Jobs at the sigma2' floor. Column 0 of each PRB sets its exponent, so
+    one sigma2 per job gives rnd(sigma2, k) of 0, 1 and 15, which the floor
+    raises to SIGMA2_MIN, and 16 and 17 from a rounding half up, which pass.
+    The SOFT job has loads at the floor and above it. The jobs draw from a
+    generator of their own, so that the other jobs keep their vectors."""
+    rng = np.random.default_rng(20261223)
+    layers = min(4, max_layers)
+    base = 10
+    below = (31 << (base - 1)) - 1
+    plans = [
+        ("sigma2_floor_low", OP_SIC, below, [base + 5, base + 4, base], [0, 1, 15]),
+        ("sigma2_floor_16", OP_MMSE, 31 << (base - 1), [base, base + 1], [16, 8]),
+        ("sigma2_floor_17", OP_SIC, 33 << (base - 1), [base, base - 1], [17, 33]),
+    ]
+    for note, op, sigma2, exponents, rounded in plans:
+        prbs = [(("exponent", k), 6, False) for k in exponents]
+        got = emit(rng, lanes, layers, sigma2, prbs, True, note, op=op)
+        assert [k for k, _ in got] == exponents and [rnd(sigma2, k) for k in exponents] == rounded, note
+
+    prbs = [(("exponent", base + 4), 6, False), (("exponent", base + 4), 5, False), (("exponent", base), 7, True)]
+    got = emit(rng, lanes, layers, below, prbs, True, "sigma2_floor_soft", op=OP_SOFT,
+               soft=([0, 1, 2, 3][:layers], 0, ["zero", "sure", "mild"]))
+    assert [k for k, _ in got] == [base + 4, base + 4, base]
+    shifted = [rnd(int(load), k) for k, lam in got for load in lam]
+    assert min(shifted) < SIGMA2_MIN < max(shifted), "sigma2_floor_soft: loads not on both sides of the floor"
+
+
 def main(num_ant=NUM_ANT, max_layers=16):
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
@@ -353,6 +391,7 @@ def main(num_ant=NUM_ANT, max_layers=16):
         if (num_ant, max_layers) != (NUM_ANT, 16):
             reduced_jobs(f, rng, num_ant, max_layers)
             soft_jobs(lambda *args, **kwargs: emit_job(f, *args, lanes=num_ant, **kwargs), num_ant, max_layers)
+            floor_jobs(lambda *args, **kwargs: emit_job(f, *args, lanes=num_ant, **kwargs), num_ant, max_layers)
             return
         # Directed corners
         emit_job(f, rng, 64, 4, 1 << 26, [("rand", 20, False), ("same", 18, False), ("rand", 9, False)],
@@ -379,6 +418,7 @@ def main(num_ant=NUM_ANT, max_layers=16):
                  False, "rate")
         cut_jobs(lambda *args: emit_job(f, rng, *args), NUM_ANT, 16)
         soft_jobs(lambda *args, **kwargs: emit_job(f, *args, **kwargs), NUM_ANT, 16)
+        floor_jobs(lambda *args, **kwargs: emit_job(f, *args, **kwargs), NUM_ANT, 16)
 
 
 if __name__ == "__main__":

@@ -336,6 +336,19 @@ module tb_array #(
   int max_exponent = -100;
   int lam_waits = 0;
 
+  // PRBs by rnd(sigma2, k): below the sigma2' floor, and the values 0, 1,
+  // 15, 16 and 17 around it
+  localparam int SIGMA2_MIN = 16;
+  int floor_edges[5] = '{0, 1, 15, 16, 17};
+  int floor_bound = 0;
+  bit floor_seen[int];
+
+  // Round half up by shift bits, an exact left shift for shift <= 0
+  function automatic longint rnd(longint value, int shift);
+    if (shift > 0) return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+    return value <<< -shift;
+  endfunction
+
   // vbar sets as gsic_soft would hold them: set s holds the loads of PRB
   // set_prb[s] from before that PRB's Gram until its gram_done, and junk
   // otherwise. Grams finished in the current job.
@@ -745,6 +758,11 @@ module tb_array #(
           if (exp_k[g.prb] > max_exponent) max_exponent = exp_k[g.prb];
           if (int'(gram_sigma2) != exp_s2[g.prb])
             fail($sformatf("PRB %0d sigma2' %0d, expected %0d", g.prb, gram_sigma2, exp_s2[g.prb]));
+          begin
+            automatic longint rounded = rnd(job_sigma2, exp_k[g.prb]);
+            if (rounded < longint'(SIGMA2_MIN)) floor_bound++;
+            floor_seen[int'(rounded)] = 1'b1;
+          end
           if (u_array.gram_shift_reg[g.prb%2] != 6'(exp_k[g.prb] + 15))
             fail($sformatf(
                  "PRB %0d exponent %0d, expected %0d",
@@ -1028,6 +1046,10 @@ module tb_array #(
         k_checked, loads_checked, soft_loads_raised, max_exponent);
     $display("tb_array: %0d cycles a SOFT diagonal waited for its set", lam_waits);
     if (lam_waits == 0) fail("no SOFT diagonal ever waited for its set");
+    foreach (floor_edges[n])
+    if (!floor_seen.exists(floor_edges[n]))
+      fail($sformatf("no PRB with rnd(sigma2, k) = %0d", floor_edges[n]));
+    $display("tb_array: sigma2' floored on %0d PRBs", floor_bound);
     $display("PASS %s", NAME);
     $finish;
   end
