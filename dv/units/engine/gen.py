@@ -9,11 +9,13 @@ case also draws the residual variances of its 12 sample REs per layer, and
 the model's estimator (estimate_loads) turns them into IB_j and the loads,
 which set the exponent, lambda' and the weight rows (soft_weights). Two
 corners have the testbench answer the E or the Es command with zero, which
-no PRB without downdates gives, and take the model's stage at that value. The SOFT cases and the collinear pairs at sigma2' of one LSB (layer
+no PRB without downdates gives, and take the model's stage at that value.
+The SOFT cases and the collinear pairs at sigma2' of one LSB (layer
 exponents of 12) draw from generators of their own, so the SIC and MMSE
-cases stay those of release 1.0.1. dv/units/engine_l4 calls main() with a
-smaller MAX_LAYERS, and dv/units/engine_cascade calls cascade_main() for
-PRBs with a pivot cascade. Usage: gen.py BUILD_DIR
+cases keep their channels. The collinear pairs and the cascades take
+sigma2' directly, below the array's sigma2' floor. dv/units/engine_l4
+calls main() with a smaller MAX_LAYERS, and dv/units/engine_cascade calls
+cascade_main() for PRBs with a pivot cascade. Usage: gen.py BUILD_DIR
 """
 
 import os
@@ -23,8 +25,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from gsic_model.numerics import (MU_ONE, SINR_MAX, _filter_row, estimate_loads,  # noqa: E402
-                                 gram_and_z, inverse_sinr, ldl_inverse, normalize,
+from gsic_model.numerics import (MU_ONE, PEXP_MAX, SINR_MAX, T_CAP, WEXP_MAX, _filter_row,  # noqa: E402
+                                 estimate_loads, gram_and_z, inverse_sinr, ldl_inverse, normalize,
                                  normalize_loads, order_stages, place, soft_weights)
 
 SEED = 20261
@@ -37,6 +39,8 @@ SAMPLE_RES = 12
 V_ONE = 128
 # Stage values the testbench forces: none, E = 0, Es = 0
 CORNER = {None: 0, "E": 1, "Es": 2}
+# sigma2' fed to the engine directly, below the sigma2' floor of the array
+ENGINE_SIGMA2P = 1
 
 
 def channel(rng, ant, layers, scale):
@@ -93,24 +97,26 @@ def force_stage(stages, q, pexp, qam, corner):
         st["LSINR"] = 0 if st["zero"] else st["SINR"]
 
 
-def build_case(name, h, sigma2, op, qam, v_sample=None, corner=None):
+def build_case(name, h, sigma2, op, qam, v_sample=None, corner=None, sigma2p=None):
+    """sigma2p, where given, replaces the model's sigma2' as the engine's input."""
     ant, layers = h.shape[0], h.shape[1]
     y = np.zeros((0, ant, 2), dtype=np.int64)
     g_raw, _ = gram_and_z(h, y)
     sic = op == "SIC"
     soft = op == "SOFT"
     trace = {}
-    lamp = ib = None
+    lam = lamp = ib = None
     if soft:
         if v_sample is None:
             v_sample = np.full((SAMPLE_RES, layers), V_ONE, dtype=np.int64)
         loads = estimate_loads(v_sample, sigma2)
         ib = loads["IB"]
-        _, k, gfull, sigma2p, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), sigma2,
-                                            loads["lam"])
-        lamp = normalize_loads(loads["lam"], k, sigma2p)
-    else:
-        _, _, gfull, sigma2p, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), sigma2)
+        lam = loads["lam"]
+    _, k, gfull, floored, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), sigma2, lam)
+    if sigma2p is None:
+        sigma2p = floored
+    if soft:
+        lamp = normalize_loads(lam, k, sigma2p)
     q, pexp = ldl_inverse(gfull, sigma2p, trace, lamp)
     stages = order_stages(q, pexp, sigma2p, qam, sic, trace, lamp, ib)
     if corner is not None:
@@ -124,7 +130,7 @@ def build_case(name, h, sigma2, op, qam, v_sample=None, corner=None):
     return {"name": name, "layers": layers, "op": op, "sic": sic, "qam": qam, "sigma2p": sigma2p,
             "G": gfull, "P": q, "pexp": pexp, "stages": stages, "S": s, "scalars": scalars,
             "isnr": isnr, "wm": wm, "we": we, "peak": trace["P_acc_peak_bits"],
-            "lamp": lamp, "ib": ib, "corner": corner}
+            "wexp": trace["wexp"], "T": trace["T"], "lamp": lamp, "ib": ib, "corner": corner}
 
 
 def shaped_case(rng, kind, layers, sig, op, suffix="", v_kind="none"):
@@ -273,7 +279,12 @@ def collinear_cases(rng, max_layers):
     Gaussian layers at sigma2' of one LSB. The pivot of the stronger one is
     clamped, its P diagonal and that of the weaker one grow far past
     1/sigma2', and the layer exponents reach 12. Channels are drawn until
-    one does, and the same channel then runs as SIC, MMSE and SOFT."""
+    one does, and the same channel then runs as SIC, MMSE and SOFT.
+
+    The array floors sigma2' at SIGMA2_MIN, where draws like these keep
+    layer exponents of 7 or less, but the engine takes any sigma2' of one
+    LSB or more. We feed it ENGINE_SIGMA2P directly so that its exponents
+    still reach 12."""
     out = []
     for layers in dict.fromkeys((min(max_layers, 12), max_layers)):
         if layers < 4:
@@ -282,15 +293,15 @@ def collinear_cases(rng, max_layers):
         for attempt in range(64):
             h = np.clip(np.rint(rng.normal(size=(64, layers, 2)) * scale), -32768, 32767).astype(np.int64)
             h[:, layers - 4, :] = h[:, layers - 3, :] >> 3
-            sic = build_case(f"collinear_L{layers}_SIC", h, 1, "SIC", [0] * layers)
+            sic = build_case(f"collinear_L{layers}_SIC", h, 1, "SIC", [0] * layers, sigma2p=ENGINE_SIGMA2P)
             if max_layers < 12 or max(int(s) for s in sic["pexp"]) >= 12:
                 break
         else:
             raise RuntimeError(f"no collinear channel at {layers} layers reaches a layer exponent of 12")
         out.append(sic)
-        out.append(build_case(f"collinear_L{layers}_MMSE", h, 1, "MMSE", [0] * layers))
+        out.append(build_case(f"collinear_L{layers}_MMSE", h, 1, "MMSE", [0] * layers, sigma2p=ENGINE_SIGMA2P))
         out.append(build_case(f"collinear_L{layers}_SOFT", h, 1, "SOFT", [0] * layers,
-                              variances(rng, layers, "mixed")))
+                              variances(rng, layers, "mixed"), sigma2p=ENGINE_SIGMA2P))
     return out
 
 
@@ -299,7 +310,13 @@ def cascade_cases(rng):
     channel shifted right by 5 bits in column 4, beside Gaussian layers, at
     sigma2 of one code. Channels are drawn until at least three pivots
     after the pair are clamped to sigma2', which the factorization alone
-    decides, and the same channel then runs as SIC, MMSE and SOFT."""
+    decides, and the same channel then runs as SIC, MMSE and SOFT.
+
+    These PRBs exist to drive ew, T and the layer exponents to their bounds.
+    At the array's sigma2' floor no pivot from the pair on is clamped in any
+    of the 256 draws, but the engine's input range is any sigma2' of one LSB
+    or more, at the same widths. We therefore feed it ENGINE_SIGMA2P
+    directly, below the floor, where these channels still cascade."""
     layers = 16
     for attempt in range(256):
         h = np.rint(rng.normal(0, 2286, size=(64, layers, 2)))
@@ -307,19 +324,20 @@ def cascade_cases(rng):
         h = np.clip(h, -32768, 32767).astype(np.int64)
         h[:, 4, :] = h[:, 5, :] >> 5
         g_raw, _ = gram_and_z(h, np.zeros((0, 64, 2), dtype=np.int64))
-        _, _, gfull, sigma2p, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), 1)
+        _, _, gfull, _, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), 1)
         trace = {}
         with np.errstate(all="ignore"):
-            ldl_inverse(gfull, sigma2p, trace)
-        if sum(int(d) == sigma2p for d in trace["d"][6:]) >= 3:
+            ldl_inverse(gfull, ENGINE_SIGMA2P, trace)
+        if sum(int(d) == ENGINE_SIGMA2P for d in trace["d"][6:]) >= 3:
             break
     else:
         raise RuntimeError("no cascade in 256 draws")
     out = []
     with np.errstate(all="ignore"):
         for op in ("SIC", "MMSE"):
-            out.append(build_case(f"cascade_{op}", h, 1, op, [0] * layers))
-        out.append(build_case("cascade_SOFT", h, 1, "SOFT", [0] * layers, variances(rng, layers, "mixed")))
+            out.append(build_case(f"cascade_{op}", h, 1, op, [0] * layers, sigma2p=ENGINE_SIGMA2P))
+        out.append(build_case("cascade_SOFT", h, 1, "SOFT", [0] * layers, variances(rng, layers, "mixed"),
+                              sigma2p=ENGINE_SIGMA2P))
     return out
 
 
@@ -408,7 +426,13 @@ def cascade_main():
         sys.exit(1)
     write(os.path.join(sys.argv[1], "engine_cases.txt"), all_cases)
     top_exponent = max(int(s) for case in all_cases for s in case["pexp"])
-    print(f"gen.py: {len(all_cases)} cascade cases at 16 layers, largest layer exponent {top_exponent}")
+    top_ew = max(int(e) for case in all_cases for e in case["wexp"])
+    capped = sum(int(t) == T_CAP for case in all_cases for t in case["T"])
+    print(f"gen.py: {len(all_cases)} cascade cases at 16 layers, largest layer exponent {top_exponent}, "
+          f"largest ew {top_ew}, {capped} T sums at T_CAP")
+    if top_exponent != PEXP_MAX or top_ew != WEXP_MAX or capped == 0:
+        print(f"FAIL gen.py: the cascade cases do not reach s = {PEXP_MAX}, ew = {WEXP_MAX} and T_CAP")
+        sys.exit(1)
 
 
 if __name__ == "__main__":
