@@ -239,6 +239,17 @@ first, so the block exponent of the PRB is known before any off-diagonal
 result leaves the array. At 16 or 32 antennas the unused lanes are held at
 zero.
 
+The same exponent turns sigma2 into sigma2' (gram_sigma2), which the
+inverse engine adds to the diagonal and uses as its pivot clamp. The array
+holds sigma2' at SIGMA2_MIN = 16 LSBs or above, the sigma2' floor of the
+numerics specification (section Array and block exponent). A strong
+channel at an ordinary noise level would otherwise leave sigma2' at one or
+two LSBs. The rounding of the engine's updates can then take the pivot of
+the later of two users in one direction below sigma2', the clamp sets it
+there, and the error cascades through the later layers of the PRB. The
+floor is a compare and a select on the normalizer's output and costs no
+cycle.
+
 The op handshake
 ~~~~~~~~~~~~~~~~
 
@@ -707,7 +718,10 @@ third reciprocal user and a flush in the middle of every tenth inverse.
 ``make unit-engine_l4`` runs the same testbench on a MAX_LAYERS = 4 build
 with the cases of up to 4 layers, and ``make unit-engine_cascade`` on three
 PRBs with a pivot cascade (SIC, MMSE and SOFT on one 64 x 16 channel),
-where T reaches its cap and the layer exponents their bound of 25. ``make unit-recip`` checks every 18-bit
+where ew reaches 15, T its cap and the layer exponents their bound of 25.
+The array's sigma2' floor keeps such channels from cascading, but the
+engine takes any sigma2' of one LSB or more, so the cascade PRBs and the
+collinear pairs of ``make unit-engine`` feed it sigma2' = 1 directly. ``make unit-recip`` checks every 18-bit
 input of gsic_recip against the model. The bound checkers assert the
 handshakes and queues of the three units, an independent model of the
 read-after-write interlock, that no accumulator wraps, that every term
@@ -2071,11 +2085,14 @@ loads 2^26 apart at a small sigma2. The testbench offers each PRB's loads
 on its set only between the Gram of the PRB two before and the PRB's own
 gram_done, with junk outside that window and in the unused lanes, and in
 every other job it answers the read port a cycle late.
-soft_l1_back_to_back makes a diagonal wait for its set. Every load lane is
-compared the cycle after gram_done, and K_j of every layer when the
-factors of a PRB are complete. The bound checker adds the diagonal order,
-the set read at each diagonal pop and flush, the range of k, steady loads
-in SOFT, real diagonals, and loads in [sigma2', 2^16] that equal sigma2'
+soft_l1_back_to_back makes a diagonal wait for its set. Four directed jobs
+put rnd(sigma2, k) at 0, 1 and 15, where the sigma2' floor binds, and at
+16 and 17, and the last of them, in SOFT, has loads on both sides of the
+floor. Every load lane is compared the cycle after gram_done, and K_j of
+every layer when the factors of a PRB are complete. The bound checker adds
+the diagonal order, the set read at each diagonal pop and flush, the range
+of k, sigma2' against max(SIGMA2_MIN, rnd(sigma2, k)), steady loads in
+SOFT, real diagonals, and loads in [sigma2', 2^16] that equal sigma2'
 outside SOFT. To confirm that SIC and MMSE did not change, we also ran the
 release 1.1 array beside the new one on every SIC and MMSE job of both
 unit testbenches, compared all outputs cycle by cycle and found no
