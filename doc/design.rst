@@ -1969,8 +1969,8 @@ gsic_array
 In release 1.2 the array builds the block exponent of a SOFT PRB from its
 loads, forms the loads lambda' that the inverse engine adds to the
 diagonal, and keeps one ztilde factor per layer instead of one per
-modulation. SIC and MMSE jobs give the same bits in the same cycles as in
-release 1.1.
+modulation. SIC and MMSE jobs take the same cycles as in release 1.1, and
+they give the same bits wherever the sigma2' floor does not bind.
 
 **Exponent.** As each diagonal G[i][i] pops from the head register, we add
 the load of its layer and keep the running maximum one cycle later:
@@ -2178,9 +2178,10 @@ gsic_order and gsic_ldl
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 In release 1.2 the engine inverts A = G' + diag(lambda'), and gsic_order
-forms the SOFT stage scalars and weights from the PRB's estimate. SIC and
-MMSE keep their bits and their cycle counts, because every load of those
-ops equals sigma2' and the SOFT steps below are skipped.
+forms the SOFT stage scalars and weights from the PRB's estimate. For a
+given G' and sigma2', SIC and MMSE keep their bits and their cycle counts,
+because every load of those ops equals sigma2' and the SOFT steps below
+are skipped.
 
 gsic_array hands the loads over on gram_load, one lambda'_i of 18 bits per
 layer beside gram_sigma2. They live with the Gram store from inv_start
