@@ -77,6 +77,7 @@ module gsic_array #(
   localparam PIPE_LAT = LANE_LAT + TREE_LAT;
   localparam NORM_W = (GRAM_W > Z_W) ? GRAM_W : Z_W;
   localparam [GRAM_W-1:0] SIGMA2_FLOOR = SIGMA2_MIN;
+  localparam [GRAM_W-1:0] SIGMA2_FLOOR_SOFT = SIGMA2_MIN_SOFT;
   localparam SHIFT_W = 6;
   localparam LEN_W = 6;
   localparam GRAM_PEND_W = 5;
@@ -718,8 +719,11 @@ module gsic_array #(
   // sigma2' is held at SIGMA2_MIN or above. Below that the rounding of the
   // engine's updates can move the pivot of the later of two users in one
   // direction by more than its exact value, and the clamped pivot cascades.
-  wire sigma2_low = (norm_re < SIGMA2_MIN);
-  wire [GRAM_W-1:0] sigma2_next = sigma2_low ? SIGMA2_FLOOR : norm_re[GRAM_W-1:0];
+  // Op SOFT keeps one LSB, because its SINR and weights take the ratio of
+  // each load to sigma2' from the estimate, which a raised sigma2' breaks.
+  wire [GRAM_W-1:0] sigma2_floor = op_soft ? SIGMA2_FLOOR_SOFT : SIGMA2_FLOOR;
+  wire sigma2_low = (norm_re < $signed({1'b0, sigma2_floor}));
+  wire [GRAM_W-1:0] sigma2_next = sigma2_low ? sigma2_floor : norm_re[GRAM_W-1:0];
 
   always @(posedge clk) begin
     if (out_sigma2) begin

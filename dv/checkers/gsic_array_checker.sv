@@ -73,6 +73,7 @@ module gsic_array_checker #(
   localparam logic [3:0] OP_SOFT = 4'd2;
   localparam int ADD_STAGES = 3;
   localparam int SIGMA2_MIN = 16;
+  localparam int SIGMA2_MIN_SOFT = 1;
 
   wire active = rst_n && !flush;
 
@@ -232,14 +233,17 @@ module gsic_array_checker #(
   endfunction
 
   wire [63:0] sigma2_round = rnd(longint'(cfg_sigma2), int'(diag_len_reg) - 16);
-  wire [63:0] sigma2_floored = (sigma2_round < 64'(SIGMA2_MIN)) ? 64'(SIGMA2_MIN) : sigma2_round;
+  wire [63:0] sigma2_min = op_soft ? 64'(SIGMA2_MIN_SOFT) : 64'(SIGMA2_MIN);
+  wire [63:0] sigma2_floored = (sigma2_round < sigma2_min) ? sigma2_min : sigma2_round;
 
   logic sigma2_written;
   logic [63:0] sigma2_expected;
+  logic [63:0] sigma2_min_reg;
   always_ff @(posedge clk) begin
     if (!active) sigma2_written <= 1'b0;
     else if (out_sigma2) sigma2_written <= 1'b1;
     if (out_sigma2) sigma2_expected <= sigma2_floored;
+    if (out_sigma2) sigma2_min_reg <= sigma2_min;
   end
 
   a_sigma2_value :
@@ -248,11 +252,11 @@ module gsic_array_checker #(
   else $error("gsic_array: sigma2' %0d, expected %0d", gram_sigma2, sigma2_expected);
 
   a_sigma2_floor :
-  assert property (@(posedge clk) disable iff (!active) sigma2_written |-> int'(gram_sigma2) >= SIGMA2_MIN)
-  else $error("gsic_array: sigma2' %0d below the floor of %0d", gram_sigma2, SIGMA2_MIN);
+  assert property (@(posedge clk) disable iff (!active) sigma2_written |-> 64'(gram_sigma2) >= sigma2_min_reg)
+  else $error("gsic_array: sigma2' %0d below the floor of %0d", gram_sigma2, sigma2_min_reg);
 
   c_sigma2_floor :
-  cover property (@(posedge clk) disable iff (!active) out_sigma2 && (sigma2_round < 64'(SIGMA2_MIN)));
+  cover property (@(posedge clk) disable iff (!active) out_sigma2 && !op_soft && (sigma2_round < 64'(SIGMA2_MIN)));
 
   // gsic_soft holds the Gram's loads from the first diagonal to the last load
   logic loads_busy;

@@ -25,8 +25,11 @@ SQRT_N = {0: 5793, 1: 12953, 2: 26545, 3: 53405}
 ISQRT_N = {0: 46341, 1: 20724, 2: 10112, 3: 5026}
 LLR_K = {0: 131072, 1: 26214, 2: 6242, 3: 1542}
 
-# Floor of sigma2' in LSBs of the block exponent
+# Floor of sigma2' in LSBs of the block exponent. Op SOFT keeps one LSB,
+# because its SINR and weights take lambda'_j / sigma2' as IB_j / 1024, and
+# a raised sigma2' with unraised loads would break that.
 SIGMA2_MIN = 16
+SIGMA2_MIN_SOFT = 1
 
 # Bounds of the inverse engine. ENG_ACC_W is the signed lane accumulator.
 WEXP_MAX = 15
@@ -252,8 +255,8 @@ def matched_filter(h, y):
     return np.stack([z_re, z_im], -1)
 
 
-def normalize(g_raw, z_raw, sigma2_code, lam=None):
-    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code, lam)
+def normalize(g_raw, z_raw, sigma2_code, lam=None, soft=False):
+    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code, lam, soft)
     return m, k, gfull, sigma2p, normalize_z(z_raw, k)
 
 
@@ -261,7 +264,7 @@ def normalize_z(z_raw, k):
     return sat(rnd_arr(z_raw, k + 2), Z_W)
 
 
-def normalize_gram(g_raw, sigma2_code, lam=None):
+def normalize_gram(g_raw, sigma2_code, lam=None, soft=False):
     """Block exponent from the largest G[i][i] + lam_i (lam_i = sigma2 unless
     SOFT gives the loads), the stored Gram and sigma2'."""
     layers = g_raw.shape[0]
@@ -277,7 +280,7 @@ def normalize_gram(g_raw, sigma2_code, lam=None):
         for j in range(i):
             gfull[i, j, 0] = gp[j, i, 0]
             gfull[i, j, 1] = -gp[j, i, 1]
-    sigma2p = max(SIGMA2_MIN, rnd(sigma2_code, k))
+    sigma2p = max(SIGMA2_MIN_SOFT if soft else SIGMA2_MIN, rnd(sigma2_code, k))
     return m, k, gfull, sigma2p
 
 
@@ -977,7 +980,7 @@ def prepare_prb(h, sigma2_code, op, qam, estimate=None, g_raw=None):
 
     if g_raw is None:
         g_raw = gram(h)
-    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code, lam)
+    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code, lam, soft)
     lamp = normalize_loads(lam, k, sigma2p)
     tr.update({"G_raw": g_raw, "m": m, "k": k, "G": gfull, "sigma2p": sigma2p, "lam": lam, "lamp": lamp})
 

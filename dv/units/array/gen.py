@@ -181,7 +181,7 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
                 lam = np.asarray(loads[q], dtype=np.int64)
             assert all(0 <= int(value) <= LAM_MAX for value in lam)
             lams.append((q, [int(value) for value in lam]))
-        _m, k, gfull, sigma2p, zp = normalize(g_raw, z_raw, sigma2, lam)
+        _m, k, gfull, sigma2p, zp = normalize(g_raw, z_raw, sigma2, lam, bool(soft))
         exponents.append((int(k), lam))
         lamp = normalize_loads(lam if soft else [sigma2] * layers, k, sigma2p)
         factors = ztilde_factors(lamp, qam)
@@ -357,7 +357,8 @@ def floor_jobs(emit, lanes, max_layers):
     """Jobs at the sigma2' floor. Column 0 of each PRB sets its exponent, so
     one sigma2 per job gives rnd(sigma2, k) of 0, 1 and 15, which the floor
     raises to SIGMA2_MIN, and 16 and 17 from a rounding half up, which pass.
-    The SOFT job has loads at the floor and above it. The jobs draw from a
+    The SOFT job, whose sigma2' keeps its floor of one LSB, has loads below
+    and above SIGMA2_MIN. The jobs draw from a
     generator of their own, so that the other jobs keep their vectors."""
     rng = np.random.default_rng(20261223)
     layers = min(4, max_layers)

@@ -112,7 +112,7 @@ def build_case(name, h, sigma2, op, qam, v_sample=None, corner=None, sigma2p=Non
         loads = estimate_loads(v_sample, sigma2)
         ib = loads["IB"]
         lam = loads["lam"]
-    _, k, gfull, floored, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), sigma2, lam)
+    _, k, gfull, floored, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), sigma2, lam, soft)
     if sigma2p is None:
         sigma2p = floored
     if soft:
