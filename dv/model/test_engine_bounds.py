@@ -8,12 +8,14 @@ for _var in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
     os.environ.setdefault(_var, "1")
 
 import numpy as np  # noqa: E402
+import pytest  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from gsic_model import numerics as nm  # noqa: E402
+from gsic_model import floatref, numerics as nm  # noqa: E402
 
 T_CAP = (1 << 63) - 1
+SIGMA2_MIN = 16
 SEED = [1008, 978, 950, 923, 898, 874, 851, 830, 809, 790, 771, 753, 736, 720, 705, 690,
         676, 662, 649, 636, 624, 612, 601, 590, 580, 570, 560, 551, 542, 533, 524, 516]
 
@@ -62,8 +64,11 @@ def recip(x):
 
 # The engine and the stage scalars, one entry at a time. With bounded False
 # the clamps on ew, T, the Q terms and the shifts of E and A_j are left out.
+# sigma2p, where given, is the engine's own input in place of the array's
+# max(SIGMA2_MIN, rnd(sigma2, k)), so that the engine can be fed a value
+# below the floor.
 
-def engine(h, sigma2, bounded=True):
+def engine(h, sigma2, bounded=True, sigma2p=None):
     ant, layers = len(h), len(h[0])
     gram = {}
     for i in range(layers):
@@ -71,7 +76,8 @@ def engine(h, sigma2, bounded=True):
             gram[i, j] = tuple(map(sum, zip(*(mul(conj(h[a][i]), h[a][j]) for a in range(ant)))))
     m = max(gram[i, i][0] + sigma2 for i in range(layers))
     k = m.bit_length() - 16
-    sigma2p = max(1, rnd(sigma2, k))
+    if sigma2p is None:
+        sigma2p = max(SIGMA2_MIN, rnd(sigma2, k))
     a = {key: sat2(rnd2(value, k), 18) for key, value in gram.items()}
     for i in range(layers):
         a[i, i] = (a[i, i][0] + sigma2p, 0)
@@ -248,13 +254,29 @@ def run(h, sigma2, op):
     return tr
 
 
+def run_engine(h, sigma2p, op):
+    """The model's engine and stages fed sigma2' directly, on the Gram store
+    of h at the block exponent of sigma2 = 1. SOFT has every load at sigma2'
+    and every IB at 1024, as all-zero priors give."""
+    layers = h.shape[1]
+    tr = {"sigma2p": sigma2p}
+    _, _, gfull, _ = nm.normalize_gram(nm.gram(h), 1)
+    q, pexp = nm.ldl_inverse(gfull, sigma2p, tr)
+    ib = np.full(layers, nm.IB_ONE, dtype=np.int64) if op == "SOFT" else None
+    nm.order_stages(q, pexp, sigma2p, [0] * layers, op == "SIC", tr, None, ib)
+    if op == "SOFT":
+        tr["weight_rows"] = nm.soft_weights(q, pexp, sigma2p, tr["stages"], ib)[2]
+    return tr
+
+
 def codes(h):
     return [[pair(h[a, layer]) for layer in range(h.shape[1])] for a in range(h.shape[0])]
 
 
-# A pivot cascade: column 5 strong, column 4 the same 32 times weaker, sigma2 of
-# one LSB. Its pivot clamps, and the rows of L and W that follow grow until
-# later pivots clamp as well.
+# A pivot cascade: column 5 strong, column 4 the same 32 times weaker, and
+# the engine fed sigma2' of one LSB, below the floor that the array applies.
+# The pivot of column 5 clamps, and the rows of L and W that follow grow
+# until later pivots clamp as well.
 
 def cascade_channel(seed):
     rng = np.random.default_rng(seed)
@@ -266,9 +288,12 @@ def cascade_channel(seed):
 
 
 def test_cascade_bounds_act():
+    """The bounds of the engine on a cascade. The array never gives sigma2'
+    below SIGMA2_MIN, so the engine is fed sigma2' = 1 directly, as an
+    engine input can be."""
     h = cascade_channel(130)
-    bounded = engine(codes(h), 1)
-    free = engine(codes(h), 1, bounded=False)
+    bounded = engine(codes(h), 1, sigma2p=1)
+    free = engine(codes(h), 1, bounded=False, sigma2p=1)
 
     # the bounds act, and the formulas without them run away
     assert max(bounded["ew"]) == 15 and max(free["ew"]) > 15
@@ -281,7 +306,7 @@ def test_cascade_bounds_act():
     assert bounded["W_peak"] < 1 << 58 and bounded["Q_sum_peak"] < 1 << 67
     assert 1 << 67 <= max(bounded["T_sum"]) < 1 << 68
 
-    tr = run(h, 1, "SIC")
+    tr = run_engine(h, 1, "SIC")
     check_engine(tr, bounded)
     stages = sic_stages(bounded)
     check_sic_stages(tr, stages)
@@ -289,8 +314,7 @@ def test_cascade_bounds_act():
     assert 1 << 68 <= max(keys) < 1 << 69
 
     # E and Es with the clamped shift, which changes neither
-    tr = run(h, 1, "SOFT")
-    assert all(int(x) == 1 for x in tr["lam"])
+    tr = run_engine(h, 1, "SOFT")
     check_engine(tr, bounded)
     wanted, unclamped = identity_stages(bounded), identity_stages(bounded, bounded=False)
     assert [(st["Qc"], st["E"], st["Es"]) for st in tr["stages"]] == [(st["Qc"], st["E"], st["E"]) for st in wanted]
@@ -311,22 +335,31 @@ def test_cascade_bounds_act():
 
 
 def test_collinear_pairs_cascade():
-    # eight pairs, each weak user 16 times below its partner, at a receive
-    # amplitude of 0.125
+    """Eight pairs, each weak user 16 times below its partner, at a receive
+    amplitude of 0.125, with the engine fed sigma2' = 1 below the floor:
+    a cascade. At sigma2 = 1 the array gives sigma2' = SIGMA2_MIN, and
+    no pivot clamps."""
     rng = np.random.default_rng(7)
     h = np.rint(rng.standard_normal((64, 16, 2)) * 0.125 * 2 ** 15 / np.sqrt(32)).astype(np.int64)
     h[:, 0::2] = h[:, 1::2] >> 4
-    bounded = engine(codes(h), 1)
+    bounded = engine(codes(h), 1, sigma2p=1)
     assert max(bounded["ew"]) == 15 and T_CAP in bounded["T"]
-    tr = run(h, 1, "SIC")
+    tr = run_engine(h, 1, "SIC")
     check_engine(tr, bounded)
     check_sic_stages(tr, sic_stages(bounded))
-    tr = run(h, 1, "MMSE")
+    tr = run_engine(h, 1, "MMSE")
     check_engine(tr, bounded)
 
+    floored = engine(codes(h), 1)
+    assert floored["sigma2p"] == SIGMA2_MIN and min(floored["d"]) > SIGMA2_MIN
+    assert max(floored["ew"]) < 15 and max(floored["T"]) < T_CAP
+    tr = run(h, 1, "SIC")
+    check_engine(tr, floored)
+    check_sic_stages(tr, sic_stages(floored))
 
-# Two users in one direction without a cascade: the weaker first, 18 dB
-# below the other, at a receive amplitude of 0.125 and sigma2 of one LSB
+
+# Two users in one direction: the weaker first, 18 dB below the other, at a
+# receive amplitude of 0.125 and sigma2 of one code
 
 def pair_channel(seed, layers):
     rng = np.random.default_rng(seed)
@@ -335,25 +368,38 @@ def pair_channel(seed, layers):
     return h
 
 
+def qpsk_samples(h, bits):
+    """y = H x rounded, with QPSK parts of +-23170 and no noise."""
+    x = 23170 * ((1 - 2 * bits[..., 0]) + 1j * (1 - 2 * bits[..., 1])) / 2 ** 15
+    y = x @ (h[..., 0] + 1j * h[..., 1]).T
+    return np.stack([np.rint(y.real), np.rint(y.imag)], -1).astype(np.int64)
+
+
 def test_pair_without_cascade():
+    """Fed sigma2' = 1 directly, below the floor, the engine takes the
+    layer exponents to 12 or more without any bound acting. The array's
+    sigma2' of SIGMA2_MIN then gives every layer outside the pair the
+    transmitted signs, in SIC and in SOFT."""
     layers = 12
     h = pair_channel(39, layers)
-    bounded = engine(codes(h), 1)
-    assert engine(codes(h), 1, bounded=False) == bounded
+    bounded = engine(codes(h), 1, sigma2p=1)
+    assert engine(codes(h), 1, bounded=False, sigma2p=1) == bounded
     assert 12 <= max(bounded["s"]) <= 23 and min(bounded["s"]) >= 0
     assert max(bounded["ew"]) < 15 and max(bounded["T"]) < T_CAP and bounded["Q_term_peak"] < 1 << 63
     stages = sic_stages(bounded)
     assert sic_stages(bounded, bounded=False) == stages
-
-    # QPSK symbols of +-0.7071 without noise
-    rng = np.random.default_rng(40)
-    bits = rng.integers(0, 2, (nm.RE_PER_SYMBOL, layers, 2))
-    x = 23170 * ((1 - 2 * bits[..., 0]) + 1j * (1 - 2 * bits[..., 1])) / 2 ** 15
-    y = x @ (h[..., 0] + 1j * h[..., 1]).T
-    y = np.stack([np.rint(y.real), np.rint(y.imag)], -1).astype(np.int64)
-    llr, tr = nm.detect_prb(h, y, 1, "SIC", [0] * layers, trace=True)
+    tr = run_engine(h, 1, "SIC")
     check_engine(tr, bounded)
     check_sic_stages(tr, stages)
+
+    floored = engine(codes(h), 1)
+    assert floored["sigma2p"] == SIGMA2_MIN and engine(codes(h), 1, bounded=False) == floored
+    assert max(floored["s"]) < max(bounded["s"])
+    rng = np.random.default_rng(40)
+    bits = rng.integers(0, 2, (nm.RE_PER_SYMBOL, layers, 2))
+    llr, tr = nm.detect_prb(h, qpsk_samples(h, bits), 1, "SIC", [0] * layers, trace=True)
+    check_engine(tr, floored)
+    check_sic_stages(tr, sic_stages(floored))
 
     # every layer outside the pair keeps the transmitted signs
     others = [layer for layer in range(layers) if layer not in (layers - 4, layers - 3)]
@@ -361,7 +407,116 @@ def test_pair_without_cascade():
     assert np.all(llr != 0) and np.all((llr < 0) == (bits[:, others] == 1))
 
     tr = run(h, 1, "SOFT")
-    check_engine(tr, bounded)
+    check_engine(tr, floored)
     assert [(st["Qc"], st["E"], st["Es"]) for st in tr["stages"]] == \
-        [(st["Qc"], st["E"], st["E"]) for st in identity_stages(bounded)]
-    assert check_weights(tr, bounded)
+        [(st["Qc"], st["E"], st["E"]) for st in identity_stages(floored)]
+    assert check_weights(tr, floored)
+
+
+# Pairs in one direction with the strong channel near full scale, at a
+# noise level that the block exponent shifts to one LSB. The floor keeps
+# every independent layer at the decisions of a double-precision MMSE-SIC
+# with the descriptor's sigma2; sigma2' of one LSB gives a pivot cascade.
+
+def pair_example():
+    """Layer 3 is layer 4 shifted right by 4 bits (24 dB weaker in the same
+    direction), the other layers Gaussian at an rms of 800 codes, sigma2 =
+    2^18 (about -36 dB of full scale)."""
+    rng = np.random.default_rng(201)
+    h = np.rint(rng.standard_normal((64, 8, 2)) * 800)
+    h[:, 4] = np.rint(rng.standard_normal((64, 2)) * 9000)
+    h = h.astype(np.int64)
+    h[:, 3] = h[:, 4] >> 4
+    bits = rng.integers(0, 2, (12, 8, 2))
+    return h, qpsk_samples(h, bits), bits, 1 << 18, [3, 4]
+
+
+# layers, (strong, weak, shift) per pair, rms of the strong channels, draw
+PAIR_SETS = [
+    (8, [(6, 5, 3)], 9000, 3),
+    (8, [(6, 5, 3)], 9000, 4),
+    (8, [(7, 6, 4), (1, 2, 3)], 7000, 1),
+    (12, [(10, 9, 5), (3, 4, 1)], 7000, 0),
+    (16, [(13, 12, 4)], 9000, 4),
+    (16, [(9, 8, 3), (15, 14, 5)], 6500, 0),
+    (16, [(9, 8, 3), (15, 14, 5)], 6500, 1),
+    (16, [(11, 10, 4), (2, 3, 2), (6, 5, 6)], 5000, 0),
+]
+
+
+def pair_set_draw(layers, pairs, strong_rms, number):
+    """The other layers at an rms of 300 to 800 codes, redrawn until y fits
+    16 bits, and sigma2 at one LSB of the block exponent."""
+    rng = np.random.default_rng([203, number])
+    while True:
+        rms = rng.uniform(300, 800, layers)
+        for strong, _, _ in pairs:
+            rms[strong] = strong_rms
+        h = np.rint(rng.standard_normal((64, layers, 2)) * rms[None, :, None]).astype(np.int64)
+        for strong, weak, shift in pairs:
+            h[:, weak] = h[:, strong] >> shift
+        bits = rng.integers(0, 2, (12, layers, 2))
+        y = qpsk_samples(h, bits)
+        if np.abs(y).max() <= 32767:
+            break
+    m = max(int(sum(x * x for x in h[:, i].ravel())) for i in range(layers)) + 1
+    return h, y, bits, 1 << (m.bit_length() - 16), [layer for pair in pairs for layer in pair[:2]]
+
+
+def independent_signs(h, y, bits, sigma2, paired):
+    """LLR signs of the layers outside the pairs: the model's (0 for an LLR of
+    0) and floatref.mmse_sic's with the descriptor's sigma2, and the model's
+    trace."""
+    layers = h.shape[1]
+    independent = [layer for layer in range(layers) if layer not in paired]
+    ref = floatref.mmse_sic((h[..., 0] + 1j * h[..., 1]) / 32768.0, (y[..., 0] + 1j * y[..., 1]) / 32768.0,
+                            sigma2 * 2.0 ** -30, "SIC", [0] * layers)
+    llr, tr = nm.detect_prb(h, y, sigma2, "SIC", [0] * layers, trace=True)
+    model = np.sign(np.asarray(llr)).reshape(12, layers, 2)[:, independent]
+    double = np.sign(ref["llr"]).reshape(12, layers, 2)[:, independent]
+    assert np.all(double == 1 - 2 * bits[:, independent])
+    return model, double, tr
+
+
+def far_clamped(tr):
+    """Pivots set to sigma2' whose exact value on the stored A is above 4 sigma2'."""
+    a = tr["A"][..., 0] + 1j * tr["A"][..., 1]
+    exact = floatref.ldl(a)[1]
+    return [j for j in range(len(exact)) if tr["d"][j] == tr["sigma2p"] and exact[j] > 4 * tr["sigma2p"]]
+
+
+def check_floor(monkeypatch, h, y, bits, sigma2, paired):
+    model, double, tr = independent_signs(h, y, bits, sigma2, paired)
+    assert tr["sigma2p"] == SIGMA2_MIN
+    assert np.array_equal(model, double) and not far_clamped(tr)
+
+    # the same PRB with sigma2' of one LSB
+    monkeypatch.setattr(nm, "SIGMA2_MIN", 1)
+    model, double, tr = independent_signs(h, y, bits, sigma2, paired)
+    assert tr["sigma2p"] == 1
+    assert far_clamped(tr) and not np.array_equal(model, double)
+    return model, double, tr
+
+
+def test_pair_example_keeps_independent_layers(monkeypatch):
+    h, y, bits, sigma2, paired = pair_example()
+    assert np.abs(y).max() <= 32767
+    floored = engine(codes(h), sigma2)
+    tr = run(h, sigma2, "SIC")
+    check_engine(tr, floored)
+    check_sic_stages(tr, sic_stages(floored))
+
+    model, _, tr = check_floor(monkeypatch, h, y, bits, sigma2, paired)
+    # every pivot from layer 4 on clamps, and every LLR is zero
+    assert [j for j in range(8) if tr["d"][j] == 1] == [4, 5, 6, 7] and far_clamped(tr) == [4, 5, 6, 7]
+    assert max(tr["wexp"]) == 15 and max(tr["pexp"]) == 25 and np.all(model == 0)
+    check_engine(tr, engine(codes(h), sigma2, sigma2p=1))
+
+
+@pytest.mark.parametrize("layers, pairs, strong_rms, number", PAIR_SETS)
+def test_pairs_keep_independent_layers(monkeypatch, layers, pairs, strong_rms, number):
+    """Both index orders (the weaker first in the first pair of each set),
+    shifts of 1 to 6 bits, 8, 12 and 16 layers. The draws were picked among
+    such draws as ones that cascade at sigma2' of one LSB, which most draws
+    of one pair do not."""
+    check_floor(monkeypatch, *pair_set_draw(layers, pairs, strong_rms, number))

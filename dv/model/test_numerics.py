@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import accuracy  # noqa: E402
 from gsic_model import floatref, numerics as nm  # noqa: E402
 from gsic_model.constellation import TABLES  # noqa: E402
+from test_txn import localparams  # noqa: E402
 
 
 def rayleigh(rng, ant, layers, amp=0.25):
@@ -117,7 +118,26 @@ def test_array_and_exponent():
     assert (1 << 15) <= nm.rnd(m, tr["k"]) <= (1 << 16)
     g = cplx(tr["G"])
     assert np.all(g == g.conj().T)
-    assert tr["sigma2p"] == max(1, nm.rnd(code, tr["k"]))
+    assert tr["sigma2p"] == max(16, nm.rnd(code, tr["k"]))
+
+
+def test_sigma2_floor():
+    """sigma2' = max(SIGMA2_MIN, rnd(sigma2, k)) with SIGMA2_MIN = 16 in the
+    model and in rtl/gsic_defs.vh, on both sides of the floor. The floor
+    leaves k alone."""
+    assert nm.SIGMA2_MIN == localparams()["SIGMA2_MIN"] == 16
+    h, y, _, qam, _ = random_prb(12, layers=5)
+    hq, yq = accuracy.to_codes(h), accuracy.to_codes(y)
+    seen = set()
+    for code in (1, 1 << 14, 1 << 17, (1 << 17) + (1 << 16), 1 << 18, 1 << 20, 1 << 24):
+        _, tr = nm.detect_prb(hq, yq, code, "SIC", qam, trace=True)
+        m = max(int(tr["G_raw"][i, i, 0]) for i in range(5)) + code
+        assert tr["k"] == m.bit_length() - 16
+        shifted = nm.rnd(code, tr["k"])
+        assert tr["sigma2p"] == max(16, shifted)
+        assert np.all(tr["A"][range(5), range(5), 0] == tr["G"][range(5), range(5), 0] + tr["sigma2p"])
+        seen.add((shifted < 16, shifted == 16))
+    assert seen == {(True, False), (False, True), (False, False)}
 
 
 def test_block_exponent_example():

@@ -325,7 +325,7 @@ def test_loads_set_the_exponent_and_the_engine_diagonal():
         m = int(max(diag + tr["lam"]))
         assert (tr["m"], tr["k"]) == (m, m.bit_length() - 16)
         k = tr["k"]
-        assert tr["sigma2p"] == max(1, nm.rnd(code, k))
+        assert tr["sigma2p"] == max(16, nm.rnd(code, k))
         assert list(tr["lamp"]) == [max(tr["sigma2p"], nm.rnd(int(lam), k)) for lam in tr["lam"]]
         assert np.array_equal(tr["A"][np.arange(layers), np.arange(layers), 0], tr["G"][np.arange(layers), np.arange(layers), 0] + tr["lamp"])
         assert list(tr["K"]) == [nm.rnd(int(tr["lamp"][j]) * nm.ISQRT_N[qam[j]], 12) for j in range(layers)]
@@ -1146,6 +1146,35 @@ def test_hard_decisions_agree_with_the_double_pass(ant, layers, qam, snr_db):
             nearest = np.abs(axis - edges).min()
             assert nearest <= bound[re_index, layer] + 0.5 or llr[re_index, column] == 0, (re_index, column)
     assert agree / total >= 0.995
+
+
+def test_soft_sinr_where_the_sigma2_floor_binds():
+    """64 x 8 QPSK with the layers spread over 20 dB, the strongest at 20 dB
+    per antenna, so that rnd(sigma2, k) is below SIGMA2_MIN, and perfect
+    priors. SINR = 1/Es - IB_k / 1024 takes IB_k / 1024 for lambda'_k /
+    sigma2', which the floor breaks: no layer whose SINR in the double
+    pass is above 4 may get an LLR SINR of zero."""
+    rng = np.random.default_rng(560)
+    layers = 8
+    gains = 10.0 ** (-np.linspace(0.0, 20.0, layers) / 20.0)
+    table = TABLES[QPSK]
+    bound = floored = 0
+    for _ in range(4):
+        h = (rng.standard_normal((64, layers)) + 1j * rng.standard_normal((64, layers))) * gains
+        h *= accuracy.Y_RMS / np.sqrt(2 * layers)
+        bits = rng.integers(0, 2, (48, 2 * layers))
+        x = np.stack([table.modulate(bits[:, 2 * j:2 * j + 2]) for j in range(layers)], 1)
+        sigma2 = np.mean(np.abs(h[:, 0]) ** 2) / 100.0
+        noise = rng.standard_normal((48, 64)) + 1j * rng.standard_normal((48, 64))
+        y = x @ h.T + np.sqrt(sigma2 / 2.0) * noise
+        hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
+        _, tr = run_soft(hq, yq, code, [QPSK] * layers, 127 * (1 - 2 * bits))
+        floored += nm.rnd(code, tr["k"]) < 16
+        double = pic_double(hq, yq, code, [QPSK] * layers, tr)
+        strong = double["SINR"] > 4.0
+        bound += int(np.sum(strong))
+        assert np.all(tr["scalars"]["sinr"][strong] > 0), (tr["scalars"]["sinr"], double["SINR"])
+    assert floored == 4 and bound >= 24
 
 
 # Perfect priors (DR-12)
