@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants checkers
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks formal coverage sweep synth synth-count synth-timing pnr pnr-hier timing mutants mutant-proofs \
+.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study formal coverage sweep synth synth-count synth-timing pnr pnr-hier timing mutants mutant-proofs \
 	gate gate-netlist gate-reset gate-test clean sizes checkers
 
 all: lint elab test
@@ -150,6 +150,13 @@ QUARTER_PRBS ?= 32768
 
 accuracy-code-blocks:
 	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --config 64x8 --quarter-prbs $(QUARTER_PRBS)
+
+# The model study of the sigma2' floor behind SIGMA2_MIN (outside CI, about
+# 25 minutes of CPU time)
+PIVOT_PRBS ?= 4000
+
+pivot-study:
+	$(PYTHON) dv/model/pivot_study.py --jobs $(JOBS) --prbs $(PIVOT_PRBS)
 
 # SymbiYosys proofs at small sizes; every one must end in PASS
 formal:

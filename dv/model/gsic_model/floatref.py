@@ -26,14 +26,16 @@ def _slice(x, qam):
     return axis(x.real) + 1j * axis(x.imag)
 
 
-def mmse_sic(h, y, sigma2, op, qam, order=None, decisions=None):
+def mmse_sic(h, y, sigma2, op, qam, order=None, decisions=None, words=None):
     """Ordered MMSE-SIC in double precision.
 
     h: complex [ant, layers], y: complex [n_re, ant], sigma2: noise variance
     in the same units. op 'SIC' or 'MMSE'. order forces the detection order
     (a list of layers by stage), and decisions (complex [n_re, layers] by
     stage, on the grid) forces the values cancelled, so that stage values
-    can be compared with another model that took those choices.
+    can be compared with another model that took those choices. words, a
+    pair (G [layers, layers], z [n_re, layers]) in the units of sigma2,
+    takes the place of h^H h and y h*, for example the stored G' and z'.
 
     Returns a dict: G, z, P (inverse), stages (per stage: layer, P_before,
     p_kk, mu, sinr, lsinr, filter (sqrt(N)/mu times row k of P, layer
@@ -41,16 +43,15 @@ def mmse_sic(h, y, sigma2, op, qam, order=None, decisions=None):
     est [n, L] and dec [n, L] in layer order on the grid, lsinr [L] by
     layer, llr [n, sum Qm] in natural units.
     """
-    layers = h.shape[1]
+    g, z = (h.conj().T @ h, y @ h.conj()) if words is None else words
+    layers = g.shape[0]
     sic = op == "SIC"
-    g = h.conj().T @ h
-    z = y @ h.conj()
     p = np.linalg.inv(g + sigma2 * np.eye(layers))
     out = {"G": g, "z": z, "P": p.copy()}
     remaining = list(range(layers))
     cap = np.full(layers, np.inf)
     zc = z.copy()
-    est = np.zeros((y.shape[0], layers), dtype=complex)
+    est = np.zeros((z.shape[0], layers), dtype=complex)
     dec = np.zeros_like(est)
     lsinr = np.zeros(layers)
     stages = []
