@@ -57,7 +57,7 @@ Complex words keep the real part in the low half.
    * - Shifted sigma2' (gram_sigma2)
      - GRAM_W, unsigned value
      - (18, 16)
-     - 1 to 65536.
+     - SIGMA2_MIN = 16 to 65536.
    * - Matched filter z' (z staging)
      - Z_W = 18, signed
      - (18, 14)
@@ -200,12 +200,27 @@ Then rnd(m, k) lies in [2^15, 2^16], so the largest diagonal of
 G + sigma2 I lands between 0.5 and 1.0. The stored values are::
 
     G'[i][j] = sat(rnd(G[i][j], k), 18)          Gram store, i <= j
-    sigma2'  = max(1, rnd(sigma2, k))             gram_sigma2
+    sigma2'  = max(SIGMA2_MIN, rnd(sigma2, k))    gram_sigma2, SIGMA2_MIN = 16
     z'[j]    = sat(rnd(z[j], k + 2), 18)          z staging, 14 fraction bits
 
-The entry G'[i][j] with i > j, where needed, is conj(G'[j][i]). The
-shifted sigma2' is at least one LSB, so the matrix the engine inverts is
-always positive definite in exact arithmetic.
+The entry G'[i][j] with i > j, where needed, is conj(G'[j][i]). The block
+exponent still comes from the descriptor's sigma2, and only sigma2' is
+held at the sigma2' floor of 16 LSB (2\ :sup:`-12`). Every later step sees
+this value: the diagonal of A, the pivot clamp, the loads of op SOFT, E
+and the SINR.
+
+The floor protects the inverse engine. With two users in one direction, the
+pivot of the later one is the small difference of two large numbers in A.
+Its exact value is about sigma2' (1 + r), with r the squared gain ratio of
+the pair, while the rounding of the earlier updates of A (half an LSB each,
+up to 15 of them, and half an LSB of the Gram store, so up to 8 LSB) moves
+it by about r times that rounding. So the computed pivot stays near its
+exact value only while sigma2' is well above 8 LSB. At one or two LSB it
+can fall below sigma2', and the clamp then starts a pivot cascade (section
+Special cases). The floor is twice the worst rounding of a 16-layer PRB,
+and section Choice of the sigma2' floor gives the study behind it and what
+it costs. The matrix the engine inverts stays positive definite in exact
+arithmetic for any sigma2' of at least one LSB.
 
 Example: 64 antennas, every entry 8192 + 0j (0.25) and sigma2 = 2^26
 (0.0625). Then G[i][i] = 64 * 2^26 = 2^32, m = 2^32 + 2^26, bitlen(m) = 33,
@@ -278,8 +293,9 @@ rounding, or on identical channels, where the exact pivot is only about
 2 sigma2'.
 
 The entries of L and of its inverse grow as 1/eps for two channels that
-differ by eps times a third one, up to sqrt(1/sigma2') = 2\ :sup:`8` in
-value. Two users whose channels are 99.5 % correlated already give entries
+differ by eps times a third one, up to sqrt(1/sigma2') in value, which
+is 2\ :sup:`6` at the sigma2' floor and 2\ :sup:`8` for an engine input of
+one LSB. Two users whose channels are 99.5 % correlated already give entries
 near 10, and a fixed format that keeps Rayleigh channels precise would
 saturate there. L therefore carries a column exponent and W a row exponent.
 
@@ -301,18 +317,21 @@ with ew[i] = 0 has the plain (18, 15) format and the unit diagonal
 exactly. A row whose top reaches 2\ :sup:`35` gets ew[i] = 15, and a
 top of 2\ :sup:`36` - 2\ :sup:`18` or more saturates its largest
 entries. The shifts stay in fixed ranges because every pivot d[j] lies
-in [1, 2\ :sup:`17` - 1], so nD[j] lies in [1, 17], sl[j] in [0, 17] and
-xl[j] in [0, 33]. The shift of a W term, xl[m] - ew[m] - 4, lies in
-[-19, 29], every term is below 2\ :sup:`54` in magnitude (a product of
-two 18-bit parts is below 2\ :sup:`35`), and every acc[c] is below
-2\ :sup:`58`, so the sums are exact. The scaled rows carry 1/d[k] with the
-exponent of its reciprocal::
+in [sigma2', 2\ :sup:`17` - 1]. The ranges below hold for any sigma2' of
+at least one LSB, which is what the engine's widths are sized for,
+although the array gives at least SIGMA2_MIN. So nD[j] lies in [1, 17],
+sl[j] in [0, 17] and xl[j] in [0, 33]. The shift of a W term,
+xl[m] - ew[m] - 4, lies in [-19, 29], every term is below 2\ :sup:`54`
+in magnitude (a product of two 18-bit parts is below 2\ :sup:`35`), and
+every acc[c] is below 2\ :sup:`58`, so the sums are exact. The scaled
+rows carry 1/d[k] with the exponent of its reciprocal::
 
     V[k][b] = sat(rnd(Wm[k][b] * RD[k], 17), 18)     b <= k
     (the value of W[k][b] / d[k] is V[k][b] * 2^(ew[k] + 2 - nD[k]))
 
-P can span sixteen binary orders between layers (a zero channel next to a
-strong one gives P[0][0] near 1/sigma2' and P[1][1] near 1), so the working
+P can span twelve binary orders between layers at the sigma2' floor, and
+sixteen for an engine input of one LSB (a zero channel next to a strong
+one gives P[0][0] near 1/sigma2' and P[1][1] near 1), so the working
 inverse Q keeps one exponent s[a] per layer and stores
 P[a][b] = Q[a][b] * 2\ :sup:`s[a] + s[b] - 16`. Because P is positive
 definite, ``abs(P[a][b]) <= sqrt(P[a][a] P[b][b])``, so every entry of Q
@@ -353,15 +372,16 @@ lane accumulator (ENG_ACC_W), which also holds every W sum. A T sum of
 are never negative the same 68 bits hold it exactly when read as an
 unsigned value, which is how the cap reads them. The cap and the
 saturation of a Q term give a PRB with a pivot cascade (section Special
-cases) bounded values that the model reproduces, and neither acted on any
-PRB without a cascade in ``make test`` and ``make test-model``.
+cases) bounded values that the model reproduces. The array's sigma2' gives
+no cascade, so only an engine input below the floor reaches them.
 The model asserts the ranges of nD, xl, the W sums, the T shifts, terms
 and sums, s, sh and the Q sums on every PRB it computes, so a run of the
 model or of a case generator fails on a value outside them. In the accuracy, corner-case and correlated-channel runs of the
 first model (commit c6f46ef), which had no collinear users, the partial
 sums of Q stayed within 21 bits (signed) and the W sums within 26 bits.
-The collinear pair of the model test test_pair_without_cascade reaches
-W sums of 29 bits and Q sums of 21 bits in its trace. No make target
+The collinear pair of the model test test_pair_without_cascade, fed to
+the engine with sigma2' of one LSB, reaches W sums of 29 bits and Q sums
+of 21 bits in its trace, and 23 and 21 bits at the floor. No make target
 reports the two sum widths, which the model's trace holds as
 ``P_acc_peak_bits`` and ``W_acc_peak_bits``, except that ``make
 unit-engine`` prints the widest P accumulation of its own cases, the
@@ -608,43 +628,50 @@ to at least sigma2', both P diagonals are near 1/(2 sigma2'), and the first
 detected layer gets an SINR near one (0 dB), as it should. The downdate
 then cuts the second layer's diagonal far below half, so its LLR SINR is
 capped at the first one's and both layers leave LLRs near zero (about 2
-natural-log units for QPSK). This holds down to sigma2' of one LSB, where
-the second pivot is two LSBs. If a stage of such a pair is ever flagged, its
-LLR SINR of zero becomes the cap of the other layer, and both give zero
-LLRs. Note that exactly equal P diagonals in exact arithmetic need not
-tie in fixed point for a singular matrix, because the factorization treats
-the layers in index order.
+natural-log units for QPSK). This holds at every sigma2' the array gives,
+from the floor of 16 LSB, where the second pivot is about 32 LSB. If a
+stage of such a pair is ever flagged, its LLR SINR of zero becomes the cap
+of the other layer, and both give zero LLRs. Note that exactly equal P
+diagonals in exact arithmetic need not tie in fixed point for a singular
+matrix, because the factorization treats the layers in index order.
 
-Users in one direction. Two users whose channels differ only by a gain
-(one channel an arithmetic right shift of the other, 18 dB apart, say),
-at sigma2' of a few LSB, make the pivot of the later of the two in index
-order a few LSB in exact arithmetic. Rounding can take it below sigma2',
-and the clamp then sets it to sigma2'. The rows of W that depend on it
-grow far beyond those of the exact inverse, and so does the P diagonal of
-the earlier user of the pair, far past 1/sigma2'. With the weaker user
-first, at sigma2 of 1 and 17 codes (sigma2' of one LSB), the top-level
-cases collinear_sic_l12, collinear_mmse_l10, collinear_soft_l14 and
-collinear_mix_l14 at 64 antennas and r16x4_collinear at 16 take the
-largest layer exponent of each PRB that carries the pair to 12 or more
-(``make test``), and their generator checks this in the model's trace.
-As long as no update of A saturates, no bound of section Inverse engine
-acts, so every layer keeps the values that its formulas give without
-the bounds. On the draw of the model test test_pair_without_cascade
-(``make test-model``) the layers outside the pair also keep the
-transmitted sign on every QPSK LLR.
+Users in one direction. Two users whose channels differ only by a gain (one
+channel an arithmetic right shift of the other, 24 dB apart, say) make the
+pivot of the later of the two in index order small in exact arithmetic,
+about sigma2' (1 + r) with r the squared gain ratio when the stronger user
+comes later. At the sigma2' floor the computed pivot stays near that value
+(section Array and block exponent), and no pivot is clamped far from its
+exact value. Take the example pair of the model test
+test_pair_example_keeps_independent_layers (rng seed 201): 8 layers, layer
+3 a copy of layer 4 shifted right by 4 bits at an rms of 9,000 codes, the
+others at 800 and sigma2 = 2\ :sup:`18`, so rnd(sigma2, k) = 1. The pivots
+come out as 346, 332, 341, 148, 3418, 282, 336 and 236, the largest layer
+exponent is 7 and ew is 2, and every LLR of the six other layers has the
+transmitted sign. The model tests test_pairs_keep_independent_layers do the
+same on eight draws with one to three pairs in both index orders at 8, 12
+and 16 layers, and section Choice of the sigma2' floor gives the study over
+4,000 PRBs.
 
-Pivot cascade. If the grown column of L makes an update of A saturate at
-18 bits, the later pivots of the PRB can be clamped too, each one
-growing the next rows of L and W further (a pivot cascade). A pair
-drawn as above can cascade when the stronger channel is near full scale
-(the cascade PRB of the model test ``test_engine_bounds.py`` is one), and
-so does the case collinear_pairs_l16 with eight such pairs. There ew
-reaches its clamp of 15 and the rows of W saturate, T[a] reaches T_CAP
-and s[a] its bound of 25 (``make test`` and ``make test-model``). The
-64-bit saturation of a Q term acts on no PRB of ``make test`` and
-``make test-model``. The values stay
-bounded and deterministic, and the model reproduces them bit for bit, but every layer of such a PRB may be wrong:
-its P, its order, its SINR and its LLRs can be far from those of the
+Pivot cascade. If a pivot is clamped far below its exact value, the grown
+column of L can make an update of A saturate at 18 bits, and the later
+pivots of the PRB are then clamped too, each one growing the next rows of
+L and W further (a pivot cascade). The array's sigma2' does not give one.
+Below the floor it does. On the example pair at sigma2' of one LSB, the
+pivot of layer 3 is computed as 133 against 133.9 in exact arithmetic on
+the same stored A, and that error of 0.7 %, times the squared gain ratio
+of 256, takes the pivot of layer 4 (207.0 exact) below one LSB. The pivots
+of layers 4 to 7 are then all clamped to one LSB, ew reaches 15, s
+reaches 25 on six layers and every LLR of the PRB is zero.
+
+The engine's bounds still cover such an input, because the engine takes
+any sigma2' of at least one LSB. Fed sigma2' of one LSB directly, as the
+model test test_cascade_bounds_act and the engine's unit testbench do, a
+pair whose stronger channel is near full scale cascades: ew reaches its
+clamp of 15 and the rows of W saturate, T[a] reaches T_CAP and s[a] its
+bound of 25. The 64-bit saturation of a Q term acts on no PRB of ``make
+test-model``. The values stay bounded and deterministic, and the model
+reproduces them bit for bit, but every layer of such a PRB may be wrong.
+Its P, its order, its SINR and its LLRs can be far from those of the
 exact inverse, in the pair and in every other layer.
 
 Zero channel. A layer whose channel is all zero has G' = 0 in its row and
@@ -669,6 +696,159 @@ ident_l3_recip_sat). mu is zero when E reaches 2\ :sup:`17`, as for a
 zero channel, and Es can be zero in op SOFT. Each of these reciprocals
 saturates, and the rules of section Ordering and stages cover it (for
 Es, those of sections Inverse and stage scalars and Weights).
+
+Choice of the sigma2' floor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We chose SIGMA2_MIN from a model study, ``dv/model/pivot_study.py``, run
+as ``make pivot-study`` (4,000 PRBs by default, spread over ``JOBS``
+worker processes, fixed seed). It runs the bit-accurate model with
+sigma2' = max(floor, rnd(sigma2, k)) for floors of 1 to 64 LSB on the
+same PRBs. Each PRB has 64 antennas and 8, 12 or 16 layers, one to L/2
+pairs in one direction (the second channel of a pair the first one
+shifted right by 1 to 8 bits, the weaker one first in index order three
+times in four), the stronger channel of each pair at an rms of 2,000 to
+12,000 codes per part and the other layers at 200 to 2,000, the whole
+channel scaled down where y would not fit 16 bits. sigma2 is drawn from
+2\ :sup:`0` to 2\ :sup:`22`, and every RE carries QPSK symbols of
++-23170 per part without noise (12 REs, op SIC). A PRB counts as clamped
+when a pivot is set to sigma2' while its exact value on the same stored A
+is above 4 sigma2'. It counts as differing when an LLR of a layer outside
+the pairs (an independent layer) has another sign than in
+``floatref.mmse_sic`` with the descriptor's sigma2, an LLR of zero
+included. The PRBs are split by their power spread, the strongest
+channel's rms over the weakest rms of a layer that is not a shifted copy,
+into 1,883 PRBs up to 26 dB and 2,117 wider ones. The last two columns
+give the lowest per-antenna SNR at which the floor binds (rnd(sigma2, k)
+below the floor) on the PRBs of the channels of section Measured
+accuracy, 400 PRBs per point 0.5 dB apart.
+
+.. list-table:: The sigma2' floor against pivots, decisions and cost (``make pivot-study``, commit 837719e)
+   :header-rows: 1
+   :widths: 8 10 10 10 10 14 10 10 9 9
+
+   * - Floor (LSB)
+     - Clamped PRBs, spread up to 26 dB
+     - Differing PRBs, up to 26 dB
+     - Largest s and ew, up to 26 dB
+     - Clamped PRBs, wider spread
+     - Differing PRBs (bits), wider spread
+     - Largest s and ew, wider spread
+     - Example pair (seed 201), bits right of 144
+     - Binds from, 64x16 (dB)
+     - Binds from, 64x8 (dB)
+   * - 1
+     - 493
+     - 209
+     - 25, 15
+     - 519
+     - 905 (53,613)
+     - 25, 15
+     - 0
+     - above 30
+     - above 30
+   * - 2
+     - 150
+     - 44
+     - 25, 15
+     - 145
+     - 484 (9,453)
+     - 25, 15
+     - 144
+     - 25.5
+     - 25.5
+   * - 4
+     - 2
+     - 0
+     - 12, 5
+     - 2
+     - 242 (820)
+     - 11, 6
+     - 144
+     - 22.0
+     - 22.0
+   * - 8
+     - 0
+     - 0
+     - 7, 4
+     - 0
+     - 220 (690)
+     - 7, 4
+     - 144
+     - 18.5
+     - 18.5
+   * - 16
+     - 0
+     - 0
+     - 7, 3
+     - 0
+     - 156 (466)
+     - 7, 3
+     - 144
+     - 15.5
+     - 15.5
+   * - 32
+     - 0
+     - 0
+     - 6, 3
+     - 0
+     - 137 (448)
+     - 6, 3
+     - 144
+     - 12.5
+     - 12.5
+   * - 64
+     - 0
+     - 0
+     - 6, 2
+     - 0
+     - 137 (454)
+     - 6, 2
+     - 144
+     - 9.5
+     - 9.5
+
+Up to 26 dB of spread, floors of 1 and 2 LSB clamp a pivot far from its
+exact value on about a quarter and a twelfth of the PRBs, with cascades
+that take s to 25 and ew to 15, and lose independent layers on 209 and 44
+PRBs. A floor of 4 LSB still clamps two PRBs and takes s to 12, and from 8
+LSB on nothing is clamped and no independent layer differs. 16 LSB leaves a
+factor of two over 8 LSB, which is both the smallest floor without a clamp
+here and the worst rounding of section Array and block exponent. On the
+example pair every floor from 2 LSB on gives all 144 independent bits
+right.
+
+The wider spreads, up to 35 dB, lose a few independent bits at every floor,
+466 of 317,520 on 156 PRBs at 16 LSB, and a floor of 32 or 64 LSB changes
+that little (137 PRBs). These are not cascades, because no pivot is clamped
+and s and ew stay at 7 and 3. The layers that differ are the weakest ones,
+with a stored diagonal G'[l][l] of at most 71 LSB, about 27 dB or more
+below the largest diagonal and at most 4.4 times the floor, so the detector
+sees them at 6 dB or less. Most of their differing bits (326 of 466) are
+LLRs of zero and the rest are sign errors. Double precision on the same
+stored G', z' and sigma2' (``floatref.mmse_sic`` with its ``words``) gives
+floatref's signs on every PRB at 16 LSB, so the loss comes from the word
+lengths after the Gram store at such a layer's small scale, not from the
+store or from the floor.
+
+The cost of the floor is that the detector takes the noise as at least 16
+LSB of the block exponent, 2\ :sup:`-12` of the largest diagonal of G +
+sigma2 I. The floor binds on every PRB whose largest diagonal of G + sigma2
+I is more than about 4,228 times sigma2 (36.3 dB) and on none below 2,114
+times (33.3 dB), that is on the strongest layer's post-combining SNR. For
+equal-power Rayleigh users at 64x16 and 64x8 it binds from 15.5 dB per
+antenna. There the filter is that of a larger noise variance and so a
+little more regularized, mu = 1 - E is the bias of that filter, and E =
+sigma2' p_kk is formed with the floored noise, so the LLR SINR of SIC and
+MMSE comes out lower than with the true noise and the LLRs are
+conservative. In op SOFT the SINR and the weights lose their meaning there,
+and a weak layer can get an LLR SINR of zero (section Inverse and stage
+scalars of the SOFT chapter). The accuracy targets sit at -4.3 to 5.2 dB
+per antenna (sections Measured accuracy and Measured accuracy of the pass),
+where the floor binds on no PRB, and ``make accuracy`` measures the same
+figure for every target as with a floor of one LSB. The corner cases of
+identical pairs have sigma2' at the floor, and their figures in section
+Measured accuracy are those with it.
 
 Storage
 -------
@@ -933,19 +1113,19 @@ its bits, and no estimate may sit at full scale.
      - Others agree
      - Result
    * - Identical QPSK pair, sigma2 0.01 of the per-antenna channel power
-     - 9.00
+     - 8.83
      - (none)
      - pass
    * - Identical QPSK pair, sigma2 1e-5
-     - 11.89
+     - 8.83
      - (none)
      - pass
    * - Identical QPSK pair among 8 Rayleigh layers
-     - 9.99
+     - 8.31
      - 100 %
      - pass
    * - Identical 16-QAM pair, sigma2 1e-3
-     - 3.61
+     - 3.79
      - (none)
      - pass
    * - One zero layer beside three good ones, sigma2 0.001
@@ -964,6 +1144,10 @@ its bits, and no estimate may sit at full scale.
      - 0.00
      - (none)
      - pass
+
+The figures are those of commit 837719e. The four identical pairs have
+rnd(sigma2, k) of 5, 0, 5 and 1 LSB, so their sigma2' is the floor of
+16 LSB, and their affected LLRs are the ones at that sigma2'.
 
 The good layers beside a zero layer keep the largest SINR code, and their
 LLRs leave at +-127 with the right signs.
@@ -1329,7 +1513,7 @@ largest diagonal of G + diag(lambda)::
 
     m         = max over i < L of (G[i][i] + lam_i)
     k         = bitlen(m) - 16                              -15 .. 23
-    sigma2'   = max(1, rnd(sigma2, k))
+    sigma2'   = max(SIGMA2_MIN, rnd(sigma2, k))
     lambda'_i = max(sigma2', rnd(lam_i, k))                 (18, 16)
 
 G', z' and sigma2' are then formed exactly as in section Array and block
@@ -1385,8 +1569,19 @@ LSINR is SINR, or 0 for a flagged stage.
 
 Because Es and the loads are rounded separately, SINR can differ from
 mu / Es by up to the rounding of lambda'_k / sigma2', that is by up to
-0.5 / sigma2' in absolute terms, which matters only for a sigma2' of a
-few LSBs, where the SINR is already large.
+0.5 / sigma2' in absolute terms, at most 1/32 at the sigma2' floor.
+
+The formula takes IB_k / 1024 for lambda'_k / sigma2', and the sigma2'
+floor breaks that where it binds (rnd(sigma2, k) below SIGMA2_MIN). sigma2'
+then stands for more noise than the loads were formed from, and a load
+below the floor is raised to sigma2' as well, so lambda'_k / sigma2' falls
+short of IB_k / 1024. The SINR comes out too low by the difference and can
+reach zero, which zeroes the LLRs of the layer. The model measured this at
+64 x 8 QPSK with the layers spread over 20 dB, the strongest at 20 dB per
+antenna and perfect priors: the two weakest layers, at a double-precision
+SINR of 42 and 100, got an LLR SINR of zero (model test
+test_soft_sinr_where_the_sigma2_floor_binds, which fails). The weights
+below take IB_j / 1024 in the same way.
 
 Weights (gsic_order)
 ~~~~~~~~~~~~~~~~~~~~
@@ -1433,13 +1628,17 @@ row factor. So::
 T_j 2\ :sup:`-(c_j + 2)` is that product, and wm_j keeps its top eight
 bits. A negative g_j, s_j, p_j or c_j - we_j is an exact left shift. The
 weights reach 1 / v_min, which wm 2\ :sup:`WGT_OFF - 8` covers up to
-63.75, and the smallest exponent step is 2\ :sup:`-17`. Every product is
-8 x 8 bits. Each rounding is relative to the weight itself, never to the
-row's largest weight (design review DR-19). The roundings of the parts
-of A_j (0.95 %), of S8, ib8 (twice, through the square), C8, P8, rm8, rs8,
-r8 and wm (0.39 % each) bound the error of one weight of at least
-2\ :sup:`-11` by about 4.5 % of itself, and smaller weights by
-2\ :sup:`-17` absolute.
+63.75, and the smallest exponent step is 2\ :sup:`-17`. Where the sigma2'
+floor binds, the column factor (1 / vbar_j)\ :sup:`2` overstates
+(lambda'_j / sigma2')\ :sup:`2` (section Inverse and stage scalars), and a
+weight can pass 1 / v_min and saturate at 63.75 (the model test
+test_weights_within_their_own_bound, which fails, found one of 173).
+Every product is 8 x 8 bits. Each rounding is relative to the weight
+itself, never to the row's largest weight (design review DR-19). The
+roundings of the parts of A_j (0.95 %), of S8, ib8 (twice, through the
+square), C8, P8, rm8, rs8, r8 and wm (0.39 % each) bound the error of one
+weight of at least 2\ :sup:`-11` by about 4.5 % of itself, and smaller
+weights by 2\ :sup:`-17` absolute.
 
 Group mean and LLR scale (gsic_soft)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
