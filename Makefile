@@ -152,7 +152,7 @@ accuracy-code-blocks:
 	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --config 64x8 --quarter-prbs $(QUARTER_PRBS)
 
 # The model study of the sigma2' floor behind SIGMA2_MIN (outside CI, about
-# 25 minutes of CPU time)
+# 13 minutes of CPU time)
 PIVOT_PRBS ?= 4000
 
 pivot-study:
