@@ -200,14 +200,16 @@ Then rnd(m, k) lies in [2^15, 2^16], so the largest diagonal of
 G + sigma2 I lands between 0.5 and 1.0. The stored values are::
 
     G'[i][j] = sat(rnd(G[i][j], k), 18)          Gram store, i <= j
-    sigma2'  = max(SIGMA2_MIN, rnd(sigma2, k))    gram_sigma2, SIGMA2_MIN = 16
+    sigma2'  = max(SIGMA2_MIN, rnd(sigma2, k))    gram_sigma2, SIGMA2_MIN = 16 (SIC, MMSE)
     z'[j]    = sat(rnd(z[j], k + 2), 18)          z staging, 14 fraction bits
 
 The entry G'[i][j] with i > j, where needed, is conj(G'[j][i]). The block
 exponent still comes from the descriptor's sigma2, and only sigma2' is
 held at the sigma2' floor of 16 LSB (2\ :sup:`-12`). Every later step sees
-this value: the diagonal of A, the pivot clamp, the loads of op SOFT, E
-and the SINR.
+this value: the diagonal of A, the pivot clamp, E and the SINR. Op SOFT
+keeps a floor of one LSB (SIGMA2_MIN_SOFT), because its SINR and weights
+take the ratio of each load to sigma2' from the estimate (section Block
+exponent and ztilde of the SOFT chapter).
 
 The floor protects the inverse engine. With two users in one direction, the
 pivot of the later one is the small difference of two large numbers in A.
@@ -655,8 +657,10 @@ and 16 layers, and section Choice of the sigma2' floor gives the study over
 Pivot cascade. If a pivot is clamped far below its exact value, the grown
 column of L can make an update of A saturate at 18 bits, and the later
 pivots of the PRB are then clamped too, each one growing the next rows of
-L and W further (a pivot cascade). The array's sigma2' does not give one.
-Below the floor it does. On the example pair at sigma2' of one LSB, the
+L and W further (a pivot cascade). The array's sigma2' in SIC and MMSE
+does not give one. Below the floor it does, and op SOFT, whose sigma2'
+keeps one LSB, can (section Block exponent and ztilde of the SOFT
+chapter). On the example pair at sigma2' of one LSB, the
 pivot of layer 3 is computed as 133 against 133.9 in exact arithmetic on
 the same stored A, and that error of 0.7 %, times the squared gain ratio
 of 256, takes the pivot of layer 4 (207.0 exact) below one LSB. The pivots
@@ -690,9 +694,11 @@ written, no sum of the engine passes its lane accumulator, and the clamps
 on sigma2', the pivots, ew, T, E and the SINR, with the clamp of the
 shift of E, Es and A_j, keep every shift of these formulas inside the
 range given with it. A reciprocal input can be zero in three places. E
-is zero when a downdated diagonal rounds to zero in its layer's exponent
-(two identical layers beside a third, top-level case
-ident_l3_recip_sat). mu is zero when E reaches 2\ :sup:`17`, as for a
+is zero when a downdated diagonal rounds to zero in its layer's exponent,
+as for two identical layers beside a third at sigma2' of one LSB (the
+engine's unit testbench forces it). At the floor two identical layers
+leave about 32 LSB, and no SIC or MMSE case of ``make test`` gives a zero
+E. mu is zero when E reaches 2\ :sup:`17`, as for a
 zero channel, and Es can be zero in op SOFT. Each of these reciprocals
 saturates, and the rules of section Ordering and stages cover it (for
 Es, those of sections Inverse and stage scalars and Weights).
@@ -841,9 +847,9 @@ antenna. There the filter is that of a larger noise variance and so a
 little more regularized, mu = 1 - E is the bias of that filter, and E =
 sigma2' p_kk is formed with the floored noise, so the LLR SINR of SIC and
 MMSE comes out lower than with the true noise and the LLRs are
-conservative. In op SOFT the SINR and the weights lose their meaning there,
-and a weak layer can get an LLR SINR of zero (section Inverse and stage
-scalars of the SOFT chapter). The accuracy targets sit at -4.3 to 5.2 dB
+conservative. Op SOFT keeps one LSB, because its SINR and weights would
+lose their meaning there (section Block exponent and ztilde of the SOFT
+chapter). The accuracy targets sit at -4.3 to 5.2 dB
 per antenna (sections Measured accuracy and Measured accuracy of the pass),
 where the floor binds on no PRB, and ``make accuracy`` measures the same
 figure for every target as with a floor of one LSB. The corner cases of
@@ -1513,12 +1519,22 @@ largest diagonal of G + diag(lambda)::
 
     m         = max over i < L of (G[i][i] + lam_i)
     k         = bitlen(m) - 16                              -15 .. 23
-    sigma2'   = max(SIGMA2_MIN, rnd(sigma2, k))
+    sigma2'   = max(SIGMA2_MIN_SOFT, rnd(sigma2, k))        SIGMA2_MIN_SOFT = 1
     lambda'_i = max(sigma2', rnd(lam_i, k))                 (18, 16)
 
-G', z' and sigma2' are then formed exactly as in section Array and block
-exponent. In SIC and MMSE every lam_i is sigma2, so m, k and sigma2' are
-those of that section, and every lambda'_i is sigma2'. Because each
+G' and z' are then formed exactly as in section Array and block
+exponent, and sigma2' keeps the floor of one LSB of release 1.1. The
+SINR and the weights below take IB_j / 1024 for lambda'_j / sigma2', and
+a sigma2' raised to SIGMA2_MIN with the loads left as formed would break
+that ratio wherever the floor binds: a weak layer with confident priors
+of its own would get an SINR of zero (model test
+test_soft_sinr_where_the_sigma2_floor_binds). So the floor that protects
+the inverse engine in SIC and MMSE does not yet cover op SOFT, and a SOFT
+PRB with two users in one direction at sigma2' of a few LSB can still
+cascade (section Special cases). Covering it needs loads that follow the
+floor, lambda'_i = max(rnd(lam_i, k), rnd(SIGMA2_MIN IB_i, 10)) where it
+binds, which has not been built. In SIC and MMSE every lam_i is sigma2,
+so m and k are those of that section, and every lambda'_i is sigma2'. Because each
 G[i][i] + lam_i is at most m, G'[i][i] + lambda'_i is at most
 2\ :sup:`16` + 1, as before. For every layer the array also forms::
 
@@ -1567,21 +1583,16 @@ is kept bit for bit. An Es of zero saturates its reciprocal and gives
 the largest code, as a zero E does. SIC and MMSE stages do not form Es.
 LSINR is SINR, or 0 for a flagged stage.
 
-Because Es and the loads are rounded separately, SINR can differ from
-mu / Es by up to the rounding of lambda'_k / sigma2', that is by up to
-0.5 / sigma2' in absolute terms, at most 1/32 at the sigma2' floor.
-
-The formula takes IB_k / 1024 for lambda'_k / sigma2', and the sigma2'
-floor breaks that where it binds (rnd(sigma2, k) below SIGMA2_MIN). sigma2'
-then stands for more noise than the loads were formed from, and a load
-below the floor is raised to sigma2' as well, so lambda'_k / sigma2' falls
-short of IB_k / 1024. The SINR comes out too low by the difference and can
-reach zero, which zeroes the LLRs of the layer. The model measured this at
-64 x 8 QPSK with the layers spread over 20 dB, the strongest at 20 dB per
-antenna and perfect priors: the two weakest layers, at a double-precision
-SINR of 42 and 100, got an LLR SINR of zero (model test
-test_soft_sinr_where_the_sigma2_floor_binds, which fails). The weights
-below take IB_j / 1024 in the same way.
+Because sigma2' and the loads are rounded separately, lambda'_k / sigma2'
+differs from IB_k / 1024 by up to about (1 + IB_k / 1024) times
+0.5 / sigma2', and the SINR differs from mu / Es by as much. That is
+small at a sigma2' of many LSB. At a sigma2' of a few LSB and a layer with
+confident priors of its own (IB_k up to 64 times 1024) the difference can
+be several SINR units either way, and it can take the SINR of a weak layer
+to zero, which zeroes its LLRs. The formula subtracts two large numbers
+there, the shape of the pivot cascade, and it is listed as a known issue
+of op SOFT. Forming the SINR as mu / Es would avoid the subtraction and
+needs one more product per stage, which has not been built.
 
 Weights (gsic_order)
 ~~~~~~~~~~~~~~~~~~~~
@@ -1628,11 +1639,11 @@ row factor. So::
 T_j 2\ :sup:`-(c_j + 2)` is that product, and wm_j keeps its top eight
 bits. A negative g_j, s_j, p_j or c_j - we_j is an exact left shift. The
 weights reach 1 / v_min, which wm 2\ :sup:`WGT_OFF - 8` covers up to
-63.75, and the smallest exponent step is 2\ :sup:`-17`. Where the sigma2'
-floor binds, the column factor (1 / vbar_j)\ :sup:`2` overstates
-(lambda'_j / sigma2')\ :sup:`2` (section Inverse and stage scalars), and a
-weight can pass 1 / v_min and saturate at 63.75 (the model test
-test_weights_within_their_own_bound, which fails, found one of 173).
+63.75, and the smallest exponent step is 2\ :sup:`-17`. A sigma2' raised
+to SIGMA2_MIN without the loads would make the column factor
+(1 / vbar_j)\ :sup:`2` overstate (lambda'_j / sigma2')\ :sup:`2`, and a
+weight could pass 1 / v_min and saturate (model test
+test_weights_within_their_own_bound, run with the SOFT floor of one LSB).
 Every product is 8 x 8 bits. Each rounding is relative to the weight
 itself, never to the row's largest weight (design review DR-19). The
 roundings of the parts of A_j (0.95 %), of S8, ib8 (twice, through the

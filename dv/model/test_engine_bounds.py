@@ -379,7 +379,8 @@ def test_pair_without_cascade():
     """Fed sigma2' = 1 directly, below the floor, the engine takes the
     layer exponents to 12 or more without any bound acting. The array's
     sigma2' of SIGMA2_MIN then gives every layer outside the pair the
-    transmitted signs, in SIC and in SOFT."""
+    transmitted signs in SIC. Op SOFT keeps sigma2' at one LSB, so its
+    engine is the one fed sigma2' = 1."""
     layers = 12
     h = pair_channel(39, layers)
     bounded = engine(codes(h), 1, sigma2p=1)
@@ -407,10 +408,10 @@ def test_pair_without_cascade():
     assert np.all(llr != 0) and np.all((llr < 0) == (bits[:, others] == 1))
 
     tr = run(h, 1, "SOFT")
-    check_engine(tr, floored)
+    check_engine(tr, bounded)
     assert [(st["Qc"], st["E"], st["Es"]) for st in tr["stages"]] == \
-        [(st["Qc"], st["E"], st["E"]) for st in identity_stages(floored)]
-    assert check_weights(tr, floored)
+        [(st["Qc"], st["E"], st["E"]) for st in identity_stages(bounded)]
+    assert check_weights(tr, bounded)
 
 
 # Pairs in one direction with the strong channel near full scale, at a

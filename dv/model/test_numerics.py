@@ -124,8 +124,9 @@ def test_array_and_exponent():
 def test_sigma2_floor():
     """sigma2' = max(SIGMA2_MIN, rnd(sigma2, k)) with SIGMA2_MIN = 16 in the
     model and in rtl/gsic_defs.vh, on both sides of the floor. The floor
-    leaves k alone."""
+    leaves k alone. Op SOFT keeps SIGMA2_MIN_SOFT = 1."""
     assert nm.SIGMA2_MIN == localparams()["SIGMA2_MIN"] == 16
+    assert nm.SIGMA2_MIN_SOFT == localparams()["SIGMA2_MIN_SOFT"] == 1
     h, y, _, qam, _ = random_prb(12, layers=5)
     hq, yq = accuracy.to_codes(h), accuracy.to_codes(y)
     seen = set()

@@ -325,7 +325,7 @@ def test_loads_set_the_exponent_and_the_engine_diagonal():
         m = int(max(diag + tr["lam"]))
         assert (tr["m"], tr["k"]) == (m, m.bit_length() - 16)
         k = tr["k"]
-        assert tr["sigma2p"] == max(16, nm.rnd(code, k))
+        assert tr["sigma2p"] == max(nm.SIGMA2_MIN_SOFT, nm.rnd(code, k))
         assert list(tr["lamp"]) == [max(tr["sigma2p"], nm.rnd(int(lam), k)) for lam in tr["lam"]]
         assert np.array_equal(tr["A"][np.arange(layers), np.arange(layers), 0], tr["G"][np.arange(layers), np.arange(layers), 0] + tr["lamp"])
         assert list(tr["K"]) == [nm.rnd(int(tr["lamp"][j]) * nm.ISQRT_N[qam[j]], 12) for j in range(layers)]
@@ -1152,7 +1152,8 @@ def test_soft_sinr_where_the_sigma2_floor_binds():
     """64 x 8 QPSK with the layers spread over 20 dB, the strongest at 20 dB
     per antenna, so that rnd(sigma2, k) is below SIGMA2_MIN, and perfect
     priors. SINR = 1/Es - IB_k / 1024 takes IB_k / 1024 for lambda'_k /
-    sigma2', which the floor breaks: no layer whose SINR in the double
+    sigma2', which a floor of SIGMA2_MIN on sigma2' alone would break, so
+    op SOFT keeps its floor of one LSB: no layer whose SINR in the double
     pass is above 4 may get an LLR SINR of zero."""
     rng = np.random.default_rng(560)
     layers = 8
