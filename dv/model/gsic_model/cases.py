@@ -98,6 +98,10 @@ class Job:
     # (rng, bits [REs, sum of Qm], qam) that returns the prior codes
     prior_quality: object = None
     prior_codes: object = None
+    # a function of (rng, PRB index in the job) that returns the PRB's channel
+    # codes [ant, layers, 2], its bits [12 nsym, sum of Qm] and its samples
+    # [12 nsym, ant, 2], in place of the drawn channel, symbols and noise
+    draw: object = None
 
     def __post_init__(self):
         if self.qam is None:
@@ -408,21 +412,25 @@ class Case:
         bits = []
         for index in range(pc):
             prb = pf + index
-            h = make_channel(rng, job, s_h, sigma2)
-            h_iq = quantize(h)
-            if job.pair is not None and (job.pair_prbs is None or index in job.pair_prbs):
-                for weak in np.atleast_1d(job.pair):
-                    h_iq[:, weak] = h_iq[:, weak + 1] >> job.pair_shift
-            h_used = dequantize(h_iq)
+            if job.draw is not None:
+                h_iq, prb_bits, y_iq = job.draw(rng, index)
+            else:
+                h = make_channel(rng, job, s_h, sigma2)
+                h_iq = quantize(h)
+                if job.pair is not None and (job.pair_prbs is None or index in job.pair_prbs):
+                    for weak in np.atleast_1d(job.pair):
+                        h_iq[:, weak] = h_iq[:, weak + 1] >> job.pair_shift
+                h_used = dequantize(h_iq)
+                drawn = [modulate(rng, q, n_re) for q in job.qam]
+                prb_bits = np.concatenate([layer_bits for layer_bits, _ in drawn], axis=1)
+                symbols = np.stack([layer_symbols for _, layer_symbols in drawn], axis=1)
+                noise = ((rng.standard_normal((n_re, ant)) + 1j * rng.standard_normal((n_re, ant)))
+                         * math.sqrt(noise_var / 2))
+                y_iq = quantize(symbols @ h_used.T + noise)
             self.poke(txn.h_chunk(self._desc_stub(job, h_base, h_stride), prb)[0],
-                      np.ascontiguousarray(h_iq.transpose(1, 0, 2)).tobytes())
-            drawn = [modulate(rng, q, n_re) for q in job.qam]
-            bits.append(np.concatenate([layer_bits for layer_bits, _ in drawn], axis=1))
-            symbols = np.stack([layer_symbols for _, layer_symbols in drawn], axis=1)
-            noise = (rng.standard_normal((n_re, ant)) + 1j * rng.standard_normal((n_re, ant))) * math.sqrt(noise_var / 2)
-            y = symbols @ h_used.T + noise
-            y_iq = quantize(y).reshape(nsym, RE_PER_PRB, ant, 2)
-            y_all[:, index * RE_PER_PRB:(index + 1) * RE_PER_PRB] = y_iq
+                      np.ascontiguousarray(np.asarray(h_iq, np.int16).transpose(1, 0, 2)).tobytes())
+            bits.append(prb_bits)
+            y_all[:, index * RE_PER_PRB:(index + 1) * RE_PER_PRB] = np.reshape(y_iq, (nsym, RE_PER_PRB, ant, 2))
         for symbol in range(nsym):
             addr = y_base + symbol * y_stride + RE_PER_PRB * pf * re_size
             self.poke(addr, y_all[symbol].tobytes())
