@@ -1029,15 +1029,12 @@ names the finding that the case would catch if its fix were missing.
      - Identical and all-zero channels, which saturate without wrapping
      - DR-8, R2-1, R2-2
    * - collinear_sic_l12, collinear_mmse_l10, collinear_soft_l14,
-       collinear_mix_l14, collinear_pairs_l16, r16x4_collinear
-     - Collinear users at sigma2' of one LSB and no noise. A layer holds
-       the codes of the next layer shifted right by 3 bits, so the pivot
-       of the stronger one is clamped and the largest layer exponent s
-       is 12 or more in SIC, MMSE and SOFT, on the 16x4 build, and on two of
-       four PRBs with 16-QAM and 64-QAM layers. collinear_pairs_l16 has
-       eight pairs shifted by 4 bits, a pivot cascade that takes ew to its
-       clamp of 15, T to T_CAP and s to 25. The generator fails a case
-       whose PRBs do not reach what it is written for.
+       collinear_mix_l14, collinear_pairs_l16, r16x4_collinear,
+       collinear_strong_l8, collinear_strong_sic, collinear_strong_mmse,
+       collinear_strong_soft, r16x4_collinear_strong,
+       r16x4_collinear_strong_soft
+     - Users in one direction at a sigma2' that the floor sets, in SIC,
+       MMSE and SOFT, and no noise (section Users in one direction)
      -
    * - sinr_tie_l4, sinr_tie_l16, rayleigh_snr_low, rayleigh_snr_high
      - Exact SINR ties, and Rayleigh channels at -6 dB and at 35 dB with
@@ -1245,6 +1242,98 @@ names the finding that the case would catch if its fix were missing.
        4 one beat below 4 KB. The memory model's in-place rules hold every
        LLR beat until both reads of its beat have landed.
      - DR-22
+
+Users in one direction
+~~~~~~~~~~~~~~~~~~~~~~
+
+A pair of users in one direction is a layer that holds the codes of
+another one shifted right arithmetically, so the weaker user is 2 to 6
+bits below the stronger one. The samples are y = H x rounded, with no
+noise. The pivot of the later user of a pair in index order is then the
+small difference of two large numbers, and these cases hold the engine to
+what the numerics specification states for such users. The generator runs
+the model with its trace on every PRB and refuses the case unless each of
+these holds:
+
+* every bit of every layer outside the pairs has the hard decision of the
+  double-precision detector on the same codes at the descriptor's sigma2
+  (floatref.mmse_sic for SIC and MMSE, floatref.pic_pass on the same
+  prior codes for SOFT), where the model's decision is the sign of its
+  LLR byte and a zero byte decides nothing;
+* the computed pivot of every paired layer is at least half the pivot
+  that an exact LDL factorization of the same stored A gives;
+* rnd(sigma2, k) is below 16, so the floor of SIC and MMSE binds, and
+  sigma2' is max(16, rnd(sigma2, k)) in SIC and MMSE and max(1, rnd(sigma2,
+  k)) in SOFT, as the numerics specification gives them;
+* ew stays below its clamp of 15 and T below T_CAP.
+
+The first check that fails is reported for every PRB that fails it. The
+testbench then compares every LLR byte and completion of the block with
+the model, as in every other case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Jobs
+   * - collinear_sic_l12, collinear_mmse_l10, collinear_soft_l14
+     - One PRB of one symbol at 12, 10 and 14 layers QPSK, every layer at
+       a receive amplitude of 0.125, layer L-4 holding layer L-3 shifted
+       right by 3 bits, sigma2 1 (17 in MMSE). SOFT has priors at I_A 0.5.
+   * - collinear_mix_l14
+     - SIC at 14 layers of QPSK, 16-QAM and 64-QAM over 4 PRBs, the pair
+       of collinear_sic_l12 on PRBs 0 and 2 only, so every layer of PRBs
+       1 and 3 is checked against the double-precision decisions
+   * - collinear_pairs_l16
+     - SIC at 16 layers, layer 2i holding layer 2i+1 shifted right by 4
+       bits for every i, sigma2 1. No layer is outside a pair, so the
+       case checks the floor, the 16 pivots and the bounds of the engine
+       but no decisions.
+   * - collinear_strong_l8
+     - SIC at 64x8 on one PRB of one symbol. From
+       ``numpy.random.default_rng(201)`` the generator draws the channel
+       of every layer with an rms of 800 codes per part, then layer 4
+       again at 9,000, sets layer 3 to layer 4 shifted right by 4 bits,
+       and draws the QPSK bits (+-23170 codes per part). sigma2 is 2^18,
+       so k is 18 and rnd(sigma2, k) is 1.
+   * - collinear_strong_sic, collinear_strong_mmse,
+       collinear_strong_soft
+     - Four jobs of 5 PRBs of one symbol, at 16, 8, 16 and 8 layers of
+       QPSK, with sigma2 drawn log-uniformly from the first to the fourth
+       quarter of 2^14 to 2^20 in turn. In every PRB one layer is drawn at
+       6,000 to 9,000 codes rms per part and the others 12 to 24 dB below
+       it. One to L/4 pairs sit on random layers, the first with the
+       strong layer as its stronger user. The first pair's shift and
+       order step through 2 to 6 bits with the weaker user first and
+       second in index order, so the 10 PRBs of each layer count take
+       every one. The other pairs draw theirs. SOFT has priors at I_A 0.5.
+   * - r16x4_collinear, r16x4_collinear_strong,
+       r16x4_collinear_strong_soft
+     - The 16x4 build (section The reduced builds)
+
+The seeds of collinear_strong_sic, collinear_strong_mmse,
+collinear_strong_soft and r16x4_collinear_strong are ones whose draw,
+run with sigma2' = max(1, rnd(sigma2, k)) in place of the floor, gives
+layers outside the pairs other decisions than the double-precision
+detector, so the cases fail without the floor. Such seeds are rarer at
+16x4, because a 4-layer PRB has at most two layers after its pair, and
+the seed of r16x4_collinear_strong_soft is not chosen so.
+Without the floor the six older cases are refused on the pivots of their
+pairs, which the clamp then sets to sigma2'.
+
+Three of these cases fail today (section Known failures). Op SOFT keeps
+sigma2' at one LSB, and the numerics specification states that a SOFT PRB
+with users in one direction can still cascade, so the generator refuses
+collinear_strong_soft on the decisions of layers outside the pairs and
+collinear_soft_l14 on the pivot of its pair. r16x4_collinear_strong_soft
+passes, because no PRB of its draw cascades. collinear_strong_mmse fails
+on an assertion of gsic_ldl_checker.sv.
+
+The cases check decisions without noise only, and above QPSK only in
+collinear_mix_l14. The decisions of the paired layers are not checked,
+because they are not a property of the design: neither the model nor the
+double-precision detector separates the two users of a pair reliably.
 
 Op SOFT
 ~~~~~~~
@@ -1658,8 +1747,12 @@ build, which caps_64x16, r16x4_caps and r16x4_limits stopped at first.
    * - r16x4_collinear
      - SIC at 4 layers QPSK over one PRB of one symbol, layer 2 holding
        the codes of layer 3 shifted right by 3 bits, at sigma2 1 and no
-       noise. The generator fails unless the model's largest layer
-       exponent s of the PRB is 12 or more.
+       noise, with the checks of section Users in one direction
+   * - r16x4_collinear_strong, r16x4_collinear_strong_soft
+     - A SIC and an MMSE job, and a SOFT job at I_A 0.5, at 4 layers QPSK
+       over 10 PRBs of one symbol each, drawn as collinear_strong_sic with
+       one pair per PRB and with sigma2 from 2^12 to 2^17, because the
+       Gram matrix at 16 antennas is a quarter of that at 64
    * - r16x4_rand
      - A random session of profile mixed (see Random cases) with every job
        drawn within the build, where a rejected descriptor may also be one
@@ -3561,9 +3654,12 @@ gives the sizes and times):
 The netlist runs check the repairs of release 1.2 only in part. The
 RREADY, irq and status checkers are not in the netlist build, so the
 rules of RREADY by beat kind, the fetch withdrawn at ENABLE 0 and the
-writes behind a held B are checked on the RTL only. The inverse
-engine's bounds are checked on the netlist by the three collinear cases,
-the pivot cascade among them. The 64x16 default case is small, 24 REs in one job.
+writes behind a held B are checked on the RTL only. On commit f81f4b1
+the three collinear cases took the inverse engine to large layer
+exponents, and collinear_pairs_l16 to its bounds in a pivot cascade. The
+sigma2' floor keeps every top-level case away from those bounds, and no
+collinear case has run on a netlist of RTL with the floor. The 64x16
+default case is small, 24 REs in one job.
 
 Verilator warns of circular logic (UNOPTFLAT) on 20 signals of the
 netlist at each size, ``seq_op`` of ``gsic_ldl`` among them (24 at 16x4
@@ -3749,10 +3845,18 @@ can show, so that a row in a form the runner never produces is caught.
 Under the earlier rule, where one listed line was enough, 10 of its 28
 tests fail.
 
-dv/tests/known_failures.txt holds one row, the result row of M30 in
-make-mutants (``M30  simulator abort (not a kill) unit-engine``). In
-``make test`` of ``bash .ci/run`` on commit 9acd4a6 it classed that
-failure as known against the real log of make-mutants.
+dv/tests/known_failures.txt holds four rows. One is the result row of
+M30 in make-mutants (``M30  simulator abort (not a kill) unit-engine``).
+In ``make test`` of ``bash .ci/run`` on commit 9acd4a6 it classed that
+failure as known against the real log of make-mutants. Two are the
+generator's refusals of collinear_strong_soft and collinear_soft_l14,
+because op SOFT keeps sigma2' at one LSB (section Users in one
+direction). The generator prints a refusal of these cases as a FAIL line
+of its own, with the PRBs that fail on the lines before it. The fourth is the failed assertion a_diag_sum of
+gsic_ldl_checker.sv in top-collinear_strong_mmse. There the diagonal of A
+reaches 65547, above the checker's bound of 2^16 + 1, because sigma2' is
+raised to its floor after the block exponent is set from the
+descriptor's sigma2.
 
 Status
 ------
@@ -3879,9 +3983,9 @@ seed 63007). The 160 runs held 5,045 completions (4,030 OK, 608 ERR_RD,
 the model, and the prior checker followed 4,870 jobs, 622 of them SOFT.
 The sessions are short, and three of them post one completion or none
 before a queue reset ends them (rand_c on seed 63009, rand_d on 63008 and
-r16x4_rand_f on 63022). No drawn job was checked for users in one direction at
-sigma2' of one LSB, whose own cases run in ``make test`` (section Test
-plan).
+r16x4_rand_f on 63022). No drawn job was checked for users in one
+direction, whose own cases run in ``make test`` (section Users in one
+direction).
 
 For release 1.1 the random cases ran once on every seed from 62000 to
 62009 on commit a9e8fbd, whose rtl/ last changed in 1dbb398, with every
@@ -4179,6 +4283,18 @@ Requirements
        layers1_sic, layers1_mmse, err_rd_h_mid, ident_l3_recip_sat (a
        saturated reciprocal, cover_recip_saturated)
      -
+   * - Users whose Gram matrix only sigma2 keeps invertible, in one
+       direction beside a strong channel, and no known data corruption
+       in a release
+     - collinear_strong_l8, collinear_strong_sic, collinear_strong_mmse,
+       collinear_strong_soft, r16x4_collinear_strong,
+       r16x4_collinear_strong_soft and the older collinear cases: every layer outside the pairs has the decisions
+       of the double-precision detector, and no pivot of a pair lies
+       below half its exact value (section Users in one direction)
+     - Op SOFT fails in two cases (section Known failures). Without noise only, and
+       above QPSK only in collinear_mix_l14, 100 PRBs in all. The
+       decisions of the paired layers and the LLR magnitudes are not
+       checked, and no random case draws such users
    * - Every reset alone, in mid-traffic, and an access in the first cycle
        after each reset ends
      - reset_mid_job, qreset_mid_job, reset_read_first (a read in the

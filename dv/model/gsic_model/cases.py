@@ -10,7 +10,7 @@ import numpy as np
 from py3gpp import nrSymbolModulate
 from scipy.linalg import hadamard
 
-from gsic_model import numerics, priors, txn
+from gsic_model import floatref, numerics, priors, txn
 from gsic_model.txn import (BEAT_BYTES, CPL_BYTES, DESC_BYTES, OP_MMSE, OP_SIC, OP_SOFT,
                             QAM_16, QAM_64, QAM_256, QAM_BITS, QAM_QPSK, RE_PER_PRB,
                             Block, Descriptor, ErrorWindow, Memory)
@@ -1700,90 +1700,300 @@ def _ident_recip_sat(b):
     simple(b, [Job(layers=3, channel="identical", sigma2=1, noise_var=1.0 / SIGMA2_ONE, prb_count=4,
                    nsym=2)])
 
-# Collinear users at sigma2' of one LSB. Layer L-4 holds the codes of layer
-# L-3 shifted right by 3 bits, a user 18 dB weaker in the same direction and
-# first in index order, and y = H x has no noise. The engine's formulas then
-# give the pair a layer exponent s of 12 or more, which is what these cases
-# are for, so the generator checks the model's trace for it. The seeds are
-# ones whose PRBs reach it.
+# Users in one direction. A layer holds the codes of another one shifted
+# right arithmetically, a user in the same direction 2 to 6 bits weaker, and
+# y = H x has no noise. The pivot of the later user of such a pair in index
+# order is the small difference of two large numbers, so the generator checks
+# every PRB of these cases in the model's trace and refuses the case unless
+# it holds what the numerics specification states for such users
+# (pair_case).
 COLLINEAR = dict(nsym=1, amplitude=0.125, noise_var=0.0, pair_shift=3)
-COLLINEAR_S = 12
+
+# sigma2' floors of the numerics specification in SIC and MMSE (section
+# Array and block exponent) and in SOFT (section Block exponent and ztilde),
+# and the least computed pivot of a paired layer as a fraction of its exact
+# value
+SIGMA2_FLOOR = 16
+SIGMA2_FLOOR_SOFT = 1
+PIVOT_LEAST = 0.5
 
 
-def layer_exponents(b, desc):
-    """The largest layer exponent s of every PRB of a job, from the model, and
-    whether the PRB's T or ew reached its bound."""
+class CaseRefused(ValueError):
+    """A case whose draw does not hold what it is written for. main() prints
+    each detail on a line of its own and the summary as the FAIL line."""
+
+    def __init__(self, name, summary, details=()):
+        super().__init__(f"case {name}: {summary}" + "".join(f"; {detail}" for detail in details))
+        self.name, self.summary, self.details = name, summary, list(details)
+
+
+REFUSALS = ("layers outside the pairs differ from the double-precision hard decisions",
+            "a pivot of a pair lies below half its exact value",
+            "sigma2' is not where the case needs it",
+            "a bound of the inverse engine acts")
+
+
+def reference_llrs(desc, h, y, codes=None):
+    """LLRs of the double-precision detector (floatref) on one PRB's codes at
+    the descriptor's sigma2: mmse_sic for SIC and MMSE, pic_pass on the prior
+    codes for SOFT."""
+    qam = desc.layer_qam()
+    channel, samples, sigma2 = dequantize(h), dequantize(y), desc.sigma2 / SIGMA2_ONE
+    if desc.op == OP_SOFT:
+        return floatref.pic_pass(channel, samples, sigma2, qam, priors.dequantize(codes, -desc.prior_exp))["llr"]
+    return floatref.mmse_sic(channel, samples, sigma2, txn.OP_NAMES[desc.op], qam)["llr"]
+
+
+def pair_findings(b, desc, pairs):
+    """The checks of pair_case on every PRB of a job, as a list of (PRB,
+    decisions, pivots, floor, bounds, note) with a message for each check that
+    fails and None for each that holds."""
     per_prb = RE_PER_PRB * desc.nsym
+    qam = desc.layer_qam()
+    edges = np.cumsum([0] + [QAM_BITS[code] for code in qam])
     found = []
     for index in range(desc.prb_count):
-        h, y = txn.job_inputs(desc, b.init, desc.prb_first + index, per_prb)
+        prb = desc.prb_first + index
+        h, y = txn.job_inputs(desc, b.init, prb, per_prb)
+        codes = None
         soft = {}
         if desc.op == OP_SOFT:
-            soft = dict(priors=txn.job_priors(desc, b.init, index * per_prb, per_prb), prior_exp=desc.prior_exp)
-        _, trace = numerics.detect_prb(h, y, desc.sigma2, txn.OP_NAMES[desc.op], desc.layer_qam(), trace=True,
-                                       **soft)
-        bounded = trace["T"].max() == numerics.T_CAP and trace["wexp"].max() == numerics.WEXP_MAX
-        found.append((int(trace["pexp"].max()), bool(bounded)))
+            codes = txn.job_priors(desc, b.init, index * per_prb, per_prb)
+            soft = dict(priors=codes, prior_exp=desc.prior_exp)
+        llr, trace = numerics.detect_prb(h, y, desc.sigma2, txn.OP_NAMES[desc.op], qam, trace=True, **soft)
+        paired = sorted({layer for pair in pairs[index] for layer in pair[:2]})
+
+        # hard decisions of the independent layers
+        independent = [layer for layer in range(desc.layers) if layer not in paired]
+        columns = [column for layer in independent for column in range(edges[layer], edges[layer + 1])]
+        model = llr[:, columns].astype(np.int64)
+        reference = reference_llrs(desc, h, y, codes)[:, columns]
+        agree = ((model > 0) & (reference > 0)) | ((model < 0) & (reference < 0))
+        decisions = None
+        if not agree.all():
+            owners = np.searchsorted(edges, np.asarray(columns), side="right") - 1
+            layers = sorted({int(owners[column]) for column in np.nonzero(~agree)[1]})
+            decisions = (f"{int(np.sum(~agree))} of {agree.size} bits of the layers outside the pairs differ from "
+                         f"the double-precision hard decisions, on layers {layers}")
+
+        # pivots of the pairs against an exact LDL of the stored A
+        stored = (trace["A"][..., 0] + 1j * trace["A"][..., 1]).astype(complex)
+        exact = floatref.ldl(stored)[1]
+        ratios = {layer: trace["d"][layer] / exact[layer] for layer in paired}
+        low = [layer for layer, ratio in ratios.items() if not ratio >= PIVOT_LEAST]
+        pivots = None
+        if low:
+            pivots = "pivots " + ", ".join(f"{trace['d'][layer]} of layer {layer}, exactly {exact[layer]:.1f}"
+                                           for layer in low)
+
+        # sigma2' floor, and a noise level where the floor of SIC and MMSE binds
+        shifted = numerics.rnd(desc.sigma2, int(trace["k"]))
+        wanted = max(SIGMA2_FLOOR_SOFT if desc.op == OP_SOFT else SIGMA2_FLOOR, shifted)
+        floor = None
+        if not (trace["sigma2p"] == wanted and shifted < SIGMA2_FLOOR):
+            floor = (f"sigma2' is {trace['sigma2p']} with rnd(sigma2, k) {shifted}, where the case needs "
+                     f"{wanted} with rnd(sigma2, k) below {SIGMA2_FLOOR}")
+
+        # bounds of the engine
+        bounds = None
+        if trace["wexp"].max() >= numerics.WEXP_MAX or trace["T"].max() >= numerics.T_CAP:
+            bounds = f"ew reaches {trace['wexp'].max()} and T {trace['T'].max()}, a bound of the inverse engine acts"
+
+        described = ", ".join(f"{weak} = {strong} >> {shift}" for weak, strong, shift in pairs[index])
+        least = f", least pivot of a pair {min(ratios.values()):.3f} of exact" if ratios else ""
+        note = (f"PRB {prb}: {described or 'no pair'}, k {trace['k']}, rnd(sigma2, k) {shifted}{least}, "
+                f"{agree.size} bits of {len(independent)} other layers")
+        found.append((prb, decisions, pivots, floor, bounds, note))
     return found
 
 
-def exponent_case(b, job, least, prbs=None, bounded=False):
-    """Run one job whose listed PRBs (every PRB if None) must reach a largest
-    layer exponent of `least` and whose other PRBs must stay below it. With
-    `bounded`, the listed PRBs must also take T to T_CAP and ew to its clamp."""
+def shifted_pairs(job):
+    """Pairs by PRB index of a Job whose `pair` layers copy the next layer."""
+    listed = [(int(weak), int(weak) + 1, job.pair_shift) for weak in np.atleast_1d(job.pair)]
+    return {index: listed if job.pair_prbs is None or index in job.pair_prbs else []
+            for index in range(job.prb_count)}
+
+
+def pair_case(b, jobs):
+    """Run (Job, pairs by PRB index as (weak, strong, shift)) jobs behind one
+    doorbell. The case is refused unless every PRB gives every bit of every
+    layer outside its pairs the hard decision of reference_llrs, has the
+    computed pivot of every paired layer at PIVOT_LEAST of its exact value on
+    the same stored A or more, has rnd(sigma2, k) below SIGMA2_FLOOR and
+    sigma2' at the floor of its op, and keeps ew below its clamp and T below
+    T_CAP. The model's hard decision is the sign of its
+    LLR byte, and a zero byte decides nothing. The first of these checks that
+    fails anywhere in the case is reported, with every PRB that fails it."""
     b.declare_rings()
-    desc = b.add_job(job)
-    for index, (largest, at_bounds) in enumerate(layer_exponents(b, desc)):
-        wanted = prbs is None or index in prbs
-        if (largest >= least) != wanted:
-            raise ValueError(f"case {b.name}: PRB {desc.prb_first + index} has a largest layer exponent of "
-                             f"{largest}, the case needs {'at least' if wanted else 'below'} {least}")
-        if wanted and bounded and not at_bounds:
-            raise ValueError(f"case {b.name}: PRB {desc.prb_first + index} leaves T below T_CAP or ew below "
-                             f"its clamp")
-        b.notes.append(f"PRB {desc.prb_first + index}: largest layer exponent s {largest}"
-                       + (", T at T_CAP and ew at its clamp" if at_bounds else ""))
+    descs = []
+    found = []
+    for job, pairs in jobs:
+        desc = b.add_job(job)
+        found += [(desc.tag,) + row for row in pair_findings(b, desc, pairs)]
+        descs.append(desc)
+    for check, summary in enumerate(REFUSALS, start=2):
+        failed = [f"tag {row[0]:x} PRB {row[1]}: {row[check]}" for row in found if row[check] is not None]
+        if failed:
+            raise CaseRefused(b.name, summary, failed)
+    b.notes.extend(f"tag {row[0]:x} {row[6]} agree" for row in found)
     b.start()
     b.setup()
-    b.run([desc])
+    b.run(descs)
     b.settle_checks()
 
 
 @case("collinear_sic_l12", 153, "SIC 64x12 QPSK, one PRB of one symbol, layer 8 is layer 9 shifted right by "
-      "3 bits, sigma2 1, no noise: largest s 12 or more")
+      "3 bits, sigma2 1, no noise: sigma2' at its floor, the other layers with the double-precision decisions")
 def _collinear_sic(b):
-    exponent_case(b, Job(layers=12, pair=8, sigma2=1, **COLLINEAR), COLLINEAR_S)
+    job = Job(layers=12, pair=8, sigma2=1, **COLLINEAR)
+    pair_case(b, [(job, shifted_pairs(job))])
 
 
 @case("collinear_mmse_l10", 156, "MMSE 64x10 QPSK, one PRB of one symbol, layer 6 is layer 7 shifted right by "
-      "3 bits, sigma2 17, no noise: largest s 12 or more")
+      "3 bits, sigma2 17, no noise: sigma2' at its floor, the other layers with the double-precision decisions")
 def _collinear_mmse(b):
-    exponent_case(b, Job(op=OP_MMSE, layers=10, pair=6, sigma2=17, **COLLINEAR), COLLINEAR_S)
+    job = Job(op=OP_MMSE, layers=10, pair=6, sigma2=17, **COLLINEAR)
+    pair_case(b, [(job, shifted_pairs(job))])
 
 
 @case("collinear_soft_l14", 152, "SOFT 64x14 QPSK at I_A 0.5, one PRB of one symbol, layer 10 is layer 11 "
-      "shifted right by 3 bits, sigma2 1, no noise: largest s 12 or more")
+      "shifted right by 3 bits, sigma2 1, no noise: sigma2' at its floor, the other layers with the decisions of "
+      "the double-precision pass")
 def _collinear_soft(b):
-    exponent_case(b, Job(op=OP_SOFT, layers=14, pair=10, sigma2=1, prior_info=0.5, **COLLINEAR), COLLINEAR_S)
+    job = Job(op=OP_SOFT, layers=14, pair=10, sigma2=1, prior_info=0.5, **COLLINEAR)
+    pair_case(b, [(job, shifted_pairs(job))])
 
 
 @case("collinear_mix_l14", 215, "SIC 64x14, QPSK, 16-QAM and 64-QAM layers, 4 PRBs of one symbol, layer 10 is "
       "layer 11 shifted right by 3 bits on PRBs 0 and 2 only, sigma2 1, no noise")
 def _collinear_mix(b):
     qam = [QAM_QPSK, QAM_16, QAM_64] * 4 + [QAM_16, QAM_64]
-    exponent_case(b, Job(layers=14, qam=qam, pair=10, pair_prbs=[0, 2], prb_count=4, sigma2=1, **COLLINEAR),
-                  COLLINEAR_S, prbs=[0, 2])
+    job = Job(layers=14, qam=qam, pair=10, pair_prbs=[0, 2], prb_count=4, sigma2=1, **COLLINEAR)
+    pair_case(b, [(job, shifted_pairs(job))])
 
 
-# Eight such pairs, each pivot of a strong layer clamped to sigma2', compound
-# the growth of W row by row (a pivot cascade), so that ew reaches its clamp
-# and T its cap. Exactly identical users give s of 9 at most, because their
-# W entries stay near 1.
 @case("collinear_pairs_l16", 177, "SIC 64x16 QPSK, one PRB of one symbol, layer 2i is layer 2i+1 shifted right "
-      "by 4 bits for every i, sigma2 1, no noise: a pivot cascade with ew at 15, T at T_CAP and s of 25")
+      "by 4 bits for every i, sigma2 1, no noise: sigma2' at its floor, every pivot at half its exact value or "
+      "more, no bound of the engine reached")
 def _collinear_pairs(b):
-    exponent_case(b, Job(layers=16, pair=list(range(0, 16, 2)), sigma2=1, **dict(COLLINEAR, pair_shift=4)),
-                  25, bounded=True)
+    job = Job(layers=16, pair=list(range(0, 16, 2)), sigma2=1, **dict(COLLINEAR, pair_shift=4))
+    pair_case(b, [(job, shifted_pairs(job))])
+
+
+# Users in one direction beside a strong channel. One layer of a PRB is drawn
+# near full scale and the others 12 to 24 dB below it. One to L/4 pairs sit
+# on random layers, the first with the strong layer as its stronger user.
+STRONG_RMS = (6000.0, 9000.0)
+OTHERS_BELOW_DB = (12.0, 24.0)
+QPSK_PART = 23170
+
+# Shift and order (weaker user first in index order or not) of the first pair
+# of PRB n of a job, from entry (start + n) % 10
+PAIR_PLAN = [(shift, weak_first) for shift in range(2, 7) for weak_first in (True, False)]
+
+
+def qpsk_samples(h_iq, bits):
+    """y = H x rounded, x the QPSK symbols of bits [n, layers, 2] at
+    +-QPSK_PART codes per part, b0 on I."""
+    symbols = QPSK_PART * ((1 - 2 * bits[..., 0]) + 1j * (1 - 2 * bits[..., 1]))
+    y = symbols @ (h_iq[..., 0] + 1j * h_iq[..., 1]).T / FULL_SCALE
+    return np.stack([np.rint(y.real), np.rint(y.imag)], axis=-1).astype(np.int64)
+
+
+class PairDraw:
+    """Job.draw of QPSK PRBs with users in one direction beside a strong
+    channel, nsym 1. It keeps each PRB's pairs as (weak, strong, shift) in
+    pairs[index]. A draw with a channel code or a sample past full scale is
+    drawn again."""
+
+    def __init__(self, ant, layers, start=0):
+        self.ant, self.layers, self.start = ant, layers, start
+        self.pairs = {}
+
+    def __call__(self, rng, index):
+        ant, layers = self.ant, self.layers
+        shift, weak_first = PAIR_PLAN[(self.start + index) % len(PAIR_PLAN)]
+        for _ in range(100):
+            strong = rng.uniform(*STRONG_RMS)
+            rms = strong * 10.0 ** (-rng.uniform(*OTHERS_BELOW_DB, layers) / 20.0)
+            count = int(rng.integers(1, max(1, layers // 4) + 1))
+            slots = rng.permutation(layers)[:2 * count]
+            pairs = []
+            for number in range(count):
+                low, high = sorted(int(slot) for slot in slots[2 * number:2 * number + 2])
+                if number:
+                    shift, weak_first = int(rng.integers(2, 7)), bool(rng.integers(2))
+                pairs.append((low, high, shift) if weak_first else (high, low, shift))
+            rms[pairs[0][1]] = strong
+            h = np.rint(rng.standard_normal((ant, layers, 2)) * rms[None, :, None])
+            bits = rng.integers(0, 2, (RE_PER_PRB, layers, 2))
+            if np.abs(h).max() >= FULL_SCALE:
+                continue
+            h = h.astype(np.int64)
+            for weak, stronger, bits_down in pairs:
+                h[:, weak] = h[:, stronger] >> bits_down
+            y = qpsk_samples(h, bits)
+            if np.abs(y).max() >= FULL_SCALE:
+                continue
+            self.pairs[index] = pairs
+            return h, bits.reshape(RE_PER_PRB, 2 * layers), y
+        raise RuntimeError("no PRB inside full scale drawn")
+
+
+def strong_pair_jobs(b, op, ant, shapes, sigma2_bits):
+    """(Job, pairs) of PairDraw jobs of shapes (layers, PRBs), one symbol each.
+    Job n of J draws sigma2 log-uniformly from the n-th of J equal parts of
+    the range 2^sigma2_bits[0] to 2^sigma2_bits[1]. Jobs of the same layer
+    count continue each other's PAIR_PLAN."""
+    rng = np.random.default_rng([b.seed, 0x5162])
+    low, high = sigma2_bits
+    step = (high - low) / len(shapes)
+    jobs = []
+    planned = {}
+    for number, (layers, prbs) in enumerate(shapes):
+        sigma2 = int(round(2.0 ** rng.uniform(low + number * step, low + (number + 1) * step)))
+        draw = PairDraw(ant, layers, planned.get(layers, 0))
+        planned[layers] = planned.get(layers, 0) + prbs
+        soft = dict(prior_info=0.5) if op == OP_SOFT else {}
+        job = Job(op=op, ant=ant, layers=layers, prb_count=prbs, prb_first=16 * number, nsym=1, sigma2=sigma2,
+                  noise_var=0.0, draw=draw, **soft)
+        jobs.append((job, draw.pairs))
+    return jobs
+
+
+# Layer 4 at 9,000 codes rms per part, layer 3 the same channel 4 bits
+# weaker and the other layers at 800. The draw takes its own generator on
+# seed 201, not the case's.
+def seed_201_prb(rng, index):
+    rng = np.random.default_rng(201)
+    h = np.rint(rng.standard_normal((64, 8, 2)) * 800)
+    h[:, 4] = np.rint(rng.standard_normal((64, 2)) * 9000)
+    h = h.astype(np.int64)
+    h[:, 3] = h[:, 4] >> 4
+    bits = rng.integers(0, 2, (RE_PER_PRB, 8, 2))
+    return h, bits.reshape(RE_PER_PRB, 16), qpsk_samples(h, bits)
+
+
+@case("collinear_strong_l8", 201, "SIC 64x8 QPSK, one PRB of one symbol, layer 4 at 9,000 codes rms and layer 3 "
+      "the same shifted right by 4 bits, the others at 800, sigma2 2^18, no noise: sigma2' at its floor, the "
+      "other layers with the double-precision decisions")
+def _collinear_strong(b):
+    job = Job(layers=8, nsym=1, sigma2=1 << 18, noise_var=0.0, draw=seed_201_prb)
+    pair_case(b, [(job, {0: [(3, 4, 4)]})])
+
+
+# Each seed is one whose draw, run with sigma2' = max(1, rnd(sigma2, k)) in
+# place of the floor, gives layers outside the pairs other decisions than
+# floatref, so that the case fails without the floor.
+STRONG_SHAPES = ((16, 5), (8, 5), (16, 5), (8, 5))
+
+for _op, _name, _seed in ((OP_SIC, "sic", 204), (OP_MMSE, "mmse", 205), (OP_SOFT, "soft", 207)):
+    @case(f"collinear_strong_{_name}", _seed,
+          f"{txn.OP_NAMES[_op]} 64x8 and 64x16 QPSK, 10 PRBs of one symbol at each, one to L/4 pairs in one "
+          f"direction beside a strong channel, sigma2 2^14 to 2^20, no noise"
+          + (", priors at I_A 0.5" if _op == OP_SOFT else ""))
+    def _collinear_strong_op(b, op=_op):
+        pair_case(b, strong_pair_jobs(b, op, 64, STRONG_SHAPES, (14, 20)))
 
 
 # Rules seen at the ports: strobes, STATUS, interrupt and queue-reset edges,
@@ -2558,12 +2768,31 @@ def limits_in_ring_order(b):
     b.settle_checks()
 
 
-# The collinear pair of collinear_sic_l12 at 16 antennas and 4 layers, where
-# the pair must sit at layers 2 and 3 to reach s of 12
+# The collinear pair of collinear_sic_l12 at 16 antennas and 4 layers
 @case("r16x4_collinear", 713, "16x4 build: SIC 16x4 QPSK, one PRB of one symbol, layer 2 is layer 3 shifted "
-      "right by 3 bits, sigma2 1, no noise: largest s 12 or more", build=REDUCED)
+      "right by 3 bits, sigma2 1, no noise: sigma2' at its floor, layers 0 and 1 with the double-precision "
+      "decisions", build=REDUCED)
 def _reduced_collinear(b):
-    exponent_case(b, Job(ant=16, layers=4, pair=2, sigma2=1, **COLLINEAR), COLLINEAR_S)
+    job = Job(ant=16, layers=4, pair=2, sigma2=1, **COLLINEAR)
+    pair_case(b, [(job, shifted_pairs(job))])
+
+
+# The Gram matrix at 16 antennas is a quarter of that at 64, so sigma2 is
+# drawn from 2^12 to 2^17 to keep sigma2' at its floor. The seed of
+# r16x4_collinear_strong is chosen as those of collinear_strong_sic and its
+# twins are.
+@case("r16x4_collinear_strong", 751, "16x4 build: SIC and MMSE at 16x4 QPSK, 10 PRBs of one symbol each, one "
+      "pair in one direction beside a strong channel, sigma2 2^12 to 2^17, no noise", build=REDUCED)
+def _reduced_collinear_strong(b):
+    jobs = [strong_pair_jobs(b, op, 16, [(4, 10)], (12 + 2.5 * number, 14.5 + 2.5 * number))[0]
+            for number, op in enumerate((OP_SIC, OP_MMSE))]
+    pair_case(b, jobs)
+
+
+@case("r16x4_collinear_strong_soft", 800, "16x4 build: SOFT at 16x4 QPSK at I_A 0.5, 10 PRBs of one "
+      "symbol, one pair in one direction beside a strong channel, sigma2 2^12 to 2^17, no noise", build=REDUCED)
+def _reduced_collinear_strong_soft(b):
+    pair_case(b, strong_pair_jobs(b, OP_SOFT, 16, [(4, 10)], (12, 17)))
 
 
 # Seeds of the CAPS, limits and random cases of every reduced build
@@ -3943,7 +4172,13 @@ def main(argv=None):
         print(f"unknown case {args.name}; see --list", file=sys.stderr)
         return 2
     out = args.out or os.path.join(DEFAULT_ROOT, args.name)
-    b = build(args.name, out)
+    try:
+        b = build(args.name, out)
+    except CaseRefused as refusal:
+        for detail in refusal.details:
+            print(f"  {detail}")
+        print(f"FAIL {args.name}: {refusal.summary}")
+        return 1
     placeholder = " (PLACEHOLDER LLRs)" if b.block.placeholder else ""
     print(f"{args.name}: wrote {out}{placeholder}")
     return 0
