@@ -1536,7 +1536,9 @@ floor, lambda'_i = max(rnd(lam_i, k), rnd(SIGMA2_MIN IB_i, 10)) where it
 binds, which has not been built. In SIC and MMSE every lam_i is sigma2,
 so m and k are those of that section, and every lambda'_i is sigma2'. Because each
 G[i][i] + lam_i is at most m, G'[i][i] + lambda'_i is at most
-2\ :sup:`16` + 1, as before. For every layer the array also forms::
+2\ :sup:`16` + 1 in op SOFT. In SIC and MMSE the floor can raise sigma2'
+by up to 15 LSB more, so the diagonal of A is at most 2\ :sup:`16` +
+SIGMA2_MIN there. For every layer the array also forms::
 
     K_j = rnd(lambda'_j * ISQRT_N(qam[j]), 12)              at most 741,456
 

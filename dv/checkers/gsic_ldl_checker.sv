@@ -157,10 +157,11 @@ module gsic_ldl_checker #(
   a_load_range :
   assert property (@(posedge clk) disable iff (!rst_n || flush) state != STATE_IDLE |-> loads_in_range);
 
-  // G'[i][i] + lambda'_i <= 2^16 + 1, so the diagonal of A stays positive
+  // G'[i][i] + lambda'_i <= 2^16 + SIGMA2_MIN, the floor raising a sigma2'
+  // that rounds below it, so the diagonal of A stays positive
   a_diag_sum :
   assert property (@(posedge clk) disable iff (!rst_n || flush) diag_valid |->
-                   !diag_gram[GRAM_W-1] && ({1'b0, diag_gram} + {1'b0, diag_load} <= (1 << 16) + 1));
+                   !diag_gram[GRAM_W-1] && ({1'b0, diag_gram} + {1'b0, diag_load} <= (1 << 16) + SIGMA2_MIN));
 
 endmodule
 
