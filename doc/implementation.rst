@@ -961,7 +961,24 @@ the right column, where 1,743 port pins cross the macros, so the margin
 there is small. The stage report after clock tree synthesis also still
 lists hold violations that the repair's own last line does not show
 (-57.0 ps at BC into a landing macro's write data), which we have not
-explained. ``make pnr`` has not been run with these settings.
+explained.
+
+The second run with these settings (``make pnr PNR_UNIT=gsic_rd
+PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"``, commit 0077480, whose ``gsic_rd``
+RTL is that of f81f4b1) placed the ring, inserted 3,798 hold buffers after
+clock tree synthesis and routed globally with no overflow on any layer
+(25% average use, 87,690 cells), and the repair after global routing left
++51.9 ps of WC setup slack and +33.7 ps on the worst hold path of its
+report. Detailed routing then ran out of memory twice. With ``JOBS=8``
+and simulations of other work on the machine, the kernel stopped it at
+22.0 GB, a fifth of the way into its first iteration. Resumed from the
+global route with ``NUM_CORES=4`` and nothing else that needed memory, it
+took 24.2 GB, all of the machine, at 40% of the first iteration with
+4,219 violations still open, and was stopped again. So a flat run of
+``gsic_rd`` needs more memory than this machine has, and the unit has
+not been routed to sign-off. A split that lays out the landing and prior
+buffers as a macro of their own would shrink the top run, and has not
+been made.
 
 Hold repair margin
 ~~~~~~~~~~~~~~~~~~

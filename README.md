@@ -21,7 +21,8 @@ layer from that estimate (MMSE parallel interference cancellation). It
 then cancels every other layer with soft symbols formed from the priors
 and writes new, extrinsic LLRs, where release 1.1 kept the MMSE op's
 filter. SIC and MMSE jobs give the bytes of release 1.0.1 wherever its inverse
-engine kept its sums inside the lane accumulator, and its cycle counts to
+engine kept its sums inside the lane accumulator and rnd(sigma2, k) is at
+least 16 (the sigma2' floor), and its cycle counts to
 within 100 cycles (`make test`, the cases of section Measured results). Release 1.0.1 had every feature of the requirements'
 first release, but its inverse engine wraps on users in one direction at
 sigma2' of one LSB, which release 1.2 corrects (numerics specification,
@@ -177,9 +178,10 @@ channel.
 * The corner cases of the requirements: identical channels at small and
   typical sigma2, an all-zero channel at 1 and 16 layers, exact SINR ties,
   one layer, and an SLVERR on a channel read in mid-job followed by a clean
-  job. Beside them, users in one direction at sigma2' of one LSB, whose
-  largest layer exponent is 12 or more, and eight such pairs in a pivot cascade that
-  takes the inverse engine to its bounds.
+  job. Beside them, users in one direction beside a strong channel, where
+  every layer outside a pair must keep the hard decisions of the
+  double-precision detector, and, in the inverse engine's own testbench,
+  pairs fed a sigma2' of one LSB that take the engine to its bounds.
 * Register writes taken behind a held B response, each performed in the
   cycle after its later handshake (queue reset, DESC_TAIL during a reset,
   interrupt clear), ENABLE cleared as a descriptor fetch is decided or
@@ -223,7 +225,7 @@ channel.
 | Mutants (49 deliberate one-line RTL faults, among them eight written for op SOFT and twelve drawn over the lines release 1.2 added) | all 49 run on release 1.2 with its repairs: 44 killed, 3 proved equivalent (M24, M26 and M31, each proved again on the repaired RTL), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 9acd4a6), `dv/mutants/proofs/prove.py M24 M26 M31` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
-| Worst WC setup slack before layout of every unit of release 1.2, at full size | +199.6 ps (gsic_ldl, from `cmd` to `gram_rd_en`); gsic_rd +249.3, gsic_sic +299.7, gsic_soft +366.1, gsic_array +395.0, gsic_order +483.1, gsic_buf +813.6, gsic_wr +887.9, gsic_sched +909.0, gsic_regs +1,109.6. gsic_ldl, gsic_rd, gsic_order and gsic_buf on commit f81f4b1, gsic_regs on 83291db, the others on 0c75ceb, whose RTL of those units later commits leave as it was (gsic_recip and gsic_llr are unchanged since release 1.0.1) | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
+| Worst WC setup slack before layout of every unit of release 1.2, at full size | +199.6 ps (gsic_ldl, from `cmd` to `gram_rd_en`); gsic_rd +249.3, gsic_sic +299.7, gsic_soft +366.1, gsic_array +395.0, gsic_order +483.1, gsic_buf +813.6, gsic_wr +887.9, gsic_sched +909.0, gsic_regs +1,109.6. gsic_ldl, gsic_rd, gsic_order and gsic_buf on commit f81f4b1, gsic_regs on 83291db, the others on 0c75ceb, whose RTL of those units later commits leave as it was except for the sigma2' floor in gsic_array (commit 31b326d), which has not been timed (gsic_recip and gsic_llr are unchanged since release 1.0.1) | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of gsic_top at 16x4, and of its worst path from one unit to another, release 1.0.1 | +426.3 ps (inside gsic_array), +666.8 ps (gsic_ldl to gsic_recip, timed before gsic_ldl registered its request) | no negative slack | `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` (commit b0de42a) |
 | Reset from X in Icarus on the netlist: every control output known, every register at its reset value | pass at 16x4, 32x8 and 64x16, on the RTL and on the netlist | pass | `make gate-reset GATE_NUM_ANT=<n> GATE_MAX_LAYERS=<l>` on commit f81f4b1 |
 | One top-level case on the netlist, bit for bit against the model | r16x4_sic, r32x8_sic and small_smoke pass, and so do the SOFT cases r16x4_soft, r32x8_soft and soft_zero_nsym1 and the collinear cases r16x4_collinear, collinear_sic_l12 and collinear_pairs_l16 | pass | `make gate-test` at each size, and `make gate-test GATE_CASE=<case>` with the size of each case, on commit f81f4b1 |
@@ -265,7 +267,7 @@ stage each unfinished run reached.
 | gsic_wr | full | flat | PASS (release 1.2 on commit f81f4b1, 26,365 cells) | +518.0 ps | 10.2 GB |
 | gsic_llr | full | flat | PASS (release 1.2 on commit 10f53b6, RTL unchanged since release 1.0.1 and figures equal to that release's run) | +771.2 ps | 6.0 GB |
 | gsic_order | `MAX_LAYERS 4` | flat | PASS (release 1.2 with its repairs, commit d78e90d) | +168.7 ps (a port-to-port path) | 9.6 GB |
-| gsic_rd | `NUM_ANT 16 MAX_LAYERS 4` | flat | release 1.2 on commit f81f4b1: FAIL, global routing ended with 334 overflowing edges on the 1,024-bit buses, after clock tree synthesis and a hold repair of 13,476 buffers (96,778 cells); release 1.1: stopped in global routing for memory; release 1.0.1: global routing passes, detailed routing not finished | +305.9 ps after the hold repair of clock tree synthesis, rebuilt on a copy (release 1.2), +398.1 ps after global routing (release 1.0.1) | 2.4 GB (release 1.2) |
+| gsic_rd | `NUM_ANT 16 MAX_LAYERS 4` | flat | release 1.2, second run on commit 0077480 with the macro ring and one clock tree: FAIL, global routing passes with no overflow (87,690 cells, 3,798 hold buffers), and detailed routing ran out of memory twice, at 22.0 GB and at 24.2 GB, in its first iteration; first run on f81f4b1: FAIL, 334 overflowing edges in global routing; release 1.0.1: global routing passes, detailed routing not finished | +51.9 ps WC setup and +33.7 ps hold after global routing (release 1.2, second run) | 24.2 GB when stopped |
 | gsic_buf | `NUM_ANT 16 MAX_LAYERS 4` | flat | release 1.1 on commit 9adfe28 (release 1.2 widens ISNR): clock tree synthesis (137 hold buffers) and global routing pass, detailed routing stopped after 43 minutes for memory; release 1.0.1: clock tree synthesis passes | +487.2 ps after global routing (release 1.1) | 16.1 GB when stopped |
 | gsic_array | `NUM_ANT 16 MAX_LAYERS 4` | hierarchical, 16 gsic_array_lane macros | release 1.0.1: clock tree synthesis and global routing pass, detailed routing not finished; not run on releases 1.1 and 1.2 | +207.7 ps after global routing (release 1.0.1) | 15.2 GB when stopped |
 | gsic_ldl | `MAX_LAYERS 4` | hierarchical, 4 gsic_ldl_lane macros | PASS (release 1.2 on commit f81f4b1, lanes of commit 131e219, the same RTL) | +13.6 ps (a port-to-port path, `cmd` to `cmd_ready`), +215.8 ps on register paths | 15.0 GB |
@@ -286,11 +288,12 @@ a check not yet run on release 1.2, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout of release 1.2 | on release 1.2 with its repairs gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_order (at MAX_LAYERS 4) and gsic_ldl (at MAX_LAYERS 4 with its lane macros) pass sign-off at both corners (section Layout). gsic_rd, which the repairs change, failed its first layout of release 1.2 in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep. The config now places its 46 macros in a ring on the core edge and builds one clock tree for macros and flops, which on copies of that run cut the hold buffers from 13,476 to 3,798 and routed globally without overflow; the second run with these settings has not been made. Not laid out on release 1.2: gsic_soft (row Size of gsic_soft), gsic_buf (at 16x4 its detailed routing needs more than 16 GB), gsic_array and gsic_sic (hierarchical, their lanes first), and the H bank segment, whose hold repair after global routing converges too slowly to finish (section Layout). The rows of gsic_recip, gsic_array_lane and gsic_sic_lane are runs of release 1.1 or 1.0.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 41 minutes (gsic_wr, 26,365 cells) to 1 hour 7 minutes (gsic_ldl, 15.0 GB in detailed routing) |
+| Layout of release 1.2 | on release 1.2 with its repairs gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_order (at MAX_LAYERS 4) and gsic_ldl (at MAX_LAYERS 4 with its lane macros) pass sign-off at both corners (section Layout). gsic_rd, which the repairs change, failed both its layouts of release 1.2: the first in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep, and the second, with the 46 macros in a ring on the core edge and one clock tree for macros and flops, in detailed routing, which ran out of memory at 22.0 GB and again at 24.2 GB, all of the machine, in its first iteration. That second run routed globally with no overflow and its best figure is +51.9 ps of WC setup slack after global routing (`make pnr PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`, commit 0077480). A flat run of gsic_rd needs more memory than this machine has, and a split that lays out its landing and prior buffers as a macro has not been made. gsic_array, which the sigma2' floor changes (commit 31b326d), has not been laid out on release 1.2. Not laid out on release 1.2: gsic_soft (row Size of gsic_soft), gsic_buf (at 16x4 its detailed routing needs more than 16 GB), gsic_array and gsic_sic (hierarchical, their lanes first), and the H bank segment, whose hold repair after global routing converges too slowly to finish (section Layout). The rows of gsic_recip, gsic_array_lane and gsic_sic_lane are runs of release 1.1 or 1.0.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 41 minutes (gsic_wr, 26,365 cells) to 1 hour 7 minutes (gsic_ldl, 15.0 GB in detailed routing) |
 | Pre-layout timing of release 1.2 | every unit meets timing at full size at both corners before layout (row in Measured results). The least margin is +199.6 ps in gsic_ldl, on a port path, and gsic_rd keeps +249.3 ps on a path through an unbuffered read enable of its 23 landing macros that the floorplan repair leaves with a slew of 1,685 ps, so that figure is pessimistic until placement buffers it. Inside gsic_ldl a lane's accumulator path keeps 391.0 ps, where the lane timed on its own keeps at least 600.1 ps, and we have not found why the same logic maps slower in the unit. gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`, commit 0c75ceb). At `MAX_LAYERS 4`, its smallest legal size, it still has 75,635 cells and meets timing before layout with +366.1 ps (`make timing PNR_UNIT=gsic_soft PNR_PARAMS="MAX_LAYERS 4"`, commit f81f4b1). Both are far above the 40,000 cells of one flat layout run, and gsic_soft has no lane to place as a macro, so its layout needs a split into smaller units, which has not been made |
-| Release checks of release 1.2 | on commit f81f4b1 the gate-level checks passed at 16x4, 32x8 and 64x16 (`make gate-netlist`, `make gate-reset`, `make gate-test`), with a SOFT case on the netlist of each size and three collinear cases, `make sizes` passed at all nine sizes, and the seed sweep passed (row Seed sweep). The netlist runs leave out the RREADY, irq and status checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
-| Pivot cascade in the inverse engine | two users in one direction at sigma2' of a few LSB can drive the computed pivot of the stronger one below sigma2', where the clamp sets it to sigma2'. When an update of A then saturates, the later pivots of the PRB can be clamped as well (numerics specification, section Special cases). On the cascade PRBs that `make test` runs (top-collinear_pairs_l16 and unit-engine_cascade) every value stays bounded and equals the model's, but every layer of the PRB can come out wrong, its order, SINR and LLRs far from those of the exact inverse. A pivot rule that keeps the computed factorization positive definite, or a floor on sigma2' of a few LSB, could remove the cascade, and neither has been studied |
+| Release checks of release 1.2 | the sigma2' floor (commits 31b326d and 7c3b1a9) changes gsic_array and the data of every case whose rnd(sigma2, k) falls below 16, and the gate-level checks, `make sizes` and the seed sweep have not been run on it. Before it, on commit f81f4b1, the gate-level checks passed at 16x4, 32x8 and 64x16 (`make gate-netlist`, `make gate-reset`, `make gate-test`), with a SOFT case on the netlist of each size and three collinear cases, `make sizes` passed at all nine sizes, and the seed sweep passed (row Seed sweep). The netlist runs leave out the RREADY, irq and status checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
+| Pivot cascade in op SOFT | in SIC and MMSE, gsic_array now holds sigma2' at 16 LSB of the block exponent (SIGMA2_MIN), so that the rounding of the engine's updates cannot take the pivot of the later of two users in one direction far below its exact value. In the model study (`make pivot-study`, commit 837719e) no PRB with up to 26 dB of power spread clamps such a pivot or loses an independent layer's decision against double precision at that floor, where 493 of 1,883 clamped one at one LSB, and the top-level cases collinear_strong_l8 (the PRB that showed the fault), collinear_strong_sic, collinear_strong_mmse and r16x4_collinear_strong check the decisions of every independent layer against the double-precision detector (`make test`). Op SOFT keeps sigma2' at one LSB, because its SINR and weights take each load's ratio to sigma2' from the estimate, and a sigma2' raised without its loads gave weak layers with confident priors an SINR of zero in the model. So a SOFT PRB with users in one direction at sigma2' of a few LSB can still cascade and lose every layer's LLRs: top-collinear_soft_l14 and top-collinear_strong_soft fail for that reason and are listed as known failures. The remedy, loads that follow the floor where it binds, is named in the numerics specification (section Block exponent and ztilde) and has not been built |
+| SOFT SINR at a small sigma2' | the SOFT SINR is formed as 1/Es - IB_k/1024, a difference of two large numbers for a layer with confident priors of its own. sigma2' and the loads are rounded separately, so the difference is off by up to about (1 + IB_k/1024) 0.5/sigma2', several SINR units at a sigma2' of a few LSB, and it can take a weak layer's SINR to zero, which zeroes its LLRs. A model probe of near-far channels with perfect priors found such layers at the SOFT floor of one LSB; no make target measures how often. Forming the SINR as mu / Es would avoid the subtraction and needs one more product per stage, which has not been built (numerics specification, section Inverse and stage scalars) |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
 | Layout of release 1.0.1 | the runs of release 1.0.1 that did not finish, for machine time and memory, are in the implementation document, section Layout: gsic_rd and gsic_buf at 16x4 passed clock tree synthesis (6,175 and 33 hold buffers) and gsic_rd global routing at +398.1 ps; the three hierarchical units passed clock tree synthesis and global routing (gsic_array +207.7 ps, its detailed routing needing more than 15 GB; gsic_sic +226.6 ps; gsic_ldl +54.5 ps in its second run, after the first missed setup into its `recip_req_data` output, which is now registered), and the H bank segment routed completely in its first run but missed BC hold by 28.4 ps. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off |
 | Timing margin | before layout, on the RTL of release 1.0.1, gsic_array kept 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). Both units were timed again at full size on release 1.2, with the loads, and gsic_ldl now keeps the least margin of every unit, +199.6 ps from its `cmd` input on commit f81f4b1 (row Pre-layout timing of release 1.2). Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs kept at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures |
@@ -306,8 +309,8 @@ a check not yet run on release 1.2, with its reason.
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine on release 1.2 (commit f81f4b1), at ant = NUM_ANT and layers = MAX_LAYERS. Beyond that, 16x4 runs unit and top-level tests, and 32x8 twelve top-level cases (six of them op SOFT) but no unit test. The other six builds have no unit test, no MMSE or SOFT job, no random case in CI and no seed sweep |
-| Seed sweep | the sweep of release 1.2 ran rand_a to rand_e, r16x4_rand and r32x8_rand on every seed from 63000 to 63009 and the three random SOFT sessions (rand_f, r16x4_rand_f, r32x8_rand_f) on every seed from 63000 to 63029, on commit f81f4b1, and all 160 runs passed (`make sweep SWEEP_FIRST=63000 SWEEP_COUNT=10` and `make sweep SWEEP_CASES="rand_f r16x4_rand_f r32x8_rand_f" SWEEP_FIRST=63010 SWEEP_COUNT=20`, verification document, section Seed sweeps). The sessions are short (the longest simulation 55 s), so ten or thirty seeds a case is a small sample. A bound checker that stops a run with `$error` prints no FAIL line, so the sweep summary counts such a run as an error without a verdict rather than as a failure, and the sweep fails either way |
+| Seed sweep | before the sigma2' floor, the sweep of release 1.2 ran rand_a to rand_e, r16x4_rand and r32x8_rand on every seed from 63000 to 63009 and the three random SOFT sessions (rand_f, r16x4_rand_f, r32x8_rand_f) on every seed from 63000 to 63029, on commit f81f4b1, and all 160 runs passed (`make sweep SWEEP_FIRST=63000 SWEEP_COUNT=10` and `make sweep SWEEP_CASES="rand_f r16x4_rand_f r32x8_rand_f" SWEEP_FIRST=63010 SWEEP_COUNT=20`, verification document, section Seed sweeps). The sessions are short (the longest simulation 55 s), so ten or thirty seeds a case is a small sample. A bound checker that stops a run with `$error` prints no FAIL line, so the sweep summary counts such a run as an error without a verdict rather than as a failure, and the sweep fails either way |
 | CI time | `bash .ci/run` on a clean clone of commit 117fbc2 with an empty HOME, on all eight cores (`JOBS=8`) with no other work on the machine, ran lint in 69 s, elab in 41 s and `make test` in 2,255 s of wall time and 15,745 s of CPU time, and passed: 230 checks and tests passed, and M30 failed as listed. Coverage was 99.8% of lines (1,159 of 1,161) and 99.6% of branches (1,658 of 1,665). Measured by that run's own CPU times, run_tests.py projects 7,872 to 15,745 s of wall time for `make test` on two cores. The upper end is past CI's 120 minutes, so a two-core machine may not finish the run, and no two-core run was made. The CPU time of `make test` was 12,848 s on commit 9acd4a6, with the same tests, and we have not found what the 23% more of this run was spent on |
 | Code blocks without a sample run | the four sample runs of a PRB fall in the four quarters of its symbols, so with up to four code blocks per slot each block holds a run, which is what the accuracy targets cover. With five or more at least one block holds none. In the model study with six code blocks, the two unsampled ones failed and the rest perfect, the pass makes 3.3 times the slot bit errors of the MMSE op at 64x16 16-QAM and 2.3 times at 64x8 64-QAM (12 symbols, v_min 1/64), and no v_min that meets the target against the matched-filter bound keeps it at or below the MMSE op (`python3 dv/model/pic_study.py`, numerics specification, section Choice of v_min) |
 | 64x8 code-block margin | with a quarter of the symbols perfect, the pass at 64x8 64-QAM makes only about 0.1% fewer bit errors than the MMSE op (slot BER ratios of 0.99867 to 0.99932). `make accuracy` decides that target on 8,192 PRBs by 2.8 standard deviations at the least, so a change that costs a tenth of a percent can fail CI. `make accuracy-code-blocks` (outside CI) decides it on 32,768 PRBs by 6.0 to 8.2 standard deviations (numerics specification, section Measured accuracy of the pass) |
-| Files past the split guide | after the changes of release 1.2, rtl/gsic_array.v has 774 lines and rtl/gsic_sched.v 720, past the split at about 600 lines of logic that the house style asks for, and neither has been split yet |
+| Files past the split guide | after the changes of release 1.2, rtl/gsic_array.v has 781 lines and rtl/gsic_sched.v 720, past the split at about 600 lines of logic that the house style asks for, and neither has been split yet |
