@@ -722,7 +722,7 @@ module gsic_array #(
   // Op SOFT keeps one LSB, because its SINR and weights take the ratio of
   // each load to sigma2' from the estimate, which a raised sigma2' breaks.
   wire [GRAM_W-1:0] sigma2_floor = op_soft ? SIGMA2_FLOOR_SOFT : SIGMA2_FLOOR;
-  wire sigma2_low = (norm_re < $signed({1'b0, sigma2_floor}));
+  wire sigma2_low = (norm_re < $signed(sigma2_floor));
   wire [GRAM_W-1:0] sigma2_next = sigma2_low ? sigma2_floor : norm_re[GRAM_W-1:0];
 
   always @(posedge clk) begin
