@@ -240,14 +240,17 @@ result leaves the array. At 16 or 32 antennas the unused lanes are held at
 zero.
 
 The same exponent turns sigma2 into sigma2' (gram_sigma2), which the
-inverse engine adds to the diagonal and uses as its pivot clamp. The array
-holds sigma2' at SIGMA2_MIN = 16 LSBs or above, the sigma2' floor of the
+inverse engine adds to the diagonal and uses as its pivot clamp. In SIC
+and MMSE the array holds sigma2' at SIGMA2_MIN = 16 LSBs or above, the sigma2' floor of the
 numerics specification (section Array and block exponent). A strong
 channel at an ordinary noise level would otherwise leave sigma2' at one or
 two LSBs. The rounding of the engine's updates can then take the pivot of
 the later of two users in one direction below sigma2', the clamp sets it
 there, and the error cascades through the later layers of the PRB. The
-floor is a compare and a select on the normalizer's output and costs no
+floor is a compare and a select on the normalizer's output, against
+SIGMA2_MIN_SOFT = 1 in op SOFT, whose SINR and weights take each load's
+ratio to sigma2' from the estimate (numerics specification, section Block
+exponent and ztilde). It costs no
 cycle.
 
 The op handshake

@@ -1322,13 +1322,16 @@ the seed of r16x4_collinear_strong_soft is not chosen so.
 Without the floor the six older cases are refused on the pivots of their
 pairs, which the clamp then sets to sigma2'.
 
-Three of these cases fail today (section Known failures). Op SOFT keeps
+Two of these cases fail today (section Known failures). Op SOFT keeps
 sigma2' at one LSB, and the numerics specification states that a SOFT PRB
 with users in one direction can still cascade, so the generator refuses
 collinear_strong_soft on the decisions of layers outside the pairs and
 collinear_soft_l14 on the pivot of its pair. r16x4_collinear_strong_soft
-passes, because no PRB of its draw cascades. collinear_strong_mmse fails
-on an assertion of gsic_ldl_checker.sv.
+passes, because no PRB of its draw cascades. collinear_strong_mmse first
+failed on the assertion a_diag_sum of gsic_ldl_checker.sv, whose bound of
+2\ :sup:`16` + 1 on the diagonal of A did not take the floor (65,547 on
+PRB 51 of its job with tag 103). The bound is now 2\ :sup:`16` +
+SIGMA2_MIN, and the case passes.
 
 The cases check decisions without noise only, and above QPSK only in
 collinear_mix_l14. The decisions of the paired layers are not checked,

@@ -228,7 +228,7 @@ channel.
 | Worst WC setup slack before layout of every unit of release 1.2, at full size | +199.6 ps (gsic_ldl, from `cmd` to `gram_rd_en`); gsic_rd +249.3, gsic_sic +299.7, gsic_soft +366.1, gsic_array +395.0, gsic_order +483.1, gsic_buf +813.6, gsic_wr +887.9, gsic_sched +909.0, gsic_regs +1,109.6. gsic_ldl, gsic_rd, gsic_order and gsic_buf on commit f81f4b1, gsic_regs on 83291db, the others on 0c75ceb, whose RTL of those units later commits leave as it was except for the sigma2' floor in gsic_array (commit 31b326d), which has not been timed (gsic_recip and gsic_llr are unchanged since release 1.0.1) | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of gsic_top at 16x4, and of its worst path from one unit to another, release 1.0.1 | +426.3 ps (inside gsic_array), +666.8 ps (gsic_ldl to gsic_recip, timed before gsic_ldl registered its request) | no negative slack | `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` (commit b0de42a) |
 | Reset from X in Icarus on the netlist: every control output known, every register at its reset value | pass at 16x4, 32x8 and 64x16, on the RTL and on the netlist | pass | `make gate-reset GATE_NUM_ANT=<n> GATE_MAX_LAYERS=<l>` on commit f81f4b1 |
-| One top-level case on the netlist, bit for bit against the model | r16x4_sic, r32x8_sic and small_smoke pass, and so do the SOFT cases r16x4_soft, r32x8_soft and soft_zero_nsym1 and the collinear cases r16x4_collinear, collinear_sic_l12 and collinear_pairs_l16 | pass | `make gate-test` at each size, and `make gate-test GATE_CASE=<case>` with the size of each case, on commit f81f4b1 |
+| One top-level case on the netlist, bit for bit against the model | r16x4_sic, r32x8_sic and small_smoke pass, and so do the SOFT cases r16x4_soft, r32x8_soft and soft_zero_nsym1 and the collinear cases r16x4_collinear, collinear_sic_l12 and collinear_pairs_l16 as they were before the sigma2' floor | pass | `make gate-test` at each size, and `make gate-test GATE_CASE=<case>` with the size of each case, on commit f81f4b1 |
 
 Each cycle count is the cycles field of the job's completion, defined in
 the interface specification, section Rated modes, with seed 1 unless a
