@@ -295,6 +295,7 @@ a check not yet run on release 1.2, with its reason.
 | Pivot cascade in op SOFT | in SIC and MMSE, gsic_array now holds sigma2' at 16 LSB of the block exponent (SIGMA2_MIN), so that the rounding of the engine's updates cannot take the pivot of the later of two users in one direction far below its exact value. In the model study (`make pivot-study`, commit 837719e) no PRB with up to 26 dB of power spread clamps such a pivot or loses an independent layer's decision against double precision at that floor, where 493 of 1,883 clamped one at one LSB, and the top-level cases collinear_strong_l8 (the PRB that showed the fault), collinear_strong_sic, collinear_strong_mmse and r16x4_collinear_strong check the decisions of every independent layer against the double-precision detector (`make test`). Op SOFT keeps sigma2' at one LSB, because its SINR and weights take each load's ratio to sigma2' from the estimate, and a sigma2' raised without its loads gave weak layers with confident priors an SINR of zero in the model. So a SOFT PRB with users in one direction at sigma2' of a few LSB can still cascade and lose every layer's LLRs: top-collinear_soft_l14 and top-collinear_strong_soft fail for that reason and are listed as known failures. The remedy, loads that follow the floor where it binds, is named in the numerics specification (section Block exponent and ztilde) and has not been built |
 | Identical weak copies of a strong user | a verifier's model probe (`make probe-pairs` on its own branch, not yet in the tree) found that several identical weaker copies of one strong user, 20 to 26 dB below it, can still take the strong user's computed pivot far below its exact value at the sigma2' floor, because the copies take identical roundings at every update and their errors add up: 4 of 1,486 PRBs of that family lost decisions of the independent layers, among them a 16-layer draw (layers 5 to 12 equal to layer 13 shifted right by 4 bits, sigma2 32,916) whose strong pivot was clamped to 16 against an exact 442 and whose free layers lost 79 of 168 confident bits in SIC and 129 in MMSE. The RTL writes the model's bytes there, so this is data corruption of the numerics. A floor of 32 LSB fixed that family with a thin margin and costs elsewhere, and no remedy has been chosen |
 | SOFT SINR at a small sigma2' | the SOFT SINR is formed as 1/Es - IB_k/1024, a difference of two large numbers for a layer with confident priors of its own. sigma2' and the loads are rounded separately, so the difference is off by up to about (1 + IB_k/1024) 0.5/sigma2', several SINR units at a sigma2' of a few LSB, and it can take a weak layer's SINR to zero, which zeroes its LLRs. A model probe of near-far channels with perfect priors found such layers at the SOFT floor of one LSB; no make target measures how often. Forming the SINR as mu / Es would avoid the subtraction and needs one more product per stage, which has not been built (numerics specification, section Inverse and stage scalars) |
+| Reciprocal saturation at the top level | the top-level cover point cover_recip_saturated is no longer hit and is listed as a known failure of `make test` (make-coverage). With the sigma2' floor two identical layers leave a downdated diagonal of about 32 LSB in SIC and MMSE, so no top-level case gives E a zero (ident_l3_recip_sat did at sigma2' of one LSB), and op SOFT, which keeps one LSB, has no downdate. `make unit-recip` still checks the saturation on every input, and `make unit-engine` answers E and Es with zero |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
 | Layout of release 1.0.1 | the runs of release 1.0.1 that did not finish, for machine time and memory, are in the implementation document, section Layout: gsic_rd and gsic_buf at 16x4 passed clock tree synthesis (6,175 and 33 hold buffers) and gsic_rd global routing at +398.1 ps; the three hierarchical units passed clock tree synthesis and global routing (gsic_array +207.7 ps, its detailed routing needing more than 15 GB; gsic_sic +226.6 ps; gsic_ldl +54.5 ps in its second run, after the first missed setup into its `recip_req_data` output, which is now registered), and the H bank segment routed completely in its first run but missed BC hold by 28.4 ps. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off |
 | Timing margin | before layout, on the RTL of release 1.0.1, gsic_array kept 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). Both units were timed again at full size on release 1.2, with the loads, and gsic_ldl now keeps the least margin of every unit, +199.6 ps from its `cmd` input on commit f81f4b1 (row Pre-layout timing of release 1.2). Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs kept at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures |
