@@ -16,13 +16,13 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import accuracy  # noqa: E402
 from gsic_model import floatref, numerics  # noqa: E402
+from gsic_model.cases import qpsk_samples  # noqa: E402
 
 FLOORS = (1, 2, 4, 8, 16, 32, 64)
 SEED = 3616
 CHUNK = 100
 ANT = 64
 RES = 12
-QPSK_PART = 23170
 
 # Draws of the pair study
 LAYER_CHOICES = (8, 12, 16)
@@ -47,16 +47,6 @@ def log_uniform(rng, low, high):
 
 def cplx(a):
     return a[..., 0].astype(float) + 1j * a[..., 1].astype(float)
-
-
-def qpsk(bits):
-    return QPSK_PART * ((1 - 2 * bits[..., 0]) + 1j * (1 - 2 * bits[..., 1]))
-
-
-def samples(h, bits):
-    """y = H x rounded, with QPSK parts of +-23170 and no noise."""
-    y = qpsk(bits) @ (h[..., 0] + 1j * h[..., 1]).T / 32768.0
-    return np.stack([np.rint(y.real), np.rint(y.imag)], -1).astype(np.int64)
 
 
 def pair_example():
@@ -99,7 +89,7 @@ def pair_draw(seed, index):
         h = np.clip(np.rint(gauss * rms[None, :, None] * scale), -32767, 32767).astype(np.int64)
         for strong, weak, shift in pairs:
             h[:, weak] = h[:, strong] >> shift
-        y = samples(h, bits)
+        y = qpsk_samples(h, bits)
         peak = int(np.abs(y).max())
         if peak <= 32767:
             break
@@ -113,7 +103,7 @@ def examine(draw):
     independent layers' decisions against double precision, s and ew."""
     h, bits, sigma2 = draw["h"], draw["bits"], draw["sigma2"]
     y = draw.get("y")
-    y = samples(h, bits) if y is None else y
+    y = qpsk_samples(h, bits) if y is None else y
     layers = h.shape[1]
     independent = [l for l in range(layers) if all(l not in pair for pair in draw["pairs"])]
     ref = floatref.mmse_sic((h[..., 0] + 1j * h[..., 1]) / 32768.0, (y[..., 0] + 1j * y[..., 1]) / 32768.0,

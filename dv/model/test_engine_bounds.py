@@ -13,6 +13,7 @@ import pytest  # noqa: E402
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from gsic_model import floatref, numerics as nm  # noqa: E402
+from gsic_model.cases import qpsk_samples  # noqa: E402
 
 T_CAP = (1 << 63) - 1
 SIGMA2_MIN = 16
@@ -366,13 +367,6 @@ def pair_channel(seed, layers):
     h = np.rint(rng.standard_normal((64, layers, 2)) * 0.125 * 2 ** 15 / np.sqrt(2 * layers)).astype(np.int64)
     h[:, layers - 4] = h[:, layers - 3] >> 3
     return h
-
-
-def qpsk_samples(h, bits):
-    """y = H x rounded, with QPSK parts of +-23170 and no noise."""
-    x = 23170 * ((1 - 2 * bits[..., 0]) + 1j * (1 - 2 * bits[..., 1])) / 2 ** 15
-    y = x @ (h[..., 0] + 1j * h[..., 1]).T
-    return np.stack([np.rint(y.real), np.rint(y.imag)], -1).astype(np.int64)
 
 
 def test_pair_without_cascade():
