@@ -9,8 +9,8 @@
 // result also takes its soft symbol from gsic_soft at the head, and the add
 // stages behind the normalizer turn z' into ztilde' before the write. The
 // exponent of a SOFT PRB comes from G[i][i] plus the load lam_i of its vbar
-// set, and the loads are rounded to lambda' in the imaginary half of the
-// normalizer while the real diagonal is flushed.
+// set, and the loads are rounded in the imaginary half of the normalizer
+// while the real diagonal is flushed, each with IB_i of the same set beside.
 module gsic_array #(
     parameter NUM_ANT    = 64,
     parameter MAX_LAYERS = 16
@@ -60,7 +60,8 @@ module gsic_array #(
     xb_ready,
     xb_data,
     lam_rd_set,
-    lam_rd_data
+    lam_rd_data,
+    lam_rd_ib
 );
 
   // Each unit uses only part of the shared header
@@ -77,7 +78,6 @@ module gsic_array #(
   localparam PIPE_LAT = LANE_LAT + TREE_LAT;
   localparam NORM_W = (GRAM_W > Z_W) ? GRAM_W : Z_W;
   localparam [GRAM_W-1:0] SIGMA2_FLOOR = SIGMA2_MIN;
-  localparam [GRAM_W-1:0] SIGMA2_FLOOR_SOFT = SIGMA2_MIN_SOFT;
   localparam SHIFT_W = 6;
   localparam LEN_W = 6;
   localparam GRAM_PEND_W = 5;
@@ -161,6 +161,7 @@ module gsic_array #(
 
   output wire lam_rd_set;
   input wire [MAX_LAYERS*LAM_W-1:0] lam_rd_data;
+  input wire [MAX_LAYERS*IB_W-1:0] lam_rd_ib;
 
   wire clear = !rst_n || flush;
   wire op_soft = (cfg_op == OP_SOFT);
@@ -401,6 +402,8 @@ module gsic_array #(
   reg [LAM_W-1:0] lam_sel_reg;
   reg [LAYER_IDX_W-1:0] lam_index;
   reg [LAM_W-1:0] lam_pick;
+  reg [IB_W-1:0] ib_sel_reg;
+  reg [IB_W-1:0] ib_pick;
 
   reg [ACC_W-1:0] chain_value_reg[0:MAX_LAYERS-1];
   reg [LAYER_IDX_W-1:0] chain_col_reg[0:MAX_LAYERS-1];
@@ -472,15 +475,18 @@ module gsic_array #(
   integer lam_lane;
   always @(*) begin
     lam_pick = lam_rd_data[LAM_W-1:0];
+    ib_pick  = lam_rd_ib[IB_W-1:0];
     for (lam_lane = 1; lam_lane < MAX_LAYERS; lam_lane = lam_lane + 1) begin
       if (lam_index == lam_lane[LAYER_IDX_W-1:0]) begin
         lam_pick = lam_rd_data[lam_lane*LAM_W+:LAM_W];
+        ib_pick  = lam_rd_ib[lam_lane*IB_W+:IB_W];
       end
     end
   end
 
   always @(posedge clk) begin
     lam_sel_reg     <= op_soft ? lam_pick : {{(LAM_W - SIGMA2_W) {1'b0}}, cfg_sigma2};
+    ib_sel_reg      <= ib_pick;
     lam_sel_set_reg <= lam_set_reg;
     lam_old_set_reg <= lam_sel_set_reg;
   end
@@ -716,14 +722,12 @@ module gsic_array #(
   assign z_re_done    = out_z && n_last_reg[1];
   assign z_re_slot    = n_i_reg[1];
 
-  // sigma2' is held at SIGMA2_MIN or above. Below that the rounding of the
-  // engine's updates can move the pivot of the later of two users in one
-  // direction by more than its exact value, and the clamped pivot cascades.
-  // Op SOFT keeps one LSB, because its SINR and weights take the ratio of
-  // each load to sigma2' from the estimate, which a raised sigma2' breaks.
-  wire [GRAM_W-1:0] sigma2_floor = op_soft ? SIGMA2_FLOOR_SOFT : SIGMA2_FLOOR;
-  wire sigma2_low = (norm_re < $signed(sigma2_floor));
-  wire [GRAM_W-1:0] sigma2_next = sigma2_low ? sigma2_floor : norm_re[GRAM_W-1:0];
+  // sigma2' is held at SIGMA2_MIN or above in every op. Below that the
+  // rounding of the engine's updates can move the pivot of the later of two
+  // users in one direction by more than its exact value, and the clamped
+  // pivot cascades. Where the floor binds, the SOFT loads follow it in u_add.
+  wire sigma2_low = (norm_re < $signed(SIGMA2_FLOOR));
+  wire [GRAM_W-1:0] sigma2_next = sigma2_low ? SIGMA2_FLOOR : norm_re[GRAM_W-1:0];
 
   always @(posedge clk) begin
     if (out_sigma2) begin
@@ -750,6 +754,7 @@ module gsic_array #(
       .op_soft    (op_soft),
       .sigma2_load(out_sigma2),
       .sigma2_next(sigma2_next),
+      .sigma2_bind(sigma2_low),
       .sigma2     (gram_sigma2),
       .load_valid (out_load),
       .load_par   (n_par_reg[1]),
@@ -757,6 +762,7 @@ module gsic_array #(
       .load_qam   (load_qam),
       .load_last  (load_last),
       .load_value (norm_im[GRAM_W-1:0]),
+      .load_ib    (ib_sel_reg),
       .load       (gram_load),
       .k_clear    (k_clear),
       .k_clear_par(head_par),

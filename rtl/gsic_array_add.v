@@ -1,8 +1,9 @@
 // Loads and the ztilde add behind the array's normalizer. Each rounded load
 // of a PRB leaves the normalizer with its diagonal, and here it becomes
-// lambda' = max(sigma2', rnd(lam, k)) in the load lane of its layer and, a
-// cycle later, K = rnd(lambda' ISQRT_N, 12) per layer and PRB parity through
-// the CSD multiplier. Each z result takes its x6 at the head pop, and three
+// lambda' = max(sigma2', rnd(lam, k)) in the load lane of its layer, or in a
+// SOFT PRB whose sigma2' floor binds max(sigma2', rnd(IB, 6)), and, a cycle
+// later, K = rnd(lambda' ISQRT_N, 12) per layer and PRB parity through the
+// CSD multiplier. Each z result takes its x6 at the head pop, and three
 // stages after the normalizer add rnd(x6 K, f6 + 6) to z' with the 18-bit
 // saturation. In SIC and MMSE x6 and K are held at zero, so the stages only
 // delay the write.
@@ -15,6 +16,7 @@ module gsic_array_add #(
     op_soft,
     sigma2_load,
     sigma2_next,
+    sigma2_bind,
     sigma2,
     load_valid,
     load_par,
@@ -22,6 +24,7 @@ module gsic_array_add #(
     load_qam,
     load_last,
     load_value,
+    load_ib,
     load,
     k_clear,
     k_clear_par,
@@ -57,6 +60,10 @@ module gsic_array_add #(
   localparam PROD_W = XBAR_W + K_W + 1;
   localparam ADD_W = PROD_W - 7;
   localparam SUM_W = ADD_W + 1;
+  localparam IB_SHIFT = IB_FRAC - $clog2(SIGMA2_MIN);
+  localparam IB_LOAD_W = IB_W - IB_SHIFT;
+  localparam [IB_W-1:0] IB_HALF = 1 << (IB_SHIFT - 1);
+  localparam [GRAM_W-1:0] SIGMA2_FLOOR = SIGMA2_MIN;
 
   localparam signed [SUM_W-1:0] Z_MAX = (1 <<< (Z_W - 1)) - 1;
 
@@ -66,18 +73,21 @@ module gsic_array_add #(
   input wire op_soft;
 
   // sigma2' of a PRB: sigma2_next in the cycle of sigma2_load, sigma2 from
-  // the cycle after
+  // the cycle after. sigma2_bind flags rnd(sigma2, k) below the floor.
   input wire sigma2_load;
   input wire [GRAM_W-1:0] sigma2_next;
+  input wire sigma2_bind;
   input wire [GRAM_W-1:0] sigma2;
 
-  // rnd(lam, k) of one layer, after sigma2_load
+  // rnd(lam, k) of one layer, after sigma2_load, and IB of the same layer
+  // two cycles earlier, as the load enters the normalizer
   input wire load_valid;
   input wire load_par;
   input wire [LAYER_IDX_W-1:0] load_layer;
   input wire [QAM_W-1:0] load_qam;
   input wire load_last;
   input wire [GRAM_W-1:0] load_value;
+  input wire [IB_W-1:0] load_ib;
   output wire [MAX_LAYERS*GRAM_W-1:0] load;
 
   input wire k_clear;
@@ -111,11 +121,39 @@ module gsic_array_add #(
   wire unused_layer_bits = |{load_layer, pop_layer};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Floor of a SOFT PRB: where it binds, sigma2' is SIGMA2_MIN and the loads
+  // become max(SIGMA2_MIN, rnd(SIGMA2_MIN IB, 10)). SIGMA2_MIN is a power of
+  // two, so that is a round and shift of IB, two stages that meet the load
+  // at the normalizer's output.
+  reg bind_reg;
+  reg [IB_LOAD_W-1:0] ib_round_reg;
+  reg [GRAM_W-1:0] ib_load_reg;
+
+  // IB is at most 2^16 + 1, so the rounding add never carries out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IB_W-1:0] ib_sum = load_ib + IB_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GRAM_W-1:0] ib_wide = {{(GRAM_W - IB_LOAD_W) {1'b0}}, ib_round_reg};
+
+  always @(posedge clk) begin
+    if (clear) begin
+      bind_reg <= 1'b0;
+    end else if (sigma2_load) begin
+      bind_reg <= op_soft && sigma2_bind;
+    end
+  end
+
+  always @(posedge clk) begin
+    ib_round_reg <= ib_sum[IB_W-1:IB_SHIFT];
+    ib_load_reg  <= (ib_wide > SIGMA2_FLOOR) ? ib_wide : SIGMA2_FLOOR;
+  end
+
   // lambda' per layer. sigma2_load sets every lane to sigma2', so lanes at
   // or above the job's layers hold it too, and each load then raises its
   // own lane. rnd(lam, k) is never negative.
   reg [GRAM_W-1:0] load_reg[0:MAX_LAYERS-1];
-  wire [GRAM_W-1:0] load_max = (load_value > sigma2) ? load_value : sigma2;
+  wire [GRAM_W-1:0] lam_load = (load_value > sigma2) ? load_value : sigma2;
+  wire [GRAM_W-1:0] load_max = bind_reg ? ib_load_reg : lam_load;
 
   integer lane;
   always @(posedge clk) begin

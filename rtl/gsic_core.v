@@ -258,6 +258,7 @@ module gsic_core #(
   // Loads and 1/vbar of a vbar set
   wire                              lam_rd_set;
   wire [      MAX_LAYERS*LAM_W-1:0] lam_rd_data;
+  wire [       MAX_LAYERS*IB_W-1:0] lam_rd_ib;
   wire                              ib_rd_set;
   wire [       MAX_LAYERS*IB_W-1:0] ib_rd_data;
 
@@ -366,6 +367,7 @@ module gsic_core #(
       .xb_data      (xb_data),
       .lam_rd_set   (lam_rd_set),
       .lam_rd_data  (lam_rd_data),
+      .lam_rd_ib    (lam_rd_ib),
       .hb_rd_en     (hb_rd_en),
       .hb_rd_bank   (hb_rd_bank),
       .hb_rd_col    (hb_rd_col),
@@ -576,6 +578,7 @@ module gsic_core #(
       .vbar_release_set(vbar_release_set),
       .lam_rd_set      (lam_rd_set),
       .lam_rd_data     (lam_rd_data),
+      .lam_rd_ib       (lam_rd_ib),
       .ib_rd_set       (ib_rd_set),
       .ib_rd_data      (ib_rd_data)
   );

@@ -172,7 +172,6 @@ localparam EXP_W = 6;
 localparam GRAM_W = 18;
 localparam GRAM_FRAC = 16;
 localparam SIGMA2_MIN = 16;
-localparam SIGMA2_MIN_SOFT = 1;
 localparam Z_W = 18;
 localparam Z_FRAC = 14;
 localparam COEF_W = 18;

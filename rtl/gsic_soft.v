@@ -3,7 +3,7 @@
 // the soft-symbol pipeline turns them into x6 and v, and the xbar queue
 // hands x6 to the array while the slot sums collect v per group. The
 // estimator sums v over each PRB's sample runs into a vbar set, whose loads
-// go to the array and gsic_order. For each group handed over to gsic_sic,
+// and IB go to the array and gsic_order. For each group handed over to gsic_sic,
 // the scale part forms D against the PRB's vbar and sends SSINR per layer.
 module gsic_soft #(
     parameter MAX_LAYERS = 16
@@ -35,6 +35,7 @@ module gsic_soft #(
     vbar_release_set,
     lam_rd_set,
     lam_rd_data,
+    lam_rd_ib,
     ib_rd_set,
     ib_rd_data,
     xb_valid,
@@ -106,6 +107,7 @@ module gsic_soft #(
   input wire vbar_release_set;
   input wire lam_rd_set;
   output wire [MAX_LAYERS*LAM_W-1:0] lam_rd_data;
+  output wire [MAX_LAYERS*IB_W-1:0] lam_rd_ib;
   input wire ib_rd_set;
   output wire [MAX_LAYERS*IB_W-1:0] ib_rd_data;
   output wire xb_valid;
@@ -300,6 +302,7 @@ module gsic_soft #(
       .vbar_release_set (vbar_release_set),
       .lam_rd_set       (lam_rd_set),
       .lam_rd_data      (lam_rd_data),
+      .lam_rd_ib        (lam_rd_ib),
       .ib_rd_set        (ib_rd_set),
       .ib_rd_data       (ib_rd_data),
       .copy_rd_set      (copy_rd_set),

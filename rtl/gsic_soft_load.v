@@ -39,6 +39,7 @@ module gsic_soft_load #(
     vbar_release_set,
     lam_rd_set,
     lam_rd_data,
+    lam_rd_ib,
     ib_rd_set,
     ib_rd_data,
     copy_rd_set,
@@ -90,6 +91,7 @@ module gsic_soft_load #(
   input wire vbar_release_set;
   input wire lam_rd_set;
   output wire [MAX_LAYERS*LAM_W-1:0] lam_rd_data;
+  output wire [MAX_LAYERS*IB_W-1:0] lam_rd_ib;
   input wire ib_rd_set;
   output wire [MAX_LAYERS*IB_W-1:0] ib_rd_data;
   input wire copy_rd_set;
@@ -268,6 +270,7 @@ module gsic_soft_load #(
   generate
     for (layer_gen = 0; layer_gen < MAX_LAYERS; layer_gen = layer_gen + 1) begin : g_read
       assign lam_rd_data[layer_gen*LAM_W+:LAM_W] = lam_reg[lam_rd_set*MAX_LAYERS+layer_gen];
+      assign lam_rd_ib[layer_gen*IB_W+:IB_W] = ib_reg[lam_rd_set*MAX_LAYERS+layer_gen];
       assign ib_rd_data[layer_gen*IB_W+:IB_W] = ib_reg[ib_rd_set*MAX_LAYERS+layer_gen];
       assign copy_rd_data[layer_gen*VBAR_SUM_W+:VBAR_SUM_W] = copy_reg[copy_rd_set*MAX_LAYERS+layer_gen];
     end

@@ -55,6 +55,7 @@ module gsic_array_checker #(
     input logic [MAX_LAYERS*18-1:0] gram_load,
     input logic lam_rd_set,
     input logic [MAX_LAYERS*39-1:0] lam_rd_data,
+    input logic [MAX_LAYERS*17-1:0] lam_rd_ib,
     input logic diag_pop,
     input logic diag_held,
     input logic [3:0] head_i,
@@ -65,6 +66,8 @@ module gsic_array_checker #(
     input logic [5:0] diag_len_reg,
     input logic out_sigma2,
     input logic out_load,
+    input logic load_par,
+    input logic [3:0] load_layer,
     input logic [17:0] load_max
 );
 
@@ -73,7 +76,7 @@ module gsic_array_checker #(
   localparam logic [3:0] OP_SOFT = 4'd2;
   localparam int ADD_STAGES = 3;
   localparam int SIGMA2_MIN = 16;
-  localparam int SIGMA2_MIN_SOFT = 1;
+  localparam int IB_SHIFT = 6;
 
   wire active = rst_n && !flush;
 
@@ -225,25 +228,32 @@ module gsic_array_checker #(
                    (diag_len_reg <= 6'd39))
   else $error("gsic_array: bitlen(m) %0d gives k outside -15 to 23", diag_len_reg);
 
-  // sigma2' = max(SIGMA2_MIN, rnd(sigma2, k)), k = bitlen(m) - 16. The bit
-  // length holds from the PRB's EXP_LEN until the next PRB's.
+  // sigma2' = max(SIGMA2_MIN, rnd(sigma2, k)) in every op, k = bitlen(m) -
+  // 16. The bit length holds from the PRB's EXP_LEN until the next PRB's.
   function automatic longint rnd(longint value, int shift);
     if (shift > 0) return (value + (longint'(1) <<< (shift - 1))) >>> shift;
     return value <<< -shift;
   endfunction
 
+  function automatic longint max2(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
   wire [63:0] sigma2_round = rnd(longint'(cfg_sigma2), int'(diag_len_reg) - 16);
-  wire [63:0] sigma2_min = op_soft ? 64'(SIGMA2_MIN_SOFT) : 64'(SIGMA2_MIN);
-  wire [63:0] sigma2_floored = (sigma2_round < sigma2_min) ? sigma2_min : sigma2_round;
+  wire [63:0] sigma2_floored = (sigma2_round < 64'(SIGMA2_MIN)) ? 64'(SIGMA2_MIN) : sigma2_round;
 
   logic sigma2_written;
   logic [63:0] sigma2_expected;
-  logic [63:0] sigma2_min_reg;
+  logic floor_binds;
+  int load_shift;
   always_ff @(posedge clk) begin
     if (!active) sigma2_written <= 1'b0;
     else if (out_sigma2) sigma2_written <= 1'b1;
-    if (out_sigma2) sigma2_expected <= sigma2_floored;
-    if (out_sigma2) sigma2_min_reg <= sigma2_min;
+    if (out_sigma2) begin
+      sigma2_expected <= sigma2_floored;
+      floor_binds <= sigma2_round < 64'(SIGMA2_MIN);
+      load_shift <= int'(diag_len_reg) - 16;
+    end
   end
 
   a_sigma2_value :
@@ -252,11 +262,40 @@ module gsic_array_checker #(
   else $error("gsic_array: sigma2' %0d, expected %0d", gram_sigma2, sigma2_expected);
 
   a_sigma2_floor :
-  assert property (@(posedge clk) disable iff (!active) sigma2_written |-> 64'(gram_sigma2) >= sigma2_min_reg)
-  else $error("gsic_array: sigma2' %0d below the floor of %0d", gram_sigma2, sigma2_min_reg);
+  assert property (@(posedge clk) disable iff (!active) sigma2_written |-> 64'(gram_sigma2) >= 64'(SIGMA2_MIN))
+  else $error("gsic_array: sigma2' %0d below the floor of %0d", gram_sigma2, SIGMA2_MIN);
 
   c_sigma2_floor :
   cover property (@(posedge clk) disable iff (!active) out_sigma2 && !op_soft && (sigma2_round < 64'(SIGMA2_MIN)));
+
+  c_sigma2_floor_soft :
+  cover property (@(posedge clk) disable iff (!active) out_sigma2 && op_soft && (sigma2_round < 64'(SIGMA2_MIN)));
+
+  // The loads and IB of each diagonal as the array took them, per parity
+  // and 4-bit layer index
+  longint lam_taken[2][16];
+  longint ib_taken [2][16];
+  always_ff @(posedge clk) begin
+    if (diag_pop) begin
+      lam_taken[head_par][head_i] <= longint'(lam_rd_data[head_i*39+:39]);
+      ib_taken[head_par][head_i]  <= longint'(lam_rd_ib[head_i*17+:17]);
+    end
+  end
+
+  // A SOFT load is max(sigma2', rnd(IB_i, 6)) where the floor binds, else
+  // max(sigma2', rnd(lam_i, k))
+  wire [63:0] ib_load = rnd(ib_taken[load_par][load_layer], IB_SHIFT);
+  wire [63:0] lam_load = rnd(lam_taken[load_par][load_layer], load_shift);
+  wire [63:0] load_expected = max2(sigma2_expected, floor_binds ? ib_load : lam_load);
+
+  a_load_value :
+  assert property (@(posedge clk) disable iff (!active) out_load && op_soft |-> 64'(load_max) == load_expected)
+  else
+    $error("gsic_array: SOFT load %0d of layer %0d, not %0d", load_max, load_layer, load_expected);
+
+  c_load_from_ib :
+  cover property (@(posedge clk) disable iff (!active) out_load && op_soft && floor_binds &&
+                  (64'(load_max) > sigma2_expected));
 
   // gsic_soft holds the Gram's loads from the first diagonal to the last load
   logic loads_busy;
@@ -268,14 +307,18 @@ module gsic_array_checker #(
 
   // Lanes at or above the job's layers hold nothing used
   logic [MAX_LAYERS*39-1:0] lam_used;
+  logic [MAX_LAYERS*17-1:0] ib_used;
   always_comb begin
-    for (int j = 0; j < MAX_LAYERS; j++) lam_used[j*39+:39] = (j < int'(cfg_layers)) ? '1 : '0;
+    for (int j = 0; j < MAX_LAYERS; j++) begin
+      lam_used[j*39+:39] = (j < int'(cfg_layers)) ? '1 : '0;
+      ib_used[j*17+:17]  = (j < int'(cfg_layers)) ? '1 : '0;
+    end
   end
 
   a_lam_stable :
   assert property (@(posedge clk) disable iff (!active) op_soft && (loads_busy || diag_pop) |->
                    $stable(
-      lam_rd_data & lam_used
+      {lam_rd_data & lam_used, lam_rd_ib & ib_used}
   ))
   else $error("gsic_array: the loads of set %0d changed while the Gram used them", lam_rd_set);
 
@@ -361,6 +404,7 @@ bind gsic_array gsic_array_checker #(
     .gram_load    (gram_load),
     .lam_rd_set   (lam_rd_set),
     .lam_rd_data  (lam_rd_data),
+    .lam_rd_ib    (lam_rd_ib),
     .diag_pop     (diag_pop),
     .diag_held    (head_valid && (head_kind == OPK_GRAM_DIAG) && exp_idle && !lam_ok),
     .head_i       (head_i),
@@ -371,5 +415,7 @@ bind gsic_array gsic_array_checker #(
     .diag_len_reg (diag_len_reg),
     .out_sigma2   (out_sigma2),
     .out_load     (out_load),
+    .load_par     (n_par_reg[1]),
+    .load_layer   (n_i_reg[1]),
     .load_max     (u_add.load_max)
 );

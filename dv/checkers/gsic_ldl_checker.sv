@@ -158,10 +158,18 @@ module gsic_ldl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || flush) state != STATE_IDLE |-> loads_in_range);
 
   // G'[i][i] + lambda'_i <= 2^16 + SIGMA2_MIN, the floor raising a sigma2'
-  // that rounds below it, so the diagonal of A stays positive
+  // that rounds below it, so the diagonal of A stays positive. Where the
+  // floor binds in SOFT a load is rnd(IB, 6), up to SIGMA2_MIN / v_min, and
+  // G'[i][i] is at most 2^16.
+  localparam int DIAG_MAX = (1 << 16) + SIGMA2_MIN;
+  localparam int DIAG_MAX_IB = (1 << 16) + SIGMA2_MIN * int'(VC_ONE) / int'(VC_MIN);
+
+  wire load_from_ib = (diag_load > sigma2) && (sigma2 == GRAM_W'(SIGMA2_MIN));
+
   a_diag_sum :
   assert property (@(posedge clk) disable iff (!rst_n || flush) diag_valid |->
-                   !diag_gram[GRAM_W-1] && ({1'b0, diag_gram} + {1'b0, diag_load} <= (1 << 16) + SIGMA2_MIN));
+                   !diag_gram[GRAM_W-1] && (int'(diag_gram) + int'(diag_load) <=
+                                            (load_from_ib ? DIAG_MAX_IB : DIAG_MAX)));
 
 endmodule
 

@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 """Vectors for tb_array: jobs of PRBs with Gram and z ops interleaved at random.
 
-Expected G', z', sigma2' and the loads lambda' come from the reference
-model (gram_and_z, normalize and normalize_loads in gsic_model.numerics),
-and for SOFT jobs the loads lam of each PRB's vbar set (estimate_loads on
-the v of twelve sample REs), the xbar entries x6 and the fill words
-ztilde' from its SOFT path (soft_symbols, ztilde_factors, ztilde).
+Expected G', z' and sigma2' come from the reference model (gram_and_z and
+normalize in gsic_model.numerics), and so do the loads lam and estimates
+IB of each SOFT PRB's vbar set (estimate_loads on the v of twelve sample
+REs), the xbar entries x6 and the fill words ztilde' (soft_symbols,
+ztilde_factors, ztilde). The loads lambda' of a SOFT PRB follow the rule
+of the sigma2' floor, which soft_loads below writes out on its own.
 dv/units/array_16x4 calls main() with a reduced build size.
 Usage: gen.py BUILD_DIR
 """
@@ -17,8 +18,9 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from gsic_model.numerics import (GRAM_W, LAM_W, SIGMA2_MIN, estimate_loads, gram_and_z, layer_loads,  # noqa: E402
-                                 normalize, normalize_loads, rnd, sat, soft_symbols, ztilde, ztilde_factors)
+from gsic_model.numerics import (GRAM_W, IB_FRAC, LAM_W, SIGMA2_MIN, estimate_loads, gram_and_z,  # noqa: E402
+                                 layer_loads, normalize, normalize_loads, rnd, sat, soft_symbols, ztilde,
+                                 ztilde_factors)
 
 NUM_ANT = 64
 GROUP_RES = 16
@@ -36,11 +38,28 @@ def x6_word(x6):
     return ((int(x6[1]) & mask) << XBAR_W) | (int(x6[0]) & mask)
 
 
+def soft_loads(lam, ib, k, sigma2):
+    """sigma2' and lambda' of a SOFT PRB: sigma2' = max(SIGMA2_MIN, rnd(sigma2, k)),
+    and where the floor binds (rnd(sigma2, k) < SIGMA2_MIN) every load is
+    max(sigma2', rnd(SIGMA2_MIN IB_i, 10)), else max(sigma2', rnd(lam_i, k))."""
+    sigma2p = max(SIGMA2_MIN, rnd(int(sigma2), k))
+    if rnd(int(sigma2), k) < SIGMA2_MIN:
+        return sigma2p, [max(sigma2p, rnd(SIGMA2_MIN * int(value), IB_FRAC)) for value in ib]
+    return sigma2p, [max(sigma2p, rnd(int(value), k)) for value in lam]
+
+
 def make_priors(rng, n_re, qam, kind):
-    """Prior codes [n_re, sum of Qm] of one PRB, layers in order, bits b0 first."""
+    """Prior codes [n_re, sum of Qm] of one PRB, layers in order, bits b0 first.
+    A split PRB has no prior on its even layers and sure ones on the odd."""
     width = sum(2 * (code + 1) for code in qam)
     if kind == "zero":
         return np.zeros((n_re, width), dtype=np.int64)
+    if kind == "split":
+        edges = np.cumsum([0] + [2 * (code + 1) for code in qam])
+        codes = rng.choice([-128, -127, 127], size=(n_re, width)).astype(np.int64)
+        for layer in range(0, len(qam), 2):
+            codes[:, edges[layer]:edges[layer + 1]] = 0
+        return codes
     if kind == "sure":
         return rng.choice([-128, -127, 127], size=(n_re, width)).astype(np.int64)
     if kind == "mild":
@@ -150,10 +169,12 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
     """prbs: list of (h kind, n_re, big y) per PRB; lanes is the build's NUM_ANT.
 
     A SOFT job passes soft = (qam per layer, prior_exp, prior kind per PRB);
-    its order is the identity, its loads are the model's estimate from the
-    v of the PRB's first twelve REs (or loads[q] where given), the xbar
-    entries are the model's x6 and the fill words its ztilde'. Other jobs
-    expect x6 = 0, z' in the fill word and sigma2' in every load lane.
+    its order is the identity, its loads lam and estimates IB are the
+    model's from the v of the PRB's first twelve REs (or lam from loads[q]
+    where given), its lambda' those of soft_loads, the xbar entries are the
+    model's x6 and the fill words its ztilde'. Other jobs expect x6 = 0, z'
+    in the fill word and sigma2' in every load lane. Returns (k, lam, IB,
+    lambda') per PRB.
     """
     grams, zs, hs, ys, expect_g, expect_z, expect_s, lams = [], [], [], [], [], [], [], []
     exponents = []
@@ -167,6 +188,7 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
         g_raw, z_raw = gram_and_z(h, y)
         x6 = np.zeros((n_re, layers, 2), dtype=np.int64)
         lam = None
+        ib = None
         if soft:
             perm = list(range(layers))
             rows = max(n_re, SAMPLE_RES)
@@ -176,14 +198,21 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
             for layer, code in enumerate(qam):
                 x6_all, v[:, layer], _parts = soft_symbols(priors[:, edges[layer]:edges[layer + 1]], code, soft[1])
                 x6[:, layer] = x6_all[:n_re]
-            lam = estimate_loads(v[:SAMPLE_RES], sigma2)["lam"]
+            estimate = estimate_loads(v[:SAMPLE_RES], sigma2)
+            lam, ib = estimate["lam"], estimate["IB"]
             if loads is not None and loads[q] is not None:
                 lam = np.asarray(loads[q], dtype=np.int64)
             assert all(0 <= int(value) <= LAM_MAX for value in lam)
-            lams.append((q, [int(value) for value in lam]))
-        _m, k, gfull, sigma2p, zp = normalize(g_raw, z_raw, sigma2, lam, bool(soft))
-        exponents.append((int(k), lam))
-        lamp = normalize_loads(lam if soft else [sigma2] * layers, k, sigma2p)
+            lams.append((q, [int(value) for value in lam], [int(value) for value in ib]))
+        # The model's sigma2' of SIC and MMSE, which the floor now gives in
+        # every op
+        _m, k, gfull, sigma2p, zp = normalize(g_raw, z_raw, sigma2, lam)
+        if soft:
+            sigma2p, lamp = soft_loads(lam, ib, int(k), sigma2)
+        else:
+            lamp = normalize_loads([sigma2] * layers, k, sigma2p)
+        assert sigma2p == max(SIGMA2_MIN, rnd(int(sigma2), int(k)))
+        exponents.append((int(k), lam, ib, [int(value) for value in lamp]))
         factors = ztilde_factors(lamp, qam)
         if soft:
             zp = ztilde(zp, x6, qam, factors)
@@ -218,8 +247,9 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
             f.write("o " + " ".join(str(v) for v in item[1]) + "\n")
     for q, row, col, re, im in expect_g:
         f.write(f"g {q} {row} {col} {re} {im}\n")
-    for q, lam in lams:
+    for q, lam, ib in lams:
         f.write(f"a {q} " + " ".join(str(value) for value in lam) + "\n")
+        f.write(f"b {q} " + " ".join(str(value) for value in ib) + "\n")
     for q, s2, k, factors, lamp in expect_s:
         f.write(f"s {q} {s2} {k} " + " ".join(str(c) for c in factors + lamp) + "\n")
     for slot, pos, re, im, x6w in expect_z:
@@ -357,9 +387,11 @@ def floor_jobs(emit, lanes, max_layers):
     """Jobs at the sigma2' floor. Column 0 of each PRB sets its exponent, so
     one sigma2 per job gives rnd(sigma2, k) of 0, 1 and 15, which the floor
     raises to SIGMA2_MIN, and 16 and 17 from a rounding half up, which pass.
-    The SOFT job, whose sigma2' keeps its floor of one LSB, has loads below
-    and above SIGMA2_MIN. The jobs draw from a
-    generator of their own, so that the other jobs keep their vectors."""
+    The SOFT jobs put rnd(sigma2, k) at 15, 16 and 17 with IB of 1024 on
+    some layers and well above it on others, so that the loads of a PRB where
+    the floor binds differ from rnd(lam, k) and those where it just does not
+    differ from rnd(IB, 6). The jobs draw from a generator of their own, so
+    that the other jobs keep their vectors."""
     rng = np.random.default_rng(20261223)
     layers = min(4, max_layers)
     base = 10
@@ -372,14 +404,26 @@ def floor_jobs(emit, lanes, max_layers):
     for note, op, sigma2, exponents, rounded in plans:
         prbs = [(("exponent", k), 6, False) for k in exponents]
         got = emit(rng, lanes, layers, sigma2, prbs, True, note, op=op)
-        assert [k for k, _ in got] == exponents and [rnd(sigma2, k) for k in exponents] == rounded, note
+        assert [row[0] for row in got] == exponents and [rnd(sigma2, k) for k in exponents] == rounded, note
 
-    prbs = [(("exponent", base + 4), 6, False), (("exponent", base + 4), 5, False), (("exponent", base), 7, True)]
-    got = emit(rng, lanes, layers, below, prbs, True, "sigma2_floor_soft", op=OP_SOFT,
-               soft=([0, 1, 2, 3][:layers], 0, ["zero", "sure", "mild"]))
-    assert [k for k, _ in got] == [base + 4, base + 4, base]
-    shifted = [rnd(int(load), k) for k, lam in got for load in lam]
-    assert min(shifted) < SIGMA2_MIN < max(shifted), "sigma2_floor_soft: loads not on both sides of the floor"
+    qam = [0, 1, 2, 3][:layers]
+    soft_plans = [
+        ("sigma2_floor_soft_15", below, [base, base + 4, base], [15, 1, 15], ["split", "sure", "zero"]),
+        ("sigma2_floor_soft_16", 31 << (base - 1), [base, base + 1], [16, 8], ["split", "split"]),
+        ("sigma2_floor_soft_17", 33 << (base - 1), [base, base - 1], [17, 33], ["split", "sure"]),
+    ]
+    for note, sigma2, exponents, rounded, kinds in soft_plans:
+        prbs = [(("exponent", k), 7 - q, q == 2) for q, k in enumerate(exponents)]
+        got = emit(rng, lanes, layers, sigma2, prbs, True, note, op=OP_SOFT, soft=(qam, 0, kinds))
+        assert [row[0] for row in got] == exponents and [rnd(sigma2, k) for k in exponents] == rounded, note
+        for (k, lam, ib, lamp), kind in zip(got, kinds):
+            by_lam = [max(SIGMA2_MIN, rnd(int(value), k)) for value in lam]
+            by_ib = [max(SIGMA2_MIN, rnd(SIGMA2_MIN * int(value), IB_FRAC)) for value in ib]
+            assert lamp == (by_ib if rnd(sigma2, k) < SIGMA2_MIN else by_lam), note
+            if kind != "zero" and rnd(sigma2, k) in (15, 16):
+                assert by_lam != by_ib, f"{note}: the loads do not tell the two rules apart"
+            if layers > 1 and kind == "split":
+                assert min(ib) == 1 << IB_FRAC and max(ib) >= 32 << IB_FRAC, f"{note}: IB not spread"
 
 
 def main(num_ant=NUM_ANT, max_layers=16):

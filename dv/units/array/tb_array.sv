@@ -1,6 +1,6 @@
 // gsic_array with gsic_buf against the reference model's G', z', sigma2' and
 // loads lambda', and in SOFT jobs its ztilde' and x6, with xbar entries
-// offered with gaps and the loads of each PRB on a vbar set read port.
+// offered with gaps and the loads and IB of each PRB on a vbar set read port.
 
 module tb_array #(
     parameter int NUM_ANT = 64,
@@ -17,6 +17,7 @@ module tb_array #(
   localparam int ZF_W = 48;
   localparam int XB_W = 12;
   localparam int LAM_W = 39;
+  localparam int IB_W = 17;
   localparam int OP_SOFT = 2;
   // Head pop to z_re_done as in release 1.0.1, and to the write
   localparam longint DONE_LAT = 2;
@@ -118,6 +119,7 @@ module tb_array #(
 
   wire lam_rd_set;
   wire [MAX_LAYERS*LAM_W-1:0] lam_rd_data;
+  wire [MAX_LAYERS*IB_W-1:0] lam_rd_ib;
 
   logic zf_rd_en;
   logic [3:0] zf_rd_slot;
@@ -180,7 +182,8 @@ module tb_array #(
       .xb_ready     (xb_ready),
       .xb_data      (xb_data),
       .lam_rd_set   (lam_rd_set),
-      .lam_rd_data  (lam_rd_data)
+      .lam_rd_data  (lam_rd_data),
+      .lam_rd_ib    (lam_rd_ib)
   );
 
   // The Gram store, coefficient sets and stage scalars are not used here
@@ -317,6 +320,7 @@ module tb_array #(
   int exp_kfac[int][MAX_LAYERS];
   int exp_lamp[int][MAX_LAYERS];
   longint job_lam[int][MAX_LAYERS];
+  int job_ib[int][MAX_LAYERS];
 
   int fd;
   longint cycle = 0;
@@ -342,6 +346,11 @@ module tb_array #(
   int floor_edges[5] = '{0, 1, 15, 16, 17};
   int floor_bound = 0;
   bit floor_seen[int];
+  // SOFT PRBs at 15, 16 and 17, and loads that the floor raised from IB
+  int soft_floor_edges[3] = '{15, 16, 17};
+  bit soft_floor_seen[int];
+  int soft_floor_bound = 0;
+  int soft_ib_loads = 0;
 
   // Round half up by shift bits, an exact left shift for shift <= 0
   function automatic longint rnd(longint value, int shift);
@@ -409,6 +418,7 @@ module tb_array #(
     exp_kfac.delete();
     exp_lamp.delete();
     job_lam.delete();
+    job_ib.delete();
     code = $fscanf(fd, "%s", tag);
     if (code != 1) return 0;
     if (tag != "job") begin
@@ -470,6 +480,10 @@ module tb_array #(
           code = $fscanf(fd, "%d", prb);
           for (int m = 0; m < job_layers; m++) code = $fscanf(fd, "%d", job_lam[prb][m]);
         end
+        "b": begin
+          code = $fscanf(fd, "%d", prb);
+          for (int m = 0; m < job_layers; m++) code = $fscanf(fd, "%d", job_ib[prb][m]);
+        end
         "z": begin
           code = $fscanf(fd, "%d %d %d %d %d", z.slot, z.pos, z.re, z.im, z.x6);
           z_q.push_back(z);
@@ -505,21 +519,29 @@ module tb_array #(
   // register itself, or in odd jobs its copy a cycle later, as the array
   // must take either.
   logic [MAX_LAYERS*LAM_W-1:0] set_data[2];
+  logic [MAX_LAYERS*IB_W-1:0] set_ib[2];
   logic [MAX_LAYERS*LAM_W-1:0] port_late;
+  logic [MAX_LAYERS*IB_W-1:0] port_ib_late;
   bit port_lag = 0;
 
   always @(posedge clk) begin
     for (int s = 0; s < 2; s++) begin
       for (int j = 0; j < MAX_LAYERS; j++) begin
-        if (set_prb[s] >= 0 && job_lam.exists(set_prb[s]) && j < job_layers)
+        if (set_prb[s] >= 0 && job_lam.exists(set_prb[s]) && j < job_layers) begin
           set_data[s][j*LAM_W+:LAM_W] <= LAM_W'(job_lam[set_prb[s]][j]);
-        else set_data[s][j*LAM_W+:LAM_W] <= LAM_W'({$urandom, $urandom});
+          set_ib[s][j*IB_W+:IB_W] <= IB_W'(job_ib[set_prb[s]][j]);
+        end else begin
+          set_data[s][j*LAM_W+:LAM_W] <= LAM_W'({$urandom, $urandom});
+          set_ib[s][j*IB_W+:IB_W] <= IB_W'($urandom);
+        end
       end
     end
     port_late <= set_data[lam_rd_set];
+    port_ib_late <= set_ib[lam_rd_set];
   end
 
   assign lam_rd_data = port_lag ? port_late : set_data[lam_rd_set];
+  assign lam_rd_ib   = port_lag ? port_ib_late : set_ib[lam_rd_set];
 
   // H bank load of one PRB through the gsic_rd write port
   task automatic load_bank(int prb);
@@ -706,7 +728,9 @@ module tb_array #(
       // lambda' of every lane, the cycle after the PRB's gram_done
       if (load_check_prb >= 0) begin
         int q;
+        bit soft_binds;
         q = load_check_prb;
+        soft_binds = (job_op == OP_SOFT) && (rnd(job_sigma2, exp_k[q]) < longint'(SIGMA2_MIN));
         for (int j = 0; j < MAX_LAYERS; j++) begin
           int want;
           want = (j < job_layers) ? exp_lamp[q][j] : exp_s2[q];
@@ -714,6 +738,7 @@ module tb_array #(
             fail($sformatf(
                  "PRB %0d lambda'_%0d %0d, expected %0d", q, j, gram_load[j*GRAM_W+:GRAM_W], want));
           if (j < job_layers && want > exp_s2[q]) soft_loads_raised++;
+          if (j < job_layers && want > SIGMA2_MIN && soft_binds) soft_ib_loads++;
         end
         loads_checked++;
         load_check_prb = -1;
@@ -762,6 +787,10 @@ module tb_array #(
             automatic longint rounded = rnd(job_sigma2, exp_k[g.prb]);
             if (rounded < longint'(SIGMA2_MIN)) floor_bound++;
             floor_seen[int'(rounded)] = 1'b1;
+            if (job_op == OP_SOFT) begin
+              soft_floor_seen[int'(rounded)] = 1'b1;
+              if (rounded < longint'(SIGMA2_MIN)) soft_floor_bound++;
+            end
           end
           if (u_array.gram_shift_reg[g.prb%2] != 6'(exp_k[g.prb] + 15))
             fail($sformatf(
@@ -1050,6 +1079,12 @@ module tb_array #(
     if (!floor_seen.exists(floor_edges[n]))
       fail($sformatf("no PRB with rnd(sigma2, k) = %0d", floor_edges[n]));
     $display("tb_array: sigma2' floored on %0d PRBs", floor_bound);
+    foreach (soft_floor_edges[n])
+    if (!soft_floor_seen.exists(soft_floor_edges[n]))
+      fail($sformatf("no SOFT PRB with rnd(sigma2, k) = %0d", soft_floor_edges[n]));
+    if (soft_ib_loads == 0) fail("no SOFT load raised from IB where the floor binds");
+    $display("tb_array: floor bound on %0d SOFT PRBs, %0d of their loads above sigma2'",
+             soft_floor_bound, soft_ib_loads);
     $display("PASS %s", NAME);
     $finish;
   end

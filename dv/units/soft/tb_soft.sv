@@ -58,6 +58,7 @@ module tb_soft #(
   logic vbar_release_set = 1'b0;
   logic lam_rd_set = 1'b0;
   wire [MAX_LAYERS*LAM_W-1:0] lam_rd_data;
+  wire [MAX_LAYERS*IB_W-1:0] lam_rd_ib;
   logic ib_rd_set = 1'b0;
   wire [MAX_LAYERS*IB_W-1:0] ib_rd_data;
   wire xb_valid;
@@ -128,6 +129,7 @@ module tb_soft #(
       .vbar_release_set(vbar_release_set),
       .lam_rd_set      (lam_rd_set),
       .lam_rd_data     (lam_rd_data),
+      .lam_rd_ib       (lam_rd_ib),
       .ib_rd_set       (ib_rd_set),
       .ib_rd_data      (ib_rd_data),
       .xb_valid        (xb_valid),
@@ -413,11 +415,13 @@ module tb_soft #(
     return est_next - first >= ((count == 0 || count > total) ? total : count);
   endfunction
 
-  // The loads of a full set against the model, through the read ports
+  // The loads of a full set against the model, through the read ports. The
+  // load port carries IB beside lam.
   task automatic check_loads(input logic set, input logic lam_port);
     int prb = vbar_owner[set];
     int index = prb_index(prb);
     for (int k = 0; k < layers; k++) begin
+      logic [IB_W-1:0] ib = lam_port ? lam_rd_ib[k*IB_W+:IB_W] : ib_rd_data[k*IB_W+:IB_W];
       if (lam_port) begin
         if (lam_rd_data[k*LAM_W+:LAM_W] != LAM_W'(prb_lam[index*FILE_LAYERS+k]))
           fail($sformatf(
@@ -432,17 +436,17 @@ module tb_soft #(
           fail($sformatf(
                "job %0d PRB %0d: lam of layer %0d is not sigma2 with zero priors", cur_job, prb, k
                ));
-      end else begin
-        if (ib_rd_data[k*IB_W+:IB_W] != IB_W'(prb_ib[index*FILE_LAYERS+k]))
-          fail($sformatf(
-               "job %0d PRB %0d: IB of layer %0d is %0d, model %0d",
-               cur_job,
-               prb,
-               k,
-               ib_rd_data[k*IB_W+:IB_W],
-               prb_ib[index*FILE_LAYERS+k]
-               ));
       end
+      if (ib != IB_W'(prb_ib[index*FILE_LAYERS+k]))
+        fail($sformatf(
+             "job %0d PRB %0d: IB of layer %0d is %0d on the %s port, model %0d",
+             cur_job,
+             prb,
+             k,
+             ib,
+             lam_port ? "load" : "IB",
+             prb_ib[index*FILE_LAYERS+k]
+             ));
     end
     load_checks++;
   endtask
