@@ -240,18 +240,16 @@ result leaves the array. At 16 or 32 antennas the unused lanes are held at
 zero.
 
 The same exponent turns sigma2 into sigma2' (gram_sigma2), which the
-inverse engine adds to the diagonal and uses as its pivot clamp. In SIC
-and MMSE the array holds sigma2' at SIGMA2_MIN = 16 LSBs or above, the sigma2' floor of the
-numerics specification (section Array and block exponent). A strong
-channel at an ordinary noise level would otherwise leave sigma2' at one or
-two LSBs. The rounding of the engine's updates can then take the pivot of
-the later of two users in one direction below sigma2', the clamp sets it
-there, and the error cascades through the later layers of the PRB. The
-floor is a compare and a select on the normalizer's output, against
-SIGMA2_MIN_SOFT = 1 in op SOFT, whose SINR and weights take each load's
-ratio to sigma2' from the estimate (numerics specification, section Block
-exponent and ztilde). It costs no
-cycle.
+inverse engine adds to the diagonal and uses as its pivot clamp. In every
+op the array holds sigma2' at SIGMA2_MIN = 16 LSBs or above, the sigma2'
+floor of the numerics specification (section Array and block exponent). A
+strong channel at an ordinary noise level would otherwise leave sigma2' at
+one or two LSBs. The rounding of the engine's updates can then take the
+pivot of the later of two users in one direction below sigma2', the clamp
+sets it there, and the error cascades through the later layers of the PRB.
+The floor is a compare and a select on the normalizer's output and costs
+no cycle. In op SOFT the loads follow the floor where it binds (section
+Second pass with soft-symbol cancellation, subsection gsic_array).
 
 The op handshake
 ~~~~~~~~~~~~~~~~
@@ -1779,10 +1777,10 @@ which ``make unit-soft`` checks on every zero-prior job. The set is full
 once all L loads are written, and vbar_full pulses with the set's index.
 Load answers never wait, so a load request needs no room.
 
-gsic_array reads lam of a set through lam_rd_set and lam_rd_data, and
-gsic_order reads IB through ib_rd_set and ib_rd_data. Both read ports are
-a plain select of the set's flops, valid in the same cycle. gsic_sched
-pulses vbar_release with the set's index at the inverse engine's done of
+gsic_array reads lam and IB of a set through lam_rd_set, lam_rd_data and
+lam_rd_ib, and gsic_order reads IB through ib_rd_set and ib_rd_data. Both
+read ports are a plain select of the set's flops, valid in the same cycle.
+gsic_sched pulses vbar_release with the set's index at the inverse engine's done of
 the PRB that owns it, after the placement pass has written the PRB's
 coefficient set and w set. In that cycle we copy the set's vc into the vc
 copy of the coefficient set with the same index (2 x 16 x 11 = 352 flop
@@ -1937,9 +1935,10 @@ table, and neither are the copy's 14 multipliers of 8 x 8 bits.
      - 1, 1
      - from gsic_sched, pulse at the inverse's done of the PRB that owns
        the set (vc is copied and the set is free)
-   * - lam_rd_set, lam_rd_data
-     - 1, 16 x 38
-     - lam of a set to gsic_array, layer j at [38 j +: 38]
+   * - lam_rd_set, lam_rd_data, lam_rd_ib
+     - 1, 16 x 39, 16 x 17
+     - lam and IB of a set to gsic_array, layer j at [39 j +: 39] and
+       [17 j +: 17]
    * - ib_rd_set, ib_rd_data
      - 1, 16 x 17
      - IB of a set to gsic_order, layer j at [17 j +: 17]
@@ -1992,18 +1991,49 @@ lambda' and k + 17 for z', now reaches 40 of the 63 it can hold. Its
 held diagonals through the normalizer, the imaginary half has nothing to
 do. We feed it lam_i of the same layer with the same shift, and it returns
 rnd(lam_i, k) beside G'[i][i]. The Gram write of a diagonal forces its
-imaginary part to zero, and gsic_array_add stores
-lambda'_i = max(sigma2', rnd(lam_i, k)) in the lane of layer i. The loads
-therefore cost no normalizer pass and no cycle in any op. When sigma2'
-leaves the normalizer, one cycle before the first load, every lane is set
-to sigma2', so lanes at or above the job's layers hold sigma2' too, and in
-SIC and MMSE every lane of gram_load equals gram_sigma2. gram_load changes
-only in the flush of the next Gram, like gram_sigma2, and both are held
-from gram_done until the next Gram starts, which is after inv_done.
-lambda' is at most 2^16 because lam_i is at most m.
+imaginary part to zero, and gsic_array_add stores lambda'_i in the lane of
+layer i by the rule below. The loads therefore cost no normalizer pass and
+no cycle in any op.
 
-The array reads the loads through gsic_soft's read port, lam_rd_set and
-lam_rd_data. lam_rd_set names the oldest Gram whose first diagonal has been
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - PRB
+     - lambda'_i
+   * - SIC and MMSE
+     - sigma2'
+   * - SOFT, rnd(sigma2, k) >= SIGMA2_MIN
+     - max(sigma2', rnd(lam_i, k))
+   * - SOFT, rnd(sigma2, k) < SIGMA2_MIN (the floor binds)
+     - max(sigma2', rnd(IB_i, 6))
+
+Where the floor binds, sigma2' is SIGMA2_MIN = 2^4 and rnd(IB_i, 6) is
+rnd(SIGMA2_MIN IB_i, 10), so the PRB is loaded as if its noise variance
+were SIGMA2_MIN at the block exponent and each load that noise over
+vbar_i. lambda'_i / sigma2' then stays within 1/32 of IB_i / 1024, which
+the SINR and the weights of gsic_order take for it. The exponent still
+comes from the raw lam_i.
+
+IB_i comes from the same set as lam_i on lam_rd_ib, through a 16-way
+select like that of lam_i, into a register (ib_sel_reg) that holds IB_i in
+the cycle its load enters the normalizer. gsic_array_add rounds it to 11
+bits and takes the maximum with SIGMA2_MIN in two registered stages, which
+meet rnd(lam_i, k) at the normalizer's output. The flag that the floor
+binds (sigma2_low, op SOFT only) is registered with sigma2', one cycle
+before the first load, and the load register then takes one of the two
+values through a 2-input select. IB is at most 2^16 + 1, so a load from
+IB is at most 1,024.
+
+When sigma2' leaves the normalizer, every lane is set to sigma2', so lanes
+at or above the job's layers hold sigma2' too, and in SIC and MMSE every
+lane of gram_load equals gram_sigma2. gram_load changes only in the flush
+of the next Gram, like gram_sigma2, and both are held from gram_done until
+the next Gram starts, which is after inv_done. lambda' is at most 2^16
+because lam_i is at most m.
+
+The array reads the loads and IB through gsic_soft's read port,
+lam_rd_set, lam_rd_data and lam_rd_ib. lam_rd_set names the oldest Gram whose first diagonal has been
 issued and whose loads have not yet been flushed. gsic_sched starts one
 Gram at a time, so in the block this is simply the parity of the Gram in
 flight, set when its first diagonal op is taken. The unit test issues
@@ -2030,6 +2060,10 @@ to the last load, which it does because the set stays full until inv_done.
    * - lam_rd_data
      - MAX_LAYERS x LAM_W
      - lam_j of that set, layer j at [j LAM_W +: LAM_W], used in SOFT only
+   * - lam_rd_ib
+     - MAX_LAYERS x IB_W
+     - IB_j of that set, layer j at [j IB_W +: IB_W], used in SOFT where
+       the floor binds
    * - gram_load
      - MAX_LAYERS x GRAM_W
      - lambda'_j for gsic_ldl and gsic_order, beside gram_sigma2 (output)
@@ -2073,34 +2107,44 @@ cycles earlier still, would also break the 4-RE groups of nsym 3, 7 and
 slot whose write is still in the add stages.
 
 The new flop stores are the loads (16 x 18 = 288 bits), the extra factors
-(480 bits), the selected load (38 bits) and the diagonal sum and maximum
-(2 x 41 bits). No multiplier is added: the loads use the normalizer's idle
-half and the factors the existing CSD multiplier.
+(480 bits), the selected load (39 bits), the selected IB and its two
+stages (17 + 11 + 18 bits) with the flag that the floor binds, and the
+diagonal sum and maximum (2 x 41 bits). No multiplier is added: the loads
+use the normalizer's idle half and the factors the existing CSD
+multiplier.
 
 ``make unit-array`` and ``make unit-array_16x4`` take every expected
 value from the model (normalize with the loads, normalize_loads,
-ztilde_factors and ztilde). The loads of a SOFT PRB are the model's
-estimate_loads over the v of twelve of its REs, so all-zero priors give
-lam = sigma2 and sure priors the largest load, and two directed jobs set
-the loads themselves: soft_exponent_23 reaches k = 23 with full-scale
-channels and the largest load LAM_W holds, and soft_loads_spread puts
-loads 2^26 apart at a small sigma2. The testbench offers each PRB's loads
-on its set only between the Gram of the PRB two before and the PRB's own
-gram_done, with junk outside that window and in the unused lanes, and in
-every other job it answers the read port a cycle late.
-soft_l1_back_to_back makes a diagonal wait for its set. Four directed jobs
-put rnd(sigma2, k) at 0, 1 and 15, where the sigma2' floor binds, and at
-16 and 17, and the last of them, in SOFT, has loads on both sides of the
-floor. Every load lane is compared the cycle after gram_done, and K_j of
-every layer when the factors of a PRB are complete. The bound checker adds
-the diagonal order, the set read at each diagonal pop and flush, the range
-of k, sigma2' against max(SIGMA2_MIN, rnd(sigma2, k)), steady loads in
-SOFT, real diagonals, and loads in [sigma2', 2^16] that equal sigma2'
-outside SOFT. To confirm that SIC and MMSE did not change, we also ran the
-release 1.1 array beside the new one on every SIC and MMSE job of both
-unit testbenches, compared all outputs cycle by cycle and found no
-difference (14,864 and 9,584 cycles). That comparison is not kept in the
-tree.
+ztilde_factors and ztilde), except lambda' of a SOFT PRB, which the
+generator forms by the rule above on its own (soft_loads), independent of
+the model. The loads and IB of a SOFT PRB are the model's estimate_loads
+over the v of twelve of its REs, so all-zero priors give lam = sigma2 and
+IB = 1024 and sure priors the largest load, and two directed jobs set the
+loads themselves: soft_exponent_23 reaches k = 23 with full-scale channels
+and the largest load LAM_W holds, and soft_loads_spread puts loads 2^26
+apart at a small sigma2, where the floor binds and lambda' comes from IB.
+The testbench offers each PRB's loads and IB on its set only between the
+Gram of the PRB two before and the PRB's own gram_done, with junk outside
+that window and in the unused lanes, and in every other job it answers the
+read port a cycle late. soft_l1_back_to_back makes a diagonal wait for its
+set. Three directed jobs put rnd(sigma2, k) at 0, 1 and 15, where the
+sigma2' floor binds, and at 16 and 17 in SIC and MMSE. Three more put it
+at 15, 16 and 17 in SOFT (sigma2_floor_soft_15, _16 and _17), with PRBs
+whose even layers have no prior (IB = 1024) and whose odd layers have sure
+ones (IB of 64 times that), so that the rule where the floor binds and the
+rule where it just does not give different loads. Every load lane is
+compared the cycle after gram_done, and K_j of every layer when the
+factors of a PRB are complete. The bound checker adds the diagonal order,
+the set read at each diagonal pop and flush, the range of k, sigma2'
+against max(SIGMA2_MIN, rnd(sigma2, k)), each SOFT load against the rule
+from the lam_i and IB_i that the array took at the diagonal's pop,
+steady loads and IB in SOFT, real diagonals, and loads in [sigma2', 2^16]
+that equal sigma2' outside SOFT. It covers a SOFT PRB where the floor
+binds and a load raised from IB there. To confirm that SIC and MMSE did
+not change, we also ran the release 1.1 array beside the new one on every
+SIC and MMSE job of both unit testbenches, compared all outputs cycle by
+cycle and found no difference (14,864 and 9,584 cycles). That comparison
+is not kept in the tree.
 
 gsic_buf
 ~~~~~~~~
@@ -2241,9 +2285,10 @@ back half a zero bit with each stage, set when E or Es is zero, and that
 row is skipped as well. No SOFT PRB of the engine testbench gives a zero E
 or Es, and none is expected, because SOFT runs the MMSE order without
 downdates. p_kk is then at least 1/A[k][k], and A[k][k] is at most
-2\ :sup:`16` + 1 LSBs (about 1.0) for any Gram store that the array can
-write, so E and Es come out at about two LSBs or more. Only a SIC downdate,
-of two identical channels for example, leaves Q[k][k] at zero. The
+2\ :sup:`16` + 1,024 LSBs (about 1.02) for any Gram store and loads that
+the array can write (1,024 is the largest load from IB where the floor
+binds), so E and Es come out at about two LSBs or more. Only a SIC
+downdate, of two identical channels for example, leaves Q[k][k] at zero. The
 testbench reaches the SOFT rows by answering the E or the Es command with
 zero. The RELEASE command, and so inv_done, waits for the last row.
 
