@@ -44,7 +44,8 @@ def quantized_pass(h, y, sigma2, qam, llr, v_min):
     """The pass on the stored words of the block: Q1.15 inputs, the block
     exponent from the largest diagonal of G + diag(lambda), G' in (18, 16)
     saturated, z' in (18, 14), sigma2' and lambda' in G's units with
-    lambda' >= sigma2' >= SIGMA2_MIN_SOFT; the rest in double precision."""
+    lambda' >= sigma2' >= SIGMA2_MIN, and where the floor binds lambda' =
+    SIGMA2_MIN / vbar; the rest in double precision."""
     hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
     xbar, v = floatref.layer_moments(llr, qam)
     vbar = floatref.prb_variance(v, v_min)
@@ -59,8 +60,11 @@ def quantized_pass(h, y, sigma2, qam, llr, v_min):
     g = (gp[..., 0] + 1j * gp[..., 1]).astype(complex)
     g = np.triu(g, 1) + np.triu(g, 1).conj().T + np.diag(g.diagonal().real)
     zp = numerics.sat(numerics.rnd_arr(z_raw, k + 2), numerics.Z_W)
-    sigma2p = max(numerics.SIGMA2_MIN_SOFT, numerics.rnd(code, k))
-    loads_p = np.maximum(sigma2p, np.floor(loads * 2.0 ** -k + 0.5))
+    sigma2p = max(numerics.SIGMA2_MIN, numerics.rnd(code, k))
+    if numerics.floor_binds(code, k):
+        loads_p = np.maximum(sigma2p, np.floor(numerics.SIGMA2_MIN / vbar + 0.5))
+    else:
+        loads_p = np.maximum(sigma2p, np.floor(loads * 2.0 ** -k + 0.5))
     out = floatref.pic_filter(g * 2.0 ** -16, (zp[..., 0] + 1j * zp[..., 1]) * 2.0 ** -14,
                               sigma2p * 2.0 ** -16, loads_p * 2.0 ** -16, xbar, v, vbar, qam)
     out["k"] = k

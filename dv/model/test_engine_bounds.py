@@ -12,7 +12,7 @@ import pytest  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from gsic_model import floatref, numerics as nm  # noqa: E402
+from gsic_model import floatref, numerics as nm, priors  # noqa: E402
 from gsic_model.cases import qpsk_samples  # noqa: E402
 
 T_CAP = (1 << 63) - 1
@@ -373,8 +373,9 @@ def test_pair_without_cascade():
     """Fed sigma2' = 1 directly, below the floor, the engine takes the
     layer exponents to 12 or more without any bound acting. The array's
     sigma2' of SIGMA2_MIN then gives every layer outside the pair the
-    transmitted signs in SIC. Op SOFT keeps sigma2' at one LSB, so its
-    engine is the one fed sigma2' = 1."""
+    transmitted signs in SIC. Op SOFT takes the same floor, and all-zero
+    priors load every layer with that sigma2', so its engine is the one of
+    SIC and MMSE."""
     layers = 12
     h = pair_channel(39, layers)
     bounded = engine(codes(h), 1, sigma2p=1)
@@ -402,10 +403,11 @@ def test_pair_without_cascade():
     assert np.all(llr != 0) and np.all((llr < 0) == (bits[:, others] == 1))
 
     tr = run(h, 1, "SOFT")
-    check_engine(tr, bounded)
+    assert tr["floor_binds"] and np.all(tr["lamp"] == SIGMA2_MIN)
+    check_engine(tr, floored)
     assert [(st["Qc"], st["E"], st["Es"]) for st in tr["stages"]] == \
-        [(st["Qc"], st["E"], st["E"]) for st in identity_stages(bounded)]
-    assert check_weights(tr, bounded)
+        [(st["Qc"], st["E"], st["E"]) for st in identity_stages(floored)]
+    assert check_weights(tr, floored)
 
 
 # Pairs in one direction with the strong channel near full scale, at a
@@ -515,3 +517,43 @@ def test_pairs_keep_independent_layers(monkeypatch, layers, pairs, strong_rms, n
     such draws as ones that cascade at sigma2' of one LSB, which most draws
     of one pair do not."""
     check_floor(monkeypatch, *pair_set_draw(layers, pairs, strong_rms, number))
+
+
+def check_soft_floor(h, y, bits, sigma2, paired, perfect):
+    """Op SOFT with all-zero or perfect priors where the floor binds: sigma2'
+    at SIGMA2_MIN with the loads following it, no pivot clamped far below
+    its exact value, every pivot of the pairs at half its exact value or
+    more, and every layer outside the pairs with the LLR signs of
+    floatref.pic_pass at the descriptor's sigma2, which are the transmitted
+    ones."""
+    layers = h.shape[1]
+    codes = 127 * (1 - 2 * bits.reshape(12, 2 * layers)) if perfect else np.zeros((12, 2 * layers), dtype=np.int64)
+    llr, tr = nm.detect_prb(h, y, sigma2, "SOFT", [0] * layers, trace=True, priors=codes)
+    assert nm.rnd(sigma2, tr["k"]) < SIGMA2_MIN and tr["sigma2p"] == SIGMA2_MIN
+    assert np.all(tr["lamp"] == [max(SIGMA2_MIN, rnd(int(ib), 6)) for ib in tr["IB"]])
+    a = tr["A"][..., 0] + 1j * tr["A"][..., 1]
+    exact = floatref.ldl(a)[1]
+    assert not far_clamped(tr) and all(tr["d"][j] >= exact[j] / 2 for j in paired)
+
+    independent = [layer for layer in range(layers) if layer not in paired]
+    ref = floatref.pic_pass((h[..., 0] + 1j * h[..., 1]) / 32768.0, (y[..., 0] + 1j * y[..., 1]) / 32768.0,
+                            sigma2 * 2.0 ** -30, [0] * layers, priors.dequantize(codes))
+    model = np.sign(np.asarray(llr)).reshape(12, layers, 2)[:, independent]
+    double = np.sign(ref["llr"]).reshape(12, layers, 2)[:, independent]
+    assert np.all(double == 1 - 2 * bits[:, independent])
+    assert np.array_equal(model, double)
+    return tr
+
+
+@pytest.mark.parametrize("perfect", [False, True])
+def test_soft_pair_example_keeps_independent_layers(perfect):
+    """The example pair in op SOFT. rnd(sigma2, k) is one LSB there, where
+    the floor of one LSB that op SOFT once kept cascades from layer 4 on."""
+    tr = check_soft_floor(*pair_example(), perfect)
+    assert nm.rnd(1 << 18, tr["k"]) == 1
+
+
+@pytest.mark.parametrize("perfect", [False, True])
+@pytest.mark.parametrize("layers, pairs, strong_rms, number", PAIR_SETS)
+def test_soft_pairs_keep_independent_layers(layers, pairs, strong_rms, number, perfect):
+    check_soft_floor(*pair_set_draw(layers, pairs, strong_rms, number), perfect)

@@ -123,22 +123,52 @@ def test_array_and_exponent():
 
 def test_sigma2_floor():
     """sigma2' = max(SIGMA2_MIN, rnd(sigma2, k)) with SIGMA2_MIN = 16 in the
-    model and in rtl/gsic_defs.vh, on both sides of the floor. The floor
-    leaves k alone. Op SOFT keeps SIGMA2_MIN_SOFT = 1."""
+    model and in rtl/gsic_defs.vh, on both sides of the floor and in every
+    op. The floor leaves k alone, and op SOFT with all-zero priors loads
+    every layer with sigma2' on either side of it."""
     assert nm.SIGMA2_MIN == localparams()["SIGMA2_MIN"] == 16
-    assert nm.SIGMA2_MIN_SOFT == localparams()["SIGMA2_MIN_SOFT"] == 1
     h, y, _, qam, _ = random_prb(12, layers=5)
     hq, yq = accuracy.to_codes(h), accuracy.to_codes(y)
     seen = set()
     for code in (1, 1 << 14, 1 << 17, (1 << 17) + (1 << 16), 1 << 18, 1 << 20, 1 << 24):
-        _, tr = nm.detect_prb(hq, yq, code, "SIC", qam, trace=True)
-        m = max(int(tr["G_raw"][i, i, 0]) for i in range(5)) + code
-        assert tr["k"] == m.bit_length() - 16
-        shifted = nm.rnd(code, tr["k"])
-        assert tr["sigma2p"] == max(16, shifted)
-        assert np.all(tr["A"][range(5), range(5), 0] == tr["G"][range(5), range(5), 0] + tr["sigma2p"])
-        seen.add((shifted < 16, shifted == 16))
+        for op in ("SIC", "MMSE", "SOFT"):
+            soft = dict(priors=np.zeros((12, sum(TABLES[q].qm for q in qam)), dtype=np.int64)) if op == "SOFT" else {}
+            _, tr = nm.detect_prb(hq, yq[:12], code, op, qam, trace=True, **soft)
+            m = max(int(tr["G_raw"][i, i, 0]) for i in range(5)) + code
+            assert tr["k"] == m.bit_length() - 16
+            shifted = nm.rnd(code, tr["k"])
+            assert tr["sigma2p"] == max(16, shifted) and tr["floor_binds"] == (shifted < 16)
+            assert np.all(tr["A"][range(5), range(5), 0] == tr["G"][range(5), range(5), 0] + tr["sigma2p"])
+            seen.add((shifted < 16, shifted == 16))
     assert seen == {(True, False), (False, True), (False, False)}
+
+
+def test_sic_and_mmse_keep_their_loads(monkeypatch):
+    """SIC and MMSE load every layer with sigma2' on both sides of the
+    floor, and their bytes and traces are those of the loads max(sigma2',
+    rnd(lam_i, k)) without the SOFT rule where the floor binds."""
+    rng = np.random.default_rng(140)
+    runs = []
+    for number in range(12):
+        layers = (3, 8, 16)[number % 3]
+        h, y, _, qam, _ = random_prb(140 + number, layers=layers, n_re=12)
+        hq, yq = accuracy.to_codes(h), accuracy.to_codes(y)
+        for code in (int(rng.integers(1, 1 << 14)), int(rng.integers(1 << 18, 1 << 24))):
+            for op in ("SIC", "MMSE"):
+                llr, tr = nm.detect_prb(hq, yq, code, op, qam, trace=True)
+                assert np.all(tr["lamp"] == tr["sigma2p"])
+                runs.append(((hq, yq, code, op, qam), llr, tr))
+    assert {tr["floor_binds"] for _, _, tr in runs} == {True, False}
+
+    def loads(lam, k, sigma2p, ib=None, binds=False):
+        return np.maximum(sigma2p, nm.rnd_arr(np.asarray(lam, dtype=np.int64), k))
+
+    monkeypatch.setattr(nm, "normalize_loads", loads)
+    for args, llr, tr in runs:
+        plain_llr, plain = nm.detect_prb(*args, trace=True)
+        assert np.array_equal(llr, plain_llr)
+        for name in ("k", "sigma2p", "lamp", "A", "d", "L", "W", "P", "S", "est"):
+            assert np.array_equal(tr[name], plain[name]), name
 
 
 def test_block_exponent_example():

@@ -52,7 +52,7 @@ def run_soft(hq, yq, code, qam, codes, prior_exp=0, count=None):
     return nm.detect_prb(hq, yq, code, "SOFT", qam, trace=True, priors=codes, prior_exp=prior_exp)
 
 
-def pic_double(hq, yq, code, qam, tr, grid=False):
+def pic_double(hq, yq, code, qam, tr, grid=False, noise=None):
     """MMSE-PIC in double precision on the model's own integer inputs, its soft
     symbols x6 and v and its estimate vc: lambda_j = sigma2 1536 / vc_j,
     Q = (G + diag(lambda))^-1, xhat_k = [(Q ztilde)_k - (1 - mu_k) xbar_k] / mu_k
@@ -60,10 +60,17 @@ def pic_double(hq, yq, code, qam, tr, grid=False):
     w_kj = |lambda_j q_kj|^2 / (sigma2 q_kk mu_k) and per group of the call
     D_k = 1 - sum over j != k of w_kj (vbar_j - vbar^g_j). X is on the grid
     in units of its LSB (2^-5). grid adds the grid value of xbar to z instead
-    of the unit-energy one (the fault of design review DR-12)."""
+    of the unit-energy one (the fault of design review DR-12). Where the
+    sigma2' floor binds, the fixed pass detects the PRB at the noise variance
+    SIGMA2_MIN 2^k in the units of the descriptor's sigma2, with loads of
+    that variance over vbar_j, and this model takes that sigma2 in place of
+    the descriptor's, so that both run the same algorithm. noise, where
+    given, is the sigma2 code to run at instead."""
     h = cplx(np.asarray(hq)) / 32768.0
     y = cplx(np.asarray(yq)[:tr["v"].shape[0]]) / 32768.0
-    sigma2 = code * 2.0 ** -30
+    if noise is None:
+        noise = nm.SIGMA2_MIN * 2.0 ** tr["k"] if tr["floor_binds"] else code
+    sigma2 = noise * 2.0 ** -30
     layers = len(qam)
     vbar = tr["vc"] / float(nm.VC_ONE)
     lam = sigma2 / vbar
@@ -311,9 +318,11 @@ def test_ib_and_lam_over_every_vc():
 
 
 def test_loads_set_the_exponent_and_the_engine_diagonal():
-    """m = max G[i][i] + lam_i, lambda'_i = max(sigma2', rnd(lam_i, k)), the
+    """m = max G[i][i] + lam_i, lambda'_i = max(sigma2', rnd(lam_i, k)), or
+    max(sigma2', rnd(IB_i, 6)) where rnd(sigma2, k) is below SIGMA2_MIN, the
     engine's diagonal G' + lambda' and K_j from lambda'_j."""
     rng = np.random.default_rng(90)
+    floored = 0
     for number in range(12):
         layers = (1, 4, 16)[number % 3]
         qam = [int(q) for q in rng.integers(0, 4, layers)]
@@ -325,11 +334,17 @@ def test_loads_set_the_exponent_and_the_engine_diagonal():
         m = int(max(diag + tr["lam"]))
         assert (tr["m"], tr["k"]) == (m, m.bit_length() - 16)
         k = tr["k"]
-        assert tr["sigma2p"] == max(nm.SIGMA2_MIN_SOFT, nm.rnd(code, k))
-        assert list(tr["lamp"]) == [max(tr["sigma2p"], nm.rnd(int(lam), k)) for lam in tr["lam"]]
+        binds = nm.rnd(code, k) < 16
+        floored += binds
+        assert tr["sigma2p"] == max(16, nm.rnd(code, k)) and tr["floor_binds"] == binds
+        if binds:
+            assert list(tr["lamp"]) == [max(16, nm.rnd(int(ib), 6)) for ib in tr["IB"]]
+        else:
+            assert list(tr["lamp"]) == [max(tr["sigma2p"], nm.rnd(int(lam), k)) for lam in tr["lam"]]
         assert np.array_equal(tr["A"][np.arange(layers), np.arange(layers), 0], tr["G"][np.arange(layers), np.arange(layers), 0] + tr["lamp"])
         assert list(tr["K"]) == [nm.rnd(int(tr["lamp"][j]) * nm.ISQRT_N[qam[j]], 12) for j in range(layers)]
         assert tr["lamp"].max() <= 1 << 16 and -15 <= k <= 23
+    assert 0 < floored < 12
 
 
 # Soft symbols
@@ -880,9 +895,9 @@ def variance_priors(rng, layers, qam):
 def test_weights_within_their_own_bound():
     """Each weight is rounded relative to itself, never to the row's largest,
     so small weights keep their relative precision, with column factors
-    from v_min to 1."""
+    from v_min to 1, on PRBs on both sides of the sigma2' floor."""
     rng = np.random.default_rng(320)
-    rows = 0
+    rows = floored = 0
     worst = 0.0
     small = []
     for hq, code, qam in channel_set(rng, 240):
@@ -905,7 +920,8 @@ def test_weights_within_their_own_bound():
             small.extend(exact[large & (exact < 0.05 * exact.max())])
             assert tr["wm"][k, k] == 0 and tr["we"][k, k] == 0
             rows += 1
-    assert rows > 1000
+            floored += bool(tr["floor_binds"])
+    assert rows > 1000 and floored > 500
     # rows that mix large and small weights are in the set
     assert len(small) > 20
     assert 0.01 < worst <= WEIGHT_RELATIVE, worst
@@ -1148,13 +1164,42 @@ def test_hard_decisions_agree_with_the_double_pass(ant, layers, qam, snr_db):
     assert agree / total >= 0.995
 
 
+def floored_ratio_error(tr):
+    """|lambda'_i / sigma2' - IB_i / 1024| per layer."""
+    return np.abs(tr["lamp"] / float(tr["sigma2p"]) - tr["IB"] / 1024.0)
+
+
+def test_floored_loads_keep_their_ratio_to_sigma2():
+    """Where the floor binds, lambda'_i / sigma2' = max(16, rnd(IB_i, 6)) /
+    16 is within 1/32 of IB_i / 1024, the ratio that the SINR and the
+    weights take for it, for the IB of every vsum the estimator can see and
+    on every PRB of channel_set whose rnd(sigma2, k) is below SIGMA2_MIN."""
+    vsum = np.arange(nm.VC_ONE + 1)
+    samples = vsum[None, :] // 12 + (np.arange(12)[:, None] < vsum[None, :] % 12)
+    ib = nm.estimate_loads(samples, 1)["IB"]
+    assert ib.min() == nm.IB_ONE and ib.max() == IB_MAX
+    loads = nm.normalize_loads(None, 0, nm.SIGMA2_MIN, ib, True)
+    assert np.abs(loads / float(nm.SIGMA2_MIN) - ib / 1024.0).max() <= 1.0 / 32
+
+    rng = np.random.default_rng(330)
+    floored = 0
+    for hq, code, qam in channel_set(rng, 120):
+        codes = variance_priors(rng, len(qam), qam[0])
+        _, tr = run_soft(hq, np.zeros((1, hq.shape[0], 2), dtype=np.int64), code, qam, codes, 0, 1)
+        if nm.rnd(code, tr["k"]) < nm.SIGMA2_MIN:
+            floored += 1
+            assert tr["sigma2p"] == nm.SIGMA2_MIN and floored_ratio_error(tr).max() <= 1.0 / 32
+    assert floored > 40
+
+
 def test_soft_sinr_where_the_sigma2_floor_binds():
     """64 x 8 QPSK with the layers spread over 20 dB, the strongest at 20 dB
     per antenna, so that rnd(sigma2, k) is below SIGMA2_MIN, and perfect
     priors. SINR = 1/Es - IB_k / 1024 takes IB_k / 1024 for lambda'_k /
-    sigma2', which a floor of SIGMA2_MIN on sigma2' alone would break, so
-    op SOFT keeps its floor of one LSB: no layer whose SINR in the double
-    pass is above 4 may get an LLR SINR of zero."""
+    sigma2', which the loads that follow the floor keep within 1/32. So
+    every stage's SINR is mu / Es within that, the roundings of E and Es
+    and the reciprocal, and no layer whose SINR in the double pass is above
+    4 gets an LLR SINR of zero."""
     rng = np.random.default_rng(560)
     layers = 8
     gains = 10.0 ** (-np.linspace(0.0, 20.0, layers) / 20.0)
@@ -1171,6 +1216,13 @@ def test_soft_sinr_where_the_sigma2_floor_binds():
         hq, yq, code = accuracy.to_codes(h), accuracy.to_codes(y), accuracy.sigma2_code(sigma2)
         _, tr = run_soft(hq, yq, code, [QPSK] * layers, 127 * (1 - 2 * bits))
         floored += nm.rnd(code, tr["k"]) < 16
+        assert floored_ratio_error(tr).max() <= 1.0 / 32
+        for st in tr["stages"]:
+            if st["SINR"] == nm.SINR_MAX:
+                continue
+            ratio = tr["lamp"][st["layer"]] / float(tr["sigma2p"])
+            allowed = 1.0 / 32 + 1.0 / 64 + (0.5 * (1.0 + ratio) + 2.0) / st["Es"]
+            assert abs(st["SINR"] / 32.0 - st["mu"] / st["Es"]) <= allowed, st["layer"]
         double = pic_double(hq, yq, code, [QPSK] * layers, tr)
         strong = double["SINR"] > 4.0
         bound += int(np.sum(strong))

@@ -25,11 +25,8 @@ SQRT_N = {0: 5793, 1: 12953, 2: 26545, 3: 53405}
 ISQRT_N = {0: 46341, 1: 20724, 2: 10112, 3: 5026}
 LLR_K = {0: 131072, 1: 26214, 2: 6242, 3: 1542}
 
-# Floor of sigma2' in LSBs of the block exponent. Op SOFT keeps one LSB,
-# because its SINR and weights take lambda'_j / sigma2' as IB_j / 1024, and
-# a raised sigma2' with unraised loads would break that.
+# Floor of sigma2' in LSBs of the block exponent, in every op
 SIGMA2_MIN = 16
-SIGMA2_MIN_SOFT = 1
 
 # Bounds of the inverse engine. ENG_ACC_W is the signed lane accumulator.
 WEXP_MAX = 15
@@ -255,8 +252,8 @@ def matched_filter(h, y):
     return np.stack([z_re, z_im], -1)
 
 
-def normalize(g_raw, z_raw, sigma2_code, lam=None, soft=False):
-    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code, lam, soft)
+def normalize(g_raw, z_raw, sigma2_code, lam=None):
+    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code, lam)
     return m, k, gfull, sigma2p, normalize_z(z_raw, k)
 
 
@@ -264,9 +261,9 @@ def normalize_z(z_raw, k):
     return sat(rnd_arr(z_raw, k + 2), Z_W)
 
 
-def normalize_gram(g_raw, sigma2_code, lam=None, soft=False):
+def normalize_gram(g_raw, sigma2_code, lam=None):
     """Block exponent from the largest G[i][i] + lam_i (lam_i = sigma2 unless
-    SOFT gives the loads), the stored Gram and sigma2'."""
+    SOFT gives the raw loads), the stored Gram and sigma2'."""
     layers = g_raw.shape[0]
     if lam is None:
         lam = [int(sigma2_code)] * layers
@@ -280,12 +277,22 @@ def normalize_gram(g_raw, sigma2_code, lam=None, soft=False):
         for j in range(i):
             gfull[i, j, 0] = gp[j, i, 0]
             gfull[i, j, 1] = -gp[j, i, 1]
-    sigma2p = max(SIGMA2_MIN_SOFT if soft else SIGMA2_MIN, rnd(sigma2_code, k))
+    sigma2p = max(SIGMA2_MIN, rnd(sigma2_code, k))
     return m, k, gfull, sigma2p
 
 
-def normalize_loads(lam, k, sigma2p):
-    """lambda'_i = max(sigma2', rnd(lam_i, k)), the engine's diagonal load per layer."""
+def floor_binds(sigma2_code, k):
+    """True where the floor raises sigma2', rnd(sigma2, k) < SIGMA2_MIN."""
+    return rnd(sigma2_code, k) < SIGMA2_MIN
+
+
+def normalize_loads(lam, k, sigma2p, ib=None, binds=False):
+    """lambda'_i, the engine's diagonal load per layer: max(sigma2',
+    rnd(lam_i, k)), or in op SOFT where the floor binds max(sigma2',
+    rnd(SIGMA2_MIN IB_i, 10)), the load of the floored noise. With
+    SIGMA2_MIN = 16 that is rnd(IB_i, 6)."""
+    if binds:
+        return np.maximum(sigma2p, rnd_arr(SIGMA2_MIN * np.asarray(ib, dtype=np.int64), IB_FRAC))
     return np.maximum(sigma2p, rnd_arr(np.asarray(lam, dtype=np.int64), k))
 
 
@@ -980,12 +987,18 @@ def prepare_prb(h, sigma2_code, op, qam, estimate=None, g_raw=None):
 
     if g_raw is None:
         g_raw = gram(h)
-    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code, lam, soft)
-    lamp = normalize_loads(lam, k, sigma2p)
-    tr.update({"G_raw": g_raw, "m": m, "k": k, "G": gfull, "sigma2p": sigma2p, "lam": lam, "lamp": lamp})
+    m, k, gfull, sigma2p = normalize_gram(g_raw, sigma2_code, lam)
+    ib = estimate["IB"] if soft else None
+    binds = floor_binds(sigma2_code, k)
+    lamp = normalize_loads(lam, k, sigma2p, ib, soft and binds)
+    # G'[i][i] is at most 2^16, and a floored load in SOFT at most SIGMA2_MIN / v_min
+    diagonal = gfull[np.arange(layers), np.arange(layers), 0] + lamp
+    above = SIGMA2_MIN * (VC_ONE // VC_MIN if soft else 1) if binds else 1
+    in_range("diagonal of A", diagonal, sigma2p, (1 << 16) + above)
+    tr.update({"G_raw": g_raw, "m": m, "k": k, "G": gfull, "sigma2p": sigma2p, "floor_binds": binds,
+               "lam": lam, "lamp": lamp})
 
     q, pexp = ldl_inverse(gfull, sigma2p, tr, lamp)
-    ib = estimate["IB"] if soft else None
     stages = order_stages(q, pexp, sigma2p, qam, sic, tr, lamp, ib)
     s, scalars = place(stages, gfull, qam, sic)
     tr["S"] = s
@@ -1033,9 +1046,11 @@ def detect_prb(h, y, sigma2_code, op, qam, trace=False, priors=None, prior_exp=0
       lam [L]             raw load per layer (sigma2 in SIC and MMSE)
       m, k                largest G[i][i] + lam_i, block exponent
       G [L, L, 2]         stored Gram G' (upper triangle as stored, lower conj)
-      sigma2p             shifted sigma2 (gram_sigma2)
+      sigma2p             shifted sigma2 (gram_sigma2), at least SIGMA2_MIN
+      floor_binds         rnd(sigma2, k) < SIGMA2_MIN, so sigma2' is the floor
       lamp [L]            lambda'_i, the engine's load per layer (gram_load,
-                          sigma2' in every lane in SIC and MMSE)
+                          sigma2' in every lane in SIC and MMSE, from IB
+                          where the floor binds in SOFT)
       z [n, L, 2]         stored z' in layer order (the array writes z'[pi(j)])
       A [L, L, 2]         G' + diag(lambda') before the factorization
       d [L]               clamped pivots
