@@ -1709,12 +1709,10 @@ def _ident_recip_sat(b):
 # (pair_case).
 COLLINEAR = dict(nsym=1, amplitude=0.125, noise_var=0.0, pair_shift=3)
 
-# sigma2' floors of the numerics specification in SIC and MMSE (section
-# Array and block exponent) and in SOFT (section Block exponent and ztilde),
-# and the least computed pivot of a paired layer as a fraction of its exact
-# value
+# The sigma2' floor of the numerics specification (section Array and block
+# exponent), and the least computed pivot of a paired layer as a fraction of
+# its exact value
 SIGMA2_FLOOR = 16
-SIGMA2_FLOOR_SOFT = 1
 PIVOT_LEAST = 0.5
 
 
@@ -1786,13 +1784,12 @@ def pair_findings(b, desc, pairs):
             pivots = "pivots " + ", ".join(f"{trace['d'][layer]} of layer {layer}, exactly {exact[layer]:.1f}"
                                            for layer in low)
 
-        # sigma2' floor, and a noise level where the floor of SIC and MMSE binds
+        # sigma2' at its floor, so a noise level where the floor binds
         shifted = numerics.rnd(desc.sigma2, int(trace["k"]))
-        wanted = max(SIGMA2_FLOOR_SOFT if desc.op == OP_SOFT else SIGMA2_FLOOR, shifted)
         floor = None
-        if not (trace["sigma2p"] == wanted and shifted < SIGMA2_FLOOR):
+        if not (trace["sigma2p"] == SIGMA2_FLOOR and shifted < SIGMA2_FLOOR):
             floor = (f"sigma2' is {trace['sigma2p']} with rnd(sigma2, k) {shifted}, where the case needs "
-                     f"{wanted} with rnd(sigma2, k) below {SIGMA2_FLOOR}")
+                     f"{SIGMA2_FLOOR} with rnd(sigma2, k) below {SIGMA2_FLOOR}")
 
         # bounds of the engine
         bounds = None
@@ -1819,8 +1816,8 @@ def pair_case(b, jobs):
     doorbell. The case is refused unless every PRB gives every bit of every
     layer outside its pairs the hard decision of reference_llrs, has the
     computed pivot of every paired layer at PIVOT_LEAST of its exact value on
-    the same stored A or more, has rnd(sigma2, k) below SIGMA2_FLOOR and
-    sigma2' at the floor of its op, and keeps ew below its clamp and T below
+    the same stored A or more, has rnd(sigma2, k) below SIGMA2_FLOOR and so
+    sigma2' at the floor, and keeps ew below its clamp and T below
     T_CAP. The model's hard decision is the sign of its
     LLR byte, and a zero byte decides nothing. The first of these checks that
     fails anywhere in the case is reported, with every PRB that fails it."""
