@@ -15,7 +15,7 @@ import numpy as np  # noqa: E402
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import accuracy  # noqa: E402
-from gsic_model import floatref, numerics  # noqa: E402
+from gsic_model import floatref, numerics, priors  # noqa: E402
 from gsic_model.cases import qpsk_samples  # noqa: E402
 
 FLOORS = (1, 2, 4, 8, 16, 32, 64)
@@ -98,38 +98,67 @@ def pair_draw(seed, index):
             "y": y}
 
 
+def far_clamped(tr):
+    """A pivot set to sigma2' whose exact value on the same stored A is above
+    FAR_ABOVE sigma2'."""
+    a = tr["A"][..., 0] + 1j * tr["A"][..., 1]
+    exact = floatref.ldl(a)[1]
+    return bool(np.any((tr["d"] == tr["sigma2p"]) & (exact > FAR_ABOVE * tr["sigma2p"])))
+
+
+def soft_priors(bits):
+    """Prior codes of op SOFT by kind: all zero, and perfect."""
+    codes = 127 * (1 - 2 * bits.reshape(RES, -1))
+    return {"zero": np.zeros_like(codes), "perfect": codes}
+
+
 def examine(draw):
     """Every floor on one draw: the clamped pivots far above sigma2', the
-    independent layers' decisions against double precision, s and ew."""
+    independent layers' decisions against double precision, s and ew, in
+    op SIC and in op SOFT with all-zero and with perfect priors."""
     h, bits, sigma2 = draw["h"], draw["bits"], draw["sigma2"]
     y = draw.get("y")
     y = qpsk_samples(h, bits) if y is None else y
     layers = h.shape[1]
     independent = [l for l in range(layers) if all(l not in pair for pair in draw["pairs"])]
-    ref = floatref.mmse_sic((h[..., 0] + 1j * h[..., 1]) / 32768.0, (y[..., 0] + 1j * y[..., 1]) / 32768.0,
-                            sigma2 * 2.0 ** -30, "SIC", [0] * layers)
-    ref_sign = np.sign(ref["llr"]).reshape(RES, layers, 2)[:, independent]
+    channel, samples = (h[..., 0] + 1j * h[..., 1]) / 32768.0, (y[..., 0] + 1j * y[..., 1]) / 32768.0
+    ref = floatref.mmse_sic(channel, samples, sigma2 * 2.0 ** -30, "SIC", [0] * layers)
+
+    def signs(llr):
+        return np.sign(np.asarray(llr)).reshape(RES, layers, 2)[:, independent]
+
+    ref_sign = signs(ref["llr"])
+    kinds = soft_priors(bits)
+    soft_ref = {kind: signs(floatref.pic_pass(channel, samples, sigma2 * 2.0 ** -30, [0] * layers,
+                                              priors.dequantize(codes))["llr"])
+                for kind, codes in kinds.items()}
     rows = []
+    kept = numerics.SIGMA2_MIN
     for floor in FLOORS:
         numerics.SIGMA2_MIN = floor
         llr, tr = numerics.detect_prb(h, y, sigma2, "SIC", [0] * layers, trace=True)
-        sign = np.sign(np.asarray(llr)).reshape(RES, layers, 2)[:, independent]
+        sign = signs(llr)
         wrong = np.any(sign != ref_sign, axis=(0, 2))
         diagonal = tr["G"][independent, independent, 0]
-        a = tr["A"][..., 0] + 1j * tr["A"][..., 1]
-        exact = floatref.ldl(a)[1]
-        clamped = (tr["d"] == tr["sigma2p"]) & (exact > FAR_ABOVE * tr["sigma2p"])
         stored = floatref.mmse_sic(None, None, tr["sigma2p"] * 2.0 ** -16, "SIC", [0] * layers,
                                    words=(cplx(tr["G"]) * 2.0 ** -16, cplx(tr["z"]) * 2.0 ** -14))
-        stored_sign = np.sign(stored["llr"]).reshape(RES, layers, 2)[:, independent]
-        rows.append({"floor": floor, "clamped": bool(np.any(clamped)),
-                     "stored": int(np.sum(stored_sign != ref_sign)),
-                     "differ": int(np.sum(sign != ref_sign)), "zero": int(np.sum(sign == 0)), "bits": sign.size,
-                     "right": int(np.sum(sign == 1 - 2 * bits[:, independent])),
-                     "diagonal": int(diagonal[wrong].max()) if np.any(wrong) else None,
-                     "s": int(tr["pexp"].max()), "ew": int(tr["wexp"].max()),
-                     "d": [int(x) for x in tr["d"]], "sigma2p": int(tr["sigma2p"])})
-    numerics.SIGMA2_MIN = FLOORS[0]
+        row = {"floor": floor, "clamped": far_clamped(tr),
+               "stored": int(np.sum(signs(stored["llr"]) != ref_sign)),
+               "differ": int(np.sum(sign != ref_sign)), "zero": int(np.sum(sign == 0)), "bits": sign.size,
+               "right": int(np.sum(sign == 1 - 2 * bits[:, independent])),
+               "diagonal": int(diagonal[wrong].max()) if np.any(wrong) else None,
+               "s": int(tr["pexp"].max()), "ew": int(tr["wexp"].max()),
+               "d": [int(x) for x in tr["d"]], "sigma2p": int(tr["sigma2p"])}
+        row["soft"] = {}
+        for kind, codes in kinds.items():
+            llr, tr = numerics.detect_prb(h, y, sigma2, "SOFT", [0] * layers, trace=True, priors=codes)
+            sign = signs(llr)
+            row["soft"][kind] = {"clamped": far_clamped(tr), "differ": int(np.sum(sign != soft_ref[kind])),
+                         "zero": int(np.sum(sign == 0)), "bits": sign.size,
+                         "right": int(np.sum(sign == 1 - 2 * bits[:, independent])),
+                         "s": int(tr["pexp"].max()), "ew": int(tr["wexp"].max())}
+        rows.append(row)
+    numerics.SIGMA2_MIN = kept
     return rows
 
 
@@ -176,30 +205,55 @@ def pair_report(results, prbs):
           "and sigma2'\n")
     print(f"{'spread':<10}{'floor':>6}{'PRBs':>7}{'clamped':>9}{'differ':>8}{'bits differ':>16}{'zero':>6}"
           f"{'diagonal':>10}{'stored':>8}{'largest s':>11}{'largest ew':>12}")
+    for label, floor, rows in floor_rows(groups):
+        diagonals = [r["diagonal"] for r in rows if r["diagonal"] is not None]
+        diagonal = str(max(diagonals)) if diagonals else "-"
+        print(f"{label:<10}{floor:>6}{len(rows):>7}{counts(rows)}{diagonal:>10}"
+              f"{sum(r['stored'] > 0 for r in rows):>8}{exponents(rows)}")
+    return groups
+
+
+def soft_report(groups):
+    """One row per floor, power spread and kind of priors in op SOFT."""
+    print(f"\nThe same PRBs in op SOFT, with all-zero and with perfect priors. differ: against "
+          "floatref.pic_pass on the same priors with the descriptor's sigma2\n")
+    print(f"{'spread':<10}{'floor':>6}{'PRBs':>7}{'priors':>9}{'clamped':>9}{'differ':>8}{'bits differ':>16}"
+          f"{'zero':>6}{'largest s':>11}{'largest ew':>12}")
+    for label, floor, rows in floor_rows(groups):
+        for kind in ("zero", "perfect"):
+            soft = [r["soft"][kind] for r in rows]
+            print(f"{label:<10}{floor:>6}{len(soft):>7}{kind:>9}{counts(soft)}{exponents(soft)}")
+
+
+def floor_rows(groups):
+    """(spread label, floor, each PRB's row at that floor) for every spread
+    and floor, with a line for a spread without PRBs."""
     for name, label in (("narrow", f"<= {NARROW_DB:.0f} dB"), ("wide", f"> {NARROW_DB:.0f} dB")):
-        group = groups[name]
-        if not group:
+        if not groups[name]:
             print(f"{label:<10}{'no PRB':>13}")
             continue
         for f, floor in enumerate(FLOORS):
-            rows = [prb[f] for prb in group]
-            bits = sum(r["bits"] for r in rows)
-            differ = sum(r["differ"] for r in rows)
-            diagonals = [r["diagonal"] for r in rows if r["diagonal"] is not None]
-            diagonal = str(max(diagonals)) if diagonals else "-"
-            print(f"{label:<10}{floor:>6}{len(rows):>7}{sum(r['clamped'] for r in rows):>9}"
-                  f"{sum(r['differ'] > 0 for r in rows):>8}{differ:>8} /{bits:>7}{sum(r['zero'] for r in rows):>6}"
-                  f"{diagonal:>10}{sum(r['stored'] > 0 for r in rows):>8}"
-                  f"{max(r['s'] for r in rows):>11}{max(r['ew'] for r in rows):>12}")
-    return groups
+            yield label, floor, [prb[f] for prb in groups[name]]
+
+
+def counts(rows):
+    """Columns clamped, differ, bits differ and zero."""
+    return (f"{sum(r['clamped'] for r in rows):>9}{sum(r['differ'] > 0 for r in rows):>8}"
+            f"{sum(r['differ'] for r in rows):>8} /{sum(r['bits'] for r in rows):>7}{sum(r['zero'] for r in rows):>6}")
+
+
+def exponents(rows):
+    return f"{max(r['s'] for r in rows):>11}{max(r['ew'] for r in rows):>12}"
 
 
 def example_report(rows):
     print("\nThe example pair (rng seed 201, sigma2 = 2^18): independent-layer LLRs with the "
-          "transmitted sign, and the pivots d")
+          "transmitted sign, and the pivots d in op SIC")
     for r in rows:
+        soft = ", ".join(f"SOFT {kind} {part['right']:>3} right, s {part['s']:>2}, ew {part['ew']:>2}"
+                         for kind, part in r["soft"].items())
         print(f"  floor {r['floor']:>2}: sigma2' {r['sigma2p']:>2}, {r['right']:>3} of {r['bits']} right, "
-              f"s {r['s']:>2}, ew {r['ew']:>2}, d {' '.join(str(x) for x in r['d'])}")
+              f"s {r['s']:>2}, ew {r['ew']:>2}, d {' '.join(str(x) for x in r['d'])}; {soft}")
 
 
 def cost_report(below):
@@ -235,7 +289,8 @@ def main(argv=None):
     below = dict(zip([(layers, snr) for layers, _ in COST_CONFIGS for snr in COST_SNRS], done[len(chunks):]))
 
     print("The sigma2' floor: sigma2' = max(floor, rnd(sigma2, k)) in the bit-accurate model\n")
-    pair_report(pairs, args.prbs)
+    groups = pair_report(pairs, args.prbs)
+    soft_report(groups)
     example_report(example_rows)
     cost_report(below)
     print(f"\nrun time {time.time() - start:.0f} s")
