@@ -34,6 +34,8 @@ WEAKER_FIRST = 0.75
 NARROW_DB = 26.0
 # A clamped pivot counts when its exact value is above this many sigma2'
 FAR_ABOVE = 4.0
+# The floor of the numerics, whose differing SOFT PRBs the study details
+MODEL_FLOOR = numerics.SIGMA2_MIN
 
 # Equal-power Rayleigh users at the accuracy run's receive level
 COST_CONFIGS = ((16, "64x16"), (8, "64x8"))
@@ -129,8 +131,7 @@ def examine(draw):
 
     ref_sign = signs(ref["llr"])
     kinds = soft_priors(bits)
-    soft_ref = {kind: signs(floatref.pic_pass(channel, samples, sigma2 * 2.0 ** -30, [0] * layers,
-                                              priors.dequantize(codes))["llr"])
+    soft_ref = {kind: floatref.pic_pass(channel, samples, sigma2 * 2.0 ** -30, [0] * layers, priors.dequantize(codes))
                 for kind, codes in kinds.items()}
     rows = []
     kept = numerics.SIGMA2_MIN
@@ -153,10 +154,14 @@ def examine(draw):
         for kind, codes in kinds.items():
             llr, tr = numerics.detect_prb(h, y, sigma2, "SOFT", [0] * layers, trace=True, priors=codes)
             sign = signs(llr)
-            row["soft"][kind] = {"clamped": far_clamped(tr), "differ": int(np.sum(sign != soft_ref[kind])),
-                         "zero": int(np.sum(sign == 0)), "bits": sign.size,
-                         "right": int(np.sum(sign == 1 - 2 * bits[:, independent])),
-                         "s": int(tr["pexp"].max()), "ew": int(tr["wexp"].max())}
+            differ = sign != signs(soft_ref[kind]["llr"])
+            weak = [(int(tr["G"][layer, layer, 0]), float(soft_ref[kind]["sinr_prb"][layer]))
+                    for layer, wrong in zip(independent, np.any(differ, axis=(0, 2))) if wrong]
+            row["soft"][kind] = {"clamped": far_clamped(tr), "differ": int(np.sum(differ)),
+                                 "zero": int(np.sum(sign == 0)), "bits": sign.size,
+                                 "right": int(np.sum(sign == 1 - 2 * bits[:, independent])),
+                                 "s": int(tr["pexp"].max()), "ew": int(tr["wexp"].max()),
+                                 "binds": bool(tr["floor_binds"]), "sigma2p": int(tr["sigma2p"]), "weak": weak}
         rows.append(row)
     numerics.SIGMA2_MIN = kept
     return rows
@@ -219,10 +224,28 @@ def soft_report(groups):
           "floatref.pic_pass on the same priors with the descriptor's sigma2\n")
     print(f"{'spread':<10}{'floor':>6}{'PRBs':>7}{'priors':>9}{'clamped':>9}{'differ':>8}{'bits differ':>16}"
           f"{'zero':>6}{'largest s':>11}{'largest ew':>12}")
+    differing = []
     for label, floor, rows in floor_rows(groups):
         for kind in ("zero", "perfect"):
             soft = [r["soft"][kind] for r in rows]
             print(f"{label:<10}{floor:>6}{len(soft):>7}{kind:>9}{counts(soft)}{exponents(soft)}")
+            if floor == MODEL_FLOOR:
+                differing.append((label, kind, [r for r in soft if r["differ"]]))
+
+    print(f"\nPRBs of op SOFT that differ at the floor of {MODEL_FLOOR} LSB, by whether it binds; "
+          "weak: G'[l][l] in LSB and the SINR of floatref.pic_pass of each layer that differs")
+    for label, kind, rows in differing:
+        parts = []
+        for binds in (True, False):
+            some = [r for r in rows if r["binds"] == binds]
+            text = f"{'binds' if binds else 'does not bind'} on {len(some)} ({sum(r['differ'] for r in some)} bits)"
+            if some:
+                weak = [pair for r in some for pair in r["weak"]]
+                text += (f", sigma2' {min(r['sigma2p'] for r in some)} to {max(r['sigma2p'] for r in some)}, "
+                         f"weak {min(g for g, _ in weak)} to {max(g for g, _ in weak)} LSB, "
+                         f"SINR {min(x for _, x in weak):.2f} to {max(x for _, x in weak):.2f}")
+            parts.append(text)
+        print(f"  {label:<10}{kind:>8}: " + "; ".join(parts))
 
 
 def floor_rows(groups):
