@@ -2620,6 +2620,15 @@ case("rand_c_s50147", 50147, "rand_c on seed 50147, RD_LEAD 0, 262-cycle read la
 case("rand_a_s60012", 60012, "rand_a on seed 60012, RD_LEAD 1: the completion write of a rejected descriptor "
      "fails and the MMSE 64x2 job behind it runs on; the wait must cover that job")(random_case("mixed"))
 
+# Sessions whose jobs mostly hold users in one direction beside independent
+# layers (random_jobs.DirectionDraw)
+for _name, _seed, _profile, _build in (("rand_g", 307, "collinear", FULL_BUILD),
+                                       ("rand_h", 308, "collinear_soft", FULL_BUILD),
+                                       ("r16x4_rand_g", 719, "collinear", (16, 4))):
+    _size = "" if _build == FULL_BUILD else f"{_build[0]}x{_build[1]} build: "
+    case(_name, _seed, f"{_size}random jobs behind random doorbells, profile {_profile}, B responses held "
+         "behind the next write", build=_build)(random_case(_profile, HELD_B))
+
 
 # The rated 64x4 slot on an interconnect whose read latency varies
 @case("sic_64x4_p273_spread", 14, "SIC 64x4 QPSK, 273 PRBs, read latency drawn per burst from 80 to 120 "

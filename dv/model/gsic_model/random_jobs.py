@@ -5,7 +5,8 @@ import os
 
 import numpy as np
 
-from gsic_model import txn
+from gsic_model import numerics, txn
+from gsic_model.constellation import TABLES
 from gsic_model.txn import (BEAT_BYTES, CPL_BYTES, DESC_BYTES, MAX_PRB, OP_MMSE, OP_SIC, OP_SOFT, QAM_BITS,
                             RE_PER_PRB)
 
@@ -35,6 +36,11 @@ PROFILES = {
     # half the jobs SOFT, a quarter of those in place; no completion write
     # errors, whose recovery the prior read counts do not follow
     "soft": dict(small_rings=0.4, error_rate=0.4, high=0.3, wrap=0.1, slow=0.3, reset=0.3, soft=0.5),
+    # most jobs hold users in one direction (DirectionDraw), at 3 layers or more
+    "collinear": dict(small_rings=0.4, error_rate=0.3, high=0.3, wrap=0.15, slow=0.3, reset=0.3,
+                      direction=0.8),
+    "collinear_soft": dict(small_rings=0.4, error_rate=0.4, high=0.3, wrap=0.1, slow=0.3, reset=0.3,
+                           soft=0.6, direction=0.8),
 }
 
 # Read rules of the AXI4 master
@@ -85,6 +91,214 @@ class Placer:
         return "high" if self.rng.random() < style["high"] else "low"
 
 
+# Users in one direction. A derived layer holds another layer's codes shifted
+# right arithmetically or scaled and rounded, so the two channels differ by a
+# gain and only sigma2 keeps the Gram matrix well conditioned. The families
+# below place such groups beside independent layers, for the profiles
+# collinear and collinear_soft and for dv/model/probe_pairs.py.
+# qam_alone draws the layers of qam without the pair, as a control.
+DIRECTION_FAMILIES = ("chain", "stronger_first", "stronger_last", "copies", "copies_late", "near", "full_scale", "qam",
+                      "qam_alone")
+STRONG_RMS = (4000.0, 10000.0)
+FULL_SCALE_RMS = (9000.0, 11000.0)
+# Half the full_scale draws give the strong user one amplitude on every
+# antenna (codes per complex entry) with a random phase each.
+FULL_SCALE_LINE = (20000.0, 23000.0)
+# Independent layers below the strongest channel, in dB, and in a wide draw
+# one or two of them further down
+OTHERS_BELOW_DB = (0.0, 24.0)
+QAM_BELOW_DB = (20.0, 26.0)
+# Low enough that y fits beside a channel near full scale
+FULL_SCALE_BELOW_DB = (12.0, 24.0)
+WIDE_BELOW_DB = (26.0, 40.0)
+PAIR_SHIFTS = (1, 6)
+CHAIN_SHIFTS = (1, 3)
+COPY_SHIFT = 4
+COPY_BELOW_DB = (20.0, 26.0)
+NEAR_BELOW_DB = (6.0, 30.0)
+# Part of a near user's channel that is its own, below the rest of it
+NEAR_OWN_DB = (20.0, 40.0)
+CODE_LIMIT = (1 << 15) - 1
+
+
+def direction_groups(rng, layers, family):
+    """The groups of a PRB: a list of (strong layer, [(layer, source, kind,
+    amount)]) where the derived layer takes the source's channel through kind
+    ("shift" by amount bits, "gain" of amount, or "near": gain amount[0]
+    plus its own channel at amount[1] of that)."""
+    slots = [int(slot) for slot in rng.permutation(layers)]
+    groups = []
+    if family == "chain":
+        size = int(rng.integers(3, max(3, min(layers - 1, 5)) + 1))
+        members = slots[:size]
+        derived = [(members[n], members[n - 1], "shift", int(rng.integers(CHAIN_SHIFTS[0], CHAIN_SHIFTS[1] + 1)))
+                   for n in range(1, size)]
+        groups.append((members[0], derived))
+    elif family in ("stronger_first", "stronger_last", "near"):
+        for number in range(int(rng.integers(1, max(1, layers // 4) + 1))):
+            low, high = sorted(slots[2 * number:2 * number + 2])
+            if family == "stronger_first" or (family == "near" and rng.random() < 0.5):
+                strong, weak = low, high
+            else:
+                strong, weak = high, low
+            if family == "near":
+                gain = 10.0 ** (-rng.uniform(*NEAR_BELOW_DB) / 20.0)
+                derived = (weak, strong, "near", (gain, 10.0 ** (-rng.uniform(*NEAR_OWN_DB) / 20.0)))
+            else:
+                derived = (weak, strong, "shift", int(rng.integers(PAIR_SHIFTS[0], PAIR_SHIFTS[1] + 1)))
+            groups.append((strong, [derived]))
+    elif family in ("copies", "copies_late"):
+        # copies_late puts half the layers or more before the strong user in
+        # index order, where the copies' roundings add up in its pivot
+        least = max(2, layers // 2) if family == "copies_late" else 2
+        count = int(rng.integers(least, max(least, layers - 2) + 1))
+        strong, copies = slots[0], slots[1:count + 1]
+        if family == "copies_late":
+            chosen = sorted(slots[:count + 1])
+            strong, copies = chosen[-1], chosen[:-1]
+        if rng.random() < 0.5:
+            kind, amount = "shift", COPY_SHIFT
+        else:
+            kind, amount = "gain", 10.0 ** (-rng.uniform(*COPY_BELOW_DB) / 20.0)
+        groups.append((strong, [(copy, strong, kind, amount) for copy in copies]))
+    elif family == "qam_alone":
+        groups.append((slots[0], []))
+    elif family in ("full_scale", "qam"):
+        size = 3 if family == "full_scale" and layers >= 4 and rng.random() < 0.5 else 2
+        members = slots[:size]
+        groups.append((members[0], [(members[n], members[n - 1], "shift",
+                                     int(rng.integers(PAIR_SHIFTS[0], PAIR_SHIFTS[1] + 1))) for n in range(1, size)]))
+    else:
+        raise ValueError(f"unknown family {family!r}")
+    return groups
+
+
+def derive(h, gauss, rms, groups):
+    """Apply the groups to the drawn codes h [ant, L, 2] in place."""
+    for _, derived in groups:
+        for layer, source, kind, amount in derived:
+            if kind == "shift":
+                h[:, layer] = h[:, source] >> amount
+            elif kind == "gain":
+                h[:, layer] = np.rint(h[:, source] * amount)
+            else:
+                gain, own = amount
+                h[:, layer] = np.clip(np.rint(h[:, source] * gain + gauss[:, layer] * rms[source] * gain * own),
+                                      -CODE_LIMIT, CODE_LIMIT)
+
+
+def symbols_of(bits, qam):
+    """Unit-energy symbols [n, L] of bits [n, sum Qm]."""
+    edges = np.cumsum([0] + [TABLES[code].qm for code in qam])
+    return np.stack([TABLES[code].modulate(bits[:, edges[l]:edges[l + 1]]) for l, code in enumerate(qam)], 1)
+
+
+def direction_prb(rng, ant, qam, family, wide=False, nsym=1, sigma2=None, target=None, noise=False,
+                  strong_rms=None):
+    """One PRB of `family` with the modulations qam [L]. qam and qam_alone
+    give their independent layers 16-QAM to 256-QAM in place of those.
+
+    The strongest channel sits at strong_rms codes per part (drawn when None)
+    and the independent layers below it, one or two of them 26 to 40 dB down
+    in a wide draw. sigma2 is the descriptor's code, or with target it is
+    chosen so that rnd(sigma2, k) is target. With noise, y carries complex
+    Gaussian noise of variance sigma2; otherwise y = H x rounded. A draw whose
+    y would pass full scale is scaled down and drawn again from the same
+    Gaussian values.
+
+    Returns a dict: h [ant, L, 2], bits [12 nsym, sum Qm], y [12 nsym, ant, 2]
+    (int64 codes), qam, sigma2, groups (direction_groups), grouped and
+    independent layers, spread (the drawn rms of the strongest channel over
+    that of the weakest independent one, in dB) and the peak channel code.
+    """
+    layers = len(qam)
+    qam = [int(code) for code in qam]
+    groups = direction_groups(rng, layers, family)
+    grouped = sorted({strong for strong, _ in groups} | {d[0] for _, derived in groups for d in derived})
+    independent = [layer for layer in range(layers) if layer not in grouped]
+    if family in ("qam", "qam_alone"):
+        for layer in independent:
+            qam[layer] = int(rng.integers(1, 4))
+    if strong_rms is None:
+        strong_rms = rng.uniform(*(FULL_SCALE_RMS if family == "full_scale" else STRONG_RMS))
+    below = {"qam": QAM_BELOW_DB, "qam_alone": QAM_BELOW_DB, "full_scale": FULL_SCALE_BELOW_DB}.get(
+        family, OTHERS_BELOW_DB)
+    rms = strong_rms * 10.0 ** (-rng.uniform(*below, layers) / 20.0)
+    if wide and independent:
+        deep = rng.permutation(independent)[:int(rng.integers(1, min(2, len(independent)) + 1))]
+        rms[deep] = strong_rms * 10.0 ** (-rng.uniform(*WIDE_BELOW_DB, len(deep)) / 20.0)
+    for strong, _ in groups[1:]:
+        rms[strong] = max(rms[strong], strong_rms * 10.0 ** (-OTHERS_BELOW_DB[1] / 20.0))
+    rms[groups[0][0]] = strong_rms
+
+    count = numerics.RE_PER_SYMBOL * nsym
+    edges = np.cumsum([0] + [TABLES[code].qm for code in qam])
+    bits = rng.integers(0, 2, (count, int(edges[-1])))
+    x = symbols_of(bits, qam)
+    gauss = rng.standard_normal((ant, layers, 2))
+    noise_gauss = rng.standard_normal((count, ant, 2))
+    line = family == "full_scale" and rng.random() < 0.5
+    if line:
+        phase = rng.uniform(0.0, 2.0 * np.pi, ant)
+        amplitude = rng.uniform(*FULL_SCALE_LINE)
+        gauss[:, groups[0][0]] = np.stack([np.cos(phase), np.sin(phase)], -1) * amplitude / strong_rms
+    scale = 1.0
+    for _ in range(50):
+        h = np.clip(np.rint(gauss * rms[None, :, None] * scale), -CODE_LIMIT, CODE_LIMIT).astype(np.int64)
+        derive(h, gauss, rms * scale, groups)
+        code = sigma2
+        if target is not None:
+            g_raw = numerics.gram(h)
+            k = numerics.bitlen(int(g_raw[..., 0].diagonal().max())) - 16
+            code = direction_sigma2(g_raw, target, k)
+        clean = (h[..., 0] + 1j * h[..., 1]) @ x.T
+        y = np.stack([clean.real.T, clean.imag.T], -1)
+        if noise:
+            y = y + noise_gauss * np.sqrt(code / 2.0)
+        y = np.rint(y).astype(np.int64)
+        peak = int(np.abs(y).max())
+        if peak <= CODE_LIMIT:
+            break
+        scale *= 32000.0 / peak
+    else:
+        raise RuntimeError("no PRB inside full scale drawn")
+
+    if line:
+        rms[groups[0][0]] = amplitude / np.sqrt(2.0)
+    spread = 20.0 * np.log10(rms.max() / rms[independent].min()) if independent else None
+    return {"h": h, "bits": bits, "y": y, "qam": qam, "sigma2": int(code), "groups": groups, "grouped": grouped,
+            "independent": independent, "spread": spread, "peak": int(np.abs(h).max())}
+
+
+def direction_sigma2(g_raw, target, k):
+    """The sigma2 code whose rnd(sigma2, k) is target on this Gram matrix, k
+    taken from its diagonal and found again with the sigma2 in it."""
+    top = int(g_raw[..., 0].diagonal().max())
+    for _ in range(4):
+        code = max(1, int(round(target * 2.0 ** k)))
+        found = numerics.bitlen(top + code) - 16
+        if found == k:
+            return code
+        k = found
+    return code
+
+
+class DirectionDraw:
+    """Job.draw of PRBs of one family at the job's sigma2, with noise of
+    that variance or none. It keeps each PRB's draw in prbs[index]."""
+
+    def __init__(self, family, ant, qam, nsym, sigma2, noise, wide, strong_rms):
+        self.family, self.ant, self.qam, self.nsym = family, ant, list(qam), nsym
+        self.sigma2, self.noise, self.wide, self.strong_rms = sigma2, noise, wide, strong_rms
+        self.prbs = {}
+
+    def __call__(self, rng, index):
+        prb = direction_prb(rng, self.ant, self.qam, self.family, self.wide, self.nsym, sigma2=self.sigma2,
+                            noise=self.noise, strong_rms=self.strong_rms)
+        self.prbs[index] = prb
+        return prb["h"], prb["bits"], prb["y"]
+
+
 def draw_qam(rng, layers):
     return [int(q) for q in rng.integers(0, 4, layers)]
 
@@ -96,6 +310,9 @@ def draw_job(rng, placer, style, num_ant, max_layers):
     few = min(4, max_layers)
     ant = int(rng.choice([ant for ant in txn.ANT_CHOICES if ant <= num_ant]))
     layers = int(rng.integers(1, max_layers + 1)) if rng.random() < 0.5 else int(rng.integers(1, few + 1))
+    direction = style.get("direction") and max_layers >= 3 and rng.random() < style["direction"]
+    if direction:
+        layers = int(rng.integers(3, max_layers + 1))
     nsym = int(rng.integers(1, 15))
     size = rng.random()
     if style.get("tiny"):
@@ -180,9 +397,26 @@ def draw_job(rng, placer, style, num_ant, max_layers):
               y=(y_first - y_skip) % ADDR_SPACE, y_stride=y_stride,
               h=(h_first - h_skip) % ADDR_SPACE, h_stride=h_stride, llr=llr, gaps=False,
               tag=int(rng.integers(0, 1 << 32)))
+    if direction:
+        draw_direction(rng, job)
     if style.get("soft") and rng.random() < style["soft"]:
         draw_soft(rng, placer, style, job, llr_span)
     return job
+
+
+def draw_direction(rng, job):
+    """Give `job` PRBs with users in one direction: a family other than qam
+    and qam_alone (the job keeps its drawn modulations), a strong channel
+    per job, and a sigma2 that puts rnd(sigma2, k) between 1/8 and 32 LSB
+    at the strong channel's exponent, so that the sigma2' floor mostly
+    binds. Half the jobs have noise of that variance."""
+    family = str(rng.choice([name for name in DIRECTION_FAMILIES if not name.startswith("qam")]))
+    strong_rms = rng.uniform(*(FULL_SCALE_RMS if family == "full_scale" else STRONG_RMS))
+    top = numerics.bitlen(int(2 * job.ant * strong_rms ** 2)) - 16
+    job.sigma2 = max(1, int(round(2.0 ** (top + rng.uniform(-3.0, 5.0)))))
+    job.channel = f"one direction ({family})"
+    job.draw = DirectionDraw(family, job.ant, job.qam, job.nsym, job.sigma2, bool(rng.random() < 0.5),
+                             bool(rng.random() < 0.3), strong_rms)
 
 
 def draw_soft(rng, placer, style, job, span):
