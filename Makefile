@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants checkers
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study formal coverage sweep synth synth-count synth-timing pnr pnr-hier timing mutants mutant-proofs \
+.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study probe-pairs formal coverage sweep synth synth-count synth-timing pnr pnr-hier timing mutants mutant-proofs \
 	gate gate-netlist gate-reset gate-test clean sizes checkers
 
 all: lint elab test
@@ -157,6 +157,17 @@ PIVOT_PRBS ?= 4000
 
 pivot-study:
 	$(PYTHON) dv/model/pivot_study.py --jobs $(JOBS) --prbs $(PIVOT_PRBS)
+
+# Users in one direction and the layers beside them, the model against
+# floatref by family (outside CI, PROBE_FAMILIES limits the families). It
+# fails when a draw of a spread up to 26 dB loses a confident decision of a
+# layer outside the groups.
+PROBE_PRBS ?= 40
+PROBE_FAMILIES ?=
+
+probe-pairs:
+	$(PYTHON) dv/model/probe_pairs.py --jobs $(JOBS) --prbs $(PROBE_PRBS) \
+		$(if $(PROBE_FAMILIES),--families "$(PROBE_FAMILIES)")
 
 # SymbiYosys proofs at small sizes; every one must end in PASS
 formal:
