@@ -108,6 +108,7 @@ def examine(prb, op, prior):
         return row
     ref = reference(prb, op, codes)
     lost = lost_bits(llr, ref, columns)
+    row["lost_zero"] = int(np.sum(lost & (llr[:, columns] == 0)))
     exact = floatref.ldl(cplx(tr["A"]))[1]
     clamped = (tr["d"] == tr["sigma2p"]) & (exact > FAR_ABOVE * tr["sigma2p"])
     definite = bool(np.all(exact > 0))
@@ -201,10 +202,10 @@ def family_report(family, prbs):
     """One table per family, rows by run and noise, columns by spread."""
     print(f"\nFamily {family}")
     print(f"{'run':<14}{'noise':<7}"
-          f"{'PRBs':>6}{'lose':>6}{'stored':>7}{'floor 1':>8}{'bits lost':>16}{'zero':>7}{'clamped':>8}"
+          f"{'PRBs':>6}{'lose':>6}{'stored':>7}{'floor 1':>8}{'bits lost':>16}{'as 0':>6}{'zero':>7}{'clamped':>8}"
           f"{'indef':>6}{'ratio':>7}{'s/ew':>7}"
           f"{'PRBs':>8}{'lose':>6}{'bits lost':>16}{'zero':>7}{'clamped':>8}")
-    print(f"{'':<21}{'--- spread up to 26 dB ':-<78}  {'--- wider ':-<43}")
+    print(f"{'':<21}{'--- spread up to 26 dB ':-<84}  {'--- wider ':-<43}")
     failures, errors = [], []
     for number, (op, prior) in enumerate(RUNS):
         for noisy in NOISE:
@@ -219,6 +220,7 @@ def family_report(family, prbs):
                     failures += losing
                 rows = [r for _, r in done]
                 lost = sum(r["lost"] for r in rows)
+                lost_zero = sum(r["lost_zero"] for r in rows)
                 confident = sum(r["confident"] for r in rows)
                 zero = sum(r["zero"] for r in rows)
                 clamped = sum(bool(r["clamped"]) for r in rows)
@@ -228,10 +230,10 @@ def family_report(family, prbs):
                 top = f"{max(r['s'] for r in rows)}/{max(r['ew'] for r in rows)}" if rows else "-"
                 cells.append((len(picked), len(losing), sum(r["stored"] > 0 for _, r in losing),
                               sum(r["floor_one"] == 0 for _, r in losing), lost, confident, zero, clamped,
-                              indefinite, ratio, top))
-            (n, lose, stored, floor, lost, confident, zero, clamped, indefinite, ratio, top), wide = cells
+                              indefinite, ratio, top, lost_zero))
+            (n, lose, stored, floor, lost, confident, zero, clamped, indefinite, ratio, top, lost_zero), wide = cells
             print(f"{run_label(op, prior):<14}{'sigma2' if noisy else 'none':<7}"
-                  f"{n:>6}{lose:>6}{stored:>7}{floor:>8}{lost:>7} /{confident:>7}{zero:>7}{clamped:>8}"
+                  f"{n:>6}{lose:>6}{stored:>7}{floor:>8}{lost:>7} /{confident:>7}{lost_zero:>6}{zero:>7}{clamped:>8}"
                   f"{indefinite:>6}{ratio:>7}{top:>7}"
                   f"{wide[0]:>8}{wide[1]:>6}{wide[4]:>7} /{wide[5]:>7}{wide[6]:>7}{wide[7]:>8}")
     return failures, errors
@@ -284,7 +286,8 @@ def main(argv=None):
     print(f"lose: PRBs with a confident floatref bit (|LLR| >= {CONFIDENT:g}) of a layer outside the groups that the "
           "model gives another sign or a zero byte; stored: of those, PRBs that floatref on the model's stored "
           "G', z' and sigma2' loses too; floor 1: of those, PRBs that the model keeps with every sigma2' floor at "
-          "one LSB; bits lost / confident bits; zero: zero LLR bytes of those layers; clamped: PRBs with a pivot "
+          "one LSB; bits lost / confident bits; as 0: lost bits whose byte is zero; zero: zero LLR bytes of those "
+          "layers; clamped: PRBs with a pivot "
           f"at sigma2' whose exact value on the stored A is above {FAR_ABOVE:g} sigma2'; indef: PRBs whose stored "
           "A is not positive definite; ratio: the least pivot over its exact value; s/ew: the largest layer and "
           "row exponents")
