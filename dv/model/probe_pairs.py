@@ -87,7 +87,7 @@ def reference(prb, op, codes, words=None):
 def lost_bits(model, ref, columns):
     """Confident floatref bits of the columns whose model byte has another
     sign or is zero."""
-    model, ref = model[:, columns].astype(np.int64), ref[:, columns]
+    model, ref = np.asarray(model)[:, columns], ref[:, columns]
     agree = ((model > 0) & (ref > 0)) | ((model < 0) & (ref < 0))
     return (np.abs(ref) >= CONFIDENT) & ~agree
 
