@@ -1338,6 +1338,204 @@ collinear_mix_l14. The decisions of the paired layers are not checked,
 because they are not a property of the design: neither the model nor the
 double-precision detector separates the two users of a pair reliably.
 
+Users in one direction at random
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The directed cases above hold a few draws each. Two more things draw such
+PRBs in bulk from the same code, ``direction_prb`` in
+dv/model/gsic_model/random_jobs.py: the random profiles collinear and
+collinear_soft, which take them to the top level, and ``make
+probe-pairs``, which runs them through the model against the
+double-precision detector.
+
+A draw puts one or more groups of users in one direction beside
+independent layers. The strongest channel has an rms of 4,000 to 10,000
+codes per part, and the independent layers are drawn 0 to 24 dB below it.
+In a wide draw one or two of them sit 26 to 40 dB below instead. The power
+spread of a draw is the drawn rms of the strongest channel over that of
+the weakest independent layer. The samples are y = H x rounded, or carry
+complex Gaussian noise of variance sigma2, and a draw whose samples would
+pass full scale is scaled down.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Family
+     - Groups
+   * - chain
+     - 3 to 5 users, each one the previous one shifted right by 1 to 3 bits
+   * - stronger_first, stronger_last
+     - 1 to L/4 pairs, the weaker user the stronger one shifted right by 1
+       to 6 bits and after it (or before it) in index order
+   * - copies
+     - 2 to L-2 identical copies of one user, shifted right by 4 bits or
+       scaled 20 to 26 dB down, in any order
+   * - copies_late
+     - the same with at least L/2 copies, all before the strong user in
+       index order
+   * - near
+     - 1 to L/4 pairs, the weaker user 6 to 30 dB below the stronger one
+       plus a channel of its own 20 to 40 dB below that
+   * - full_scale
+     - a pair or a chain of three whose strong user has an rms of 9,000 to
+       11,000 codes, or one amplitude of 20,000 to 23,000 on every antenna,
+       with the other layers 12 to 24 dB below
+   * - qam
+     - one pair, and independent layers of 16-QAM to 256-QAM 20 to 26 dB
+       below the strongest channel
+   * - qam_alone
+     - the layers of qam without the pair, as a control
+
+The profiles collinear and collinear_soft draw a session as the profiles
+mixed and soft do (collinear_soft with 60% of the jobs SOFT). Then 80% of
+the jobs get 3 or more layers and PRBs of one family other than qam and
+qam_alone, with the job's own modulations, one strong channel per job, a
+sigma2 that puts rnd(sigma2, k) between 1/8 and 32 LSB at that channel's
+exponent, and noise of that variance in half of them. The older profiles
+draw nothing more, so their sessions keep their jobs. The testbench checks
+every byte and completion against the model as in any case, and these
+cases do not compare decisions with the double-precision detector, which
+is the probe's job.
+
+=============  ===========================================================
+Case           Profile
+=============  ===========================================================
+rand_g         collinear, SIC and MMSE
+rand_h         collinear_soft
+r16x4_rand_g   collinear, on the 16x4 build with ant 16 and 1 to 4 layers
+=============  ===========================================================
+
+Each case passed at its own seed and at ``GSIC_CASE_SEED`` 1, 2 and 3,
+every run within 50 s of wall time (``make top-<case>``, commit ca312de).
+
+``make probe-pairs`` (dv/model/probe_pairs.py, outside CI) draws each
+family 40 times at each of 16x4, 32x8 and 64x16, with and without noise,
+every second draw wide. rnd(sigma2, k) is drawn from 1/16 to 32 LSB, and
+full_scale takes 15, 16 and 17 in turn. Every draw runs op SIC, op MMSE
+and op SOFT with all-zero priors, perfect priors and consistent-Gaussian
+priors at an I_A of 0.2 to 0.9. A bit of a layer outside the groups counts
+when floatref (mmse_sic, or pic_pass on the same prior codes) gives it an
+LLR of at least 2 in magnitude, a posterior error below 12%, so that the
+compare leaves out bits that any detector decides by chance. The bit is
+lost when the model's byte has the other sign or is zero. For each loss
+the probe also runs floatref on the model's stored G', z' and sigma2' and
+the model with its floor at one LSB, and it reports clamped pivots (at
+sigma2' where the exact pivot of the stored A is above 4 sigma2'), the
+least pivot over its exact value and the largest exponents s and ew. It
+fails when a draw of up to 26 dB loses a bit, and ``--show`` prints every
+run of one draw. The tables below add up its runs (``make probe-pairs``,
+commit f36f6e5).
+
+.. list-table:: Runs up to 26 dB of spread
+   :header-rows: 1
+   :widths: 16 14 14 18 14 12 12
+
+   * - Family
+     - SIC and MMSE runs losing a bit
+     - SOFT runs losing a bit
+     - Bits lost (of them zero bytes) of confident bits
+     - Zero bytes of the layers
+     - Clamped pivots
+     - Least pivot over exact
+   * - chain
+     - 0 of 240
+     - 0 of 360
+     - 0 of 80,880
+     - 0
+     - 0
+     - 0.92
+   * - stronger_first
+     - 0 of 240
+     - 0 of 360
+     - 0 of 86,394
+     - 1
+     - 0
+     - 0.91
+   * - stronger_last
+     - 0 of 240
+     - 0 of 360
+     - 0 of 85,193
+     - 0
+     - 0
+     - 0.91
+   * - copies
+     - 0 of 240
+     - 0 of 360
+     - 0 of 55,438
+     - 0
+     - 0
+     - 0.77
+   * - copies_late
+     - 0 of 240
+     - 0 of 360
+     - 0 of 32,760
+     - 0
+     - 0
+     - 0.27
+   * - near
+     - 0 of 240
+     - 0 of 360
+     - 0 of 88,069
+     - 2
+     - 0
+     - 0.92
+   * - full_scale
+     - 0 of 192
+     - 0 of 288
+     - 0 of 68,876
+     - 0
+     - 0
+     - 0.94
+   * - qam
+     - 110 of 240
+     - 144 of 360
+     - 3,227 (3,041) of 274,662
+     - 11,001
+     - 0
+     - 0.93
+   * - qam_alone
+     - 85 of 240
+     - 121 of 360
+     - 3,668 (3,567) of 285,839
+     - 15,841
+     - 0
+     - 0.98
+
+Every family with users in one direction keeps every confident decision
+of its other layers in all five runs, at all three sizes, with noise and
+without, and no pivot is clamped. The least computed pivot, 0.27 of its
+exact value, is in copies_late, where the copies take identical roundings
+and their errors add up in the strong user's pivot. A longer run of
+the two copies families, 300 draws per size and noise (``make probe-pairs
+PROBE_PRBS=300 PROBE_FAMILIES="copies copies_late"``, commit f36f6e5),
+clamped no pivot either, and no run of up to 26 dB lost a bit, with the
+least pivot at 0.22 of its exact value. Clamps do occur with more copies.
+A search outside the make targets, over about 10,000 PRBs of 16 layers
+with 4 to 14 copies shifted right by 4 bits, found two in which the strong
+user's pivot was clamped to 16 against an exact 217 and 259, with 12 and
+11 copies before it in index order (SIC, on the model of commit a5183ec).
+Neither lost a decision of another layer, because at most one layer came
+after the strong user, but the numerics specification's statement that no
+pivot is clamped far from its exact value does not hold for such copies.
+
+qam and qam_alone lose bits alike, so the loss does not come from the pair.
+It comes from the floor. Where rnd(sigma2, k) is below 16, the detector
+takes the noise as 16 LSB, and the LLR SINR of a layer 20 to 26 dB below
+the strongest channel is then only about 7 to 16 dB. The LLRs of the
+inner bits of 16-QAM to 256-QAM fall below half an LSB of the byte and
+round to zero, while floatref, which works with the true and smaller
+noise, is sure of them. Nearly every lost bit is such a zero byte, and
+floatref on the stored words with sigma2' keeps every sign in most of the
+losing SIC and MMSE runs (in 74 of 110 for qam). With the floor at one LSB
+the model keeps every bit in 269 of the 460 losing runs of the two
+families, so a lower floor does not mend this either.
+
+In the wider spreads every family loses some bits (in SIC and MMSE from 4
+of 288 runs in full_scale to 155 of 240 in qam_alone), as the study of the
+sigma2' floor found for its own draws (numerics specification, section
+Choice of the sigma2' floor).
+
 Op SOFT
 ~~~~~~~
 
