@@ -151,8 +151,8 @@ QUARTER_PRBS ?= 32768
 accuracy-code-blocks:
 	$(PYTHON) dv/model/accuracy_soft.py --jobs $(JOBS) --config 64x8 --quarter-prbs $(QUARTER_PRBS)
 
-# The model study of the sigma2' floor behind SIGMA2_MIN (outside CI, about
-# 13 minutes of CPU time)
+# The model study of the sigma2' floor behind SIGMA2_MIN, in op SIC and op
+# SOFT (outside CI, about 35 minutes of CPU time)
 PIVOT_PRBS ?= 4000
 
 pivot-study:
