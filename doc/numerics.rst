@@ -200,16 +200,20 @@ Then rnd(m, k) lies in [2^15, 2^16], so the largest diagonal of
 G + sigma2 I lands between 0.5 and 1.0. The stored values are::
 
     G'[i][j] = sat(rnd(G[i][j], k), 18)          Gram store, i <= j
-    sigma2'  = max(SIGMA2_MIN, rnd(sigma2, k))    gram_sigma2, SIGMA2_MIN = 16 (SIC, MMSE)
+    sigma2'  = max(SIGMA2_MIN, rnd(sigma2, k))    gram_sigma2, SIGMA2_MIN = 16
     z'[j]    = sat(rnd(z[j], k + 2), 18)          z staging, 14 fraction bits
 
 The entry G'[i][j] with i > j, where needed, is conj(G'[j][i]). The block
 exponent still comes from the descriptor's sigma2, and only sigma2' is
-held at the sigma2' floor of 16 LSB (2\ :sup:`-12`). Every later step sees
-this value: the diagonal of A, the pivot clamp, E and the SINR. Op SOFT
-keeps a floor of one LSB (SIGMA2_MIN_SOFT), because its SINR and weights
-take the ratio of each load to sigma2' from the estimate (section Block
-exponent and ztilde of the SOFT chapter).
+held at the sigma2' floor of 16 LSB (2\ :sup:`-12`), in every op. Every
+later step sees this value: the diagonal of A, the pivot clamp, E and the
+SINR. We say that the floor binds on a PRB when rnd(sigma2, k) is below
+SIGMA2_MIN. Such a PRB is detected as if its noise variance were
+sigma2_eff = SIGMA2_MIN 2\ :sup:`k` in the units of the descriptor's
+sigma2. In op SOFT its loads then follow the floor as sigma2_eff / vbar_i,
+so that their ratio to sigma2' stays the one that the SINR and the weights
+take from the estimate (section Block exponent and ztilde of the SOFT
+chapter).
 
 The floor protects the inverse engine. With two users in one direction, the
 pivot of the later one is the small difference of two large numbers in A.
@@ -652,20 +656,23 @@ exponent is 7 and ew is 2, and every LLR of the six other layers has the
 transmitted sign. The model tests test_pairs_keep_independent_layers do the
 same on eight draws with one to three pairs in both index orders at 8, 12
 and 16 layers, and section Choice of the sigma2' floor gives the study over
-4,000 PRBs.
+4,000 PRBs. Op SOFT takes the same floor with its loads following it, and
+test_soft_pair_example_keeps_independent_layers and
+test_soft_pairs_keep_independent_layers run the example and the eight
+draws in op SOFT with all-zero and with perfect priors. No pivot is
+clamped far from its exact value there, and every layer outside the pairs
+keeps the decisions of ``floatref.pic_pass`` with the descriptor's sigma2.
 
 Pivot cascade. If a pivot is clamped far below its exact value, the grown
 column of L can make an update of A saturate at 18 bits, and the later
 pivots of the PRB are then clamped too, each one growing the next rows of
-L and W further (a pivot cascade). The array's sigma2' in SIC and MMSE
-does not give one. Below the floor it does, and op SOFT, whose sigma2'
-keeps one LSB, can (section Block exponent and ztilde of the SOFT
-chapter). On the example pair at sigma2' of one LSB, the
-pivot of layer 3 is computed as 133 against 133.9 in exact arithmetic on
-the same stored A, and that error of 0.7 %, times the squared gain ratio
-of 256, takes the pivot of layer 4 (207.0 exact) below one LSB. The pivots
-of layers 4 to 7 are then all clamped to one LSB, ew reaches 15, s
-reaches 25 on six layers and every LLR of the PRB is zero.
+L and W further (a pivot cascade). The array's sigma2' does not give one
+in any op, and below the floor it does. On the example pair at sigma2' of
+one LSB, the pivot of layer 3 is computed as 133 against 133.9 in exact
+arithmetic on the same stored A, and that error of 0.7 %, times the
+squared gain ratio of 256, takes the pivot of layer 4 (207.0 exact) below
+one LSB. The pivots of layers 4 to 7 are then all clamped to one LSB, ew
+reaches 15, s reaches 25 on six layers and every LLR of the PRB is zero.
 
 The engine's bounds still cover such an input, because the engine takes
 any sigma2' of at least one LSB. Fed sigma2' of one LSB directly, as the
@@ -837,6 +844,80 @@ floatref's signs on every PRB at 16 LSB, so the loss comes from the word
 lengths after the Gram store at such a layer's small scale, not from the
 store or from the floor.
 
+The study also runs every PRB and the example pair in op SOFT, with
+all-zero and with perfect priors, the loads following each floor where it
+binds (max(sigma2', rnd(floor IB_i, 10))). There a PRB counts as
+differing against ``floatref.pic_pass`` on the same priors with the
+descriptor's sigma2. The SIC figures of that run (commit 1973ff6) are
+those of the table above.
+
+.. list-table:: Op SOFT at each floor on the same PRBs, clamped and differing PRBs (``make pivot-study``, commit 1973ff6)
+   :header-rows: 1
+   :widths: 8 14 14 20 20 14
+
+   * - Floor (LSB)
+     - All-zero priors, up to 26 dB
+     - Perfect priors, up to 26 dB
+     - All-zero priors, wider spread (bits)
+     - Perfect priors, wider spread (bits)
+     - Example pair, bits right of 144, all-zero and perfect priors
+   * - 1
+     - 493, 206
+     - 0, 0
+     - 519, 708 (54,196)
+     - 0, 52 (1,388)
+     - 0, 144
+   * - 2
+     - 150, 40
+     - 0, 0
+     - 145, 209 (8,976)
+     - 0, 30 (944)
+     - 144, 144
+   * - 4
+     - 2, 0
+     - 0, 0
+     - 2, 8 (26)
+     - 0, 27 (733)
+     - 144, 144
+   * - 8
+     - 0, 0
+     - 0, 0
+     - 0, 7 (9)
+     - 0, 13 (434)
+     - 144, 144
+   * - 16
+     - 0, 0
+     - 0, 0
+     - 0, 8 (11)
+     - 0, 12 (340)
+     - 144, 144
+   * - 32
+     - 0, 0
+     - 0, 0
+     - 0, 40 (65)
+     - 0, 7 (55)
+     - 144, 144
+   * - 64
+     - 0, 0
+     - 0, 0
+     - 0, 162 (426)
+     - 0, 17 (33)
+     - 144, 144
+
+With all-zero priors the loads are sigma2', and op SOFT clamps as SIC
+does below 8 LSB, with cascades at 1 and 2 LSB. Perfect priors load every
+layer with 64 times the noise, so every exact pivot is at least 64
+sigma2', and they clamp nothing at any floor of the study. At 16 LSB no
+pivot is clamped, s and ew stay at 7 and 3 with all-zero priors and at 4
+and 0 with perfect ones, and no independent layer differs up to 26 dB of
+spread. In the wider spreads 11 bits of 8 PRBs differ with all-zero
+priors, on layers with G'[l][l] of 8 to 16 LSB, and 340 bits of 12 PRBs
+with perfect priors, every one of them an LLR of zero. 338 of those 340 lie on ten PRBs where the floor does not
+bind (sigma2' of 16 to 60 LSB), on weak layers (G'[l][l] of 12 to 33 LSB)
+whose SINR in ``floatref.pic_pass`` is 0.25 to 1.6. Their SINR, formed as
+1/Es - IB_k / 1024, falls to zero by the rounding that section Inverse
+and stage scalars gives for a sigma2' just above the floor.
+
 The cost of the floor is that the detector takes the noise as at least 16
 LSB of the block exponent, 2\ :sup:`-12` of the largest diagonal of G +
 sigma2 I. The floor binds on every PRB whose largest diagonal of G + sigma2
@@ -847,14 +928,16 @@ antenna. There the filter is that of a larger noise variance and so a
 little more regularized, mu = 1 - E is the bias of that filter, and E =
 sigma2' p_kk is formed with the floored noise, so the LLR SINR of SIC and
 MMSE comes out lower than with the true noise and the LLRs are
-conservative. Op SOFT keeps one LSB, because its SINR and weights would
-lose their meaning there (section Block exponent and ztilde of the SOFT
-chapter). The accuracy targets sit at -4.3 to 5.2 dB
-per antenna (sections Measured accuracy and Measured accuracy of the pass),
-where the floor binds on no PRB, and ``make accuracy`` measures the same
-figure for every target as with a floor of one LSB. The corner cases of
-identical pairs have sigma2' at the floor, and their figures in section
-Measured accuracy are those with it.
+conservative. Op SOFT takes the same noise there with loads of that noise
+over vbar_j, so its filter, SINR and weights are those of the pass at
+sigma2_eff, and its LLRs are conservative in the same way. The accuracy
+targets sit at -4.3 to 5.2 dB per antenna (sections Measured accuracy and
+Measured accuracy of the pass), where the floor binds on no PRB, and
+``make accuracy`` measures the same figure for every target as with a
+floor of one LSB, in op SOFT as well (commit ad163ca against a5183ec,
+where op SOFT kept one LSB). The corner cases of identical pairs have
+sigma2' at the floor, and their figures in section Measured accuracy are
+those with it.
 
 Storage
 -------
@@ -1519,26 +1602,46 @@ largest diagonal of G + diag(lambda)::
 
     m         = max over i < L of (G[i][i] + lam_i)
     k         = bitlen(m) - 16                              -15 .. 23
-    sigma2'   = max(SIGMA2_MIN_SOFT, rnd(sigma2, k))        SIGMA2_MIN_SOFT = 1
-    lambda'_i = max(sigma2', rnd(lam_i, k))                 (18, 16)
+    sigma2'   = max(SIGMA2_MIN, rnd(sigma2, k))             as in every op
+    lambda'_i = max(sigma2', rnd(lam_i, k))                 the floor does not bind
+    lambda'_i = max(sigma2', rnd(SIGMA2_MIN * IB_i, 10))    the floor binds
 
-G' and z' are then formed exactly as in section Array and block
-exponent, and sigma2' keeps the floor of one LSB of release 1.1. The
-SINR and the weights below take IB_j / 1024 for lambda'_j / sigma2', and
-a sigma2' raised to SIGMA2_MIN with the loads left as formed would break
-that ratio wherever the floor binds: a weak layer with confident priors
-of its own would get an SINR of zero (model test
-test_soft_sinr_where_the_sigma2_floor_binds). So the floor that protects
-the inverse engine in SIC and MMSE does not yet cover op SOFT, and a SOFT
-PRB with two users in one direction at sigma2' of a few LSB can still
-cascade (section Special cases). Covering it needs loads that follow the
-floor, lambda'_i = max(rnd(lam_i, k), rnd(SIGMA2_MIN IB_i, 10)) where it
-binds, which has not been built. In SIC and MMSE every lam_i is sigma2,
-so m and k are those of that section, and every lambda'_i is sigma2'. Because each
-G[i][i] + lam_i is at most m, G'[i][i] + lambda'_i is at most
-2\ :sup:`16` + 1 in op SOFT. In SIC and MMSE the floor can raise sigma2'
-by up to 15 LSB more, so the diagonal of A is at most 2\ :sup:`16` +
-SIGMA2_MIN there. For every layer the array also forms::
+lambda'_i has the format (18, 16) of A. The floor binds when rnd(sigma2,
+k) is below SIGMA2_MIN (section Array and block exponent), and because
+SIGMA2_MIN is 2\ :sup:`4` the load there is max(sigma2', rnd(IB_i, 6)),
+a shift of the estimate. G' and z' are formed exactly as in section Array
+and block exponent, and m and k come from the raw loads lam_i on either
+side of the floor. In SIC and MMSE every lam_i is sigma2, so m and k are
+those of that section, and every lambda'_i is sigma2'.
+
+The SINR and the weights below take IB_j / 1024 for lambda'_j / sigma2'.
+Where the floor binds, sigma2' is sigma2_eff at the PRB's block exponent
+and lambda'_i is sigma2_eff / vbar_i at the same scale, so lambda'_i /
+sigma2' = rnd(IB_i, 6) / 16 differs from IB_i / 1024 by at most 1/32, for
+every IB that the estimator forms (model test
+test_floored_loads_keep_their_ratio_to_sigma2). Where it does not bind,
+sigma2' and each load are rounded apart at the block exponent, and section
+Inverse and stage scalars gives what that costs the SINR. K_j below takes
+lambda'_j as formed here, so ztilde adds the same load that the engine
+inverts.
+
+Example: sigma2 = 2\ :sup:`18` at k = 17 gives rnd(sigma2, k) = 2, so the
+floor binds and sigma2' = 16. A layer with IB = 4096 (vbar 0.25) has lam =
+2\ :sup:`20`, which would round to 8 at that exponent, and gets
+lambda' = rnd(4096, 6) = 64, four times sigma2'. A layer whose estimate is
+1 (IB = 1024) gets rnd(1024, 6) = 16, which is sigma2', so all-zero priors
+still give the MMSE op's A.
+
+Because each G[i][i] + lam_i is at most m, G'[i][i] is at most
+2\ :sup:`16`, and G'[i][i] + lambda'_i is at most 2\ :sup:`16` + 1 in op
+SOFT where the floor does not bind. In SIC and MMSE the floor can raise
+sigma2' by up to 15 LSB more, so the diagonal of A is at most
+2\ :sup:`16` + SIGMA2_MIN there. In op SOFT where the floor binds, a load
+is at most rnd(IB, 6) of the largest IB (65,537, at VC_MIN), which is
+1024, so the diagonal of A is at most 2\ :sup:`16` + 1024 = 66,560 there,
+and a strong layer with confident priors of its own at a small sigma2 can
+come close to that. The model asserts these bounds on every PRB. For
+every layer the array also forms::
 
     K_j = rnd(lambda'_j * ISQRT_N(qam[j]), 12)              at most 741,456
 
@@ -1585,16 +1688,19 @@ is kept bit for bit. An Es of zero saturates its reciprocal and gives
 the largest code, as a zero E does. SIC and MMSE stages do not form Es.
 LSINR is SINR, or 0 for a flagged stage.
 
-Because sigma2' and the loads are rounded separately, lambda'_k / sigma2'
-differs from IB_k / 1024 by up to about (1 + IB_k / 1024) times
-0.5 / sigma2', and the SINR differs from mu / Es by as much. That is
-small at a sigma2' of many LSB. At a sigma2' of a few LSB and a layer with
-confident priors of its own (IB_k up to 64 times 1024) the difference can
-be several SINR units either way, and it can take the SINR of a weak layer
-to zero, which zeroes its LLRs. The formula subtracts two large numbers
-there, the shape of the pivot cascade, and it is listed as a known issue
-of op SOFT. Forming the SINR as mu / Es would avoid the subtraction and
-needs one more product per stage, which has not been built.
+The SINR differs from mu / Es by the error of rnd(IB_k, 5) / 32 as a
+stand-in for lambda'_k / sigma2', and by the roundings of E and Es and the
+error of the reciprocal of Es. Where the floor binds, lambda'_k / sigma2'
+is rnd(IB_k, 6) / 16, and the first error is at most 1/32 over every IB,
+so the SINR is within 1/32 of mu / Es plus the reciprocal's share (model
+test test_soft_sinr_where_the_sigma2_floor_binds). Where it does not bind,
+sigma2' and the loads are rounded separately, so lambda'_k / sigma2'
+differs from IB_k / 1024 by up to about (1 + IB_k / 1024) 0.5 / sigma2'
+with sigma2' of at least 16. For a layer with confident priors of its own
+(IB_k up to 64 times 1024) just above the floor, that is about two SINR
+units either way, and it can take the SINR of a weak layer to zero, which
+zeroes its LLRs. Forming the SINR as mu / Es would avoid the subtraction
+and needs one more product per stage, which has not been built.
 
 Weights (gsic_order)
 ~~~~~~~~~~~~~~~~~~~~
@@ -1641,13 +1747,14 @@ row factor. So::
 T_j 2\ :sup:`-(c_j + 2)` is that product, and wm_j keeps its top eight
 bits. A negative g_j, s_j, p_j or c_j - we_j is an exact left shift. The
 weights reach 1 / v_min, which wm 2\ :sup:`WGT_OFF - 8` covers up to
-63.75, and the smallest exponent step is 2\ :sup:`-17`. A sigma2' raised
-to SIGMA2_MIN without the loads would make the column factor
-(1 / vbar_j)\ :sup:`2` overstate (lambda'_j / sigma2')\ :sup:`2`, and a
-weight could pass 1 / v_min and saturate (model test
-test_weights_within_their_own_bound, run with the SOFT floor of one LSB).
-Every product is 8 x 8 bits. Each rounding is relative to the weight
-itself, never to the row's largest weight (design review DR-19). The
+63.75, and the smallest exponent step is 2\ :sup:`-17`. The column
+factor stands for (lambda'_j / sigma2')\ :sup:`2`, and where the floor
+binds the loads keep that ratio within 1/32 of IB_j / 1024 (section Block
+exponent and ztilde). The model test test_weights_within_their_own_bound
+draws PRBs on both sides of the floor, with about half of its weight rows
+where it binds. Every product is 8 x 8 bits. Each rounding is relative to
+the weight itself, never to the row's largest weight (design review
+DR-19). The
 roundings of the parts of A_j (0.95 %), of S8, ib8 (twice, through the
 square), C8, P8, rm8, rs8, r8 and wm (0.39 % each) bound the error of one
 weight of at least 2\ :sup:`-11` by about 4.5 % of itself, and smaller
@@ -1773,7 +1880,8 @@ the MMSE op with the same descriptor fields. Step by step:
   65520 and 65620).
 * Every sample gives v = 128, so vsum = 1536 = vc, IB = 1024 and
   lam = sigma2 for every layer. m, k, sigma2' and every lambda'_j are
-  then those of the MMSE op, and K_j = rnd(sigma2' ISQRT_N, 12).
+  then those of the MMSE op (where the floor binds, rnd(IB, 6) = 16 =
+  sigma2'), and K_j = rnd(sigma2' ISQRT_N, 12).
 * add_j = rnd(0, f6 + 6) = 0, so ztilde' = sat(z', 18) = z', and the
   fill group holds the MMSE op's z'.
 * A is G' + sigma2' I, so Q, E, mu, the filter rows, est_shift and ISNR
@@ -1796,11 +1904,11 @@ A prior of plus or minus 127 with prior_exp of -2 or more has index 127
 and es = plus or minus 128, exactly 1. Every product is then exact, am is
 the transmitted level times 128, a2 its square times 128, x6 and x8 are
 exact and v = 0. Every vsum is 0, so vc = VC_MIN and every load is
-sigma2 / v_min. ztilde adds lambda''_j x_j on the unit-energy scale of
-z', up to the rounding of K_j and of the add, and the correction removes
-E_k x_k / mu_k on the grid, so the estimate is the symbol plus the
-filtered noise alone, and the filter, loaded with sigma2 / v_min, is
-near the matched filter. The MMSE op's estimate carries the MMSE
+sigma2 / v_min (sigma2_eff / v_min where the floor binds). ztilde adds
+lambda''_j x_j on the unit-energy scale of z', up to the rounding of K_j
+and of the add, and the correction removes E_k x_k / mu_k on the grid, so
+the estimate is the symbol plus the filtered noise alone, and the filter,
+loaded with sigma2 / v_min, is near the matched filter. The MMSE op's estimate carries the MMSE
 filter's residual interference on top of its noise, so the pass has the
 smaller error and comes near the matched-filter bound (section Choice of
 v_min).
