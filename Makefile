@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants checkers
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study probe-pairs formal coverage sweep synth synth-count synth-timing pnr pnr-hier timing mutants mutant-proofs \
+.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study probe-pairs copies-study formal coverage sweep synth synth-count synth-timing pnr pnr-hier timing mutants mutant-proofs \
 	gate gate-netlist gate-reset gate-test clean sizes checkers
 
 all: lint elab test
@@ -168,6 +168,14 @@ PROBE_FAMILIES ?=
 probe-pairs:
 	$(PYTHON) dv/model/probe_pairs.py --jobs $(JOBS) --prbs $(PROBE_PRBS) \
 		$(if $(PROBE_FAMILIES),--families "$(PROBE_FAMILIES)")
+
+# The model study of remedies for weak copies of a strong user (outside CI,
+# about 26 minutes of CPU time as measured on commit 62f9105).
+# COPIES_SCALE scales the PRBs of each of its families.
+COPIES_SCALE ?= 1
+
+copies-study:
+	$(PYTHON) dv/model/copies_study.py --jobs $(JOBS) --scale $(COPIES_SCALE)
 
 # SymbiYosys proofs at small sizes; every one must end in PASS
 formal:
