@@ -170,7 +170,7 @@ probe-pairs:
 		$(if $(PROBE_FAMILIES),--families "$(PROBE_FAMILIES)")
 
 # The model study of remedies for weak copies of a strong user (outside CI,
-# about 26 minutes of CPU time as measured on commit 62f9105).
+# about 26 minutes of CPU time as measured on commit 80ce55b).
 # COPIES_SCALE scales the PRBs of each of its families.
 COPIES_SCALE ?= 1
 

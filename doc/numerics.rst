@@ -225,8 +225,14 @@ exact value only while sigma2' is well above 8 LSB. At one or two LSB it
 can fall below sigma2', and the clamp then starts a pivot cascade (section
 Special cases). The floor is twice the worst rounding of a 16-layer PRB,
 and section Choice of the sigma2' floor gives the study behind it and what
-it costs. The matrix the engine inverts stays positive definite in exact
-arithmetic for any sigma2' of at least one LSB.
+it costs. The floor also keeps the stored matrix positive definite. The
+rounding of the Gram store moves each diagonal entry by at most half an LSB
+and each other entry by at most sqrt(2)/2 LSB, so by Gershgorin's theorem
+it takes at most 0.5 + 15 sqrt(2)/2 = 11.1 LSB off the least eigenvalue
+of a 16-layer G'. G' + sigma2' I with sigma2' at least 16 LSB therefore
+has every eigenvalue above 4.9 LSB. At one LSB it need not: random PRBs
+with users in one direction give stored matrices G' with eigenvalues
+down to -0.8 LSB.
 
 Example: 64 antennas, every entry 8192 + 0j (0.25) and sigma2 = 2^26
 (0.0625). Then G[i][i] = 64 * 2^26 = 2^32, m = 2^32 + 2^26, bitlen(m) = 33,
@@ -293,10 +299,12 @@ Factorization, for j = 0 .. L-1, right-looking::
 
 Column j of L is Lm[i][j] * 2\ :sup:`-xl[j]`, a block of mantissas
 normalized to the column's largest entry. The update of A[i][i] keeps the
-real part only. The pivot is clamped to at least sigma2'. In exact
-arithmetic every pivot is at least sigma2', so the clamp only acts on
-rounding, or on identical channels, where the exact pivot is only about
-2 sigma2'.
+real part only. The pivot is clamped to at least sigma2'. On the exact
+Gram matrix every pivot is at least sigma2'. On the stored A an exact
+pivot can lie below sigma2' by at most the 11.1 LSB that the Gram store's
+rounding takes off its least eigenvalue (section Array and block
+exponent), so the clamp acts on that, on the rounding of the updates, and
+on identical channels, where the exact pivot is only about 2 sigma2'.
 
 The entries of L and of its inverse grow as 1/eps for two channels that
 differ by eps times a third one, up to sqrt(1/sigma2') in value, which
@@ -378,8 +386,9 @@ lane accumulator (ENG_ACC_W), which also holds every W sum. A T sum of
 are never negative the same 68 bits hold it exactly when read as an
 unsigned value, which is how the cap reads them. The cap and the
 saturation of a Q term give a PRB with a pivot cascade (section Special
-cases) bounded values that the model reproduces. The array's sigma2' gives
-no cascade, so only an engine input below the floor reaches them.
+cases) bounded values that the model reproduces. With the array's
+sigma2' no PRB of the model's studies reached them, so only an engine
+input below the floor does in the tests.
 The model asserts the ranges of nD, xl, the W sums, the T shifts, terms
 and sums, s, sh and the Q sums on every PRB it computes, so a run of the
 model or of a case generator fails on a value outside them. In the accuracy, corner-case and correlated-channel runs of the
@@ -666,8 +675,13 @@ keeps the decisions of ``floatref.pic_pass`` with the descriptor's sigma2.
 Pivot cascade. If a pivot is clamped far below its exact value, the grown
 column of L can make an update of A saturate at 18 bits, and the later
 pivots of the PRB are then clamped too, each one growing the next rows of
-L and W further (a pivot cascade). The array's sigma2' does not give one
-in any op, and below the floor it does. On the example pair at sigma2' of
+L and W further (a pivot cascade). Below the floor it does, and the
+floor stops it for pairs of users in one direction in every op. Several
+identical or nearly identical weak copies of one strong user can still
+take its pivot to the floor, because the copies take the same roundings
+and their errors add (``make copies-study``). The free layers of such a PRB
+can lose decisions, and a factorization order that puts the strong user
+first would avoid it (section Choice of the sigma2' floor). On the example pair at sigma2' of
 one LSB, the pivot of layer 3 is computed as 133 against 133.9 in exact
 arithmetic on the same stored A, and that error of 0.7 %, times the
 squared gain ratio of 256, takes the pivot of layer 4 (207.0 exact) below
@@ -848,10 +862,10 @@ The study also runs every PRB and the example pair in op SOFT, with
 all-zero and with perfect priors, the loads following each floor where it
 binds (max(sigma2', rnd(floor IB_i, 10))). There a PRB counts as
 differing against ``floatref.pic_pass`` on the same priors with the
-descriptor's sigma2. The SIC figures of that run (commit 1973ff6) are
+descriptor's sigma2. The SIC figures of that run (commit 4f04fc0) are
 those of the table above.
 
-.. list-table:: Op SOFT at each floor on the same PRBs, clamped and differing PRBs (``make pivot-study``, commit 1973ff6)
+.. list-table:: Op SOFT at each floor on the same PRBs, clamped and differing PRBs (``make pivot-study``, commit 4f04fc0)
    :header-rows: 1
    :widths: 8 14 14 20 20 14
 
@@ -934,10 +948,35 @@ sigma2_eff, and its LLRs are conservative in the same way. The accuracy
 targets sit at -4.3 to 5.2 dB per antenna (sections Measured accuracy and
 Measured accuracy of the pass), where the floor binds on no PRB, and
 ``make accuracy`` measures the same figure for every target as with a
-floor of one LSB, in op SOFT as well (commit ad163ca against a5183ec,
+floor of one LSB, in op SOFT as well (commit 6b5c74a against a5183ec,
 where op SOFT kept one LSB). The corner cases of identical pairs have
 sigma2' at the floor, and their figures in section Measured accuracy are
 those with it.
+
+The floor costs dynamic range. Where it binds, a layer 20 to 26 dB below
+the strongest channel of its PRB gets an LLR SINR of only about 7 to 16
+dB, so the LLRs of the inner bits of 16-QAM to 256-QAM round to zero where
+a detector with the true noise is sure of them. ``make probe-pairs``
+(commit f00d8aa) finds such lost bits in 110 of 240 SIC and MMSE runs of
+its family qam and 85 of 240 of qam_alone, nearly all of them zero bytes.
+A floor of one LSB keeps every bit in only 269 of the 460 losing runs of
+both families and loses signs in the engine in the others (verification
+document, section Users in one direction at random).
+
+The floor does not cover every group of users in one direction. Several
+identical weak copies of one strong user take identical roundings, and
+their errors add in the strong user's pivot, whose exact value is only
+about sigma2' (1 + r / n) for n copies. ``make copies-study`` (commit
+80ce55b) draws up to 12 copies 3 to 5 bits below the strong user. In its
+hardest corner, 64x16 with 8 to 12 copies 4 bits down behind the free
+layers, 19 of 1,000 PRBs clamp the strong pivot and 14 lose decisions of
+free layers in SIC (10 in MMSE), and copies with 0.5 to 4 codes of their
+own noise clamp it too. A floor of 32 or 64 mends that corner with thin
+margins and costs 3 to 6 dB of LLR SINR wherever it binds. Factoring in
+descending order of the stored diagonal, with the floor at 16, mends every
+family of the study, because the strong user's pivot is then its own
+diagonal and the copies' pivots are formed from small numbers. That
+order is not built.
 
 Storage
 -------

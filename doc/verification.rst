@@ -1407,7 +1407,7 @@ r16x4_rand_g   collinear, on the 16x4 build with ant 16 and 1 to 4 layers
 =============  ===========================================================
 
 Each case passed at its own seed and at ``GSIC_CASE_SEED`` 1, 2 and 3,
-every run within 50 s of wall time (``make top-<case>``, commit ca312de).
+every run within 50 s of wall time (``make top-<case>``, commit f6c88d2).
 
 ``make probe-pairs`` (dv/model/probe_pairs.py, outside CI) draws each
 family 40 times at each of 16x4, 32x8 and 64x16, with and without noise,
@@ -1425,7 +1425,7 @@ sigma2' where the exact pivot of the stored A is above 4 sigma2'), the
 least pivot over its exact value and the largest exponents s and ew. It
 fails when a draw of up to 26 dB loses a bit, and ``--show`` prints every
 run of one draw. The tables below add up its runs (``make probe-pairs``,
-commit f36f6e5).
+commit f00d8aa).
 
 .. list-table:: Runs up to 26 dB of spread
    :header-rows: 1
@@ -1508,7 +1508,7 @@ without, and no pivot is clamped. The least computed pivot, 0.27 of its
 exact value, is in copies_late, where the copies take identical roundings
 and their errors add up in the strong user's pivot. A longer run of
 the two copies families, 300 draws per size and noise (``make probe-pairs
-PROBE_PRBS=300 PROBE_FAMILIES="copies copies_late"``, commit f36f6e5),
+PROBE_PRBS=300 PROBE_FAMILIES="copies copies_late"``, commit f00d8aa),
 clamped no pivot either, and no run of up to 26 dB lost a bit, with the
 least pivot at 0.22 of its exact value. Clamps do occur with more copies.
 A search outside the make targets, over about 10,000 PRBs of 16 layers

@@ -25,8 +25,9 @@ engine kept its sums inside the lane accumulator and rnd(sigma2, k) is at
 least 16 (the sigma2' floor), and its cycle counts to
 within 100 cycles (`make test`, the cases of section Measured results). Release 1.0.1 had every feature of the requirements'
 first release, but its inverse engine wraps on users in one direction at
-sigma2' of one LSB, which release 1.2 corrects (numerics specification,
-section Inverse engine). What
+sigma2' of one LSB, which release 1.2 corrects with bounded engine sums and a
+floor of 16 LSB on sigma2' (numerics specification, sections Inverse engine
+and Choice of the sigma2' floor). What
 release 1.2 misses, and what has not yet been run on it, is in the
 known-issues list at the end.
 
@@ -291,11 +292,11 @@ a check not yet run on release 1.2, with its reason.
 | Layout of release 1.2 | on release 1.2 with its repairs gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_order (at MAX_LAYERS 4) and gsic_ldl (at MAX_LAYERS 4 with its lane macros) pass sign-off at both corners (section Layout). gsic_rd, which the repairs change, failed both its layouts of release 1.2: the first in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep, and the second, with the 46 macros in a ring on the core edge and one clock tree for macros and flops, in detailed routing, which ran out of memory at 22.0 GB and again at 24.2 GB, all of the machine, in its first iteration. That second run routed globally with no overflow and its best figure is +51.9 ps of WC setup slack after global routing (`make pnr PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`, commit 0077480). A flat run of gsic_rd needs more memory than this machine has, and a split that lays out its landing and prior buffers as a macro has not been made. gsic_array, which the sigma2' floor changes (commit 31b326d), has not been laid out on release 1.2. Not laid out on release 1.2: gsic_soft (row Size of gsic_soft), gsic_buf (at 16x4 its detailed routing needs more than 16 GB), gsic_array and gsic_sic (hierarchical, their lanes first), and the H bank segment, whose hold repair after global routing converges too slowly to finish (section Layout). The rows of gsic_recip, gsic_array_lane and gsic_sic_lane are runs of release 1.1 or 1.0.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 41 minutes (gsic_wr, 26,365 cells) to 1 hour 7 minutes (gsic_ldl, 15.0 GB in detailed routing) |
 | Pre-layout timing of release 1.2 | every unit meets timing at full size at both corners before layout (row in Measured results). The least margin is +199.6 ps in gsic_ldl, on a port path, and gsic_rd keeps +249.3 ps on a path through an unbuffered read enable of its 23 landing macros that the floorplan repair leaves with a slew of 1,685 ps, so that figure is pessimistic until placement buffers it. Inside gsic_ldl a lane's accumulator path keeps 391.0 ps, where the lane timed on its own keeps at least 600.1 ps, and we have not found why the same logic maps slower in the unit. gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`, commit 0c75ceb). At `MAX_LAYERS 4`, its smallest legal size, it still has 75,635 cells and meets timing before layout with +366.1 ps (`make timing PNR_UNIT=gsic_soft PNR_PARAMS="MAX_LAYERS 4"`, commit f81f4b1). Both are far above the 40,000 cells of one flat layout run, and gsic_soft has no lane to place as a macro, so its layout needs a split into smaller units, which has not been made |
-| Release checks of release 1.2 | the sigma2' floor (commits 31b326d and 7c3b1a9) changes gsic_array and the data of every case whose rnd(sigma2, k) falls below 16, and the gate-level checks, `make sizes` and the seed sweep have not been run on it. Before it, on commit f81f4b1, the gate-level checks passed at 16x4, 32x8 and 64x16 (`make gate-netlist`, `make gate-reset`, `make gate-test`), with a SOFT case on the netlist of each size and three collinear cases, `make sizes` passed at all nine sizes, and the seed sweep passed (row Seed sweep). The netlist runs leave out the RREADY, irq and status checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
-| Pivot cascade in op SOFT | in SIC and MMSE, gsic_array now holds sigma2' at 16 LSB of the block exponent (SIGMA2_MIN), so that the rounding of the engine's updates cannot take the pivot of the later of two users in one direction far below its exact value. In the model study (`make pivot-study`, commit 837719e) no PRB with up to 26 dB of power spread clamps such a pivot or loses an independent layer's decision against double precision at that floor, where 493 of 1,883 clamped one at one LSB, and the top-level cases collinear_strong_l8 (the PRB that showed the fault), collinear_strong_sic, collinear_strong_mmse and r16x4_collinear_strong check the decisions of every independent layer against the double-precision detector (`make test`). Op SOFT keeps sigma2' at one LSB, because its SINR and weights take each load's ratio to sigma2' from the estimate, and a sigma2' raised without its loads gave weak layers with confident priors an SINR of zero in the model. So a SOFT PRB with users in one direction at sigma2' of a few LSB can still cascade and lose every layer's LLRs: top-collinear_soft_l14 and top-collinear_strong_soft fail for that reason and are listed as known failures. The remedy, loads that follow the floor where it binds, is named in the numerics specification (section Block exponent and ztilde) and has not been built |
-| Identical weak copies of a strong user | a verifier's model probe (`make probe-pairs` on its own branch, not yet in the tree) found that several identical weaker copies of one strong user, 20 to 26 dB below it, can still take the strong user's computed pivot far below its exact value at the sigma2' floor, because the copies take identical roundings at every update and their errors add up: 4 of 1,486 PRBs of that family lost decisions of the independent layers, among them a 16-layer draw (layers 5 to 12 equal to layer 13 shifted right by 4 bits, sigma2 32,916) whose strong pivot was clamped to 16 against an exact 442 and whose free layers lost 79 of 168 confident bits in SIC and 129 in MMSE. The RTL writes the model's bytes there, so this is data corruption of the numerics. A floor of 32 LSB fixed that family with a thin margin and costs elsewhere, and no remedy has been chosen |
-| SOFT SINR at a small sigma2' | the SOFT SINR is formed as 1/Es - IB_k/1024, a difference of two large numbers for a layer with confident priors of its own. sigma2' and the loads are rounded separately, so the difference is off by up to about (1 + IB_k/1024) 0.5/sigma2', several SINR units at a sigma2' of a few LSB, and it can take a weak layer's SINR to zero, which zeroes its LLRs. A model probe of near-far channels with perfect priors found such layers at the SOFT floor of one LSB; no make target measures how often. Forming the SINR as mu / Es would avoid the subtraction and needs one more product per stage, which has not been built (numerics specification, section Inverse and stage scalars) |
-| Reciprocal saturation at the top level | the top-level cover point cover_recip_saturated is no longer hit and is listed as a known failure of `make test` (make-coverage). With the sigma2' floor two identical layers leave a downdated diagonal of about 32 LSB in SIC and MMSE, so no top-level case gives E a zero (ident_l3_recip_sat did at sigma2' of one LSB), and op SOFT, which keeps one LSB, has no downdate. `make unit-recip` still checks the saturation on every input, and `make unit-engine` answers E and Es with zero |
+| Release checks of release 1.2 | the sigma2' floor (commits 31b326d and 7c3b1a9) and its SOFT loads (commit 40ccd26) change gsic_array, gsic_soft and the data of every case whose rnd(sigma2, k) falls below 16, and the gate-level checks, `make sizes` and the seed sweep have not been run on it. Before it, on commit f81f4b1, the gate-level checks passed at 16x4, 32x8 and 64x16 (`make gate-netlist`, `make gate-reset`, `make gate-test`), with a SOFT case on the netlist of each size and three collinear cases, `make sizes` passed at all nine sizes, and the seed sweep passed (row Seed sweep). The netlist runs leave out the RREADY, irq and status checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
+| sigma2' floor | gsic_array holds sigma2' at 16 LSB of the block exponent (SIGMA2_MIN) in every op, and where the floor binds a SOFT PRB takes loads that follow it, max(sigma2', rnd(IB_i, 6)), so that each load keeps the ratio to sigma2' that the SOFT SINR and weights take from the estimate, within 1/32 (numerics specification, sections Array and block exponent and Block exponent and ztilde). No PRB of the model studies with pairs of users in one direction up to 26 dB of power spread clamps such a pivot or loses a decision of an independent layer against double precision, in SIC, MMSE and SOFT (`make pivot-study`, commit 4f04fc0; `make probe-pairs`, commit f00d8aa), and the top-level cases collinear_strong_l8, collinear_strong_sic, collinear_strong_mmse, collinear_strong_soft, collinear_soft_l14, r16x4_collinear_strong and r16x4_collinear_strong_soft check those decisions (`make test`). The floor costs dynamic range: where it binds, a layer 20 to 26 dB below the strongest channel gets an LLR SINR of only about 7 to 16 dB, so the inner-bit LLRs of 16-QAM to 256-QAM round to zero where a detector with the true noise is sure of them. `make probe-pairs` fails for that reason, on its families qam and qam_alone (110 and 85 of 240 SIC and MMSE runs, 144 and 121 of 360 SOFT runs lose confident bits, nearly all as zero bytes, commit f00d8aa), and a floor of one LSB mends only 269 of those 460 runs. Power spreads wider than 26 dB lose a few bits in every family and at every floor (`make pivot-study`). The accuracy targets lie where the floor never binds and `make accuracy` gives the same figures as without it |
+| Identical weak copies of a strong user | several identical or nearly identical copies of one strong user, 20 to 26 dB below it, take identical roundings in the inverse engine, and their errors add in the strong user's pivot, which can then be clamped at the floor far below its exact value. In the hardest corner of `make copies-study` (commit 80ce55b), 64x16 with 8 to 12 copies 4 bits down behind the other layers, 19 of 1,000 PRBs clamp that pivot and 14 lose decisions of the other layers in SIC (10 in MMSE), and copies with 0.5 to 4 codes of noise of their own clamp too. The RTL writes the model's bytes there, so this is data corruption of the numerics. The study finds that factoring in descending order of the stored diagonal mends every family it draws with no datapath cost, where a floor of 32 or 64 mends the corner only with thin margins and costs 3 to 6 dB of LLR SINR. That order changes the inverse engine and has not been planned or built (numerics specification, section Choice of the sigma2' floor) |
+| SOFT SINR just above the floor | the SOFT SINR is formed as 1/Es - IB_k/1024, a difference of two large numbers for a layer with confident priors of its own. Where the floor binds, the loads come from IB and the ratio they stand for is within 1/32 of IB_k/1024. Where it does not, sigma2' and the loads are rounded separately, and the difference is off by up to about (1 + IB_k/1024) 0.5/sigma2', about two SINR units at a sigma2' of 16 LSB with the most confident priors, which can take a weak layer's SINR to zero and zero its LLRs: in the wider spreads of `make pivot-study` (commit 4f04fc0), 338 LLRs with perfect priors at the floor of 16 are zero on weak layers (double-precision SINR 0.25 to 1.63) of PRBs where the floor does not bind. Forming every load as rnd(sigma2' IB_i, 10), or the SINR as mu / Es, would avoid it, and each needs one more product, which has not been built (numerics specification, section Inverse and stage scalars) |
+| Reciprocal saturation at the top level | the top-level cover point cover_recip_saturated is no longer hit and is listed as a known failure of `make test` (make-coverage). With the sigma2' floor two identical layers leave a downdated diagonal of about 32 LSB in SIC and MMSE, so no top-level case gives E a zero (ident_l3_recip_sat did at sigma2' of one LSB), and op SOFT has no downdate. `make unit-recip` still checks the saturation on every input, and `make unit-engine` answers E and Es with zero |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
 | Layout of release 1.0.1 | the runs of release 1.0.1 that did not finish, for machine time and memory, are in the implementation document, section Layout: gsic_rd and gsic_buf at 16x4 passed clock tree synthesis (6,175 and 33 hold buffers) and gsic_rd global routing at +398.1 ps; the three hierarchical units passed clock tree synthesis and global routing (gsic_array +207.7 ps, its detailed routing needing more than 15 GB; gsic_sic +226.6 ps; gsic_ldl +54.5 ps in its second run, after the first missed setup into its `recip_req_data` output, which is now registered), and the H bank segment routed completely in its first run but missed BC hold by 28.4 ps. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off |
 | Timing margin | before layout, on the RTL of release 1.0.1, gsic_array kept 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). Both units were timed again at full size on release 1.2, with the loads, and gsic_ldl now keeps the least margin of every unit, +199.6 ps from its `cmd` input on commit f81f4b1 (row Pre-layout timing of release 1.2). Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs kept at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures |
