@@ -725,14 +725,14 @@ holds under the final config.
      - PASS
    * - ``gsic_sic``
      - ``MAX_LAYERS 4``, 4 lane macros
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - routing not finished (below)
+     - 29,502 and 4
+     - 22,717
+     - 423.2 / 0.0
+     - 74.9
+     - 820.5 / 0.0
+     - 39.0
+     - 0
+     - PASS
    * - ``gsic_array_lane``
      - one lane
      - 6,325
@@ -1143,6 +1143,20 @@ with 877 buffers and global routing 28 more, and global routing left
 path from the ``cmd`` input to the ``cmd_ready`` output, with the full
 port budget at both ends, and keeps 13.6 ps. Inputs to registers keep
 640.3 ps, registers to outputs 537.3 ps and register paths 215.8 ps.
+
+``gsic_sic`` at ``MAX_LAYERS 4`` passes on the release 1.2 RTL of commit
+a5183ec, with four macros of the lane laid out on the same commit
+(``make pnr PNR_UNIT=gsic_sic_lane BUILD=build/sic_lane``, then ``make
+pnr-hier PNR_UNIT=gsic_sic PNR_PARAMS="MAX_LAYERS 4"
+PNR_BLOCK=gsic_sic_lane PNR_BLOCK_BUILD=build/sic_lane BUILD=build/sic``,
+both with ``JOBS=8``). The lane run gave its row's figures again to the
+last digit in 25 minutes at a peak of 5.8 GB. The unit run took 1 hour
+46 minutes at a peak of 16.1 GB, in detailed routing, with only model
+work and small simulations beside it (``/usr/bin/time -v``). Clock tree
+synthesis added 543 hold buffers and global routing 10 more. After
+routing the worst WC setup path runs from an input into a register and
+keeps 423.2 ps, registers to outputs keep 1,189.4 ps and register paths
+896.1 ps.
 
 In release 1.0, ``gsic_rd`` and ``gsic_buf`` failed in clock tree
 synthesis, because the SDC let their wide inputs change 40 ps after an

@@ -272,10 +272,10 @@ stage each unfinished run reached.
 | gsic_buf | `NUM_ANT 16 MAX_LAYERS 4` | flat | release 1.1 on commit 9adfe28 (release 1.2 widens ISNR): clock tree synthesis (137 hold buffers) and global routing pass, detailed routing stopped after 43 minutes for memory; release 1.0.1: clock tree synthesis passes | +487.2 ps after global routing (release 1.1) | 16.1 GB when stopped |
 | gsic_array | `NUM_ANT 16 MAX_LAYERS 4` | hierarchical, 16 gsic_array_lane macros | release 1.0.1: clock tree synthesis and global routing pass, detailed routing not finished; not run on releases 1.1 and 1.2 | +207.7 ps after global routing (release 1.0.1) | 15.2 GB when stopped |
 | gsic_ldl | `MAX_LAYERS 4` | hierarchical, 4 gsic_ldl_lane macros | PASS (release 1.2 on commit f81f4b1, lanes of commit 131e219, the same RTL) | +13.6 ps (a port-to-port path, `cmd` to `cmd_ready`), +215.8 ps on register paths | 15.0 GB |
-| gsic_sic | `MAX_LAYERS 4` | hierarchical, 4 gsic_sic_lane macros | release 1.1: clock tree synthesis and global routing pass, detailed routing stopped for memory | +75.2 ps after global routing (release 1.1), +226.6 ps (release 1.0.1) | 7.7 GB when stopped |
+| gsic_sic | `MAX_LAYERS 4` | hierarchical, 4 gsic_sic_lane macros | PASS (release 1.2, RTL of commit a5183ec, 29,502 cells) | +423.2 ps | 16.1 GB |
 | gsic_array_lane | one lane | lane of gsic_array | PASS (unchanged since release 1.0.1) | +972.7 ps | |
 | gsic_ldl_lane | one lane | lane of gsic_ldl | PASS (release 1.2 with the bounded engine, commit 131e219) | +51.1 ps | 6.5 GB |
-| gsic_sic_lane | one lane | lane of gsic_sic | PASS (release 1.1, unchanged in release 1.2) | +464.3 ps | |
+| gsic_sic_lane | one lane | lane of gsic_sic | PASS (release 1.2 on commit a5183ec, the same figures as the run of release 1.1) | +464.3 ps | 5.8 GB |
 | H bank segment | gsic_ram_sp `WIDTH 1024 DEPTH 16 ADDR_W 4` | one H bank store of the full-size gsic_buf, 4 fakeram7_64x256 | first run routed, BC hold -28.4 ps; third run, and a fourth on commit f81f4b1 that repeated it exactly, stopped in the hold repair after global routing at 701 buffers and -48.8 ps, converging too slowly to finish | +946 ps (first run) | |
 
 Peak memory is the resident size of the run at its peak, or when it was
@@ -289,7 +289,7 @@ a check not yet run on release 1.2, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout of release 1.2 | on release 1.2 with its repairs gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_order (at MAX_LAYERS 4) and gsic_ldl (at MAX_LAYERS 4 with its lane macros) pass sign-off at both corners (section Layout). gsic_rd, which the repairs change, failed both its layouts of release 1.2: the first in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep, and the second, with the 46 macros in a ring on the core edge and one clock tree for macros and flops, in detailed routing, which ran out of memory at 22.0 GB and again at 24.2 GB, all of the machine, in its first iteration. That second run routed globally with no overflow and its best figure is +51.9 ps of WC setup slack after global routing (`make pnr PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`, commit 0077480). A flat run of gsic_rd needs more memory than this machine has, and a split that lays out its landing and prior buffers as a macro has not been made. gsic_array, which the sigma2' floor changes (commit 31b326d), has not been laid out on release 1.2. Not laid out on release 1.2: gsic_soft (row Size of gsic_soft), gsic_buf (at 16x4 its detailed routing needs more than 16 GB), gsic_array and gsic_sic (hierarchical, their lanes first), and the H bank segment, whose hold repair after global routing converges too slowly to finish (section Layout). The rows of gsic_recip, gsic_array_lane and gsic_sic_lane are runs of release 1.1 or 1.0.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 41 minutes (gsic_wr, 26,365 cells) to 1 hour 7 minutes (gsic_ldl, 15.0 GB in detailed routing) |
+| Layout of release 1.2 | on release 1.2 with its repairs gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_order (at MAX_LAYERS 4), gsic_ldl and gsic_sic (at MAX_LAYERS 4 with their lane macros) pass sign-off at both corners (section Layout). gsic_rd, which the repairs change, failed both its layouts of release 1.2: the first in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep, and the second, with the 46 macros in a ring on the core edge and one clock tree for macros and flops, in detailed routing, which ran out of memory at 22.0 GB and again at 24.2 GB, all of the machine, in its first iteration. That second run routed globally with no overflow and its best figure is +51.9 ps of WC setup slack after global routing (`make pnr PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`, commit 0077480). A flat run of gsic_rd needs more memory than this machine has, and a split that lays out its landing and prior buffers as a macro has not been made. gsic_array, which the sigma2' floor changes (commit 31b326d), has not been laid out on release 1.2. Not laid out on release 1.2: gsic_soft (row Size of gsic_soft), gsic_buf (at 16x4 its detailed routing needs more than 16 GB), gsic_array (hierarchical, its lane first), and the H bank segment, whose hold repair after global routing converges too slowly to finish (section Layout). The rows of gsic_recip and gsic_array_lane are runs of release 1.1 or 1.0.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 41 minutes (gsic_wr, 26,365 cells) to 1 hour 7 minutes (gsic_ldl, 15.0 GB in detailed routing) |
 | Pre-layout timing of release 1.2 | every unit meets timing at full size at both corners before layout (row in Measured results). The least margin is +199.6 ps in gsic_ldl, on a port path, and gsic_rd keeps +249.3 ps on a path through an unbuffered read enable of its 23 landing macros that the floorplan repair leaves with a slew of 1,685 ps, so that figure is pessimistic until placement buffers it. Inside gsic_ldl a lane's accumulator path keeps 391.0 ps, where the lane timed on its own keeps at least 600.1 ps, and we have not found why the same logic maps slower in the unit. gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`, commit 0c75ceb). At `MAX_LAYERS 4`, its smallest legal size, it still has 75,635 cells and meets timing before layout with +366.1 ps (`make timing PNR_UNIT=gsic_soft PNR_PARAMS="MAX_LAYERS 4"`, commit f81f4b1). Both are far above the 40,000 cells of one flat layout run, and gsic_soft has no lane to place as a macro, so its layout needs a split into smaller units, which has not been made |
 | Release checks of release 1.2 | the sigma2' floor (commits 31b326d and 7c3b1a9) and its SOFT loads (commit 40ccd26) change gsic_array, gsic_soft and the data of every case whose rnd(sigma2, k) falls below 16, and the gate-level checks, `make sizes` and the seed sweep have not been run on it. Before it, on commit f81f4b1, the gate-level checks passed at 16x4, 32x8 and 64x16 (`make gate-netlist`, `make gate-reset`, `make gate-test`), with a SOFT case on the netlist of each size and three collinear cases, `make sizes` passed at all nine sizes, and the seed sweep passed (row Seed sweep). The netlist runs leave out the RREADY, irq and status checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
