@@ -3212,7 +3212,10 @@ its replacement and the make target that must kill it. ``make mutants``
 runs dv/mutants/run.py, which applies each row to its own copy of rtl/ and
 dv/ under build/mutants and runs the target there. A mutant is killed when
 the target fails, and a failure of the testbench's cycle watchdog counts.
-A build error, a wall-clock time-out or a simulator abort does not. Because an edit above a
+A build error, a wall-clock time-out or a simulator abort does not. Each
+target also runs once on an unmutated copy first, and if it fails there,
+every mutant of that target is reported as not killed, because its failure
+says nothing about the fault. Because an edit above a
 line moves it, run.py changes the line with the row's text that is
 nearest to the row's line number. A mutant that survives must be proved
 equivalent (dv/mutants/proved.txt, rerun by ``make mutant-proofs``) or

@@ -4,7 +4,8 @@
 These faults are deliberate test bugs. Each runs in its own copy under
 build/mutants/, never in the product tree. A mutant is killed when its test
 fails, including by the testbench's cycle watchdog; a build error, a
-wall-clock time-out or a simulator abort is not a kill. Rows named in
+wall-clock time-out or a simulator abort is not a kill, and neither is the
+failure of a test that also fails on the unmutated copy. Rows named in
 dv/mutants/proved.txt (proved equivalent by make mutant-proofs) or
 dv/mutants/waivers.txt may survive.
 """
@@ -46,9 +47,10 @@ def limit_memory():
     resource.setrlimit(resource.RLIMIT_AS, (6 << 30, 6 << 30))
 
 
-def run_one(row, out_dir, timeout):
-    ident, file_name, number, _, _, old, new, test = row
-    copy = out_dir / ident
+def run_copy(name, test, out_dir, timeout, mutation=None):
+    """Run test on a copy of the tree, with one line changed where given.
+    Returns a verdict for a mutant, or "passed"/"failed" for the baseline."""
+    copy = out_dir / name
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     for part in ("rtl", "dv", "Makefile"):
@@ -59,17 +61,19 @@ def run_one(row, out_dir, timeout):
         else:
             shutil.copy(source, copy / part)
     (copy / "dv" / "tests" / "cases").mkdir(exist_ok=True)
-    target = copy / file_name
-    lines = target.read_text().splitlines()
-    # An edit above the line moves it; the nearest line with the same text
-    # is the same mutant
-    places = [i for i, line in enumerate(lines) if line.strip() == old]
-    if not places:
-        return ident, "line gone", test
-    index = min(places, key=lambda i: abs(i - (int(number) - 1)))
-    indent = re.match(r"\s*", lines[index]).group(0)
-    lines[index] = indent + new
-    target.write_text("\n".join(lines) + "\n")
+    if mutation is not None:
+        file_name, number, old, new = mutation
+        target = copy / file_name
+        lines = target.read_text().splitlines()
+        # An edit above the line moves it; the nearest line with the same
+        # text is the same mutant
+        places = [i for i, line in enumerate(lines) if line.strip() == old]
+        if not places:
+            return "line gone"
+        index = min(places, key=lambda i: abs(i - (int(number) - 1)))
+        indent = re.match(r"\s*", lines[index]).group(0)
+        lines[index] = indent + new
+        target.write_text("\n".join(lines) + "\n")
     log = copy / "mutant.log"
     try:
         with open(log, "w") as out:
@@ -77,16 +81,27 @@ def run_one(row, out_dir, timeout):
                                     stderr=subprocess.STDOUT, timeout=timeout,
                                     preexec_fn=limit_memory)
     except subprocess.TimeoutExpired:
-        return ident, "time-out (not a kill)", test
+        return "time-out (not a kill)"
+    if mutation is None:
+        return "passed" if result.returncode == 0 else "failed"
     text = log.read_text(errors="replace")
     if result.returncode == 0:
-        return ident, "survived", test
+        return "survived"
     if re.search(r"FAIL \S+: build$|FAIL \S+: testbench build failed", text, re.M):
-        return ident, "build error (not a kill)", test
+        return "build error (not a kill)"
     # A simulator that dies before a check fails has caught nothing
     if re.search(r"terminate called|std::bad_alloc|Segmentation fault|\bAborted\b", text):
-        return ident, "simulator abort (not a kill)", test
-    return ident, "killed", test
+        return "simulator abort (not a kill)"
+    return "killed"
+
+
+def run_one(row, out_dir, timeout):
+    ident, file_name, number, _, _, old, new, test = row
+    return ident, run_copy(ident, test, out_dir, timeout, (file_name, number, old, new)), test
+
+
+def baseline(test, out_dir, timeout):
+    return test, run_copy(f"unmutated_{test}", test, out_dir, timeout)
 
 
 def result_line(ident, verdict, test, note=""):
@@ -111,8 +126,16 @@ def main():
         rows = [r for r in rows if r[7] in chosen]
     out_dir = ROOT / "build" / "mutants"
     out_dir.mkdir(parents=True, exist_ok=True)
+    # Each test runs once unmutated, and a test that fails there kills
+    # nothing
+    tests = sorted({r[7] for r in rows})
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda r: run_one(r, out_dir, args.timeout), rows))
+        clean = dict(pool.map(lambda t: baseline(t, out_dir, args.timeout), tests))
+        live = [r for r in rows if clean[r[7]] == "passed"]
+        results = list(pool.map(lambda r: run_one(r, out_dir, args.timeout), live))
+    results += [(r[0], f"test {clean[r[7]]} unmutated (not a kill)", r[7]) for r in rows if clean[r[7]] != "passed"]
+    for test in tests:
+        print(f"unmutated {test}: {clean[test]}")
 
     waived = listed(WAIVERS)
     proved = listed(PROVED)

@@ -27,7 +27,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from gsic_model.numerics import (MU_ONE, PEXP_MAX, SINR_MAX, T_CAP, WEXP_MAX, _filter_row,  # noqa: E402
                                  estimate_loads, gram_and_z, inverse_sinr, ldl_inverse, normalize,
-                                 normalize_loads, order_stages, place, soft_weights)
+                                 floor_binds, normalize_loads, order_stages, place, soft_weights)
 
 SEED = 20261
 SOFT_SEED = 20262
@@ -112,11 +112,14 @@ def build_case(name, h, sigma2, op, qam, v_sample=None, corner=None, sigma2p=Non
         loads = estimate_loads(v_sample, sigma2)
         ib = loads["IB"]
         lam = loads["lam"]
-    _, k, gfull, floored, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), sigma2, lam, soft)
+    _, k, gfull, floored, _ = normalize(g_raw, np.zeros((0, layers, 2), dtype=np.int64), sigma2, lam)
+    # A sigma2' given below the floor keeps the loads rnd(lam, k), so that
+    # small loads still reach the engine
+    binds = sigma2p is None and floor_binds(sigma2, k)
     if sigma2p is None:
         sigma2p = floored
     if soft:
-        lamp = normalize_loads(lam, k, sigma2p)
+        lamp = normalize_loads(lam, k, sigma2p, ib, binds)
     q, pexp = ldl_inverse(gfull, sigma2p, trace, lamp)
     stages = order_stages(q, pexp, sigma2p, qam, sic, trace, lamp, ib)
     if corner is not None:
