@@ -273,6 +273,8 @@ pnr:
 	rm -rf $(PNR_DIR)/src/$(PNR_UNIT) $(PNR_DIR)/{logs,objects,reports,results}/asap7/$(PNR_UNIT)
 	mkdir -p $(PNR_DIR)/src/$(PNR_UNIT)
 	cp -r rtl syn/orfs $(PNR_DIR)/src/$(PNR_UNIT)/
+	mkdir -p $(PNR_RESULTS)
+	echo "$(PNR_PARAMS)" > $(PNR_RESULTS)/gsic_params.txt
 	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 		PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_BUILD=$(PNR_DIR) \
 		NUM_CORES=$(JOBS) > $(PNR_DIR)/$(PNR_UNIT).log 2>&1 || \
@@ -280,30 +282,45 @@ pnr:
 	@cat $(PNR_REPORT)
 	@tail -1 $(PNR_REPORT) | grep -q '^PASS' || { echo "FAIL pnr $(PNR_UNIT)"; exit 1; }
 
-# One unit with its lanes placed as macros. The lane is laid out first with
-# make pnr in the BUILD folder PNR_BLOCK_BUILD, e.g.
+# One unit with its lanes or other blocks placed as macros. Each block in
+# PNR_BLOCK is laid out first with make pnr, in the BUILD folder of the same
+# place in PNR_BLOCK_BUILD (build/<block> unless given), and at the
+# parameters that the unit passes it, e.g.
 #   make pnr PNR_UNIT=gsic_ldl_lane BUILD=build/ldl_lane
 #   make pnr-hier PNR_UNIT=gsic_ldl PNR_PARAMS="MAX_LAYERS 4" \
 #     PNR_BLOCK=gsic_ldl_lane PNR_BLOCK_BUILD=build/ldl_lane
 PNR_BLOCK ?=
-PNR_BLOCK_BUILD ?= build/$(PNR_BLOCK)
-PNR_BLOCK_DIR = $(abspath $(PNR_BLOCK_BUILD))/pnr
+PNR_BLOCK_BUILD ?= $(addprefix build/,$(PNR_BLOCK))
 
-# Abstract of the passing lane (LEF, Liberty at WC and BC) and its layout,
-# then the unit run
+# Abstract of each passing block (LEF, Liberty at WC and BC), its layout, the
+# parameters of its run and the RTL it was laid out from, then the unit run.
+# A block run from before the parameters were recorded counts as one at its
+# defaults, which the port check of synthesis still holds to the unit's
+# instances (block_cells.tcl).
 pnr-hier:
 	@test -n "$(PNR_BLOCK)" || { echo "FAIL pnr-hier $(PNR_UNIT): PNR_BLOCK is not set"; exit 1; }
-	@tail -1 $(PNR_BLOCK_DIR)/reports/asap7/$(PNR_BLOCK)/base/gsic_signoff.txt 2>/dev/null | grep -q '^PASS' || \
-		{ echo "FAIL pnr-hier $(PNR_UNIT): no passing layout of $(PNR_BLOCK) in $(PNR_BLOCK_DIR)"; exit 1; }
+	@test $(words $(PNR_BLOCK)) -eq $(words $(PNR_BLOCK_BUILD)) || \
+		{ echo "FAIL pnr-hier $(PNR_UNIT): PNR_BLOCK_BUILD needs one folder per block"; exit 1; }
 	rm -rf $(PNR_DIR)/blocks
 	mkdir -p $(PNR_DIR)/blocks
-	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(PNR_BLOCK_DIR)/src/$(PNR_BLOCK)/orfs/config.mk \
-		PNR_UNIT=$(PNR_BLOCK) PNR_PARAMS= PNR_BLOCK= PNR_BUILD=$(PNR_BLOCK_DIR) \
-		do-generate_abstract > $(PNR_DIR)/$(PNR_BLOCK)_abstract.log 2>&1 || \
-		{ tail -20 $(PNR_DIR)/$(PNR_BLOCK)_abstract.log; echo "FAIL pnr-hier $(PNR_UNIT): no abstract of $(PNR_BLOCK)"; exit 1; }
-	cp $(foreach v,.lef _WC.lib _BC.lib,$(PNR_BLOCK_DIR)/results/asap7/$(PNR_BLOCK)/base/$(PNR_BLOCK)$(v)) $(PNR_DIR)/blocks/
-	cp $(PNR_BLOCK_DIR)/results/asap7/$(PNR_BLOCK)/base/6_final.gds $(PNR_DIR)/blocks/$(PNR_BLOCK).gds
-	$(MAKE) --no-print-directory pnr PNR_BLOCK=$(PNR_BLOCK)
+	@blocks=($(PNR_BLOCK)); builds=($(abspath $(PNR_BLOCK_BUILD))); \
+	for i in $${!blocks[@]}; do \
+		block=$${blocks[$$i]}; dir=$${builds[$$i]}/pnr; \
+		results=$$dir/results/asap7/$$block/base; \
+		tail -1 $$dir/reports/asap7/$$block/base/gsic_signoff.txt 2>/dev/null | grep -q '^PASS' || \
+			{ echo "FAIL pnr-hier $(PNR_UNIT): no passing layout of $$block in $$dir"; exit 1; }; \
+		params=$$(cat $$results/gsic_params.txt 2>/dev/null); \
+		echo "$$block from $$dir, parameters: $${params:-defaults}"; \
+		$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$$dir/src/$$block/orfs/config.mk \
+			PNR_UNIT=$$block PNR_PARAMS="$$params" PNR_BLOCK= PNR_BUILD=$$dir \
+			do-generate_abstract > $(PNR_DIR)/$${block}_abstract.log 2>&1 || \
+			{ tail -20 $(PNR_DIR)/$${block}_abstract.log; echo "FAIL pnr-hier $(PNR_UNIT): no abstract of $$block"; exit 1; }; \
+		cp $$results/$$block.lef $$results/$${block}_WC.lib $$results/$${block}_BC.lib $(PNR_DIR)/blocks/ && \
+		cp $$results/6_final.gds $(PNR_DIR)/blocks/$$block.gds && \
+		cp -r $$dir/src/$$block/rtl $(PNR_DIR)/blocks/$$block.rtl && \
+		echo "$$params" > $(PNR_DIR)/blocks/$$block.params || exit 1; \
+	done
+	$(MAKE) --no-print-directory pnr PNR_BLOCK="$(PNR_BLOCK)"
 
 # One unit through synthesis and the floorplan repair, timed without wires
 timing:

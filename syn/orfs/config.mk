@@ -76,32 +76,34 @@ export MACRO_PLACEMENT_TCL = $(GSIC_ORFS_DIR)/macro_ring.tcl
 endif
 
 # Hierarchical layout
-# A lane that its unit places as a macro is laid out with the block power
+# A block that its unit places as a macro is laid out with the block power
 # grid, whose M5 straps are its power pins, and routes no higher than M5, so
 # the unit's M6 straps and M6 and M7 wires can cross it.
 GSIC_LANES = gsic_array_lane gsic_ldl_lane gsic_sic_lane
-ifneq ($(filter $(PNR_UNIT),$(GSIC_LANES)),)
+GSIC_BLOCKS = $(GSIC_LANES)
+ifneq ($(filter $(PNR_UNIT),$(GSIC_BLOCKS)),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
-# The unit run (make pnr-hier) takes the lane's abstract from PNR_BUILD/blocks
-# and black-boxes the lane module in synthesis. The lane's Liberty goes to the
-# corners only, because synthesis must keep slang's own black box of the lane
-# (block_cells.tcl).
+# The unit run (make pnr-hier) takes the abstract of every block in PNR_BLOCK
+# from PNR_BUILD/blocks and black-boxes those modules in synthesis. A block's
+# Liberty goes to the corners only, because synthesis must keep slang's own
+# black box of the block (block_cells.tcl).
 ifneq ($(PNR_BLOCK),)
 export PNR_BLOCK
-GSIC_BLOCK_FILE = $(PNR_BUILD)/blocks/$(PNR_BLOCK)
-export ADDITIONAL_LEFS += $(GSIC_BLOCK_FILE).lef
-export ADDITIONAL_GDS += $(GSIC_BLOCK_FILE).gds
-export WC_LIB_FILES += $(GSIC_BLOCK_FILE)_WC.lib
-export BC_LIB_FILES += $(GSIC_BLOCK_FILE)_BC.lib
+export GSIC_BLOCK_DIR = $(PNR_BUILD)/blocks
+GSIC_BLOCK_FILES = $(addprefix $(GSIC_BLOCK_DIR)/,$(PNR_BLOCK))
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(GSIC_BLOCK_FILES))
+export ADDITIONAL_GDS += $(addsuffix .gds,$(GSIC_BLOCK_FILES))
+export WC_LIB_FILES += $(addsuffix _WC.lib,$(GSIC_BLOCK_FILES))
+export BC_LIB_FILES += $(addsuffix _BC.lib,$(GSIC_BLOCK_FILES))
 export SYNTH_BLACKBOXES = $(PNR_BLOCK)
 export SYNTH_CANONICALIZE_TCL = $(GSIC_ORFS_DIR)/block_cells.tcl
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 
-# The lane macros are most of the unit's area and need no room of their own
+# The block macros are most of the unit's area and need no room of their own
 # for buffers, so the core is sized at 60% instead of 40%, to keep the clock
-# and the broadcast wires between the lanes short.
+# and the wires between the macros short.
 export CORE_UTILIZATION = 60
 endif
