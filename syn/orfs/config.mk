@@ -78,9 +78,13 @@ endif
 # Hierarchical layout
 # A block that its unit places as a macro is laid out with the block power
 # grid, whose M5 straps are its power pins, and routes no higher than M5, so
-# the unit's M6 straps and M6 and M7 wires can cross it.
+# the unit's M6 straps and M6 and M7 wires can cross it. The lanes take no
+# parameter. gsic_soft places its estimator, unpacker and soft-symbol
+# pipeline as blocks, and the estimator takes the unit's MAX_LAYERS, so its
+# run must be given the PNR_PARAMS of the gsic_soft run.
 GSIC_LANES = gsic_array_lane gsic_ldl_lane gsic_sic_lane
-GSIC_BLOCKS = $(GSIC_LANES)
+GSIC_SOFT_BLOCKS = gsic_soft_est gsic_soft_unpack gsic_soft_symbol
+GSIC_BLOCKS = $(GSIC_LANES) $(GSIC_SOFT_BLOCKS)
 ifneq ($(filter $(PNR_UNIT),$(GSIC_BLOCKS)),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
