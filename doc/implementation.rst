@@ -566,13 +566,14 @@ cells goes at full size. A larger one goes at its smallest legal size,
 given in ``PNR_PARAMS``, which keeps every pipeline stage, RAM wrapper and
 control path and cuts only lanes, antennas or layers. Each reduced size is
 a legal build that runs its unit tests (the ``_16x4`` and ``_l4`` unit
-folders) and the top-level cases of the 16 x 4 build. The three units that
-are over 40,000 cells even there are laid out from lane macros (section
-Units laid out from lane macros below). The runs of release 1.0.1 used
-the RTL of commit b0de42a, except the second run of ``gsic_ldl``, which
-used that of a0b2df4 with its registered reciprocal request. Release 1.1
-changes seven of the units and adds ``gsic_soft``, and the rows of
-``gsic_regs``, ``gsic_sched``, ``gsic_order``, ``gsic_soft``,
+folders) and the top-level cases of the 16 x 4 build. A unit that is over
+40,000 cells even there is laid out from macros of its lanes (subsection
+Units laid out from lane macros below) or, for ``gsic_soft``, of three of
+its parts (subsection gsic_soft laid out from block macros). The runs of
+release 1.0.1 used the RTL of commit b0de42a, except the second run of
+``gsic_ldl``, which used that of a0b2df4 with its registered reciprocal
+request. Release 1.1 changes seven of the units and adds ``gsic_soft``,
+and the rows of ``gsic_regs``, ``gsic_sched``, ``gsic_order``, ``gsic_soft``,
 ``gsic_recip`` and ``gsic_sic_lane`` come from runs on the RTL of commit
 a9e8fbd (that of 3b7a980 for ``gsic_soft``, the same RTL) under the final
 config, except those of ``gsic_regs``, ``gsic_sched`` and ``gsic_order``.
@@ -906,8 +907,9 @@ Of the units that release 1.2 changes, ``gsic_regs``, ``gsic_sched``,
 out on its RTL. ``gsic_soft`` has 91,041 cells before layout at full size
 and 75,635 at ``MAX_LAYERS 4``, its smallest legal size (section
 Pre-layout timing). Both are far above the 40,000 cells of one flat run,
-and the unit has no lane to place as a macro, so its layout needs a split
-into smaller units.
+so it is laid out at ``MAX_LAYERS 4`` with three of its parts as block
+macros (subsection gsic_soft laid out from block macros below), which has
+not been run past the floorplan.
 
 ``gsic_rd`` at 16 x 4 ran on the RTL of commit f81f4b1 (the same as that
 of c4d9c8b) with ``JOBS=5`` on a machine it shared with timing runs and
@@ -1169,6 +1171,212 @@ six other flow runs and the gate-level builds, a run took 24 minutes
 routing, 9.6 GB at its peak in detailed routing). The runs on the RTL of
 release 1.2 give their times above, with their threads where they were
 recorded.
+
+gsic_soft laid out from block macros
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gsic_soft`` has no lane, so it is laid out from three of its own parts
+instead. The estimator (``u_est``, ``gsic_soft_est``), the unpacker
+(``u_unpack``, ``gsic_soft_unpack``) and the soft-symbol pipeline
+(``u_symbol``, ``gsic_soft_symbol``) are each laid out on their own with
+``make pnr``, and ``make pnr-hier`` places all three as macros in one run
+of the unit's own logic: the vbar sets and loads, the group scales, the
+reciprocal port with the shared multiplier, and the xbar queue with the
+slot sums. The block runs use the block power grid and the M5 routing limit
+of the lanes (``GSIC_SOFT_BLOCKS`` in ``syn/orfs/config.mk``), and the unit
+run takes the 60% core of the other hierarchical units.
+
+We synthesized every part on its own through the flow's synthesis and
+floorplan repair, at the parameters that ``gsic_soft`` passes it
+(``make timing PNR_UNIT=<module> PNR_PARAMS=...``, RTL of commit a5183ec).
+No part holds a RAM macro. The unpacker and the soft-symbol pipeline take
+no parameter, so one run serves both sizes. The estimator contains its own
+copy of the soft-symbol pipeline, whose x6 side its synthesis removes.
+
+.. list-table:: Parts of ``gsic_soft`` synthesized on their own (``make timing``), cells after the floorplan repair
+   :header-rows: 1
+   :widths: 16 22 16 16 12 18
+
+   * - Instance
+     - Module
+     - Cells at ``MAX_LAYERS 4``
+     - Cells at full size
+     - RAM macros
+     - Layout
+   * - ``u_est``
+     - ``gsic_soft_est``
+     - 29,656
+     - 32,421
+     - 0
+     - block
+   * - ``u_unpack``
+     - ``gsic_soft_unpack``
+     - 15,907
+     - 15,907
+     - 0
+     - block
+   * - ``u_symbol``
+     - ``gsic_soft_symbol``
+     - 12,592
+     - 12,592
+     - 0
+     - block
+   * - ``u_scale``
+     - ``gsic_soft_scale``
+     - 6,643
+     - 9,259
+     - 0
+     - unit run
+   * - ``u_sinr``
+     - ``gsic_soft_sinr``
+     - 6,075
+     - 6,261
+     - 0
+     - unit run
+   * - ``u_load``
+     - ``gsic_soft_load``
+     - 5,082
+     - 13,983
+     - 0
+     - unit run
+   * - ``u_queue``
+     - ``gsic_soft_queue``
+     - 1,815
+     - 4,188
+     - 0
+     - unit run
+   * - ``gsic_soft`` whole
+     - 
+     - 75,635
+     - 91,041
+     - 0
+     - 
+
+The parts add up to 77,770 cells at ``MAX_LAYERS 4``, 2,135 more than the
+unit synthesized whole, because a part on its own keeps the buffers of its
+ports and the outputs that ``gsic_soft`` leaves unused.
+
+The three blocks are the largest parts, and each meets the rest of the
+unit at registers. The unpacker and the estimator take their 1,024-bit
+beats straight from the unit's ports. The unpacker hands its output
+registers (64 bits of codes with the modulation and flags) to the
+soft-symbol pipeline, whose last stage registers feed the xbar queue, and
+the estimator hands the loads its summed vbar set (44 bits at four layers)
+from its sum registers through a compare. The one control signal that
+reaches into two blocks is the stall, the inverse of the queue's full
+flag, which holds every pipeline register of ``u_unpack`` and
+``u_symbol``.
+
+The layout is planned at ``MAX_LAYERS 4``. At full size (91,041 cells,
+``make timing PNR_UNIT=gsic_soft`` on the same RTL) the same three blocks
+would leave 30,000 to 34,000 cells to the unit run, next to about
+20,700 um2 of block dies, and a fourth block for the loads would still
+leave 16,000 to 20,000 cells next to about 26,100 um2. The lower figure is
+the whole less the blocks, the upper one the sum of the other parts, and a
+block's die is sized by its own 40% core. The ``gsic_ldl`` unit run, whose
+cells and lane macros cover 27,773 um2 at the same 60% (a core of about
+46,000 um2), took 15.0 GB with 15,294 cells. The first choice has twice
+its cells in nine tenths of its core and the second a larger core, so
+both would need more memory than that run, which already took most of the
+machine.
+
+**Parameters of a block.** A block that its unit builds with parameters
+must be laid out at those parameters, and ``gsic_soft`` passes its
+``MAX_LAYERS`` to ``u_est``. ``make pnr`` writes the run's ``PNR_PARAMS``
+to ``gsic_params.txt`` beside its results, and ``make pnr-hier`` copies
+that record into the unit's ``blocks`` folder with the block's abstract,
+its layout and the RTL it was laid out from. In the unit's synthesis,
+``syn/orfs/block_cells.tcl`` then checks every block before it turns the
+instances into macro cells. Each instance must carry the recorded value of
+every recorded parameter, and the block, elaborated again from its own RTL
+at those values, must have exactly the ports (names, directions and
+widths) of slang's black box of the instances. A block laid out at its
+default where the unit passes another ``MAX_LAYERS`` therefore stops the
+unit's synthesis, as it did in a Yosys check of ``gsic_soft`` at
+``MAX_LAYERS 4`` against an estimator elaborated at 16 (``done_vc`` has
+44 bits in the instance and 176 in the block). The same check passes for
+the lanes of ``gsic_ldl`` and ``gsic_sic`` at ``MAX_LAYERS 4`` and of
+``gsic_array`` at 16 x 4. A lane run made before the record existed
+counts as one at its defaults, which is what the lane runs were.
+
+The runs go in this order, one at a time, each block in the folder
+``build/<block>`` where ``make pnr-hier`` looks for it by default::
+
+    make pnr PNR_UNIT=gsic_soft_est PNR_PARAMS="MAX_LAYERS 4" BUILD=build/gsic_soft_est
+    make pnr PNR_UNIT=gsic_soft_unpack BUILD=build/gsic_soft_unpack
+    make pnr PNR_UNIT=gsic_soft_symbol BUILD=build/gsic_soft_symbol
+    make pnr-hier PNR_UNIT=gsic_soft PNR_PARAMS="MAX_LAYERS 4" \
+      PNR_BLOCK="gsic_soft_est gsic_soft_unpack gsic_soft_symbol" BUILD=build/soft
+
+**Floorplans.** Each of the four runs was taken through synthesis and the
+floorplan only, on the flow of commit 5bcb1ef and the RTL of a5183ec. We
+copied the sources as ``make pnr`` does and ran the flow's own target
+(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<copy>/orfs/config.mk
+PNR_UNIT=<unit> PNR_PARAMS=... PNR_BLOCK=... PNR_BUILD=<folder> floorplan``). The unit's floorplan needs the blocks'
+abstracts, which ``make pnr-hier`` takes from their routed layouts. For
+this check we wrote them from the blocks' floorplans instead (the flow's
+``generate_abstract`` with ``ABSTRACT_SOURCE=2_floorplan``). Their pins are
+not placed yet, so their LEF pins have no shapes and the macro placer saw
+no pins, and their Liberty holds the timing of each block without wires.
+So the unit's macro placement below is not the one its real run will
+make.
+
+.. list-table:: Floorplans of the ``gsic_soft`` split at ``MAX_LAYERS 4``
+   :header-rows: 1
+   :widths: 20 12 8 20 40
+
+   * - Run
+     - Cells
+     - Macros
+     - Die (um)
+     - Macro placement
+   * - ``gsic_soft_est``
+     - 29,656
+     - 0
+     - 99.7 x 99.7
+     - 
+   * - ``gsic_soft_unpack``
+     - 15,907
+     - 0
+     - 75.6 x 75.6
+     - 
+   * - ``gsic_soft_symbol``
+     - 12,592
+     - 0
+     - 65.8 x 65.8
+     - 
+   * - ``gsic_soft``
+     - 18,528
+     - 3
+     - 197.2 x 197.2
+     - ``u_unpack`` at (4.1, 4.2) and ``u_est`` at (4.1, 93.2), both
+       mirrored about the y axis, and ``u_symbol`` at (127.3, 4.2),
+       turned by 180 degrees
+
+Cells count the standard cells without the tap cells. The unit's
+floorplan places 19,996 um2 of macros and 2,395 um2 of standard cells in
+a core of 193.1 x 192.8 um. Timed on that floorplan without wires
+(``syn/orfs/timing.tcl``), the unit keeps +158.5 ps of WC setup slack and
++59.9 ps of WC hold slack (+258.8 ps and +36.7 ps at BC). The worst path
+runs from the ``rd_cut_re`` input through the estimator's ``est_idle`` to
+the ``soft_idle`` output. The estimator's model takes 706 ps from its
+``rd_cut_re`` pin to ``est_idle``, and the unit adds the AND of the four
+idle flags behind it. In the unit synthesized whole the same path keeps
++366.1 ps, and in the estimator on its own, with the port budget at both
+ends, +313.6 ps. Its layout run holds that path only to the two port
+budgets, which leave it up to 1,042 ps, so this path has the least margin
+of the split. The paths through the estimator's other ``rd_cut_re`` bits
+and ``rd_cut_valid`` take the same way, and every other path through a
+block pin keeps at least +833.4 ps.
+
+We expect the estimator's run to peak at about 11 GB in detailed routing,
+near ``gsic_order`` and ``gsic_wr`` (26,000 cells, 9.6 and 10.2 GB), the
+unpacker's at about 6 GB, near ``gsic_llr``, and the soft-symbol
+pipeline's at about 5 GB. The unit run has 18,528 cells in a die of
+38,881 um2, against the 15,294 cells and about 46,000 um2 of the
+``gsic_ldl`` unit run, which took 15.0 GB with ``JOBS=8``, so we expect it
+near 12 GB and possibly above. These are estimates from other units' runs,
+not measurements.
 
 Pre-layout timing
 -----------------
