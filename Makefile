@@ -267,58 +267,68 @@ PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 TIMING_REPORT = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base/gsic_timing.txt
 PNR_CONFIG = $(PNR_DIR)/src/$(PNR_UNIT)/orfs/config.mk
 
-# One unit through OpenROAD-flow-scripts, from a private copy of rtl/ and syn/orfs/
+# Private copy of rtl/ and syn/orfs/ for one run, so that edits in the tree
+# never change a run underway. The copy keeps the run's PNR_PARAMS, which a
+# unit that places this one as a block checks its instances against.
+define pnr_copy
+@test -n "$$FLOW_HOME" || { echo "FAIL $(1) $(PNR_UNIT): FLOW_HOME is not set"; exit 1; }
+rm -rf $(PNR_DIR)/src/$(PNR_UNIT) $(PNR_DIR)/{logs,objects,reports,results}/asap7/$(PNR_UNIT)
+mkdir -p $(PNR_DIR)/src/$(PNR_UNIT)
+cp -r rtl syn/orfs $(PNR_DIR)/src/$(PNR_UNIT)/
+echo "$(PNR_PARAMS)" > $(PNR_DIR)/src/$(PNR_UNIT)/params
+endef
+PNR_FLOW_ARGS = -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$(PNR_UNIT) \
+	PNR_PARAMS="$(PNR_PARAMS)" PNR_BUILD=$(PNR_DIR) NUM_CORES=$(JOBS)
+PNR_LOG = $(PNR_DIR)/$(PNR_UNIT).log
+
+# One unit through OpenROAD-flow-scripts
 pnr:
-	@test -n "$$FLOW_HOME" || { echo "FAIL pnr $(PNR_UNIT): FLOW_HOME is not set"; exit 1; }
-	rm -rf $(PNR_DIR)/src/$(PNR_UNIT) $(PNR_DIR)/{logs,objects,reports,results}/asap7/$(PNR_UNIT)
-	mkdir -p $(PNR_DIR)/src/$(PNR_UNIT)
-	cp -r rtl syn/orfs $(PNR_DIR)/src/$(PNR_UNIT)/
-	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-		PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_BUILD=$(PNR_DIR) \
-		NUM_CORES=$(JOBS) > $(PNR_DIR)/$(PNR_UNIT).log 2>&1 || \
-		{ tail -20 $(PNR_DIR)/$(PNR_UNIT).log; echo "FAIL pnr $(PNR_UNIT): flow stopped"; exit 1; }
+	$(call pnr_copy,pnr)
+	$(MAKE) $(PNR_FLOW_ARGS) > $(PNR_LOG) 2>&1 || \
+		{ tail -20 $(PNR_LOG); echo "FAIL pnr $(PNR_UNIT): flow stopped"; exit 1; }
 	@cat $(PNR_REPORT)
 	@tail -1 $(PNR_REPORT) | grep -q '^PASS' || { echo "FAIL pnr $(PNR_UNIT)"; exit 1; }
 
-# One unit with its lanes placed as macros. The lane is laid out first with
-# make pnr in the BUILD folder PNR_BLOCK_BUILD, e.g.
+# One unit with its lanes or blocks placed as macros. Each block is laid out
+# first with make pnr, in the BUILD folder given for it in PNR_BLOCK_BUILD
+# (build/<block> unless given), e.g.
 #   make pnr PNR_UNIT=gsic_ldl_lane BUILD=build/ldl_lane
 #   make pnr-hier PNR_UNIT=gsic_ldl PNR_PARAMS="MAX_LAYERS 4" \
 #     PNR_BLOCK=gsic_ldl_lane PNR_BLOCK_BUILD=build/ldl_lane
 PNR_BLOCK ?=
-PNR_BLOCK_BUILD ?= build/$(PNR_BLOCK)
-PNR_BLOCK_DIR = $(abspath $(PNR_BLOCK_BUILD))/pnr
+PNR_BLOCK_BUILD ?= $(addprefix build/,$(PNR_BLOCK))
+PNR_BLOCK_PAIRS = $(join $(addsuffix =,$(PNR_BLOCK)),$(foreach build,$(PNR_BLOCK_BUILD),$(abspath $(build))/pnr))
 
-# Abstract of the passing lane (LEF, Liberty at WC and BC) and its layout,
-# then the unit run
+# Abstract of each passing block (LEF, Liberty at WC and BC), its layout and
+# the parameters it was laid out with, then the unit run
 pnr-hier:
 	@test -n "$(PNR_BLOCK)" || { echo "FAIL pnr-hier $(PNR_UNIT): PNR_BLOCK is not set"; exit 1; }
-	@tail -1 $(PNR_BLOCK_DIR)/reports/asap7/$(PNR_BLOCK)/base/gsic_signoff.txt 2>/dev/null | grep -q '^PASS' || \
-		{ echo "FAIL pnr-hier $(PNR_UNIT): no passing layout of $(PNR_BLOCK) in $(PNR_BLOCK_DIR)"; exit 1; }
+	@test $(words $(PNR_BLOCK)) -eq $(words $(PNR_BLOCK_BUILD)) || \
+		{ echo "FAIL pnr-hier $(PNR_UNIT): PNR_BLOCK_BUILD needs one folder for each block of PNR_BLOCK"; exit 1; }
 	rm -rf $(PNR_DIR)/blocks
 	mkdir -p $(PNR_DIR)/blocks
-	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(PNR_BLOCK_DIR)/src/$(PNR_BLOCK)/orfs/config.mk \
-		PNR_UNIT=$(PNR_BLOCK) PNR_PARAMS= PNR_BLOCK= PNR_BUILD=$(PNR_BLOCK_DIR) \
-		do-generate_abstract > $(PNR_DIR)/$(PNR_BLOCK)_abstract.log 2>&1 || \
-		{ tail -20 $(PNR_DIR)/$(PNR_BLOCK)_abstract.log; echo "FAIL pnr-hier $(PNR_UNIT): no abstract of $(PNR_BLOCK)"; exit 1; }
-	cp $(foreach v,.lef _WC.lib _BC.lib,$(PNR_BLOCK_DIR)/results/asap7/$(PNR_BLOCK)/base/$(PNR_BLOCK)$(v)) $(PNR_DIR)/blocks/
-	cp $(PNR_BLOCK_DIR)/results/asap7/$(PNR_BLOCK)/base/6_final.gds $(PNR_DIR)/blocks/$(PNR_BLOCK).gds
-	$(MAKE) --no-print-directory pnr PNR_BLOCK=$(PNR_BLOCK)
+	@for pair in $(PNR_BLOCK_PAIRS); do \
+		block=$${pair%%=*}; dir=$${pair#*=}; base=$$dir/results/asap7/$$block/base; \
+		tail -1 $$dir/reports/asap7/$$block/base/gsic_signoff.txt 2>/dev/null | grep -q '^PASS' || \
+			{ echo "FAIL pnr-hier $(PNR_UNIT): no passing layout of $$block in $$dir"; exit 1; }; \
+		echo "abstract of $$block from $$dir"; \
+		$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$$dir/src/$$block/orfs/config.mk \
+			PNR_UNIT=$$block PNR_PARAMS= PNR_BLOCK= PNR_BUILD=$$dir \
+			do-generate_abstract > $(PNR_DIR)/$${block}_abstract.log 2>&1 || \
+			{ tail -20 $(PNR_DIR)/$${block}_abstract.log; echo "FAIL pnr-hier $(PNR_UNIT): no abstract of $$block"; exit 1; }; \
+		cp $$base/$$block.lef $$base/$${block}_WC.lib $$base/$${block}_BC.lib $(PNR_DIR)/blocks/ && \
+		cp $$base/6_final.gds $(PNR_DIR)/blocks/$$block.gds || exit 1; \
+		if [ -f $$dir/src/$$block/params ]; then cp $$dir/src/$$block/params $(PNR_DIR)/blocks/$$block.params; fi; \
+	done
+	$(MAKE) --no-print-directory pnr PNR_BLOCK="$(PNR_BLOCK)"
 
 # One unit through synthesis and the floorplan repair, timed without wires
 timing:
-	@test -n "$$FLOW_HOME" || { echo "FAIL timing $(PNR_UNIT): FLOW_HOME is not set"; exit 1; }
-	rm -rf $(PNR_DIR)/src/$(PNR_UNIT) $(PNR_DIR)/{logs,objects,reports,results}/asap7/$(PNR_UNIT)
-	mkdir -p $(PNR_DIR)/src/$(PNR_UNIT)
-	cp -r rtl syn/orfs $(PNR_DIR)/src/$(PNR_UNIT)/
-	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-		PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_BUILD=$(PNR_DIR) \
-		NUM_CORES=$(JOBS) $(PNR_RESULTS)/2_1_floorplan.odb > $(PNR_DIR)/$(PNR_UNIT).log 2>&1 && \
-	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-		PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_BUILD=$(PNR_DIR) \
-		NUM_CORES=$(JOBS) run RUN_SCRIPT=$(PNR_DIR)/src/$(PNR_UNIT)/orfs/timing.tcl \
-		RUN_LOG_NAME_STEM=gsic_timing >> $(PNR_DIR)/$(PNR_UNIT).log 2>&1 || \
-		{ tail -20 $(PNR_DIR)/$(PNR_UNIT).log; echo "FAIL timing $(PNR_UNIT): flow stopped"; exit 1; }
+	$(call pnr_copy,timing)
+	$(MAKE) $(PNR_FLOW_ARGS) $(PNR_RESULTS)/2_1_floorplan.odb > $(PNR_LOG) 2>&1 && \
+	$(MAKE) $(PNR_FLOW_ARGS) run RUN_SCRIPT=$(PNR_DIR)/src/$(PNR_UNIT)/orfs/timing.tcl \
+		RUN_LOG_NAME_STEM=gsic_timing >> $(PNR_LOG) 2>&1 || \
+		{ tail -20 $(PNR_LOG); echo "FAIL timing $(PNR_UNIT): flow stopped"; exit 1; }
 	@cat $(TIMING_REPORT)
 	@tail -1 $(TIMING_REPORT) | grep -q '^timed' || { echo "FAIL timing $(PNR_UNIT): report incomplete"; exit 1; }
 

@@ -44,14 +44,14 @@ proc gsic_clock_arrival {pin scene} {
 }
 
 # Least and greatest early arrival over the clock pins of the unit's own
-# registers and RAM macros at one corner, lane macros left out, in the dict
-# form of gsic_clock_insertion. A lane's pin is no sink of ours: its flops
-# sit behind its own tree (min_clock_tree_path in its Liberty), and the
+# registers and RAM macros at one corner, lane and block macros left out, in
+# the dict form of gsic_clock_insertion. A lane's pin is no sink of ours: its
+# flops sit behind its own tree (min_clock_tree_path in its Liberty), and the
 # clock tree stage brings the pin in early by that much.
-proc gsic_sink_insertion {scene lane} {
+proc gsic_sink_insertion {scene blocks} {
   set insertion [dict create]
   foreach pin [all_registers -clock_pins] {
-    if {[get_property [get_cells -of_objects $pin] ref_name] eq $lane} {
+    if {[get_property [get_cells -of_objects $pin] ref_name] in $blocks} {
       continue
     }
     set early [lindex [gsic_clock_arrival [get_full_name $pin] $scene] 0]
@@ -65,7 +65,7 @@ proc gsic_sink_insertion {scene lane} {
     }
   }
   if {[dict size $insertion] != 4} {
-    error "gsic: no sink of core_clock outside $lane at $scene"
+    error "gsic: no sink of core_clock outside $blocks at $scene"
   }
   return $insertion
 }

@@ -85,23 +85,25 @@ export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
-# The unit run (make pnr-hier) takes the lane's abstract from PNR_BUILD/blocks
-# and black-boxes the lane module in synthesis. The lane's Liberty goes to the
-# corners only, because synthesis must keep slang's own black box of the lane
-# (block_cells.tcl).
+# The unit run (make pnr-hier) takes the abstract of each block in PNR_BLOCK
+# from PNR_BUILD/blocks and black-boxes the block modules in synthesis. A
+# block's Liberty goes to the corners only, because synthesis must keep
+# slang's own black box of the block (block_cells.tcl).
 ifneq ($(PNR_BLOCK),)
 export PNR_BLOCK
-GSIC_BLOCK_FILE = $(PNR_BUILD)/blocks/$(PNR_BLOCK)
-export ADDITIONAL_LEFS += $(GSIC_BLOCK_FILE).lef
-export ADDITIONAL_GDS += $(GSIC_BLOCK_FILE).gds
-export WC_LIB_FILES += $(GSIC_BLOCK_FILE)_WC.lib
-export BC_LIB_FILES += $(GSIC_BLOCK_FILE)_BC.lib
+export GSIC_BLOCK_DIR = $(PNR_BUILD)/blocks
+export GSIC_RTL_DIR = $(PNR_SRC)/rtl
+GSIC_BLOCK_FILES = $(addprefix $(GSIC_BLOCK_DIR)/,$(PNR_BLOCK))
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(GSIC_BLOCK_FILES))
+export ADDITIONAL_GDS += $(addsuffix .gds,$(GSIC_BLOCK_FILES))
+export WC_LIB_FILES += $(addsuffix _WC.lib,$(GSIC_BLOCK_FILES))
+export BC_LIB_FILES += $(addsuffix _BC.lib,$(GSIC_BLOCK_FILES))
 export SYNTH_BLACKBOXES = $(PNR_BLOCK)
 export SYNTH_CANONICALIZE_TCL = $(GSIC_ORFS_DIR)/block_cells.tcl
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 
-# The lane macros are most of the unit's area and need no room of their own
-# for buffers, so the core is sized at 60% instead of 40%, to keep the clock
-# and the broadcast wires between the lanes short.
+# The macros are most of the unit's area and need no room of their own for
+# buffers, so the core is sized at 60% instead of 40%, to keep the clock and
+# the broadcast wires between the macros short.
 export CORE_UTILIZATION = 60
 endif

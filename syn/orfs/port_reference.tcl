@@ -10,14 +10,14 @@ if {!$::env(SKIP_CTS_REPAIR_TIMING)} {
 }
 
 # Candidate sinks, the least-insertion one of each corner. In a unit that
-# places its lanes as macros the candidates are its own sinks only.
-set lane [expr {[info exists ::env(PNR_BLOCK)] ? $::env(PNR_BLOCK) : ""}]
+# places its lanes or blocks as macros the candidates are its own sinks only.
+set blocks [expr {[info exists ::env(PNR_BLOCK)] ? $::env(PNR_BLOCK) : ""}]
 set candidates {}
 foreach scene $::env(CORNERS) {
-  if {$lane eq ""} {
+  if {[llength $blocks] == 0} {
     set insertion($scene) [gsic_clock_insertion $scene]
   } else {
-    set insertion($scene) [gsic_sink_insertion $scene $lane]
+    set insertion($scene) [gsic_sink_insertion $scene $blocks]
   }
   lappend candidates [dict get $insertion($scene) min_pin]
 }
@@ -51,7 +51,7 @@ foreach scene $::env(CORNERS) {
   puts $out [format "%s insertion_min %.1f insertion_max %.1f reference_early %.1f reference_late %.1f min_sink %s max_sink %s" \
     $scene [dict get $insertion($scene) min] [dict get $insertion($scene) max] \
     $early $late [dict get $insertion($scene) min_pin] [dict get $insertion($scene) max_pin]]
-  if {$lane ne ""} {
+  if {[llength $blocks] > 0} {
     puts $out [format "%s lane_internal_min %.1f at %s" $scene {*}[gsic_internal_insertion $scene]]
   }
 }
