@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants checkers
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study formal coverage sweep synth synth-count synth-timing pnr pnr-hier timing mutants mutant-proofs \
+.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study formal coverage sweep synth synth-count synth-timing pnr pnr-hier pnr-floorplan timing mutants mutant-proofs \
 	gate gate-netlist gate-reset gate-test clean sizes checkers
 
 all: lint elab test
@@ -321,6 +321,20 @@ pnr-hier:
 		if [ -f $$dir/src/$$block/params ]; then cp $$dir/src/$$block/params $(PNR_DIR)/blocks/$$block.params; fi; \
 	done
 	$(MAKE) --no-print-directory pnr PNR_BLOCK="$(PNR_BLOCK)"
+
+# One unit through synthesis, floorplan, macro placement and power grid, with
+# its die and the place of every macro. A unit with blocks (PNR_BLOCK) takes
+# their abstracts from PNR_DIR/blocks, where make pnr-hier puts them.
+FLOORPLAN_REPORT = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base/gsic_floorplan.txt
+
+pnr-floorplan:
+	$(call pnr_copy,pnr-floorplan)
+	$(MAKE) $(PNR_FLOW_ARGS) floorplan > $(PNR_LOG) 2>&1 && \
+	$(MAKE) $(PNR_FLOW_ARGS) run RUN_SCRIPT=$(PNR_DIR)/src/$(PNR_UNIT)/orfs/floorplan_report.tcl \
+		RUN_LOG_NAME_STEM=gsic_floorplan >> $(PNR_LOG) 2>&1 || \
+		{ tail -20 $(PNR_LOG); echo "FAIL pnr-floorplan $(PNR_UNIT): flow stopped"; exit 1; }
+	@cat $(FLOORPLAN_REPORT)
+	@tail -1 $(FLOORPLAN_REPORT) | grep -q '^placed' || { echo "FAIL pnr-floorplan $(PNR_UNIT)"; exit 1; }
 
 # One unit through synthesis and the floorplan repair, timed without wires
 timing:
