@@ -66,23 +66,43 @@ export POST_CTS_TCL = $(GSIC_ORFS_DIR)/port_reference.tcl
 # routing fix hold to 40 ps. Sign-off still checks against zero.
 export HOLD_SLACK_MARGIN = 40
 
-# gsic_rd builds one clock tree for its macros and flops, because a separate
-# macro tree put the macro clock pins up to 98 ps either side of the flops.
-ifeq ($(PNR_UNIT),gsic_rd)
+# gsic_rd and its two RAM buffers, when laid out flat, build one clock tree
+# for their macros and flops, because in gsic_rd a separate macro tree put
+# the macro clock pins up to 98 ps either side of the flops.
+GSIC_RING_UNITS = gsic_rd gsic_rd_ybuf gsic_rd_pbuf
+ifneq ($(filter $(PNR_UNIT),$(GSIC_RING_UNITS)),)
+ifeq ($(PNR_BLOCK),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 # The macro placer stacked RAM macros two deep in a corner, where global
 # routing overflowed, so the script puts them in one ring on the core edge.
 export MACRO_PLACEMENT_TCL = $(GSIC_ORFS_DIR)/macro_ring.tcl
 endif
+endif
+
+# The ring gives each of the 23 RAM macros of the prior buffer a channel on its
+# pin side, which needs a core about 120 um wide, where the buffer's cells and
+# macros take about 3,000 um2.
+ifeq ($(PNR_UNIT),gsic_rd_pbuf)
+export CORE_UTILIZATION = 20
+endif
 
 # Hierarchical layout
-# A lane that its unit places as a macro is laid out with the block power
-# grid, whose M5 straps are its power pins, and routes no higher than M5, so
-# the unit's M6 straps and M6 and M7 wires can cross it.
+# A lane or block that its unit places as a macro is laid out with the block
+# power grid, whose M5 straps are its power pins, and routes no higher than
+# M5, so the unit's M6 straps and M6 and M7 wires can cross it. gsic_rd
+# places its y landing FIFO, its prior buffer and its estimate read as
+# blocks.
 GSIC_LANES = gsic_array_lane gsic_ldl_lane gsic_sic_lane
-ifneq ($(filter $(PNR_UNIT),$(GSIC_LANES)),)
+GSIC_RD_BLOCKS = gsic_rd_ybuf gsic_rd_pbuf gsic_rd_est
+ifneq ($(filter $(PNR_UNIT),$(GSIC_LANES) $(GSIC_RD_BLOCKS)),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
+endif
+
+# The block grid has no macro grid, so the two RAM buffers add one for the
+# M4 power pins of their RAM macros.
+ifneq ($(filter $(PNR_UNIT),gsic_rd_ybuf gsic_rd_pbuf),)
+export PDN_TCL = $(GSIC_ORFS_DIR)/block_ram_pdn.tcl
 endif
 
 # The unit run (make pnr-hier) takes the abstract of each block in PNR_BLOCK
@@ -101,6 +121,10 @@ export BC_LIB_FILES += $(addsuffix _BC.lib,$(GSIC_BLOCK_FILES))
 export SYNTH_BLACKBOXES = $(PNR_BLOCK)
 export SYNTH_CANONICALIZE_TCL = $(GSIC_ORFS_DIR)/block_cells.tcl
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+# The three blocks of gsic_rd go along the core edges
+ifeq ($(PNR_UNIT),gsic_rd)
+export MACRO_PLACEMENT_TCL = $(GSIC_ORFS_DIR)/block_place.tcl
+endif
 
 # The macros are most of the unit's area and need no room of their own for
 # buffers, so the core is sized at 60% instead of 40%, to keep the clock and

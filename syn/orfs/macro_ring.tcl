@@ -1,4 +1,7 @@
-# Landing RAM macros of gsic_rd in one ring on the core edge
+# Landing RAM macros of gsic_rd, or of one of its RAM buffers, in one ring on
+# the core edge
+
+source [file join $::env(GSIC_ORFS_DIR) macro_apart.tcl]
 
 proc gsic_place_macro_ring {} {
   set block [ord::get_db_block]
@@ -14,14 +17,16 @@ proc gsic_place_macro_ring {} {
 
   # Macros in slice order
   # Both landing buffers write the same read data, so the y and prior columns
-  # of one slice sit side by side.
+  # of one slice sit side by side. The RAM of the y landing FIFO is u_land_ram
+  # and that of the prior buffer u_ram, in gsic_rd and in either buffer run
+  # alone.
   set order {}
   foreach inst [find_macros] {
     set name [$inst getName]
-    if {![regexp {u_(ybuf|pbuf)\..*g_col\\?\[([0-9]+)\\?\]} $name -> buffer column]} {
+    if {![regexp {(?:^|\.)(u_land_ram|u_ram)\.g_macro\..*g_col\\?\[([0-9]+)\\?\]} $name -> ram column]} {
       error "gsic: macro $name is not a landing buffer column"
     }
-    lappend order [list $column [expr {$buffer eq "pbuf"}] $inst]
+    lappend order [list $column [expr {$ram eq "u_ram"}] $inst]
   }
   set order [lsort -integer -index 0 [lsort -integer -index 1 $order]]
   set macros [lmap entry $order {lindex $entry 2}]
@@ -126,22 +131,7 @@ proc gsic_place_macro_ring {} {
   }
 
   # Placed inside the core and apart
-  set boxes {}
-  foreach inst $macros {
-    set box [$inst getBBox]
-    set edges [list [$box xMin] [$box yMin] [$box xMax] [$box yMax]]
-    lassign $edges x0 y0 x1 y1
-    if {$x0 < $core_x0 || $y0 < $core_y0 || $x1 > $core_x1 || $y1 > $core_y1} {
-      error "gsic: [$inst getName] is placed outside the core"
-    }
-    foreach other $boxes {
-      lassign $other name ox0 oy0 ox1 oy1
-      if {$x0 < $ox1 && $ox0 < $x1 && $y0 < $oy1 && $oy0 < $y1} {
-        error "gsic: [$inst getName] overlaps $name"
-      }
-    }
-    lappend boxes [list [$inst getName] {*}$edges]
-  }
+  gsic_check_macros_apart $macros 0 0
 }
 
 gsic_place_macro_ring
