@@ -976,9 +976,9 @@ global route with ``NUM_CORES=4`` and nothing else that needed memory, it
 took 24.2 GB, all of the machine, at 40% of the first iteration with
 4,219 violations still open, and was stopped again. So a flat run of
 ``gsic_rd`` needs more memory than this machine has, and the unit has
-not been routed to sign-off. A split that lays out the landing and prior
-buffers as a macro of their own would shrink the top run, and has not
-been made.
+not been routed to sign-off. Its next layout is split into blocks
+(subsection Split of gsic_rd below), and has been run to the floorplan
+only.
 
 Hold repair margin
 ~~~~~~~~~~~~~~~~~~
@@ -1169,6 +1169,169 @@ six other flow runs and the gate-level builds, a run took 24 minutes
 routing, 9.6 GB at its peak in detailed routing). The runs on the RTL of
 release 1.2 give their times above, with their threads where they were
 recorded.
+
+Split of gsic_rd
+~~~~~~~~~~~~~~~~
+
+Flat at 16 x 4, ``gsic_rd`` has twice the 40,000 cells of one run, and
+its detailed routing needed more memory than the machine has, so it is
+laid out from three blocks, the way the lane units are. The y landing
+FIFO (``gsic_rd_ybuf``), the prior buffer (``gsic_rd_pbuf``) and the
+estimate read (``gsic_rd_est``) are each laid out on their own with
+``make pnr``, and ``make pnr-hier`` then places the three as macros in one
+run of the rest of the unit. Every RAM macro of the
+unit sits in one of the two buffers, so the unit run places no RAM of its
+own. The table gives each module synthesized alone at the parameters that
+``gsic_rd`` passes it at 16 x 4 (``make timing``, commit a5183ec).
+
+.. list-table:: ``gsic_rd`` at 16 x 4 by instance, standard cells after the floorplan repair
+   :header-rows: 1
+   :widths: 20 20 24 14 12
+
+   * - Instance
+     - Module
+     - Parameters
+     - Cells
+     - RAM macros
+   * - ``u_land``
+     - ``gsic_rd_land``
+     - ``NUM_ANT 16``
+     - 44,598
+     - 46
+   * - ``u_land.u_ybuf``
+     - ``gsic_rd_ybuf``
+     - ``NUM_ANT 16``
+     - 27,518
+     - 23
+   * - ``u_land.u_pbuf``
+     - ``gsic_rd_pbuf``
+     - none
+     - 4,630
+     - 23
+   * - ``u_est``
+     - ``gsic_rd_est``
+     - ``AXI_ADDR_W 40``
+     - 22,780
+     - 0
+   * - ``u_issue``
+     - ``gsic_rd_issue``
+     - ``AXI_ADDR_W 40``
+     - 7,278
+     - 0
+   * - ``u_tag_fifo``
+     - ``gsic_fifo``
+     - ``WIDTH 49 DEPTH 16 COUNT_W 5``
+     - 4,260
+     - 0
+   * - ``gsic_rd``
+     - 
+     - ``NUM_ANT 16 MAX_LAYERS 4``
+     - 80,040
+     - 46
+
+The landing side alone is above the 40,000 cells of one run, and with only
+the two buffers as blocks the unit's own run would keep about 48,000
+cells. With the estimate read as a third block it keeps about 25,500, the
+landing logic of ``gsic_rd_land`` (the R beat register, the H write
+register, the descriptor half and the prior stream's F), the issue side and
+the tag FIFO. ``gsic_rd_issue`` stays in the unit run, because on its own
+its port budgets leave a path from ``cut_re`` to ``tag_push`` 62.7 ps short
+at WC, a path that in ``gsic_rd`` starts at a register of ``u_land``.
+
+Each block is laid out like a lane, with the block power grid and no wire
+above M5. The two buffers keep what the flat ``gsic_rd`` run used, one
+clock tree for macros and flops and their 23 RAM macros in the ring of
+``syn/orfs/macro_ring.tcl``. The block grid has no macro grid of its own,
+so ``syn/orfs/block_ram_pdn.tcl`` adds one that takes the M4 power pins of
+the RAM macros to the M5 straps. Without it the grid leaves every RAM
+macro unconnected, and ``pdngen`` reports no error. With the routing
+limited to M5 a ring channel needs 8.17 um on M3 and M5. ``gsic_rd_ybuf``
+gets 9.24 um at the usual 40% utilization, and ``gsic_rd_pbuf``, whose
+cells and macros take only about 3,000 um\ :sup:`2`, is sized at 20% to
+get 9.07 um.
+
+In the unit run, ``syn/orfs/block_place.tcl`` places the blocks in the
+order of ``PNR_BLOCK``, the two buffers in the bottom corners with a
+channel of about 19 um between them and the estimate read in the top right
+corner. The logic between them takes the rest of the core. The stock macro
+placer was still breaking the flat netlist into clusters after 36 minutes,
+without having placed a block, when we stopped it. The unit run builds the
+stock clock tree, as the lane units do, because the blocks' Liberty models
+carry their own clock insertion.
+
+A block is laid out once, at the parameters of its own run. ``make pnr``
+keeps its ``PNR_PARAMS`` beside the private copy of the sources (the file
+``params``), and ``make pnr-hier`` copies that record next to the block's
+abstract. Synthesis of the unit run then fails unless every black-boxed
+instance holds, in each parameter port of its block, the value the block
+was laid out with, which is the recorded one or else the default
+(``syn/orfs/block_cells.tcl``). For ``gsic_rd`` at 16 x 4 this means
+``gsic_rd_ybuf`` must be laid out with ``NUM_ANT 16``, and the other two at
+their defaults. Run in Yosys on ``gsic_rd``, the check refused a
+``gsic_rd_ybuf`` recorded at ``NUM_ANT 64``, one without a record, and a
+``gsic_rd_est`` recorded at ``AXI_ADDR_W 32``. Lanes have no parameter ports, so lane layouts made
+before the record existed still serve.
+
+The runs go in this order, one at a time. Each block uses its own build
+folder, which is where ``make pnr-hier`` looks for it unless
+``PNR_BLOCK_BUILD`` names others, one per block.
+
+.. code-block:: sh
+
+   make pnr PNR_UNIT=gsic_rd_ybuf PNR_PARAMS="NUM_ANT 16" BUILD=build/gsic_rd_ybuf
+   make pnr PNR_UNIT=gsic_rd_pbuf BUILD=build/gsic_rd_pbuf
+   make pnr PNR_UNIT=gsic_rd_est BUILD=build/gsic_rd_est
+   make pnr-hier PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4" \
+     PNR_BLOCK="gsic_rd_ybuf gsic_rd_pbuf gsic_rd_est"
+
+So far each of these runs has been taken through synthesis, floorplan,
+macro placement and power grid only (``make pnr-floorplan`` with the same
+arguments, commit 29fb74f), and none has been placed, clock tree
+synthesized or routed. ``make pnr-floorplan`` fails unless every macro lies
+in the core, apart from the others, with a via of each supply net over it.
+The unit run needs the blocks' abstracts, which come from routed blocks, so
+for its floorplan each block's floorplan with its pins placed stood in for
+the routed block, and ``make pnr-hier`` ran from a copy of the Makefile
+whose last step is ``make pnr-floorplan`` instead of ``make pnr``. Clock
+tree synthesis will add hold buffers to every run, in the flat run 3,798.
+
+.. list-table:: Floorplans of the split (``make pnr-floorplan``, commit 29fb74f)
+   :header-rows: 1
+   :widths: 22 14 12 14 38
+
+   * - Run
+     - Cells
+     - Macros
+     - Die (um)
+     - Macro placement
+   * - ``gsic_rd_ybuf``, ``NUM_ANT 16``
+     - 26,426
+     - 23 RAM
+     - 126.6 square
+     - ring of 8 bottom, 7 top and 4 on each side, channel 9.24 um
+   * - ``gsic_rd_pbuf``
+     - 3,492
+     - 23 RAM
+     - 125.3 square
+     - ring of 8 bottom, 7 top and 4 on each side, channel 9.07 um
+   * - ``gsic_rd_est``
+     - 22,771
+     - none
+     - 94.2 square
+     - 
+   * - ``gsic_rd``, ``NUM_ANT 16 MAX_LAYERS 4``
+     - 25,520
+     - 3 blocks
+     - 275.0 square
+     - ``gsic_rd_ybuf`` at (2.1, 2.2), ``gsic_rd_pbuf`` at (147.6, 2.2), ``gsic_rd_est`` at (178.8, 178.8)
+
+The cells are counted as sign-off counts them, without tap, tie and filler
+cells, which leaves out the tie cells of the RAM macros' write masks in
+the two buffers (about 1,100 each). Timed before placement against the
+stand-in blocks (``syn/orfs/timing.tcl`` on the unit's floorplan), the unit
+run keeps +179.0 ps of WC setup slack, on the path from ``flush`` to the
+write enable of ``gsic_rd_pbuf``, whose stand-in model still drives the 23
+RAM macros from one unbuffered net.
 
 Pre-layout timing
 -----------------
