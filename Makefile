@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants checkers
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study formal coverage sweep synth synth-count synth-timing pnr pnr-hier timing mutants mutant-proofs \
+.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study formal coverage sweep synth synth-count synth-timing pnr pnr-hier pnr-floorplan timing mutants mutant-proofs \
 	gate gate-netlist gate-reset gate-test clean sizes checkers
 
 all: lint elab test
@@ -267,75 +267,87 @@ PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 TIMING_REPORT = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base/gsic_timing.txt
 PNR_CONFIG = $(PNR_DIR)/src/$(PNR_UNIT)/orfs/config.mk
 
-# One unit through OpenROAD-flow-scripts, from a private copy of rtl/ and syn/orfs/
+# Private copy of rtl/ and syn/orfs/ for one run, so that edits in the tree
+# never change a run underway. The copy keeps the run's PNR_PARAMS, which a
+# unit that places this one as a block checks its instances against.
+define pnr_copy
+@test -n "$$FLOW_HOME" || { echo "FAIL $(1) $(PNR_UNIT): FLOW_HOME is not set"; exit 1; }
+rm -rf $(PNR_DIR)/src/$(PNR_UNIT) $(PNR_DIR)/{logs,objects,reports,results}/asap7/$(PNR_UNIT)
+mkdir -p $(PNR_DIR)/src/$(PNR_UNIT)
+cp -r rtl syn/orfs $(PNR_DIR)/src/$(PNR_UNIT)/
+echo "$(PNR_PARAMS)" > $(PNR_DIR)/src/$(PNR_UNIT)/params
+endef
+PNR_FLOW_ARGS = -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$(PNR_UNIT) \
+	PNR_PARAMS="$(PNR_PARAMS)" PNR_BUILD=$(PNR_DIR) NUM_CORES=$(JOBS)
+PNR_LOG = $(PNR_DIR)/$(PNR_UNIT).log
+
+# One unit through OpenROAD-flow-scripts
 pnr:
-	@test -n "$$FLOW_HOME" || { echo "FAIL pnr $(PNR_UNIT): FLOW_HOME is not set"; exit 1; }
-	rm -rf $(PNR_DIR)/src/$(PNR_UNIT) $(PNR_DIR)/{logs,objects,reports,results}/asap7/$(PNR_UNIT)
-	mkdir -p $(PNR_DIR)/src/$(PNR_UNIT)
-	cp -r rtl syn/orfs $(PNR_DIR)/src/$(PNR_UNIT)/
-	mkdir -p $(PNR_RESULTS)
-	echo "$(PNR_PARAMS)" > $(PNR_RESULTS)/gsic_params.txt
-	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-		PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_BUILD=$(PNR_DIR) \
-		NUM_CORES=$(JOBS) > $(PNR_DIR)/$(PNR_UNIT).log 2>&1 || \
-		{ tail -20 $(PNR_DIR)/$(PNR_UNIT).log; echo "FAIL pnr $(PNR_UNIT): flow stopped"; exit 1; }
+	$(call pnr_copy,pnr)
+	$(MAKE) $(PNR_FLOW_ARGS) > $(PNR_LOG) 2>&1 || \
+		{ tail -20 $(PNR_LOG); echo "FAIL pnr $(PNR_UNIT): flow stopped"; exit 1; }
 	@cat $(PNR_REPORT)
 	@tail -1 $(PNR_REPORT) | grep -q '^PASS' || { echo "FAIL pnr $(PNR_UNIT)"; exit 1; }
 
 # One unit with its lanes or other blocks placed as macros. Each block in
-# PNR_BLOCK is laid out first with make pnr, in the BUILD folder of the same
-# place in PNR_BLOCK_BUILD (build/<block> unless given), and at the
-# parameters that the unit passes it, e.g.
+# PNR_BLOCK is laid out first with make pnr, at the parameters that the unit
+# passes it, in the BUILD folder of the same place in PNR_BLOCK_BUILD
+# (build/<block> unless given), e.g.
 #   make pnr PNR_UNIT=gsic_ldl_lane BUILD=build/ldl_lane
 #   make pnr-hier PNR_UNIT=gsic_ldl PNR_PARAMS="MAX_LAYERS 4" \
 #     PNR_BLOCK=gsic_ldl_lane PNR_BLOCK_BUILD=build/ldl_lane
 PNR_BLOCK ?=
 PNR_BLOCK_BUILD ?= $(addprefix build/,$(PNR_BLOCK))
+PNR_BLOCK_PAIRS = $(join $(addsuffix =,$(PNR_BLOCK)),$(foreach build,$(PNR_BLOCK_BUILD),$(abspath $(build))/pnr))
 
-# Abstract of each passing block (LEF, Liberty at WC and BC), its layout, the
-# parameters of its run and the RTL it was laid out from, then the unit run.
-# A block run from before the parameters were recorded counts as one at its
-# defaults, which the port check of synthesis still holds to the unit's
-# instances (block_cells.tcl).
+# Abstract of each passing block (LEF, Liberty at WC and BC), its layout, and
+# the RTL and parameters of its run, then the unit run. The unit's synthesis
+# checks every instance against the block's own RTL and parameters
+# (block_cells.tcl).
 pnr-hier:
 	@test -n "$(PNR_BLOCK)" || { echo "FAIL pnr-hier $(PNR_UNIT): PNR_BLOCK is not set"; exit 1; }
 	@test $(words $(PNR_BLOCK)) -eq $(words $(PNR_BLOCK_BUILD)) || \
-		{ echo "FAIL pnr-hier $(PNR_UNIT): PNR_BLOCK_BUILD needs one folder per block"; exit 1; }
+		{ echo "FAIL pnr-hier $(PNR_UNIT): PNR_BLOCK_BUILD needs one folder for each block of PNR_BLOCK"; exit 1; }
 	rm -rf $(PNR_DIR)/blocks
 	mkdir -p $(PNR_DIR)/blocks
-	@blocks=($(PNR_BLOCK)); builds=($(abspath $(PNR_BLOCK_BUILD))); \
-	for i in $${!blocks[@]}; do \
-		block=$${blocks[$$i]}; dir=$${builds[$$i]}/pnr; \
-		results=$$dir/results/asap7/$$block/base; \
+	@for pair in $(PNR_BLOCK_PAIRS); do \
+		block=$${pair%%=*}; dir=$${pair#*=}; src=$$dir/src/$$block; base=$$dir/results/asap7/$$block/base; \
 		tail -1 $$dir/reports/asap7/$$block/base/gsic_signoff.txt 2>/dev/null | grep -q '^PASS' || \
 			{ echo "FAIL pnr-hier $(PNR_UNIT): no passing layout of $$block in $$dir"; exit 1; }; \
-		params=$$(cat $$results/gsic_params.txt 2>/dev/null); \
-		echo "$$block from $$dir, parameters: $${params:-defaults}"; \
-		$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$$dir/src/$$block/orfs/config.mk \
+		params=$$(cat $$src/params 2>/dev/null); \
+		echo "abstract of $$block from $$dir, parameters: $${params:-none recorded}"; \
+		$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$$src/orfs/config.mk \
 			PNR_UNIT=$$block PNR_PARAMS="$$params" PNR_BLOCK= PNR_BUILD=$$dir \
 			do-generate_abstract > $(PNR_DIR)/$${block}_abstract.log 2>&1 || \
 			{ tail -20 $(PNR_DIR)/$${block}_abstract.log; echo "FAIL pnr-hier $(PNR_UNIT): no abstract of $$block"; exit 1; }; \
-		cp $$results/$$block.lef $$results/$${block}_WC.lib $$results/$${block}_BC.lib $(PNR_DIR)/blocks/ && \
-		cp $$results/6_final.gds $(PNR_DIR)/blocks/$$block.gds && \
-		cp -r $$dir/src/$$block/rtl $(PNR_DIR)/blocks/$$block.rtl && \
-		echo "$$params" > $(PNR_DIR)/blocks/$$block.params || exit 1; \
+		cp $$base/$$block.lef $$base/$${block}_WC.lib $$base/$${block}_BC.lib $(PNR_DIR)/blocks/ && \
+		cp $$base/6_final.gds $(PNR_DIR)/blocks/$$block.gds && \
+		cp -r $$src/rtl $(PNR_DIR)/blocks/$$block.rtl || exit 1; \
+		if [ -f $$src/params ]; then cp $$src/params $(PNR_DIR)/blocks/$$block.params || exit 1; fi; \
 	done
 	$(MAKE) --no-print-directory pnr PNR_BLOCK="$(PNR_BLOCK)"
 
+# One unit through synthesis, floorplan, macro placement and power grid, with
+# its die and the place of every macro. A unit with blocks (PNR_BLOCK) takes
+# their abstracts from PNR_DIR/blocks, where make pnr-hier puts them.
+FLOORPLAN_REPORT = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base/gsic_floorplan.txt
+
+pnr-floorplan:
+	$(call pnr_copy,pnr-floorplan)
+	$(MAKE) $(PNR_FLOW_ARGS) floorplan > $(PNR_LOG) 2>&1 && \
+	$(MAKE) $(PNR_FLOW_ARGS) run RUN_SCRIPT=$(PNR_DIR)/src/$(PNR_UNIT)/orfs/floorplan_report.tcl \
+		RUN_LOG_NAME_STEM=gsic_floorplan >> $(PNR_LOG) 2>&1 || \
+		{ tail -20 $(PNR_LOG); echo "FAIL pnr-floorplan $(PNR_UNIT): flow stopped"; exit 1; }
+	@cat $(FLOORPLAN_REPORT)
+	@tail -1 $(FLOORPLAN_REPORT) | grep -q '^placed' || { echo "FAIL pnr-floorplan $(PNR_UNIT)"; exit 1; }
+
 # One unit through synthesis and the floorplan repair, timed without wires
 timing:
-	@test -n "$$FLOW_HOME" || { echo "FAIL timing $(PNR_UNIT): FLOW_HOME is not set"; exit 1; }
-	rm -rf $(PNR_DIR)/src/$(PNR_UNIT) $(PNR_DIR)/{logs,objects,reports,results}/asap7/$(PNR_UNIT)
-	mkdir -p $(PNR_DIR)/src/$(PNR_UNIT)
-	cp -r rtl syn/orfs $(PNR_DIR)/src/$(PNR_UNIT)/
-	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-		PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_BUILD=$(PNR_DIR) \
-		NUM_CORES=$(JOBS) $(PNR_RESULTS)/2_1_floorplan.odb > $(PNR_DIR)/$(PNR_UNIT).log 2>&1 && \
-	$(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-		PNR_UNIT=$(PNR_UNIT) PNR_PARAMS="$(PNR_PARAMS)" PNR_BUILD=$(PNR_DIR) \
-		NUM_CORES=$(JOBS) run RUN_SCRIPT=$(PNR_DIR)/src/$(PNR_UNIT)/orfs/timing.tcl \
-		RUN_LOG_NAME_STEM=gsic_timing >> $(PNR_DIR)/$(PNR_UNIT).log 2>&1 || \
-		{ tail -20 $(PNR_DIR)/$(PNR_UNIT).log; echo "FAIL timing $(PNR_UNIT): flow stopped"; exit 1; }
+	$(call pnr_copy,timing)
+	$(MAKE) $(PNR_FLOW_ARGS) $(PNR_RESULTS)/2_1_floorplan.odb > $(PNR_LOG) 2>&1 && \
+	$(MAKE) $(PNR_FLOW_ARGS) run RUN_SCRIPT=$(PNR_DIR)/src/$(PNR_UNIT)/orfs/timing.tcl \
+		RUN_LOG_NAME_STEM=gsic_timing >> $(PNR_LOG) 2>&1 || \
+		{ tail -20 $(PNR_LOG); echo "FAIL timing $(PNR_UNIT): flow stopped"; exit 1; }
 	@cat $(TIMING_REPORT)
 	@tail -1 $(TIMING_REPORT) | grep -q '^timed' || { echo "FAIL timing $(PNR_UNIT): report incomplete"; exit 1; }
 

@@ -568,15 +568,16 @@ control path and cuts only lanes, antennas or layers. Each reduced size is
 a legal build that runs its unit tests (the ``_16x4`` and ``_l4`` unit
 folders) and the top-level cases of the 16 x 4 build. A unit that is over
 40,000 cells even there is laid out from macros of its lanes (subsection
-Units laid out from lane macros below) or, for ``gsic_soft``, of three of
-its parts (subsection gsic_soft laid out from block macros). The runs of
-release 1.0.1 used the RTL of commit b0de42a, except the second run of
-``gsic_ldl``, which used that of a0b2df4 with its registered reciprocal
-request. Release 1.1 changes seven of the units and adds ``gsic_soft``,
-and the rows of ``gsic_regs``, ``gsic_sched``, ``gsic_order``, ``gsic_soft``,
-``gsic_recip`` and ``gsic_sic_lane`` come from runs on the RTL of commit
-a9e8fbd (that of 3b7a980 for ``gsic_soft``, the same RTL) under the final
-config, except those of ``gsic_regs``, ``gsic_sched`` and ``gsic_order``.
+Units laid out from lane macros below) or, for ``gsic_soft`` and
+``gsic_rd``, of three of its parts (subsections Split of gsic_soft and
+Split of gsic_rd). The runs of release 1.0.1 used the RTL of commit
+b0de42a, except the second run of ``gsic_ldl``, which used that of a0b2df4
+with its registered reciprocal request. Release 1.1 changes seven of the
+units and adds ``gsic_soft``, and the rows of ``gsic_regs``,
+``gsic_sched``, ``gsic_order``, ``gsic_soft``, ``gsic_recip`` and
+``gsic_sic_lane`` come from runs on the RTL of commit a9e8fbd (that of
+3b7a980 for ``gsic_soft``, the same RTL) under the final config, except
+those of ``gsic_regs``, ``gsic_sched`` and ``gsic_order``.
 These three ran on release 1.2, ``gsic_regs`` on the RTL of commit
 83291db and ``gsic_sched`` on that of 10f53b6, in 24 and 12 minutes at
 peaks of 3.7 and 2.2 GB (``/usr/bin/time -v``, ``JOBS=4``), and
@@ -908,8 +909,8 @@ out on its RTL. ``gsic_soft`` has 91,041 cells before layout at full size
 and 75,635 at ``MAX_LAYERS 4``, its smallest legal size (section
 Pre-layout timing). Both are far above the 40,000 cells of one flat run,
 so it is laid out at ``MAX_LAYERS 4`` with three of its parts as block
-macros (subsection gsic_soft laid out from block macros below), which has
-not been run past the floorplan.
+macros (subsection Split of gsic_soft below), which has not been run past
+the floorplan.
 
 ``gsic_rd`` at 16 x 4 ran on the RTL of commit f81f4b1 (the same as that
 of c4d9c8b) with ``JOBS=5`` on a machine it shared with timing runs and
@@ -978,9 +979,9 @@ global route with ``NUM_CORES=4`` and nothing else that needed memory, it
 took 24.2 GB, all of the machine, at 40% of the first iteration with
 4,219 violations still open, and was stopped again. So a flat run of
 ``gsic_rd`` needs more memory than this machine has, and the unit has
-not been routed to sign-off. A split that lays out the landing and prior
-buffers as a macro of their own would shrink the top run, and has not
-been made.
+not been routed to sign-off. Its next layout is split into blocks
+(subsection Split of gsic_rd below), and has been run to the floorplan
+only.
 
 Hold repair margin
 ~~~~~~~~~~~~~~~~~~
@@ -1172,8 +1173,46 @@ routing, 9.6 GB at its peak in detailed routing). The runs on the RTL of
 release 1.2 give their times above, with their threads where they were
 recorded.
 
-gsic_soft laid out from block macros
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Blocks and their parameters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Besides the lanes, ``gsic_soft`` and ``gsic_rd`` are laid out from blocks
+(subsections Split of gsic_soft and Split of gsic_rd below). Every module
+that a unit places as a macro is in the list ``GSIC_BLOCKS`` of
+``syn/orfs/config.mk``, which lays it out with the block power grid and
+the M5 routing limit. ``make pnr-hier`` takes any number of blocks in
+``PNR_BLOCK``, each from its own build folder, ``build/<block>`` unless
+``PNR_BLOCK_BUILD`` gives one folder per block. It rebuilds the ``blocks``
+folder of its own build folder, so every unit run gets a build folder of
+its own.
+
+A block is laid out once, at the parameters of its run, while its unit may
+build it with others. ``gsic_soft`` passes its ``MAX_LAYERS`` to its
+estimator, for example, so the block run is given the unit's values in its
+own ``PNR_PARAMS``. Every flow target (``make pnr``, ``make timing`` and
+``make pnr-floorplan``) writes its ``PNR_PARAMS`` to ``src/<unit>/params``
+beside the private copy of the RTL. ``make pnr-hier`` copies that record
+and that RTL of every block into the unit's ``blocks`` folder, with the
+block's abstract and layout.
+
+In the unit's synthesis, ``syn/orfs/block_cells.tcl`` checks every block
+before it turns the instances into macro cells. It writes a wrapper that
+instantiates the block with the recorded parameters and has slang read it
+from the block's own RTL copy, with the block black-boxed as in the unit.
+slang puts every parameter of a black-boxed module on each instance,
+defaults and the shared header's included, so this reference instance
+carries exactly the values the block was laid out at. Every instance in
+the unit must carry the same parameters with the same values, and the
+block's ports in the unit (names, directions and widths) must be those of
+the reference. A recorded name that the block does not have stops the run
+as well, because slang takes an override of a missing parameter on a black
+box without an error. A block run without a record counts as one at the
+defaults only if the block has no parameter ports. The lane layouts made
+before the record existed therefore still serve, while a run of
+``gsic_rd_ybuf`` or ``gsic_soft_est`` without a record does not.
+
+Split of gsic_soft
+~~~~~~~~~~~~~~~~~~
 
 ``gsic_soft`` has no lane, so it is laid out from three of its own parts
 instead. The estimator (``u_est``, ``gsic_soft_est``), the unpacker
@@ -1183,8 +1222,8 @@ instead. The estimator (``u_est``, ``gsic_soft_est``), the unpacker
 of the unit's own logic: the vbar sets and loads, the group scales, the
 reciprocal port with the shared multiplier, and the xbar queue with the
 slot sums. The block runs use the block power grid and the M5 routing limit
-of the lanes (``GSIC_SOFT_BLOCKS`` in ``syn/orfs/config.mk``), and the unit
-run takes the 60% core of the other hierarchical units.
+of the lanes (``GSIC_BLOCKS`` in ``syn/orfs/config.mk``), and the unit run
+takes the 60% core and the stock macro placer of the lane units.
 
 We synthesized every part on its own through the flow's synthesis and
 floorplan repair, at the parameters that ``gsic_soft`` passes it
@@ -1280,33 +1319,22 @@ its cells in nine tenths of its core and the second a larger core, so
 both would need more memory than that run, which already took most of the
 machine.
 
-**Parameters of a block.** A block that its unit builds with parameters
-must be laid out at those parameters, and ``gsic_soft`` passes its
-``MAX_LAYERS`` to ``u_est``. ``make pnr`` writes the run's ``PNR_PARAMS``
-to ``gsic_params.txt`` beside its results, and ``make pnr-hier`` copies
-that record into the unit's ``blocks`` folder with the block's abstract,
-its layout and the RTL it was laid out from. In the unit's synthesis,
-``syn/orfs/block_cells.tcl`` then checks every block before it turns the
-instances into macro cells. Each instance must carry the recorded value of
-every recorded parameter, and the block, elaborated again from its own RTL
-at those values, must have exactly the ports (names, directions and
-widths) of slang's black box of the instances. A block laid out at its
-default where the unit passes another ``MAX_LAYERS`` therefore stops the
-unit's synthesis, as it did in a Yosys check of ``gsic_soft`` at
-``MAX_LAYERS 4`` against an estimator elaborated at 16 (``done_vc`` has
-44 bits in the instance and 176 in the block). The same check passes for
-the lanes of ``gsic_ldl`` and ``gsic_sic`` at ``MAX_LAYERS 4`` and of
-``gsic_array`` at 16 x 4. A lane run made before the record existed
-counts as one at its defaults, which is what the lane runs were.
+``gsic_soft`` passes its ``MAX_LAYERS`` to ``u_est``, so the estimator is
+laid out at the unit's ``MAX_LAYERS 4`` and the unpacker and the
+soft-symbol pipeline, which take no parameter, at their defaults
+(subsection Blocks and their parameters).
 
 The runs go in this order, one at a time, each block in the folder
-``build/<block>`` where ``make pnr-hier`` looks for it by default::
+``build/<block>`` where ``make pnr-hier`` looks for it by default, and the
+unit run in a folder of its own.
 
-    make pnr PNR_UNIT=gsic_soft_est PNR_PARAMS="MAX_LAYERS 4" BUILD=build/gsic_soft_est
-    make pnr PNR_UNIT=gsic_soft_unpack BUILD=build/gsic_soft_unpack
-    make pnr PNR_UNIT=gsic_soft_symbol BUILD=build/gsic_soft_symbol
-    make pnr-hier PNR_UNIT=gsic_soft PNR_PARAMS="MAX_LAYERS 4" \
-      PNR_BLOCK="gsic_soft_est gsic_soft_unpack gsic_soft_symbol" BUILD=build/soft
+.. code-block:: sh
+
+   make pnr PNR_UNIT=gsic_soft_est PNR_PARAMS="MAX_LAYERS 4" BUILD=build/gsic_soft_est
+   make pnr PNR_UNIT=gsic_soft_unpack BUILD=build/gsic_soft_unpack
+   make pnr PNR_UNIT=gsic_soft_symbol BUILD=build/gsic_soft_symbol
+   make pnr-hier PNR_UNIT=gsic_soft PNR_PARAMS="MAX_LAYERS 4" \
+     PNR_BLOCK="gsic_soft_est gsic_soft_unpack gsic_soft_symbol" BUILD=build/soft
 
 **Floorplans.** Each of the four runs was taken through synthesis and the
 floorplan only, on the flow of commit 5bcb1ef and the RTL of a5183ec. We
@@ -1377,6 +1405,162 @@ pipeline's at about 5 GB. The unit run has 18,528 cells in a die of
 ``gsic_ldl`` unit run, which took 15.0 GB with ``JOBS=8``, so we expect it
 near 12 GB and possibly above. These are estimates from other units' runs,
 not measurements.
+
+Split of gsic_rd
+~~~~~~~~~~~~~~~~
+
+Flat at 16 x 4, ``gsic_rd`` has twice the 40,000 cells of one run, and
+its detailed routing needed more memory than the machine has, so it is
+laid out from three blocks, the way the lane units are. The y landing
+FIFO (``gsic_rd_ybuf``), the prior buffer (``gsic_rd_pbuf``) and the
+estimate read (``gsic_rd_est``) are each laid out on their own with
+``make pnr``, and ``make pnr-hier`` then places the three as macros in one
+run of the rest of the unit. Every RAM macro of the
+unit sits in one of the two buffers, so the unit run places no RAM of its
+own. The table gives each module synthesized alone at the parameters that
+``gsic_rd`` passes it at 16 x 4 (``make timing``, commit a5183ec).
+
+.. list-table:: ``gsic_rd`` at 16 x 4 by instance, standard cells after the floorplan repair
+   :header-rows: 1
+   :widths: 20 20 24 14 12
+
+   * - Instance
+     - Module
+     - Parameters
+     - Cells
+     - RAM macros
+   * - ``u_land``
+     - ``gsic_rd_land``
+     - ``NUM_ANT 16``
+     - 44,598
+     - 46
+   * - ``u_land.u_ybuf``
+     - ``gsic_rd_ybuf``
+     - ``NUM_ANT 16``
+     - 27,518
+     - 23
+   * - ``u_land.u_pbuf``
+     - ``gsic_rd_pbuf``
+     - none
+     - 4,630
+     - 23
+   * - ``u_est``
+     - ``gsic_rd_est``
+     - ``AXI_ADDR_W 40``
+     - 22,780
+     - 0
+   * - ``u_issue``
+     - ``gsic_rd_issue``
+     - ``AXI_ADDR_W 40``
+     - 7,278
+     - 0
+   * - ``u_tag_fifo``
+     - ``gsic_fifo``
+     - ``WIDTH 49 DEPTH 16 COUNT_W 5``
+     - 4,260
+     - 0
+   * - ``gsic_rd``
+     - 
+     - ``NUM_ANT 16 MAX_LAYERS 4``
+     - 80,040
+     - 46
+
+The landing side alone is above the 40,000 cells of one run, and with only
+the two buffers as blocks the unit's own run would keep about 48,000
+cells. With the estimate read as a third block it keeps about 25,500, the
+landing logic of ``gsic_rd_land`` (the R beat register, the H write
+register, the descriptor half and the prior stream's F), the issue side and
+the tag FIFO. ``gsic_rd_issue`` stays in the unit run, because on its own
+its port budgets leave a path from ``cut_re`` to ``tag_push`` 62.7 ps short
+at WC, a path that in ``gsic_rd`` starts at a register of ``u_land``.
+
+Each block is laid out like a lane, with the block power grid and no wire
+above M5. The two buffers keep what the flat ``gsic_rd`` run used, one
+clock tree for macros and flops and their 23 RAM macros in the ring of
+``syn/orfs/macro_ring.tcl``. The block grid has no macro grid of its own,
+so ``syn/orfs/block_ram_pdn.tcl`` adds one that takes the M4 power pins of
+the RAM macros to the M5 straps. Without it the grid leaves every RAM
+macro unconnected, and ``pdngen`` reports no error. With the routing
+limited to M5 a ring channel needs 8.17 um on M3 and M5. ``gsic_rd_ybuf``
+gets 9.24 um at the usual 40% utilization, and ``gsic_rd_pbuf``, whose
+cells and macros take only about 3,000 um\ :sup:`2`, is sized at 20% to
+get 9.07 um.
+
+In the unit run, ``syn/orfs/block_place.tcl`` places the blocks in the
+order of ``PNR_BLOCK``, the two buffers in the bottom corners with a
+channel of about 19 um between them and the estimate read in the top right
+corner. The logic between them takes the rest of the core. The stock macro
+placer was still breaking the flat netlist into clusters after 36 minutes,
+without having placed a block, when we stopped it. The unit run builds the
+stock clock tree, as the lane units do, because the blocks' Liberty models
+carry their own clock insertion.
+
+``gsic_rd`` at 16 x 4 passes ``NUM_ANT 16`` to ``gsic_rd_ybuf``, so the y
+landing FIFO is laid out at ``NUM_ANT 16``. The prior buffer takes no
+parameter, and the estimate read gets the ``AXI_ADDR_W`` of 40 that is
+its default, so both are laid out at their defaults (subsection Blocks and
+their parameters).
+
+The runs go in this order, one at a time, each block in the folder
+``build/<block>`` where ``make pnr-hier`` looks for it by default, and the
+unit run in a folder of its own.
+
+.. code-block:: sh
+
+   make pnr PNR_UNIT=gsic_rd_ybuf PNR_PARAMS="NUM_ANT 16" BUILD=build/gsic_rd_ybuf
+   make pnr PNR_UNIT=gsic_rd_pbuf BUILD=build/gsic_rd_pbuf
+   make pnr PNR_UNIT=gsic_rd_est BUILD=build/gsic_rd_est
+   make pnr-hier PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4" \
+     PNR_BLOCK="gsic_rd_ybuf gsic_rd_pbuf gsic_rd_est" BUILD=build/rd
+
+So far each of these runs has been taken through synthesis, floorplan,
+macro placement and power grid only (``make pnr-floorplan`` with the same
+arguments, commit 29fb74f), and none has been placed, clock tree
+synthesized or routed. ``make pnr-floorplan`` fails unless every macro lies
+in the core, apart from the others, with a via of each supply net over it.
+The unit run needs the blocks' abstracts, which come from routed blocks, so
+for its floorplan each block's floorplan with its pins placed stood in for
+the routed block, and ``make pnr-hier`` ran from a copy of the Makefile
+whose last step is ``make pnr-floorplan`` instead of ``make pnr``. Clock
+tree synthesis will add hold buffers to every run, in the flat run 3,798.
+
+.. list-table:: Floorplans of the ``gsic_rd`` split (``make pnr-floorplan``, commit 29fb74f)
+   :header-rows: 1
+   :widths: 22 14 12 14 38
+
+   * - Run
+     - Cells
+     - Macros
+     - Die (um)
+     - Macro placement
+   * - ``gsic_rd_ybuf``, ``NUM_ANT 16``
+     - 26,426
+     - 23 RAM
+     - 126.6 square
+     - ring of 8 bottom, 7 top and 4 on each side, channel 9.24 um
+   * - ``gsic_rd_pbuf``
+     - 3,492
+     - 23 RAM
+     - 125.3 square
+     - ring of 8 bottom, 7 top and 4 on each side, channel 9.07 um
+   * - ``gsic_rd_est``
+     - 22,771
+     - none
+     - 94.2 square
+     - 
+   * - ``gsic_rd``, ``NUM_ANT 16 MAX_LAYERS 4``
+     - 25,520
+     - 3 blocks
+     - 275.0 square
+     - ``gsic_rd_ybuf`` at (2.1, 2.2), ``gsic_rd_pbuf`` at (147.6, 2.2), ``gsic_rd_est`` at (178.8, 178.8)
+
+The cells are counted as sign-off counts them, without tap, tie and filler
+cells, which leaves out the tie cells of the RAM macros' write masks in
+the two buffers (about 1,100 each). Timed before placement against the
+stand-in blocks (``syn/orfs/timing.tcl`` on the unit's floorplan), the unit
+run keeps +179.0 ps of WC setup slack, on the path from ``flush`` to the
+write enable of ``gsic_rd_pbuf``, whose stand-in model still drives the 23
+RAM macros from one unbuffered net.
 
 Pre-layout timing
 -----------------

@@ -1,23 +1,66 @@
-# Block instances as macro cells
+# Block instances as macro cells, checked against the run of each block
 
-# Parameters of a block's own run, as name and value pairs
+# Parameters of a block's run, as name and value pairs. A run made before the
+# record existed counts as one at the defaults, which holds only for a block
+# without parameter ports.
 proc gsic_block_params {block} {
-  set file [open [file join $::env(GSIC_BLOCK_DIR) $block.params] r]
-  set params [string trim [read $file]]
-  close $file
-  if {[llength $params] % 2 != 0} {
-    error "gsic: parameters of $block are not name and value pairs: $params"
+  set record [file join $::env(GSIC_BLOCK_DIR) $block.params]
+  if {[file exists $record]} {
+    set in [open $record r]
+    set params [string trim [read $in]]
+    close $in
+    if {[llength $params] % 2 != 0} {
+      error "gsic: parameters of the $block run are not name and value pairs: $params"
+    }
+    return $params
   }
-  return $params
+
+  set source [file join $::env(GSIC_BLOCK_DIR) $block.rtl $block.v]
+  set in [open $source r]
+  set text [read $in]
+  close $in
+  if {[regexp "\\mmodule\\s+$block\\s*#" $text]} {
+    error "gsic: $block has parameter ports and its run no record of its parameters ($record)"
+  }
+  return {}
 }
 
-# Ports of a module as a sorted list of name, direction and width
+# Parameters of every cell in a selection, as a list of cell name and a
+# dict of parameter and value in RTLIL form. A partial dump leaves out the
+# module names, so two cells of one name in different modules stay apart.
+proc gsic_cell_params {selection} {
+  set cells {}
+  foreach line [split [tee -q -s result.string dump $selection] "\n"] {
+    if {[regexp {^\s*cell \S+ (\S+)\s*$} $line -> name]} {
+      lappend cells $name [dict create]
+    } elseif {[llength $cells] > 0 && [regexp {^\s*parameter (?:signed |real )*\\(\S+) (.+?)\s*$} $line -> name value]} {
+      lset cells end [dict replace [lindex $cells end] $name $value]
+    }
+  }
+  return $cells
+}
+
+# Integer value of an RTLIL parameter, or the text as it is
+proc gsic_parameter_value {value} {
+  if {[regexp {^[0-9]+'([01]+)$} $value -> bits]} {
+    set number 0
+    foreach bit [split $bits {}] {
+      set number [expr {2 * $number + $bit}]
+    }
+    return $number
+  }
+  return $value
+}
+
+# Ports of a module, one RTLIL wire declaration each without the port number,
+# sorted
 proc gsic_ports {module} {
-  set text [tee -q -s result.string dump =$module/x:*]
   set ports {}
-  foreach {line width direction name} [regexp -all -inline -line \
-    {^\s*wire (?:width (\d+) )?(input|output|inout) \d+ \\(\S+)\s*$} $text] {
-    lappend ports [list $name $direction [expr {$width eq "" ? 1 : $width}]]
+  foreach line [split [tee -q -s result.string dump =$module/x:*] "\n"] {
+    if {[regexp {^\s*wire (.*)$} $line -> declaration]} {
+      regsub {\m(input|output|inout) \d+\M} $declaration {\1} declaration
+      lappend ports [string trim $declaration]
+    }
   }
   if {[llength $ports] == 0} {
     error "gsic: no ports of $module"
@@ -25,45 +68,88 @@ proc gsic_ports {module} {
   return [lsort $ports]
 }
 
-# Every instance must carry the values that the block was laid out at. The
-# block is then elaborated again from the RTL of its run, at those values,
-# and slang's black box, which has the ports of the instances, must have the
-# same ports. That catches a block laid out at its default where the unit
-# passes another value.
-proc gsic_check_block {block params} {
-  set text [tee -q -s result.string dump t:$block]
-  foreach chunk [lrange [split [string map [list "\n  cell " "\x01"] $text] "\x01"] 1 end] {
-    regexp {^\S+ (\S+)} $chunk -> instance
-    foreach {name value} $params {
-      if {![regexp -line "^\\s*parameter \\\\$name (\\S+)\\s*$" $chunk -> actual]} {
+# Parameters and ports of one instance of the block elaborated alone from the
+# RTL of its run, as a list of the two
+proc gsic_block_reference {block params} {
+  set rtl [file join $::env(GSIC_BLOCK_DIR) $block.rtl]
+  set overrides [lmap {name value} $params {format ".%s(%s)" $name $value}]
+  set wrapper [file join $::env(OBJECTS_DIR) gsic_reference_$block.v]
+  set out [open $wrapper w]
+  puts $out "module gsic_reference;"
+  if {[llength $overrides] > 0} {
+    puts $out "  $block #([join $overrides {, }]) u_block ();"
+  } else {
+    puts $out "  $block u_block ();"
+  }
+  puts $out "endmodule"
+  close $out
+
+  # The reference is read beside the library cells only, which slang
+  # black-boxes as in the flow's own read.
+  design -push-copy
+  delete =* =A:liberty_cell %d
+  set slang_args [list -D SYNTHESIS --compat=vcs --ignore-assertions --top gsic_reference \
+    -I$rtl {*}[env_var_or_empty VERILOG_DEFINES] $wrapper -y $rtl --libext .v \
+    --blackboxed-module $block]
+  foreach cell [get_liberty_cell_names] {
+    lappend slang_args --blackboxed-module $cell
+  }
+  read_slang {*}$slang_args
+  set cells [gsic_cell_params t:$block]
+  set ports [gsic_ports $block]
+  design -pop
+
+  if {[llength $cells] != 2} {
+    error "gsic: the reference elaboration of $block has [expr {[llength $cells] / 2}] instances"
+  }
+  set expected [lindex $cells 1]
+
+  # slang takes an override of a parameter that a black box lacks without a
+  # word, so every recorded value must show in the reference.
+  foreach {name value} $params {
+    if {![dict exists $expected $name]} {
+      error "gsic: the $block run was laid out with $name, which $block does not have"
+    }
+    if {![regexp {^-?[0-9]+$} $value]} {
+      error "gsic: the $block run was laid out with $name $value, which is no integer"
+    }
+    if {[gsic_parameter_value [dict get $expected $name]] != $value} {
+      error "gsic: the reference of $block has $name [dict get $expected $name], not the recorded $value"
+    }
+  }
+  return [list $expected $ports]
+}
+
+# A block is laid out once, from its own copy of the RTL and at the
+# parameters of its run, which make pnr-hier leaves in GSIC_BLOCK_DIR. Every
+# instance must carry exactly the parameters of the reference, and the block's
+# ports in the unit must be exactly the reference's. That stops an instance at
+# other parameters than the layout, a block laid out at a default where the
+# unit passes another value, and a block whose ports changed since its run.
+foreach block $::env(PNR_BLOCK) {
+  set cells t:$block
+  select -assert-min 1 $cells
+
+  set params [gsic_block_params $block]
+  lassign [gsic_block_reference $block $params] expected block_ports
+
+  foreach {instance actual} [gsic_cell_params $cells] {
+    dict for {name value} $expected {
+      if {![dict exists $actual $name]} {
         error "gsic: $instance carries no parameter $name of the $block run"
       }
-      if {$actual ne $value} {
-        error "gsic: $instance has $name $actual, the $block macro was laid out at $value"
+      if {[dict get $actual $name] ne $value} {
+        error "gsic: $instance has $name [dict get $actual $name], the $block macro was laid out at $value"
+      }
+    }
+    dict for {name value} $actual {
+      if {![dict exists $expected $name]} {
+        error "gsic: $instance carries $name, which the $block run does not have"
       }
     }
   }
 
-  set rtl [file join $::env(GSIC_BLOCK_DIR) $block.rtl]
-  set slang_args [list -D SYNTHESIS --compat=vcs --ignore-assertions --top $block \
-    -I$rtl {*}[env_var_or_empty VERILOG_DEFINES] [file join $rtl $block.v] \
-    -y $rtl --libext .v]
-  foreach {name value} $params {
-    lappend slang_args -G "$name=$value"
-  }
-  foreach cell [get_liberty_cell_names] {
-    lappend slang_args --blackboxed-module $cell
-  }
-
-  # The block is read in place of the black box and the design then restored
   set instance_ports [gsic_ports $block]
-  design -save gsic_unit
-  delete =$block
-  read_slang {*}$slang_args
-  set block_ports [gsic_ports $block]
-  design -load gsic_unit
-  design -delete gsic_unit
-
   if {$instance_ports ne $block_ports} {
     set differences {}
     foreach port $instance_ports {
@@ -78,19 +164,11 @@ proc gsic_check_block {block params} {
     }
     error "gsic: the $block macro does not fit its instances\n[join $differences \n]"
   }
-  puts "gsic: [llength [tee -q -s result.string select -list t:$block]] instances of $block at ($params) fit the macro"
-}
+  puts "gsic: [llength [tee -q -s result.string select -list $cells]] instances of $block fit the macro laid out at ([expr {[llength $params] ? $params : {defaults}}])"
 
-# slang puts every parameter that a black-boxed block declares (the shared
-# header's as well) on each instance, and a macro cell takes none, so we drop
-# them once checked.
-foreach block $::env(PNR_BLOCK) {
-  set cells t:$block
-  select -assert-min 1 $cells
-  gsic_check_block $block [gsic_block_params $block]
-
-  set text [tee -q -s result.string dump $cells]
-  foreach {line name} [regexp -all -inline -line {^\s*parameter \\(\S+)} $text] {
+  # slang puts every parameter that a black-boxed block declares (the shared
+  # header's as well) on each instance, and a macro cell takes none.
+  dict for {name value} $expected {
     setparam -unset $name $cells
   }
 }

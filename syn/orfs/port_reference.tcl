@@ -14,7 +14,7 @@ if {!$::env(SKIP_CTS_REPAIR_TIMING)} {
 set blocks [expr {[info exists ::env(PNR_BLOCK)] ? $::env(PNR_BLOCK) : ""}]
 set candidates {}
 foreach scene $::env(CORNERS) {
-  if {$blocks eq ""} {
+  if {[llength $blocks] == 0} {
     set insertion($scene) [gsic_clock_insertion $scene]
   } else {
     set insertion($scene) [gsic_sink_insertion $scene $blocks]
@@ -51,7 +51,7 @@ foreach scene $::env(CORNERS) {
   puts $out [format "%s insertion_min %.1f insertion_max %.1f reference_early %.1f reference_late %.1f min_sink %s max_sink %s" \
     $scene [dict get $insertion($scene) min] [dict get $insertion($scene) max] \
     $early $late [dict get $insertion($scene) min_pin] [dict get $insertion($scene) max_pin]]
-  if {$blocks ne ""} {
+  if {[llength $blocks] > 0} {
     puts $out [format "%s lane_internal_min %.1f at %s" $scene {*}[gsic_internal_insertion $scene]]
   }
 }
