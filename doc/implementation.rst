@@ -1211,6 +1211,64 @@ defaults only if the block has no parameter ports. The lane layouts made
 before the record existed therefore still serve, while a run of
 ``gsic_rd_ybuf`` or ``gsic_soft_est`` without a record does not.
 
+No block has been routed yet, so we ran the check in the flow's own
+synthesis step that sources it (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=<copy>/orfs/config.mk PNR_UNIT=<unit> PNR_PARAMS=...
+PNR_BLOCK=... PNR_BUILD=<folder> do-yosys-canonicalize``), with ``blocks``
+folders that we made by hand and that hold only each block's RTL copy and
+record. That step reads nothing else of a block. For ``gsic_sic``,
+``gsic_ldl`` and ``gsic_array`` the netlist that the step writes is the
+same as on commit a5183ec, before blocks took parameters, apart from
+source attributes.
+
+.. list-table:: Parameter check of the unit runs (``do-yosys-canonicalize``, commit 753f583)
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Unit
+     - Blocks and their records
+     - Result
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_ybuf`` at ``NUM_ANT 16``, the others at their defaults
+     - passes
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_ybuf`` recorded at ``NUM_ANT 64``, or with an empty record
+     - stops, ``u_ybuf`` has ``NUM_ANT 16``
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_ybuf`` without a record
+     - stops, parameter ports and no record
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_pbuf`` without a record
+     - passes
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_est`` recorded at ``AXI_ADDR_W 32``
+     - stops, ``u_est`` has ``AXI_ADDR_W 40``
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_pbuf`` recorded at ``DEPTH 8``, which it does not have
+     - stops
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_ybuf`` record ``NUM_ANT`` without a value
+     - stops
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_ybuf`` RTL copy with ``cut_re_next`` one bit narrower, or
+       with one more output port
+     - stops, ports differ
+   * - ``gsic_soft``, ``MAX_LAYERS 4``
+     - ``gsic_soft_est`` at ``MAX_LAYERS 4``, the others at their defaults
+     - passes
+   * - ``gsic_soft``, ``MAX_LAYERS 4``
+     - ``gsic_soft_est`` with an empty record
+     - stops, ``u_est`` has ``MAX_LAYERS 4``
+   * - ``gsic_soft``, ``MAX_LAYERS 4``
+     - no block with a record
+     - stops, ``gsic_soft_est`` has parameter ports
+   * - ``gsic_soft``, full size
+     - every block at its defaults
+     - passes
+   * - ``gsic_sic`` and ``gsic_ldl``, ``MAX_LAYERS 4``, and ``gsic_array``, 16 x 4
+     - lane without a record (``gsic_sic`` also with an empty one)
+     - passes
+
 Split of gsic_soft
 ~~~~~~~~~~~~~~~~~~
 
@@ -1381,8 +1439,9 @@ make.
        mirrored about the y axis, and ``u_symbol`` at (127.3, 4.2),
        turned by 180 degrees
 
-Cells count the standard cells without the tap cells. The unit's
-floorplan places 19,996 um2 of macros and 2,395 um2 of standard cells in
+Cells count the standard cells without the tap cells. ``make
+pnr-floorplan PNR_UNIT=gsic_soft_symbol`` gives the same cells and die on
+commit 753f583. The unit's floorplan places 19,996 um2 of macros and 2,395 um2 of standard cells in
 a core of 193.1 x 192.8 um. Timed on that floorplan without wires
 (``syn/orfs/timing.tcl``), the unit keeps +158.5 ps of WC setup slack and
 +59.9 ps of WC hold slack (+258.8 ps and +36.7 ps at BC). The worst path
@@ -1561,6 +1620,11 @@ stand-in blocks (``syn/orfs/timing.tcl`` on the unit's floorplan), the unit
 run keeps +179.0 ps of WC setup slack, on the path from ``flush`` to the
 write enable of ``gsic_rd_pbuf``, whose stand-in model still drives the 23
 RAM macros from one unbuffered net.
+
+``make pnr-floorplan PNR_UNIT=gsic_rd_pbuf`` gives the same cells, die and
+ring, with its 9.07 um channel, on commit 753f583. Its report finds 22 vias
+of each supply net over every RAM macro, except 11 of VDD over
+``g_col[6]``, the seventh macro of the bottom row.
 
 Pre-layout timing
 -----------------
