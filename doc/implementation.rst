@@ -566,16 +566,18 @@ cells goes at full size. A larger one goes at its smallest legal size,
 given in ``PNR_PARAMS``, which keeps every pipeline stage, RAM wrapper and
 control path and cuts only lanes, antennas or layers. Each reduced size is
 a legal build that runs its unit tests (the ``_16x4`` and ``_l4`` unit
-folders) and the top-level cases of the 16 x 4 build. The three units that
-are over 40,000 cells even there are laid out from lane macros (section
-Units laid out from lane macros below). The runs of release 1.0.1 used
-the RTL of commit b0de42a, except the second run of ``gsic_ldl``, which
-used that of a0b2df4 with its registered reciprocal request. Release 1.1
-changes seven of the units and adds ``gsic_soft``, and the rows of
-``gsic_regs``, ``gsic_sched``, ``gsic_order``, ``gsic_soft``,
-``gsic_recip`` and ``gsic_sic_lane`` come from runs on the RTL of commit
-a9e8fbd (that of 3b7a980 for ``gsic_soft``, the same RTL) under the final
-config, except those of ``gsic_regs``, ``gsic_sched`` and ``gsic_order``.
+folders) and the top-level cases of the 16 x 4 build. A unit that is over
+40,000 cells even there is laid out from macros of its lanes (subsection
+Units laid out from lane macros below) or, for ``gsic_soft`` and
+``gsic_rd``, of three of its parts (subsections Split of gsic_soft and
+Split of gsic_rd). The runs of release 1.0.1 used the RTL of commit
+b0de42a, except the second run of ``gsic_ldl``, which used that of a0b2df4
+with its registered reciprocal request. Release 1.1 changes seven of the
+units and adds ``gsic_soft``, and the rows of ``gsic_regs``,
+``gsic_sched``, ``gsic_order``, ``gsic_soft``, ``gsic_recip`` and
+``gsic_sic_lane`` come from runs on the RTL of commit a9e8fbd (that of
+3b7a980 for ``gsic_soft``, the same RTL) under the final config, except
+those of ``gsic_regs``, ``gsic_sched`` and ``gsic_order``.
 These three ran on release 1.2, ``gsic_regs`` on the RTL of commit
 83291db and ``gsic_sched`` on that of 10f53b6, in 24 and 12 minutes at
 peaks of 3.7 and 2.2 GB (``/usr/bin/time -v``, ``JOBS=4``), and
@@ -906,8 +908,9 @@ Of the units that release 1.2 changes, ``gsic_regs``, ``gsic_sched``,
 out on its RTL. ``gsic_soft`` has 91,041 cells before layout at full size
 and 75,635 at ``MAX_LAYERS 4``, its smallest legal size (section
 Pre-layout timing). Both are far above the 40,000 cells of one flat run,
-and the unit has no lane to place as a macro, so its layout needs a split
-into smaller units.
+so it is laid out at ``MAX_LAYERS 4`` with three of its parts as block
+macros (subsection Split of gsic_soft below), which has not been run past
+the floorplan.
 
 ``gsic_rd`` at 16 x 4 ran on the RTL of commit f81f4b1 (the same as that
 of c4d9c8b) with ``JOBS=5`` on a machine it shared with timing runs and
@@ -976,9 +979,9 @@ global route with ``NUM_CORES=4`` and nothing else that needed memory, it
 took 24.2 GB, all of the machine, at 40% of the first iteration with
 4,219 violations still open, and was stopped again. So a flat run of
 ``gsic_rd`` needs more memory than this machine has, and the unit has
-not been routed to sign-off. A split that lays out the landing and prior
-buffers as a macro of their own would shrink the top run, and has not
-been made.
+not been routed to sign-off. Its next layout is split into blocks
+(subsection Split of gsic_rd below), and has been run to the floorplan
+only.
 
 Hold repair margin
 ~~~~~~~~~~~~~~~~~~
@@ -1183,6 +1186,459 @@ six other flow runs and the gate-level builds, a run took 24 minutes
 routing, 9.6 GB at its peak in detailed routing). The runs on the RTL of
 release 1.2 give their times above, with their threads where they were
 recorded.
+
+Blocks and their parameters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Besides the lanes, ``gsic_soft`` and ``gsic_rd`` are laid out from blocks
+(subsections Split of gsic_soft and Split of gsic_rd below). Every module
+that a unit places as a macro is in the list ``GSIC_BLOCKS`` of
+``syn/orfs/config.mk``, which lays it out with the block power grid and
+the M5 routing limit. ``make pnr-hier`` takes any number of blocks in
+``PNR_BLOCK``, each from its own build folder, ``build/<block>`` unless
+``PNR_BLOCK_BUILD`` gives one folder per block. It rebuilds the ``blocks``
+folder of its own build folder, so every unit run gets a build folder of
+its own.
+
+A block is laid out once, at the parameters of its run, while its unit may
+build it with others. ``gsic_soft`` passes its ``MAX_LAYERS`` to its
+estimator, for example, so the block run is given the unit's values in its
+own ``PNR_PARAMS``. Every flow target (``make pnr``, ``make timing`` and
+``make pnr-floorplan``) writes its ``PNR_PARAMS`` to ``src/<unit>/params``
+beside the private copy of the RTL. ``make pnr-hier`` copies that record
+and that RTL of every block into the unit's ``blocks`` folder, with the
+block's abstract and layout.
+
+In the unit's synthesis, ``syn/orfs/block_cells.tcl`` checks every block
+before it turns the instances into macro cells. It writes a wrapper that
+instantiates the block with the recorded parameters and has slang read it
+from the block's own RTL copy, with the block black-boxed as in the unit.
+slang puts every parameter of a black-boxed module on each instance,
+defaults and the shared header's included, so this reference instance
+carries exactly the values the block was laid out at. Every instance in
+the unit must carry the same parameters with the same values, and the
+block's ports in the unit (names, directions and widths) must be those of
+the reference. A recorded name that the block does not have stops the run
+as well, because slang takes an override of a missing parameter on a black
+box without an error. A block run without a record counts as one at the
+defaults only if the block has no parameter ports. The lane layouts made
+before the record existed therefore still serve, while a run of
+``gsic_rd_ybuf`` or ``gsic_soft_est`` without a record does not.
+
+No block has been routed yet, so we ran the check in the flow's own
+synthesis step that sources it (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=<copy>/orfs/config.mk PNR_UNIT=<unit> PNR_PARAMS=...
+PNR_BLOCK=... PNR_BUILD=<folder> do-yosys-canonicalize``), with ``blocks``
+folders that we made by hand and that hold only each block's RTL copy and
+record. That step reads nothing else of a block. For ``gsic_sic``,
+``gsic_ldl`` and ``gsic_array`` the netlist that the step writes is the
+same as on commit a5183ec, before blocks took parameters, apart from
+source attributes.
+
+.. list-table:: Parameter check of the unit runs (``do-yosys-canonicalize``, commit 753f583)
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Unit
+     - Blocks and their records
+     - Result
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_ybuf`` at ``NUM_ANT 16``, the others at their defaults
+     - passes
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_ybuf`` recorded at ``NUM_ANT 64``, or with an empty record
+     - stops, ``u_ybuf`` has ``NUM_ANT 16``
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_ybuf`` without a record
+     - stops, parameter ports and no record
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_pbuf`` without a record
+     - passes
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_est`` recorded at ``AXI_ADDR_W 32``
+     - stops, ``u_est`` has ``AXI_ADDR_W 40``
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_pbuf`` recorded at ``DEPTH 8``, which it does not have
+     - stops
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_ybuf`` record ``NUM_ANT`` without a value
+     - stops
+   * - ``gsic_rd``, 16 x 4
+     - ``gsic_rd_ybuf`` RTL copy with ``cut_re_next`` one bit narrower, or
+       with one more output port
+     - stops, ports differ
+   * - ``gsic_soft``, ``MAX_LAYERS 4``
+     - ``gsic_soft_est`` at ``MAX_LAYERS 4``, the others at their defaults
+     - passes
+   * - ``gsic_soft``, ``MAX_LAYERS 4``
+     - ``gsic_soft_est`` with an empty record
+     - stops, ``u_est`` has ``MAX_LAYERS 4``
+   * - ``gsic_soft``, ``MAX_LAYERS 4``
+     - no block with a record
+     - stops, ``gsic_soft_est`` has parameter ports
+   * - ``gsic_soft``, full size
+     - every block at its defaults
+     - passes
+   * - ``gsic_sic`` and ``gsic_ldl``, ``MAX_LAYERS 4``, and ``gsic_array``, 16 x 4
+     - lane without a record (``gsic_sic`` also with an empty one)
+     - passes
+
+Split of gsic_soft
+~~~~~~~~~~~~~~~~~~
+
+``gsic_soft`` has no lane, so it is laid out from three of its own parts
+instead. The estimator (``u_est``, ``gsic_soft_est``), the unpacker
+(``u_unpack``, ``gsic_soft_unpack``) and the soft-symbol pipeline
+(``u_symbol``, ``gsic_soft_symbol``) are each laid out on their own with
+``make pnr``, and ``make pnr-hier`` places all three as macros in one run
+of the unit's own logic: the vbar sets and loads, the group scales, the
+reciprocal port with the shared multiplier, and the xbar queue with the
+slot sums. The block runs use the block power grid and the M5 routing limit
+of the lanes (``GSIC_BLOCKS`` in ``syn/orfs/config.mk``), and the unit run
+takes the 60% core and the stock macro placer of the lane units.
+
+We synthesized every part on its own through the flow's synthesis and
+floorplan repair, at the parameters that ``gsic_soft`` passes it
+(``make timing PNR_UNIT=<module> PNR_PARAMS=...``, RTL of commit a5183ec).
+No part holds a RAM macro. The unpacker and the soft-symbol pipeline take
+no parameter, so one run serves both sizes. The estimator contains its own
+copy of the soft-symbol pipeline, whose x6 side its synthesis removes.
+
+.. list-table:: Parts of ``gsic_soft`` synthesized on their own (``make timing``), cells after the floorplan repair
+   :header-rows: 1
+   :widths: 16 22 16 16 12 18
+
+   * - Instance
+     - Module
+     - Cells at ``MAX_LAYERS 4``
+     - Cells at full size
+     - RAM macros
+     - Layout
+   * - ``u_est``
+     - ``gsic_soft_est``
+     - 29,656
+     - 32,421
+     - 0
+     - block
+   * - ``u_unpack``
+     - ``gsic_soft_unpack``
+     - 15,907
+     - 15,907
+     - 0
+     - block
+   * - ``u_symbol``
+     - ``gsic_soft_symbol``
+     - 12,592
+     - 12,592
+     - 0
+     - block
+   * - ``u_scale``
+     - ``gsic_soft_scale``
+     - 6,643
+     - 9,259
+     - 0
+     - unit run
+   * - ``u_sinr``
+     - ``gsic_soft_sinr``
+     - 6,075
+     - 6,261
+     - 0
+     - unit run
+   * - ``u_load``
+     - ``gsic_soft_load``
+     - 5,082
+     - 13,983
+     - 0
+     - unit run
+   * - ``u_queue``
+     - ``gsic_soft_queue``
+     - 1,815
+     - 4,188
+     - 0
+     - unit run
+   * - ``gsic_soft`` whole
+     - 
+     - 75,635
+     - 91,041
+     - 0
+     - 
+
+The parts add up to 77,770 cells at ``MAX_LAYERS 4``, 2,135 more than the
+unit synthesized whole, because a part on its own keeps the buffers of its
+ports and the outputs that ``gsic_soft`` leaves unused.
+
+The three blocks are the largest parts, and each meets the rest of the
+unit at registers. The unpacker and the estimator take their 1,024-bit
+beats straight from the unit's ports. The unpacker hands its output
+registers (64 bits of codes with the modulation and flags) to the
+soft-symbol pipeline, whose last stage registers feed the xbar queue, and
+the estimator hands the loads its summed vbar set (44 bits at four layers)
+from its sum registers through a compare. The one control signal that
+reaches into two blocks is the stall, the inverse of the queue's full
+flag, which holds every pipeline register of ``u_unpack`` and
+``u_symbol``.
+
+The layout is planned at ``MAX_LAYERS 4``. At full size (91,041 cells,
+``make timing PNR_UNIT=gsic_soft`` on the same RTL) the same three blocks
+would leave 30,000 to 34,000 cells to the unit run, next to about
+20,700 um2 of block dies, and a fourth block for the loads would still
+leave 16,000 to 20,000 cells next to about 26,100 um2. The lower figure is
+the whole less the blocks, the upper one the sum of the other parts, and a
+block's die is sized by its own 40% core. The ``gsic_ldl`` unit run, whose
+cells and lane macros cover 27,773 um2 at the same 60% (a core of about
+46,000 um2), took 15.0 GB with 15,294 cells. The first choice has twice
+its cells in nine tenths of its core and the second a larger core, so
+both would need more memory than that run, which already took most of the
+machine.
+
+``gsic_soft`` passes its ``MAX_LAYERS`` to ``u_est``, so the estimator is
+laid out at the unit's ``MAX_LAYERS 4`` and the unpacker and the
+soft-symbol pipeline, which take no parameter, at their defaults
+(subsection Blocks and their parameters).
+
+The runs go in this order, one at a time, each block in the folder
+``build/<block>`` where ``make pnr-hier`` looks for it by default, and the
+unit run in a folder of its own.
+
+.. code-block:: sh
+
+   make pnr PNR_UNIT=gsic_soft_est PNR_PARAMS="MAX_LAYERS 4" BUILD=build/gsic_soft_est
+   make pnr PNR_UNIT=gsic_soft_unpack BUILD=build/gsic_soft_unpack
+   make pnr PNR_UNIT=gsic_soft_symbol BUILD=build/gsic_soft_symbol
+   make pnr-hier PNR_UNIT=gsic_soft PNR_PARAMS="MAX_LAYERS 4" \
+     PNR_BLOCK="gsic_soft_est gsic_soft_unpack gsic_soft_symbol" BUILD=build/soft
+
+**Floorplans.** Each of the four runs was taken through synthesis and the
+floorplan only, on the flow of commit 5bcb1ef and the RTL of a5183ec. We
+copied the sources as ``make pnr`` does and ran the flow's own target
+(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<copy>/orfs/config.mk
+PNR_UNIT=<unit> PNR_PARAMS=... PNR_BLOCK=... PNR_BUILD=<folder> floorplan``). The unit's floorplan needs the blocks'
+abstracts, which ``make pnr-hier`` takes from their routed layouts. For
+this check we wrote them from the blocks' floorplans instead (the flow's
+``generate_abstract`` with ``ABSTRACT_SOURCE=2_floorplan``). Their pins are
+not placed yet, so their LEF pins have no shapes and the macro placer saw
+no pins, and their Liberty holds the timing of each block without wires.
+So the unit's macro placement below is not the one its real run will
+make.
+
+.. list-table:: Floorplans of the ``gsic_soft`` split at ``MAX_LAYERS 4``
+   :header-rows: 1
+   :widths: 20 12 8 20 40
+
+   * - Run
+     - Cells
+     - Macros
+     - Die (um)
+     - Macro placement
+   * - ``gsic_soft_est``
+     - 29,656
+     - 0
+     - 99.7 x 99.7
+     - 
+   * - ``gsic_soft_unpack``
+     - 15,907
+     - 0
+     - 75.6 x 75.6
+     - 
+   * - ``gsic_soft_symbol``
+     - 12,592
+     - 0
+     - 65.8 x 65.8
+     - 
+   * - ``gsic_soft``
+     - 18,528
+     - 3
+     - 197.2 x 197.2
+     - ``u_unpack`` at (4.1, 4.2) and ``u_est`` at (4.1, 93.2), both
+       mirrored about the y axis, and ``u_symbol`` at (127.3, 4.2),
+       turned by 180 degrees
+
+Cells count the standard cells without the tap cells. ``make
+pnr-floorplan PNR_UNIT=gsic_soft_symbol`` gives the same cells and die on
+commit 753f583. The unit's floorplan places 19,996 um2 of macros and 2,395 um2 of standard cells in
+a core of 193.1 x 192.8 um. Timed on that floorplan without wires
+(``syn/orfs/timing.tcl``), the unit keeps +158.5 ps of WC setup slack and
++59.9 ps of WC hold slack (+258.8 ps and +36.7 ps at BC). The worst path
+runs from the ``rd_cut_re`` input through the estimator's ``est_idle`` to
+the ``soft_idle`` output. The estimator's model takes 706 ps from its
+``rd_cut_re`` pin to ``est_idle``, and the unit adds the AND of the four
+idle flags behind it. In the unit synthesized whole the same path keeps
++366.1 ps, and in the estimator on its own, with the port budget at both
+ends, +313.6 ps. Its layout run holds that path only to the two port
+budgets, which leave it up to 1,042 ps, so this path has the least margin
+of the split. The paths through the estimator's other ``rd_cut_re`` bits
+and ``rd_cut_valid`` take the same way, and every other path through a
+block pin keeps at least +833.4 ps.
+
+We expect the estimator's run to peak at about 11 GB in detailed routing,
+near ``gsic_order`` and ``gsic_wr`` (26,000 cells, 9.6 and 10.2 GB), the
+unpacker's at about 6 GB, near ``gsic_llr``, and the soft-symbol
+pipeline's at about 5 GB. The unit run has 18,528 cells in a die of
+38,881 um2, against the 15,294 cells and about 46,000 um2 of the
+``gsic_ldl`` unit run, which took 15.0 GB with ``JOBS=8``, so we expect it
+near 12 GB and possibly above. These are estimates from other units' runs,
+not measurements.
+
+Split of gsic_rd
+~~~~~~~~~~~~~~~~
+
+Flat at 16 x 4, ``gsic_rd`` has twice the 40,000 cells of one run, and
+its detailed routing needed more memory than the machine has, so it is
+laid out from three blocks, the way the lane units are. The y landing
+FIFO (``gsic_rd_ybuf``), the prior buffer (``gsic_rd_pbuf``) and the
+estimate read (``gsic_rd_est``) are each laid out on their own with
+``make pnr``, and ``make pnr-hier`` then places the three as macros in one
+run of the rest of the unit. Every RAM macro of the
+unit sits in one of the two buffers, so the unit run places no RAM of its
+own. The table gives each module synthesized alone at the parameters that
+``gsic_rd`` passes it at 16 x 4 (``make timing``, commit a5183ec).
+
+.. list-table:: ``gsic_rd`` at 16 x 4 by instance, standard cells after the floorplan repair
+   :header-rows: 1
+   :widths: 20 20 24 14 12
+
+   * - Instance
+     - Module
+     - Parameters
+     - Cells
+     - RAM macros
+   * - ``u_land``
+     - ``gsic_rd_land``
+     - ``NUM_ANT 16``
+     - 44,598
+     - 46
+   * - ``u_land.u_ybuf``
+     - ``gsic_rd_ybuf``
+     - ``NUM_ANT 16``
+     - 27,518
+     - 23
+   * - ``u_land.u_pbuf``
+     - ``gsic_rd_pbuf``
+     - none
+     - 4,630
+     - 23
+   * - ``u_est``
+     - ``gsic_rd_est``
+     - ``AXI_ADDR_W 40``
+     - 22,780
+     - 0
+   * - ``u_issue``
+     - ``gsic_rd_issue``
+     - ``AXI_ADDR_W 40``
+     - 7,278
+     - 0
+   * - ``u_tag_fifo``
+     - ``gsic_fifo``
+     - ``WIDTH 49 DEPTH 16 COUNT_W 5``
+     - 4,260
+     - 0
+   * - ``gsic_rd``
+     - 
+     - ``NUM_ANT 16 MAX_LAYERS 4``
+     - 80,040
+     - 46
+
+The landing side alone is above the 40,000 cells of one run, and with only
+the two buffers as blocks the unit's own run would keep about 48,000
+cells. With the estimate read as a third block it keeps about 25,500, the
+landing logic of ``gsic_rd_land`` (the R beat register, the H write
+register, the descriptor half and the prior stream's F), the issue side and
+the tag FIFO. ``gsic_rd_issue`` stays in the unit run, because on its own
+its port budgets leave a path from ``cut_re`` to ``tag_push`` 62.7 ps short
+at WC, a path that in ``gsic_rd`` starts at a register of ``u_land``.
+
+Each block is laid out like a lane, with the block power grid and no wire
+above M5. The two buffers keep what the flat ``gsic_rd`` run used, one
+clock tree for macros and flops and their 23 RAM macros in the ring of
+``syn/orfs/macro_ring.tcl``. The block grid has no macro grid of its own,
+so ``syn/orfs/block_ram_pdn.tcl`` adds one that takes the M4 power pins of
+the RAM macros to the M5 straps. Without it the grid leaves every RAM
+macro unconnected, and ``pdngen`` reports no error. With the routing
+limited to M5 a ring channel needs 8.17 um on M3 and M5. ``gsic_rd_ybuf``
+gets 9.24 um at the usual 40% utilization, and ``gsic_rd_pbuf``, whose
+cells and macros take only about 3,000 um\ :sup:`2`, is sized at 20% to
+get 9.07 um.
+
+In the unit run, ``syn/orfs/block_place.tcl`` places the blocks in the
+order of ``PNR_BLOCK``, the two buffers in the bottom corners with a
+channel of about 19 um between them and the estimate read in the top right
+corner. The logic between them takes the rest of the core. The stock macro
+placer was still breaking the flat netlist into clusters after 36 minutes,
+without having placed a block, when we stopped it. The unit run builds the
+stock clock tree, as the lane units do, because the blocks' Liberty models
+carry their own clock insertion.
+
+``gsic_rd`` at 16 x 4 passes ``NUM_ANT 16`` to ``gsic_rd_ybuf``, so the y
+landing FIFO is laid out at ``NUM_ANT 16``. The prior buffer takes no
+parameter, and the estimate read gets the ``AXI_ADDR_W`` of 40 that is
+its default, so both are laid out at their defaults (subsection Blocks and
+their parameters).
+
+The runs go in this order, one at a time, each block in the folder
+``build/<block>`` where ``make pnr-hier`` looks for it by default, and the
+unit run in a folder of its own.
+
+.. code-block:: sh
+
+   make pnr PNR_UNIT=gsic_rd_ybuf PNR_PARAMS="NUM_ANT 16" BUILD=build/gsic_rd_ybuf
+   make pnr PNR_UNIT=gsic_rd_pbuf BUILD=build/gsic_rd_pbuf
+   make pnr PNR_UNIT=gsic_rd_est BUILD=build/gsic_rd_est
+   make pnr-hier PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4" \
+     PNR_BLOCK="gsic_rd_ybuf gsic_rd_pbuf gsic_rd_est" BUILD=build/rd
+
+So far each of these runs has been taken through synthesis, floorplan,
+macro placement and power grid only (``make pnr-floorplan`` with the same
+arguments, commit 29fb74f), and none has been placed, clock tree
+synthesized or routed. ``make pnr-floorplan`` fails unless every macro lies
+in the core, apart from the others, with a via of each supply net over it.
+The unit run needs the blocks' abstracts, which come from routed blocks, so
+for its floorplan each block's floorplan with its pins placed stood in for
+the routed block, and ``make pnr-hier`` ran from a copy of the Makefile
+whose last step is ``make pnr-floorplan`` instead of ``make pnr``. Clock
+tree synthesis will add hold buffers to every run, in the flat run 3,798.
+
+.. list-table:: Floorplans of the ``gsic_rd`` split (``make pnr-floorplan``, commit 29fb74f)
+   :header-rows: 1
+   :widths: 22 14 12 14 38
+
+   * - Run
+     - Cells
+     - Macros
+     - Die (um)
+     - Macro placement
+   * - ``gsic_rd_ybuf``, ``NUM_ANT 16``
+     - 26,426
+     - 23 RAM
+     - 126.6 square
+     - ring of 8 bottom, 7 top and 4 on each side, channel 9.24 um
+   * - ``gsic_rd_pbuf``
+     - 3,492
+     - 23 RAM
+     - 125.3 square
+     - ring of 8 bottom, 7 top and 4 on each side, channel 9.07 um
+   * - ``gsic_rd_est``
+     - 22,771
+     - none
+     - 94.2 square
+     - 
+   * - ``gsic_rd``, ``NUM_ANT 16 MAX_LAYERS 4``
+     - 25,520
+     - 3 blocks
+     - 275.0 square
+     - ``gsic_rd_ybuf`` at (2.1, 2.2), ``gsic_rd_pbuf`` at (147.6, 2.2), ``gsic_rd_est`` at (178.8, 178.8)
+
+The cells are counted as sign-off counts them, without tap, tie and filler
+cells, which leaves out the tie cells of the RAM macros' write masks in
+the two buffers (about 1,100 each). Timed before placement against the
+stand-in blocks (``syn/orfs/timing.tcl`` on the unit's floorplan), the unit
+run keeps +179.0 ps of WC setup slack, on the path from ``flush`` to the
+write enable of ``gsic_rd_pbuf``, whose stand-in model still drives the 23
+RAM macros from one unbuffered net.
+
+``make pnr-floorplan PNR_UNIT=gsic_rd_pbuf`` gives the same cells, die and
+ring, with its 9.07 um channel, on commit 753f583. Its report finds 22 vias
+of each supply net over every RAM macro, except 11 of VDD over
+``g_col[6]``, the seventh macro of the bottom row.
 
 Pre-layout timing
 -----------------
