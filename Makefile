@@ -216,7 +216,7 @@ sizes:
 	done; exit $$status
 
 # Random cases over a range of seeds (outside CI), at most JOBS runs at a time
-SWEEP_CASES ?= rand_a rand_b rand_c rand_d rand_e rand_f r16x4_rand r32x8_rand r16x4_rand_f r32x8_rand_f
+SWEEP_CASES ?= rand_a rand_b rand_c rand_d rand_e rand_f rand_g rand_h r16x4_rand r32x8_rand r16x4_rand_f r16x4_rand_g r32x8_rand_f
 SWEEP_FIRST ?= 1
 SWEEP_COUNT ?= 10
 
