@@ -485,6 +485,13 @@ def example_report(rows):
               f"s {row['s']}, ew {row['ew']}")
 
 
+def gap_text(cfg, points):
+    """The gap at BER 1e-2 of a sweep of make accuracy, bit-accurate less double precision."""
+    fixed = accuracy.crossing(cfg["snr_db"], [p["fixed"] for p in points], accuracy.BER_TARGET)
+    exact = accuracy.crossing(cfg["snr_db"], [p["float"] for p in points], accuracy.BER_TARGET)
+    return "not bracketed" if fixed is None or exact is None else f"{fixed - exact:+.3f} dB"
+
+
 def accuracy_report(sweeps, agrees, corners):
     print("\nThe SIC op of make accuracy under each variant: its sweeps, agreement points and corner cases. "
           "same as main: every sweep and agreement point gives the error counts and agreement of the floor of "
@@ -498,9 +505,7 @@ def accuracy_report(sweeps, agrees, corners):
         same = True
         for config, cfg in enumerate(accuracy.CONFIGS):
             points = sweeps[name, config]
-            fixed = accuracy.crossing(cfg["snr_db"], [p["fixed"] for p in points], accuracy.BER_TARGET)
-            exact = accuracy.crossing(cfg["snr_db"], [p["float"] for p in points], accuracy.BER_TARGET)
-            gap = "not bracketed" if fixed is None or exact is None else f"{fixed - exact:+.3f} dB"
+            gap = gap_text(cfg, points)
             agree = agrees.get((name, config))
             agree_text = "-" if agree is None else f"{agree['agree']:.5f}"
             cells += f"{gap:>20}{agree_text:>9}"
