@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants checkers
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study probe-pairs copies-study formal coverage sweep synth synth-count synth-timing pnr pnr-hier pnr-floorplan timing mutants mutant-proofs \
+.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study probe-pairs copies-study order-study formal coverage sweep synth synth-count synth-timing pnr pnr-hier pnr-floorplan timing mutants mutant-proofs \
 	gate gate-netlist gate-reset gate-test clean sizes checkers
 
 all: lint elab test
@@ -176,6 +176,12 @@ COPIES_SCALE ?= 1
 
 copies-study:
 	$(PYTHON) dv/model/copies_study.py --jobs $(JOBS) --scale $(COPIES_SCALE)
+
+# The model study of a factorization order of the inverse engine and the
+# sigma2' floor beside it (outside CI, about 48 minutes of CPU time, as
+# measured on the script of commit 7cf3515)
+order-study:
+	$(PYTHON) dv/model/order_study.py --jobs $(JOBS)
 
 # SymbiYosys proofs at small sizes; every one must end in PASS
 formal:
