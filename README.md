@@ -114,8 +114,9 @@ image.
 | `make accuracy` | the bit-accurate model against the double-precision MMSE-SIC, and its op SOFT pass against the double-precision SOFT pass, the matched-filter bound and the MMSE op, the SNR points and runs over `JOBS` worker processes |
 | `make accuracy-code-blocks` | every op SOFT target at 64x8 64-QAM, with the code-block run of a quarter of the symbols perfect on 32,768 PRBs (`QUARTER_PRBS`) instead of 8,192, outside CI |
 | `make checkers` | the bus checker of the prior stream, the port checker of gsic_soft and the status checker of the ENABLE and queue-reset rules against traces that keep their rules and traces that break one each, run by `make test` |
-| `make pnr`, `make pnr-hier` | one unit through the layout flow (`PNR_UNIT`, `PNR_PARAMS`), and a unit whose lanes are placed as macros from an earlier lane run (`PNR_BLOCK`, `PNR_BLOCK_BUILD`), outside CI |
+| `make pnr`, `make pnr-hier`, `make pnr-floorplan` | one unit through the layout flow (`PNR_UNIT`, `PNR_PARAMS`); a unit whose lanes or other blocks are placed as macros from earlier block runs (`PNR_BLOCK`, `PNR_BLOCK_BUILD`), each block checked against the parameters its run recorded; and one unit through synthesis, floorplan, macro placement and power grid only. Outside CI |
 | `make timing` | one unit through synthesis and the floorplan repair, timed before layout at both corners, outside CI |
+| `make probe-pairs`, `make copies-study`, `make order-study` | model probes and studies of users in one direction against the double-precision detector: families of pairs, chains, copies and weak high-order layers; remedies for weak copies of a strong user; and a factorization order of the inverse engine beside the sigma2' floor. Outside CI |
 | `make synth` | the full-size block: multiplier, RAM-wrapper and flop-store counts from Yosys, each against its limit (`make synth-count`), then every unit through the layout flow's synthesis and timed before layout (`make synth-timing`, several hours, not in CI) |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test |
@@ -293,8 +294,8 @@ a check not yet run on release 1.2, with its reason.
 | Pre-layout timing of release 1.2 | every unit meets timing at full size at both corners before layout (row in Measured results). The least margin is +199.6 ps in gsic_ldl, on a port path, and gsic_rd keeps +249.3 ps on a path through an unbuffered read enable of its 23 landing macros that the floorplan repair leaves with a slew of 1,685 ps, so that figure is pessimistic until placement buffers it. Inside gsic_ldl a lane's accumulator path keeps 391.0 ps, where the lane timed on its own keeps at least 600.1 ps, and we have not found why the same logic maps slower in the unit. gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`, commit 0c75ceb). At `MAX_LAYERS 4`, its smallest legal size, it still has 75,635 cells and meets timing before layout with +366.1 ps (`make timing PNR_UNIT=gsic_soft PNR_PARAMS="MAX_LAYERS 4"`, commit f81f4b1). Both are far above the 40,000 cells of one flat layout run, and gsic_soft has no lane to place as a macro, so its layout needs a split into smaller units, which has not been made |
 | Release checks of release 1.2 | the sigma2' floor (commits 31b326d and 7c3b1a9) and its SOFT loads (commit 40ccd26) change gsic_array, gsic_soft and the data of every case whose rnd(sigma2, k) falls below 16, and the gate-level checks, `make sizes` and the seed sweep have not been run on it. Before it, on commit f81f4b1, the gate-level checks passed at 16x4, 32x8 and 64x16 (`make gate-netlist`, `make gate-reset`, `make gate-test`), with a SOFT case on the netlist of each size and three collinear cases, `make sizes` passed at all nine sizes, and the seed sweep passed (row Seed sweep). The netlist runs leave out the RREADY, irq and status checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
-| sigma2' floor | gsic_array holds sigma2' at 16 LSB of the block exponent (SIGMA2_MIN) in every op, and where the floor binds a SOFT PRB takes loads that follow it, max(sigma2', rnd(IB_i, 6)), so that each load keeps the ratio to sigma2' that the SOFT SINR and weights take from the estimate, within 1/32 (numerics specification, sections Array and block exponent and Block exponent and ztilde). No PRB of the model studies with pairs of users in one direction up to 26 dB of power spread clamps such a pivot or loses a decision of an independent layer against double precision, in SIC, MMSE and SOFT (`make pivot-study`, commit 4f04fc0; `make probe-pairs`, commit f00d8aa), and the top-level cases collinear_strong_l8, collinear_strong_sic, collinear_strong_mmse, collinear_strong_soft, collinear_soft_l14, r16x4_collinear_strong and r16x4_collinear_strong_soft check those decisions (`make test`). The floor costs dynamic range: where it binds, a layer 20 to 26 dB below the strongest channel gets an LLR SINR of only about 7 to 16 dB, so the inner-bit LLRs of 16-QAM to 256-QAM round to zero where a detector with the true noise is sure of them. `make probe-pairs` fails for that reason, on its families qam and qam_alone (110 and 85 of 240 SIC and MMSE runs, 144 and 121 of 360 SOFT runs lose confident bits, nearly all as zero bytes, commit f00d8aa), and a floor of one LSB mends only 269 of those 460 runs. Power spreads wider than 26 dB lose a few bits in every family and at every floor (`make pivot-study`). The accuracy targets lie where the floor never binds and `make accuracy` gives the same figures as without it |
-| Identical weak copies of a strong user | several identical or nearly identical copies of one strong user, 20 to 26 dB below it, take identical roundings in the inverse engine, and their errors add in the strong user's pivot, which can then be clamped at the floor far below its exact value. In the hardest corner of `make copies-study` (commit 80ce55b), 64x16 with 8 to 12 copies 4 bits down behind the other layers, 19 of 1,000 PRBs clamp that pivot and 14 lose decisions of the other layers in SIC (10 in MMSE), and copies with 0.5 to 4 codes of noise of their own clamp too. The RTL writes the model's bytes there, so this is data corruption of the numerics. The study finds that factoring in descending order of the stored diagonal mends every family it draws with no datapath cost, where a floor of 32 or 64 mends the corner only with thin margins and costs 3 to 6 dB of LLR SINR. That order changes the inverse engine and has not been planned or built (numerics specification, section Choice of the sigma2' floor) |
+| sigma2' floor | gsic_array holds sigma2' at 16 LSB of the block exponent (SIGMA2_MIN) in every op, and where the floor binds a SOFT PRB takes loads that follow it, max(sigma2', rnd(IB_i, 6)), so that each load keeps the ratio to sigma2' that the SOFT SINR and weights take from the estimate, within 1/32 (numerics specification, sections Array and block exponent and Block exponent and ztilde). No PRB of the model studies with pairs of users in one direction up to 26 dB of power spread clamps such a pivot or loses a decision of an independent layer against double precision, in SIC, MMSE and SOFT (`make pivot-study`, commit 4f04fc0; `make probe-pairs`, commit f00d8aa), and the top-level cases collinear_strong_l8, collinear_strong_sic, collinear_strong_mmse, collinear_strong_soft, collinear_soft_l14, r16x4_collinear_strong and r16x4_collinear_strong_soft check those decisions (`make test`). The floor costs dynamic range: where it binds, a layer 20 to 26 dB below the strongest channel gets an LLR SINR of only about 7 to 16 dB, so the inner-bit LLRs of 16-QAM to 256-QAM round to zero where a detector with the true noise is sure of them. `make probe-pairs` fails for that reason, on its families qam and qam_alone (110 and 85 of 240 SIC and MMSE runs, 144 and 121 of 360 SOFT runs lose confident bits, nearly all as zero bytes, commit f00d8aa), and a floor of one LSB mends only 269 of those 460 runs. No floor and no factorization order of `make order-study` (commit 7cf3515) clears those two families: with the diagonal ranked, 75 to 110 of their 240 SIC and MMSE runs lose bits at floors of 1 to 16 LSB, and double precision on the same stored words loses in few of them, so most of the loss comes from the word lengths after the Gram store. Power spreads wider than 26 dB lose a few bits in every family and at every floor (`make pivot-study`). The accuracy targets lie where the floor never binds and `make accuracy` gives the same figures as without it |
+| Identical weak copies of a strong user | several identical or nearly identical copies of one strong user, 20 to 26 dB below it, take identical roundings in the inverse engine, and their errors add in the strong user's pivot, which can then be clamped at the floor far below its exact value. In the hardest corner of `make copies-study` (commit 80ce55b), 64x16 with 8 to 12 copies 4 bits down behind the other layers, 19 of 1,000 PRBs clamp that pivot and 14 lose decisions of the other layers in SIC (10 in MMSE), and copies with 0.5 to 4 codes of noise of their own clamp too. The RTL writes the model's bytes there, so this is data corruption of the numerics. The study finds that factoring in descending order of the stored diagonal mends every family it draws with no datapath cost, where a floor of 32 or 64 mends the corner only with thin margins and costs 3 to 6 dB of LLR SINR. `make order-study` (commit 7cf3515) confirms it with the stored diagonal ranked per PRB: every family of copies, pairs and chains up to 26 dB keeps its decisions at floors of 4 to 16 LSB, and the accuracy figures stay within 0.001 dB. That order changes the inverse engine and the array, and has not been built (numerics specification, section Choice of the sigma2' floor) |
 | SOFT SINR just above the floor | the SOFT SINR is formed as 1/Es - IB_k/1024, a difference of two large numbers for a layer with confident priors of its own. Where the floor binds, the loads come from IB and the ratio they stand for is within 1/32 of IB_k/1024. Where it does not, sigma2' and the loads are rounded separately, and the difference is off by up to about (1 + IB_k/1024) 0.5/sigma2', about two SINR units at a sigma2' of 16 LSB with the most confident priors, which can take a weak layer's SINR to zero and zero its LLRs: in the wider spreads of `make pivot-study` (commit 4f04fc0), 338 LLRs with perfect priors at the floor of 16 are zero on weak layers (double-precision SINR 0.25 to 1.63) of PRBs where the floor does not bind. Forming every load as rnd(sigma2' IB_i, 10), or the SINR as mu / Es, would avoid it, and each needs one more product, which has not been built (numerics specification, section Inverse and stage scalars) |
 | Reciprocal saturation at the top level | the top-level cover point cover_recip_saturated is no longer hit and is listed as a known failure of `make test` (make-coverage). With the sigma2' floor two identical layers leave a downdated diagonal of about 32 LSB in SIC and MMSE, so no top-level case gives E a zero (ident_l3_recip_sat did at sigma2' of one LSB), and op SOFT has no downdate. `make unit-recip` still checks the saturation on every input, and `make unit-engine` answers E and Es with zero |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
