@@ -4153,13 +4153,13 @@ Writes) gives it, and keeps that data through a queue reset.
 Seed sweeps
 ~~~~~~~~~~~
 
-For release 1.2 the ten cases of ``SWEEP_CASES`` ran once on every seed
-from 63000 to 63009 on commit f81f4b1, whose rtl/ last changed in
-3e8daaa, with every checker of dv/tb/top.f bound (``make sweep
-SWEEP_FIRST=63000 SWEEP_COUNT=10 JOBS=2``, 733 s with the three testbench
-builds). The three random SOFT sessions then ran on seeds 63010 to 63029
-as well (``make sweep SWEEP_CASES="rand_f r16x4_rand_f r32x8_rand_f"
-SWEEP_FIRST=63010 SWEEP_COUNT=20 JOBS=2``, 170 s).
+For release 1.2 with the sigma2' floor and its SOFT loads, the thirteen
+cases of ``SWEEP_CASES`` ran once on every seed from 64000 to 64009 on
+commit 6bee2a1, with every checker of dv/tb/top.f bound (``make sweep
+SWEEP_FIRST=64000 SWEEP_COUNT=10 JOBS=3``). The four random sessions with
+SOFT jobs then ran on seeds 64010 to 64029 as well (``make sweep
+SWEEP_CASES="rand_f rand_h r16x4_rand_f r32x8_rand_f" SWEEP_FIRST=64010
+SWEEP_COUNT=20 JOBS=3``).
 
 .. list-table::
    :header-rows: 1
@@ -4170,26 +4170,23 @@ SWEEP_FIRST=63010 SWEEP_COUNT=20 JOBS=2``, 170 s).
      - Runs
      - Passed
      - Failed
-   * - rand_a, rand_b, rand_c, rand_d, rand_e, r16x4_rand, r32x8_rand
-     - 63000 to 63009
+   * - rand_a, rand_b, rand_c, rand_d, rand_e, rand_g, r16x4_rand, r16x4_rand_g, r32x8_rand
+     - 64000 to 64009
      - 10 each
      - 10 each
      - 0
-   * - rand_f, r16x4_rand_f, r32x8_rand_f
-     - 63000 to 63029
+   * - rand_f, rand_h, r16x4_rand_f, r32x8_rand_f
+     - 64000 to 64029
      - 30 each
      - 30 each
      - 0
 
-Every run gave a verdict. The longest simulation took 55 s (rand_e on
-seed 63007). The 160 runs held 5,045 completions (4,030 OK, 608 ERR_RD,
-232 ERR_WR, 131 ERR_DESC and 44 ERR_FETCH), 12,986,978 LLR bytes matched
-the model, and the prior checker followed 4,870 jobs, 622 of them SOFT.
-The sessions are short, and three of them post one completion or none
-before a queue reset ends them (rand_c on seed 63009, rand_d on 63008 and
-r16x4_rand_f on 63022). No drawn job was checked for users in one
-direction, whose own cases run in ``make test`` (section Users in one
-direction).
+Every one of the 210 runs gave a verdict. The sessions are short, and a
+few of them post one completion or none before a queue reset ends them.
+rand_g, rand_h and r16x4_rand_g draw jobs with users in one direction
+(section Users in one direction at random), and their bytes are checked
+against the model, not their decisions against the double-precision
+detector.
 
 For release 1.1 the random cases ran once on every seed from 62000 to
 62009 on commit a9e8fbd, whose rtl/ last changed in 1dbb398, with every
