@@ -293,7 +293,7 @@ a check not yet run on release 1.2, with its reason.
 | Layout of release 1.2 | on release 1.2 with its repairs gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_order (at MAX_LAYERS 4), gsic_ldl and gsic_sic (at MAX_LAYERS 4 with their lane macros) pass sign-off at both corners (section Layout). gsic_rd, which the repairs change, failed both its layouts of release 1.2: the first in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep, and the second, with the 46 macros in a ring on the core edge and one clock tree for macros and flops, in detailed routing, which ran out of memory at 22.0 GB and again at 24.2 GB, all of the machine, in its first iteration. That second run routed globally with no overflow and its best figure is +51.9 ps of WC setup slack after global routing (`make pnr PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`, commit 0077480). A flat run of gsic_rd needs more memory than this machine has, and a split that lays out its landing and prior buffers as a macro has not been made. gsic_array, which the sigma2' floor changes (commit 31b326d), has not been laid out on release 1.2. Not laid out on release 1.2: gsic_soft (row Size of gsic_soft), gsic_buf (at 16x4 its detailed routing needs more than 16 GB), gsic_array (hierarchical, its lane first), and the H bank segment, whose hold repair after global routing converges too slowly to finish (section Layout). The rows of gsic_recip and gsic_array_lane are runs of release 1.1 or 1.0.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 41 minutes (gsic_wr, 26,365 cells) to 1 hour 7 minutes (gsic_ldl, 15.0 GB in detailed routing) |
 | Pre-layout timing of release 1.2 | every unit meets timing at full size at both corners before layout (row in Measured results). The least margin is +199.6 ps in gsic_ldl, on a port path, and gsic_rd keeps +249.3 ps on a path through an unbuffered read enable of its 23 landing macros that the floorplan repair leaves with a slew of 1,685 ps, so that figure is pessimistic until placement buffers it. Inside gsic_ldl a lane's accumulator path keeps 391.0 ps, where the lane timed on its own keeps at least 600.1 ps, and we have not found why the same logic maps slower in the unit. gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`, commit 0c75ceb). At `MAX_LAYERS 4`, its smallest legal size, it still has 75,635 cells and meets timing before layout with +366.1 ps (`make timing PNR_UNIT=gsic_soft PNR_PARAMS="MAX_LAYERS 4"`, commit f81f4b1). Both are far above the 40,000 cells of one flat layout run, and gsic_soft has no lane to place as a macro, so its layout needs a split into smaller units, which has not been made |
-| Release checks of release 1.2 | the sigma2' floor (commits 31b326d and 7c3b1a9) and its SOFT loads (commit 40ccd26) change gsic_array, gsic_soft and the data of every case whose rnd(sigma2, k) falls below 16, and the gate-level checks, `make sizes` and the seed sweep have not been run on it. Before it, on commit f81f4b1, the gate-level checks passed at 16x4, 32x8 and 64x16 (`make gate-netlist`, `make gate-reset`, `make gate-test`), with a SOFT case on the netlist of each size and three collinear cases, `make sizes` passed at all nine sizes, and the seed sweep passed (row Seed sweep). The netlist runs leave out the RREADY, irq and status checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
+| Release checks of release 1.2 | the sigma2' floor (commits 31b326d and 7c3b1a9) and its SOFT loads (commit 40ccd26) change gsic_array, gsic_soft and the data of every case whose rnd(sigma2, k) falls below 16, and on that RTL `make sizes` passed at all nine sizes and the seed sweep passed (commit 6bee2a1, rows Reduced builds and Seed sweep), while the gate-level checks have not been run on it, because a layout had the machine. Before it, on commit f81f4b1, the gate-level checks passed at 16x4, 32x8 and 64x16 (`make gate-netlist`, `make gate-reset`, `make gate-test`), with a SOFT case on the netlist of each size and three collinear cases. The netlist runs leave out the RREADY, irq and status checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
 | sigma2' floor | gsic_array holds sigma2' at 16 LSB of the block exponent (SIGMA2_MIN) in every op, and where the floor binds a SOFT PRB takes loads that follow it, max(sigma2', rnd(IB_i, 6)), so that each load keeps the ratio to sigma2' that the SOFT SINR and weights take from the estimate, within 1/32 (numerics specification, sections Array and block exponent and Block exponent and ztilde). No PRB of the model studies with pairs of users in one direction up to 26 dB of power spread clamps such a pivot or loses a decision of an independent layer against double precision, in SIC, MMSE and SOFT (`make pivot-study`, commit 4f04fc0; `make probe-pairs`, commit f00d8aa), and the top-level cases collinear_strong_l8, collinear_strong_sic, collinear_strong_mmse, collinear_strong_soft, collinear_soft_l14, r16x4_collinear_strong and r16x4_collinear_strong_soft check those decisions (`make test`). The floor costs dynamic range: where it binds, a layer 20 to 26 dB below the strongest channel gets an LLR SINR of only about 7 to 16 dB, so the inner-bit LLRs of 16-QAM to 256-QAM round to zero where a detector with the true noise is sure of them. `make probe-pairs` fails for that reason, on its families qam and qam_alone (110 and 85 of 240 SIC and MMSE runs, 144 and 121 of 360 SOFT runs lose confident bits, nearly all as zero bytes, commit f00d8aa), and a floor of one LSB mends only 269 of those 460 runs. No floor and no factorization order of `make order-study` (commit 7cf3515) clears those two families: with the diagonal ranked, 75 to 110 of their 240 SIC and MMSE runs lose bits at floors of 1 to 16 LSB, and double precision on the same stored words loses in few of them, so most of the loss comes from the word lengths after the Gram store. Power spreads wider than 26 dB lose a few bits in every family and at every floor (`make pivot-study`). The accuracy targets lie where the floor never binds and `make accuracy` gives the same figures as without it |
 | Identical weak copies of a strong user | several identical or nearly identical copies of one strong user, 20 to 26 dB below it, take identical roundings in the inverse engine, and their errors add in the strong user's pivot, which can then be clamped at the floor far below its exact value. In the hardest corner of `make copies-study` (commit 80ce55b), 64x16 with 8 to 12 copies 4 bits down behind the other layers, 19 of 1,000 PRBs clamp that pivot and 14 lose decisions of the other layers in SIC (10 in MMSE), and copies with 0.5 to 4 codes of noise of their own clamp too. The RTL writes the model's bytes there, so this is data corruption of the numerics. The study finds that factoring in descending order of the stored diagonal mends every family it draws with no datapath cost, where a floor of 32 or 64 mends the corner only with thin margins and costs 3 to 6 dB of LLR SINR. `make order-study` (commit 7cf3515) confirms it with the stored diagonal ranked per PRB: every family of copies, pairs and chains up to 26 dB keeps its decisions at floors of 4 to 16 LSB, and the accuracy figures stay within 0.001 dB. That order changes the inverse engine and the array, and has not been built (numerics specification, section Choice of the sigma2' floor) |
 | SOFT SINR just above the floor | the SOFT SINR is formed as 1/Es - IB_k/1024, a difference of two large numbers for a layer with confident priors of its own. Where the floor binds, the loads come from IB and the ratio they stand for is within 1/32 of IB_k/1024. Where it does not, sigma2' and the loads are rounded separately, and the difference is off by up to about (1 + IB_k/1024) 0.5/sigma2', about two SINR units at a sigma2' of 16 LSB with the most confident priors, which can take a weak layer's SINR to zero and zero its LLRs: in the wider spreads of `make pivot-study` (commit 4f04fc0), 338 LLRs with perfect priors at the floor of 16 are zero on weak layers (double-precision SINR 0.25 to 1.63) of PRBs where the floor does not bind. Forming every load as rnd(sigma2' IB_i, 10), or the SINR as mu / Es, would avoid it, and each needs one more product, which has not been built (numerics specification, section Inverse and stage scalars) |
@@ -312,7 +312,7 @@ a check not yet run on release 1.2, with its reason.
 | Rules checked only in part | BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, sections Traceability, The irq rise and STATUS around a doorbell) |
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
-| Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine on release 1.2 (commit f81f4b1), at ant = NUM_ANT and layers = MAX_LAYERS. Beyond that, 16x4 runs unit and top-level tests, and 32x8 twelve top-level cases (six of them op SOFT) but no unit test. The other six builds have no unit test, no MMSE or SOFT job, no random case in CI and no seed sweep |
+| Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine on release 1.2 with the sigma2' floor and its SOFT loads (commit 6bee2a1), at ant = NUM_ANT and layers = MAX_LAYERS. Beyond that, 16x4 runs unit and top-level tests, and 32x8 twelve top-level cases (six of them op SOFT) but no unit test. The other six builds have no unit test, no MMSE or SOFT job, no random case in CI and no seed sweep |
 | Seed sweep | on release 1.2 with the sigma2' floor and its SOFT loads (commit 6bee2a1), the sweep ran rand_a to rand_h, r16x4_rand, r16x4_rand_g and r32x8_rand on every seed from 64000 to 64009 and the four random SOFT sessions (rand_f, rand_h, r16x4_rand_f, r32x8_rand_f) on every seed from 64010 to 64029 as well, and all 210 runs passed (`make sweep SWEEP_FIRST=64000 SWEEP_COUNT=10 JOBS=3` and `make sweep SWEEP_CASES="rand_f rand_h r16x4_rand_f r32x8_rand_f" SWEEP_FIRST=64010 SWEEP_COUNT=20 JOBS=3`, verification document, section Seed sweeps). The sessions are short, so ten or thirty seeds a case is a small sample. A bound checker that stops a run with `$error` prints no FAIL line, so the sweep summary counts such a run as an error without a verdict rather than as a failure, and the sweep fails either way |
 | CI time | `bash .ci/run` on a clean clone of commit 117fbc2 with an empty HOME, on all eight cores (`JOBS=8`) with no other work on the machine, ran lint in 69 s, elab in 41 s and `make test` in 2,255 s of wall time and 15,745 s of CPU time, and passed: 230 checks and tests passed, and M30 failed as listed. Coverage was 99.8% of lines (1,159 of 1,161) and 99.6% of branches (1,658 of 1,665). Measured by that run's own CPU times, run_tests.py projects 7,872 to 15,745 s of wall time for `make test` on two cores. The upper end is past CI's 120 minutes, so a two-core machine may not finish the run, and no two-core run was made. The CPU time of `make test` was 12,848 s on commit 9acd4a6, with the same tests, and we have not found what the 23% more of this run was spent on |
 | Code blocks without a sample run | the four sample runs of a PRB fall in the four quarters of its symbols, so with up to four code blocks per slot each block holds a run, which is what the accuracy targets cover. With five or more at least one block holds none. In the model study with six code blocks, the two unsampled ones failed and the rest perfect, the pass makes 3.3 times the slot bit errors of the MMSE op at 64x16 16-QAM and 2.3 times at 64x8 64-QAM (12 symbols, v_min 1/64), and no v_min that meets the target against the matched-filter bound keeps it at or below the MMSE op (`python3 dv/model/pic_study.py`, numerics specification, section Choice of v_min) |
