@@ -1805,6 +1805,11 @@ Copies of each size's case with one expected LLR bit flipped, and with
 one expected CAPS bit flipped, each failed on that size's build, so the
 compare runs at every size.
 
+``make sizes JOBS=2`` ran again on commit 6bee2a1, with the sigma2' floor
+and its SOFT loads, and passed at every size with the cycle counts of the
+table. The builds of 64x16, 32x8 and 16x4 were those that the seed sweep
+of the same commit had made, and the other six were built afresh.
+
 .. list-table::
    :header-rows: 1
    :widths: 11 11 15 16 14 15 18
