@@ -298,15 +298,38 @@ def normalize_loads(lam, k, sigma2p, ib=None, binds=False):
 
 # Inverse engine
 
-def ldl_inverse(gfull, sigma2p, trace, lamp=None):
+def factor_order(gfull, layers=None):
+    """The factorization order: order[t] is the layer at position t, by
+    descending stored diagonal G'[i][i], the lower layer first on a tie.
+    layers, where given, is the job's layer count: only lanes below it are
+    ranked, and every other lane up to max(layers, len(gfull)) keeps its own
+    index (factor_order(gfull, MAX_LAYERS) is the 16-lane gram_order)."""
+    size = gfull.shape[0]
+    ranked = size if layers is None else min(size, int(layers))
+    order = np.arange(size if layers is None else max(size, int(layers)), dtype=np.int64)
+    diagonal = [int(gfull[i, i, 0]) for i in range(ranked)]
+    order[:ranked] = sorted(range(ranked), key=lambda i: (-diagonal[i], i))
+    return order
+
+
+def ldl_inverse(gfull, sigma2p, trace, lamp=None, order=None):
     """The engine on A = G' + diag(lambda'), lambda' = sigma2' unless SOFT
-    gives its loads."""
+    gives its loads, factored in the given order (the layer order where
+    None). Q and s come back in layer order. The trace holds A, d, L, W, V
+    and T by position in the order, and P and s by layer."""
     layers = gfull.shape[0]
     if lamp is None:
         lamp = np.full(layers, sigma2p, dtype=np.int64)
-    a = gfull.copy()
-    for i in range(layers):
-        a[i, i, 0] += int(lamp[i])
+    order = np.arange(layers, dtype=np.int64) if order is None else np.asarray(order, dtype=np.int64)
+    assert sorted(order.tolist()) == list(range(layers)), "order is not a permutation of the layers"
+    rank = np.argsort(order)
+    trace["order"] = order
+    trace["rank"] = rank
+
+    # A_f = A[order][:, order]: gfull holds the conjugate below the diagonal
+    a = gfull[np.ix_(order, order)].copy()
+    for t in range(layers):
+        a[t, t, 0] += int(lamp[order[t]])
     trace["A"] = a.copy()
 
     lm = np.zeros_like(a)
@@ -386,7 +409,6 @@ def ldl_inverse(gfull, sigma2p, trace, lamp=None):
     in_range("s", pexp, PEXP_MIN, PEXP_MAX)
     trace["T_sum"] = t_sum
     trace["T"] = t
-    trace["pexp"] = pexp
 
     # rank-one accumulation with guard bits, all k at once and summed in
     # order of k, so that the peak is that of every partial sum
@@ -414,6 +436,11 @@ def ldl_inverse(gfull, sigma2p, trace, lamp=None):
         for j in range(i):
             q[i, j, 0] = q[j, i, 0]
             q[i, j, 1] = -q[j, i, 1]
+
+    # back to layer order, Q[a][b] = Q_f[rank a][rank b] and s[a] = s_f[rank a]
+    q = q[np.ix_(rank, rank)]
+    pexp = pexp[rank]
+    trace["pexp"] = pexp
     trace["P"] = q.copy()
     trace["P_acc_peak_bits"] = bitlen(peak) + 1
     return q, pexp
@@ -998,7 +1025,7 @@ def prepare_prb(h, sigma2_code, op, qam, estimate=None, g_raw=None):
     tr.update({"G_raw": g_raw, "m": m, "k": k, "G": gfull, "sigma2p": sigma2p, "floor_binds": binds,
                "lam": lam, "lamp": lamp})
 
-    q, pexp = ldl_inverse(gfull, sigma2p, tr, lamp)
+    q, pexp = ldl_inverse(gfull, sigma2p, tr, lamp, factor_order(gfull))
     stages = order_stages(q, pexp, sigma2p, qam, sic, tr, lamp, ib)
     s, scalars = place(stages, gfull, qam, sic)
     tr["S"] = s
@@ -1052,19 +1079,25 @@ def detect_prb(h, y, sigma2_code, op, qam, trace=False, priors=None, prior_exp=0
                           sigma2' in every lane in SIC and MMSE, from IB
                           where the floor binds in SOFT)
       z [n, L, 2]         stored z' in layer order (the array writes z'[pi(j)])
-      A [L, L, 2]         G' + diag(lambda') before the factorization
-      d [L]               clamped pivots
+      order [L]           factorization order, order[t] the layer at position t
+      rank [L]            position of each layer, the inverse of order
+      A [L, L, 2]         A_f = (G' + diag(lambda'))[order][:, order] before
+                          the factorization, by position
+      d [L]               clamped pivots, by position
       recip_d             (R [L], n [L], saturated [L]) for every pivot
-      L [L, L, 2]         mantissas Lm of the strict lower triangle of L
+      L [L, L, 2]         mantissas Lm of the strict lower triangle of L, by
+                          position
       lexp [L]            column exponents xl (L[i][j] = Lm * 2^-xl[j])
-      W [L, L, 2]         mantissas Wm of L^-1, diagonal included
+      W [L, L, 2]         mantissas Wm of L^-1, diagonal included, by position
       wexp [L]            row exponents ew (W[i][c] = Wm * 2^(ew[i] - 15))
       W_acc_peak_bits     signed width that held every W accumulator
-      V [L, L, 2]         scaled rows of W D^-1, (18, 14) x 2^(ew + 2 - nD)
-      T_sum [L]           diagonal pass before the cap (dtype object past int64)
-      T [L], pexp [L]     diagonal pass, capped at T_CAP, and the layer
-                          exponents s
-      P [L, L, 2]         working inverse Q after the inversion
+      V [L, L, 2]         scaled rows of W D^-1, (18, 14) x 2^(ew + 2 - nD),
+                          by position
+      T_sum [L]           diagonal pass before the cap (dtype object past
+                          int64), by position
+      T [L]               diagonal pass, capped at T_CAP, by position
+      pexp [L]            layer exponents s, by layer
+      P [L, L, 2]         working inverse Q after the inversion, by layer
       P_acc_peak_bits     signed width that held every partial sum of Q
       stages [L]          one dict per stage t:
           stage, layer (pi(t)), remaining (layers before selection),
