@@ -153,7 +153,9 @@ def stage_errors(mae, hq, yq, code, qam, tr):
             np.concatenate([ref["z"].real.ravel(), ref["z"].imag.ravel()]) * 2.0 ** 14)
     mae.add("sigma2'", [tr["sigma2p"] - sig * 2.0 ** 16], [sig * 2.0 ** 16])
 
-    lower, d = floatref.ldl(gn + sig * np.eye(layers))
+    # L, D and W by position in the engine's factorization order
+    factored = np.ix_(tr["order"], tr["order"])
+    lower, d = floatref.ldl((gn + sig * np.eye(layers))[factored])
     strict = np.tril(np.ones((layers, layers), dtype=bool), -1)
     l_lsb = 2.0 ** tr["lexp"].astype(float)[None, :]
     err = cplx(tr["L"]) - lower * l_lsb
