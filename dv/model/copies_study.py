@@ -83,17 +83,19 @@ PROXY_PRBS = 60
 PROXY_RES = 12
 
 
-def variant(name, floor=16, guard=0, order="index"):
+def variant(name, floor=16, guard=0, order="static"):
+    """order: static (the model's, by descending stored diagonal), index
+    (the layer order, forced through the model) or dynamic (pivoting)."""
     return {"name": name, "floor": floor, "guard": guard, "order": order}
 
 
 VARIANTS = (
     variant("floor 16 (main)"),
+    variant("layer order", order="index"),
     variant("floor 32", floor=32),
     variant("floor 64", floor=64),
     variant("guard 2", guard=2),
     variant("guard 4", guard=4),
-    variant("static order", order="static"),
     variant("pivoting", order="dynamic"),
 )
 
@@ -180,9 +182,10 @@ def guard_bits(guard, ranges):
         numerics.COEF_W, numerics.sat, numerics.in_range = wide - guard, SAT, IN_RANGE
 
 
-def run_engine(v, gfull, sigma2p, trace, lamp=None):
-    """The engine of variant v on A = G' + diag(lambda'), with Q and s back
-    in layer order. The trace's A, d, L, W, V and P are in the engine's order."""
+def run_engine(v, gfull, sigma2p, trace, lamp=None, order=None):
+    """The model's engine in the order of variant v on A = G' + diag(lambda'),
+    in place of the order that the model passes. Q and s come back in layer
+    order, and the trace's A, d, L, W and V are in the engine's order."""
     layers = gfull.shape[0]
     if lamp is None:
         lamp = np.full(layers, sigma2p, dtype=np.int64)
@@ -190,22 +193,21 @@ def run_engine(v, gfull, sigma2p, trace, lamp=None):
     a = gfull.copy()
     a[np.arange(layers), np.arange(layers), 0] += lamp
     if v["order"] == "static":
-        order = sorted(range(layers), key=lambda i: (-int(gfull[i, i, 0]), i))
+        order = numerics.factor_order(gfull)
     elif v["order"] == "dynamic":
         order, _ = factor_in_order(a << guard, sigma2p << guard, numerics.COEF_W + guard, largest_diagonal)
     else:
-        order = list(range(layers))
+        order = np.arange(layers)
+    order = [int(layer) for layer in order]
     permute = np.ix_(order, order)
     ranges = {}
     with guard_bits(guard, ranges):
-        q, pexp = ENGINE(gfull[permute] << guard, sigma2p << guard, trace, lamp[order] << guard)
+        q, pexp = ENGINE(gfull << guard, sigma2p << guard, trace, lamp << guard, order=order)
     if v["order"] == "dynamic":
         found = factor_in_order(a[permute] << guard, sigma2p << guard, numerics.COEF_W + guard, next_in_line)[1]
         assert list(trace["d"]) == found, "the order search and the engine disagree on the pivots"
     # A 2^g has the inverse P 2^-g, which is the same Q with s lower by g/2
     pexp = pexp + guard // 2
-    back = np.argsort(order)
-    q, pexp = q[np.ix_(back, back)], pexp[back]
     trace.update({"pexp": pexp, "order": order, "exact_d": floatref.ldl(cplx(a[permute]))[1],
                   "pivots": trace["d"] / float(1 << guard), "ranges": ranges,
                   "wide": any(int(np.abs(trace[name]).max()) > WORD for name in ("L", "W", "V", "P"))})
@@ -216,7 +218,8 @@ def run_engine(v, gfull, sigma2p, trace, lamp=None):
 def engine_variant(v):
     saved = numerics.SIGMA2_MIN, numerics.ldl_inverse
     numerics.SIGMA2_MIN = v["floor"]
-    numerics.ldl_inverse = lambda gfull, sigma2p, trace, lamp=None: run_engine(v, gfull, sigma2p, trace, lamp)
+    numerics.ldl_inverse = lambda gfull, sigma2p, trace, lamp=None, order=None: \
+        run_engine(v, gfull, sigma2p, trace, lamp)
     try:
         yield
     finally:

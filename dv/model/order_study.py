@@ -33,8 +33,8 @@ FAR_ABOVE = 4.0
 QAM_FAMILIES = ("qam", "qam_alone")
 
 # Engine variants: the order of the factorization and the sigma2' floor
-MAIN = copies_study.variant("index, floor 16")
-INDEX_ONE = copies_study.variant("index, floor 1", floor=1)
+MAIN = copies_study.variant("index, floor 16", order="index")
+INDEX_ONE = copies_study.variant("index, floor 1", floor=1, order="index")
 STATIC = {floor: copies_study.variant(f"static, floor {floor}", floor=floor, order="static") for floor in FLOORS}
 
 
@@ -43,7 +43,8 @@ def pivoting(floor):
 
 
 FIRST = (MAIN, INDEX_ONE) + tuple(STATIC.values())
-CORNER_VARIANTS = (tuple(copies_study.variant(f"index, floor {floor}", floor=floor) for floor in FLOORS)
+CORNER_VARIANTS = (tuple(copies_study.variant(f"index, floor {floor}", floor=floor, order="index")
+                         for floor in FLOORS)
                    + tuple(STATIC.values()) + tuple(pivoting(floor) for floor in FLOORS))
 
 # The runs of a draw. SOFT with all-zero priors is the MMSE op bit for bit,
@@ -77,10 +78,10 @@ def engine(v, watch=None):
     with copies_study.engine_variant(v):
         inner = numerics.ldl_inverse
 
-        def watched(gfull, sigma2p, trace, lamp=None):
+        def watched(gfull, sigma2p, trace, lamp=None, order=None):
             if watch is not None:
                 watch["sigma2p"] = min(watch.get("sigma2p", 1 << 30), int(sigma2p))
-            return inner(gfull, sigma2p, trace, lamp)
+            return inner(gfull, sigma2p, trace, lamp, order)
 
         numerics.ldl_inverse = watched
         try:
@@ -253,7 +254,7 @@ def properties_task(variants):
     out = {"ties": [], "corners": [], "permuted": {}}
     plain = numerics.detect_prb
     for v in variants:
-        base = copies_study.variant("index", floor=v["floor"])
+        base = copies_study.variant("index", floor=v["floor"], order="index")
         if v["order"] == "index":
             base = None
         for name, h, qam in tie_channels() if base else ():
@@ -281,10 +282,10 @@ def properties_task(variants):
                             and np.array_equal(first["pexp"][perm], second["pexp"]))
             held[1] += bool(np.array_equal(llr.reshape(12, 8, 4)[:, perm], again.reshape(12, 8, 4)))
         out["permuted"][v["name"]] = held
-    # the variant of main is the model itself
+    # the static order at the floor of 16 is the model itself
     draw = copies_study.family_draw("hard", 0)
     args = draw["h"], draw["y"], draw["sigma2"], "SIC", [0] * draw["h"].shape[1]
-    with engine(MAIN):
+    with engine(STATIC[16]):
         out["main_is_model"] = bool(np.array_equal(plain(*args)[0], numerics.detect_prb(*args)[0]))
     return out
 
@@ -385,7 +386,7 @@ def sic_accuracy_report(sweeps, agrees, corners):
 
 def properties_report(props):
     print("\nBit-exact properties of the static order, against the index order at the same floor")
-    print(f"  the variant 'index, floor 16' gives the model's own bytes: {props['main_is_model']}")
+    print(f"  the variant 'static, floor 16' gives the model's own bytes: {props['main_is_model']}")
     print("  channels whose SINRs tie exactly (P and the layer exponents in layer order, before the stages):")
     seen = {}
     for name, channel, op, same, p_same, order_same, factor in props["ties"]:
@@ -542,8 +543,8 @@ def main(argv=None):
     variants = FIRST + pivot_best
 
     print("The inverse engine's factorization order and the sigma2' floor, in the bit-accurate model\n")
-    print(f"Orders: index (the model), static (descending stored diagonal G'[i][i], lowest index on ties, "
-          f"fixed before the factorization) and pivoting (the largest remaining pivot of A at each column). "
+    print(f"Orders: index (the layer order, forced through the model), static (the model's order, descending "
+          f"stored diagonal G'[i][i], lowest index on ties, fixed before the factorization) and pivoting (the largest remaining pivot of A at each column). "
           f"The floor is SIGMA2_MIN for every op, the SOFT loads included. Probe families: the draws of make "
           f"probe-pairs with even index (spread up to {NARROW_DB:.0f} dB), {args.probe_prbs} per family, size "
           f"and noise, confident at |LLR| >= {probe_pairs.CONFIDENT:g}. Copies families: the draws of make "
@@ -607,7 +608,7 @@ def main(argv=None):
     missed = [name for name, items in failures.items() if items]
     broken = [name for name, rows in corners.items() if not all(row["ok"] for row in rows)]
     if not props["main_is_model"]:
-        print("FAIL: the variant of main does not give the model's bytes")
+        print("FAIL: the variant 'static, floor 16' does not give the model's bytes")
         return 1
     if soft_zero:
         print("FAIL: SOFT with all-zero priors differs from the MMSE op")

@@ -118,7 +118,8 @@ def examine(prb, op, prior):
                 "definite": definite, "ratio": float(np.min(tr["d"] / exact)) if definite else None,
                 "s": int(tr["pexp"].max()), "ew": int(tr["wexp"].max()),
                 "k": int(tr["k"]), "shifted": numerics.rnd(prb["sigma2"], int(tr["k"])), "sigma2p": int(tr["sigma2p"]),
-                "d": [int(x) for x in tr["d"]], "exact": [float(x) for x in exact]})
+                "order": [int(x) for x in tr["order"]], "d": [int(x) for x in tr["d"]],
+                "exact": [float(x) for x in exact]})
     if row["lost"]:
         owners = np.searchsorted(edges, np.asarray(columns), side="right") - 1
         where = np.argwhere(lost)
@@ -186,7 +187,7 @@ def describe_groups(groups):
 def failure_line(prb, row):
     layers = ", ".join(f"{layer}: {count}" for layer, count in row["layers"].items())
     re_index, layer, bit, byte, ref = row["first"]
-    clamped = ", ".join(f"{layer} at {row['d'][layer]} (exact {row['exact'][layer]:.1f})" for layer in row["clamped"])
+    clamped = ", ".join(f"{row['order'][t]} at {row['d'][t]} (exact {row['exact'][t]:.1f})" for t in row["clamped"])
     spread = "-" if prb["spread"] is None else f"{prb['spread']:.1f} dB"
     ratio = f"{row['ratio']:.3f}" if row["definite"] else "none (the stored A is not positive definite)"
     return (f"{prb['name']} {run_label(row['op'], row['prior'])}: qam {prb['qam']}, sigma2 {prb['sigma2']}, "

@@ -67,9 +67,12 @@ def recip(x):
 # the clamps on ew, T, the Q terms and the shifts of E and A_j are left out.
 # sigma2p, where given, is the engine's own input in place of the array's
 # max(SIGMA2_MIN, rnd(sigma2, k)), so that the engine can be fed a value
-# below the floor.
+# below the floor. order, where given, replaces the factorization order of
+# the specification (descending stored diagonal, lower layer first on a
+# tie). d, nD, xl, L, W, ew, V and T are by position in the order, s and Q
+# by layer.
 
-def engine(h, sigma2, bounded=True, sigma2p=None):
+def engine(h, sigma2, bounded=True, sigma2p=None, order=None):
     ant, layers = len(h), len(h[0])
     gram = {}
     for i in range(layers):
@@ -79,7 +82,17 @@ def engine(h, sigma2, bounded=True, sigma2p=None):
     k = m.bit_length() - 16
     if sigma2p is None:
         sigma2p = max(SIGMA2_MIN, rnd(sigma2, k))
-    a = {key: sat2(rnd2(value, k), 18) for key, value in gram.items()}
+    stored = {key: sat2(rnd2(value, k), 18) for key, value in gram.items()}
+    if order is None:
+        order = sorted(range(layers), key=lambda i: (-stored[i, i][0], i))
+    rank = {layer: t for t, layer in enumerate(order)}
+
+    # the stored upper triangle read in the order, conjugated below it
+    a = {}
+    for t in range(layers):
+        for u in range(t, layers):
+            r, c = order[t], order[u]
+            a[t, u] = stored[r, c] if r <= c else conj(stored[c, r])
     for i in range(layers):
         a[i, i] = (a[i, i][0] + sigma2p, 0)
 
@@ -145,8 +158,11 @@ def engine(h, sigma2, bounded=True, sigma2p=None):
                 q[row, col] = (q[row, col][0], 0)
             else:
                 q[col, row] = conj(q[row, col])
-    return {"sigma2p": sigma2p, "d": d, "nD": nd, "xl": xl, "L": lm, "W": wm, "ew": ew, "W_peak": w_peak,
-            "V": v, "T_sum": t_sum, "T": t, "s": s, "Q": q, "Q_term_peak": q_term_peak, "Q_sum_peak": q_sum_peak}
+    q = {(i, j): q[rank[i], rank[j]] for i in range(layers) for j in range(layers)}
+    s = [s[rank[i]] for i in range(layers)]
+    return {"sigma2p": sigma2p, "order": list(order), "d": d, "nD": nd, "xl": xl, "L": lm, "W": wm, "ew": ew,
+            "W_peak": w_peak, "V": v, "T_sum": t_sum, "T": t, "s": s, "Q": q, "Q_term_peak": q_term_peak,
+            "Q_sum_peak": q_sum_peak}
 
 
 def scale_shift(shift, bounded):
@@ -210,7 +226,8 @@ def pair(x):
 def model_engine(tr):
     layers = len(tr["d"])
     lower = [(i, j) for i in range(layers) for j in range(i + 1)]
-    return {"sigma2p": tr["sigma2p"], "d": [int(x) for x in tr["d"]], "nD": [int(x) for x in tr["recip_d"][1]],
+    return {"sigma2p": tr["sigma2p"], "order": [int(x) for x in tr["order"]], "d": [int(x) for x in tr["d"]],
+            "nD": [int(x) for x in tr["recip_d"][1]],
             "xl": [int(x) for x in tr["lexp"][:layers - 1]],
             "L": {(i, j): pair(tr["L"][i, j]) for i, j in lower if j < i},
             "W": {(i, j): pair(tr["W"][i, j]) for i, j in lower}, "ew": [int(x) for x in tr["wexp"]],
@@ -222,7 +239,7 @@ def model_engine(tr):
 
 def check_engine(tr, eng):
     model = model_engine(tr)
-    for name in ("sigma2p", "d", "nD", "xl", "L", "W", "ew", "V", "T_sum", "T", "s", "Q"):
+    for name in ("sigma2p", "order", "d", "nD", "xl", "L", "W", "ew", "V", "T_sum", "T", "s", "Q"):
         assert model[name] == eng[name], name
     assert model["W_peak_bits"] == eng["W_peak"].bit_length() + 1
     assert model["Q_peak_bits"] == eng["Q_sum_peak"].bit_length() + 1
@@ -257,12 +274,14 @@ def run(h, sigma2, op):
 
 def run_engine(h, sigma2p, op):
     """The model's engine and stages fed sigma2' directly, on the Gram store
-    of h at the block exponent of sigma2 = 1. SOFT has every load at sigma2'
-    and every IB at 1024, as all-zero priors give."""
+    of h at the block exponent of sigma2 = 1, factored in layer order. SOFT
+    has every load at sigma2' and every IB at 1024, as all-zero priors give.
+    Only the layer order takes these channels into a cascade at sigma2' of
+    one LSB, and the cascade is what drives ew, T and s to their bounds."""
     layers = h.shape[1]
     tr = {"sigma2p": sigma2p}
     _, _, gfull, _ = nm.normalize_gram(nm.gram(h), 1)
-    q, pexp = nm.ldl_inverse(gfull, sigma2p, tr)
+    q, pexp = nm.ldl_inverse(gfull, sigma2p, tr, order=np.arange(layers))
     ib = np.full(layers, nm.IB_ONE, dtype=np.int64) if op == "SOFT" else None
     nm.order_stages(q, pexp, sigma2p, [0] * layers, op == "SIC", tr, None, ib)
     if op == "SOFT":
@@ -275,9 +294,11 @@ def codes(h):
 
 
 # A pivot cascade: column 5 strong, column 4 the same 32 times weaker, and
-# the engine fed sigma2' of one LSB, below the floor that the array applies.
-# The pivot of column 5 clamps, and the rows of L and W that follow grow
-# until later pivots clamp as well.
+# the engine fed sigma2' of one LSB, below the floor that the array applies,
+# in layer order. The pivot of column 5 clamps, and the rows of L and W that
+# follow grow until later pivots clamp as well.
+
+LAYER_ORDER = list(range(16))
 
 def cascade_channel(seed):
     rng = np.random.default_rng(seed)
@@ -293,8 +314,8 @@ def test_cascade_bounds_act():
     below SIGMA2_MIN, so the engine is fed sigma2' = 1 directly, as an
     engine input can be."""
     h = cascade_channel(130)
-    bounded = engine(codes(h), 1, sigma2p=1)
-    free = engine(codes(h), 1, bounded=False, sigma2p=1)
+    bounded = engine(codes(h), 1, sigma2p=1, order=LAYER_ORDER)
+    free = engine(codes(h), 1, bounded=False, sigma2p=1, order=LAYER_ORDER)
 
     # the bounds act, and the formulas without them run away
     assert max(bounded["ew"]) == 15 and max(free["ew"]) > 15
@@ -337,13 +358,15 @@ def test_cascade_bounds_act():
 
 def test_collinear_pairs_cascade():
     """Eight pairs, each weak user 16 times below its partner, at a receive
-    amplitude of 0.125, with the engine fed sigma2' = 1 below the floor:
-    a cascade. At sigma2 = 1 the array gives sigma2' = SIGMA2_MIN, and
-    no pivot clamps."""
+    amplitude of 0.125, with the engine fed sigma2' = 1 below the floor in
+    layer order: a cascade. At sigma2 = 1 the array gives sigma2' =
+    SIGMA2_MIN, and the model's order factors every strong user ahead of
+    its copy, whose pivot is then about sigma2'. No pivot clamps far below
+    its exact value."""
     rng = np.random.default_rng(7)
     h = np.rint(rng.standard_normal((64, 16, 2)) * 0.125 * 2 ** 15 / np.sqrt(32)).astype(np.int64)
     h[:, 0::2] = h[:, 1::2] >> 4
-    bounded = engine(codes(h), 1, sigma2p=1)
+    bounded = engine(codes(h), 1, sigma2p=1, order=LAYER_ORDER)
     assert max(bounded["ew"]) == 15 and T_CAP in bounded["T"]
     tr = run_engine(h, 1, "SIC")
     check_engine(tr, bounded)
@@ -352,11 +375,14 @@ def test_collinear_pairs_cascade():
     check_engine(tr, bounded)
 
     floored = engine(codes(h), 1)
-    assert floored["sigma2p"] == SIGMA2_MIN and min(floored["d"]) > SIGMA2_MIN
+    rank = {layer: t for t, layer in enumerate(floored["order"])}
+    assert floored["sigma2p"] == SIGMA2_MIN and all(rank[2 * n + 1] < rank[2 * n] for n in range(8))
+    assert min(floored["d"][:8]) > 64 * SIGMA2_MIN and max(floored["d"][8:]) < 2 * SIGMA2_MIN
     assert max(floored["ew"]) < 15 and max(floored["T"]) < T_CAP
     tr = run(h, 1, "SIC")
     check_engine(tr, floored)
     check_sic_stages(tr, sic_stages(floored))
+    assert not far_clamped(tr)
 
 
 # Two users in one direction: the weaker first, 18 dB below the other, at a
@@ -378,8 +404,8 @@ def test_pair_without_cascade():
     SIC and MMSE."""
     layers = 12
     h = pair_channel(39, layers)
-    bounded = engine(codes(h), 1, sigma2p=1)
-    assert engine(codes(h), 1, bounded=False, sigma2p=1) == bounded
+    bounded = engine(codes(h), 1, sigma2p=1, order=LAYER_ORDER[:layers])
+    assert engine(codes(h), 1, bounded=False, sigma2p=1, order=LAYER_ORDER[:layers]) == bounded
     assert 12 <= max(bounded["s"]) <= 23 and min(bounded["s"]) >= 0
     assert max(bounded["ew"]) < 15 and max(bounded["T"]) < T_CAP and bounded["Q_term_peak"] < 1 << 63
     stages = sic_stages(bounded)
@@ -482,15 +508,22 @@ def far_clamped(tr):
     return [j for j in range(len(exact)) if tr["d"][j] == tr["sigma2p"] and exact[j] > 4 * tr["sigma2p"]]
 
 
+def layer_order(gfull, layers=None):
+    return np.arange(gfull.shape[0] if layers is None else max(gfull.shape[0], layers))
+
+
 def check_floor(monkeypatch, h, y, bits, sigma2, paired):
     model, double, tr = independent_signs(h, y, bits, sigma2, paired)
     assert tr["sigma2p"] == SIGMA2_MIN
     assert np.array_equal(model, double) and not far_clamped(tr)
 
-    # the same PRB with sigma2' of one LSB
+    # The same PRB with sigma2' of one LSB. The model's order clamps no
+    # strong pivot there, and the layer order, forced here, cascades.
     monkeypatch.setattr(nm, "SIGMA2_MIN", 1)
+    _, _, tr = independent_signs(h, y, bits, sigma2, paired)
+    assert tr["sigma2p"] == 1 and not far_clamped(tr)
+    monkeypatch.setattr(nm, "factor_order", layer_order)
     model, double, tr = independent_signs(h, y, bits, sigma2, paired)
-    assert tr["sigma2p"] == 1
     assert far_clamped(tr) and not np.array_equal(model, double)
     return model, double, tr
 
@@ -504,10 +537,10 @@ def test_pair_example_keeps_independent_layers(monkeypatch):
     check_sic_stages(tr, sic_stages(floored))
 
     model, _, tr = check_floor(monkeypatch, h, y, bits, sigma2, paired)
-    # every pivot from layer 4 on clamps, and every LLR is zero
+    # in layer order every pivot from layer 4 on clamps, and every LLR is zero
     assert [j for j in range(8) if tr["d"][j] == 1] == [4, 5, 6, 7] and far_clamped(tr) == [4, 5, 6, 7]
     assert max(tr["wexp"]) == 15 and max(tr["pexp"]) == 25 and np.all(model == 0)
-    check_engine(tr, engine(codes(h), sigma2, sigma2p=1))
+    check_engine(tr, engine(codes(h), sigma2, sigma2p=1, order=LAYER_ORDER[:8]))
 
 
 @pytest.mark.parametrize("layers, pairs, strong_rms, number", PAIR_SETS)
@@ -533,7 +566,8 @@ def check_soft_floor(h, y, bits, sigma2, paired, perfect):
     assert np.all(tr["lamp"] == [max(SIGMA2_MIN, rnd(int(ib), 6)) for ib in tr["IB"]])
     a = tr["A"][..., 0] + 1j * tr["A"][..., 1]
     exact = floatref.ldl(a)[1]
-    assert not far_clamped(tr) and all(tr["d"][j] >= exact[j] / 2 for j in paired)
+    at = [tr["rank"][j] for j in paired]
+    assert not far_clamped(tr) and all(tr["d"][t] >= exact[t] / 2 for t in at)
 
     independent = [layer for layer in range(layers) if layer not in paired]
     ref = floatref.pic_pass((h[..., 0] + 1j * h[..., 1]) / 32768.0, (y[..., 0] + 1j * y[..., 1]) / 32768.0,

@@ -138,7 +138,8 @@ def test_sigma2_floor():
             assert tr["k"] == m.bit_length() - 16
             shifted = nm.rnd(code, tr["k"])
             assert tr["sigma2p"] == max(16, shifted) and tr["floor_binds"] == (shifted < 16)
-            assert np.all(tr["A"][range(5), range(5), 0] == tr["G"][range(5), range(5), 0] + tr["sigma2p"])
+            order = tr["order"]
+            assert np.all(tr["A"][range(5), range(5), 0] == tr["G"][order, order, 0] + tr["sigma2p"])
             seen.add((shifted < 16, shifted == 16))
     assert seen == {(True, False), (False, True), (False, False)}
 
@@ -186,13 +187,15 @@ def test_inverse_engine_invariants():
         layers = 1 + seed % 16 if seed != 25 else 16
         h, y, sigma2, qam, _ = random_prb(seed, layers=layers, snr_db=5 + seed)
         _, tr = run_fixed(h, y, sigma2, qam)
-        a = cplx(tr["A"])
-        a = np.triu(a) + np.triu(a, 1).conj().T
+        # A, d, L and W by position in the factorization order, P by layer
+        factored = cplx(tr["A"])
+        factored = np.triu(factored) + np.triu(factored, 1).conj().T
+        a = factored[np.ix_(tr["rank"], tr["rank"])]
         assert np.all(tr["d"] >= tr["sigma2p"])
         lower = np.eye(layers) + cplx(tr["L"]) * 2.0 ** -tr["lexp"][None, :].astype(float)
         inverse = cplx(tr["W"]) * 2.0 ** (tr["wexp"][:, None].astype(float) - 15)
         assert np.abs(lower @ inverse - np.eye(layers)).max() < 2 ** -11
-        lf, df = floatref.ldl(a / 2 ** 16)
+        lf, df = floatref.ldl(factored / 2 ** 16)
         assert np.abs(lower - lf).max() < 2 ** -12 and np.abs(tr["d"] / 2 ** 16 - df).max() < 2 ** -13
         pexp = tr["pexp"].astype(float)
         p = cplx(tr["P"]) * 2.0 ** (pexp[:, None] + pexp[None, :] - 16)
@@ -215,7 +218,7 @@ def test_correlated_channels_do_not_saturate():
             assert np.abs(tr[name]).max() < limit, (eps, name)
         assert tr["wexp"].max() > 0
         a = cplx(tr["A"])
-        a = np.triu(a) + np.triu(a, 1).conj().T
+        a = (np.triu(a) + np.triu(a, 1).conj().T)[np.ix_(tr["rank"], tr["rank"])]
         pexp = tr["pexp"].astype(float)
         p = cplx(tr["P"]) * 2.0 ** (pexp[:, None] + pexp[None, :] - 16)
         exact = np.linalg.inv(a / 2 ** 16)

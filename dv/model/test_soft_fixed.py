@@ -341,7 +341,8 @@ def test_loads_set_the_exponent_and_the_engine_diagonal():
             assert list(tr["lamp"]) == [max(16, nm.rnd(int(ib), 6)) for ib in tr["IB"]]
         else:
             assert list(tr["lamp"]) == [max(tr["sigma2p"], nm.rnd(int(lam), k)) for lam in tr["lam"]]
-        assert np.array_equal(tr["A"][np.arange(layers), np.arange(layers), 0], tr["G"][np.arange(layers), np.arange(layers), 0] + tr["lamp"])
+        order = tr["order"]
+        assert np.array_equal(tr["A"][np.arange(layers), np.arange(layers), 0], tr["G"][order, order, 0] + tr["lamp"][order])
         assert list(tr["K"]) == [nm.rnd(int(tr["lamp"][j]) * nm.ISQRT_N[qam[j]], 12) for j in range(layers)]
         assert tr["lamp"].max() <= 1 << 16 and -15 <= k <= 23
     assert 0 < floored < 12
