@@ -1702,8 +1702,8 @@ def _ident_recip_sat(b):
 
 # Users in one direction. A layer holds the codes of another one shifted
 # right arithmetically, a user in the same direction 2 to 6 bits weaker, and
-# y = H x has no noise. The pivot of the later user of such a pair in index
-# order is the small difference of two large numbers, so the generator checks
+# y = H x has no noise. The pivot of the user factored later of such a pair
+# is the small difference of two large numbers, so the generator checks
 # every PRB of these cases in the model's trace and refuses the case unless
 # it holds what the numerics specification states for such users
 # (pair_case).
@@ -1774,15 +1774,17 @@ def pair_findings(b, desc, pairs):
             decisions = (f"{int(np.sum(~agree))} of {agree.size} bits of the layers outside the pairs differ from "
                          f"the double-precision hard decisions, on layers {layers}")
 
-        # pivots of the pairs against an exact LDL of the stored A
+        # pivots of the pairs against an exact LDL of the stored A, both by
+        # position in the factorization order
         stored = (trace["A"][..., 0] + 1j * trace["A"][..., 1]).astype(complex)
         exact = floatref.ldl(stored)[1]
-        ratios = {layer: trace["d"][layer] / exact[layer] for layer in paired}
+        at = {layer: int(trace["rank"][layer]) for layer in paired}
+        ratios = {layer: trace["d"][at[layer]] / exact[at[layer]] for layer in paired}
         low = [layer for layer, ratio in ratios.items() if not ratio >= PIVOT_LEAST]
         pivots = None
         if low:
-            pivots = "pivots " + ", ".join(f"{trace['d'][layer]} of layer {layer}, exactly {exact[layer]:.1f}"
-                                           for layer in low)
+            pivots = "pivots " + ", ".join(f"{trace['d'][at[layer]]} of layer {layer}, exactly "
+                                           f"{exact[at[layer]]:.1f}" for layer in low)
 
         # sigma2' at its floor, so a noise level where the floor binds
         shifted = numerics.rnd(desc.sigma2, int(trace["k"]))
