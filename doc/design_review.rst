@@ -9,7 +9,9 @@ operation, limits and errors, and the budgets at once (DR-12 to DR-16).
 The specification of the pass was then reviewed once by working cases
 through it, by a reviewer who had no part in writing it (DR-17 to DR-22).
 Release 1.2 builds the filter of op SOFT from the priors, and its plan
-was reviewed once more in the same way (DR-23 to DR-27). Every finding
+was reviewed once more in the same way (DR-23 to DR-27). The inverse
+engine's factorization order by the stored diagonal had a review of its
+own in the same way (DR-28 to DR-31). Every finding
 came with a concrete failing case, and the plan, or for DR-17 to DR-22
 the specification, was changed for each one. The last
 column names the case or run that would fail without the fix, with the
@@ -416,6 +418,67 @@ make target that runs it. The cases are those of the case generator
      - ``make synth-count``, which reports the RAM-wrapper bits, the total
        of flop stores and the largest one, and fails on a flop store over
        4,096 bits
+   * - DR-28
+     - 16 layers with the floor binding, at a floor of 8 LSB: 14 users in
+       nearly one direction (their combination x, with nearly equal
+       weights, at 0.13 LSB in the exact Gram) beside 2 independent
+       users, largest diagonal 64,300. The exact A has a least eigenvalue
+       of 8.13 LSB, but the real and imaginary parts of each Gram entry
+       round separately, and with the roundings against x the stored A
+       has -0.60 LSB and is not positive definite. The plan's bound of
+       k/2 LSB for k copies counted one real error per entry.
+     - medium
+     - The correct bound is stated: the Gram store's rounding takes at
+       most 0.5 + 15 sqrt(2)/2 = 11.1 LSB off the least eigenvalue at 16
+       layers. SIGMA2_MIN stays 16 LSB, above it, so every stored A is
+       positive definite, and the SOFT loads stay as built.
+     - The bound in the numerics specification, section Array and block
+       exponent. The failing PRB has not been realized from 16-bit
+       samples, so no case or unit test runs it yet
+   * - DR-29
+     - The plan said the factorization order does not depend on the
+       priors. It does, through the block exponent, which op SOFT takes
+       from G + diag(lambda): stored diagonals of 1,001 and 1,002 LSB at
+       the MMSE op's exponent give 501 and 501 one exponent higher, and
+       the tie reorders them. A test written from the old sentence fails.
+     - low
+     - The order depends on the priors only through the block exponent.
+       It is the MMSE op's wherever the exponent is, all-zero priors
+       included, and otherwise changes only the rounding of Q, so the
+       extrinsic property holds.
+     - Model tests test_soft_order_moves_only_with_the_exponent (noisy
+       PRBs with perfect priors on half the bits, three of whose orders
+       differ from the MMSE op's only between layers that tie after the
+       shift) and test_soft_with_zero_priors_is_mmse (``make
+       test-model``); ``make unit-array`` with SOFT loads that raise the
+       exponent, gram_rank and gram_order against the model
+   * - DR-30
+     - A queue reset in the middle of an inverse of a 64x4 job. gsic_ldl
+       is cleared after inv_start with no inv_done, and the next job's
+       first Gram flush rewrites rank and order inside the window that
+       gsic_ldl_checker holds open from inv_start to inv_done, so the
+       checker fires falsely. rst_n did not reset the ranker's order,
+       ranks and valid bits, which the sequencer reads every cycle.
+     - low
+     - rst_n and the queue reset set rank and order to identity and clear
+       the ranker. The checker's window closes on inv_done, on the queue
+       reset's clear or on rst_n.
+     - A queue reset inside an inverse followed by a clean job, with
+       gsic_array_checker and gsic_ldl_checker bound, and the runs from
+       random initial state (``make test``)
+   * - DR-31
+     - Text the change left wrong: the plan's numerics still held sigma2'
+       at one LSB, its tie sentence said identical channels have a
+       diagonal Gram, and the accuracy figures that move with the order
+       (the SIC gap at 64x16, the agreement, the SOFT code-block ratios
+       and the stage errors) were not listed as changing.
+     - low
+     - The floor of 16 LSB, the tie rule limited to orthogonal channels
+       and every moved figure are written in the numerics specification,
+       each with its make target and commit.
+     - ``make accuracy`` at the commit that lands the order, its figures
+       in the numerics specification, sections Measured accuracy and
+       Measured accuracy of the pass
 
 The review also noted that the Gram's held-vector loads from the
 single-port H bank of the next PRB cost about L cycles per PRB. They were
@@ -453,3 +516,10 @@ reads REs on both sides of it would wait for ever. The rule now counts
 only the REs before the cut (interface specification, section Reads of a
 SOFT job), and ``make unit-rd`` runs it with a SOFT job at 16 antennas,
 16 layers of 256-QAM (B = 128) and a prior error.
+
+DR-28 to DR-31 belong to the factorization order. The model tests named
+for DR-29 pass in ``make test-model``, and ``make accuracy`` met every
+target at commit 2051924 with the figures that the numerics specification
+gives. The unit and top-level runs named for DR-29 and DR-30 need the RTL
+of the order and are not reported here. The failing PRB of DR-28 has not
+been realized from 16-bit samples.

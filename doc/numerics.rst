@@ -215,24 +215,31 @@ so that their ratio to sigma2' stays the one that the SINR and the weights
 take from the estimate (section Block exponent and ztilde of the SOFT
 chapter).
 
-The floor protects the inverse engine. With two users in one direction, the
-pivot of the later one is the small difference of two large numbers in A.
-Its exact value is about sigma2' (1 + r), with r the squared gain ratio of
-the pair, while the rounding of the earlier updates of A (half an LSB each,
-up to 15 of them, and half an LSB of the Gram store, so up to 8 LSB) moves
-it by about r times that rounding. So the computed pivot stays near its
-exact value only while sigma2' is well above 8 LSB. At one or two LSB it
-can fall below sigma2', and the clamp then starts a pivot cascade (section
-Special cases). The floor is twice the worst rounding of a 16-layer PRB,
-and section Choice of the sigma2' floor gives the study behind it and what
-it costs. The floor also keeps the stored matrix positive definite. The
-rounding of the Gram store moves each diagonal entry by at most half an LSB
-and each other entry by at most sqrt(2)/2 LSB, so by Gershgorin's theorem
-it takes at most 0.5 + 15 sqrt(2)/2 = 11.1 LSB off the least eigenvalue
-of a 16-layer G'. G' + sigma2' I with sigma2' at least 16 LSB therefore
-has every eigenvalue above 4.9 LSB. At one LSB it need not: random PRBs
-with users in one direction give stored matrices G' with eigenvalues
-down to -0.8 LSB.
+The floor keeps the stored matrix positive definite. The rounding of the
+Gram store moves each diagonal entry by at most half an LSB and each other
+entry by at most sqrt(2)/2 LSB, because the real and imaginary parts round
+separately. By Gershgorin's theorem it therefore takes at most
+0.5 + 15 sqrt(2)/2 = 11.1 LSB off the least eigenvalue of a 16-layer G'.
+G' + sigma2' I with sigma2' at least 16 LSB has every eigenvalue above
+4.9 LSB. A floor of 8 LSB does not promise that from 13 layers up: 14
+users in nearly one direction beside two independent ones, with every
+rounding of the store against the weak direction, give a stored A whose
+least eigenvalue is -0.6 LSB at a floor of 8 (design review DR-28).
+Exactly identical copies round identically and lower it far less.
+
+The floor also protects the inverse engine. With two users in one
+direction, the pivot of the one factored later is the small difference of
+two large numbers in A. The engine factors the stronger user first
+(section Inverse engine), so that later pivot is the weaker user's, whose
+exact value is about sigma2' (1 + 1/r) with r the squared gain ratio of
+the pair, and the rounding of the earlier updates reaches it scaled down
+by r. In the layer order the stronger user could come later, its pivot
+about sigma2' (1 + r), and the rounding of up to 15 updates and of the
+Gram store (up to 8 LSB) then reached it multiplied by r. At one or two
+LSB that pivot could fall below sigma2', and the clamp then started a
+pivot cascade (section Special cases). Section Choice of the sigma2'
+floor gives the studies behind the floor and the order, and what the
+floor costs.
 
 Example: 64 antennas, every entry 8192 + 0j (0.25) and sigma2 = 2^26
 (0.0625). Then G[i][i] = 64 * 2^26 = 2^32, m = 2^32 + 2^26, bitlen(m) = 33,
@@ -285,7 +292,57 @@ with W = L\ :sup:`-1`. All of it happens on the upper triangle of A and on
 whole rows, so every row operation is one scalar times one row of at most
 16 entries. L is the number of layers.
 
-Factorization, for j = 0 .. L-1, right-looking::
+The engine factors in an order of its own, fixed for each PRB before the
+factorization starts. Position t = 0 .. L-1 of the order holds layer
+order[t], and rank[i] is the position of layer i. The layers are ranked
+by their stored diagonal G'[i][i] (the real part of the Gram store's
+diagonal word), largest first, and equal diagonals go by the lower layer
+index first. Lanes at or above L keep rank[i] = order[i] = i. For
+example, stored diagonals (300, 900, 300, 65536) give the order
+(3, 1, 0, 2). gsic_array ranks the diagonal as it leaves the normalizer
+and hands the order to gsic_ldl with the Gram (design description,
+section gsic_array).
+
+Every formula of this section is written for the matrix in that order,
+A_f = A[order][order], whose entries are::
+
+    A_f[t][u] = A[order[t]][order[u]]           if order[t] < order[u]
+              = conj(A[order[u]][order[t]])     if order[t] > order[u]
+                                                (t < u, both from the
+                                                stored upper triangle)
+    A_f[t][t] = A[order[t]][order[t]]
+
+so the index of a pivot, of a row of L or W, or of an exponent xl, ew or
+T below is a position t, not a layer. The engine keeps every row and
+lane of its working matrix as one layer and reaches each entry through
+the order, with the same products, shifts and roundings as entry
+(rank[r], rank[c]) of A_f would take. The results go back to layer order
+as::
+
+    Q[a][b] = Q_f[rank[a]][rank[b]]      s[a] = s_f[rank[a]]
+
+so P, the layer exponents and everything after them (section Ordering
+and stages on) are indexed by layer as before. Q = A\ :sup:`-1` does not
+depend on the order in exact arithmetic, only its rounding does. The
+ranges and bounds below rest only on every pivot being at least sigma2',
+so they hold in any order.
+
+The order is taken from G', not from the diagonal of A. In op SOFT it
+therefore depends on the priors only through the block exponent, which
+that op takes from G + diag(lambda). Where the exponent is that of the
+MMSE op, with all-zero priors among others, the order is the MMSE op's,
+so a SOFT job with all-zero priors still gives the MMSE op's bytes. A
+heavy load can raise the exponent and turn two stored diagonals into a
+tie, and the order then differs from the MMSE op's. That changes only the
+rounding of Q, so the extrinsic property of the pass holds (design review
+DR-29).
+
+Because the order follows the values of G', permuting the layers of a
+PRB permutes Q, s and the LLRs exactly wherever no two stored diagonals
+tie (model test test_permuted_layers_permute_q_and_s). In the layer
+order no such property held.
+
+Factorization, for j = 0 .. L-1, right-looking, on A_f::
 
     A[i][c] = G'[i][c] for i < c,   A[i][i] = G'[i][i] + sigma2'
     d[j]     = max(Re A[j][j], sigma2')                       (pivot clamp)
@@ -646,58 +703,80 @@ capped at the first one's and both layers leave LLRs near zero (about 2
 natural-log units for QPSK). This holds at every sigma2' the array gives,
 from the floor of 16 LSB, where the second pivot is about 32 LSB. If a
 stage of such a pair is ever flagged, its LLR SINR of zero becomes the cap
-of the other layer, and both give zero LLRs. Note that exactly equal P
-diagonals in exact arithmetic need not tie in fixed point for a singular
-matrix, because the factorization treats the layers in index order.
+of the other layer, and both give zero LLRs. Identical channels have equal
+stored diagonals, so they are factored in index order among themselves.
+Note that exactly equal P diagonals in exact arithmetic need not tie in
+fixed point for a singular matrix, because the factorization treats one
+layer of the pair before the other.
 
 Users in one direction. Two users whose channels differ only by a gain (one
 channel an arithmetic right shift of the other, 24 dB apart, say) make the
-pivot of the later of the two in index order small in exact arithmetic,
-about sigma2' (1 + r) with r the squared gain ratio when the stronger user
-comes later. At the sigma2' floor the computed pivot stays near that value
-(section Array and block exponent), and no pivot is clamped far from its
-exact value. Take the example pair of the model test
-test_pair_example_keeps_independent_layers (rng seed 201): 8 layers, layer
-3 a copy of layer 4 shifted right by 4 bits at an rms of 9,000 codes, the
-others at 800 and sigma2 = 2\ :sup:`18`, so rnd(sigma2, k) = 1. The pivots
-come out as 346, 332, 341, 148, 3418, 282, 336 and 236, the largest layer
-exponent is 7 and ew is 2, and every LLR of the six other layers has the
+pivot of the one factored later small in exact arithmetic. The engine
+factors the stronger user first, because its stored diagonal is the
+larger, so its pivot is its own diagonal and the weaker user's pivot is
+about sigma2' (1 + 1/r), with r the squared gain ratio, formed with the
+rounding of the stronger user's update scaled down by r. Take the example
+pair of the model test test_pair_example_keeps_independent_layers (rng
+seed 201): 8 layers, layer 3 a copy of layer 4 shifted right by 4 bits at
+an rms of 9,000 codes, the others at 800 and sigma2 = 2\ :sup:`18`, so
+rnd(sigma2, k) = 1. The order is (4, 6, 2, 0, 1, 5, 7, 3), and the pivots
+in that order come out as 34368, 349, 350, 332, 324, 278, 235 and 16,
+against 34368.0, 349.1, 350.4, 332.3, 324.3, 279.0, 235.5 and 15.9 in
+exact arithmetic on the same stored A. The weak layer's pivot is clamped
+at the floor from an exact value just below it. The largest layer
+exponent is 7 and ew is 0, and every LLR of the six other layers has the
 transmitted sign. The model tests test_pairs_keep_independent_layers do the
-same on eight draws with one to three pairs in both index orders at 8, 12
-and 16 layers, and section Choice of the sigma2' floor gives the study over
-4,000 PRBs. Op SOFT takes the same floor with its loads following it, and
+same on eight draws with one to three pairs, the weaker user first in
+index order or not, at 8, 12 and 16 layers, and section Choice of the
+sigma2' floor gives the studies. Op SOFT takes the same floor with its
+loads following it, and
 test_soft_pair_example_keeps_independent_layers and
 test_soft_pairs_keep_independent_layers run the example and the eight
 draws in op SOFT with all-zero and with perfect priors. No pivot is
 clamped far from its exact value there, and every layer outside the pairs
 keeps the decisions of ``floatref.pic_pass`` with the descriptor's sigma2.
 
+Several weak copies of one strong user, identical or nearly so, are the
+case that the order was chosen for. Factored in layer order with the
+strong user after its copies, the copies take identical roundings, their
+errors add in the strong user's pivot, whose exact value is only about
+sigma2' (1 + r / n) for n copies, and the pivot could be clamped at the
+floor far below that value, so that the free layers of the PRB lost
+decisions. Factored first, the strong user's pivot is its own diagonal,
+and the copies' pivots are formed afterwards from small numbers. No draw
+of ``make copies-study`` then clamps a pivot far from its exact value or
+loses a confident decision of a free layer (section Choice of the sigma2'
+floor), and the model tests test_hard_copies_keep_free_layers and
+test_close_copies_keep_free_layers run every draw of its hard corner
+that lost a decision or clamped a pivot in layer order.
+
 Pivot cascade. If a pivot is clamped far below its exact value, the grown
 column of L can make an update of A saturate at 18 bits, and the later
 pivots of the PRB are then clamped too, each one growing the next rows of
-L and W further (a pivot cascade). Below the floor it does, and the
-floor stops it for pairs of users in one direction in every op. Several
-identical or nearly identical weak copies of one strong user can still
-take its pivot to the floor, because the copies take the same roundings
-and their errors add (``make copies-study``). The free layers of such a PRB
-can lose decisions, and a factorization order that puts the strong user
-first would avoid it (section Choice of the sigma2' floor). On the example pair at sigma2' of
-one LSB, the pivot of layer 3 is computed as 133 against 133.9 in exact
-arithmetic on the same stored A, and that error of 0.7 %, times the
-squared gain ratio of 256, takes the pivot of layer 4 (207.0 exact) below
-one LSB. The pivots of layers 4 to 7 are then all clamped to one LSB, ew
-reaches 15, s reaches 25 on six layers and every LLR of the PRB is zero.
+L and W further (a pivot cascade). In the layer order it happened below
+the floor, with the stronger user of a pair factored after the weaker
+one. On the example pair at sigma2' of one LSB in layer order, the pivot
+of layer 3 is computed as 133 against 133.9 in exact arithmetic on the
+same stored A, and that error of 0.7 %, times the squared gain ratio of
+256, takes the pivot of layer 4 (207.0 exact) below one LSB. The pivots
+of layers 4 to 7 are then all clamped to one LSB, ew reaches 15, s
+reaches 25 on six layers and every LLR of the PRB is zero. In the
+engine's own order the same PRB at one LSB clamps only the weak layer's
+pivot, from an exact value of 0.8 LSB, s stays at 9 and ew at 0, and all
+144 bits of the other layers keep their transmitted signs. No PRB of the
+studies cascades in the engine's order at any floor from one LSB up.
 
-The engine's bounds still cover such an input, because the engine takes
-any sigma2' of at least one LSB. Fed sigma2' of one LSB directly, as the
-model test test_cascade_bounds_act and the engine's unit testbench do, a
-pair whose stronger channel is near full scale cascades: ew reaches its
-clamp of 15 and the rows of W saturate, T[a] reaches T_CAP and s[a] its
-bound of 25. The 64-bit saturation of a Q term acts on no PRB of ``make
-test-model``. The values stay bounded and deterministic, and the model
-reproduces them bit for bit, but every layer of such a PRB may be wrong.
-Its P, its order, its SINR and its LLRs can be far from those of the
-exact inverse, in the pair and in every other layer.
+The engine's bounds still cover a cascade, because the engine takes any
+sigma2' of at least one LSB and any order.
+Fed sigma2' of one LSB directly in layer order, as the model test
+test_cascade_bounds_act and the engine's unit testbench do, a pair whose
+stronger channel is near full scale cascades: ew reaches its clamp of 15
+and the rows of W saturate, T[a] reaches T_CAP and s[a] its bound of 25.
+The 64-bit saturation of a Q term acts on no PRB of ``make test-model``.
+The values stay bounded and deterministic, and the model reproduces them
+bit for bit, but every layer of such a PRB may be wrong. Its P, its
+order, its SINR and its LLRs can be far from those of the exact inverse,
+in the pair and in every other layer.
 
 Zero channel. A layer whose channel is all zero has G' = 0 in its row and
 column, so its diagonal of A is sigma2', its P diagonal is 1/sigma2', it is
@@ -708,7 +787,17 @@ layers = 1, and at 16 layers with every channel zero, the exponent comes
 from sigma2 alone and every layer gives zero LLRs.
 
 Ties. Equal keys pick the lowest layer index, for example every stage of an
-all-zero channel, or equal-power channels on disjoint antennas.
+all-zero channel, or equal-power channels on disjoint antennas. Equal
+stored diagonals likewise take the factorization order by the lower
+layer index. The detection order compares the keys of Q exactly, so what
+the factorization order changes is only the rounding of Q and with it
+whether two layers tie in fixed point. Orthogonal channels give the same
+Q in every order, because their Gram matrix is diagonal and no update
+rounds, so their exact ties stay. Identical channels change their Q by
+rounding. In the corner case of an identical pair among 8 layers of
+``make accuracy`` the detection order stays as in the layer order, and
+the mean LLR magnitude of the pair moves from 8.31 to 9.00 LSB, within
+the limit of 16 for affected layers.
 
 Saturation. No stored value wraps. Every store saturates symmetrically as
 written, no sum of the engine passes its lane accumulator, and the clamps
@@ -726,6 +815,11 @@ Es, those of sections Inverse and stage scalars and Weights).
 
 Choice of the sigma2' floor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floor was chosen while the engine still factored in layer order, and
+the pivot study below ran in that order. The factorization order came
+later, from the study at the end of this section, which keeps the floor
+at 16 LSB.
 
 We chose SIGMA2_MIN from a model study, ``dv/model/pivot_study.py``, run
 as ``make pivot-study`` (4,000 PRBs by default, spread over ``JOBS``
@@ -957,26 +1051,239 @@ The floor costs dynamic range. Where it binds, a layer 20 to 26 dB below
 the strongest channel of its PRB gets an LLR SINR of only about 7 to 16
 dB, so the LLRs of the inner bits of 16-QAM to 256-QAM round to zero where
 a detector with the true noise is sure of them. ``make probe-pairs``
-(commit f00d8aa) finds such lost bits in 110 of 240 SIC and MMSE runs of
-its family qam and 85 of 240 of qam_alone, nearly all of them zero bytes.
-A floor of one LSB keeps every bit in only 269 of the 460 losing runs of
-both families and loses signs in the engine in the others (verification
+(commit f980dc6, in the factorization order) finds such lost bits in 105
+of 240 SIC and MMSE runs of its family qam and 92 of 240 of qam_alone,
+nearly all of them zero bytes. With every floor at one LSB the model
+keeps every bit in only 283 of the 462 losing runs of both families, in
+every op. Every other family of the probe is clean up to 26 dB of spread,
+with no pivot clamped and every stored A positive definite (verification
 document, section Users in one direction at random).
 
-The floor does not cover every group of users in one direction. Several
-identical weak copies of one strong user take identical roundings, and
-their errors add in the strong user's pivot, whose exact value is only
-about sigma2' (1 + r / n) for n copies. ``make copies-study`` (commit
-80ce55b) draws up to 12 copies 3 to 5 bits below the strong user. In its
-hardest corner, 64x16 with 8 to 12 copies 4 bits down behind the free
-layers, 19 of 1,000 PRBs clamp the strong pivot and 14 lose decisions of
-free layers in SIC (10 in MMSE), and copies with 0.5 to 4 codes of their
-own noise clamp it too. A floor of 32 or 64 mends that corner with thin
-margins and costs 3 to 6 dB of LLR SINR wherever it binds. Factoring in
-descending order of the stored diagonal, with the floor at 16, mends every
-family of the study, because the strong user's pivot is then its own
-diagonal and the copies' pivots are formed from small numbers. That
-order is not built.
+Weak copies of a strong user and the factorization order
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+In layer order the floor did not cover every group of users in one
+direction. Several identical weak copies of one strong user take
+identical roundings, and their errors add in the strong user's pivot,
+whose exact value is only about sigma2' (1 + r / n) for n copies.
+``make copies-study`` draws up to 12 copies 3 to 5 bits below the strong
+user. In its hardest corner, 64x16 with 8 to 12 copies 4 bits down behind
+the free layers, the layer order clamps the strong pivot in 19 of 1,000
+PRBs, down to 0.028 of its exact value, and loses decisions of free
+layers in 14 of them in SIC and 10 in MMSE. Copies with 0.5 to 4 codes of
+their own noise clamp it in 6 of 500. A floor of 32 or 64 LSB mends that
+corner with thin margins and costs 3 to 6 dB of LLR SINR wherever it
+binds (the study's SINR bias table).
+
+Factored in descending order of the stored diagonal, with the floor at
+16 LSB, the strong user comes first, so its pivot is its own diagonal,
+and the copies' pivots are formed afterwards from small numbers. On the
+model with that order, ``make copies-study`` (commit f980dc6, 803 s of
+wall time on two workers) gives:
+
+.. list-table:: Weak copies at the floor of 16 LSB, the model against the layer order forced through it (``make copies-study``, commit f980dc6)
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Family (PRBs)
+     - Lost PRBs, SIC and MMSE, model
+     - Clamped PRBs, model
+     - Least strong pivot ratio, model
+     - Lost PRBs, SIC and MMSE, layer order
+     - Clamped PRBs, layer order
+   * - family (1,200)
+     - 0 and 0
+     - 0
+     - 1.000
+     - 0 and 0
+     - 0
+   * - hard (1,000)
+     - 0 and 0
+     - 0
+     - 1.000
+     - 14 and 10
+     - 19
+   * - close (500, SIC)
+     - 0
+     - 0
+     - 1.000
+     - 0
+     - 6
+   * - mixed (300, SIC)
+     - 0
+     - 0
+     - 1.000
+     - 0
+     - 0
+   * - pairs (2,000, SIC)
+     - 69 (0 up to 26 dB)
+     - 0
+     - 0.999
+     - 67 (0 up to 26 dB)
+     - 0
+
+Every pivot whose exact value is above 4 sigma2' comes out at 0.962 of
+that value or more, s stays at 7 and ew at 0. The pairs family loses
+bits only beyond 26 dB of spread, in both orders, on weak layers like
+those of the pivot study's wider spreads above. The accuracy
+points of the SIC op do not move beyond 0.001 dB (section Measured
+accuracy). The model tests test_hard_copies_keep_free_layers and
+test_close_copies_keep_free_layers run every draw of the hard corner and
+of its close copies that lost a decision or clamped a pivot in layer
+order, and each keeps every confident decision of its free layers with
+no pivot clamped far below its exact value.
+
+``make order-study`` (``dv/model/order_study.py``, commit 7cf3515) runs
+the model in the layer order, in the static order and with diagonal
+pivoting, at floors of 1 to 16 LSB for every op with the SOFT loads
+following the floor, on the probe families up to 26 dB (20 draws per
+family, size and noise) and the copies families, in SIC, MMSE and SOFT
+with perfect and partial priors. Each cell gives the runs that lose a
+confident decision of an independent layer, the runs that clamp a pivot
+whose exact value on a positive definite stored A is above 4 sigma2', and
+the runs whose stored A is not positive definite.
+
+.. list-table:: Orders and floors (``make order-study``, commit 7cf3515)
+   :header-rows: 1
+   :widths: 24 12 12 12 12 12 12
+
+   * - Family (PRBs)
+     - Layer order, 16
+     - Layer order, 1
+     - Static, 1
+     - Static, 4
+     - Static, 8
+     - Static, 16
+   * - chain (120)
+     - 0/0/0
+     - 5/6/6
+     - 2/0/6
+     - 0/0/0
+     - 0/0/0
+     - 0/0/0
+   * - stronger_first (120)
+     - 0/0/0
+     - 4/0/6
+     - 4/0/6
+     - 0/0/0
+     - 0/0/0
+     - 0/0/0
+   * - stronger_last (120)
+     - 0/0/0
+     - 17/8/12
+     - 0/0/12
+     - 0/0/0
+     - 0/0/0
+     - 0/0/0
+   * - copies (120)
+     - 0/0/0
+     - 37/19/26
+     - 2/0/26
+     - 0/0/4
+     - 0/0/0
+     - 0/0/0
+   * - copies_late (120)
+     - 0/0/0
+     - 68/62/47
+     - 3/0/47
+     - 0/0/8
+     - 0/0/0
+     - 0/0/0
+   * - near (120)
+     - 0/0/0
+     - 9/7/0
+     - 1/0/0
+     - 0/0/0
+     - 0/0/0
+     - 0/0/0
+   * - full_scale (96)
+     - 0/0/0
+     - 0/0/0
+     - 0/0/0
+     - 0/0/0
+     - 0/0/0
+     - 0/0/0
+   * - copies-study hard (122)
+     - 1/6/0
+     - 238/137/114
+     - 13/0/114
+     - 0/0/26
+     - 0/0/0
+     - 0/0/0
+   * - copies-study close (98)
+     - 0/1/0
+     - 90/17/74
+     - 4/0/74
+     - 0/0/2
+     - 0/0/0
+     - 0/0/0
+   * - copies-study mixed (57)
+     - 0/0/0
+     - 52/9/45
+     - 13/0/45
+     - 0/0/1
+     - 0/0/0
+     - 0/0/0
+   * - copies-study family (146)
+     - 0/0/0
+     - 48/36/26
+     - 2/0/26
+     - 0/0/0
+     - 0/0/0
+     - 0/0/0
+   * - copies-study pairs (198)
+     - 0/0/0
+     - 19/10/58
+     - 4/0/58
+     - 0/0/0
+     - 0/0/0
+     - 0/0/0
+   * - qam (120), losing runs
+     - 203
+     - 94
+     - 83
+     - 96
+     - 118
+     - 199
+   * - qam_alone (120), losing runs
+     - 166
+     - 67
+     - 70
+     - 94
+     - 125
+     - 171
+   * - Least pivot ratio, every family
+     - 0.033
+     - 0.000
+     - 0.616
+     - 0.928
+     - 0.968
+     - 0.976
+
+In the static order every family but the qam ones is clean from a floor
+of 4 LSB up, and no run clamps a pivot far from its exact value at any
+floor. Floors of 1 and 2 LSB still lose decisions. At 4 LSB the stored A
+is not positive definite in 41 runs, all with several identical or
+nearly identical copies of one user, and a floor of 2 LSB also fails the
+corner case of an identical QPSK pair at sigma2 1e-5 of ``make
+accuracy``. Diagonal pivoting gives the static order's figures within a
+few runs and would need the whole Hermitian A loaded and a 16-way
+maximum per column, so we do not build it. SOFT with all-zero priors gave
+the MMSE op's bytes on the first draw of every probe chunk, and the
+accuracy targets hold in the static order with the figures of sections
+Measured accuracy and Measured accuracy of the pass.
+
+We keep SIGMA2_MIN = 16 with the static order. Below 11.1 LSB a stored A
+can be indefinite (section Array and block exponent), and at 16 the order
+keeps every family of both studies clean with the least computed pivot
+at 0.976 of its exact value. The qam families stay open. Their weak
+16-QAM to 256-QAM layers lose decisions at every floor and in every
+order, 75 to 110 of their 240 SIC and MMSE PRBs at floors of 1 to 16 LSB
+in the static order, and at a floor of 4 LSB double precision on the
+model's stored G', z', sigma2' and loads loses in only 21 of the 190 runs
+that the model loses. Most of that loss therefore comes from the word
+lengths after the Gram store at a weak layer's small scale, which neither
+the order nor the floor reaches, and it needs a study of its own.
 
 Storage
 -------
@@ -1027,12 +1334,16 @@ Reference model
 integers. Its entry point ``detect_prb(h, y, sigma2_code, op, qam, trace)``
 takes the Q1.15 channel matrix and samples of one PRB and returns the LLR
 bytes in memory order, and with ``trace`` set every intermediate value
-named here (raw and stored G and z, k, sigma2', A, d, L, W, V, T, s, Q,
-every stage's scalars, filter row, downdate and cap, the coefficient set as
-stored, every estimate and decision). Its docstring lists the fields.
+named here (raw and stored G and z, k, sigma2', the factorization order
+and ranks, A, d, L, W, V, T, s, Q, every stage's scalars, filter row,
+downdate and cap, the coefficient set as stored, every estimate and
+decision). A, d, L, W, V and T are held by position in the factorization
+order, and s and Q by layer. Its docstring lists the fields.
 ``prepare_prb`` runs the steps that depend on the channel alone, from the
 Gram matrix to the coefficient set, and ``detect_prb`` takes its result
-as ``front``. SOFT loads the diagonal from the priors, so it forms its
+as ``front``. ``factor_order`` forms the order from G', and
+``ldl_inverse`` takes an order (the layer order where none is given, as
+the engine-bound tests use it). SOFT loads the diagonal from the priors, so it forms its
 own exponent and inverse and takes only the raw Gram matrix of a front
 that it is given.
 ``floatref.py`` is the separate double-precision MMSE-SIC with the same
@@ -1073,7 +1384,7 @@ in section Measured accuracy of the pass.
      - 64x8 64-QAM SIC
      - Target
    * - SNR at BER 10\ :sup:`-2`, bit-accurate
-     - -3.362 dB
+     - -3.363 dB
      - 2.118 dB
      -
    * - SNR at BER 10\ :sup:`-2`, double precision
@@ -1081,7 +1392,7 @@ in section Measured accuracy of the pass.
      - 2.119 dB
      -
    * - Gap
-     - +0.008 dB
+     - +0.007 dB
      - -0.001 dB
      - at most 0.3 dB
    * - SNR of double-precision BER 10\ :sup:`-3`
@@ -1089,14 +1400,15 @@ in section Measured accuracy of the pass.
      - 4.882 dB
      -
    * - Hard-decision agreement there
-     - 99.984 % of 1,179,648 bits
+     - 99.983 % of 1,179,648 bits
      - 99.985 % of 884,736 bits
      - at least 99.5 %
 
 The same run measures the stage errors at the agreement SNR over 8 PRBs
 per case. The double-precision values start from the same quantized inputs
-and follow the bit-accurate model's order and decisions, so the table shows
-word-length error and no decision flips. Errors are mean absolute values in
+and follow the bit-accurate model's factorization order, detection order
+and decisions, so the table shows word-length error and no decision
+flips. L, D and W are compared by position in the factorization order. Errors are mean absolute values in
 units of each value's own LSB, and the relative figure is the summed error
 over the summed magnitude of the double-precision values.
 
@@ -1113,105 +1425,105 @@ over the summed magnitude of the double-precision values.
    * - G'
      - 2\ :sup:`-16`
      - 0.240
-     - 5.9e-5
+     - 5.90e-5
      - 0.218
-     - 4.0e-5
+     - 4.04e-5
    * - z'
      - 2\ :sup:`-14`
      - 0.249
-     - 4.5e-5
+     - 4.46e-5
      - 0.252
-     - 4.9e-5
+     - 4.86e-5
    * - sigma2'
      - 2\ :sup:`-16`
      - 0.228
-     - 3.7e-4
+     - 3.69e-4
      - 0.359
-     - 2.2e-3
+     - 2.16e-3
    * - L
      - 2\ :sup:`-xl[j]`
-     - 10.267
-     - 2.6e-4
-     - 9.201
-     - 2.1e-4
+     - 10.950
+     - 2.90e-4
+     - 10.389
+     - 2.36e-4
    * - W
      - 2\ :sup:`ew[i]-15`
-     - 0.771
-     - 3.1e-4
-     - 0.514
-     - 2.3e-4
+     - 0.780
+     - 3.33e-4
+     - 0.508
+     - 2.41e-4
    * - D
      - 2\ :sup:`-16`
-     - 0.765
-     - 2.6e-5
-     - 0.615
-     - 1.9e-5
+     - 0.777
+     - 2.59e-5
+     - 0.678
+     - 2.14e-5
    * - Reciprocal of d
      - mantissa LSB
-     - 0.323
-     - 3.6e-6
-     - 0.322
-     - 3.6e-6
+     - 0.294
+     - 3.15e-6
+     - 0.268
+     - 2.89e-6
    * - P (as Q)
      - 2\ :sup:`s[a]+s[b]-16`
-     - 1.960
-     - 2.6e-4
-     - 1.032
-     - 1.3e-4
+     - 2.078
+     - 2.76e-4
+     - 1.155
+     - 1.44e-4
    * - P after stages 0-3
      - same
-     - 1.952
-     - 2.5e-4
-     - 1.143
-     - 1.1e-4
+     - 2.182
+     - 2.75e-4
+     - 1.434
+     - 1.44e-4
    * - P after stages 4-7
      - same
-     - 1.976
-     - 2.2e-4
-     - 1.475 (4-6)
-     - 7.8e-5
+     - 2.339
+     - 2.60e-4
+     - 1.813 (4-6)
+     - 9.55e-5
    * - P after stages 8-11
      - same
-     - 1.919
-     - 1.7e-4
+     - 2.366
+     - 2.11e-4
      -
      -
    * - P after stages 12-14
      - same
-     - 1.923
-     - 9.5e-5
+     - 2.107
+     - 1.04e-4
      -
      -
    * - Filter row
      - 2\ :sup:`9-est_shift`
-     - 5.757
-     - 2.1e-4
-     - 3.472
-     - 1.0e-4
+     - 6.042
+     - 2.25e-4
+     - 3.847
+     - 1.12e-4
    * - Gram column
      - 2\ :sup:`-17`
      - 0.447
-     - 1.9e-4
+     - 1.87e-4
      - 0.395
-     - 3.7e-4
+     - 3.68e-4
    * - Estimate
      - 2\ :sup:`-5`
      - 0.249
-     - 3.9e-3
+     - 3.89e-3
      - 0.253
-     - 2.0e-3
+     - 1.98e-3
    * - SINR
      - 2\ :sup:`-5`
-     - 0.599
-     - 4.0e-4
-     - 12.999
-     - 2.2e-3
+     - 0.588
+     - 3.94e-4
+     - 13.187
+     - 2.19e-3
    * - LLR
      - 1 code (0.25)
-     - 0.454
-     - 5.2e-3
+     - 0.453
+     - 5.17e-3
      - 0.356
-     - 3.8e-3
+     - 3.77e-3
 
 L shows about ten LSBs because its column mantissa is finer than the
 trailing matrix it is computed from, whose own LSB is 2\ :sup:`-16`.
@@ -1249,7 +1561,7 @@ its bits, and no estimate may sit at full scale.
      - (none)
      - pass
    * - Identical QPSK pair among 8 Rayleigh layers
-     - 8.31
+     - 9.00
      - 100 %
      - pass
    * - Identical 16-QAM pair, sigma2 1e-3
@@ -1273,7 +1585,12 @@ its bits, and no estimate may sit at full scale.
      - (none)
      - pass
 
-The figures are those of commit 837719e. The four identical pairs have
+The figures of this section are those of ``make accuracy`` at commit
+2051924, the first with the factorization order. Against the layer order
+the 64x16 gap moved from +0.008 to +0.007 dB, the agreement from 99.984 to
+99.983 %, the affected LLRs of the identical pair among 8 layers from 8.31
+to 9.00, and the stage errors from L on by up to a quarter, while the 64x8
+gap and agreement kept their values. The four identical pairs have
 rnd(sigma2, k) of 5, 0, 5 and 1 LSB, so their sigma2' is the floor of
 16 LSB, and their affected LLRs are the ones at that sigma2'.
 
@@ -2277,7 +2594,7 @@ code-block check fails when the pass makes more bit errors than the MMSE
 op on the same draws, for any choice of the block. With a quarter of the
 symbols perfect, vbar is 0.75 and the load barely moves the filter, so
 at 64x8 the pass makes about 0.1 % fewer errors than the MMSE op. That
-case runs 8,192 PRBs, where its smallest margin is 2.8 standard
+case runs 8,192 PRBs, where its smallest margin is 2.7 standard
 deviations, and ``make accuracy-code-blocks`` (outside CI) runs it on
 32,768. The other code-block cases run 2,048 PRBs at 64x8, and 512 (a
 quarter) and 256 (three quarters) at 64x16.
@@ -2294,16 +2611,16 @@ the RTL gives the model's bits. Every SOFT target is met.
      - 64x8 64-QAM
      - Target
    * - Gap to the double pass at BER 10\ :sup:`-2`, I_A 0.5 and 0.9
-     - +0.013 (0.008) and +0.026 (0.007) dB
-     - +0.008 (0.006) and +0.011 (0.006) dB
+     - +0.013 (0.007) and +0.028 (0.007) dB
+     - +0.008 (0.006) and +0.012 (0.007) dB
      - at most 0.3 dB
    * - Hard-decision agreement at the double pass's BER 10\ :sup:`-3`,
        I_A 0.5 and 0.9
-     - 99.987 and 99.984 % of 1,179,648 bits
-     - 99.983 and 99.984 % of 884,736 bits
+     - 99.987 and 99.985 % of 1,179,648 bits
+     - 99.983 and 99.985 % of 884,736 bits
      - at least 99.5 %
    * - Perfect priors, gap to the matched-filter bound at BER 10\ :sup:`-2`
-     - +0.085 (0.005) dB
+     - +0.086 (0.005) dB
      - +0.184 (0.009) dB
      - at most 0.3 dB
    * - The same for the double pass
@@ -2312,29 +2629,32 @@ the RTL gives the model's bits. Every SOFT target is met.
      -
    * - Code blocks, a quarter perfect: slot BER over the MMSE op's,
        block 0, 1, 2 and 3 decoded
-     - 0.9924 (0.0015), 0.9908 (0.0016), 0.9911 (0.0014) and 0.9897
-       (0.0017) on 512 PRBs
-     - 0.99932 (0.00025), 0.99883 (0.00025), 0.99867 (0.00026) and
-       0.99890 (0.00026) on 8,192 PRBs
+     - 0.9929 (0.0015), 0.9913 (0.0015), 0.9914 (0.0014) and 0.9901
+       (0.0016) on 512 PRBs
+     - 0.99929 (0.00026), 0.99871 (0.00026), 0.99869 (0.00026) and
+       0.99887 (0.00026) on 8,192 PRBs
      - at most 1
    * - Code blocks, three quarters perfect: the same, block 0, 1, 2 and 3
        failed
-     - 0.9220 (0.0038), 0.9326 (0.0036), 0.9262 (0.0037) and 0.9278
-       (0.0037) on 256 PRBs
-     - 0.9909, 0.9904, 0.9914 and 0.9909 (0.0009 each) on 2,048 PRBs
+     - 0.9214 (0.0038), 0.9320 (0.0037), 0.9258 (0.0037) and 0.9276
+       (0.0038) on 256 PRBs
+     - 0.9909, 0.9903, 0.9910 and 0.9906 (0.0009 each) on 2,048 PRBs
      - at most 1
    * - Gain over the MMSE op at BER 10\ :sup:`-2`, I_A 0.5, 0.9 and
        perfect
-     - +0.054 (0.008), +0.243 (0.018) and +1.061 (0.036) dB
-     - +0.001 (0.006), +0.016 (0.011) and +0.326 (0.020) dB
+     - +0.055 (0.007), +0.242 (0.019) and +1.062 (0.036) dB
+     - +0.002 (0.006), +0.015 (0.011) and +0.330 (0.020) dB
      - reported
    * - SNR at BER 10\ :sup:`-2` of the MMSE op and of the bound (sweep)
-     - -2.918 and -4.067 dB
-     - 2.236 and 1.746 dB
+     - -2.917 and -4.067 dB
+     - 2.237 and 1.746 dB
      -
 
-The MMSE op's slot BER in the code-block runs was 1.004 x 10\ :sup:`-2`
-and 1.002 x 10\ :sup:`-2` at 64x16 (a quarter and three quarters), and
+The figures are those of ``make accuracy`` at commit 2051924, the first
+with the factorization order. Against the layer order each moved by less
+than its own sampling error, and every target is still met.
+The MMSE op's slot BER in the code-block runs was 1.003 x 10\ :sup:`-2`
+and 1.001 x 10\ :sup:`-2` at 64x16 (a quarter and three quarters), and
 1.027 x 10\ :sup:`-2` and 1.030 x 10\ :sup:`-2` at 64x8. The perfect-prior
 gaps agree with those of the study in section Choice of v_min, and the
 bit-accurate pass adds less than 0.01 dB to the double one. At I_A 0.5
