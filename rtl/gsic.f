@@ -4,6 +4,7 @@ rtl/gsic_ram_sp.v
 rtl/gsic_fifo.v
 rtl/gsic_array.v
 rtl/gsic_array_add.v
+rtl/gsic_array_rank.v
 rtl/gsic_array_lane.v
 rtl/gsic_array_norm.v
 rtl/gsic_array_tree.v

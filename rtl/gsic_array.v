@@ -11,6 +11,8 @@
 // exponent of a SOFT PRB comes from G[i][i] plus the load lam_i of its vbar
 // set, and the loads are rounded in the imaginary half of the normalizer
 // while the real diagonal is flushed, each with IB_i of the same set beside.
+// gsic_array_rank ranks the same diagonal writes for the factorization order
+// of the inverse engine.
 module gsic_array #(
     parameter NUM_ANT    = 64,
     parameter MAX_LAYERS = 16
@@ -47,6 +49,8 @@ module gsic_array #(
     gram_wr_data,
     gram_sigma2,
     gram_load,
+    gram_rank,
+    gram_order,
     gram_done,
     zf_wr_en,
     zf_wr_slot,
@@ -143,6 +147,8 @@ module gsic_array #(
   output wire [2*GRAM_W-1:0] gram_wr_data;
   output reg [GRAM_W-1:0] gram_sigma2;
   output wire [MAX_LAYERS*GRAM_W-1:0] gram_load;
+  output wire [MAX_LAYERS*LAYER_IDX_W-1:0] gram_rank;
+  output wire [MAX_LAYERS*LAYER_IDX_W-1:0] gram_order;
   output wire gram_done;
 
   output wire zf_wr_en;
@@ -717,10 +723,10 @@ module gsic_array #(
   assign gram_wr_row  = n_i_reg[1];
   assign gram_wr_col  = n_j_reg[1];
   assign gram_wr_data = {norm_im[GRAM_W-1:0] & {GRAM_W{!out_load}}, norm_re[GRAM_W-1:0]};
-  assign gram_done    = out_gram && n_last_reg[1];
+  wire gram_last_write = out_gram && n_last_reg[1];
 
-  assign z_re_done    = out_z && n_last_reg[1];
-  assign z_re_slot    = n_i_reg[1];
+  assign z_re_done = out_z && n_last_reg[1];
+  assign z_re_slot = n_i_reg[1];
 
   // sigma2' is held at SIGMA2_MIN or above in every op. Below that the
   // rounding of the engine's updates can move the pivot of the later of two
@@ -782,6 +788,24 @@ module gsic_array #(
       .wr_pos     (zf_wr_pos),
       .wr_last    (zf_wr_last),
       .wr_data    (zf_wr_data)
+  );
+
+  // Factorization order from the flushed diagonal
+  gsic_array_rank #(
+      .MAX_LAYERS(MAX_LAYERS)
+  ) u_rank (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .start     (out_sigma2),
+      .diag_valid(out_load),
+      .diag_layer(n_i_reg[1]),
+      .diag_last (load_last),
+      .diag_value(norm_re[GRAM_W-2:0]),
+      .done_in   (gram_last_write),
+      .done_out  (gram_done),
+      .rank      (gram_rank),
+      .order     (gram_order)
   );
 
 endmodule

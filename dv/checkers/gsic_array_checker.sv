@@ -1,6 +1,6 @@
 // Assertions on gsic_array: handshakes, the output FIFO credit, the
-// per-slot z write rule, the block exponent, sigma2' and the loads, and the
-// xbar take.
+// per-slot z write rule, the block exponent, sigma2' and the loads, the
+// xbar take, and the factorization order with its gram_done.
 module gsic_array_checker #(
     parameter int LANE_W = 2048,
     parameter int MAX_LAYERS = 16
@@ -31,6 +31,10 @@ module gsic_array_checker #(
     input logic [3:0] gram_wr_row,
     input logic [3:0] gram_wr_col,
     input logic gram_done,
+    input logic gram_last,
+    input logic [17:0] gram_wr_re,
+    input logic [MAX_LAYERS*4-1:0] gram_rank,
+    input logic [MAX_LAYERS*4-1:0] gram_order,
     input logic zf_wr_en,
     input logic [3:0] zf_wr_slot,
     input logic zf_wr_last,
@@ -143,10 +147,6 @@ module gsic_array_checker #(
   else $error("gsic_array: result normalized before its exponent was fixed");
   assert property (@(posedge clk) disable iff (!active) (diag_cnt_reg == 0) || ({1'b0, diag_cnt_reg} < cfg_layers))
   else $error("gsic_array: more diagonal results held than layers");
-
-  // Done pulses ride on their writes
-  assert property (@(posedge clk) disable iff (!active) gram_done |-> gram_wr_en)
-  else $error("gsic_array: gram_done without a Gram write");
 
   // z_re_done leads the write of the RE's last position by the add stages
   logic [ADD_STAGES-1:0] done_pipe;
@@ -348,6 +348,133 @@ module gsic_array_checker #(
   assert property (@(posedge clk) disable iff (!active) gram_done |=> loads_ok && (op_soft || loads_equal))
   else $error("gsic_array: a load lane outside [sigma2', 2^16], or not sigma2' outside SOFT");
 
+  // Factorization order. Layers are ranked by their stored diagonal, the
+  // larger first and the lower index on a tie, from the checker's own copy
+  // of the diagonal writes. Lanes at or above the job's layers keep their
+  // own index.
+  localparam int IDX_W = 4;
+
+  logic [MAX_LAYERS*IDX_W-1:0] identity;
+  always_comb for (int i = 0; i < MAX_LAYERS; i++) identity[i*IDX_W+:IDX_W] = IDX_W'(i);
+
+  logic [17:0] diag_copy[16];
+  wire diag_write = gram_wr_en && (gram_wr_row == gram_wr_col);
+  always_ff @(posedge clk) if (diag_write) diag_copy[gram_wr_row] <= gram_wr_re;
+
+  logic [17:0] diag_view[16];
+  logic [MAX_LAYERS*IDX_W-1:0] rank_expected;
+  logic order_inverse;
+  logic diag_tie;
+  always_comb begin
+    for (int i = 0; i < 16; i++)
+    diag_view[i] = (diag_write && (int'(gram_wr_row) == i)) ? gram_wr_re : diag_copy[i];
+    diag_tie = 1'b0;
+    for (int i = 0; i < MAX_LAYERS; i++) begin
+      int ahead;
+      ahead = 0;
+      for (int j = 0; j < MAX_LAYERS; j++) begin
+        if ((i < int'(cfg_layers)) && (j < int'(cfg_layers)) &&
+            ((diag_view[j] > diag_view[i]) || ((diag_view[j] == diag_view[i]) && (j < i))))
+          ahead++;
+        if ((i < int'(cfg_layers)) && (j < i) && (diag_view[j] == diag_view[i])) diag_tie = 1'b1;
+      end
+      rank_expected[i*IDX_W+:IDX_W] = (i < int'(cfg_layers)) ? IDX_W'(ahead) : IDX_W'(i);
+    end
+    order_inverse = 1'b1;
+    for (int t = 0; t < MAX_LAYERS; t++) begin
+      int layer;
+      layer = int'(gram_order[t*IDX_W+:IDX_W]);
+      if ((layer >= MAX_LAYERS) || (int'(gram_rank[layer*IDX_W+:IDX_W]) != t)) order_inverse = 1'b0;
+    end
+  end
+
+  a_diag_range :
+  assert property (@(posedge clk) disable iff (!active) diag_write |-> gram_wr_re <= 18'd65536)
+  else $error("gsic_array: diagonal G'[%0d][%0d] outside 0 to 2^16", gram_wr_row, gram_wr_col);
+
+  a_rank_value :
+  assert property (@(posedge clk) disable iff (!active) gram_done |-> gram_rank == rank_expected)
+  else $error("gsic_array: gram_rank %h, expected %h from the diagonal", gram_rank, rank_expected);
+
+  a_order_inverse :
+  assert property (@(posedge clk) disable iff (!active) gram_done |-> order_inverse)
+  else
+    $error("gsic_array: gram_order %h is not the inverse of gram_rank %h", gram_order, gram_rank);
+
+  // Both vectors hold from gram_done to the next flush, and are the
+  // identity from rst_n or the queue reset to the first flush
+  logic order_held;
+  logic order_cleared;
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      order_held    <= 1'b0;
+      order_cleared <= 1'b1;
+    end else begin
+      if (out_sigma2) order_held <= 1'b0;
+      else if (gram_done) order_held <= 1'b1;
+      if (out_sigma2) order_cleared <= 1'b0;
+    end
+  end
+
+  a_order_held :
+  assert property (@(posedge clk) disable iff (!active) order_held |-> $stable(
+      {gram_rank, gram_order}
+  ))
+  else $error("gsic_array: gram_rank or gram_order changed before the next flush");
+
+  a_order_identity :
+  assert property (@(posedge clk) disable iff (!active) order_cleared |->
+                   (gram_rank == identity) && (gram_order == identity))
+  else $error("gsic_array: gram_rank or gram_order not the identity after a reset");
+
+  // gram_done comes with the last Gram write or at most three cycles after
+  // it, and from three layers up never later
+  logic done_owed;
+  int   done_wait;
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      done_owed <= 1'b0;
+      done_wait <= 0;
+    end else if (gram_done) begin
+      done_owed <= 1'b0;
+      done_wait <= 0;
+    end else if (gram_last || done_owed) begin
+      done_owed <= 1'b1;
+      done_wait <= done_wait + 1;
+    end
+  end
+
+  a_done_after_write :
+  assert property (@(posedge clk) disable iff (!active) gram_done |-> gram_last || done_owed)
+  else $error("gsic_array: gram_done before the last Gram write");
+
+  a_done_wait :
+  assert property (@(posedge clk) disable iff (!active) done_owed |-> done_wait <= 3)
+  else $error("gsic_array: gram_done %0d cycles after the last Gram write", done_wait);
+
+  a_done_no_wait :
+  assert property (@(posedge clk) disable iff (!active) gram_last && (cfg_layers >= 5'd3) |-> gram_done)
+  else $error("gsic_array: gram_done waited at %0d layers", cfg_layers);
+
+  a_flush_after_done :
+  assert property (@(posedge clk) disable iff (!active) out_sigma2 |-> !done_owed && !gram_last)
+  else $error("gsic_array: a Gram flushed before the last gram_done");
+
+  c_order_tie :
+  cover property (@(posedge clk) disable iff (!active) gram_done && diag_tie && (cfg_layers > 5'd1));
+
+  c_order_l1 :
+  cover property (@(posedge clk) disable iff (!active) gram_done && (cfg_layers == 5'd1));
+
+  c_order_l2 :
+  cover property (@(posedge clk) disable iff (!active) gram_done && (cfg_layers == 5'd2));
+
+  c_order_l3 :
+  cover property (@(posedge clk) disable iff (!active) gram_done && (cfg_layers == 5'd3));
+
+  c_done_wait :
+  cover property (@(posedge clk) disable iff (!active) gram_done && !gram_last);
+
 endmodule
 
 bind gsic_array gsic_array_checker #(
@@ -380,6 +507,10 @@ bind gsic_array gsic_array_checker #(
     .gram_wr_row  (gram_wr_row),
     .gram_wr_col  (gram_wr_col),
     .gram_done    (gram_done),
+    .gram_last    (gram_last_write),
+    .gram_wr_re   (gram_wr_data[GRAM_W-1:0]),
+    .gram_rank    (gram_rank),
+    .gram_order   (gram_order),
     .zf_wr_en     (zf_wr_en),
     .zf_wr_slot   (zf_wr_slot),
     .zf_wr_last   (zf_wr_last),

@@ -7,6 +7,7 @@ rtl/gsic_array_tree.v
 rtl/gsic_array_norm.v
 rtl/gsic_order_csd.v
 rtl/gsic_array_add.v
+rtl/gsic_array_rank.v
 rtl/gsic_array.v
 rtl/gsic_buf.v
 dv/checkers/gsic_array_checker.sv

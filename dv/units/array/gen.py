@@ -2,7 +2,9 @@
 """Vectors for tb_array: jobs of PRBs with Gram and z ops interleaved at random.
 
 Expected G', z' and sigma2' come from the reference model (gram_and_z and
-normalize in gsic_model.numerics), and so do the loads lam and estimates
+normalize in gsic_model.numerics), and so does the factorization order of
+each PRB (factor_order), which rank_order below cross-checks with the rule
+written out on its own. So do the loads lam and estimates
 IB of each SOFT PRB's vbar set (estimate_loads on the v of twelve sample
 REs), the xbar entries x6 and the fill words ztilde' (soft_symbols,
 ztilde_factors, ztilde). The loads lambda' of a SOFT PRB follow the rule
@@ -11,6 +13,7 @@ dv/units/array_16x4 calls main() with a reduced build size.
 Usage: gen.py BUILD_DIR
 """
 
+import math
 import os
 import sys
 
@@ -18,9 +21,9 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from gsic_model.numerics import (GRAM_W, IB_FRAC, LAM_W, SIGMA2_MIN, estimate_loads, gram_and_z,  # noqa: E402
-                                 layer_loads, normalize, normalize_loads, rnd, sat, soft_symbols, ztilde,
-                                 ztilde_factors)
+from gsic_model.numerics import (GRAM_W, IB_FRAC, LAM_W, SIGMA2_MIN, estimate_loads, factor_order,  # noqa: E402
+                                 gram_and_z, layer_loads, normalize, normalize_loads, rnd, sat, soft_symbols,
+                                 ztilde, ztilde_factors)
 
 NUM_ANT = 64
 GROUP_RES = 16
@@ -46,6 +49,37 @@ def soft_loads(lam, ib, k, sigma2):
     if rnd(int(sigma2), k) < SIGMA2_MIN:
         return sigma2p, [max(sigma2p, rnd(SIGMA2_MIN * int(value), IB_FRAC)) for value in ib]
     return sigma2p, [max(sigma2p, rnd(int(value), k)) for value in lam]
+
+
+def rank_order(diagonal):
+    """Order and rank of a PRB's layers: each layer's rank is the number of
+    layers whose stored diagonal is larger, or equal with a lower index, and
+    the order is the inverse of the rank."""
+    layers = len(diagonal)
+    rank = [sum(1 for j in range(layers) if diagonal[j] > diagonal[i] or (diagonal[j] == diagonal[i] and j < i))
+            for i in range(layers)]
+    order = [0] * layers
+    for i, position in enumerate(rank):
+        order[position] = i
+    return order, rank
+
+
+def squares(target, count=4):
+    """count integers in [-32767, 32767] whose squares sum to target, or None."""
+    if target and target % 4 == 0:
+        half = squares(target // 4, count)
+        return None if half is None else [2 * value for value in half]
+    if count == 1:
+        root = math.isqrt(target)
+        return [root] if root * root == target and root <= 32767 else None
+    root = min(math.isqrt(target), 32767)
+    # The largest squares first, all of them for the last two
+    tries = root + 1 if count == 2 else 64
+    for value in range(root, max(-1, root - tries), -1):
+        rest = squares(target - value * value, count - 1)
+        if rest is not None:
+            return [value] + rest
+    return None
 
 
 def make_priors(rng, n_re, qam, kind):
@@ -79,6 +113,15 @@ def lane_words(samples, ant, rng, lanes=NUM_ANT):
 
 
 def make_h(rng, ant, layers, kind):
+    if isinstance(kind, tuple) and kind[0] == "diag":
+        # ("diag", G per layer): orthogonal columns, two antennas each, with
+        # exactly the given G[i][i]
+        h = np.zeros((ant, layers, 2), dtype=np.int64)
+        for layer, target in enumerate(kind[1]):
+            parts = squares(int(target))
+            assert parts is not None and 2 * layer + 1 < ant, target
+            h[2 * layer:2 * layer + 2, layer, :] = np.array(parts).reshape(2, 2)
+        return h
     if isinstance(kind, tuple):
         # ("exponent", k): column 0 alone sets the exponent, with G[0][0]
         # about 1.4 * 2^(k + 15), clear of both ends of its binade
@@ -173,11 +216,13 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
     model's from the v of the PRB's first twelve REs (or lam from loads[q]
     where given), its lambda' those of soft_loads, the xbar entries are the
     model's x6 and the fill words its ztilde'. Other jobs expect x6 = 0, z'
-    in the fill word and sigma2' in every load lane. Returns (k, lam, IB,
-    lambda') per PRB.
+    in the fill word and sigma2' in every load lane. Every job expects the
+    model's factorization order. Returns (k, lam, IB, lambda', order) per
+    PRB.
     """
     grams, zs, hs, ys, expect_g, expect_z, expect_s, lams = [], [], [], [], [], [], [], []
     exponents = []
+    orders = []
     entries = []
     qam = soft[0] if soft else [0] * layers
     for q, (kind, n_re, big) in enumerate(prbs):
@@ -212,7 +257,11 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
         else:
             lamp = normalize_loads([sigma2] * layers, k, sigma2p)
         assert sigma2p == max(SIGMA2_MIN, rnd(int(sigma2), int(k)))
-        exponents.append((int(k), lam, ib, [int(value) for value in lamp]))
+        order = [int(layer) for layer in factor_order(gfull)]
+        own_order, rank = rank_order([int(gfull[i, i, 0]) for i in range(layers)])
+        assert order == own_order, f"{note}: factor_order {order}, by the rule {own_order}"
+        orders.append((q, order, rank))
+        exponents.append((int(k), lam, ib, [int(value) for value in lamp], order))
         factors = ztilde_factors(lamp, qam)
         if soft:
             zp = ztilde(zp, x6, qam, factors)
@@ -250,6 +299,8 @@ def emit_job(f, rng, ant, layers, sigma2, prbs, mix, note, lanes=NUM_ANT, op=OP_
     for q, lam, ib in lams:
         f.write(f"a {q} " + " ".join(str(value) for value in lam) + "\n")
         f.write(f"b {q} " + " ".join(str(value) for value in ib) + "\n")
+    for q, order, rank in orders:
+        f.write(f"r {q} " + " ".join(str(value) for value in order + rank) + "\n")
     for q, s2, k, factors, lamp in expect_s:
         f.write(f"s {q} {s2} {k} " + " ".join(str(c) for c in factors + lamp) + "\n")
     for slot, pos, re, im, x6w in expect_z:
@@ -416,7 +467,7 @@ def floor_jobs(emit, lanes, max_layers):
         prbs = [(("exponent", k), 7 - q, q == 2) for q, k in enumerate(exponents)]
         got = emit(rng, lanes, layers, sigma2, prbs, True, note, op=OP_SOFT, soft=(qam, 0, kinds))
         assert [row[0] for row in got] == exponents and [rnd(sigma2, k) for k in exponents] == rounded, note
-        for (k, lam, ib, lamp), kind in zip(got, kinds):
+        for (k, lam, ib, lamp, _order), kind in zip(got, kinds):
             by_lam = [max(SIGMA2_MIN, rnd(int(value), k)) for value in lam]
             by_ib = [max(SIGMA2_MIN, rnd(SIGMA2_MIN * int(value), IB_FRAC)) for value in ib]
             assert lamp == (by_ib if rnd(sigma2, k) < SIGMA2_MIN else by_lam), note
@@ -424,6 +475,48 @@ def floor_jobs(emit, lanes, max_layers):
                 assert by_lam != by_ib, f"{note}: the loads do not tell the two rules apart"
             if layers > 1 and kind == "split":
                 assert min(ib) == 1 << IB_FRAC and max(ib) >= 32 << IB_FRAC, f"{note}: IB not spread"
+
+
+def rank_jobs(emit, lanes, max_layers):
+    """Jobs for the factorization order, drawn from a generator of their own
+    so that the other jobs keep their vectors. Orthogonal columns set each
+    stored diagonal, with ties at 2, 3 and the build's layers. At 1 and 2
+    layers gram_done waits for the ranks. One SOFT job has two PRBs with the
+    same H, where a heavy load on layer 2 raises the exponent of the second
+    by one and turns G'[0][0] = 1001 and G'[1][1] = 1002 into a tie at 501,
+    so its order is (2, 0, 1) and not (2, 1, 0). The MMSE job on that H
+    keeps (2, 1, 0) in both PRBs."""
+    rng = np.random.default_rng(20261224)
+    scale = 1 << 16
+
+    def diag(*values):
+        return ("diag", [value * scale for value in values])
+
+    emit(rng, lanes, 1, 1 << 20, [(diag(9000), 6, False), ("rand", 5, False), (diag(1), 4, False)], False,
+         "rank_l1")
+    emit(rng, lanes, 2, 1 << 20, [(diag(7000, 7000), 7, False), (diag(3000, 9000), 5, False),
+                                  (diag(9000, 3000), 6, False), ("rand", 4, False)], True, "rank_ties_l2")
+    emit(rng, lanes, 3, 1 << 20, [(diag(5000, 9000, 5000), 6, False), (diag(2000, 2000, 8000), 5, False),
+                                  (diag(6000, 6000, 6000), 4, False), (diag(1000, 2000, 3000), 7, False)],
+         True, "rank_ties_l3", op=OP_MMSE)
+    ranked = min(4, max_layers)
+    emit(rng, lanes, ranked, 1 << 20, [(diag(*[100, 300, 300, 200][:ranked]), 6, False), ("same", 5, False)],
+         True, f"rank_ties_l{ranked}")
+    many = [1 + (7 * i) % 5 for i in range(max_layers)]
+    emit(rng, lanes, max_layers, 1 << 20, [(diag(*[1000 * value for value in many]), 5, False),
+                                            (diag(*[1000 * value for value in many[::-1]]), 5, False)],
+         True, f"rank_ties_l{max_layers}", op=OP_MMSE)
+
+    # Tie only after the exponent shift (design review DR-29)
+    shift_h = ("diag", [1025229, 1025843, 66560000])
+    sigma2 = 1 << 16
+    got = emit(rng, lanes, 3, sigma2, [(shift_h, 6, False), (shift_h, 6, False)], True, "rank_shift_soft",
+               op=OP_SOFT, soft=([0, 1, 2], 0, ["zero", "zero"]),
+               loads=[[sigma2] * 3, [sigma2, sigma2, 1 << 26]])
+    assert [row[0] for row in got] == [10, 11] and [row[4] for row in got] == [[2, 1, 0], [2, 0, 1]], got
+    got = emit(rng, lanes, 3, sigma2, [(shift_h, 6, False), (shift_h, 6, False)], True, "rank_shift_mmse",
+               op=OP_MMSE)
+    assert [row[0] for row in got] == [10, 10] and [row[4] for row in got] == [[2, 1, 0], [2, 1, 0]], got
 
 
 def main(num_ant=NUM_ANT, max_layers=16):
@@ -437,6 +530,7 @@ def main(num_ant=NUM_ANT, max_layers=16):
             reduced_jobs(f, rng, num_ant, max_layers)
             soft_jobs(lambda *args, **kwargs: emit_job(f, *args, lanes=num_ant, **kwargs), num_ant, max_layers)
             floor_jobs(lambda *args, **kwargs: emit_job(f, *args, lanes=num_ant, **kwargs), num_ant, max_layers)
+            rank_jobs(lambda *args, **kwargs: emit_job(f, *args, lanes=num_ant, **kwargs), num_ant, max_layers)
             return
         # Directed corners
         emit_job(f, rng, 64, 4, 1 << 26, [("rand", 20, False), ("same", 18, False), ("rand", 9, False)],
@@ -464,6 +558,7 @@ def main(num_ant=NUM_ANT, max_layers=16):
         cut_jobs(lambda *args: emit_job(f, rng, *args), NUM_ANT, 16)
         soft_jobs(lambda *args, **kwargs: emit_job(f, *args, **kwargs), NUM_ANT, 16)
         floor_jobs(lambda *args, **kwargs: emit_job(f, *args, **kwargs), NUM_ANT, 16)
+        rank_jobs(lambda *args, **kwargs: emit_job(f, *args, **kwargs), NUM_ANT, 16)
 
 
 if __name__ == "__main__":

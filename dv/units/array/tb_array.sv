@@ -1,6 +1,7 @@
-// gsic_array with gsic_buf against the reference model's G', z', sigma2' and
-// loads lambda', and in SOFT jobs its ztilde' and x6, with xbar entries
-// offered with gaps and the loads and IB of each PRB on a vbar set read port.
+// gsic_array with gsic_buf against the reference model's G', z', sigma2',
+// loads lambda' and factorization order, and in SOFT jobs its ztilde' and
+// x6, with xbar entries offered with gaps and the loads and IB of each PRB on
+// a vbar set read port.
 
 module tb_array #(
     parameter int NUM_ANT = 64,
@@ -23,6 +24,10 @@ module tb_array #(
   localparam longint DONE_LAT = 2;
   localparam longint WRITE_LAT = DONE_LAT + 3;
   localparam longint WATCHDOG = 200000;
+  // gram_done rises at the later of the last Gram write and this many
+  // cycles after the last diagonal write, when the factorization order is
+  // final
+  localparam longint RANK_LAT = 3;
 
   typedef struct {
     bit is_load;
@@ -104,6 +109,8 @@ module tb_array #(
   wire [2*GRAM_W-1:0] gram_wr_data;
   wire [GRAM_W-1:0] gram_sigma2;
   wire [MAX_LAYERS*GRAM_W-1:0] gram_load;
+  wire [MAX_LAYERS*4-1:0] gram_rank;
+  wire [MAX_LAYERS*4-1:0] gram_order;
   wire gram_done;
 
   wire zf_wr_en;
@@ -169,6 +176,8 @@ module tb_array #(
       .gram_wr_data (gram_wr_data),
       .gram_sigma2  (gram_sigma2),
       .gram_load    (gram_load),
+      .gram_rank    (gram_rank),
+      .gram_order   (gram_order),
       .gram_done    (gram_done),
       .zf_wr_en     (zf_wr_en),
       .zf_wr_slot   (zf_wr_slot),
@@ -319,6 +328,8 @@ module tb_array #(
   int exp_k[int];
   int exp_kfac[int][MAX_LAYERS];
   int exp_lamp[int][MAX_LAYERS];
+  int exp_order[int][MAX_LAYERS];
+  int exp_rank[int][MAX_LAYERS];
   longint job_lam[int][MAX_LAYERS];
   int job_ib[int][MAX_LAYERS];
 
@@ -339,6 +350,16 @@ module tb_array #(
   int soft_loads_raised = 0;
   int max_exponent = -100;
   int lam_waits = 0;
+
+  // gram_done of the PRB whose last Gram word is written, due in cycle
+  // done_due, and the diagonal of the Gram being written
+  int done_prb = -1;
+  longint done_due = 0;
+  longint diag_end_cycle = 0;
+  int diag_seen[MAX_LAYERS];
+  int orders_checked = 0;
+  int order_ties = 0;
+  int done_waits[17];
 
   // PRBs by rnd(sigma2, k): below the sigma2' floor, and the values 0, 1,
   // 15, 16 and 17 around it
@@ -417,6 +438,8 @@ module tb_array #(
     exp_k.delete();
     exp_kfac.delete();
     exp_lamp.delete();
+    exp_order.delete();
+    exp_rank.delete();
     job_lam.delete();
     job_ib.delete();
     code = $fscanf(fd, "%s", tag);
@@ -469,6 +492,11 @@ module tb_array #(
         "g": begin
           code = $fscanf(fd, "%d %d %d %d %d", g.prb, g.row, g.col, g.re, g.im);
           gram_q.push_back(g);
+        end
+        "r": begin
+          code = $fscanf(fd, "%d", prb);
+          for (int m = 0; m < job_layers; m++) code = $fscanf(fd, "%d", exp_order[prb][m]);
+          for (int m = 0; m < job_layers; m++) code = $fscanf(fd, "%d", exp_rank[prb][m]);
         end
         "s": begin
           code = $fscanf(fd, "%d", prb);
@@ -686,12 +714,57 @@ module tb_array #(
     return imag ? int'($signed(word[2*Z_W-1:Z_W])) : int'($signed(word[Z_W-1:0]));
   endfunction
 
+  // At gram_done of PRB q: sigma2', the exponent and the factorization
+  // order, rank and order of every lane. The loads follow a cycle later.
+  task automatic check_gram_done(int q);
+    automatic longint rounded = rnd(job_sigma2, exp_k[q]);
+    bit tie = 1'b0;
+    grams_done++;
+    load_check_prb = q;
+    if (set_prb[q%2] == q) set_prb[q%2] = -1;
+    if (exp_k[q] > max_exponent) max_exponent = exp_k[q];
+    if (int'(gram_sigma2) != exp_s2[q])
+      fail($sformatf("PRB %0d sigma2' %0d, expected %0d", q, gram_sigma2, exp_s2[q]));
+    if (rounded < longint'(SIGMA2_MIN)) floor_bound++;
+    floor_seen[int'(rounded)] = 1'b1;
+    if (job_op == OP_SOFT) begin
+      soft_floor_seen[int'(rounded)] = 1'b1;
+      if (rounded < longint'(SIGMA2_MIN)) soft_floor_bound++;
+    end
+    if (u_array.gram_shift_reg[q%2] != 6'(exp_k[q] + 15))
+      fail($sformatf(
+           "PRB %0d exponent %0d, expected %0d", q, int'(u_array.gram_shift_reg[q%2]) - 15, exp_k[q]
+           ));
+    if (!exp_order.exists(q)) fail($sformatf("no order for PRB %0d", q));
+    for (int lane = 0; lane < MAX_LAYERS; lane++) begin
+      int want_order;
+      int want_rank;
+      want_order = (lane < job_layers) ? exp_order[q][lane] : lane;
+      want_rank  = (lane < job_layers) ? exp_rank[q][lane] : lane;
+      if (int'(gram_order[lane*4+:4]) != want_order || int'(gram_rank[lane*4+:4]) != want_rank)
+        fail($sformatf(
+             "PRB %0d lane %0d: order %0d rank %0d, expected %0d and %0d",
+             q,
+             lane,
+             gram_order[lane*4+:4],
+             gram_rank[lane*4+:4],
+             want_order,
+             want_rank
+             ));
+    end
+    for (int i = 0; i < job_layers; i++)
+      for (int j = 0; j < i; j++) if (diag_seen[i] == diag_seen[j]) tie = 1'b1;
+    if (tie) order_ties++;
+    orders_checked++;
+  endtask
+
   // Result monitor, which keeps its counters and slot state in blocking updates
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       zpop_q.delete();
       done_q.delete();
+      done_prb = -1;
     end
     k_ready_last <= u_array.k_ready;
     if (rst_n && !flush && accepting) begin
@@ -768,42 +841,21 @@ module tb_array #(
                g.re,
                g.im
                ));
-        if (gram_done != (gram_q.size() == 0 || gram_q[0].prb != g.prb))
-          fail($sformatf(
-               "gram_done %0d on the write of G'[%0d][%0d] of PRB %0d",
-               gram_done,
-               g.row,
-               g.col,
-               g.prb
-               ));
-        if (gram_done) begin
-          grams_done++;
-          load_check_prb = g.prb;
-          if (set_prb[g.prb%2] == g.prb) set_prb[g.prb%2] = -1;
-          if (exp_k[g.prb] > max_exponent) max_exponent = exp_k[g.prb];
-          if (int'(gram_sigma2) != exp_s2[g.prb])
-            fail($sformatf("PRB %0d sigma2' %0d, expected %0d", g.prb, gram_sigma2, exp_s2[g.prb]));
-          begin
-            automatic longint rounded = rnd(job_sigma2, exp_k[g.prb]);
-            if (rounded < longint'(SIGMA2_MIN)) floor_bound++;
-            floor_seen[int'(rounded)] = 1'b1;
-            if (job_op == OP_SOFT) begin
-              soft_floor_seen[int'(rounded)] = 1'b1;
-              if (rounded < longint'(SIGMA2_MIN)) soft_floor_bound++;
-            end
-          end
-          if (u_array.gram_shift_reg[g.prb%2] != 6'(exp_k[g.prb] + 15))
-            fail($sformatf(
-                 "PRB %0d exponent %0d, expected %0d",
-                 g.prb,
-                 int'(u_array.gram_shift_reg[g.prb%2]) - 15,
-                 exp_k[g.prb]
-                 ));
+        if (g.row == g.col) diag_seen[g.row] = g.re;
+        if (g.row == g.col && g.row == job_layers - 1) diag_end_cycle = cycle;
+        if (gram_q.size() == 0 || gram_q[0].prb != g.prb) begin
+          done_prb = g.prb;
+          done_due = (diag_end_cycle + RANK_LAT > cycle) ? diag_end_cycle + RANK_LAT : cycle;
+          done_waits[job_layers] += int'(done_due - cycle);
         end
         gram_count++;
         last_progress <= cycle;
-      end else if (gram_done) begin
-        fail("gram_done without a Gram write");
+      end
+      if (gram_done != (done_prb >= 0 && cycle == done_due))
+        fail($sformatf("gram_done %0d, PRB %0d due in cycle %0d", gram_done, done_prb, done_due));
+      if (gram_done) begin
+        check_gram_done(done_prb);
+        done_prb = -1;
       end
       if (zf_wr_en) begin
         zword_t z;
@@ -1073,6 +1125,16 @@ module tb_array #(
     $display(
         "tb_array: K of %0d PRBs and the loads of %0d PRBs matched (%0d above sigma2'), k up to %0d",
         k_checked, loads_checked, soft_loads_raised, max_exponent);
+    if (orders_checked < 40 || order_ties < 10)
+      fail($sformatf(
+           "order checked on only %0d PRBs, %0d with tied diagonals", orders_checked, order_ties));
+    if (done_waits[1] == 0 || done_waits[2] == 0)
+      fail("gram_done never waited for the order at 1 and 2 layers");
+    $display("tb_array: order and rank of %0d PRBs matched (%0d with tied diagonals)",
+             orders_checked, order_ties);
+    $display("tb_array: gram_done waited %0d cycles at 1 layer, %0d at 2, %0d at 3 and %0d above",
+             done_waits[1], done_waits[2], done_waits[3],
+             done_waits.sum() - done_waits[1] - done_waits[2] - done_waits[3]);
     $display("tb_array: %0d cycles a SOFT diagonal waited for its set", lam_waits);
     if (lam_waits == 0) fail("no SOFT diagonal ever waited for its set");
     foreach (floor_edges[n])
