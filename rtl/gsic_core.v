@@ -205,6 +205,8 @@ module gsic_core #(
   wire [              2*GRAM_W-1:0] gram_rd_data;
   wire [                GRAM_W-1:0] gram_sigma2;
   wire [     MAX_LAYERS*GRAM_W-1:0] gram_load;
+  wire [MAX_LAYERS*LAYER_IDX_W-1:0] gram_rank;
+  wire [MAX_LAYERS*LAYER_IDX_W-1:0] gram_order;
 
   // z fill group
   wire                              zf_wr_en;
@@ -378,6 +380,8 @@ module gsic_core #(
       .gram_wr_data (gram_wr_data),
       .gram_sigma2  (gram_sigma2),
       .gram_load    (gram_load),
+      .gram_rank    (gram_rank),
+      .gram_order   (gram_order),
       .gram_done    (arr_gram_done),
       .zf_wr_en     (zf_wr_en),
       .zf_wr_slot   (zf_wr_slot),
@@ -399,6 +403,8 @@ module gsic_core #(
       .cfg_layers     (cfg_layers),
       .gram_sigma2    (gram_sigma2),
       .gram_load      (gram_load),
+      .gram_rank      (gram_rank),
+      .gram_order     (gram_order),
       .gram_rd_en     (gram_rd_en),
       .gram_rd_row    (gram_rd_row),
       .gram_rd_col    (gram_rd_col),
