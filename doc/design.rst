@@ -2067,6 +2067,52 @@ to the last load, which it does because the set stays full until inv_done.
    * - gram_load
      - MAX_LAYERS x GRAM_W
      - lambda'_j for gsic_ldl and gsic_order, beside gram_sigma2 (output)
+   * - gram_rank
+     - MAX_LAYERS x LAYER_IDX_W
+     - Position of layer j in the factorization order, at
+       [j LAYER_IDX_W +: LAYER_IDX_W], for gsic_ldl (output)
+   * - gram_order
+     - MAX_LAYERS x LAYER_IDX_W
+     - Layer at position t of the factorization order, at
+       [t LAYER_IDX_W +: LAYER_IDX_W], for gsic_ldl (output)
+
+**Factorization order.** The inverse engine factors A in the order of the
+stored diagonal, the largest G'[i][i] first and the lower layer first on a
+tie (numerics specification, section Inverse engine). gsic_array_rank finds
+that order from the same diagonal writes that set the loads, one layer a
+cycle as the flush leaves the normalizer. It keeps the diagonals seen so
+far, 17 bits each because G'[i][i] is at most 2^16, and one rank per layer,
+and works in three registered stages:
+
+1. The new diagonal of layer i is compared with every stored one. Layer j
+   is ahead of i when G'[j][j] > G'[i][i], or when the two are equal and
+   j < i. The new value is stored.
+2. rank[i] becomes the number of layers ahead of i, and every stored layer
+   that is not ahead of i moves back one place.
+3. After the last layer, order[rank[i]] = i is formed with 256 equality
+   compares of 4 bits.
+
+For example, diagonals of 5000, 9000 and 5000 at three layers give
+rank = (1, 0, 2) and order = (1, 0, 2). Each stage ends in a register, so
+the 17-bit compares have a cycle of their own. The sigma2' write that
+starts every flush sets each rank and order entry to its own index and
+clears the valid bits of the stored diagonals and of the stages, and rst_n
+and the queue reset do the same (design review DR-30). Lanes at or above the job's layers
+therefore keep rank[i] = order[i] = i. The vectors change only in the flush
+of the next Gram, which comes after inv_done, so like gram_sigma2 and
+gram_load they hold from gram_done until then and gsic_ldl keeps no copy.
+We rank in the array and not in gsic_ldl because the engine would have to
+read the L diagonal words from the Gram store before its first row, which
+adds L cycles or more to every inverse.
+
+gram_done rises in the later of two cycles: the cycle of the last Gram
+write, and the third cycle after the last diagonal write, when the order is
+final. The L(L-1)/2 off-diagonal words follow the flush, and from three
+layers up they take at least as long as the three stages, so gram_done
+stays on the last write. A Gram of one layer waits three cycles and one of
+two layers waits up to two, and no rated mode waits. The ranker has about
+460 flops (16 diagonals of 17 bits, 16 ranks and 16 order entries of 4 bits,
+and the stage registers) and no multiplier.
 
 **ztilde factors.** Each load leaves the normalizer one cycle after the
 previous one, and a cycle later it enters the CSD multiplier of ISQRT_N for
@@ -2145,6 +2191,23 @@ not change, we also ran the release 1.1 array beside the new one on every
 SIC and MMSE job of both unit testbenches, compared all outputs cycle by
 cycle and found no difference (14,864 and 9,584 cycles). That comparison
 is not kept in the tree.
+
+Both unit testbenches also compare gram_rank and gram_order in every lane
+at each gram_done with the model's factor_order, which the generator checks
+against the rule written out on its own (rank_order), and they expect
+gram_done in exactly the cycle given above. Directed jobs set each diagonal
+through orthogonal columns, with ties at 2, 3, 4 and the build's largest
+layer count, and one SOFT job holds the case of design review DR-29: two
+PRBs of one H with G[0][0] and G[1][1] at 1001.2 and 1001.8 times 2^10 and
+a strong layer 2. A load on layer 2 of the second PRB raises k from 10 to
+11, so the stored diagonals go from 1001 and 1002 to a tie at 501 and the
+order from (2, 1, 0) to (2, 0, 1). The same PRBs in MMSE keep (2, 1, 0).
+The bound checker forms the ranks again from its own copy of the diagonal
+writes and checks that gram_order is their inverse, that both vectors hold
+from gram_done to the next flush and are the identity after rst_n and the
+queue reset, and that gram_done comes at most three cycles after the last
+Gram write and never later from three layers up. It covers a tie, 1, 2 and
+3 layers and a wait of gram_done.
 
 gsic_buf
 ~~~~~~~~
