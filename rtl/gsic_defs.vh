@@ -231,7 +231,7 @@ localparam [1:0] OPK_Z = 2'd3;
 // Inverse engine command port and reciprocal sharing (values set by the
 // inverse engine design)
 localparam ENG_LANES = 16;
-localparam ENG_CMD_W = 117;
+localparam ENG_CMD_W = 118;
 localparam ENG_RSP_W = 580;
 localparam RECIP_USERS = 3;
 localparam RECIP_IN_W = 18;
@@ -272,6 +272,7 @@ localparam ENG_INS_IMM_BIT = 62;
 localparam ENG_RSP_LSB = 63;
 localparam ENG_WMASK_LSB = 65;
 localparam ENG_IMM_LSB = 81;
+localparam ENG_YHI_RANK_BIT = 117;
 
 // Engine opcodes
 localparam [3:0] ENG_OP_NOP = 4'd0;

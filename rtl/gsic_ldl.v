@@ -2,8 +2,10 @@
 // and P = W^H D^-1 W on 16 complex MAC lanes, then a command port for the
 // ordering unit. Every step is a row operation issued into one 8-stage lane
 // pipeline, which holds an operation while its operands are still being
-// written. gsic_ldl_seq steps through the inverse, and this module loads the
-// Gram store, owns the command port and picks the operation issued each cycle.
+// written. The factorization runs in the order that gsic_array hands over,
+// while rows and lanes stay layers. gsic_ldl_seq steps through the inverse,
+// and this module loads the Gram store, owns the command port and picks the
+// operation issued each cycle.
 module gsic_ldl #(
     parameter MAX_LAYERS = 16
 ) (
@@ -14,6 +16,8 @@ module gsic_ldl #(
     cfg_layers,
     gram_sigma2,
     gram_load,
+    gram_rank,
+    gram_order,
     gram_rd_en,
     gram_rd_row,
     gram_rd_col,
@@ -46,6 +50,10 @@ module gsic_ldl #(
   input wire [GRAM_W-1:0] gram_sigma2;
   // lambda'_i of layer i, held with the Gram store like gram_sigma2
   input wire [MAX_LAYERS*GRAM_W-1:0] gram_load;
+  // Factorization order: the position of each layer and the layer at each
+  // position, held like gram_load
+  input wire [MAX_LAYERS*LAYER_IDX_W-1:0] gram_rank;
+  input wire [MAX_LAYERS*LAYER_IDX_W-1:0] gram_order;
 
   // Gram store, 1-cycle read latency
   output wire gram_rd_en;
@@ -134,38 +142,33 @@ module gsic_ldl #(
   wire client_release = accept_client && (cmd[ENG_OP_LSB+:ENG_OP_W] == ENG_OP_RELEASE);
   wire seq_fire = issue_fire && !client_turn && !load_want;
 
-  // Loader. It reads the upper triangle of the Gram store row by row and
-  // writes each row once its last entry has landed, beside the
-  // factorization, which touches a row only after its write has issued.
+  // Loader. Position t of the order is row r = order[t], and its entries are
+  // the columns c = order[u] for u = t .. L-1. The Gram store holds the upper
+  // triangle, so the address stage reads (min(r, c), max(r, c)) and the word
+  // is conjugated when r > c. A row is written once its last entry has
+  // landed, beside the factorization, which touches a row only after its
+  // write has issued.
   reg loading_reg;
   reg [LAYER_W-1:0] loaded_reg;
   reg [LAYER_IDX_W-1:0] load_row_reg;
   reg [LAYER_IDX_W-1:0] load_col_reg;
   reg load_reads_done_reg;
-  reg load_data_valid_reg;
-  reg [LAYER_IDX_W-1:0] load_data_row_reg;
-  reg [LAYER_IDX_W-1:0] load_data_col_reg;
   wire load_read = loading_reg && !load_reads_done_reg && !flush;
-  wire load_row_end = load_data_valid_reg && (load_data_col_reg == last_layer);
-
-  assign load_want = load_row_end;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       loading_reg         <= 1'b0;
       loaded_reg          <= {LAYER_W{1'b0}};
       load_reads_done_reg <= 1'b0;
-      load_data_valid_reg <= 1'b0;
       load_row_reg        <= {LAYER_IDX_W{1'b0}};
       load_col_reg        <= {LAYER_IDX_W{1'b0}};
     end else begin
-      load_data_valid_reg <= load_read;
       if (seq_idle && inv_start) begin
         loading_reg <= 1'b1;
         loaded_reg  <= {LAYER_W{1'b0}};
       end else if (load_want && issue_fire) begin
         loaded_reg <= loaded_reg + 1'b1;
-        if (load_data_row_reg == last_layer) begin
+        if (loaded_reg == {1'b0, last_layer}) begin
           loading_reg <= 1'b0;
         end
       end
@@ -187,27 +190,78 @@ module gsic_ldl #(
     end
   end
 
-  // Load of the row being read, taken beside the Gram read
-  reg [GRAM_W-1:0] load_lambda_reg;
+  // Address stage: the layers of the two positions and the swap into the
+  // upper triangle
+  wire [LAYER_IDX_W-1:0] load_row_layer = gram_order[load_row_reg*LAYER_IDX_W+:LAYER_IDX_W];
+  wire [LAYER_IDX_W-1:0] load_col_layer = gram_order[load_col_reg*LAYER_IDX_W+:LAYER_IDX_W];
+  wire load_swap = load_row_layer > load_col_layer;
+  reg addr_valid_reg;
+  reg [LAYER_IDX_W-1:0] addr_row_reg;
+  reg [LAYER_IDX_W-1:0] addr_col_reg;
+  reg [LAYER_IDX_W-1:0] addr_layer_reg;
+  reg [LAYER_IDX_W-1:0] addr_lane_reg;
+  reg addr_swap_reg;
+  reg addr_last_reg;
 
   always @(posedge clk) begin
-    load_data_row_reg <= load_row_reg;
-    load_data_col_reg <= load_col_reg;
-    load_lambda_reg   <= gram_load[load_row_reg*GRAM_W+:GRAM_W];
+    if (!rst_n || flush) begin
+      addr_valid_reg <= 1'b0;
+    end else begin
+      addr_valid_reg <= load_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    addr_row_reg   <= load_swap ? load_col_layer : load_row_layer;
+    addr_col_reg   <= load_swap ? load_row_layer : load_col_layer;
+    addr_layer_reg <= load_row_layer;
+    addr_lane_reg  <= load_col_layer;
+    addr_swap_reg  <= load_swap;
+    addr_last_reg  <= (load_col_reg == last_layer);
+  end
+
+  // Word landing from the Gram store, with the load of its row
+  wire load_gram_read = addr_valid_reg && !flush;
+  reg load_data_valid_reg;
+  reg [LAYER_IDX_W-1:0] load_data_layer_reg;
+  reg [LAYER_IDX_W-1:0] load_data_lane_reg;
+  reg load_data_swap_reg;
+  reg load_data_last_reg;
+  reg [GRAM_W-1:0] load_lambda_reg;
+  wire load_row_end = load_data_valid_reg && load_data_last_reg;
+
+  assign load_want = load_row_end;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      load_data_valid_reg <= 1'b0;
+    end else begin
+      load_data_valid_reg <= load_gram_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    load_data_layer_reg <= addr_layer_reg;
+    load_data_lane_reg  <= addr_lane_reg;
+    load_data_swap_reg  <= addr_swap_reg;
+    load_data_last_reg  <= addr_last_reg;
+    load_lambda_reg     <= gram_load[addr_layer_reg*GRAM_W+:GRAM_W];
   end
 
   // Diagonal entries are real and get the layer's load lambda'
   // G'[i][i] + lambda'_i is at most 2^16 + 1, so 18 bits hold it
   wire [COEF_W-1:0] diag_sum = gram_rd_data[GRAM_W-1:0] + load_lambda_reg;
+  wire [COEF_W-1:0] load_im = load_data_swap_reg ? -gram_rd_data[2*GRAM_W-1:GRAM_W] :
+      gram_rd_data[2*GRAM_W-1:GRAM_W];
 
   always @(posedge clk) begin
     if (seq_idle) begin
       stage_reg <= {VEC_W{1'b0}};
     end else if (load_data_valid_reg) begin
-      if (load_data_col_reg == load_data_row_reg) begin
-        stage_reg[load_data_col_reg*WORD_W+:WORD_W] <= {{COEF_W{1'b0}}, diag_sum};
+      if (load_data_lane_reg == load_data_layer_reg) begin
+        stage_reg[load_data_lane_reg*WORD_W+:WORD_W] <= {{COEF_W{1'b0}}, diag_sum};
       end else begin
-        stage_reg[load_data_col_reg*WORD_W+:WORD_W] <= gram_rd_data;
+        stage_reg[load_data_lane_reg*WORD_W+:WORD_W] <= {load_im, gram_rd_data[GRAM_W-1:0]};
       end
     end
   end
@@ -222,7 +276,7 @@ module gsic_ldl #(
     load_op_word[ENG_IMM_LSB+:WORD_W] = {{COEF_W{1'b0}}, {{(COEF_W - 1) {1'b0}}, 1'b1}};
     load_op_word[ENG_MODE_LSB+:ENG_MODE_W] = ENG_MODE_PLAIN;
     load_op_word[ENG_DEST_LSB+:2] = ENG_DEST_MEM;
-    load_op_word[ENG_DEST_IDX_LSB+:LAYER_IDX_W] = load_data_row_reg;
+    load_op_word[ENG_DEST_IDX_LSB+:LAYER_IDX_W] = load_data_layer_reg;
     load_op_word[ENG_WMASK_LSB+:LANES] = {LANES{1'b1}};
     load_op_word[ENG_DIAG_REAL_BIT] = 1'b1;
   end
@@ -233,12 +287,12 @@ module gsic_ldl #(
   wire gram_op = issue_fire && (issue_kind == ENG_OP_GRAM);
   wire gram_swap = issue_mem_idx > issue_aux_idx;
 
-  assign gram_rd_en  = load_read || gram_op;
-  assign gram_rd_row = load_read ? load_row_reg : (gram_swap ? issue_aux_idx : issue_mem_idx);
-  assign gram_rd_col = load_read ? load_col_reg : (gram_swap ? issue_mem_idx : issue_aux_idx);
+  assign gram_rd_en  = load_gram_read || gram_op;
+  assign gram_rd_row = addr_valid_reg ? addr_row_reg : (gram_swap ? issue_aux_idx : issue_mem_idx);
+  assign gram_rd_col = addr_valid_reg ? addr_col_reg : (gram_swap ? issue_mem_idx : issue_aux_idx);
 
-  // Row 0 of the loader starts the first pivot
-  wire load_first = load_want && issue_fire && (load_data_row_reg == {LAYER_IDX_W{1'b0}});
+  // The row at position 0 starts the first pivot
+  wire load_first = load_want && issue_fire && (loaded_reg == {LAYER_W{1'b0}});
 
   gsic_ldl_seq #(
       .LANES(LANES)
@@ -249,6 +303,8 @@ module gsic_ldl #(
       .inv_start      (inv_start),
       .cfg_layers     (cfg_layers),
       .gram_sigma2    (gram_sigma2),
+      .gram_rank      (gram_rank),
+      .gram_order     (gram_order),
       .last_layer     (last_layer),
       .idle           (seq_idle),
       .ready          (seq_ready),
@@ -286,6 +342,7 @@ module gsic_ldl #(
       .issue_fire    (issue_fire),
       .issue_op      (issue_op),
       .hazard        (hazard),
+      .rank          (gram_rank),
       .stage_vec     (stage_reg),
       .gram_rd_data  (gram_rd_data),
       .pivot_col     (pivot_col),

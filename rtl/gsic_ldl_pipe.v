@@ -11,6 +11,7 @@ module gsic_ldl_pipe #(
     issue_fire,
     issue_op,
     hazard,
+    rank,
     stage_vec,
     gram_rd_data,
     pivot_col,
@@ -46,6 +47,8 @@ module gsic_ldl_pipe #(
   input wire issue_fire;
   input wire [ENG_CMD_W-1:0] issue_op;
   output wire hazard;
+  // Position of each layer in the factorization order, for YHI in rank mode
+  input wire [LANES*LAYER_IDX_W-1:0] rank;
   input wire [VEC_W-1:0] stage_vec;
   input wire [2*GRAM_W-1:0] gram_rd_data;
 
@@ -64,17 +67,6 @@ module gsic_ldl_pipe #(
   // Responses
   output wire rsp_valid;
   output wire [ENG_RSP_W-1:0] rsp;
-
-  // Lanes below a bound
-  function [LANES-1:0] lanes_below;
-    input [LAYER_W-1:0] bound;
-    integer lane;
-    begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        lanes_below[lane] = (lane < bound);
-      end
-    end
-  endfunction
 
   // Does a pending write (col, idx, mask) touch a read (col, idx)?
   function overlaps;
@@ -131,6 +123,28 @@ module gsic_ldl_pipe #(
       (issue_lane_op && ((issue_x_sel == ENG_X_SV_AUX) || (issue_x_sel == ENG_X_SV_LANE)));
   wire issue_reads_dg = issue_lane_op && (issue_mode == ENG_MODE_SUB_DG);
   wire issue_reads_pexp = issue_lane_op && (issue_op[ENG_SHLANE_LSB+:2] != ENG_SH_NONE);
+
+  // Y mask, formed at issue and registered into S1: lanes above YHI, or in
+  // rank mode the lanes whose rank is above YHI
+  wire [LAYER_IDX_W-1:0] issue_yhi = issue_op[ENG_YHI_LSB+:LAYER_IDX_W];
+  reg [LANES-1:0] issue_y_zero;
+  reg [LANES-1:0] y_zero_reg;
+  integer y_lane;
+
+  always @* begin
+    for (y_lane = 0; y_lane < LANES; y_lane = y_lane + 1) begin
+      if (issue_op[ENG_YHI_RANK_BIT]) begin
+        issue_y_zero[y_lane] = issue_op[ENG_YHI_EN_BIT] &&
+            (rank[y_lane*LAYER_IDX_W+:LAYER_IDX_W] > issue_yhi);
+      end else begin
+        issue_y_zero[y_lane] = issue_op[ENG_YHI_EN_BIT] && (y_lane > issue_yhi);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    y_zero_reg <= issue_y_zero;
+  end
 
   // Pending writes of S1..S7
   reg [LAST:1] pend_mem;
@@ -318,9 +332,6 @@ module gsic_ldl_pipe #(
       sv_reg[op1_aux*WORD_W+:WORD_W] : op1[ENG_IMM_LSB+:WORD_W];
   wire [1:0] y_sel_s1 = (op1_kind == ENG_OP_LOAD) ? ENG_Y_MEM : op1[ENG_YSEL_LSB+:2];
   wire [VEC_W-1:0] y_masked;
-  wire [LANES-1:0] y_zero_mask = op1[ENG_YHI_EN_BIT] ? ~lanes_below(
-      {1'b0, op1[ENG_YHI_LSB+:LAYER_IDX_W]} + 1'b1
-  ) : {LANES{1'b0}};
   wire gram_swap_s1 = op1[ENG_MEM_IDX_LSB+:LAYER_IDX_W] > op1_aux;
   wire gram_diag_s1 = op1[ENG_MEM_IDX_LSB+:LAYER_IDX_W] == op1_aux;
   wire [   COEF_W-1:0] gram_im_s1 = gram_diag_s1 ? {COEF_W{1'b0}} :
@@ -362,7 +373,7 @@ module gsic_ldl_pipe #(
           .s1_x_bcast(x_bcast),
           .s1_x_sel(op1[ENG_XSEL_LSB+:2]),
           .s1_y_sel(y_sel_s1),
-          .s1_y_zero(y_zero_mask[lane]),
+          .s1_y_zero(y_zero_reg[lane]),
           .s1_yone_en(op1[ENG_YONE_EN_BIT]),
           .s1_yone(op1[ENG_YONE_LSB+:LAYER_IDX_W]),
           .s1_yone_shift(op1[ENG_YONE_SH_LSB+:4]),

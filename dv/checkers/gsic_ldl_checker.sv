@@ -1,36 +1,38 @@
 // Bound assertions for gsic_ldl: the command and pivot handshakes, Gram
-// store reads and the loads beside them, a response for every command that
-// asks for one, and an independent model of the read-after-write interlock
-// of the lane pipeline. A second checker bound to every lane asserts that no
-// exact value is cut, and a third one the pivot unit of gsic_ldl_seq.
+// store reads and the loads and order beside them, a response for every
+// command that asks for one, and an independent model of the read-after-write
+// interlock of the lane pipeline. A second checker bound to every lane asserts
+// that no exact value is cut, and a third one the pivot unit of gsic_ldl_seq.
 module gsic_ldl_checker #(
     parameter LANES = 16
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    flush,
-    input logic                    inv_start,
-    input logic [             4:0] state,
-    input logic [     LAYER_W-1:0] layers,
-    input logic [      GRAM_W-1:0] sigma2,
-    input logic [LANES*GRAM_W-1:0] gram_load,
-    input logic                    diag_valid,
-    input logic [      GRAM_W-1:0] diag_gram,
-    input logic [      GRAM_W-1:0] diag_load,
-    input logic                    cmd_valid,
-    input logic                    cmd_ready,
-    input logic [   ENG_CMD_W-1:0] cmd,
-    input logic                    rsp_valid,
-    input logic                    gram_rd_en,
-    input logic [ LAYER_IDX_W-1:0] gram_rd_row,
-    input logic [ LAYER_IDX_W-1:0] gram_rd_col,
-    input logic                    recip_req_valid,
-    input logic                    recip_req_ready,
-    input logic [  RECIP_IN_W-1:0] recip_req_data,
-    input logic                    issue_fire,
-    input logic [   ENG_CMD_W-1:0] issue_op,
-    input logic                    mem_rd_en,
-    input logic                    mem_wr_en
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         flush,
+    input logic                         inv_start,
+    input logic [                  4:0] state,
+    input logic [          LAYER_W-1:0] layers,
+    input logic [           GRAM_W-1:0] sigma2,
+    input logic [     LANES*GRAM_W-1:0] gram_load,
+    input logic [LANES*LAYER_IDX_W-1:0] gram_rank,
+    input logic [LANES*LAYER_IDX_W-1:0] gram_order,
+    input logic                         diag_valid,
+    input logic [           GRAM_W-1:0] diag_gram,
+    input logic [           GRAM_W-1:0] diag_load,
+    input logic                         cmd_valid,
+    input logic                         cmd_ready,
+    input logic [        ENG_CMD_W-1:0] cmd,
+    input logic                         rsp_valid,
+    input logic                         gram_rd_en,
+    input logic [      LAYER_IDX_W-1:0] gram_rd_row,
+    input logic [      LAYER_IDX_W-1:0] gram_rd_col,
+    input logic                         recip_req_valid,
+    input logic                         recip_req_ready,
+    input logic [       RECIP_IN_W-1:0] recip_req_data,
+    input logic                         issue_fire,
+    input logic [        ENG_CMD_W-1:0] issue_op,
+    input logic                         mem_rd_en,
+    input logic                         mem_wr_en
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -157,6 +159,41 @@ module gsic_ldl_checker #(
   a_load_range :
   assert property (@(posedge clk) disable iff (!rst_n || flush) state != STATE_IDLE |-> loads_in_range);
 
+  // The order lives with the Gram store as well. The engine is busy from
+  // inv_start until the client's RELEASE, the cycle before inv_done, and a
+  // queue reset or rst_n returns it to idle, after which gsic_array may set
+  // the order to the identity. The engine needs rank and order to be
+  // inverses, and the identity at and above the layers keeps those lanes
+  // out of every rank mask.
+  logic order_consistent;
+
+  always_comb begin
+    order_consistent = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      automatic int position = int'(gram_rank[lane*LAYER_IDX_W+:LAYER_IDX_W]);
+      if ((position >= LANES) ||
+          (int'(gram_order[position*LAYER_IDX_W+:LAYER_IDX_W]) != lane) ||
+          ((lane >= int'(layers)) && (position != lane))) begin
+        order_consistent = 1'b0;
+      end
+    end
+  end
+
+  a_order_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) state != STATE_IDLE |-> $stable(
+      gram_rank
+  ) && $stable(
+      gram_order
+  ));
+
+  a_order_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) state != STATE_IDLE |-> order_consistent);
+
+  // Rank mode of YHI belongs to the sequencer, so a client's YHI keeps its
+  // meaning
+  a_client_no_rank_mode :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) cmd_valid |-> !cmd[ENG_YHI_RANK_BIT]);
+
   // G'[i][i] + lambda'_i <= 2^16 + SIGMA2_MIN, the floor raising a sigma2'
   // that rounds below it, so the diagonal of A stays positive. Where the
   // floor binds in SOFT a load is rnd(IB, 6), up to SIGMA2_MIN / v_min, and
@@ -264,7 +301,9 @@ bind gsic_ldl gsic_ldl_checker #(
     .layers         (u_seq.layers_reg),
     .sigma2         (u_seq.sigma2_reg),
     .gram_load      (gram_load),
-    .diag_valid     (load_data_valid_reg && (load_data_col_reg == load_data_row_reg)),
+    .gram_rank      (gram_rank),
+    .gram_order     (gram_order),
+    .diag_valid     (load_data_valid_reg && (load_data_lane_reg == load_data_layer_reg)),
     .diag_gram      (gram_rd_data[GRAM_W-1:0]),
     .diag_load      (load_lambda_reg),
     .cmd_valid      (cmd_valid),

@@ -2,7 +2,8 @@
 """Vectors for tb_engine: Gram matrices and the inverse engine's expected trace.
 
 Each case draws a channel, forms G', sigma2' with the reference model
-(gram_and_z, normalize) and runs its inverse and ordering steps
+(gram_and_z, normalize), takes the factorization order of the stored
+diagonal (factor_order) and runs its inverse and ordering steps
 (ldl_inverse, order_stages, place) to get P, the layer exponents, P after
 every downdate, the stage scalars with ISNR and the coefficient set. A SOFT
 case also draws the residual variances of its 12 sample REs per layer, and
@@ -13,7 +14,9 @@ no PRB without downdates gives, and take the model's stage at that value.
 The SOFT cases and the collinear pairs at sigma2' of one LSB (layer
 exponents of 12) draw from generators of their own, so the SIC and MMSE
 cases keep their channels. The collinear pairs and the cascades take
-sigma2' directly, below the array's sigma2' floor. dv/units/engine_l4
+sigma2' directly, below the array's sigma2' floor, and run in the layer
+order, where they still cascade. Cases of their own hand the engine a
+random order, or an order with tied diagonals. dv/units/engine_l4
 calls main() with a smaller MAX_LAYERS, and dv/units/engine_cascade calls
 cascade_main() for PRBs with a pivot cascade. Usage: gen.py BUILD_DIR
 """
@@ -26,13 +29,15 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
 from gsic_model.numerics import (MU_ONE, PEXP_MAX, SINR_MAX, T_CAP, WEXP_MAX, _filter_row,  # noqa: E402
-                                 estimate_loads, gram_and_z, inverse_sinr, ldl_inverse, normalize,
-                                 floor_binds, normalize_loads, order_stages, place, soft_weights)
+                                 estimate_loads, factor_order, gram_and_z, inverse_sinr, ldl_inverse,
+                                 normalize, floor_binds, normalize_loads, order_stages, place,
+                                 soft_weights)
 
 SEED = 20261
 SOFT_SEED = 20262
 COLLINEAR_SEED = 20263
 CASCADE_SEED = 20264
+ORDER_SEED = 20265
 OP_CODE = {"MMSE": 0, "SIC": 1, "SOFT": 2}
 SIGMA2_ONE = 1 << 30
 SAMPLE_RES = 12
@@ -97,8 +102,9 @@ def force_stage(stages, q, pexp, qam, corner):
         st["LSINR"] = 0 if st["zero"] else st["SINR"]
 
 
-def build_case(name, h, sigma2, op, qam, v_sample=None, corner=None, sigma2p=None):
-    """sigma2p, where given, replaces the model's sigma2' as the engine's input."""
+def build_case(name, h, sigma2, op, qam, v_sample=None, corner=None, sigma2p=None, order=None):
+    """sigma2p, where given, replaces the model's sigma2' as the engine's input,
+    and order the factorization order of the stored diagonal."""
     ant, layers = h.shape[0], h.shape[1]
     y = np.zeros((0, ant, 2), dtype=np.int64)
     g_raw, _ = gram_and_z(h, y)
@@ -120,7 +126,9 @@ def build_case(name, h, sigma2, op, qam, v_sample=None, corner=None, sigma2p=Non
         sigma2p = floored
     if soft:
         lamp = normalize_loads(lam, k, sigma2p, ib, binds)
-    q, pexp = ldl_inverse(gfull, sigma2p, trace, lamp)
+    if order is None:
+        order = factor_order(gfull)
+    q, pexp = ldl_inverse(gfull, sigma2p, trace, lamp, order)
     stages = order_stages(q, pexp, sigma2p, qam, sic, trace, lamp, ib)
     if corner is not None:
         assert not sic
@@ -133,7 +141,8 @@ def build_case(name, h, sigma2, op, qam, v_sample=None, corner=None, sigma2p=Non
     return {"name": name, "layers": layers, "op": op, "sic": sic, "qam": qam, "sigma2p": sigma2p,
             "G": gfull, "P": q, "pexp": pexp, "stages": stages, "S": s, "scalars": scalars,
             "isnr": isnr, "wm": wm, "we": we, "peak": trace["P_acc_peak_bits"],
-            "wexp": trace["wexp"], "T": trace["T"], "lamp": lamp, "ib": ib, "corner": corner}
+            "wexp": trace["wexp"], "T": trace["T"], "lamp": lamp, "ib": ib, "corner": corner,
+            "order": np.asarray(order, dtype=np.int64)}
 
 
 def shaped_case(rng, kind, layers, sig, op, suffix="", v_kind="none"):
@@ -279,32 +288,101 @@ def soft_cases(rng, max_layers):
 
 def collinear_cases(rng, max_layers):
     """Two users in one direction, 18 dB apart, the weaker one first, beside
-    Gaussian layers at sigma2' of one LSB. The pivot of the stronger one is
-    clamped, its P diagonal and that of the weaker one grow far past
-    1/sigma2', and the layer exponents reach 12. Channels are drawn until
-    one does, and the same channel then runs as SIC, MMSE and SOFT.
+    Gaussian layers at sigma2' of one LSB, factored in the layer order. The
+    pivot of the stronger one is clamped, its P diagonal and that of the
+    weaker one grow far past 1/sigma2', and the layer exponents reach 12.
+    Channels are drawn until one does, and the same channel then runs as
+    SIC, MMSE and SOFT, and as SIC in the order of the stored diagonal,
+    which factors the stronger user first.
 
-    The array floors sigma2' at SIGMA2_MIN, where draws like these keep
-    layer exponents of 7 or less, but the engine takes any sigma2' of one
-    LSB or more. We feed it ENGINE_SIGMA2P directly so that its exponents
-    still reach 12."""
+    The array floors sigma2' at SIGMA2_MIN and the engine factors the
+    stronger user first, where draws like these keep layer exponents of 9
+    or less, but the engine takes any sigma2' of one LSB or more and any
+    order. We feed it ENGINE_SIGMA2P and the layer order directly so that
+    its exponents still reach 12."""
     out = []
     for layers in dict.fromkeys((min(max_layers, 12), max_layers)):
         if layers < 4:
             continue
         scale = 0.125 * 32768 / np.sqrt(2 * layers)
+        identity = np.arange(layers)
         for attempt in range(64):
             h = np.clip(np.rint(rng.normal(size=(64, layers, 2)) * scale), -32768, 32767).astype(np.int64)
             h[:, layers - 4, :] = h[:, layers - 3, :] >> 3
-            sic = build_case(f"collinear_L{layers}_SIC", h, 1, "SIC", [0] * layers, sigma2p=ENGINE_SIGMA2P)
+            sic = build_case(f"collinear_L{layers}_SIC", h, 1, "SIC", [0] * layers, sigma2p=ENGINE_SIGMA2P,
+                             order=identity)
             if max_layers < 12 or max(int(s) for s in sic["pexp"]) >= 12:
                 break
         else:
             raise RuntimeError(f"no collinear channel at {layers} layers reaches a layer exponent of 12")
         out.append(sic)
-        out.append(build_case(f"collinear_L{layers}_MMSE", h, 1, "MMSE", [0] * layers, sigma2p=ENGINE_SIGMA2P))
+        out.append(build_case(f"collinear_L{layers}_MMSE", h, 1, "MMSE", [0] * layers, sigma2p=ENGINE_SIGMA2P,
+                              order=identity))
         out.append(build_case(f"collinear_L{layers}_SOFT", h, 1, "SOFT", [0] * layers,
-                              variances(rng, layers, "mixed"), sigma2p=ENGINE_SIGMA2P))
+                              variances(rng, layers, "mixed"), sigma2p=ENGINE_SIGMA2P, order=identity))
+        out.append(build_case(f"collinear_L{layers}_SIC_ordered", h, 1, "SIC", [0] * layers,
+                              sigma2p=ENGINE_SIGMA2P))
+    return out
+
+
+def rotated(column):
+    """j times a channel column: another direction with exactly the same norm."""
+    out = np.empty_like(column)
+    out[:, 0] = -column[:, 1]
+    out[:, 1] = column[:, 0]
+    return out
+
+
+def tied_pairs(layers):
+    """(copy, source, rotated) of the tied channels: a rotated copy of column
+    0 in the last column, from 4 layers an identical copy of column 1 and
+    from 6 layers a rotated copy of column 2."""
+    pairs = [(layers - 1, 0, True)]
+    if layers >= 4:
+        pairs.append((layers - 2, 1, False))
+    if layers >= 6:
+        pairs.append((layers - 3, 2, True))
+    return pairs
+
+
+def tied_channel(rng, ant, layers):
+    """Columns at scales of their own, then copies with exactly the norm of
+    their source (tied_pairs). Other columns sit between a copy and its
+    source, so that the tie rule decides their places in the order. Entries
+    stop at -32767, so that a rotation cannot saturate."""
+    scales = rng.choice([0.1, 0.3, 0.6, 1.0], size=layers)
+    h = np.clip(np.rint(rng.normal(size=(ant, layers, 2)) * scales[None, :, None] * 32768 / np.sqrt(2 * ant)),
+                -32767, 32767).astype(np.int64)
+    for copy, source, turn in tied_pairs(layers):
+        h[:, copy, :] = rotated(h[:, source, :]) if turn else h[:, source, :]
+    return h
+
+
+def order_cases(rng, max_layers):
+    """The engine in orders other than the layer order: random permutations
+    of the layers, which it must follow whatever the diagonal says, and
+    channels with exactly tied stored diagonals in the order of the stored
+    diagonal, where ties go to the lower layer."""
+    out = []
+    top = max_layers
+    for index in range(24):
+        layers = int(rng.integers(2, top + 1))
+        ant = int(rng.choice([16, 32, 64]))
+        layers = min(layers, ant)
+        op = str(rng.choice(["SIC", "SIC", "MMSE", "SOFT"]))
+        h = channel(rng, ant, layers, float(rng.choice([0.3, 1.0])))
+        v_sample = variances(rng, layers, "mixed") if op == "SOFT" else None
+        out.append(build_case(f"random_order_{index}_{op}", h, sigma2_code(1.0, float(rng.uniform(0.0, 30.0))), op,
+                              random_qam(rng, layers), v_sample, order=rng.permutation(layers)))
+    for layers in dict.fromkeys(l for l in (3, 4, 8, top) if l <= top):
+        for op in ("SIC", "MMSE", "SOFT"):
+            h = tied_channel(rng, 64, layers)
+            v_sample = variances(rng, layers, "mixed") if op == "SOFT" else None
+            case = build_case(f"tied_L{layers}_{op}", h, sigma2_code(1.0, 20.0), op, random_qam(rng, layers), v_sample)
+            if any(case["G"][copy, copy, 0] != case["G"][source, source, 0]
+                   for copy, source, _ in tied_pairs(layers)):
+                raise RuntimeError(f"{case['name']}: a copy does not tie with its source on the stored diagonal")
+            out.append(case)
     return out
 
 
@@ -317,9 +395,11 @@ def cascade_cases(rng):
 
     These PRBs exist to drive ew, T and the layer exponents to their bounds.
     At the array's sigma2' floor no pivot from the pair on is clamped in any
-    of the 256 draws, but the engine's input range is any sigma2' of one LSB
-    or more, at the same widths. We therefore feed it ENGINE_SIGMA2P
-    directly, below the floor, where these channels still cascade."""
+    of the 256 draws, and the order of the stored diagonal factors the
+    strong user first, but the engine's input range is any sigma2' of one
+    LSB or more in any order, at the same widths. We therefore feed it
+    ENGINE_SIGMA2P and the layer order directly, where these channels still
+    cascade."""
     layers = 16
     for attempt in range(256):
         h = np.rint(rng.normal(0, 2286, size=(64, layers, 2)))
@@ -336,11 +416,12 @@ def cascade_cases(rng):
     else:
         raise RuntimeError("no cascade in 256 draws")
     out = []
+    identity = np.arange(layers)
     with np.errstate(all="ignore"):
         for op in ("SIC", "MMSE"):
-            out.append(build_case(f"cascade_{op}", h, 1, op, [0] * layers, sigma2p=ENGINE_SIGMA2P))
+            out.append(build_case(f"cascade_{op}", h, 1, op, [0] * layers, sigma2p=ENGINE_SIGMA2P, order=identity))
         out.append(build_case("cascade_SOFT", h, 1, "SOFT", [0] * layers, variances(rng, layers, "mixed"),
-                              sigma2p=ENGINE_SIGMA2P))
+                              sigma2p=ENGINE_SIGMA2P, order=identity))
     return out
 
 
@@ -352,6 +433,7 @@ def write(path, all_cases):
             qam_word = sum(q << (2 * layer) for layer, q in enumerate(case["qam"]))
             f.write(f"case {layers} {OP_CODE[case['op']]} {qam_word} {case['sigma2p']} "
                     f"{CORNER[case['corner']]} {case['name']}\n")
+            f.write("o " + " ".join(str(int(layer)) for layer in case["order"]) + "\n")
             if case["op"] == "SOFT":
                 for layer in range(layers):
                     f.write(f"l {layer} {int(case['lamp'][layer])} {int(case['ib'][layer])}\n")
@@ -396,7 +478,8 @@ def main(max_layers=16):
     os.makedirs(sys.argv[1], exist_ok=True)
     rng = np.random.default_rng(SEED)
     all_cases = (cases(rng, max_layers) + soft_cases(np.random.default_rng(SOFT_SEED), max_layers) +
-                 collinear_cases(np.random.default_rng(COLLINEAR_SEED), max_layers))
+                 collinear_cases(np.random.default_rng(COLLINEAR_SEED), max_layers) +
+                 order_cases(np.random.default_rng(ORDER_SEED), max_layers))
     write(os.path.join(sys.argv[1], "engine_cases.txt"), all_cases)
     write(os.path.join(sys.argv[1], "engine_budget.txt"),
           [case for case in all_cases if case["name"].startswith("rated_")])
@@ -409,10 +492,11 @@ def main(max_layers=16):
     es_zero = sum(int(st["Es"] == 0) for st in stages)
     loaded = sum(int(load > case["sigma2p"]) for case in soft for load in case["lamp"])
     top_load = max(int(load) for case in soft for load in case["lamp"])
+    reordered = sum(int(np.any(case["order"] != np.arange(case["layers"]))) for case in all_cases)
     print(f"gen.py: {len(all_cases)} engine cases up to {max_layers} layers ({len(soft)} SOFT "
           f"with {flagged} flagged, {e_zero} zero-E and {es_zero} zero-Es stages, {loaded} layers "
-          f"loaded above sigma2', largest lambda' {top_load}), widest P accumulation {peak} bits, "
-          f"largest layer exponent {top_exponent}")
+          f"loaded above sigma2', largest lambda' {top_load}, {reordered} factored in another order "
+          f"than the layer order), widest P accumulation {peak} bits, largest layer exponent {top_exponent}")
 
 
 def cascade_main():

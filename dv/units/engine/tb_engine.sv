@@ -1,7 +1,8 @@
 // Inverse engine testbench: gsic_ldl, gsic_recip and gsic_order against the
-// reference model's trace, with a Gram store model and its loads, two IB
-// sets, a coefficient-set sink, the weight rows of SOFT read back from both
-// w sets, random stalls on the command port and a third reciprocal user.
+// reference model's trace, with a Gram store model and its loads and
+// factorization order, two IB sets, a coefficient-set sink, the weight rows
+// of SOFT read back from both w sets, random stalls on the command port and a
+// third reciprocal user.
 module tb_engine #(
     parameter MAX_LAYERS = 16,
     parameter string NAME = "tb_engine",
@@ -42,19 +43,22 @@ module tb_engine #(
   always #1 clk = ~clk;
 
   // Configuration and handshakes driven by the testbench
-  logic                         inv_start = 1'b0;
-  logic                         inv_set = 1'b0;
-  logic [          LAYER_W-1:0] cfg_layers = '0;
-  logic [                  3:0] cfg_op = OP_SIC;
-  logic [       DESC_QAM_W-1:0] cfg_qam = '0;
-  logic [           GRAM_W-1:0] gram_sigma2 = '0;
-  wire                          inv_done;
+  logic                              inv_start = 1'b0;
+  logic                              inv_set = 1'b0;
+  logic [               LAYER_W-1:0] cfg_layers = '0;
+  logic [                       3:0] cfg_op = OP_SIC;
+  logic [            DESC_QAM_W-1:0] cfg_qam = '0;
+  logic [                GRAM_W-1:0] gram_sigma2 = '0;
+  wire                               inv_done;
 
-  // Loads lambda' beside the Gram store, and the two IB sets of gsic_soft
-  logic [MAX_LAYERS*GRAM_W-1:0] gram_load = '0;
-  logic [             IB_W-1:0] ib_mem           [2][MAX_LAYERS];
-  wire                          ib_rd_set;
-  logic [  MAX_LAYERS*IB_W-1:0] ib_rd_data;
+  // Loads lambda' and the factorization order beside the Gram store, and the
+  // two IB sets of gsic_soft
+  logic [     MAX_LAYERS*GRAM_W-1:0] gram_load = '0;
+  logic [MAX_LAYERS*LAYER_IDX_W-1:0] gram_rank;
+  logic [MAX_LAYERS*LAYER_IDX_W-1:0] gram_order;
+  logic [                  IB_W-1:0] ib_mem           [2][MAX_LAYERS];
+  wire                               ib_rd_set;
+  logic [       MAX_LAYERS*IB_W-1:0] ib_rd_data;
 
   always_comb begin
     for (int j = 0; j < MAX_LAYERS; j++) ib_rd_data[j*IB_W+:IB_W] = ib_mem[ib_rd_set][j];
@@ -163,6 +167,8 @@ module tb_engine #(
       .cfg_layers     (cfg_layers),
       .gram_sigma2    (gram_sigma2),
       .gram_load      (gram_load),
+      .gram_rank      (gram_rank),
+      .gram_order     (gram_order),
       .gram_rd_en     (gram_rd_en),
       .gram_rd_row    (gram_rd_row),
       .gram_rd_col    (gram_rd_col),
@@ -266,6 +272,8 @@ module tb_engine #(
   // Expected trace of the current case
   int L;
   int op;
+  int order[MAX_LAYERS];
+  int rank[MAX_LAYERS];
   int corner;
   int load_expected[MAX_LAYERS];
   int ib_expected[MAX_LAYERS];
@@ -382,13 +390,21 @@ module tb_engine #(
     end
   endfunction
 
-  // A row of P from the guard rounding, or its mirror below the diagonal
+  // A row of P from the guard rounding, on the lanes whose rank is not below
+  // the row's, or its mirror on the others
   function automatic void check_p_row();
     int row = int'(op7_dest_idx);
     bit mirror = (op7_final != ENG_FINAL_GUARD);
+    if (row >= L) begin
+      fail($sformatf("row %0d of P written", row));
+      return;
+    end
     if (!mirror) q_rows_seen++;
-    for (int b = mirror ? 0 : row; b < (mirror ? row : L); b++) begin
-      check_word("", row, b, u_ldl.u_pipe.lane_word[b*WORD_W+:WORD_W], p_re[row][b], p_im[row][b]);
+    for (int b = 0; b < L; b++) begin
+      if ((rank[b] < rank[row]) == mirror) begin
+        check_word("", row, b, u_ldl.u_pipe.lane_word[b*WORD_W+:WORD_W], p_re[row][b],
+                   p_im[row][b]);
+      end
     end
   endfunction
 
@@ -544,6 +560,24 @@ module tb_engine #(
     if ($fscanf(fd, " %d %d %d %d %d %s", L, op, qam_word, sigma2p, corner, case_name) != 6) return;
     sic = (op == 1) ? 1 : 0;
     soft_op = (op == 2) ? 1 : 0;
+    // the order follows the case line, and lanes at or above L keep their
+    // own place
+    if ($fscanf(fd, " %s", tag) != 1 || tag != "o") begin
+      fail("no order in the vector file");
+      return;
+    end
+    for (int t = 0; t < MAX_LAYERS; t++) begin
+      order[t] = t;
+      rank[t]  = t;
+    end
+    for (int t = 0; t < L; t++) begin
+      if ($fscanf(fd, " %d", a) != 1 || a < 0 || a >= L) begin
+        fail($sformatf("order entry %0d in the vector file", t));
+        return;
+      end
+      order[t] = a;
+      rank[a]  = t;
+    end
     // SIC and MMSE load every lane with sigma2'; SOFT lanes at or above L
     // hold values that must not be used
     for (int j = 0; j < MAX_LAYERS; j++) begin
@@ -752,6 +786,13 @@ module tb_engine #(
     end
   endtask
 
+  task automatic set_identity_order();
+    for (int j = 0; j < MAX_LAYERS; j++) begin
+      gram_order[j*LAYER_IDX_W+:LAYER_IDX_W] = LAYER_IDX_W'(j);
+      gram_rank[j*LAYER_IDX_W+:LAYER_IDX_W]  = LAYER_IDX_W'(j);
+    end
+  endtask
+
   // abort: 0 runs the case, 1 cuts it with a flush, 2 with a reset
   task automatic run_case(input bit set, input int abort);
     longint start_cycle;
@@ -771,6 +812,8 @@ module tb_engine #(
     gram_sigma2 = GRAM_W'(sigma2p);
     for (int j = 0; j < MAX_LAYERS; j++) begin
       gram_load[j*GRAM_W+:GRAM_W] = GRAM_W'(load_expected[j]);
+      gram_order[j*LAYER_IDX_W+:LAYER_IDX_W] = LAYER_IDX_W'(order[j]);
+      gram_rank[j*LAYER_IDX_W+:LAYER_IDX_W] = LAYER_IDX_W'(rank[j]);
       ib_mem[set][j] = IB_W'(ib_expected[j]);
       // the other set holds another PRB's values
       ib_mem[!set][j] = IB_W'($urandom);
@@ -790,7 +833,11 @@ module tb_engine #(
       repeat ($urandom_range(10, 900)) @(posedge clk);
       if (abort == 1) flush <= 1'b1;
       else rst_n <= 1'b0;
-      repeat (3) @(posedge clk);
+      // gsic_array returns the order to the identity in the cycle after the
+      // queue reset or rst_n, while the engine's own window has closed
+      @(posedge clk);
+      set_identity_order();
+      repeat (2) @(posedge clk);
       flush <= 1'b0;
       rst_n <= 1'b1;
       if (abort == 2) begin
@@ -846,6 +893,7 @@ module tb_engine #(
     end
     void'($fscanf(fd, " cases %d", case_total));
     clear_cycles();
+    set_identity_order();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
