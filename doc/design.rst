@@ -342,8 +342,9 @@ Inverse engine
 The inverse engine turns the Gram matrix of a PRB into its coefficient
 set. It consists of three units. gsic_ldl owns 16 complex MAC lanes (three
 real multipliers each) and a 16 x 16 working matrix, and it runs the
-factorization and the inversion on its own. gsic_ldl_pipe holds the lane
-pipeline and its shared registers, with one gsic_ldl_lane per lane and the
+factorization and the inversion on its own, in an order of the layers
+that gsic_array hands over with the Gram matrix (subsection Factorization
+order). gsic_ldl_pipe holds the lane pipeline and its shared registers, with one gsic_ldl_lane per lane and the
 matrix in gsic_ldl_mem, and gsic_ldl_seq holds the step sequence of one
 inverse with the pivot reciprocals. gsic_ldl itself keeps the Gram loader,
 the command port and the choice of the operation issued each cycle (the
@@ -370,7 +371,8 @@ the pre- and post-adders, so a conjugate costs no extra adder.
    * - Stage
      - Work
    * - S0
-     - issue, with the working matrix read by row or by column
+     - issue, with the working matrix read by row or by column, and the
+       Y mask of YHI formed
    * - S1
      - operand selection: X (immediate, one scalar register entry, or a
        per-lane vector), Y (matrix data, the held row HV or the load
@@ -455,6 +457,11 @@ row reads only. The layout changes as the inverse proceeds:
      - P, parked filter rows and Gram columns
      - the same
 
+The triangles are those of the factorization order. Until the mirror pass,
+entry (r, c) belongs to the upper triangle when rank[c] >= rank[r], where
+rank[i] is the position of layer i in that order. In the layer order this
+is the usual c >= r.
+
 Sequence of one inverse
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -462,10 +469,11 @@ On inv_start the engine latches cfg_layers and gram_sigma2 and runs the
 following steps for L layers. Operations of one step are issued back to
 back, and the chains between steps set the cycle count.
 
-1. Load. The upper triangle of the Gram store is read row by row, one
-   entry per cycle, and each row is written once its last entry has
-   landed, with sigma2' added on the diagonal. The factorization starts as
-   soon as row 0 is written and touches no row before its write.
+1. Load. The Gram store is read row by row in the factorization order,
+   one entry per cycle, and each row is written once its last entry has
+   landed, with the layer's load added on the diagonal. The factorization
+   starts as soon as the first row of the order is written and touches no
+   row before its write.
 2. Factorization, per column j. The pivot d[j] = max(Re A[j][j], sigma2')
    is taken from the S7 output of the update that wrote it, loaded into
    the request register and sent to gsic_recip from there. A probe
@@ -499,6 +507,81 @@ bit lengths of a probe in S5 or of a snapshot in S7, takes their maximum
 over the operation's mask in two stages, and feeds the dynamic shift of
 an operation that reaches S4 at least two cycles later. The exponents xl
 and ew are recorded when that operation passes S4.
+
+Factorization order
+~~~~~~~~~~~~~~~~~~~
+
+The engine factors A in the order that gsic_array finds while it flushes
+the Gram diagonal: the layer with the largest stored diagonal G'[i][i]
+comes first, and a tie goes to the lower layer (numerics specification,
+section Inverse engine). Factored first, a strong user keeps its own
+diagonal as its pivot, and the weak users in its direction are formed
+afterwards. gsic_array hands the order over on two buses, which are held
+with the Gram store from gram_done until the flush of the next Gram, after
+inv_done, so gsic_ldl keeps no copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 58
+
+   * - Port
+     - Width
+     - Meaning
+   * - gram_rank, in
+     - MAX_LAYERS x LAYER_IDX_W
+     - rank[i], the position of layer i, at [i LAYER_IDX_W +: LAYER_IDX_W]
+   * - gram_order, in
+     - MAX_LAYERS x LAYER_IDX_W
+     - order[t], the layer at position t, at [t LAYER_IDX_W +:
+       LAYER_IDX_W]
+
+Lanes at or above L carry their own index in both, so they fall outside
+every rank mask below, as they fell outside the lane masks before.
+
+Every row and every lane of the working matrix stays one layer, and so do
+the per-layer registers: the pivot reciprocals and their done bits, xl,
+ew, the layer exponents and DG. Only the sequence changes. The counters of
+the loader and of gsic_ldl_seq (the column j, the row i, the term m and
+the pending W row) count positions t = 0 to L - 1, every index that an
+operation carries (the row or column read, the destination, the SV entry,
+YONE, the Lm lane and the pivot) is the layer order[t], and every mask that
+selected the lanes below a position now selects the layers whose rank is
+below it. Each entry then goes through the products, shifts and roundings
+of entry (rank[r], rank[c]) of the permuted matrix in a layer-order engine,
+and P and its layer exponents come out in layer coordinates. gsic_order
+reads the same inverse in the same places as before.
+
+For example, take three layers with G'[2][2] > G'[0][0] > G'[1][1]. Then
+order = (2, 0, 1) and rank = (1, 2, 0). The first pivot is A[2][2], and
+row 2 is the first row written by the loader. The update of column 0
+rewrites rows 0 and 1 on the lanes of their own rank and above (lanes 0
+and 1 of row 0, lane 1 of row 1) and puts Lm into lane 2 of both.
+
+The change sits in three places:
+
+* The loader. Position t is row r = order[t], with the columns c = order[u]
+  for u = t to L - 1. A registered address stage ahead of the Gram store
+  port looks up r and c, reads (min(r, c), max(r, c)) from the upper
+  triangle and flags the swap. The imaginary part of a swapped word is
+  negated beside the diagonal add, the word goes to lane c, and the
+  diagonal adds lambda'_r. The address stage is the one cycle that the
+  order adds to every inverse.
+* The sequencer. Each counter moves by a step code (hold, zero, one,
+  increment, or the value of another counter), and its layer and rank mask
+  move with it. The candidates, the layers at the incremented positions and
+  the rank compares with them, are formed from registers, so the step
+  select is the only late input and drives the final multiplexer. No state
+  waits a cycle, and the operation word keeps its logic depth. Registers
+  hold the three masks: ranks through the column, below the row and below
+  the pending W row.
+* The lane pipeline. YHI gets a rank mode, the command bit YHI_RANK, in
+  which Y is zero in the lanes whose rank is above YHI. The 16 compares of
+  4 bits run at issue beside the hazard check, and the mask is registered
+  into S1 in both modes. Only the sequencer sets the bit, so a client's YHI
+  keeps its meaning.
+
+The change adds about 110 flops (by count of the RTL) and no multiplier or
+RAM.
 
 Reciprocal
 ~~~~~~~~~~
@@ -623,7 +706,8 @@ drops everything in flight.
      - LOAD into SV instead of HV
    * - YHI_EN, YHI
      - 14, 18:15
-     - Y is zero in lanes above YHI
+     - Y is zero in lanes above YHI (in the layers whose rank is above YHI
+       with YHI_RANK)
    * - YONE_EN, YONE, YONE_SH
      - 19, 23:20, 27:24
      - Y is 2\ :sup:`15 - YONE_SH` in lane YONE (a unit diagonal)
@@ -663,6 +747,10 @@ drops everything in flight.
    * - IMM
      - 116:81
      - complex immediate, real part low
+   * - YHI_RANK
+     - 117
+     - YHI counts ranks. Only the sequencer sets it, and a client command
+       must leave it at zero.
 
 A response carries the echoed opcode in bits 3:0 and its data from bit 4
 on: 16 words of 36 bits, 16 bit lengths of 6 bits, a 56-bit wide value,
@@ -674,8 +762,9 @@ Timing
 
 The table gives the cycles from inv_start to inv_done, without stalls,
 at the rated layer counts. They come from the budget pass of
-``make unit-engine`` over 64-antenna Rayleigh channels in SIC and MMSE at
-every modulation.
+``make unit-engine`` (commit 84f0f5e) over 64-antenna Rayleigh channels in
+SIC and MMSE at every modulation, factored in the order of the stored
+diagonal.
 
 .. list-table::
    :header-rows: 1
@@ -686,17 +775,22 @@ every modulation.
      - Maximum
      - Period of the rated mode
    * - 4
-     - 350
-     - 375
+     - 352
+     - 376
      - 586
    * - 8
      - 674
-     - 725
+     - 726
      - 1,188
    * - 16
-     - 1,509
-     - 1,658
+     - 1,510
+     - 1,659
      - 2,440
+
+Every one of the 48 PRBs of the budget pass, SOFT included, takes exactly
+one cycle more than in the layer order before the loader's address stage
+was added, so the figures of release 1.2 in section gsic_order and
+gsic_ldl below each grow by one.
 
 The plan had the whole chain of PRB p+1 (H landing, Gram, inverse,
 stages and placement) ending about 400, 750 and 1,600 cycles into the
@@ -720,14 +814,30 @@ third reciprocal user and a flush in the middle of every tenth inverse.
 with the cases of up to 4 layers, and ``make unit-engine_cascade`` on three
 PRBs with a pivot cascade (SIC, MMSE and SOFT on one 64 x 16 channel),
 where ew reaches 15, T its cap and the layer exponents their bound of 25.
-The array's sigma2' floor keeps such channels from cascading, but the
-engine takes any sigma2' of one LSB or more, so the cascade PRBs and the
-collinear pairs of ``make unit-engine`` feed it sigma2' = 1 directly. ``make unit-recip`` checks every 18-bit
-input of gsic_recip against the model. The bound checkers assert the
-handshakes and queues of the three units, an independent model of the
-read-after-write interlock, that no accumulator wraps, that every term
-stays in its symmetric range and every snapshot in its 59 bits, and that
-every stage takes the smallest remaining diagonal.
+The array's sigma2' floor and the factorization order keep such channels
+from cascading, but the engine takes any sigma2' of one LSB or more in any
+order, so the cascade PRBs and the collinear pairs of ``make unit-engine``
+feed it sigma2' = 1 and the layer order directly. Each collinear channel
+also runs once in the order of the stored diagonal.
+
+The testbench hands every other case the model's factorization order on
+gram_rank and gram_order, and sets both to the identity after a queue
+reset or rst_n in mid-inverse, as gsic_array does. Cases of their own give
+the engine 24 random permutations of 2 to 16 layers in SIC, MMSE and SOFT,
+which it must follow whatever the diagonal says, and channels of 3, 4, 8
+and 16 layers with rotated or identical copies whose stored diagonals tie
+exactly with their sources, so that the tie rule places them. ``make
+unit-recip`` checks every 18-bit input of gsic_recip against the model.
+
+The bound checkers assert the handshakes and queues of the three units, an
+independent model of the read-after-write interlock, that no accumulator
+wraps, that every term stays in its symmetric range and every snapshot in
+its 59 bits, and that every stage takes the smallest remaining diagonal.
+gsic_ldl_checker also asserts that gram_rank and gram_order stay steady
+while the engine is busy (from the accepted inv_start to the client's
+RELEASE, one cycle before inv_done, or to a queue reset or rst_n), that
+they are inverses of each other with the identity at and above L, and that
+no client command sets YHI_RANK.
 
 The stage loop
 --------------
