@@ -1995,6 +1995,212 @@ for _op, _name, _seed in ((OP_SIC, "sic", 204), (OP_MMSE, "mmse", 205), (OP_SOFT
         pair_case(b, strong_pair_jobs(b, op, 64, STRONG_SHAPES, (14, 20)))
 
 
+
+# Weak copies of a strong user (make copies-study). Copies that round alike
+# in the Gram store add their errors in the strong user's pivot when the
+# strong user is factored after them. Each PRB of these cases loses decisions
+# of the free layers with the engine held to the layer order, and keeps every
+# one in the order of the stored diagonal (copies_case).
+
+def in_order(choose, function, *args):
+    """function(*args) with the model's inverse engine factoring in the order
+    that choose() makes of the order of the stored diagonal."""
+    saved = numerics.factor_order
+    numerics.factor_order = lambda gfull, layers=None: np.asarray(choose(saved(gfull, layers)), dtype=np.int64)
+    try:
+        return function(*args)
+    finally:
+        numerics.factor_order = saved
+
+
+def layer_order(order):
+    return np.arange(len(order))
+
+
+def free_layer_priors(tied, information):
+    """Job.prior_codes with consistent priors at `information` on every layer
+    outside `tied` and none on the layers in it."""
+    def codes(rng, bits, qam):
+        edges = np.cumsum([0] + [QAM_BITS[code] for code in qam])
+        drawn = priors.quantize(priors.gaussian_priors(bits, information, rng))
+        for layer in tied:
+            drawn[:, edges[layer]:edges[layer + 1]] = 0
+        return drawn
+    return codes
+
+
+def copies_jobs(op, draws, information=0.5):
+    """(Job, pairs) of one-PRB jobs, one per draw of the copies study (h,
+    bits, y, sigma2, strong and tied layers), with every copy paired with the
+    strong layer. SOFT jobs carry priors on the free layers only, so that the
+    copies and the strong user keep the loads of the MMSE op."""
+    jobs = []
+    for draw in draws:
+        ant, layers = draw["h"].shape[:2]
+        strong = draw["strong"][0]
+        soft = dict(prior_codes=free_layer_priors(draw["tied"], information)) if op == OP_SOFT else {}
+        job = Job(op=op, ant=ant, layers=layers, nsym=1, sigma2=draw["sigma2"], noise_var=0.0,
+                  draw=lambda rng, index, draw=draw: (draw["h"], draw["bits"].reshape(RE_PER_PRB, -1), draw["y"]),
+                  **soft)
+        pairs = [(layer, strong, draw["shift"]) for layer in draw["tied"] if layer != strong]
+        jobs.append((job, {0: pairs}))
+    return jobs
+
+
+def study_draws(family, indices):
+    """Draws of a family of make copies-study, with the shift of its copies."""
+    import copies_study  # the study imports this module, so not at the top
+    shift, = copies_study.PLANS[family]["shifts"]
+    return [dict(copies_study.family_draw(family, index), shift=shift) for index in indices]
+
+
+def copies_case(b, jobs):
+    """pair_case on (Job, pairs) jobs, refused unless every PRB also gives a
+    layer outside its pairs another decision than reference_llrs with the
+    inverse engine held to the layer order."""
+    pair_case(b, jobs)
+    descs = [job.desc for job in b.block.jobs if job.desc is not None]
+    kept = []
+    for desc, (_, pairs) in zip(descs, jobs):
+        for prb, decisions, *_, note in in_order(layer_order, pair_findings, b, desc, pairs):
+            if decisions is None:
+                kept.append(f"tag {desc.tag:x} {note}")
+    if kept:
+        raise CaseRefused(b.name, "the layers outside the pairs keep every decision in layer order", kept)
+
+
+# PRBs of the hard corner (64x16, 8 to 12 copies shifted right by 4 bits,
+# the free layers ahead of them, the floor binding) and of its close copies
+# (each copy with 0.5 to 4 codes rms of noise of its own), by index in the
+# study's draws. In SOFT the free layers carry priors at I_A 0.5, and the
+# PRBs are those that lose decisions in layer order with the priors that
+# the case's seed draws.
+COPIES_HARD = (111, 251, 280, 282, 328, 387, 429, 441, 521, 559, 778, 806, 830, 999)
+COPIES_HARD_MMSE = (251, 282, 328, 387, 441, 521, 559, 778, 806, 999)
+COPIES_HARD_SOFT = (282, 387, 441, 830)
+COPIES_CLOSE = (508, 574, 773, 838, 1105, 1770)
+
+for _name, _seed, _ops, _family, _indices in (
+        ("copies_hard_sic", 241, (OP_SIC,), "hard", COPIES_HARD),
+        ("copies_hard_mmse", 242, (OP_MMSE,), "hard", COPIES_HARD_MMSE),
+        ("copies_hard_soft", 245, (OP_SOFT,), "hard", COPIES_HARD_SOFT),
+        ("copies_close", 246, (OP_SIC, OP_MMSE), "close", COPIES_CLOSE)):
+    @case(_name, _seed,
+          f"{' and '.join(txn.OP_NAMES[op] for op in _ops)} 64x16 QPSK, one-PRB jobs of one symbol on PRBs "
+          f"{', '.join(map(str, _indices))} of the {_family} family of make copies-study, 8 to 12 copies of a "
+          "strong user 4 bits down after the free layers, no noise: the free layers lose decisions in layer "
+          "order and keep the double-precision decisions in the engine's order"
+          + (", priors at I_A 0.5 on the free layers" if OP_SOFT in _ops else ""))
+    def _copies_op(b, ops=_ops, family=_family, indices=_indices):
+        draws = study_draws(family, indices)
+        copies_case(b, [job for op in ops for job in copies_jobs(op, draws)])
+
+
+# Tied stored diagonals. Layers 1 and 6 have independent channels of equal
+# energy (layer 6 is layer 1 with its antennas rotated and I and Q swapped),
+# and so have layers 0 and 7 further down, while layers 2 and 4 are
+# identical. The stored diagonals then tie in pairs, so the order takes the
+# lower layer of each pair first, and a strong layer 5 keeps the order away
+# from the layer order.
+TIE_GROUPS = ((1, 6), (2, 4), (0, 7))
+TIE_RMS = (2500.0, 6000.0, 4000.0, 1500.0, 4000.0, 8000.0, 6000.0, 2500.0)
+TIE_NOISE = 1200.0
+
+
+def tie_prb(rng, index):
+    """A QPSK PRB of one symbol with the tied layers of TIE_GROUPS and noise
+    of TIE_NOISE codes rms per part."""
+    h = np.rint(rng.standard_normal((64, len(TIE_RMS), 2)) * np.asarray(TIE_RMS)[None, :, None]).astype(np.int64)
+    h[:, 6] = np.roll(h[:, 1], 17, axis=0)[:, ::-1]
+    h[:, 7] = np.roll(h[:, 0], 29, axis=0)[:, ::-1]
+    h[:, 4] = h[:, 2]
+    bits = rng.integers(0, 2, (RE_PER_PRB, len(TIE_RMS), 2))
+    y = qpsk_samples(h, bits) + np.rint(rng.standard_normal((RE_PER_PRB, 64, 2)) * TIE_NOISE).astype(np.int64)
+    return h, bits.reshape(RE_PER_PRB, -1), y
+
+
+def tie_findings(desc, mem):
+    """Per PRB of a tie job, the stored diagonals that fail to tie as
+    TIE_GROUPS says, and the groups whose tie, broken the other way in the
+    engine, changes LLR bytes of the PRB."""
+    per_prb = RE_PER_PRB * desc.nsym
+    qam = desc.layer_qam()
+    untied, telling = [], set()
+    for index in range(desc.prb_count):
+        prb = desc.prb_first + index
+        h, y = txn.job_inputs(desc, mem, prb, per_prb)
+        args = (h, y, desc.sigma2, txn.OP_NAMES[desc.op], qam)
+        llr, trace = numerics.detect_prb(*args, trace=True)
+        diagonal = trace["G"][np.arange(desc.layers), np.arange(desc.layers), 0]
+        for group in TIE_GROUPS:
+            values = {int(diagonal[layer]) for layer in group}
+            others = {int(diagonal[layer]) for layer in range(desc.layers) if layer not in group}
+            if len(values) != 1 or values & others:
+                untied.append(f"tag {desc.tag:x} PRB {prb}: stored diagonals {diagonal.tolist()} do not tie "
+                              f"exactly on layers {group} alone")
+
+            def other_way(order, group=group):
+                order = order.copy()
+                at = sorted(int(np.flatnonzero(order == layer)[0]) for layer in group)
+                order[at] = order[at][::-1]
+                return order
+            if not np.array_equal(in_order(other_way, numerics.detect_prb, *args)[0], llr):
+                telling.add(group)
+    return untied, telling
+
+
+@case("order_ties", 247, "SIC and MMSE 64x8 QPSK, 3 PRBs of one symbol each: stored diagonals tied on two "
+      "pairs of independent layers and on a pair of identical layers, bit-exact")
+def _order_ties(b):
+    jobs = [Job(op=op, layers=len(TIE_RMS), nsym=1, prb_count=3, sigma2=int(2 * TIE_NOISE ** 2),
+                noise_var=0.0, draw=tie_prb) for op in (OP_SIC, OP_MMSE)]
+    descs = simple(b, jobs)
+    untied, telling = [], set()
+    for desc in descs:
+        lines, groups = tie_findings(desc, b.init)
+        untied += lines
+        telling |= groups
+    if untied:
+        raise CaseRefused(b.name, "the stored diagonals do not tie as the case needs", untied)
+    silent = [group for group in TIE_GROUPS if group not in telling]
+    if silent:
+        raise CaseRefused(b.name, "a tie broken the other way leaves every LLR byte of the case",
+                          [f"layers {group}" for group in silent])
+    b.notes.append("each tie broken the other way changes LLR bytes of the case")
+
+
+# A queue reset while an inverse runs (DR-30). At 16 layers and one symbol
+# per PRB the array is idle most of the time, and the inverse chain of one
+# PRB (about 1,660 cycles from inv_start to inv_done) leaves a gap of about
+# 170 cycles, the next Gram, before the following one starts. The queue
+# reset is written after the twelfth LLR beat, the fourth PRB's last, and
+# lands some 660 cycles into the fifth inverse. The testbench has no event
+# for an inverse, so the program cannot wait for one and relies on that
+# timing. The clean jobs after it factor in orders of their own, one at 3
+# layers, where gram_done waits for the ranker.
+@case("qreset_mid_inverse", 248, "queue reset during the inverse chain of a SIC 64x16 job of one-symbol PRBs, "
+      "then clean SIC 64x16 and MMSE 64x3 jobs (DR-30)")
+def _qreset_mid_inverse(b):
+    b.declare_rings()
+    long_job = b.add_job(Job(layers=16, nsym=1, prb_count=40))
+    clean = [b.add_job(Job(layers=16, nsym=1, prb_count=2, prb_first=100)),
+             b.add_job(Job(op=OP_MMSE, layers=3, prb_count=2, prb_first=120))]
+    b.start()
+    b.setup()
+    b.submit([long_job])
+    b.wait_write_beats(12)
+    b.write(txn.REG_CTRL, txn.CTRL_ENABLE | txn.CTRL_QRESET)
+    b.wait_idle()
+    b.read(txn.REG_IRQ_STATUS, txn.IRQ_IDLE, txn.IRQ_IDLE)
+    for offset in (txn.REG_CTRL, txn.REG_STATUS, txn.REG_DESC_HEAD, txn.REG_DESC_TAIL,
+                   txn.REG_CPL_HEAD, txn.REG_CPL_TAIL, txn.REG_JOB_COUNT):
+        b.read(offset)
+    b.write(txn.REG_IRQ_STATUS, txn.IRQ_IDLE)
+    b.zero(b.cpl_base, b.cpl_size * CPL_BYTES)
+    b.next_index = 0
+    b.run(clean)
+    b.settle_checks()
+
 # Rules seen at the ports: strobes, STATUS, interrupt and queue-reset edges,
 # read cuts and flushed write data
 
