@@ -75,12 +75,13 @@ module gsic_array_rank #(
 
   reg [MAX_LAYERS-1:0] ahead;
 
-  integer lane;
+  integer stored;
   always @(*) begin
-    for (lane = 0; lane < MAX_LAYERS; lane = lane + 1) begin
-      ahead[lane] = seen_reg[lane] &&
-                    ((value_reg[lane] > diag_value) ||
-                     ((value_reg[lane] == diag_value) && (lane[LAYER_IDX_W-1:0] < diag_layer)));
+    for (stored = 0; stored < MAX_LAYERS; stored = stored + 1) begin
+      ahead[stored] = seen_reg[stored] &&
+                      ((value_reg[stored] > diag_value) ||
+                       ((value_reg[stored] == diag_value) &&
+                        (stored[LAYER_IDX_W-1:0] < diag_layer)));
     end
   end
 
@@ -134,6 +135,7 @@ module gsic_array_rank #(
 
   reg s2_last_reg;
 
+  integer lane;
   always @(posedge clk) begin
     if (clear || start) begin
       s2_last_reg <= 1'b0;
@@ -155,13 +157,14 @@ module gsic_array_rank #(
   reg [VEC_W-1:0] inverse;
 
   integer position;
+  integer layer;
   always @(*) begin
     inverse = {VEC_W{1'b0}};
     for (position = 0; position < MAX_LAYERS; position = position + 1) begin
-      for (lane = 0; lane < MAX_LAYERS; lane = lane + 1) begin
-        if (rank_reg[lane*LAYER_IDX_W+:LAYER_IDX_W] == position[LAYER_IDX_W-1:0]) begin
+      for (layer = 0; layer < MAX_LAYERS; layer = layer + 1) begin
+        if (rank_reg[layer*LAYER_IDX_W+:LAYER_IDX_W] == position[LAYER_IDX_W-1:0]) begin
           inverse[position*LAYER_IDX_W+:LAYER_IDX_W] =
-              inverse[position*LAYER_IDX_W+:LAYER_IDX_W] | lane[LAYER_IDX_W-1:0];
+              inverse[position*LAYER_IDX_W+:LAYER_IDX_W] | layer[LAYER_IDX_W-1:0];
         end
       end
     end
