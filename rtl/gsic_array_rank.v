@@ -121,14 +121,19 @@ module gsic_array_rank #(
     end
   end
 
-  // Stage 2: the rank of the new layer, and the layers behind it move back
+  // Stage 2: the rank of the new layer, and the layers behind it move back.
+  // The count adds groups of four, so its adders form a short tree and not
+  // a chain of MAX_LAYERS (a multiple of four in every legal build).
   function [LAYER_IDX_W-1:0] count_ahead;
     input [MAX_LAYERS-1:0] flags;
-    integer bit_index;
+    integer group;
+    reg [2:0] group_count;
     begin
       count_ahead = {LAYER_IDX_W{1'b0}};
-      for (bit_index = 0; bit_index < MAX_LAYERS; bit_index = bit_index + 1) begin
-        count_ahead = count_ahead + {{(LAYER_IDX_W - 1) {1'b0}}, flags[bit_index]};
+      for (group = 0; group < MAX_LAYERS / 4; group = group + 1) begin
+        group_count = ({2'b00, flags[4*group]} + {2'b00, flags[4*group+1]}) +
+                      ({2'b00, flags[4*group+2]} + {2'b00, flags[4*group+3]});
+        count_ahead = count_ahead + {{(LAYER_IDX_W - 3) {1'b0}}, group_count};
       end
     end
   endfunction
