@@ -763,8 +763,12 @@ of layers 4 to 7 are then all clamped to one LSB, ew reaches 15, s
 reaches 25 on six layers and every LLR of the PRB is zero. In the
 engine's own order the same PRB at one LSB clamps only the weak layer's
 pivot, from an exact value of 0.8 LSB, s stays at 9 and ew at 0, and all
-144 bits of the other layers keep their transmitted signs. No PRB of the
-studies cascades in the engine's order at any floor from one LSB up.
+144 bits of the other layers keep their transmitted signs. In the
+engine's order no PRB of ``make order-study`` clamps a pivot far below its
+exact value on a positive definite stored A, at any floor from one LSB
+up. Below the floor of 16 a stored A can be indefinite, though, and at
+one LSB such PRBs of the copies families still take s to 25 and ew to
+15.
 
 The engine's bounds still cover a cascade, because the engine takes any
 sigma2' of at least one LSB and any order.
@@ -1133,7 +1137,8 @@ of its close copies that lost a decision or clamped a pivot in layer
 order, and each keeps every confident decision of its free layers with
 no pivot clamped far below its exact value.
 
-``make order-study`` (``dv/model/order_study.py``, commit 7cf3515) runs
+``make order-study`` (``dv/model/order_study.py``, commit f980dc6, 1,548 s
+of wall time on two workers) runs
 the model in the layer order, in the static order and with diagonal
 pivoting, at floors of 1 to 16 LSB for every op with the SOFT loads
 following the floor, on the probe families up to 26 dB (20 draws per
@@ -1143,7 +1148,7 @@ confident decision of an independent layer, the runs that clamp a pivot
 whose exact value on a positive definite stored A is above 4 sigma2', and
 the runs whose stored A is not positive definite.
 
-.. list-table:: Orders and floors (``make order-study``, commit 7cf3515)
+.. list-table:: Orders and floors (``make order-study``, commit f980dc6)
    :header-rows: 1
    :widths: 24 12 12 12 12 12 12
 
@@ -1269,9 +1274,11 @@ corner case of an identical QPSK pair at sigma2 1e-5 of ``make
 accuracy``. Diagonal pivoting gives the static order's figures within a
 few runs and would need the whole Hermitian A loaded and a 16-way
 maximum per column, so we do not build it. SOFT with all-zero priors gave
-the MMSE op's bytes on the first draw of every probe chunk, and the
-accuracy targets hold in the static order with the figures of sections
-Measured accuracy and Measured accuracy of the pass.
+the MMSE op's bytes on the first draw of every probe chunk. Permuting the
+layers of 24 Rayleigh PRBs permuted P and s exactly on all 24 at the
+floor of 16, against none in layer order. The accuracy targets hold in
+the static order with the figures of sections Measured accuracy and
+Measured accuracy of the pass.
 
 We keep SIGMA2_MIN = 16 with the static order. Below 11.1 LSB a stored A
 can be indefinite (section Array and block exponent), and at 16 the order
