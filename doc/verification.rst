@@ -1536,6 +1536,88 @@ of 288 runs in full_scale to 155 of 240 in qam_alone), as the study of the
 sigma2' floor found for its own draws (numerics specification, section
 Choice of the sigma2' floor).
 
+Weak copies and the factorization order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The inverse engine factors in the order of the stored diagonal (numerics
+specification, section Inverse engine). Several copies of one strong user,
+4 bits down and factored before it, add their roundings in its pivot, and
+the order puts the strong user first. The copies cases take one-PRB jobs
+from ``make copies-study``, by index in its draws: the hard corner (64x16,
+8 to 12 copies after the free layers, the floor binding) and its close
+copies (each copy with 0.5 to 4 codes rms of noise of its own). Each PRB
+is held to the checks of section Users in one direction, with every copy
+paired with its strong user, so the free layers must keep the decisions of
+floatref on every bit and every pivot of the group must be at least half
+its exact value. The generator also runs every PRB with the model's engine
+held to the layer order and refuses the case unless a free layer then
+gives floatref another decision. On every draw and op of these cases, the
+model held so gives the LLR bytes of the model of commit ce802e3, which
+factored in layer order, and the generator of that model refuses all four
+cases on the free layers' decisions. In op SOFT the free layers carry
+priors at I_A 0.5 and the group none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 38 14 14 14
+
+   * - Case
+     - Jobs
+     - Free-layer bits that differ in layer order
+     - Least pivot of the group over its exact value
+     - Layer-order RTL (commit ce802e3)
+   * - copies_hard_sic
+     - SIC, 14 PRBs of the hard corner
+     - 155 of 1,752
+     - 0.972
+     - fails, LLR byte 0 of the first job
+   * - copies_hard_mmse
+     - MMSE, 10 PRBs of the hard corner
+     - 155 of 1,200
+     - 0.981
+     - fails, LLR byte 2 of the first job
+   * - copies_hard_soft
+     - SOFT, 4 PRBs of the hard corner
+     - 71 of 456
+     - 1.000
+     - fails, LLR byte 0 of the first job
+   * - copies_close
+     - SIC and MMSE on 6 PRBs of the close copies
+     - 144 of 1,824
+     - 0.986
+     - fails, LLR byte 0 of the first job
+
+The figures come from the case generator (``make top-<case>``, commit
+ffcc7b3), and the last column from the same target on the RTL of commit
+ce802e3 with the model of commit ffcc7b3. We found no such PRB at 16
+antennas and 4 layers, so there is no 16x4 case. A scan outside the make
+targets of about 21,000 draws of 1 or 2 copies 1 to 5 bits down, exact and
+close, with the floor binding, and of the 16x4 draws of the study's own
+family, lost no decision in layer order that the engine's order keeps:
+with at most two copies their roundings stay small beside the strong
+pivot.
+
+order_ties (SIC and MMSE at 64x8, 3 PRBs each) ties the stored diagonals
+of two pairs of independent layers, one channel the other with its
+antennas rotated and I and Q swapped, and of a pair of identical layers,
+beside a strong layer that keeps the order far from the layer order. The
+generator refuses the case unless every tie is exact and each tie broken
+the other way in the engine changes LLR bytes of the case, so a ranker or
+engine with the tie rule reversed fails it. On the RTL of commit ce802e3
+it fails on byte 4 of the first job's first RE.
+
+qreset_mid_inverse writes the queue reset after the twelfth LLR beat of a
+SIC 64x16 job of 40 one-symbol PRBs, then runs clean jobs at 16 and at 3
+layers (design review DR-30). At one symbol per PRB the inverse chain runs
+about 1,660 of every 1,830 cycles (1,655 to 1,665 cycles
+from inv_start to inv_done, then 169 cycles to the next inv_start). The testbench has no checker event for
+an inverse, so the program places the reset by that timing and does not
+check it. A bind of inv_start, inv_done and flush in gsic_core, outside
+the make targets, saw the reset land 664 to 667 cycles into the fifth
+inverse, of 1,664, at the testbench seeds 1, 2, 3 and 248 on the RTL of
+commit ce802e3. On that RTL the case fails on the clean 16-layer job
+(byte 25 of its second RE), whose order the engine does not follow.
+
 Op SOFT
 ~~~~~~~
 
