@@ -1559,37 +1559,43 @@ priors at I_A 0.5 and the group none.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 38 14 14 14
+   :widths: 18 30 13 13 13 13
 
    * - Case
      - Jobs
      - Free-layer bits that differ in layer order
      - Least pivot of the group over its exact value
      - Layer-order RTL (commit ce802e3)
+     - RTL of commit 074c6b2
    * - copies_hard_sic
      - SIC, 14 PRBs of the hard corner
      - 155 of 1,752
      - 0.972
      - fails, LLR byte 0 of the first job
+     - passes
    * - copies_hard_mmse
      - MMSE, 10 PRBs of the hard corner
      - 155 of 1,200
      - 0.981
      - fails, LLR byte 2 of the first job
+     - passes
    * - copies_hard_soft
      - SOFT, 4 PRBs of the hard corner
      - 71 of 456
      - 1.000
      - fails, LLR byte 0 of the first job
+     - passes
    * - copies_close
      - SIC and MMSE on 6 PRBs of the close copies
      - 144 of 1,824
      - 0.986
      - fails, LLR byte 0 of the first job
+     - passes
 
 The figures come from the case generator (``make top-<case>``, commit
-ffcc7b3), and the last column from the same target on the RTL of commit
-ce802e3 with the model of commit ffcc7b3. We found no such PRB at 16
+074c6b2). The last two columns come from the same target on the RTL of
+commit ce802e3, which factors in layer order, with the model and cases of
+commit 074c6b2, and on commit 074c6b2 itself. We found no such PRB at 16
 antennas and 4 layers, so there is no 16x4 case. A scan outside the make
 targets of about 21,000 draws of 1 or 2 copies 1 to 5 bits down, exact and
 close, with the floor binding, and of the 16x4 draws of the study's own
@@ -1603,20 +1609,29 @@ antennas rotated and I and Q swapped, and of a pair of identical layers,
 beside a strong layer that keeps the order far from the layer order. The
 generator refuses the case unless every tie is exact and each tie broken
 the other way in the engine changes LLR bytes of the case, so a ranker or
-engine with the tie rule reversed fails it. On the RTL of commit ce802e3
-it fails on byte 4 of the first job's first RE.
+engine with the tie rule reversed fails it. It passes on commit 074c6b2,
+and on the RTL of commit ce802e3 it fails on byte 4 of the first job's
+first RE.
 
 qreset_mid_inverse writes the queue reset after the twelfth LLR beat of a
 SIC 64x16 job of 40 one-symbol PRBs, then runs clean jobs at 16 and at 3
 layers (design review DR-30). At one symbol per PRB the inverse chain runs
-about 1,660 of every 1,830 cycles (1,655 to 1,665 cycles
-from inv_start to inv_done, then 169 cycles to the next inv_start). The testbench has no checker event for
-an inverse, so the program places the reset by that timing and does not
-check it. A bind of inv_start, inv_done and flush in gsic_core, outside
-the make targets, saw the reset land 664 to 667 cycles into the fifth
-inverse, of 1,664, at the testbench seeds 1, 2, 3 and 248 on the RTL of
-commit ce802e3. On that RTL the case fails on the clean 16-layer job
-(byte 25 of its second RE), whose order the engine does not follow.
+about 1,660 of every 1,830 cycles, with 169 cycles from each inv_done to
+the next inv_start. The testbench has no checker event for an inverse, so
+the program places the reset by that timing and does not check it. A bind
+of inv_start, inv_done and flush in gsic_core, outside the make targets,
+saw the reset land 664 to 666 cycles into the fifth inverse, of 1,665, at
+the testbench seeds 1, 2, 3 and 248 on the RTL of commit 074c6b2, where
+the case passes with the checkers of gsic_array and gsic_ldl bound. The
+LLR bytes of the job cut by the reset are not compared, as in every
+queue-reset case, because the model cannot tell which of its beats were
+written. On the RTL of commit ce802e3 the reset lands 664 to 667 cycles
+into an inverse of 1,664, and the case fails on the clean 16-layer job
+(byte 25 of its second RE).
+
+The cases of section Users in one direction, and rand_g, rand_h and
+r16x4_rand_g, pass on commit 074c6b2 with the expected bytes of the
+engine's order (``make top-<case>``).
 
 Op SOFT
 ~~~~~~~
