@@ -781,7 +781,9 @@ def test_soft_cases_of_the_design_review_exist_and_run_at_the_top_level():
     """Every soft_ name in the last column, where the review names its cases
     and runs. The other columns also name signals such as soft_idle."""
     rows = review_rows()
-    assert [row[0] for row in rows[-11:]] == [f"DR-{number}" for number in range(17, 28)]
+    ids = [row[0] for row in rows]
+    first = ids.index("DR-17")
+    assert ids[first:first + 11] == [f"DR-{number}" for number in range(17, 28)]
     columns = [row[-1] for row in rows]
     named = set(re.findall(r"\b(soft_[a-z0-9_]+)\b", " ".join(columns)))
     assert len(named) >= 19
