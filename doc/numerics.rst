@@ -2673,6 +2673,8 @@ default), the first 8,192 of them the draws of ``make accuracy``. Run
 once at the default, on 226,492,416 bits per case, it measured ratios of
 0.99923, 0.99907, 0.99900 and 0.99897 with block 0, 1, 2 and 3 decoded,
 each with an error of 0.00013, so 6.0 to 8.2 standard deviations below 1.
+That run was made in the layer order, before the factorization order, and
+has not been repeated since.
 Its other figures are the 64x8 figures of ``make accuracy``.
 
 Both targets spread their runs over ``JOBS`` worker processes, the sweep
