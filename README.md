@@ -208,15 +208,15 @@ channel.
 | The same three SOFT slots with every layer at 256-QAM | 173,934, 129,830 and 132,136 cycles | 192,000 | `make test` (top-soft_rated_64x4_p273_q256, top-soft_rated_64x16_p51_q256, top-soft_rated_64x8_p106_q256) |
 | 64x4, 273 PRBs, 256-QAM, SOFT, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles (outside the rated conditions) | 188,167 to 188,698 cycles over the memory seeds 1 to 16, other draws up to 196,423 (known issues; the case checks the bytes, not the budget) | 192,000 | `make top-soft_vbar_per_prb SEED=<n>` for n of 1 to 16, on commit 2741679, which has the R landing and register changes of release 1.2 but not the bounds of the inverse engine (known issues) |
 | Inverse chain per PRB at 4, 8 and 16 layers (largest) | 375, 725, 1,658 cycles; in SOFT, with the loads and the weight rows, 328, 626 and 1,434 on the budget PRBs | within the periods of 586, 1,188 and 2,440 cycles | `make unit-engine` |
-| SNR gap at BER 1e-2, 64x16 16-QAM | +0.008 dB | at most 0.3 dB | `make accuracy` |
+| SNR gap at BER 1e-2, 64x16 16-QAM | +0.007 dB | at most 0.3 dB | `make accuracy` |
 | SNR gap at BER 1e-2, 64x8 64-QAM | -0.001 dB | at most 0.3 dB | `make accuracy` |
-| Hard-decision agreement at float BER 1e-3, 64x16 16-QAM | 99.984% | at least 99.5% | `make accuracy` |
+| Hard-decision agreement at float BER 1e-3, 64x16 16-QAM | 99.983% | at least 99.5% | `make accuracy` |
 | Hard-decision agreement at float BER 1e-3, 64x8 64-QAM | 99.985% | at least 99.5% | `make accuracy` |
-| Op SOFT, SNR gap to the double-precision pass at BER 1e-2, priors at a-priori information 0.5 and 0.9 | +0.013 and +0.026 dB at 64x16 16-QAM, +0.008 and +0.011 dB at 64x8 64-QAM | at most 0.3 dB | `make accuracy` |
-| Op SOFT, hard-decision agreement where the double-precision pass reaches BER 1e-3, I_A 0.5 and 0.9 | 99.987 and 99.984% at 64x16, 99.983 and 99.984% at 64x8 | at least 99.5% | `make accuracy` |
-| Op SOFT with perfect priors, SNR gap to the matched-filter bound at BER 1e-2 | +0.085 dB at 64x16 16-QAM, +0.184 dB at 64x8 64-QAM | at most 0.3 dB | `make accuracy` |
-| Op SOFT with code-block priors (a quarter or three quarters of the symbols perfect, every choice of block), slot BER over the MMSE op's at its BER 1e-2 | at most 0.9924 at 64x16, at most 0.9993 at 64x8 | at most 1 | `make accuracy`, `make accuracy-code-blocks` |
-| Op SOFT, gain over the MMSE op at BER 1e-2, I_A 0.5, 0.9 and perfect priors | +0.054, +0.243 and +1.061 dB at 64x16, +0.001, +0.016 and +0.326 dB at 64x8 | reported | `make accuracy` |
+| Op SOFT, SNR gap to the double-precision pass at BER 1e-2, priors at a-priori information 0.5 and 0.9 | +0.013 and +0.028 dB at 64x16 16-QAM, +0.008 and +0.012 dB at 64x8 64-QAM | at most 0.3 dB | `make accuracy` |
+| Op SOFT, hard-decision agreement where the double-precision pass reaches BER 1e-3, I_A 0.5 and 0.9 | 99.987 and 99.985% at 64x16, 99.983 and 99.985% at 64x8 | at least 99.5% | `make accuracy` |
+| Op SOFT with perfect priors, SNR gap to the matched-filter bound at BER 1e-2 | +0.086 dB at 64x16 16-QAM, +0.184 dB at 64x8 64-QAM | at most 0.3 dB | `make accuracy` |
+| Op SOFT with code-block priors (a quarter or three quarters of the symbols perfect, every choice of block), slot BER over the MMSE op's at its BER 1e-2 | at most 0.9929 at 64x16, at most 0.9993 at 64x8 | at most 1 | `make accuracy`, `make accuracy-code-blocks` |
+| Op SOFT, gain over the MMSE op at BER 1e-2, I_A 0.5, 0.9 and perfect priors | +0.055, +0.242 and +1.062 dB at 64x16, +0.002, +0.015 and +0.330 dB at 64x8 | reported | `make accuracy` |
 | Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (commit d354d5e, release 1.2) |
 | Bits in RAM wrappers | 159,520 (144,160 in release 1.0.1) | at most 160 kbit | `make synth-count` (as above) |
 | Largest flop store outside the RAM wrappers | 4,096 bits (the write buffer of gsic_wr, the y output beats and the estimate buffer of gsic_rd), 35,278 bits of flop stores in all | at most 4,096 bits each | `make synth-count` (as above) |
@@ -234,9 +234,10 @@ channel.
 
 Each cycle count is the cycles field of the job's completion, defined in
 the interface specification, section Rated modes, with seed 1 unless a
-row gives its seeds. The figures of `make test`, `make unit-engine` and
-`make accuracy` come from `bash .ci/run` on commit 9acd4a6 unless a row
-names another commit. In `make unit-sched` of that run a SOFT job takes
+row gives its seeds. The figures of `make test` and `make unit-engine`
+come from `bash .ci/run` on commit 9acd4a6 unless a row names another
+commit, and those of `make accuracy` from `make accuracy JOBS=2` on
+commit 54a361b, with the factorization order. In `make unit-sched` of that run a SOFT job takes
 8, 16 and 32 cycles more than an MMSE job at 64x4, 64x8 and 64x16, the
 prologue in which the first Gram waits for the first PRB's loads. The per-stage word
 lengths and their mean absolute errors are in the numerics specification,
@@ -294,8 +295,7 @@ a check not yet run on release 1.2, with its reason.
 | Pre-layout timing of release 1.2 | every unit meets timing at full size at both corners before layout (row in Measured results). The least margin is +199.6 ps in gsic_ldl, on a port path, and gsic_rd keeps +249.3 ps on a path through an unbuffered read enable of its 23 landing macros that the floorplan repair leaves with a slew of 1,685 ps, so that figure is pessimistic until placement buffers it. Inside gsic_ldl a lane's accumulator path keeps 391.0 ps, where the lane timed on its own keeps at least 600.1 ps, and we have not found why the same logic maps slower in the unit. gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`, commit 0c75ceb). At `MAX_LAYERS 4`, its smallest legal size, it still has 75,635 cells and meets timing before layout with +366.1 ps (`make timing PNR_UNIT=gsic_soft PNR_PARAMS="MAX_LAYERS 4"`, commit f81f4b1). Both are far above the 40,000 cells of one flat layout run, and gsic_soft has no lane to place as a macro, so its layout needs a split into smaller units, which has not been made |
 | Release checks of release 1.2 | the sigma2' floor (commits 31b326d and 7c3b1a9) and its SOFT loads (commit 40ccd26) change gsic_array, gsic_soft and the data of every case whose rnd(sigma2, k) falls below 16, and on that RTL `make sizes` passed at all nine sizes and the seed sweep passed (commit 6bee2a1, rows Reduced builds and Seed sweep), while the gate-level checks have not been run on it, because a layout had the machine. Before it, on commit f81f4b1, the gate-level checks passed at 16x4, 32x8 and 64x16 (`make gate-netlist`, `make gate-reset`, `make gate-test`), with a SOFT case on the netlist of each size and three collinear cases. The netlist runs leave out the RREADY, irq and status checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
-| sigma2' floor | gsic_array holds sigma2' at 16 LSB of the block exponent (SIGMA2_MIN) in every op, and where the floor binds a SOFT PRB takes loads that follow it, max(sigma2', rnd(IB_i, 6)), so that each load keeps the ratio to sigma2' that the SOFT SINR and weights take from the estimate, within 1/32 (numerics specification, sections Array and block exponent and Block exponent and ztilde). No PRB of the model studies with pairs of users in one direction up to 26 dB of power spread clamps such a pivot or loses a decision of an independent layer against double precision, in SIC, MMSE and SOFT (`make pivot-study`, commit 4f04fc0; `make probe-pairs`, commit f00d8aa), and the top-level cases collinear_strong_l8, collinear_strong_sic, collinear_strong_mmse, collinear_strong_soft, collinear_soft_l14, r16x4_collinear_strong and r16x4_collinear_strong_soft check those decisions (`make test`). The floor costs dynamic range: where it binds, a layer 20 to 26 dB below the strongest channel gets an LLR SINR of only about 7 to 16 dB, so the inner-bit LLRs of 16-QAM to 256-QAM round to zero where a detector with the true noise is sure of them. `make probe-pairs` fails for that reason, on its families qam and qam_alone (110 and 85 of 240 SIC and MMSE runs, 144 and 121 of 360 SOFT runs lose confident bits, nearly all as zero bytes, commit f00d8aa), and a floor of one LSB mends only 269 of those 460 runs. No floor and no factorization order of `make order-study` (commit 7cf3515) clears those two families: with the diagonal ranked, 75 to 110 of their 240 SIC and MMSE runs lose bits at floors of 1 to 16 LSB, and double precision on the same stored words loses in few of them, so most of the loss comes from the word lengths after the Gram store. Power spreads wider than 26 dB lose a few bits in every family and at every floor (`make pivot-study`). The accuracy targets lie where the floor never binds and `make accuracy` gives the same figures as without it |
-| Identical weak copies of a strong user | several identical or nearly identical copies of one strong user, 20 to 26 dB below it, take identical roundings in the inverse engine, and their errors add in the strong user's pivot, which can then be clamped at the floor far below its exact value. In the hardest corner of `make copies-study` (commit 80ce55b), 64x16 with 8 to 12 copies 4 bits down behind the other layers, 19 of 1,000 PRBs clamp that pivot and 14 lose decisions of the other layers in SIC (10 in MMSE), and copies with 0.5 to 4 codes of noise of their own clamp too. The RTL writes the model's bytes there, so this is data corruption of the numerics. The study finds that factoring in descending order of the stored diagonal mends every family it draws with no datapath cost, where a floor of 32 or 64 mends the corner only with thin margins and costs 3 to 6 dB of LLR SINR. `make order-study` (commit 7cf3515) confirms it with the stored diagonal ranked per PRB: every family of copies, pairs and chains up to 26 dB keeps its decisions at floors of 4 to 16 LSB, and the accuracy figures stay within 0.001 dB. That order changes the inverse engine and the array, and has not been built (numerics specification, section Choice of the sigma2' floor) |
+| sigma2' floor and weak high-order layers | gsic_array holds sigma2' at 16 LSB of the block exponent (SIGMA2_MIN) in every op, which keeps every stored A positive definite, and where the floor binds a SOFT PRB takes loads that follow it, max(sigma2', rnd(IB_i, 6)), so that each load keeps the ratio to sigma2' that the SOFT SINR and weights take from the estimate, within 1/32. gsic_ldl factors A in descending order of the stored diagonal, so a strong user is factored before its weaker copies (numerics specification, sections Array and block exponent, Inverse engine and Block exponent and ztilde). No PRB of the model's probes and studies with users in one direction up to 26 dB of power spread, pairs, chains and identical or close copies, clamps a pivot or loses a decision of an independent layer against double precision, in SIC, MMSE and SOFT (`make probe-pairs`, `make copies-study`, commit 97f11ca), and the top-level collinear and copies cases (collinear_strong_l8, collinear_strong_sic, collinear_strong_soft, collinear_soft_l14, copies_hard_sic, copies_hard_mmse, copies_hard_soft, copies_close, r16x4_collinear_strong and others) check those decisions (`make test`). The floor costs dynamic range: where it binds, a layer 20 to 26 dB below the strongest channel gets an LLR SINR of only about 7 to 16 dB, so the inner-bit LLRs of 16-QAM to 256-QAM round to zero where a detector with the true noise is sure of them. `make probe-pairs` fails for that reason, on its families qam and qam_alone (105 and 92 of 240 SIC and MMSE runs, 142 and 123 of 360 SOFT runs lose confident bits, nearly all as zero bytes, commit 97f11ca). A lower floor does not clear them (`make order-study`, commit 7cf3515: 75 of 240 even at one LSB), because most of the loss comes from the word lengths after the Gram store, and a study of those word lengths has not been made. Power spreads wider than 26 dB lose a few bits in every family and at every floor (`make copies-study`, `make pivot-study`). The accuracy targets lie where the floor never binds |
 | SOFT SINR just above the floor | the SOFT SINR is formed as 1/Es - IB_k/1024, a difference of two large numbers for a layer with confident priors of its own. Where the floor binds, the loads come from IB and the ratio they stand for is within 1/32 of IB_k/1024. Where it does not, sigma2' and the loads are rounded separately, and the difference is off by up to about (1 + IB_k/1024) 0.5/sigma2', about two SINR units at a sigma2' of 16 LSB with the most confident priors, which can take a weak layer's SINR to zero and zero its LLRs: in the wider spreads of `make pivot-study` (commit 4f04fc0), 338 LLRs with perfect priors at the floor of 16 are zero on weak layers (double-precision SINR 0.25 to 1.63) of PRBs where the floor does not bind. Forming every load as rnd(sigma2' IB_i, 10), or the SINR as mu / Es, would avoid it, and each needs one more product, which has not been built (numerics specification, section Inverse and stage scalars) |
 | Reciprocal saturation at the top level | the top-level cover point cover_recip_saturated is no longer hit and is listed as a known failure of `make test` (make-coverage). With the sigma2' floor two identical layers leave a downdated diagonal of about 32 LSB in SIC and MMSE, so no top-level case gives E a zero (ident_l3_recip_sat did at sigma2' of one LSB), and op SOFT has no downdate. `make unit-recip` still checks the saturation on every input, and `make unit-engine` answers E and Es with zero |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
