@@ -2670,11 +2670,12 @@ the priors are too weak to move the 64x8 pass from the MMSE op.
 ``make accuracy-code-blocks`` runs every SOFT target at 64x8 with the
 case of a quarter of the symbols perfect on QUARTER_PRBS PRBs (32,768 by
 default), the first 8,192 of them the draws of ``make accuracy``. Run
-once at the default, on 226,492,416 bits per case, it measured ratios of
-0.99923, 0.99907, 0.99900 and 0.99897 with block 0, 1, 2 and 3 decoded,
-each with an error of 0.00013, so 6.0 to 8.2 standard deviations below 1.
-That run was made in the layer order, before the factorization order, and
-has not been repeated since.
+once at the default with the factorization order (``make
+accuracy-code-blocks JOBS=3``, commit d3f9f08), on 226,492,416 bits per
+case, it measured ratios of 0.99922, 0.99907, 0.99900 and 0.99894 with
+block 0, 1, 2 and 3 decoded, each with an error of 0.00012 to 0.00013, so
+6.2 to 8.4 standard deviations below 1. The code-block runs took 3,286 s
+of CPU time.
 Its other figures are the 64x8 figures of ``make accuracy``.
 
 Both targets spread their runs over ``JOBS`` worker processes, the sweep

@@ -316,5 +316,5 @@ a check not yet run on release 1.2, with its reason.
 | Seed sweep | on release 1.2 with the sigma2' floor and its SOFT loads (commit 6bee2a1), the sweep ran rand_a to rand_h, r16x4_rand, r16x4_rand_g and r32x8_rand on every seed from 64000 to 64009 and the four random SOFT sessions (rand_f, rand_h, r16x4_rand_f, r32x8_rand_f) on every seed from 64010 to 64029 as well, and all 210 runs passed (`make sweep SWEEP_FIRST=64000 SWEEP_COUNT=10 JOBS=3` and `make sweep SWEEP_CASES="rand_f rand_h r16x4_rand_f r32x8_rand_f" SWEEP_FIRST=64010 SWEEP_COUNT=20 JOBS=3`, verification document, section Seed sweeps). The sessions are short, so ten or thirty seeds a case is a small sample. A bound checker that stops a run with `$error` prints no FAIL line, so the sweep summary counts such a run as an error without a verdict rather than as a failure, and the sweep fails either way |
 | CI time | `bash .ci/run` on a clean clone of commit 117fbc2 with an empty HOME, on all eight cores (`JOBS=8`) with no other work on the machine, ran lint in 69 s, elab in 41 s and `make test` in 2,255 s of wall time and 15,745 s of CPU time, and passed: 230 checks and tests passed, and M30 failed as listed. Coverage was 99.8% of lines (1,159 of 1,161) and 99.6% of branches (1,658 of 1,665). Measured by that run's own CPU times, run_tests.py projects 7,872 to 15,745 s of wall time for `make test` on two cores. The upper end is past CI's 120 minutes, so a two-core machine may not finish the run, and no two-core run was made. The CPU time of `make test` was 12,848 s on commit 9acd4a6, with the same tests, and we have not found what the 23% more of this run was spent on |
 | Code blocks without a sample run | the four sample runs of a PRB fall in the four quarters of its symbols, so with up to four code blocks per slot each block holds a run, which is what the accuracy targets cover. With five or more at least one block holds none. In the model study with six code blocks, the two unsampled ones failed and the rest perfect, the pass makes 3.3 times the slot bit errors of the MMSE op at 64x16 16-QAM and 2.3 times at 64x8 64-QAM (12 symbols, v_min 1/64), and no v_min that meets the target against the matched-filter bound keeps it at or below the MMSE op (`python3 dv/model/pic_study.py`, numerics specification, section Choice of v_min) |
-| 64x8 code-block margin | with a quarter of the symbols perfect, the pass at 64x8 64-QAM makes only about 0.1% fewer bit errors than the MMSE op (slot BER ratios of 0.99867 to 0.99932). `make accuracy` decides that target on 8,192 PRBs by 2.8 standard deviations at the least, so a change that costs a tenth of a percent can fail CI. `make accuracy-code-blocks` (outside CI) decides it on 32,768 PRBs by 6.0 to 8.2 standard deviations (numerics specification, section Measured accuracy of the pass) |
+| 64x8 code-block margin | with a quarter of the symbols perfect, the pass at 64x8 64-QAM makes only about 0.1% fewer bit errors than the MMSE op (slot BER ratios of 0.99867 to 0.99929). `make accuracy` decides that target on 8,192 PRBs by 2.7 standard deviations at the least, so a change that costs a tenth of a percent can fail CI. `make accuracy-code-blocks` (outside CI, commit d3f9f08, with the factorization order) decides it on 32,768 PRBs by 6.2 to 8.4 standard deviations (numerics specification, section Measured accuracy of the pass) |
 | Files past the split guide | after the changes of release 1.2, rtl/gsic_array.v has 781 lines and rtl/gsic_sched.v 720, past the split at about 600 lines of logic that the house style asks for, and neither has been split yet |
