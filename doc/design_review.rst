@@ -519,7 +519,7 @@ SOFT job), and ``make unit-rd`` runs it with a SOFT job at 16 antennas,
 
 DR-28 to DR-31 belong to the factorization order. The model tests named
 for DR-29 pass in ``make test-model``, and ``make accuracy`` met every
-target at commit 2051924 with the figures that the numerics specification
+target at commit 54a361b with the figures that the numerics specification
 gives. The unit and top-level runs named for DR-29 and DR-30 need the RTL
 of the order and are not reported here. The failing PRB of DR-28 has not
 been realized from 16-bit samples.

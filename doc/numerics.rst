@@ -1055,7 +1055,7 @@ The floor costs dynamic range. Where it binds, a layer 20 to 26 dB below
 the strongest channel of its PRB gets an LLR SINR of only about 7 to 16
 dB, so the LLRs of the inner bits of 16-QAM to 256-QAM round to zero where
 a detector with the true noise is sure of them. ``make probe-pairs``
-(commit f980dc6, in the factorization order) finds such lost bits in 105
+(commit 97f11ca, in the factorization order) finds such lost bits in 105
 of 240 SIC and MMSE runs of its family qam and 92 of 240 of qam_alone,
 nearly all of them zero bytes. With every floor at one LSB the model
 keeps every bit in only 283 of the 462 losing runs of both families, in
@@ -1082,10 +1082,10 @@ binds (the study's SINR bias table).
 Factored in descending order of the stored diagonal, with the floor at
 16 LSB, the strong user comes first, so its pivot is its own diagonal,
 and the copies' pivots are formed afterwards from small numbers. On the
-model with that order, ``make copies-study`` (commit f980dc6, 803 s of
+model with that order, ``make copies-study`` (commit 97f11ca, 803 s of
 wall time on two workers) gives:
 
-.. list-table:: Weak copies at the floor of 16 LSB, the model against the layer order forced through it (``make copies-study``, commit f980dc6)
+.. list-table:: Weak copies at the floor of 16 LSB, the model against the layer order forced through it (``make copies-study``, commit 97f11ca)
    :header-rows: 1
    :widths: 30 14 14 14 14 14
 
@@ -1137,7 +1137,7 @@ of its close copies that lost a decision or clamped a pivot in layer
 order, and each keeps every confident decision of its free layers with
 no pivot clamped far below its exact value.
 
-``make order-study`` (``dv/model/order_study.py``, commit f980dc6, 1,548 s
+``make order-study`` (``dv/model/order_study.py``, commit 97f11ca, 1,548 s
 of wall time on two workers) runs
 the model in the layer order, in the static order and with diagonal
 pivoting, at floors of 1 to 16 LSB for every op with the SOFT loads
@@ -1148,7 +1148,7 @@ confident decision of an independent layer, the runs that clamp a pivot
 whose exact value on a positive definite stored A is above 4 sigma2', and
 the runs whose stored A is not positive definite.
 
-.. list-table:: Orders and floors (``make order-study``, commit f980dc6)
+.. list-table:: Orders and floors (``make order-study``, commit 97f11ca)
    :header-rows: 1
    :widths: 24 12 12 12 12 12 12
 
@@ -1593,7 +1593,7 @@ its bits, and no estimate may sit at full scale.
      - pass
 
 The figures of this section are those of ``make accuracy`` at commit
-2051924, the first with the factorization order. Against the layer order
+54a361b, the first with the factorization order. Against the layer order
 the 64x16 gap moved from +0.008 to +0.007 dB, the agreement from 99.984 to
 99.983 %, the affected LLRs of the identical pair among 8 layers from 8.31
 to 9.00, and the stage errors from L on by up to a quarter, while the 64x8
@@ -2657,7 +2657,7 @@ the RTL gives the model's bits. Every SOFT target is met.
      - 2.237 and 1.746 dB
      -
 
-The figures are those of ``make accuracy`` at commit 2051924, the first
+The figures are those of ``make accuracy`` at commit 54a361b, the first
 with the factorization order. Against the layer order each moved by less
 than its own sampling error, and every target is still met.
 The MMSE op's slot BER in the code-block runs was 1.003 x 10\ :sup:`-2`
