@@ -1479,6 +1479,58 @@ pipeline's at about 5 GB. The unit run has 18,528 cells in a die of
 near 12 GB and possibly above. These are estimates from other units' runs,
 not measurements.
 
+The three blocks were laid out on commit 6bee2a1, one at a time with
+``JOBS=8``, and each passes sign-off at both corners. The unit run was
+started after them and stopped while it wrote the blocks' abstracts, to
+give the machine to CI, so ``gsic_soft`` has no layout on release 1.2 yet.
+Peak memory and wall time are those of ``/usr/bin/time -v``, with model
+work and small simulations beside the runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 9 9 13 8 13 8 8 14
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - WC setup WNS
+     - WC hold
+     - BC setup WNS
+     - BC hold
+     - DRC
+     - Time and peak
+   * - ``gsic_soft_est`` (``MAX_LAYERS 4``)
+     - 29,489
+     - 3,744
+     - +253.0
+     - +62.8
+     - +679.2
+     - +39.5
+     - 0
+     - 68 min, 11.3 GB
+   * - ``gsic_soft_unpack``
+     - 15,968
+     - 2,124
+     - +580.2
+     - +66.5
+     - +1,239.9
+     - +48.5
+     - 0
+     - 50 min, 7.7 GB
+   * - ``gsic_soft_symbol``
+     - 12,038
+     - 1,514
+     - +842.3
+     - +67.0
+     - +1,371.3
+     - +47.1
+     - 0
+     - 26 min, 5.9 GB
+
+The estimator's worst WC path runs from an input port to an output port
+with the port budget at both ends. Its inputs to registers keep 289.2 ps,
+registers to outputs 954.4 ps and register paths 901.8 ps.
+
 Split of gsic_rd
 ~~~~~~~~~~~~~~~~
 
