@@ -273,7 +273,7 @@ stage each unfinished run reached.
 | gsic_rd | `NUM_ANT 16 MAX_LAYERS 4` | flat | release 1.2, second run on commit 0077480 with the macro ring and one clock tree: FAIL, global routing passes with no overflow (87,690 cells, 3,798 hold buffers), and detailed routing ran out of memory twice, at 22.0 GB and at 24.2 GB, in its first iteration; first run on f81f4b1: FAIL, 334 overflowing edges in global routing; release 1.0.1: global routing passes, detailed routing not finished | +51.9 ps WC setup and +33.7 ps hold after global routing (release 1.2, second run) | 24.2 GB when stopped |
 | gsic_buf | `NUM_ANT 16 MAX_LAYERS 4` | flat | release 1.1 on commit 9adfe28 (release 1.2 widens ISNR): clock tree synthesis (137 hold buffers) and global routing pass, detailed routing stopped after 43 minutes for memory; release 1.0.1: clock tree synthesis passes | +487.2 ps after global routing (release 1.1) | 16.1 GB when stopped |
 | gsic_array | `NUM_ANT 16 MAX_LAYERS 4` | hierarchical, 16 gsic_array_lane macros | release 1.0.1: clock tree synthesis and global routing pass, detailed routing not finished; not run on releases 1.1 and 1.2 | +207.7 ps after global routing (release 1.0.1) | 15.2 GB when stopped |
-| gsic_ldl | `MAX_LAYERS 4` | hierarchical, 4 gsic_ldl_lane macros | PASS (release 1.2 on commit f81f4b1, lanes of commit 131e219, the same RTL) | +13.6 ps (a port-to-port path, `cmd` to `cmd_ready`), +215.8 ps on register paths | 15.0 GB |
+| gsic_ldl | `MAX_LAYERS 4` | hierarchical, 4 gsic_ldl_lane macros | PASS (release 1.2 on commit f81f4b1, lanes of commit 131e219, the same RTL), before the factorization order changed gsic_ldl (not its lane); not laid out since | +13.6 ps (a port-to-port path, `cmd` to `cmd_ready`), +215.8 ps on register paths | 15.0 GB |
 | gsic_sic | `MAX_LAYERS 4` | hierarchical, 4 gsic_sic_lane macros | PASS (release 1.2, RTL of commit a5183ec, 29,502 cells) | +423.2 ps | 16.1 GB |
 | gsic_array_lane | one lane | lane of gsic_array | PASS (unchanged since release 1.0.1) | +972.7 ps | |
 | gsic_ldl_lane | one lane | lane of gsic_ldl | PASS (release 1.2 with the bounded engine, commit 131e219) | +51.1 ps | 6.5 GB |
