@@ -195,19 +195,19 @@ channel.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| 64x4, 273 PRBs, 12 symbols, SIC | 173,576 cycles | 192,000 | `make test` (top-sic_64x4_p273) |
-| 64x4, 273 PRBs, 12 symbols, MMSE | 173,527 cycles | 192,000 | `make test` (top-mmse_64x4_p273) |
-| 64x4, 273 PRBs, SIC, read latency drawn per burst from 80 to 120 cycles | 173,381 cycles | 192,000 | `make test` (top-sic_64x4_p273_spread) |
-| 64x16, 51 PRBs, 16-QAM, SIC | 129,572 cycles | 192,000 | `make test` (top-rated_64x16_p51) |
-| 64x8, 106 PRBs, 64-QAM, SIC | 132,061 cycles | 192,000 | `make test` (top-rated_64x8_p106) |
+| 64x4, 273 PRBs, 12 symbols, SIC | 173,577 cycles | 192,000 | `make test` (top-sic_64x4_p273) |
+| 64x4, 273 PRBs, 12 symbols, MMSE | 173,529 cycles | 192,000 | `make test` (top-mmse_64x4_p273) |
+| 64x4, 273 PRBs, SIC, read latency drawn per burst from 80 to 120 cycles | 173,390 cycles | 192,000 | `make test` (top-sic_64x4_p273_spread) |
+| 64x16, 51 PRBs, 16-QAM, SIC | 129,573 cycles | 192,000 | `make test` (top-rated_64x16_p51) |
+| 64x8, 106 PRBs, 64-QAM, SIC | 132,041 cycles | 192,000 | `make test` (top-rated_64x8_p106) |
 | 64x16, 51 PRBs, 256-QAM, MMSE | 129,277 cycles | 192,000 | `make test` (top-rated_mmse_64x16_p51) |
-| 64x8, 106 PRBs, mixed modulations, MMSE | 131,959 cycles | 192,000 | `make test` (top-rated_mmse_64x8_p106) |
+| 64x8, 106 PRBs, mixed modulations, MMSE | 131,925 cycles | 192,000 | `make test` (top-rated_mmse_64x8_p106) |
 | 64x4, 273 PRBs, QPSK, SOFT, priors at I_A 0.5 | 173,685 cycles | 192,000 | `make test` (top-soft_rated_64x4_p273) |
-| 64x16, 51 PRBs, 16-QAM, SOFT | 129,666 cycles | 192,000 | `make test` (top-soft_rated_64x16_p51) |
+| 64x16, 51 PRBs, 16-QAM, SOFT | 129,667 cycles | 192,000 | `make test` (top-soft_rated_64x16_p51) |
 | 64x8, 106 PRBs, 64-QAM, SOFT | 132,155 cycles | 192,000 | `make test` (top-soft_rated_64x8_p106) |
-| The same three SOFT slots with every layer at 256-QAM | 173,934, 129,830 and 132,136 cycles | 192,000 | `make test` (top-soft_rated_64x4_p273_q256, top-soft_rated_64x16_p51_q256, top-soft_rated_64x8_p106_q256) |
+| The same three SOFT slots with every layer at 256-QAM | 173,934, 129,830 and 132,101 cycles | 192,000 | `make test` (top-soft_rated_64x4_p273_q256, top-soft_rated_64x16_p51_q256, top-soft_rated_64x8_p106_q256) |
 | 64x4, 273 PRBs, 256-QAM, SOFT, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles (outside the rated conditions) | 188,167 to 188,698 cycles over the memory seeds 1 to 16, other draws up to 196,423 (known issues; the case checks the bytes, not the budget) | 192,000 | `make top-soft_vbar_per_prb SEED=<n>` for n of 1 to 16, on commit 2741679, which has the R landing and register changes of release 1.2 but not the bounds of the inverse engine (known issues) |
-| Inverse chain per PRB at 4, 8 and 16 layers (largest) | 375, 725, 1,658 cycles; in SOFT, with the loads and the weight rows, 328, 626 and 1,434 on the budget PRBs | within the periods of 586, 1,188 and 2,440 cycles | `make unit-engine` |
+| Inverse chain per PRB at 4, 8 and 16 layers (largest) | 376, 726, 1,659 cycles; in SOFT, with the loads and the weight rows, 329, 627 and 1,435 on the budget PRBs | within the periods of 586, 1,188 and 2,440 cycles | `make unit-engine` |
 | SNR gap at BER 1e-2, 64x16 16-QAM | +0.007 dB | at most 0.3 dB | `make accuracy` |
 | SNR gap at BER 1e-2, 64x8 64-QAM | -0.001 dB | at most 0.3 dB | `make accuracy` |
 | Hard-decision agreement at float BER 1e-3, 64x16 16-QAM | 99.983% | at least 99.5% | `make accuracy` |
@@ -220,11 +220,11 @@ channel.
 | Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (commit d354d5e, release 1.2) |
 | Bits in RAM wrappers | 159,520 (144,160 in release 1.0.1) | at most 160 kbit | `make synth-count` (as above) |
 | Largest flop store outside the RAM wrappers | 4,096 bits (the write buffer of gsic_wr, the y output beats and the estimate buffer of gsic_rd), 35,278 bits of flop stores in all | at most 4,096 bits each | `make synth-count` (as above) |
-| RTL line coverage over all tests | 99.8% (1,159 of 1,161) | at least 90% | `make coverage` (in `bash .ci/run` on commit 9acd4a6, with the exclusions of commit d78e90d read from its data) |
-| RTL branch coverage over all tests | 99.6% (1,658 of 1,665) | at least 90% | `make coverage` (as above) |
-| Test-plan cover points hit | all: the 84 named points of gsic_cover.sv, cover_y_freed_by_prior_cut and the ten of release 1.2 among them, and the 22 cover properties of the bound checkers | all | `make coverage` (as above) |
+| RTL line coverage over all tests | 99.8% (1,198 of 1,201) | at least 90% | `make coverage` (in `bash .ci/run` on commit 1bf7a6b, with the exclusions of commit d78e90d read from its data) |
+| RTL branch coverage over all tests | 99.6% (1,691 of 1,697) | at least 90% | `make coverage` (as above) |
+| Test-plan cover points hit | all but one: the named points of gsic_cover.sv, among them cover_y_freed_by_prior_cut and the ten of release 1.2, and the cover properties of the bound checkers, among them those of the SOFT loads at the floor and of the ranker; cover_recip_saturated is not hit at the top level (known issues) | all | `make coverage` (as above) |
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass on release 1.2, none bounded; every one has a concurrent twin run in `make test`, those of the xbar queue and the prior buffer also asserting the proofs' assumptions on the real neighbours; the PRB handoff and RE interleaver proofs take every op, SOFT included, and the PRB handoff takes the vbar sets | all | `make formal` (in `bash .ci/run` on commit 9acd4a6, release 1.2 with its repairs) |
-| Mutants (49 deliberate one-line RTL faults, among them eight written for op SOFT and twelve drawn over the lines release 1.2 added) | all 49 run on release 1.2 with its repairs: 44 killed, 3 proved equivalent (M24, M26 and M31, each proved again on the repaired RTL), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 9acd4a6), `dv/mutants/proofs/prove.py M24 M26 M31` |
+| Mutants (59 deliberate one-line RTL faults, among them eight written for op SOFT, twelve drawn over the lines release 1.2 added, and ten for the sigma2' floor, its SOFT loads and the factorization order) | all 59 run on release 1.2 with the factorization order: 54 killed, 3 proved equivalent (M24, M26 and M31; M26 proved again after the order changed gsic_ldl_pipe), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). Each target also runs once unmutated, and it passed for every target. M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 1bf7a6b), `dv/mutants/proofs/prove.py M24 M26 M31` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of every unit of release 1.2, at full size | +199.6 ps (gsic_ldl, from `cmd` to `gram_rd_en`); gsic_rd +249.3, gsic_sic +299.7, gsic_soft +366.1, gsic_array +395.0, gsic_order +483.1, gsic_buf +813.6, gsic_wr +887.9, gsic_sched +909.0, gsic_regs +1,109.6. gsic_ldl, gsic_rd, gsic_order and gsic_buf on commit f81f4b1, gsic_regs on 83291db, the others on 0c75ceb, whose RTL of those units later commits leave as it was except for the sigma2' floor in gsic_array (commit 31b326d), which has not been timed (gsic_recip and gsic_llr are unchanged since release 1.0.1) | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
@@ -234,9 +234,10 @@ channel.
 
 Each cycle count is the cycles field of the job's completion, defined in
 the interface specification, section Rated modes, with seed 1 unless a
-row gives its seeds. The figures of `make test` and `make unit-engine`
-come from `bash .ci/run` on commit 9acd4a6 unless a row names another
-commit, and those of `make accuracy` from `make accuracy JOBS=2` on
+row gives its seeds. The figures of `make test` come from `bash .ci/run`
+on commit 1bf7a6b, with the factorization order, and those of `make
+unit-engine` from its own run on commit 7cefd2e, unless a row names
+another commit, and those of `make accuracy` from `make accuracy JOBS=2` on
 commit 54a361b, with the factorization order. In `make unit-sched` of that run a SOFT job takes
 8, 16 and 32 cycles more than an MMSE job at 64x4, 64x8 and 64x16, the
 prologue in which the first Gram waits for the first PRB's loads. The per-stage word
@@ -314,7 +315,7 @@ a check not yet run on release 1.2, with its reason.
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine on release 1.2 with the sigma2' floor and its SOFT loads (commit 6bee2a1), at ant = NUM_ANT and layers = MAX_LAYERS. Beyond that, 16x4 runs unit and top-level tests, and 32x8 twelve top-level cases (six of them op SOFT) but no unit test. The other six builds have no unit test, no MMSE or SOFT job, no random case in CI and no seed sweep |
 | Seed sweep | on release 1.2 with the sigma2' floor and its SOFT loads (commit 6bee2a1), the sweep ran rand_a to rand_h, r16x4_rand, r16x4_rand_g and r32x8_rand on every seed from 64000 to 64009 and the four random SOFT sessions (rand_f, rand_h, r16x4_rand_f, r32x8_rand_f) on every seed from 64010 to 64029 as well, and all 210 runs passed (`make sweep SWEEP_FIRST=64000 SWEEP_COUNT=10 JOBS=3` and `make sweep SWEEP_CASES="rand_f rand_h r16x4_rand_f r32x8_rand_f" SWEEP_FIRST=64010 SWEEP_COUNT=20 JOBS=3`, verification document, section Seed sweeps). The sessions are short, so ten or thirty seeds a case is a small sample. A bound checker that stops a run with `$error` prints no FAIL line, so the sweep summary counts such a run as an error without a verdict rather than as a failure, and the sweep fails either way |
-| CI time | `bash .ci/run` on a clean clone of commit 117fbc2 with an empty HOME, on all eight cores (`JOBS=8`) with no other work on the machine, ran lint in 69 s, elab in 41 s and `make test` in 2,255 s of wall time and 15,745 s of CPU time, and passed: 230 checks and tests passed, and M30 failed as listed. Coverage was 99.8% of lines (1,159 of 1,161) and 99.6% of branches (1,658 of 1,665). Measured by that run's own CPU times, run_tests.py projects 7,872 to 15,745 s of wall time for `make test` on two cores. The upper end is past CI's 120 minutes, so a two-core machine may not finish the run, and no two-core run was made. The CPU time of `make test` was 12,848 s on commit 9acd4a6, with the same tests, and we have not found what the 23% more of this run was spent on |
+| CI time | `bash .ci/run` on a clean clone of commit 1bf7a6b with an empty HOME, on all eight cores (`JOBS=8`), ran lint in 55 s, elab in 27 s and `make test` in 2,902 s of wall time and 18,398 s of CPU time, and passed: 244 checks and tests passed, and two failed as listed (make-coverage on cover_recip_saturated, make-mutants on M30). A `make timing` run of gsic_ldl with two threads shared the machine for most of it. Measured by that run's own CPU times, run_tests.py projects 9,199 to 18,398 s of wall time for `make test` on two cores. The upper end is well past CI's 120 minutes, so a two-core machine may not finish the run, and no two-core run was made. The mutants take the most of it (8,718 s of CPU time), now that each target also runs unmutated |
 | Code blocks without a sample run | the four sample runs of a PRB fall in the four quarters of its symbols, so with up to four code blocks per slot each block holds a run, which is what the accuracy targets cover. With five or more at least one block holds none. In the model study with six code blocks, the two unsampled ones failed and the rest perfect, the pass makes 3.3 times the slot bit errors of the MMSE op at 64x16 16-QAM and 2.3 times at 64x8 64-QAM (12 symbols, v_min 1/64), and no v_min that meets the target against the matched-filter bound keeps it at or below the MMSE op (`python3 dv/model/pic_study.py`, numerics specification, section Choice of v_min) |
 | 64x8 code-block margin | with a quarter of the symbols perfect, the pass at 64x8 64-QAM makes only about 0.1% fewer bit errors than the MMSE op (slot BER ratios of 0.99867 to 0.99929). `make accuracy` decides that target on 8,192 PRBs by 2.7 standard deviations at the least, so a change that costs a tenth of a percent can fail CI. `make accuracy-code-blocks` (outside CI, commit d3f9f08, with the factorization order) decides it on 32,768 PRBs by 6.2 to 8.4 standard deviations (numerics specification, section Measured accuracy of the pass) |
 | Files past the split guide | after the changes of release 1.2, rtl/gsic_array.v has 781 lines and rtl/gsic_sched.v 720, past the split at about 600 lines of logic that the house style asks for, and neither has been split yet |
