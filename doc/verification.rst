@@ -1322,16 +1322,14 @@ the seed of r16x4_collinear_strong_soft is not chosen so.
 Without the floor the six older cases are refused on the pivots of their
 pairs, which the clamp then sets to sigma2'.
 
-Two of these cases fail today (section Known failures). Op SOFT keeps
-sigma2' at one LSB, and the numerics specification states that a SOFT PRB
-with users in one direction can still cascade, so the generator refuses
-collinear_strong_soft on the decisions of layers outside the pairs and
-collinear_soft_l14 on the pivot of its pair. r16x4_collinear_strong_soft
-passes, because no PRB of its draw cascades. collinear_strong_mmse first
-failed on the assertion a_diag_sum of gsic_ldl_checker.sv, whose bound of
-2\ :sup:`16` + 1 on the diagonal of A did not take the floor (65,547 on
-PRB 51 of its job with tag 103). The bound is now 2\ :sup:`16` +
-SIGMA2_MIN, and the case passes.
+All of these cases pass. In op SOFT the loads follow the floor where it
+binds, and before that change the generator refused collinear_strong_soft
+on the decisions of layers outside the pairs and collinear_soft_l14 on the
+pivot of its pair, because op SOFT then kept sigma2' at one LSB.
+collinear_strong_mmse first failed on the assertion a_diag_sum of
+gsic_ldl_checker.sv, whose bound of 2\ :sup:`16` + 1 on the diagonal of A
+did not take the floor (65,547 on PRB 51 of its job with tag 103). The
+bound now allows for the floor and for the SOFT loads that follow it.
 
 The cases check decisions without noise only, and above QPSK only in
 collinear_mix_l14. The decisions of the paired layers are not checked,
@@ -4151,18 +4149,12 @@ can show, so that a row in a form the runner never produces is caught.
 Under the earlier rule, where one listed line was enough, 10 of its 28
 tests fail.
 
-dv/tests/known_failures.txt holds four rows. One is the result row of
+dv/tests/known_failures.txt holds two rows. One is the result row of
 M30 in make-mutants (``M30  simulator abort (not a kill) unit-engine``).
-In ``make test`` of ``bash .ci/run`` on commit 9acd4a6 it classed that
-failure as known against the real log of make-mutants. Two are the
-generator's refusals of collinear_strong_soft and collinear_soft_l14,
-because op SOFT keeps sigma2' at one LSB (section Users in one
-direction). The generator prints a refusal of these cases as a FAIL line
-of its own, with the PRBs that fail on the lines before it. The fourth is the failed assertion a_diag_sum of
-gsic_ldl_checker.sv in top-collinear_strong_mmse. There the diagonal of A
-reaches 65547, above the checker's bound of 2^16 + 1, because sigma2' is
-raised to its floor after the block exponent is set from the
-descriptor's sigma2.
+The other is the line of make-coverage that reports cover_recip_saturated
+as not hit, because with the sigma2' floor no top-level case gives E a
+zero. In ``make test`` of ``bash .ci/run`` on commit 1bf7a6b both failures
+were classed as known against the real logs.
 
 Status
 ------
