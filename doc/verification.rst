@@ -1249,9 +1249,11 @@ Users in one direction
 A pair of users in one direction is a layer that holds the codes of
 another one shifted right arithmetically, so the weaker user is 2 to 6
 bits below the stronger one. The samples are y = H x rounded, with no
-noise. The pivot of the later user of a pair in index order is then the
-small difference of two large numbers, and these cases hold the engine to
-what the numerics specification states for such users. The generator runs
+noise. Factored in index order, the pivot of the later user of a pair
+would be the small difference of two large numbers. The engine factors
+in descending order of the stored diagonal, so the stronger user comes
+first, and these cases hold it to what the numerics specification states
+for such users. The generator runs
 the model with its trace on every PRB and refuses the case unless each of
 these holds:
 
@@ -1514,8 +1516,9 @@ with 4 to 14 copies shifted right by 4 bits, found two in which the strong
 user's pivot was clamped to 16 against an exact 217 and 259, with 12 and
 11 copies before it in index order (SIC, on the model of commit a5183ec).
 Neither lost a decision of another layer, because at most one layer came
-after the strong user, but the numerics specification's statement that no
-pivot is clamped far from its exact value does not hold for such copies.
+after the strong user. These figures are of the layer order, before the
+factorization order, which puts the strong user first and mends such
+copies (section Weak copies and the factorization order).
 
 qam and qam_alone lose bits alike, so the loss does not come from the pair.
 It comes from the floor. Where rnd(sigma2, k) is below 16, the detector
