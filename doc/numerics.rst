@@ -339,8 +339,14 @@ DR-29).
 
 Because the order follows the values of G', permuting the layers of a
 PRB permutes Q, s and the LLRs exactly wherever no two stored diagonals
-tie (model test test_permuted_layers_permute_q_and_s). In the layer
-order no such property held.
+tie and the Gram store rounds no entry that the permutation moves across
+the diagonal from exactly half an LSB (model test
+test_permuted_layers_permute_q_and_s). The store rounds half up, so
+rnd(-x, k) = -rnd(x, k) + 1 where x is an odd multiple of 2^(k-1), and the
+entry stored for a pair i < j that the permutation swaps is then one LSB
+away from the conjugate of the entry stored before. The chance is about
+2^-k per entry: rare at the usual block exponents of 17 to 19, common at
+small ones. In the layer order no such property held.
 
 Factorization, for j = 0 .. L-1, right-looking, on A_f::
 

@@ -1264,9 +1264,8 @@ these holds:
   LLR byte and a zero byte decides nothing;
 * the computed pivot of every paired layer is at least half the pivot
   that an exact LDL factorization of the same stored A gives;
-* rnd(sigma2, k) is below 16, so the floor of SIC and MMSE binds, and
-  sigma2' is max(16, rnd(sigma2, k)) in SIC and MMSE and max(1, rnd(sigma2,
-  k)) in SOFT, as the numerics specification gives them;
+* rnd(sigma2, k) is below 16, so the floor binds, and sigma2' is 16, as
+  the numerics specification gives max(16, rnd(sigma2, k)) in every op;
 * ew stays below its clamp of 15 and T below T_CAP.
 
 The first check that fails is reported for every PRB that fails it. The

@@ -101,8 +101,11 @@ def test_layer_order_is_the_engine_of_old():
 
 def test_permuted_layers_permute_q_and_s():
     """Permuting the layers of a PRB permutes Q, s and the LLR bytes exactly
-    where no two stored diagonals tie, because the order follows the
-    values of G'. In layer order no PRB of these does."""
+    where no two stored diagonals tie and the Gram store rounds no entry
+    that the permutation moves across the diagonal from exactly half an
+    LSB, because the order follows the values of G'. These draws are at
+    block exponents where that rounding is rare, and the test skips only
+    ties. In layer order no PRB of these does."""
     rng = np.random.default_rng([4041, 7])
     held = 0
     for _ in range(24):

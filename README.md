@@ -20,9 +20,12 @@ leave unknown, and builds the PRB's MMSE filter with one diagonal load per
 layer from that estimate (MMSE parallel interference cancellation). It
 then cancels every other layer with soft symbols formed from the priors
 and writes new, extrinsic LLRs, where release 1.1 kept the MMSE op's
-filter. SIC and MMSE jobs give the bytes of release 1.0.1 wherever its inverse
-engine kept its sums inside the lane accumulator and rnd(sigma2, k) is at
-least 16 (the sigma2' floor), and its cycle counts to
+filter. SIC and MMSE jobs give the bytes of release 1.0.1 where the stored
+diagonals of the Gram matrix do not increase with the layer index, so that
+the factorization order is the layer order, where its inverse engine kept
+its sums inside the lane accumulator, and where rnd(sigma2, k) is at least
+16 (the sigma2' floor). Elsewhere the order changes the rounding of the
+inverse, and some bytes differ. They give its cycle counts to
 within 100 cycles (`make test`, the cases of section Measured results). Release 1.0.1 had every feature of the requirements'
 first release, but its inverse engine wraps on users in one direction at
 sigma2' of one LSB, which release 1.2 corrects with bounded engine sums and a
