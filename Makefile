@@ -14,7 +14,7 @@ CHECKS ?= accuracy formal coverage mutants checkers
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl --x-assign unique --x-initial unique -O2
 
-.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study probe-pairs copies-study order-study formal coverage sweep synth synth-count synth-timing pnr pnr-hier pnr-floorplan timing mutants mutant-proofs \
+.PHONY: all lint lint-tb format-check elab test test-model accuracy accuracy-code-blocks pivot-study probe-pairs copies-study order-study wordlength-study formal coverage sweep synth synth-count synth-timing pnr pnr-hier pnr-floorplan timing mutants mutant-proofs \
 	gate gate-netlist gate-reset gate-test clean sizes checkers
 
 all: lint elab test
@@ -182,6 +182,12 @@ copies-study:
 # measured on the script of commit 7cf3515)
 order-study:
 	$(PYTHON) dv/model/order_study.py --jobs $(JOBS)
+
+# The model study of the word lengths that the weak high-order layers of
+# the probe's qam families lose on (outside CI, about 2.5 minutes of CPU
+# time)
+wordlength-study:
+	$(PYTHON) dv/model/wordlength_study.py --jobs $(JOBS)
 
 # SymbiYosys proofs at small sizes; every one must end in PASS
 formal:
