@@ -268,6 +268,9 @@ def stage_errors(mae, tr, g, z, sigma2, op, qam, weak):
     unscale = 2.0 ** (16 - pexp[:, None] - pexp[None, :])
     err = cplx(tr["P"])[weak] - ref["P"][weak] * unscale[weak]
     mae.add("P (as Q)", np.abs(err), np.abs(ref["P"][weak] * unscale[weak]))
+    alone = factored_inverse(g + sigma2 * np.eye(len(g)), sigma2, 0)
+    mae.add("P, A rounded alone", np.abs((alone - ref["P"])[weak] * unscale[weak]),
+            np.abs(ref["P"][weak] * unscale[weak]))
     positions = tr["rank"][weak]
     pivots = floatref.ldl(cplx(tr["A"]))[1][positions]
     mae.add("D", tr["d"][positions] - pivots, pivots)
