@@ -1307,36 +1307,35 @@ and 1.0, so a layer 20 to 26 dB below the strongest channel has a stored
 diagonal G'[l][l] of only a few hundred LSB (104 to 542 LSB for 90 % of
 the weak layers of the study below, 235 the median). Five words have one
 LSB for the whole PRB and keep only 7 to 9 significant bits of such a
-layer:
-G' and the trailing matrix A (18, 16), z' and the cancelled Z of the stage
-loop (18, 14), and the Gram column GC (18, 17), which also carries
-1/sqrt(N) of the detected layer. For a 256-QAM layer one grid step is
-G'[l][l] / (4 sqrt(170)), only 2 to 10 LSB of z'. Every other word has an
-exponent of its own (L, W, V, Q and the filter row) or holds a value
+layer: G' and the trailing matrix A (18, 16), z' and the cancelled Z of
+the stage loop (18, 14), and the Gram column GC (18, 17), which also
+carries 1/sqrt(N) of the detected layer. For a 256-QAM layer one grid step
+is G'[l][l] / (4 sqrt(170)), only 2 to 10 LSB of z'. Every other word has
+an exponent of its own (L, W, V, Q and the filter row) or holds a value
 that a weak layer does not make small (E, mu, the SINR, the estimate on
 the grid and c).
 
 ``dv/model/wordlength_study.py``, run as ``make wordlength-study``, takes
 the draws of the families qam and qam_alone of ``make probe-pairs`` (its
 seed and 40 draws per family, size and noise) up to 26 dB of spread, 240
-PRBs, and runs each in SIC and MMSE, 480 runs with 224,281 confident
-bits. As in the probe, a bit is lost when floatref with the descriptor's
-sigma2 gives it an LLR of at least 2 and the variant gives a zero or the
-other sign. Beside the bit-accurate model the study runs a mirror,
-MMSE-SIC in double precision on the exact G and z of the quantized H and
-y at the model's sigma2'. In the mirror each word of this chapter from the
-Gram store on can be rounded to its format, widened by some fraction bits
-or left exact. These are G', z', A (in an LDL\ :sup:`H` in the engine's
+PRBs, and runs each in SIC and MMSE, 480 runs with 224,281 confident bits.
+As in the probe, a bit is lost when floatref with the descriptor's sigma2
+gives it an LLR of at least 2 and the variant gives a zero or the other
+sign. Beside the bit-accurate model the study runs a mirror, MMSE-SIC in
+double precision on the exact G and z of the quantized H and y at the
+model's sigma2'. In the mirror each word of this chapter from the Gram
+store on can be rounded to its format, widened by some fraction bits or
+left exact. These are G', z', A (in an LDL\ :sup:`H` in the engine's
 order), Q with its layer exponents, E and the SINR, the filter row, the
 estimate, GC, the cancelled Z, the downdated Q, c and the LLR byte. With
-no word rounded the mirror is
-floatref on the same values, which the study asserts on every run. With
-every word in its format it loses in 109 SIC and 88 MMSE runs, where the
-model loses in 105 and 92. The estimate error is the mean absolute error
-of the weak layers' estimates against the unrounded mirror, both on the
-model's order and decisions, in units of 2\ :sup:`-5`.
+no word rounded the mirror is floatref on the same values, which the study
+asserts on every run. With every word in its format it loses in 109 SIC
+and 88 MMSE runs, where the model loses in 105 and 92. The estimate error
+is the mean absolute error of the weak layers' estimates against the
+unrounded mirror, both on the model's order and decisions, in units of
+2\ :sup:`-5`. The run took 157 s of CPU time on two workers.
 
-.. list-table:: Weak high-order layers of the probe's families qam and qam_alone, 240 runs per op (``make wordlength-study``, commit 1330503)
+.. list-table:: Weak high-order layers of the probe's families qam and qam_alone, 240 runs per op (``make wordlength-study``, commit 0234abe)
    :header-rows: 1
    :widths: 40 10 14 10 14 12
 
@@ -1439,25 +1438,25 @@ double-precision detector with its LLRs put in the (8, 2) byte loses in
 159 of the 197 runs that the model loses, with 1,838 zero bytes, because
 the floor's LLR SINR leaves the inner bits of 16-QAM to 256-QAM below half
 an LSB. Any 8-bit LLR with this scale gives those zero bytes. Only a
-longer LLR would keep them. With 2 more fraction bits (10 bits in all)
-the mirror loses 583 bits as zero bytes and 449 as wrong signs, against
-2,969 and 137 in the byte. At the true noise the byte costs nothing. On
-the stored words, double precision with the byte loses in 4 of the 240
-qam_alone runs, while the pair of qam is then nearly singular and loses
-in 37 runs, which is what the floor is for.
+longer LLR would keep them. With 2 more fraction bits (10 bits in all) the
+mirror loses 583 bits as zero bytes and 449 as wrong signs, against 2,969
+and 137 in the byte. At the true noise the byte costs nothing. On the
+stored words, double precision with the byte loses in 4 of the 240
+qam_alone runs, while the pair of qam is then nearly singular and loses in
+37 runs, which is what the floor is for.
 
-The five words with one LSB per PRB add the rest, in the mirror 35 runs
-in SIC and 3 in MMSE over the byte alone (the model adds 31 and 7). With
-all five exact the mirror comes within one and two runs of the byte
-alone, and 4 more fraction bits give the same.
-In SIC most of it is the cancellation loop, GC and Z, and in MMSE the
-engine, G' and A. Q's output word, E, mu and the SINR, the filter row,
-the 12-bit estimate, the downdates and c cost nothing that the study
-resolves. Leaving any one of them exact or 2 or 4 bits wider moves at most
-one run. The rows on the model's own values agree. With the LLR in the
-byte and double precision from there on, the model's Q takes the SIC
-losses from the byte's 74 runs to 87, its coefficient set to 96 and its
-estimates to all 105, while in MMSE its Q alone already gives all 92.
+The five words with one LSB per PRB add the rest, in the mirror 35 runs in
+SIC and 3 in MMSE over the byte alone (the model adds 31 and 7). With all
+five exact the mirror comes within one and two runs of the byte alone, and
+4 more fraction bits give the same. In SIC most of it is the cancellation
+loop, GC and Z, and in MMSE the engine, G' and A. Q's output word, E, mu
+and the SINR, the filter row, the 12-bit estimate, the downdates and c
+cost nothing that the study resolves. Leaving any one of them exact or 2
+or 4 bits wider moves at most one run. The rows on the model's own values
+agree. With the LLR in the byte and double precision from there on, the
+model's Q takes the SIC losses from the byte's 74 runs to 87, its
+coefficient set to 96 and its estimates to all 105, while in MMSE its Q
+alone already gives all 92.
 
 The detector's share is mostly a wrong sign. With the LLR unrounded, the
 mirror's words give 628 wrong signs, 463 more than with the five words
@@ -1466,9 +1465,11 @@ The stage errors of the weak layers, against floatref on the stored words
 and sigma2' with the model's order and decisions, show where they start.
 Their P carries a hundred times the relative error of section Measured
 accuracy, because the pivots and the Schur complement of the weak layers
-are formed in A at an LSB of 0.2 to 1 % of their size.
+are formed in A at an LSB of 0.2 to 1 % of their size. An LDL\ :sup:`H` in
+double precision that rounds only A after each update gives the same
+error.
 
-.. list-table:: Stage errors of the weak layers (``make wordlength-study``, commit 1330503), beside the 64x16 figures of section Measured accuracy
+.. list-table:: Stage errors of the weak layers (``make wordlength-study``, commit 0234abe), beside the 64x16 figures of section Measured accuracy
    :header-rows: 1
    :widths: 24 22 18 18 18
 
@@ -1482,6 +1483,11 @@ are formed in A at an LSB of 0.2 to 1 % of their size.
      - 172.0 (2.76e-2)
      - 172.0 (2.76e-2)
      - 2.078 (2.76e-4)
+   * - P, A rounded alone in double precision
+     - the same
+     - 172.0 (2.76e-2)
+     - 172.0 (2.76e-2)
+     -
    * - D
      - 2\ :sup:`-16`
      - 0.579 (2.24e-3)
@@ -1508,28 +1514,28 @@ are formed in A at an LSB of 0.2 to 1 % of their size.
      - 0.491 (2.61e-2)
      - 0.453 (5.17e-3)
 
-Widening costs RAM that the block does not have. Z circulates in the
-flops of gsic_sic (16 x 16 x 36 bits), so 3 more bits per part, which make
-the cancellation exact, cost 1,536 flop bits, and the 48 filter
-multipliers of gsic_sic grow from 18 x 19 to about 18 x 22. The other
-four words sit behind RAM wrappers, where 480 bits are left (159,520 of
-160,000). 4 more bits per part take the Gram store from 4,896 to 5,984
-bits, the working matrix from 9,216 to 11,264, the coefficient sets from
-18,432 to 22,528 and the z fill group from 12,288 to 14,336, 9,280 bits
-more in all, and the 48 lane multipliers of gsic_ldl grow from 18 x 19 to
-about 18 x 23. The cheaper point of the table, A 4 bits, GC 2 bits and Z
-3 bits wider, still needs 4,096 bits more behind the wrappers. None of
-this adds a multiplier, so the count stays at 299 of 300.
+Widening costs RAM that the block does not have. Z circulates in the flops
+of gsic_sic (16 x 16 x 36 bits), so 3 more bits per part, which make the
+cancellation exact, cost 1,536 flop bits, and the 48 filter multipliers of
+gsic_sic grow from 18 x 19 to about 18 x 22. The other four words sit
+behind RAM wrappers, where 480 bits are left (159,520 of 160,000). Four more
+bits per part take the Gram store from 4,896 to 5,984 bits, the working
+matrix from 9,216 to 11,264, the coefficient sets from 18,432 to 22,528
+and the z fill group from 12,288 to 14,336, 9,280 bits more in all, and
+the 48 lane multipliers of gsic_ldl grow from 18 x 19 to about 18 x 23.
+The cheaper point of the table, A 4 bits, GC 2 bits and Z 3 bits wider,
+still needs 4,096 bits more behind the wrappers. None of this adds a
+multiplier, so the count stays at 299 of 300.
 
 In short, most of the lost bits are the LLR byte's own scale at the
 floor's SINR. A double-precision detector with its LLRs in the same byte
 loses in 159 of the 197 runs that the model loses, as any 8-bit LLR with
-this scale would. The rest comes from the five words with one LSB per
-PRB, mostly GC and the cancelled Z in SIC and A in MMSE, and it is mostly
-a wrong sign that the byte rounds to zero. Four more fraction bits on
-those words recover it all, 160 losing runs instead of 197, but need
-9,280 more bits behind the RAM wrappers, while 3 more bits on Z alone, in
-flops, take the mirror's SIC runs from 109 to 94.
+this scale would. The rest comes from the five words with one LSB per PRB,
+mostly GC and the cancelled Z in SIC and A in MMSE, and it is mostly a
+wrong sign that the byte rounds to zero. Four more fraction bits on those
+words recover it all, 160 losing runs instead of 197, but need 9,280 more
+bits behind the RAM wrappers, while 3 more bits on Z alone, in flops, take
+the mirror's SIC runs from 109 to 94.
 
 Storage
 -------
