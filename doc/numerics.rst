@@ -1335,7 +1335,7 @@ is the mean absolute error of the weak layers' estimates against the
 unrounded mirror, both on the model's order and decisions, in units of
 2\ :sup:`-5`. The run took 157 s of CPU time on two workers.
 
-.. list-table:: Weak high-order layers of the probe's families qam and qam_alone, 240 runs per op (``make wordlength-study``, commit 0234abe)
+.. list-table:: Weak high-order layers of the probe's families qam and qam_alone, 240 runs per op (``make wordlength-study``, commit 1321022)
    :header-rows: 1
    :widths: 40 10 14 10 14 12
 
@@ -1469,7 +1469,7 @@ are formed in A at an LSB of 0.2 to 1 % of their size. An LDL\ :sup:`H` in
 double precision that rounds only A after each update gives the same
 error.
 
-.. list-table:: Stage errors of the weak layers (``make wordlength-study``, commit 0234abe), beside the 64x16 figures of section Measured accuracy
+.. list-table:: Stage errors of the weak layers (``make wordlength-study``, commit 1321022), beside the 64x16 figures of section Measured accuracy
    :header-rows: 1
    :widths: 24 22 18 18 18
 
