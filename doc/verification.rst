@@ -1525,9 +1525,11 @@ takes the noise as 16 LSB, and the LLR SINR of a layer 20 to 26 dB below
 the strongest channel is then only about 7 to 16 dB. The LLRs of the
 inner bits of 16-QAM to 256-QAM fall below half an LSB of the byte and
 round to zero, while floatref, which works with the true and smaller
-noise, is sure of them. Nearly every lost bit is such a zero byte, and
+noise, is sure of them. Nearly every lost bit is such a zero byte.
 floatref on the stored words with sigma2' keeps every sign in most of the
-losing SIC and MMSE runs (in 74 of 110 for qam). With the floor at one LSB
+losing SIC and MMSE runs (in 74 of 110 for qam) with its LLRs unrounded,
+but put in the LLR byte it loses most of them too (numerics
+specification, section Word lengths of weak high-order layers). With the floor at one LSB
 the model keeps every bit in 269 of the 460 losing runs of the two
 families, so a lower floor does not mend this either.
 
