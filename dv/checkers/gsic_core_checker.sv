@@ -4,7 +4,8 @@
 // stay put during that inverse, gsic_sic reads a set only between that
 // inverse's end and the set's release, and the stage loop reads a z slot
 // only while the array's RE in it is complete and its last write has left
-// the array's add stages.
+// the array's add stages. When the program asks (inverse_at_reset), a
+// queue reset must land while an inverse is in flight.
 module gsic_core_checker #(
     parameter int MAX_LAYERS = 16
 ) (
@@ -35,6 +36,10 @@ module gsic_core_checker #(
     input logic [             17:0] gram_sigma2,
     input logic [MAX_LAYERS*18-1:0] gram_load
 );
+  import gsic_tb_pkg::cycle;
+  import gsic_tb_pkg::fail;
+  import gsic_tb_pkg::inverse_at_reset_armed;
+  import gsic_tb_pkg::note;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -130,6 +135,66 @@ module gsic_core_checker #(
   a_z_take_full :
   assert property (zf_take_valid |-> slot_full[zf_take_slot])
   else $error("gsic_core: z slot %0d taken while empty", zf_take_slot);
+
+  // Where a queue reset meets the inverse chain. Inverses are counted from
+  // rst_n or the last queue reset, and the flush's first cycle is where
+  // the reset lands. inverse_at_reset makes that place a check.
+  logic            flush_seen;
+  int unsigned     inverse_count;
+  longint unsigned inverse_start_cycle;
+  longint unsigned inverse_end_cycle;
+
+  function automatic void check_inverse_at_reset();
+    string place;
+    if (filling && !inv_done) begin
+      note($sformatf(
+           "inverse_at_reset: queue reset reached gsic_core %0d cycles into inverse %0d (set %0d), started at cycle %0d",
+           cycle - inverse_start_cycle,
+           inverse_count,
+           fill_set,
+           inverse_start_cycle
+           ));
+    end else begin
+      if (inv_done) place = $sformatf("in the cycle of inverse %0d's inv_done", inverse_count);
+      else if (inv_start)
+        place = $sformatf("in the cycle of inverse %0d's inv_start", inverse_count + 1);
+      else if (inverse_count == 0)
+        place = "before the first inverse since rst_n or the last queue reset";
+      else
+        place = $sformatf(
+            "%0d cycles after inverse %0d ended at cycle %0d",
+            cycle - inverse_end_cycle,
+            inverse_count,
+            inverse_end_cycle
+        );
+      fail($sformatf(
+           "inverse_at_reset: the case expects its queue reset in the middle of an inverse, and it reached gsic_core %s, with no inverse in flight",
+           place
+           ));
+    end
+    inverse_at_reset_armed = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_seen          <= 1'b0;
+      inverse_count       <= 0;
+      inverse_start_cycle <= 0;
+      inverse_end_cycle   <= 0;
+    end else begin
+      flush_seen <= flush;
+      if (flush && !flush_seen && inverse_at_reset_armed) check_inverse_at_reset();
+      if (flush) begin
+        inverse_count <= 0;
+      end else begin
+        if (inv_start) begin
+          inverse_count       <= inverse_count + 1;
+          inverse_start_cycle <= cycle;
+        end
+        if (inv_done) inverse_end_cycle <= cycle;
+      end
+    end
+  end
 
 endmodule
 

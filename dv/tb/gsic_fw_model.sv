@@ -603,6 +603,10 @@ module gsic_fw_model #(
         reads_open_issued   = 0;
         reads_open_returned = 0;
       end
+      "inverse_at_reset": begin
+        if (line != "inverse_at_reset") fail("fw.txt: expected 'inverse_at_reset' alone");
+        arm_inverse_at_reset();
+      end
       "wait_event": begin
         count = $sscanf(line, "%s %s", command, name);
         if (count != 2) fail("fw.txt: expected 'wait_event NAME'");
@@ -672,6 +676,9 @@ module gsic_fw_model #(
     release_held();
     if (reads_open_armed)
       fail("reads_open_at_reset: no queue reset or rst_n came after it to check the open reads");
+    if (inverse_at_reset_armed)
+      fail(
+          "inverse_at_reset: no queue reset reached gsic_core after it to check the inverse in flight");
     program_done <= 1'b1;
   end
 

@@ -110,6 +110,11 @@ package gsic_tb_pkg;
   int unsigned reads_open_issued = 0;
   longint unsigned reads_open_returned = 0;
 
+  // Set by inverse_at_reset: the next queue reset must reach gsic_core
+  // between an inv_start and its inv_done. gsic_core's checker decides
+  // and clears it.
+  bit inverse_at_reset_armed = 0;
+
   // The cycle in which a queue reset written by firmware stops the issue of
   // reads, for the memory to check at
   bit qreset_stop_pending = 0;
@@ -152,6 +157,12 @@ package gsic_tb_pkg;
 
   function automatic void note(string message);
     $display("[%0d] %s", cycle, message);
+  endfunction
+
+  function automatic void arm_inverse_at_reset();
+    if (inverse_at_reset_armed)
+      fail("fw.txt: inverse_at_reset again before a queue reset checked it");
+    inverse_at_reset_armed = 1;
   endfunction
 
   function automatic string trim(string text);

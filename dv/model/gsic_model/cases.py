@@ -624,6 +624,10 @@ class Case:
         must have had its AR handshake and not yet its last R beat."""
         self.fw.append(f"reads_open_at_reset {base:x} {size:x}")
 
+    def inverse_at_reset(self):
+        """At the next queue reset an inverse must be in flight in gsic_core."""
+        self.fw.append("inverse_at_reset")
+
     def prior_reads_open_at_reset(self, desc):
         """reads_open_at_reset over the prior stream of desc."""
         self.reads_open_at_reset(desc.prior, len(txn.prior_beats(desc)) * BEAT_BYTES)
@@ -2176,8 +2180,9 @@ def _order_ties(b):
 # reset is written after the twelfth LLR beat, the fourth PRB's last, and
 # lands some 660 cycles into the fifth inverse. The testbench has no event
 # for an inverse, so the program cannot wait for one and relies on that
-# timing. The clean jobs after it factor in orders of their own, one at 3
-# layers, where gram_done waits for the ranker.
+# timing, and inverse_at_reset fails the run if the reset misses. The clean
+# jobs after it factor in orders of their own, one at 3 layers, where
+# gram_done waits for the ranker.
 @case("qreset_mid_inverse", 248, "queue reset during the inverse chain of a SIC 64x16 job of one-symbol PRBs, "
       "then clean SIC 64x16 and MMSE 64x3 jobs (DR-30)")
 def _qreset_mid_inverse(b):
@@ -2189,6 +2194,7 @@ def _qreset_mid_inverse(b):
     b.setup()
     b.submit([long_job])
     b.wait_write_beats(12)
+    b.inverse_at_reset()
     b.write(txn.REG_CTRL, txn.CTRL_ENABLE | txn.CTRL_QRESET)
     b.wait_idle()
     b.read(txn.REG_IRQ_STATUS, txn.IRQ_IDLE, txn.IRQ_IDLE)
