@@ -170,7 +170,8 @@ The top-level testbench
        gsic_sched started into that set, and inv_done comes only for an
        inverse in flight. gsic_sic reads a set only between that
        inverse's end and the set's release, and reads or takes a z slot
-       only after the array's last write of the RE in it.
+       only after the array's last write of the RE in it. It also places
+       a queue reset against the inverses for ``inverse_at_reset``.
    * - dv/checkers/gsic_state_checker.sv
      - Bound to the encoded state registers of gsic_array, gsic_ldl_seq,
        gsic_order, gsic_regs, gsic_regs_cpl, gsic_regs_desc and
@@ -324,6 +325,10 @@ Command                                        Action
                                                given) into [BASE, BASE +
                                                SIZE) to be open at the next
                                                queue reset or rst_n (below)
+``inverse_at_reset``                           Require an inverse to be in
+                                               flight when the next queue
+                                               reset reaches gsic_core
+                                               (below)
 ``wait_event NAME``                            Wait until checker event NAME
                                                happens again
 ``access_at_irq WOFF WVALUE ROFF VALUE MASK``  When irq rises, raise AWVALID,
@@ -360,6 +365,14 @@ is armed, each such burst taken on AR counts the checker event
 while that burst is open. With a prior stream aligned to 4 KB and a
 length of whole 4-beat bursts, BEATS of 2 counts only the bursts of the
 estimate read, whose runs of 3 REs span one or two beats.
+
+``inverse_at_reset`` arms a check in gsic_core_checker. The first cycle
+of flush in gsic_core is where a queue reset lands, and an inverse is in
+flight there if its inv_start came in an earlier cycle and its inv_done
+has not come yet. The checker logs the place, counting inverses from
+rst_n or the last queue reset, and fails the run if no inverse was in
+flight, with the cycles since the last inv_done. The program also fails
+if it ends with the check still armed, or arms it twice.
 
 The scoreboard
 ~~~~~~~~~~~~~~
@@ -1620,16 +1633,20 @@ SIC 64x16 job of 40 one-symbol PRBs, then runs clean jobs at 16 and at 3
 layers (design review DR-30). At one symbol per PRB the inverse chain runs
 about 1,660 of every 1,830 cycles, with 169 cycles from each inv_done to
 the next inv_start. The testbench has no checker event for an inverse, so
-the program places the reset by that timing and does not check it. A bind
-of inv_start, inv_done and flush in gsic_core, outside the make targets,
-saw the reset land 664 to 666 cycles into the fifth inverse, of 1,665, at
-the testbench seeds 1, 2, 3 and 248 on the RTL of commit 074c6b2, where
-the case passes with the checkers of gsic_array and gsic_ldl bound. The
-LLR bytes of the job cut by the reset are not compared, as in every
-queue-reset case, because the model cannot tell which of its beats were
-written. On the RTL of commit ce802e3 the reset lands 664 to 667 cycles
-into an inverse of 1,664, and the case fails on the clean 16-layer job
-(byte 25 of its second RE).
+the program places the reset by that timing, and ``inverse_at_reset``
+fails the run unless the reset lands inside an inverse. At commit d03f8f7
+it lands 663 to 668 cycles into the fifth inverse at seeds 1 to 40 of
+``make top-qreset_mid_inverse``, and copies of the case that wait for the
+120th LLR beat, or 1,050 cycles more after the twelfth, fail at the reset.
+Before that check, a bind of inv_start, inv_done and flush in gsic_core,
+outside the make targets, saw the reset land 664 to 666 cycles into the
+fifth inverse, of 1,665, at the testbench seeds 1, 2, 3 and 248 on the
+RTL of commit 074c6b2, where the case passes with the checkers of
+gsic_array and gsic_ldl bound. The LLR bytes of the job cut by the reset
+are not compared, as in every queue-reset case, because the model cannot
+tell which of its beats were written. On the RTL of commit ce802e3 the
+reset lands 664 to 667 cycles into an inverse of 1,664, and the case
+fails on the clean 16-layer job (byte 25 of its second RE).
 
 The cases of section Users in one direction, and rand_g, rand_h and
 r16x4_rand_g, pass on commit 074c6b2 with the expected bytes of the
@@ -4066,6 +4083,18 @@ top-level runs from a scratch file that was not kept:
   issued into it since reads_open_at_reset, the last R beat of one at
   cycle 25823)``. With the 32 beats of the cases, seeds 1 to 5 of both
   reach the reset with 1 of 13 prior bursts open.
+* ``inverse_at_reset`` was tested on copies of the generator with
+  qreset_mid_inverse changed, at seeds 1, 2, 3 and 248 on commit d03f8f7.
+  Waiting for the 120th LLR beat, the job's last, instead of the twelfth
+  fails at the reset, for example ``inverse_at_reset: the case expects
+  its queue reset in the middle of an inverse, and it reached gsic_core
+  677 cycles after inverse 40 ended at cycle 73291, with no inverse in
+  flight`` (seed 1). A ``delay 1050`` after the twelfth beat fails 67 to
+  69 cycles after inverse 5 ended, in the gap before the next inverse.
+  Waiting for the second beat passes, because the reset then lands 600 to
+  602 cycles into inverse 2. At seed 1, a copy of the case folder with
+  the command moved to the end of fw.txt fails because no queue reset
+  follows it, and one with the command twice fails at the second.
 
 The rise and STATUS rules were forced from a file bound into a separate
 build, in which both cases pass without the forcing. irq inside gsic_regs
