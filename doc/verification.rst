@@ -1634,7 +1634,7 @@ layers (design review DR-30). At one symbol per PRB the inverse chain runs
 about 1,660 of every 1,830 cycles, with 169 cycles from each inv_done to
 the next inv_start. The testbench has no checker event for an inverse, so
 the program places the reset by that timing, and ``inverse_at_reset``
-fails the run unless the reset lands inside an inverse. At commit d03f8f7
+fails the run unless the reset lands inside an inverse. At commit 1bdce29
 it lands 663 to 668 cycles into the fifth inverse at seeds 1 to 40 of
 ``make top-qreset_mid_inverse``, and copies of the case that wait for the
 120th LLR beat, or 1,050 cycles more after the twelfth, fail at the reset.
@@ -4084,7 +4084,7 @@ top-level runs from a scratch file that was not kept:
   cycle 25823)``. With the 32 beats of the cases, seeds 1 to 5 of both
   reach the reset with 1 of 13 prior bursts open.
 * ``inverse_at_reset`` was tested on copies of the generator with
-  qreset_mid_inverse changed, at seeds 1, 2, 3 and 248 on commit d03f8f7.
+  qreset_mid_inverse changed, at seeds 1, 2, 3 and 248 on commit 1bdce29.
   Waiting for the 120th LLR beat, the job's last, instead of the twelfth
   fails at the reset, for example ``inverse_at_reset: the case expects
   its queue reset in the middle of an inverse, and it reached gsic_core
