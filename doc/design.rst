@@ -1235,8 +1235,9 @@ bits of it.
 The reduced size changes one latency. The selection tree of gsic_order has
 log2(MAX_LAYERS) levels, two fewer at MAX_LAYERS = 4, so a SIC stage
 selects its layer two cycles sooner. Over the eight 4-layer budget cases
-(SIC and MMSE at every modulation), the inverse chain takes 346 cycles on
-average and 367 at most at MAX_LAYERS = 4 (``make unit-engine_l4``),
+(SIC and MMSE at every modulation), the inverse chain takes 348 cycles on
+average and 368 at most at MAX_LAYERS = 4 (``make unit-engine_l4``,
+commit b9b122b, with the loader's address stage),
 against the 4-layer row of section Timing at MAX_LAYERS = 16. The two
 targets draw different channels, but the 4-layer budget cases of
 ``make unit-engine``, run once by hand on the MAX_LAYERS = 4 build, also
@@ -2150,7 +2151,7 @@ flight, set when its first diagonal op is taken. The unit test issues
 Grams back to back, and then a counter of pending Grams flips the set when
 one flushes while another waits, since consecutive Grams alternate in
 parity. A register selects the load of the next diagonal a cycle ahead, so
-the 16-way select of 38-bit lanes has a stage of its own. A diagonal pops
+the 16-way select of 39-bit lanes (LAM_W) has a stage of its own. A diagonal pops
 only when the set has been steady for the last two cycles, so the port may
 answer in the same cycle or one cycle late. This wait happens only for two
 one-layer Grams issued back to back, never under gsic_sched. gsic_soft must

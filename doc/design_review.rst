@@ -520,6 +520,8 @@ SOFT job), and ``make unit-rd`` runs it with a SOFT job at 16 antennas,
 DR-28 to DR-31 belong to the factorization order. The model tests named
 for DR-29 pass in ``make test-model``, and ``make accuracy`` met every
 target at commit 54a361b with the figures that the numerics specification
-gives. The unit and top-level runs named for DR-29 and DR-30 need the RTL
-of the order and are not reported here. The failing PRB of DR-28 has not
-been realized from 16-bit samples.
+gives. ``make unit-array`` (order and rank against the model, SOFT loads
+that raise the exponent) and the top-level cases order_ties and
+qreset_mid_inverse, which fails unless its queue reset lands inside an
+inverse, pass in ``make test``. The failing PRB of DR-28 has not been
+realized from 16-bit samples.

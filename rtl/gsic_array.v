@@ -728,10 +728,10 @@ module gsic_array #(
   assign z_re_done = out_z && n_last_reg[1];
   assign z_re_slot = n_i_reg[1];
 
-  // sigma2' is held at SIGMA2_MIN or above in every op. Below that the
-  // rounding of the engine's updates can move the pivot of the later of two
-  // users in one direction by more than its exact value, and the clamped
-  // pivot cascades. Where the floor binds, the SOFT loads follow it in u_add.
+  // sigma2' is held at SIGMA2_MIN or above in every op. Below about 11 LSB
+  // the Gram store's rounding can make the stored A indefinite, and the
+  // engine's rounding can then clamp a pivot that cascades. Where the floor
+  // binds, the SOFT loads follow it in u_add.
   wire sigma2_low = (norm_re < $signed(SIGMA2_FLOOR));
   wire [GRAM_W-1:0] sigma2_next = sigma2_low ? SIGMA2_FLOOR : norm_re[GRAM_W-1:0];
 

@@ -249,7 +249,8 @@ module gsic_ldl #(
   end
 
   // Diagonal entries are real and get the layer's load lambda'
-  // G'[i][i] + lambda'_i is at most 2^16 + 1, so 18 bits hold it
+  // G'[i][i] + lambda'_i is at most 2^16 + SIGMA2_MIN in SIC and MMSE and
+  // 66,560 in a SOFT PRB at the sigma2' floor, so 18 bits hold it
   wire [COEF_W-1:0] diag_sum = gram_rd_data[GRAM_W-1:0] + load_lambda_reg;
   wire [COEF_W-1:0] load_im = load_data_swap_reg ? -gram_rd_data[2*GRAM_W-1:GRAM_W] :
       gram_rd_data[2*GRAM_W-1:GRAM_W];

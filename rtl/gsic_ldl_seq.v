@@ -4,7 +4,8 @@
 // issues it when neither the loader nor the client has the pipeline. The
 // counters run over positions of the factorization order, and every index
 // and lane mask in an operation is the layer at a position or the layers of
-// a range of ranks, registered beside the counter. The reciprocal of each
+// a range of ranks, registered beside the counter, except YHI in rank mode,
+// which carries a position. The reciprocal of each
 // pivot is requested from a register, loaded in the cycle the update that
 // writes the pivot leaves S7.
 module gsic_ldl_seq #(

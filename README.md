@@ -321,4 +321,4 @@ a check not yet run on release 1.2, with its reason.
 | CI time | `bash .ci/run` on a clean clone of commit 1bf7a6b with an empty HOME, on all eight cores (`JOBS=8`), ran lint in 55 s, elab in 27 s and `make test` in 2,902 s of wall time and 18,398 s of CPU time, and passed: 244 checks and tests passed, and two failed as listed (make-coverage on cover_recip_saturated, make-mutants on M30). A `make timing` run of gsic_ldl with two threads shared the machine for most of it. Measured by that run's own CPU times, run_tests.py projects 9,199 to 18,398 s of wall time for `make test` on two cores. The upper end is well past CI's 120 minutes, so a two-core machine may not finish the run, and no two-core run was made. The mutants take nearly half of it (8,718 s of CPU time), now that each target also runs unmutated |
 | Code blocks without a sample run | the four sample runs of a PRB fall in the four quarters of its symbols, so with up to four code blocks per slot each block holds a run, which is what the accuracy targets cover. With five or more at least one block holds none. In the model study with six code blocks, the two unsampled ones failed and the rest perfect, the pass makes 3.3 times the slot bit errors of the MMSE op at 64x16 16-QAM and 2.3 times at 64x8 64-QAM (12 symbols, v_min 1/64), and no v_min that meets the target against the matched-filter bound keeps it at or below the MMSE op (`python3 dv/model/pic_study.py`, numerics specification, section Choice of v_min) |
 | 64x8 code-block margin | with a quarter of the symbols perfect, the pass at 64x8 64-QAM makes only about 0.1% fewer bit errors than the MMSE op (slot BER ratios of 0.99867 to 0.99929). `make accuracy` decides that target on 8,192 PRBs by 2.7 standard deviations at the least, so a change that costs a tenth of a percent can fail CI. `make accuracy-code-blocks` (outside CI, commit d3f9f08, with the factorization order) decides it on 32,768 PRBs by 6.2 to 8.4 standard deviations (numerics specification, section Measured accuracy of the pass) |
-| Files past the split guide | after the changes of release 1.2, rtl/gsic_array.v has 781 lines and rtl/gsic_sched.v 720, past the split at about 600 lines of logic that the house style asks for, and neither has been split yet |
+| Files past the split guide | after the changes of release 1.2, counted as lines that are neither blank nor only a comment, rtl/gsic_ldl_seq.v has 687 (564 before the factorization order), rtl/gsic_array.v 668, rtl/gsic_order.v 626, rtl/gsic_order_filter.v 617 and rtl/gsic_sched.v 604, past the split at about 600 lines of logic that the house style asks for, and none of them has been split yet |
