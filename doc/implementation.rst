@@ -1925,7 +1925,8 @@ with the same flow, on commit 0c75ceb, the first with every unit of
 release 1.2 wired in. The last column is the wall time and the peak
 resident size of ``make timing`` under ``/usr/bin/time -v``, with
 ``JOBS=2``. Later commits add one net to ``gsic_sched`` that drives
-nothing, which synthesis removes, and leave the other six as they were.
+nothing, which synthesis removes. The units that later commits change are
+timed again in the tables below.
 
 .. list-table:: Unit timing of release 1.2 before layout (``make timing``), slack in ps, full size
    :header-rows: 1
@@ -2168,6 +2169,57 @@ placement buffers the net. ``gsic_buf`` grows from 100,435 cells with
 the wider ISNR and keeps 813.6 ps. ``gsic_soft`` at ``MAX_LAYERS 4`` keeps
 the port paths of its full size, 17% fewer cells, and 1,038.0 ps on its
 worst register path.
+
+The sigma2' floor with its SOFT loads (commit 40ccd26) and the ranker of
+the factorization order (``gsic_array_rank``, commits 9c362c2, 3b231c3 and
+cc59ad1) change ``gsic_array`` after commit 0c75ceb, and the IB read of
+the loads (also 40ccd26) changes ``gsic_soft``. The next table times both
+again at full size on commit b9b122b, whose rtl/ is that of cc59ad1. Each
+ran with ``JOBS=2`` beside a layout run in detailed routing, and the last
+column is the wall time and the peak resident size under ``/usr/bin/time
+-v`` (770,804 kB and 2,454,380 kB).
+
+.. list-table:: Unit timing of commit b9b122b before layout (``make timing``), slack in ps, full size
+   :header-rows: 1
+   :widths: 11 9 10 8 10 24 16 12
+
+   * - Unit
+     - Cells
+     - WC setup WNS / TNS
+     - BC setup WNS
+     - Hold WNS, WC and BC
+     - Worst WC setup path
+     - Worst WC register path
+     - Run time and memory
+   * - ``gsic_soft``
+     - 91,544
+     - 347.3 / 0
+     - 717.0
+     - 28.1 and 34.5
+     - ``rd_cut_re`` to ``soft_idle``
+     - 933.2, ``u_scale.e2_we_reg`` to ``u_scale.e3_part_reg``
+     - 5 min 12 s, 0.74 GB
+   * - ``gsic_array``
+     - 448,272
+     - 427.4 / 0
+     - 849.9
+     - 37.2 and 36.7
+     - inside the adder tree of the real part (``u_tree_re`` level 2 to level 4)
+     - 427.4, the same path
+     - 30 min 20 s, 2.34 GB
+
+``gsic_soft`` grows by 503 cells with the IB read of the load port. Its
+worst path is still the one from ``rd_cut_re`` through a 14-cell carry
+chain to ``soft_idle``, whose logic did not change, so the 18.8 ps it loses
+against 0c75ceb is mapping variation. The next worst paths run from
+``recip_rsp_data`` into ``u_sinr`` (448.2 ps) and from ``cfg_sigma2`` into
+the loads of ``u_load`` (461.6 ps). ``gsic_array`` grows by 2,178 cells
+with the floor, the IB select of its loads and the ranker, and gains
+32.4 ps. Its five worst paths all lie in the two adder trees or enter
+them from a lane's ``dot_re`` (the worst on 0c75ceb, now 433.9 ps), and
+the fifth keeps 442.8 ps, so every port path and every path through the
+floor and the ranker keeps at least that. Neither unit has a negative
+slack or a hold violation before hold repair at either corner.
 
 In most units the worst path runs from an input port to an output port or
 to a flop through a little handshake logic, with the full port budget at
