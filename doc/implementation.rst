@@ -1135,17 +1135,26 @@ ps for the far side. The request now leaves ``gsic_ldl`` from flops (design
 description, section Reciprocal), and the second run had no setup
 violation when its clock tree was built.
 
-``gsic_ldl`` at ``MAX_LAYERS 4`` passes on the RTL of commit f81f4b1
-(that of 3e8daaa), with four macros of the lane laid out on the RTL of
-131e219, which is the same lane. ``make pnr-hier`` took 1 hour 7 minutes
-with ``JOBS=8`` and nothing else on the machine but one small probe, at
-a peak of 15.0 GB in detailed routing, which took 42 minutes of it
-(``/usr/bin/time -v``). Clock tree synthesis fixed 784 hold endpoints
-with 877 buffers and global routing 28 more, and global routing left
-+0.75 ps of WC setup slack. After routing the worst WC setup path is a
-path from the ``cmd`` input to the ``cmd_ready`` output, with the full
-port budget at both ends, and keeps 13.6 ps. Inputs to registers keep
-640.3 ps, registers to outputs 537.3 ps and register paths 215.8 ps.
+``gsic_ldl`` at ``MAX_LAYERS 4`` passes on the RTL of commit d793d3a,
+with the factorization order, and four macros of the lane laid out on the
+same commit (``make pnr PNR_UNIT=gsic_ldl_lane BUILD=build/ldl_lane``, then
+``make pnr-hier PNR_UNIT=gsic_ldl PNR_PARAMS="MAX_LAYERS 4"
+PNR_BLOCK=gsic_ldl_lane PNR_BLOCK_BUILD=build/ldl_lane BUILD=build/ldl``,
+both with ``JOBS=8``). Later commits change only comments in its RTL. The
+lane run gave the figures of its run on commit 131e219 again in 20
+minutes at a peak of 7.7 GB. The unit run took 34 minutes at a peak of
+14.5 GB, in detailed routing, which took 20 minutes of it, with model work
+and small builds beside it (``/usr/bin/time -v``). Clock tree synthesis
+fixed hold with 854 buffers and global routing added 14 more, and global
+routing left +19.1 ps of WC setup slack. After routing the unit has 15,427
+cells besides its macros. The worst WC setup path runs from the ``cmd``
+input to the ``gram_rd_col`` output, the column of the Gram read,
+with the full port budget of 781.2 ps at both ends, and keeps 24.7 ps.
+Inputs to registers keep 651.1 ps, registers to outputs 728.8 ps and
+register paths 175.2 ps. At BC the least setup slack is 566.2 ps, and hold
+keeps 73.4 ps at WC and 37.9 ps at BC. The run before the order (commit
+f81f4b1) kept 13.6 ps on a port path from ``cmd`` to ``cmd_ready`` and
+215.8 ps on register paths.
 
 ``gsic_sic`` at ``MAX_LAYERS 4`` passes on the release 1.2 RTL of commit
 a5183ec, with four macros of the lane laid out on the same commit
