@@ -86,6 +86,14 @@ ifeq ($(PNR_UNIT),gsic_rd_pbuf)
 export CORE_UTILIZATION = 20
 endif
 
+# The detailed route's peak memory grows with the die. gsic_array places 16
+# lanes, so its lane is laid out at 60% and the unit at 70%, to bring the
+# unit's route from about 22 GB, as estimated from earlier runs, nearer 19.
+ifeq ($(PNR_UNIT),gsic_array_lane)
+export CORE_UTILIZATION = 60
+export PLACE_DENSITY = 0.72
+endif
+
 # Hierarchical layout
 # Every block that a unit places as a macro, lane or not, is laid out with
 # the block power grid, whose M5 straps are its power pins, and routes no
@@ -134,4 +142,7 @@ endif
 # for buffers, so the core is sized at 60% instead of 40%, to keep the clock
 # and the wires between the macros short.
 export CORE_UTILIZATION = 60
+ifeq ($(PNR_UNIT),gsic_array)
+export CORE_UTILIZATION = 70
+endif
 endif
