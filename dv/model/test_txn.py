@@ -718,3 +718,33 @@ def test_halting_wait_covers_job_behind(tmp_path):
     margin = 10 * (132 + 264) + 5000
     needed = 4 * cases.Case.job_cycles(behind) + random_jobs.read_stall_cycles(memory, behind, 1)
     assert int(lines[first + 1].split()[1]) >= margin + needed
+
+
+class CountingRng:
+    """A generator that counts its scalar uniform draws, the first draw of
+    every attempt of a PairDraw PRB."""
+
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+        self.attempts = 0
+
+    def uniform(self, low, high, size=None):
+        self.attempts += size is None
+        return self.rng.uniform(low, high, size)
+
+    def __getattr__(self, name):
+        return getattr(self.rng, name)
+
+
+def test_pair_draw_follows_its_plan():
+    """The first pair of PRB n of a PairDraw job takes the shift and index
+    order of PAIR_PLAN entry n, also in a PRB drawn again because a channel
+    code or a sample would pass full scale."""
+    from gsic_model import cases
+    draw = cases.PairDraw(64, 16)
+    rng = CountingRng(204)
+    for index in range(40):
+        draw(rng, index)
+        weak, strong, shift = draw.pairs[index][0]
+        assert (shift, weak < strong) == cases.PAIR_PLAN[index % len(cases.PAIR_PLAN)], index
+    assert rng.attempts > 40

@@ -1915,8 +1915,10 @@ class PairDraw:
 
     def __call__(self, rng, index):
         ant, layers = self.ant, self.layers
-        shift, weak_first = PAIR_PLAN[(self.start + index) % len(PAIR_PLAN)]
         for _ in range(100):
+            # A draw taken again starts from the plan, not from the last
+            # pair of the draw it replaces
+            shift, weak_first = PAIR_PLAN[(self.start + index) % len(PAIR_PLAN)]
             strong = rng.uniform(*STRONG_RMS)
             rms = strong * 10.0 ** (-rng.uniform(*OTHERS_BELOW_DB, layers) / 20.0)
             count = int(rng.integers(1, max(1, layers // 4) + 1))
