@@ -1327,14 +1327,46 @@ the model, as in every other case.
      - The 16x4 build (section The reduced builds)
 
 The seeds of collinear_strong_sic, collinear_strong_mmse,
-collinear_strong_soft and r16x4_collinear_strong are ones whose draw,
-run with sigma2' = max(1, rnd(sigma2, k)) in place of the floor, gives
-layers outside the pairs other decisions than the double-precision
-detector, so the cases fail without the floor. Such seeds are rarer at
-16x4, because a 4-layer PRB has at most two layers after its pair, and
-the seed of r16x4_collinear_strong_soft is not chosen so.
-Without the floor the six older cases are refused on the pivots of their
-pairs, which the clamp then sets to sigma2'.
+collinear_strong_soft and r16x4_collinear_strong were chosen in layer
+order, as ones whose draw, run with sigma2' = max(1, rnd(sigma2, k)) in
+place of the floor, gives layers outside the pairs other decisions than
+the double-precision detector. Such seeds are rarer at 16x4, because a
+4-layer PRB has at most two layers after its pair, and the seed of
+r16x4_collinear_strong_soft is not chosen so. The factorization order
+puts the stronger user of every pair first, and with it these draws keep
+every such decision without the floor as well. We ran the generator of
+commit ed9f093 outside the make targets with the model's SIGMA2_MIN set
+to 1, and again with its engine also held to the layer order. The table
+gives the check on which it then refuses each case:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Case
+     - sigma2' floor of one LSB
+     - The same in layer order
+   * - collinear_strong_l8, r16x4_collinear_strong
+     - sigma2'
+     - decisions
+   * - collinear_strong_sic
+     - pivots (one pair)
+     - decisions
+   * - collinear_strong_mmse, collinear_sic_l12, collinear_mmse_l10,
+       collinear_mix_l14, r16x4_collinear
+     - sigma2'
+     - pivots
+   * - collinear_pairs_l16
+     - pivots
+     - pivots
+   * - collinear_strong_soft, r16x4_collinear_strong_soft,
+       collinear_soft_l14
+     - sigma2'
+     - sigma2'
+
+Where only sigma2' is named, the check that sigma2' sits at its floor and
+the testbench's compare of every byte with the model are what tell the
+case from one without the floor.
 
 All of these cases pass. In op SOFT the loads follow the floor where it
 binds, and before that change the generator refused collinear_strong_soft
