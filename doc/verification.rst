@@ -4651,10 +4651,11 @@ Requirements
        r16x4_collinear_strong_soft and the older collinear cases: every layer outside the pairs has the decisions
        of the double-precision detector, and no pivot of a pair lies
        below half its exact value (section Users in one direction)
-     - Op SOFT fails in two cases (section Known failures). Without noise only, and
-       above QPSK only in collinear_mix_l14, 100 PRBs in all. The
-       decisions of the paired layers and the LLR magnitudes are not
-       checked, and no random case draws such users
+     - Without noise only, and above QPSK only in collinear_mix_l14, 100
+       PRBs in all. The decisions of the paired layers and the LLR
+       magnitudes are not checked. rand_g, rand_h and r16x4_rand_g draw
+       such users at random, but check their bytes against the model
+       only, not their decisions against the double-precision detector
    * - Every reset alone, in mid-traffic, and an access in the first cycle
        after each reset ends
      - reset_mid_job, qreset_mid_job, reset_read_first (a read in the
