@@ -20,7 +20,8 @@ from gsic_model.constellation import TABLES  # noqa: E402
 # 16, lose a confident decision of a free layer or clamp a pivot far below
 # its exact value in the op given (found by a scan of the families' 1,000
 # and 500 draws)
-HARD_BOTH = (29, 54, 111, 210, 251, 280, 282, 328, 387, 391, 420, 441, 521, 559, 761, 778, 806, 864, 882)
+HARD_BOTH = (29, 54, 111, 210, 251, 280, 282, 328, 387, 391, 420, 441, 521, 559, 761, 778, 806, 864, 882,
+             999)
 HARD = [(index, op) for index in HARD_BOTH for op in ("SIC", "MMSE")] + [(429, "SIC"), (830, "SIC")]
 CLOSE = (3, 48, 222, 299, 393, 491)
 
