@@ -1590,9 +1590,12 @@ The inverse engine factors in the order of the stored diagonal (numerics
 specification, section Inverse engine). Several copies of one strong user,
 4 bits down and factored before it, add their roundings in its pivot, and
 the order puts the strong user first. The copies cases take one-PRB jobs
-from ``make copies-study``, by index in its draws: the hard corner (64x16,
-8 to 12 copies after the free layers, the floor binding) and its close
-copies (each copy with 0.5 to 4 codes rms of noise of its own). Each PRB
+drawn as ``make copies-study`` draws them, by index: the hard corner
+(64x16, 8 to 12 copies after the free layers, the floor binding) and its
+close copies (each copy with 0.5 to 4 codes rms of noise of its own). The
+close copies are draws 508 to 1,770, past the 500 that the study runs at
+``COPIES_SCALE`` 1, because none of those 500 loses a decision in layer
+order. Each PRB
 is held to the checks of section Users in one direction, with every copy
 paired with its strong user, so the free layers must keep the decisions of
 floatref on every bit and every pivot of the group must be at least half

@@ -2078,9 +2078,10 @@ def copies_case(b, jobs):
 # PRBs of the hard corner (64x16, 8 to 12 copies shifted right by 4 bits,
 # the free layers ahead of them, the floor binding) and of its close copies
 # (each copy with 0.5 to 4 codes rms of noise of its own), by index in the
-# study's draws. In SOFT the free layers carry priors at I_A 0.5, and the
-# PRBs are those that lose decisions in layer order with the priors that
-# the case's seed draws.
+# study's sequence of draws. The close copies lie past the 500 draws that the
+# study runs by default, none of which loses a decision in layer order. In
+# SOFT the free layers carry priors at I_A 0.5, and the PRBs are those that
+# lose decisions in layer order with the priors that the case's seed draws.
 COPIES_HARD = (111, 251, 280, 282, 328, 387, 429, 441, 521, 559, 778, 806, 830, 999)
 COPIES_HARD_MMSE = (251, 282, 328, 387, 441, 521, 559, 778, 806, 999)
 COPIES_HARD_SOFT = (282, 387, 441, 830)
