@@ -3774,6 +3774,89 @@ mutants`` of ``bash .ci/run`` on commit 9acd4a6, on the RTL of commit
      - unit-soft
      - killed by tb_soft, a group scale against the model
 
+Ten rows test the sigma2' floor, its SOFT loads and the factorization
+order. Like those of op SOFT they were written by hand on lines whose
+change the specification constrains, with operators that draw.py does not
+have, and no draw has yet been made over the lines that these changes
+added:
+
+* M53 puts back sigma2' = max(1, rnd(sigma2, k)) in gsic_array, and M54
+  sets SIGMA2_MIN to 15.
+* M55 never takes a SOFT load from IB where the floor binds, and M56
+  shifts IB one bit short.
+* M60 breaks ties of the stored diagonal toward the higher layer, M61
+  keeps the ranks of the previous Gram at the start of the next, and M62
+  leaves the ranker out of the queue reset.
+* M57 drops the negation of a swapped Gram word in the loader of gsic_ldl,
+  M58 moves the rank-mode Y mask by one rank, and M59 the rank mask of the
+  next row.
+
+We applied each row to its own copy with run.py's run_one and ran its
+test on the RTL of commit b9b122b, where ``make unit-array`` and ``make
+unit-engine`` pass unmutated. Every row was killed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 24 11 12 46
+
+   * - Row
+     - File and line
+     - Change
+     - Test
+     - Result (run.py's run_one, commit b9b122b)
+   * - M53
+     - gsic_array.v:736
+     - floor-to-one
+     - unit-array
+     - killed by a_sigma2_floor in gsic_array_checker, sigma2' of 1
+   * - M54
+     - gsic_defs.vh:174
+     - floor-to-15
+     - unit-array
+     - killed by a_sigma2_floor in gsic_array_checker, sigma2' of 15
+   * - M55
+     - gsic_array_add.v:142
+     - bind-off
+     - unit-array
+     - killed by a_load_value in gsic_array_checker, a SOFT load of 16
+       for 1,024
+   * - M56
+     - gsic_array_add.v:63
+     - shift-minus-one
+     - unit-array
+     - killed by a_load_value in gsic_array_checker, a SOFT load of 2,048
+       for 1,024
+   * - M60
+     - gsic_array_rank.v:84
+     - tie-invert
+     - unit-array
+     - killed by a_rank_value in gsic_array_checker
+   * - M61
+     - gsic_array_rank.v:145
+     - drop-term
+     - unit-array
+     - killed by a_rank_value in gsic_array_checker
+   * - M62
+     - gsic_array_rank.v:52
+     - drop-term
+     - unit-array
+     - killed by a_order_identity in gsic_array_checker
+   * - M57
+     - gsic_ldl.v:254
+     - drop-negate
+     - unit-engine
+     - killed by tb_engine, P against the model
+   * - M58
+     - gsic_ldl_pipe.v:138
+     - gt-to-ge
+     - unit-engine
+     - killed by tb_engine, P and the layer exponents against the model
+   * - M59
+     - gsic_ldl_seq.v:490
+     - one-to-zero
+     - unit-engine
+     - killed by tb_engine, P against the model
+
 M30 changes the step of a for loop from ``stage + 1`` to ``stage - 1``,
 so the loop never ends. The simulator runs it inside the first
 evaluation of the clocked process that holds it, at the first rising edge
