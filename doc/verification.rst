@@ -1435,8 +1435,13 @@ The profiles collinear and collinear_soft draw a session as the profiles
 mixed and soft do (collinear_soft with 60% of the jobs SOFT). Then 80% of
 the jobs get 3 or more layers and PRBs of one family other than qam and
 qam_alone, with the job's own modulations, one strong channel per job, a
-sigma2 that puts rnd(sigma2, k) between 1/8 and 32 LSB at that channel's
-exponent, and noise of that variance in half of them. The older profiles
+sigma2 of 1/8 to 32 times 2\ :sup:`k` for the block exponent k that the
+strong channel's drawn rms would give, and noise of that variance in half
+of them. A channel scaled down to keep y inside full scale, or whose
+energy falls in a lower binade, gets a smaller k, so rnd(sigma2, k) can
+lie higher. Over the 137 PRBs with such users of rand_g, rand_h and
+r16x4_rand_g it lies between 0.13 and 105 LSB, and the floor binds on 106
+of them (their generator, commit ed9f093). The older profiles
 draw nothing more, so their sessions keep their jobs. The testbench checks
 every byte and completion against the model as in any case, and these
 cases do not compare decisions with the double-precision detector, which
