@@ -854,7 +854,7 @@ give the lowest per-antenna SNR at which the floor binds (rnd(sigma2, k)
 below the floor) on the PRBs of the channels of section Measured
 accuracy, 400 PRBs per point 0.5 dB apart.
 
-.. list-table:: The sigma2' floor against pivots, decisions and cost (``make pivot-study``, commit 837719e)
+.. list-table:: The sigma2' floor against pivots, decisions and cost (``make pivot-study``, commit 008abd6)
    :header-rows: 1
    :widths: 8 10 10 10 10 14 10 10 9 9
 
