@@ -3943,13 +3943,16 @@ each proof:
      - proved on the RTL of commit 3e8daaa, run time not recorded
    * - M26
      - Yosys equivalence of gsic_ldl_pipe at full size
-     - proved on the RTL of commit 3e8daaa, about 26 minutes
+     - proved on the RTL of commit b9b122b, 11 minutes of wall time and
+       1.0 GB
    * - M31
      - Miter of gsic_order_chain, smtbmc bitwuzla, k-induction at depth 2
      - proved on the RTL of commit 3e8daaa, run time not recorded
 
 Commit 490cc9c has since named a conjunction of gsic_sched once, and the
-proof of M07 has not been run on it.
+proof of M07 has not been run on it. The factorization order (commit
+7cefd2e) changes gsic_ldl_pipe, and ``python3 dv/mutants/proofs/prove.py
+M26`` proved M26 again on the RTL of commit b9b122b, which has the order.
 
 Lint and formatting
 -------------------
