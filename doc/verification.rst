@@ -1335,7 +1335,7 @@ the double-precision detector. Such seeds are rarer at 16x4, because a
 r16x4_collinear_strong_soft is not chosen so. The factorization order
 puts the stronger user of every pair first, and with it these draws keep
 every such decision without the floor as well. We ran the generator of
-commit ed9f093 outside the make targets with the model's SIGMA2_MIN set
+commit 529a431 outside the make targets with the model's SIGMA2_MIN set
 to 1, and again with its engine also held to the layer order. The table
 gives the check on which it then refuses each case:
 
@@ -1441,7 +1441,7 @@ of them. A channel scaled down to keep y inside full scale, or whose
 energy falls in a lower binade, gets a smaller k, so rnd(sigma2, k) can
 lie higher. Over the 137 PRBs with such users of rand_g, rand_h and
 r16x4_rand_g it lies between 0.13 and 105 LSB, and the floor binds on 106
-of them (their generator, commit ed9f093). The older profiles
+of them (their generator, commit 529a431). The older profiles
 draw nothing more, so their sessions keep their jobs. The testbench checks
 every byte and completion against the model as in any case, and these
 cases do not compare decisions with the double-precision detector, which
