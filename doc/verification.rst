@@ -1952,19 +1952,13 @@ with 256-QAM, 64-QAM, 16-QAM and QPSK on the layers in turn, and checks
 every LLR byte, the completion and the queue registers against the model
 with every bound checker on. No SOFT job runs in it.
 
-On release 1.2, ``make sizes SIZES=<size> JOBS=2`` ran on commit
-f81f4b1, whose rtl/ last changed in 3e8daaa, one size at a time with
-every testbench built afresh, beside a layout run. Every size passes.
-The cycles of release 1.1 (commit a9e8fbd, which did not reach the last
-four sizes) and of release 1.0.1 (commit ca56bcc) are given beside them.
-Copies of each size's case with one expected LLR bit flipped, and with
-one expected CAPS bit flipped, each failed on that size's build, so the
-compare runs at every size.
-
-``make sizes JOBS=2`` ran again on commit 6bee2a1, with the sigma2' floor
-and its SOFT loads, and passed at every size with the cycle counts of the
-table. The builds of 64x16, 32x8 and 16x4 were those that the seed sweep
-of the same commit had made, and the other six were built afresh.
+On release 1.2 with the factorization order, ``make sizes SIZES=<size>
+JOBS=2`` ran on commit b9b122b, whose rtl/ last changed in cc59ad1, one
+size at a time with every testbench built afresh, on a machine shared
+with a layout run and other builds. Every size passes. Beside the cycles
+of each size stand those of release 1.2 before the order (commit
+6bee2a1, with the sigma2' floor and its SOFT loads) and of release 1.0.1
+(commit ca56bcc).
 
 .. list-table::
    :header-rows: 1
@@ -1975,91 +1969,96 @@ of the same commit had made, and the other six were built afresh.
      - Wall time of the size
      - Of which the Verilator build
      - Cycles of the job
-     - Release 1.1 cycles
+     - Cycles before the order
      - Release 1.0.1 cycles
    * - 64x16
      - PASS
-     - 199.7 s
-     - 197.3 s
+     - 97.4 s
+     - 95.6 s
+     - 9,255
      - 9,251
-     - 9,254
      - 9,195
    * - 64x8
      - PASS
-     - 134.9 s
-     - 132.8 s
+     - 91.9 s
+     - 90.0 s
+     - 4,367
      - 4,363
-     - 4,364
      - 4,336
    * - 64x4
      - PASS
-     - 110.3 s
-     - 108.6 s
-     - 2,465
+     - 85.8 s
+     - 84.4 s
+     - 2,469
      - 2,465
      - 2,449
    * - 32x16
      - PASS
-     - 211.0 s
-     - 208.4 s
+     - 134.4 s
+     - 132.0 s
+     - 9,245
      - 9,241
-     - 9,242
      - 9,183
    * - 32x8
      - PASS
-     - 102.7 s
-     - 101.0 s
+     - 63.8 s
+     - 62.7 s
+     - 4,245
      - 4,242
-     - 4,243
      - 4,224
    * - 32x4
      - PASS
-     - 85.0 s
-     - 83.2 s
+     - 55.2 s
+     - 54.1 s
+     - 2,380
      - 2,375
-     - not run
      - 2,357
    * - 16x16
      - PASS
-     - 145.0 s
-     - 142.9 s
+     - 84.0 s
+     - 81.9 s
+     - 9,633
      - 9,626
-     - not run
      - 9,588
    * - 16x8
      - PASS
-     - 100.5 s
-     - 98.6 s
+     - 64.7 s
+     - 63.4 s
+     - 4,242
      - 4,237
-     - not run
      - 4,217
    * - 16x4
      - PASS
-     - 89.0 s
-     - 87.1 s
+     - 70.4 s
+     - 69.0 s
+     - 2,293
      - 2,290
-     - not run
      - 2,276
 
-The build time is the Walltime line of the size's build.log, and the
-cycles are the cycles field of the job's completion, which the case
-prints and does not check against a limit. Release 1.2 takes the
-cycles of release 1.1 or up to three fewer at the five sizes both ran,
-and 14 to 38 cycles more than release 1.0.1 at the other four.
+The wall time is that of the ``make sizes`` command, the build time is
+the Walltime line of the size's build.log, and the cycles are the cycles
+field of the job's completion, which the case prints and does not check
+against a limit. The factorization order adds 3 to 7 cycles at every
+size, and release 1.2 now takes 17 to 62 cycles more than release 1.0.1.
+Release 1.1 (commit a9e8fbd) took the cycles of commit 6bee2a1 or up to
+three more at the five sizes it ran, 64x16 to 32x8.
 
-The time of a size is nearly all its Verilator build. In the release
-1.0.1 run the simulation itself took under half a second at every size.
-On that release, copies of size_16x16 and size_64x4 that expect another
-build's CAPS, and copies with one expected LLR bit flipped, each failed,
-and size_16x16 run on the 64x4 testbench stopped on its build line, so
-the compare does run at these sizes.
+The time of a size is nearly all its Verilator build, and the case
+generator and the simulation together took 1.0 to 2.4 s of it. To see
+that the compare runs at every size, we copied each size's case folder
+once with one expected LLR bit flipped and once with one expected CAPS
+bit flipped, and ran each copy on that size's testbench build of commit
+b9b122b (with the arguments that run_top.sh gives it, outside any make
+target). All 18 copies failed, each on the flipped byte or register. On
+release 1.0.1, size_16x16 run on the 64x4 testbench also stopped on its
+build line.
 
 The CAPS, limits and random cases of the six builds outside the CI list
 (r64x8_*, r64x4_*, r32x16_*, r32x4_*, r16x16_* and r16x8_*) each passed
 once with ``make top-NAME`` (seed 1) and once on its own seed with
 ``dv/tb/run_top.sh NAME``, on the testbench builds of the ``make sizes``
-run. No seed sweep and no directed case beyond these has run at those
-builds, and no unit testbench has a variant at them.
+run of commit b9b122b. No seed sweep and no directed case beyond these
+has run at those builds, and no unit testbench has a variant at them.
 
 Every r16x4 case and caps_64x16 pass in ``make test`` of ``bash
 .ci/run`` on commit 9acd4a6 (seed 1). At commit bc11cf5, caps_64x16 and
