@@ -4405,13 +4405,18 @@ Writes) gives it, and keeps that data through a queue reset.
 Seed sweeps
 ~~~~~~~~~~~
 
-For release 1.2 with the sigma2' floor and its SOFT loads, the thirteen
-cases of ``SWEEP_CASES`` ran once on every seed from 64000 to 64009 on
-commit 6bee2a1, with every checker of dv/tb/top.f bound (``make sweep
-SWEEP_FIRST=64000 SWEEP_COUNT=10 JOBS=3``). The four random sessions with
-SOFT jobs then ran on seeds 64010 to 64029 as well (``make sweep
-SWEEP_CASES="rand_f rand_h r16x4_rand_f r32x8_rand_f" SWEEP_FIRST=64010
-SWEEP_COUNT=20 JOBS=3``).
+For release 1.2 with the factorization order, the thirteen cases of
+``SWEEP_CASES`` ran once on every seed from 65000 to 65009 on commit
+b9b122b, whose rtl/ last changed in cc59ad1, with every checker of
+dv/tb/top.f bound, and the four random sessions with SOFT jobs ran on
+seeds 65010 to 65029 as well. The sweep ran case by case, as
+``make sweep SWEEP_CASES=<case> SWEEP_FIRST=65000 SWEEP_COUNT=10 JOBS=2``
+for each of the thirteen and ``make sweep SWEEP_CASES=<case>
+SWEEP_FIRST=65010 SWEEP_COUNT=20 JOBS=2`` for rand_f, rand_h,
+r16x4_rand_f and r32x8_rand_f, on the testbench builds of the ``make
+sizes`` run of the same commit. Two seeds of one case never run at once,
+so each command ran its seeds one after another, and two commands ran
+side by side.
 
 .. list-table::
    :header-rows: 1
@@ -4423,22 +4428,31 @@ SWEEP_COUNT=20 JOBS=3``).
      - Passed
      - Failed
    * - rand_a, rand_b, rand_c, rand_d, rand_e, rand_g, r16x4_rand, r16x4_rand_g, r32x8_rand
-     - 64000 to 64009
+     - 65000 to 65009
      - 10 each
      - 10 each
      - 0
    * - rand_f, rand_h, r16x4_rand_f, r32x8_rand_f
-     - 64000 to 64029
+     - 65000 to 65029
      - 30 each
      - 30 each
      - 0
 
-Every one of the 210 runs gave a verdict. The sessions are short, and a
-few of them post one completion or none before a queue reset ends them.
-rand_g, rand_h and r16x4_rand_g draw jobs with users in one direction
-(section Users in one direction at random), and their bytes are checked
-against the model, not their decisions against the double-precision
-detector.
+Every one of the 210 runs gave a verdict, and the longest took 19 s
+(rand_e on seed 65008). The runs held 5,841 completions (4,585 OK, 744
+ERR_RD, 330 ERR_WR, 158 ERR_DESC and 24 ERR_FETCH), 20,660,582 LLR bytes
+matched the model, and 56,054 prior beats were read as often as their
+``rd_count`` windows allow. The sessions are short, and four of the runs
+post one completion or none before a queue reset ends them. rand_g,
+rand_h and r16x4_rand_g draw jobs with users in one direction (section
+Users in one direction at random), and their bytes are checked against
+the model, not their decisions against the double-precision detector.
+
+Before the order, on commit 6bee2a1 with the sigma2' floor and its SOFT
+loads, a sweep of the same shape on seeds 64000 to 64029 passed all 210
+of its runs (``make sweep SWEEP_FIRST=64000 SWEEP_COUNT=10 JOBS=3`` and
+``make sweep SWEEP_CASES="rand_f rand_h r16x4_rand_f r32x8_rand_f"
+SWEEP_FIRST=64010 SWEEP_COUNT=20 JOBS=3``).
 
 For release 1.1 the random cases ran once on every seed from 62000 to
 62009 on commit a9e8fbd, whose rtl/ last changed in 1dbb398, with every

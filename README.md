@@ -317,7 +317,7 @@ a check not yet run on release 1.2, with its reason.
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine on release 1.2 with the factorization order (commit b9b122b, `make sizes SIZES=<size> JOBS=2` one size at a time), at ant = NUM_ANT and layers = MAX_LAYERS, taking 3 to 7 cycles more than before the order. The CAPS, limits and random cases of the six builds outside the CI list passed on the same builds and commit, each once on seed 1 and once on its own seed (`make top-NAME`, `dv/tb/run_top.sh NAME`). Beyond that, 16x4 runs unit and top-level tests, and 32x8 twelve top-level cases (six of them op SOFT) but no unit test. The other six builds have no unit test, no MMSE or SOFT job, no random case in CI and no seed sweep |
-| Seed sweep | on release 1.2 with the sigma2' floor and its SOFT loads (commit 6bee2a1), the sweep ran rand_a to rand_h, r16x4_rand, r16x4_rand_g and r32x8_rand on every seed from 64000 to 64009 and the four random SOFT sessions (rand_f, rand_h, r16x4_rand_f, r32x8_rand_f) on every seed from 64010 to 64029 as well, and all 210 runs passed (`make sweep SWEEP_FIRST=64000 SWEEP_COUNT=10 JOBS=3` and `make sweep SWEEP_CASES="rand_f rand_h r16x4_rand_f r32x8_rand_f" SWEEP_FIRST=64010 SWEEP_COUNT=20 JOBS=3`, verification document, section Seed sweeps). The sessions are short, so ten or thirty seeds a case is a small sample. A bound checker that stops a run with `$error` prints no FAIL line, so the sweep summary counts such a run as an error without a verdict rather than as a failure, and the sweep fails either way |
+| Seed sweep | on release 1.2 with the factorization order (commit b9b122b), the sweep ran rand_a to rand_h, r16x4_rand, r16x4_rand_g and r32x8_rand on every seed from 65000 to 65009 and the four random SOFT sessions (rand_f, rand_h, r16x4_rand_f, r32x8_rand_f) on every seed from 65010 to 65029 as well, and all 210 runs passed (`make sweep SWEEP_CASES=<case> SWEEP_FIRST=65000 SWEEP_COUNT=10 JOBS=2` for each case and `make sweep SWEEP_CASES=<case> SWEEP_FIRST=65010 SWEEP_COUNT=20 JOBS=2` for the four, verification document, section Seed sweeps). The sessions are short, so ten or thirty seeds a case is a small sample. A bound checker that stops a run with `$error` prints no FAIL line, so the sweep summary counts such a run as an error without a verdict rather than as a failure, and the sweep fails either way |
 | CI time | `bash .ci/run` on a clean clone of commit 1bf7a6b with an empty HOME, on all eight cores (`JOBS=8`), ran lint in 55 s, elab in 27 s and `make test` in 2,902 s of wall time and 18,398 s of CPU time, and passed: 244 checks and tests passed, and two failed as listed (make-coverage on cover_recip_saturated, make-mutants on M30). A `make timing` run of gsic_ldl with two threads shared the machine for most of it. Measured by that run's own CPU times, run_tests.py projects 9,199 to 18,398 s of wall time for `make test` on two cores. The upper end is well past CI's 120 minutes, so a two-core machine may not finish the run, and no two-core run was made. The mutants take nearly half of it (8,718 s of CPU time), now that each target also runs unmutated |
 | Code blocks without a sample run | the four sample runs of a PRB fall in the four quarters of its symbols, so with up to four code blocks per slot each block holds a run, which is what the accuracy targets cover. With five or more at least one block holds none. In the model study with six code blocks, the two unsampled ones failed and the rest perfect, the pass makes 3.3 times the slot bit errors of the MMSE op at 64x16 16-QAM and 2.3 times at 64x8 64-QAM (12 symbols, v_min 1/64), and no v_min that meets the target against the matched-filter bound keeps it at or below the MMSE op (`python3 dv/model/pic_study.py`, numerics specification, section Choice of v_min) |
 | 64x8 code-block margin | with a quarter of the symbols perfect, the pass at 64x8 64-QAM makes only about 0.1% fewer bit errors than the MMSE op (slot BER ratios of 0.99867 to 0.99929). `make accuracy` decides that target on 8,192 PRBs by 2.7 standard deviations at the least, so a change that costs a tenth of a percent can fail CI. `make accuracy-code-blocks` (outside CI, commit d3f9f08, with the factorization order) decides it on 32,768 PRBs by 6.2 to 8.4 standard deviations (numerics specification, section Measured accuracy of the pass) |
