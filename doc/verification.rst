@@ -1953,12 +1953,12 @@ every LLR byte, the completion and the queue registers against the model
 with every bound checker on. No SOFT job runs in it.
 
 On release 1.2 with the factorization order, ``make sizes SIZES=<size>
-JOBS=2`` ran on commit b9b122b, whose rtl/ last changed in cc59ad1, one
-size at a time with every testbench built afresh, on a machine shared
-with a layout run and other builds. Every size passes. Beside the cycles
-of each size stand those of release 1.2 before the order (commit
-6bee2a1, with the sigma2' floor and its SOFT loads) and of release 1.0.1
-(commit ca56bcc).
+JOBS=2`` ran on commit b9b122b, whose rtl/ last changed in cc59ad1 (a
+later commit, 7ec7e3e, changes comments only), one size at a time with
+every testbench built afresh, on a machine shared with a layout run and
+other builds. Every size passes. Beside the cycles of each size stand
+those of release 1.2 before the order (commit 6bee2a1, with the sigma2'
+floor and its SOFT loads) and of release 1.0.1 (commit ca56bcc).
 
 .. list-table::
    :header-rows: 1
@@ -4407,16 +4407,16 @@ Seed sweeps
 
 For release 1.2 with the factorization order, the thirteen cases of
 ``SWEEP_CASES`` ran once on every seed from 65000 to 65009 on commit
-b9b122b, whose rtl/ last changed in cc59ad1, with every checker of
-dv/tb/top.f bound, and the four random sessions with SOFT jobs ran on
-seeds 65010 to 65029 as well. The sweep ran case by case, as
-``make sweep SWEEP_CASES=<case> SWEEP_FIRST=65000 SWEEP_COUNT=10 JOBS=2``
-for each of the thirteen and ``make sweep SWEEP_CASES=<case>
-SWEEP_FIRST=65010 SWEEP_COUNT=20 JOBS=2`` for rand_f, rand_h,
-r16x4_rand_f and r32x8_rand_f, on the testbench builds of the ``make
-sizes`` run of the same commit. Two seeds of one case never run at once,
-so each command ran its seeds one after another, and two commands ran
-side by side.
+b9b122b, whose rtl/ last changed in cc59ad1 (7ec7e3e after it changes
+comments only), with every checker of dv/tb/top.f bound, and the four
+random sessions with SOFT jobs ran on seeds 65010 to 65029 as well. The
+sweep ran case by case, as ``make sweep SWEEP_CASES=<case>
+SWEEP_FIRST=65000 SWEEP_COUNT=10 JOBS=2`` for each of the thirteen and
+``make sweep SWEEP_CASES=<case> SWEEP_FIRST=65010 SWEEP_COUNT=20
+JOBS=2`` for rand_f, rand_h, r16x4_rand_f and r32x8_rand_f, on the
+testbench builds of the ``make sizes`` run of the same commit. Two seeds
+of one case never run at once, so each command ran its seeds one after
+another, and two commands ran side by side.
 
 .. list-table::
    :header-rows: 1
