@@ -249,7 +249,7 @@ The netlist keeps the RTL hierarchy. The slang front end
 (``read_slang --keep-hierarchy``) elaborates one module per instance, even
 for instances with the same parameters, so dv/gate/merge_modules.py merges
 the instances whose modules are equal before synthesis. A module used many times is then
-synthesized and compiled once. At 16 x 4 the 121 instance modules become 105.
+synthesized and compiled once. At 16 x 4 the 122 instance modules become 106.
 The lanes of ``gsic_array`` (16 or 64) share one module, while the LLR
 slicers and the FIFOs differ in their parameters and stay apart. The
 lanes of ``gsic_ldl`` and ``gsic_sic`` take their position as a port, so
@@ -275,7 +275,7 @@ as an ``if``, and an ``if`` on an X condition keeps the old value in
 simulation, which would hide an X just as the RTL can. The mux passes the
 X on, as a gate does. The cell counts below include these muxes.
 
-.. list-table:: Largest modules of the 16 x 4 netlist on commit f81f4b1 (``make gate-netlist GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``)
+.. list-table:: Largest modules of the 16 x 4 netlist on commit b9b122b (``make gate-netlist GATE_NUM_ANT=16 GATE_MAX_LAYERS=4``)
    :header-rows: 1
    :widths: 44 14 21 21
 
@@ -331,24 +331,28 @@ X on, as a gate does. The cell counts below include these muxes.
      - 1
      - 6,787
      - 457
-   * - The other 87 modules
-     - 88
-     - 113,150 in all
-     - 18,163 in all
+   * - The other 88 modules
+     - 89
+     - 114,601 in all
+     - 18,363 in all
    * - Whole netlist, every instance counted
      -
-     - 449,007
-     - 56,725
+     - 450,458
+     - 56,925
 
 The cells of a module are its gates and flops and its RAM wrapper
 instances, one cell each, so the whole netlist also counts its 16 RAM
-wrapper instances. Written once per module, it holds 348,703 cells. The
-shared part of the SIC loop (``gsic_sic_loop_netlist``, 5,696 cells) is
+wrapper instances. Written once per module, it holds 350,154 cells. The
+modules of the table have the cells and flops they had on commit
+f81f4b1. The sigma2' floor, its SOFT loads and the factorization order
+add 1,451 cells and 200 flops among the other modules, 751 cells and 113
+flops of them in the new ``gsic_array_rank_netlist``.
+The shared part of the SIC loop (``gsic_sic_loop_netlist``, 5,696 cells) is
 small beside its lanes. Two syntheses of the same RTL can differ by a
 hundred cells or so (131 in one pair of runs), because the generic
 mapping is not deterministic.
 
-.. list-table:: Gate-level runs of release 1.2 on commit f81f4b1 (the three sizes side by side on 8 cores after their netlists)
+.. list-table:: Gate-level runs of release 1.2 on commit b9b122b, whose RTL is that of cc59ad1 (the three sizes side by side on 8 cores)
    :header-rows: 1
    :widths: 34 15 15 15 21
 
@@ -358,29 +362,29 @@ mapping is not deterministic.
      - 64 x 16
      - Measured by
    * - Netlist (elaboration, merge, synthesis), and its peak memory
-     - 485 s, 1.4 GB
-     - 625 s, 1.9 GB
-     - 1,086 s, 2.9 GB
+     - 229 s, 1.4 GB
+     - 322 s, 1.9 GB
+     - 528 s, 2.9 GB
      - ``make gate-netlist``
    * - Instance modules before and after the merge
-     - 121, 105
-     - 145, 113
-     - 193, 129
+     - 122, 106
+     - 146, 114
+     - 194, 130
      - ``make gate-netlist``
    * - Cells with every instance counted
-     - 449,007
-     - 718,302
-     - 1,288,189
+     - 450,458
+     - 721,080
+     - 1,293,700
      - ``make gate-netlist``
    * - Cells written once per module
-     - 348,703
-     - 510,962
-     - 866,862
+     - 350,154
+     - 513,740
+     - 872,373
      - ``make gate-netlist``
    * - Flops
-     - 56,725
-     - 77,793
-     - 121,956
+     - 56,925
+     - 78,121
+     - 122,548
      - ``make gate-netlist``
    * - Largest module and its cells
      - ``gsic_ldl_lane_netlist_*``, 19,406
@@ -388,43 +392,69 @@ mapping is not deterministic.
      - ``gsic_order_weight_netlist``, 36,601
      - ``make gate-netlist``
    * - Icarus compile of the reset harness and the netlist
-     - 108 s
-     - 235 s
-     - 981 s
+     - 36 s
+     - 57 s
+     - 116 s
      - ``make gate-reset``
    * - Reset check from X on the RTL and on the netlist (134 edges each), and the peak memory of the step
      - pass, 2.0 GB
      - pass, 3.1 GB
-     - pass, 5.4 GB
+     - pass, 5.5 GB
      - ``make gate-reset``
    * - Verilator build of the top-level testbench and the netlist
-     - 871 s, 2.5 GB
-     - 1,385 s, 3.9 GB
-     - 2,610 s, 6.9 GB
+     - 396 s, 2.5 GB
+     - 632 s, 3.9 GB
+     - 1,324 s, 7.0 GB
      - ``make gate-test``
    * - The default case on the netlist, bit for bit against the model (seed 1)
      - r16x4_sic passes (17,916 LLR bytes)
      - r32x8_sic passes (38,652 LLR bytes)
      - small_smoke passes (4,348 LLR bytes)
      - ``make gate-test``
-   * - A case of op SOFT on the netlist (seed 1)
-     - r16x4_soft passes (7 jobs, 42,084 LLR bytes, 223 prior beats)
-     - r32x8_soft passes (8 jobs, 91,232 LLR bytes), 125 s
-     - soft_zero_nsym1 passes (2 jobs, 5,624 LLR bytes), 28 s
+   * - A case of op SOFT on the netlist (seed 1), and its simulation time
+     - r16x4_soft passes (7 jobs, 42,084 LLR bytes, 223 prior beats), 4 s
+     - r32x8_soft passes (8 jobs, 91,232 LLR bytes, 534 prior beats), 12 s
+     - soft_zero_nsym1 passes (2 jobs, 5,624 LLR bytes), 11 s
+     - ``make gate-test GATE_CASE=NAME``
+   * - Users in one direction on the netlist (seed 1)
+     - r16x4_collinear, r16x4_collinear_strong and r16x4_collinear_strong_soft pass
+     - no such case at this size
+     - collinear_sic_l12, collinear_pairs_l16 and seven more pass, the longest (collinear_strong_sic) in 56 s
+     - ``make gate-test GATE_CASE=NAME``
+   * - The factorization order on the netlist (seed 1)
+     - no such case at this size
+     - no such case at this size
+     - order_ties, the four copies cases and qreset_mid_inverse pass, the longest (copies_hard_sic) in 79 s
+     - ``make gate-test GATE_CASE=NAME``
+   * - Other cases on the netlist (seed 1)
+     - r16x4_order_change passes
+     - r32x8_mmse passes
+     -
      - ``make gate-test GATE_CASE=NAME``
 
-The netlists were written one at a time beside a layout run, and the
-reset checks and testbench builds of the three sizes then ran side by
-side with no layout on the machine. A peak is the largest single process
-of the step (``/usr/bin/time -v``). Release 1.1 ran these checks only in
-part, on commit a9e8fbd, because layout runs held most of the machine's
-memory: the 16 x 4 netlist (389,121 cells) and its reset check passed,
-and its Verilator build was stopped by the out-of-memory killer.
-Release 1.0.1 passed the same checks at the three sizes on commit
-b0de42a, with netlists of 341,961, 585,524 and 1,091,942 cells and
-40,774, 58,015 and 92,326 flops, a 64 x 16 Icarus compile of 645 s and
-4.5 GB, and a 64 x 16 Verilator build of 3,238 s and 5.8 GB. Release 1.0
-passed them on commit 131ef9d.
+The verification document, section Gate-level and four-state checks,
+lists every case with its jobs and bytes. The three netlists were written
+side by side with no layout on the machine, and each size's reset check,
+testbench build and cases followed as soon as its netlist was written.
+A peak is the largest single process of the step (``/usr/bin/time -v``),
+and a simulation time is that of the testbench binary alone, with
+several cases running side by side.
+
+The same checks passed on commit f81f4b1, before the sigma2' floor and
+the factorization order, with netlists of 449,007, 718,302 and 1,288,189 cells and 56,725,
+77,793 and 121,956 flops. Those netlists were written one at a time
+beside a layout run (485, 625 and 1,086 s), and the 64 x 16 Icarus
+compile took 981 s and the 64 x 16 Verilator build 2,610 s, with peaks
+within 0.1 GB of those above. We have not looked into why the steps of
+this run took half as long or less. Release 1.1 ran these checks only in
+part, on commit a9e8fbd, because layout runs held most of the machine's memory: the
+16 x 4 netlist (389,121 cells) and its reset check passed, and its
+Verilator build was stopped by the out-of-memory killer. Release 1.0.1
+passed the same checks at the three sizes on commit b0de42a, with
+netlists of 341,961, 585,524 and 1,091,942 cells and 40,774, 58,015 and
+92,326 flops, a 64 x 16 Icarus compile of 645 s and 4.5 GB, and a 64 x 16
+Verilator build of 3,238 s and 5.8 GB. Release 1.0 passed them on commit
+131ef9d.
 
 The earlier flattened netlists (``synth -flatten``) had 1,038,686 cells at
 64 x 16 and 307,559 at 16 x 4, and neither Icarus (58 and 15 minutes) nor
