@@ -4067,11 +4067,14 @@ gsic_status_checker is not in dv/gate/gate_top.f either. As in the RTL
 runs every flop starts random, the seed is ``SEED``, and the case passes
 only when every completion and LLR byte matches the model.
 
-Release 1.2 was run on commit f81f4b1, whose RTL is that of 3e8daaa,
-with the harness expecting VERSION 0x00010200 and CAPS with its SOFT bit
-set (0x00010410 at 16x4, 0x00010820 at 32x8 and 0x00011040 at 64x16).
-Every check passed (implementation document, section Gate-level netlist,
-gives the sizes and times):
+Release 1.2 was last run on commit b9b122b, whose RTL is that of
+cc59ad1, with the sigma2' floor in every op, the SOFT loads that follow
+it and the factorization order (``gsic_array_rank``, and ``gsic_ldl``
+factoring in the order of the stored diagonal). The harness expects
+VERSION 0x00010200 and CAPS with its SOFT bit set (0x00010410 at 16x4,
+0x00010820 at 32x8 and 0x00011040 at 64x16). Every check and case
+passed, all on seed 1 (implementation document, section Gate-level
+netlist, gives the sizes and times):
 
 .. list-table::
    :header-rows: 1
@@ -4085,38 +4088,67 @@ gives the sizes and times):
      - 134 edges checked in each, every control output known, every
        register (CAPS and VERSION included) read back at its reset value
    * - ``make gate-test`` at 16x4 (r16x4_sic), 32x8 (r32x8_sic) and
-       64x16 (small_smoke), seed 1
+       64x16 (small_smoke)
      - pass
      - One completion each and every LLR byte against the model (17,916,
        38,652 and 4,348 bytes)
-   * - Op SOFT on the netlist, ``make gate-test GATE_CASE=NAME`` with
-       r16x4_soft at 16x4, r32x8_soft at 32x8 and soft_zero_nsym1 at
-       64x16, seed 1
+   * - Op SOFT, ``make gate-test GATE_CASE=NAME`` with r16x4_soft at
+       16x4, r32x8_soft at 32x8 and soft_zero_nsym1 at 64x16
      - pass
      - 7, 8 and 2 completions, 42,084, 91,232 and 5,624 LLR bytes, and
        223, 534 and 6 prior beats
-   * - Collinear users on the netlist, r16x4_collinear at 16x4, and
-       collinear_sic_l12 and the pivot cascade collinear_pairs_l16 at
-       64x16, seed 1
+   * - Users in one direction at 16x4: r16x4_collinear,
+       r16x4_collinear_strong and r16x4_collinear_strong_soft
      - pass
-     - One completion each, 4,220, 4,476 and 4,476 LLR bytes
+     - 1, 2 and 1 completions, 4,220, 6,136 and 5,116 LLR bytes, and 8
+       prior beats in the SOFT case
+   * - Users in one direction at 64x16: collinear_sic_l12, the pivot
+       cascade collinear_pairs_l16, collinear_mmse_l10,
+       collinear_soft_l14, collinear_mix_l14 and collinear_strong_l8
+     - pass
+     - One completion each, 4,476, 4,476, 4,348, 4,476, 6,908 and 4,348
+       LLR bytes, and 3 prior beats in the SOFT case
+   * - collinear_strong_sic, collinear_strong_mmse and
+       collinear_strong_soft at 64x16
+     - pass
+     - 4 completions and 9,968 LLR bytes each, and 46 prior beats in the
+       SOFT case
+   * - The factorization order at 64x16: order_ties, copies_hard_sic,
+       copies_hard_mmse, copies_hard_soft and copies_close
+     - pass
+     - 2, 14, 10, 4 and 12 completions, 5,368, 9,416, 7,896, 5,616 and
+       8,656 LLR bytes, and 12 prior beats in the SOFT case
+   * - qreset_mid_inverse at 64x16
+     - pass
+     - The two clean jobs after the queue reset complete, 6,648 LLR bytes
+   * - r16x4_order_change at 16x4 and r32x8_mmse at 32x8
+     - pass
+     - One completion each, 11,004 and 28,284 LLR bytes
 
 The netlist runs check the repairs of release 1.2 only in part. The
 RREADY, irq and status checkers are not in the netlist build, so the
 rules of RREADY by beat kind, the fetch withdrawn at ENABLE 0 and the
-writes behind a held B are checked on the RTL only. On commit f81f4b1
-the three collinear cases took the inverse engine to large layer
-exponents, and collinear_pairs_l16 to its bounds in a pivot cascade. The
-sigma2' floor keeps every top-level case away from those bounds, and no
-collinear case has run on a netlist of RTL with the floor. The 64x16
-default case is small, 24 REs in one job.
+writes behind a held B are checked on the RTL only. On commit f81f4b1,
+before the floor, collinear_sic_l12, collinear_pairs_l16 and
+r16x4_collinear also passed on the netlist, and there they took the
+inverse engine to large layer exponents, and collinear_pairs_l16 to its
+bounds in a pivot cascade. The sigma2' floor keeps every top-level case
+away from those bounds, so no netlist run of commit b9b122b takes the
+engine there. Only ``make unit-engine`` does, on the RTL. qreset_mid_inverse relies on
+its timing to put the queue reset in an inverse, as it does on the RTL,
+and the netlist build has no event that would show where it landed. The
+64x16 default case is small, 24 REs in one job. The cases that the
+gate-level runs have not taken include the random sessions, the error
+and reset cases, the rated slots and every case of 64x16 beyond those
+above.
 
-Verilator warns of circular logic (UNOPTFLAT) on 20 signals of the
-netlist at each size, ``seq_op`` of ``gsic_ldl`` among them (24 at 16x4
-on release 1.1 and 21 on release 1.0.1). It judges whole vectors. ``make
-elab``, which reads the design flat and stops on a combinational loop at
-the bit level, passes at every size in CI, so the warning costs only
-simulation speed.
+Verilator warns of circular logic (UNOPTFLAT) on 21 signals of the
+netlist at 16x4 and at 32x8 and on 22 at 64x16, ``seq_op`` of
+``gsic_ldl`` among them (20 at each size on commit f81f4b1, 24 at 16x4
+on release 1.1 and 21 on release 1.0.1). It judges whole vectors.
+``make elab``, which reads the design flat and stops on a combinational
+loop at the bit level, passes at every size in CI, so the warning costs
+only simulation speed.
 
 At every size both runs counted an X payload behind a low valid at all
 134 edges, which AXI allows, and the netlist showed no X that the RTL had
