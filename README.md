@@ -232,8 +232,8 @@ channel.
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of every unit of release 1.2, at full size | +172.5 ps (gsic_ldl with the factorization order, from `cmd` to `gram_rd_en`, commit 4e18277); gsic_rd +249.3, gsic_sic +299.7, gsic_soft +347.3, gsic_array +427.4, gsic_order +483.1, gsic_buf +813.6, gsic_wr +887.9, gsic_sched +909.0, gsic_regs +1,109.6. gsic_soft (the IB read of its loads) and gsic_array (the sigma2' floor, its SOFT loads and the ranker) timed again on commit b9b122b, whose RTL is that of 4e18277. gsic_rd, gsic_order and gsic_buf on commit f81f4b1, gsic_regs on 83291db, gsic_sic, gsic_wr and gsic_sched on 0c75ceb, whose logic of those units later commits leave as it was (gsic_order's engine command gains one bit that it ties to zero, and gsic_recip and gsic_llr are unchanged since release 1.0.1) | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of gsic_top at 16x4, and of its worst path from one unit to another, release 1.0.1 | +426.3 ps (inside gsic_array), +666.8 ps (gsic_ldl to gsic_recip, timed before gsic_ldl registered its request) | no negative slack | `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` (commit b0de42a) |
-| Reset from X in Icarus on the netlist: every control output known, every register at its reset value | pass at 16x4, 32x8 and 64x16, on the RTL and on the netlist | pass | `make gate-reset GATE_NUM_ANT=<n> GATE_MAX_LAYERS=<l>` on commit f81f4b1 |
-| One top-level case on the netlist, bit for bit against the model | r16x4_sic, r32x8_sic and small_smoke pass, and so do the SOFT cases r16x4_soft, r32x8_soft and soft_zero_nsym1 and the collinear cases r16x4_collinear, collinear_sic_l12 and collinear_pairs_l16 as they were before the sigma2' floor | pass | `make gate-test` at each size, and `make gate-test GATE_CASE=<case>` with the size of each case, on commit f81f4b1 |
+| Reset from X in Icarus on the netlist: every control output known, every register at its reset value | pass at 16x4, 32x8 and 64x16, on the RTL and on the netlist | pass | `make gate-reset GATE_NUM_ANT=<n> GATE_MAX_LAYERS=<l>` on commit b9b122b (RTL of cc59ad1, with the sigma2' floor, its SOFT loads and the factorization order) |
+| One top-level case on the netlist, bit for bit against the model | r16x4_sic, r32x8_sic and small_smoke pass, and so do the SOFT cases r16x4_soft, r32x8_soft and soft_zero_nsym1, twelve cases of users in one direction (r16x4_collinear, collinear_sic_l12 and collinear_pairs_l16 among them), the order cases order_ties, copies_hard_sic, copies_hard_mmse, copies_hard_soft and copies_close, qreset_mid_inverse, r16x4_order_change and r32x8_mmse, all on seed 1. Random sessions, error and reset cases and the rated slots have not run on the netlist (verification document, section Gate-level and four-state checks) | pass | `make gate-test` at each size, and `make gate-test GATE_CASE=<case>` with the size of each case, on commit b9b122b (as above) |
 
 Each cycle count is the cycles field of the job's completion, defined in
 the interface specification, section Rated modes, with seed 1 unless a
