@@ -4134,9 +4134,12 @@ r16x4_collinear also passed on the netlist, and there they took the
 inverse engine to large layer exponents, and collinear_pairs_l16 to its
 bounds in a pivot cascade. The sigma2' floor keeps every top-level case
 away from those bounds, so no netlist run of commit b9b122b takes the
-engine there. Only ``make unit-engine`` does, on the RTL. qreset_mid_inverse relies on
-its timing to put the queue reset in an inverse, as it does on the RTL,
-and the netlist build has no event that would show where it landed. The
+engine there. Only ``make unit-engine`` does, on the RTL.
+qreset_mid_inverse ran on the netlist as the case stood at commit
+b9b122b. Since commit 1bdce29 the case asks gsic_core_checker where its
+queue reset lands (inverse_at_reset), and that checker is not in the
+netlist build, so on the netlist the firmware model now fails the case at
+its end, because the check cannot run. The
 64x16 default case is small, 24 REs in one job. The cases that the
 gate-level runs have not taken include the random sessions, the error
 and reset cases, the rated slots and every case of 64x16 beyond those
