@@ -298,7 +298,7 @@ a check not yet run on release 1.2, with its reason.
 | Layout of release 1.2 | on release 1.2, gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_sic_lane, gsic_order (at MAX_LAYERS 4) and gsic_sic (at MAX_LAYERS 4 with its lane macros) pass sign-off at both corners on RTL that has not changed since (section Layout). gsic_ldl at MAX_LAYERS 4 with its lane macros passes on the RTL of the factorization order (commit d793d3a). gsic_array, which the sigma2' floor, its SOFT loads and the ranker of the order change, has not been laid out on release 1.2. gsic_soft is now laid out from three block macros: the blocks pass at MAX_LAYERS 4 (commit 6bee2a1), and the unit run was stopped at its start to free the machine for CI. gsic_rd, which the repairs change, failed both its flat layouts of release 1.2: the first in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep, and the second, with the 46 macros in a ring on the core edge and one clock tree for macros and flops, in detailed routing, which ran out of memory at 22.0 GB and again at 24.2 GB, all of the machine, in its first iteration. That second run routed globally with no overflow and its best figure is +51.9 ps of WC setup slack after global routing (`make pnr PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`, commit 0077480). A split into three blocks (its y landing FIFO, prior buffer and estimate read) is built into the flow and taken to the floorplan only (implementation document, section Split of gsic_rd). Not laid out on release 1.2 either: gsic_buf (at 16x4 its detailed routing needs more than 16 GB) and the H bank segment, whose hold repair after global routing converges too slowly to finish. The rows of gsic_recip and gsic_array_lane are runs of release 1.1 or 1.0.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 26 minutes (gsic_soft_symbol, 12,038 cells) to 1 hour 46 minutes (gsic_sic with its lanes, 16.1 GB in detailed routing) |
 | Pre-layout timing of release 1.2 | every unit timed meets timing at full size at both corners before layout (row in Measured results). The least margin was +199.6 ps in gsic_ldl, on a port path, before the factorization order (+172.5 ps with it, below), and gsic_rd keeps +249.3 ps on a path through an unbuffered read enable of its 23 landing macros that the floorplan repair leaves with a slew of 1,685 ps, so that figure is pessimistic until placement buffers it. Inside gsic_ldl a lane's accumulator path keeps 391.0 ps, where the lane timed on its own keeps at least 600.1 ps, and we have not found why the same logic maps slower in the unit. gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing). The sigma2' floor's SOFT loads and the factorization order (commits 40ccd26, 9c362c2 and 7cefd2e) change gsic_array, gsic_soft and gsic_ldl after those figures. gsic_ldl with the order, timed again at full size, keeps +172.5 ps at WC on the same port path (`cmd` to `gram_rd_en`) and +287.9 ps on its worst register path, a lane's accumulator, with +624.0 ps at BC and no hold violation (`make timing PNR_UNIT=gsic_ldl`, commit 4e18277, 378,340 cells, 1 hour 28 minutes at 2.6 GB). The lane's logic did not change, so the fall from 391.0 to 287.9 ps on that path is the mapping again, as above. gsic_array and gsic_soft, timed again on the same RTL (commit b9b122b), keep +427.4 ps (a register path in the real adder tree) and +347.3 ps (`rd_cut_re` to `soft_idle`) at WC and +849.9 and +717.0 ps at BC, with no hold violation before hold repair (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`, commit 0c75ceb), and has 75,635 at `MAX_LAYERS 4`, its smallest legal size, far above the 40,000 cells of one flat layout run. It is now laid out in two steps: its estimator, unpacker and soft-symbol pipeline as block macros, then the unit around them (`make pnr-hier`, implementation document, section Split of gsic_soft). The three blocks pass at `MAX_LAYERS 4` on commit 6bee2a1, and the unit run has not been made. Its floorplan, timed without wires, keeps +158.5 ps on a path from `rd_cut_re` through the estimator's `est_idle`, the least margin of the split |
-| Release checks of release 1.2 | the release checks of the README ran on the RTL with the sigma2' floor, its SOFT loads and the factorization order (commit b9b122b, whose rtl/ later commits change only in comments): `make sizes` at all nine sizes, the seed sweep, and the gate-level checks at 16x4, 32x8 and 64x16 with a SOFT case, fifteen cases of users in one direction and five of the order on the netlists (rows Reduced builds, Seed sweep, and the gate-level rows of Measured results). The netlist runs leave out the RREADY, irq, status and unit checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only, and qreset_mid_inverse, which since commit 1bdce29 asks gsic_core_checker where its queue reset lands, now fails on the netlist because that check cannot run there. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
+| Release checks of release 1.2 | the release checks of the README ran on the RTL with the sigma2' floor, its SOFT loads and the factorization order (commit b9b122b, whose rtl/ later commits change only in comments): `make sizes` at all nine sizes, the seed sweep, and the gate-level checks at 16x4, 32x8 and 64x16 with a SOFT case, twelve cases of users in one direction and five of the order on the netlists (rows Reduced builds, Seed sweep, and the gate-level rows of Measured results). The netlist runs leave out the RREADY, irq, status and unit checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only, and qreset_mid_inverse, which since commit 1bdce29 asks gsic_core_checker where its queue reset lands, now fails on the netlist because that check cannot run there. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
 | sigma2' floor and weak high-order layers | gsic_array holds sigma2' at 16 LSB of the block exponent (SIGMA2_MIN) in every op, which keeps every stored A positive definite, and where the floor binds a SOFT PRB takes loads that follow it, max(sigma2', rnd(IB_i, 6)), so that each load keeps the ratio to sigma2' that the SOFT SINR and weights take from the estimate, within 1/32. gsic_ldl factors A in descending order of the stored diagonal, so a strong user is factored before its weaker copies (numerics specification, sections Array and block exponent, Inverse engine and Block exponent and ztilde). No PRB of the model's probes and studies with users in one direction up to 26 dB of power spread, pairs, chains and identical or close copies, clamps a pivot or loses a decision of an independent layer against double precision, in SIC, MMSE and SOFT (`make probe-pairs`, `make copies-study`, commit 97f11ca), and the top-level collinear and copies cases (collinear_strong_l8, collinear_strong_sic, collinear_strong_soft, collinear_soft_l14, copies_hard_sic, copies_hard_mmse, copies_hard_soft, copies_close, r16x4_collinear_strong and others) check those decisions (`make test`). The floor costs dynamic range: where it binds, a layer 20 to 26 dB below the strongest channel gets an LLR SINR of only about 7 to 16 dB, so the inner-bit LLRs of 16-QAM to 256-QAM round to zero where a detector with the true noise is sure of them. `make probe-pairs` fails for that reason, on its families qam and qam_alone (105 and 92 of 240 SIC and MMSE runs, 142 and 123 of 360 SOFT runs lose confident bits, nearly all as zero bytes, commit 97f11ca). A lower floor does not clear them (`make order-study`, commit 7cf3515: 75 of 240 even at one LSB). A double-precision detector whose LLRs are put in the same (8, 2) byte loses in 159 of the 197 SIC and MMSE runs that the model loses, so most of the loss is the byte's own scale at the floor's SINR, and the rest, mostly wrong signs that the byte rounds to zero, comes from the five words with one LSB per PRB (G', the trailing matrix A, z', the Gram column and the cancelled z), which 4 more fraction bits would recover at 9,280 more bits behind the RAM wrappers (`make wordlength-study`, commit 1321022, numerics specification, section Word lengths of weak high-order layers). Power spreads wider than 26 dB lose a few bits in every family and at every floor (`make copies-study`, `make pivot-study`). The accuracy targets lie where the floor never binds |
 | SOFT SINR just above the floor | the SOFT SINR is formed as 1/Es - IB_k/1024, a difference of two large numbers for a layer with confident priors of its own. Where the floor binds, the loads come from IB and the ratio they stand for is within 1/32 of IB_k/1024. Where it does not, sigma2' and the loads are rounded separately, and the difference is off by up to about (1 + IB_k/1024) 0.5/sigma2', about two SINR units at a sigma2' of 16 LSB with the most confident priors, which can take a weak layer's SINR to zero and zero its LLRs: in the wider spreads of `make pivot-study` (commit 4f04fc0), 338 LLRs with perfect priors at the floor of 16 are zero on weak layers (double-precision SINR 0.25 to 1.63) of PRBs where the floor does not bind. Forming every load as rnd(sigma2' IB_i, 10), or the SINR as mu / Es, would avoid it, and each needs one more product, which has not been built (numerics specification, section Inverse and stage scalars) |
 | Reciprocal saturation at the top level | the top-level cover point cover_recip_saturated is no longer hit and is listed as a known failure of `make test` (make-coverage). With the sigma2' floor two identical layers leave a downdated diagonal of about 32 LSB in SIC and MMSE, so no top-level case gives E a zero (ident_l3_recip_sat did at sigma2' of one LSB), and op SOFT has no downdate. `make unit-recip` still checks the saturation on every input, and `make unit-engine` answers E and Es with zero |
