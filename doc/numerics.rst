@@ -2149,8 +2149,8 @@ information, both in the PRB's estimate and in a group's mean, so the
 load never falls below sigma2. Rounding can make vs slightly negative,
 and the clamp at zero covers that.
 
-Why x6 holds the grid value: the plan kept xbar on the unit-energy scale
-in 6 + 6 bits. A fixed unit-energy format needs a step of 1/16 to reach
+x6 holds the grid value rather than xbar on the unit-energy scale. A
+fixed unit-energy format in 6 + 6 bits needs a step of 1/16 to reach
 the 256-QAM corner at 1.15, which is 2/5 of that constellation's level
 spacing, and it cannot hold a constellation point exactly. The grid value
 in a format per modulation holds every level exactly in the same 12 bits,
@@ -2473,8 +2473,9 @@ the same reason a one-layer SOFT job with nonzero priors can differ from
 the MMSE op in the last bits. All-zero priors add and remove exactly 0,
 so the identity with the MMSE op holds. The slicer of the stage loop
 takes the saturated estimate before the correction (design description,
-section Op SOFT). In SOFT, as in MMSE, no decision is cancelled, so the
-slicer's output reaches no LLR.
+section Second pass with soft-symbol cancellation, subsection gsic_sic).
+In SOFT, as in MMSE, no decision is cancelled, so the slicer's output
+reaches no LLR.
 
 All-zero priors
 ~~~~~~~~~~~~~~~
@@ -2594,7 +2595,10 @@ gsic_recip, so the pass adds no reciprocal unit.
 Accuracy targets of the pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These are the targets of the plan. ``make accuracy`` checks them on the
+The targets below apply the accuracy figures of the requirements (0.3 dB
+at BER 10\ :sup:`-2` and 99.5 % agreement) to the pass, and add targets of
+its own with perfect priors and with priors shaped as code blocks.
+``make accuracy`` checks them on the
 bit-accurate model, after the targets of the SIC op, and fails when one
 is missed. It runs in ``make test``, and the bit-exact SOFT cases of
 ``make test`` tie the RTL to the model it measures, so its figures are
