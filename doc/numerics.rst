@@ -1838,11 +1838,7 @@ its bits, and no estimate may sit at full scale.
      - pass
 
 The figures of this section are those of ``make accuracy`` at commit
-54a361b, the first with the factorization order. Against the layer order
-the 64x16 gap moved from +0.008 to +0.007 dB, the agreement from 99.984 to
-99.983 %, the affected LLRs of the identical pair among 8 layers from 8.31
-to 9.00, and the stage errors from L on by up to a quarter, while the 64x8
-gap and agreement kept their values. The four identical pairs have
+54a361b, with the factorization order. The four identical pairs have
 rnd(sigma2, k) of 5, 0, 5 and 1 LSB, so their sigma2' is the floor of
 16 LSB, and their affected LLRs are the ones at that sigma2'.
 
@@ -2906,10 +2902,8 @@ the RTL gives the model's bits. Every SOFT target is met.
      - 2.237 and 1.746 dB
      -
 
-The figures are those of ``make accuracy`` at commit 54a361b, the first
-with the factorization order. Against the layer order each moved by less
-than its own sampling error, and every target is still met.
-The MMSE op's slot BER in the code-block runs was 1.003 x 10\ :sup:`-2`
+The figures are those of ``make accuracy`` at commit 54a361b, with the
+factorization order. The MMSE op's slot BER in the code-block runs was 1.003 x 10\ :sup:`-2`
 and 1.001 x 10\ :sup:`-2` at 64x16 (a quarter and three quarters), and
 1.027 x 10\ :sup:`-2` and 1.030 x 10\ :sup:`-2` at 64x8. The perfect-prior
 gaps agree with those of the study in section Choice of v_min, and the
