@@ -93,8 +93,10 @@ checks the arrays among them.
      - 197,319
      -
 
-The two runs were made on commits 696483d and 6c270c9, whose RTL is that
-of aff29dc and c32bf6a less header constants that no module used yet.
+The two runs were made on commits that are not in the project history.
+Their RTL is that of aff29dc and c32bf6a less the 16 header constants of
+commit 13dd56d, which no module of aff29dc or c32bf6a reads, so the counts
+are those of the RTL of aff29dc and c32bf6a.
 On the release 1.2 RTL with every unit wired in (commit d354d5e),
 ``make synth-count`` gives 299 multipliers wider than 8 x 8 (339 of any
 width), 159,520 bits in 42 arrays behind the RAM wrappers, 35,278 bits in
