@@ -138,9 +138,10 @@ multipliers, the wrapped bits and the total only.
      - 171,380
      -
 
-The wide multipliers match the plan's budget unit for unit, and release
-1.1 adds exactly the five that the design description (section Op SOFT,
-Storage and multipliers) works out. The narrow ones are two 4-bit index
+The table below gives the wide multipliers by unit. Release 1.1 adds
+exactly the five that the design description works out (section Second
+pass with soft-symbol cancellation, subsection Storage and multipliers).
+The narrow ones are two 4-bit index
 products in ``gsic_ldl`` and ``gsic_ldl_pipe`` and, in release 1.1, the 8 x
 8 products of the soft symbols, the D sums and the weight unit. A first
 count of release 1.1 gave 314, because an index into the slot sums of
