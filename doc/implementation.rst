@@ -2268,18 +2268,19 @@ to a flop through a little handshake logic, with the full port budget at
 each end. Two of the largest units have much less on a port path, and we
 looked at both.
 
-In ``gsic_ldl`` the worst path runs from a lane accumulator through the
-pivot select and the clamp compare to the ``recip_req_data`` output. In
-gsic_core that output feeds a two-way request mux in front of
-``input_reg`` of ``gsic_recip`` (from reading its RTL), far less than the
-port budget that the SDC reserves for the far side, so the whole path has
-several hundred ps more than the unit figure shows. A layout run of
-``gsic_ldl`` at ``MAX_LAYERS 4`` with its lanes as macros (``make
-pnr-hier``) still missed the port budget on this path after global
-routing, so ``gsic_ldl_seq`` now sends the request from a register, at the
-cost of one cycle per pivot reciprocal (design description, section
-Reciprocal). The row above and this path are those of the RTL before the
-register.
+In ``gsic_ldl`` on release 1.0.1 (commit 1faf936, first table) the
+worst path ran from a lane accumulator through the pivot select and the
+clamp compare to the ``recip_req_data`` output. In gsic_core that output
+fed a two-way request mux in front of ``input_reg`` of ``gsic_recip``
+(from reading its RTL), far less than the port budget that the SDC
+reserves for the far side, so the whole path had several hundred ps more
+than the unit figure shows. A layout run of ``gsic_ldl`` at ``MAX_LAYERS
+4`` with its lanes as macros (``make pnr-hier``) still missed the port
+budget on this path after global routing, so ``gsic_ldl_seq`` sends the
+request from a register, at the cost of one cycle per pivot reciprocal
+(design description, section Reciprocal). With the register the worst
+path of ``gsic_ldl`` runs from ``cmd`` to ``gram_rd_en`` (the tables of
+release 1.2).
 
 In ``gsic_array`` it runs from the ``cfg_sigma2`` input through the adder
 of the diagonal sum into ``diag_sum_reg``. The job settings come from
