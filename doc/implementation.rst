@@ -2263,6 +2263,16 @@ the fifth keeps 442.8 ps, so every port path and every path through the
 floor and the ranker keeps at least that. Neither unit has a negative
 slack or a hold violation before hold repair at either corner.
 
+The factorization order (commit 7cefd2e) changes the loader, sequencer
+and pipe of ``gsic_ldl`` after commit f81f4b1. Timed again at full size on
+the same RTL as the two units above (``make timing PNR_UNIT=gsic_ldl``,
+commit 4e18277, 378,340 cells, 1 hour 28 minutes at 2.6 GB), it keeps
++172.5 ps at WC on the same port path, from ``cmd`` to ``gram_rd_en``, and
++287.9 ps on its worst register path, a lane's accumulator, with +624.0 ps
+at BC and no hold violation. The lane's logic did not change, so the fall
+from 391.0 to 287.9 ps on that path is mapping variation, as on f81f4b1.
+This is the least margin of any unit of release 1.2 before layout.
+
 In most units the worst path runs from an input port to an output port or
 to a flop through a little handshake logic, with the full port budget at
 each end. Two of the largest units have much less on a port path, and we
