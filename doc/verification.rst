@@ -4353,46 +4353,23 @@ Status
 ------
 
 ``make test`` runs every case with seed 1 for the random initial state
-and the backpressure streams. The last full run, of release 1.2
-(``bash .ci/run`` in a clean clone of commit 9acd4a6 with an empty HOME
-and ``JOBS=8``), ran the 208 cases of dv/tests/top_tests.txt at 64x16,
-16x4 and 32x8, the 17 unit tests, the model tests (454) and the accuracy,
-formal, coverage, mutant and checker checks, and 229 of 231 passed.
-make-mutants failed on M30, listed in dv/tests/known_failures.txt.
-make-coverage failed on two exclusions that no longer matched the RTL,
-the arm of ENG_MODE_NEG in gsic_ldl_lane, which had moved to another
-line, and a shift clamp of the order key that gsic_order_tree no longer
-has, whose line now holds a point that the tests reach. Commit d78e90d corrects both, and the full run was not repeated
-after it. With its exclusions, ``dv/coverage/coverage.py --report-only``
-on the run's data gives 99.8% of lines (1,159 of 1,161) and 99.6% of
-branches (1,658 of 1,665), and every cover property was hit,
-cover_y_freed_by_prior_cut and the ten points of release 1.2 among them
-(section Results). Section CI run time gives the run's times.
+and the backpressure streams. The last full run (``bash .ci/run`` in a
+clean clone of commit 1bf7a6b with an empty HOME and ``JOBS=8``) ran the
+223 cases of dv/tests/top_tests.txt at 64x16, 16x4 and 32x8, the 17 unit
+tests, the model tests and the accuracy, formal, coverage, mutant and
+checker checks, and 244 of 246 passed. make-mutants failed on M30 and
+make-coverage on cover_recip_saturated, both listed in
+dv/tests/known_failures.txt (section Known failures). Coverage was 99.8%
+of lines (1,198 of 1,201) and 99.6% of branches (1,691 of 1,697) with the
+exclusions of commit d78e90d (section Results). Section CI run time gives
+the run's times, and the README, section Measured results, its cycle
+counts.
 
-The last full run of release 1.1
-(``bash .ci/run`` in a clean clone with an empty HOME, on commit da160fd
-with ``JOBS=4``, on 8 cores shared with two layout runs) ran the 171
-cases of dv/tests/top_tests.txt, the 16 unit tests, the model tests and
-the accuracy, formal, coverage, mutant and checker checks in 65 minutes.
-192 of 194 passed. make-mutants failed on M30, listed in
-dv/tests/known_failures.txt, and make-coverage on
-cover_y_freed_by_prior_cut, listed afterwards with that run's line. Its
-logs were not kept, and the run was not repeated after the rule of
-section Known failures replaced the one-line rule of that time.
-Coverage was 99.9% of lines (1,054 of 1,055) and 99.6% of branches
-(1,447 of 1,453), with 91 of 92 cover properties hit. An earlier run of
-this release failed when the machine's disk filled. Before the additions
-of this release's last changes, ``bash .ci/run`` on commit 47634e8 (in a
-clean clone with an empty HOME and ``JOBS=6``) ran the 161 cases of dv/tests/top_tests.txt at 64x16, 16x4
-and 32x8 (the SOFT cases included), the 16 unit tests, the model tests
-(333) and the accuracy, formal, coverage, mutant and checker checks, and
-all 183 passed. Coverage was
-99.9% of lines (1,054 of 1,055) and 99.5% of branches (1,446 of 1,453), and
-all 61 cover properties were hit. The run before it, on the same tree
-with two layout runs beside it, lost its top-level testbench build to the
-machine's memory limit and was not counted. The
-cycle counts of the rated slots are in the README, section Measured
-results.
+Later commits change the RTL in comments only. They add the check
+inverse_at_reset of gsic_core_checker.sv, which qreset_mid_inverse asks
+for (commit 1bdce29), and the model study ``make wordlength-study``. The
+check has run only in ``make top-qreset_mid_inverse`` (section Weak copies
+and the factorization order), and no full run has been made since.
 
 A real interconnect does not answer every read after the same latency,
 which is why sic_64x4_p273_spread draws it per burst. On seed 1 it took
@@ -4671,51 +4648,22 @@ other check one of 5,400 s, because on two cores the mutants share the
 machine with the tests for most of their run. The tests step as a whole
 has no limit.
 
-In the last full run of release 1.2, ``bash .ci/run`` on a clean clone
-of commit 9acd4a6 with an empty HOME and ``JOBS=8``, ``make lint`` took
-44 s and ``make elab`` 29 s of wall time, and ``make test`` reported this
-time:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 52 24 24
-
-   * - Step
-     - Wall time
-     - CPU time
-   * - Tests, with their builds and the coverage report
-     - 1,786 s
-     - 5,808 s
-   * - Mutants
-     - 1,336 s
-     - 5,282 s
-   * - Accuracy
-     - 249 s
-     - 1,428 s
-   * - Formal
-     - 91 s
-     - 99 s
-   * - Model tests
-     - 61 s
-     - 61 s
-   * - Checker traces
-     - 63 s
-     - 169 s
-   * - ``make test`` in all
-     - 1,800 s
-     - 12,848 s
+In the last full run, ``bash .ci/run`` on a clean clone of commit 1bf7a6b
+with an empty HOME and ``JOBS=8`` (section Status), ``make lint`` took
+55 s and ``make elab`` 27 s of wall time, and ``make test`` took 2,902 s
+of wall time and 18,398 s of CPU time, of which the mutants took 8,718 s
+now that each mutant target also runs unmutated. A ``make timing`` run of
+``gsic_ldl`` with two threads shared the machine for most of it. The
+times of the other steps of that run are not recorded.
 
 Two cores need at least half the CPU time, so a two-core run of ``make
-test`` takes between 6,424 s and 12,848 s as long as the steps keep at
-least one core busy. The upper end is past CI's 120 minutes, and no
-two-core run has been made of this tree. The previous full run, on commit
-9eb499e with 216 tests, took 9,265 s of CPU time in ``make test``, and a
-run pinned to two cores (``taskset -c 0,1``, ``JOBS=2``, on commit
-866a899, whose tests and RTL are those of 9eb499e) passed the same 215 of
-216 in 77 minutes 45 s: lint 43 s, elab 70 s and ``make test`` 4,550 s
-of wall time for 9,082 s of CPU time, of which the tests took 3,812 s and
-the mutants 3,521 s of wall time. That run shared the machine with
-others on the other six cores.
+test`` takes between 9,199 s and 18,398 s as long as the steps keep at
+least one core busy. The upper end is well past CI's 120 minutes, so a
+two-core machine may not finish the run, and no two-core run has been made
+of this tree. The only run pinned to two cores (``taskset -c 0,1``,
+``JOBS=2``, commit 866a899, 216 tests) took 77 minutes 45 s in all, for
+9,082 s of CPU time in ``make test``, about half that of the last full
+run.
 
 Traceability
 ------------
