@@ -2985,13 +2985,17 @@ to 127 have both gone, and the next y burst lies wholly past the cut.
 Results
 ~~~~~~~
 
-The last full run (section Status) failed ``make coverage`` on two
-exclusions that no longer matched the RTL, and commit d78e90d corrected
-them. ``dv/coverage/coverage.py --report-only`` on that run's data with
-the exclusions of d78e90d gives the figures below, whose line numbers are
-those of the RTL of commit 9acd4a6. Every cover property was hit, and
-every RTL file not in the table reached 100% of its line and branch
-points.
+In the last full run (section Status, commit 1bf7a6b) ``make coverage``
+gave 99.8% of lines (1,198 of 1,201) and 99.6% of branches (1,691 of
+1,697) with the exclusions of commit d78e90d. Every cover property was
+hit except cover_recip_saturated, a listed known failure (section Known
+failures). The figures per file of that run are not recorded.
+
+The table and the missed points below are those of the full run on
+commit 9acd4a6, read by ``dv/coverage/coverage.py --report-only`` with the
+exclusions of d78e90d, and their line numbers are those of its RTL. In
+that run every cover property was hit, and every RTL file not in the table
+reached 100% of its line and branch points.
 
 .. list-table::
    :header-rows: 1
@@ -3019,7 +3023,7 @@ points.
      - 1,159 of 1,161 (99.8%)
      - 1,658 of 1,665 (99.6%)
 
-None of the nine missed points below is excluded. The first can only be
+None of the nine points that run missed is excluded. The first can only be
 reached by an op that no unit issues, and it is neither excluded nor
 removed yet. The others are reachable.
 
