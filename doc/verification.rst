@@ -3335,19 +3335,11 @@ done_prior_returned caught it instead.
 The soft faults and the dropped beat counted as stored were planted
 before the reference records moved out of the twins into
 gsic_fv_soft_ref and gsic_fv_pbuf_ref, which kept their logic as it
-was. With the twins bound, unit-soft and unit-rd passed, and so did these
-top-level cases (``dv/tb/run_top.sh``, seed 1): soft_b6_twice,
-soft_zero_nsym1, soft_perfect_mod_mix_64x4, soft_prior_4k, soft_layers1,
-soft_chunk_64x16_q256, soft_rated_64x16_p51, rand_f, sic_64x4_p2,
-reset_mid_job, qreset_mid_job and err_rd_h_mid. In rand_f, gsic_rd's
-prior buffer delivered 345 beats to gsic_soft over seven SOFT jobs. Those
-cases ran before the records moved into the shared modules. After the
-move, unit-soft and unit-rd passed again and ``verilator --lint-only
--Wall`` read dv/tb/top.f cleanly at 64x16 and 16x4, but no top-level case
-was run again, because less than 5 GB of memory was free for the
-top-level testbench build while layout runs shared the machine. The other cases of top_tests.txt, the
-16x4 and 32x8 builds and a full ``make test`` have not yet run with these
-twins.
+was. The twins are bound through dv/tb/top.f and the file lists of
+unit-soft and unit-rd, so they ran in every top-level case of the last
+full run (section Status, commit 1bf7a6b) and in those two unit tests. In rand_f on seed 1,
+before the records moved, gsic_rd's prior buffer delivered 345 beats to
+gsic_soft over seven SOFT jobs.
 
 Both harnesses were checked for teeth on copies of the RTL that were not
 kept. Each of these faults, planted alone, makes the proof fail or stay
@@ -5274,13 +5266,10 @@ Op SOFT (release 1.1)
        the SOFT cover points of the test plan
      - ``make coverage`` (section Coverage), with the four SOFT groups of
        gsic_cover.sv (section Cover points)
-     - In the full ``make coverage`` on commit da160fd, 91 of the 92
-       cover points were hit, and cover_y_freed_by_prior_cut was not
-       (a listed known failure). soft_err_prior_y_held, written for it
-       since, reaches it and passes now that gsic_rd shortens the y burst
-       at the cut, and a coverage run of that case alone counted it once
-       (section Cover points). The full ``make coverage`` has not been
-       run since
+     - In ``make coverage`` of the last full run (section Status, commit
+       1bf7a6b) every SOFT cover point was hit,
+       cover_y_freed_by_prior_cut among them, which
+       soft_err_prior_y_held reaches
 
 Op SOFT (release 1.2)
 ~~~~~~~~~~~~~~~~~~~~~
