@@ -1792,43 +1792,8 @@ estimate_shared_beat, estimate_page_cut, reads_open_issued) happened in
 each case that requires them, and the prior checker kept at most two
 readings at once in every run.
 
-The six rated SOFT cases all run in CI, because none is slow. With
-``dv/tb/run_top.sh NAME`` (the case's own seed) on the release 1.1 RTL of
-this commit, each took 13 s to 24 s of wall time, generation included, on
-8 cores shared with other runs:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Case
-     - Cycles
-     - Limit
-     - Wall time
-   * - soft_rated_64x4_p273
-     - 173,529
-     - 192,000
-     - 15 s
-   * - soft_rated_64x16_p51
-     - 129,343
-     - 192,000
-     - 13 s
-   * - soft_rated_64x8_p106
-     - 132,136
-     - 192,000
-     - 15 s
-   * - soft_rated_64x4_p273_q256
-     - 173,528
-     - 192,000
-     - 24 s
-   * - soft_rated_64x16_p51_q256
-     - 129,339
-     - 192,000
-     - 14 s
-   * - soft_rated_64x8_p106_q256
-     - 132,088
-     - 192,000
-     - 13 s
+The six rated SOFT cases all run in ``make test``. Their cycle counts
+are in the README, section Measured results.
 
 The reduced builds
 ~~~~~~~~~~~~~~~~~~
