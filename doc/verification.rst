@@ -3342,17 +3342,15 @@ nearest to the row's line number. A mutant that survives must be proved
 equivalent (dv/mutants/proved.txt, rerun by ``make mutant-proofs``) or
 waived with a written reason (dv/mutants/waivers.txt, at most two rows).
 
-When op SOFT was merged, we moved the line numbers of 17 rows to the
-lines of their faults in the merged files. For two of them the nearest
-line with the same text had become another fault: M14 would have hit the
-reset branch of inv_done_reg in gsic_order instead of its default
-assignment, and M16 the new FB_SCALE branch of f_shift_reg in
-gsic_order_filter instead of the one taken when erow_any_reg is low.
-Each row names the line of its fault as it stood when the row was last
-moved, and run.py finds the fault by its text. On the RTL of commit
-3e8daaa eight rows name a line 3 to 20 lines before their fault (M05,
-M09, M11, M16, M24, M26, M29 and M30), and the nearest line with the
-row's text is still the fault it was written for.
+The nearest line decides only where the row's text occurs more than
+once in the file. Two rows sit close to another fault of the same text:
+M14, whose default assignment of inv_done_reg in gsic_order lies two
+lines below the reset branch, and M16, whose branch of f_shift_reg in
+gsic_order_filter taken when erow_any_reg is low lies ten lines below the
+FB_SCALE branch. On the RTL of commit 8c14e0f every row's nearest line
+with its text is the fault it was written for, at most 8 lines after the
+row's line (M11), and M16 lies 4 lines after its row's line against 6
+before it to the FB_SCALE branch.
 
 Nine rows test the logic of op SOFT. They were written by hand on lines
 whose change the specification constrains, not drawn by draw.py, which at
@@ -4136,9 +4134,9 @@ through ``make gate-test GATE_CASE=NAME``.
 Testbench self-test
 -------------------
 
-Before the RTL was complete we ran the testbench against a stand-in
-gsic_top, not kept, that answered the registers, fetched descriptors,
-copied y beats to the LLR buffer and posted completions. Three
+The testbench was first checked against a stand-in gsic_top, not kept,
+that answered the registers, fetched descriptors, copied y beats to the
+LLR buffer and posted completions. Three
 hand-written cases passed with it on seeds 1 to 8, and so did a copy of
 the first at 80% backpressure. Each fault below was then planted alone
 and failed its case with the check named. The handshake faults ran on
