@@ -1473,8 +1473,9 @@ the model with its floor at one LSB, and it reports clamped pivots (at
 sigma2' where the exact pivot of the stored A is above 4 sigma2'), the
 least pivot over its exact value and the largest exponents s and ew. It
 fails when a draw of up to 26 dB loses a bit, and ``--show`` prints every
-run of one draw. The tables below add up its runs (``make probe-pairs``,
-commit f00d8aa).
+run of one draw. The table below adds up its runs (``make probe-pairs
+JOBS=3``, commit 8c14e0f, 42 s of wall time and 119 s of CPU time), in the
+factorization order.
 
 .. list-table:: Runs up to 26 dB of spread
    :header-rows: 1
@@ -1493,81 +1494,71 @@ commit f00d8aa).
      - 0 of 80,880
      - 0
      - 0
-     - 0.92
+     - 0.94
    * - stronger_first
      - 0 of 240
      - 0 of 360
      - 0 of 86,394
-     - 1
      - 0
-     - 0.91
+     - 0
+     - 0.84
    * - stronger_last
      - 0 of 240
      - 0 of 360
      - 0 of 85,193
      - 0
      - 0
-     - 0.91
+     - 0.89
    * - copies
      - 0 of 240
      - 0 of 360
      - 0 of 55,438
      - 0
      - 0
-     - 0.77
+     - 0.97
    * - copies_late
      - 0 of 240
      - 0 of 360
      - 0 of 32,760
      - 0
      - 0
-     - 0.27
+     - 0.97
    * - near
      - 0 of 240
      - 0 of 360
      - 0 of 88,069
      - 2
      - 0
-     - 0.92
+     - 0.91
    * - full_scale
      - 0 of 192
      - 0 of 288
      - 0 of 68,876
      - 0
      - 0
-     - 0.94
+     - 0.97
    * - qam
-     - 110 of 240
-     - 144 of 360
-     - 3,227 (3,041) of 274,662
-     - 11,001
+     - 105 of 240
+     - 142 of 360
+     - 3,274 (3,107) of 274,662
+     - 11,105
      - 0
-     - 0.93
+     - 0.97
    * - qam_alone
-     - 85 of 240
-     - 121 of 360
-     - 3,668 (3,567) of 285,839
-     - 15,841
+     - 92 of 240
+     - 123 of 360
+     - 3,774 (3,655) of 285,839
+     - 15,981
      - 0
      - 0.98
 
-Every family with users in one direction keeps every confident decision
-of its other layers in all five runs, at all three sizes, with noise and
-without, and no pivot is clamped. The least computed pivot, 0.27 of its
-exact value, is in copies_late, where the copies take identical roundings
-and their errors add up in the strong user's pivot. A longer run of
-the two copies families, 300 draws per size and noise (``make probe-pairs
-PROBE_PRBS=300 PROBE_FAMILIES="copies copies_late"``, commit f00d8aa),
-clamped no pivot either, and no run of up to 26 dB lost a bit, with the
-least pivot at 0.22 of its exact value. Clamps do occur with more copies.
-A search outside the make targets, over about 10,000 PRBs of 16 layers
-with 4 to 14 copies shifted right by 4 bits, found two in which the strong
-user's pivot was clamped to 16 against an exact 217 and 259, with 12 and
-11 copies before it in index order (SIC, on the model of commit a5183ec).
-Neither lost a decision of another layer, because at most one layer came
-after the strong user. These figures are of the layer order, before the
-factorization order, which puts the strong user first and mends such
-copies (section Weak copies and the factorization order).
+Every family but qam and qam_alone keeps every confident decision of its
+other layers in all five runs, at all three sizes, with noise and without.
+In every family no pivot is clamped and every stored A is positive
+definite. The least computed pivot, 0.84 of its exact value, is in stronger_first.
+Copies of a strong user factored before it, which clamp its pivot in the
+layer order, are the subject of section Weak copies and the factorization
+order.
 
 qam and qam_alone lose bits alike, so the loss does not come from the pair.
 It comes from the floor. Where rnd(sigma2, k) is below 16, the detector
@@ -1577,14 +1568,14 @@ inner bits of 16-QAM to 256-QAM fall below half an LSB of the byte and
 round to zero, while floatref, which works with the true and smaller
 noise, is sure of them. Nearly every lost bit is such a zero byte.
 floatref on the stored words with sigma2' keeps every sign in most of the
-losing SIC and MMSE runs (in 74 of 110 for qam) with its LLRs unrounded,
+losing SIC and MMSE runs (in 69 of 105 for qam) with its LLRs unrounded,
 but put in the LLR byte it loses most of them too (numerics
 specification, section Word lengths of weak high-order layers). With the floor at one LSB
-the model keeps every bit in 269 of the 460 losing runs of the two
+the model keeps every bit in 283 of the 462 losing runs of the two
 families, so a lower floor does not mend this either.
 
 In the wider spreads every family loses some bits (in SIC and MMSE from 4
-of 288 runs in full_scale to 155 of 240 in qam_alone), as the study of the
+of 288 runs in full_scale to 152 of 240 in qam_alone), as the study of the
 sigma2' floor found for its own draws (numerics specification, section
 Choice of the sigma2' floor).
 
