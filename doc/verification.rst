@@ -1475,7 +1475,8 @@ least pivot over its exact value and the largest exponents s and ew. It
 fails when a draw of up to 26 dB loses a bit, and ``--show`` prints every
 run of one draw. The table below adds up its runs (``make probe-pairs
 JOBS=3``, commit 8c14e0f, 42 s of wall time and 119 s of CPU time), in the
-factorization order.
+factorization order. The run fails, on the families qam and qam_alone
+only, for the reason given below the table.
 
 .. list-table:: Runs up to 26 dB of spread
    :header-rows: 1
