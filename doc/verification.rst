@@ -1224,13 +1224,13 @@ names the finding that the case would catch if its fix were missing.
        117). Cuts stated by hand, then a clean SOFT job.
      - DR-11
    * - soft_err_est_shared
-     - Errors on beats that both reads take: beat 27 at B = 24 and nsym 12,
-       the first run of PRB 1, which both cut at RE 144 (the interface
-       specification's example); beat 1 of one QPSK layer at nsym 4
-       (B = 2), which runs of PRBs 1 and 2 share, cut at RE 48 below the
-       prior cut at 64; and beat 11 at B = 24 and nsym 5, whose first RE
-       58 lies in PRB 0 while it holds the first run of PRB 1, so the prior
-       cut wins. The case fails unless the prior checker saw an estimate
+     - Errors on beats that both reads take. Beat 27 at B = 24 and nsym
+       12, the first run of PRB 1, is cut at RE 144 by both (the interface
+       specification's example). Beat 1 of one QPSK layer at nsym 4
+       (B = 2), which runs of PRBs 1 and 2 share, is cut at RE 48 below
+       the prior cut at 64. Beat 11 at B = 24 and nsym 5 has its first RE
+       58 in PRB 0 while it holds the first run of PRB 1, so the prior cut
+       wins. The case fails unless the prior checker saw an estimate
        burst start in the beat where the run before it ended.
      - DR-11
    * - soft_qreset_est_open, soft_reset_est_open
@@ -5239,7 +5239,7 @@ Op SOFT (release 1.2)
    * - The filter built from the priors: sample runs, loads, exponent,
        inverse, SINR, weights, D and the group mean of the numerics
        specification
-     - Every SOFT case, byte for byte against the model; soft_vbar_per_prb,
+     - Every SOFT case, byte for byte against the model. soft_vbar_per_prb,
        soft_load_exp_64x16, soft_load_exp_16x16, the soft_symshape cases,
        the soft_perfect_nsym cases and soft_v_over_one aim at DR-23 to
        DR-26
