@@ -4323,9 +4323,9 @@ check has run only in ``make top-qreset_mid_inverse`` (section Weak copies
 and the factorization order), and no full run has been made since.
 
 A real interconnect does not answer every read after the same latency,
-which is why sic_64x4_p273_spread draws it per burst. On seed 1 it took
-119 cycles fewer than sic_64x4_p273, with the same count in ``make
-top-sic_64x4_p273_spread`` and in ``make test``. Counted from the AR and R
+which is why sic_64x4_p273_spread draws it per burst. In ``make test`` of
+the last full run it took 187 cycles fewer than sic_64x4_p273 (README,
+section Measured results). Counted from the AR and R
 handshakes of a run with ``+trace_axi``, up to 16 read bursts were
 outstanding, and 12 to 16 in 96% of the cycles. With the same build ``make
 top-sic_64x4_p273`` kept its count, so the latency range leaves the
@@ -4353,13 +4353,8 @@ stream with every byte XORed with 1 (a byte of an owed beat against the
 model), the RE count of each job's ``# job`` line cut to an eighth (WSTRB
 all ones against no strobes in the model), and the checker asking for one
 B response more than the bursts issued (STATUS.IDLE seen too early).
-Because the checker is bound in every case, all 122 cases of
-dv/tests/top_tests.txt were then run once each with ``make top-NAME``
-(seed 1), outside ``make test``, and every one passed.
-
-Under the old clause the case looked for a beat without strobes, and the
-block never sent one. A port monitor that was not kept traced W in this
-case and in r16x4_sic, r16x4_mod_mix, r16x4_rand, sic_64x4_p2,
+A port monitor that was not kept traced W in r16x4_qreset_w_owed and
+in r16x4_sic, r16x4_mod_mix, r16x4_rand, sic_64x4_p2,
 qreset_mid_job and back_to_back. WVALID never fell inside a burst or
 between an AW and its first beat, so the block issues AW only once the
 data of the whole burst is ready, as the design description (section
