@@ -1720,12 +1720,12 @@ like an H or y error, and an estimate error is the same window on a beat
 of a sample run. The memory answers every read of the beat, so both the
 prior stream and the estimate read see it, and the job's cut is the lower
 of their two cuts. A case meant for the prior stream's own cut puts its
-error on a beat that holds no sample, which the generator checks. Beat
-7 at B = 24, which soft_err_prior_straddle used in release 1.1, also
-holds the second run of PRB 0, so the case now uses beat 5 (RE 26), the
-interface specification's example, where the cut also starts a y burst.
-With B of 2 every beat holds samples, so soft_err_prior_b2 now cuts its
-first job at RE 60, where the estimate of PRB 5 reads beat 1.
+error on a beat that holds no sample, which the generator checks. So
+soft_err_prior_straddle puts it on beat 5 at B = 24 (RE 26), the
+interface specification's example, where the cut also starts a y burst,
+because beat 7 also holds the second run of PRB 0. With B of 2 every beat
+holds samples, so soft_err_prior_b2 cuts its first job at RE 60, where
+the estimate of PRB 5 reads beat 1.
 Besides the model's completions, the generator works out the cut of every
 SOFT job from the error windows and the interface specification alone
 (``expected_cut`` in cases.py) and refuses the case when the model's cut
