@@ -2867,66 +2867,37 @@ hit.
      - 1
      - 0
 
-Two points were not hit. cover_y_freed_by_prior_cut needs F to stop at
-the cut inside the RE span of the y burst on offer, which only a prior
-error on one of the last beats issued while the order rule holds y back
-can give (for example 16 layers of 256-QAM at 16 antennas, one prior beat
-per RE). soft_err_prior_y_held, written for it later, is described
-below. cover_start_prior_left needs a job cut by a y or H error while
-the prior buffer holds beats of REs past the cut, which needs the priors
-to run further ahead than y (a small B, such as one QPSK layer). In
+Two points were not hit in those runs. cover_y_freed_by_prior_cut needs
+F to stop at the cut inside the RE span of the y burst on offer, which
+only a prior error on one of the last beats issued while the order rule
+holds y back can give (for example 16 layers of 256-QAM at 16 antennas,
+one prior beat per RE). soft_err_prior_y_held is written for it.
+cover_start_prior_left needs a job cut by a y or H error while the prior
+buffer holds beats of REs past the cut, which needs the priors to run
+further ahead than y (a small B, such as one QPSK layer). In
 soft_err_y_then_soft and soft_err_h_then_soft the prior buffer held no
 beat at the next job_start, although both cut a job with priors read
-past the cut. We have not looked at where their left-over priors were.
-No case was then written for either point. In the full ``make coverage`` of
-``bash .ci/run`` on commit da160fd, over every case of make test,
-cover_start_prior_left was hit once and cover_y_freed_by_prior_cut was
-not, so ``make coverage`` fails on that one point, and
-dv/tests/known_failures.txt lists it with the exact line of that run's
-log.
+past the cut. We have not looked at where their left-over priors were,
+and no case is written for that point. Both points were hit in ``make
+coverage`` of the last full run (section Status, commit 1bf7a6b).
 
-soft_err_prior_y_held reaches cover_y_freed_by_prior_cut, but it fails
-on the RTL and a failing run adds no coverage data, so the point still
-counts 0 in ``make coverage``. With ``+trace_axi`` its prior bursts of 4
-REs go out about 65 cycles apart, as gsic_soft frees room. The burst of
+In soft_err_prior_y_held, traced with ``+trace_axi``, the prior bursts of
+4 REs go out about 65 cycles apart, as gsic_soft frees room. The burst of
 REs 120 to 123 is issued while the y burst of REs 120 to 127 waits, and
 beat 121 lands with SLVERR 21 cycles later, before the burst of REs 124
-to 127. Three cycles after the error beat the block issues the whole
-4-beat y burst, as the design description gives the order rule (section
-gsic_rd and the prior stream, where the rule is also met once F has
-reached the cut). Its beats of REs 122 to 127 lie wholly past the cut, so
-gsic_cut_checker stops the case with ``read burst at 0001080200 issued
-at or past the read cut, 3 cycles after the error beat``, on seeds 1 to
-5 and on the case's own seed alike. The
-interface specification (section Read errors) allows no read at or past
-the cut later than two cycles after the error beat, and the bullet of
-section Reads of a SOFT job on the cut clause does not say whether the
-released burst is shortened. Either the RTL shortens it to the beats
-before the cut, which the y burst rule of gsic_prior_checker already
-allows once a cut is set, or the specification lets that one burst go
-whole and the fences of the case change with it. Until one of them
-changes, the case is listed in dv/tests/known_failures.txt with that
-line, and so is the coverage point.
-
-The RTL now shortens the burst to its beats before the cut (design
-description, section gsic_rd and the prior stream), and section Reads of
-a SOFT job of the interface specification says so. tb_rd checks every y
-burst issued later than two cycles after an error beat against the cut,
-beat by beat, and its case soft_cut_y_held sets up the straddle of
-soft_err_prior_y_held at 16 antennas. On the old RTL that case stopped
-with ``y at 0000000020082000 of 4 beats issued 3 cycles after the cut at
-RE 121``, and soft_cut_ant16_b128, which had straddled its cut unchecked,
-stopped with a 4-beat burst 25 cycles after its cut. Both pass on the new
-RTL with ``make unit-rd`` on seeds 1 to 3. At the top level,
-soft_err_prior_y_held passes on seeds 1 to 5, where the RTL before the
-change (commit 0c75ceb) still stops with the line above, and
-soft_err_prior_straddle, soft_err_prior_midgroup, soft_err_prior_and_h,
-soft_err_prior_b2, soft_err_prior_decerr, r16x4_soft_err_prior and
-r32x8_soft_err_prior pass on seed 1, all on commit d354d5e. In the
-coverage build,
-``python3 dv/coverage/coverage.py --top soft_err_prior_y_held --units ""``
-passed the case and counted cover_y_freed_by_prior_cut once, so neither
-row stays in dv/tests/known_failures.txt.
+to 127. The order rule then releases the y burst (design description,
+section gsic_rd and the prior stream), and the RTL shortens it to its
+beats before the cut, as section Reads of a SOFT job of the interface
+specification gives it. On RTL that issued the whole burst (commit
+0c75ceb) gsic_cut_checker stops the case with ``read burst at 0001080200
+issued at or past the read cut, 3 cycles after the error beat``. tb_rd
+checks every y burst issued later than two cycles after an error beat
+against the cut, beat by beat, and its case soft_cut_y_held sets up the
+same straddle at 16 antennas. On that RTL soft_cut_y_held stopped with a
+4-beat y burst 3 cycles after the cut at RE 121, and soft_cut_ant16_b128
+with one 25 cycles after its cut. In the coverage build, ``python3
+dv/coverage/coverage.py --top soft_err_prior_y_held --units ""`` passed
+the case and counted cover_y_freed_by_prior_cut once.
 
 To show that the case reaches the point, a copy of its case folder
 without the ``rd_fence`` lines and without ``covered rd_cut_fenced``
