@@ -2275,8 +2275,8 @@ This is the least margin of any unit of release 1.2 before layout.
 
 In most units the worst path runs from an input port to an output port or
 to a flop through a little handshake logic, with the full port budget at
-each end. Two of the largest units have much less on a port path, and we
-looked at both.
+each end. On release 1.0.1 (the first table) two of the largest units had
+much less on a port path, and we looked at both.
 
 In ``gsic_ldl`` on release 1.0.1 (commit 1faf936, first table) the
 worst path ran from a lane accumulator through the pivot select and the
@@ -2292,30 +2292,17 @@ request from a register, at the cost of one cycle per pivot reciprocal
 path of ``gsic_ldl`` runs from ``cmd`` to ``gram_rd_en`` (the tables of
 release 1.2).
 
-In ``gsic_array`` it runs from the ``cfg_sigma2`` input through the adder
+In ``gsic_array`` it ran from the ``cfg_sigma2`` input through the adder
 of the diagonal sum into ``diag_sum_reg``. The job settings come from
 flops in ``gsic_regs`` and hold for a whole job, so here too the far side
 is a flop, not a port budget's worth of logic. The remedy, if layout needs
-one, is the one used in ``gsic_rd``: a copy of the setting loaded at job
-start. The worst register path of ``gsic_array`` is in the adder tree of
-the imaginary part, and that of ``gsic_ldl`` ends in a lane accumulator.
+one, is the one used in ``gsic_rd``, whose antenna decode is a register
+loaded at job_start (design description, section Reads, flow control and
+ordering). On release 1.2 the worst path of ``gsic_array`` lies inside
+its adder tree (commit b9b122b).
 
-``gsic_rd`` used to have the least margin, with its worst path running
-from ``cfg_ant`` through about ten gates and a fanout of 24 into the
-landing count and write pointer of ``u_land.u_ybuf`` (221 ps at the last
-run before the change). The antenna decode is now a register loaded at
-job_start (design description, section Reads, flow control and
-ordering), and the worst path runs from ``cfg_layers`` through the
-16-antenna H split check to ``m_axi_rready``. The worst register path now
-runs from ``u_land.ant32_reg`` to ``u_land.u_ybuf.land_count_reg``.
 The negative BC hold figures of ``gsic_rd`` and the small ones elsewhere
-come before hold repair, which runs after clock tree synthesis.
-
-``gsic_sic`` runs from the ``zf_rd_data`` input through the z sum into
-``u_loop.zsum_reg``, and its worst register path is the four-lane adder
-stage of ``u_loop`` (``lane_im_reg`` to ``quad_im_reg``). ``zsum_reg`` and ``lane_im_reg``
-have since moved into ``gsic_sic_lane`` (``u_loop.g_lane[i].u_lane``)
-without a change of logic. These are
+come before hold repair, which runs after clock tree synthesis. These are
 pre-layout figures, and wire delay in units of this size will take a good
 part of every margin.
 
