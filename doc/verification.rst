@@ -4292,12 +4292,12 @@ counts.
 Later commits change the RTL in comments only. They add the check
 inverse_at_reset of gsic_core_checker.sv, which qreset_mid_inverse asks
 for (commit 1bdce29), correct the case generator's draw of the first pair
-of a PRB drawn again (commit 529a431, which changes the memory images of
-the 64x16 collinear_strong cases), and add model tests and the model
-study ``make wordlength-study``. No full run has been made since. The
-check inverse_at_reset has run only in ``make top-qreset_mid_inverse``
-(section Weak copies and the factorization order), and the three
-collinear_strong cases with ``make top-NAME``.
+of a PRB drawn again (commit 529a431, which changes collinear_strong_sic,
+collinear_strong_mmse and collinear_strong_soft), and add model tests and
+the model study ``make wordlength-study``. No full run has been made
+since. The check inverse_at_reset has run only in ``make
+top-qreset_mid_inverse`` (section Weak copies and the factorization
+order), and the three changed cases each with ``make top-NAME``.
 
 A real interconnect does not answer every read after the same latency,
 which is why sic_64x4_p273_spread draws it per burst. In ``make test`` of
