@@ -98,13 +98,27 @@ Their RTL is that of aff29dc and c32bf6a less the 16 header constants of
 commit 13dd56d, which no module of aff29dc or c32bf6a reads, so the counts
 are those of the RTL of aff29dc and c32bf6a.
 On the release 1.2 RTL with every unit wired in (commit d354d5e),
-``make synth-count`` gives 299 multipliers wider than 8 x 8 (339 of any
+``make synth-count`` gave 299 multipliers wider than 8 x 8 (339 of any
 width), 159,520 bits in 42 arrays behind the RAM wrappers, 35,278 bits in
-123 flop stores outside them, the largest 4,096 bits (the write buffer of
-``gsic_wr``, tied with the y output beats and the estimate buffer of
-``gsic_rd``), and 19,280 bits of constant tables. So the estimate read,
-the vbar sets and the new weights add no multiplier wider than 8 x 8 and
-no bit behind the wrappers, as the design description works out.
+123 flop stores outside them and 19,280 bits of constant tables. So the
+estimate read, the vbar sets and the new weights add no multiplier wider
+than 8 x 8 and no bit behind the wrappers, as the design description
+works out.
+
+With the bounded engine sums, the sigma2' floor, its SOFT loads and the
+factorization order (commit 8c14e0f), ``make synth-count`` gives 299
+multipliers wider than 8 x 8 (339 of any width), 159,520 bits in 42 arrays
+behind the RAM wrappers, 34,717 bits in 124 flop stores outside them, the
+largest 4,096 bits (the write buffer of ``gsic_wr``, tied with the y output
+beats and the estimate buffer of ``gsic_rd``), and 19,280 bits of constant
+tables in 26 arrays, 213,517 bits of arrays in all. The run took 31 s of
+wall time and 0.8 GB of memory at its peak. Compared with d354d5e the flop
+stores are 561 bits smaller. The keys of ``gsic_order_tree`` (``key_reg``
+and the level keys) narrow from 52 to 24 bits with the bounded sums (840
+bits fewer), the ranker ``gsic_array_rank`` adds ``value_reg`` (16 x 17,
+272 bits), and ``op_reg`` of ``gsic_ldl_pipe`` grows from 7 x 117 to
+7 x 118 bits. The multipliers, the wrapped bits and the constant tables
+are unchanged.
 
 The four-beat buffer keeps the array at 4,096 bits and removes the
 1,024-bit assembly register, which the count never saw. The 8 bits fewer
@@ -224,8 +238,8 @@ symbols in the z fill group (3,072), 480 bits under the target.
 The first eight rows sit behind RAM wrappers. The last two, and about
 19,000 bits in smaller arrays, are flops (pipeline stages, FIFOs,
 per-layer scalars) or constant tables, 27,220 bits in all in release
-1.0.1, 37,807 in release 1.1 and 54,558 in release 1.2 (commit d354d5e,
-35,278 bits of flop stores and 19,280 of tables). Release 1.1 adds the
+1.0.1, 37,807 in release 1.1 and 53,997 in release 1.2 (commit 8c14e0f,
+34,717 bits of flop stores and 19,280 of tables). Release 1.1 adds the
 w sets of ``gsic_order_weight`` (5,280 bits), the slot sums and xbar queue of
 ``gsic_soft`` and smaller FIFOs. The two prior beat registers of
 ``gsic_soft`` (2,048 bits) and the x6 ring registers of the

@@ -220,9 +220,9 @@ channel.
 | Op SOFT with perfect priors, SNR gap to the matched-filter bound at BER 1e-2 | +0.086 dB at 64x16 16-QAM, +0.184 dB at 64x8 64-QAM | at most 0.3 dB | `make accuracy` |
 | Op SOFT with code-block priors (a quarter or three quarters of the symbols perfect, every choice of block), slot BER over the MMSE op's at its BER 1e-2 | at most 0.9929 at 64x16, at most 0.9993 at 64x8 | at most 1 | `make accuracy`, `make accuracy-code-blocks` |
 | Op SOFT, gain over the MMSE op at BER 1e-2, I_A 0.5, 0.9 and perfect priors | +0.055, +0.242 and +1.062 dB at 64x16, +0.002, +0.015 and +0.330 dB at 64x8 | reported | `make accuracy` |
-| Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (commit d354d5e, release 1.2) |
+| Multipliers wider than 8x8 | 299 (294 in release 1.0.1) | at most 300 | `make synth-count` (commit 8c14e0f, release 1.2 with the factorization order) |
 | Bits in RAM wrappers | 159,520 (144,160 in release 1.0.1) | at most 160 kbit | `make synth-count` (as above) |
-| Largest flop store outside the RAM wrappers | 4,096 bits (the write buffer of gsic_wr, the y output beats and the estimate buffer of gsic_rd), 35,278 bits of flop stores in all | at most 4,096 bits each | `make synth-count` (as above) |
+| Largest flop store outside the RAM wrappers | 4,096 bits (the write buffer of gsic_wr, the y output beats and the estimate buffer of gsic_rd), 34,717 bits of flop stores in all | at most 4,096 bits each | `make synth-count` (as above) |
 | RTL line coverage over all tests | 99.8% (1,198 of 1,201) | at least 90% | `make coverage` (in `bash .ci/run` on commit 1bf7a6b, with the exclusions of commit d78e90d read from its data) |
 | RTL branch coverage over all tests | 99.6% (1,691 of 1,697) | at least 90% | `make coverage` (as above) |
 | Test-plan cover points hit | all but one: the named points of gsic_cover.sv, among them cover_y_freed_by_prior_cut and the ten of release 1.2, and the cover properties of the bound checkers, among them those of the SOFT loads at the floor and of the ranker; cover_recip_saturated is not hit at the top level (known issues) | all | `make coverage` (as above) |
