@@ -3847,9 +3847,12 @@ Commits c4d9c8b and 3e8daaa change gsic_rd_land, gsic_ldl_pipe and the
 widths that gsic_order_chain reads, so M24, M26 and M31 were proved again
 on the RTL of commit 3e8daaa, which is that of the run on 9acd4a6, with
 ``python3 dv/mutants/proofs/prove.py M24 M26 M31`` (the results that
-commit 7a7db11 records in dv/mutants/proved.txt). The miter of M24
-follows the new landing registers since commit 305266d. The last run of
-each proof:
+commit 7a7db11 records in dv/mutants/proved.txt). The factorization order
+(commit 7cefd2e) changed gsic_ldl_pipe again, and gsic_defs.vh has
+changed since, so the same command was run once more on the RTL of commit
+8c14e0f, and all three proofs pass. The run took 13 minutes of wall time
+and 1.7 GB of memory at its peak. The miter of M24 follows the new
+landing registers since commit 305266d. The last run of each proof:
 
 .. list-table::
    :header-rows: 1
@@ -3863,19 +3866,16 @@ each proof:
      - proved on the RTL of commit d452c31, 2 s of process time
    * - M24
      - Miter of gsic_rd_land, smtbmc bitwuzla, k-induction at depth 2
-     - proved on the RTL of commit 3e8daaa, run time not recorded
+     - proved on the RTL of commit 8c14e0f, 69 s of process time
    * - M26
      - Yosys equivalence of gsic_ldl_pipe at full size
-     - proved on the RTL of commit b9b122b, 11 minutes of wall time and
-       1.0 GB
+     - proved on the RTL of commit 8c14e0f, 12 minutes of wall time
    * - M31
      - Miter of gsic_order_chain, smtbmc bitwuzla, k-induction at depth 2
-     - proved on the RTL of commit 3e8daaa, run time not recorded
+     - proved on the RTL of commit 8c14e0f, 15 s of process time
 
 Commit 490cc9c has since named a conjunction of gsic_sched once, and the
-proof of M07 has not been run on it. The factorization order (commit
-7cefd2e) changes gsic_ldl_pipe, and ``python3 dv/mutants/proofs/prove.py
-M26`` proved M26 again on the RTL of commit b9b122b, which has the order.
+proof of M07 has not been run on it.
 
 Lint and formatting
 -------------------

@@ -227,7 +227,7 @@ channel.
 | RTL branch coverage over all tests | 99.6% (1,691 of 1,697) | at least 90% | `make coverage` (as above) |
 | Test-plan cover points hit | all but one: the named points of gsic_cover.sv, among them cover_y_freed_by_prior_cut and the ten of release 1.2, and the cover properties of the bound checkers, among them those of the SOFT loads at the floor and of the ranker; cover_recip_saturated is not hit at the top level (known issues) | all | `make coverage` (as above) |
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass on release 1.2, none bounded; every one has a concurrent twin run in `make test`, those of the xbar queue and the prior buffer also asserting the proofs' assumptions on the real neighbours; the PRB handoff and RE interleaver proofs take every op, SOFT included, and the PRB handoff takes the vbar sets | all | `make formal` (in `bash .ci/run` on commit 9acd4a6, release 1.2 with its repairs) |
-| Mutants (59 deliberate one-line RTL faults, among them eight written for op SOFT, twelve drawn over the lines release 1.2 added, and ten for the sigma2' floor, its SOFT loads and the factorization order) | all 59 run on release 1.2 with the factorization order: 54 killed, 3 proved equivalent (M24, M26 and M31; M26 proved again after the order changed gsic_ldl_pipe), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). Each target also runs once unmutated, and it passed for every target. M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 1bf7a6b), `dv/mutants/proofs/prove.py M24 M26 M31` |
+| Mutants (59 deliberate one-line RTL faults, among them eight written for op SOFT, twelve drawn over the lines release 1.2 added, and ten for the sigma2' floor, its SOFT loads and the factorization order) | all 59 run on release 1.2 with the factorization order: 54 killed, 3 proved equivalent (M24, M26 and M31, proved again on commit 8c14e0f after the order changed gsic_ldl_pipe), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). Each target also runs once unmutated, and it passed for every target. M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 1bf7a6b), `dv/mutants/proofs/prove.py M24 M26 M31` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of every unit of release 1.2, at full size | +172.5 ps (gsic_ldl with the factorization order, from `cmd` to `gram_rd_en`, commit 4e18277); gsic_rd +249.3, gsic_sic +299.7, gsic_soft +347.3, gsic_array +427.4, gsic_order +483.1, gsic_buf +813.6, gsic_wr +887.9, gsic_sched +909.0, gsic_regs +1,109.6. gsic_soft (the IB read of its loads) and gsic_array (the sigma2' floor, its SOFT loads and the ranker) timed again on commit b9b122b, whose RTL is that of 4e18277. gsic_rd, gsic_order and gsic_buf on commit f81f4b1, gsic_regs on 83291db, gsic_sic, gsic_wr and gsic_sched on 0c75ceb, whose logic of those units later commits leave as it was (gsic_order's engine command gains one bit that it ties to zero, and gsic_recip and gsic_llr are unchanged since release 1.0.1) | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
