@@ -1151,7 +1151,10 @@ antenna lanes of ``gsic_array`` have none).
 
 Two settings differ in the unit run. The core is sized at 60% instead of
 40%, because the macros are most of its area and need no room for
-buffers. The port reference of a unit with lane macros is the least-
+buffers. ``gsic_array`` goes further, with its lane at 60% and the unit
+at 70%, because the peak memory of detailed routing follows the die, and
+at 40% and 60% its route was estimated at about 22 GB from the earlier
+runs. The port reference of a unit with lane macros is the least-
 insertion sink among its own registers and RAM macros. A lane's clock pin
 is not a candidate, because the lane's flops sit behind its own tree and
 clock tree synthesis brings that pin in early by the lane's insertion.
@@ -1202,6 +1205,27 @@ register paths 175.2 ps. At BC the least setup slack is 566.2 ps, and hold
 keeps 73.4 ps at WC and 37.9 ps at BC. The run before the order (commit
 f81f4b1) kept 13.6 ps on a port path from ``cmd`` to ``cmd_ready`` and
 215.8 ps on register paths.
+
+``gsic_array`` at ``NUM_ANT 16 MAX_LAYERS 4`` passes on the RTL of
+commit 29045dd, with the sigma2' floor, its SOFT loads and the ranker of
+the factorization order, and 16 macros of the lane laid out on the same
+commit (``make pnr PNR_UNIT=gsic_array_lane BUILD=build/array_lane``,
+then ``make pnr-hier PNR_UNIT=gsic_array PNR_PARAMS="NUM_ANT 16 MAX_LAYERS
+4" PNR_BLOCK=gsic_array_lane PNR_BLOCK_BUILD=build/array_lane
+BUILD=build/array``, both with ``JOBS=8``). The lane at 60% has 6,304
+cells on 813.1 um\ :sup:`2` and keeps +967.5 ps of WC setup slack (+972.7
+ps at 40%), in 5 minutes at a peak of 4.1 GB. The unit run took 43
+minutes at a peak of 17.4 GB, in detailed routing, which took 27 minutes
+of it, with small builds and model work beside it (``/usr/bin/time -v``).
+Clock tree synthesis fixed hold with 2,859 buffers and global routing
+added one more, and global routing left +394.0 ps of WC setup slack.
+After routing the unit has 38,228 cells besides its macros. The worst WC
+setup path runs from the ``flush`` input to the ``y_ready`` output, with
+the full port budget at both ends, and keeps 357.3 ps. Inputs to
+registers keep 382.1 ps, registers to outputs 983.0 ps and register paths
+802.4 ps. At BC the least setup slack is 680.4 ps, and hold keeps 52.9 ps
+at WC and 39.7 ps at BC. This is the first run of ``gsic_array`` to
+finish detailed routing.
 
 ``gsic_sic`` at ``MAX_LAYERS 4`` passes on the release 1.2 RTL of commit
 a5183ec, with four macros of the lane laid out on the same commit

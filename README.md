@@ -276,10 +276,10 @@ stage each unfinished run reached.
 | gsic_order | `MAX_LAYERS 4` | flat | PASS (release 1.2 with its repairs, commit d78e90d) | +168.7 ps (a port-to-port path) | 9.6 GB |
 | gsic_rd | `NUM_ANT 16 MAX_LAYERS 4` | flat | release 1.2, second run on commit 0077480 with the macro ring and one clock tree: FAIL, global routing passes with no overflow (87,690 cells, 3,798 hold buffers), and detailed routing ran out of memory twice, at 22.0 GB and at 24.2 GB, in its first iteration; first run on f81f4b1: FAIL, 334 overflowing edges in global routing; release 1.0.1: global routing passes, detailed routing not finished | +51.9 ps WC setup and +33.7 ps hold after global routing (release 1.2, second run) | 24.2 GB when stopped |
 | gsic_buf | `NUM_ANT 16 MAX_LAYERS 4` | flat | release 1.1 on commit 9adfe28 (release 1.2 widens ISNR): clock tree synthesis (137 hold buffers) and global routing pass, detailed routing stopped after 43 minutes for memory; release 1.0.1: clock tree synthesis passes | +487.2 ps after global routing (release 1.1) | 16.1 GB when stopped |
-| gsic_array | `NUM_ANT 16 MAX_LAYERS 4` | hierarchical, 16 gsic_array_lane macros | release 1.0.1: clock tree synthesis and global routing pass, detailed routing not finished; not run on releases 1.1 and 1.2 | +207.7 ps after global routing (release 1.0.1) | 15.2 GB when stopped |
+| gsic_array | `NUM_ANT 16 MAX_LAYERS 4` | hierarchical, 16 gsic_array_lane macros, the unit at 70% utilization | PASS (release 1.2 with the sigma2' floor, its SOFT loads and the ranker, RTL of commit 29045dd, lanes of the same commit; 38,228 cells) | +357.3 ps (a port-to-port path, `flush` to `y_ready`), +802.4 ps on register paths | 17.4 GB |
 | gsic_ldl | `MAX_LAYERS 4` | hierarchical, 4 gsic_ldl_lane macros | PASS (release 1.2 with the factorization order, RTL of commit d793d3a, whose logic later commits leave as it was, lanes of the same commit; 15,427 cells) | +24.7 ps (a port-to-port path, `cmd` to `gram_rd_col`), +175.2 ps on register paths | 14.5 GB |
 | gsic_sic | `MAX_LAYERS 4` | hierarchical, 4 gsic_sic_lane macros | PASS (release 1.2, RTL of commit a5183ec, 29,502 cells) | +423.2 ps | 16.1 GB |
-| gsic_array_lane | one lane | lane of gsic_array | PASS (unchanged since release 1.0.1) | +972.7 ps | |
+| gsic_array_lane | one lane, at 60% utilization | lane of gsic_array | PASS (release 1.2, commit 29045dd, logic unchanged since release 1.0.1) | +967.5 ps | 4.1 GB |
 | gsic_ldl_lane | one lane | lane of gsic_ldl | PASS (release 1.2, commit d793d3a, the same figures as its run on commit 131e219) | +51.1 ps | 7.7 GB |
 | gsic_sic_lane | one lane | lane of gsic_sic | PASS (release 1.2 on commit a5183ec, the same figures as the run of release 1.1) | +464.3 ps | 5.8 GB |
 | H bank segment | gsic_ram_sp `WIDTH 1024 DEPTH 16 ADDR_W 4` | one H bank store of the full-size gsic_buf, 4 fakeram7_64x256 | first run routed, BC hold -28.4 ps; third run, and a fourth on commit f81f4b1 that repeated it exactly, stopped in the hold repair after global routing at 701 buffers and -48.8 ps, converging too slowly to finish | +946 ps (first run) | |
@@ -295,7 +295,7 @@ a check not yet run on release 1.2, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout of release 1.2 | on release 1.2, gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_sic_lane, gsic_order (at MAX_LAYERS 4) and gsic_sic (at MAX_LAYERS 4 with its lane macros) pass sign-off at both corners on RTL that has not changed since (section Layout). gsic_ldl at MAX_LAYERS 4 with its lane macros passes on the RTL of the factorization order (commit d793d3a). gsic_array, which the sigma2' floor, its SOFT loads and the ranker of the order change, has not been laid out on release 1.2. gsic_soft is now laid out from three block macros: the blocks pass at MAX_LAYERS 4 (commit 6bee2a1), and the unit run was stopped at its start to free the machine for CI. gsic_rd, which the repairs change, failed both its flat layouts of release 1.2: the first in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep, and the second, with the 46 macros in a ring on the core edge and one clock tree for macros and flops, in detailed routing, which ran out of memory at 22.0 GB and again at 24.2 GB, all of the machine, in its first iteration. That second run routed globally with no overflow and its best figure is +51.9 ps of WC setup slack after global routing (`make pnr PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`, commit 0077480). A split into three blocks (its y landing FIFO, prior buffer and estimate read) is built into the flow and taken to the floorplan only (implementation document, section Split of gsic_rd). Not laid out on release 1.2 either: gsic_buf (at 16x4 its detailed routing needs more than 16 GB) and the H bank segment, whose hold repair after global routing converges too slowly to finish. The rows of gsic_recip and gsic_array_lane are runs of release 1.1 or 1.0.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 26 minutes (gsic_soft_symbol, 12,038 cells) to 1 hour 46 minutes (gsic_sic with its lanes, 16.1 GB in detailed routing) |
+| Layout of release 1.2 | on release 1.2, gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_sic_lane, gsic_order (at MAX_LAYERS 4) and gsic_sic (at MAX_LAYERS 4 with its lane macros) pass sign-off at both corners on RTL that has not changed since (section Layout). gsic_ldl at MAX_LAYERS 4 with its lane macros passes on the RTL of the factorization order (commit d793d3a). gsic_array at 16x4 with its 16 lane macros passes on the RTL with the floor, its SOFT loads and the ranker (commit 29045dd), its first run to finish detailed routing. gsic_soft is now laid out from three block macros: the blocks pass at MAX_LAYERS 4 (commit 6bee2a1), and the unit run was stopped at its start to free the machine for CI. gsic_rd, which the repairs change, failed both its flat layouts of release 1.2: the first in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep, and the second, with the 46 macros in a ring on the core edge and one clock tree for macros and flops, in detailed routing, which ran out of memory at 22.0 GB and again at 24.2 GB, all of the machine, in its first iteration. That second run routed globally with no overflow and its best figure is +51.9 ps of WC setup slack after global routing (`make pnr PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`, commit 0077480). A split into three blocks (its y landing FIFO, prior buffer and estimate read) is built into the flow and taken to the floorplan only (implementation document, section Split of gsic_rd). Not laid out on release 1.2 either: gsic_buf (at 16x4 its detailed routing needs more than 16 GB) and the H bank segment, whose hold repair after global routing converges too slowly to finish. The row of gsic_recip is a run of release 1.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 26 minutes (gsic_soft_symbol, 12,038 cells) to 1 hour 46 minutes (gsic_sic with its lanes, 16.1 GB in detailed routing) |
 | Pre-layout timing of release 1.2 | every unit timed meets timing at full size at both corners before layout (row in Measured results). The least margin was +199.6 ps in gsic_ldl, on a port path, before the factorization order (+172.5 ps with it, below), and gsic_rd keeps +249.3 ps on a path through an unbuffered read enable of its 23 landing macros that the floorplan repair leaves with a slew of 1,685 ps, so that figure is pessimistic until placement buffers it. Inside gsic_ldl a lane's accumulator path keeps 391.0 ps, where the lane timed on its own keeps at least 600.1 ps, and we have not found why the same logic maps slower in the unit. gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing). The sigma2' floor's SOFT loads and the factorization order (commits 40ccd26, 9c362c2 and 7cefd2e) change gsic_array, gsic_soft and gsic_ldl after those figures. gsic_ldl with the order, timed again at full size, keeps +172.5 ps at WC on the same port path (`cmd` to `gram_rd_en`) and +287.9 ps on its worst register path, a lane's accumulator, with +624.0 ps at BC and no hold violation (`make timing PNR_UNIT=gsic_ldl`, commit 4e18277, 378,340 cells, 1 hour 28 minutes at 2.6 GB). The lane's logic did not change, so the fall from 391.0 to 287.9 ps on that path is the mapping again, as above. gsic_array and gsic_soft, timed again on the same RTL (commit b9b122b), keep +427.4 ps (a register path in the real adder tree) and +347.3 ps (`rd_cut_re` to `soft_idle`) at WC and +849.9 and +717.0 ps at BC, with no hold violation before hold repair (implementation document, section Pre-layout timing) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`, commit 0c75ceb), and has 75,635 at `MAX_LAYERS 4`, its smallest legal size, far above the 40,000 cells of one flat layout run. It is now laid out in two steps: its estimator, unpacker and soft-symbol pipeline as block macros, then the unit around them (`make pnr-hier`, implementation document, section Split of gsic_soft). The three blocks pass at `MAX_LAYERS 4` on commit 6bee2a1, and the unit run has not been made. Its floorplan, timed without wires, keeps +158.5 ps on a path from `rd_cut_re` through the estimator's `est_idle`, the least margin of the split |
 | Release checks of release 1.2 | the release checks of the README ran on the RTL with the sigma2' floor, its SOFT loads and the factorization order (commit b9b122b, whose rtl/ later commits change only in comments): `make sizes` at all nine sizes, the seed sweep, and the gate-level checks at 16x4, 32x8 and 64x16 with a SOFT case, twelve cases of users in one direction and five of the order on the netlists (rows Reduced builds, Seed sweep, and the gate-level rows of Measured results). The netlist runs leave out the RREADY, irq, status and unit checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only, and qreset_mid_inverse, which since commit 1bdce29 asks gsic_core_checker where its queue reset lands, now fails on the netlist because that check cannot run there. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
