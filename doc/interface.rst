@@ -12,12 +12,11 @@ or from the interrupt. The registers sit behind an AXI4-Lite slave.
 Everything here is seen at the ports, in the registers or in memory, and
 the testbench and the transaction model are written from it. The word
 lengths and roundings behind each LLR value are in the numerics
-specification. The document describes release 1.0.1, the RTL it ships
-with. The second pass with soft-symbol cancellation (op SOFT) belongs to
-release 1.1, and every part of it is marked so, most of it in section Op
-SOFT. Release 1.2 builds the filter of op SOFT from the priors and adds
-one read per PRB for it (subsection Estimate read). The RTL shipped with
-this document is release 1.2.
+specification. The document describes release 1.2, the RTL it ships
+with. The second pass with soft-symbol cancellation (op SOFT) came in
+release 1.1 and is described in section Op SOFT, whose subsections
+Release 1.1 and Release 1.0.1 say what the RTL of those releases does
+with the same descriptors.
 
 Ports and parameters
 --------------------
@@ -165,9 +164,8 @@ block does not check it.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010001
-     - Interface version, release 1.0.1 (0x00010100 in release 1.1,
-       0x00010200 in release 1.2)
+     - 0x00010200
+     - Interface version, release 1.2
    * - 0x008
      - CTRL
      - RW
@@ -196,9 +194,9 @@ block does not check it.
    * - 0x01C
      - CAPS
      - RO
-     - 0x00001040
-     - NUM_ANT and MAX_LAYERS of the build (0x00000410 at 16 x 4 and
-       0x00000820 at 32 x 8), and from release 1.1 the SOFT bit
+     - 0x00011040
+     - NUM_ANT, MAX_LAYERS and SOFT (0x00010410 at 16 x 4 and
+       0x00010820 at 32 x 8)
    * - 0x020
      - DESC_BASE_LO
      - RW
@@ -289,11 +287,11 @@ Unused bits of every register read 0.
    * - VERSION.PATCH
      - 7:0
      - RO
-     - Patch release number, 1 (0 in releases 1.1 and 1.2).
+     - Patch release number, 0.
    * - VERSION.MINOR
      - 15:8
      - RO
-     - Minor release number, 0 (1 in release 1.1, 2 in release 1.2).
+     - Minor release number, 2.
    * - VERSION.MAJOR
      - 31:16
      - RO
@@ -309,9 +307,7 @@ Unused bits of every register read 0.
    * - CAPS.SOFT
      - 16
      - RO
-     - 1 when the build runs op SOFT. Releases 1.1 and 1.2 set it in every
-       build.
-       Release 1.0.1 reads 0.
+     - 1 when the build runs op SOFT, which is every build.
    * - CTRL.ENABLE
      - 0
      - RW
