@@ -632,11 +632,11 @@ descriptor ring fetched in order and the completions posted in order:
    * - SIC, ant 64, layers 16, prb_first 0, prb_count 51, nsym 12, every
        layer 16-QAM, sigma2 0.01 (code 10,737,418), y 0x200000,
        h 0x600000, llr 0x800000, tag 7
-     - tag 7, OK, index 0, phase 1, re_count 7344; 470,016 LLR bytes from
-       0x800000
+     - tag 7, OK, index 0, phase 1, re_count 7344, and 470,016 LLR bytes
+       from 0x800000
    * - MMSE, ant 64, layers 4, prb_count 273, nsym 12, modulations 256-QAM,
        256-QAM, 64-QAM, QPSK
-     - OK, index 1, re_count 39,312; 943,488 LLR bytes
+     - OK, index 1, re_count 39,312, and 943,488 LLR bytes
    * - SIC, ant 48
      - ERR_DESC, index 2, re_count 0, no memory access
 
@@ -1345,7 +1345,7 @@ change or add these names:
    * - Name
      - Value
    * - GSIC_VERSION_VALUE
-     - 0x00010200u (changed; 0x00010100u in release 1.1)
+     - 0x00010200u (0x00010100u in release 1.1)
    * - GSIC_CAPS_SOFT
      - (1u << 16)
    * - GSIC_OP_SOFT
