@@ -1355,100 +1355,68 @@ Four paths run at four rates.
 All-zero priors make every one of these paths give back the MMSE op's
 values, as the numerics specification shows step by step.
 
-Changes by unit
-~~~~~~~~~~~~~~~
+Work by unit
+~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
    :widths: 18 82
 
    * - Unit
-     - Change in release 1.1
+     - Part in op SOFT
    * - gsic_regs
      - Op code 2, the fields prior (bits 479:416) and prior_exp (482:480)
-       with their ERR_DESC rules, the shrunken reserved range 511:483,
-       CAPS.SOFT and VERSION 0x00010100. The prefetched slot and the
-       current job keep the two fields (43 flop bits each), and
-       cfg_prior_addr and cfg_prior_exp go to gsic_rd and gsic_soft.
+       with their ERR_DESC rules, the reserved range 511:483 and
+       CAPS.SOFT. The prefetched slot and the current job keep the two
+       fields (43 flop bits each), and cfg_prior_addr and cfg_prior_exp
+       go to gsic_rd and gsic_soft.
    * - gsic_rd
      - The prior stream: a cursor with its own burst cutting and room
        count (gsic_rd_pwin), the order rule on y bursts (gsic_rd_ywin),
        routing and the cut of prior beats (gsic_rd_land), and the 12-beat
-       prior buffer (gsic_rd_pbuf).
+       prior buffer (gsic_rd_pbuf). The estimate read: a cursor over each
+       PRB's sample runs, a 4-beat landing buffer of flops, the estimate
+       beat port to gsic_soft, and the cut of an estimate error at the
+       first RE of its PRB.
    * - gsic_soft
-     - New, in gsic_core: unpacking, soft symbols, slot sums, D and the
-       group's LLR SINR.
+     - Unpacking, soft symbols and slot sums, the estimator, the two vbar
+       sets with the load stage, the copy of each PRB's estimate beside
+       its coefficient set, and the group scale against that estimate
+       with the 16 / n table, D and the group's LLR SINR (gsic_soft_scale
+       and gsic_soft_sinr).
    * - gsic_sched
      - A coefficient set is free only when gsic_sic and gsic_soft have
        both released it, in every op, and the job ends only when
        gsic_soft is idle (subsection gsic_sched). A group of fewer than
-       three REs waits for the add stages of the array. Otherwise a SOFT
-       job is scheduled as an MMSE job.
+       three REs waits for the add stages of the array. The vbar sets are
+       a handoff with free and full flags, and a SOFT Gram waits for its
+       set. Otherwise a SOFT job is scheduled as an MMSE job.
    * - gsic_array
-     - K_m per PRB parity, the xbar entry taken with each z result, the
-       ztilde add after the normalizer (2 multipliers), and 48-bit fill
-       group words. z_re_done keeps its release 1.0.1 timing, three cycles
-       ahead of the write.
+     - The exponent from G + diag(lambda), the shifted loads lambda' for
+       the engine (from IB where the sigma2' floor binds), one ztilde
+       factor K_j per layer and PRB parity, the xbar entry taken with each
+       z result, the ztilde add after the normalizer (2 multipliers), and
+       48-bit fill group words. z_re_done stays three cycles ahead of the
+       write, as in SIC and MMSE.
    * - gsic_buf
-     - z fill group words of 48 bits (ztilde' and x6), the stage scalar
-       ISNR, and a third read port on LSINR for gsic_soft.
+     - z fill group words of 48 bits (ztilde' and x6), the 24-bit stage
+       scalar ISNR, and a third read port on LSINR for gsic_soft.
    * - gsic_sic
-     - x6 in the lanes' ring registers, the correction (2 multipliers),
-       the 18-bit estimate before it, and the reorder bank written with
-       the group's SSINR.
+     - x6 in the lanes' ring registers, the correction (2 multipliers)
+       with the 24-bit ISNR, the 22-bit estimate before it, and the
+       reorder bank written with the group's SSINR.
    * - gsic_order
-     - ISNR in the filter unit, and a weight unit that fills the w sets,
-       one weight with its own exponent a cycle.
+     - ISNR in the filter unit, E with lambda'_k, and in SOFT Es, 1/Es and
+       the SINR against IB_k. A weight unit fills the w sets, one weight a
+       cycle, with a column and a row factor in 12-bit entries.
    * - gsic_ldl
-     - None. The weights use one more LANE command per stage.
+     - The diagonal load per layer, lambda'_j. The weights use one more
+       LANE command per stage.
    * - gsic_recip
      - A third user on the arbiter.
    * - gsic_llr
      - None. The SINR already arrives with every estimate.
    * - gsic_wr
-     - None.
-
-Release 1.2 changes these units again:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 82
-
-   * - Unit
-     - Change in release 1.2
-   * - gsic_regs
-     - VERSION 0x00010200. A register write takes effect in the cycle
-       after its later handshake even while an earlier B response is held,
-       and a descriptor fetch request not yet taken by gsic_rd is
-       withdrawn when ENABLE reads 0.
-   * - gsic_rd
-     - The estimate read: a cursor over each PRB's sample runs, a 4-beat
-       landing buffer of flops, the estimate beat port to gsic_soft, and
-       the cut of an estimate error at the first RE of its PRB.
-   * - gsic_soft
-     - The estimator, the two vbar sets with the load stage, the copy of
-       each PRB's estimate beside its coefficient set, and the group scale
-       against that estimate with the 16 / n table. The group scale moves
-       into two files (gsic_soft_scale and gsic_soft_sinr).
-   * - gsic_sched
-     - The vbar sets as a handoff with free and full flags, and a SOFT
-       Gram that waits for its set.
-   * - gsic_array
-     - The exponent from G + diag(lambda), the shifted loads lambda' for
-       the engine, and one ztilde factor K_j per layer and PRB parity.
-   * - gsic_ldl
-     - The diagonal load per layer, lambda'_j.
-   * - gsic_order
-     - E with lambda'_k, and in SOFT Es, 1/Es, the SINR against IB_k and
-       weights with a column and a row factor in 12-bit entries. ISNR is
-       24 bits wide.
-   * - gsic_buf, gsic_sic
-     - ISNR of 24 bits in the stage scalars and the correction, and the
-       22-bit estimate before the correction.
-   * - gsic_wr
-     - A four-beat write buffer of 4,096 flop bits and LLR bursts of 1 or
-       2 beats (subsection Writes).
-   * - gsic_recip, gsic_llr
      - None.
 
 gsic_regs
