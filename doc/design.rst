@@ -67,8 +67,7 @@ The top, gsic_top, holds the ports, the size check and five of the units
 (gsic_buf, gsic_array, gsic_ldl, gsic_recip, gsic_order and gsic_sic) sit
 one level down in gsic_core, which holds only their instances and the nets
 between them, so their hierarchical paths run through u_core
-(gsic_top.u_core.u_sic, for example). The plan had every unit directly in
-the top. The split keeps gsic_top and gsic_core near 500 lines each, where
+(gsic_top.u_core.u_sic, for example). The split keeps gsic_top and gsic_core near 500 lines each, where
 one file with all eleven instances would be close to a thousand. The read
 channels of the AXI4 master belong to gsic_rd and the write channels to
 gsic_wr, so the master needs no arbitration at the top.
@@ -323,10 +322,9 @@ downdate leaves the scaled Gram entry G'[a][k]/sqrt(N_k) of each remaining
 layer a in column k of row a, which the downdate no longer needs. After the
 last stage one placement pass of L rows reads row pi(t) at positions
 pi(0) to pi(L-1), which gives row t of S(p+1) with the filter row on and
-above the diagonal and the Gram columns below it. The plan had the
-placement pass fetch the Gram columns from the Gram store. Writing them
-during the downdates instead means the pass reads the working matrix only,
-and the Gram reads go into command slots that the downdates leave free.
+above the diagonal and the Gram columns below it. Because the downdates
+write the Gram columns, the pass reads the working matrix only, and the
+Gram reads go into command slots that the downdates leave free.
 The Gram store is still held until the pass ends (design review, DR-2).
 
 The sic slices and cancels on the odd-integer grid of each constellation
@@ -497,10 +495,10 @@ back, and the chains between steps set the cycle count.
    conj(W[k][a]) from SV, row V[k] and a shift per lane, and a guard
    rounding into the upper triangle, and then one mirror operation per row.
 
-The plan gave P a single block exponent. P can span sixteen binary
-orders between layers (a zero channel beside a strong one, for example),
-so we keep one exponent per layer instead (numerics specification, section
-Inverse engine (gsic_ldl)).
+P has one exponent per layer rather than a single block exponent,
+because it can span sixteen binary orders between layers (a zero channel
+beside a strong one, for example). The numerics specification, section
+Inverse engine (gsic_ldl), gives the exponents.
 
 The lane maximum is a small pipeline beside the lanes. It captures the
 bit lengths of a probe in S5 or of a snapshot in S7, takes their maximum
@@ -639,7 +637,7 @@ row in row k and writes the stage scalars. The front runs up to two stages
 ahead of the back. In MMSE mode the order is the identity and only the
 filter unit runs.
 
-Two rules of the stage scalars were added to the plan after its review.
+Two rules of the stage scalars come from the design review.
 The LLR SINR of a layer whose diagonal a downdate cut by more than half is
 capped at that stage's SINR (design review, R2-1), and the LLR-zero flag is
 set only when mu is zero or 1/mu overflows (R2-2). The numerics
@@ -792,12 +790,9 @@ one cycle more than in the layer order before the loader's address stage
 was added, so the figures of release 1.2 in section gsic_order and
 gsic_ldl below each grow by one.
 
-The plan had the whole chain of PRB p+1 (H landing, Gram, inverse,
-stages and placement) ending about 400, 750 and 1,600 cycles into the
-period. The engine's part alone takes the maxima above, so the chain ends
-later than planned. The engine still fits the period at every rated layer
-count, with the smallest margin at 4 layers. We have not timed the H
-landing and the Gram as one chain with it.
+The engine fits the period at every rated layer count, with the
+smallest margin at 4 layers. We have not timed the whole chain of PRB p+1
+(H landing, Gram, inverse, stages and placement) as one.
 
 Verification
 ~~~~~~~~~~~~
@@ -1188,8 +1183,8 @@ raises flush, gsic_rd and gsic_wr stop issuing and take back every
 outstanding R beat and B response, the compute units clear their control
 state, and the block then reports IDLE.
 The queue reset also discards the running, prefetched and waiting jobs,
-zeroes every ring index and restores the initial phase, which the plan
-left open (design review, R2-3).
+zeroes every ring index and restores the initial phase (design review,
+R2-3).
 
 Build parameters
 ----------------
@@ -1742,12 +1737,13 @@ and 9 beats (144 cycles) while the next beat is still on its way. The y
 window of section Reads, flow control and ordering is therefore kept at
 its full 160 cycles at 8 and 16 layers.
 
-The plan's own count was 10 beats of lead plus two, for a beat held until
-its last byte is used and for a run that straddles two beats, inside a
-12-beat buffer. It left out the up to three slots that wait for a whole
-4-beat burst, so its buffer would have kept only 8 beats of lead (128
-cycles) ahead of the beat in use. We keep the 12 beats of RAM and hold the
-two beats being unpacked in gsic_soft's registers instead. The RAM reads
+A count of 10 beats of lead plus two, for a beat held until its last
+byte is used and for a run that straddles two beats, leaves out the up to
+three slots that wait for a whole 4-beat burst. A 12-beat buffer that also
+held the two beats being unpacked would keep only 8 beats of lead (128
+cycles) ahead of the beat in use. We keep the 12 beats of RAM for the
+lead and hold the two beats being unpacked in gsic_soft's registers. The
+RAM reads
 one beat a cycle, so a run that straddles two beats needs both in
 registers anyway.
 
@@ -2439,9 +2435,8 @@ they take 2 x 16 x 15 x 12 = 5,760 flop bits as two arrays of 2,880 bits.
 They follow the coefficient sets: set s is written with coefficient set s
 and becomes free with it. The ACQUIRE response clears set inv_set in one
 cycle, in every op, so the rows of flagged stages, of a zero E or Es or of
-one layer, and every entry of a layer at or above L, read 0. The plan kept
-them apart in gsic_order and gsic_ldl. Tying them to the coefficient sets
-needs no new flag, and a set is freed only when gsic_soft has released it
+one layer, and every entry of a layer at or above L, read 0. Tying them to
+the coefficient sets needs no flag of their own, and a set is freed only when gsic_soft has released it
 too (subsection gsic_sched), so neither LSINR nor the weights change under
 gsic_soft.
 
@@ -2629,11 +2624,11 @@ firmware what to do before it posts the job again.
 Prior read errors
 ~~~~~~~~~~~~~~~~~
 
-The plan had gsic_soft find the cut RE of a prior error as it unpacked.
-By then the array may already have popped y of that RE and issued its z
-ops, because gsic_soft pairs its entries with z results at the array's
-output, and the array would need a way to take back a popped RE. We set
-the cut at landing instead, in gsic_rd_land, from F(i) of the bad beat.
+The cut RE of a prior error is set at landing, in gsic_rd_land, from F(i)
+of the bad beat. gsic_soft could not find it as it unpacked, because by
+then the array may already have popped y of that RE and issued its z ops
+(gsic_soft pairs its entries with z results at the array's output), and
+the array would need a way to take back a popped RE.
 The order rule puts every prior beat of RE r ahead of the y of RE r in R,
 so the cut is set before any y beat of the cut RE lands, and the existing
 y_cut path of the op handshake drops the waiting pop exactly as for a y
@@ -2770,53 +2765,3 @@ and vs INV_N are CSD shift-adds, 1/SINR1 comes from the reciprocal of mu
 with a shift and a subtraction, and 1/D from gsic_recip, so no other
 multiplier is needed. Both totals are worked out, not measured. DR-15 asks
 for ``make synth-count`` on the release 1.1 RTL.
-
-Where the plan was changed
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Writing this design changed the plan in these places:
-
-* The cut of a prior read error is set at landing in gsic_rd from a
-  running count of the first RE of each beat, not by gsic_soft as it
-  unpacks, because the array may already have popped that RE
-  (subsection Prior read errors).
-* The 12-beat prior buffer counts as RAM only, and the two beats being
-  unpacked sit in gsic_soft's registers, because the plan's count left out
-  the room that waits for a whole burst and so gave less than the 160
-  cycles of lead it was sized for (subsection Prior buffer size).
-* x6 holds the grid value in a format per modulation rather than the
-  unit-energy value, in the same 12 bits, and the factor 1/sqrt(N) moved
-  into K_m. Perfect priors then hold every constellation level exactly,
-  and the correction needs no further constant (numerics specification,
-  section Soft symbols).
-* The correction is subtracted from an 18-bit estimate before the 12-bit
-  saturation, because the uncorrected estimate of a weak layer with a
-  confident prior can pass the estimate's range.
-* The w sets carry a 3-bit exponent per weight (5,280 bits instead of
-  3,840) and follow the coefficient sets, which are freed only when
-  gsic_soft has released them too.
-* The LLR SINR of a group reaches gsic_llr through the reorder buffer's
-  scalar bank, with a flag per half, so gsic_llr does not change.
-* v is clamped to one, so D never exceeds one.
-
-The review of this specification (design review DR-17 to DR-22) changed
-it in these places:
-
-* job_start clears the prior buffer, its window counts and all of
-  gsic_soft, and soft_idle leaves out the priors that no z will take
-  (subsections gsic_rd and the prior stream, and gsic_soft).
-* z_re_done keeps its release 1.0.1 timing ahead of the add stages, and
-  only a group of one or two REs waits for them (subsection gsic_array).
-* gsic_soft releases coefficient sets in every op, and gsic_sched takes
-  the smaller release count in every op (subsection gsic_sched).
-* Each weight has its own exponent, and the row scale comes from
-  1/mu + 1/E (subsection gsic_order and gsic_ldl).
-* The landing side steps the PRB of each prior beat for fail_prb
-  (subsection gsic_rd and the prior stream).
-
-Open points of the design are the 64x4 read lead at 256-QAM on every
-layer (subsection Prior buffer size) and the precision of D near its
-bound of 1/8, which is at most about 17 % there (numerics specification,
-section Group mean and LLR scale). Nothing in this section has been built
-or run. The design review table
-names the tests that release 1.1 adds.
