@@ -11,7 +11,7 @@ active-low reset. The registers, rings and memory formats are specified in
 the interface specification, and every word length and rounding in the
 numerics specification. This document explains how the block is built.
 The last section describes the second pass with soft-symbol cancellation
-(op SOFT), which release 1.1 adds.
+(op SOFT).
 
 We work PRB by PRB. For PRB *p* the array forms the Gram matrix
 G = H\ :sup:`H` H once and the matched filter z = H\ :sup:`H` y for every
@@ -49,8 +49,8 @@ Units
      - The inverse engine: 16 complex MAC lanes doing LDL\ :sup:`H`,
        triangular inversion and P, with a command port for gsic_order.
    * - gsic_recip
-     - The Newton-Raphson reciprocal with saturation, shared by gsic_ldl
-       and gsic_order through an arbiter.
+     - The Newton-Raphson reciprocal with saturation, shared by gsic_ldl,
+       gsic_order and gsic_soft through an arbiter.
    * - gsic_order
      - Per-stage selection and downdate, the stage coefficients and the
        placement pass.
@@ -61,14 +61,18 @@ Units
      - Max-log demapper for QPSK to 256-QAM, scaled by post-detection SINR.
    * - gsic_wr
      - LLR byte packing, AXI4 writes and completion-entry writes.
+   * - gsic_soft
+     - Op SOFT: the estimator and loads of each PRB's filter, the prior
+       unpacker, the soft symbols and the group scales.
 
 The top, gsic_top, holds the ports, the size check and five of the units
-(gsic_regs, gsic_rd, gsic_sched, gsic_llr and gsic_wr). The other six
-(gsic_buf, gsic_array, gsic_ldl, gsic_recip, gsic_order and gsic_sic) sit
-one level down in gsic_core, which holds only their instances and the nets
-between them, so their hierarchical paths run through u_core
-(gsic_top.u_core.u_sic, for example). The split keeps gsic_top and gsic_core near 500 lines each, where
-one file with all eleven instances would be close to a thousand. The read
+(gsic_regs, gsic_rd, gsic_sched, gsic_llr and gsic_wr). The other seven
+(gsic_buf, gsic_array, gsic_ldl, gsic_recip, gsic_order, gsic_sic and
+gsic_soft) sit one level down in gsic_core, which holds only their
+instances and the nets between them, so their hierarchical paths run
+through u_core (gsic_top.u_core.u_sic, for example). The split keeps
+gsic_top and gsic_core under 600 lines each, where one file with all
+twelve instances would be close to 1,200. The read
 channels of the AXI4 master belong to gsic_rd and the write channels to
 gsic_wr, so the master needs no arbitration at the top.
 
@@ -785,11 +789,6 @@ diagonal.
      - 1,659
      - 2,440
 
-Every one of the 48 PRBs of the budget pass, SOFT included, takes exactly
-one cycle more than in the layer order before the loader's address stage
-was added, so the figures of release 1.2 in section gsic_order and
-gsic_ldl below each grow by one.
-
 The engine fits the period at every rated layer count, with the
 smallest margin at 4 layers. We have not timed the whole chain of PRB p+1
 (H landing, Gram, inverse, stages and placement) as one.
@@ -1086,59 +1085,15 @@ The two other ways to keep within the storage rule (section Storage) cost
 rate or RAM. With bursts of four beats the buffer is full as soon as a
 burst is ready, and the packers stall until W takes its first beat, at
 least two cycles in every 64 (3% of the 8-byte rate). The SOFT job at 64x4
-with every layer at 256-QAM (soft_rated_64x4_p273_q256) writes 1,262,076
-bytes in 173,525 cycles, 7.3 bytes a cycle on average, so the demapper
-runs close to its peak there. A
-RAM wrapper cannot take the buffer either, because the wrappers hold
-159,520 of the 160,000 bits and four beats would take them to 163,616.
-Release 1.1 packed into a separate 128-byte assembly register in front of
-a four-beat FIFO, five beats (5,120 bits) in all, and wrote bursts of up
-to four beats aligned to 512 bytes. The shorter bursts double the AW and B
-traffic and change no rated cycle count by more than three cycles
-(``make top-<case>`` for each case below).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 18 18 18
-
-   * - Rated case
-     - Release 1.1
-     - Four-beat buffer
-     - Limit
-   * - sic_64x4_p273, SIC 64x4 QPSK
-     - 173,575
-     - 173,575
-     - 192,000
-   * - rated_64x8_p106, SIC 64x8 64-QAM
-     - 132,167
-     - 132,165
-     - 192,000
-   * - rated_64x16_p51, SIC 64x16 16-QAM
-     - 129,573
-     - 129,570
-     - 192,000
-   * - rated_mmse_64x16_p51, MMSE 64x16 256-QAM
-     - 129,276
-     - 129,274
-     - 192,000
-   * - soft_rated_64x4_p273, SOFT 64x4 QPSK
-     - 173,527
-     - 173,527
-     - 192,000
-   * - soft_rated_64x4_p273_q256, SOFT 64x4 256-QAM
-     - 173,526
-     - 173,525
-     - 192,000
-   * - soft_rated_64x8_p106_q256, SOFT 64x8 256-QAM
-     - 132,050
-     - 132,049
-     - 192,000
-   * - soft_rated_64x16_p51_q256, SOFT 64x16 256-QAM
-     - 129,339
-     - 129,337
-     - 192,000
-
-The counts are the cycles field of each completion, with seed 1.
+with every layer at 256-QAM (soft_rated_64x4_p273_q256) writes 32 bytes
+for each of its 39,312 REs, 1,257,984 bytes in 173,934 cycles (``make
+test``, commit 1bf7a6b), 7.2 bytes a cycle on average, so the demapper
+runs close to its peak there. A RAM wrapper cannot take the buffer
+either, because the wrappers hold nearly all of the RAM budget and four
+beats would take 4,096 bits more. Bursts of one or two beats aligned to
+256 bytes double the AW and B traffic of four-beat bursts. When they
+replaced four-beat bursts, no rated cycle count moved by more than three
+cycles (``make top-<case>`` on commit c32bf6a and on the commit before it).
 
 Input stage and job end
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1232,25 +1187,23 @@ log2(MAX_LAYERS) levels, two fewer at MAX_LAYERS = 4, so a SIC stage
 selects its layer two cycles sooner. Over the eight 4-layer budget cases
 (SIC and MMSE at every modulation), the inverse chain takes 348 cycles on
 average and 368 at most at MAX_LAYERS = 4 (``make unit-engine_l4``,
-commit b9b122b, with the loader's address stage),
-against the 4-layer row of section Timing at MAX_LAYERS = 16. The two
-targets draw different channels, but the 4-layer budget cases of
-``make unit-engine``, run once by hand on the MAX_LAYERS = 4 build, also
-took 346 and 367. We found no other latency that changes with the build
+commit b9b122b), against the 4-layer row of section Timing at
+MAX_LAYERS = 16. The two targets draw different channels. We found no
+other latency that changes with the build
 size, and a group of L layers still takes 16 L cycles in gsic_sic
 (``make unit-sic_l4``).
 
 Simulation covers the build sizes unevenly. The top-level cases run at
-64x16, and the r16x4 cases at 16x4 (verification plan, section The reduced
-build). The engine and the stage loop run their unit tests at MAX_LAYERS =
+64x16, the r16x4 cases at 16x4 and the r32x8 cases at 32x8 (verification
+document, section The reduced builds). The engine and the stage loop run their unit tests at MAX_LAYERS =
 16 (dv/units/engine, dv/units/sic) and at MAX_LAYERS = 4
 (dv/units/engine_l4, dv/units/sic_l4) against vectors from the same model.
 gsic_array (with gsic_buf), gsic_buf alone and gsic_regs run at 64x16 and
 16x4 (dv/units/array, array_16x4, buf, buf_16x4, regs and regs_16x4). The
 16x4 run of gsic_buf was added after the stage-scalar flops were found to
 drop every write to set 1 at 4 layers, and it fails on the RTL before that
-fix. MAX_LAYERS = 8 and NUM_ANT = 32 are linted and elaborated but not
-simulated as builds.
+fix. The other six builds are linted and elaborated, and ``make sizes``
+runs one case at each of the nine outside CI.
 
 Storage
 -------
@@ -1264,7 +1217,8 @@ bits may be flops outside a wrapper. It is then logic like any other flop
 and does not count against the budget, and a larger store must sit behind
 a wrapper. Flop FIFOs, pipeline registers and the per-layer scalar banks
 fall under the first case. The largest flop stores are the write buffer of
-gsic_wr and the y output beats of gsic_rd, 4,096 bits each.
+gsic_wr, and the y output beats and the estimate buffer of gsic_rd, 4,096
+bits each.
 The implementation document, section Synthesis, gives the bits behind the
 wrappers at full size and the total of the flop stores beside them, and
 ``make synth-count`` fails on a flop array over 4,096 bits.
@@ -1423,7 +1377,7 @@ prior within AXI_ADDR_W for SOFT, zero prior and prior_exp for SIC and
 MMSE, and zero bits 511:483. The reserved-bit check of release 1.0.1
 covers bits 511:416 as one range (DESC_RSV3), so it splits into the SOFT
 fields, checked by op, and the remaining 29 bits. CAPS gets bit 16 as a
-constant and GSIC_VERSION becomes 0x00010100. The checks run in the
+constant. The checks run in the
 existing check cycle, so a rejected SOFT descriptor still completes in
 ring order with no data access.
 
@@ -1593,8 +1547,9 @@ reads are unchanged to the cycle.
 estimate of PRB p has been issued, just as it waits for the H of PRB p.
 The estimate bursts count against the 16 outstanding bursts. In the rated
 modes (12 symbols) the estimate of a PRB can go out about a period before
-its y is wanted, so we expect the rule to cost no y lead there. The
-top-level SOFT cycle cases have not yet been run with the estimate read.
+its y is wanted, so we expect the rule to cost no y lead there, and the
+rated SOFT slots finish within 192,000 cycles (subsection Prior buffer
+size).
 
 **Landing.** The tag of an estimate burst carries the PRB and the first RE
 of the PRB, as for H, and in its position field the run-start flag and the
@@ -1757,7 +1712,9 @@ already capped at 64 beats (128 cycles), and at 256-QAM on every layer one
 4-beat prior burst goes out every 64 cycles, so about two prior bursts are
 outstanding at 100 cycles of latency and the y window drops to about 14
 bursts, 112 cycles. That is still above the latency, with less margin than
-the MMSE op's, and the 64x4 SOFT cycle cases decide whether it holds.
+the MMSE op's. At the rated memory the 64x4 slot with every layer at
+256-QAM takes 173,934 cycles (``make test``, top-soft_rated_64x4_p273_q256,
+commit 1bf7a6b).
 
 gsic_soft
 ~~~~~~~~~
@@ -2261,11 +2218,7 @@ against max(SIGMA2_MIN, rnd(sigma2, k)), each SOFT load against the rule
 from the lam_i and IB_i that the array took at the diagonal's pop,
 steady loads and IB in SOFT, real diagonals, and loads in [sigma2', 2^16]
 that equal sigma2' outside SOFT. It covers a SOFT PRB where the floor
-binds and a load raised from IB there. To confirm that SIC and MMSE did
-not change, we also ran the release 1.1 array beside the new one on every
-SIC and MMSE job of both unit testbenches, compared all outputs cycle by
-cycle and found no difference (14,864 and 9,584 cycles). That comparison
-is not kept in the tree.
+binds and a load raised from IB there.
 
 Both unit testbenches also compare gram_rank and gram_order in every lane
 at each gram_done with the model's factor_order, which the generator checks
@@ -2470,34 +2423,30 @@ w_rd_data keeps its width formula, (MAX_LAYERS - 1) x WGT_ENTRY_W.
 
 The budget pass of ``make unit-engine`` gives the cycles from inv_start to
 inv_done below, without stalls, over rated Rayleigh PRBs with no prior and
-with a load of its own per layer. The SOFT chain grew by two to four
-cycles. SIC and MMSE keep the figures of section Timing of the inverse
-engine, PRB by PRB, and the testbench fails if any op takes longer than
-the period at a rated layer count.
+with a load of its own per layer (commit 8c14e0f). SIC and MMSE keep the
+figures of section Timing of the inverse engine, PRB by PRB, and the
+testbench fails if any op takes longer than the period at a rated layer
+count.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 20 20
+   :widths: 25 25 25 25
 
    * - Layers
-     - SOFT, release 1.1
-     - SOFT, release 1.2
+     - SOFT
      - MMSE
      - Period
    * - 4
-     - 326
-     - 328
-     - 326
+     - 329
+     - 327
      - 586
    * - 8
-     - 622
-     - 626
-     - 622
+     - 627
+     - 623
      - 1,188
    * - 16
-     - 1,431
-     - 1,434
-     - 1,367
+     - 1,435
+     - 1,368
      - 2,440
 
 gsic_sched
@@ -2639,8 +2588,8 @@ gsic_soft).
 Storage and multipliers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every new store, with its bits. Only the first two sit behind RAM
-wrappers, and only they count against the 160,000-bit RAM budget.
+The stores of op SOFT are listed below with their bits. Only the first two
+sit behind RAM wrappers and count against the 160,000-bit RAM budget.
 
 .. list-table::
    :header-rows: 1
@@ -2661,29 +2610,49 @@ wrappers, and only they count against the 160,000-bit RAM budget.
      - 16 x 16 x 12
      - 3,072
      - RAM wrappers, the 16 fill group banks widened
-   * - Prior beat registers
-     - gsic_soft
-     - 2 x 1024
-     - 2,048
+   * - Estimate buffer
+     - gsic_rd
+     - 4 x 1024
+     - 4,096
      - flops
+   * - w sets, a mantissa and an exponent per weight
+     - gsic_order
+     - 2 x 16 x 15 x 12
+     - 5,760
+     - flops, two arrays of 2,880
    * - x6 of the circulating group
      - gsic_sic
      - 16 x 16 x 12
      - 3,072
      - flops
-   * - w sets, a mantissa and an exponent per weight
-     - gsic_order
-     - 2 x 240 x 11
-     - 5,280
-     - flops, two arrays of 2,640
-   * - A row response
-     - gsic_order
-     - 16 x 36
-     - 576
+   * - vbar sets (vc, IB and lam per layer)
+     - gsic_soft
+     - 2 x 16 x 66
+     - 2,112
+     - flops
+   * - Prior beat registers
+     - gsic_soft
+     - 2 x 1024
+     - 2,048
+     - flops
+   * - Estimator beat registers
+     - gsic_soft
+     - 2 x 1024
+     - 2,048
      - flops
    * - ISNR stage scalars
      - gsic_buf
-     - 2 x 16 x 18
+     - 2 x 16 x 24
+     - 768
+     - flops
+   * - ztilde factors K_j per PRB parity
+     - gsic_array
+     - 2 x 16 x 20
+     - 640
+     - flops
+   * - A row response
+     - gsic_order
+     - 16 x 36
      - 576
      - flops
    * - Slot sums
@@ -2691,20 +2660,40 @@ wrappers, and only they count against the 160,000-bit RAM budget.
      - 2 x 16 x 12
      - 384
      - flops
-   * - Group scales
+   * - Estimate copies beside the coefficient sets
+     - gsic_soft
+     - 2 x 16 x 11
+     - 352
+     - flops
+   * - Loads
+     - gsic_array
+     - 16 x 18
+     - 288
+     - flops
+   * - Vsum of the group
+     - gsic_soft
+     - 16 x 12
+     - 192
+     - flops
+   * - SSINR holding FIFO
      - gsic_soft
      - 16 x 17
      - 272
+     - flops
+   * - Estimator sums
+     - gsic_soft
+     - 16 x 11
+     - 176
      - flops
    * - xbar queue
      - gsic_soft
      - 8 x 21
      - 168
      - flops
-   * - K_m per PRB parity
-     - gsic_array
-     - 2 x 4 x 20
-     - 160
+   * - Group deviations d_j
+     - gsic_soft
+     - 16 x 9
+     - 144
      - flops
    * - SOFT fields of two descriptors
      - gsic_regs
@@ -2712,56 +2701,37 @@ wrappers, and only they count against the 160,000-bit RAM budget.
      - 86
      - flops
 
-The flop stores add 12,622 bits, which the RAM budget does not count, as
-it counts none of the flop arrays of release 1.0.1. The TANH table is a
-constant in logic, eight copies of 128 entries of 8 bits.
-
-.. list-table:: RAM in wrappers (design review DR-15)
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Item
-     - Bits
-   * - Release 1.0.1 (``make synth-count``)
-     - 144,160
-   * - Prior buffer
-     - 12,288
-   * - x6 in the z fill group
-     - 3,072
-   * - Release 1.1, worked out
-     - 159,520 of 160,000
-
-There is no slack. A wider xbar or a larger prior buffer would have to be
+The TANH table is a constant in logic, eight copies of 128 entries of 8
+bits. The wrappers of the whole
+block hold nearly all of the RAM budget (implementation document, section
+Synthesis), so a wider xbar or a larger prior buffer would have to be
 paid for elsewhere, and any new array over 4,096 bits would break the
 budget.
 
-.. list-table:: Multipliers wider than 8 x 8
+.. list-table:: Multipliers wider than 8 x 8 in op SOFT
    :header-rows: 1
-   :widths: 30 30 20
+   :widths: 40 30 20
 
    * - Source
      - Operands
      - Count
-   * - Release 1.0.1 (``make synth-count``)
-     -
-     - 294
    * - gsic_array, ztilde add
      - 6 x 20
      - 2
    * - gsic_sic, correction
      - 6 x 18
      - 2
-   * - gsic_soft, LSINR times 1/D
+   * - gsic_soft, the shared multiplier of LSINR RD, the loads and the
+       group deviations
      - 16 x 17
      - 1
-   * - Release 1.1, worked out
-     -
-     - 299 of 300
 
-The pass adds 21 multipliers of 8 x 8 bits or less (14 for the soft
-symbols and 4 for the D sums in gsic_soft, 3 in gsic_order's weight
-unit), which the target does not count. The products sigma2' ISQRT_N
-and vs INV_N are CSD shift-adds, 1/SINR1 comes from the reciprocal of mu
-with a shift and a subtraction, and 1/D from gsic_recip, so no other
-multiplier is needed. Both totals are worked out, not measured. DR-15 asks
-for ``make synth-count`` on the release 1.1 RTL.
+Op SOFT also has 38 multipliers of 8 x 8 bits or less, which the target
+does not count: 14 for the soft symbols and 14 in the estimator's copy of
+that pipeline, 4 for the D sums in gsic_soft, and 6 in gsic_order's
+weight unit. The products sigma2' ISQRT_N and vs INV_N are CSD
+shift-adds, 1/SINR1 comes from the reciprocal of mu with a shift and a
+subtraction, and 1/D from gsic_recip, so no other multiplier is needed.
+``make synth-count`` counts the multipliers and the bits behind the
+wrappers of the whole block against the limits of 300 and 160,000
+(implementation document, section Synthesis).
