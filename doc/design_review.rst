@@ -490,32 +490,28 @@ count to 299 of 300.
 Status of the runs
 ------------------
 
-Every case and model test named above for DR-1 to DR-11 and R2-1 to R2-3
-runs in ``make test``, the top-level cases against the RTL, and
-``make test`` also runs ``make accuracy``. In the last full run
-(verification plan, section Status) all of them passed and both accuracy
-targets were met. The model self-checks also check that the order_change
-cases reorder the layers in the bit-accurate model. The cycle counts of
-the rated slots are in the README, section Measured results.
+Every case, unit test and model test named above for DR-1 to DR-27 and
+R2-1 to R2-3 runs in ``make test``, the top-level cases against the RTL,
+and ``make test`` also runs ``make accuracy``. In its last full run, in
+``bash .ci/run`` on commit 1bf7a6b, all of them passed and every accuracy
+target was met (verification document, section Status). The model
+self-checks also check that the order_change cases reorder the layers in
+the bit-accurate model. The cycle counts of the rated slots, SOFT among
+them, are in the README, section Measured results, and ``make
+synth-count``, which DR-15 names, is reported in the implementation
+document, section Synthesis.
 
-DR-12 to DR-22 belong to release 1.1, and every case, unit test and
-model test named for them runs in ``make test`` on the release 1.1 RTL.
-In the last full run all of them passed, the six rated SOFT slots
-finished within 192,000 cycles (README, section Measured results), and
-``make synth-count`` gave 299 multipliers wider than 8 x 8 and 159,520
-bits in RAM wrappers, the figures the design worked out. Writing the
-specification of the pass changed the plan in a few more places, listed
-with their reasons in the design description, section Where the plan was
-changed. The cut of a prior read error is among them, and
-soft_err_prior_straddle (an error on a prior beat whose first RE began in
-the beat before) and soft_err_prior_and_h (a prior error and an H error in
-one job) cover it. Building the pass found one more fault of the
-specification: the order rule of y bursts could not hold across a prior
-cut, because no prior burst past the cut is issued, so a y burst that
-reads REs on both sides of it would wait for ever. The rule now counts
-only the REs before the cut (interface specification, section Reads of a
-SOFT job), and ``make unit-rd`` runs it with a SOFT job at 16 antennas,
-16 layers of 256-QAM (B = 128) and a prior error.
+The cut of a prior read error is set at landing (design description,
+subsection Prior read errors), and soft_err_prior_straddle (an error on a
+prior beat whose first RE began in the beat before) and
+soft_err_prior_and_h (a prior error and an H error in one job) cover it.
+Building the pass found one more fault of the specification: the order
+rule of y bursts could not hold across a prior cut, because no prior
+burst past the cut is issued, so a y burst that reads REs on both sides
+of it would wait for ever. The rule now counts only the REs before the
+cut (interface specification, section Reads of a SOFT job), and ``make
+unit-rd`` runs it with a SOFT job at 16 antennas, 16 layers of 256-QAM
+(B = 128) and a prior error.
 
 DR-28 to DR-31 belong to the factorization order. The model tests named
 for DR-29 pass in ``make test-model``, and ``make accuracy`` met every
