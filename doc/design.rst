@@ -2241,8 +2241,8 @@ gsic_buf
 ~~~~~~~~
 
 The 16 fill group wrappers grow from 16 x 36 to 16 x 48 bits (3,072 bits
-more behind RAM wrappers). The stage scalars get ISNR, 18 bits per stage
-and set (576 flop bits), written by gsic_order and read by gsic_sic at each
+more behind RAM wrappers). The stage scalars get ISNR, 24 bits per stage
+and set (768 flop bits), written by gsic_order and read by gsic_sic at each
 pass start. A third read port gives gsic_soft the LSINR of every stage of
 one set. The stage scalars are flops, so the port is a mux per stage and
 no bank conflict arises.
