@@ -41,7 +41,8 @@ Ports and parameters
 
 The rated build uses the defaults, and any other pair of the values above
 is a legal reduced build. A value of NUM_ANT or MAX_LAYERS outside
-the lists above stops elaboration. Firmware reads the size of the build it
+the lists above stops elaboration, and an AXI_ADDR_W outside 33 to 63 is
+not checked. Firmware reads the size of the build it
 drives from the CAPS register, and a descriptor that asks for more antennas
 or layers than the build has is rejected with ERR_DESC (section
 Descriptor).
