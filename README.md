@@ -226,7 +226,7 @@ channel.
 | RTL line coverage over all tests | 99.8% (1,198 of 1,201) | at least 90% | `make coverage` (in `bash .ci/run` on commit 1bf7a6b, with the exclusions of commit d78e90d read from its data) |
 | RTL branch coverage over all tests | 99.6% (1,691 of 1,697) | at least 90% | `make coverage` (as above) |
 | Test-plan cover points hit | all but one: the named points of gsic_cover.sv, among them cover_y_freed_by_prior_cut and the ten of release 1.2, and the cover properties of the bound checkers, among them those of the SOFT loads at the floor and of the ranker; cover_recip_saturated is not hit at the top level (known issues) | all | `make coverage` (as above) |
-| Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, and in release 1.1 the xbar queue and slot sums of gsic_soft and the prior buffer of gsic_rd) | 7 of 7 pass on release 1.2, none bounded; every one has a concurrent twin run in `make test`, those of the xbar queue and the prior buffer also asserting the proofs' assumptions on the real neighbours; the PRB handoff and RE interleaver proofs take every op, SOFT included, and the PRB handoff takes the vbar sets | all | `make formal` (in `bash .ci/run` on commit 9acd4a6, release 1.2 with its repairs) |
+| Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, the xbar queue and slot sums of gsic_soft, and the prior buffer of gsic_rd) | 7 of 7 pass, none bounded. Every one has a concurrent twin run in `make test`, and those of the xbar queue and the prior buffer also assert the proofs' assumptions on the real neighbours. The PRB handoff and RE interleaver proofs take every op, SOFT included, and the PRB handoff takes the vbar sets | all | `make formal` (in `bash .ci/run` on commit 1bf7a6b) |
 | Mutants (59 deliberate one-line RTL faults, among them eight written for op SOFT, twelve drawn over the lines release 1.2 added, and ten for the sigma2' floor, its SOFT loads and the factorization order) | all 59 run on release 1.2 with the factorization order: 54 killed, 3 proved equivalent (M24, M26 and M31, proved again on commit 8c14e0f after the order changed gsic_ldl_pipe), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). Each target also runs once unmutated, and it passed for every target. M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 1bf7a6b), `dv/mutants/proofs/prove.py M24 M26 M31` |
 | Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
 | Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
@@ -297,9 +297,9 @@ a check not yet run on release 1.2, with its reason.
 |---|---|
 | Layout of release 1.2 | on release 1.2, gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_sic_lane, gsic_order (at MAX_LAYERS 4) and gsic_sic (at MAX_LAYERS 4 with its lane macros) pass sign-off at both corners on RTL that has not changed since (section Layout). gsic_ldl at MAX_LAYERS 4 with its lane macros passes on the RTL of the factorization order (commit d793d3a). gsic_array at 16x4 with its 16 lane macros passes on the RTL with the floor, its SOFT loads and the ranker (commit 29045dd), its first run to finish detailed routing. gsic_soft is now laid out from three block macros: the blocks pass at MAX_LAYERS 4 (commit 6bee2a1), and the unit run was stopped at its start to free the machine for CI. gsic_rd, which the repairs change, failed both its flat layouts of release 1.2: the first in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep, and the second, with the 46 macros in a ring on the core edge and one clock tree for macros and flops, in detailed routing, which ran out of memory at 22.0 GB and again at 24.2 GB, all of the machine, in its first iteration. That second run routed globally with no overflow and its best figure is +51.9 ps of WC setup slack after global routing (`make pnr PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`, commit 0077480). A split into three blocks (its y landing FIFO, prior buffer and estimate read) is built into the flow and taken to the floorplan only (implementation document, section Split of gsic_rd). Not laid out on release 1.2 either: gsic_buf (at 16x4 its detailed routing needs more than 16 GB) and the H bank segment, whose hold repair after global routing converges too slowly to finish. The row of gsic_recip is a run of release 1.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 26 minutes (gsic_soft_symbol, 12,038 cells) to 1 hour 46 minutes (gsic_sic with its lanes, 16.1 GB in detailed routing) |
 | Pre-layout timing of release 1.2 | every unit timed meets timing at full size at both corners before layout (row in Measured results). The least margin was +199.6 ps in gsic_ldl, on a port path, before the factorization order (+172.5 ps with it, below), and gsic_rd keeps +249.3 ps on a path through an unbuffered read enable of its 23 landing macros that the floorplan repair leaves with a slew of 1,685 ps, so that figure is pessimistic until placement buffers it. Inside gsic_ldl a lane's accumulator path keeps 391.0 ps, where the lane timed on its own keeps at least 600.1 ps, and we have not found why the same logic maps slower in the unit. gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing). The sigma2' floor's SOFT loads and the factorization order (commits 40ccd26, 9c362c2 and 7cefd2e) change gsic_array, gsic_soft and gsic_ldl after those figures. gsic_ldl with the order, timed again at full size, keeps +172.5 ps at WC on the same port path (`cmd` to `gram_rd_en`) and +287.9 ps on its worst register path, a lane's accumulator, with +624.0 ps at BC and no hold violation (`make timing PNR_UNIT=gsic_ldl`, commit 4e18277, 378,340 cells, 1 hour 28 minutes at 2.6 GB). The lane's logic did not change, so the fall from 391.0 to 287.9 ps on that path is the mapping again, as above. gsic_array and gsic_soft, timed again on the same RTL (commit b9b122b), keep +427.4 ps (a register path in the real adder tree) and +347.3 ps (`rd_cut_re` to `soft_idle`) at WC and +849.9 and +717.0 ps at BC, with no hold violation before hold repair (implementation document, section Pre-layout timing) |
-| Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`, commit 0c75ceb), and has 75,635 at `MAX_LAYERS 4`, its smallest legal size, far above the 40,000 cells of one flat layout run. It is now laid out in two steps: its estimator, unpacker and soft-symbol pipeline as block macros, then the unit around them (`make pnr-hier`, implementation document, section Split of gsic_soft). The three blocks pass at `MAX_LAYERS 4` on commit 6bee2a1, and the unit run has not been made. Its floorplan, timed without wires, keeps +158.5 ps on a path from `rd_cut_re` through the estimator's `est_idle`, the least margin of the split |
+| Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`, commit 0c75ceb), and has 75,635 at `MAX_LAYERS 4`, its smallest legal size, far above the 40,000 cells of one flat layout run. It is now laid out in two steps: its estimator, unpacker and soft-symbol pipeline as block macros, then the unit around them (`make pnr-hier`, implementation document, section Split of gsic_soft). The three blocks pass at `MAX_LAYERS 4` on commit 6bee2a1. The unit run was stopped while it wrote the blocks' abstracts, so gsic_soft has no layout on release 1.2. Its floorplan, timed without wires, keeps +158.5 ps on a path from `rd_cut_re` through the estimator's `est_idle`, the least margin of the split |
 | Release checks of release 1.2 | the release checks of the README ran on the RTL with the sigma2' floor, its SOFT loads and the factorization order (commit b9b122b, whose rtl/ later commits change only in comments): `make sizes` at all nine sizes, the seed sweep, and the gate-level checks at 16x4, 32x8 and 64x16 with a SOFT case, twelve cases of users in one direction and five of the order on the netlists (rows Reduced builds, Seed sweep, and the gate-level rows of Measured results). The netlist runs leave out the RREADY, irq, status and unit checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only, and qreset_mid_inverse, which since commit 1bdce29 asks gsic_core_checker where its queue reset lands, now fails on the netlist because that check cannot run there. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
-| sigma2' floor and weak high-order layers | gsic_array holds sigma2' at 16 LSB of the block exponent (SIGMA2_MIN) in every op, which keeps every stored A positive definite, and where the floor binds a SOFT PRB takes loads that follow it, max(sigma2', rnd(IB_i, 6)), so that each load keeps the ratio to sigma2' that the SOFT SINR and weights take from the estimate, within 1/32. gsic_ldl factors A in descending order of the stored diagonal, so a strong user is factored before its weaker copies (numerics specification, sections Array and block exponent, Inverse engine and Block exponent and ztilde). No PRB of the model's probes and studies with users in one direction up to 26 dB of power spread, pairs, chains and identical or close copies, clamps a pivot or loses a decision of an independent layer against double precision, in SIC, MMSE and SOFT (`make probe-pairs`, `make copies-study`, commit 97f11ca), and the top-level collinear and copies cases (collinear_strong_l8, collinear_strong_sic, collinear_strong_soft, collinear_soft_l14, copies_hard_sic, copies_hard_mmse, copies_hard_soft, copies_close, r16x4_collinear_strong and others) check those decisions (`make test`). The floor costs dynamic range: where it binds, a layer 20 to 26 dB below the strongest channel gets an LLR SINR of only about 7 to 16 dB, so the inner-bit LLRs of 16-QAM to 256-QAM round to zero where a detector with the true noise is sure of them. `make probe-pairs` fails for that reason, on its families qam and qam_alone (105 and 92 of 240 SIC and MMSE runs, 142 and 123 of 360 SOFT runs lose confident bits, nearly all as zero bytes, commit 97f11ca). A lower floor does not clear them (`make order-study`, commit 7cf3515: 75 of 240 even at one LSB). A double-precision detector whose LLRs are put in the same (8, 2) byte loses in 159 of the 197 SIC and MMSE runs that the model loses, so most of the loss is the byte's own scale at the floor's SINR, and the rest, mostly wrong signs that the byte rounds to zero, comes from the five words with one LSB per PRB (G', the trailing matrix A, z', the Gram column and the cancelled z), which 4 more fraction bits would recover at 9,280 more bits behind the RAM wrappers (`make wordlength-study`, commit 1321022, numerics specification, section Word lengths of weak high-order layers). Power spreads wider than 26 dB lose a few bits in every family and at every floor (`make copies-study`, `make pivot-study`). The accuracy targets lie where the floor never binds |
+| sigma2' floor and weak high-order layers | gsic_array holds sigma2' at 16 LSB of the block exponent (SIGMA2_MIN) in every op, which keeps every stored A positive definite, and where the floor binds a SOFT PRB takes loads that follow it, max(sigma2', rnd(IB_i, 6)), so that each load keeps the ratio to sigma2' that the SOFT SINR and weights take from the estimate, within 1/32. gsic_ldl factors A in descending order of the stored diagonal, so a strong user is factored before its weaker copies (numerics specification, sections Array and block exponent, Inverse engine and Block exponent and ztilde). No PRB of the model's probes and studies with users in one direction up to 26 dB of power spread, pairs, chains and identical or close copies, clamps a pivot or loses a decision of an independent layer against double precision, in SIC, MMSE and SOFT (`make probe-pairs`, `make copies-study`, commit 97f11ca), and the top-level collinear and copies cases (collinear_strong_l8, collinear_strong_sic, collinear_strong_soft, collinear_soft_l14, copies_hard_sic, copies_hard_mmse, copies_hard_soft, copies_close, r16x4_collinear_strong and others) check those decisions (`make test`). The floor costs dynamic range: where it binds, a layer 20 to 26 dB below the strongest channel gets an LLR SINR of only about 7 to 16 dB, so the inner-bit LLRs of 16-QAM to 256-QAM round to zero where a detector with the true noise is sure of them. `make probe-pairs` fails for that reason, on its families qam and qam_alone (105 and 92 of 240 SIC and MMSE runs, 142 and 123 of 360 SOFT runs lose confident bits, nearly all as zero bytes, commit 97f11ca). A lower floor does not clear them. At a floor of one LSB in the factorization order qam still loses in 83 runs and qam_alone in 70 (`make order-study`, commit 97f11ca, numerics specification, section Weak copies of a strong user and the factorization order). A double-precision detector whose LLRs are put in the same (8, 2) byte loses in 159 of the 197 SIC and MMSE runs that the model loses, so most of the loss is the byte's own scale at the floor's SINR, and the rest, mostly wrong signs that the byte rounds to zero, comes from the five words with one LSB per PRB (G', the trailing matrix A, z', the Gram column and the cancelled z), which 4 more fraction bits would recover at 9,280 more bits behind the RAM wrappers (`make wordlength-study`, commit 1321022, numerics specification, section Word lengths of weak high-order layers). Power spreads wider than 26 dB lose a few bits in every family and at every floor (`make copies-study`, `make pivot-study`). The accuracy targets lie where the floor never binds. The stored A that is not positive definite at a floor of 8 LSB (design review DR-28) has no case, because no 16-bit sample set that gives it has been found |
 | SOFT SINR just above the floor | the SOFT SINR is formed as 1/Es - IB_k/1024, a difference of two large numbers for a layer with confident priors of its own. Where the floor binds, the loads come from IB and the ratio they stand for is within 1/32 of IB_k/1024. Where it does not, sigma2' and the loads are rounded separately, and the difference is off by up to about (1 + IB_k/1024) 0.5/sigma2', about two SINR units at a sigma2' of 16 LSB with the most confident priors, which can take a weak layer's SINR to zero and zero its LLRs: in the wider spreads of `make pivot-study` (commit 4f04fc0), 338 LLRs with perfect priors at the floor of 16 are zero on weak layers (double-precision SINR 0.25 to 1.63) of PRBs where the floor does not bind. Forming every load as rnd(sigma2' IB_i, 10), or the SINR as mu / Es, would avoid it, and each needs one more product, which has not been built (numerics specification, section Inverse and stage scalars) |
 | Reciprocal saturation at the top level | the top-level cover point cover_recip_saturated is no longer hit and is listed as a known failure of `make test` (make-coverage). With the sigma2' floor two identical layers leave a downdated diagonal of about 32 LSB in SIC and MMSE, so no top-level case gives E a zero (ident_l3_recip_sat did at sigma2' of one LSB), and op SOFT has no downdate. `make unit-recip` still checks the saturation on every input, and `make unit-engine` answers E and Es with zero |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
@@ -315,10 +315,11 @@ a check not yet run on release 1.2, with its reason.
 | RAM macros of the layout runs | the layout flow tiles every RAM wrapper from the platform's fixed macro shapes, so the macros hold far more bits than the arrays use. In gsic_buf at full size, 22 fakeram7_64x256 and 2 fakeregfile_128x64 hold 376,832 bits for the 88,864 bits of the H banks, coefficient sets and Gram store (`make timing PNR_UNIT=gsic_buf`, commit f81f4b1). The 160 kbit limit is checked on the arrays' own bits (159,520 in the block, `make synth-count`). A memory compiler would make each array at its own shape, so the macro area of the layout runs is larger than that of the RAMs the block would be built with, and no layout run has such RAMs |
 | Rules checked only in part | BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, sections Traceability, The irq rise and STATUS around a doorbell) |
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
+| AXI_ADDR_W | only the default width of 40 is linted, elaborated and simulated at the top level. Widths of 33 to 63 are legal, but none other than 40 is built, and a width outside them is not refused |
 | Verible | `make format-check` holds rtl/, dv/checkers/, dv/tb/ and the unit testbenches to the formatter, but the formal harnesses, the gate-level files and the mutant miters are neither formatted nor checked. The formatter still puts every argument of a long `$sformatf` on its own line, and it spreads a `$stable` or `$past` call over three lines in a named property and in an assertion longer than a line, which leaves 38 such calls in the checkers. `verible-verilog-lint` with its default rules, which is not run in CI, reports several hundred findings on the RTL and on the testbench (counted in the verification document), most of them SystemVerilog forms that Verilog-2005 cannot use, typed parameters and constant names in the tool's own case style (verification document, section Lint and formatting) |
 | Reduced builds | every legal pair is linted and elaborated in CI, and `make sizes` (outside CI) passed one short SIC case at each of the nine on release 1.2 with the factorization order (commit b9b122b, `make sizes SIZES=<size> JOBS=2` one size at a time), at ant = NUM_ANT and layers = MAX_LAYERS, taking 3 to 7 cycles more than before the order. The CAPS, limits and random cases of the six builds outside the CI list passed on the same builds and commit, each once on seed 1 and once on its own seed (`make top-NAME`, `dv/tb/run_top.sh NAME`). Beyond that, 16x4 runs unit and top-level tests, and 32x8 twelve top-level cases (six of them op SOFT) but no unit test. The other six builds have no unit test, no MMSE or SOFT job, no random case in CI and no seed sweep |
 | Seed sweep | on release 1.2 with the factorization order (commit b9b122b), the sweep ran rand_a to rand_h, r16x4_rand, r16x4_rand_g and r32x8_rand on every seed from 65000 to 65009 and the four random SOFT sessions (rand_f, rand_h, r16x4_rand_f, r32x8_rand_f) on every seed from 65010 to 65029 as well, and all 210 runs passed (`make sweep SWEEP_CASES=<case> SWEEP_FIRST=65000 SWEEP_COUNT=10 JOBS=2` for each case and `make sweep SWEEP_CASES=<case> SWEEP_FIRST=65010 SWEEP_COUNT=20 JOBS=2` for the four, verification document, section Seed sweeps). The sessions are short, so ten or thirty seeds a case is a small sample. A bound checker that stops a run with `$error` prints no FAIL line, so the sweep summary counts such a run as an error without a verdict rather than as a failure, and the sweep fails either way |
 | CI time | `bash .ci/run` on a clean clone of commit 1bf7a6b with an empty HOME, on all eight cores (`JOBS=8`), ran lint in 55 s, elab in 27 s and `make test` in 2,902 s of wall time and 18,398 s of CPU time, and passed: 244 checks and tests passed, and two failed as listed (make-coverage on cover_recip_saturated, make-mutants on M30). A `make timing` run of gsic_ldl with two threads shared the machine for most of it. Measured by that run's own CPU times, run_tests.py projects 9,199 to 18,398 s of wall time for `make test` on two cores. The upper end is well past CI's 120 minutes, so a two-core machine may not finish the run, and no two-core run was made. The mutants take nearly half of it (8,718 s of CPU time), now that each target also runs unmutated |
-| Code blocks without a sample run | the four sample runs of a PRB fall in the four quarters of its symbols, so with up to four code blocks per slot each block holds a run, which is what the accuracy targets cover. With five or more at least one block holds none. In the model study with six code blocks, the two unsampled ones failed and the rest perfect, the pass makes 3.3 times the slot bit errors of the MMSE op at 64x16 16-QAM and 2.3 times at 64x8 64-QAM (12 symbols, v_min 1/64), and no v_min that meets the target against the matched-filter bound keeps it at or below the MMSE op (`python3 dv/model/pic_study.py`, numerics specification, section Choice of v_min) |
-| 64x8 code-block margin | with a quarter of the symbols perfect, the pass at 64x8 64-QAM makes only about 0.1% fewer bit errors than the MMSE op (slot BER ratios of 0.99867 to 0.99929). `make accuracy` decides that target on 8,192 PRBs by 2.7 standard deviations at the least, so a change that costs a tenth of a percent can fail CI. `make accuracy-code-blocks` (outside CI, commit d3f9f08, with the factorization order) decides it on 32,768 PRBs by 6.2 to 8.4 standard deviations (numerics specification, section Measured accuracy of the pass) |
+| Code blocks without a sample run | the four sample runs of a PRB fall in the four quarters of its symbols, so with up to four code blocks per slot each block holds a run, which is what the accuracy targets cover. With five or more at least one block holds none. In the model study with six code blocks, the two unsampled ones failed and the rest perfect, the pass makes 3.3 times the slot bit errors of the MMSE op at 64x16 16-QAM and 2.3 times at 64x8 64-QAM (12 symbols, v_min 1/64), and no v_min that meets the target against the matched-filter bound keeps it at or below the MMSE op (`python3 dv/model/pic_study.py`, a script outside the make targets, with its figures of commit 4c30828, which predates the sigma2' floor, numerics specification, section Choice of v_min). The study has not been run again on release 1.2 as it stands |
+| 64x8 code-block margin | with a quarter of the symbols perfect, the pass at 64x8 64-QAM makes only about 0.1% fewer bit errors than the MMSE op (slot BER ratios of 0.99869 to 0.99929, `make accuracy`, commit 54a361b). `make accuracy` decides that target on 8,192 PRBs by 2.7 standard deviations at the least, so a change that costs a tenth of a percent can fail CI. `make accuracy-code-blocks` (outside CI, commit d3f9f08, with the factorization order) decides it on 32,768 PRBs by 6.2 to 8.4 standard deviations (numerics specification, section Measured accuracy of the pass) |
 | Files past the split guide | after the changes of release 1.2, counted as lines that are neither blank nor only a comment, rtl/gsic_ldl_seq.v has 687 (564 before the factorization order), rtl/gsic_array.v 668, rtl/gsic_order.v 626, rtl/gsic_order_filter.v 617 and rtl/gsic_sched.v 604, past the split at about 600 lines of logic that the house style asks for, and none of them has been split yet |
