@@ -228,8 +228,6 @@ channel.
 | Test-plan cover points hit | all but one: the named points of gsic_cover.sv, among them cover_y_freed_by_prior_cut and the ten of release 1.2, and the cover properties of the bound checkers, among them those of the SOFT loads at the floor and of the ranker; cover_recip_saturated is not hit at the top level (known issues) | all | `make coverage` (as above) |
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, the xbar queue and slot sums of gsic_soft, and the prior buffer of gsic_rd) | 7 of 7 pass, none bounded. Every one has a concurrent twin run in `make test`, and those of the xbar queue and the prior buffer also assert the proofs' assumptions on the real neighbours. The PRB handoff and RE interleaver proofs take every op, SOFT included, and the PRB handoff takes the vbar sets | all | `make formal` (in `bash .ci/run` on commit 1bf7a6b) |
 | Mutants (59 deliberate one-line RTL faults, among them eight written for op SOFT, twelve drawn over the lines release 1.2 added, and ten for the sigma2' floor, its SOFT loads and the factorization order) | all 59 run on release 1.2 with the factorization order: 54 killed, 3 proved equivalent (M24, M26 and M31, proved again on commit 8c14e0f after the order changed gsic_ldl_pipe), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). Each target also runs once unmutated, and it passed for every target. M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 1bf7a6b), `dv/mutants/proofs/prove.py M24 M26 M31` |
-| Worst WC setup slack before layout over all eleven units at full size, release 1.0.1 | +89 ps (gsic_ldl, a path to its output port, timed before that output was registered), and +450 ps on the worst register-to-register path (gsic_array) | no negative slack | `make timing` for each unit, `make synth-timing` for all |
-| Worst WC setup slack before layout of the units that release 1.1 changes or adds, at full size | +296.0 ps (gsic_sic, a port path into a lane); gsic_soft +763.3 ps, gsic_rd +433.2, gsic_order +445.5, gsic_buf +799.4; gsic_array not timed again | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of every unit of release 1.2, at full size | +172.5 ps (gsic_ldl with the factorization order, from `cmd` to `gram_rd_en`, commit 4e18277); gsic_rd +249.3, gsic_sic +299.7, gsic_soft +347.3, gsic_array +427.4, gsic_order +483.1, gsic_buf +813.6, gsic_wr +887.9, gsic_sched +909.0, gsic_regs +1,109.6. gsic_soft (the IB read of its loads) and gsic_array (the sigma2' floor, its SOFT loads and the ranker) timed again on commit b9b122b, whose RTL is that of 4e18277. gsic_rd, gsic_order and gsic_buf on commit f81f4b1, gsic_regs on 83291db, gsic_sic, gsic_wr and gsic_sched on 0c75ceb, whose logic of those units later commits leave as it was (gsic_order's engine command gains one bit that it ties to zero, and gsic_recip and gsic_llr are unchanged since release 1.0.1) | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of gsic_top at 16x4, and of its worst path from one unit to another, release 1.0.1 | +426.3 ps (inside gsic_array), +666.8 ps (gsic_ldl to gsic_recip, timed before gsic_ldl registered its request) | no negative slack | `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` (commit b0de42a) |
 | Reset from X in Icarus on the netlist: every control output known, every register at its reset value | pass at 16x4, 32x8 and 64x16, on the RTL and on the netlist | pass | `make gate-reset GATE_NUM_ANT=<n> GATE_MAX_LAYERS=<l>` on commit b9b122b (RTL of cc59ad1, with the sigma2' floor, its SOFT loads and the factorization order) |
@@ -303,9 +301,6 @@ a check not yet run on release 1.2, with its reason.
 | SOFT SINR just above the floor | the SOFT SINR is formed as 1/Es - IB_k/1024, a difference of two large numbers for a layer with confident priors of its own. Where the floor binds, the loads come from IB and the ratio they stand for is within 1/32 of IB_k/1024. Where it does not, sigma2' and the loads are rounded separately, and the difference is off by up to about (1 + IB_k/1024) 0.5/sigma2', about two SINR units at a sigma2' of 16 LSB with the most confident priors, which can take a weak layer's SINR to zero and zero its LLRs: in the wider spreads of `make pivot-study` (commit 4f04fc0), 338 LLRs with perfect priors at the floor of 16 are zero on weak layers (double-precision SINR 0.25 to 1.63) of PRBs where the floor does not bind. Forming every load as rnd(sigma2' IB_i, 10), or the SINR as mu / Es, would avoid it, and each needs one more product, which has not been built (numerics specification, section Inverse and stage scalars) |
 | Reciprocal saturation at the top level | the top-level cover point cover_recip_saturated is no longer hit and is listed as a known failure of `make test` (make-coverage). With the sigma2' floor two identical layers leave a downdated diagonal of about 32 LSB in SIC and MMSE, so no top-level case gives E a zero (ident_l3_recip_sat did at sigma2' of one LSB), and op SOFT has no downdate. `make unit-recip` still checks the saturation on every input, and `make unit-engine` answers E and Es with zero |
 | Mutant M30 | M30 makes a for loop in gsic_ldl_pipe endless, so the simulation of tb_engine aborts with `std::bad_alloc` in its first clock edge, before any check or the cycle watchdog can run, and the synthesis frontend refuses the mutated file. An abort is not a kill, so `make mutants` fails on M30 and lists it as a known failure (verification document, section Mutants) |
-| Layout of release 1.0.1 | the runs of release 1.0.1 that did not finish, for machine time and memory, are in the implementation document, section Layout: gsic_rd and gsic_buf at 16x4 passed clock tree synthesis (6,175 and 33 hold buffers) and gsic_rd global routing at +398.1 ps; the three hierarchical units passed clock tree synthesis and global routing (gsic_array +207.7 ps, its detailed routing needing more than 15 GB; gsic_sic +226.6 ps; gsic_ldl +54.5 ps in its second run, after the first missed setup into its `recip_req_data` output, which is now registered), and the H bank segment routed completely in its first run but missed BC hold by 28.4 ps. So no run of a hierarchical unit, gsic_rd, gsic_buf or the macro store has been routed to sign-off |
-| Timing margin | before layout, on the RTL of release 1.0.1, gsic_array kept 93 ps from its `cfg_sigma2` input against the SDC's 781 ps port budget (`make timing`). gsic_ldl kept 89 ps to its `recip_req_data` output, and a layout run of it at MAX_LAYERS 4 missed that budget after global routing, so the request now leaves gsic_ldl from flops, one cycle later per pivot (design description, section Reciprocal). Both units were timed again at full size on release 1.2, with the loads, and gsic_ldl now keeps the least margin of every unit, +199.6 ps from its `cmd` input on commit f81f4b1 (row Pre-layout timing of release 1.2). Timed whole at 16x4 with their real far sides and before that change, the ldl-to-recip path kept 666.8 ps, and every path out of gsic_regs kept at least 739.5 ps (implementation document, section The block timed whole), but wires are not in these figures |
-| Paths across units | the two chains that ran combinationally through more than one unit now start or end at flops: `y_valid` and the new `y_cut` of gsic_rd_ybuf are registers, and gsic_wr takes its LLR input into a two-entry skid buffer with a registered ready. The rated cycle counts moved by at most one cycle (`make test`). gsic_sched holds every array op until it is taken, and gsic_array takes and drops a pop that a read cut has overtaken, with the valid/ready rule asserted in both units' checkers and in the sched_handoff proof. gsic_top timed whole at 16x4 before layout (416,130 cells) keeps +426.3 ps at WC, and its worst path from one unit to another kept +666.8 ps before gsic_ldl registered its reciprocal request (gsic_ldl to gsic_recip, `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` on the RTL of release 1.0.1, commit b0de42a). gsic_top was not laid out, so these figures have no wires, and it has not been timed whole on releases 1.1 and 1.2 |
 | Rated cycle counts | the completion's count leaves out the descriptor fetch before a job and the completion write after it, about 110 cycles. Counted by the testbench from the doorbell to the completion landing in memory, the SIC 64x4 slot took 173,686 cycles and the slowest rated SOFT slot, 64x4 with every layer at 256-QAM, 174,044 (`make test` in `bash .ci/run` on commit 9acd4a6, top-sic_64x4_p273 and top-soft_rated_64x4_p273_q256) |
 | 64x4 margin | the 273-PRB slot is inside 192,000 cycles but above the design budget of 165,000, because each group waits about 5 cycles between its last z write and the sic's first take |
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level one job has little descriptor traffic, and the 273-PRB 64x4 SIC slot with that spread stays inside 192,000 cycles (results above). The SOFT slot at that spread is in the next row |
