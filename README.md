@@ -25,8 +25,9 @@ diagonals of the Gram matrix do not increase with the layer index, so that
 the factorization order is the layer order, where its inverse engine kept
 its sums inside the lane accumulator, and where rnd(sigma2, k) is at least
 16 (the sigma2' floor). Elsewhere the order changes the rounding of the
-inverse, and some bytes differ. They give its cycle counts to
-within 100 cycles (`make test`, the cases of section Measured results). Release 1.0.1 had every feature of the requirements'
+inverse, and some bytes differ. They give the cycle counts of release
+1.0.1 to within 100 cycles (`make test`, section Measured results).
+Release 1.0.1 had every feature of the requirements'
 first release, but its inverse engine wraps on users in one direction at
 sigma2' of one LSB, which release 1.2 corrects with bounded engine sums and a
 floor of 16 LSB on sigma2' (numerics specification, sections Inverse engine
@@ -77,9 +78,9 @@ layer for gsic_sic, which also subtracts one correction per estimate.
 | `MAX_LAYERS` | 16 | 4, 8, 16 (largest layer count a job may use) |
 | `AXI_ADDR_W` | 40 | 33 to 63 (address width of the AXI4 master) |
 
-The interface specification (`doc/interface.rst`) gives every port, register,
-descriptor field and error, and `doc/gsic_regs.h` is the register header
-for firmware.
+The interface specification gives every port, register, descriptor
+field and error, and `doc/gsic_regs.h` is the register header for
+firmware.
 
 ## Repository
 
@@ -87,7 +88,7 @@ for firmware.
 |---|---|
 | rtl/ | the RTL, one module per file, and the file list `rtl/gsic.f` |
 | dv/ | testbenches, bound checkers, the reference model (`dv/model/gsic_model`), the case generator, formal harnesses and mutants |
-| doc/ | the interface specification, the numerics specification, the design description, the verification plan, the design-review table and the C register header `doc/gsic_regs.h` |
+| doc/ | the interface specification, the numerics specification, the design description, the verification document, the design-review table and the C register header `doc/gsic_regs.h` |
 | syn/ | Yosys scripts and the layout flow configuration |
 
 ## Running it
@@ -101,8 +102,8 @@ the model tests and `make accuracy`, `make formal`, `make mutants` and
 `make checkers` run as checks. A failure whose every failing line is listed in
 `dv/tests/known_failures.txt` is reported as known, without failing the run (verification document, section Known
 failures). The run ends with the wall and CPU time of
-each step. Verilator, slang, Yosys and SymbiYosys come with the machine
-image.
+each step. Verilator, slang, Yosys, SymbiYosys, Verible and Icarus
+Verilog come with the machine image.
 
 | Target | What it does |
 |---|---|
@@ -117,9 +118,9 @@ image.
 | `make accuracy` | the bit-accurate model against the double-precision MMSE-SIC, and its op SOFT pass against the double-precision SOFT pass, the matched-filter bound and the MMSE op, the SNR points and runs over `JOBS` worker processes |
 | `make accuracy-code-blocks` | every op SOFT target at 64x8 64-QAM, with the code-block run of a quarter of the symbols perfect on 32,768 PRBs (`QUARTER_PRBS`) instead of 8,192, outside CI |
 | `make checkers` | the bus checker of the prior stream, the port checker of gsic_soft and the status checker of the ENABLE and queue-reset rules against traces that keep their rules and traces that break one each, run by `make test` |
-| `make pnr`, `make pnr-hier`, `make pnr-floorplan` | one unit through the layout flow (`PNR_UNIT`, `PNR_PARAMS`); a unit whose lanes or other blocks are placed as macros from earlier block runs (`PNR_BLOCK`, `PNR_BLOCK_BUILD`), each block checked against the parameters its run recorded; and one unit through synthesis, floorplan, macro placement and power grid only. Outside CI |
+| `make pnr`, `make pnr-hier`, `make pnr-floorplan` | one unit through the layout flow (`PNR_UNIT`, `PNR_PARAMS`), a unit whose lanes or other blocks are placed as macros from earlier block runs (`PNR_BLOCK`, `PNR_BLOCK_BUILD`, each block checked against the parameters its run recorded), and one unit through synthesis, floorplan, macro placement and power grid only, all outside CI |
 | `make timing` | one unit through synthesis and the floorplan repair, timed before layout at both corners, outside CI |
-| `make probe-pairs`, `make copies-study`, `make order-study`, `make wordlength-study` | model probes and studies of users in one direction against the double-precision detector: families of pairs, chains, copies and weak high-order layers; remedies for weak copies of a strong user; a factorization order of the inverse engine beside the sigma2' floor; and the word lengths that the weak high-order layers lose on. Outside CI |
+| `make probe-pairs`, `make copies-study`, `make pivot-study`, `make order-study`, `make wordlength-study` | model probes and studies of users in one direction against the double-precision detector, outside CI. probe-pairs runs families of pairs, chains, copies and weak high-order layers. copies-study compares remedies for weak copies of a strong user, pivot-study the choice of the sigma2' floor, and order-study the factorization order of the inverse engine beside the floor. wordlength-study finds the word lengths that the weak high-order layers lose on |
 | `make synth` | the full-size block: multiplier, RAM-wrapper and flop-store counts from Yosys, each against its limit (`make synth-count`), then every unit through the layout flow's synthesis and timed before layout (`make synth-timing`, several hours, not in CI) |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make coverage` | line, branch and cover-point coverage of the RTL over every test |
@@ -185,8 +186,8 @@ channel.
   one layer, and an SLVERR on a channel read in mid-job followed by a clean
   job. Beside them, users in one direction beside a strong channel, where
   every layer outside a pair must keep the hard decisions of the
-  double-precision detector, and, in the inverse engine's own testbench,
-  pairs fed a sigma2' of one LSB that take the engine to its bounds.
+  double-precision detector. In `make unit-engine` pairs fed a sigma2' of
+  one LSB take the inverse engine to its bounds.
 * Register writes taken behind a held B response, each performed in the
   cycle after its later handshake (queue reset, DESC_TAIL during a reset,
   interrupt clear), ENABLE cleared as a descriptor fetch is decided or
@@ -210,7 +211,7 @@ channel.
 | 64x8, 106 PRBs, 64-QAM, SOFT | 132,155 cycles | 192,000 | `make test` (top-soft_rated_64x8_p106) |
 | The same three SOFT slots with every layer at 256-QAM | 173,934, 129,830 and 132,101 cycles | 192,000 | `make test` (top-soft_rated_64x4_p273_q256, top-soft_rated_64x16_p51_q256, top-soft_rated_64x8_p106_q256) |
 | 64x4, 273 PRBs, 256-QAM, SOFT, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles (outside the rated conditions) | 188,167 to 188,698 cycles over the memory seeds 1 to 16 (known issues, the case checks the bytes, not the budget) | 192,000 | `make top-soft_vbar_per_prb SEED=<n>` for n of 1 to 16, on commit 2741679, before the bounds of the inverse engine, the sigma2' floor and the factorization order |
-| Inverse chain per PRB at 4, 8 and 16 layers (largest) | 376, 726, 1,659 cycles; in SOFT, with the loads and the weight rows, 329, 627 and 1,435 on the budget PRBs | within the periods of 586, 1,188 and 2,440 cycles | `make unit-engine` |
+| Inverse chain per PRB at 4, 8 and 16 layers (largest) | 376, 726 and 1,659 cycles, and in SOFT, with the loads and the weight rows, 329, 627 and 1,435 on the budget PRBs | within the periods of 586, 1,188 and 2,440 cycles | `make unit-engine` |
 | SNR gap at BER 1e-2, 64x16 16-QAM | +0.007 dB | at most 0.3 dB | `make accuracy` |
 | SNR gap at BER 1e-2, 64x8 64-QAM | -0.001 dB | at most 0.3 dB | `make accuracy` |
 | Hard-decision agreement at float BER 1e-3, 64x16 16-QAM | 99.983% | at least 99.5% | `make accuracy` |
@@ -225,10 +226,10 @@ channel.
 | Largest flop store outside the RAM wrappers | 4,096 bits (the write buffer of gsic_wr, the y output beats and the estimate buffer of gsic_rd), 34,717 bits of flop stores in all | at most 4,096 bits each | `make synth-count` (as above) |
 | RTL line coverage over all tests | 99.8% (1,198 of 1,201) | at least 90% | `make coverage` (in `bash .ci/run` on commit 1bf7a6b, with the exclusions of commit d78e90d read from its data) |
 | RTL branch coverage over all tests | 99.6% (1,691 of 1,697) | at least 90% | `make coverage` (as above) |
-| Test-plan cover points hit | all but one: the named points of gsic_cover.sv, among them cover_y_freed_by_prior_cut and the ten of release 1.2, and the cover properties of the bound checkers, among them those of the SOFT loads at the floor and of the ranker; cover_recip_saturated is not hit at the top level (known issues) | all | `make coverage` (as above) |
+| Test-plan cover points hit | all but one: the named points of gsic_cover.sv, among them cover_y_freed_by_prior_cut and the ten of release 1.2, and the cover properties of the bound checkers, among them those of the SOFT loads at the floor and of the ranker. cover_recip_saturated is not hit at the top level (known issues) | all | `make coverage` (as above) |
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, the xbar queue and slot sums of gsic_soft, and the prior buffer of gsic_rd) | 7 of 7 pass, none bounded. Every one has a concurrent twin run in `make test`, and those of the xbar queue and the prior buffer also assert the proofs' assumptions on the real neighbours. The PRB handoff and RE interleaver proofs take every op, SOFT included, and the PRB handoff takes the vbar sets | all | `make formal` (in `bash .ci/run` on commit 1bf7a6b) |
 | Mutants (59 deliberate one-line RTL faults, among them eight written for op SOFT, twelve drawn over the lines release 1.2 added, and ten for the sigma2' floor, its SOFT loads and the factorization order) | all 59 run on release 1.2 with the factorization order: 54 killed, 3 proved equivalent (M24, M26 and M31, proved again on commit 8c14e0f after the order changed gsic_ldl_pipe), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). Each target also runs once unmutated, and it passed for every target. M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 1bf7a6b), `dv/mutants/proofs/prove.py M24 M26 M31` |
-| Worst WC setup slack before layout of every unit of release 1.2, at full size | +172.5 ps (gsic_ldl with the factorization order, from `cmd` to `gram_rd_en`, commit 4e18277); gsic_rd +249.3, gsic_sic +299.7, gsic_soft +347.3, gsic_array +427.4, gsic_order +483.1, gsic_buf +813.6, gsic_wr +887.9, gsic_sched +909.0, gsic_regs +1,109.6. gsic_soft (the IB read of its loads) and gsic_array (the sigma2' floor, its SOFT loads and the ranker) timed again on commit b9b122b, whose RTL is that of 4e18277. gsic_rd, gsic_order and gsic_buf on commit f81f4b1, gsic_regs on 83291db, gsic_sic, gsic_wr and gsic_sched on 0c75ceb, whose logic of those units later commits leave as it was (gsic_order's engine command gains one bit that it ties to zero, and gsic_recip and gsic_llr are unchanged since release 1.0.1) | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
+| Worst WC setup slack before layout of every unit of release 1.2, at full size | +172.5 ps (gsic_ldl with the factorization order, from `cmd` to `gram_rd_en`, commit 4e18277), then gsic_rd +249.3, gsic_sic +299.7, gsic_soft +347.3, gsic_array +427.4, gsic_order +483.1, gsic_buf +813.6, gsic_wr +887.9, gsic_sched +909.0, gsic_regs +1,109.6. gsic_soft (the IB read of its loads) and gsic_array (the sigma2' floor, its SOFT loads and the ranker) timed again on commit b9b122b, whose RTL is that of 4e18277. gsic_rd, gsic_order and gsic_buf on commit f81f4b1, gsic_regs on 83291db, gsic_sic, gsic_wr and gsic_sched on 0c75ceb, whose logic of those units later commits leave as it was (gsic_order's engine command gains one bit that it ties to zero, and gsic_recip and gsic_llr are unchanged since release 1.0.1) | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
 | Worst WC setup slack before layout of gsic_top at 16x4, and of its worst path from one unit to another, release 1.0.1 | +426.3 ps (inside gsic_array), +666.8 ps (gsic_ldl to gsic_recip, timed before gsic_ldl registered its request) | no negative slack | `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` (commit b0de42a) |
 | Reset from X in Icarus on the netlist: every control output known, every register at its reset value | pass at 16x4, 32x8 and 64x16, on the RTL and on the netlist | pass | `make gate-reset GATE_NUM_ANT=<n> GATE_MAX_LAYERS=<l>` on commit b9b122b (RTL of cc59ad1, with the sigma2' floor, its SOFT loads and the factorization order) |
 | One top-level case on the netlist, bit for bit against the model | r16x4_sic, r32x8_sic and small_smoke pass, and so do the SOFT cases r16x4_soft, r32x8_soft and soft_zero_nsym1, twelve cases of users in one direction (r16x4_collinear, collinear_sic_l12 and collinear_pairs_l16 among them), the order cases order_ties, copies_hard_sic, copies_hard_mmse, copies_hard_soft and copies_close, qreset_mid_inverse, r16x4_order_change and r32x8_mmse, all on seed 1. Random sessions, error and reset cases and the rated slots have not run on the netlist (verification document, section Gate-level and four-state checks) | pass | `make gate-test` at each size, and `make gate-test GATE_CASE=<case>` with the size of each case, on commit b9b122b (as above) |
