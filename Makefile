@@ -145,7 +145,7 @@ accuracy:
 # Every SOFT target at 64x8 64-QAM, with the code-block run of a quarter of
 # the symbols perfect on QUARTER_PRBS PRBs, outside CI (31 minutes of CPU
 # time). There the pass is within 0.1 % of the MMSE op, which make accuracy
-# decides on 8,192 PRBs by 2.8 standard deviations at the least.
+# decides on 8,192 PRBs by 2.7 standard deviations at the least.
 QUARTER_PRBS ?= 32768
 
 accuracy-code-blocks:
