@@ -1254,8 +1254,9 @@ estimate, forms D_k from the weights w_kj that gsic_order left for the
 PRB, and hands gsic_sic one LLR SINR per layer for the group. The array
 and the sic do exactly the MMSE op's work, and the three stages of the
 add after the array's normalizer do not delay the start of a group
-(subsection gsic_array), so the pass runs at the MMSE op's rate. The
-cycle counts of SIC and MMSE jobs stay those of release 1.0.1.
+(subsection gsic_array), so the pass runs at the MMSE op's rate. SIC
+and MMSE jobs keep the cycle counts of release 1.0.1 to within 100 cycles
+(README, section Measured results).
 
 .. code-block:: text
 
