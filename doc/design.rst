@@ -2517,8 +2517,8 @@ set of the PRB is complete.
 
 The estimate of PRB p + 2 can be read as soon as PRB p has its inverse,
 about a period before its Gram needs the loads, so only the first Gram of
-a job waits for them. In ``make unit-sched`` with ideal stand-ins and a
-100-cycle read latency, the rated slots as SOFT jobs take 8, 16 and 32
+a job waits for them. In ``make unit-sched`` (commit 8c14e0f) with ideal
+stand-ins and a 100-cycle read latency, the rated slots as SOFT jobs take 8, 16 and 32
 cycles more than as MMSE jobs at 64x4, 64x8 and 64x16 (173,785 against
 173,777 cycles at 64x4), all of it in the prologue.
 

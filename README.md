@@ -240,9 +240,10 @@ row gives its seeds. The figures of `make test` come from `bash .ci/run`
 on commit 1bf7a6b, with the factorization order, and those of `make
 unit-engine` from its own run on commit 7cefd2e, unless a row names
 another commit, and those of `make accuracy` from `make accuracy JOBS=2` on
-commit 54a361b, with the factorization order. In `make unit-sched` of that run a SOFT job takes
-8, 16 and 32 cycles more than an MMSE job at 64x4, 64x8 and 64x16, the
-prologue in which the first Gram waits for the first PRB's loads. The per-stage word
+commit 54a361b, with the factorization order. In `make unit-sched` (commit
+8c14e0f) a SOFT job takes 8, 16 and 32 cycles more than an MMSE job at
+64x4, 64x8 and 64x16, the prologue in which the first Gram waits for the
+first PRB's loads. The per-stage word
 lengths and their mean absolute errors are in the numerics specification,
 section Measured accuracy.
 
