@@ -2102,8 +2102,7 @@ timed at full size for the first time since release 1.0.1, keeps
 395.0 ps on a register path inside its adder tree. Its run was stopped
 in the floorplan step once, and the floorplan and the timing were run
 again from its finished synthesis (31 minutes of the 42). ``gsic_top``
-was timed whole only on release 1.0.1 (section The block
-timed whole).
+is timed whole at 16 x 4 in section The block timed whole.
 
 Three later commits change four units. Commit 83291db makes ``gsic_regs``
 perform a register write in the cycle after its later handshake and
@@ -2350,17 +2349,26 @@ The block timed whole
 Each unit above is timed with 781 ps of its clock period given to the far
 side of every port. To time every path across units once with its real
 far side, ``make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16
-MAX_LAYERS 4"`` runs the same flow on the whole block at 16 x 4. It has
-416,130 cells and 23 macros after the floorplan repair. The worst setup
-slack is +426.3 ps at the slow corner, in the imaginary adder tree of
-``gsic_array`` (``u_tree_im`` level 2 into ``sum_reg``), and +1,188 ps at
-the fast corner. Hold before its repair is +48.9 ps at WC and -1.3 ps at
-BC. For gsic_top and gsic_core, ``syn/orfs/timing.tcl`` also gives each
-unit's worst setup path from its own registers to the registers of the
-other units. Synthesis left 44 of the 53,927 flops without a hierarchical
-name, and those take part in no row.
+MAX_LAYERS 4"`` runs the same flow on the whole block at 16 x 4. On the
+RTL of release 1.2 (commit e134f01) it has 564,650 cells and 46 macros
+after the floorplan repair. The worst setup slack is +352.4 ps at the slow
+corner, on a register path inside a lane's accumulator in ``gsic_ldl``
+(``u_pipe.g_lane[2].u_lane.shifted_re_reg`` to ``acc_re_reg``), the same
+kind of path as the worst register path of ``gsic_ldl`` timed on its own
+(section Pre-layout timing). It is +1,213.2 ps at the fast corner, and
+hold before its repair is +55.5 ps at WC and +2.9 ps at BC, so no slack is
+negative. The run took 31 min 36 s at a peak resident size of 3.0 GB
+under ``/usr/bin/time -v``, with ``JOBS=2``.
 
-.. list-table:: Worst path from each unit to the others in gsic_top at 16 x 4 (``make timing``), WC setup slack in ps before layout
+For gsic_top and gsic_core, ``syn/orfs/timing.tcl`` also gives each
+unit's worst setup path from its own registers to the registers of the
+other units. gsic_core holds no flop of its own, and the script has no
+row for ``gsic_soft``, so the flops of ``u_core.u_soft`` fall to its
+``u_core`` row, which the table gives as ``gsic_soft``. Synthesis left 57
+of the 72,318 flops without a hierarchical name, and those take part in
+no row.
+
+.. list-table:: Worst path from each unit to the others in gsic_top at 16 x 4 on commit e134f01 (``make timing``), WC setup slack in ps before layout
    :header-rows: 1
    :widths: 14 10 10 66
 
@@ -2368,57 +2376,62 @@ name, and those take part in no row.
      - Flops
      - Slack
      - Path
-   * - ``gsic_ldl``
-     - 6,592
-     - 666.8
-     - lane 1 ``acc_re_reg`` to ``input_reg`` of ``gsic_recip``
    * - ``gsic_regs``
-     - 1,253
-     - 739.5
-     - ``cfg_y_stride`` to ``y_chunk_reg`` of the y window in ``gsic_rd``
+     - 1,333
+     - 741.7
+     - ``cfg_ant`` to ``y_addr_reg`` of the y window in ``gsic_rd``
    * - ``gsic_order``
-     - 2,268
-     - 868.2
-     - ``u_filter.fb_stage_reg`` to the Gram store's ``rd_data`` in ``gsic_buf``
-   * - ``gsic_buf``
-     - 9,622
-     - 1,030.5
-     - z store ``rd_data`` to lane 0 ``zsum_reg`` of ``gsic_sic``
+     - 3,270
+     - 784.9
+     - ``u_filter.ff_stage_reg`` to ``u_seq.row_layer_reg`` of ``gsic_ldl``
+   * - ``gsic_recip``
+     - 446
+     - 897.5
+     - ``rsp_data`` to ``u_sinr.r1_b_reg`` of ``gsic_soft``
    * - ``gsic_rd``
-     - 8,575
-     - 1,181.3
+     - 14,863
+     - 1,007.3
      - ``u_land.cut_re`` to ``z_re_reg`` of ``gsic_sched``
+   * - ``gsic_ldl``
+     - 7,442
+     - 1,021.4
+     - ``u_pipe.rsp`` to ``u_chain.u_gc_re.lower_reg`` of ``gsic_order``
+   * - ``gsic_soft``
+     - 8,093
+     - 1,197.0
+     - ``u_est.job_reg`` to ``u_land.u_pbuf.stored_reg`` of ``gsic_rd``
+   * - ``gsic_buf``
+     - 10,629
+     - 1,332.6
+     - z store ``rd_data`` to lane 1 ``zsum_reg`` of ``gsic_sic``
    * - ``gsic_sic``
-     - 8,836
-     - 1,327.5
+     - 10,059
+     - 1,345.6
      - ``u_loop.ctl_reg`` to ``u_norm_im.fit_reg`` of ``gsic_array``
    * - ``gsic_wr``
-     - 5,546
-     - 1,547.5
+     - 4,505
+     - 1,607.2
      - ``cpl_rsp_valid`` to ``u_cpl.job_count_reg`` of ``gsic_regs``
    * - ``gsic_array``
-     - 8,376
-     - 1,624.6
+     - 9,224
+     - 1,633.1
      - ``n_dest_reg`` to ``last_grp_cnt_reg`` of ``gsic_sched``
    * - ``gsic_sched``
-     - 326
-     - 1,791.0
-     - ``h_bank_free`` to the tag FIFO of ``gsic_rd``
-   * - ``gsic_recip``
-     - 434
-     - 1,932.0
-     - ``user_reg`` to ``u_seq.col_reg`` of ``gsic_ldl``
+     - 342
+     - 1,645.1
+     - ``h_bank_free`` to ``win_reg`` of the y window in ``gsic_rd``
    * - ``gsic_llr``
      - 2,055
-     - 2,018.3
+     - 2,043.3
      - ``re_done_reg`` to ``llr_cnt_reg`` of ``gsic_sched``
 
-gsic_core holds no flop of its own. The path from ``gsic_ldl`` to
-``gsic_recip`` is the one that kept 89 ps of the port budget in the unit
-run, and with its real far side it keeps 666.8 ps. Both figures predate
-the request register of ``gsic_ldl_seq``. The paths that
-``cfg_sigma2`` starts in ``gsic_array`` come from ``gsic_regs``, whose
-worst path to another unit keeps 739.5 ps. The RTL is that of commit
-b0de42a. The cross-unit rows came from running the timing step again on
-the same floorplan once ``timing.tcl`` had them. These figures have no
+The least margin across units is 741.7 ps, from the antenna setting
+(``cfg_ant``) of ``gsic_regs`` into the y window's address in
+``gsic_rd``. Now that
+``gsic_ldl`` sends its reciprocal request from flops, every path from it
+to another unit keeps at least 1,021.4 ps, and its worst goes to
+``gsic_order``. On release 1.0.1 (commit b0de42a) the same run had
+416,130 cells and 23 macros, +426.3 ps inside ``gsic_array`` and
++666.8 ps on its worst path across units, from ``gsic_ldl`` to
+``gsic_recip`` before that request was registered. These figures have no
 wires and no clock tree, and gsic_top was not laid out.

@@ -230,7 +230,7 @@ channel.
 | Formal proofs (AXI4-Lite slave, counter saturation, PRB handoff with a progress bound, RE interleaver with the scales of op SOFT, write bursts, the xbar queue and slot sums of gsic_soft, and the prior buffer of gsic_rd) | 7 of 7 pass, none bounded. Every one has a concurrent twin run in `make test`, and those of the xbar queue and the prior buffer also assert the proofs' assumptions on the real neighbours. The PRB handoff and RE interleaver proofs take every op, SOFT included, and the PRB handoff takes the vbar sets | all | `make formal` (in `bash .ci/run` on commit 1bf7a6b) |
 | Mutants (59 deliberate one-line RTL faults, among them eight written for op SOFT, twelve drawn over the lines release 1.2 added, and ten for the sigma2' floor, its SOFT loads and the factorization order) | all 59 run on release 1.2 with the factorization order: 54 killed, 3 proved equivalent (M24, M26 and M31, proved again on commit 8c14e0f after the order changed gsic_ldl_pipe), 1 waived (M16), and M30 not killed: its simulation aborts before any check runs (known issues). Each target also runs once unmutated, and it passed for every target. M20 and M35 left the table with their lines (verification document, section Mutants) | every survivor proved or waived, at most 2 waived | `make mutants` (in `bash .ci/run` on commit 1bf7a6b), `dv/mutants/proofs/prove.py M24 M26 M31` |
 | Worst WC setup slack before layout of every unit of release 1.2, at full size | +172.5 ps (gsic_ldl with the factorization order, from `cmd` to `gram_rd_en`, commit 4e18277), then gsic_rd +249.3, gsic_sic +299.7, gsic_soft +347.3, gsic_array +427.4, gsic_order +483.1, gsic_buf +813.6, gsic_wr +887.9, gsic_sched +909.0, gsic_regs +1,109.6. gsic_soft (the IB read of its loads) and gsic_array (the sigma2' floor, its SOFT loads and the ranker) timed again on commit b9b122b, whose RTL is that of 4e18277. gsic_rd, gsic_order and gsic_buf on commit f81f4b1, gsic_regs on 83291db, gsic_sic, gsic_wr and gsic_sched on 0c75ceb, whose logic of those units later commits leave as it was (gsic_order's engine command gains one bit that it ties to zero, and gsic_recip and gsic_llr are unchanged since release 1.0.1) | no negative slack | `make timing PNR_UNIT=<unit>` (implementation document, section Pre-layout timing) |
-| Worst WC setup slack before layout of gsic_top at 16x4, and of its worst path from one unit to another, release 1.0.1 | +426.3 ps (inside gsic_array), +666.8 ps (gsic_ldl to gsic_recip, timed before gsic_ldl registered its request) | no negative slack | `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` (commit b0de42a) |
+| Worst WC setup slack before layout of gsic_top at 16x4, and of its worst path from one unit to another, release 1.2 | +352.4 ps (inside a lane's accumulator in gsic_ldl), +741.7 ps (gsic_regs to gsic_rd, `cfg_ant` to the y window's address) | no negative slack | `make timing PNR_UNIT=gsic_top PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"` (commit e134f01) |
 | Reset from X in Icarus on the netlist: every control output known, every register at its reset value | pass at 16x4, 32x8 and 64x16, on the RTL and on the netlist | pass | `make gate-reset GATE_NUM_ANT=<n> GATE_MAX_LAYERS=<l>` on commit b9b122b (RTL of cc59ad1, with the sigma2' floor, its SOFT loads and the factorization order) |
 | One top-level case on the netlist, bit for bit against the model | r16x4_sic, r32x8_sic and small_smoke pass, and so do the SOFT cases r16x4_soft, r32x8_soft and soft_zero_nsym1, twelve cases of users in one direction (r16x4_collinear, collinear_sic_l12 and collinear_pairs_l16 among them), the order cases order_ties, copies_hard_sic, copies_hard_mmse, copies_hard_soft and copies_close, qreset_mid_inverse, r16x4_order_change and r32x8_mmse, all on seed 1. Random sessions, error and reset cases and the rated slots have not run on the netlist (verification document, section Gate-level and four-state checks) | pass | `make gate-test` at each size, and `make gate-test GATE_CASE=<case>` with the size of each case, on commit b9b122b (as above) |
 
@@ -296,7 +296,7 @@ a check not yet run on release 1.2, with its reason.
 | Item | Status and reason |
 |---|---|
 | Layout of release 1.2 | on release 1.2, gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_sic_lane, gsic_order (at MAX_LAYERS 4) and gsic_sic (at MAX_LAYERS 4 with its lane macros) pass sign-off at both corners on RTL that has not changed since (section Layout). gsic_ldl at MAX_LAYERS 4 with its lane macros passes on the RTL of the factorization order (commit d793d3a). gsic_array at 16x4 with its 16 lane macros passes on the RTL with the floor, its SOFT loads and the ranker (commit 29045dd), its first run to finish detailed routing. gsic_soft is now laid out from three block macros: the blocks pass at MAX_LAYERS 4 (commit 6bee2a1), and the unit run was stopped at its start to free the machine for CI. gsic_rd, which the repairs change, failed both its flat layouts of release 1.2: the first in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep, and the second, with the 46 macros in a ring on the core edge and one clock tree for macros and flops, in detailed routing, which ran out of memory at 22.0 GB and again at 24.2 GB, all of the machine, in its first iteration. That second run routed globally with no overflow and its best figure is +51.9 ps of WC setup slack after global routing (`make pnr PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`, commit 0077480). A split into three blocks (its y landing FIFO, prior buffer and estimate read) is built into the flow and taken to the floorplan only (implementation document, section Split of gsic_rd). Not laid out on release 1.2 either: gsic_buf (at 16x4 its detailed routing needs more than 16 GB) and the H bank segment, whose hold repair after global routing converges too slowly to finish. The row of gsic_recip is a run of release 1.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 26 minutes (gsic_soft_symbol, 12,038 cells) to 1 hour 46 minutes (gsic_sic with its lanes, 16.1 GB in detailed routing) |
-| Pre-layout timing of release 1.2 | every unit meets timing at full size at both corners before layout (row in Measured results). gsic_ldl keeps the least margin, +172.5 ps at WC on the port path from `cmd` to `gram_rd_en` (`make timing PNR_UNIT=gsic_ldl`, commit 4e18277). gsic_rd keeps +249.3 ps on a path through an unbuffered read enable of its 23 landing macros, which the floorplan repair leaves with a slew of 1,685 ps, so that figure is pessimistic until placement buffers it. Inside gsic_ldl a lane's accumulator path keeps +287.9 ps, where the lane timed on its own keeps at least +600.1 ps, and we have not found why the same logic maps slower in the unit. gsic_top was last timed whole on release 1.0.1 (implementation document, section Pre-layout timing) |
+| Pre-layout timing of release 1.2 | every unit meets timing at full size at both corners before layout (row in Measured results). gsic_ldl keeps the least margin, +172.5 ps at WC on the port path from `cmd` to `gram_rd_en` (`make timing PNR_UNIT=gsic_ldl`, commit 4e18277). gsic_rd keeps +249.3 ps on a path through an unbuffered read enable of its 23 landing macros, which the floorplan repair leaves with a slew of 1,685 ps, so that figure is pessimistic until placement buffers it. Inside gsic_ldl a lane's accumulator path keeps +287.9 ps, where the lane timed on its own keeps at least +600.1 ps, and we have not found why the same logic maps slower in the unit. gsic_top timed whole at 16x4 keeps +352.4 ps, and +741.7 ps on its worst path from one unit to another (commit e134f01, row in Measured results) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`, commit 0c75ceb), and has 75,635 at `MAX_LAYERS 4`, its smallest legal size, far above the 40,000 cells of one flat layout run. It is now laid out in two steps: its estimator, unpacker and soft-symbol pipeline as block macros, then the unit around them (`make pnr-hier`, implementation document, section Split of gsic_soft). The three blocks pass at `MAX_LAYERS 4` on commit 6bee2a1. The unit run was stopped while it wrote the blocks' abstracts, so gsic_soft has no layout on release 1.2. Its floorplan, timed without wires, keeps +158.5 ps on a path from `rd_cut_re` through the estimator's `est_idle`, the least margin of the split |
 | Release checks of release 1.2 | the release checks of the README ran on the RTL with the sigma2' floor, its SOFT loads and the factorization order (commit b9b122b, whose rtl/ later commits change only in comments): `make sizes` at all nine sizes, the seed sweep, and the gate-level checks at 16x4, 32x8 and 64x16 with a SOFT case, twelve cases of users in one direction and five of the order on the netlists (rows Reduced builds, Seed sweep, and the gate-level rows of Measured results). The netlist runs leave out the RREADY, irq, status and unit checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only, and qreset_mid_inverse, which since commit 1bdce29 asks gsic_core_checker where its queue reset lands, now fails on the netlist because that check cannot run there. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
 | sigma2' floor and weak high-order layers | gsic_array holds sigma2' at 16 LSB of the block exponent in every op, and gsic_ldl factors A in descending order of the stored diagonal, so no PRB of the model's probes of users in one direction up to 26 dB of power spread clamps a pivot or loses a decision of an independent layer (`make probe-pairs`, `make copies-study`, commit 97f11ca, numerics specification, section Weak copies of a strong user and the factorization order). The floor costs dynamic range. Where it binds, the inner-bit LLRs of a 16-QAM to 256-QAM layer 20 to 26 dB below the strongest channel round to zero where a detector with the true noise is sure of them, so `make probe-pairs` fails on its families qam and qam_alone (commit 97f11ca). A floor of one LSB does not clear them (`make order-study`, commit 97f11ca). Most of the loss is the LLR byte's own scale (`make wordlength-study`, commit 1321022, numerics specification, section Word lengths of weak high-order layers). Power spreads wider than 26 dB lose a few bits at every floor (`make copies-study`, `make pivot-study`). The accuracy targets lie where the floor never binds. The stored A that is not positive definite at a floor of 8 LSB (design review DR-28) has no case, because no 16-bit sample set that gives it has been found |
