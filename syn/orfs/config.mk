@@ -145,4 +145,10 @@ export CORE_UTILIZATION = 60
 ifeq ($(PNR_UNIT),gsic_array)
 export CORE_UTILIZATION = 70
 endif
+# The blocks of gsic_soft take its 1,024-bit beats, and at 60% the wires
+# to their pins had only M6 and M7 over the macros and overflowed in
+# global routing, so its core keeps 40% for channels between the blocks.
+ifeq ($(PNR_UNIT),gsic_soft)
+export CORE_UTILIZATION = 40
+endif
 endif
