@@ -2235,8 +2235,9 @@ The bound checker forms the ranks again from its own copy of the diagonal
 writes and checks that gram_order is their inverse, that both vectors hold
 from gram_done to the next flush and are the identity after rst_n and the
 queue reset, and that gram_done comes at most three cycles after the last
-Gram write and never later from three layers up. It covers a tie, 1, 2 and
-3 layers and a wait of gram_done.
+Gram write at one layer, at most two at two layers and never later from
+three layers up. It covers a tie, 1, 2 and 3 layers and a wait of
+gram_done.
 
 gsic_buf
 ~~~~~~~~

@@ -427,8 +427,9 @@ module gsic_array_checker #(
                    (gram_rank == identity) && (gram_order == identity))
   else $error("gsic_array: gram_rank or gram_order not the identity after a reset");
 
-  // gram_done comes with the last Gram write or at most three cycles after
-  // it, and from three layers up never later
+  // gram_done comes with the last Gram write, or after it by at most three
+  // cycles at one layer and two at two layers, and from three layers up
+  // never later
   logic done_owed;
   int   done_wait;
   always_ff @(posedge clk) begin
@@ -449,8 +450,14 @@ module gsic_array_checker #(
   else $error("gsic_array: gram_done before the last Gram write");
 
   a_done_wait :
-  assert property (@(posedge clk) disable iff (!active) done_owed |-> done_wait <= 3)
-  else $error("gsic_array: gram_done %0d cycles after the last Gram write", done_wait);
+  assert property (@(posedge clk) disable iff (!active) done_owed |->
+                   done_wait <= ((cfg_layers == 5'd1) ? 3 : 2))
+  else
+    $error(
+        "gsic_array: gram_done %0d cycles after the last Gram write of a %0d-layer Gram",
+        done_wait,
+        cfg_layers
+    );
 
   a_done_no_wait :
   assert property (@(posedge clk) disable iff (!active) gram_last && (cfg_layers >= 5'd3) |-> gram_done)
