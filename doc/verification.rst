@@ -3877,6 +3877,83 @@ landing registers since commit 305266d. The last run of each proof:
 Commit 490cc9c has since named a conjunction of gsic_sched once, and the
 proof of M07 has not been run on it.
 
+Order and load rules shown to fire
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M60 to M62 reach the ranks and the identity, but no row reaches the
+rules on when the order and the loads may change or on when gram_done
+comes. We showed each of those assertions firing on a scratch copy of the
+tree, not kept, in which the checker sees one of its inputs through a
+planted fault, or the unit testbench disturbs the signal that the checker
+watches. A plusarg of the copy (``+plant=N``) picks the fault, so one build
+serves every run of a unit. With no fault picked the copy passes like the
+product. Each copy was built with ``make unit-array`` or ``make
+unit-engine`` and its binary run again with ``+plant=N`` beside the
+Makefile's own arguments (seed 1). Unmutated, commit 5645bef passes ``make
+unit-array``, ``make unit-array_16x4`` and ``make unit-engine``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Assertion
+     - Planted fault
+     - First message
+   * - a_order_held
+     - Bit 0 of gram_rank as the checker sees it inverted for one cycle,
+       two cycles after each gram_done
+     - "gram_rank or gram_order changed before the next flush"
+   * - a_done_wait
+     - gram_done as the checker sees it one cycle late at one layer
+     - "gram_done 4 cycles after the last Gram write of a 1-layer Gram"
+   * - a_done_wait
+     - The same at two layers
+     - "gram_done 3 cycles after the last Gram write of a 2-layer Gram"
+       (commit 5645bef only, see below)
+   * - a_done_no_wait
+     - The same from three layers up
+     - "gram_done waited at 4 layers"
+   * - a_flush_after_done
+     - out_sigma2 as the checker sees it raised in the cycle after a last
+       Gram write that gram_done did not come with
+     - "a Gram flushed before the last gram_done"
+   * - a_lam_stable
+     - tb_array inverts IB of layer 0 in the read set for one cycle, after
+       the first diagonal pop of each SOFT Gram
+     - "the loads of set 0 changed while the Gram used them"
+   * - a_lam_stable
+     - The same with the load lam_0 instead of IB
+     - "the loads of set 0 changed while the Gram used them"
+   * - a_order_stable
+     - tb_engine swaps positions 0 and 1 of gram_order, and the two
+       ranks, five cycles into an inverse of two or more layers
+     - "Assertion failed in tb_engine.u_ldl.u_gsic_ldl_checker.a_order_stable",
+       which Verilator prints because the engine's checker gives no
+       message of its own
+
+On the checker of commit e134f01 the late gram_done at two layers passed
+tb_array. a_done_wait then allowed three cycles at any layer count, while
+the design description (section gsic_array) allows a Gram of two layers
+to wait two at most. Commit 5645bef bounds the wait by the layer count.
+With that checker bound, the top-level cases layers1_sic, layers1_mmse,
+mmse_l2, zero_ch_l1, order_ties, soft_layers1 and qreset_mid_inverse pass
+on commit 5645bef (``dv/tb/run_top.sh``, each on its own seed).
+tb_array waits 19 cycles at two layers in all, never more than two in one
+Gram, and every other fault gave the same first message on both checkers.
+a_order_stable runs only in the engine's unit tests here, where the
+testbench drives the order. At the top level gsic_array drives it, and
+a_order_held checks the same vectors there from the array's side.
+
+Two more faults check that the windows of a_lam_stable and a_order_stable
+are long enough, so that a change they let through is harmless. tb_array
+put random values in every lane of a SOFT Gram's loads and IB in each
+cycle from the one after its flush_end to its gram_done (1,566 cycles),
+just outside the window of a_lam_stable, and still matched every load and
+K factor against the model. tb_engine swapped the order as above in the
+first cycle in which the sequencer was idle again before inv_done (398
+inverses), and still matched P and the stages against the model. Both
+passed, so neither unit reads these values outside the window.
+
 Lint and formatting
 -------------------
 
