@@ -3889,7 +3889,7 @@ watches. A plusarg of the copy (``+plant=N``) picks the fault, so one build
 serves every run of a unit. With no fault picked the copy passes like the
 product. Each copy was built with ``make unit-array`` or ``make
 unit-engine`` and its binary run again with ``+plant=N`` beside the
-Makefile's own arguments (seed 1). Unmutated, commit 5645bef passes ``make
+Makefile's own arguments (seed 1). Unmutated, commit 6981c60 passes ``make
 unit-array``, ``make unit-array_16x4`` and ``make unit-engine``.
 
 .. list-table::
@@ -3909,7 +3909,7 @@ unit-array``, ``make unit-array_16x4`` and ``make unit-engine``.
    * - a_done_wait
      - The same at two layers
      - "gram_done 3 cycles after the last Gram write of a 2-layer Gram"
-       (commit 5645bef only, see below)
+       (commit 6981c60 only, see below)
    * - a_done_no_wait
      - The same from three layers up
      - "gram_done waited at 4 layers"
@@ -3934,10 +3934,10 @@ unit-array``, ``make unit-array_16x4`` and ``make unit-engine``.
 On the checker of commit e134f01 the late gram_done at two layers passed
 tb_array. a_done_wait then allowed three cycles at any layer count, while
 the design description (section gsic_array) allows a Gram of two layers
-to wait two at most. Commit 5645bef bounds the wait by the layer count.
+to wait two at most. Commit 6981c60 bounds the wait by the layer count.
 With that checker bound, the top-level cases layers1_sic, layers1_mmse,
 mmse_l2, zero_ch_l1, order_ties, soft_layers1 and qreset_mid_inverse pass
-on commit 5645bef (``dv/tb/run_top.sh``, each on its own seed).
+on commit 6981c60 (``dv/tb/run_top.sh``, each on its own seed).
 tb_array waits 19 cycles at two layers in all, never more than two in one
 Gram, and every other fault gave the same first message on both checkers.
 a_order_stable runs only in the engine's unit tests here, where the
