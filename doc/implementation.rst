@@ -1560,9 +1560,20 @@ near 12 GB and possibly above. These are estimates from other units' runs,
 not measurements.
 
 The three blocks were laid out on commit 6bee2a1, one at a time with
-``JOBS=8``, and each passes sign-off at both corners. The unit run was
-started after them and stopped while it wrote the blocks' abstracts, to
-give the machine to CI, so ``gsic_soft`` has no layout on release 1.2 yet.
+``JOBS=8``, and each passes sign-off at both corners. They were laid out
+again on commit 29045dd, whose RTL of ``gsic_soft`` differs only in
+comments, and gave the same figures in 27, 18 and 10 minutes. The unit run
+on them failed in global routing twice. At 60% utilization (die 197.0 um,
+commit 29045dd) 44,099 edges overflowed, 25,973 on M6 and 11,433 on M7,
+and at 40% (die 240.4 um, commit 6f41e2a) still 37,344, 20,072 on M6 and
+10,855 on M7, while the layers' usage was only 23 and 28%. The blocks
+route up to M5, so the unit's wires to their pins cross them on M6 and M7
+only, and the overflow sits where the 1,024-bit beats and the blocks'
+other wide ports meet their pins, which a wider core does not relieve.
+Each run took about an hour, nearly all of it in global routing, at a
+peak of 1.4 GB. Routing it needs block shapes or pin places chosen for
+the unit, or blocks that leave M5 free, none of which has been tried, so
+``gsic_soft`` has no layout on release 1.2.
 Peak memory and wall time are those of ``/usr/bin/time -v``, with model
 work and small simulations beside the runs.
 
