@@ -1568,8 +1568,9 @@ commit 29045dd) 44,099 edges overflowed, 25,973 on M6 and 11,433 on M7,
 and at 40% (die 240.4 um, commit 6f41e2a) still 37,344, 20,072 on M6 and
 10,855 on M7, while the layers' usage was only 23 and 28%. The blocks
 route up to M5, so the unit's wires to their pins cross them on M6 and M7
-only, and the overflow sits where the 1,024-bit beats and the blocks'
-other wide ports meet their pins, which a wider core does not relieve.
+only. The overflow is local, at most 8 tracks on an edge, and a wider
+core did not relieve it. We have not yet looked at where the congested
+edges are.
 Each run took about an hour, nearly all of it in global routing, at a
 peak of 1.4 GB. Routing it needs block shapes or pin places chosen for
 the unit, or blocks that leave M5 free, none of which has been tried, so

@@ -295,7 +295,7 @@ a check not yet run on release 1.2, with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Layout of release 1.2 | on release 1.2, gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_sic_lane, gsic_order (at MAX_LAYERS 4) and gsic_sic (at MAX_LAYERS 4 with its lane macros) pass sign-off at both corners on RTL that has not changed since (section Layout). gsic_ldl at MAX_LAYERS 4 with its lane macros passes on the RTL of the factorization order (commit d793d3a). gsic_array at 16x4 with its 16 lane macros passes on the RTL with the floor, its SOFT loads and the ranker (commit 29045dd), its first run to finish detailed routing. gsic_soft is laid out from three block macros: the blocks pass at MAX_LAYERS 4 (commit 29045dd), and the unit run failed in global routing in both its attempts, the best with 37,344 overflowing edges at 40% utilization, 30,927 of them on M6 and M7 over the blocks, where the unit's wires to the blocks' pins run (`make pnr-hier PNR_UNIT=gsic_soft`, commit 6f41e2a). Routing of the unit around its blocks needs a new floorplan or block shapes, not tried yet. gsic_rd, which the repairs change, failed both its flat layouts of release 1.2: the first in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep, and the second, with the 46 macros in a ring on the core edge and one clock tree for macros and flops, in detailed routing, which ran out of memory at 22.0 GB and again at 24.2 GB, all of the machine, in its first iteration. That second run routed globally with no overflow and its best figure is +51.9 ps of WC setup slack after global routing (`make pnr PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`, commit 0077480). A split into three blocks (its y landing FIFO, prior buffer and estimate read) is built into the flow and taken to the floorplan only (implementation document, section Split of gsic_rd). Not laid out on release 1.2 either: gsic_buf (at 16x4 its detailed routing needs more than 16 GB) and the H bank segment, whose hold repair after global routing converges too slowly to finish. The row of gsic_recip is a run of release 1.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 26 minutes (gsic_soft_symbol, 12,038 cells) to 1 hour 46 minutes (gsic_sic with its lanes, 16.1 GB in detailed routing) |
+| Layout of release 1.2 | on release 1.2, gsic_regs, gsic_sched, gsic_llr, gsic_wr, gsic_ldl_lane, gsic_sic_lane, gsic_order (at MAX_LAYERS 4) and gsic_sic (at MAX_LAYERS 4 with its lane macros) pass sign-off at both corners on RTL that has not changed since (section Layout). gsic_ldl at MAX_LAYERS 4 with its lane macros passes on the RTL of the factorization order (commit d793d3a). gsic_array at 16x4 with its 16 lane macros passes on the RTL with the floor, its SOFT loads and the ranker (commit 29045dd), its first run to finish detailed routing. gsic_soft is laid out from three block macros: the blocks pass at MAX_LAYERS 4 (commit 29045dd), and the unit run failed in global routing in both its attempts, the best with 37,344 overflowing edges at 40% utilization, 30,927 of them on M6 and M7, the only layers over the blocks (`make pnr-hier PNR_UNIT=gsic_soft`, commit 6f41e2a). Routing of the unit around its blocks needs a new floorplan or block shapes, not tried yet. gsic_rd, which the repairs change, failed both its flat layouts of release 1.2: the first in global routing, with 334 overflowing edges where the macro placer had stacked its RAM macros two deep, and the second, with the 46 macros in a ring on the core edge and one clock tree for macros and flops, in detailed routing, which ran out of memory at 22.0 GB and again at 24.2 GB, all of the machine, in its first iteration. That second run routed globally with no overflow and its best figure is +51.9 ps of WC setup slack after global routing (`make pnr PNR_UNIT=gsic_rd PNR_PARAMS="NUM_ANT 16 MAX_LAYERS 4"`, commit 0077480). A split into three blocks (its y landing FIFO, prior buffer and estimate read) is built into the flow and taken to the floorplan only (implementation document, section Split of gsic_rd). Not laid out on release 1.2 either: gsic_buf (at 16x4 its detailed routing needs more than 16 GB) and the H bank segment, whose hold repair after global routing converges too slowly to finish. The row of gsic_recip is a run of release 1.1 on RTL that release 1.2 leaves unchanged. With the machine to itself a run took 26 minutes (gsic_soft_symbol, 12,038 cells) to 1 hour 46 minutes (gsic_sic with its lanes, 16.1 GB in detailed routing) |
 | Pre-layout timing of release 1.2 | every unit meets timing at full size at both corners before layout (row in Measured results). gsic_ldl keeps the least margin, +172.5 ps at WC on the port path from `cmd` to `gram_rd_en` (`make timing PNR_UNIT=gsic_ldl`, commit 4e18277). gsic_rd keeps +249.3 ps on a path through an unbuffered read enable of its 23 landing macros, which the floorplan repair leaves with a slew of 1,685 ps, so that figure is pessimistic until placement buffers it. Inside gsic_ldl a lane's accumulator path keeps +287.9 ps, where the lane timed on its own keeps at least +600.1 ps, and we have not found why the same logic maps slower in the unit. gsic_top timed whole at 16x4 keeps +352.4 ps, and +741.7 ps on its worst path from one unit to another (commit e134f01, row in Measured results) |
 | Size of gsic_soft | gsic_soft grew from 44,401 cells before layout in release 1.1 to 91,041 with the estimator, the vbar sets and loads and the new group scale (`make timing PNR_UNIT=gsic_soft`, commit 0c75ceb), and has 75,635 at `MAX_LAYERS 4`, its smallest legal size, far above the 40,000 cells of one flat layout run. It is now laid out in two steps: its estimator, unpacker and soft-symbol pipeline as block macros, then the unit around them (`make pnr-hier`, implementation document, section Split of gsic_soft). The three blocks pass at `MAX_LAYERS 4` (commit 29045dd), and the unit run failed in global routing twice (section Layout), so gsic_soft has no layout on release 1.2. Its floorplan, timed without wires, keeps +158.5 ps on a path from `rd_cut_re` through the estimator's `est_idle`, the least margin of the split |
 | Release checks of release 1.2 | the release checks of the README ran on the RTL with the sigma2' floor, its SOFT loads and the factorization order (commit b9b122b, whose rtl/ later commits change only in comments): `make sizes` at all nine sizes, the seed sweep, and the gate-level checks at 16x4, 32x8 and 64x16 with a SOFT case, twelve cases of users in one direction and five of the order on the netlists (rows Reduced builds, Seed sweep, and the gate-level rows of Measured results). The netlist runs leave out the RREADY, irq, status and unit checkers, whose nets the netlist no longer has, so the port rules that release 1.2 repaired are checked on the RTL only, and qreset_mid_inverse, which since commit 1bdce29 asks gsic_core_checker where its queue reset lands, now fails on the netlist because that check cannot run there. `make sizes` runs one SIC job at each size and no MMSE or SOFT job (verification document, sections Gate-level and four-state checks and The reduced builds) |
