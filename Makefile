@@ -240,7 +240,8 @@ sweep:
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs 4
 
-# Equivalence proofs of surviving mutants (about 30 minutes, outside CI)
+# Equivalence proofs of surviving mutants (outside CI; M24, M26 and M31 took
+# 13 minutes on commit 8c14e0f, and M07 was not timed)
 mutant-proofs:
 	$(PYTHON) dv/mutants/proofs/prove.py --build $(BUILD)/proofs
 

@@ -308,7 +308,7 @@ a check not yet run on release 1.2, with its reason.
 | Read lead at spread latency | with latency drawn from 80 to 120 cycles and heavy descriptor traffic, 16 bursts cover about 128 cycles and a 16-PRB 64x4 run took about 11% longer in `make unit-rd`. At the top level one job has little descriptor traffic, and the 273-PRB 64x4 SIC slot with that spread stays inside 192,000 cycles (results above). The SOFT slot at that spread is in the next row |
 | SOFT 64x4 at spread latency | soft_vbar_per_prb (64x4, every layer 256-QAM, 273 PRBs, prior quality per PRB and layer, read latency drawn per burst from 80 to 120 cycles, 20% backpressure) is outside the rated conditions, and at that spread the slot can exceed 192,000 cycles. Through its make target it took at most 188,711 cycles (results above, and `GSIC_CASE_SEED=<m> make top-soft_vbar_per_prb SEED=<n>` with four pairs of seeds on commit 0077480), but other draws of latency, backpressure and prior quality, run on commit 0077480 outside the make targets, went above 192,000. These runs predate the sigma2' floor and the factorization order. The case checks the bytes but not the budget, and the cycles above the rated slot have not been split between the spread latency, the prior quality and the estimate read |
 | RREADY at 16 antennas | an H beat that follows a 16-antenna H beat whose second column is used waits one cycle on R, because the H bank takes one column a cycle. A beat of any other kind is taken in that cycle. The interface specification states it, and the port-level checks allow exactly that |
-| Flop storage | `make synth-count` checks the 4,096-bit limit on the arrays that Yosys sees, and a store written as a plain register vector escapes it, as release 1.1's 1,024-bit assembly register in gsic_wr did (five beats, 5,120 bits, now four). The design description names every store with its bits, and the count checks the arrays among them. Beside the RAM wrappers Yosys sees 35,278 bits of flop stores and 19,280 of constant tables in release 1.2 (commit d354d5e), 37,807 bits of arrays in release 1.1 and 27,220 in release 1.0.1 (implementation document, section Synthesis) |
+| Flop storage | `make synth-count` checks the 4,096-bit limit on the arrays that Yosys sees, and a store written as a plain register vector escapes it, as release 1.1's 1,024-bit assembly register in gsic_wr did (five beats, 5,120 bits, now four). The design description names every store with its bits, and the count checks the arrays among them. Beside the RAM wrappers Yosys sees 34,717 bits of flop stores and 19,280 of constant tables in release 1.2 (`make synth-count`, commit 8c14e0f, implementation document, section Synthesis) |
 | RAM macros of the layout runs | the layout flow tiles every RAM wrapper from the platform's fixed macro shapes, so the macros hold far more bits than the arrays use. In gsic_buf at full size, 22 fakeram7_64x256 and 2 fakeregfile_128x64 hold 376,832 bits for the 88,864 bits of the H banks, coefficient sets and Gram store (`make timing PNR_UNIT=gsic_buf`, commit f81f4b1). The 160 kbit limit is checked on the arrays' own bits (159,520 in the block, `make synth-count`). A memory compiler would make each array at its own shape, so the macro area of the layout runs is larger than that of the RAMs the block would be built with, and no layout run has such RAMs |
 | Rules checked only in part | BUSY between a doorbell's B response and its fetch, which the specification leaves open (IDLE 0 there is checked), and the irq rise, whose set is seen at no port, so it is held from below by its event and from above only by the first read that shows the set, loose by that read's latency, or else to 64 cycles from the event. The beats that wait while RREADY is low are bounded for y only, because the interface specification gives no figure for the H and descriptor beats queued behind them (verification document, sections Traceability, The irq rise and STATUS around a doorbell) |
 | Rules not checked | JOB_COUNT's wrap at 2^32, which no run reaches, and the master's disregard of RID, BID and RLAST, which only a memory that breaks AXI4 could show (verification document, section Traceability) |
