@@ -1864,7 +1864,8 @@ its answer, which arrives 11 cycles later and in order. The one 16 x 17
 multiplier serves three products: LSINR RD for a D answer, sm (IB - 1024)
 for a load answer, and dev TN for the group scales. Answers come at most
 one a cycle and take it first, and a dev waits for the next cycle without
-one. So the pass adds no multiplier wider than 8 x 8, and the estimator's
+one. So the pass needs no multiplier wider than 8 x 8 beyond this one,
+one of the 299 of ``make synth-count``, and the estimator's
 copy of the soft-symbol pipeline adds 14 of 8 x 8 bits.
 
 It releases a coefficient set once the last group of its PRB has been

@@ -235,8 +235,9 @@ symbols in the z fill group (3,072), 480 bits under the target.
      - 4 x 1024
      - 4,096
 
-The first eight rows sit behind RAM wrappers. The last two, and about
-19,000 bits in smaller arrays, are flops (pipeline stages, FIFOs,
+The first eight rows sit behind RAM wrappers. The last two, the
+4,096-bit estimate buffer of ``gsic_rd`` and 41,709 bits in smaller arrays
+on commit 8c14e0f (about 19,000 in release 1.0.1), are flops (pipeline stages, FIFOs,
 per-layer scalars) or constant tables, 27,220 bits in all in release
 1.0.1, 37,807 in release 1.1 and 53,997 in release 1.2 (commit 8c14e0f,
 34,717 bits of flop stores and 19,280 of tables). Release 1.1 adds the
