@@ -145,9 +145,9 @@ export CORE_UTILIZATION = 60
 ifeq ($(PNR_UNIT),gsic_array)
 export CORE_UTILIZATION = 70
 endif
-# The blocks of gsic_soft take its 1,024-bit beats, and at 60% the wires
-# to their pins had only M6 and M7 over the macros and overflowed in
-# global routing, so its core keeps 40% for channels between the blocks.
+# gsic_soft's wires to its blocks cross them on M6 and M7 only. Global
+# routing overflowed 44,099 edges at 60% and still 37,344 at 40%, so 40%
+# is kept as the better of the two, not as a setting that routes.
 ifeq ($(PNR_UNIT),gsic_soft)
 export CORE_UTILIZATION = 40
 endif
